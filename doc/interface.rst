@@ -1,0 +1,889 @@
+Interface specification
+=======================
+
+This is what the block shows at its ports, in its registers and in host memory. We verify from
+it, so every rule that a test needs is stated here once. Unit-level register and parameter tables
+are kept in ``doc/interface/`` and included at the end. Shared types are in ``rtl/pkg/yf_pkg.sv``.
+
+Clock, reset and parameters
+---------------------------
+
+The block has one clock, ``i_clk``, at 600 MHz, and one synchronous active-low reset, ``i_rst_n``.
+There is no other clock domain, so a reset always resets the whole block.
+
+While ``i_rst_n`` is low:
+
+* ``o_l1_tready``, ``o_l5_tready``, ``o_s_awready``, ``o_s_wready`` and ``o_s_arready`` are low,
+* every master valid (``o_m_awvalid``, ``o_m_wvalid``, ``o_m_arvalid``) and every slave response
+  valid (``o_s_bvalid``, ``o_s_rvalid``) is low,
+* ``o_irq`` and ``o_pps`` are low.
+
+After reset every channel is stopped, the command queue and all record rings are disabled, all
+counters are zero and all RAM contents are treated as invalid until written. Every register holds
+its reset value. A transfer offered in the first cycle after ``i_rst_n`` rises is accepted and
+handled normally. A reset in mid-transfer abandons the transfer, and the host model must not expect
+a response for it.
+
+.. list-table:: Build parameters
+   :header-rows: 1
+
+   * - Parameter
+     - Default
+     - Range
+     - Meaning
+   * - ``NUM_LANES``
+     - 16
+     - 2, 4, 16
+     - correlator lanes, eight channels each
+   * - ``MAX_M``
+     - 5
+     - 1 to 5
+     - largest number of 20 ms blocks in a coherent interval
+   * - ``ACC_WIDTH``
+     - 24
+     - 20 to 32
+     - correlator accumulator width in bits
+
+The ``BUILD`` register reports the three values, so software and tests can read the build.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``i_clk``
+     - in
+     - 1
+     - clock
+   * - ``i_rst_n``
+     - in
+     - 1
+     - synchronous reset, active low
+   * - ``i_l1_tvalid``, ``o_l1_tready``, ``i_l1_tdata``
+     - in, out, in
+     - 1, 1, 8
+     - L1/E1 sample stream, ``tdata[3:0]`` is I and ``tdata[7:4]`` is Q, two's complement
+   * - ``i_l5_tvalid``, ``o_l5_tready``, ``i_l5_tdata``
+     - in, out, in
+     - 1, 1, 8
+     - L5/E5a sample stream, same format
+   * - ``i_s_aw*``, ``i_s_w*``, ``o_s_b*``, ``i_s_ar*``, ``o_s_r*``
+     - 
+     - 
+     - AXI4-Lite slave, 16-bit address, 32-bit data (``awaddr``, ``awprot``, ``awvalid``,
+       ``awready``, ``wdata``, ``wstrb``, ``wvalid``, ``wready``, ``bresp``, ``bvalid``,
+       ``bready``, ``araddr``, ``arprot``, ``arvalid``, ``arready``, ``rdata``, ``rresp``,
+       ``rvalid``, ``rready``)
+   * - ``o_m_aw*``, ``o_m_w*``, ``i_m_b*``, ``o_m_ar*``, ``i_m_r*``
+     - 
+     - 
+     - AXI4 master, 64-bit address, 128-bit data, 4-bit ID (``awid``, ``awaddr``, ``awlen``,
+       ``awsize``, ``awburst``, ``awcache``, ``awprot``, ``awvalid``, ``awready``, ``wdata``,
+       ``wstrb``, ``wlast``, ``wvalid``, ``wready``, ``bid``, ``bresp``, ``bvalid``, ``bready``,
+       and the same for the read channels with ``rid``, ``rdata``, ``rresp``, ``rlast``)
+   * - ``o_irq``
+     - out
+     - 1
+     - level interrupt, high while any enabled status bit is set
+   * - ``o_pps``
+     - out
+     - 1
+     - pulse per second
+   * - ``i_time_mark``
+     - in
+     - 1
+     - asynchronous time-mark input, rising edge
+
+Slave prefixes are ``i_s_`` for inputs and ``o_s_`` for outputs, master prefixes ``o_m_`` and
+``i_m_`` (for example ``i_s_awaddr``, ``o_s_awready``, ``o_m_araddr``, ``i_m_rdata``).
+
+Sample streams and receiver time
+--------------------------------
+
+Each stream carries one complex sample per beat at 75 MS/s. ``tready`` is high whenever the block is
+out of reset. Each band has an eight-entry input FIFO. A beat that arrives while the FIFO is full is
+dropped, the band's overflow counter increments, and the band's sticky overflow status and its
+interrupt bit are set.
+
+A sample window is eight clock cycles. A window starts when every enabled band has a sample in its
+FIFO (after conditioning), and then every lane sees the same sample of each band during that window.
+A disabled band delivers zero samples and is never waited for. With no band enabled, no window
+starts. The receiver time is the number of windows started since reset (64 bits) and a 3-bit cycle
+phase. The cycle phase counts 0 to 7 in a window and stays at 7 while the next window waits for
+samples. All times in commands and records are window counts.
+
+Register access
+---------------
+
+The AXI4-Lite slave decodes a 16-bit byte address. Address bits ``[15:12]`` select a unit window,
+and bits ``[11:0]`` are the offset in it. Only aligned 32-bit accesses with ``wstrb`` equal to
+``4'hF`` are supported. A write with any other strobe has no effect and gets ``SLVERR``. An access
+to a window that holds no unit gets ``SLVERR`` (reads return zero). A reserved offset inside a
+unit window reads zero, ignores writes and gets ``OKAY``.
+
+The slave handles one access at a time. Write address and write data may arrive in either order or
+together. When a read and a write are both offered in one cycle, the write is performed first and the
+read returns the value after the write. Write side effects take place in the cycle the write
+response is issued, and a read issued after the write response sees them.
+
+.. list-table:: Unit windows
+   :header-rows: 1
+
+   * - Base
+     - Unit
+   * - ``0x0000``
+     - host interface (global, interrupt, command ring, record rings)
+   * - ``0x1000``
+     - timebase
+   * - ``0x2000``
+     - sample conditioning, L1/E1
+   * - ``0x3000``
+     - sample conditioning, L5/E5a
+   * - ``0x4000``
+     - correlator array and code memory
+   * - ``0x5000``
+     - extended integration
+   * - ``0x6000``
+     - update scheduler
+   * - ``0x7000``
+     - loop unit
+   * - ``0x8000``
+     - composer
+   * - ``0x9000``
+     - channel context store
+
+Inside the block, the host interface passes an access to a unit as a one-cycle request on the
+register bus (``reg_req_t``: ``req``, ``wr``, 12-bit ``addr``, ``wdata``). The unit returns
+``rdata`` in the next cycle, for reads and writes alike, and a unit that is not addressed returns
+zero. The register bus never stalls.
+
+Register access types used below: RW (read and write), RO (read only, writes ignored), W1C (write 1
+to clear a bit), WO (reads zero), RC (counter, any write clears it).
+
+Host interface registers
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Type
+     - Reset
+     - Fields
+   * - ``0x000``
+     - ``ID``
+     - RO
+     - ``0x59460001``
+     - block identifier and revision
+   * - ``0x004``
+     - ``BUILD``
+     - RO
+     - build
+     - ``[7:0]`` NUM_LANES, ``[11:8]`` MAX_M, ``[17:12]`` ACC_WIDTH
+   * - ``0x008``
+     - ``CTRL``
+     - RW
+     - 0
+     - ``[0]`` L1 band enable, ``[1]`` L5 band enable
+   * - ``0x010``
+     - ``IRQ_STATUS``
+     - W1C
+     - 0
+     - ``[4:0]`` ring coalescing event per class, ``[12:8]`` ring write error per class,
+       ``[16]`` command read error, ``[17]`` L1 sample overflow, ``[18]`` L5 sample overflow
+   * - ``0x014``
+     - ``IRQ_ENABLE``
+     - RW
+     - 0
+     - same bit positions as ``IRQ_STATUS``
+   * - ``0x040``
+     - ``CMD_BASE_LO``
+     - RW
+     - 0
+     - command ring base ``[31:0]``, aligned to the ring size
+   * - ``0x044``
+     - ``CMD_BASE_HI``
+     - RW
+     - 0
+     - command ring base ``[63:32]``
+   * - ``0x048``
+     - ``CMD_SIZE``
+     - RW
+     - 4
+     - ``[4:0]`` log2 of the ring size in 32-byte commands, 1 to 16
+   * - ``0x04C``
+     - ``CMD_CTRL``
+     - RW
+     - 0
+     - ``[0]`` enable, ``[1]`` resume (write 1, reads 0), ``[8]`` halted (RO)
+   * - ``0x050``
+     - ``CMD_TAIL``
+     - RW
+     - 0
+     - ``[15:0]`` index of the next free command slot, written by the host (the doorbell)
+   * - ``0x054``
+     - ``CMD_HEAD``
+     - RO
+     - 0
+     - ``[15:0]`` index of the next command the block will execute
+   * - ``0x100 + 0x40·k``
+     - ``RING_BASE_LO``
+     - RW
+     - 0
+     - record ring ``k`` base ``[31:0]``, aligned to the ring size
+   * - ``0x104 + 0x40·k``
+     - ``RING_BASE_HI``
+     - RW
+     - 0
+     - base ``[63:32]``
+   * - ``0x108 + 0x40·k``
+     - ``RING_SIZE``
+     - RW
+     - 12
+     - ``[4:0]`` log2 of the ring size in bytes, 12 to 24
+   * - ``0x10C + 0x40·k``
+     - ``RING_CTRL``
+     - RW
+     - 0
+     - ``[0]`` enable, ``[8]`` write error (RO, cleared when enable is written 1)
+   * - ``0x110 + 0x40·k``
+     - ``RING_WR``
+     - RO
+     - 0
+     - hardware write offset in bytes
+   * - ``0x114 + 0x40·k``
+     - ``RING_RD``
+     - RW
+     - 0
+     - software read offset in bytes
+   * - ``0x118 + 0x40·k``
+     - ``RING_OVERFLOW``
+     - RC
+     - 0
+     - records dropped because the ring was full or disabled (saturates)
+   * - ``0x11C + 0x40·k``
+     - ``RING_COAL_COUNT``
+     - RW
+     - 1
+     - ``[15:0]`` records per interrupt, 0 disables the count rule
+   * - ``0x120 + 0x40·k``
+     - ``RING_COAL_TIMER``
+     - RW
+     - 0
+     - ``[31:0]`` cycles from the first unreported record, 0 disables the timer rule
+   * - ``0x124 + 0x40·k``
+     - ``RING_CREDIT``
+     - RW
+     - 1
+     - ``[3:0]`` records per arbitration turn, 1 to 15 (0 acts as 1)
+
+Writing ``RING_BASE_*``, ``RING_SIZE`` or ``RING_RD`` of an enabled ring is allowed only for
+``RING_RD``. The others take effect when the ring is next enabled, and enabling a ring sets
+``RING_WR`` to zero. The host must set ``RING_RD`` to zero before it enables a ring.
+
+Command ring
+------------
+
+The host writes 32-byte commands into a ring in its memory and then writes ``CMD_TAIL``. While
+``CMD_CTRL.enable`` is set, not halted, and ``CMD_HEAD`` differs from ``CMD_TAIL``, the block reads
+the command at ``CMD_HEAD`` (one two-beat burst), executes it, and advances ``CMD_HEAD`` modulo the
+ring size. Enabling the queue sets ``CMD_HEAD`` to zero, and the host sets ``CMD_TAIL`` to zero
+before it enables it. Commands are executed in ring order. A command never waits on the state of a
+channel. A command that cannot be executed is skipped and reported by an event record.
+
+A read response other than ``OKAY`` halts the queue. ``CMD_HEAD`` stays at the failed command,
+``CMD_CTRL.halted`` and ``IRQ_STATUS[16]`` are set, and no command is executed until the host
+writes ``CMD_CTRL.resume``, after which the command at ``CMD_HEAD`` is read again.
+
+Command words are little-endian 32-bit words, word 0 at the lowest address.
+
+.. list-table:: Command header (word 0)
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - ``[7:0]``
+     - opcode
+   * - ``[15:8]``
+     - channel (``[14:8]`` used, ``[15]`` must be 0)
+   * - ``[31:16]``
+     - argument
+
+.. list-table:: Commands
+   :header-rows: 1
+
+   * - Opcode
+     - Name
+     - Argument and words
+   * - ``0x00``
+     - NOP
+     - nothing happens
+   * - ``0x01``
+     - CFG_WRITE
+     - argument ``[2:0]`` word count, 1 to 6. Word 1 ``[15:0]`` first parameter address. Words 2 to
+       7 data, written to consecutive parameter addresses of the channel's inactive bank.
+   * - ``0x02``
+     - COMMIT
+     - argument ``[0]`` enable (0 stops the channel), ``[1]`` reload NCO, ``[2]`` reload loop
+       state, ``[3]`` reload filter state, ``[4]`` timed. Words 2 and 3 not-before time (low,
+       high).
+   * - ``0x03``
+     - HANDOVER
+     - channel is the source. Word 1 ``[6:0]`` target channel. Words 2 and 3 not-before time.
+       Word 4 inter-band code offset, chips, 2^-16.
+   * - ``0x04``
+     - AIDING
+     - Word 1 range rate, signed, 2^-10 m/s. Word 2 range acceleration, signed, 2^-16 m/s².
+       Words 4 and 5 receiver-time stamp.
+   * - ``0x05``
+     - ACQ_START
+     - Word 1 ``[5:0]`` code number, ``[6]`` code source (1 for memory), ``[7]`` 4 ms code,
+       ``[9:8]`` code quarter. Word 2 first Doppler bin, signed Hz. Word 3 bin step, Hz. Word 4
+       bin count. Word 5 block count.
+   * - ``0x06``
+     - CODE_LOAD
+     - Word 1 ``[14:0]`` first code-memory word. Word 2 word count, 1 to 20,480. Words 4 and 5
+       host byte address, 16-byte aligned.
+   * - ``0x07``
+     - LATCH
+     - argument ``[0]`` enable. Words 2 and 3 first latch time. Word 4 period in windows.
+   * - ``0x08``
+     - RESTART
+     - restarts an isolated channel's filter
+
+Command outcomes, checked in this order:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Condition
+     - Outcome
+   * - unknown opcode
+     - skipped, event ``CMD_REJECT`` with reason ``OPCODE``
+   * - channel not below ``8·NUM_LANES`` (for CFG_WRITE, COMMIT, HANDOVER source and target,
+       AIDING, RESTART)
+     - skipped, reason ``CHANNEL``
+   * - HANDOVER, AIDING, ACQ_START, LATCH or RESTART, whose units are not built yet
+     - skipped, reason ``NOT_BUILT``
+   * - CFG_WRITE with a count of 0 or above 6, or with any address outside the parameter tables
+       below
+     - skipped, reason ``PARAM``, nothing written
+   * - CFG_WRITE or COMMIT to a channel whose staging is busy
+     - skipped, reason ``BUSY``
+   * - COMMIT that would start a data channel with M above 1 (the bit-transition search is not
+       built yet)
+     - skipped, reason ``PARAM``
+   * - CODE_LOAD with a count of 0, a range past word 20,479, or an unaligned address
+     - skipped, reason ``RANGE``
+   * - CODE_LOAD whose data read fails
+     - the queue halts as for a command read error
+
+CODE_LOAD reads the host data in bursts and writes the code memory in idle cycles. The next
+command is executed only after the last word is written, and an event ``CODE_LOADED`` then
+reports the count. Code memory that a running channel reads while it is loaded gives that channel
+a mix of old and new chips, so the host loads a code only while no channel uses it.
+
+Channel commit protocol
+-----------------------
+
+Each channel has two parameter banks in every unit and a generation bit. The active bank is the
+one the generation bit selects, and CFG_WRITE writes the other one. A bank holds every parameter
+of the parameter tables below. The inactive bank keeps what was last written to it, so the host
+writes every parameter a unit uses before each commit.
+
+A channel's staging is busy from an accepted COMMIT until the commit completes. While it is busy,
+CFG_WRITE and COMMIT to that channel are rejected (reason ``BUSY``).
+
+*Start.* A COMMIT with enable set to a stopped channel starts it. The lane activates the new bank,
+toggles the generation bit and starts accumulating at window ``T``, where ``T`` is the not-before
+time if the commit is timed, and otherwise the first window at least eight windows after the
+lane takes the commit. A timed start whose time is less than eight windows after the lane takes
+the commit starts at that earliest window instead. The start always loads the NCOs from the bank.
+
+*Reconfiguration.* A COMMIT with enable set to a running channel flips its bank at an interval end.
+The lane decides the flip at the epoch that opens the last code period of an interval (with
+``N·M = 1``, at every epoch). If a commit was taken before that epoch and is timed, the epoch time
+must also be at or after the not-before time. The flip then happens at the epoch that ends that
+period. The dump of that epoch belongs to the old generation and is flagged ``flip``. From the
+flip on, the lane uses the new bank: the code (source, number, length, generators, subcarrier and
+tap offsets) starts at chip 0 of the new code, and the framing restarts with the new ``N`` and
+``M``. The secondary index continues, modulo the new secondary length. With reload NCO, the lane
+loads carrier frequency, frequency rate and code rate from the bank at the flip, in place of a
+pending update. Carrier phase and code fraction always continue. Reload loop and reload filter
+tell the loop unit and filter to start their state from the bank instead of carrying it over.
+
+*Stop.* A COMMIT with enable clear to a running channel flips in the same way, and the flip dump
+is also flagged ``final``. No dump follows it. A COMMIT with enable clear to a stopped channel
+completes at once.
+
+*Completion.* The composer completes a start or reconfiguration when it finishes the channel's
+first item of the new generation, and a stop when it finishes the final item. Completion
+releases the staging and writes an event (``START_DONE``, ``COMMIT_DONE`` or ``STOP_DONE``) with
+the epoch time of that item.
+
+Requests that meet on one channel:
+
+* A CFG_WRITE that arrives in the cycle a commit completes is accepted when it is executed
+  after the release, and rejected otherwise. The decoder executes one command at a time, so the
+  outcome depends only on whether the completion came first, and either outcome is legal.
+* A COMMIT taken by the lane in the cycle its slot dumps at the deciding epoch counts as taken
+  after that epoch, so the flip moves to the next interval end.
+* Stopping, starting or reconfiguring a channel never changes another channel's dumps, items or
+  records.
+
+Correlator lane arithmetic
+--------------------------
+
+Channel ``c`` is slot ``c mod 8`` of lane ``c div 8``. A running slot processes one sample of its
+band per window. The reference model must match every dump field bit for bit.
+
+*Carrier.* The slot holds a 64-bit phase ``φ`` (32-bit cycle count and 32-bit fraction), a 32-bit
+frequency word ``F`` with a 32-bit frequency fraction below it, and a 32-bit rate word ``R``. For
+each sample, the table index is ``φ[31:29]`` and the replica values are
+
+=====  ==  ==  ==  ==  ==  ==  ==  ==
+index  0   1   2   3   4   5   6   7
+=====  ==  ==  ==  ==  ==  ==  ==  ==
+cos    3   1   -1  -3  -3  -1  1   3
+sin    1   3   3   1   -1  -3  -3  -1
+=====  ==  ==  ==  ==  ==  ==  ==  ==
+
+and the wiped sample is ``wi = xi·cos + xq·sin``, ``wq = xq·cos − xi·sin``. After the sample, ``φ``
+gains ``F`` sign-extended to 64 bits, and then the 64-bit value ``{F, fraction}`` gains ``R``
+sign-extended to 64 bits.
+
+*Code.* The slot holds a 14-bit chip index ``k``, a 32-bit chip fraction ``f`` and a 32-bit rate
+word ``C`` (chips per sample, 2^-32). For tap ``t`` with signed offset ``o_t`` in 1/256 chip,
+``u = f[31:24] + o_t`` (signed), the tap reads chip ``k + (u >>> 8)`` and its half-chip bit is
+``u[7]``. A tap value is +1 for a chip bit 0 and −1 for a chip bit 1, negated when BOC is enabled
+and the half-chip bit is 1. A chip position before the first chip after a start holds no chip,
+and a tap that reads it gives 0. The noise tap is the prompt tap value times the noise sequence,
++1 for bit 0 and −1 for bit 1.
+
+*Accumulation.* Each of the six accumulators adds ``v_t·wi`` and ``v_t·wq`` and saturates to the
+signed ``ACC_WIDTH``-bit range. Any saturation in a period sets the dump's ``sat`` flag.
+
+*Advance.* After the sample, ``f`` gains ``C``. A carry out of ``f`` advances ``k`` by one and
+advances the noise sequence. When ``k`` reaches the code length it becomes 0, and that is the
+epoch. The sample that causes the wrap belongs to the ending period.
+
+*Codes.* Chip ``j`` of a period is ``g1[j] xor g2[j]`` for the Gold source, and bit ``j mod 32``
+of code-memory word ``320·n + (j div 32)`` for memory code ``n``. Each generator is a Fibonacci
+register of ``L`` stages (state bit ``i`` is stage ``i+1``). Its output is state bit ``L−1``. A step
+shifts the state up by one and puts the parity of ``state & mask`` into bit 0. The state is loaded
+with its initial value at chip 0 of every period, and, when its reload count ``r`` is not zero,
+again after every ``r`` chips counted from that load. A generator with length 0 outputs 0. The
+noise sequence is a 15-stage register with feedback from stages 15 and 14, stepped the same way,
+output stage 15, loaded with all ones at a start.
+
+*Epoch.* At the epoch the dump takes the six sums, the sample count, the frame counters of the
+ending period, the NCO values after the last sample (``F``, ``C``, ``φ``, ``f``), the new epoch
+number ``seq`` and the epoch time (the window after the last sample). Then the slot loads words
+and steps counters in this order:
+
+#. If a pending update with the slot's generation targets this epoch, load set B when it is valid
+   and the epoch time is at or after its stamp, and set A otherwise. Loading sets ``F``, clears the
+   frequency fraction, sets ``R`` and ``C`` and adds the sign-extended phase step to ``φ``. The
+   next dump's ``set_b`` flag tells which set was loaded.
+#. If no such update is present, the words stay, the late counter increments and the next dump is
+   flagged ``late``. The first epoch after a start or a flip expects no update and is not late. A
+   pending update with another generation or an earlier target is discarded.
+#. The frame advances: period, then block at ``N`` periods, then back to 0 at ``M`` blocks, and the
+   secondary index modulo its length.
+#. The accumulators and sample count clear.
+
+The epoch number is 0 at a start, so the first dump has ``seq = 1``. Words composed from dump ``k``
+target epoch ``k + 1``.
+
+*Dump buffer.* Each slot has one dump buffer. If it is still full at an epoch, the new dump is
+dropped, the slot's drop counter increments and the next dump that is delivered is flagged
+``dropped``.
+
+Corner cases:
+
+* A pending update written in the same cycle that its slot reaches the load stage at its target
+  epoch is loaded only if the write arrived before that cycle.
+* An update whose stamp equals the epoch time exactly is loaded (set B).
+* A flip and a late update at the same epoch: the dump is flagged ``flip`` and the next dump ``late``
+  only when no reload happened.
+
+Inter-unit interfaces
+---------------------
+
+Every stream between units is a valid and ready handshake carrying one package type. A transfer
+happens in a cycle with both high. Valid and its data stay stable until the transfer. A unit never
+drops a transfer because of backpressure.
+
+.. list-table::
+   :header-rows: 1
+
+   * - From
+     - To
+     - Type
+     - Notes
+   * - sample conditioning
+     - correlator array
+     - ``band_samples_t``
+     - one pair per window, with a window-start strobe and the receiver time from the timebase
+   * - correlator array
+     - extended integration
+     - ``dump_t``
+     - from the 16-entry dump queue
+   * - extended integration
+     - scheduler
+     - ``item_t``
+     - exactly one item per dump
+   * - scheduler
+     - loop unit
+     - ``item_t``
+     - update items in arrival order
+   * - loop unit
+     - composer
+     - ``item_t`` and ``loop_result_t``
+     - 
+   * - scheduler
+     - composer
+     - ``item_t``
+     - epoch items
+   * - composer
+     - scheduler
+     - channel
+     - item finished, the channel may have its next item
+   * - composer
+     - correlator array
+     - ``pending_t``
+     - no ready, one write per cycle
+   * - decoder
+     - every unit
+     - ``prm_write_t``
+     - no ready, one write per cycle
+   * - context store
+     - correlator array
+     - ``commit_req_t``
+     - 
+   * - composer
+     - context store
+     - ``commit_done_t``
+     - 
+   * - any unit
+     - host interface
+     - ``event_t``
+     - one stream per source
+   * - record producers
+     - host interface
+     - ``rec_beat_t``
+     - one stream per class, a record is 2 to 8 beats
+
+Records
+-------
+
+Every record is a power-of-two number of bytes, written as 128-bit beats, word 0 in bits
+``[31:0]`` of the first beat. Word 0 is the common header.
+
+.. list-table:: Record header (word 0)
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - ``[2:0]``
+     - class: 0 tracking, 1 raw dump, 2 measurement, 3 acquisition, 4 event
+   * - ``[7:3]``
+     - zero
+   * - ``[14:8]``
+     - channel
+   * - ``[15]``
+     - generation bit
+   * - ``[31:16]``
+     - class flags
+
+Dump flags in header bits ``[24:16]``: ``start``, ``flip``, ``final``, ``late``, ``dropped``,
+``sat``, ``set_b``, ``block_end``, ``interval_end`` from bit 16 up. Words 2 and 3 hold the 64-bit
+receiver time of the epoch (or of the event), low word first.
+
+.. list-table:: Raw dump record, 64 bytes
+   :header-rows: 1
+
+   * - Word
+     - Content
+   * - 0
+     - header, dump flags
+   * - 1
+     - ``[15:0]`` epoch number, ``[20:16]`` period, ``[23:21]`` block, ``[30:24]`` secondary index
+   * - 2, 3
+     - epoch time
+   * - 4 to 15
+     - VE, E, P, L, VL and noise sums, I then Q, as dumped (before the secondary wipe-off)
+
+The raw dump has no room for the sample count. It is in the tracking record.
+
+.. list-table:: Tracking record, 128 bytes
+   :header-rows: 1
+
+   * - Word
+     - Content
+   * - 0
+     - header, dump flags, and in ``[25]`` interval sum saturated, ``[26]`` scheduler late,
+       ``[27]`` word saturated by the composer
+   * - 1
+     - as in the raw dump
+   * - 2, 3
+     - epoch time
+   * - 4
+     - carrier frequency word at the epoch
+   * - 5
+     - code rate word at the epoch
+   * - 6, 7
+     - accumulated carrier phase at the epoch, fraction then cycles
+   * - 8
+     - chip fraction at the epoch
+   * - 9
+     - ``[23:0]`` samples in the interval, ``[30:24]`` code periods in the interval
+   * - 10 to 15
+     - E, P and L interval sums, I then Q, saturated to 32 bits
+   * - 16
+     - phase discriminator, 2^-16 cycle, sign-extended
+   * - 17
+     - frequency discriminator, 2^-16 Hz
+   * - 18
+     - code discriminator, 2^-14 chip, sign-extended
+   * - 19
+     - ``[1:0]`` closure state (0 FLL, 1 FLL-assisted PLL, 2 PLL), ``[2]`` PLL lock, ``[3]`` FLL
+       lock, ``[15:8]`` false-lock multiple ``k``, ``[31:16]`` false-lock attenuation, 0.01 dB
+   * - 20
+     - ``[15:0]`` C/N0 in 0.01 dB-Hz, ``[31:16]`` lock metric
+   * - 21
+     - carrier correction, 2^-32 cycle per sample
+   * - 22
+     - code-rate correction, 2^-32 chip per sample
+   * - 23
+     - carrier word composed for the next epoch (set A)
+   * - 24
+     - code rate composed for the next epoch (set A)
+   * - 25
+     - phase step composed for the next epoch (set A)
+   * - 26 to 31
+     - zero (reserved for the channel filter)
+
+A tracking record is written for every update item, that is at every interval end.
+
+.. list-table:: Measurement record, 64 bytes
+   :header-rows: 1
+
+   * - Word
+     - Content
+   * - 0
+     - header
+   * - 1
+     - ``[13:0]`` chip index
+   * - 2, 3
+     - latch time
+   * - 4
+     - chip fraction
+   * - 5, 6
+     - carrier phase, fraction then cycles
+   * - 7
+     - carrier frequency word
+   * - 8
+     - ``[15:0]`` C/N0, 0.01 dB-Hz
+   * - 9 to 15
+     - zero
+
+.. list-table:: Acquisition record, 64 bytes
+   :header-rows: 1
+
+   * - Word
+     - Content
+   * - 0
+     - header, channel field zero
+   * - 1
+     - ``[15:0]`` search number
+   * - 2, 3
+     - receiver time of the first captured sample
+   * - 4
+     - peak value
+   * - 5
+     - ``[11:0]`` code phase of the peak, in 4.096 MS/s samples
+   * - 6
+     - Doppler bin of the peak, signed Hz
+   * - 7
+     - second peak value
+   * - 8
+     - noise mean
+   * - 9 to 12
+     - the four code-quarter sums at the peak (4 ms codes), zero otherwise
+   * - 13 to 15
+     - zero
+
+.. list-table:: Event record, 32 bytes
+   :header-rows: 1
+
+   * - Word
+     - Content
+   * - 0
+     - header, flags ``[23:16]`` event code
+   * - 1
+     - ``[15:0]`` argument
+   * - 2, 3
+     - time of the event
+   * - 4, 5
+     - data
+   * - 6, 7
+     - zero
+
+.. list-table:: Events
+   :header-rows: 1
+
+   * - Code
+     - Event
+     - Argument and data
+   * - ``0x01``
+     - ``CMD_REJECT``
+     - reason (below). Data 0 ring index of the command, data 1 its opcode. Time is the time
+       of execution.
+   * - ``0x02``, ``0x03``, ``0x04``
+     - ``COMMIT_DONE``, ``START_DONE``, ``STOP_DONE``
+     - time is the epoch time of the completing item
+   * - ``0x05``
+     - ``LOCK``
+     - ``[1:0]`` new closure state, ``[2]`` PLL lock, ``[3]`` FLL lock, epoch time
+   * - ``0x07``
+     - ``TIME_MARK``
+     - ``[2:0]`` cycle phase. Time is the window of the rising edge at the input pin.
+   * - ``0x08``
+     - ``CODE_LOADED``
+     - data 0 first word, data 1 count
+   * - ``0x0A``
+     - ``ERROR``
+     - ``[7:0]`` source: 1 L1 sample overflow, 2 L5 sample overflow
+
+Reject reasons: ``0x01`` OPCODE, ``0x02`` CHANNEL, ``0x03`` BUSY, ``0x04`` PARAM, ``0x05``
+NOT_BUILT, ``0x06`` RANGE, and, for the units to come, ``0x07`` AID_ORDER, ``0x08`` AID_FULL,
+``0x09`` HO_ARMED, ``0x0A`` HO_SOURCE, ``0x0B`` HO_TARGET.
+
+Record rings
+------------
+
+Each class ``k`` has a ring of ``2^RING_SIZE`` bytes at ``RING_BASE`` in host memory. The block
+writes a record at ``RING_BASE + RING_WR`` and advances ``RING_WR`` by the record size, modulo the
+ring size, once every beat of the record has been answered with ``OKAY``. ``RING_WR`` advances in
+record order. The host reads records up to ``RING_WR`` and then writes ``RING_RD``. The ring is
+empty when the two are equal. A record that would make ``RING_WR`` equal to ``RING_RD`` does not
+fit: it is dropped and ``RING_OVERFLOW`` increments. A full ring never stalls the producer. A
+disabled ring drops and counts every record of its class.
+
+Each record is one burst of 2, 4 or 8 beats (``awsize`` 16 bytes, ``INCR``, all strobes set), so a
+record never crosses a 4 KB boundary. Up to eight bursts may be outstanding, and write responses
+may return with any delay.
+
+A write response other than ``OKAY`` disables the ring: ``RING_CTRL.enable`` clears,
+``RING_CTRL`` bit 8 and ``IRQ_STATUS[8+k]`` are set, ``RING_WR`` does not advance past the record,
+and the records of that class still in flight or arriving later are dropped and counted.
+
+Each class has a staging FIFO of at least two records. When it is full its producer waits. The
+ring writer takes whole records from the classes by credit: the classes are visited in order 0 to
+4, and a class that has a whole record staged may send up to ``RING_CREDIT`` records in its turn,
+after which the turn passes on. A class with nothing staged loses its turn at once. So a class that
+floods the writer delays each other class by at most its credit in records.
+
+Interrupt coalescing
+--------------------
+
+Each ring counts the records whose ``RING_WR`` advance has happened since its last interrupt.
+``IRQ_STATUS[k]`` is set, and the count cleared, when the count reaches ``RING_COAL_COUNT``
+(if not zero), or when the count is not zero and ``RING_COAL_TIMER`` cycles (if not zero) have
+passed since the first counted record. With both rules off, the ring raises no coalescing
+interrupt. ``o_irq`` is high while ``IRQ_STATUS & IRQ_ENABLE`` is not zero.
+
+Errors
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Condition
+     - What the block does
+     - Where the host sees it
+   * - sample FIFO overflow
+     - drops the sample
+     - band overflow counter, sticky status, ``IRQ_STATUS[17]`` or ``[18]``, ``ERROR`` event
+   * - dump buffer full at an epoch
+     - drops the new dump
+     - per-channel drop counter, ``dropped`` flag on the next dump
+   * - no update for an epoch
+     - keeps the NCO words
+     - per-channel late counter, ``late`` flag
+   * - accumulator or interval sum saturation
+     - saturates
+     - ``sat`` flags in dumps and records
+   * - bad command or busy staging
+     - skips the command
+     - ``CMD_REJECT`` event
+   * - NCO word out of the band's range
+     - saturates the word
+     - flag in the tracking record
+   * - ring full or disabled
+     - drops the record
+     - ``RING_OVERFLOW``
+   * - AXI write error
+     - disables the ring
+     - ``RING_CTRL`` bit 8, ``IRQ_STATUS[8+k]``
+   * - AXI read error
+     - halts the command queue
+     - ``CMD_CTRL.halted``, ``IRQ_STATUS[16]``
+
+Rules for the units still to come
+---------------------------------
+
+These are settled now so that the lane, the records and the tests do not change when the units
+land.
+
+* *Aiding timing.* An aiding entry takes effect at the first code epoch at or after its stamp,
+  whatever the load from other channels. The composer recomposes a channel's pending words when an
+  aiding entry arrives, up to a cut-off of 64 windows before the predicted epoch time. An entry
+  that arrives later takes effect one epoch later and is counted as late aiding.
+* *Several entries in one code period.* For epoch ``k+1`` the composer offers, as set A, the newest
+  entry stamped before the predicted epoch time by more than the prediction error (64 windows),
+  and as set B its successor. Older entries are retired. Stamps of consecutive entries must be
+  more than 64 windows apart, or the command is rejected with ``AID_ORDER``.
+* *Kalman phase correction.* The phase step loaded at epoch ``k+1`` is predicted over the time
+  from the interval end to that epoch (one code period), not over a whole interval, and the
+  measurement model splits the average phase and frequency at that epoch.
+* *E1 acquisition.* For a 4 ms code the search keeps four non-coherent sums, selected by block
+  number modulo 4, finds the peak on their total and reports the four values at the peak's code
+  phase, so the host can tell which millisecond of the code it found.
+* *Hand-over.* A hand-over whose source is not running is rejected (``HO_SOURCE``). If the source
+  stops or is reconfigured before the transfer, the hand-over is disarmed, the target is released
+  and an event is written.
+
+Unit tables
+-----------
+
+.. include:: interface/params_lane.rst
+
+.. include:: interface/params_integ.rst
+
+.. include:: interface/params_loop.rst
+
+.. include:: interface/params_composer.rst
+
+.. include:: interface/regs_timebase.rst
+
+.. include:: interface/regs_cond.rst
+
+.. include:: interface/regs_corr.rst
+
+.. include:: interface/regs_integ.rst
+
+.. include:: interface/regs_sched.rst
+
+.. include:: interface/regs_loop.rst
+
+.. include:: interface/regs_composer.rst
+
+.. include:: interface/regs_context.rst
