@@ -1,0 +1,135 @@
+SHELL          := bash
+PYTHON         ?= python3
+VERILATOR      ?= verilator
+SLANG          ?= slang
+BUILD          := build
+TOP_FILES      := rtl/yf_top.f
+SIM_MACROS     := rtl/sim_macros.f
+LINT_WAIVERS   := rtl/lint_waivers.vlt
+LINT_TOPS      ?= yf_top
+LINT_BUILDS    ?= NUM_LANES=2 NUM_LANES=4 NUM_LANES=16
+ELAB_TOP       ?= yf_top
+ELAB_PARAMS    ?=
+SYNTH_TOP      ?= yf_top
+SYNTH_PARAMS   ?=
+TEST_TIMEOUT   ?= 600
+MUTANT_TIMEOUT ?= 300
+VERILATOR_JOBS ?= 2
+TEST_TIMESCALE := 1ns/1ps
+
+include tools/tools.mk
+include dv/tests.mk
+
+.PHONY: all lint test elab synth mutants clean FORCE
+.SECONDARY:
+.DEFAULT_GOAL := all
+
+all: lint test elab
+
+# LINT
+# A build is a comma-separated list of top parameters, or the word default.
+lint:
+	@status=0; \
+	for top in $(LINT_TOPS); do \
+	  for build in $(LINT_BUILDS); do \
+	    params=""; \
+	    [ "$$build" = default ] || params=$$(echo "$$build" | tr ',' '\n' | sed 's/^/-G/' | tr '\n' ' '); \
+	    echo "lint $$top $$build"; \
+	    $(VERILATOR) --lint-only --quiet -Wall --top-module $$top $$params \
+	      $(LINT_WAIVERS) -f $(TOP_FILES) -f $(SIM_MACROS) || status=1; \
+	    $(SLANG) -q -Werror --top $$top $$params -f $(TOP_FILES) -f $(SIM_MACROS) || status=1; \
+	  done; \
+	done; \
+	[ $$status = 0 ] && echo "lint passed" || echo "lint failed"; \
+	exit $$status
+
+# ELABORATION AND SYNTHESIS
+elab:
+	@rm -rf $(BUILD)/elab; mkdir -p $(BUILD)/elab
+	@$(call syn_elab,$(ELAB_TOP),$(addprefix -G ,$(ELAB_PARAMS)),$(BUILD)/elab) \
+	  > $(BUILD)/elab/run.log 2>&1; echo $$? > $(BUILD)/elab/rc
+	@$(call syn_check,$(BUILD)/elab)
+
+synth:
+	@rm -rf $(BUILD)/synth; mkdir -p $(BUILD)/synth
+	@$(call syn_synth,$(SYNTH_TOP),$(addprefix -G ,$(SYNTH_PARAMS)),$(BUILD)/synth) \
+	  > $(BUILD)/synth/run.log 2>&1; echo $$? > $(BUILD)/synth/rc
+	@$(call syn_check,$(BUILD)/synth)
+
+# TESTS
+# Each test runs in the simulator and in Verilator, from its own folder.
+# A status file holds PASS or FAIL with the reason.
+TEST_SIMS := $(SIM_TAG) verilator
+TEST_DIR   = $(BUILD)/test/$*
+COMPILE    = $(filter-out +%,$($*_ARGS))
+PLUSARGS   = $(filter +%,$($*_ARGS)) +test_dir=$(abspath $(TEST_DIR))
+FLAT_LIST  = $(abspath $(TEST_DIR))/files.f
+
+define judge_build
+if [ $$rc = 124 ] || [ $$rc = 137 ]; then echo "FAIL timeout"; else echo "FAIL build"; fi > $@
+endef
+
+define judge_run
+if [ $$rc = 124 ] || [ $$rc = 137 ]; then echo "FAIL timeout"; \
+elif grep -q WATCHDOG $(@D)/run.log; then echo "FAIL watchdog"; \
+elif [ $$rc != 0 ]; then echo "FAIL exit $$rc"; \
+elif grep -q '^YF_TB FAIL' $(@D)/run.log; then echo "FAIL checks"; \
+elif grep -q '^YF_TB PASS' $(@D)/run.log; then echo "PASS"; \
+else echo "FAIL no result line"; fi > $@
+endef
+
+$(BUILD)/test/%/prep.status: FORCE
+	@rm -rf $(TEST_DIR); mkdir -p $(TEST_DIR)
+	@if [ -z "$($*_TOP)" ]; then echo "FAIL not registered" > $@; \
+	elif ! $(PYTHON) dv/flist.py +incdir+dv/tb/common $($*_FILES) > $(TEST_DIR)/files.f 2> $(TEST_DIR)/prep.log; then \
+	  echo "FAIL file list" > $@; \
+	elif ! (export TEST_DIR=$(abspath $(TEST_DIR)); $(or $($*_GEN),true)) >> $(TEST_DIR)/prep.log 2>&1; then \
+	  echo "FAIL generator" > $@; \
+	else echo PASS > $@; fi
+
+$(BUILD)/test/%/$(SIM_TAG)/status: $(BUILD)/test/%/prep.status FORCE
+	@mkdir -p $(@D); echo "$*: $(SIM_TAG)"
+	@if [ "$$(cat $<)" != PASS ]; then cp $< $@; exit 0; fi; \
+	timeout -k 10 $(TEST_TIMEOUT) $(call sim_build,$(FLAT_LIST),$($*_TOP),$(COMPILE)) \
+	  > $(@D)/build.log 2>&1; rc=$$?; \
+	if [ $$rc != 0 ]; then $(judge_build); exit 0; fi; \
+	cd $(@D) && timeout -k 10 $(TEST_TIMEOUT) $(call sim_run,$(FLAT_LIST),$($*_TOP),$(COMPILE),$(PLUSARGS)) \
+	  > run.log 2>&1; rc=$$?; cd $(CURDIR); \
+	$(judge_run)
+
+# Verilator starts every register at a random value, to find state that
+# escapes reset; the other simulator starts it at x.
+$(BUILD)/test/%/verilator/status: $(BUILD)/test/%/prep.status FORCE
+	@mkdir -p $(@D); echo "$*: verilator"
+	@if [ "$$(cat $<)" != PASS ]; then cp $< $@; exit 0; fi; \
+	timeout -k 10 $(TEST_TIMEOUT) $(VERILATOR) --binary --timing --assert -j $(VERILATOR_JOBS) \
+	  --x-assign unique --x-initial unique --timescale $(TEST_TIMESCALE) $($*_VERILATOR) --Mdir $(@D)/obj -o sim \
+	  --top-module $($*_TOP) $(COMPILE) -f $(FLAT_LIST) > $(@D)/build.log 2>&1; rc=$$?; \
+	if [ $$rc != 0 ]; then $(judge_build); exit 0; fi; \
+	cd $(@D) && timeout -k 10 $(TEST_TIMEOUT) ./obj/sim +verilator+rand+reset+2 +verilator+seed+1 $(PLUSARGS) \
+	  > run.log 2>&1; rc=$$?; cd $(CURDIR); \
+	$(judge_run)
+
+SUMMARY = $(PYTHON) dv/test_summary.py --build $(BUILD)/test --known dv/known_issues.txt
+
+test: $(foreach test,$(TESTS),$(foreach sim,$(TEST_SIMS),$(BUILD)/test/$(test)/$(sim)/status))
+	@$(SUMMARY) --sims "$(TEST_SIMS)" $(TESTS)
+
+test-%: $(foreach sim,$(TEST_SIMS),$(BUILD)/test/%/$(sim)/status)
+	@$(SUMMARY) --sims "$(TEST_SIMS)" $*
+
+sim-%: $(BUILD)/test/%/$(SIM_TAG)/status
+	@$(SUMMARY) --sims "$(SIM_TAG)" $*
+
+verilator-%: $(BUILD)/test/%/verilator/status
+	@$(SUMMARY) --sims verilator $*
+
+# MUTANTS
+mutants:
+	@$(PYTHON) dv/mutants/run.py --units dv/mutants/units.txt --build $(BUILD)/mutants \
+	  --timeout $(MUTANT_TIMEOUT)
+
+clean:
+	rm -rf $(BUILD)
+
+FORCE:

@@ -1,0 +1,58 @@
+#!/usr/bin/env python3
+import argparse
+import sys
+from pathlib import Path
+
+
+def read_known(path):
+    known = {}
+    if path.is_file():
+        for line in path.read_text().splitlines():
+            words = line.split(None, 1)
+            if words and not words[0].startswith("#"):
+                known[words[0]] = words[1].strip() if len(words) > 1 else ""
+    return known
+
+
+# A test passes when every simulator passed it. A failing known issue is
+# reported on its own line and does not count as failed.
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--build", type=Path, required=True)
+    parser.add_argument("--sims", required=True)
+    parser.add_argument("--known", type=Path, required=True)
+    parser.add_argument("tests", nargs="*")
+    args = parser.parse_args()
+
+    known = read_known(args.known)
+    passed = failed = 0
+    known_failing = []
+    known_passing = []
+    for test in args.tests:
+        results = []
+        for sim in args.sims.split():
+            status = args.build / test / sim / "status"
+            text = status.read_text().strip() if status.is_file() else "FAIL no result"
+            results.append((sim, text or "FAIL no result"))
+        ok = all(text == "PASS" for _, text in results)
+        detail = ", ".join(f"{sim} {text.lower()}" for sim, text in results)
+        passed += ok
+        if test in known:
+            verdict = "PASS" if ok else "KNOWN"
+            (known_passing if ok else known_failing).append(test)
+        else:
+            verdict = "PASS" if ok else "FAIL"
+            failed += not ok
+        print(f"{verdict:5} {test:32} {detail}")
+
+    if known_failing or known_passing:
+        line = f"known issues: {len(known_failing)} still failing"
+        if known_passing:
+            line += f", {len(known_passing)} now passing ({' '.join(known_passing)})"
+        print(line)
+    print(f"{passed} passed, {failed} failed")
+    sys.exit(1 if failed or not args.tests else 0)
+
+
+if __name__ == "__main__":
+    main()

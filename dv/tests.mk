@@ -1,0 +1,25 @@
+# Test registration. Each unit lists its tests in dv/tb/<unit>/tests.mk:
+#
+#   TESTS          += fifo_flop
+#   fifo_flop_TOP   := tb_yf_fifo
+#   fifo_flop_FILES := rtl/common/common.f rtl/sim_macros.f dv/tb/common/tb_yf_fifo.sv
+#   fifo_flop_ARGS  := -GDEPTH=8 -GWIDTH=16 +seed=1
+#   fifo_flop_GEN   := python3 dv/model/make_vectors.py --out $$TEST_DIR   (optional)
+#   fifo_flop_VERILATOR := -Wno-WIDTHEXPAND   (optional, with a comment giving the reason)
+#
+# FILES are sources and .f lists, with paths from the repository root.
+# dv/tb/common is always on the include path. ARGS words that start with +
+# are plusargs of the run, and the rest (-G, -D) go to the build. GEN runs
+# from the repository root before both simulators, with TEST_DIR set to the
+# test's build folder build/test/<name>/, and the testbench receives that
+# folder as +test_dir=<path>. Each simulator runs in build/test/<name>/<sim>/.
+# A test passes when its run exits with 0 and prints "YF_TB PASS" within
+# TEST_TIMEOUT seconds of wall clock. make test-<name> runs one test in both
+# simulators, sim-<name> and verilator-<name> in one of them.
+#
+# dv/known_issues.txt lists tests that are known to fail, one a line: the name
+# and then the reason. They still run, and a failure among them is reported
+# on its own line without failing make test.
+
+TESTS :=
+include $(sort $(wildcard dv/tb/*/tests.mk dv/top/tests.mk))
