@@ -1,0 +1,47 @@
+# SIMULATOR
+SIM_TAG := poppy
+SIM     := poppy
+
+# $(1) flat file list, $(2) top, $(3) compile options, $(4) plusargs
+sim_build = $(SIM) sim --lint-only --timescale $(TEST_TIMESCALE) -f $(1) --top $(2) $(3)
+sim_run   = $(SIM) sim --timescale $(TEST_TIMESCALE) -f $(1) --top $(2) $(3) --seed 1 $(4)
+
+# SYNTHESIS
+SYN          := gatesyn
+SYN_LIB_DIR  := $(FLOW_HOME)/platforms/asap7/lib/NLDM
+SYN_MACROS   := $(patsubst rtl/macros/%.sv,%,$(wildcard rtl/macros/fake*.sv))
+SYN_LIBS     := $(wildcard $(foreach group,AO INVBUF OA SIMPLE,$(SYN_LIB_DIR)/asap7sc7p5t_$(group)_RVT_SS_nldm_*.lib.gz))
+SYN_LIBS     += $(SYN_LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
+SYN_LIBS     += $(foreach macro,$(SYN_MACROS),$(SYN_LIB_DIR)/$(macro).lib)
+SYN_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+SYN_THREADS  ?= $(shell nproc)
+
+# The standard-cell libraries come first because the first one sets the time
+# unit (ps); the macros' own libraries are in ns.
+# Assertions are dropped by synthesis, so GUESS-109 stays a warning.
+SYN_GUESS := --no-guess --allow GUESS-109
+
+# $(1) top, $(2) parameters as -G words, $(3) output folder
+syn_elab = $(SYN) $(SYN_GUESS) --run-record $(3)/record.json \
+  lint --rules chip --portable --no-latches --clock i_clk --reset i_rst_n \
+  --blackbox yf_clk_gate $(foreach model,$(SYN_MACROS),--ours rtl/macros/$(model).sv) \
+  --top $(1) $(2) -f $(TOP_FILES)
+
+syn_synth = $(SYN) $(SYN_GUESS) --run-record $(3)/record.json \
+  --top $(1) $(2) $(foreach lib,$(SYN_LIBS),--lib $(lib)) \
+  $(foreach cell,$(SYN_DONT_USE),--dont-use '$(cell)') --threads $(SYN_THREADS) \
+  --reset i_rst_n --sdc syn/yf_top.sdc --same-polarity --stat $(3)/cells.txt -o $(3)/$(1).v -f $(TOP_FILES)
+
+# $(1) output folder: judges the log and the run record
+syn_check = $(PYTHON) tools/check_run.py $(1)
+
+# TOOLS PRESENT
+tools-check:
+	@status=0; \
+	for tool in $(SIM) $(SYN); do \
+	  command -v $$tool > /dev/null || { echo "missing tool: $$tool"; status=1; }; \
+	done; \
+	[ -d "$(SYN_LIB_DIR)" ] || { echo "missing ASAP7 libraries in $(SYN_LIB_DIR)"; status=1; }; \
+	exit $$status
+
+.PHONY: tools-check
