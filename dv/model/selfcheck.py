@@ -1,0 +1,335 @@
+#!/usr/bin/env python3
+import argparse
+import pathlib
+import sys
+
+import numpy as np
+
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
+
+import lane_cases  # noqa: E402
+from yfmodel import codes, composer, integ, lane, loop, signal  # noqa: E402
+
+MASK32 = lane.MASK32
+MASK64 = lane.MASK64
+
+results = []
+
+
+def check(passed, name):
+    results.append((bool(passed), name))
+
+
+# CODES
+
+
+def check_codes():
+    ca = [codes.ca_code(prn) for prn in range(1, 33)]
+    for prn, chips in enumerate(ca, start=1):
+        check(codes.first_chips_octal(chips) == codes.CA_FIRST_CHIPS_OCTAL[prn - 1],
+              f"C/A PRN {prn} first ten chips")
+
+    # Gold bounds: every periodic cross-correlation and off-peak autocorrelation is -65, -1 or 63
+    allowed = {-65, -1, 63}
+    for first in range(32):
+        for second in range(first, 32):
+            values = codes.periodic_cross_correlation(ca[first], ca[second])
+            if first == second:
+                check(values[0] == 1023, f"C/A PRN {first + 1} autocorrelation peak")
+                values = values[1:]
+            check(set(np.unique(values).tolist()) <= allowed,
+                  f"C/A PRN {first + 1} x {second + 1} Gold bound")
+
+    # L5: XA short cycle and balance of the typed-in XB states
+    xa = codes.lfsr_sequence(codes.L5_XA_MASK, 13, 0x1FFF, codes.L5_XA_RELOAD, codes.L5_LENGTH)
+    check(np.array_equal(xa[8190:], xa[:2040]), "L5 XA reload after 8,190 chips")
+    free = codes.lfsr_sequence(codes.L5_XA_MASK, 13, 0x1FFF, 0, 8191 * 2)
+    check(np.array_equal(free[:8191], free[8191:]) and free[:8191].sum() == 4096,
+          "L5 XA maximal length without reload")
+    for component, table in (("I", codes.L5_XB_INIT_I), ("Q", codes.L5_XB_INIT_Q)):
+        for prn in table:
+            chips = codes.l5_code(prn, component)
+            ones = int(chips.sum())
+            check(4900 < ones < 5330, f"L5 {component} PRN {prn} balance")
+    cross = codes.periodic_cross_correlation(codes.l5_code(1, "I"), codes.l5_code(1, "Q"))
+    check(np.abs(cross).max() < 500, "L5 I and Q PRN 1 cross-correlation")
+
+    # secondary codes and memory packing
+    check(len(codes.NH10) == 10 and len(codes.NH20) == 20 and len(codes.CS25) == 25,
+          "secondary code lengths")
+    chips = codes.e1_like_code(4)
+    memory = {320 * 7 + index: value for index, value in enumerate(codes.chips_to_words(chips))}
+    check(np.array_equal(codes.memory_chips(memory, 7, len(chips)), chips), "memory code packing")
+    check(not np.array_equal(codes.e1_like_code(4), codes.e1_like_code(5)), "memory codes differ")
+
+
+# LANE NCO INVARIANTS
+
+
+def lane_words(run, slot):
+    """Start words of a slot from the events of its first start."""
+    bank = {}
+    for _, _, line, _ in run.applied:
+        fields = line.split()
+        if fields[0] == "P" and int(fields[2]) == slot:
+            bank[int(fields[4], 16)] = int(fields[5], 16)
+    return bank
+
+
+def check_nco(run, name):
+    """Replay every slot's NCOs per sample with Python integers and compare every dump: the
+    accumulated phase must equal the start phase plus the exact sum of all frequency words
+    and loaded phase steps."""
+    for slot in range(8):
+        bank = lane_words(run, slot)
+        updates = {}
+        for _, _, line, _ in run.applied:
+            fields = line.split()
+            if fields[0] == "U" and int(fields[2]) == slot:
+                updates[int(fields[4], 16)] = [int(value, 16) for value in fields[5:15]]
+        code_len = bank[0x00] & 0x3FFF
+        freq = bank[0x08] << 32
+        rate = lane.sext(bank[0x09], 32)
+        code_rate = bank[0x0A]
+        frac = bank[0x0B]
+        phase = bank[0x0C]
+        dumps = [dump for dump in run.dumps if dump.slot == slot]
+        good = bool(dumps)
+        for index, dump in enumerate(dumps):
+            count = dump.samples
+            for _ in range(count):
+                phase = (phase + lane.sext(freq >> 32, 32)) & MASK64
+                freq = (freq + rate) & MASK64
+            total = frac + count * code_rate
+            minimal = frac + (count - 1) * code_rate < (code_len << 32) <= total
+            good &= minimal and dump.car_phase == phase and dump.car_freq == freq >> 32
+            good &= dump.code_frac == total - (code_len << 32) and dump.code_rate == code_rate
+            frac = total & MASK32
+            following = dumps[index + 1] if index + 1 < len(dumps) else None
+            words = updates.get(dump.seq)
+            if following is None or words is None or following.flags & lane.FLAG_LATE:
+                continue
+            use_b = bool(following.flags & lane.FLAG_SET_B)
+            car_freq, car_rate, new_code_rate, step = words[4:8] if use_b else words[0:4]
+            freq = car_freq << 32
+            rate = lane.sext(car_rate, 32)
+            code_rate = new_code_rate
+            phase = (phase + lane.sext(step, 32)) & MASK64
+        check(good, f"{name} slot {slot} NCO replay over {len(dumps)} dumps")
+
+
+# CORRELATION PEAK
+
+
+def check_peak():
+    """Prompt taps at offsets around a noiseless signal: the prompt power peaks at the true
+    code phase, early and late are symmetric, and the 3-level carrier table agrees with a
+    float64 correlation of the same samples."""
+    prn = 3
+    code_len = 255
+    chips = codes.gold_chips(*codes.ca_generators(prn), code_len)
+    code_rate = lane_cases.word(0.2371)  # not a simple fraction, so every tap offset shows
+    car_freq = lane_cases.word(0.0123)
+    offsets = [-96, -64, -32, 0, 32, 64, 96, 0]
+    start = 16
+    plans = {}
+    for slot, offset in enumerate(offsets):
+        plans[slot] = lane_cases.Plan(codes.ca_lane_words(prn, code_len), chips, code_rate,
+                                      car_freq, taps=(-256, -128, offset, 128, 256),
+                                      code_frac=0x3A5C_1234)
+    source = plans[0].source(start, amplitude=5.0, phase_error=0.3)
+    windows = 3 * 1076 + 200
+    l1 = signal.band_stream([source], windows + 64, 0.0, 1.0)
+    run = lane.LaneRun(24, 0, l1, np.zeros_like(l1))
+    lane_cases.start_all(run, plans, {slot: start for slot in plans})
+    run.run(windows)
+    dumps = [dump for dump in run.dumps if dump.seq == 2]
+    check(len(dumps) == 8, "peak case dumps")
+    if len(dumps) != 8:
+        return
+    dumps.sort(key=lambda dump: dump.slot)
+    power = [dump.sums[2][0] ** 2 + dump.sums[2][1] ** 2 for dump in dumps]
+    check(int(np.argmax(power[:7])) == 3, "prompt power peaks at the true code phase")
+    check(power[2] < power[3] > power[4] and power[1] < power[2] and power[5] < power[4],
+          "prompt power falls off on both sides")
+    early = dumps[3].sums[1][0] ** 2 + dumps[3].sums[1][1] ** 2
+    late = dumps[3].sums[3][0] ** 2 + dumps[3].sums[3][1] ** 2
+    check(abs(early - late) < 0.02 * (early + late), "early and late powers symmetric")
+
+    # float64 correlation over the same period with an exact carrier and code replica
+    end = dumps[3].epoch_time - run.time_base
+    begin = end - dumps[3].samples
+    n = np.arange(begin, end, dtype=np.float64)
+    received = l1.astype(np.int64)
+    rail_i, rail_q = lane.sample_rails(received[begin:end])
+    samples = rail_i + 1j * rail_q
+    replica_phase = source.carrier_phase - 0.3 + n * source.carrier_freq
+    replica_code = signal.code_samples(source, begin, end - begin)
+    exact = np.sum(samples * np.exp(-2j * np.pi * replica_phase) * replica_code)
+    model = complex(*dumps[3].sums[2])
+    gain = abs(model) / abs(exact)
+    angle = abs(np.angle(model / exact))
+    check(2.9 < gain < 3.4, f"prompt magnitude against float64 ({gain:.3f})")
+    check(angle < 0.1, f"prompt phase against float64 ({angle:.3f} rad)")
+    check(dumps[7].sums == dumps[3].sums, "identical slots give identical dumps")
+
+
+# DOWNSTREAM UNITS
+
+
+def check_integ(run):
+    """Without a secondary code or saturation, an update item holds the exact sum of the dumps
+    of its interval, and every dump gives one item."""
+    unit = integ.Integ(24, 8)
+    pending = {}
+    items = 0
+    good = True
+    updates = 0
+    for dump in sorted(run.dumps, key=lambda dump: (dump.epoch_time, dump.slot)):
+        item = unit.dump(dump.slot, dump)
+        items += 1
+        sums = pending.setdefault(dump.slot, [0] * 12)
+        if dump.period == 0 and dump.block == 0:
+            sums[:] = [0] * 12
+        for index, value in enumerate(value for pair in dump.sums for value in pair):
+            sums[index] += value
+        if item.kind == 1:
+            updates += 1
+            good &= item.sums == sums and not item.sum_sat
+            sums[:] = [0] * 12
+        else:
+            good &= item.sums == [0] * 12
+    check(items == len(run.dumps) and updates > 8 and good, f"integration sums over {updates} intervals")
+
+
+def check_cordic():
+    rng = np.random.default_rng(3)
+    worst_angle = 0.0
+    worst_gain = 0.0
+    for _ in range(2000):
+        x, y = (int(value) for value in rng.integers(-(1 << 28), 1 << 28, 2))
+        if x == 0 and y == 0:
+            continue
+        angle, magnitude = loop.cordic(x, y)
+        exact = np.arctan2(y, x) / (2 * np.pi)
+        error = (angle / 2 ** 32 - exact + 0.5) % 1.0 - 0.5
+        worst_angle = max(worst_angle, abs(error))
+        worst_gain = max(worst_gain, abs(magnitude / np.hypot(x, y) - 1.646760258))
+    check(worst_angle < 1e-5, f"CORDIC angle against atan2 ({worst_angle:.2e} cycle)")
+    check(worst_gain < 1e-4, f"CORDIC magnitude gain ({worst_gain:.2e})")
+
+
+def check_composer_rate():
+    """Between captures the 32-bit words add up to the 48-bit values within one word LSB."""
+    unit = composer.Composer(1)
+    car_if = 0x1234567
+    for bank in (0, 1):
+        unit.write_param(0, bank, 0x01, car_if)
+        unit.write_param(0, bank, 0x04, 0x80000000)
+        unit.write_param(0, bank, 0x05, 0x7FFFFFFF)
+        unit.write_param(0, bank, 0x06, 0x80000000)
+        unit.write_param(0, bank, 0x07, 0x7FFFFFFF)
+    rng = np.random.default_rng(4)
+    start_word = 0x1300000
+    item = integ.Item(channel=0, gen=1, kind=0, dflags=lane.FLAG_START, seq=1, epoch_time=0,
+                      period=0, block=0, sec=0, car_freq=start_word, code_rate=0x80000000,
+                      car_phase=0, code_frac=0)
+    unit.item(item)
+    base = (start_word - car_if) << 16
+    words = 0
+    ideal = 0
+    worst = 0
+    for seq in range(2, 500):
+        correction = int(rng.integers(-(1 << 20), 1 << 20))
+        item = integ.Item(channel=0, gen=1, kind=1, dflags=0, seq=seq, epoch_time=0, period=0,
+                          block=0, sec=0, car_freq=0, code_rate=0, car_phase=0, code_frac=0)
+        composed = unit.item(item, loop.LoopResult(car_corr=correction, code_corr=0))
+        words += composer.signed32(composed.pending.set_a[0]) << 16
+        ideal += (car_if << 16) + base + (correction << 16)
+        worst = max(worst, abs(words - ideal))
+    check(worst < 1 << 16, "composer words keep the exact mean rate")
+
+
+def check_loop_against_ref():
+    """Our loop model against the loop designer's own, written apart from the same tables."""
+    import random
+
+    from yfmodel import loop_ref
+
+    rng = random.Random(5)
+    ours = loop.Loop(4)
+    theirs = loop_ref.LoopUnit()
+    for channel in range(4):
+        for bank in (0, 1):
+            words = [rng.randint(0, 0xFFFF) & ~0x0F00 | rng.randint(0, 6) << 8]
+            words += [rng.randint(0, 1 << rng.randint(0, 31)) for _ in range(15)]
+            words[0x0A] = rng.randint(0, 0xFFFFFFFF)
+            words[0x0B] = rng.randint(0, 2000) | rng.randint(0, 0x8000) << 16
+            words[0x0D] = rng.randint(0, 0xFFFF) | rng.randint(0, 5) << 16 | rng.randint(0, 5) << 24
+            words[0x0E] = rng.randint(0, 3000) | rng.randint(0, 5) << 16 | rng.randint(0, 5) << 24
+            for index, value in enumerate(words):
+                ours.write_param(channel, bank, index, value)
+                theirs.write_param(channel, bank, index, value)
+
+    def value(bits):
+        magnitude = rng.randint(4, bits)
+        return rng.randint(-(1 << magnitude), 1 << magnitude)
+
+    fields = ("phase_err", "freq_err", "code_err", "car_corr", "code_corr", "closure", "pll_lock",
+              "fll_lock", "cn0", "false_k", "false_atten", "lock_changed")
+    differing = 0
+    for _ in range(3000):
+        channel = rng.randint(0, 3)
+        gen = rng.randint(0, 1) if rng.random() < 0.1 else 0
+        start = int(rng.random() < 0.03)
+        reload_loop = int(rng.random() < 0.5)
+        bits = rng.choice([10, 20, 30, 38])
+        p, e, l, n = [(value(bits), value(bits)) for _ in range(4)]
+        cross, dot = (0, 0) if rng.random() < 0.05 else (value(bits), value(bits))
+        item = integ.Item(channel=channel, gen=gen, kind=1, dflags=start << 8, seq=0,
+                          epoch_time=0, period=0, block=0, sec=0, car_freq=0, code_rate=0,
+                          car_phase=0, code_frac=0, fll_cross=cross, fll_dot=dot,
+                          sums=[0, 0, *e, *p, *l, 0, 0, *n])
+        mine = ours.update(item, reload_loop)
+        other, _, _ = theirs.update(loop_ref.Item(channel=channel, gen=gen, start=start, p=p, e=e,
+                                                  l=l, n=n, cross=cross, dot=dot), reload_loop)
+        same = all(int(getattr(mine, name)) == int(getattr(other, name)) for name in fields)
+        same &= mine.lock_metric == other.lock_metric & 0xFFFF
+        differing += not same
+    check(differing == 0, f"loop model against the loop designer's model ({differing} of 3000 differ)")
+
+
+# MAIN
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Check the reference model against itself.")
+    parser.add_argument("--out", help="folder for a result file, one line per check")
+    args = parser.parse_args()
+
+    check_codes()
+    for name in ("ca_prn", "rate", "aid_stamp"):
+        run, _ = lane_cases.CASES[name](24)
+        check_nco(run, name)
+    check_peak()
+    check_integ(lane_cases.CASES["framing"](24)[0])
+    check_cordic()
+    check_composer_rate()
+    check_loop_against_ref()
+
+    failed = [name for passed, name in results if not passed]
+    for name in failed:
+        print(f"ERROR {name}")
+    if args.out:
+        pathlib.Path(args.out).mkdir(parents=True, exist_ok=True)
+        with open(pathlib.Path(args.out) / "selfcheck.txt", "w") as result:
+            for passed, name in results:
+                result.write(f"{'PASS' if passed else 'FAIL'} {name}\n")
+    if failed:
+        print(f"YF_TB FAIL errors={len(failed)} checks={len(results)}")
+        sys.exit(1)
+    print(f"YF_TB PASS checks={len(results)}")
+
+
+if __name__ == "__main__":
+    main()
