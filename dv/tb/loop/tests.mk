@@ -1,0 +1,63 @@
+LOOP_FILES := rtl/loop/loop.f rtl/sim_macros.f dv/tb/loop/tb_yf_loop_unit.sv
+LOOP_GEN   := $(PYTHON) dv/tb/loop/gen_loop_vectors.py --out $$TEST_DIR --scenario
+
+# DISCRIMINATORS
+TESTS           += loop_disc
+loop_disc_TOP   := tb_yf_loop_unit
+loop_disc_FILES := $(LOOP_FILES)
+loop_disc_ARGS  := +seed=1
+loop_disc_GEN   := $(LOOP_GEN) disc --seed 1
+
+# FILTERS
+TESTS             += loop_filter
+loop_filter_TOP   := tb_yf_loop_unit
+loop_filter_FILES := $(LOOP_FILES)
+loop_filter_ARGS  := +seed=2
+loop_filter_GEN   := $(LOOP_GEN) filter --seed 2
+
+# CLOSURE SEQUENCE AND LOCK DETECTORS
+TESTS              += loop_closure
+loop_closure_TOP   := tb_yf_loop_unit
+loop_closure_FILES := $(LOOP_FILES)
+loop_closure_ARGS  := +seed=3
+loop_closure_GEN   := $(LOOP_GEN) closure --seed 3
+
+# C/N0
+TESTS          += loop_cn0
+loop_cn0_TOP   := tb_yf_loop_unit
+loop_cn0_FILES := $(LOOP_FILES)
+loop_cn0_ARGS  := +seed=4
+loop_cn0_GEN   := $(LOOP_GEN) cn0 --seed 4
+
+# FALSE LOCK
+TESTS                 += loop_false_lock
+loop_false_lock_TOP   := tb_yf_loop_unit
+loop_false_lock_FILES := $(LOOP_FILES)
+loop_false_lock_ARGS  := +seed=5
+loop_false_lock_GEN   := $(LOOP_GEN) false_lock --seed 5
+
+# THROUGHPUT
+TESTS                 += loop_throughput
+loop_throughput_TOP   := tb_yf_loop_unit
+loop_throughput_FILES := $(LOOP_FILES)
+loop_throughput_ARGS  := +seed=6
+loop_throughput_GEN   := $(LOOP_GEN) throughput --seed 6
+
+TESTS                   += loop_backpressure
+loop_backpressure_TOP   := tb_yf_loop_unit
+loop_backpressure_FILES := $(LOOP_FILES)
+loop_backpressure_ARGS  := +seed=7 +stall=60
+loop_backpressure_GEN   := $(LOOP_GEN) throughput --seed 7
+
+TESTS                       += loop_throughput_acc32
+loop_throughput_acc32_TOP   := tb_yf_loop_unit
+loop_throughput_acc32_FILES := $(LOOP_FILES)
+loop_throughput_acc32_ARGS  := -GACC_WIDTH=32 +seed=9
+loop_throughput_acc32_GEN   := $(LOOP_GEN) throughput --seed 9
+
+# REGISTERS, EVENT ENABLE AND RELOAD
+TESTS                += loop_registers
+loop_registers_TOP   := tb_yf_loop_unit
+loop_registers_FILES := $(LOOP_FILES)
+loop_registers_ARGS  := +seed=8
+loop_registers_GEN   := $(LOOP_GEN) registers --seed 8

@@ -1,0 +1,87 @@
+// Pipelined restoring divider for a ratio of magnitude at most one, one quotient bit per stage.
+module yf_loop_div #(
+    parameter int unsigned FRAC = 15,
+    parameter int unsigned W    = 31
+) (
+    input  logic                 i_clk,
+    input  logic                 i_rst_n,
+    input  logic                 i_valid,
+    input  logic signed [  31:0] i_num,
+    input  logic        [  31:0] i_den,
+    output logic                 o_valid,
+    output logic        [FRAC:0] o_quotient,  // floor(|num| 2^FRAC / den), 0 for den 0
+    output logic                 o_negative
+);
+
+  localparam int unsigned STEPS = FRAC + 1;
+
+  logic          valid_r   [STEPS+1];
+  logic [ W-1:0] rest_r    [STEPS+1];
+  logic [ W-1:0] den_r     [STEPS+1];
+  logic [FRAC:0] quot_r    [STEPS+1];
+  logic          negative_r[STEPS+1];
+  logic          zero_r    [STEPS+1];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int s = 0; s <= STEPS; s++) begin
+        valid_r[s] <= 1'b0;
+      end
+    end else begin
+      valid_r[0] <= i_valid;
+      for (int s = 1; s <= STEPS; s++) begin
+        valid_r[s] <= valid_r[s-1];
+      end
+    end
+  end
+
+  // OPERANDS
+  always_ff @(posedge i_clk) begin
+    if (i_valid) begin
+      rest_r[0]     <= W'(i_num < 0 ? -i_num : i_num);
+      den_r[0]      <= W'(i_den);
+      quot_r[0]     <= '0;
+      negative_r[0] <= i_num < 0;
+      zero_r[0]     <= i_den == '0;
+    end
+  end
+
+  // QUOTIENT BITS
+  for (genvar j = 0; j < STEPS; j++) begin : g_step
+    logic [W:0] difference;
+    assign difference = {1'b0, rest_r[j]} - {1'b0, den_r[j]};
+
+    always_ff @(posedge i_clk) begin
+      if (valid_r[j]) begin
+        den_r[j+1]      <= den_r[j];
+        negative_r[j+1] <= negative_r[j];
+        zero_r[j+1]     <= zero_r[j];
+        if (!difference[W]) begin
+          rest_r[j+1] <= W'(difference[W-1:0] << 1);
+          quot_r[j+1] <= {quot_r[j][FRAC-1:0], 1'b1};
+        end else begin
+          rest_r[j+1] <= rest_r[j] << 1;
+          quot_r[j+1] <= {quot_r[j][FRAC-1:0], 1'b0};
+        end
+      end
+    end
+  end
+
+  assign o_valid    = valid_r[STEPS];
+  assign o_quotient = zero_r[STEPS] ? '0 : quot_r[STEPS];
+  assign o_negative = negative_r[STEPS];
+
+  // ASSERTIONS
+  a_valid_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(i_valid));
+
+  a_ratio_at_most_one :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_valid |-> (i_num < 0 ? -33'(i_num) : 33'(i_num)) <= $signed(
+      {1'b0, i_den}
+  ));
+
+  a_den_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> i_den < (32'd1 << (W - 1)));
+
+endmodule

@@ -1,0 +1,858 @@
+// Loop unit: discriminators, loop filters, closure sequence, lock detectors, C/N0 and false lock.
+module yf_loop_unit
+  import yf_pkg::*;
+  import yf_loop_pkg::*;
+  import yf_loop_tables_pkg::*;
+#(
+    parameter int unsigned ACC_WIDTH = 24
+) (
+    input  logic                 i_clk,
+    input  logic                 i_rst_n,
+    input  reg_req_t             i_reg,
+    output logic         [ 31:0] o_reg_rdata,
+    input  logic                 i_prm_valid,
+    input  prm_write_t           i_prm,
+    input  logic                 i_req_valid,
+    input  item_t                i_req,
+    output logic                 o_req_ready,
+    output logic                 o_res_valid,
+    output item_t                o_res_item,
+    output loop_result_t         o_res,
+    input  logic                 i_res_ready,
+    input  logic         [127:0] i_reload_loop,
+    output logic                 o_ev_valid,
+    output event_t               o_ev,
+    input  logic                 i_ev_ready
+);
+
+  // SCHEDULE
+  // live[k] is set k + 1 cycles after a request is taken. Requests are at
+  // least 16 cycles apart, so a register written under live[k] holds its value
+  // up to and including live[k + 16], and one written at the handshake up to
+  // live[15]. Every read below stays inside the window of what it reads.
+  localparam int unsigned SPACING = 16;
+  localparam int unsigned A_NORM = 1;
+  localparam int unsigned A_ISSUE_E = 3;
+  localparam int unsigned A_ISSUE_L = 4;
+  localparam int unsigned A_ISSUE_P = 5;
+  localparam int unsigned A_ISSUE_F = 6;
+  localparam int unsigned CORDIC_LATENCY = CORDIC_STEPS + 1;
+  localparam int unsigned A_LOCK_SQUARES = 16;
+  localparam int unsigned A_CTX_1 = 15;
+  localparam int unsigned A_LOCK_TERMS = 17;
+  localparam int unsigned A_POWER_SQUARES = 17;
+  localparam int unsigned A_LOCK_DIV = 18;
+  localparam int unsigned A_EML = 24;
+  localparam int unsigned A_EML_DIV = 25;
+  localparam int unsigned A_PRM_BASE = 28;
+  localparam int unsigned A_PRM_READ = 29;
+  localparam int unsigned A_POWERS = 31;
+  localparam int unsigned A_ANGLES = 32;
+  localparam int unsigned A_CTX_2 = 31;
+  localparam int unsigned A_FREQ_PRODUCT = 33;
+  localparam int unsigned A_FREQ = 34;
+  localparam int unsigned A_EF = 35;
+  localparam int unsigned A_FALSE_PRODUCT = 36;
+  localparam int unsigned A_EML_DIV_OUT = A_EML_DIV + 17;
+  localparam int unsigned A_CODE_PRODUCT = A_EML_DIV_OUT;
+  localparam int unsigned A_CODE = A_CODE_PRODUCT + 1;
+  localparam int unsigned A_STATE_READ = 45;
+  localparam int unsigned A_POST = 46;
+  localparam int unsigned A_START = A_POST + 1;
+  localparam int unsigned A_CTX_3 = 47;
+  localparam int unsigned A_FILTER_OUT = A_START + 9;
+  localparam int unsigned A_END = A_START + 13;
+  localparam int unsigned ITEM_DEPTH = 8;
+  localparam int unsigned EVENT_DEPTH = 8;
+  localparam int unsigned COUNT_W = $clog2(ITEM_DEPTH + 1);
+
+  localparam logic [3:0] READ_ORDER[PRM_WORDS] = '{
+      W_CTRL,
+      W_SCALE,
+      W_FALSE_CFG,
+      W_FALSE_STEP,
+      W_C1P,
+      W_C1F,
+      W_C2P,
+      W_C2F,
+      W_C3P,
+      W_C1C,
+      W_C2C,
+      W_CAR_INIT,
+      W_CODE_INIT,
+      W_PLL_LOCK,
+      W_FLL_LOCK,
+      W_CN0_CFG
+  };
+
+  logic           req_fire;
+  logic [A_END:0] live;
+  logic [    3:0] gap_r;
+
+  assign req_fire = i_req_valid && o_req_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      live  <= '0;
+      gap_r <= '0;
+    end else begin
+      live <= {live[A_END-1:0], req_fire};
+      if (req_fire) begin
+        gap_r <= 4'(SPACING - 1);
+      end else if (gap_r != '0) begin
+        gap_r <= gap_r - 1'b1;
+      end
+    end
+  end
+
+  // OUTPUT BUFFERS
+  logic                                     item_in_ready;
+  logic                                     item_out_valid;
+  logic         [              COUNT_W-1:0] item_count;
+  logic                                     res_push;
+  loop_result_t                             res_data;
+  logic                                     res_out_valid;
+  logic         [              COUNT_W-1:0] res_count;
+  logic                                     ev_push;
+  event_t                                   ev_data;
+  logic                                     ev_in_ready;
+  logic         [$clog2(EVENT_DEPTH+1)-1:0] ev_count;
+  logic                                     res_pop;
+  logic         [                COUNT_W:0] in_flight;
+
+  assign in_flight = (COUNT_W + 1)'(item_count) - (COUNT_W + 1)'(res_count);
+  assign o_req_ready = i_rst_n && gap_r == '0 && item_in_ready &&
+                       32'(ev_count) + 32'(in_flight) < EVENT_DEPTH;
+  assign o_res_valid = item_out_valid && res_out_valid;
+  assign res_pop = o_res_valid && i_res_ready;
+
+  yf_fifo #(
+      .DEPTH(ITEM_DEPTH),
+      .WIDTH($bits(item_t))
+  ) u_item_fifo (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_in_valid(req_fire),
+      .o_in_ready(item_in_ready),
+      .i_in_data(i_req),
+      .o_out_valid(item_out_valid),
+      .i_out_ready(res_pop),
+      .o_out_data(o_res_item),
+      .o_count(item_count)
+  );
+
+  logic res_in_ready;
+
+  yf_fifo #(
+      .DEPTH(ITEM_DEPTH),
+      .WIDTH($bits(loop_result_t))
+  ) u_result_fifo (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_in_valid(res_push),
+      .o_in_ready(res_in_ready),
+      .i_in_data(res_data),
+      .o_out_valid(res_out_valid),
+      .i_out_ready(res_pop),
+      .o_out_data(o_res),
+      .o_count(res_count)
+  );
+
+  yf_fifo #(
+      .DEPTH(EVENT_DEPTH),
+      .WIDTH($bits(event_t))
+  ) u_event_fifo (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_in_valid(ev_push),
+      .o_in_ready(ev_in_ready),
+      .i_in_data(ev_data),
+      .o_out_valid(o_ev_valid),
+      .i_out_ready(i_ev_ready),
+      .o_out_data(o_ev),
+      .o_count(ev_count)
+  );
+
+  // REQUEST CONTEXT
+  typedef struct packed {
+    ch_t      channel;
+    logic     gen;
+    logic     start;
+    logic     reload_loop;
+    rx_time_t epoch_time;
+  } context_t;
+
+  context_t ctx0_r, ctx1_r, ctx2_r;
+  /* verilator lint_off UNUSEDSIGNAL */
+  context_t ctx3_r;  // start and reload are used before this copy
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic signed [BSUM_W-1:0] sums_el_r[4];
+  logic signed [BSUM_W-1:0] sums_p_r[2];
+  logic signed [BSUM_W-1:0] sums_pn_r[4];
+  logic signed [BSUM_W-1:0] sums_f_r[2];
+
+  always_ff @(posedge i_clk) begin
+    if (req_fire) begin
+      ctx0_r.channel     <= i_req.channel;
+      ctx0_r.gen         <= i_req.gen;
+      ctx0_r.start       <= i_req.dflags.start;
+      ctx0_r.reload_loop <= i_reload_loop[i_req.channel];
+      ctx0_r.epoch_time  <= i_req.epoch_time;
+      sums_el_r[0]       <= i_req.sums[CORR_E].i;
+      sums_el_r[1]       <= i_req.sums[CORR_E].q;
+      sums_el_r[2]       <= i_req.sums[CORR_L].i;
+      sums_el_r[3]       <= i_req.sums[CORR_L].q;
+      sums_p_r[0]        <= i_req.sums[CORR_P].i;
+      sums_p_r[1]        <= i_req.sums[CORR_P].q;
+      sums_pn_r[0]       <= i_req.sums[CORR_P].i;
+      sums_pn_r[1]       <= i_req.sums[CORR_P].q;
+      sums_pn_r[2]       <= i_req.sums[CORR_N].i;
+      sums_pn_r[3]       <= i_req.sums[CORR_N].q;
+      sums_f_r[0]        <= i_req.fll_cross;
+      sums_f_r[1]        <= i_req.fll_dot;
+    end
+    if (live[A_CTX_1]) ctx1_r <= ctx0_r;
+    if (live[A_CTX_2]) ctx2_r <= ctx1_r;
+    if (live[A_CTX_3]) ctx3_r <= ctx2_r;
+  end
+
+  // NORMALIZATION
+  logic signed [31:0] norm_el[4];
+  logic signed [31:0] norm_p[2];
+  logic signed [31:0] norm_pn[4];
+  logic signed [31:0] norm_f[2];
+  logic signed [6:0] shift_pn;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic signed [6:0] shift_el, shift_p, shift_f;  // only group PN needs its shift
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic norm_valid_el, norm_valid_p, norm_valid_pn, norm_valid_f;
+
+  yf_loop_norm #(
+      .COUNT(4),
+      .IN_W (BSUM_W)
+  ) u_norm_el (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(live[A_NORM]),
+      .i_values(sums_el_r),
+      .o_valid(norm_valid_el),
+      .o_values(norm_el),
+      .o_shift(shift_el)
+  );
+
+  yf_loop_norm #(
+      .COUNT(2),
+      .IN_W (BSUM_W)
+  ) u_norm_p (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(live[A_NORM]),
+      .i_values(sums_p_r),
+      .o_valid(norm_valid_p),
+      .o_values(norm_p),
+      .o_shift(shift_p)
+  );
+
+  yf_loop_norm #(
+      .COUNT(4),
+      .IN_W (BSUM_W)
+  ) u_norm_pn (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(live[A_NORM]),
+      .i_values(sums_pn_r),
+      .o_valid(norm_valid_pn),
+      .o_values(norm_pn),
+      .o_shift(shift_pn)
+  );
+
+  yf_loop_norm #(
+      .COUNT(2),
+      .IN_W (BSUM_W)
+  ) u_norm_f (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(live[A_NORM]),
+      .i_values(sums_f_r),
+      .o_valid(norm_valid_f),
+      .o_values(norm_f),
+      .o_shift(shift_f)
+  );
+
+  // CORDIC ISSUE
+  logic cordic_in_valid;
+  logic signed [31:0] cordic_x, cordic_y;
+  logic        cordic_valid;
+  logic [31:0] cordic_z;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [31:0] cordic_magnitude;  // the two low bits are dropped
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    cordic_in_valid = 1'b1;
+    cordic_x        = '0;
+    cordic_y        = '0;
+    if (live[A_ISSUE_E]) begin
+      cordic_x = norm_el[0];
+      cordic_y = norm_el[1];
+    end else if (live[A_ISSUE_L]) begin
+      cordic_x = norm_el[2];
+      cordic_y = norm_el[3];
+    end else if (live[A_ISSUE_P]) begin
+      cordic_x = norm_p[0];
+      cordic_y = norm_p[1];
+    end else if (live[A_ISSUE_F]) begin
+      cordic_x = norm_f[1];
+      cordic_y = norm_f[0];
+    end else begin
+      cordic_in_valid = 1'b0;
+    end
+  end
+
+  yf_loop_cordic u_cordic (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(cordic_in_valid),
+      .i_x(cordic_x),
+      .i_y(cordic_y),
+      .o_valid(cordic_valid),
+      .o_angle(cordic_z),
+      .o_magnitude(cordic_magnitude)
+  );
+
+  logic [29:0] mag_e_r, mag_l_r;  // magnitudes >> 2
+  logic [31:0] angle_p_r, angle_f_r;
+
+  always_ff @(posedge i_clk) begin
+    if (live[A_ISSUE_E+CORDIC_LATENCY]) mag_e_r <= cordic_magnitude[31:2];
+    if (live[A_ISSUE_L+CORDIC_LATENCY]) mag_l_r <= cordic_magnitude[31:2];
+    if (live[A_ISSUE_P+CORDIC_LATENCY]) angle_p_r <= cordic_z;
+    if (live[A_ISSUE_F+CORDIC_LATENCY]) angle_f_r <= cordic_z;
+  end
+
+  // LOCK METRIC TERMS
+  logic signed [15:0] lock_i, lock_q;
+  logic [31:0] lock_ii_r, lock_qq_r;
+  logic signed [31:0] lock_num_r;
+  logic        [31:0] lock_den_r;
+
+  assign lock_i = 16'(norm_p[0] >>> 14);
+  assign lock_q = 16'(norm_p[1] >>> 14);
+
+  always_ff @(posedge i_clk) begin
+    if (live[A_LOCK_SQUARES]) begin
+      lock_ii_r <= 32'(lock_i * lock_i);
+      lock_qq_r <= 32'(lock_q * lock_q);
+    end
+    if (live[A_LOCK_TERMS]) begin
+      lock_num_r <= $signed(lock_ii_r) - $signed(lock_qq_r);
+      lock_den_r <= lock_ii_r + lock_qq_r;
+    end
+  end
+
+  logic        lock_div_valid;
+  logic [14:0] lock_quotient;
+  logic        lock_negative;
+
+  yf_loop_div #(
+      .FRAC(14)
+  ) u_lock_div (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(live[A_LOCK_DIV]),
+      .i_num(lock_num_r),
+      .i_den(lock_den_r),
+      .o_valid(lock_div_valid),
+      .o_quotient(lock_quotient),
+      .o_negative(lock_negative)
+  );
+
+  // POWERS
+  logic signed [15:0] power_v   [4];
+  logic        [31:0] power_sq_r[4];
+  logic signed [6:0] power_shift_r, power_shift_2_r;
+  logic [31:0] pp_r, pn_r;
+
+  always_comb begin
+    for (int j = 0; j < 4; j++) begin
+      power_v[j] = 16'(norm_pn[j] >>> 13);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (live[A_POWER_SQUARES]) begin
+      for (int j = 0; j < 4; j++) begin
+        power_sq_r[j] <= 32'(power_v[j] * power_v[j]);
+      end
+      power_shift_r <= shift_pn;
+    end
+    if (live[A_POWERS]) begin
+      pp_r            <= power_sq_r[0] + power_sq_r[1];
+      pn_r            <= power_sq_r[2] + power_sq_r[3];
+      power_shift_2_r <= power_shift_r;
+    end
+  end
+
+  // EARLY MINUS LATE
+  logic signed [31:0] eml_num_r;
+  logic        [31:0] eml_den_r;
+  logic               eml_div_valid;
+  logic        [15:0] eml_quotient;
+  logic               eml_negative;
+
+  always_ff @(posedge i_clk) begin
+    if (live[A_EML]) begin
+      eml_num_r <= $signed({2'b0, mag_e_r}) - $signed({2'b0, mag_l_r});
+      eml_den_r <= {2'b0, mag_e_r} + {2'b0, mag_l_r};
+    end
+  end
+
+  yf_loop_div #(
+      .FRAC(15)
+  ) u_eml_div (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(live[A_EML_DIV]),
+      .i_num(eml_num_r),
+      .i_den(eml_den_r),
+      .o_valid(eml_div_valid),
+      .o_quotient(eml_quotient),
+      .o_negative(eml_negative)
+  );
+
+  // PARAMETERS
+  logic [31:0] prm_r                           [PRM_WORDS];
+  logic [11:0] prm_rd_addr;
+  logic        prm_rd_en;
+  logic [31:0] prm_rd_data;
+  logic [ 7:0] prm_base_r;  // bank and channel
+  logic        prm_wr_en;
+  logic [11:0] prm_wr_addr;
+
+  always_comb begin
+    prm_rd_en   = 1'b0;
+    prm_rd_addr = '0;
+    for (int o = 0; o < PRM_WORDS; o++) begin
+      if (live[A_PRM_READ+o]) begin
+        prm_rd_en   = 1'b1;
+        prm_rd_addr = {prm_base_r, READ_ORDER[o]};
+      end
+    end
+  end
+
+  assign prm_wr_en   = i_prm_valid && i_prm.addr[15:8] == PRM_UNIT_LOOP && i_prm.addr[7:4] == 4'h0;
+  assign prm_wr_addr = {i_prm.bank, i_prm.channel, i_prm.addr[3:0]};
+
+  yf_ram_1r1w #(
+      .DEPTH(2 * MAX_CHANNELS * PRM_WORDS),
+      .WIDTH(32)
+  ) u_prm_ram (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_rd_en(prm_rd_en),
+      .i_rd_addr(prm_rd_addr),
+      .o_rd_data(prm_rd_data),
+      .i_wr_en(prm_wr_en),
+      .i_wr_addr(prm_wr_addr),
+      .i_wr_data(i_prm.data)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (live[A_PRM_BASE]) begin
+      prm_base_r <= {ctx1_r.gen, ctx1_r.channel};
+    end
+    for (int o = 0; o < PRM_WORDS; o++) begin
+      if (live[A_PRM_READ+o+1]) begin
+        prm_r[READ_ORDER[o]] <= prm_rd_data;
+      end
+    end
+  end
+
+  loop_ctrl_t ctrl;
+  lock_cfg_t pll_cfg, fll_cfg;
+  logic [15:0] fll_gain, eml_gain, two_t, false_tol;
+
+  assign ctrl      = loop_ctrl_t'(prm_r[W_CTRL]);
+  assign pll_cfg   = lock_cfg_t'(prm_r[W_PLL_LOCK]);
+  assign fll_cfg   = lock_cfg_t'(prm_r[W_FLL_LOCK]);
+  assign fll_gain  = prm_r[W_SCALE][15:0];
+  assign eml_gain  = prm_r[W_SCALE][31:16];
+  assign two_t     = prm_r[W_FALSE_CFG][15:0];
+  assign false_tol = prm_r[W_FALSE_CFG][31:16];
+
+  // PHASE AND FREQUENCY
+  logic        [31:0] phase_angle;
+  logic        [15:0] phase_round;
+  logic        [15:0] freq_round;
+  logic signed [15:0] phase_err_r;
+  logic signed [15:0] theta_r;
+  logic signed [31:0] freq_product_r;
+  logic signed [31:0] freq_err_r;
+  logic signed [15:0] ef_r;
+  logic signed [31:0] ef_wide;
+
+  assign phase_angle = ctrl.costas ? {angle_p_r[30], angle_p_r[30:0]} : angle_p_r;
+  assign phase_round = 16'((phase_angle + 32'h8000) >> 16);
+  assign freq_round  = 16'((angle_f_r + 32'h8000) >> 16);
+  assign ef_wide     = (freq_err_r + 32'sd512) >>> 10;
+
+  always_ff @(posedge i_clk) begin
+    if (live[A_ANGLES]) begin
+      phase_err_r <= phase_round;
+      theta_r     <= freq_round;
+    end
+    if (live[A_FREQ_PRODUCT]) begin
+      freq_product_r <= theta_r * $signed({1'b0, fll_gain});
+    end
+    if (live[A_FREQ]) begin
+      freq_err_r <= (freq_product_r + 32'sd8) >>> 4;
+    end
+    if (live[A_EF]) begin
+      if (ef_wide > 32'sd32767) ef_r <= 16'sh7FFF;
+      else if (ef_wide < -32'sd32768) ef_r <= -16'sh8000;
+      else ef_r <= 16'(ef_wide);
+    end
+  end
+
+  // CODE ERROR
+  logic        [31:0] code_product_r;
+  logic signed [15:0] code_err_r;
+  logic        [31:0] code_round;
+
+  assign code_round = (code_product_r + 32'h8000) >> 16;
+
+  always_ff @(posedge i_clk) begin
+    if (live[A_CODE_PRODUCT]) begin
+      code_product_r <= eml_quotient * eml_gain;
+    end
+    if (live[A_CODE]) begin
+      if (code_round > 32'd32767) begin
+        code_err_r <= eml_negative ? -16'sd32767 : 16'sd32767;
+      end else begin
+        code_err_r <= eml_negative ? -16'(code_round) : 16'(code_round);
+      end
+    end
+  end
+
+  // FALSE LOCK
+  logic               false_flag_r;
+  logic signed [ 7:0] false_k_r;
+  logic        [15:0] false_atten_r;
+  logic signed [31:0] false_step_r;
+
+  yf_loop_false u_false (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(live[A_FALSE_PRODUCT]),
+      .i_ef   (ef_r),
+      .i_two_t(two_t),
+      .i_tol  (false_tol),
+      .i_step (prm_r[W_FALSE_STEP]),
+      .o_flag (false_flag_r),
+      .o_k    (false_k_r),
+      .o_atten(false_atten_r),
+      .o_step (false_step_r)
+  );
+
+  // STATE
+  logic        [STATE_W-1:0] state_rd_data;
+  logic                      state_wr_en;
+  loop_state_t               state_wr_data;
+  logic        [      127:0] seen_r;  // channel has had an item since reset
+
+  yf_ram_1r1w #(
+      .DEPTH(MAX_CHANNELS),
+      .WIDTH(STATE_W)
+  ) u_state_ram (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_rd_en(live[A_STATE_READ]),
+      .i_rd_addr(ctx2_r.channel),
+      .o_rd_data(state_rd_data),
+      .i_wr_en(state_wr_en),
+      .i_wr_addr(ctx3_r.channel),
+      .i_wr_data(state_wr_data)
+  );
+
+  // POST INPUTS
+  /* verilator lint_off UNUSEDSIGNAL */
+  loop_state_t post_state_r;  // the new generation comes from the context
+  loop_ctrl_t  post_ctrl_r;  // only the late fields are read
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic signed [15:0] post_ep_r, post_ef_r, post_ec_r;
+  logic signed [31:0] post_step_r;
+  logic signed [15:0] post_lm_r;
+  logic signed [15:0] post_phase_r;
+  logic signed [31:0] post_freq_r;
+  logic signed [15:0] post_code_r;
+  logic               post_false_r;
+  logic signed [ 7:0] post_false_k_r;
+  logic        [15:0] post_atten_r;
+  loop_state_t        stored;
+  loop_state_t        start_state;
+  logic               reload;
+
+  assign stored = loop_state_t'(state_rd_data);
+  assign reload = ctx2_r.start || !seen_r[ctx2_r.channel] ||
+                  (ctx2_r.reload_loop && ctx2_r.gen != stored.gen);
+
+  always_comb begin
+    start_state         = '0;
+    start_state.acc2    = prm_r[W_CAR_INIT];
+    start_state.accc    = prm_r[W_CODE_INIT];
+    start_state.closure = closure_of(ctrl.init_closure);
+    start_state.gen     = ctx2_r.gen;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (live[A_POST]) begin
+      post_state_r <= reload ? start_state : stored;
+      post_ep_r     <= (ctrl.pll_en && (reload ? start_state.closure : stored.closure) != CLOSURE_FLL)
+                       ? phase_err_r : '0;
+      post_ef_r     <= (ctrl.fll_en && (reload ? start_state.closure : stored.closure) != CLOSURE_PLL)
+                       ? ef_r : '0;
+      post_ec_r <= ctrl.dll_en ? code_err_r : '0;
+      post_step_r <= (ctrl.false_corr && false_flag_r) ? false_step_r : '0;
+      post_lm_r <= {1'b0, lock_quotient};
+      post_ctrl_r <= ctrl;
+      post_phase_r <= phase_err_r;
+      post_freq_r <= freq_err_r;
+      post_code_r <= code_err_r;
+      post_false_r <= false_flag_r;
+      post_false_k_r <= false_flag_r ? false_k_r : '0;
+      post_atten_r <= false_atten_r;
+    end
+  end
+
+  // FILTERS
+  logic filter_valid;
+  logic signed [31:0] filter_acc1, filter_acc2, filter_accc, filter_car, filter_code;
+  logic signed [31:0] new_acc1_r, new_acc2_r, new_accc_r, car_corr_r, code_corr_r;
+
+  yf_loop_filter u_filter (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(live[A_START]),
+      .i_ep(post_ep_r),
+      .i_ef(post_ef_r),
+      .i_ec(post_ec_r),
+      .i_c1p(prm_r[W_C1P]),
+      .i_c1f(prm_r[W_C1F]),
+      .i_c2p(prm_r[W_C2P]),
+      .i_c2f(prm_r[W_C2F]),
+      .i_c3p(prm_r[W_C3P]),
+      .i_c1c(prm_r[W_C1C]),
+      .i_c2c(prm_r[W_C2C]),
+      .i_acc1(post_state_r.acc1),
+      .i_acc2(post_state_r.acc2),
+      .i_accc(post_state_r.accc),
+      .i_correction(post_step_r),
+      .o_valid(filter_valid),
+      .o_acc1(filter_acc1),
+      .o_acc2(filter_acc2),
+      .o_accc(filter_accc),
+      .o_car_corr(filter_car),
+      .o_code_corr(filter_code)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (live[A_FILTER_OUT]) begin
+      new_acc1_r  <= filter_acc1;
+      new_acc2_r  <= filter_acc2;
+      new_accc_r  <= filter_accc;
+      car_corr_r  <= filter_car;
+      code_corr_r <= filter_code;
+    end
+  end
+
+  // C/N0
+  logic cn0_valid;
+  logic [31:0] cn0_sp, cn0_sn;
+  logic signed [ 7:0] cn0_se;
+  logic        [15:0] cn0;
+
+  yf_loop_cn0 u_cn0 (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(live[A_START]),
+      .i_pp(pp_r),
+      .i_pn(pn_r),
+      .i_shift(power_shift_2_r),
+      .i_sp(post_state_r.sp),
+      .i_sn(post_state_r.sn),
+      .i_se(post_state_r.se),
+      .i_fresh(!post_state_r.pw_valid),
+      .i_filter_shift(post_ctrl_r.pw_shift),
+      .i_offset(prm_r[W_CN0_CFG][15:0]),
+      .o_valid(cn0_valid),
+      .o_sp(cn0_sp),
+      .o_sn(cn0_sn),
+      .o_se(cn0_se),
+      .o_cn0(cn0)
+  );
+
+  // LOCK DETECTORS
+  logic signed [15:0] lmf_r;
+  logic pll_lock_r, fll_lock_r;
+  logic [7:0] pll_count_r, fll_count_r;
+  closure_e closure_r;
+  logic     changed_r;
+
+  yf_loop_lock u_lock (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(live[A_START]),
+      .i_quotient(post_lm_r),
+      .i_negative(lock_negative),
+      .i_ef(ef_r),
+      .i_ctrl(post_ctrl_r),
+      .i_pll_cfg(pll_cfg),
+      .i_fll_cfg(fll_cfg),
+      .i_state(post_state_r),
+      .o_lmf(lmf_r),
+      .o_pll_lock(pll_lock_r),
+      .o_pll_count(pll_count_r),
+      .o_fll_lock(fll_lock_r),
+      .o_fll_count(fll_count_r),
+      .o_closure(closure_r),
+      .o_changed(changed_r)
+  );
+
+  // RESULT
+  logic events_en_r;  // from LOOP_EVENTS
+
+  always_comb begin
+    res_data              = '0;
+    res_data.phase_err    = post_phase_r;
+    res_data.freq_err     = post_freq_r;
+    res_data.code_err     = post_code_r;
+    res_data.car_corr     = car_corr_r;
+    res_data.code_corr    = code_corr_r;
+    res_data.closure      = closure_r;
+    res_data.pll_lock     = pll_lock_r;
+    res_data.fll_lock     = fll_lock_r;
+    res_data.cn0          = cn0;
+    res_data.lock_metric  = lmf_r;
+    res_data.false_k      = post_false_k_r;
+    res_data.false_atten  = post_atten_r;
+    res_data.lock_changed = changed_r;
+  end
+
+  assign res_push = live[A_END];
+
+  always_comb begin
+    state_wr_data           = '0;
+    state_wr_data.acc1      = new_acc1_r;
+    state_wr_data.acc2      = new_acc2_r;
+    state_wr_data.accc      = new_accc_r;
+    state_wr_data.sp        = cn0_sp;
+    state_wr_data.sn        = cn0_sn;
+    state_wr_data.se        = cn0_se;
+    state_wr_data.pw_valid  = 1'b1;
+    state_wr_data.lmf       = lmf_r;
+    state_wr_data.closure   = closure_r;
+    state_wr_data.pll_lock  = pll_lock_r;
+    state_wr_data.fll_lock  = fll_lock_r;
+    state_wr_data.pll_count = pll_count_r;
+    state_wr_data.fll_count = fll_count_r;
+    state_wr_data.gen       = ctx3_r.gen;
+  end
+
+  assign state_wr_en = live[A_END];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      seen_r <= '0;
+    end else if (state_wr_en) begin
+      seen_r[ctx3_r.channel] <= 1'b1;
+    end
+  end
+
+  // EVENTS
+  assign ev_push = live[A_END] && changed_r && events_en_r;
+
+  always_comb begin
+    ev_data            = '0;
+    ev_data.code       = EV_LOCK;
+    ev_data.channel    = ctx3_r.channel;
+    ev_data.arg        = {12'b0, fll_lock_r, pll_lock_r, closure_r};
+    ev_data.time_stamp = ctx3_r.epoch_time;
+    ev_data.data0      = {lmf_r, cn0};
+    ev_data.data1      = post_freq_r;
+  end
+
+  // REGISTERS
+  yf_loop_regs u_regs (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_reg(i_reg),
+      .o_reg_rdata(o_reg_rdata),
+      .i_request(req_fire),
+      .i_lock_event(ev_push),
+      .i_false_lock(live[A_END] && post_false_r),
+      .i_reload(live[A_POST] && reload),
+      .o_events_en(events_en_r)
+  );
+
+  // ASSERTIONS
+  a_spacing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) req_fire |=> !o_req_ready [* (SPACING - 1)]);
+
+  a_result_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) res_push |-> res_in_ready);
+
+  a_event_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ev_push |-> ev_in_ready);
+
+  a_cordic_in_time :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    live[A_ISSUE_E+CORDIC_LATENCY] |-> cordic_valid);
+
+  a_dividers_in_time :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (live[A_EML_DIV_OUT] |-> eml_div_valid) and (live[A_LOCK_DIV+16] |-> lock_div_valid));
+
+  a_normalized_in_time :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    live[A_ISSUE_E] |-> norm_valid_el && norm_valid_p && norm_valid_pn && norm_valid_f);
+
+  a_modules_in_time :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (live[A_FILTER_OUT] |-> filter_valid) and (live[A_END] |-> cn0_valid));
+
+  a_sums_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) req_fire |-> 41'($signed(
+      i_req.sums[CORR_P].i
+  )) < (41'sd1 <<< (ACC_WIDTH + 7)) && 41'($signed(
+      i_req.sums[CORR_P].i
+  )) >= -(41'sd1 <<< (ACC_WIDTH + 7)));
+
+  a_request_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
+      {i_req_valid, i_res_ready, i_ev_ready}
+  ));
+
+  a_request_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_req_valid && !o_req_ready |=> i_req_valid && $stable(
+      i_req
+  ));
+
+  a_result_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_res_valid && !i_res_ready |=> o_res_valid && $stable(
+      o_res
+  ) && $stable(
+      o_res_item
+  ));
+
+  a_event_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_ev_valid && !i_ev_ready |=> o_ev_valid && $stable(
+      o_ev
+  ));
+
+  a_result_pairs_item :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) res_out_valid |-> item_out_valid);
+
+endmodule
