@@ -1,0 +1,171 @@
+// Service-bound proof harness for the update scheduler at a small size.
+module yf_update_sched_formal
+  import yf_pkg::*;
+#(
+    parameter int unsigned NUM_CHANNELS = 2,
+    parameter int unsigned ACCEPT       = 3,  // most cycles between two transfers of a destination
+    parameter bit          PACED        = 1   // destinations take an item exactly when allowed
+) (
+    input logic       i_clk,
+    input logic       i_rst_n,
+    input logic       i_item_valid,
+    input logic [1:0] i_item_channel,
+    input logic       i_item_update,
+    input logic       i_loop_ready,
+    input logic       i_epoch_ready,
+    input logic       i_done_valid,
+    input logic [1:0] i_done_channel
+);
+
+  localparam int unsigned BOUND = ACCEPT * NUM_CHANNELS;
+  localparam int unsigned WAIT_W = 8;
+
+  item_t item;
+  logic  item_ready;
+  logic  loop_valid;
+  item_t loop_item;
+  logic  epoch_valid;
+  item_t epoch_item;
+  logic  loop_ready;
+  logic  epoch_ready;
+  logic  loop_fire;
+  logic  epoch_fire;
+  logic  init_r = 1'b1;
+
+  always_comb begin
+    item         = '0;
+    item.channel = ch_t'(i_item_channel);
+    item.kind    = i_item_update ? ITEM_UPDATE : ITEM_EPOCH;
+  end
+
+  yf_update_sched #(
+      .NUM_LANES(1),
+      .NUM_CHANNELS(NUM_CHANNELS)
+  ) u_dut (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_reg('0),
+      .o_reg_rdata(),
+      .i_prm_valid(1'b0),
+      .i_prm('0),
+      .i_item_valid(i_item_valid),
+      .i_item(item),
+      .o_item_ready(item_ready),
+      .o_loop_valid(loop_valid),
+      .o_loop_item(loop_item),
+      .i_loop_ready(loop_ready),
+      .o_epoch_valid(epoch_valid),
+      .o_epoch_item(epoch_item),
+      .i_epoch_ready(epoch_ready),
+      .i_done_valid(i_done_valid),
+      .i_done_channel(ch_t'(i_done_channel))
+  );
+
+  assign loop_fire  = loop_valid && loop_ready;
+  assign epoch_fire = epoch_valid && epoch_ready;
+
+  // ENVIRONMENT
+  // Each destination takes an offered item at most ACCEPT cycles after its
+  // previous transfer. The composer reports only channels in flight.
+  logic [NUM_CHANNELS-1:0] flight_r;
+  logic [WAIT_W-1:0] loop_since_r;
+  logic [WAIT_W-1:0] epoch_since_r;
+
+  always_ff @(posedge i_clk) begin
+    init_r <= 1'b0;
+    if (!i_rst_n) begin
+      flight_r      <= '0;
+      loop_since_r  <= WAIT_W'(ACCEPT);
+      epoch_since_r <= WAIT_W'(ACCEPT);
+    end else begin
+      loop_since_r  <= loop_fire ? WAIT_W'(1) : (loop_since_r < WAIT_W'(ACCEPT)) ? loop_since_r + 1'b1 : loop_since_r;
+      epoch_since_r <= epoch_fire ? WAIT_W'(1) : (epoch_since_r < WAIT_W'(ACCEPT)) ? epoch_since_r + 1'b1 : epoch_since_r;
+      if (i_done_valid) begin
+        flight_r[i_done_channel] <= 1'b0;
+      end
+      if (loop_fire) begin
+        flight_r[loop_item.channel[1:0]] <= 1'b1;
+      end
+      if (epoch_fire) begin
+        flight_r[epoch_item.channel[1:0]] <= 1'b1;
+      end
+    end
+  end
+
+  assign loop_ready  = PACED ? loop_since_r >= WAIT_W'(ACCEPT) : i_loop_ready;
+  assign epoch_ready = PACED ? epoch_since_r >= WAIT_W'(ACCEPT) : i_epoch_ready;
+
+  always_comb begin
+    if (init_r) begin
+      assume (!i_rst_n);
+    end
+    assume (32'(i_item_channel) < NUM_CHANNELS);
+    assume (32'(i_done_channel) < NUM_CHANNELS);
+    if (i_rst_n && i_done_valid) begin
+      assume (flight_r[i_done_channel]);
+    end
+    if (i_rst_n && loop_valid && loop_since_r >= WAIT_W'(ACCEPT)) begin
+      assume (loop_ready);
+    end
+    if (i_rst_n && epoch_valid && epoch_since_r >= WAIT_W'(ACCEPT)) begin
+      assume (epoch_ready);
+    end
+  end
+
+  // WAITING ITEMS
+  // An item waits from the cycle it is queued until its transfer.
+  logic [NUM_CHANNELS-1:0] waiting_r;
+  logic [NUM_CHANNELS-1:0] waiting_update_r;
+  logic [WAIT_W-1:0] wait_r[NUM_CHANNELS];
+  logic [WAIT_W-1:0] overtaken_r[NUM_CHANNELS];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      waiting_r <= '0;
+      for (int c = 0; c < NUM_CHANNELS; c++) begin
+        wait_r[c]      <= '0;
+        overtaken_r[c] <= '0;
+      end
+    end else begin
+      for (int c = 0; c < NUM_CHANNELS; c++) begin
+        if (waiting_r[c]) begin
+          wait_r[c] <= (wait_r[c] != '1) ? wait_r[c] + 1'b1 : wait_r[c];
+          if ((loop_fire && waiting_update_r[c] && loop_item.channel[1:0] != c[1:0]) ||
+              (epoch_fire && !waiting_update_r[c] && epoch_item.channel[1:0] != c[1:0])) begin
+            overtaken_r[c] <= overtaken_r[c] + 1'b1;
+          end
+        end
+      end
+      if (loop_fire) begin
+        waiting_r[loop_item.channel[1:0]] <= 1'b0;
+      end
+      if (epoch_fire) begin
+        waiting_r[epoch_item.channel[1:0]] <= 1'b0;
+      end
+      for (int k = 0; k < 2; k++) begin
+        if (u_dut.push[k]) begin
+          waiting_r[u_dut.push_channel[k]]        <= 1'b1;
+          waiting_update_r[u_dut.push_channel[k]] <= k == 0;
+          wait_r[u_dut.push_channel[k]]           <= WAIT_W'(1);
+          overtaken_r[u_dut.push_channel[k]]      <= '0;
+        end
+      end
+    end
+  end
+
+  // PROPERTIES
+  always_comb begin
+    if (i_rst_n && !init_r) begin
+      for (int c = 0; c < NUM_CHANNELS; c++) begin
+        assert (!waiting_r[c] || wait_r[c] <= WAIT_W'(BOUND));
+        assert (!waiting_r[c] || overtaken_r[c] <= WAIT_W'(NUM_CHANNELS - 1));
+      end
+      assert (!(loop_fire && flight_r[loop_item.channel[1:0]]));
+      assert (!(epoch_fire && flight_r[epoch_item.channel[1:0]]));
+      assert (!(loop_fire && epoch_fire && loop_item.channel == epoch_item.channel));
+      assert (!loop_valid || loop_item.kind == ITEM_UPDATE);
+      assert (!epoch_valid || epoch_item.kind == ITEM_EPOCH);
+    end
+  end
+
+endmodule

@@ -1,0 +1,457 @@
+// Update scheduler: per-channel request buffer and arrival-order dispatch by class.
+module yf_update_sched
+  import yf_pkg::*;
+#(
+    parameter int unsigned NUM_LANES    = 16,
+    parameter int unsigned NUM_CHANNELS = SLOTS_PER_LANE * NUM_LANES
+) (
+    input  logic            i_clk,
+    input  logic            i_rst_n,
+    input  reg_req_t        i_reg,
+    output logic     [31:0] o_reg_rdata,
+    input  logic            i_prm_valid,
+    input  prm_write_t      i_prm,
+    input  logic            i_item_valid,
+    input  item_t           i_item,
+    output logic            o_item_ready,
+    output logic            o_loop_valid,
+    output item_t           o_loop_item,
+    input  logic            i_loop_ready,
+    output logic            o_epoch_valid,
+    output item_t           o_epoch_item,
+    input  logic            i_epoch_ready,
+    input  logic            i_done_valid,
+    input  ch_t             i_done_channel
+);
+
+  // CLASSES
+  // Each class has its own queue and destination. The channel filter will
+  // add a class here with its own port.
+  localparam int unsigned CLASSES = 2;
+  localparam int unsigned CLASS_UPDATE = 0;
+  localparam int unsigned CLASS_EPOCH = 1;
+
+  localparam int unsigned CHAN_W = (NUM_CHANNELS > 1) ? $clog2(NUM_CHANNELS) : 1;
+  localparam int unsigned STAMP_W = 32;
+  localparam int unsigned ITEM_W = $bits(item_t);
+  localparam int unsigned ENTRY_W = STAMP_W + ITEM_W;
+  localparam int unsigned COUNT_W = $clog2(NUM_CHANNELS + 1);
+
+  localparam logic [11:0] REG_LATE = 12'h000;
+  localparam logic [11:0] REG_DROPPED = 12'h004;
+  localparam logic [11:0] REG_MAX_LATENCY = 12'h008;
+  localparam logic [11:0] REG_OCCUPANCY = 12'h00C;
+
+  typedef struct packed {
+    logic [STAMP_W-1:0] stamp;  // cycle of acceptance
+    item_t item;
+  } entry_t;
+
+  logic [STAMP_W-1:0] cycle_r;  // free-running cycle count
+
+  // PER-CHANNEL STATE
+  logic [NUM_CHANNELS-1:0] held_r;  // an item waits in the request buffer
+  logic [NUM_CHANNELS-1:0] parked_r;  // the held item waits for its channel's done
+  logic [NUM_CHANNELS-1:0] flight_r;  // an item is in flight
+  logic [NUM_CHANNELS-1:0] drop_mark_r;  // the next held item gets sched_dropped
+  logic [NUM_CHANNELS-1:0] held_update_r;  // class of the held item
+
+  // ARRIVAL
+  logic              in_fire;
+  logic [CHAN_W-1:0] in_channel;
+  logic              in_done_now;
+  logic              in_sent_now;
+  logic              in_held;
+  logic              in_busy;
+  logic              in_drop;
+  logic              in_park;
+  logic              in_queue;
+  entry_t            in_entry;
+
+  // RELEASE OF PARKED ITEMS
+  logic              release_valid_r;
+  logic [CHAN_W-1:0] release_channel_r;
+  logic              release_update_r;
+  logic [CHAN_W-1:0] done_channel;
+
+  // QUEUES
+  logic [CLASSES-1:0]                    push;
+  logic [CLASSES-1:0][CHAN_W-1:0]        push_channel;
+  logic [CLASSES-1:0]                    push_ready;
+  logic [CLASSES-1:0]                    head_valid;
+  logic [CLASSES-1:0][CHAN_W-1:0]        head_channel;
+  logic [CLASSES-1:0][COUNT_W-1:0] queue_count;
+
+  // DISPATCH
+  logic [CLASSES-1:0]        request;
+  logic [CLASSES-1:0]        grant;
+  logic                      grant_any;
+  logic [CHAN_W-1:0]         grant_channel;
+  logic                      last_class_r;  // class granted last, for round robin
+  logic [CLASSES-1:0]        read_pending_r;
+  logic [CHAN_W-1:0]         read_channel_r;
+  entry_t                    read_entry;
+  logic [CLASSES-1:0]        out_valid_r;
+  item_t [CLASSES-1:0]       out_item_r;
+  logic [CLASSES-1:0]        out_ready;
+  logic [CLASSES-1:0]        out_fire;
+  logic [CLASSES-1:0][CHAN_W-1:0] out_channel;
+
+  // LATENCY
+  logic                      stamp_rd_pending_r;
+  logic [STAMP_W-1:0]        flight_stamp;
+  logic [STAMP_W-1:0]        latency_r;
+  logic                      latency_valid_r;
+
+  // REGISTERS
+  logic [31:0]               late_count_r;
+  logic [31:0]               drop_count_r;
+  logic [31:0]               max_latency_r;
+  logic [COUNT_W-1:0]        held_count_r;
+  logic [COUNT_W-1:0]        flight_count_r;
+  logic                      reg_write;
+  logic [31:0]               reg_value;
+
+  // ARRIVAL
+  // A transfer or a done in the cycle of the arrival comes first.
+  assign o_item_ready = i_rst_n && !release_valid_r;
+  assign in_fire      = i_item_valid && o_item_ready;
+  assign in_channel   = CHAN_W'(i_item.channel);
+  assign done_channel = CHAN_W'(i_done_channel);
+  assign in_done_now  = i_done_valid && done_channel == in_channel;
+  assign in_sent_now  = (out_fire[CLASS_UPDATE] && out_channel[CLASS_UPDATE] == in_channel) ||
+                        (out_fire[CLASS_EPOCH] && out_channel[CLASS_EPOCH] == in_channel);
+  assign in_held      = held_r[in_channel] && !in_sent_now;
+  assign in_busy      = (flight_r[in_channel] || in_sent_now) && !in_done_now;
+  assign in_drop      = in_fire && in_held;
+  assign in_park      = in_fire && !in_held && in_busy;
+  assign in_queue     = in_fire && !in_held && !in_busy;
+
+  always_comb begin
+    in_entry                     = '{stamp: cycle_r, item: i_item};
+    in_entry.item.iflags.sched_late    = i_item.iflags.sched_late || in_busy;
+    in_entry.item.iflags.sched_dropped = i_item.iflags.sched_dropped || drop_mark_r[in_channel];
+  end
+
+  // QUEUE PUSHES
+  // Arrivals stop while a release is queued, so a queue takes one push a cycle.
+  always_comb begin
+    push = '0;
+    push_channel = '0;
+    push[CLASS_UPDATE] = (in_queue && i_item.kind == ITEM_UPDATE) ||
+                         (release_valid_r && release_update_r);
+    push[CLASS_EPOCH] = (in_queue && i_item.kind == ITEM_EPOCH) ||
+                        (release_valid_r && !release_update_r);
+    for (int k = 0; k < CLASSES; k++) begin
+      push_channel[k] = release_valid_r ? release_channel_r : in_channel;
+    end
+  end
+
+  for (genvar k = 0; k < CLASSES; k++) begin : g_queue
+    yf_fifo #(
+        .DEPTH(NUM_CHANNELS),
+        .WIDTH(CHAN_W)
+    ) u_queue (
+        .i_clk(i_clk),
+        .i_rst_n(i_rst_n),
+        .i_in_valid(push[k]),
+        .o_in_ready(push_ready[k]),
+        .i_in_data(push_channel[k]),
+        .o_out_valid(head_valid[k]),
+        .i_out_ready(grant[k]),
+        .o_out_data(head_channel[k]),
+        .o_count(queue_count[k])
+    );
+  end
+
+  // DISPATCH
+  // A class asks for the buffer's read port when its output register is free
+  // by the time the word arrives.
+  assign out_ready[CLASS_UPDATE] = i_loop_ready;
+  assign out_ready[CLASS_EPOCH]  = i_epoch_ready;
+  assign out_fire = out_valid_r & out_ready;
+
+  for (genvar k = 0; k < CLASSES; k++) begin : g_out_channel
+    assign out_channel[k] = CHAN_W'(out_item_r[k].channel);
+  end
+
+  always_comb begin
+    for (int k = 0; k < CLASSES; k++) begin
+      request[k] = head_valid[k] && !read_pending_r[k] && (!out_valid_r[k] || out_fire[k]);
+    end
+    grant = '0;
+    if (request[CLASS_UPDATE] && (!request[CLASS_EPOCH] || last_class_r)) begin
+      grant[CLASS_UPDATE] = 1'b1;
+    end else if (request[CLASS_EPOCH]) begin
+      grant[CLASS_EPOCH] = 1'b1;
+    end
+  end
+
+  assign grant_any = |grant;
+  assign grant_channel = grant[CLASS_EPOCH] ? head_channel[CLASS_EPOCH] : head_channel[CLASS_UPDATE];
+
+  // REQUEST BUFFER
+  logic [ENTRY_W-1:0] read_word;
+
+  yf_ram_1r1w #(
+      .DEPTH(NUM_CHANNELS),
+      .WIDTH(ENTRY_W)
+  ) u_buffer (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_rd_en(grant_any),
+      .i_rd_addr(grant_channel),
+      .o_rd_data(read_word),
+      .i_wr_en(in_fire && !in_held),
+      .i_wr_addr(in_channel),
+      .i_wr_data(in_entry)
+  );
+
+  assign read_entry = entry_t'(read_word);
+
+  // OUTPUT REGISTERS
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      out_valid_r    <= '0;
+      read_pending_r <= '0;
+      last_class_r   <= 1'b0;
+    end else begin
+      read_pending_r <= grant;
+      if (grant_any) begin
+        last_class_r <= grant[CLASS_EPOCH];
+      end
+      for (int k = 0; k < CLASSES; k++) begin
+        if (read_pending_r[k]) begin
+          out_valid_r[k] <= 1'b1;
+        end else if (out_fire[k]) begin
+          out_valid_r[k] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (grant_any) begin
+      read_channel_r <= grant_channel;
+    end
+    // The channel is the buffer address and the class is the queue, so
+    // neither is taken from the stored word.
+    for (int k = 0; k < CLASSES; k++) begin
+      if (read_pending_r[k]) begin
+        out_item_r[k]         <= read_entry.item;
+        out_item_r[k].channel <= ch_t'(read_channel_r);
+        out_item_r[k].kind    <= (k == CLASS_UPDATE) ? ITEM_UPDATE : ITEM_EPOCH;
+      end
+    end
+  end
+
+  assign o_loop_valid  = out_valid_r[CLASS_UPDATE];
+  assign o_loop_item   = out_item_r[CLASS_UPDATE];
+  assign o_epoch_valid = out_valid_r[CLASS_EPOCH];
+  assign o_epoch_item  = out_item_r[CLASS_EPOCH];
+
+  // CHANNEL STATE
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      held_r          <= '0;
+      parked_r        <= '0;
+      flight_r        <= '0;
+      drop_mark_r     <= '0;
+      held_update_r   <= '0;
+      release_valid_r <= 1'b0;
+      release_update_r <= 1'b0;
+      release_channel_r <= '0;
+    end else begin
+      release_valid_r <= 1'b0;
+
+      if (i_done_valid) begin
+        flight_r[done_channel] <= 1'b0;
+        if (parked_r[done_channel]) begin
+          parked_r[done_channel] <= 1'b0;
+          release_valid_r        <= 1'b1;
+          release_channel_r      <= done_channel;
+          release_update_r       <= held_update_r[done_channel];
+        end
+      end
+
+      // An item stays held until its transfer, and is in flight from then on.
+      for (int k = 0; k < CLASSES; k++) begin
+        if (out_fire[k]) begin
+          held_r[out_channel[k]]   <= 1'b0;
+          flight_r[out_channel[k]] <= 1'b1;
+        end
+      end
+
+      if (in_drop) begin
+        drop_mark_r[in_channel] <= 1'b1;
+      end else if (in_fire) begin
+        held_r[in_channel]        <= 1'b1;
+        held_update_r[in_channel] <= i_item.kind == ITEM_UPDATE;
+        drop_mark_r[in_channel]   <= 1'b0;
+        if (in_park) begin
+          parked_r[in_channel] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // LATENCY
+  // The stamp of an item follows it into flight and is read back at its done.
+  yf_ram_1r1w #(
+      .DEPTH(NUM_CHANNELS),
+      .WIDTH(STAMP_W)
+  ) u_flight_stamp (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_rd_en(i_done_valid),
+      .i_rd_addr(done_channel),
+      .o_rd_data(flight_stamp),
+      .i_wr_en(|read_pending_r),
+      .i_wr_addr(read_channel_r),
+      .i_wr_data(read_entry.stamp)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cycle_r            <= '0;
+      stamp_rd_pending_r <= 1'b0;
+      latency_valid_r    <= 1'b0;
+      latency_r          <= '0;
+    end else begin
+      cycle_r            <= cycle_r + 1'b1;
+      stamp_rd_pending_r <= i_done_valid;
+      latency_valid_r    <= stamp_rd_pending_r;
+      latency_r          <= cycle_r - flight_stamp - 1'b1;
+    end
+  end
+
+  // OCCUPANCY
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      held_count_r   <= '0;
+      flight_count_r <= '0;
+    end else begin
+      held_count_r   <= held_count_r + COUNT_W'(in_fire && !in_held) - COUNT_W'($countones(out_fire));
+      flight_count_r <= flight_count_r + COUNT_W'($countones(out_fire)) - COUNT_W'(i_done_valid);
+    end
+  end
+
+  // REGISTERS
+  assign reg_write = i_reg.req && i_reg.wr;
+
+  function automatic logic [31:0] counter_next(logic [31:0] value, logic clear, logic increment);
+    logic [31:0] base;
+    base = clear ? '0 : value;
+    return (increment && base != '1) ? base + 1'b1 : base;
+  endfunction
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      late_count_r  <= '0;
+      drop_count_r  <= '0;
+      max_latency_r <= '0;
+      o_reg_rdata   <= '0;
+    end else begin
+      late_count_r <= counter_next(late_count_r, reg_write && i_reg.addr == REG_LATE, in_park);
+      drop_count_r <= counter_next(drop_count_r, reg_write && i_reg.addr == REG_DROPPED, in_drop);
+      if (reg_write && i_reg.addr == REG_MAX_LATENCY) begin
+        max_latency_r <= '0;
+      end else if (latency_valid_r && latency_r > max_latency_r) begin
+        max_latency_r <= latency_r;
+      end
+      o_reg_rdata <= i_reg.req ? reg_value : '0;
+    end
+  end
+
+  always_comb begin
+    case (i_reg.addr)
+      REG_LATE:        reg_value = late_count_r;
+      REG_DROPPED:     reg_value = drop_count_r;
+      REG_MAX_LATENCY: reg_value = max_latency_r;
+      REG_OCCUPANCY:   reg_value = (32'(flight_count_r) << 8) | 32'(held_count_r);
+      default:         reg_value = '0;
+    endcase
+  end
+
+  logic unused;
+  assign unused = ^{i_prm_valid, i_prm, queue_count, i_reg.wdata, i_done_channel, i_item.channel};
+
+  // ASSERTIONS
+`ifndef FORMAL
+  a_channel_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_item_valid |-> 32'(i_item.channel) < NUM_CHANNELS);
+
+  a_done_in_flight :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_done_valid |-> flight_r[done_channel]);
+
+  a_queue_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (push & ~push_ready) == '0);
+
+  a_grant_not_in_flight :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) grant_any |-> !flight_r[grant_channel] && held_r[grant_channel]);
+
+  a_sent_not_in_flight :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) out_fire[CLASS_UPDATE] |-> !flight_r[out_channel[CLASS_UPDATE]]);
+
+  a_sent_not_in_flight_epoch :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) out_fire[CLASS_EPOCH] |-> !flight_r[out_channel[CLASS_EPOCH]]);
+
+  a_parked_in_flight :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (parked_r & ~flight_r) == '0);
+
+  a_loop_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_loop_valid && !i_loop_ready |=> o_loop_valid && $stable(o_loop_item));
+
+  a_epoch_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_epoch_valid && !i_epoch_ready |=> o_epoch_valid && $stable(o_epoch_item));
+
+  a_loop_kind :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_loop_valid |-> o_loop_item.kind == ITEM_UPDATE);
+
+  a_epoch_kind :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_epoch_valid |-> o_epoch_item.kind == ITEM_EPOCH);
+
+  a_ready_in_reset :
+  assert property (@(posedge i_clk) !i_rst_n |-> !o_item_ready);
+
+`ifndef SYNTHESIS
+  // SERVICE BOUND
+  // A queued item is transferred after at most NUM_CHANNELS - 1 transfers of
+  // other items of its class. The count restarts when the item is queued.
+  int unsigned overtaken[NUM_CHANNELS];
+  logic [NUM_CHANNELS-1:0] queued_r;
+  logic [NUM_CHANNELS-1:0] queued_update_r;
+  int unsigned worst_overtaken;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      queued_r <= '0;
+      worst_overtaken <= 0;
+    end else begin
+      for (int k = 0; k < CLASSES; k++) begin
+        if (out_fire[k]) begin
+          queued_r[out_channel[k]] <= 1'b0;
+          for (int c = 0; c < NUM_CHANNELS; c++) begin
+            if (queued_r[c] && queued_update_r[c] == (k == CLASS_UPDATE) && c != int'(out_channel[k])) begin
+              overtaken[c] <= overtaken[c] + 1;
+              if (overtaken[c] + 1 > worst_overtaken) begin
+                worst_overtaken <= overtaken[c] + 1;
+              end
+            end
+          end
+        end
+        if (push[k]) begin
+          queued_r[push_channel[k]] <= 1'b1;
+          queued_update_r[push_channel[k]] <= k == CLASS_UPDATE;
+          overtaken[push_channel[k]] <= 0;
+        end
+      end
+    end
+  end
+
+  a_service_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) worst_overtaken <= NUM_CHANNELS - 1);
+`endif
+`endif
+
+endmodule
