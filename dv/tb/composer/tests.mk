@@ -1,0 +1,36 @@
+COMPOSER_FILES := rtl/composer/composer.f rtl/sim_macros.f dv/tb/composer/tb_yf_composer.sv
+
+TESTS                   += composer_formula
+composer_formula_TOP   := tb_yf_composer
+composer_formula_FILES := $(COMPOSER_FILES)
+composer_formula_ARGS  := +test=formula +seed=1
+
+TESTS                 += composer_start
+composer_start_TOP   := tb_yf_composer
+composer_start_FILES := $(COMPOSER_FILES)
+composer_start_ARGS  := +test=start +seed=2
+
+TESTS                  += composer_commit
+composer_commit_TOP   := tb_yf_composer
+composer_commit_FILES := $(COMPOSER_FILES)
+composer_commit_ARGS  := +test=commit +seed=3
+
+TESTS                   += composer_residue
+composer_residue_TOP   := tb_yf_composer
+composer_residue_FILES := $(COMPOSER_FILES)
+composer_residue_ARGS  := +test=residue +seed=4
+
+TESTS                  += composer_record
+composer_record_TOP   := tb_yf_composer
+composer_record_FILES := $(COMPOSER_FILES)
+composer_record_ARGS  := +test=record +seed=5
+
+TESTS                += composer_rate
+composer_rate_TOP   := tb_yf_composer
+composer_rate_FILES := $(COMPOSER_FILES)
+composer_rate_ARGS  := +test=rate +seed=6
+
+TESTS                 += composer_small
+composer_small_TOP   := tb_yf_composer
+composer_small_FILES := $(COMPOSER_FILES)
+composer_small_ARGS  := -GNUM_LANES=2 +test=formula +seed=7
