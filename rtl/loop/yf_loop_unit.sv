@@ -179,6 +179,7 @@ module yf_loop_unit
     logic     gen;
     logic     start;
     logic     reload_loop;
+    logic     no_pairs;  // both FLL sums zero
     rx_time_t epoch_time;
   } context_t;
 
@@ -197,6 +198,7 @@ module yf_loop_unit
       ctx0_r.gen         <= i_req.gen;
       ctx0_r.start       <= i_req.dflags.start;
       ctx0_r.reload_loop <= i_reload_loop[i_req.channel];
+      ctx0_r.no_pairs    <= (i_req.fll_cross == '0) && (i_req.fll_dot == '0);
       ctx0_r.epoch_time  <= i_req.epoch_time;
       sums_el_r[0]       <= i_req.sums[CORR_E].i;
       sums_el_r[1]       <= i_req.sums[CORR_E].q;
@@ -499,7 +501,9 @@ module yf_loop_unit
   always_ff @(posedge i_clk) begin
     if (live[A_ANGLES]) begin
       phase_err_r <= phase_round;
-      theta_r     <= freq_round;
+      // An interval without a prompt pair has no frequency measurement, and the CORDIC of
+      // (0, 0) would report a large false angle.
+      theta_r     <= ctx2_r.no_pairs ? '0 : freq_round;
     end
     if (live[A_FREQ_PRODUCT]) begin
       freq_product_r <= theta_r * $signed({1'b0, fll_gain});

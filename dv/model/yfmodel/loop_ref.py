@@ -184,7 +184,7 @@ def phase_discriminator(p, costas):
 def fll_discriminator(cross, dot, fll_gain):
     (ncross, ndot), _ = normalize([cross, dot])
     zf, _ = cordic(ndot, ncross)
-    theta = top16(zf)
+    theta = 0 if cross == 0 and dot == 0 else top16(zf)
     freq_err = (theta * fll_gain + 8) >> 4
     ef = sat16((freq_err + 512) >> 10)
     return freq_err, ef
