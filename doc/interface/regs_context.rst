@@ -1,0 +1,77 @@
+Channel context store
+~~~~~~~~~~~~~~~~~~~~~
+
+The context store keeps, for each channel, the generation bit, the running state, the staging
+state and the flags of the latest accepted commit, in flops. It answers every decoder request in
+the next cycle, sends accepted commits to the correlator array and turns completions from the
+composer into events. It also follows every parameter write to keep, for each bank, the data flag
+(``INTEG_CTRL[0]``) and whether ``M`` (``FRAME[7:5]``) is above 1.
+
+Requests are handled as follows:
+
+* A CFG_WRITE is accepted when the staging is free. The response names the inactive bank, which
+  the decoder then writes.
+* A COMMIT to busy staging is rejected with ``BUSY``. A COMMIT with enable set whose inactive bank
+  has the data flag set and ``M`` above 1 is rejected with ``PARAM``.
+* A COMMIT with enable clear to a stopped channel is accepted and completes at once. Its
+  ``STOP_DONE`` event carries time 0, because the store has no receiver time.
+* Every other COMMIT is accepted, makes the staging busy and is passed to the array in the next
+  cycle. The response names the bank being committed.
+
+A completion releases the staging, toggles the generation bit, and sets the running state (start
+and reconfiguration) or clears it (stop). Its event carries the epoch time of the completing item.
+A stop therefore toggles the generation bit like every flip, and the next start toggles it again.
+
+When a request and a completion for the same channel arrive in one cycle, the completion takes
+effect first. A CFG_WRITE or COMMIT in the cycle its channel completes is therefore accepted.
+
+Events wait in one FIFO with one entry per channel, so the events of a channel leave in the order
+they happened. Each busy channel holds a place in it for its completion, so no completion is lost.
+A COMMIT that finds no free place is rejected with ``BUSY``, which can only happen while the event
+stream is held and the FIFO holds many events. The event of an immediate stop enters the FIFO in
+the first cycle without a completion. A second immediate stop that arrives while the first still
+waits behind a completion is rejected with ``BUSY``.
+
+.. list-table:: Context store registers (window ``0x9000``)
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Type
+     - Reset
+     - Fields
+   * - ``0x000``
+     - ``CTX_COMMITS``
+     - RC
+     - 0
+     - accepted COMMIT requests
+   * - ``0x004``
+     - ``CTX_CFG_WRITES``
+     - RC
+     - 0
+     - accepted CFG_WRITE requests
+   * - ``0x008``
+     - ``CTX_REJECT_BUSY``
+     - RC
+     - 0
+     - requests rejected with ``BUSY``
+   * - ``0x00C``
+     - ``CTX_REJECT_PARAM``
+     - RC
+     - 0
+     - requests rejected with ``PARAM``
+   * - ``0x010``
+     - ``CTX_EVENTS``
+     - RC
+     - 0
+     - completion events written
+   * - ``0x400 + 4·c``
+     - ``CTX_STATUS``
+     - RO
+     - 0
+     - channel ``c`` (reads zero from ``8·NUM_LANES`` on): ``[0]`` running, ``[1]`` generation,
+       ``[2]`` staging busy, ``[4:3]`` pending commit (0 none, 1 start, 2 reconfiguration,
+       3 stop), ``[5]`` reload loop, ``[6]`` reload filter of the latest commit, ``[7]`` data
+       flag of bank 0, ``[8]`` of bank 1, ``[9]`` ``M`` above 1 in bank 0, ``[10]`` in bank 1
+
+Counters are 32 bits wide and saturate.

@@ -1,0 +1,688 @@
+// Commit protocol scenarios and random traffic on yf_context_store against a testbench model.
+`include "yf_tb_pkg.svh"
+
+module tb_yf_context_store #(
+    parameter int unsigned NUM_LANES = 2
+);
+
+  import yf_pkg::*;
+
+  localparam int unsigned NUM_CH = SLOTS_PER_LANE * NUM_LANES;
+  localparam int unsigned EPOCH_CYCLES = 12;  // lane stub: one code period
+  localparam int unsigned INTERVAL_PERIODS = 4;  // lane stub: N times M
+  localparam int unsigned COMPOSER_DELAY = 5;
+
+  logic          clk = 1'b0;
+  logic          rst_n;
+  reg_req_t      reg_req;
+  logic [31:0]   reg_rdata;
+  logic          prm_valid;
+  prm_write_t    prm;
+  logic          req_valid;
+  logic          req_commit;
+  ch_t           req_channel;
+  commit_flags_t req_flags;
+  rx_time_t      req_not_before;
+  logic          rsp_valid;
+  logic          rsp_ok;
+  logic [7:0]    rsp_reason;
+  logic          rsp_bank;
+  logic          commit_valid;
+  commit_req_t   commit;
+  logic          done_valid;
+  commit_done_t  done;
+  logic          ev_valid;
+  event_t        ev;
+  logic          ev_ready;
+  logic [127:0]  reload_loop;
+  logic [127:0]  reload_filter;
+  logic [127:0]  running;
+
+  always #1 clk = !clk;
+
+  yf_context_store #(
+      .NUM_LANES(NUM_LANES)
+  ) u_dut (
+      .i_clk(clk),
+      .i_rst_n(rst_n),
+      .i_reg(reg_req),
+      .o_reg_rdata(reg_rdata),
+      .i_prm_valid(prm_valid),
+      .i_prm(prm),
+      .i_req_valid(req_valid),
+      .i_req_commit(req_commit),
+      .i_req_channel(req_channel),
+      .i_req_flags(req_flags),
+      .i_req_not_before(req_not_before),
+      .o_rsp_valid(rsp_valid),
+      .o_rsp_ok(rsp_ok),
+      .o_rsp_reason(rsp_reason),
+      .o_rsp_bank(rsp_bank),
+      .o_commit_valid(commit_valid),
+      .o_commit(commit),
+      .i_done_valid(done_valid),
+      .i_done(done),
+      .o_ev_valid(ev_valid),
+      .o_ev(ev),
+      .i_ev_ready(ev_ready),
+      .o_reload_loop(reload_loop),
+      .o_reload_filter(reload_filter),
+      .o_running(running)
+  );
+
+  `YF_WATCHDOG(clk, 400000)
+
+  // MODEL STATE
+  typedef enum int {
+    KIND_NONE,
+    KIND_START,
+    KIND_RECONFIG,
+    KIND_STOP
+  } kind_e;
+
+  typedef struct {
+    bit    running;
+    bit    gen;
+    bit    busy;
+    kind_e pending;
+    bit    reload_loop;
+    bit    reload_filter;
+    bit    data_flag[2];
+    bit    multi_block[2];
+  } model_t;
+
+  typedef struct {
+    int unsigned channel;
+    done_kind_e  kind;
+    longint unsigned due;  // cycle of the completion
+    longint unsigned epoch;
+  } completion_t;
+
+  model_t          model[NUM_CH];
+  event_t          expected_events[NUM_CH][$];
+  completion_t     completions[$];
+  int unsigned     busy_count;
+  int unsigned     queued_events;  // events in the DUT's FIFO
+  bit              stop_waiting;  // an immediate stop event not yet in the FIFO
+  longint unsigned cycle = 0;
+
+  // expectations for the next cycle
+  bit              expect_rsp;
+  bit              expect_ok;
+  logic [7:0]      expect_reason;
+  bit              expect_bank;
+  bit              expect_commit;
+  commit_req_t     expect_commit_req;
+  bit              expect_rdata;
+  logic [31:0]     expect_rdata_value;
+
+  // counts for the register check
+  int unsigned     commits_accepted;
+  int unsigned     cfg_accepted;
+  int unsigned     rejects_busy;
+  int unsigned     rejects_param;
+  int unsigned     events_seen;
+
+  // lane stub: when each channel's next interval end falls
+  longint unsigned lane_phase[NUM_CH];
+
+  // DRIVE VALUES FOR THE NEXT CYCLE
+  bit              d_req;
+  bit              d_commit;
+  int unsigned     d_channel;
+  commit_flags_t   d_flags;
+  rx_time_t        d_not_before;
+  bit              d_done;
+  completion_t     d_completion;
+  bit              d_prm;
+  prm_write_t      d_prm_write;
+  int unsigned     ev_ready_percent = 100;
+  bit              d_reg;
+  bit              d_reg_wr;
+  logic [11:0]     d_reg_addr;
+
+  function automatic void model_reset();
+    for (int c = 0; c < NUM_CH; c++) begin
+      model[c] = '{default: 0, pending: KIND_NONE};
+      expected_events[c].delete();
+    end
+    completions.delete();
+    busy_count = 0;
+    queued_events = 0;
+    stop_waiting = 0;
+    expect_rsp = 0;
+    expect_commit = 0;
+    expect_rdata = 0;
+    commits_accepted = 0;
+    cfg_accepted = 0;
+    rejects_busy = 0;
+    rejects_param = 0;
+    events_seen = 0;
+  endfunction
+
+  function automatic void clear_drive();
+    d_req = 0;
+    d_done = 0;
+    d_prm = 0;
+    d_reg = 0;
+    d_reg_wr = 0;
+  endfunction
+
+  function automatic logic [31:0] model_status(int unsigned c);
+    logic [31:0] value = '0;
+    if (c >= NUM_CH) return '0;
+    value[0] = model[c].running;
+    value[1] = model[c].gen;
+    value[2] = model[c].busy;
+    value[4:3] = 2'(model[c].pending);
+    value[5] = model[c].reload_loop;
+    value[6] = model[c].reload_filter;
+    value[7] = model[c].data_flag[0];
+    value[8] = model[c].data_flag[1];
+    value[9] = model[c].multi_block[0];
+    value[10] = model[c].multi_block[1];
+    return value;
+  endfunction
+
+  // Lane stub: the flip falls at the interval end whose deciding epoch comes
+  // after the cycle the lane takes the commit. A start completes one code
+  // period after a start time eight windows on.
+  function automatic void lane_take(commit_req_t request, kind_e kind);
+    completion_t item;
+    longint unsigned flip;
+    int unsigned c = request.channel;
+    longint unsigned interval = EPOCH_CYCLES * INTERVAL_PERIODS;
+    item.channel = c;
+    if (kind == KIND_START) begin
+      item.kind = DONE_START;
+      lane_phase[c] = cycle + 8 + EPOCH_CYCLES;
+      flip = lane_phase[c];
+    end else begin
+      item.kind = (kind == KIND_STOP) ? DONE_STOP : DONE_COMMIT;
+      flip = lane_phase[c];
+      while (flip - EPOCH_CYCLES <= cycle) flip += interval;
+      if (kind == KIND_RECONFIG) flip += EPOCH_CYCLES;  // first item of the new generation
+    end
+    item.epoch = flip;
+    item.due = flip + COMPOSER_DELAY;
+    completions.push_back(item);
+  endfunction
+
+  // CYCLE
+  // Runs at the falling edge: checks what the last rising edge produced,
+  // drives the next one, and moves the model across it.
+  event cycle_done;
+  bit   started = 0;
+  bit   d_reset = 0;
+
+  task automatic tick();
+    @(cycle_done);
+  endtask
+
+  always @(negedge clk) cycle_body();
+
+  task automatic cycle_body();
+    completion_t chosen;
+    int chosen_index;
+    bit ready;
+    model_t target;
+    bit ok;
+    logic [7:0] reason;
+    bit immediate;
+    bit inactive;
+    bit popped;  // the FIFO count drops after this edge's decision
+    chosen_index = -1;
+    popped = 0;
+    if (!started) begin
+      ->cycle_done;
+      return;
+    end
+    if (d_reset) begin
+      rst_n <= 1'b0;
+      req_valid <= 1'b1;
+      req_commit <= $urandom_range(1);
+      req_channel <= CH_W'($urandom_range(NUM_CH - 1));
+      done_valid <= 1'b0;
+      prm_valid <= 1'b0;
+      model_reset();
+      clear_drive();
+      d_reset = 0;
+      ->cycle_done;
+      return;
+    end
+    cycle++;
+
+    // CHECKS
+    `YF_CHECK_EQ(rsp_valid, expect_rsp, "response valid");
+    if (expect_rsp) begin
+      `YF_CHECK_EQ(rsp_ok, expect_ok, $sformatf("response ok, channel %0d", d_channel));
+      `YF_CHECK_EQ(rsp_reason, expect_reason, "response reason");
+      if (expect_ok) `YF_CHECK_EQ(rsp_bank, expect_bank, "response bank");
+    end
+    `YF_CHECK_EQ(commit_valid, expect_commit, "commit valid");
+    if (expect_commit) `YF_CHECK_EQ(commit, expect_commit_req, "commit to the lane");
+    if (expect_rdata) `YF_CHECK_EQ(reg_rdata, expect_rdata_value, "register read");
+    for (int c = 0; c < NUM_CH; c++) begin
+      `YF_CHECK_EQ(running[c], model[c].running, $sformatf("running %0d", c));
+      `YF_CHECK_EQ(reload_loop[c], model[c].reload_loop, "reload loop");
+      `YF_CHECK_EQ(reload_filter[c], model[c].reload_filter, "reload filter");
+    end
+    `YF_CHECK_EQ(running >> NUM_CH, 128'd0, "running outside the build");
+
+    if (expect_commit) lane_take(expect_commit_req, model[expect_commit_req.channel].pending);
+
+    // EVENTS
+    ready = ($urandom_range(99) < ev_ready_percent);
+    if (ev_valid && ready) begin
+      int unsigned c = ev.channel;
+      events_seen++;
+      if ($test$plusargs("trace")) $display("%0t event ch %0d code %0d time %0d", $time, c, ev.code, ev.time_stamp);
+      if (c >= NUM_CH || expected_events[c].size() == 0) begin
+        `YF_CHECK(0, $sformatf("unexpected event code %0h channel %0d time %0d", ev.code, c, ev.time_stamp));
+      end else begin
+        event_t front = expected_events[c].pop_front();
+        `YF_CHECK_EQ(ev, front, $sformatf("event of channel %0d", c));
+      end
+      popped = 1;
+    end
+
+    // DRIVE
+    rst_n <= 1'b1;
+    ev_ready <= ready;
+    if (!d_done) begin
+      for (int i = 0; i < completions.size(); i++) begin
+        if (completions[i].due <= cycle && (chosen_index < 0 || completions[i].due < chosen.due)) begin
+          chosen = completions[i];
+          chosen_index = i;
+        end
+      end
+      if (chosen_index >= 0) begin
+        completions.delete(chosen_index);
+        d_done = 1;
+        d_completion = chosen;
+      end
+    end
+    done_valid <= d_done;
+    done.channel <= d_done ? CH_W'(d_completion.channel) : '0;
+    done.kind <= d_completion.kind;
+    done.epoch_time <= d_completion.epoch;
+    req_valid <= d_req;
+    req_commit <= d_commit;
+    req_channel <= CH_W'(d_channel);
+    req_flags <= d_flags;
+    req_not_before <= d_not_before;
+    prm_valid <= d_prm;
+    prm <= d_prm_write;
+    reg_req.req <= d_reg;
+    reg_req.wr <= d_reg_wr;
+    reg_req.addr <= d_reg_addr;
+    reg_req.wdata <= '0;
+
+    // MODEL: COMPLETION, THEN REQUEST, THEN PARAMETER WRITE
+    expect_rsp = d_req;
+    expect_commit = 0;
+    expect_rdata = d_reg && !d_reg_wr;
+    if (expect_rdata) begin
+      expect_rdata_value = 0;
+      if (d_reg_addr[11:10] == 2'b01) expect_rdata_value = model_status(d_reg_addr[9:2]);
+      else if (d_reg_addr == 12'h000) expect_rdata_value = commits_accepted;
+      else if (d_reg_addr == 12'h004) expect_rdata_value = cfg_accepted;
+      else if (d_reg_addr == 12'h008) expect_rdata_value = rejects_busy;
+      else if (d_reg_addr == 12'h00C) expect_rdata_value = rejects_param;
+      else if (d_reg_addr == 12'h010) expect_rdata_value = events_seen - popped;
+    end
+
+    if (d_done) begin
+      int unsigned c = d_completion.channel;
+      event_t item = '0;
+      `YF_CHECK(model[c].busy, "testbench completes only busy channels");
+      model[c].busy = 0;
+      model[c].pending = KIND_NONE;
+      model[c].gen = !model[c].gen;
+      model[c].running = d_completion.kind != DONE_STOP;
+      item.code = (d_completion.kind == DONE_START) ? EV_START_DONE :
+                  (d_completion.kind == DONE_STOP) ? EV_STOP_DONE : EV_COMMIT_DONE;
+      item.channel = CH_W'(c);
+      item.time_stamp = d_completion.epoch;
+      expected_events[c].push_back(item);
+    end
+
+    if (d_req) begin
+      int unsigned room = busy_count + queued_events + stop_waiting;
+      target = model[d_channel];
+      inactive = !target.gen;
+      immediate = d_commit && !d_flags.enable && !target.running;
+      ok = 1;
+      reason = 0;
+      if (target.busy) begin
+        ok = 0;
+        reason = REJ_BUSY;
+      end else if (d_commit && immediate && stop_waiting && d_done) begin
+        ok = 0;
+        reason = REJ_BUSY;
+      end else if (d_commit && room >= NUM_CH) begin
+        ok = 0;
+        reason = REJ_BUSY;
+      end else if (d_commit && d_flags.enable && target.data_flag[inactive] &&
+                   target.multi_block[inactive]) begin
+        ok = 0;
+        reason = REJ_PARAM;
+      end
+      expect_ok = ok;
+      if ($test$plusargs("trace")) $display("%0t req ch %0d commit %0d en %0d ok %0d reason %0d imm %0d run %0d busy %0d", $time, d_channel, d_commit, d_flags.enable, ok, reason, immediate, target.running, target.busy);
+      expect_reason = reason;
+      expect_bank = inactive;
+      if (reason == REJ_BUSY) rejects_busy++;
+      if (reason == REJ_PARAM) rejects_param++;
+      if (ok && !d_commit) cfg_accepted++;
+      if (ok && d_commit) begin
+        commits_accepted++;
+        model[d_channel].reload_loop = d_flags.reload_loop;
+        model[d_channel].reload_filter = d_flags.reload_filter;
+        if (immediate) begin
+          event_t item = '0;
+          item.code = EV_STOP_DONE;
+          item.channel = CH_W'(d_channel);
+          expected_events[d_channel].push_back(item);
+        end else begin
+          model[d_channel].busy = 1;
+          model[d_channel].pending = !d_flags.enable ? KIND_STOP :
+                                     target.running ? KIND_RECONFIG : KIND_START;
+          busy_count++;
+          expect_commit = 1;
+          expect_commit_req.channel = CH_W'(d_channel);
+          expect_commit_req.flags = d_flags;
+          expect_commit_req.not_before = d_not_before;
+        end
+      end
+    end
+    if (d_done) begin
+      busy_count--;
+      queued_events++;
+    end else if (stop_waiting) begin
+      queued_events++;
+      stop_waiting = 0;
+    end
+    if (d_req && d_commit && expect_ok && immediate) stop_waiting = 1;
+    if (popped) queued_events--;
+
+    if (d_prm) begin
+      int unsigned c = d_prm_write.channel;
+      if (d_prm_write.addr == {PRM_UNIT_LANE, LANE_FRAME}) begin
+        model[c].multi_block[d_prm_write.bank] = d_prm_write.data[7:5] > 1;
+      end
+      if (d_prm_write.addr == {PRM_UNIT_INTEG, 8'h00}) begin
+        model[c].data_flag[d_prm_write.bank] = d_prm_write.data[0];
+      end
+    end
+
+    clear_drive();
+    ->cycle_done;
+  endtask
+
+  // SCENARIO HELPERS
+  task automatic request(bit is_commit, int unsigned c, bit enable, bit timed = 0);
+    d_req = 1;
+    d_commit = is_commit;
+    d_channel = c;
+    d_flags = '0;
+    d_flags.enable = enable;
+    d_flags.timed = timed;
+    d_flags.reload_loop = $urandom_range(1);
+    d_flags.reload_filter = $urandom_range(1);
+    d_flags.reload_nco = $urandom_range(1);
+    d_not_before = {$urandom, $urandom};
+  endtask
+
+  task automatic param(int unsigned c, bit bank, logic [15:0] addr, logic [31:0] data);
+    d_prm = 1;
+    d_prm_write.channel = CH_W'(c);
+    d_prm_write.bank = bank;
+    d_prm_write.addr = addr;
+    d_prm_write.data = data;
+  endtask
+
+  task automatic idle(int unsigned cycles);
+    repeat (cycles) tick();
+  endtask
+
+  task automatic wait_idle(int unsigned c);
+    int unsigned limit = 1000;
+    while ((model[c].busy || expected_events[c].size() != 0) && limit != 0) begin
+      tick();
+      limit--;
+    end
+    `YF_CHECK(limit != 0, $sformatf("channel %0d settles", c));
+  endtask
+
+  task automatic configure(int unsigned c, bit data, int unsigned m);
+    param(c, !model[c].gen, {PRM_UNIT_INTEG, 8'h00}, {31'd0, data});
+    tick();
+    param(c, !model[c].gen, {PRM_UNIT_LANE, LANE_FRAME}, {24'd0, 3'(m), 5'd4});
+    tick();
+  endtask
+
+  // The request set up before this call is driven, and its response checked.
+  task automatic expect_response(bit ok, logic [7:0] reason);
+    tick();
+    tick();
+    `YF_CHECK_EQ(rsp_ok, ok, "scenario response");
+    `YF_CHECK_EQ(rsp_reason, reason, "scenario reason");
+  endtask
+
+  task automatic read_status_all();
+    for (int unsigned c = 0; c < NUM_CH + 2; c++) begin
+      d_reg = 1;
+      d_reg_addr = 12'h400 + 12'(4 * c);
+      tick();
+    end
+    for (int a = 0; a <= 'h10; a += 4) begin
+      d_reg = 1;
+      d_reg_addr = 12'(a);
+      tick();
+    end
+    tick();
+  endtask
+
+  // SCENARIOS
+  // Stop and restart one channel several times. The lane stub takes the stop
+  // mid-interval, at the deciding epoch, or at the interval end.
+  task automatic scenario_restart();
+    int unsigned c = 3;
+    longint unsigned interval = EPOCH_CYCLES * INTERVAL_PERIODS;
+    for (int round = 0; round < 6; round++) begin
+      configure(c, 0, 2);
+      request(0, c, 0);
+      expect_response(1, 0);
+      request(1, c, 1);
+      expect_response(1, 0);
+      wait_idle(c);
+      `YF_CHECK(model[c].running, "restarted");
+      idle(round * 7);
+      case (round % 3)
+        0: idle(3);
+        1: while ((cycle - lane_phase[c]) % interval != interval - EPOCH_CYCLES - 1) tick();
+        default: while ((cycle - lane_phase[c]) % interval != interval - 1) tick();
+      endcase
+      request(1, c, 0);
+      expect_response(1, 0);
+      request(0, c, 0);
+      expect_response(0, REJ_BUSY);
+      wait_idle(c);
+      `YF_CHECK(!model[c].running, "stopped");
+      request(0, c, 0);
+      expect_response(1, 0);
+    end
+    request(1, c, 0);
+    expect_response(1, 0);
+    wait_idle(c);
+  endtask
+
+  task automatic scenario_two_commits();
+    int unsigned c = 5;
+    configure(c, 1, 1);
+    request(1, c, 1);
+    tick();
+    request(1, c, 1);
+    tick();
+    `YF_CHECK_EQ(rsp_ok, 1'b1, "first commit accepted");
+    tick();
+    `YF_CHECK_EQ(rsp_reason, REJ_BUSY, "second commit rejected");
+    wait_idle(c);
+    `YF_CHECK(model[c].gen, "one toggle only");
+    request(1, c, 1);
+    expect_response(1, 0);
+    request(1, c, 0);
+    expect_response(0, REJ_BUSY);
+    wait_idle(c);
+    request(1, c, 0);
+    expect_response(1, 0);
+    wait_idle(c);
+  endtask
+
+  task automatic scenario_busy_cfg();
+    int unsigned c = 1;
+    configure(c, 0, 5);
+    request(1, c, 1);
+    expect_response(1, 0);
+    for (int i = 0; i < 4; i++) begin
+      request(0, c, 0);
+      expect_response(0, REJ_BUSY);
+      idle(2);
+    end
+    wait_idle(c);
+    request(0, c, 0);
+    expect_response(1, 0);
+  endtask
+
+  // A completion and a request for one channel in the same cycle: the
+  // completion goes first, so the request is accepted.
+  task automatic scenario_same_cycle();
+    int unsigned c = NUM_CH - 1;
+    configure(c, 0, 1);
+    request(1, c, 1);
+    expect_response(1, 0);
+    completions.delete();
+    request(0, c, 0);
+    d_done = 1;
+    d_completion.channel = c;
+    d_completion.kind = DONE_START;
+    d_completion.epoch = 64'h1234;
+    tick();
+    tick();
+    `YF_CHECK_EQ(rsp_ok, 1'b1, "cfg write in the completion cycle accepted");
+    `YF_CHECK_EQ(rsp_bank, 1'b0, "bank after the toggle");
+    request(1, c, 0);
+    expect_response(1, 0);
+    completions.delete();
+    request(1, c, 1);
+    d_done = 1;
+    d_completion.channel = c;
+    d_completion.kind = DONE_STOP;
+    d_completion.epoch = 64'h5678;
+    tick();
+    tick();
+    `YF_CHECK_EQ(rsp_ok, 1'b1, "start in the stop completion cycle accepted");
+    wait_idle(c);
+    `YF_CHECK(model[c].running, "running after the same-cycle start");
+  endtask
+
+  task automatic scenario_data_multi_block();
+    int unsigned c = 2;
+    for (int m = 1; m <= 5; m++) begin
+      configure(c, 1, m);
+      request(1, c, 1);
+      expect_response(m == 1, m == 1 ? 8'h00 : REJ_PARAM);
+      wait_idle(c);
+    end
+    configure(c, 0, 5);
+    request(1, c, 1);
+    expect_response(1, 0);
+    wait_idle(c);
+    configure(c, 1, 3);
+    request(1, c, 0);
+    expect_response(1, 0);
+    wait_idle(c);
+    configure(c, 1, 3);
+    request(1, c, 1);
+    expect_response(0, REJ_PARAM);
+    configure(c, 1, 1);
+    request(1, c, 1);
+    expect_response(1, 0);
+    wait_idle(c);
+  endtask
+
+  task automatic random_traffic(int unsigned cycles, int unsigned channels);
+    repeat (cycles) begin
+      int unsigned c = $urandom_range(channels - 1);
+      int unsigned pick = $urandom_range(99);
+      if (pick < 15) request(0, c, 0);
+      else if (pick < 40) request(1, c, $urandom_range(3) != 0);
+      if ($urandom_range(99) < 20) begin
+        param($urandom_range(channels - 1), $urandom_range(1),
+              $urandom_range(1) ? {PRM_UNIT_LANE, LANE_FRAME} : {PRM_UNIT_INTEG, 8'h00},
+              $urandom);
+      end
+      tick();
+    end
+  endtask
+
+  // Reset in mid-traffic, then a request in the first cycle after reset.
+  task automatic scenario_reset();
+    ev_ready_percent = 60;
+    random_traffic(300, NUM_CH);
+    repeat (3) begin
+      d_reset = 1;
+      tick();
+    end
+    request(1, 4, 1);
+    expect_response(1, 0);
+    `YF_CHECK_EQ(rsp_bank, 1'b1, "bank after reset");
+    random_traffic(2000, NUM_CH);
+  endtask
+
+  initial begin
+    string name;
+    name = "all";
+    void'(yf_tb_pkg::seed_from_plusargs());
+    void'($value$plusargs("scenario=%s", name));
+    rst_n = 1'b0;
+    reg_req = '0;
+    prm_valid = 0;
+    prm = '0;
+    req_valid = 0;
+    req_commit = 0;
+    req_channel = '0;
+    req_flags = '0;
+    req_not_before = '0;
+    done_valid = 0;
+    done = '0;
+    ev_ready = 0;
+    for (int c = 0; c < NUM_CH; c++) lane_phase[c] = 0;
+    model_reset();
+    clear_drive();
+    repeat (4) @(negedge clk);
+    started = 1;
+
+    if (name == "all" || name == "restart") scenario_restart();
+    if (name == "all" || name == "two_commits") scenario_two_commits();
+    if (name == "all" || name == "busy_cfg") scenario_busy_cfg();
+    if (name == "all" || name == "same_cycle") scenario_same_cycle();
+    if (name == "all" || name == "data_m") scenario_data_multi_block();
+    if (name == "all" || name == "random") begin
+      ev_ready_percent = 30;
+      random_traffic(20000, NUM_CH);
+      ev_ready_percent = 100;
+      idle(600);
+    end
+    if (name == "all" || name == "reset") scenario_reset();
+    read_status_all();
+    ev_ready_percent = 100;
+    idle(400);
+    for (int c = 0; c < NUM_CH; c++) begin
+      `YF_CHECK_EQ(expected_events[c].size(), 0, $sformatf("events left for channel %0d", c));
+    end
+    `YF_FINISH
+  end
+
+endmodule

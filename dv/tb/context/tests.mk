@@ -1,0 +1,53 @@
+# CHANNEL CONTEXT STORE
+CONTEXT_FILES := rtl/context/context.f rtl/sim_macros.f dv/tb/context/tb_yf_context_store.sv
+# The testbench's model mixes int and longint arithmetic with narrow fields.
+CONTEXT_VERILATOR := -Wno-WIDTHEXPAND -Wno-WIDTHTRUNC
+
+TESTS += ctx_restart
+ctx_restart_TOP := tb_yf_context_store
+ctx_restart_FILES := $(CONTEXT_FILES)
+ctx_restart_ARGS := -GNUM_LANES=2 +scenario=restart +seed=1
+ctx_restart_VERILATOR := $(CONTEXT_VERILATOR)
+
+TESTS += ctx_two_commits
+ctx_two_commits_TOP := tb_yf_context_store
+ctx_two_commits_FILES := $(CONTEXT_FILES)
+ctx_two_commits_ARGS := -GNUM_LANES=2 +scenario=two_commits +seed=2
+ctx_two_commits_VERILATOR := $(CONTEXT_VERILATOR)
+
+TESTS += ctx_busy_cfg
+ctx_busy_cfg_TOP := tb_yf_context_store
+ctx_busy_cfg_FILES := $(CONTEXT_FILES)
+ctx_busy_cfg_ARGS := -GNUM_LANES=2 +scenario=busy_cfg +seed=3
+ctx_busy_cfg_VERILATOR := $(CONTEXT_VERILATOR)
+
+TESTS += ctx_same_cycle
+ctx_same_cycle_TOP := tb_yf_context_store
+ctx_same_cycle_FILES := $(CONTEXT_FILES)
+ctx_same_cycle_ARGS := -GNUM_LANES=2 +scenario=same_cycle +seed=4
+ctx_same_cycle_VERILATOR := $(CONTEXT_VERILATOR)
+
+TESTS += ctx_data_m
+ctx_data_m_TOP := tb_yf_context_store
+ctx_data_m_FILES := $(CONTEXT_FILES)
+ctx_data_m_ARGS := -GNUM_LANES=2 +scenario=data_m +seed=5
+ctx_data_m_VERILATOR := $(CONTEXT_VERILATOR)
+
+TESTS += ctx_reset
+ctx_reset_TOP := tb_yf_context_store
+ctx_reset_FILES := $(CONTEXT_FILES)
+ctx_reset_ARGS := -GNUM_LANES=2 +scenario=reset +seed=6
+ctx_reset_VERILATOR := $(CONTEXT_VERILATOR)
+
+TESTS += ctx_random
+ctx_random_TOP := tb_yf_context_store
+ctx_random_FILES := $(CONTEXT_FILES)
+ctx_random_ARGS := -GNUM_LANES=2 +scenario=random +seed=7
+ctx_random_VERILATOR := $(CONTEXT_VERILATOR)
+
+# every scenario in the default build, with the event FIFO in RAM
+TESTS += ctx_all_l16
+ctx_all_l16_TOP := tb_yf_context_store
+ctx_all_l16_FILES := $(CONTEXT_FILES)
+ctx_all_l16_ARGS := -GNUM_LANES=16 +scenario=all +seed=8
+ctx_all_l16_VERILATOR := $(CONTEXT_VERILATOR)

@@ -1,0 +1,5 @@
+rtl/pkg/yf_pkg.sv
+-f rtl/common/common.f
+rtl/integ/yf_integ_pkg.sv
+rtl/context/yf_context_pkg.sv
+rtl/context/yf_context_store.sv

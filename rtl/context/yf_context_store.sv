@@ -1,0 +1,409 @@
+// Per-channel generation, running and staging state, and the commit protocol around it.
+module yf_context_store
+  import yf_pkg::*;
+  import yf_context_pkg::*;
+#(
+    parameter int unsigned NUM_LANES = 16
+) (
+    input  logic                   i_clk,
+    input  logic                   i_rst_n,
+    input  reg_req_t               i_reg,
+    output logic          [  31:0] o_reg_rdata,
+    input  logic                   i_prm_valid,
+    input  prm_write_t             i_prm,
+    input  logic                   i_req_valid,
+    input  logic                   i_req_commit,
+    input  ch_t                    i_req_channel,
+    input  commit_flags_t          i_req_flags,
+    input  rx_time_t               i_req_not_before,
+    output logic                   o_rsp_valid,
+    output logic                   o_rsp_ok,
+    output logic          [   7:0] o_rsp_reason,
+    output logic                   o_rsp_bank,
+    output logic                   o_commit_valid,
+    output commit_req_t            o_commit,
+    input  logic                   i_done_valid,
+    input  commit_done_t           i_done,
+    output logic                   o_ev_valid,
+    output event_t                 o_ev,
+    input  logic                   i_ev_ready,
+    output logic          [ 127:0] o_reload_loop,
+    output logic          [ 127:0] o_reload_filter,
+    output logic          [ 127:0] o_running
+);
+
+  localparam int unsigned NUM_CH = SLOTS_PER_LANE * NUM_LANES;
+  localparam int unsigned INDEX_W = $clog2(NUM_CH);
+  localparam int unsigned EV_W = $bits(event_t);
+  localparam int unsigned EV_COUNT_W = $clog2(NUM_CH + 1);
+
+  channel_state_t state_r          [NUM_CH];
+  channel_state_t state_nxt        [NUM_CH];
+  channel_state_t after_done       [NUM_CH];
+  logic           done_hit         [NUM_CH];
+  logic           req_hit          [NUM_CH];
+  logic           prm_hit          [NUM_CH];
+
+  logic [INDEX_W-1:0] req_index;
+  logic [INDEX_W-1:0] done_index;
+  logic           target_running;  // requested channel after this cycle's completion
+  logic           target_busy;
+  logic [1:0]     target_data;
+  logic [1:0]     target_multi;
+  logic           inactive_bank;
+  logic           accept;
+  logic [7:0]     reason;
+  logic           immediate_stop;
+  logic           to_lane;
+  logic           events_full;
+  logic           frame_write;
+  logic           ctrl_write;
+
+  logic [EV_COUNT_W-1:0] busy_count_r;
+  logic [EV_COUNT_W-1:0] event_count;  // events in the FIFO
+  logic                  stop_pending_r;  // immediate stop event not yet in the FIFO
+  event_t                stop_event_r;
+  logic                  stop_room;
+  event_t                done_event;
+  logic                  ev_push;
+  logic                  ev_in_ready;
+  event_t                ev_push_data;
+
+  // COMPLETION FIRST
+  // A completion and a request for one channel in one cycle: the completion is
+  // applied first, so the request sees released staging.
+  always_comb begin
+    for (int c = 0; c < NUM_CH; c++) begin
+      done_hit[c] = i_done_valid && i_done.channel == CH_W'(c);
+      req_hit[c] = i_req_valid && i_req_channel == CH_W'(c);
+      prm_hit[c] = i_prm_valid && i_prm.channel == CH_W'(c);
+      after_done[c] = state_r[c];
+      if (done_hit[c]) begin
+        after_done[c].busy = 1'b0;
+        after_done[c].pending = PEND_NONE;
+        after_done[c].gen = !state_r[c].gen;
+        after_done[c].running = i_done.kind != DONE_STOP;
+      end
+    end
+  end
+
+  // REQUEST DECISION
+  // The decoder checks the channel number, so the index drops the upper bits.
+  assign req_index = i_req_channel[INDEX_W-1:0];
+  assign done_index = i_done.channel[INDEX_W-1:0];
+  assign target_running = after_done[req_index].running;
+  assign target_busy = after_done[req_index].busy;
+  assign target_data = after_done[req_index].data_flag;
+  assign target_multi = after_done[req_index].multi_block;
+  assign inactive_bank = !after_done[req_index].gen;
+  assign events_full = 32'(busy_count_r) + 32'(event_count) + 32'(stop_pending_r) >= NUM_CH;
+  assign stop_room = !stop_pending_r || !i_done_valid;
+  assign immediate_stop = i_req_commit && !i_req_flags.enable && !target_running;
+
+  always_comb begin
+    accept = 1'b1;
+    reason = 8'h00;
+    if (target_busy) begin
+      accept = 1'b0;
+      reason = REJ_BUSY;
+    end else if (i_req_commit && immediate_stop && !stop_room) begin
+      accept = 1'b0;
+      reason = REJ_BUSY;
+    end else if (i_req_commit && events_full) begin
+      accept = 1'b0;
+      reason = REJ_BUSY;
+    end else if (i_req_commit && i_req_flags.enable && target_data[inactive_bank] &&
+                 target_multi[inactive_bank]) begin
+      accept = 1'b0;
+      reason = REJ_PARAM;
+    end
+  end
+
+  assign to_lane = i_req_valid && i_req_commit && accept && !immediate_stop;
+
+  // NEXT STATE
+  assign frame_write = i_prm.addr == {PRM_UNIT_LANE, LANE_FRAME};
+  assign ctrl_write  = i_prm.addr == {PRM_UNIT_INTEG, yf_integ_pkg::INTEG_CTRL};
+
+  always_comb begin
+    for (int c = 0; c < NUM_CH; c++) begin
+      state_nxt[c] = after_done[c];
+
+      if (req_hit[c] && i_req_commit && accept) begin
+        state_nxt[c].reload_loop = i_req_flags.reload_loop;
+        state_nxt[c].reload_filter = i_req_flags.reload_filter;
+        if (!immediate_stop) begin
+          state_nxt[c].busy = 1'b1;
+          if (!i_req_flags.enable) begin
+            state_nxt[c].pending = PEND_STOP;
+          end else if (after_done[c].running) begin
+            state_nxt[c].pending = PEND_RECONFIG;
+          end else begin
+            state_nxt[c].pending = PEND_START;
+          end
+        end
+      end
+
+      if (prm_hit[c] && frame_write) begin
+        state_nxt[c].multi_block[i_prm.bank] = i_prm.data[7:5] > 3'd1;
+      end
+      if (prm_hit[c] && ctrl_write) begin
+        state_nxt[c].data_flag[i_prm.bank] = i_prm.data[0];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int c = 0; c < NUM_CH; c++) begin
+        state_r[c] <= '0;
+      end
+    end else begin
+      for (int c = 0; c < NUM_CH; c++) begin
+        state_r[c] <= state_nxt[c];
+      end
+    end
+  end
+
+  always_comb begin
+    o_running       = '0;
+    o_reload_loop   = '0;
+    o_reload_filter = '0;
+    for (int c = 0; c < NUM_CH; c++) begin
+      o_running[c]       = state_r[c].running;
+      o_reload_loop[c]   = state_r[c].reload_loop;
+      o_reload_filter[c] = state_r[c].reload_filter;
+    end
+  end
+
+  // RESPONSE AND COMMIT
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_rsp_valid    <= 1'b0;
+      o_rsp_ok       <= 1'b0;
+      o_rsp_reason   <= '0;
+      o_rsp_bank     <= 1'b0;
+      o_commit_valid <= 1'b0;
+      o_commit       <= '0;
+    end else begin
+      o_rsp_valid    <= i_req_valid;
+      o_rsp_ok       <= i_req_valid && accept;
+      o_rsp_reason   <= i_req_valid ? reason : 8'h00;
+      o_rsp_bank     <= i_req_valid && inactive_bank;
+      o_commit_valid <= to_lane;
+      if (to_lane) begin
+        o_commit.channel    <= i_req_channel;
+        o_commit.flags      <= i_req_flags;
+        o_commit.not_before <= i_req_not_before;
+      end
+    end
+  end
+
+  // Every busy channel holds a place for its completion in the event FIFO.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      busy_count_r <= '0;
+    end else begin
+      busy_count_r <= busy_count_r + EV_COUNT_W'(to_lane) - EV_COUNT_W'(i_done_valid);
+    end
+  end
+
+  // EVENTS
+  // One FIFO keeps every channel's events in order. A completion is written at
+  // once. An immediate stop waits in a register for a cycle without one, and
+  // a second immediate stop is refused while the first still waits behind a
+  // completion. Every busy channel and the waiting stop hold a place in the
+  // FIFO, so nothing is ever dropped.
+  always_comb begin
+    done_event            = '0;
+    done_event.channel    = i_done.channel;
+    done_event.time_stamp = i_done.epoch_time;
+    case (i_done.kind)
+      DONE_START: done_event.code = EV_START_DONE;
+      DONE_STOP:  done_event.code = EV_STOP_DONE;
+      default:    done_event.code = EV_COMMIT_DONE;
+    endcase
+  end
+
+  assign ev_push      = i_done_valid || stop_pending_r;
+  assign ev_push_data = i_done_valid ? done_event : stop_event_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stop_pending_r <= 1'b0;
+      stop_event_r   <= '0;
+    end else begin
+      if (i_req_valid && immediate_stop && accept) begin
+        stop_pending_r       <= 1'b1;
+        stop_event_r         <= '0;
+        stop_event_r.code    <= EV_STOP_DONE;
+        stop_event_r.channel <= i_req_channel;
+      end else if (!i_done_valid) begin
+        stop_pending_r <= 1'b0;
+      end
+    end
+  end
+
+  yf_fifo #(
+      .DEPTH(NUM_CH),
+      .WIDTH(EV_W)
+  ) u_events (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_in_valid(ev_push),
+      .o_in_ready(ev_in_ready),
+      .i_in_data(ev_push_data),
+      .o_out_valid(o_ev_valid),
+      .i_out_ready(i_ev_ready),
+      .o_out_data(o_ev),
+      .o_count(event_count)
+  );
+
+  // REGISTERS
+  logic [31:0] commits_r;
+  logic [31:0] cfg_writes_r;
+  logic [31:0] reject_busy_r;
+  logic [31:0] reject_param_r;
+  logic [31:0] events_r;
+  logic [31:0] rdata;
+  logic        status_read;
+  logic [7:0]  status_index;
+  logic [INDEX_W-1:0] status_channel;
+  logic        ev_taken;
+
+  assign ev_taken = o_ev_valid && i_ev_ready;
+
+  function automatic logic [31:0] count_step(logic [31:0] count, logic clear, logic step);
+    if (clear) begin
+      return '0;
+    end
+    return (step && count != '1) ? count + 1'b1 : count;
+  endfunction
+
+  // Any write clears a counter, whatever its data.
+  logic unused_write_data;
+  assign unused_write_data = ^i_reg.wdata;
+
+  function automatic logic reg_write(logic [11:0] offset);
+    return i_reg.req && i_reg.wr && i_reg.addr == offset;
+  endfunction
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      commits_r      <= '0;
+      cfg_writes_r   <= '0;
+      reject_busy_r  <= '0;
+      reject_param_r <= '0;
+      events_r       <= '0;
+    end else begin
+      commits_r <= count_step(commits_r, reg_write(REG_COMMITS),
+                              i_req_valid && i_req_commit && accept);
+      cfg_writes_r <= count_step(cfg_writes_r, reg_write(REG_CFG_WRITES),
+                                 i_req_valid && !i_req_commit && accept);
+      reject_busy_r <= count_step(reject_busy_r, reg_write(REG_REJECT_BUSY),
+                                  i_req_valid && reason == REJ_BUSY);
+      reject_param_r <= count_step(reject_param_r, reg_write(REG_REJECT_PARAM),
+                                   i_req_valid && reason == REJ_PARAM);
+      events_r <= count_step(events_r, reg_write(REG_EVENTS), ev_taken);
+    end
+  end
+
+  assign status_read  = i_reg.addr[11:10] == REG_STATUS_PAGE;
+  assign status_index = i_reg.addr[9:2];
+  assign status_channel = status_index[INDEX_W-1:0];
+
+  always_comb begin
+    rdata = '0;
+    if (status_read) begin
+      if (32'(status_index) < NUM_CH) begin
+        rdata[0]    = state_r[status_channel].running;
+        rdata[1]    = state_r[status_channel].gen;
+        rdata[2]    = state_r[status_channel].busy;
+        rdata[4:3]  = state_r[status_channel].pending;
+        rdata[5]    = state_r[status_channel].reload_loop;
+        rdata[6]    = state_r[status_channel].reload_filter;
+        rdata[8:7]  = state_r[status_channel].data_flag;
+        rdata[10:9] = state_r[status_channel].multi_block;
+      end
+    end else begin
+      case (i_reg.addr)
+        REG_COMMITS:      rdata = commits_r;
+        REG_CFG_WRITES:   rdata = cfg_writes_r;
+        REG_REJECT_BUSY:  rdata = reject_busy_r;
+        REG_REJECT_PARAM: rdata = reject_param_r;
+        REG_EVENTS:       rdata = events_r;
+        default:          rdata = '0;
+      endcase
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_reg_rdata <= '0;
+    end else begin
+      o_reg_rdata <= i_reg.req ? rdata : '0;
+    end
+  end
+
+  // ASSERTIONS
+`ifndef FORMAL
+  logic [NUM_CH-1:0] touched;
+  logic [EV_COUNT_W-1:0] busy_total;
+
+  always_comb begin
+    busy_total = '0;
+    for (int c = 0; c < NUM_CH; c++) begin
+      touched[c] = done_hit[c] || req_hit[c] || prm_hit[c];
+      busy_total = busy_total + EV_COUNT_W'(state_r[c].busy);
+    end
+  end
+
+  // A request, completion or parameter write for channel c changes only c's
+  // state. The next state is compared, not a sampled past value, so the check
+  // does not depend on how a simulator samples at the edge.
+  for (genvar c = 0; c < NUM_CH; c++) begin : g_channel_assert
+    channel_state_t current;
+    channel_state_t next;
+    assign current = state_r[c];
+    assign next    = state_nxt[c];
+
+    a_only_touched :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !touched[c] |-> next == current);
+  end
+
+  a_rsp_next_cycle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_req_valid |=> o_rsp_valid);
+
+  a_rsp_only_after_req :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_req_valid |=> !o_rsp_valid);
+
+  a_req_channel_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_req_valid |-> 32'(i_req_channel) < NUM_CH);
+
+  a_done_channel_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_done_valid |-> 32'(i_done.channel) < NUM_CH && state_r[done_index].busy);
+
+  a_done_kind_matches :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_done_valid |-> (i_done.kind == DONE_STOP) == (state_r[done_index].pending == PEND_STOP));
+
+  a_busy_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) busy_count_r == busy_total);
+
+  a_event_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    32'(busy_count_r) + 32'(event_count) + 32'(stop_pending_r) <= NUM_CH);
+
+  a_event_push_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ev_push |-> ev_in_ready);
+
+  a_commit_follows_accept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) to_lane |=> o_commit_valid);
+
+  a_event_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_ev_valid && !i_ev_ready |=> o_ev_valid && $stable(o_ev));
+`endif
+
+endmodule
