@@ -1,0 +1,4 @@
+rtl/pkg/yf_pkg.sv
+-f rtl/common/common.f
+rtl/integ/yf_integ_pkg.sv
+rtl/integ/yf_ext_integ.sv

@@ -1,0 +1,704 @@
+// Extended integration: secondary wipe-off, block and interval sums, FLL sums and raw dump records.
+module yf_ext_integ
+  import yf_pkg::*;
+  import yf_integ_pkg::*;
+#(
+    parameter int unsigned ACC_WIDTH = 24,
+    parameter int unsigned MAX_M     = 5
+) (
+    input  logic              i_clk,
+    input  logic              i_rst_n,
+    input  reg_req_t          i_reg,
+    output logic       [31:0] o_reg_rdata,
+    input  logic              i_prm_valid,
+    input  prm_write_t        i_prm,
+    input  logic              i_dump_valid,
+    input  dump_t             i_dump,
+    output logic              o_dump_ready,
+    output logic              o_item_valid,
+    output item_t             o_item,
+    input  logic              i_item_ready,
+    output logic              o_rec_valid,
+    output rec_beat_t         o_rec,
+    input  logic              i_rec_ready
+);
+
+  localparam int unsigned SUM_WIDTH = ACC_WIDTH + 7;  // block and interval sums
+  localparam int unsigned WIPE_WIDTH = ACC_WIDTH + 1;  // a dump sum after the wipe-off
+  localparam int unsigned TERM_WIDTH = 2 * PROMPT_W + 1;  // one FLL pair
+  localparam int unsigned NUM_SUMS = 2 * NUM_CORR;
+  localparam int unsigned NUM_CH = MAX_CHANNELS;
+  localparam int unsigned PRM_DEPTH = 2 * NUM_CH;
+  localparam int unsigned STAGES = 6;  // read to write-back
+  localparam int unsigned ITEM_DEPTH = 4;
+  localparam int unsigned REC_DEPTH = 2;  // whole records
+  localparam int unsigned REC_W = RAW_BEATS * AXI_DATA_W;
+  localparam int unsigned SAMPLES_MAX = (1 << ISAMP_W) - 1;
+  localparam int unsigned PERIODS_MAX = (1 << COUNT_PERIODS_W) - 1;
+
+  typedef logic signed [SUM_WIDTH-1:0] sum_t;
+  typedef logic signed [WIPE_WIDTH-1:0] wipe_t;
+  typedef logic signed [PROMPT_W-1:0] prompt_t;
+
+  // Channel state, one RAM word per channel.
+  typedef struct packed {
+    sum_t [NUM_SUMS-1:0]         block;
+    sum_t [NUM_SUMS-1:0]         interval;
+    logic signed [BSUM_W-1:0]    fll_cross;
+    logic signed [BSUM_W-1:0]    fll_dot;
+    logic [ISAMP_W-1:0]          samples;
+    logic [COUNT_PERIODS_W-1:0]  periods;
+    logic                        sat;
+    prompt_t                     prev_i;
+    prompt_t                     prev_q;
+    logic                        prev_gen;
+    seq_t                        prev_seq;
+  } state_t;
+
+  localparam int unsigned STATE_W = $bits(state_t);
+
+  // SATURATION
+  function automatic sum_t sat_sum(logic signed [SUM_WIDTH:0] value, output logic clamped);
+    clamped = value[SUM_WIDTH] != value[SUM_WIDTH-1];
+    if (!clamped) return value[SUM_WIDTH-1:0];
+    return value[SUM_WIDTH] ? {1'b1, {(SUM_WIDTH - 1) {1'b0}}} : {1'b0, {(SUM_WIDTH - 1) {1'b1}}};
+  endfunction
+
+  function automatic logic signed [BSUM_W-1:0] sat_fll(logic signed [BSUM_W:0] value,
+                                                      output logic clamped);
+    clamped = value[BSUM_W] != value[BSUM_W-1];
+    if (!clamped) return value[BSUM_W-1:0];
+    return value[BSUM_W] ? {1'b1, {(BSUM_W - 1) {1'b0}}} : {1'b0, {(BSUM_W - 1) {1'b1}}};
+  endfunction
+
+  function automatic logic signed [SUM_W-1:0] pick_sum(cplx_sum_t [NUM_CORR-1:0] sums,
+                                                      int unsigned index);
+    return index[0] ? sums[index/2].q : sums[index/2].i;
+  endfunction
+
+  // ACCEPTANCE
+  // A dump is taken when its channel has no read-modify-write in flight and
+  // both output FIFOs have room for everything already in the pipeline.
+  logic                           dump_take;
+  logic                           hazard;
+  logic                           item_room;
+  logic                           rec_room;
+  logic [STAGES:1]                stage_valid;
+  ch_t                            stage_channel [STAGES+1];
+  logic [$clog2(ITEM_DEPTH+1)-1:0] item_count;
+  logic [$clog2(REC_DEPTH+1)-1:0]  rec_count;
+  logic [NUM_CH-1:0]              channel_valid_r;  // state word written since reset
+
+  always_comb begin
+    hazard = 1'b0;
+    for (int s = 1; s <= STAGES; s++) begin
+      hazard |= stage_valid[s] && stage_channel[s] == i_dump.channel;
+    end
+  end
+
+  assign item_room    = 32'($countones(stage_valid)) + 32'(item_count) < ITEM_DEPTH;
+  assign rec_room     = 32'(stage_valid[1]) + 32'(rec_count) < REC_DEPTH;
+  assign o_dump_ready = i_rst_n && !hazard && item_room && rec_room;
+  assign dump_take    = i_dump_valid && o_dump_ready;
+
+  // PARAMETER BANKS
+  localparam int unsigned PRM_WORD_W[INTEG_WORDS] = '{15, 32, 32, 32, 4};
+
+  logic [31:0] prm_word[INTEG_WORDS];
+  integ_prm_t  prm;
+
+  for (genvar w = 0; w < INTEG_WORDS; w++) begin : g_prm_word
+    logic [PRM_WORD_W[w]-1:0] rd_data;
+
+    yf_ram_1r1w #(
+        .DEPTH(PRM_DEPTH),
+        .WIDTH(PRM_WORD_W[w])
+    ) u_ram (
+        .i_clk(i_clk),
+        .i_rst_n(i_rst_n),
+        .i_rd_en(dump_take),
+        .i_rd_addr({i_dump.channel, i_dump.gen}),
+        .o_rd_data(rd_data),
+        .i_wr_en(i_prm_valid && i_prm.addr == {PRM_UNIT_INTEG, 8'(w)}),
+        .i_wr_addr({i_prm.channel, i_prm.bank}),
+        .i_wr_data(i_prm.data[PRM_WORD_W[w]-1:0])
+    );
+
+    assign prm_word[w] = 32'(rd_data);
+  end
+
+  assign prm.data     = prm_word[int'(INTEG_CTRL)][CTRL_DATA_BIT];
+  assign prm.raw      = prm_word[int'(INTEG_CTRL)][CTRL_RAW_BIT];
+  assign prm.sec_len  = prm_word[int'(INTEG_CTRL)][CTRL_SEC_LEN_LSB+:7];
+  assign prm.sec_code = {
+    prm_word[int'(INTEG_SEC_CODE_3)][3:0],
+    prm_word[int'(INTEG_SEC_CODE_2)],
+    prm_word[int'(INTEG_SEC_CODE_1)],
+    prm_word[int'(INTEG_SEC_CODE_0)]
+  };
+
+  // STATE RAM
+  state_t state_rd;
+  state_t state_wr;
+  logic   state_wr_en;
+  ch_t    state_wr_channel;
+
+  yf_ram_1r1w #(
+      .DEPTH(NUM_CH),
+      .WIDTH(STATE_W)
+  ) u_state (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_rd_en(dump_take),
+      .i_rd_addr(i_dump.channel),
+      .o_rd_data(state_rd),
+      .i_wr_en(state_wr_en),
+      .i_wr_addr(state_wr_channel),
+      .i_wr_data(state_wr)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      channel_valid_r <= '0;
+    end else if (state_wr_en) begin
+      channel_valid_r[state_wr_channel] <= 1'b1;
+    end
+  end
+
+  // STAGE 1: WIPE-OFF AND OPENING
+  logic   s1_valid_r;
+  dump_t  s1_dump_r;
+  logic   s1_known_r;  // the state word is valid
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s1_valid_r <= 1'b0;
+    end else begin
+      s1_valid_r <= dump_take;
+    end
+    if (dump_take) begin
+      s1_dump_r  <= i_dump;
+      s1_known_r <= channel_valid_r[i_dump.channel];
+    end
+  end
+
+  logic   negate;
+  logic [2**SEC_INDEX_W-1:0] sec_code;  // chips past the last read as 0
+  logic   open_interval;
+  logic   open_block;
+  logic   pair_ok;
+  state_t s1_state;
+  wipe_t  wiped [NUM_SUMS];
+
+  assign sec_code = $bits(sec_code)'(prm.sec_code);
+
+  always_comb begin
+    negate = prm.sec_len > 7'd1 && s1_dump_r.frame.sec < prm.sec_len &&
+             sec_code[s1_dump_r.frame.sec];
+
+    open_interval = s1_dump_r.flags.start || !s1_known_r || state_rd.prev_gen != s1_dump_r.gen ||
+                    (s1_dump_r.frame.period == '0 && s1_dump_r.frame.block == '0);
+    open_block = open_interval || s1_dump_r.frame.period == '0;
+    pair_ok = !open_interval && s1_dump_r.seq == state_rd.prev_seq + 1'b1 &&
+              !(prm.data && s1_dump_r.frame.period == '0);
+
+    s1_state = state_rd;
+    if (open_block) begin
+      s1_state.block = '0;
+    end
+    if (open_interval) begin
+      s1_state.interval = '0;
+      s1_state.fll_cross    = '0;
+      s1_state.fll_dot      = '0;
+      s1_state.samples  = '0;
+      s1_state.periods  = '0;
+      s1_state.sat      = 1'b0;
+    end
+
+    for (int k = 0; k < NUM_SUMS; k++) begin
+      wipe_t value;
+      value = WIPE_WIDTH'(signed'(pick_sum(s1_dump_r.sums, k)));
+      wiped[k] = negate ? -value : value;
+    end
+  end
+
+  // STAGE 2: BLOCK SUM AND PROMPT SCALING
+  logic   s2_valid_r;
+  dump_head_t s2_dump_r;
+  logic   s2_pair_r;
+  state_t s2_state_r;
+  wipe_t  s2_wiped_r [NUM_SUMS];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s2_valid_r <= 1'b0;
+    end else begin
+      s2_valid_r <= s1_valid_r;
+    end
+    s2_dump_r  <= '{
+        channel: s1_dump_r.channel,
+        gen: s1_dump_r.gen,
+        flags: s1_dump_r.flags,
+        seq: s1_dump_r.seq,
+        epoch_time: s1_dump_r.epoch_time,
+        samples: s1_dump_r.samples,
+        frame: s1_dump_r.frame,
+        car_freq: s1_dump_r.car_freq,
+        code_rate: s1_dump_r.code_rate,
+        car_phase: s1_dump_r.car_phase,
+        code_frac: s1_dump_r.code_frac
+    };
+    s2_pair_r  <= pair_ok;
+    s2_state_r <= s1_state;
+    s2_wiped_r <= wiped;
+  end
+
+  sum_t              block_sum [NUM_SUMS];
+  logic [NUM_SUMS-1:0] block_clamped;
+  prompt_t           prompt_i;
+  prompt_t           prompt_q;
+
+  localparam wipe_t PROMPT_MAX = wipe_t'(32767);
+  localparam wipe_t PROMPT_MIN = -wipe_t'(32768);
+
+  // Only the negated most negative sum can exceed 16 bits after the shift.
+  function automatic prompt_t scale_prompt(wipe_t value);
+    wipe_t shifted;
+    shifted = value >>> (ACC_WIDTH - PROMPT_W);
+    if (shifted > PROMPT_MAX) return 16'sh7fff;
+    if (shifted < PROMPT_MIN) return 16'sh8000;
+    return shifted[PROMPT_W-1:0];
+  endfunction
+
+  always_comb begin
+    for (int k = 0; k < NUM_SUMS; k++) begin
+      block_sum[k] = sat_sum(
+          (SUM_WIDTH + 1)'(s2_state_r.block[k]) + (SUM_WIDTH + 1)'(s2_wiped_r[k]), block_clamped[k]);
+    end
+    prompt_i = scale_prompt(s2_wiped_r[2*CORR_P]);
+    prompt_q = scale_prompt(s2_wiped_r[2*CORR_P+1]);
+  end
+
+  // STAGE 3: INTERVAL SUM, FLL PRODUCTS AND COUNTS
+  logic                       s3_valid_r;
+  dump_head_t                 s3_dump_r;
+  logic                       s3_pair_r;
+  state_t                     s3_state_r;
+  logic                       s3_sat_r;
+  prompt_t                    s3_prompt_i_r;
+  prompt_t                    s3_prompt_q_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s3_valid_r <= 1'b0;
+    end else begin
+      s3_valid_r <= s2_valid_r;
+    end
+    s3_dump_r  <= s2_dump_r;
+    s3_pair_r  <= s2_pair_r;
+    s3_state_r <= s2_state_r;
+    for (int k = 0; k < NUM_SUMS; k++) begin
+      s3_state_r.block[k] <= block_sum[k];
+    end
+    s3_sat_r      <= s2_state_r.sat || |block_clamped;
+    s3_prompt_i_r <= prompt_i;
+    s3_prompt_q_r <= prompt_q;
+  end
+
+  logic                      block_close;
+  sum_t                      interval_sum [NUM_SUMS];
+  logic [NUM_SUMS-1:0]       interval_clamped;
+  logic signed [2*PROMPT_W-1:0] product [4];
+  logic [ISAMP_W:0]          samples_sum;
+
+  always_comb begin
+    block_close = s3_dump_r.flags.block_end || s3_dump_r.flags.interval_end;
+    for (int k = 0; k < NUM_SUMS; k++) begin
+      interval_sum[k] = s3_state_r.interval[k];
+      interval_clamped[k] = 1'b0;
+      if (block_close) begin
+        interval_sum[k] = sat_sum((SUM_WIDTH + 1)'(s3_state_r.interval[k]) +
+                                  (SUM_WIDTH + 1)'(s3_state_r.block[k]), interval_clamped[k]);
+      end
+    end
+    product[0] = s3_state_r.prev_i * s3_prompt_q_r;
+    product[1] = s3_state_r.prev_q * s3_prompt_i_r;
+    product[2] = s3_state_r.prev_i * s3_prompt_i_r;
+    product[3] = s3_state_r.prev_q * s3_prompt_q_r;
+    samples_sum = (ISAMP_W + 1)'(s3_state_r.samples) + (ISAMP_W + 1)'(s3_dump_r.samples);
+  end
+
+  // STAGE 4: FLL PAIR TERMS
+  logic                        s4_valid_r;
+  dump_head_t                  s4_dump_r;
+  logic                        s4_pair_r;
+  state_t                      s4_state_r;
+  logic                        s4_sat_r;
+  logic signed [2*PROMPT_W-1:0] s4_product_r [4];
+  prompt_t                     s4_prompt_i_r;
+  prompt_t                     s4_prompt_q_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s4_valid_r <= 1'b0;
+    end else begin
+      s4_valid_r <= s3_valid_r;
+    end
+    s4_dump_r  <= s3_dump_r;
+    s4_pair_r  <= s3_pair_r;
+    s4_state_r <= s3_state_r;
+    for (int k = 0; k < NUM_SUMS; k++) begin
+      s4_state_r.interval[k] <= interval_sum[k];
+      if (block_close) begin
+        s4_state_r.block[k] <= '0;
+      end
+    end
+    s4_state_r.samples <= samples_sum[ISAMP_W] ? ISAMP_W'(SAMPLES_MAX) : samples_sum[ISAMP_W-1:0];
+    s4_state_r.periods <= (32'(s3_state_r.periods) == PERIODS_MAX) ?
+        s3_state_r.periods : s3_state_r.periods + 1'b1;
+    s4_sat_r      <= s3_sat_r || |interval_clamped;
+    s4_product_r  <= product;
+    s4_prompt_i_r <= s3_prompt_i_r;
+    s4_prompt_q_r <= s3_prompt_q_r;
+  end
+
+  logic signed [TERM_WIDTH-1:0] cross_term;
+  logic signed [TERM_WIDTH-1:0] dot_term;
+
+  assign cross_term = TERM_WIDTH'(s4_product_r[0]) - TERM_WIDTH'(s4_product_r[1]);
+  assign dot_term   = TERM_WIDTH'(s4_product_r[2]) + TERM_WIDTH'(s4_product_r[3]);
+
+  // STAGE 5: FLL SUMS
+  logic                         s5_valid_r;
+  dump_head_t                   s5_dump_r;
+  logic                         s5_pair_r;
+  state_t                       s5_state_r;
+  logic                         s5_sat_r;
+  logic signed [TERM_WIDTH-1:0] s5_cross_r;
+  logic signed [TERM_WIDTH-1:0] s5_dot_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s5_valid_r <= 1'b0;
+    end else begin
+      s5_valid_r <= s4_valid_r;
+    end
+    s5_dump_r  <= s4_dump_r;
+    s5_pair_r  <= s4_pair_r;
+    s5_state_r <= s4_state_r;
+    s5_state_r.prev_i   <= s4_prompt_i_r;
+    s5_state_r.prev_q   <= s4_prompt_q_r;
+    s5_state_r.prev_gen <= s4_dump_r.gen;
+    s5_state_r.prev_seq <= s4_dump_r.seq;
+    s5_sat_r   <= s4_sat_r;
+    s5_cross_r <= cross_term;
+    s5_dot_r   <= dot_term;
+  end
+
+  logic signed [BSUM_W-1:0] cross_sum;
+  logic signed [BSUM_W-1:0] dot_sum;
+  logic                     cross_clamped;
+  logic                     dot_clamped;
+
+  always_comb begin
+    cross_sum = s5_state_r.fll_cross;
+    dot_sum = s5_state_r.fll_dot;
+    cross_clamped = 1'b0;
+    dot_clamped = 1'b0;
+    if (s5_pair_r) begin
+      cross_sum = sat_fll((BSUM_W + 1)'(s5_state_r.fll_cross) + (BSUM_W + 1)'(s5_cross_r), cross_clamped);
+      dot_sum = sat_fll((BSUM_W + 1)'(s5_state_r.fll_dot) + (BSUM_W + 1)'(s5_dot_r), dot_clamped);
+    end
+  end
+
+  // STAGE 6: WRITE-BACK AND ITEM
+  logic   s6_valid_r;
+  dump_head_t s6_dump_r;
+  state_t s6_state_r;
+  logic   s6_sat_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s6_valid_r <= 1'b0;
+    end else begin
+      s6_valid_r <= s5_valid_r;
+    end
+    s6_dump_r        <= s5_dump_r;
+    s6_state_r       <= s5_state_r;
+    s6_state_r.fll_cross <= cross_sum;
+    s6_state_r.fll_dot   <= dot_sum;
+    s6_sat_r         <= s5_sat_r || cross_clamped || dot_clamped;
+  end
+
+  logic  interval_end;
+  item_t item;
+  logic  item_in_ready;
+
+  assign interval_end = s6_dump_r.flags.interval_end;
+
+  // The period's sample count has been added in stage 3.
+  logic unused_samples;
+  assign unused_samples = ^s6_dump_r.samples;
+
+  always_comb begin
+    state_wr = s6_state_r;
+    state_wr.sat = s6_sat_r;
+    if (interval_end) begin
+      state_wr.interval = '0;
+      state_wr.fll_cross    = '0;
+      state_wr.fll_dot      = '0;
+      state_wr.samples  = '0;
+      state_wr.periods  = '0;
+      state_wr.sat      = 1'b0;
+    end
+
+    item            = '0;
+    item.channel    = s6_dump_r.channel;
+    item.gen        = s6_dump_r.gen;
+    item.kind       = interval_end ? ITEM_UPDATE : ITEM_EPOCH;
+    item.dflags     = s6_dump_r.flags;
+    item.seq        = s6_dump_r.seq;
+    item.epoch_time = s6_dump_r.epoch_time;
+    item.frame      = s6_dump_r.frame;
+    item.car_freq   = s6_dump_r.car_freq;
+    item.code_rate  = s6_dump_r.code_rate;
+    item.car_phase  = s6_dump_r.car_phase;
+    item.code_frac  = s6_dump_r.code_frac;
+    if (interval_end) begin
+      item.iflags.sum_sat = s6_sat_r;
+      item.samples        = s6_state_r.samples;
+      item.periods        = s6_state_r.periods;
+      item.fll_cross      = s6_state_r.fll_cross;
+      item.fll_dot        = s6_state_r.fll_dot;
+      for (int c = 0; c < NUM_CORR; c++) begin
+        item.sums[c].i = BSUM_W'(s6_state_r.interval[2*c]);
+        item.sums[c].q = BSUM_W'(s6_state_r.interval[2*c+1]);
+      end
+    end
+  end
+
+  assign state_wr_en      = s6_valid_r;
+  assign state_wr_channel = s6_dump_r.channel;
+
+  yf_fifo #(
+      .DEPTH(ITEM_DEPTH),
+      .WIDTH($bits(item_t))
+  ) u_items (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_in_valid(s6_valid_r),
+      .o_in_ready(item_in_ready),
+      .i_in_data(item),
+      .o_out_valid(o_item_valid),
+      .i_out_ready(i_item_ready),
+      .o_out_data(o_item),
+      .o_count(item_count)
+  );
+
+  // PIPELINE OCCUPANCY
+  assign stage_valid = {s6_valid_r, s5_valid_r, s4_valid_r, s3_valid_r, s2_valid_r, s1_valid_r};
+  assign stage_channel[0] = i_dump.channel;
+  assign stage_channel[1] = s1_dump_r.channel;
+  assign stage_channel[2] = s2_dump_r.channel;
+  assign stage_channel[3] = s3_dump_r.channel;
+  assign stage_channel[4] = s4_dump_r.channel;
+  assign stage_channel[5] = s5_dump_r.channel;
+  assign stage_channel[6] = s6_dump_r.channel;
+
+  // RAW DUMP RECORDS
+  logic [REC_W-1:0] record;
+  logic [REC_W-1:0] rec_head;
+  logic             rec_push;
+  logic             rec_in_ready;
+  logic             rec_head_valid;
+  logic             rec_pop;
+  logic [1:0]       beat_r;
+
+  always_comb begin
+    record = '0;
+    record[2:0] = CLASS_RAW_DUMP;
+    record[14:8] = s1_dump_r.channel;
+    record[15] = s1_dump_r.gen;
+    record[24:16] = {
+      s1_dump_r.flags.interval_end,
+      s1_dump_r.flags.block_end,
+      s1_dump_r.flags.set_b,
+      s1_dump_r.flags.sat,
+      s1_dump_r.flags.dropped,
+      s1_dump_r.flags.late,
+      s1_dump_r.flags.final_dump,
+      s1_dump_r.flags.flip,
+      s1_dump_r.flags.start
+    };
+    record[32+:16] = s1_dump_r.seq;
+    record[48+:5] = s1_dump_r.frame.period;
+    record[53+:3] = s1_dump_r.frame.block;
+    record[56+:7] = s1_dump_r.frame.sec;
+    record[64+:64] = s1_dump_r.epoch_time;
+    for (int k = 0; k < NUM_SUMS; k++) begin
+      record[128+32*k+:32] = pick_sum(s1_dump_r.sums, k);
+    end
+  end
+
+  assign rec_push = s1_valid_r && prm.raw;
+
+  yf_fifo #(
+      .DEPTH(REC_DEPTH),
+      .WIDTH(REC_W)
+  ) u_records (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_in_valid(rec_push),
+      .o_in_ready(rec_in_ready),
+      .i_in_data(record),
+      .o_out_valid(rec_head_valid),
+      .i_out_ready(rec_pop),
+      .o_out_data(rec_head),
+      .o_count(rec_count)
+  );
+
+  assign o_rec_valid = rec_head_valid;
+  assign o_rec.data  = rec_head[AXI_DATA_W*beat_r+:AXI_DATA_W];
+  assign o_rec.last  = beat_r == 2'(RAW_BEATS - 1);
+  assign rec_pop     = o_rec_valid && i_rec_ready && o_rec.last;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      beat_r <= '0;
+    end else if (o_rec_valid && i_rec_ready) begin
+      beat_r <= beat_r + 1'b1;
+    end
+  end
+
+  // REGISTERS
+  logic [31:0] dumps_r;
+  logic [31:0] updates_r;
+  logic [31:0] records_r;
+  logic [31:0] sum_sat_r;
+  logic [31:0] dump_waits_r;
+  logic [31:0] record_waits_r;
+  logic [31:0] rdata;
+
+  function automatic logic [31:0] count_step(logic [31:0] count, logic clear, logic step);
+    if (clear) return '0;
+    return (step && count != '1) ? count + 1'b1 : count;
+  endfunction
+
+  // Any write clears a counter, whatever its data.
+  logic unused_write_data;
+  assign unused_write_data = ^i_reg.wdata;
+
+  function automatic logic reg_write(logic [11:0] offset);
+    return i_reg.req && i_reg.wr && i_reg.addr == offset;
+  endfunction
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      dumps_r        <= '0;
+      updates_r      <= '0;
+      records_r      <= '0;
+      sum_sat_r      <= '0;
+      dump_waits_r   <= '0;
+      record_waits_r <= '0;
+    end else begin
+      dumps_r <= count_step(dumps_r, reg_write(REG_DUMPS), dump_take);
+      updates_r <= count_step(updates_r, reg_write(REG_UPDATES), s6_valid_r && interval_end);
+      records_r <= count_step(records_r, reg_write(REG_RAW_RECORDS), rec_pop);
+      sum_sat_r <= count_step(sum_sat_r, reg_write(REG_SUM_SAT),
+                              s6_valid_r && interval_end && s6_sat_r);
+      dump_waits_r <= count_step(dump_waits_r, reg_write(REG_DUMP_WAITS),
+                                 i_dump_valid && !o_dump_ready);
+      record_waits_r <= count_step(record_waits_r, reg_write(REG_RECORD_WAITS),
+                                   o_rec_valid && !i_rec_ready);
+    end
+  end
+
+  always_comb begin
+    case (i_reg.addr)
+      REG_DUMPS:        rdata = dumps_r;
+      REG_UPDATES:      rdata = updates_r;
+      REG_RAW_RECORDS:  rdata = records_r;
+      REG_SUM_SAT:      rdata = sum_sat_r;
+      REG_DUMP_WAITS:   rdata = dump_waits_r;
+      REG_RECORD_WAITS: rdata = record_waits_r;
+      default:          rdata = '0;
+    endcase
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_reg_rdata <= '0;
+    end else begin
+      o_reg_rdata <= i_reg.req ? rdata : '0;
+    end
+  end
+
+  // ASSERTIONS
+`ifndef FORMAL
+  // Bookkeeping for the checks only: an arrival number per dump, and the
+  // channels whose state word has a write still to come.
+  logic [31:0]       taken_r;
+  logic [31:0]       written_r;
+  logic [31:0]       tag_r [STAGES+1];
+  logic [NUM_CH-1:0] in_flight_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      taken_r     <= '0;
+      written_r   <= '0;
+      in_flight_r <= '0;
+    end else begin
+      if (dump_take) taken_r <= taken_r + 1'b1;
+      if (s6_valid_r) written_r <= written_r + 1'b1;
+      for (int c = 0; c < NUM_CH; c++) begin
+        if (dump_take && i_dump.channel == CH_W'(c)) in_flight_r[c] <= 1'b1;
+        else if (s6_valid_r && s6_dump_r.channel == CH_W'(c)) in_flight_r[c] <= 1'b0;
+      end
+    end
+    tag_r[1] <= taken_r;
+    for (int s = 2; s <= STAGES; s++) tag_r[s] <= tag_r[s-1];
+  end
+
+  // One item per dump: every dump taken reaches write-back exactly once, in order.
+  a_item_per_dump :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    taken_r - written_r == 32'($countones(stage_valid)));
+
+  a_items_in_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) s6_valid_r |-> tag_r[STAGES] == written_r);
+
+  a_item_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) s6_valid_r |-> item_in_ready);
+
+  a_record_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rec_push |-> rec_in_ready);
+
+  // No read of a state word whose write is still to come.
+  a_no_rmw_hazard :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) dump_take |-> !in_flight_r[i_dump.channel]);
+
+  a_write_follows_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) dump_take |-> ##STAGES state_wr_en);
+
+  a_dump_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_dump_valid && !o_dump_ready |=> i_dump_valid && $stable(i_dump));
+
+  a_record_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_rec_valid && !i_rec_ready |=> o_rec_valid && $stable(o_rec));
+
+  a_item_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_item_valid && !i_item_ready |=> o_item_valid && $stable(o_item));
+
+  a_secondary_length :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    s1_valid_r |-> prm.sec_len != '0 && 32'(prm.sec_len) <= SEC_MAX);
+
+  a_max_m :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    dump_take |-> 32'(i_dump.frame.block) < MAX_M);
+`endif
+
+endmodule
