@@ -27,6 +27,7 @@ package yf_pkg;
   typedef logic [SEQ_W-1:0] seq_t;
 
   // SAMPLES
+  // I sits in the upper nibble here, while stream tdata carries I in [3:0], so convert by field
   typedef struct packed {
     logic signed [3:0] i;
     logic signed [3:0] q;
