@@ -112,7 +112,9 @@ interrupt bit are set.
 
 A sample window is eight clock cycles. A window starts when every enabled band has a sample in its
 FIFO (after conditioning), and then every lane sees the same sample of each band during that window.
-A disabled band delivers zero samples and is never waited for. With no band enabled, no window
+A disabled band delivers zero samples and is never waited for. Beats that arrive
+while their band is disabled are accepted and discarded at the conditioning output, so a host
+enables a band before its front end starts to send. With no band enabled, no window
 starts. The receiver time of a window is the number of windows started since reset, counting that
 window (64 bits), so the first window after reset has time 1. A 3-bit cycle phase counts inside the
 window. The cycle phase is 0 to 7 in a window and stays at 7 while the next window waits for
