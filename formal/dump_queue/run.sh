@@ -1,0 +1,27 @@
+#!/usr/bin/env bash
+set -euo pipefail
+
+here=$(cd "$(dirname "$0")" && pwd)
+root=$(cd "$here/../.." && pwd)
+out=${1:-$root/build/formal/dump_queue}
+
+# The proof front end takes no concurrent assertions, so the wrappers are read
+# without their assertion sections, which the simulations keep checking.
+rm -rf "$out"
+mkdir -p "$out/stripped"
+cp "$root/rtl/common/yf_ram_pkg.sv" "$out/stripped/"
+for file in yf_ram_1r1w.sv yf_fifo.sv; do
+  python3 "$here/strip_sva.py" < "$root/rtl/common/$file" > "$out/stripped/$file"
+  if grep -q 'assert property' "$out/stripped/$file"; then
+    echo "assertions left in $file"
+    exit 1
+  fi
+done
+cp "$here/dump_queue.sby" "$here/yf_dump_queue_check.sv" "$out/"
+sed -i "s|^\.\./\.\./|$root/|" "$out/dump_queue.sby"
+
+cd "$out"
+sby -f dump_queue.sby > run.log 2>&1 || true
+result=$(cat dump_queue/status 2>/dev/null || echo "ERROR no status")
+echo "dump_queue bmc depth 10: $result"
+[ "${result%% *}" = PASS ]

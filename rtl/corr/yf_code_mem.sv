@@ -1,0 +1,289 @@
+// Code memory with the lanes' refill arbiter, the host load port and the acquisition read port.
+module yf_code_mem #(
+    parameter  int unsigned NUM_LANES = 16,
+    localparam int unsigned LANE_W    = $clog2(NUM_LANES),
+    localparam int unsigned CM_ADDR_W = 15
+) (
+    input  logic                                i_clk,
+    input  logic                                i_rst_n,
+    // lane refill
+    input  logic [NUM_LANES-1:0][          7:0] i_cm_req,
+    input  logic [NUM_LANES-1:0][7:0][CM_ADDR_W-1:0] i_cm_addr,
+    output logic [NUM_LANES-1:0]                o_cm_gnt_valid,
+    output logic [          2:0]                o_cm_gnt_slot,
+    output logic [NUM_LANES-1:0]                o_cm_rsp_valid,
+    output logic [          2:0]                o_cm_rsp_slot,
+    output logic [         31:0]                o_cm_rsp_data,
+    // host load
+    input  logic                                i_load_valid,
+    output logic                                o_load_ready,
+    input  logic [CM_ADDR_W-1:0]                i_load_addr,
+    input  logic [         31:0]                i_load_data,
+    // acquisition replica reads
+    input  logic                                i_acq_valid,
+    output logic                                o_acq_ready,
+    input  logic [CM_ADDR_W-1:0]                i_acq_addr,
+    output logic                                o_acq_rvalid,
+    output logic [         31:0]                o_acq_rdata
+);
+
+  localparam int unsigned CM_WORDS = 20480;
+  localparam int unsigned BANK_WORDS = 2048;
+  localparam int unsigned BANK_ADDR_W = 11;
+  localparam int unsigned NUM_BANKS = 10;
+  localparam int unsigned BANK_SEL_W = CM_ADDR_W - BANK_ADDR_W;
+  localparam int unsigned DEADLINE = 256;  // cycles, 32 samples
+
+  typedef logic [BANK_SEL_W-1:0] bank_t;
+  typedef logic [BANK_ADDR_W-1:0] word_t;
+
+  // LANE ARBITER
+  // Lanes take turns, and inside a lane the slots take turns. A slot that
+  // requests waits for at most eight turns of its lane, so for at most
+  // 8 * NUM_LANES grants.
+  logic [NUM_LANES-1:0]       lane_any;
+  logic [   LANE_W-1:0]       lane_ptr_r;
+  logic [NUM_LANES-1:0][2:0]  slot_ptr_r;
+  logic [NUM_LANES-1:0][2:0]  slot_pick;
+  logic                       gnt_any;
+  logic [   LANE_W-1:0]       gnt_lane;
+  logic [          2:0]       gnt_slot;
+  logic [CM_ADDR_W-1:0]       gnt_addr;
+
+  for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_slot_pick
+    logic [2:0] first_any;
+    logic [2:0] first_after;
+    logic       found_after;
+
+    always_comb begin
+      first_any   = '0;
+      first_after = '0;
+      found_after = 1'b0;
+      for (int slot = 7; slot >= 0; slot--) begin
+        if (i_cm_req[lane][slot]) begin
+          first_any = 3'(slot);
+          if (3'(slot) >= slot_ptr_r[lane]) begin
+            first_after = 3'(slot);
+            found_after = 1'b1;
+          end
+        end
+      end
+    end
+
+    assign lane_any[lane]  = |i_cm_req[lane];
+    assign slot_pick[lane] = found_after ? first_after : first_any;
+  end
+
+  always_comb begin
+    logic [LANE_W-1:0] first_any;
+    logic [LANE_W-1:0] first_after;
+    logic              found_after;
+
+    first_any   = '0;
+    first_after = '0;
+    found_after = 1'b0;
+    for (int lane = NUM_LANES - 1; lane >= 0; lane--) begin
+      if (lane_any[lane]) begin
+        first_any = LANE_W'(lane);
+        if (LANE_W'(lane) >= lane_ptr_r) begin
+          first_after = LANE_W'(lane);
+          found_after = 1'b1;
+        end
+      end
+    end
+    gnt_any  = |lane_any;
+    gnt_lane = found_after ? first_after : first_any;
+  end
+
+  assign gnt_slot = slot_pick[gnt_lane];
+  assign gnt_addr = i_cm_addr[gnt_lane][gnt_slot];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lane_ptr_r <= '0;
+      slot_ptr_r <= '0;
+    end else if (gnt_any) begin
+      lane_ptr_r <= (32'(gnt_lane) == NUM_LANES - 1) ? '0 : gnt_lane + 1'b1;
+      slot_ptr_r[gnt_lane] <= gnt_slot + 1'b1;
+    end
+  end
+
+  for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_grant
+    assign o_cm_gnt_valid[lane] = gnt_any && gnt_lane == LANE_W'(lane);
+  end
+  assign o_cm_gnt_slot = gnt_slot;
+
+  // READ STAGE
+  logic              rd_valid_r;
+  logic [LANE_W-1:0] rd_lane_r;
+  logic [       2:0] rd_slot_r;
+  bank_t             rd_bank_r;
+  word_t             rd_word_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rd_valid_r <= 1'b0;
+    end else begin
+      rd_valid_r <= gnt_any;
+    end
+    rd_lane_r <= gnt_lane;
+    rd_slot_r <= gnt_slot;
+    rd_bank_r <= gnt_addr[CM_ADDR_W-1:BANK_ADDR_W];
+    rd_word_r <= gnt_addr[BANK_ADDR_W-1:0];
+  end
+
+  // HOST AND ACQUISITION ACCESS
+  // Both use a bank only in a cycle in which no lane read uses it. When they
+  // want the same free bank, the one that lost the last such conflict goes first.
+  bank_t load_bank;
+  bank_t acq_bank;
+  logic  load_free;
+  logic  acq_free;
+  logic  same_bank;
+  logic  acq_first_r;
+  logic  load_go;
+  logic  acq_go;
+
+  assign load_bank = i_load_addr[CM_ADDR_W-1:BANK_ADDR_W];
+  assign acq_bank  = i_acq_addr[CM_ADDR_W-1:BANK_ADDR_W];
+  assign load_free = !(rd_valid_r && rd_bank_r == load_bank);
+  assign acq_free  = !(rd_valid_r && rd_bank_r == acq_bank);
+  assign same_bank = load_bank == acq_bank;
+
+  assign load_go = i_rst_n && i_load_valid && load_free &&
+      !(same_bank && i_acq_valid && acq_free && acq_first_r);
+  assign acq_go = i_rst_n && i_acq_valid && acq_free &&
+      !(same_bank && i_load_valid && load_free && !acq_first_r);
+
+  assign o_load_ready = i_rst_n && load_free && !(same_bank && i_acq_valid && acq_free && acq_first_r);
+  assign o_acq_ready = i_rst_n && acq_free && !(same_bank && i_load_valid && load_free && !acq_first_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      acq_first_r <= 1'b0;
+    end else if (i_load_valid && i_acq_valid && load_free && acq_free && same_bank) begin
+      acq_first_r <= !acq_first_r;
+    end
+  end
+
+  // BANKS
+  logic [NUM_BANKS-1:0][31:0] bank_rdata;
+
+  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
+    logic  lane_hit;
+    logic  load_hit;
+    logic  acq_hit;
+    logic  req;
+    word_t addr;
+
+    assign lane_hit = rd_valid_r && rd_bank_r == bank_t'(bank);
+    assign load_hit = load_go && load_bank == bank_t'(bank);
+    assign acq_hit  = acq_go && acq_bank == bank_t'(bank);
+    assign req      = lane_hit || load_hit || acq_hit;
+    assign addr     = lane_hit ? rd_word_r :
+                      load_hit ? i_load_addr[BANK_ADDR_W-1:0] : i_acq_addr[BANK_ADDR_W-1:0];
+
+    yf_ram_sp #(
+        .DEPTH(BANK_WORDS),
+        .WIDTH(32)
+    ) u_ram (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_req  (req),
+        .i_write(load_hit && !lane_hit),
+        .i_addr (addr),
+        .i_wdata(i_load_data),
+        .o_rdata(bank_rdata[bank])
+    );
+  end
+
+  // RESPONSE STAGE
+  logic              rsp_valid_r;
+  logic [LANE_W-1:0] rsp_lane_r;
+  bank_t             rsp_bank_r;
+  logic              acq_rvalid_r;
+  bank_t             acq_bank_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rsp_valid_r  <= 1'b0;
+      acq_rvalid_r <= 1'b0;
+    end else begin
+      rsp_valid_r  <= rd_valid_r;
+      acq_rvalid_r <= acq_go;
+    end
+    rsp_lane_r    <= rd_lane_r;
+    o_cm_rsp_slot <= rd_slot_r;
+    rsp_bank_r    <= rd_bank_r;
+    acq_bank_r    <= acq_bank;
+  end
+
+  for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_response
+    assign o_cm_rsp_valid[lane] = rsp_valid_r && rsp_lane_r == LANE_W'(lane);
+  end
+
+  assign o_cm_rsp_data = (32'(rsp_bank_r) < NUM_BANKS) ? bank_rdata[rsp_bank_r] : '0;
+  assign o_acq_rvalid  = acq_rvalid_r;
+  assign o_acq_rdata   = (32'(acq_bank_r) < NUM_BANKS) ? bank_rdata[acq_bank_r] : '0;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  logic [NUM_LANES-1:0][7:0][8:0] wait_r;  // cycles a request has waited
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wait_r <= '0;
+    end else begin
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        for (int slot = 0; slot < 8; slot++) begin
+          if (!i_cm_req[lane][slot] || (o_cm_gnt_valid[lane] && o_cm_gnt_slot == 3'(slot))) begin
+            wait_r[lane][slot] <= '0;
+          end else if (wait_r[lane][slot] != '1) begin
+            wait_r[lane][slot] <= wait_r[lane][slot] + 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_lane_checks
+    for (genvar slot = 0; slot < 8; slot++) begin : g_slot_checks
+      a_deadline :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_cm_req[lane][slot] |-> 32'(wait_r[lane][slot]) < DEADLINE);
+
+      a_request_dropped :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        o_cm_gnt_valid[lane] && o_cm_gnt_slot == 3'(slot) |=> !i_cm_req[lane][slot]);
+
+      a_lane_addr_range :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_cm_req[lane][slot] |-> 32'(i_cm_addr[lane][slot]) < CM_WORDS);
+    end
+  end
+`endif
+
+  a_one_grant :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_cm_gnt_valid));
+
+  a_grant_requested :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    gnt_any |-> i_cm_req[gnt_lane][gnt_slot]);
+
+  a_response_latency :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    gnt_any |-> ##2 o_cm_rsp_valid[$past(gnt_lane, 2)] && o_cm_rsp_slot == $past(gnt_slot, 2));
+
+  a_load_addr_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_load_valid |-> 32'(i_load_addr) < CM_WORDS);
+
+  a_acq_addr_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_acq_valid |-> 32'(i_acq_addr) < CM_WORDS);
+
+  a_no_shared_bank :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(load_go && acq_go && same_bank));
+
+endmodule
