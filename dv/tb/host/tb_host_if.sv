@@ -1,0 +1,1701 @@
+// Host interface testbench: AXI memory, register host, context store and producers around yf_host_if.
+`include "yf_tb_pkg.svh"
+
+module tb_host_if #(
+    parameter int unsigned NUM_LANES = 16,
+    parameter int unsigned MAX_M     = 5,
+    parameter int unsigned ACC_WIDTH = 24
+);
+
+  import yf_pkg::*;
+
+  localparam int unsigned NEV = 3;
+  localparam int unsigned NUM_CHANNELS = 8 * NUM_LANES;
+
+  // register offsets, written out from the specification tables
+  localparam logic [15:0] A_ID = 16'h0000;
+  localparam logic [15:0] A_BUILD = 16'h0004;
+  localparam logic [15:0] A_CTRL = 16'h0008;
+  localparam logic [15:0] A_IRQ_STATUS = 16'h0010;
+  localparam logic [15:0] A_IRQ_ENABLE = 16'h0014;
+  localparam logic [15:0] A_CMD_BASE_LO = 16'h0040;
+  localparam logic [15:0] A_CMD_BASE_HI = 16'h0044;
+  localparam logic [15:0] A_CMD_SIZE = 16'h0048;
+  localparam logic [15:0] A_CMD_CTRL = 16'h004c;
+  localparam logic [15:0] A_CMD_TAIL = 16'h0050;
+  localparam logic [15:0] A_CMD_HEAD = 16'h0054;
+
+  function automatic logic [15:0] ring_reg(int ring, int offset);
+    return 16'(32'h100 + 32'h40 * ring + offset);
+  endfunction
+
+  localparam int R_BASE_LO = 'h00;
+  localparam int R_BASE_HI = 'h04;
+  localparam int R_SIZE = 'h08;
+  localparam int R_CTRL = 'h0c;
+  localparam int R_WR = 'h10;
+  localparam int R_RD = 'h14;
+  localparam int R_OVERFLOW = 'h18;
+  localparam int R_COAL_COUNT = 'h1c;
+  localparam int R_COAL_TIMER = 'h20;
+  localparam int R_CREDIT = 'h24;
+
+  function automatic int rec_beats(int rec_class);
+    return (rec_class == 0) ? 8 : (rec_class == 4) ? 2 : 4;
+  endfunction
+
+  // CLOCK, RESET, TIME
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  longint unsigned cycle = 0;
+
+  always #5 clk = !clk;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  `YF_WATCHDOG(clk, 400000)
+
+  // DUT SIGNALS
+  logic [15:0] s_awaddr = '0;
+  logic s_awvalid = 1'b0;
+  logic s_awready;
+  logic [31:0] s_wdata = '0;
+  logic [3:0] s_wstrb = '0;
+  logic s_wvalid = 1'b0;
+  logic s_wready;
+  logic [1:0] s_bresp;
+  logic s_bvalid;
+  logic s_bready = 1'b0;
+  logic [15:0] s_araddr = '0;
+  logic s_arvalid = 1'b0;
+  logic s_arready;
+  logic [31:0] s_rdata;
+  logic [1:0] s_rresp;
+  logic s_rvalid;
+  logic s_rready = 1'b0;
+
+  logic [3:0] m_awid;
+  logic [63:0] m_awaddr;
+  logic [7:0] m_awlen;
+  logic [2:0] m_awsize;
+  logic [1:0] m_awburst;
+  logic [3:0] m_awcache;
+  logic [2:0] m_awprot;
+  logic m_awvalid;
+  logic m_awready = 1'b0;
+  logic [127:0] m_wdata;
+  logic [15:0] m_wstrb;
+  logic m_wlast;
+  logic m_wvalid;
+  logic m_wready = 1'b0;
+  logic [3:0] m_bid = '0;
+  logic [1:0] m_bresp = '0;
+  logic m_bvalid = 1'b0;
+  logic m_bready;
+  logic [3:0] m_arid;
+  logic [63:0] m_araddr;
+  logic [7:0] m_arlen;
+  logic [2:0] m_arsize;
+  logic [1:0] m_arburst;
+  logic [3:0] m_arcache;
+  logic [2:0] m_arprot;
+  logic m_arvalid;
+  logic m_arready = 1'b0;
+  logic [3:0] m_rid = '0;
+  logic [127:0] m_rdata = '0;
+  logic [1:0] m_rresp = '0;
+  logic m_rlast = 1'b0;
+  logic m_rvalid = 1'b0;
+  logic m_rready;
+
+  logic irq;
+  logic [1:0] sample_overflow = '0;
+  logic [1:0] band_enable;
+  rx_time_t rx_time;
+  reg_req_t reg_req[16];
+  logic [31:0] reg_rdata[16];
+  logic ctx_req_valid;
+  logic ctx_req_commit;
+  ch_t ctx_req_channel;
+  commit_flags_t ctx_req_flags;
+  rx_time_t ctx_req_not_before;
+  logic ctx_rsp_valid = 1'b0;
+  logic ctx_rsp_ok = 1'b0;
+  logic [7:0] ctx_rsp_reason = '0;
+  logic ctx_rsp_bank = 1'b0;
+  logic prm_valid;
+  prm_write_t prm;
+  logic cm_valid;
+  logic [14:0] cm_addr;
+  logic [31:0] cm_data;
+  logic cm_ready = 1'b0;
+  logic [4:0] rec_valid = '0;
+  rec_beat_t rec[5];
+  logic [4:0] rec_ready;
+  logic [NEV-1:0] ev_valid = '0;
+  event_t ev[NEV];
+  logic [NEV-1:0] ev_ready;
+
+  assign rx_time = rx_time_t'(cycle);
+
+  yf_host_if #(
+      .NUM_LANES(NUM_LANES),
+      .MAX_M(MAX_M),
+      .ACC_WIDTH(ACC_WIDTH),
+      .NUM_EVENT_SOURCES(NEV)
+  ) u_dut (
+      .i_clk(clk),
+      .i_rst_n(rst_n),
+      .i_s_awaddr(s_awaddr),
+      .i_s_awprot(3'd0),
+      .i_s_awvalid(s_awvalid),
+      .o_s_awready(s_awready),
+      .i_s_wdata(s_wdata),
+      .i_s_wstrb(s_wstrb),
+      .i_s_wvalid(s_wvalid),
+      .o_s_wready(s_wready),
+      .o_s_bresp(s_bresp),
+      .o_s_bvalid(s_bvalid),
+      .i_s_bready(s_bready),
+      .i_s_araddr(s_araddr),
+      .i_s_arprot(3'd0),
+      .i_s_arvalid(s_arvalid),
+      .o_s_arready(s_arready),
+      .o_s_rdata(s_rdata),
+      .o_s_rresp(s_rresp),
+      .o_s_rvalid(s_rvalid),
+      .i_s_rready(s_rready),
+      .o_m_awid(m_awid),
+      .o_m_awaddr(m_awaddr),
+      .o_m_awlen(m_awlen),
+      .o_m_awsize(m_awsize),
+      .o_m_awburst(m_awburst),
+      .o_m_awcache(m_awcache),
+      .o_m_awprot(m_awprot),
+      .o_m_awvalid(m_awvalid),
+      .i_m_awready(m_awready),
+      .o_m_wdata(m_wdata),
+      .o_m_wstrb(m_wstrb),
+      .o_m_wlast(m_wlast),
+      .o_m_wvalid(m_wvalid),
+      .i_m_wready(m_wready),
+      .i_m_bid(m_bid),
+      .i_m_bresp(m_bresp),
+      .i_m_bvalid(m_bvalid),
+      .o_m_bready(m_bready),
+      .o_m_arid(m_arid),
+      .o_m_araddr(m_araddr),
+      .o_m_arlen(m_arlen),
+      .o_m_arsize(m_arsize),
+      .o_m_arburst(m_arburst),
+      .o_m_arcache(m_arcache),
+      .o_m_arprot(m_arprot),
+      .o_m_arvalid(m_arvalid),
+      .i_m_arready(m_arready),
+      .i_m_rid(m_rid),
+      .i_m_rdata(m_rdata),
+      .i_m_rresp(m_rresp),
+      .i_m_rlast(m_rlast),
+      .i_m_rvalid(m_rvalid),
+      .o_m_rready(m_rready),
+      .o_irq(irq),
+      .i_irq_sample_overflow(sample_overflow),
+      .o_band_enable(band_enable),
+      .i_time(rx_time),
+      .o_reg_req(reg_req),
+      .i_reg_rdata(reg_rdata),
+      .o_ctx_req_valid(ctx_req_valid),
+      .o_ctx_req_commit(ctx_req_commit),
+      .o_ctx_req_channel(ctx_req_channel),
+      .o_ctx_req_flags(ctx_req_flags),
+      .o_ctx_req_not_before(ctx_req_not_before),
+      .i_ctx_rsp_valid(ctx_rsp_valid),
+      .i_ctx_rsp_ok(ctx_rsp_ok),
+      .i_ctx_rsp_reason(ctx_rsp_reason),
+      .i_ctx_rsp_bank(ctx_rsp_bank),
+      .o_prm_valid(prm_valid),
+      .o_prm(prm),
+      .o_cm_load_valid(cm_valid),
+      .o_cm_load_addr(cm_addr),
+      .o_cm_load_data(cm_data),
+      .i_cm_load_ready(cm_ready),
+      .i_rec_valid(rec_valid),
+      .i_rec(rec),
+      .o_rec_ready(rec_ready),
+      .i_ev_valid(ev_valid),
+      .i_ev(ev),
+      .o_ev_ready(ev_ready)
+  );
+
+  // MODEL SETTINGS
+  int unsigned ar_stall = 20;  // percent of cycles without ready or valid
+  int unsigned r_stall = 20;
+  int unsigned aw_stall = 20;
+  int unsigned w_stall = 20;
+  int unsigned b_stall = 20;
+  int unsigned cm_stall = 30;
+  int unsigned rec_stall = 0;
+
+  // HOST MEMORY
+  typedef struct {
+    longint unsigned lo;
+    longint unsigned hi;
+  } range_t;
+
+  logic [127:0] mem[longint unsigned];
+  range_t read_errors[$];
+  range_t write_errors[$];
+
+  function automatic bit in_ranges(longint unsigned addr, ref range_t ranges[$]);
+    foreach (ranges[index]) begin
+      if (addr >= ranges[index].lo && addr < ranges[index].hi) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic logic [31:0] mem_word(longint unsigned addr);
+    longint unsigned beat;
+    beat = addr >> 4;
+    if (!mem.exists(beat)) return '0;
+    return mem[beat][32*int'((addr>>2)&3)+:32];
+  endfunction
+
+  function automatic void mem_set_word(longint unsigned addr, logic [31:0] value);
+    longint unsigned beat;
+    logic [127:0] data;
+    beat = addr >> 4;
+    data = mem.exists(beat) ? mem[beat] : '0;
+    data[32*int'((addr>>2)&3)+:32] = value;
+    mem[beat] = data;
+  endfunction
+
+  // READ SLAVE
+  typedef struct {
+    logic [3:0] id;
+    longint unsigned addr;
+    int beats;
+    int sent;
+    longint unsigned ready_at;
+  } rburst_t;
+
+  rburst_t rq[$];
+  longint unsigned ar_log[$];  // addresses of accepted read bursts
+  logic [3:0] ar_id_log[$];
+  longint unsigned ar_cycle_log[$];
+
+  // WRITE SLAVE
+  typedef struct {
+    longint unsigned addr;
+    int beats;
+  } aw_t;
+
+  typedef struct {
+    logic [127:0] data;
+    logic last;
+  } w_t;
+
+  typedef struct {
+    logic [1:0] resp;
+    longint unsigned ready_at;
+  } b_t;
+
+  aw_t awq[$];
+  w_t wq[$];
+  b_t bq[$];
+
+  // WRITTEN RECORDS
+  typedef struct {
+    longint unsigned offset;
+    logic [31:0] words[32];
+    bit error;
+    longint unsigned at;
+  } written_t;
+
+  longint unsigned ring_base_tb[5];
+  longint unsigned ring_bytes_tb[5];
+  written_t written[5][$];
+  longint unsigned aw_class_log[$];  // class of each accepted record burst, in order
+  int aw_outstanding = 0;
+  longint unsigned last_b_cycle = 0;
+
+  function automatic int ring_of(longint unsigned addr);
+    for (int ring = 0; ring < 5; ring++) begin
+      if (ring_bytes_tb[ring] != 0 && addr >= ring_base_tb[ring] &&
+          addr < ring_base_tb[ring] + ring_bytes_tb[ring]) return ring;
+    end
+    return -1;
+  endfunction
+
+  // CONTEXT STORE STAND-IN
+  typedef struct {
+    bit ok;
+    logic [7:0] reason;
+    bit bank;
+  } ctx_answer_t;
+
+  typedef struct {
+    bit commit;
+    ch_t channel;
+    commit_flags_t flags;
+    rx_time_t not_before;
+  } ctx_req_t;
+
+  ctx_answer_t ctx_script[$];
+  ctx_req_t ctx_log[$];
+  bit ctx_pending = 1'b0;
+  ctx_answer_t ctx_next;
+
+  // COMMANDS WAITING TO BE COPIED INTO HOST MEMORY
+  typedef struct {
+    int index;
+    logic [31:0] words[8];
+  } staged_cmd_t;
+
+  staged_cmd_t cmd_stage_q[$];
+
+  // OTHER LOGS
+  prm_write_t prm_log[$];
+  logic [31:0] cm_mem[int];
+  int cm_writes = 0;
+  longint unsigned cm_last_cycle = 0;
+
+  // UNIT REGISTER MODELS
+  logic [31:0] unit_regs[16][int];
+  logic [31:0] unit_rdata_next[16];
+  reg_req_t unit_req_log[$];
+  int unit_req_window_log[$];
+
+  // PRODUCERS
+  typedef struct {
+    logic [127:0] beats[8];
+    int count;
+  } record_t;
+
+  record_t send_q[5][$];
+  int beat_index[5];
+  longint unsigned staged_at[5][$];  // cycle each record's last beat was accepted
+  int ready_low_seen[5];
+  event_t ev_q[NEV][$];
+
+  // RECORD CONTENT
+  function automatic logic [31:0] rec_word(int rec_class, int id, int word);
+    if (word == 0) return {16'(id), 1'b0, 7'(id % 128), 5'd0, 3'(rec_class)};
+    if (word == 1) return 32'(id);
+    return 32'ha500_0000 ^ (32'(rec_class) << 20) ^ (32'(id) << 6) ^ 32'(word);
+  endfunction
+
+  function automatic record_t make_record(int rec_class, int id);
+    record_t record;
+    record.count = rec_beats(rec_class);
+    for (int beat = 0; beat < 8; beat++) begin
+      for (int lane = 0; lane < 4; lane++) begin
+        record.beats[beat][32*lane+:32] = rec_word(rec_class, id, 4 * beat + lane);
+      end
+    end
+    return record;
+  endfunction
+
+  task automatic send_records(int rec_class, int first_id, int count);
+    for (int index = 0; index < count; index++) begin
+      send_q[rec_class].push_back(make_record(rec_class, first_id + index));
+    end
+  endtask
+
+  // MODEL PROCESS
+  // Every model acts at the falling edge. DUT valids and readies only change at
+  // the rising edge, so a handshake decided here completes at the next one.
+  function automatic bit chance(int unsigned percent);
+    return ($urandom % 100) < percent;
+  endfunction
+
+  task automatic models_reset();
+    rq.delete();
+    awq.delete();
+    wq.delete();
+    bq.delete();
+    ctx_pending = 1'b0;
+    for (int rec_class = 0; rec_class < 5; rec_class++) begin
+      send_q[rec_class].delete();
+      beat_index[rec_class] = 0;
+    end
+    for (int source = 0; source < NEV; source++) ev_q[source].delete();
+    aw_outstanding = 0;
+  endtask
+
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      m_arready = 1'b0;
+      m_rvalid = 1'b0;
+      m_awready = 1'b0;
+      m_wready = 1'b0;
+      m_bvalid = 1'b0;
+      ctx_rsp_valid = 1'b0;
+      cm_ready = 1'b0;
+      rec_valid = '0;
+      ev_valid = '0;
+      for (int window = 0; window < 16; window++) begin
+        reg_rdata[window] = '0;
+        unit_rdata_next[window] = '0;
+      end
+    end else begin
+      while (cmd_stage_q.size() != 0) begin
+        staged_cmd_t staged;
+        staged = cmd_stage_q.pop_front();
+        put_command(staged.index, staged.words);
+      end
+      model_read();
+      model_write();
+      model_ctx();
+      model_units();
+      model_producers();
+      if (prm_valid) prm_log.push_back(prm);
+      if (cm_valid && cm_ready) begin
+        cm_mem[int'(cm_addr)] = cm_data;
+        cm_writes++;
+        cm_last_cycle = cycle;
+      end
+      cm_ready = !chance(cm_stall);
+    end
+  end
+
+  task automatic model_read();
+    m_arready = !chance(ar_stall);
+    if (m_arvalid && m_arready) begin
+      `YF_CHECK_EQ(m_arsize, 3'b100, "arsize");
+      `YF_CHECK_EQ(m_arburst, 2'b01, "arburst");
+      `YF_CHECK((m_araddr & 64'hfff) + (64'(m_arlen) + 1) * 16 <= 64'h1000, "read burst crosses 4 KB");
+      rq.push_back('{id: m_arid, addr: m_araddr, beats: int'(m_arlen) + 1, sent: 0,
+                     ready_at: cycle + 64'(2 + int'($urandom % 4))});
+      ar_log.push_back(m_araddr);
+      ar_id_log.push_back(m_arid);
+      ar_cycle_log.push_back(cycle);
+    end
+    m_rvalid = 1'b0;
+    if (rq.size() != 0 && rq[0].ready_at <= cycle && !chance(r_stall) && m_rready) begin
+      longint unsigned addr;
+      addr = rq[0].addr + 64'(16 * rq[0].sent);
+      m_rvalid = 1'b1;
+      m_rid = rq[0].id;
+      m_rdata = mem.exists(addr >> 4) ? mem[addr>>4] : '0;
+      m_rresp = in_ranges(addr, read_errors) ? 2'b10 : 2'b00;
+      m_rlast = rq[0].sent == rq[0].beats - 1;
+      rq[0].sent++;
+      if (rq[0].sent == rq[0].beats) void'(rq.pop_front());
+    end
+  endtask
+
+  task automatic model_write();
+    m_awready = !chance(aw_stall);
+    if (m_awvalid && m_awready) begin
+      `YF_CHECK_EQ(m_awsize, 3'b100, "awsize");
+      `YF_CHECK_EQ(m_awburst, 2'b01, "awburst");
+      `YF_CHECK((m_awaddr & 64'hfff) + (64'(m_awlen) + 1) * 16 <= 64'h1000, "write burst crosses 4 KB");
+      awq.push_back('{addr: m_awaddr, beats: int'(m_awlen) + 1});
+      aw_class_log.push_back(longint'(ring_of(m_awaddr)));
+      aw_outstanding++;
+      `YF_CHECK(aw_outstanding <= 8, "more than eight bursts outstanding");
+    end
+    m_wready = !chance(w_stall);
+    if (m_wvalid && m_wready) begin
+      `YF_CHECK_EQ(m_wstrb, 16'hffff, "wstrb");
+      wq.push_back('{data: m_wdata, last: m_wlast});
+    end
+    while (awq.size() != 0 && wq.size() >= awq[0].beats) begin
+      aw_t aw;
+      bit error;
+      written_t record;
+      int ring;
+      aw = awq.pop_front();
+      error = in_ranges(aw.addr, write_errors);
+      for (int beat = 0; beat < aw.beats; beat++) begin
+        w_t w;
+        w = wq.pop_front();
+        `YF_CHECK_EQ(w.last, beat == aw.beats - 1, "wlast");
+        if (!error) mem[(aw.addr>>4)+64'(beat)] = w.data;
+        for (int lane = 0; lane < 4; lane++) record.words[4*beat+lane] = w.data[32*lane+:32];
+      end
+      ring = ring_of(aw.addr);
+      `YF_CHECK(ring >= 0, $sformatf("record write outside every ring at %0h", aw.addr));
+      if (ring >= 0) begin
+        `YF_CHECK_EQ(aw.beats, rec_beats(ring), "record burst length");
+        record.offset = aw.addr - ring_base_tb[ring];
+        record.error = error;
+        record.at = cycle;
+        written[ring].push_back(record);
+      end
+      bq.push_back('{resp: error ? 2'b10 : 2'b00, ready_at: cycle + 64'(1 + int'($urandom % 6))});
+    end
+    m_bvalid = 1'b0;
+    if (bq.size() != 0 && bq[0].ready_at <= cycle && !chance(b_stall) && m_bready) begin
+      m_bvalid = 1'b1;
+      m_bresp = bq[0].resp;
+      m_bid = '0;
+      void'(bq.pop_front());
+      aw_outstanding--;
+      last_b_cycle = cycle;
+    end
+  endtask
+
+  task automatic model_ctx();
+    ctx_rsp_valid = 1'b0;
+    if (ctx_pending) begin
+      ctx_rsp_valid = 1'b1;
+      ctx_rsp_ok = ctx_next.ok;
+      ctx_rsp_reason = ctx_next.reason;
+      ctx_rsp_bank = ctx_next.bank;
+      ctx_pending = 1'b0;
+    end
+    if (ctx_req_valid) begin
+      ctx_log.push_back('{commit: ctx_req_commit, channel: ctx_req_channel, flags: ctx_req_flags,
+                          not_before: ctx_req_not_before});
+      ctx_next = (ctx_script.size() != 0) ? ctx_script.pop_front() : '{ok: 1'b1, reason: 8'd0, bank: 1'b0};
+      ctx_pending = 1'b1;
+    end
+  endtask
+
+  task automatic model_units();
+    for (int window = 0; window < 16; window++) begin
+      reg_rdata[window] = unit_rdata_next[window];
+      unit_rdata_next[window] = '0;
+      if (reg_req[window].req) begin
+        int addr;
+        addr = int'(reg_req[window].addr);
+        unit_req_log.push_back(reg_req[window]);
+        unit_req_window_log.push_back(window);
+        if (reg_req[window].wr) begin
+          unit_regs[window][addr] = reg_req[window].wdata;
+        end else begin
+          unit_rdata_next[window] = unit_regs[window].exists(addr) ? unit_regs[window][addr] :
+              {16'h7e00 | 16'(window), 16'(addr)};
+        end
+      end
+    end
+  endtask
+
+  task automatic model_producers();
+    for (int rec_class = 0; rec_class < 4; rec_class++) begin
+      if (rec_valid[rec_class] && !rec_ready[rec_class]) ready_low_seen[rec_class]++;
+      rec_valid[rec_class] = 1'b0;
+      if (send_q[rec_class].size() != 0 && !chance(rec_stall)) begin
+        int beat;
+        beat = beat_index[rec_class];
+        rec_valid[rec_class] = 1'b1;
+        rec[rec_class].data = send_q[rec_class][0].beats[beat];
+        rec[rec_class].last = beat == send_q[rec_class][0].count - 1;
+        if (rec_ready[rec_class]) begin
+          if (rec[rec_class].last) begin
+            void'(send_q[rec_class].pop_front());
+            beat_index[rec_class] = 0;
+            staged_at[rec_class].push_back(cycle);
+          end else begin
+            beat_index[rec_class]++;
+          end
+        end
+      end
+    end
+  endtask
+
+  // The merger's ready follows its valid inputs within the cycle, so event
+  // sources look at ready only after the inputs have settled.
+  always @(negedge clk) begin
+    if (rst_n) begin
+      for (int source = 0; source < NEV; source++) begin
+        ev_valid[source] = ev_q[source].size() != 0;
+        if (ev_valid[source]) ev[source] = ev_q[source][0];
+      end
+      #1;
+      for (int source = 0; source < NEV; source++) begin
+        if (ev_valid[source] && ev_ready[source]) void'(ev_q[source].pop_front());
+      end
+    end
+  end
+
+  // AXI4-LITE HOST
+  // One driver process performs every access, and the tasks below only post a
+  // request and wait for it. Keeping the handshake loops out of the call sites
+  // keeps the compiled testbench small.
+  logic [15:0] host_addr;
+  logic [31:0] host_wdata;
+  logic [3:0] host_strb;
+  bit host_write;
+  bit host_pending = 1'b0;
+  logic [31:0] host_rdata;
+  logic [1:0] host_resp;
+  bit host_check_resp;  // the driver checks for OKAY
+  bit host_check_data;  // the driver checks read data under host_mask
+  logic [31:0] host_expect;
+  logic [31:0] host_mask;
+  string host_what;
+
+  initial begin : host_driver
+    forever begin
+      bit aw_done;
+      bit w_done;
+      bit got;
+      wait (host_pending);
+      @(negedge clk);
+      if (host_write) begin
+        s_awaddr = host_addr;
+        s_awvalid = 1'b1;
+        s_wdata = host_wdata;
+        s_wstrb = host_strb;
+        s_wvalid = 1'b1;
+        aw_done = 1'b0;
+        w_done = 1'b0;
+        while (!(aw_done && w_done)) begin
+          #1;
+          if (s_awvalid && s_awready) aw_done = 1'b1;
+          if (s_wvalid && s_wready) w_done = 1'b1;
+          @(negedge clk);
+          if (aw_done) s_awvalid = 1'b0;
+          if (w_done) s_wvalid = 1'b0;
+        end
+        s_bready = 1'b1;
+        got = 1'b0;
+        while (!got) begin
+          #1;
+          got = s_bvalid;
+          host_resp = s_bresp;
+          @(negedge clk);
+        end
+        s_bready = 1'b0;
+      end else begin
+        s_araddr = host_addr;
+        s_arvalid = 1'b1;
+        got = 1'b0;
+        while (!got) begin
+          #1;
+          got = s_arready;
+          @(negedge clk);
+        end
+        s_arvalid = 1'b0;
+        s_rready = 1'b1;
+        got = 1'b0;
+        while (!got) begin
+          #1;
+          got = s_rvalid;
+          host_rdata = s_rdata;
+          host_resp = s_rresp;
+          @(negedge clk);
+        end
+        s_rready = 1'b0;
+      end
+      if (host_check_resp) begin
+        `YF_CHECK_EQ(host_resp, 2'b00, $sformatf("response at %04h", host_addr));
+      end
+      if (host_check_data) begin
+        `YF_CHECK_EQ(host_rdata & host_mask, host_expect, host_what);
+      end
+      host_pending = 1'b0;
+    end
+  end
+
+  task automatic axil_write(input logic [15:0] addr, input logic [31:0] data,
+                            input logic [3:0] strb, output logic [1:0] resp);
+    host_addr = addr;
+    host_wdata = data;
+    host_strb = strb;
+    host_write = 1'b1;
+    host_check_resp = 1'b0;
+    host_check_data = 1'b0;
+    host_pending = 1'b1;
+    wait (!host_pending);
+    resp = host_resp;
+  endtask
+
+  task automatic axil_read(input logic [15:0] addr, output logic [31:0] data,
+                           output logic [1:0] resp);
+    host_addr = addr;
+    host_write = 1'b0;
+    host_check_resp = 1'b0;
+    host_check_data = 1'b0;
+    host_pending = 1'b1;
+    wait (!host_pending);
+    data = host_rdata;
+    resp = host_resp;
+  endtask
+
+  task automatic host_access(input bit write, input logic [15:0] addr, input logic [31:0] data,
+                             input bit check_data, input logic [31:0] mask,
+                             input logic [31:0] expected, input string what);
+    host_addr = addr;
+    host_wdata = data;
+    host_strb = 4'hf;
+    host_write = write;
+    host_check_resp = 1'b1;
+    host_check_data = check_data;
+    host_mask = mask;
+    host_expect = expected;
+    host_what = what;
+    host_pending = 1'b1;
+    wait (!host_pending);
+  endtask
+
+  task automatic wr(input logic [15:0] addr, input logic [31:0] data);
+    host_access(1'b1, addr, data, 1'b0, '0, '0, "");
+  endtask
+
+  task automatic rd(input logic [15:0] addr, output logic [31:0] data);
+    host_access(1'b0, addr, '0, 1'b0, '0, '0, "");
+    data = host_rdata;
+  endtask
+
+  task automatic expect_reg(input logic [15:0] addr, input logic [31:0] expected, input string what);
+    host_access(1'b0, addr, '0, 1'b1, '1, expected, what);
+  endtask
+
+  task automatic expect_bits(input logic [15:0] addr, input logic [31:0] mask,
+                             input logic [31:0] expected, input string what);
+    host_access(1'b0, addr, '0, 1'b1, mask, expected, what);
+  endtask
+
+  task automatic wait_cycles(int count);
+    repeat (count) @(negedge clk);
+  endtask
+
+  // RESET
+  task automatic apply_reset(int cycles);
+    @(negedge clk);
+    rst_n = 1'b0;
+    s_awvalid = 1'b0;
+    s_wvalid = 1'b0;
+    s_arvalid = 1'b0;
+    s_bready = 1'b0;
+    s_rready = 1'b0;
+    models_reset();
+    repeat (cycles) begin
+      #1;
+      `YF_CHECK(!s_awready && !s_wready && !s_arready && !s_bvalid && !s_rvalid, "slave quiet in reset");
+      `YF_CHECK(!m_awvalid && !m_wvalid && !m_arvalid && !irq, "master quiet in reset");
+      `YF_CHECK(rec_ready == '0 && ev_ready == '0, "producers held in reset");
+      @(negedge clk);
+    end
+    rst_n = 1'b1;
+  endtask
+
+  // RING SETUP
+  task automatic ring_setup(int ring, longint unsigned base, int size_log2, int credit,
+                            int coal_count, int coal_timer);
+    logic [15:0] addrs[8];
+    logic [31:0] values[8];
+    ring_base_tb[ring] = base;
+    ring_bytes_tb[ring] = 64'd1 << size_log2;
+    addrs = '{ring_reg(ring, R_BASE_LO), ring_reg(ring, R_BASE_HI), ring_reg(ring, R_SIZE),
+              ring_reg(ring, R_CREDIT), ring_reg(ring, R_COAL_COUNT), ring_reg(ring, R_COAL_TIMER),
+              ring_reg(ring, R_RD), ring_reg(ring, R_CTRL)};
+    values = '{base[31:0], base[63:32], 32'(size_log2), 32'(credit), 32'(coal_count),
+               32'(coal_timer), 32'd0, 32'd1};
+    for (int index = 0; index < 8; index++) wr(addrs[index], values[index]);
+  endtask
+
+  task automatic wait_sent(int timeout);
+    int waited = 0;
+    while (waited < timeout) begin
+      bit busy = 1'b0;
+      for (int rec_class = 0; rec_class < 5; rec_class++) busy |= send_q[rec_class].size() != 0;
+      for (int source = 0; source < NEV; source++) busy |= ev_q[source].size() != 0;
+      busy |= awq.size() != 0 || bq.size() != 0 || aw_outstanding != 0;
+      if (!busy) break;
+      @(negedge clk);
+      waited++;
+    end
+    wait_cycles(60);
+    `YF_CHECK(waited < timeout, "traffic did not drain");
+  endtask
+
+  // Checks that the written records of a ring are the given ids, in order,
+  // at consecutive offsets starting from first_offset.
+  task automatic check_ring_ids(int ring, int ids[$], longint unsigned first_offset);
+    longint unsigned offset;
+    int size;
+    offset = first_offset;
+    size = 16 * rec_beats(ring);
+    `YF_CHECK_EQ(written[ring].size(), ids.size(), $sformatf("records written to ring %0d", ring));
+    for (int index = 0; index < written[ring].size() && index < ids.size(); index++) begin
+      written_t record;
+      record = written[ring][index];
+      `YF_CHECK_EQ(record.offset, offset, $sformatf("ring %0d record %0d offset", ring, index));
+      for (int word = 0; word < 4 * rec_beats(ring); word++) begin
+        `YF_CHECK_EQ(record.words[word], rec_word(ring, ids[index], word),
+                     $sformatf("ring %0d record %0d word %0d", ring, index, word));
+      end
+      offset = (offset + 64'(size)) % ring_bytes_tb[ring];
+    end
+  endtask
+
+  // COMMANDS
+  longint unsigned cmd_base = 64'h0000_0001_2000_0000;
+  int cmd_size_log2 = 4;
+  int cmd_tail = 0;
+
+  function automatic void put_command(int index, logic [31:0] words[8]);
+    longint unsigned addr;
+    addr = cmd_base + 64'(32 * index);
+    for (int word = 0; word < 8; word++) mem_set_word(addr + 64'(4 * word), words[word]);
+  endfunction
+
+  function automatic logic [31:0] header(logic [7:0] opcode, logic [7:0] channel, logic [15:0] arg);
+    return {arg, channel, opcode};
+  endfunction
+
+  task automatic cmd_queue_setup();
+    logic [15:0] addrs[5];
+    logic [31:0] values[5];
+    addrs = '{A_CMD_BASE_LO, A_CMD_BASE_HI, A_CMD_SIZE, A_CMD_TAIL, A_CMD_CTRL};
+    values = '{cmd_base[31:0], cmd_base[63:32], 32'(cmd_size_log2), 32'd0, 32'd1};
+    for (int index = 0; index < 5; index++) wr(addrs[index], values[index]);
+    cmd_tail = 0;
+  endtask
+
+  // Commands are copied into host memory by the model process at the next
+  // falling edge, ahead of the doorbell write.
+  task automatic push_command(logic [31:0] words[8]);
+    cmd_stage_q.push_back('{index: cmd_tail, words: words});
+    cmd_tail = (cmd_tail + 1) % (1 << cmd_size_log2);
+  endtask
+
+  task automatic ring_doorbell();
+    wr(A_CMD_TAIL, 32'(cmd_tail));
+  endtask
+
+  task automatic wait_head(int head, int timeout);
+    logic [31:0] data;
+    int tries = 0;
+    do begin
+      rd(A_CMD_HEAD, data);
+      tries++;
+    end while (data != 32'(head) && tries < timeout);
+    `YF_CHECK_EQ(data, 32'(head), "CMD_HEAD reached");
+  endtask
+
+  // EVENT RECORDS
+  typedef struct {
+    logic [7:0] code;
+    logic [6:0] channel;
+    logic [15:0] arg;
+    logic [63:0] stamp;
+    logic [31:0] data0;
+    logic [31:0] data1;
+  } ev_rec_t;
+
+  function automatic ev_rec_t decode_event(written_t record);
+    ev_rec_t event_record;
+    event_record.code = record.words[0][23:16];
+    event_record.channel = record.words[0][14:8];
+    event_record.arg = record.words[1][15:0];
+    event_record.stamp = {record.words[3], record.words[2]};
+    event_record.data0 = record.words[4];
+    event_record.data1 = record.words[5];
+    return event_record;
+  endfunction
+
+  function automatic void check_event_format(written_t record);
+    `YF_CHECK_EQ(record.words[0][7:0], 8'h04, "event header class");
+    `YF_CHECK_EQ(record.words[0][31:24], 8'h00, "event header top byte");
+    `YF_CHECK_EQ(record.words[1][31:16], 16'h0000, "event word 1 top");
+    `YF_CHECK_EQ(record.words[6], 32'h0, "event word 6");
+    `YF_CHECK_EQ(record.words[7], 32'h0, "event word 7");
+  endfunction
+
+  // REFERENCE COMMAND OUTCOME
+  // Written from the command and lane parameter tables of the specification.
+  function automatic bit ref_lane_ok(int word, logic [31:0] data);
+    int n;
+    int m;
+    int sec;
+    case (word)
+      0: return data[13:0] >= 1 && data[13:0] <= 10230;
+      1, 3: return data[17:14] <= 14;
+      7: begin
+        n = int'(data[4:0]);
+        m = int'(data[7:5]);
+        sec = int'(data[14:8]);
+        if (n < 1 || n > 20 || m < 1 || m > MAX_M || sec < 1 || sec > 100) return 0;
+        return int'(data[19:15]) < n && int'(data[22:20]) < m && int'(data[29:23]) < sec;
+      end
+      default: return 1;
+    endcase
+  endfunction
+
+  function automatic bit ref_integ_ok(int word, logic [31:0] data);
+    int sec;
+    sec = int'(data[14:8]);
+    if (word == 0) return sec >= 1 && sec <= 100;
+    return 1;
+  endfunction
+
+  function automatic bit ref_addr_ok(int addr);
+    int unit;
+    int word;
+    unit = (addr >> 8) & 255;
+    word = addr & 255;
+    case (unit)
+      0: return word < 13;
+      1, 2, 3: return word < 16;
+      default: return 0;
+    endcase
+  endfunction
+
+  // Static reason, 0 when the command passes to the context store or runs.
+  function automatic int ref_static_reason(logic [31:0] words[8]);
+    int opcode;
+    int channel;
+    int count;
+    bit needs_channel;
+    opcode = int'(words[0][7:0]);
+    channel = int'(words[0][15:8]);
+    if (opcode > 8) return 1;
+    needs_channel = opcode inside {1, 2, 3, 4, 8};
+    if (needs_channel && channel >= NUM_CHANNELS) return 2;
+    if (opcode == 3 && int'(words[1][6:0]) >= NUM_CHANNELS) return 2;
+    if (opcode inside {3, 4, 5, 7, 8}) return 5;
+    if (opcode == 1) begin
+      count = int'(words[0][18:16]);
+      if (count < 1 || count > 6) return 4;
+      for (int index = 0; index < count; index++) begin
+        int addr;
+        addr = (int'(words[1][15:0]) + index) & 32'hffff;
+        if (!ref_addr_ok(addr)) return 4;
+        if ((addr >> 8) == 0 && !ref_lane_ok(addr & 255, words[2+index])) return 4;
+        if ((addr >> 8) == 1 && !ref_integ_ok(addr & 255, words[2+index])) return 4;
+      end
+    end
+    if (opcode == 6) begin
+      longint count_words;
+      longint first;
+      count_words = longint'(words[2]);
+      first = longint'(words[1][14:0]);
+      if (count_words == 0 || first + count_words > 20480 || words[4][3:0] != 0) return 6;
+    end
+    return 0;
+  endfunction
+
+  // TESTS
+  string test_name;
+
+  initial begin
+    void'(yf_tb_pkg::seed_from_plusargs());
+    if (!$value$plusargs("test=%s", test_name)) test_name = "regs";
+    $display("test %s", test_name);
+    for (int ring = 0; ring < 5; ring++) begin
+      ring_base_tb[ring] = 0;
+      ring_bytes_tb[ring] = 0;
+    end
+    apply_reset(5);
+    case (test_name)
+      "regs": test_regs();
+      "cmd_exec": test_cmd_exec();
+      "cmd_read_error": test_cmd_read_error();
+      "code_load": test_code_load();
+      "ring_full": test_ring_full();
+      "write_error": test_write_error();
+      "credit": test_credit();
+      "coalesce": test_coalesce();
+      "backpressure": test_backpressure();
+      "reset": test_reset();
+      "events": test_events();
+      default: `YF_CHECK(0, {"unknown test ", test_name});
+    endcase
+    `YF_FINISH
+  end
+
+  // REGISTERS, STROBES, WINDOWS, SAME-CYCLE ACCESS
+  task automatic test_regs();
+    logic [31:0] data;
+    logic [1:0] resp;
+    expect_reg(A_ID, 32'h5946_0001, "ID");
+    expect_reg(A_BUILD, 32'(NUM_LANES) | (32'(MAX_M) << 8) | (32'(ACC_WIDTH) << 12), "BUILD");
+    expect_reg(A_CMD_SIZE, 32'd4, "CMD_SIZE reset");
+    for (int ring = 0; ring < 5; ring++) begin
+      expect_reg(ring_reg(ring, R_SIZE), 32'd12, "RING_SIZE reset");
+      expect_reg(ring_reg(ring, R_COAL_COUNT), 32'd1, "RING_COAL_COUNT reset");
+      expect_reg(ring_reg(ring, R_CREDIT), 32'd1, "RING_CREDIT reset");
+      expect_reg(ring_reg(ring, R_CTRL), 32'd0, "RING_CTRL reset");
+    end
+
+    // band enables
+    wr(A_CTRL, 32'h3);
+    `YF_CHECK_EQ(band_enable, 2'b11, "band enables");
+    expect_reg(A_CTRL, 32'h3, "CTRL");
+    wr(A_CTRL, 32'h2);
+    `YF_CHECK_EQ(band_enable, 2'b10, "band enable L5 only");
+
+    // bad strobe has no effect
+    axil_write(A_CTRL, 32'h1, 4'h3, resp);
+    `YF_CHECK_EQ(resp, 2'b10, "bad strobe SLVERR");
+    expect_reg(A_CTRL, 32'h2, "CTRL unchanged by bad strobe");
+    unit_req_log.delete();
+    axil_write(16'h5010, 32'h1234, 4'h1, resp);
+    `YF_CHECK_EQ(resp, 2'b10, "bad strobe to a unit SLVERR");
+    `YF_CHECK_EQ(unit_req_log.size(), 0, "bad strobe sends no request");
+
+    // unmapped windows
+    for (int window = 10; window < 16; window++) begin
+      axil_read(16'(window << 12), data, resp);
+      `YF_CHECK_EQ(resp, 2'b10, "unmapped read SLVERR");
+      `YF_CHECK_EQ(data, 32'h0, "unmapped read zero");
+      axil_write(16'(window << 12) | 16'h10, 32'hffff_ffff, 4'hf, resp);
+      `YF_CHECK_EQ(resp, 2'b10, "unmapped write SLVERR");
+    end
+    `YF_CHECK_EQ(unit_req_log.size(), 0, "unmapped windows send no request");
+
+    // unit windows
+    for (int window = 1; window < 10; window++) begin
+      unit_req_log.delete();
+      unit_req_window_log.delete();
+      wr(16'(window << 12) | 16'h024, 32'hc0de_0000 | 32'(window));
+      `YF_CHECK_EQ(unit_req_log.size(), 1, "one request per write");
+      if (unit_req_log.size() == 1) begin
+        `YF_CHECK_EQ(unit_req_window_log[0], window, "request window");
+        `YF_CHECK_EQ(unit_req_log[0].wr, 1'b1, "request write");
+        `YF_CHECK_EQ(unit_req_log[0].addr, 12'h024, "request offset");
+        `YF_CHECK_EQ(unit_req_log[0].wdata, 32'hc0de_0000 | 32'(window), "request data");
+      end
+      expect_reg(16'(window << 12) | 16'h024, 32'hc0de_0000 | 32'(window), "unit read back");
+      expect_reg(16'(window << 12) | 16'h300, {16'h7e00 | 16'(window), 16'h0300}, "unit default");
+    end
+
+    // reserved host offsets
+    axil_write(16'h0f00, 32'hffff_ffff, 4'hf, resp);
+    `YF_CHECK_EQ(resp, 2'b00, "reserved write OKAY");
+    axil_read(16'h0f00, data, resp);
+    `YF_CHECK_EQ(resp, 2'b00, "reserved read OKAY");
+    `YF_CHECK_EQ(data, 32'h0, "reserved read zero");
+
+    // read and write offered in the same cycle: the read sees the write
+    for (int round = 0; round < 4; round++) begin
+      logic [31:0] value;
+      logic [15:0] addr;
+      bit aw_done;
+      bit w_done;
+      bit ar_done;
+      bit b_done;
+      bit r_done;
+      logic [31:0] read_value;
+      value = $urandom;
+      addr = (round % 2 == 0) ? ring_reg(round, R_COAL_TIMER) : 16'h7040;
+      @(negedge clk);
+      s_awaddr = addr;
+      s_wdata = value;
+      s_wstrb = 4'hf;
+      s_araddr = addr;
+      s_awvalid = 1'b1;
+      s_wvalid = 1'b1;
+      s_arvalid = 1'b1;
+      s_bready = 1'b1;
+      s_rready = 1'b1;
+      aw_done = 0;
+      w_done = 0;
+      ar_done = 0;
+      b_done = 0;
+      r_done = 0;
+      while (!(b_done && r_done)) begin
+        #1;
+        if (s_awvalid && s_awready) aw_done = 1;
+        if (s_wvalid && s_wready) w_done = 1;
+        if (s_arvalid && s_arready) ar_done = 1;
+        if (s_bvalid) begin
+          `YF_CHECK(!r_done, "write response comes first");
+          b_done = 1;
+        end
+        if (s_rvalid) begin
+          r_done = 1;
+          read_value = s_rdata;
+        end
+        @(negedge clk);
+        if (aw_done) s_awvalid = 0;
+        if (w_done) s_wvalid = 0;
+        if (ar_done) s_arvalid = 0;
+        if (b_done) s_bready = 0;
+        if (r_done) s_rready = 0;
+      end
+      `YF_CHECK_EQ(read_value, value, "same-cycle read returns the written value");
+    end
+
+    // IRQ enable and status
+    sample_overflow = 2'b01;
+    @(negedge clk);
+    sample_overflow = 2'b00;
+    wait_cycles(3);
+    expect_reg(A_IRQ_STATUS, 32'h1 << 17, "L1 overflow status");
+    `YF_CHECK_EQ(irq, 1'b0, "irq masked");
+    wr(A_IRQ_ENABLE, 32'h1 << 17);
+    wait_cycles(2);
+    `YF_CHECK_EQ(irq, 1'b1, "irq enabled");
+    wr(A_IRQ_STATUS, 32'h1 << 17);
+    wait_cycles(2);
+    `YF_CHECK_EQ(irq, 1'b0, "irq cleared");
+    expect_reg(A_IRQ_STATUS, 32'h0, "status cleared");
+  endtask
+
+  // COMMAND EXECUTION AND REJECTS
+  typedef struct {
+    logic [31:0] words[8];
+    ctx_answer_t answer;  // used when the command reaches the context store
+  } cmd_case_t;
+
+  function automatic cmd_case_t make_case(logic [31:0] w0, logic [31:0] w1, logic [31:0] w2,
+                                          logic [31:0] w3, logic [31:0] w4, logic [31:0] w5,
+                                          logic [31:0] w6, logic [31:0] w7, bit ok,
+                                          logic [7:0] reason, bit bank);
+    cmd_case_t item;
+    item.words = '{w0, w1, w2, w3, w4, w5, w6, w7};
+    item.answer = '{ok: ok, reason: reason, bank: bank};
+    return item;
+  endfunction
+
+  task automatic test_cmd_exec();
+    cmd_case_t cases[$];
+    int expected_prm = 0;
+    int expected_ctx = 0;
+    ev_rec_t events[$];
+    int ev_index = 0;
+    prm_write_t expected_prm_q[$];
+    ctx_req_t expected_ctx_q[$];
+    logic [31:0] frame_ok;
+    frame_ok = 32'd5 | (32'd2 << 5) | (32'd10 << 8) | (32'd4 << 15) | (32'd1 << 20) | (32'd9 << 23);
+
+    ring_setup(4, 64'h0000_0002_0000_0000, 16, 1, 1, 0);
+    cmd_size_log2 = 6;
+    cmd_queue_setup();
+
+    cases.push_back(make_case(header(8'h00, 8'd3, 16'd0), 0, 0, 0, 0, 0, 0, 0, 1, 0, 0));
+    cases.push_back(make_case(header(8'h09, 8'd3, 16'd0), 0, 0, 0, 0, 0, 0, 0, 1, 0, 0));
+    cases.push_back(make_case(header(8'hff, 8'd200, 16'd0), 0, 0, 0, 0, 0, 0, 0, 1, 0, 0));
+    cases.push_back(make_case(header(8'h01, 8'd128, 16'd1), 32'h0000, 32'd1023, 0, 0, 0, 0, 0, 1, 0, 0));
+    cases.push_back(make_case(header(8'h02, 8'h85, 16'd1), 0, 0, 0, 0, 0, 0, 0, 1, 0, 0));
+    cases.push_back(make_case(header(8'h03, 8'd5, 16'd0), 32'd127, 0, 0, 0, 0, 0, 0, 1, 0, 0));
+    cases.push_back(make_case(header(8'h03, 8'd5, 16'd0), 32'd6, 0, 0, 0, 0, 0, 0, 1, 0, 0));
+    cases.push_back(make_case(header(8'h04, 8'd130, 16'd0), 0, 0, 0, 0, 0, 0, 0, 1, 0, 0));
+    cases.push_back(make_case(header(8'h04, 8'd7, 16'd0), 0, 0, 0, 0, 0, 0, 0, 1, 0, 0));
+    cases.push_back(make_case(header(8'h05, 8'd200, 16'd0), 0, 0, 0, 0, 0, 0, 0, 1, 0, 0));
+    cases.push_back(make_case(header(8'h07, 8'd0, 16'd1), 0, 0, 0, 0, 0, 0, 0, 1, 0, 0));
+    cases.push_back(make_case(header(8'h08, 8'd9, 16'd0), 0, 0, 0, 0, 0, 0, 0, 1, 0, 0));
+    // CFG_WRITE counts and addresses
+    cases.push_back(make_case(header(8'h01, 8'd9, 16'd0), 32'h0000, 32'd1, 0, 0, 0, 0, 0, 1, 0, 0));
+    cases.push_back(make_case(header(8'h01, 8'd9, 16'd7), 32'h0000, 32'd1, 0, 0, 0, 0, 0, 1, 0, 0));
+    cases.push_back(make_case(header(8'h01, 8'd9, 16'd1), 32'h0400, 32'd1, 0, 0, 0, 0, 0, 1, 0, 0));
+    cases.push_back(make_case(header(8'h01, 8'd9, 16'd2), 32'h000c, 32'd1, 32'd2, 0, 0, 0, 0, 1, 0, 0));
+    cases.push_back(make_case(header(8'h01, 8'd9, 16'd1), 32'h0110, 32'd1, 0, 0, 0, 0, 0, 1, 0, 0));
+    cases.push_back(make_case(header(8'h01, 8'd9, 16'd2), 32'h03fe, 32'd1, 32'd2, 0, 0, 0, 0, 1, 0, 0));
+    // lane field ranges
+    cases.push_back(make_case(header(8'h01, 8'd9, 16'd1), 32'h0000, 32'd0, 0, 0, 0, 0, 0, 1, 0, 0));
+    cases.push_back(make_case(header(8'h01, 8'd9, 16'd1), 32'h0000, 32'd10231, 0, 0, 0, 0, 0, 1, 0, 0));
+    cases.push_back(make_case(header(8'h01, 8'd9, 16'd1), 32'h0000, 32'd10230, 0, 0, 0, 0, 0, 1, 0, 1));
+    cases.push_back(make_case(header(8'h01, 8'd9, 16'd1), 32'h0007, frame_ok, 0, 0, 0, 0, 0, 1, 0, 0));
+    cases.push_back(make_case(header(8'h01, 8'd9, 16'd1), 32'h0007, (frame_ok & ~32'h1f) | 32'd21, 0, 0, 0, 0, 0, 1, 0, 0));
+    cases.push_back(make_case(header(8'h01, 8'd9, 16'd1), 32'h0007, (frame_ok & ~32'he0) | (32'd6 << 5), 0, 0, 0, 0, 0, 1, 0, 0));
+    cases.push_back(make_case(header(8'h01, 8'd9, 16'd1), 32'h0007, (frame_ok & ~32'h7f00) | (32'd101 << 8), 0, 0, 0, 0, 0, 1, 0, 0));
+    cases.push_back(make_case(header(8'h01, 8'd9, 16'd1), 32'h0007, (frame_ok & ~(32'h1f << 15)) | (32'd5 << 15), 0, 0, 0, 0, 0, 1, 0, 0));
+    cases.push_back(make_case(header(8'h01, 8'd9, 16'd1), 32'h0007, (frame_ok & ~(32'h7 << 20)) | (32'd2 << 20), 0, 0, 0, 0, 0, 1, 0, 0));
+    cases.push_back(make_case(header(8'h01, 8'd9, 16'd1), 32'h0007, (frame_ok & ~(32'h7f << 23)) | (32'd10 << 23), 0, 0, 0, 0, 0, 1, 0, 0));
+    cases.push_back(make_case(header(8'h01, 8'd9, 16'd1), 32'h0001, 32'd15 << 14, 0, 0, 0, 0, 0, 1, 0, 0));
+    // INTEG_CTRL secondary length
+    cases.push_back(make_case(header(8'h01, 8'd9, 16'd1), 32'h0100, 32'h0003, 0, 0, 0, 0, 0, 1, 0, 0));
+    cases.push_back(make_case(header(8'h01, 8'd9, 16'd1), 32'h0100, (32'd101 << 8) | 32'h1, 0, 0, 0, 0, 0, 1, 0, 0));
+    cases.push_back(make_case(header(8'h01, 8'd9, 16'd5), 32'h0100, 32'd127 << 8, 32'h1, 32'h2, 32'h3, 32'h4, 0, 1, 0, 0));
+    cases.push_back(make_case(header(8'h01, 8'd9, 16'd2), 32'h0100, (32'd100 << 8) | 32'h3, 32'h0, 0, 0, 0, 0, 1, 0, 1));
+    cases.push_back(make_case(header(8'h01, 8'd9, 16'd1), 32'h0100, 32'd1 << 8, 0, 0, 0, 0, 0, 1, 0, 0));
+    cases.push_back(make_case(header(8'h01, 8'd9, 16'd1), 32'h0101, 32'h0000_0000, 0, 0, 0, 0, 0, 1, 0, 0));
+    // accepted CFG_WRITEs, one of six words across lane words 8 to 12 and one to the loop unit
+    cases.push_back(make_case(header(8'h01, 8'd127, 16'd6), 32'h0007, frame_ok, 32'h11, 32'h22, 32'h33, 32'h44, 32'h55, 1, 0, 1));
+    cases.push_back(make_case(header(8'h01, 8'd0, 16'd3), 32'h020d, 32'haa, 32'hbb, 32'hcc, 0, 0, 0, 1, 0, 0));
+    // busy from the context store
+    cases.push_back(make_case(header(8'h01, 8'd12, 16'd1), 32'h0008, 32'h99, 0, 0, 0, 0, 0, 0, 8'h03, 0));
+    cases.push_back(make_case(header(8'h02, 8'd12, 16'h0011), 32'h0, 32'h1234_5678, 32'h9abc, 0, 0, 0, 0, 0, 8'h03, 0));
+    // commits accepted and rejected by M above 1
+    cases.push_back(make_case(header(8'h02, 8'd12, 16'h001f), 32'h0, 32'h1111_2222, 32'h3333, 0, 0, 0, 0, 1, 0, 0));
+    cases.push_back(make_case(header(8'h02, 8'd13, 16'h0001), 32'h0, 32'h0, 32'h0, 0, 0, 0, 0, 0, 8'h04, 0));
+    // CODE_LOAD ranges
+    cases.push_back(make_case(header(8'h06, 8'd0, 16'd0), 32'd0, 32'd0, 0, 32'h1000, 0, 0, 0, 1, 0, 0));
+    cases.push_back(make_case(header(8'h06, 8'd0, 16'd0), 32'd20000, 32'd481, 0, 32'h1000, 0, 0, 0, 1, 0, 0));
+    cases.push_back(make_case(header(8'h06, 8'd0, 16'd0), 32'd0, 32'd20481, 0, 32'h1000, 0, 0, 0, 1, 0, 0));
+    cases.push_back(make_case(header(8'h06, 8'd0, 16'd0), 32'd0, 32'd4, 0, 32'h1008, 0, 0, 0, 1, 0, 0));
+    cases.push_back(make_case(header(8'h00, 8'd0, 16'd0), 0, 0, 0, 0, 0, 0, 0, 1, 0, 0));
+
+    // expected outcomes from the reference rules
+    foreach (cases[index]) begin
+      int reason;
+      reason = ref_static_reason(cases[index].words);
+      if (reason == 0 && cases[index].words[0][7:0] inside {8'h01, 8'h02}) begin
+        ctx_script.push_back(cases[index].answer);
+        expected_ctx_q.push_back('{commit: cases[index].words[0][7:0] == 8'h02,
+                                   channel: cases[index].words[0][14:8],
+                                   flags: '{enable: cases[index].words[0][16],
+                                            reload_nco: cases[index].words[0][17],
+                                            reload_loop: cases[index].words[0][18],
+                                            reload_filter: cases[index].words[0][19],
+                                            timed: cases[index].words[0][20]},
+                                   not_before: {cases[index].words[3], cases[index].words[2]}});
+        if (!cases[index].answer.ok) reason = int'(cases[index].answer.reason);
+        else if (cases[index].words[0][7:0] == 8'h01) begin
+          for (int word = 0; word < int'(cases[index].words[0][18:16]); word++) begin
+            expected_prm_q.push_back('{channel: cases[index].words[0][14:8],
+                                       bank: cases[index].answer.bank,
+                                       addr: cases[index].words[1][15:0] + 16'(word),
+                                       data: cases[index].words[2+word]});
+          end
+        end
+      end
+      if (reason != 0) begin
+        events.push_back('{code: 8'h01, channel: cases[index].words[0][14:8], arg: 16'(reason),
+                           stamp: 0, data0: 32'(index), data1: 32'(cases[index].words[0][7:0])});
+      end
+      push_command(cases[index].words);
+    end
+
+    ring_doorbell();
+    wait_head(cases.size(), 2000);
+    wait_sent(5000);
+
+    // events
+    `YF_CHECK_EQ(written[4].size(), events.size(), "reject events");
+    for (int index = 0; index < written[4].size(); index++) begin
+      ev_rec_t got;
+      if (index >= events.size()) break;
+      got = decode_event(written[4][index]);
+      check_event_format(written[4][index]);
+      `YF_CHECK_EQ(got.code, events[index].code, $sformatf("event %0d code", index));
+      `YF_CHECK_EQ(got.arg, events[index].arg, $sformatf("event %0d reason (command %0d)", index, events[index].data0));
+      `YF_CHECK_EQ(got.channel, events[index].channel, $sformatf("event %0d channel", index));
+      `YF_CHECK_EQ(got.data0, events[index].data0, $sformatf("event %0d ring index", index));
+      `YF_CHECK_EQ(got.data1, events[index].data1, $sformatf("event %0d opcode", index));
+      `YF_CHECK(got.stamp <= cycle && got.stamp > 0, "event time");
+      if (index > 0) `YF_CHECK(got.stamp >= decode_event(written[4][index-1]).stamp, "event time order");
+    end
+
+    // context requests and parameter writes
+    `YF_CHECK_EQ(ctx_log.size(), expected_ctx_q.size(), "context requests");
+    foreach (ctx_log[index]) begin
+      if (index >= expected_ctx_q.size()) break;
+      `YF_CHECK_EQ(ctx_log[index].commit, expected_ctx_q[index].commit, "ctx commit");
+      `YF_CHECK_EQ(ctx_log[index].channel, expected_ctx_q[index].channel, "ctx channel");
+      if (expected_ctx_q[index].commit) begin
+        `YF_CHECK_EQ(ctx_log[index].flags, expected_ctx_q[index].flags, "ctx flags");
+        `YF_CHECK_EQ(ctx_log[index].not_before, expected_ctx_q[index].not_before, "ctx not-before");
+      end
+    end
+    `YF_CHECK_EQ(prm_log.size(), expected_prm_q.size(), "parameter writes");
+    foreach (prm_log[index]) begin
+      if (index >= expected_prm_q.size()) break;
+      `YF_CHECK_EQ(prm_log[index], expected_prm_q[index], $sformatf("parameter write %0d", index));
+    end
+    expect_reg(A_CMD_CTRL, 32'h1, "queue enabled, not halted");
+
+    // ring wrap of the command queue: more commands than slots
+    for (int round = 0; round < 40; round++) begin
+      push_command('{header(8'h09, 8'd1, 16'd0), 0, 0, 0, 0, 0, 0, 0});
+    end
+    written[4].delete();
+    ring_doorbell();
+    wait_head(cmd_tail, 2000);
+    wait_sent(5000);
+    `YF_CHECK(written[4].size() >= 8, "events after wrap");
+  endtask
+
+  // COMMAND READ ERROR
+  task automatic test_cmd_read_error();
+    logic [31:0] data;
+    int reads_before;
+    ring_setup(4, 64'h0000_0002_0000_0000, 12, 1, 1, 0);
+    cmd_queue_setup();
+    wr(A_IRQ_ENABLE, 32'h1 << 16);
+    for (int index = 0; index < 4; index++) push_command('{header(8'h0a, 8'd0, 16'd0), 0, 0, 0, 0, 0, 0, 0});
+    read_errors.push_back('{lo: cmd_base + 64'd64 + 64'd16, hi: cmd_base + 64'd96});
+    ring_doorbell();
+    wait_cycles(300);
+    expect_reg(A_CMD_HEAD, 32'd2, "head stays at the failed command");
+    expect_reg(A_CMD_CTRL, 32'h101, "halted");
+    expect_bits(A_IRQ_STATUS, 32'h7_ff00, 32'h1 << 16, "read error status");
+    `YF_CHECK_EQ(irq, 1'b1, "read error irq");
+    reads_before = ar_log.size();
+    wait_cycles(100);
+    `YF_CHECK_EQ(ar_log.size(), reads_before, "no fetch while halted");
+    wait_sent(1000);
+    `YF_CHECK_EQ(written[4].size(), 2, "only the first two commands ran");
+    read_errors.delete();
+    wr(A_IRQ_STATUS, 32'h1 << 16);
+    wr(A_CMD_CTRL, 32'h3);
+    wait_head(4, 500);
+    `YF_CHECK(ar_log.size() > reads_before, "resume fetches again");
+    if (ar_log.size() > reads_before) `YF_CHECK_EQ(ar_log[reads_before], cmd_base + 64'd64, "resume reads the failed command");
+    expect_reg(A_CMD_CTRL, 32'h1, "running after resume");
+    wait_sent(1000);
+    `YF_CHECK_EQ(written[4].size(), 4, "every command ran once");
+    for (int index = 0; index < written[4].size(); index++) begin
+      if (index < 4) `YF_CHECK_EQ(decode_event(written[4][index]).data0, 32'(index), "event order");
+    end
+  endtask
+
+  // CODE LOAD
+  task automatic test_code_load();
+    longint unsigned source;
+    int count;
+    int first;
+    int nop_read;
+    ring_setup(4, 64'h0000_0002_0000_0000, 12, 1, 1, 0);
+    cmd_queue_setup();
+    source = 64'h0000_0003_0000_0f40;  // crosses a 4 KB boundary after 12 beats
+    count = 157;
+    first = 20480 - 157;
+    for (int word = 0; word < count + 8; word++) mem_set_word(source + 64'(4 * word), 32'hc0de_0000 ^ (32'(word) * 32'h9e37));
+    push_command('{header(8'h06, 8'd0, 16'd0), 32'(first), 32'(count), 0, source[31:0], source[63:32], 0, 0});
+    push_command('{header(8'h00, 8'd0, 16'd0), 0, 0, 0, 0, 0, 0, 0});
+    ring_doorbell();
+    wait_head(2, 5000);
+    wait_sent(2000);
+    `YF_CHECK_EQ(cm_writes, count, "code words written");
+    for (int word = 0; word < count; word++) begin
+      `YF_CHECK(cm_mem.exists(first + word), "code word present");
+      if (cm_mem.exists(first + word)) `YF_CHECK_EQ(cm_mem[first+word], 32'hc0de_0000 ^ (32'(word) * 32'h9e37), "code word");
+    end
+    // the NOP after the load is fetched only after the last code word
+    nop_read = -1;
+    foreach (ar_log[index]) if (ar_log[index] == cmd_base + 64'd32) nop_read = index;
+    `YF_CHECK(nop_read >= 0, "next command fetched");
+    if (nop_read >= 0) `YF_CHECK(ar_cycle_log[nop_read] > cm_last_cycle, "next command after the load");
+    `YF_CHECK_EQ(written[4].size(), 1, "CODE_LOADED event");
+    if (written[4].size() == 1) begin
+      ev_rec_t got;
+      got = decode_event(written[4][0]);
+      `YF_CHECK_EQ(got.code, 8'h08, "CODE_LOADED code");
+      `YF_CHECK_EQ(got.data0, 32'(first), "CODE_LOADED first word");
+      `YF_CHECK_EQ(got.data1, 32'(count), "CODE_LOADED count");
+    end
+
+    // a failing data read halts at the command, and resume loads again
+    cm_mem.delete();
+    cm_writes = 0;
+    written[4].delete();
+    read_errors.push_back('{lo: source + 64'h100, hi: source + 64'h110});
+    wr(A_IRQ_ENABLE, 32'h1 << 16);
+    push_command('{header(8'h06, 8'd0, 16'd0), 32'd100, 32'(count), 0, source[31:0], source[63:32], 0, 0});
+    ring_doorbell();
+    wait_cycles(2000);
+    expect_reg(A_CMD_HEAD, 32'd2, "head at the failed load");
+    expect_reg(A_CMD_CTRL, 32'h101, "halted by the load");
+    `YF_CHECK_EQ(irq, 1'b1, "load error irq");
+    wait_sent(1000);
+    `YF_CHECK_EQ(written[4].size(), 0, "no CODE_LOADED after a failed load");
+    read_errors.delete();
+    cm_mem.delete();
+    cm_writes = 0;
+    wr(A_CMD_CTRL, 32'h3);
+    wait_head(3, 5000);
+    wait_sent(1000);
+    `YF_CHECK_EQ(cm_writes, count, "reload writes every word");
+    for (int word = 0; word < count; word++) begin
+      if (cm_mem.exists(100 + word)) `YF_CHECK_EQ(cm_mem[100+word], 32'hc0de_0000 ^ (32'(word) * 32'h9e37), "reloaded word");
+      else `YF_CHECK(0, "reloaded word missing");
+    end
+    `YF_CHECK_EQ(written[4].size(), 1, "CODE_LOADED after the resumed load");
+  endtask
+
+  // RING WRAP, FULL AND DISABLED
+  task automatic test_ring_full();
+    int ids[$];
+    logic [31:0] data;
+    ring_setup(3, 64'h0000_0004_0000_0000, 12, 1, 1, 0);
+    send_records(3, 0, 70);
+    wait_sent(20000);
+    for (int id = 0; id < 63; id++) ids.push_back(id);
+    check_ring_ids(3, ids, 0);
+    expect_reg(ring_reg(3, R_WR), 32'(63 * 64), "RING_WR at full");
+    expect_reg(ring_reg(3, R_OVERFLOW), 32'd7, "overflow count");
+    wr(ring_reg(3, R_OVERFLOW), 32'd0);
+    expect_reg(ring_reg(3, R_OVERFLOW), 32'd0, "overflow cleared by write");
+
+    // consume and wrap
+    written[3].delete();
+    wr(ring_reg(3, R_RD), 32'(63 * 64));
+    send_records(3, 100, 10);
+    wait_sent(20000);
+    ids.delete();
+    for (int id = 100; id < 110; id++) ids.push_back(id);
+    check_ring_ids(3, ids, 63 * 64);
+    expect_reg(ring_reg(3, R_WR), 32'(9 * 64), "RING_WR after wrap");
+    expect_reg(ring_reg(3, R_OVERFLOW), 32'd0, "no drop with room");
+    for (int id = 0; id < 10; id++) begin
+      longint unsigned slot;
+      int slot_index;
+      slot_index = (63 + id) % 64;
+      slot = 64'(slot_index) * 64'd64;
+      `YF_CHECK_EQ(mem_word(64'h0000_0004_0000_0000 + slot + 64'd4), 32'(100 + id), "ring memory after wrap");
+    end
+
+    // a disabled ring drops and counts
+    send_records(2, 0, 3);
+    wait_sent(5000);
+    expect_reg(ring_reg(2, R_OVERFLOW), 32'd3, "disabled ring drops");
+    `YF_CHECK_EQ(written[2].size(), 0, "disabled ring writes nothing");
+  endtask
+
+  // WRITE ERROR
+  task automatic test_write_error();
+    int ids[$];
+    logic [31:0] data;
+    longint unsigned base;
+    base = 64'h0000_0005_0001_0000;
+    b_stall = 30;
+    ring_setup(2, base, 14, 1, 1, 0);
+    ring_setup(1, 64'h0000_0005_0100_0000, 14, 1, 1, 0);
+    wr(A_IRQ_ENABLE, 32'h1 << 10);
+    write_errors.push_back('{lo: base + 64'd128, hi: base + 64'd192});
+    send_records(2, 0, 12);
+    send_records(1, 0, 12);
+    wait_sent(20000);
+    expect_reg(ring_reg(2, R_CTRL), 32'h100, "ring disabled with error");
+    expect_reg(ring_reg(2, R_WR), 32'd128, "RING_WR stops before the failed record");
+    expect_bits(A_IRQ_STATUS, 32'h7_ff00, 32'h1 << 10, "write error status");
+    `YF_CHECK_EQ(irq, 1'b1, "write error irq");
+    expect_reg(ring_reg(2, R_OVERFLOW), 32'd9, "records after the error dropped");
+    expect_reg(ring_reg(1, R_OVERFLOW), 32'd0, "other ring unaffected");
+    expect_reg(ring_reg(1, R_WR), 32'(12 * 64), "other ring complete");
+
+    // enabling clears the error and restarts at zero
+    write_errors.delete();
+    written[2].delete();
+    wr(ring_reg(2, R_RD), 32'd0);
+    wr(ring_reg(2, R_CTRL), 32'd1);
+    expect_reg(ring_reg(2, R_CTRL), 32'h1, "error cleared by enable");
+    expect_reg(ring_reg(2, R_WR), 32'd0, "RING_WR zero after enable");
+    send_records(2, 50, 5);
+    wait_sent(20000);
+    for (int id = 50; id < 55; id++) ids.push_back(id);
+    check_ring_ids(2, ids, 0);
+    expect_reg(ring_reg(2, R_WR), 32'(5 * 64), "RING_WR after restart");
+  endtask
+
+  // CREDIT FAIRNESS
+  task automatic test_credit();
+    int credit_flood = 3;
+    int grants_after[$];
+    int violations = 0;
+    ring_setup(1, 64'h0000_0006_0000_0000, 20, credit_flood, 0, 0);
+    ring_setup(0, 64'h0000_0006_1000_0000, 16, 2, 0, 0);
+    ring_setup(2, 64'h0000_0006_2000_0000, 16, 1, 0, 0);
+    ring_setup(3, 64'h0000_0006_3000_0000, 16, 1, 0, 0);
+    aw_class_log.delete();
+    aw_stall = 10;
+    w_stall = 10;
+    send_records(1, 0, 400);
+    fork
+      begin
+        for (int round = 0; round < 12; round++) begin
+          wait_cycles(80 + $urandom % 60);
+          send_records(0, round, 1);
+          if (round % 2 == 0) send_records(2, round, 1);
+          if (round % 3 == 0) send_records(3, round, 1);
+        end
+      end
+    join
+    wait_sent(40000);
+    // from each record's staging, count the flooding class's bursts before its own burst
+    for (int rec_class = 0; rec_class < 4; rec_class++) begin
+      int seen;
+      if (rec_class == 1) continue;
+      seen = 0;
+      for (int index = 0; index < written[rec_class].size(); index++) begin
+        longint unsigned staged;
+        int flood_bursts;
+        staged = staged_at[rec_class][index];
+        flood_bursts = 0;
+        for (int flood = 0; flood < written[1].size(); flood++) begin
+          if (written[1][flood].at > staged && written[1][flood].at < written[rec_class][index].at) flood_bursts++;
+        end
+        if (flood_bursts > credit_flood + 1) violations++;
+        seen++;
+      end
+      `YF_CHECK(seen > 0, "waiting class was served");
+    end
+    `YF_CHECK_EQ(violations, 0, "flooding class took more than its credit");
+    `YF_CHECK_EQ(written[1].size(), 400, "flooding class complete");
+    `YF_CHECK_EQ(written[0].size(), 12, "class 0 complete");
+    `YF_CHECK_EQ(written[2].size(), 6, "class 2 complete");
+    `YF_CHECK_EQ(written[3].size(), 4, "class 3 complete");
+  endtask
+
+  // COALESCING
+  task automatic test_coalesce();
+    logic [31:0] data;
+    longint unsigned advanced_at;
+    longint unsigned fired_at;
+    ring_setup(0, 64'h0000_0007_0000_0000, 16, 1, 4, 0);
+    wr(A_IRQ_ENABLE, 32'h1f);
+    send_records(0, 0, 3);
+    wait_sent(5000);
+    wait_cycles(200);
+    expect_reg(A_IRQ_STATUS, 32'h0, "three records, no interrupt");
+    send_records(0, 3, 1);
+    wait_sent(5000);
+    expect_reg(A_IRQ_STATUS, 32'h1, "count reached");
+    `YF_CHECK_EQ(irq, 1'b1, "irq by count");
+    wr(A_IRQ_STATUS, 32'h1);
+    send_records(0, 4, 7);
+    wait_sent(5000);
+    expect_reg(A_IRQ_STATUS, 32'h1, "count reached again");
+    wr(A_IRQ_STATUS, 32'h1);
+    send_records(0, 11, 1);  // 8 records since, count restarts after 8
+    wait_sent(5000);
+    expect_reg(A_IRQ_STATUS, 32'h1, "eighth record reaches four again");
+    wr(A_IRQ_STATUS, 32'h1);
+
+    // timer rule
+    b_stall = 0;
+    wr(ring_reg(0, R_COAL_COUNT), 32'd0);
+    wr(ring_reg(0, R_COAL_TIMER), 32'd300);
+    expect_reg(A_IRQ_STATUS, 32'h0, "no pending status");
+    last_b_cycle = 0;
+    send_records(0, 12, 1);
+    while (last_b_cycle == 0) @(negedge clk);
+    advanced_at = last_b_cycle;
+    while (irq !== 1'b1 && cycle < advanced_at + 1000) @(negedge clk);
+    fired_at = cycle;
+    `YF_CHECK(fired_at >= advanced_at + 300, $sformatf("timer fired early after %0d", fired_at - advanced_at));
+    `YF_CHECK(fired_at <= advanced_at + 304, $sformatf("timer fired late after %0d", fired_at - advanced_at));
+    wr(A_IRQ_STATUS, 32'h1);
+    wait_cycles(500);
+    expect_reg(A_IRQ_STATUS, 32'h0, "timer does not fire without records");
+
+    // both rules off
+    wr(ring_reg(0, R_COAL_TIMER), 32'd0);
+    send_records(0, 13, 5);
+    wait_sent(5000);
+    wait_cycles(100);
+    expect_reg(A_IRQ_STATUS, 32'h0, "no coalescing interrupt with both rules off");
+    expect_reg(ring_reg(0, R_WR), 32'(18 * 128), "RING_WR");
+  endtask
+
+  // STAGING BACKPRESSURE
+  task automatic test_backpressure();
+    int ids[$];
+    b_stall = 30;
+    w_stall = 30;
+    aw_stall = 30;
+    ring_setup(1, 64'h0000_0008_0000_0000, 16, 1, 0, 0);
+    ready_low_seen[1] = 0;
+    send_records(1, 0, 128);
+    wait_sent(40000);
+    `YF_CHECK(ready_low_seen[1] > 0, "producer saw backpressure");
+    for (int id = 0; id < 128; id++) ids.push_back(id);
+    check_ring_ids(1, ids, 0);
+    expect_reg(ring_reg(1, R_OVERFLOW), 32'd0, "nothing dropped while the ring has room");
+    expect_reg(ring_reg(1, R_WR), 32'(128 * 64), "RING_WR");
+  endtask
+
+  // EVENT MERGING
+  task automatic test_events();
+    int per_source = 30;
+    int seen[NEV + 2];
+    int last_arg[NEV];
+    ring_setup(4, 64'h0000_000a_0000_0000, 16, 1, 1, 0);
+    for (int source = 0; source < NEV; source++) begin
+      for (int index = 0; index < per_source; index++) begin
+        ev_q[source].push_back('{code: 8'(8'h02 + source), channel: 7'(index), arg: 16'(index),
+                                 time_stamp: 64'h1234_0000_0000 + 64'(index),
+                                 data0: 32'h5000_0000 | 32'(source << 8) | 32'(index),
+                                 data1: ~32'(index)});
+      end
+    end
+    wait_cycles(20);
+    sample_overflow = 2'b10;
+    @(negedge clk);
+    sample_overflow = 2'b00;
+    wait_cycles(400);
+    sample_overflow = 2'b01;
+    @(negedge clk);
+    sample_overflow = 2'b00;
+    wait_sent(20000);
+    foreach (seen[index]) seen[index] = 0;
+    foreach (last_arg[index]) last_arg[index] = -1;
+    `YF_CHECK_EQ(written[4].size(), NEV * per_source + 2, "event records");
+    for (int index = 0; index < written[4].size(); index++) begin
+      ev_rec_t got;
+      check_event_format(written[4][index]);
+      got = decode_event(written[4][index]);
+      if (got.code == 8'h0a) begin
+        `YF_CHECK(got.arg == 16'd1 || got.arg == 16'd2, "overflow event source");
+        `YF_CHECK_EQ(got.channel, 7'd0, "overflow event channel");
+        seen[NEV + int'(got.arg) - 1]++;
+      end else if (int'(got.code) >= 2 && int'(got.code) < 2 + NEV) begin
+        int source;
+        source = int'(got.code) - 2;
+        `YF_CHECK_EQ(int'(got.arg), last_arg[source] + 1, "events of one source in order");
+        last_arg[source] = int'(got.arg);
+        `YF_CHECK_EQ(got.channel, 7'(got.arg), "event channel");
+        `YF_CHECK_EQ(got.stamp, 64'h1234_0000_0000 + 64'(got.arg), "event time");
+        `YF_CHECK_EQ(got.data0, 32'h5000_0000 | 32'(source << 8) | 32'(got.arg), "event data 0");
+        `YF_CHECK_EQ(got.data1, ~32'(got.arg), "event data 1");
+        seen[source]++;
+      end else begin
+        `YF_CHECK(0, $sformatf("unexpected event code %0h", got.code));
+      end
+    end
+    for (int source = 0; source < NEV; source++) `YF_CHECK_EQ(seen[source], per_source, "events per source");
+    `YF_CHECK_EQ(seen[NEV], 1, "one L1 overflow event");
+    `YF_CHECK_EQ(seen[NEV+1], 1, "one L5 overflow event");
+    expect_bits(A_IRQ_STATUS, 32'h6_0000, 32'h6_0000, "overflow status bits");
+  endtask
+
+  // RESET IN MID-TRAFFIC
+  task automatic test_reset();
+    logic [31:0] data;
+    logic [1:0] resp;
+    bit aw_done;
+    bit w_done;
+    ring_setup(1, 64'h0000_0009_0000_0000, 16, 1, 1, 0);
+    ring_setup(0, 64'h0000_0009_1000_0000, 16, 1, 1, 0);
+    cmd_queue_setup();
+    for (int index = 0; index < 10; index++) push_command('{header(8'h0b, 8'd0, 16'd0), 0, 0, 0, 0, 0, 0, 0});
+    ring_doorbell();
+    send_records(1, 0, 40);
+    send_records(0, 0, 20);
+    wait_cycles(150);
+    `YF_CHECK(written[1].size() > 0, "traffic before reset");
+    apply_reset(4);
+    written[0].delete();
+    written[1].delete();
+    written[4].delete();
+
+    // access offered in the first cycle after reset
+    s_awaddr = A_CTRL;
+    s_wdata = 32'h1;
+    s_wstrb = 4'hf;
+    s_awvalid = 1'b1;
+    s_wvalid = 1'b1;
+    #1;
+    `YF_CHECK(s_awready && s_wready, "ready in the first cycle after reset");
+    @(negedge clk);
+    s_awvalid = 1'b0;
+    s_wvalid = 1'b0;
+    s_bready = 1'b1;
+    while (1) begin
+      #1;
+      if (s_bvalid) break;
+      @(negedge clk);
+    end
+    `YF_CHECK_EQ(s_bresp, 2'b00, "first write OKAY");
+    @(negedge clk);
+    s_bready = 1'b0;
+    expect_reg(A_CTRL, 32'h1, "first write took effect");
+    expect_reg(A_CMD_CTRL, 32'h0, "queue disabled after reset");
+    expect_reg(A_CMD_HEAD, 32'h0, "head zero after reset");
+    for (int ring = 0; ring < 5; ring++) begin
+      expect_reg(ring_reg(ring, R_CTRL), 32'h0, "ring disabled after reset");
+      expect_reg(ring_reg(ring, R_WR), 32'h0, "RING_WR zero after reset");
+      expect_reg(ring_reg(ring, R_OVERFLOW), 32'h0, "overflow zero after reset");
+    end
+    expect_reg(A_IRQ_STATUS, 32'h0, "status zero after reset");
+
+    // normal operation again
+    ring_setup(1, 64'h0000_0009_0000_0000, 16, 1, 1, 0);
+    send_records(1, 200, 6);
+    wait_sent(10000);
+    begin
+      int ids[$];
+      for (int id = 200; id < 206; id++) ids.push_back(id);
+      check_ring_ids(1, ids, 0);
+    end
+  endtask
+
+endmodule

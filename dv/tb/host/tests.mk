@@ -1,0 +1,25 @@
+# HOST INTERFACE
+HOST_FILES := rtl/host/host.f rtl/sim_macros.f dv/tb/host/tb_host_if.sv
+
+HOST_TESTS := regs cmd_exec cmd_read_error code_load ring_full write_error credit coalesce events \
+  backpressure reset
+
+define host_test
+TESTS += host_$(1)
+host_$(1)_TOP := tb_host_if
+host_$(1)_FILES := $$(HOST_FILES)
+host_$(1)_ARGS := +test=$(1) +seed=1
+endef
+
+$(foreach test,$(HOST_TESTS),$(eval $(call host_test,$(test))))
+
+# smaller builds: channel range, M range and BUILD register
+TESTS += host_cmd_exec_lanes2
+host_cmd_exec_lanes2_TOP := tb_host_if
+host_cmd_exec_lanes2_FILES := $(HOST_FILES)
+host_cmd_exec_lanes2_ARGS := -GNUM_LANES=2 -GMAX_M=1 -GACC_WIDTH=20 +test=cmd_exec +seed=1
+
+TESTS += host_regs_lanes4
+host_regs_lanes4_TOP := tb_host_if
+host_regs_lanes4_FILES := $(HOST_FILES)
+host_regs_lanes4_ARGS := -GNUM_LANES=4 -GMAX_M=3 -GACC_WIDTH=32 +test=regs +seed=1

@@ -1,0 +1,268 @@
+/* Register, command and record layout of the Yaffle-GNSS tracking block. */
+#ifndef YF_REGS_H
+#define YF_REGS_H
+
+/* UNIT WINDOWS, address bits [15:12] */
+#define YF_WIN_SHIFT 12u
+#define YF_WIN_HOST 0x0000u
+#define YF_WIN_TIMEBASE 0x1000u
+#define YF_WIN_COND_L1 0x2000u
+#define YF_WIN_COND_L5 0x3000u
+#define YF_WIN_CORR 0x4000u
+#define YF_WIN_INTEG 0x5000u
+#define YF_WIN_SCHED 0x6000u
+#define YF_WIN_LOOP 0x7000u
+#define YF_WIN_COMPOSER 0x8000u
+#define YF_WIN_CONTEXT 0x9000u
+#define YF_WIN_OFFSET_MASK 0x0fffu
+
+/* HOST REGISTERS */
+#define YF_ID 0x000u
+#define YF_BUILD 0x004u
+#define YF_CTRL 0x008u
+#define YF_IRQ_STATUS 0x010u
+#define YF_IRQ_ENABLE 0x014u
+#define YF_CMD_BASE_LO 0x040u
+#define YF_CMD_BASE_HI 0x044u
+#define YF_CMD_SIZE 0x048u
+#define YF_CMD_CTRL 0x04cu
+#define YF_CMD_TAIL 0x050u
+#define YF_CMD_HEAD 0x054u
+
+#define YF_ID_VALUE 0x59460001u
+
+#define YF_BUILD_NUM_LANES_SHIFT 0u
+#define YF_BUILD_NUM_LANES_MASK 0x000000ffu
+#define YF_BUILD_MAX_M_SHIFT 8u
+#define YF_BUILD_MAX_M_MASK 0x00000f00u
+#define YF_BUILD_ACC_WIDTH_SHIFT 12u
+#define YF_BUILD_ACC_WIDTH_MASK 0x0003f000u
+
+#define YF_CTRL_L1_ENABLE 0x1u
+#define YF_CTRL_L5_ENABLE 0x2u
+
+/* IRQ_STATUS and IRQ_ENABLE */
+#define YF_IRQ_COAL_SHIFT 0u
+#define YF_IRQ_COAL_MASK 0x0000001fu
+#define YF_IRQ_COAL(k) (1u << (k))
+#define YF_IRQ_WERR_SHIFT 8u
+#define YF_IRQ_WERR_MASK 0x00001f00u
+#define YF_IRQ_WERR(k) (1u << (8u + (k)))
+#define YF_IRQ_CMD_READ_ERROR (1u << 16)
+#define YF_IRQ_L1_OVERFLOW (1u << 17)
+#define YF_IRQ_L5_OVERFLOW (1u << 18)
+
+#define YF_CMD_SIZE_MASK 0x1fu /* log2 of the ring size in commands, 1 to 16 */
+#define YF_CMD_CTRL_ENABLE 0x001u
+#define YF_CMD_CTRL_RESUME 0x002u
+#define YF_CMD_CTRL_HALTED 0x100u
+#define YF_CMD_INDEX_MASK 0xffffu
+
+/* RECORD RINGS, one block of registers per class k */
+#define YF_RING(k) (0x100u + 0x40u * (k))
+#define YF_RING_BASE_LO(k) (YF_RING(k) + 0x00u)
+#define YF_RING_BASE_HI(k) (YF_RING(k) + 0x04u)
+#define YF_RING_SIZE(k) (YF_RING(k) + 0x08u)
+#define YF_RING_CTRL(k) (YF_RING(k) + 0x0cu)
+#define YF_RING_WR(k) (YF_RING(k) + 0x10u)
+#define YF_RING_RD(k) (YF_RING(k) + 0x14u)
+#define YF_RING_OVERFLOW(k) (YF_RING(k) + 0x18u)
+#define YF_RING_COAL_COUNT(k) (YF_RING(k) + 0x1cu)
+#define YF_RING_COAL_TIMER(k) (YF_RING(k) + 0x20u)
+#define YF_RING_CREDIT(k) (YF_RING(k) + 0x24u)
+
+#define YF_RING_SIZE_MASK 0x1fu /* log2 of the ring size in bytes, 12 to 24 */
+#define YF_RING_SIZE_MIN 12u
+#define YF_RING_SIZE_MAX 24u
+#define YF_RING_CTRL_ENABLE 0x001u
+#define YF_RING_CTRL_WRITE_ERROR 0x100u
+#define YF_RING_COAL_COUNT_MASK 0xffffu
+#define YF_RING_CREDIT_MASK 0xfu
+
+/* COMMANDS */
+#define YF_CMD_BYTES 32u
+#define YF_CMD_WORDS 8u
+
+#define YF_CMD_OPCODE_SHIFT 0u
+#define YF_CMD_OPCODE_MASK 0x000000ffu
+#define YF_CMD_CHANNEL_SHIFT 8u
+#define YF_CMD_CHANNEL_MASK 0x0000ff00u /* bit 15 must be 0 */
+#define YF_CMD_ARG_SHIFT 16u
+#define YF_CMD_ARG_MASK 0xffff0000u
+#define YF_CMD_HEADER(op, ch, arg) \
+  (((unsigned)(op) & 0xffu) | (((unsigned)(ch) & 0xffu) << 8) | (((unsigned)(arg) & 0xffffu) << 16))
+
+#define YF_OP_NOP 0x00u
+#define YF_OP_CFG_WRITE 0x01u
+#define YF_OP_COMMIT 0x02u
+#define YF_OP_HANDOVER 0x03u
+#define YF_OP_AIDING 0x04u
+#define YF_OP_ACQ_START 0x05u
+#define YF_OP_CODE_LOAD 0x06u
+#define YF_OP_LATCH 0x07u
+#define YF_OP_RESTART 0x08u
+
+/* CFG_WRITE: argument [2:0] word count, word 1 [15:0] first address, words 2 to 7 data */
+#define YF_CFG_COUNT_MASK 0x7u
+#define YF_CFG_COUNT_MAX 6u
+#define YF_PRM_ADDR(unit, word) ((((unsigned)(unit) & 0xffu) << 8) | ((unsigned)(word) & 0xffu))
+#define YF_PRM_UNIT_LANE 0u
+#define YF_PRM_UNIT_INTEG 1u
+#define YF_PRM_UNIT_LOOP 2u
+#define YF_PRM_UNIT_COMPOSER 3u
+#define YF_PRM_UNIT_FILTER 4u
+
+/* COMMIT: argument flags, words 2 and 3 not-before time */
+#define YF_COMMIT_ENABLE 0x01u
+#define YF_COMMIT_RELOAD_NCO 0x02u
+#define YF_COMMIT_RELOAD_LOOP 0x04u
+#define YF_COMMIT_RELOAD_FILTER 0x08u
+#define YF_COMMIT_TIMED 0x10u
+
+/* HANDOVER: word 1 [6:0] target, words 2 and 3 not-before, word 4 code offset */
+#define YF_HANDOVER_TARGET_MASK 0x7fu
+
+/* ACQ_START word 1 */
+#define YF_ACQ_CODE_NUM_MASK 0x03fu
+#define YF_ACQ_CODE_MEMORY 0x040u
+#define YF_ACQ_CODE_4MS 0x080u
+#define YF_ACQ_QUARTER_SHIFT 8u
+#define YF_ACQ_QUARTER_MASK 0x300u
+
+/* CODE_LOAD: word 1 first word, word 2 count, words 4 and 5 host address */
+#define YF_CODE_FIRST_MASK 0x7fffu
+#define YF_CODE_WORDS 20480u
+#define YF_CODE_ADDR_ALIGN 16u
+
+/* LATCH: argument [0] enable, words 2 and 3 first time, word 4 period */
+#define YF_LATCH_ENABLE 0x1u
+
+/* LANE PARAMETERS (unit 0) */
+#define YF_LANE_CODE 0x00u
+#define YF_LANE_G1_CTRL 0x01u
+#define YF_LANE_G1_STATE 0x02u
+#define YF_LANE_G2_CTRL 0x03u
+#define YF_LANE_G2_STATE 0x04u
+#define YF_LANE_TAPS_A 0x05u
+#define YF_LANE_TAPS_B 0x06u
+#define YF_LANE_FRAME 0x07u
+#define YF_LANE_CAR_FREQ 0x08u
+#define YF_LANE_CAR_RATE 0x09u
+#define YF_LANE_CODE_RATE 0x0au
+#define YF_LANE_CODE_FRAC 0x0bu
+#define YF_LANE_CAR_PHASE 0x0cu
+#define YF_LANE_WORDS 13u
+
+#define YF_CODE_LEN_MASK 0x00003fffu
+#define YF_CODE_NUM_SHIFT 14u
+#define YF_CODE_NUM_MASK 0x000fc000u
+#define YF_CODE_SRC_MEMORY 0x00100000u
+#define YF_CODE_BOC 0x00200000u
+#define YF_CODE_BAND_L5 0x00400000u
+#define YF_GEN_MASK_MASK 0x00003fffu
+#define YF_GEN_LEN_SHIFT 14u
+#define YF_GEN_LEN_MASK 0x0003c000u
+#define YF_GEN_INIT_MASK 0x00003fffu
+#define YF_GEN_RELOAD_SHIFT 14u
+#define YF_GEN_RELOAD_MASK 0x0fffc000u
+#define YF_TAP_VE_SHIFT 0u
+#define YF_TAP_E_SHIFT 10u
+#define YF_TAP_P_SHIFT 20u
+#define YF_TAP_L_SHIFT 0u
+#define YF_TAP_VL_SHIFT 10u
+#define YF_TAP_MASK 0x3ffu
+#define YF_FRAME_N_SHIFT 0u
+#define YF_FRAME_N_MASK 0x0000001fu
+#define YF_FRAME_M_SHIFT 5u
+#define YF_FRAME_M_MASK 0x000000e0u
+#define YF_FRAME_SEC_LEN_SHIFT 8u
+#define YF_FRAME_SEC_LEN_MASK 0x00007f00u
+#define YF_FRAME_PERIOD0_SHIFT 15u
+#define YF_FRAME_PERIOD0_MASK 0x000f8000u
+#define YF_FRAME_BLOCK0_SHIFT 20u
+#define YF_FRAME_BLOCK0_MASK 0x00700000u
+#define YF_FRAME_SEC0_SHIFT 23u
+#define YF_FRAME_SEC0_MASK 0x3f800000u
+
+/* RECORDS */
+#define YF_CLASS_TRACKING 0u
+#define YF_CLASS_RAW_DUMP 1u
+#define YF_CLASS_MEASUREMENT 2u
+#define YF_CLASS_ACQUISITION 3u
+#define YF_CLASS_EVENT 4u
+#define YF_NUM_CLASSES 5u
+
+#define YF_REC_BYTES_TRACKING 128u
+#define YF_REC_BYTES_RAW_DUMP 64u
+#define YF_REC_BYTES_MEASUREMENT 64u
+#define YF_REC_BYTES_ACQUISITION 64u
+#define YF_REC_BYTES_EVENT 32u
+
+/* record header, word 0 */
+#define YF_REC_CLASS_MASK 0x00000007u
+#define YF_REC_CHANNEL_SHIFT 8u
+#define YF_REC_CHANNEL_MASK 0x00007f00u
+#define YF_REC_GEN 0x00008000u
+#define YF_REC_FLAGS_SHIFT 16u
+#define YF_REC_FLAGS_MASK 0xffff0000u
+
+/* dump flags in header bits [24:16] */
+#define YF_DUMP_START (1u << 16)
+#define YF_DUMP_FLIP (1u << 17)
+#define YF_DUMP_FINAL (1u << 18)
+#define YF_DUMP_LATE (1u << 19)
+#define YF_DUMP_DROPPED (1u << 20)
+#define YF_DUMP_SAT (1u << 21)
+#define YF_DUMP_SET_B (1u << 22)
+#define YF_DUMP_BLOCK_END (1u << 23)
+#define YF_DUMP_INTERVAL_END (1u << 24)
+#define YF_TRK_SUM_SAT (1u << 25)
+#define YF_TRK_SCHED_LATE (1u << 26)
+#define YF_TRK_WORD_SAT (1u << 27)
+
+/* word 1 of dump records */
+#define YF_DUMP_SEQ_MASK 0x0000ffffu
+#define YF_DUMP_PERIOD_SHIFT 16u
+#define YF_DUMP_PERIOD_MASK 0x001f0000u
+#define YF_DUMP_BLOCK_SHIFT 21u
+#define YF_DUMP_BLOCK_MASK 0x00e00000u
+#define YF_DUMP_SEC_SHIFT 24u
+#define YF_DUMP_SEC_MASK 0x7f000000u
+
+/* receiver time words of every record */
+#define YF_REC_TIME_LO_WORD 2u
+#define YF_REC_TIME_HI_WORD 3u
+
+/* EVENT RECORDS */
+#define YF_EV_CODE_SHIFT 16u
+#define YF_EV_CODE_MASK 0x00ff0000u
+#define YF_EV_ARG_MASK 0x0000ffffu /* word 1 */
+#define YF_EV_DATA0_WORD 4u
+#define YF_EV_DATA1_WORD 5u
+
+#define YF_EV_CMD_REJECT 0x01u
+#define YF_EV_COMMIT_DONE 0x02u
+#define YF_EV_START_DONE 0x03u
+#define YF_EV_STOP_DONE 0x04u
+#define YF_EV_LOCK 0x05u
+#define YF_EV_TIME_MARK 0x07u
+#define YF_EV_CODE_LOADED 0x08u
+#define YF_EV_ERROR 0x0au
+
+#define YF_EV_ERROR_L1_OVERFLOW 1u
+#define YF_EV_ERROR_L5_OVERFLOW 2u
+
+/* reject reasons, CMD_REJECT argument */
+#define YF_REJ_OPCODE 0x01u
+#define YF_REJ_CHANNEL 0x02u
+#define YF_REJ_BUSY 0x03u
+#define YF_REJ_PARAM 0x04u
+#define YF_REJ_NOT_BUILT 0x05u
+#define YF_REJ_RANGE 0x06u
+#define YF_REJ_AID_ORDER 0x07u
+#define YF_REJ_AID_FULL 0x08u
+#define YF_REJ_HO_ARMED 0x09u
+#define YF_REJ_HO_SOURCE 0x0au
+#define YF_REJ_HO_TARGET 0x0bu
+
+#endif
