@@ -130,8 +130,9 @@ to a window that holds no unit gets ``SLVERR`` (reads return zero). A reserved o
 unit window reads zero, ignores writes and gets ``OKAY``.
 
 The slave handles one access at a time. Write address and write data may arrive in either order or
-together. When a read and a write are both offered in one cycle, the write is performed first and the
-read returns the value after the write. Write side effects take place in the cycle the write
+together. A write whose address and data have both arrived takes priority over a read offered in the
+same cycle, and the read then returns the value after the write. A read offered while only one half
+of a write has arrived goes first. Write side effects take place in the cycle the write
 response is issued, and a read issued after the write response sees them.
 
 .. list-table:: Unit windows
@@ -161,9 +162,10 @@ response is issued, and a read issued after the write response sees them.
      - channel context store
 
 Inside the block, the host interface passes an access to a unit as a one-cycle request on the
-register bus (``reg_req_t``: ``req``, ``wr``, 12-bit ``addr``, ``wdata``). The unit returns
-``rdata`` in the next cycle, for reads and writes alike, and a unit that is not addressed returns
-zero. The register bus never stalls.
+register bus. It drives one ``reg_req_t`` (``req``, ``wr``, 12-bit ``addr``, ``wdata``) per unit
+window, and only the addressed window's ``req`` is set. The unit returns ``rdata`` in the next
+cycle, for reads and writes alike (the value before a write), and a unit that is not addressed
+returns zero. The register bus never stalls. Address bits ``[1:0]`` are ignored.
 
 Register access types used below: RW (read and write), RO (read only, writes ignored), W1C (write 1
 to clear a bit), WO (reads zero), RC (counter, any write clears it).
@@ -786,8 +788,11 @@ may return with any delay.
 
 A write response other than ``OKAY`` disables the ring: ``RING_CTRL.enable`` clears,
 ``RING_CTRL`` bit 8 and ``IRQ_STATUS[8+k]`` are set, ``RING_WR`` does not advance past the record,
-and the records of that class still in flight or arriving later are dropped and counted.
+and the records of that class still in flight or arriving later are dropped and counted. The record
+whose write failed is not counted. Records still in flight when the host disables a ring complete and
+advance ``RING_WR``. Writing enable to an enabled ring has no effect.
 
+Event records (class 4) are formed inside the host interface from the event streams of the units.
 Each class has a staging FIFO of at least two records. When it is full its producer waits. The
 ring writer takes whole records from the classes by credit: the classes are visited in order 0 to
 4, and a class that has a whole record staged may send up to ``RING_CREDIT`` records in its turn,
@@ -800,7 +805,8 @@ Interrupt coalescing
 Each ring counts the records whose ``RING_WR`` advance has happened since its last interrupt.
 ``IRQ_STATUS[k]`` is set, and the count cleared, when the count reaches ``RING_COAL_COUNT``
 (if not zero), or when the count is not zero and ``RING_COAL_TIMER`` cycles (if not zero) have
-passed since the first counted record. With both rules off, the ring raises no coalescing
+passed since the first counted record (the status bit is set within two cycles of that). With both
+rules off, the ring raises no coalescing
 interrupt. ``o_irq`` is high while ``IRQ_STATUS & IRQ_ENABLE`` is not zero.
 
 Errors

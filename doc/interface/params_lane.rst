@@ -55,7 +55,7 @@ listed are rejected by CFG_WRITE (reason ``PARAM``). Unused bits are written as 
      - ``CAR_PHASE``
      - carrier phase fraction at a start (the cycle count starts at 0)
 
-A value out of its range (N of 0 or above 20, M of 0 or above ``MAX_M``, a secondary length of 0 or
+A value out of its range (a generator length above 14, N of 0 or above 20, M of 0 or above ``MAX_M``, a secondary length of 0 or
 above 100, a code length of 0 or above 10,230, a first period, block or index outside its
 framing) is rejected by CFG_WRITE with reason ``PARAM``, and nothing of that command is written.
 
