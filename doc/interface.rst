@@ -407,9 +407,9 @@ CFG_WRITE and COMMIT to that channel are rejected (reason ``BUSY``).
 
 *Start.* A COMMIT with enable set to a stopped channel starts it. The lane activates the new bank,
 toggles the generation bit and starts accumulating at window ``T``, where ``T`` is the not-before
-time if the commit is timed, and otherwise the first window at least eight windows after the
-lane takes the commit. A timed start whose time is less than eight windows after the lane takes
-the commit starts at that earliest window instead. The start always loads the NCOs from the bank.
+time if the commit is timed, and otherwise window ``W + 8``, where ``W`` is the receiver time
+(the last window started) when the lane takes the commit. A timed start whose time is before
+``W + 8`` starts at ``W + 8`` instead. The start always loads the NCOs from the bank.
 
 *Reconfiguration.* A COMMIT with enable set to a running channel flips its bank at an interval end.
 The lane decides the flip at the epoch that opens the last code period of an interval (with

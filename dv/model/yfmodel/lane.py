@@ -197,7 +197,8 @@ class Slot:
             self.commit = commit
         elif commit.enable and self.start_at is None:
             self.gen ^= 1
-            earliest = commit.taken + START_DELAY
+            # The lane takes the commit while the receiver time still shows the window before.
+            earliest = commit.taken - 1 + START_DELAY
             start = earliest
             if commit.flags & COMMIT_TIMED:
                 start = max(earliest, commit.not_before - self.lane.time_base)

@@ -1,0 +1,197 @@
+Correlator lane
+===============
+
+A lane (``yf_corr_lane``) serves eight channel slots with one pipeline. Each window of eight cycles
+brings one sample per band, and the lane reads slot ``s`` in the strobe cycle plus ``s``. The slot's
+whole state (NCOs, chip window, code source, counters, flags and the six accumulators) is one ring
+word in an eight-word one-read one-write RAM behind the RAM wrapper. Stage 0 issues the read, stages
+1 to 6 work on the word as it moves down the pipeline, and stage 7 writes it back. The next read of
+the same slot comes eight or more cycles later, so no bypass is needed.
+
+A handful of per-slot items live outside the ring word because they are written by inputs at any
+time: the two parameter banks, the pending update, the pending commit, the two code-memory words
+and the dump buffer. The pipeline samples them at fixed stages, which sets the timing in the table
+further down.
+
+Pipeline
+--------
+
+We keep every stage to one 32-bit add or compare on its longest path. The 64-bit phase and
+frequency additions are split over stages 1 and 2 with the carries registered between them, and the
+phase step loaded at an epoch is split over stages 4 and 5. The stamp and not-before compares in
+stage 3 are 64 bits wide and are made as two 32-bit compares side by side.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - 0
+     - ring RAM read, capture of both band samples and the window time
+   * - 1
+     - active bank select, band select, carrier table and wipe-off, the five tap phases and their
+       chips from the window, BOC and noise signs, low halves of phase + F, fraction + R,
+       chip fraction + C and window time + 1
+   * - 2
+     - high halves with the carries, chip index step and epoch detect
+   * - 3
+     - accumulate with saturation, dump assembly and write into the slot's dump buffer, pending
+       update and commit sampled and matched, stamp and not-before compares, word set chosen
+   * - 4
+     - epoch steps (word load, late, flags, framing, flip, deciding epoch), start preparation
+       and start, code source step and window shift, noise sequence, low half of phase + step
+   * - 5
+     - high half of phase + step, secondary index reduction (first four steps), code source and
+       window from ``yf_code_src``
+   * - 6
+     - secondary index reduction (last three steps)
+   * - 7
+     - ring RAM write
+
+After a flip the secondary index is ``(sec + 1) mod L`` for the new length ``L``. We compute it by
+restoring subtraction of ``L·2^b`` for ``b`` from 6 down to 0, spread over stages 5 and 6, so no
+divider is needed.
+
+Code source and chip window
+---------------------------
+
+The window holds chips ``k−2`` to ``k+5`` with a valid bit each, so taps at up to two chips either
+side always find their chip. The code source sits one chip further ahead (``k+6``) and advances
+with every chip step, which is at most one per sample.
+
+* ``yf_code_src`` steps the source in stage 4 and returns the new source state and window to stage
+  5.
+* The Gold source (``yf_gold_gen``) keeps both generator states and reload counts in the ring word.
+  It reloads both generators when its own chip index reaches the end of a period.
+* The memory source keeps a pointer (entry, bit, word of the period) in the ring word and two
+  32-chip words per slot in ``yf_mem_code_src``. When the pointer moves onto the second word, the
+  first is freed and the word after the second is requested. The word after the last word of a
+  period is word 0 of the next period's code.
+* At a start, the seven windows between taking the commit and the start time fill the window. The
+  first pass loads the source from the new bank (and requests both words of a memory code), and the
+  next six shift chips 0 to 5 in. Positions ``k−2`` and ``k−1`` stay invalid and give 0.
+* At a flip the new code starts at chip 0 of the period after the flip epoch. The flip is decided
+  one period earlier, so the source switches to the new bank when its own lookahead crosses the
+  period end. Early taps just after the flip therefore read the old code's last chips, and late taps
+  just before it read the new code's first chips. A stop does not switch the source.
+* A switch from the Gold source to a memory code requests the new code's first two words at the
+  deciding epoch.
+
+Load and commit timing
+----------------------
+
+Cycle ``t0`` is the strobe of the window whose sample ends the period of slot ``s``, that is the
+window in which the slot reaches its epoch.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Cycle
+     - Rule
+   * - slot ``s`` read from the ring
+     - ``t0 + s``
+     - stage 0
+   * - load cycle of slot ``s``
+     - ``t0 + s + 3``
+     - the pending update and the commit are sampled
+   * - pending update counts for this epoch
+     - at or before ``t0 + s + 2``
+     - a write in the load cycle is not seen, so the epoch is late and the update is discarded at
+       the next epoch as stale
+   * - commit counts for a deciding epoch
+     - at or before ``t0 + s + 2``
+     - a commit taken in the load cycle moves the flip to the next interval end
+   * - dump written into the buffer
+     - ``t0 + s + 3``
+     - a buffer that is read out in that cycle takes the dump
+   * - earliest ``o_dump_valid``
+     - ``t0 + s + 5``
+     - one cycle for the round-robin pick and one for the buffer RAM read
+   * - ring write-back
+     - ``t0 + s + 7``
+     - stage 7
+   * - start window, untimed commit
+     - window ``W + 8``
+     - ``W`` is ``i_window_time`` in the cycle the lane takes the commit
+   * - start window, timed commit
+     - the larger of ``W + 8`` and the not-before time
+     - the first sample processed is that window's
+
+Slots 5 to 7 have their load cycles after the window's eight cycles. With back-to-back windows they
+fall in the first cycles of the next window.
+
+A window's receiver time counts the window itself, so a commit that arrives while
+``i_window_time`` shows ``W``, during that window or while the next one waits, is taken at ``W``.
+The pass of window ``W + 7`` starts the slot, so its write-back holds the loaded NCOs when window
+``W + 8`` is read.
+
+Choices where the specification is silent
+-----------------------------------------
+
+* The flip epoch of a stop is never late, because no dump follows it.
+* At a flip with reload NCO, the frequency fraction is cleared and no phase step is added.
+* A flip clears the pending update, whatever its target, so nothing from before a stop can load
+  after a restart.
+* After a flip, period and block restart at 0. The first-period, first-block and first-index
+  fields of the new bank are used only at a start.
+* An update is stale when its target is before the epoch in 16-bit modular order.
+* The late and drop counters saturate at 65,535 and are not cleared by a start.
+* A stop leaves the source on the old code, so the late taps of the final period read the old
+  code's next chips.
+
+Limits
+------
+
+* Codes shorter than eight chips cannot switch code at a flip, because the lookahead has already
+  crossed the period end when the flip is decided. An assertion checks the source generation.
+* A memory code whose last word in a period holds few chips leaves little time for the refill. With
+  ``CM_LATENCY`` of 2 and the worst-case arbitration of 128 cycles, the last word must hold at least
+  16 chips at a rate near one chip per sample. The codes of the parameter table (1,023, 4,092 and
+  10,230 chips) hold 31, 28 and 22.
+* A start needs the first words of a memory code within the eight windows before it.
+* ``lane_mem_busy`` runs memory codes, among them codes of 33 and 100 chips, against a grant that is
+  busy 60 % of the time. Its prefill or chip-present assertion fails, so it is listed in
+  ``dv/known_issues.txt``.
+* A memory code flip to another code number needs the flip decided before the source starts on the
+  period's last word, which holds for periods of 64 chips or more.
+
+Verification
+------------
+
+The testbench ``dv/tb/corr/tb_corr_lane.sv`` runs in two modes. With ``+vectors`` it reads
+``stim.txt`` and ``expect.txt`` written by the reference model's ``lane_cases.py``. Otherwise it
+builds a directed scenario and computes the expected dumps with its own behavioral slot model
+(``dv/tb/corr/tb_corr_model_pkg.sv``), which follows the specification's sample and epoch rules one
+window at a time and knows nothing of the pipeline. A composer in the testbench writes pending
+updates from the model's dumps. Both modes compare every field of every dump, and the late and drop
+counters at the end. Each scenario also sets a floor on the flags it must see, so that its corner
+case is not skipped silently.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Content
+   * - ``lane_gold_ca``
+     - C/A PRN 1 to 32 in four batches with start and stop, first ten chips of each PRN against
+       the C/A code table
+   * - ``lane_l5``
+     - L5 codes (13-stage generators, XA reload at 8,190) on the L5 band beside C/A on L1
+   * - ``lane_mem``, ``lane_mem_busy``
+     - memory codes of 31 to 10,230 chips and one with BOC, the second with a busy arbiter
+   * - ``lane_taps_boc``
+     - tap offsets from −512 to +511, BOC on half the slots
+   * - ``lane_sat``
+     - saturation at ``ACC_WIDTH`` 20
+   * - ``lane_frame``, ``lane_frame_w20``, ``lane_frame_w32``
+     - N, M, secondary length and first counters at ``ACC_WIDTH`` 24, 20 and 32
+   * - ``lane_commit``, ``lane_commit_gaps``
+     - mid-interval, timed and reload commits, code changes between sources, stop and restart,
+       the second with random gaps between windows
+   * - ``lane_stamp``
+     - set B stamped exactly at, one window after and one before the epoch time
+   * - ``lane_load_cycle``
+     - updates and commits in the load cycle and one cycle earlier
+   * - ``lane_drop``
+     - dump buffers held full with ``i_dump_ready`` low

@@ -1,0 +1,53 @@
+LANE_FILES := +incdir+dv/tb/corr rtl/corr/corr_lane.f rtl/sim_macros.f dv/tb/corr/tb_corr_model_pkg.sv \
+  dv/tb/corr/tb_corr_lane.sv
+
+# DIRECTED, EXPECTED VALUES FROM THE TESTBENCH MODEL
+LANE_DIRECTED := gold_ca l5 mem taps_boc sat frame commit stamp load_cycle drop
+
+define lane_directed
+TESTS            += lane_$(1)
+lane_$(1)_TOP    := tb_corr_lane
+lane_$(1)_FILES  := $(LANE_FILES)
+lane_$(1)_ARGS   := +test=$(1) +seed=1
+endef
+$(foreach t,$(LANE_DIRECTED),$(eval $(call lane_directed,$(t))))
+
+lane_sat_ARGS := -GACC_WIDTH=20 +test=sat +seed=1
+
+TESTS               += lane_frame_w20
+lane_frame_w20_TOP   := tb_corr_lane
+lane_frame_w20_FILES := $(LANE_FILES)
+lane_frame_w20_ARGS  := -GACC_WIDTH=20 +test=frame +seed=2
+
+TESTS               += lane_frame_w32
+lane_frame_w32_TOP   := tb_corr_lane
+lane_frame_w32_FILES := $(LANE_FILES)
+lane_frame_w32_ARGS  := -GACC_WIDTH=32 +test=frame +seed=3
+
+TESTS             += lane_commit_gaps
+lane_commit_gaps_TOP   := tb_corr_lane
+lane_commit_gaps_FILES := $(LANE_FILES)
+lane_commit_gaps_ARGS  := +test=commit +gaps +seed=4
+
+TESTS               += lane_mem_busy
+lane_mem_busy_TOP   := tb_corr_lane
+lane_mem_busy_FILES := $(LANE_FILES)
+lane_mem_busy_ARGS  := +test=mem +cm_busy=60 +seed=5
+
+# REFERENCE MODEL CASES
+# lane_cases.py writes stim.txt and expect.txt into the test folder before both simulators run.
+LANE_CASES := ca_prn l5 memcode_boc taps sat framing commit_mid gen_discard aid_stamp late \
+  stop_restart gaps rate
+
+define lane_case
+TESTS                 += lane_model_$(1)_w$(2)
+lane_model_$(1)_w$(2)_TOP   := tb_corr_lane
+lane_model_$(1)_w$(2)_FILES := $(LANE_FILES)
+lane_model_$(1)_w$(2)_ARGS  := -GACC_WIDTH=$(2) +vectors +seed=1
+lane_model_$(1)_w$(2)_GEN   := $(PYTHON) dv/model/lane_cases.py --case $(1) --acc-width $(2) \
+  --out $$$$TEST_DIR
+endef
+$(foreach c,$(LANE_CASES),$(eval $(call lane_case,$(c),24)))
+$(foreach c,sat framing,$(eval $(call lane_case,$(c),20)))
+$(foreach c,framing,$(eval $(call lane_case,$(c),32)))
+lane_model_gaps_w24_ARGS := -GACC_WIDTH=24 +vectors +gaps=1 +seed=1

@@ -1,0 +1,784 @@
+// Correlator lane: eight channel slots time-multiplexed over one eight-stage pipeline.
+module yf_corr_lane
+  import yf_pkg::*;
+  import yf_corr_pkg::*;
+#(
+    parameter int unsigned ACC_WIDTH = 24
+) (
+    input  logic                                  i_clk,
+    input  logic                                  i_rst_n,
+    input  logic                                  i_window_start,
+    input  band_samples_t                         i_samples,
+    input  rx_time_t                              i_window_time,
+    input  logic                                  i_prm_valid,
+    input  prm_write_t                            i_prm,
+    input  logic                                  i_commit_valid,
+    input  commit_req_t                           i_commit,
+    input  logic                                  i_pend_valid,
+    input  pending_t                              i_pend,
+    output logic [SLOTS_PER_LANE-1:0]             o_cm_req,
+    output logic [SLOTS_PER_LANE-1:0][14:0]       o_cm_addr,
+    input  logic                                  i_cm_gnt_valid,
+    input  logic [SLOT_W-1:0]                     i_cm_gnt_slot,
+    input  logic                                  i_cm_rsp_valid,
+    input  logic [SLOT_W-1:0]                     i_cm_rsp_slot,
+    input  logic [31:0]                           i_cm_rsp_data,
+    output logic                                  o_dump_valid,
+    output dump_t                                 o_dump,
+    input  logic                                  i_dump_ready,
+    input  logic [3:0]                            i_lane_index,
+    output logic [SLOTS_PER_LANE-1:0]             o_running,
+    output logic [SLOTS_PER_LANE-1:0]             o_gen,
+    output logic [SLOTS_PER_LANE-1:0][15:0]       o_late_count,
+    output logic [SLOTS_PER_LANE-1:0][15:0]       o_drop_count
+);
+
+  localparam int unsigned NUM_ACC = NUM_CORR * 2;
+  localparam logic signed [ACC_WIDTH:0] ACC_MAX = (ACC_WIDTH + 1)'((64'd1 << (ACC_WIDTH - 1)) - 1);
+  localparam logic signed [ACC_WIDTH:0] ACC_MIN = -(ACC_WIDTH + 1)'(64'd1 << (ACC_WIDTH - 1));
+
+  typedef logic signed [ACC_WIDTH-1:0] acc_t;
+  typedef logic signed [6:0] wiped_t;  // |x * table| stays below 64
+
+  // One slot's complete record as it moves through the pipeline.
+  typedef struct packed {
+    slot_state_t st;
+    acc_t [NUM_ACC-1:0] acc;  // VE, E, P, L, VL, noise, I then Q
+  } ring_word_t;
+
+  localparam int unsigned RING_BITS = $bits(ring_word_t);
+
+  // Words loaded at an epoch.
+  typedef struct packed {
+    logic load;  // words change
+    logic [31:0] freq;
+    logic [31:0] rate;
+    logic [31:0] code_rate;
+    logic [31:0] step;
+  } load_t;
+
+  typedef struct packed {
+    logic valid;
+    logic [SLOT_W-1:0] slot;
+    band_samples_t samples;
+    rx_time_t wtime;  // window of the sample
+    ring_word_t ring;
+    // carrier and tap values, stage 1
+    wiped_t wi;
+    wiped_t wq;
+    logic [NUM_CORR-1:0][1:0] tap;  // +1, 0 or -1
+    logic carry_phase;
+    logic carry_freq;
+    logic carry_code;
+    logic carry_time;
+    logic [31:0] freq_used;
+    // stage 2
+    rx_time_t etime;  // epoch time, window after the sample
+    logic advance;  // chip index steps
+    logic epoch;
+    // stage 3
+    logic flip;
+    logic stop;
+    logic reload;
+    logic match;
+    load_t words;
+    logic use_b;
+    logic start_wait;  // stopped with a start commit
+    commit_flags_t commit_flags;
+    logic commit_valid;
+    logic commit_time_ok;
+    logic commit_early;
+    // stage 4
+    logic carry_step;
+    logic [31:0] step;
+    logic flip_sec;  // secondary index restarts modulo the new length
+    logic [7:0] sec_rem;
+    logic [6:0] sec_len;
+    logic started;
+    logic dropped;  // the dump of this pass did not fit
+  } pass_t;
+
+  // SLOT STORAGE
+  logic [SLOTS_PER_LANE-1:0][1:0][LANE_WORDS-1:0][31:0] prm_r;
+  logic [SLOTS_PER_LANE-1:0] ring_init_r;  // the slot's ring word has been written
+  logic [SLOTS_PER_LANE-1:0] running_r;
+  logic [SLOTS_PER_LANE-1:0] gen_r;
+  logic [SLOTS_PER_LANE-1:0][15:0] late_count_r;
+  logic [SLOTS_PER_LANE-1:0][15:0] drop_count_r;
+
+  logic [SLOTS_PER_LANE-1:0] pend_valid_r;
+  pending_t [SLOTS_PER_LANE-1:0] pend_r;
+
+  logic [SLOTS_PER_LANE-1:0] commit_valid_r;
+  commit_req_t [SLOTS_PER_LANE-1:0] commit_r;
+  logic [SLOTS_PER_LANE-1:0][3:0] commit_take_r;  // low bits of the window time at the commit
+  logic [SLOTS_PER_LANE-1:0] commit_early_r;  // the earliest start window has passed
+
+  // PIPELINE
+  logic window_active_r;
+  logic [SLOT_W-1:0] window_slot_r;
+  logic s0_valid;
+  logic [SLOT_W-1:0] s0_slot;
+  // Every stage carries the whole pass record, and each reads only part of it.
+  /* verilator lint_off UNUSEDSIGNAL */
+  pass_t p1, p2, p3, p4, p5, p6, p7;
+  /* verilator lint_on UNUSEDSIGNAL */
+  pass_t s1, s2, s3, s4, s5, s6;
+  logic [RING_BITS-1:0] ring_rd_data;
+
+  // PARAMETER BANKS
+  always_ff @(posedge i_clk) begin
+    if (i_prm_valid && i_prm.addr[15:8] == PRM_UNIT_LANE &&
+        32'(i_prm.addr[7:0]) < LANE_WORDS) begin
+      prm_r[i_prm.channel[SLOT_W-1:0]][i_prm.bank][i_prm.addr[3:0]] <= i_prm.data;
+    end
+  end
+
+  // STAGE 0, RING READ
+  // Slot s of a window is read in the strobe cycle plus s.
+  assign s0_valid = i_window_start || window_active_r;
+  assign s0_slot  = i_window_start ? '0 : window_slot_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      window_active_r <= 1'b0;
+      window_slot_r <= '0;
+    end else if (s0_valid) begin
+      window_active_r <= (s0_slot != SLOT_W'(SLOTS_PER_LANE - 1));
+      window_slot_r <= s0_slot + SLOT_W'(1);
+    end
+  end
+
+  yf_ram_1r1w #(
+      .DEPTH(SLOTS_PER_LANE),
+      .WIDTH(RING_BITS)
+  ) u_ring (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_rd_en  (s0_valid),
+      .i_rd_addr(s0_slot),
+      .o_rd_data(ring_rd_data),
+      .i_wr_en  (p7.valid),
+      .i_wr_addr(p7.slot),
+      .i_wr_data(p7.ring)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      p1.valid <= 1'b0;
+    end else begin
+      p1 <= '0;
+      p1.valid <= s0_valid;
+      p1.slot <= s0_slot;
+      p1.samples <= i_samples;
+      p1.wtime <= i_window_time;
+    end
+  end
+
+  // STAGE 1, WIPE, TAPS AND LOW HALVES
+  // Stages decode a bank and use a few of its fields.
+  /* verilator lint_off UNUSEDSIGNAL */
+  slot_cfg_t cfg1;
+  slot_cfg_t cfg2;
+  slot_cfg_t cfg3;
+  slot_cfg_t cfg3_new;
+  pending_t pend3;
+  commit_req_t commit3;
+  slot_cfg_t cfg4;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    sample_t x;
+    logic signed [2:0] cos_v, sin_v;
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic signed [10:0] tap_phase;  // chip offset in [10:8], half-chip bit in [7]
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic signed [2:0] tap_chip;
+    logic [2:0] win_pos;
+    logic signed [9:0] offsets[NUM_TAPS];
+    logic [31:0] phase_lo;
+    logic [31:0] freq_frac;
+    logic [31:0] code_frac;
+
+    s1 = p1;
+    s1.ring = ring_init_r[p1.slot] ? ring_word_t'(ring_rd_data) : '0;
+    cfg1 = decode_cfg(prm_r[p1.slot][s1.ring.st.gen]);
+    x = (cfg1.band == BAND_L5) ? p1.samples.l5 : p1.samples.l1;
+
+    // carrier table
+    unique case (s1.ring.st.phase[31:29])
+      3'd0: {cos_v, sin_v} = {3'sd3, 3'sd1};
+      3'd1: {cos_v, sin_v} = {3'sd1, 3'sd3};
+      3'd2: {cos_v, sin_v} = {-3'sd1, 3'sd3};
+      3'd3: {cos_v, sin_v} = {-3'sd3, 3'sd1};
+      3'd4: {cos_v, sin_v} = {-3'sd3, -3'sd1};
+      3'd5: {cos_v, sin_v} = {-3'sd1, -3'sd3};
+      3'd6: {cos_v, sin_v} = {3'sd1, -3'sd3};
+      default: {cos_v, sin_v} = {3'sd3, -3'sd1};
+    endcase
+    s1.wi = wiped_t'(x.i * cos_v) + wiped_t'(x.q * sin_v);
+    s1.wq = wiped_t'(x.q * cos_v) - wiped_t'(x.i * sin_v);
+
+    // taps
+    offsets = '{cfg1.tap_ve, cfg1.tap_e, cfg1.tap_p, cfg1.tap_l, cfg1.tap_vl};
+    for (int t = 0; t < NUM_TAPS; t++) begin
+      tap_phase = $signed({3'b000, s1.ring.st.code_frac[31:24]}) + 11'(offsets[t]);
+      tap_chip = tap_phase[10:8];
+      win_pos = 3'(WIN_BEHIND) + 3'(tap_chip);
+      if (!s1.ring.st.win_valid[win_pos]) begin
+        s1.tap[t] = 2'b00;
+      end else if (s1.ring.st.win[win_pos] ^ (cfg1.boc && tap_phase[7])) begin
+        s1.tap[t] = 2'b11;
+      end else begin
+        s1.tap[t] = 2'b01;
+      end
+    end
+    s1.tap[CORR_N] = s1.ring.st.noise[14] ? -s1.tap[CORR_P] : s1.tap[CORR_P];
+
+    // low halves
+    s1.freq_used = s1.ring.st.freq;
+    {s1.carry_time, s1.etime[31:0]} = 33'(p1.wtime[31:0]) + 33'd1;
+    {s1.carry_phase, phase_lo} = 33'(s1.ring.st.phase[31:0]) + 33'(s1.ring.st.freq);
+    {s1.carry_freq, freq_frac} = 33'(s1.ring.st.freq_frac) + 33'(s1.ring.st.rate);
+    {s1.carry_code, code_frac} = 33'(s1.ring.st.code_frac) + 33'(s1.ring.st.code_rate);
+    if (s1.ring.st.running) begin
+      s1.ring.st.phase[31:0] = phase_lo;
+      s1.ring.st.freq_frac = freq_frac;
+      s1.ring.st.code_frac = code_frac;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      p2.valid <= 1'b0;
+    end else begin
+      p2 <= s1;
+    end
+  end
+
+  // STAGE 2, HIGH HALVES AND CHIP STEP
+
+  always_comb begin
+    logic [CHIP_W-1:0] next_chip;
+
+    s2 = p2;
+    cfg2 = decode_cfg(prm_r[p2.slot][p2.ring.st.gen]);
+    s2.etime[63:32] = p2.wtime[63:32] + 32'(p2.carry_time);
+    next_chip = p2.ring.st.chip + CHIP_W'(1);
+    s2.advance = p2.ring.st.running && p2.carry_code;
+    s2.epoch = s2.advance && (next_chip == cfg2.code_len);
+    if (p2.ring.st.running) begin
+      s2.ring.st.phase[63:32] = p2.ring.st.phase[63:32] + {32{p2.freq_used[31]}} +
+          32'(p2.carry_phase);
+      s2.ring.st.freq = p2.freq_used + {32{p2.ring.st.rate[31]}} + 32'(p2.carry_freq);
+      if (s2.epoch) begin
+        s2.ring.st.chip = '0;
+      end else if (s2.advance) begin
+        s2.ring.st.chip = next_chip;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      p3.valid <= 1'b0;
+    end else begin
+      p3 <= s2;
+    end
+  end
+
+  // STAGE 3, ACCUMULATE, DUMP AND LOAD
+  // The pending update and the commit are sampled here, so a write in this cycle is not seen.
+  // A commit that arrives while i_window_time shows W is taken at W, and an untimed start is due
+  // at W + 8. The pass of window W + 7 starts the slot.
+  logic pend_clear3;
+  logic dump_wr3;
+  logic dump_accept;
+  dump_t dump3;
+  logic sat3;
+
+  always_comb begin
+    logic signed [ACC_WIDTH:0] sum;
+    logic signed [6:0] term;
+    seq_t seq_next;
+    logic b_time_ok;
+    logic discard;
+    logic [3:0] since_take;
+
+    s3 = p3;
+    cfg3 = decode_cfg(prm_r[p3.slot][p3.ring.st.gen]);
+    cfg3_new = decode_cfg(prm_r[p3.slot][!p3.ring.st.gen]);
+    pend3 = pend_r[p3.slot];
+    commit3 = commit_r[p3.slot];
+
+    // accumulators
+    sat3 = 1'b0;
+    for (int a = 0; a < NUM_ACC; a++) begin
+      term = (a % 2 == 0) ? p3.wi : p3.wq;
+      unique case (p3.tap[a/2])
+        2'b01: sum = (ACC_WIDTH + 1)'(p3.ring.acc[a]) + (ACC_WIDTH + 1)'(term);
+        2'b11: sum = (ACC_WIDTH + 1)'(p3.ring.acc[a]) - (ACC_WIDTH + 1)'(term);
+        default: sum = (ACC_WIDTH + 1)'(p3.ring.acc[a]);
+      endcase
+      if (sum > ACC_MAX) begin
+        sum  = ACC_MAX;
+        sat3 = 1'b1;
+      end else if (sum < ACC_MIN) begin
+        sum  = ACC_MIN;
+        sat3 = 1'b1;
+      end
+      if (p3.ring.st.running) begin
+        s3.ring.acc[a] = acc_t'(sum);
+      end
+    end
+    if (p3.ring.st.running) begin
+      s3.ring.st.sat = p3.ring.st.sat || sat3;
+      s3.ring.st.samples = p3.ring.st.samples + NSAMP_W'(1);
+    end
+
+    // dump of the ending period
+    dump3.channel = {i_lane_index, p3.slot};
+    dump3.gen = p3.ring.st.gen;
+    dump3.flags.start = p3.ring.st.first_dump;
+    dump3.flags.flip = p3.ring.st.flip_armed;
+    dump3.flags.final_dump = p3.ring.st.flip_armed && p3.ring.st.flip_stop;
+    dump3.flags.late = p3.ring.st.late;
+    dump3.flags.dropped = p3.ring.st.drop_pending;
+    dump3.flags.sat = s3.ring.st.sat;
+    dump3.flags.set_b = p3.ring.st.set_b;
+    dump3.flags.block_end = (p3.ring.st.frame.period == cfg3.blk_len - 5'd1);
+    dump3.flags.interval_end = dump3.flags.block_end &&
+        (p3.ring.st.frame.block == cfg3.int_len - 3'd1);
+    dump3.seq = p3.ring.st.seq + SEQ_W'(1);
+    dump3.epoch_time = p3.etime;
+    dump3.samples = s3.ring.st.samples;
+    dump3.frame = p3.ring.st.frame;
+    dump3.car_freq = p3.ring.st.freq;
+    dump3.code_rate = p3.ring.st.code_rate;
+    dump3.car_phase = p3.ring.st.phase;
+    dump3.code_frac = p3.ring.st.code_frac;
+    for (int t = 0; t < NUM_CORR; t++) begin
+      dump3.sums[t].i = SUM_W'(s3.ring.acc[2*t]);
+      dump3.sums[t].q = SUM_W'(s3.ring.acc[2*t+1]);
+    end
+    dump_wr3 = p3.valid && p3.epoch;
+
+    // pending update for this epoch
+    seq_next = p3.ring.st.seq + SEQ_W'(1);
+    s3.match = pend_valid_r[p3.slot] && pend3.gen == p3.ring.st.gen && pend3.target == seq_next;
+    discard = pend_valid_r[p3.slot] && !s3.match &&
+        (pend3.gen != p3.ring.st.gen || $signed(pend3.target - seq_next) < 0);
+    pend_clear3 = p3.valid && p3.epoch && (s3.match || discard || p3.ring.st.flip_armed);
+    b_time_ok = p3.etime >= pend3.b_stamp;
+    s3.flip = p3.ring.st.flip_armed;
+    s3.stop = p3.ring.st.flip_armed && p3.ring.st.flip_stop;
+    s3.reload = s3.flip && p3.ring.st.flip_reload && !p3.ring.st.flip_stop;
+    s3.use_b = 1'b0;
+    s3.words = '0;
+    if (s3.reload) begin
+      s3.words.load = 1'b1;
+      s3.words.freq = cfg3_new.car_freq;
+      s3.words.rate = cfg3_new.car_rate;
+      s3.words.code_rate = cfg3_new.code_rate;
+    end else if (s3.match) begin
+      s3.use_b = pend3.b_valid && b_time_ok;
+      s3.words.load = 1'b1;
+      {s3.words.freq, s3.words.rate, s3.words.code_rate, s3.words.step} =
+          s3.use_b ? pend3.set_b : pend3.set_a;
+    end
+
+    // commit
+    s3.commit_valid = commit_valid_r[p3.slot];
+    s3.commit_flags = commit3.flags;
+    s3.commit_time_ok = !commit3.flags.timed || p3.etime >= commit3.not_before;
+    since_take = p3.wtime[3:0] - commit_take_r[p3.slot];
+    s3.commit_early = commit_early_r[p3.slot] || since_take == 4'd7;
+    s3.start_wait = !p3.ring.st.running && s3.commit_valid && commit3.flags.enable;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      p4.valid <= 1'b0;
+    end else begin
+      p4 <= s3;
+      p4.dropped <= dump_wr3 && !dump_accept;
+    end
+  end
+
+  // STAGE 4, EPOCH STEPS, START AND CODE SOURCE
+  slot_cfg_t cfg4_new;
+  slot_cfg_t src_cfg;
+  slot_cfg_t arm_cfg;
+  logic late4;
+  logic commit_take4;
+  logic commit_early4;
+  logic src_init;
+  logic src_arm;
+  code_src_t src_r;
+  logic [WIN_CHIPS-1:0] win_r;
+  logic [WIN_CHIPS-1:0] win_valid_r;
+  logic src_shifted_r;
+
+  assign src_cfg = decode_cfg(prm_r[p4.slot][p4.ring.st.src.gen]);
+  assign arm_cfg = decode_cfg(prm_r[p4.slot][!s4.ring.st.gen]);
+
+  always_comb begin
+    /* verilator lint_off UNUSEDSIGNAL */
+    slot_state_t st;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    s4 = p4;
+    st = p4.ring.st;
+    cfg4 = decode_cfg(prm_r[p4.slot][st.gen]);
+    cfg4_new = decode_cfg(prm_r[p4.slot][!st.gen]);
+    late4 = 1'b0;
+    commit_take4 = 1'b0;
+    commit_early4 = 1'b0;
+    src_init = 1'b0;
+    src_arm = 1'b0;
+    s4.step = '0;
+    s4.flip_sec = 1'b0;
+    s4.sec_rem = 8'(st.frame.sec) + 8'd1;
+    s4.sec_len = cfg4_new.sec_len;
+    s4.started = 1'b0;
+
+    // epoch steps
+    if (st.running && p4.epoch) begin
+      s4.ring.st.drop_pending = p4.dropped;
+      late4 = !p4.match && !p4.reload && !p4.stop && !st.expect_none;
+      if (p4.words.load) begin
+        s4.ring.st.freq = p4.words.freq;
+        s4.ring.st.freq_frac = '0;
+        s4.ring.st.rate = p4.words.rate;
+        s4.ring.st.code_rate = p4.words.code_rate;
+        s4.step = p4.words.step;
+      end
+      s4.ring.st.late = late4;
+      s4.ring.st.set_b = p4.use_b;
+      s4.ring.st.first_dump = 1'b0;
+      s4.ring.st.expect_none = p4.flip;
+      s4.ring.st.sat = 1'b0;
+      s4.ring.st.samples = '0;
+      s4.ring.acc = '0;
+      s4.ring.st.seq = st.seq + SEQ_W'(1);
+
+      // framing
+      if (p4.flip) begin
+        s4.ring.st.gen = !st.gen;
+        s4.ring.st.flip_armed = 1'b0;
+        s4.ring.st.running = !p4.stop;
+        s4.ring.st.frame.period = '0;
+        s4.ring.st.frame.block = '0;
+        s4.flip_sec = 1'b1;
+      end else begin
+        if (st.frame.period + 5'd1 >= cfg4.blk_len) begin
+          s4.ring.st.frame.period = '0;
+          s4.ring.st.frame.block = (st.frame.block + 3'd1 >= cfg4.int_len) ? '0 :
+              st.frame.block + 3'd1;
+        end else begin
+          s4.ring.st.frame.period = st.frame.period + 5'd1;
+        end
+        s4.ring.st.frame.sec = (8'(st.frame.sec) + 8'd1 >= 8'(cfg4.sec_len)) ? '0 :
+            st.frame.sec + 7'd1;
+      end
+
+      // Deciding epoch: the period that opens now is the last of its interval.
+      if (!p4.stop && p4.commit_valid && p4.commit_time_ok &&
+          s4.ring.st.frame.period == (p4.flip ? cfg4_new.blk_len : cfg4.blk_len) - 5'd1 &&
+          s4.ring.st.frame.block == (p4.flip ? cfg4_new.int_len : cfg4.int_len) - 3'd1) begin
+        s4.ring.st.flip_armed = 1'b1;
+        s4.ring.st.flip_stop = !p4.commit_flags.enable;
+        s4.ring.st.flip_reload = p4.commit_flags.reload_nco;
+        commit_take4 = 1'b1;
+        src_arm = p4.commit_flags.enable;
+      end
+    end
+
+    // start preparation and start
+    if (p4.start_wait) begin
+      if (!st.prefill_on) begin
+        s4.ring.st.prefill_on = 1'b1;
+        s4.ring.st.prefill_count = '0;
+        src_init = 1'b1;
+      end
+      commit_early4 = p4.commit_early;
+      if (p4.commit_early && p4.commit_time_ok) begin
+        commit_take4 = 1'b1;
+        s4.started = 1'b1;
+        s4.ring.st.running = 1'b1;
+        s4.ring.st.gen = !st.gen;
+        s4.ring.st.prefill_on = 1'b0;
+        s4.ring.st.flip_armed = 1'b0;
+        s4.ring.st.flip_stop = 1'b0;
+        s4.ring.st.flip_reload = 1'b0;
+        s4.ring.st.expect_none = 1'b1;
+        s4.ring.st.first_dump = 1'b1;
+        s4.ring.st.late = 1'b0;
+        s4.ring.st.set_b = 1'b0;
+        s4.ring.st.sat = 1'b0;
+        s4.ring.st.drop_pending = 1'b0;
+        s4.ring.st.phase = {32'd0, cfg4_new.car_phase};
+        s4.ring.st.freq = cfg4_new.car_freq;
+        s4.ring.st.freq_frac = '0;
+        s4.ring.st.rate = cfg4_new.car_rate;
+        s4.ring.st.code_rate = cfg4_new.code_rate;
+        s4.ring.st.code_frac = cfg4_new.code_frac;
+        s4.ring.st.chip = '0;
+        s4.ring.st.noise = '1;
+        s4.ring.st.samples = '0;
+        s4.ring.st.frame = cfg4_new.frame0;
+        s4.ring.st.seq = '0;
+        s4.ring.acc = '0;
+      end
+    end
+
+    // noise sequence steps with the chip index
+    if (st.running && p4.advance) begin
+      s4.ring.st.noise = {st.noise[13:0], st.noise[14] ^ st.noise[13]};
+    end
+
+    {s4.carry_step, s4.ring.st.phase[31:0]} = 33'(s4.ring.st.phase[31:0]) + 33'(s4.step);
+    if (!p4.valid) begin
+      late4 = 1'b0;
+      commit_take4 = 1'b0;
+      commit_early4 = 1'b0;
+    end
+  end
+
+  yf_code_src u_code_src (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_valid       (p4.valid),
+      .i_slot        (p4.slot),
+      .i_state       (p4.ring.st),
+      .i_src_cfg     (src_cfg),
+      .i_new_cfg     (cfg4_new),
+      .i_advance     (p4.advance),
+      .i_prefill     (p4.start_wait && p4.ring.st.prefill_on &&
+                      p4.ring.st.prefill_count != 3'(PREFILL_CHIPS)),
+      .i_init        (src_init),
+      .i_arm         (src_arm),
+      .i_arm_cfg     (arm_cfg),
+      .o_cm_req      (o_cm_req),
+      .o_cm_addr     (o_cm_addr),
+      .i_cm_gnt_valid(i_cm_gnt_valid),
+      .i_cm_gnt_slot (i_cm_gnt_slot),
+      .i_cm_rsp_valid(i_cm_rsp_valid),
+      .i_cm_rsp_slot (i_cm_rsp_slot),
+      .i_cm_rsp_data (i_cm_rsp_data),
+      .o_src_r       (src_r),
+      .o_win_r       (win_r),
+      .o_win_valid_r (win_valid_r),
+      .o_shifted_r   (src_shifted_r)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      p5.valid <= 1'b0;
+    end else begin
+      p5 <= s4;
+    end
+  end
+
+  // STAGE 5, PHASE STEP HIGH HALF AND SECONDARY INDEX
+  // The index after a flip is reduced by restoring subtraction, four steps here and three next.
+  function automatic logic [7:0] reduce(input logic [7:0] rem, input logic [6:0] len,
+                                        input int first, input int last);
+    logic [13:0] part;
+    for (int b = first; b >= last; b--) begin
+      part = 14'(len) << b;
+      if (14'(rem) >= part) begin
+        rem = rem - 8'(part);
+      end
+    end
+    return rem;
+  endfunction
+
+  always_comb begin
+    s5 = p5;
+    s5.ring.st.src = src_r;
+    s5.ring.st.win = win_r;
+    s5.ring.st.win_valid = win_valid_r;
+    if (src_shifted_r && p5.ring.st.prefill_on) begin
+      s5.ring.st.prefill_count = p5.ring.st.prefill_count + 3'd1;
+    end
+    s5.ring.st.phase[63:32] = p5.ring.st.phase[63:32] + {32{p5.step[31]}} + 32'(p5.carry_step);
+    s5.sec_rem = reduce(p5.sec_rem, p5.sec_len, 6, 3);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      p6.valid <= 1'b0;
+    end else begin
+      p6 <= s5;
+    end
+  end
+
+  // STAGE 6
+  always_comb begin
+    s6 = p6;
+    if (p6.flip_sec) begin
+      s6.ring.st.frame.sec = (p6.sec_len == '0) ? '0 : 7'(reduce(p6.sec_rem, p6.sec_len, 2, 0));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      p7.valid <= 1'b0;
+    end else begin
+      p7 <= s6;
+    end
+  end
+
+  // STAGE 7 IS THE RING WRITE
+
+  // SLOT REGISTERS OUTSIDE THE RING
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ring_init_r <= '0;
+      running_r <= '0;
+      gen_r <= '0;
+      late_count_r <= '0;
+      drop_count_r <= '0;
+      pend_valid_r <= '0;
+      commit_valid_r <= '0;
+      commit_early_r <= '0;
+    end else begin
+      if (p7.valid) begin
+        ring_init_r[p7.slot] <= 1'b1;
+        running_r[p7.slot] <= p7.ring.st.running;
+        gen_r[p7.slot] <= p7.ring.st.gen;
+      end
+
+      if (dump_wr3 && !dump_accept && drop_count_r[p3.slot] != '1) begin
+        drop_count_r[p3.slot] <= drop_count_r[p3.slot] + 16'd1;
+      end
+      if (late4 && late_count_r[p4.slot] != '1) begin
+        late_count_r[p4.slot] <= late_count_r[p4.slot] + 16'd1;
+      end
+
+      // A write in the load cycle wins over the clear of the word it replaces.
+      if (pend_clear3) begin
+        pend_valid_r[p3.slot] <= 1'b0;
+      end
+      if (i_pend_valid) begin
+        pend_valid_r[i_pend.channel[SLOT_W-1:0]] <= 1'b1;
+      end
+
+      if (commit_early4) begin
+        commit_early_r[p4.slot] <= 1'b1;
+      end
+      if (commit_take4) begin
+        commit_valid_r[p4.slot] <= 1'b0;
+      end
+      // A stop for a stopped slot completes at once and is not kept.
+      if (i_commit_valid &&
+          (i_commit.flags.enable || running_r[i_commit.channel[SLOT_W-1:0]])) begin
+        commit_valid_r[i_commit.channel[SLOT_W-1:0]] <= 1'b1;
+        commit_early_r[i_commit.channel[SLOT_W-1:0]] <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_pend_valid) begin
+      pend_r[i_pend.channel[SLOT_W-1:0]] <= i_pend;
+    end
+    if (i_commit_valid) begin
+      commit_r[i_commit.channel[SLOT_W-1:0]] <= i_commit;
+      commit_take_r[i_commit.channel[SLOT_W-1:0]] <= i_window_time[3:0];
+    end
+  end
+
+  // DUMP BUFFERS
+  yf_corr_dump_buf u_dump_buf (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_wr_valid  (dump_wr3),
+      .i_wr_slot   (p3.slot),
+      .i_wr_dump   (dump3),
+      .o_wr_accept (dump_accept),
+      .o_dump_valid(o_dump_valid),
+      .o_dump      (o_dump),
+      .i_dump_ready(i_dump_ready)
+  );
+
+  assign o_running = running_r;
+  assign o_gen = gen_r;
+  assign o_late_count = late_count_r;
+  assign o_drop_count = drop_count_r;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  logic [SLOTS_PER_LANE-1:0] read_mask_r;  // slots read in the current window
+  logic [SLOTS_PER_LANE-1:0] in_flight_r;  // read and not yet written back
+  logic first_window_r;
+  logic [SLOTS_PER_LANE-1:0][63:0] shadow_phase_r;
+  logic [SLOTS_PER_LANE-1:0] shadow_valid_r;
+  logic [63:0] p7_phase_expected;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      read_mask_r <= '0;
+      in_flight_r <= '0;
+      first_window_r <= 1'b1;
+      shadow_valid_r <= '0;
+    end else begin
+      if (i_window_start) begin
+        read_mask_r <= 8'b1;
+        first_window_r <= 1'b0;
+      end else if (s0_valid) begin
+        read_mask_r[s0_slot] <= 1'b1;
+      end
+      if (p7.valid) begin
+        in_flight_r[p7.slot] <= 1'b0;
+      end
+      if (s0_valid) begin
+        in_flight_r[s0_slot] <= 1'b1;
+      end
+      if (p7.valid) begin
+        shadow_phase_r[p7.slot] <= p7.ring.st.phase;
+        shadow_valid_r[p7.slot] <= p7.ring.st.running;
+      end
+    end
+  end
+
+  // The shadow phase holds the value written back last, and a pass may only add F and the step.
+  assign p7_phase_expected = shadow_phase_r[p7.slot] + 64'($signed(p7.freq_used)) +
+      64'($signed(p7.step));
+
+  a_window_spacing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_window_start |=> !i_window_start [* 7]);
+
+  a_every_slot_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_window_start && !first_window_r |-> read_mask_r == '1);
+
+  a_slot_read_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    s0_valid && !i_window_start |-> !read_mask_r[s0_slot]);
+
+  a_write_back_before_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    s0_valid |-> !in_flight_r[s0_slot]);
+
+  a_one_commit_pending :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_commit_valid |-> !commit_valid_r[i_commit.channel[SLOT_W-1:0]]);
+
+  a_phase_sum :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    p7.valid && shadow_valid_r[p7.slot] && p7.ring.st.running && !p7.started
+        |-> p7.ring.st.phase == p7_phase_expected);
+
+  a_start_phase :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    p7.valid && p7.started |-> p7.ring.st.phase[63:32] == '0);
+
+  a_prefill_done :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    p5.valid && p5.started |-> s5.ring.st.win_valid == 8'hfc);
+`endif
+
+endmodule
