@@ -7,7 +7,7 @@ TOP_FILES      := rtl/yf_top.f
 SIM_MACROS     := rtl/sim_macros.f
 LINT_WAIVERS   := rtl/lint_waivers.vlt
 LINT_TOPS      ?= yf_top
-LINT_BUILDS    ?= NUM_LANES=2 NUM_LANES=4 NUM_LANES=16
+LINT_BUILDS    ?= NUM_LANES=2 NUM_LANES=4 NUM_LANES=16 NUM_LANES=2,MAX_M=1,ACC_WIDTH=20 NUM_LANES=4,MAX_M=3,ACC_WIDTH=32
 ELAB_TOP       ?= yf_top
 ELAB_PARAMS    ?=
 SYNTH_TOP      ?= yf_top

@@ -1,0 +1,47 @@
+rtl/pkg/yf_pkg.sv
+rtl/common/yf_ram_pkg.sv
+rtl/common/yf_sync.sv
+rtl/common/yf_clk_gate.sv
+rtl/common/yf_ram_sp.sv
+rtl/common/yf_ram_1r1w.sv
+rtl/common/yf_fifo.sv
+rtl/host/yf_host_pkg.sv
+rtl/host/yf_host_axil.sv
+rtl/host/yf_host_regs.sv
+rtl/host/yf_host_fetch.sv
+rtl/host/yf_host_decoder.sv
+rtl/host/yf_host_ev_merge.sv
+rtl/host/yf_host_rec_arb.sv
+rtl/host/yf_host_rec_wr.sv
+rtl/host/yf_host_if.sv
+rtl/cond/yf_sample_cond.sv
+rtl/timebase/yf_timebase.sv
+rtl/corr/yf_corr_pkg.sv
+rtl/corr/yf_gold_gen.sv
+rtl/corr/yf_code_src.sv
+rtl/corr/yf_mem_code_src.sv
+rtl/corr/yf_corr_dump_buf.sv
+rtl/corr/yf_corr_lane.sv
+rtl/corr/yf_code_mem.sv
+rtl/corr/yf_dump_collect.sv
+rtl/corr/yf_corr_array.sv
+rtl/integ/yf_integ_pkg.sv
+rtl/context/yf_context_pkg.sv
+rtl/context/yf_context_store.sv
+rtl/integ/yf_ext_integ.sv
+rtl/sched/yf_update_sched.sv
+rtl/loop/yf_loop_tables_pkg.sv
+rtl/loop/yf_loop_pkg.sv
+rtl/loop/yf_loop_norm.sv
+rtl/loop/yf_loop_cordic.sv
+rtl/loop/yf_loop_div.sv
+rtl/loop/yf_loop_gain.sv
+rtl/loop/yf_loop_filter.sv
+rtl/loop/yf_loop_cn0.sv
+rtl/loop/yf_loop_false.sv
+rtl/loop/yf_loop_lock.sv
+rtl/loop/yf_loop_regs.sv
+rtl/loop/yf_loop_unit.sv
+rtl/composer/yf_composer_pkg.sv
+rtl/composer/yf_composer.sv
+rtl/yf_top.sv
