@@ -97,17 +97,35 @@ $(BUILD)/test/%/$(SIM_TAG)/status: $(BUILD)/test/%/prep.status FORCE
 	  > run.log 2>&1; rc=$$?; cd $(CURDIR); \
 	$(judge_run)
 
+# Tests with the same top, build options and files share one Verilator build,
+# named by a hash of those, and each test runs the shared binary in its own folder.
+vkey = $(firstword $(shell printf '%s' '$($(1)_TOP)|$(filter-out +%,$($(1)_ARGS))|$($(1)_VERILATOR)|$($(1)_FILES)' | md5sum))
+$(foreach test,$(TESTS),$(eval $(test)_VKEY := $(call vkey,$(test)))$(eval $($(test)_VKEY)_VTEST ?= $(test)))
+
+VBUILD = $(BUILD)/vbuild/$*
+VTEST  = $($*_VTEST)
+
+$(BUILD)/vbuild/%/status: FORCE
+	@rm -rf $(VBUILD); mkdir -p $(VBUILD); echo "verilator build for $(VTEST)"
+	@if ! $(PYTHON) dv/flist.py +incdir+dv/tb/common $($(VTEST)_FILES) > $(VBUILD)/files.f 2> $(VBUILD)/build.log; then \
+	  echo "FAIL file list" > $@; exit 0; fi; \
+	timeout -k 10 $(TEST_TIMEOUT) $(VERILATOR) --binary --timing --assert -j $(VERILATOR_JOBS) \
+	  --x-assign unique --x-initial unique --timescale $(TEST_TIMESCALE) $($(VTEST)_VERILATOR) \
+	  --Mdir $(abspath $(VBUILD))/obj -o sim --top-module $($(VTEST)_TOP) \
+	  $(filter-out +%,$($(VTEST)_ARGS)) -f $(abspath $(VBUILD))/files.f >> $(VBUILD)/build.log 2>&1; rc=$$?; \
+	if [ $$rc = 0 ]; then echo PASS; elif [ $$rc = 124 ] || [ $$rc = 137 ]; then echo "FAIL timeout"; \
+	else echo "FAIL build"; fi > $@
+
 # Verilator starts every register at a random value, to find state that
 # escapes reset; the other simulator starts it at x.
-$(BUILD)/test/%/verilator/status: $(BUILD)/test/%/prep.status FORCE
+.SECONDEXPANSION:
+$(BUILD)/test/%/verilator/status: $(BUILD)/test/%/prep.status $$(BUILD)/vbuild/$$($$*_VKEY)/status FORCE
 	@mkdir -p $(@D); echo "$*: verilator"
 	@if [ "$$(cat $<)" != PASS ]; then cp $< $@; exit 0; fi; \
-	timeout -k 10 $(TEST_TIMEOUT) $(VERILATOR) --binary --timing --assert -j $(VERILATOR_JOBS) \
-	  --x-assign unique --x-initial unique --timescale $(TEST_TIMESCALE) $($*_VERILATOR) --Mdir $(@D)/obj -o sim \
-	  --top-module $($*_TOP) $(COMPILE) -f $(FLAT_LIST) > $(@D)/build.log 2>&1; rc=$$?; \
-	if [ $$rc != 0 ]; then $(judge_build); exit 0; fi; \
-	cd $(@D) && timeout -k 10 $(TEST_TIMEOUT) ./obj/sim +verilator+rand+reset+2 +verilator+seed+1 $(PLUSARGS) \
-	  > run.log 2>&1; rc=$$?; cd $(CURDIR); \
+	build=$(BUILD)/vbuild/$($*_VKEY); \
+	if [ "$$(cat $$build/status)" != PASS ]; then cp $$build/status $@; cp $$build/build.log $(@D)/; exit 0; fi; \
+	cd $(@D) && timeout -k 10 $(TEST_TIMEOUT) $(abspath $(BUILD))/vbuild/$($*_VKEY)/obj/sim \
+	  +verilator+rand+reset+2 +verilator+seed+1 $(PLUSARGS) > run.log 2>&1; rc=$$?; cd $(CURDIR); \
 	$(judge_run)
 
 SUMMARY = $(PYTHON) dv/test_summary.py --build $(BUILD)/test --known dv/known_issues.txt
