@@ -59,6 +59,10 @@ A value out of its range (a generator length above 14, N of 0 or above 20, M of 
 above 100, a code length of 0 or above 10,230, a first period, block or index outside its
 framing) is rejected by CFG_WRITE with reason ``PARAM``, and nothing of that command is written.
 
+Early taps have positive offsets, because a positive offset reads a chip that the prompt reaches
+later, and late taps have negative offsets (for example VE +256, E +128, P 0, L −128, VL −256 for
+a spacing of one chip between E and L). The code discriminator's sign assumes this.
+
 For GPS L1 C/A, G1 has mask ``0x204`` and G2 mask ``0x3A6``, both of length 10 with no reload, G1
 starts at all ones and G2 at the state that gives the PRN's delay. For L5, XA has 13 stages and a
 reload count of 8,190, and XB 13 stages with the PRN's initial state. The code length is 1,023 or

@@ -129,8 +129,9 @@ class Block:
     """Transaction-level model of the whole block: commands, conditioning, lanes, extended
     integration, loop unit, composer and records."""
 
-    def __init__(self, num_lanes=2, acc_width=24, max_m=5):
+    def __init__(self, num_lanes=2, acc_width=24, max_m=5, command_slots=256):
         self.num_lanes = num_lanes
+        self.command_slots = command_slots  # the testbench's command ring
         self.channels = 8 * num_lanes
         self.acc_width = acc_width
         self.max_m = max_m
@@ -183,8 +184,8 @@ class Block:
         return True
 
     def _reject(self, index, words, reason, window):
-        self._event(EV_CMD_REJECT, (words[0] >> 8) & 0x7F, reason, window, index,
-                    words[0] & 0xFF, free_time=True)
+        self._event(EV_CMD_REJECT, (words[0] >> 8) & 0x7F, reason, window,
+                    index % self.command_slots, words[0] & 0xFF, free_time=True)
 
     def execute(self, index, words, window):
         opcode = words[0] & 0xFF
@@ -313,15 +314,13 @@ class Block:
         self.code_memory = dict(scenario.code_memory)
         total = len(scenario.l1)
         streams = []
+        self.cond = []
         for band, raw in enumerate((scenario.l1, scenario.l5)):
             cond = Cond()
             for offset, data in scenario.cond_writes.get(band, []):
                 cond.write(offset, data)
+            self.cond.append(cond)
             streams.append(cond.stream(raw))
-            if band == 0:
-                self.cond = [cond]
-            else:
-                self.cond.append(cond)
         self.lanes = [Lane(self.acc_width, FIRST_WINDOW_TIME, streams[0][:0], streams[1][:0])
                       for _ in range(self.num_lanes)]
 

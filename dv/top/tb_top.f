@@ -1,0 +1,3 @@
+dv/top/tb_top_if.sv
+dv/top/tb_top_pkg.sv
+dv/top/tb_top.sv

@@ -1,0 +1,514 @@
+// Top-level testbench: plays sample files into the block and checks its records against the model.
+`include "yf_tb_pkg.svh"
+
+module tb_top #(
+  parameter int NUM_LANES = 2,
+  parameter int MAX_M = 5,
+  parameter int ACC_WIDTH = 24,
+  parameter int WATCHDOG_CYCLES = 60_000_000
+);
+  import tb_top_pkg::*;
+
+  localparam int unsigned MAX_RUNS = 2;
+  localparam int unsigned DRAIN_INTERVAL = 4096;
+  localparam int unsigned SETTLE_CYCLES = 20000;
+
+  logic clk = 1'b0;
+  logic rst_n;
+  logic irq;
+  logic pps;
+  logic time_mark;
+
+  always #5 clk = ~clk;
+
+  tb_stream_if l1_if (
+    .clk  (clk),
+    .rst_n(rst_n)
+  );
+  tb_stream_if l5_if (
+    .clk  (clk),
+    .rst_n(rst_n)
+  );
+  tb_axil_if s_if (
+    .clk  (clk),
+    .rst_n(rst_n)
+  );
+  tb_axi_if m_if (
+    .clk  (clk),
+    .rst_n(rst_n)
+  );
+
+  // DUT
+  yf_top #(
+    .NUM_LANES(NUM_LANES),
+    .MAX_M    (MAX_M),
+    .ACC_WIDTH(ACC_WIDTH)
+  ) dut (
+    .i_clk       (clk),
+    .i_rst_n     (rst_n),
+    .i_l1_tvalid (l1_if.tvalid),
+    .o_l1_tready (l1_if.tready),
+    .i_l1_tdata  (l1_if.tdata),
+    .i_l5_tvalid (l5_if.tvalid),
+    .o_l5_tready (l5_if.tready),
+    .i_l5_tdata  (l5_if.tdata),
+    .i_s_awaddr  (s_if.awaddr),
+    .i_s_awprot  (s_if.awprot),
+    .i_s_awvalid (s_if.awvalid),
+    .o_s_awready (s_if.awready),
+    .i_s_wdata   (s_if.wdata),
+    .i_s_wstrb   (s_if.wstrb),
+    .i_s_wvalid  (s_if.wvalid),
+    .o_s_wready  (s_if.wready),
+    .o_s_bresp   (s_if.bresp),
+    .o_s_bvalid  (s_if.bvalid),
+    .i_s_bready  (s_if.bready),
+    .i_s_araddr  (s_if.araddr),
+    .i_s_arprot  (s_if.arprot),
+    .i_s_arvalid (s_if.arvalid),
+    .o_s_arready (s_if.arready),
+    .o_s_rdata   (s_if.rdata),
+    .o_s_rresp   (s_if.rresp),
+    .o_s_rvalid  (s_if.rvalid),
+    .i_s_rready  (s_if.rready),
+    .o_m_awid    (m_if.awid),
+    .o_m_awaddr  (m_if.awaddr),
+    .o_m_awlen   (m_if.awlen),
+    .o_m_awsize  (m_if.awsize),
+    .o_m_awburst (m_if.awburst),
+    .o_m_awcache (m_if.awcache),
+    .o_m_awprot  (m_if.awprot),
+    .o_m_awvalid (m_if.awvalid),
+    .i_m_awready (m_if.awready),
+    .o_m_wdata   (m_if.wdata),
+    .o_m_wstrb   (m_if.wstrb),
+    .o_m_wlast   (m_if.wlast),
+    .o_m_wvalid  (m_if.wvalid),
+    .i_m_wready  (m_if.wready),
+    .i_m_bid     (m_if.bid),
+    .i_m_bresp   (m_if.bresp),
+    .i_m_bvalid  (m_if.bvalid),
+    .o_m_bready  (m_if.bready),
+    .o_m_arid    (m_if.arid),
+    .o_m_araddr  (m_if.araddr),
+    .o_m_arlen   (m_if.arlen),
+    .o_m_arsize  (m_if.arsize),
+    .o_m_arburst (m_if.arburst),
+    .o_m_arcache (m_if.arcache),
+    .o_m_arprot  (m_if.arprot),
+    .o_m_arvalid (m_if.arvalid),
+    .i_m_arready (m_if.arready),
+    .i_m_rid     (m_if.rid),
+    .i_m_rdata   (m_if.rdata),
+    .i_m_rresp   (m_if.rresp),
+    .i_m_rlast   (m_if.rlast),
+    .i_m_rvalid  (m_if.rvalid),
+    .o_m_rready  (m_if.rready),
+    .o_irq       (irq),
+    .o_pps       (pps),
+    .i_time_mark (time_mark)
+  );
+
+  `YF_WATCHDOG(clk, WATCHDOG_CYCLES)
+
+  // COMPONENTS
+  stream_player l1_player;
+  stream_player l5_player;
+  axil_driver axil;
+  axi_memory memory;
+  host_model host;
+  record_checker checkers[MAX_RUNS];
+
+  string dir;
+  int unsigned seed;
+  int unsigned stall_percent;
+  int unsigned b_stall_percent;
+  int unsigned gap_percent;
+  int unsigned runs;
+
+  // RESET RULES
+  // Outputs are checked from the second edge of a reset on, because a synchronous reset
+  // acts at the first edge.
+  int unsigned reset_cycles;
+  int unsigned reset_violations;
+  int unsigned reset_checked;
+
+  always @(posedge clk) begin
+    if (rst_n !== 1'b1) begin
+      reset_cycles <= reset_cycles + 1;
+      if (reset_cycles >= 1) begin
+        reset_checked <= reset_checked + 1;
+        if (l1_if.tready !== 1'b0 || l5_if.tready !== 1'b0 || s_if.awready !== 1'b0
+            || s_if.wready !== 1'b0 || s_if.arready !== 1'b0 || s_if.bvalid !== 1'b0
+            || s_if.rvalid !== 1'b0 || m_if.awvalid !== 1'b0 || m_if.wvalid !== 1'b0
+            || m_if.arvalid !== 1'b0 || irq !== 1'b0 || pps !== 1'b0) begin
+          reset_violations <= reset_violations + 1;
+        end
+      end
+    end else begin
+      reset_cycles <= 0;
+    end
+  end
+
+  // RUN CONFIGURATION
+  int unsigned windows;
+  int unsigned reset_at;
+  int unsigned first_cycle_access;
+  int unsigned read_error_command;
+  int unsigned write_error_record;
+  int unsigned ring_full_class;
+  int unsigned ring_full_rd;
+  int unsigned expect_overflow[NUM_CLASSES];
+  int unsigned touched_mask;
+  int unsigned setup_addr[$];
+  int unsigned setup_data[$];
+  logic [31:0] commands[$][CMD_WORDS];
+  int unsigned command_windows[$];
+
+  function automatic void read_config(int unsigned run);
+    int fd;
+    string key;
+    int unsigned value;
+    int unsigned k;
+    windows = 0;
+    reset_at = 0;
+    first_cycle_access = 0;
+    read_error_command = '1;
+    write_error_record = '1;
+    ring_full_class = '1;
+    ring_full_rd = 0;
+    touched_mask = 0;
+    setup_addr.delete();
+    setup_data.delete();
+    foreach (expect_overflow[i]) expect_overflow[i] = '1;
+    fd = $fopen($sformatf("%s/config_%0d.txt", dir, run), "r");
+    `YF_CHECK(fd != 0, $sformatf("config_%0d.txt missing", run));
+    if (fd == 0) return;
+    while ($fscanf(fd, "%s %d", key, value) == 2) begin
+      case (key)
+        "windows": windows = value;
+        "reset_at": reset_at = value;
+        "first_cycle_access": first_cycle_access = value;
+        "read_error_command": read_error_command = value;
+        "write_error_record": write_error_record = value;
+        "ring_full_class": ring_full_class = value;
+        "ring_full_rd": ring_full_rd = value;
+        "touched_mask": touched_mask = value;
+        "expect_overflow": begin
+          void'($fscanf(fd, "%d", k));
+          expect_overflow[value] = k;
+        end
+        "write": begin
+          void'($fscanf(fd, "%d", k));
+          setup_addr.push_back(value);
+          setup_data.push_back(k);
+        end
+        default: `YF_CHECK(0, {"unknown config key ", key});
+      endcase
+    end
+    $fclose(fd);
+  endfunction
+
+  function automatic void read_commands(int unsigned run);
+    int fd;
+    int unsigned window;
+    logic [31:0] words[CMD_WORDS];
+    commands.delete();
+    command_windows.delete();
+    fd = $fopen($sformatf("%s/cmds_%0d.txt", dir, run), "r");
+    `YF_CHECK(fd != 0, $sformatf("cmds_%0d.txt missing", run));
+    if (fd == 0) return;
+    while ($fscanf(fd, "%d", window) == 1) begin
+      for (int i = 0; i < CMD_WORDS; i++) void'($fscanf(fd, "%h", words[i]));
+      commands.push_back(words);
+      command_windows.push_back(window);
+    end
+    $fclose(fd);
+  endfunction
+
+  function automatic int unsigned windows_played();
+    return l1_player.sent < l5_player.sent ? l1_player.sent : l5_player.sent;
+  endfunction
+
+  // RUN STEPS
+  task automatic apply_reset();
+    rst_n <= 1'b0;
+    l1_player.reset_state();
+    l5_player.reset_state();
+    axil.reset_state();
+    host.reset_state();
+    time_mark = 1'b0;
+    repeat (16) @(posedge clk);
+    rst_n <= 1'b1;
+  endtask
+
+  // An AXI4-Lite write and a stream beat are offered in the first cycle after reset.
+  task automatic first_cycle_traffic();
+    logic [31:0] data;
+    logic [1:0] resp;
+    l1_player.hold = 1;
+    l5_player.hold = 1;
+    fork
+      axil.write(REG_IRQ_ENABLE, 32'h0001_1F00, resp);
+      l1_player.play_one();
+      l5_player.play_one();
+      begin
+        @(posedge clk);
+        `YF_CHECK(l1_if.tvalid === 1'b1 && l1_if.tready === 1'b1 && l5_if.tready === 1'b1,
+                  "stream beat taken in the first cycle after reset");
+      end
+    join
+    `YF_CHECK_EQ(resp, 2'b00, "write in the first cycle after reset");
+    axil.read(REG_IRQ_ENABLE, data, resp);
+    `YF_CHECK_EQ(data, 32'h0001_1F00, "IRQ_ENABLE written in the first cycle after reset");
+    axil.read(REG_ID, data, resp);
+    `YF_CHECK_EQ(data, 32'h5946_0001, "ID after reset");
+  endtask
+
+  task automatic post_command(int unsigned index);
+    logic [31:0] data;
+    logic [63:0] slot;
+    int unsigned polls;
+    slot = host.command_address(host.posted);
+    if (index == read_error_command) begin
+      memory.read_error_low = slot;
+      memory.read_error_high = slot + 31;
+    end
+    host.post(commands[index]);
+    if (index != read_error_command) return;
+
+    // the queue must halt at the failed command and run it again after the resume
+    polls = 0;
+    do begin
+      repeat (16) @(posedge clk);
+      host.read_reg(REG_CMD_CTRL, data);
+      polls++;
+    end while (!data[8] && polls < 2000);
+    `YF_CHECK(data[8], "command queue halted after a read error");
+    host.read_reg(REG_IRQ_STATUS, data);
+    `YF_CHECK(data[16], "IRQ_STATUS[16] after a command read error");
+    host.read_reg(REG_CMD_HEAD, data);
+    `YF_CHECK_EQ(data[15:0], 16'(slot[63:5] % (1 << host.cmd_size_log)),
+                 "CMD_HEAD stays at the failed command");
+    memory.read_error_low = '1;
+    memory.read_error_high = '0;
+    host.write_reg(REG_IRQ_STATUS, 32'h0001_0000);
+    host.write_reg(REG_CMD_CTRL, 32'h3);
+    host.wait_commands_done(2000);
+    host.read_reg(REG_CMD_CTRL, data);
+    `YF_CHECK(!data[8], "command queue runs again after the resume");
+  endtask
+
+  task automatic traffic(int unsigned run);
+    logic [31:0] data;
+    int unsigned next;
+    bit done;
+
+    if (first_cycle_access != 0) first_cycle_traffic();
+    host.setup_rings(1);
+    if (ring_full_class < NUM_CLASSES) begin
+      host.write_reg(ring_reg(ring_full_class, RING_RD), ring_full_rd);
+      host.drain_class[ring_full_class] = 0;
+    end
+    if (write_error_record != '1) begin
+      memory.write_error_low = host.ring_base[4] + 64'(32 * write_error_record);
+      memory.write_error_high = memory.write_error_low + 31;
+    end
+    host.write_reg(REG_IRQ_ENABLE, 32'h0001_1F00);
+    foreach (setup_addr[i]) host.write_reg(16'(setup_addr[i]), setup_data[i]);
+
+    // setup commands run before any window starts
+    next = 0;
+    while (next < commands.size() && command_windows[next] == 0) begin
+      post_command(next);
+      next++;
+    end
+    host.wait_commands_done(20000);
+    host.write_reg(REG_CTRL, 32'h3);
+    l1_player.hold = 0;
+    l5_player.hold = 0;
+
+    done = 0;
+    fork
+      l1_player.play();
+      l5_player.play();
+      begin
+        while (next < commands.size()) begin
+          while (windows_played() < command_windows[next]) @(posedge clk);
+          post_command(next);
+          next++;
+        end
+      end
+      begin
+        while (!done) begin
+          repeat (DRAIN_INTERVAL) @(posedge clk);
+          host.drain();
+        end
+      end
+      begin
+        while (l1_player.sent != l1_player.samples.size()
+               || l5_player.sent != l5_player.samples.size() || next != commands.size()) begin
+          @(posedge clk);
+        end
+        repeat (SETTLE_CYCLES) @(posedge clk);
+        done = 1;
+      end
+    join
+    host.drain();
+  endtask
+
+  task automatic error_checks();
+    logic [31:0] data;
+    logic [31:0] words[];
+    int unsigned limit;
+    if (ring_full_class < NUM_CLASSES) begin
+      // the ring held RING_RD - one record, and the rest were counted
+      host.read_reg(ring_reg(ring_full_class, RING_WR), data);
+      limit = ring_full_rd - 4 * record_words(ring_full_class);
+      `YF_CHECK_EQ(data, limit, "RING_WR of the full ring");
+      for (int unsigned offset = 0; offset < data;
+           offset += 4 * record_words(ring_full_class)) begin
+        words = new[record_words(ring_full_class)];
+        foreach (words[i]) begin
+          words[i] = memory.read_word(host.ring_base[ring_full_class] + 64'(offset + 4 * i));
+        end
+        checkers[0].got(ring_full_class, words);
+      end
+    end
+    if (write_error_record != '1) begin
+      host.read_reg(ring_reg(4, RING_CTRL), data);
+      `YF_CHECK_EQ(data[8], 1'b1, "RING_CTRL write error bit of the event ring");
+      `YF_CHECK_EQ(data[0], 1'b0, "event ring disabled by the write error");
+      host.read_reg(REG_IRQ_STATUS, data);
+      `YF_CHECK(data[12], "IRQ_STATUS[12] after an event ring write error");
+      `YF_CHECK_EQ(irq, 1'b1, "o_irq with an enabled write error");
+    end
+    for (int k = 0; k < NUM_CLASSES; k++) begin
+      if (expect_overflow[k] == '1) continue;
+      host.read_reg(ring_reg(k, RING_OVERFLOW), data);
+      // The expected count includes the record that failed, which the block may leave out
+      // because it was never dropped for a full ring.
+      if (k == 4 && write_error_record != '1) begin
+        `YF_CHECK(data == expect_overflow[k] || data + 1 == expect_overflow[k], $sformatf(
+                  "RING_OVERFLOW[%0d] is %0d, expected %0d or one less", k, data,
+                  expect_overflow[k]));
+      end else begin
+        `YF_CHECK_EQ(data, expect_overflow[k], $sformatf("RING_OVERFLOW[%0d]", k));
+      end
+    end
+  endtask
+
+  task automatic do_run(int unsigned run);
+    read_config(run);
+    read_commands(run);
+    checkers[run] = new();
+    `YF_CHECK(checkers[run].load(dir, run), $sformatf("expected records of run %0d", run));
+    checkers[run].open_logs(dir);
+    host.records = checkers[run];
+    `YF_CHECK(l1_player.load($sformatf("%s/l1_%0d.hex", dir, run), windows, gap_percent, seed),
+              "L1 samples");
+    `YF_CHECK(l5_player.load($sformatf("%s/l5_%0d.hex", dir, run), windows, gap_percent, seed),
+              "L5 samples");
+    apply_reset();
+    if (first_cycle_access == 0) @(posedge clk);
+
+    if (reset_at != 0) begin
+      // reset in mid-traffic: the run is abandoned and nothing of it is checked
+      fork
+        begin
+          fork
+            traffic(run);
+            begin
+              while (windows_played() < reset_at) @(posedge clk);
+              repeat ($urandom_range(7)) @(posedge clk);
+            end
+          join_any
+          disable fork;
+        end
+      join
+      $display("run %0d: reset after %0d windows, %0d commands posted", run, windows_played(),
+               host.posted);
+      checkers[run].close_logs();
+      return;
+    end
+
+    traffic(run);
+    error_checks();
+    checkers[run].final_check();
+    checkers[run].close_logs();
+    `YF_CHECK_EQ(host.register_errors, 0, "register accesses answered with an error");
+    `YF_CHECK_EQ(memory.protocol_errors, 0, "AXI4 bursts against the record rules");
+    $display("run %0d: %0d windows, %0d commands, bursts %0d written %0d read, %0d outstanding",
+             run, windows_played(), host.posted, memory.write_bursts, memory.read_bursts,
+             memory.max_outstanding);
+  endtask
+
+  // ISOLATION
+  // Channels that the second run leaves alone must give the first run's records exactly.
+  task automatic compare_runs();
+    int unsigned compared;
+    record_queue_t first;
+    record_queue_t second;
+    compared = 0;
+    for (int k = 0; k < 2; k++) begin
+      for (int channel = 0; channel < 8 * NUM_LANES; channel++) begin
+        if (touched_mask[channel] || !checkers[0].received[k].exists(channel)) continue;
+        first = checkers[0].received[k][channel];
+        second.delete();
+        if (checkers[1].received[k].exists(channel)) second = checkers[1].received[k][channel];
+        `YF_CHECK_EQ(second.size(), first.size(), $sformatf(
+                     "isolation: class %0d channel %0d record count", k, channel));
+        for (int i = 0; i < first.size() && i < second.size(); i++) begin
+          `YF_CHECK(same_words(first[i], second[i]), $sformatf(
+                    "isolation: class %0d channel %0d record %0d differs between the runs", k,
+                    channel, i));
+          compared++;
+        end
+      end
+    end
+    `YF_CHECK(compared > 0, "isolation: no records compared");
+    $display("isolation: %0d records of untouched channels compared", compared);
+  endtask
+
+  initial begin
+    int fd;
+    rst_n = 1'b0;
+    time_mark = 1'b0;
+    reset_cycles = 0;
+    reset_violations = 0;
+    reset_checked = 0;
+    seed = yf_tb_pkg::seed_from_plusargs();
+    if (!$value$plusargs("test_dir=%s", dir)) dir = ".";
+    stall_percent = 20;
+    b_stall_percent = 20;
+    gap_percent = 0;
+    void'($value$plusargs("stall=%d", stall_percent));
+    void'($value$plusargs("b_stall=%d", b_stall_percent));
+    void'($value$plusargs("gap=%d", gap_percent));
+    runs = 0;
+    fd = $fopen({dir, "/runs.txt"}, "r");
+    `YF_CHECK(fd != 0, "runs.txt missing");
+    if (fd != 0) begin
+      void'($fscanf(fd, "%d", runs));
+      $fclose(fd);
+    end
+    `YF_CHECK(runs >= 1 && runs <= MAX_RUNS, "run count");
+
+    l1_player = new(l1_if);
+    l5_player = new(l5_if);
+    axil = new(s_if, seed);
+    memory = new(m_if, stall_percent, b_stall_percent, seed);
+    host = new(axil, memory, null);
+    memory.reset_state();
+    fork
+      memory.run();
+    join_none
+
+    for (int unsigned run = 0; run < runs && run < MAX_RUNS; run++) do_run(run);
+    if (touched_mask != 0 && runs == 2) compare_runs();
+    `YF_CHECK(reset_checked > 0, "outputs checked during reset");
+    `YF_CHECK_EQ(reset_violations, 0, "outputs that were not low during reset");
+    `YF_FINISH
+  end
+
+endmodule

@@ -1,0 +1,73 @@
+// Testbench-side bundles of the block's stream, register and memory ports.
+interface tb_stream_if (
+  input logic clk,
+  input logic rst_n
+);
+  logic       tvalid;
+  logic       tready;
+  logic [7:0] tdata;
+endinterface
+
+interface tb_axil_if (
+  input logic clk,
+  input logic rst_n
+);
+  logic [15:0] awaddr;
+  logic [2:0]  awprot;
+  logic        awvalid;
+  logic        awready;
+  logic [31:0] wdata;
+  logic [3:0]  wstrb;
+  logic        wvalid;
+  logic        wready;
+  logic [1:0]  bresp;
+  logic        bvalid;
+  logic        bready;
+  logic [15:0] araddr;
+  logic [2:0]  arprot;
+  logic        arvalid;
+  logic        arready;
+  logic [31:0] rdata;
+  logic [1:0]  rresp;
+  logic        rvalid;
+  logic        rready;
+endinterface
+
+interface tb_axi_if (
+  input logic clk,
+  input logic rst_n
+);
+  logic [3:0]   awid;
+  logic [63:0]  awaddr;
+  logic [7:0]   awlen;
+  logic [2:0]   awsize;
+  logic [1:0]   awburst;
+  logic [3:0]   awcache;
+  logic [2:0]   awprot;
+  logic         awvalid;
+  logic         awready;
+  logic [127:0] wdata;
+  logic [15:0]  wstrb;
+  logic         wlast;
+  logic         wvalid;
+  logic         wready;
+  logic [3:0]   bid;
+  logic [1:0]   bresp;
+  logic         bvalid;
+  logic         bready;
+  logic [3:0]   arid;
+  logic [63:0]  araddr;
+  logic [7:0]   arlen;
+  logic [2:0]   arsize;
+  logic [1:0]   arburst;
+  logic [3:0]   arcache;
+  logic [2:0]   arprot;
+  logic         arvalid;
+  logic         arready;
+  logic [3:0]   rid;
+  logic [127:0] rdata;
+  logic [1:0]   rresp;
+  logic         rlast;
+  logic         rvalid;
+  logic         rready;
+endinterface
