@@ -128,7 +128,7 @@ $(BUILD)/test/%/verilator/status: $(BUILD)/test/%/prep.status $$(BUILD)/vbuild/$
 	  +verilator+rand+reset+2 +verilator+seed+1 $(PLUSARGS) > run.log 2>&1; rc=$$?; cd $(CURDIR); \
 	$(judge_run)
 
-SUMMARY = $(PYTHON) dv/test_summary.py --build $(BUILD)/test --known dv/known_issues.txt
+SUMMARY = $(PYTHON) dv/test_summary.py --build $(BUILD)/test --known doc/known_issues.rst
 
 test: $(foreach test,$(TESTS),$(foreach sim,$(TEST_SIMS),$(BUILD)/test/$(test)/$(sim)/status))
 	@$(SUMMARY) --sims "$(TEST_SIMS)" $(TESTS)

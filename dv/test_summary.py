@@ -1,16 +1,24 @@
 #!/usr/bin/env python3
 import argparse
+import re
 import sys
 from pathlib import Path
 
 
+# Known failing tests are the entries "- ``name``: reason" of the section
+# "Failing tests" in the known-issues list.
 def read_known(path):
     known = {}
-    if path.is_file():
-        for line in path.read_text().splitlines():
-            words = line.split(None, 1)
-            if words and not words[0].startswith("#"):
-                known[words[0]] = words[1].strip() if len(words) > 1 else ""
+    lines = path.read_text().splitlines()
+    inside = False
+    for number, line in enumerate(lines):
+        underline = number + 1 < len(lines) and set(lines[number + 1]) <= set("-=~^") and lines[number + 1]
+        if underline:
+            inside = line.strip() == "Failing tests"
+            continue
+        match = re.match(r"- ``([\w-]+)``: (.*)", line)
+        if inside and match:
+            known[match.group(1)] = match.group(2)
     return known
 
 

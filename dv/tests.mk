@@ -17,9 +17,10 @@
 # TEST_TIMEOUT seconds of wall clock. make test-<name> runs one test in both
 # simulators, sim-<name> and verilator-<name> in one of them.
 #
-# dv/known_issues.txt lists tests that are known to fail, one a line: the name
-# and then the reason. They still run, and a failure among them is reported
-# on its own line without failing make test.
+# Tests known to fail are listed, each with its reason, in the section
+# "Failing tests" of doc/known_issues.rst. They still run, and a failure among
+# them is reported on its own line without failing make test. Tests that share
+# their top, build options and files share one Verilator build.
 
 TESTS :=
 include $(sort $(wildcard dv/tb/*/tests.mk dv/top/tests.mk))
