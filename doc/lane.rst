@@ -152,7 +152,7 @@ Limits
 * A start needs the first words of a memory code within the eight windows before it.
 * ``lane_mem_busy`` runs memory codes, among them codes of 33 and 100 chips, against a grant that is
   busy 60 % of the time. Its prefill or chip-present assertion fails, so it is listed in
-  ``dv/known_issues.txt``.
+  ``doc/known_issues.rst``.
 * A memory code flip to another code number needs the flip decided before the source starts on the
   period's last word, which holds for periods of 64 chips or more.
 
