@@ -19,6 +19,7 @@ TEST_TIMESCALE := 1ns/1ps
 
 include tools/tools.mk
 include dv/tests.mk
+include formal/formal.mk
 
 .PHONY: all lint test elab synth mutants clean FORCE
 .SECONDARY:

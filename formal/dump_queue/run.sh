@@ -10,8 +10,8 @@ out=${1:-$root/build/formal/dump_queue}
 rm -rf "$out"
 mkdir -p "$out/stripped"
 cp "$root/rtl/common/yf_ram_pkg.sv" "$out/stripped/"
+python3 "$root/formal/strip_sva.py" "$out/stripped" "$root/rtl/common/yf_ram_1r1w.sv" "$root/rtl/common/yf_fifo.sv"
 for file in yf_ram_1r1w.sv yf_fifo.sv; do
-  python3 "$here/strip_sva.py" < "$root/rtl/common/$file" > "$out/stripped/$file"
   if grep -q 'assert property' "$out/stripped/$file"; then
     echo "assertions left in $file"
     exit 1

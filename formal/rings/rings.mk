@@ -13,7 +13,7 @@ RINGS_SRC   := rtl/pkg/yf_pkg.sv rtl/host/yf_host_pkg.sv formal/rings/yf_rings_f
 # read from a copy without them. A task passes only on a PASS status.
 formal-rings:
 	@rm -rf $(RINGS_OUT); mkdir -p $(RINGS_OUT)/src
-	@$(PYTHON) formal/sched/strip_sva.py $(RINGS_OUT)/src rtl/host/yf_host_rec_wr.sv
+	@$(PYTHON) formal/strip_sva.py $(RINGS_OUT)/src rtl/host/yf_host_rec_wr.sv
 	@! grep -q 'assert property' $(RINGS_OUT)/src/yf_host_rec_wr.sv
 	@cp $(RINGS_SRC) $(RINGS_OUT)/src/
 	@cp formal/rings/rings.sby $(RINGS_OUT)/

@@ -14,7 +14,7 @@ formal-sched: $(OUT)/status
 
 $(OUT)/status: FORCE
 	rm -rf $(OUT); mkdir -p $(OUT)/src
-	$(PYTHON) formal/sched/strip_sva.py $(OUT)/src $(COMMON)
+	$(PYTHON) formal/strip_sva.py $(OUT)/src $(COMMON)
 	cp $(SOURCES) formal/sched/yf_update_sched.sby $(OUT)/src/
 	mv $(OUT)/src/yf_update_sched.sby $(OUT)/
 	cd $(OUT) && $(SBY) -f yf_update_sched.sby bound > sby.log 2>&1 || true
