@@ -7,7 +7,7 @@ import sys
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
-COPIED = ["Makefile", "rtl", "dv", "tools", "syn"]
+COPIED = ["Makefile", "rtl", "dv", "doc", "formal", "tools", "syn"]
 
 
 def read_rows(table):

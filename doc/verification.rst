@@ -1,0 +1,204 @@
+Verification
+============
+
+Every unit has its own self-checking testbench, and the block has a top-level testbench that
+compares every record with the reference model. Expected values come from the Python model in
+``dv/model`` or from a model inside the testbench written from the interface specification, never
+from the RTL.
+
+Running tests
+-------------
+
+``make test`` runs every registered test in the simulator and in Verilator, each from its own
+folder under ``build/test/``. Verilator starts every register at a random value, and the other
+simulator starts it at X, so state that escapes reset shows in one of them. Tests that share a
+top, build options and files share one Verilator build. ``make test-NAME`` runs one test in both,
+and ``make sim-NAME`` or ``make verilator-NAME`` in one. A unit registers its tests in
+``dv/tb/UNIT/tests.mk`` in the format described at the top of ``dv/tests.mk``.
+
+A test passes only when it exits with 0 and prints ``YF_TB PASS``. A build error, a failed check or
+assertion, the cycle watchdog or the wall-clock limit is a failure. The summary ends with the line
+``N passed, N failed``. Tests listed under "Failing tests" in ``doc/known_issues.rst`` still run,
+and their failures are reported on a separate line.
+
+Formal proofs
+-------------
+
+``make formal`` runs the SymbiYosys proofs. Each property is also a concurrent assertion in the
+RTL or its proof harness, so it is checked in simulation too. The proof front end does not read
+concurrent assertions, so the proofs read copies of the RTL with them removed
+(``formal/strip_sva.py``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Property
+     - Size
+     - Result
+   * - ``formal-context``
+     - a request or completion for channel c changes only c's state
+     - 8 channels
+     - unbounded proof (induction)
+   * - ``formal-dump-queue``
+     - the dump queue loses and duplicates nothing and keeps per-channel order
+     - 2 lanes, 4-entry queue
+     - bounded, depth 10
+   * - ``formal-sched``
+     - every item is dispatched within the stated bound, one item in flight per channel
+     - 2 channels
+     - bounded, depth 16
+   * - ``formal-rings``
+     - ring pointers stay aligned, inside the ring and behind ``RING_RD``, bursts stay inside one
+       4 KB page, every record is written once or counted once
+     - rings of 64 B to 16 MB
+     - bounded, depth 16
+
+Mutants
+-------
+
+``dv/mutants/mutants.tsv`` holds deliberate test bugs: one-line RTL faults, each with the test that
+must catch it. ``dv/mutants/draw.py`` draws the lines with ``shuf`` from a fixed random source and
+picks the fault from a fixed list of operators, preferring half of the lines in control logic.
+Rows are only added. ``make mutants`` applies each row of the units listed in
+``dv/mutants/units.txt`` to a copy of the tree under ``build/mutants/`` and runs its test in the
+simulator. A mutant is killed by a failed check, an assertion or the cycle watchdog. A build error
+or a wall-clock time-out is not a kill.
+
+Reference model
+---------------
+
+The reference model is the Python package ``yfmodel`` in ``dv/model``. It uses NumPy only and is
+written from the interface specification, sections "Correlator lane arithmetic" and "Channel
+commit protocol" and the lane parameter table, without reference to the RTL.
+
+What is modelled:
+
+* ``codes.py`` holds the lane's two Fibonacci generators with masks, lengths, initial states and
+  reload counts, and the code-memory bit order. It computes the lane words for GPS L1 C/A PRN 1 to
+  32 and for L5 I and Q of the few PRNs that the tests use. The NH10, NH20 and CS25 secondary codes
+  are typed in. E1 memory codes are an outside data set, so the model stands in fixed-seed random
+  4,092-chip codes for them.
+* ``lane.py`` is a transaction-level model of a lane of eight slots. It takes parameter writes,
+  commits, pending updates and one sample pair per window, and produces every field of every dump
+  and the late and drop counters. It is bit-exact. Samples between two epochs are processed as one
+  NumPy vector, and saturation falls back to a scalar loop from the first sample that saturates.
+* ``signal.py`` is the float64 signal model: codes with BOC(1,1), secondary codes and data bits,
+  carrier Doppler with rate, code Doppler, AWGN and 4-bit quantization into stream bytes. A sample
+  is rounded to the nearest multiple of the quantization step and clipped to -8 to 7.
+* ``lane_cases.py`` writes the lane test vectors (``stim.txt`` and ``expect.txt``) for the lane
+  testbench. The cases are ``ca_prn``, ``l5``, ``memcode_boc``, ``taps``, ``sat``, ``framing``,
+  ``commit_mid``, ``gen_discard``, ``aid_stamp``, ``late``, ``stop_restart``, ``gaps`` and
+  ``rate``. Every case takes ``--acc-width``. The ``sat`` case saturates only at an
+  ``ACC_WIDTH`` of 20 and runs without saturation at larger widths.
+
+A case never puts a commit or an update within two windows of that slot's epoch, and never ends
+the sample stream within two windows of an epoch. The exact cycle at which a lane takes such an
+item is a pipeline matter that these cases do not test.
+
+* ``integ.py``, ``loop.py`` and ``composer.py`` follow the arithmetic of the extended
+  integration, loop unit and composer parameter tables, one item at a time per channel. They are
+  meant to be bit-exact, but no testbench has compared them with the RTL yet. The loop model
+  agrees field for field with the loop designer's own model (``loop_ref.py``), written apart from
+  the same tables, on 3,000 random items.
+* ``records.py`` formats the raw dump, tracking and event records as 32-bit words and 128-bit
+  beats.
+
+The block model ``block.py`` chains these units and is described with the top-level testbench
+below. What is not modelled yet: the scheduler's timing, the ring writer's drop decisions, the
+Kalman filter in float64, acquisition and the measurement latch. The lane model treats its dump buffer as always
+drained, so the drop counter stays zero.
+
+The self-check ``dv/model/selfcheck.py`` runs as the test ``model_selfcheck``. It checks:
+
+* the first ten chips of every C/A PRN against their octal values, and the Gold bounds (-65, -1
+  and 63) of every periodic cross-correlation and off-peak autocorrelation of PRN 1 to 32,
+* the L5 XA short cycle at 8,190 chips, XA's maximal length without reload, the balance of the
+  typed-in L5 codes, and the code-memory bit order,
+* an independent per-sample replay of every slot's carrier and code NCOs in three cases, which
+  must match every dump's phase, frequency word, code rate and chip fraction. So the accumulated
+  carrier phase equals the exact sum of the frequency words and the loaded phase steps, and every
+  period ends at the first sample whose chip count reaches the code length,
+* a noiseless correlation: the prompt power peaks at the true code phase and falls off on both
+  sides, early and late powers agree within 2%, and the prompt sum agrees with a float64
+  correlation of the same samples in phase (within 0.1 rad) and in gain (2.9 to 3.4, the
+  carrier table's amplitude),
+* that an update item of extended integration holds the exact sum of its interval's dumps, the
+  CORDIC angle and gain against ``atan2``, and the composer's exact mean rate over 500 items.
+
+Top-level testbench
+-------------------
+
+The top-level testbench ``dv/top/tb_top.sv`` drives ``yf_top`` in its two-lane build from
+sample files and compares every record that the block writes into host memory with the block
+model ``dv/model/yfmodel/block.py``. The block model chains the sample conditioning
+(``cond.py``), the lanes, extended integration, the loop unit and the composer, and it closes the
+loop as the block does: each item's pending update is written back into its lane one window after
+the epoch, ahead of the next epoch. It also runs the command checks of the context store and the
+decoder, so it predicts every ``CMD_REJECT``, ``START_DONE``, ``COMMIT_DONE``, ``STOP_DONE`` and
+``LOCK`` event.
+
+The testbench contains:
+
+* two stream players, which play one beat per window and can insert idle gaps of whole windows,
+  the same gaps on both bands,
+* an AXI4-Lite driver, which offers address and data together or in either order,
+* an AXI4 memory slave with a sparse 128-bit memory, random stalls on every channel, a B channel
+  that can be stalled in a set share of its cycles (``+b_stall``), read and write error ranges and
+  a check of the record burst rules,
+* a host model, which sets up the command ring and the record rings, posts each command when the
+  players have played its window, drains the rings and writes ``RING_RD``,
+* a record checker and the common cycle watchdog.
+
+A scenario is built by ``dv/tests/cases/top_scenarios.py`` at test time. It generates the band
+streams with ``signal.py`` (4-bit samples with noise), writes the channel setup as ``CFG_WRITE``
+commands followed by timed ``COMMIT`` commands, runs the block model over the whole stream and
+writes the expected records per class. A test can hold two runs with a reset between them.
+
+We compare the records as follows.
+
+* Tracking and raw dump records are compared bit for bit, per channel in ring order.
+* Events are compared per channel, each against any expected event of its channel, because the
+  order of events from different sources is left free.
+* The time of a ``CMD_REJECT`` or ``CODE_LOADED`` event (words 2 and 3) is masked, because it
+  depends on the fetch latency. The generation bit of every event header is masked, because
+  ``event_t`` carries none.
+* Every expected record must arrive, so a lost record fails the test.
+
+Timing that the specification leaves free is kept out of the scenarios. Commits are timed,
+commands stay more than 64 windows away from their channel's epochs and completions, and no epoch
+falls within four windows of the end of the stream. The model checks these margins and refuses a
+scenario that breaks them.
+
+.. list-table:: Top-level tests
+   :header-rows: 1
+
+   * - Test
+     - What it shows
+   * - ``top_one_channel``
+     - GPS L1 C/A at 510 Hz with a 3-sample code bias, code loop alone and the carrier word exact
+   * - ``top_conditioning``
+     - the same channel behind pulse blanking, DC removal and a requantization shift of 13,
+       which checks ``cond.py`` against the sample conditioning
+   * - ``top_pull_in``
+     - 1510 Hz with a π/4 carrier offset, FLL-assisted PLL with the closure sequence
+   * - ``top_dynamics``
+     - 1550 Hz at 50 Hz/s, second-order FLL with Bn of 100 Hz and of 5 Hz at -21 dB
+   * - ``top_all_channels``
+     - all 16 channels, both bands, every record checked
+   * - ``top_isolation``
+     - a second run starts, stops and reconfigures channels 3, 9 and 14, and the other
+       channels' tracking and raw dump records must equal the first run's
+   * - ``top_reset``
+     - a reset in mid-traffic, then a register write and a stream beat in the first cycle after
+       reset, and the port levels during reset
+   * - ``top_errors``
+     - every reject reason of this build, a full ring, a write error on the event ring and a
+       command read error with resume, with 30% of B cycles stalled
+
+Pull-in, closure and convergence take longer than an RTL run can cover. The tests
+``top_long_one_channel``, ``top_long_pull_in`` and ``top_long_dynamics`` run the block model alone
+over 600 to 800 ms of the same scenarios, and check that the code error settles at the predicted
+steady-state error, that the closure sequence passes FLL, FLL-assisted PLL and PLL in that order
+and stays in PLL, and that both FLL bandwidths follow the 50 Hz/s ramp, the narrower one with
+less spread.
