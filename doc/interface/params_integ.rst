@@ -62,10 +62,13 @@ for the FLL sums) and reports whether it clamped. Let ``s`` be the dump's second
    32,767.
 #. *FLL pair.* A pair is formed with the stored previous prompt ``q`` when all of these hold: the
    previous prompt is valid, its ``gen`` equals the dump's, its epoch number is the dump's ``seq``
-   minus 1 (modulo 2^16), the dump has no ``start`` flag, the dump does not open an interval, and,
-   on a data channel, the dump does not open a block. Then
+   minus 1 (modulo 2^16), and the dump has no ``start`` flag. Then
    ``cross ← sat(cross + (q_I·p_Q − q_Q·p_I))`` and ``dot ← sat(dot + (q_I·p_I + q_Q·p_Q))``,
    both ``BSUM_W`` bits, where the bracketed terms are exact.
+   A pair whose later dump opens an interval is added after the opening clears the sums, so it
+   belongs to the new interval and an interval of one code period still measures frequency. Pairs
+   across a data-bit edge are kept, because the loop unit folds the frequency angle on Costas
+   channels.
 #. *Previous prompt.* ``p``, the dump's ``gen`` and ``seq`` are stored as the previous prompt,
    which becomes valid. It is invalid after reset until the channel's first dump.
 #. *Saturation flag.* It is set when any addition of steps 3, 4 or 7 clamps, and it stays set to

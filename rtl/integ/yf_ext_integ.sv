@@ -92,7 +92,8 @@ module yf_ext_integ
   always_comb begin
     hazard = 1'b0;
     for (int s = 1; s <= STAGES; s++) begin
-      hazard |= stage_valid[s] && stage_channel[s] == i_dump.channel;
+      // The queue's data is unknown while it is empty, so the compare waits for valid.
+      hazard |= i_dump_valid && stage_valid[s] && stage_channel[s] == i_dump.channel;
     end
   end
 
@@ -127,7 +128,6 @@ module yf_ext_integ
     assign prm_word[w] = 32'(rd_data);
   end
 
-  assign prm.data     = prm_word[int'(INTEG_CTRL)][CTRL_DATA_BIT];
   assign prm.raw      = prm_word[int'(INTEG_CTRL)][CTRL_RAW_BIT];
   assign prm.sec_len  = prm_word[int'(INTEG_CTRL)][CTRL_SEC_LEN_LSB+:7];
   assign prm.sec_code = {
@@ -199,8 +199,8 @@ module yf_ext_integ
     open_interval = s1_dump_r.flags.start || !s1_known_r || state_rd.prev_gen != s1_dump_r.gen ||
                     (s1_dump_r.frame.period == '0 && s1_dump_r.frame.block == '0);
     open_block = open_interval || s1_dump_r.frame.period == '0;
-    pair_ok = !open_interval && s1_dump_r.seq == state_rd.prev_seq + 1'b1 &&
-              !(prm.data && s1_dump_r.frame.period == '0);
+    pair_ok = s1_known_r && state_rd.prev_gen == s1_dump_r.gen && !s1_dump_r.flags.start &&
+              s1_dump_r.seq == state_rd.prev_seq + 1'b1;
 
     s1_state = state_rd;
     if (open_block) begin

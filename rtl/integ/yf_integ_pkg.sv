@@ -17,7 +17,6 @@ package yf_integ_pkg;
   localparam int unsigned COUNT_PERIODS_W = 7;
 
   // INTEG_CTRL FIELDS
-  localparam int unsigned CTRL_DATA_BIT = 0;
   localparam int unsigned CTRL_RAW_BIT = 1;
   localparam int unsigned CTRL_SEC_LEN_LSB = 8;
 
@@ -49,7 +48,6 @@ package yf_integ_pkg;
 
   // Bank parameters as the datapath sees them.
   typedef struct packed {
-    logic              data;
     logic              raw;
     logic [6:0]        sec_len;
     logic [SEC_MAX-1:0] sec_code;

@@ -82,7 +82,7 @@ class Integ:
 
     def dump(self, channel, dump):
         """Take one lane dump (lane.Dump) of a channel and return its item."""
-        data, _, sec_len, chips = self.bank(channel, dump.gen)
+        _, _, sec_len, chips = self.bank(channel, dump.gen)
         state = self.state[channel]
         width = self.width
         flat = [value for pair in dump.sums for value in pair]
@@ -128,8 +128,7 @@ class Integ:
         prompt_q = clamp(flat[5] >> shift, 16)[0]
         prev = state.prev
         paired = (prev is not None and prev[2] == dump.gen
-                  and prev[3] == (dump.seq - 1) & 0xFFFF and not start and not open_interval
-                  and not (data and open_block))
+                  and prev[3] == (dump.seq - 1) & 0xFFFF and not start)
         if paired:
             q_i, q_q = prev[0], prev[1]
             state.cross, clamped = clamp(state.cross + (q_i * prompt_q - q_q * prompt_i), BSUM_W)

@@ -115,6 +115,7 @@ module tb_yf_ext_integ #(
   int unsigned updates_expected = 0;
   int unsigned sum_sat_expected = 0;
   int unsigned pairs = 0;
+  int unsigned opening_pairs = 0;  // pairs on a dump that opens an interval
   int unsigned negated = 0;
   int unsigned clamps = 0;
   int          beat = 0;
@@ -175,7 +176,8 @@ module tb_yf_ext_integ #(
       model[c].periods = 0;
       model[c].sat = 0;
     end
-    pair = !open_interval && d.seq == 16'(model[c].prev_seq + 1) && !(bank.data && d.frame.period == 0);
+    pair = model[c].known && model[c].prev_gen == d.gen && !d.flags.start &&
+           d.seq == 16'(model[c].prev_seq + 1);
 
     for (int k = 0; k < 12; k++) begin
       model[c].block[k] = clamp(model[c].block[k] + wiped[k], SUM_WIDTH, block_flag);
@@ -195,6 +197,7 @@ module tb_yf_ext_integ #(
     p_q = clamp(wiped[5] >>> (ACC_WIDTH - 16), 16, unused_flag);
     if (pair) begin
       pairs++;
+      if (open_interval) opening_pairs++;
       model[c].fll_cross = clamp(model[c].fll_cross + (model[c].prev_i * p_q - model[c].prev_q * p_i),
                              BSUM_W, fll_flag);
       model[c].fll_dot = clamp(model[c].fll_dot + (model[c].prev_i * p_i + model[c].prev_q * p_q),
@@ -770,9 +773,10 @@ module tb_yf_ext_integ #(
     `YF_CHECK_EQ(items_seen, dumps_sent, "one item per dump");
     $display("dumps %0d updates %0d records %0d", dumps_sent, updates_expected, records_seen);
     if (name != "vectors") begin
-      $display("pairs %0d negated %0d clamped %0d", pairs, negated, clamps);
+      $display("pairs %0d (%0d opening) negated %0d clamped %0d", pairs, opening_pairs, negated,
+               clamps);
+      `YF_CHECK(pairs > 0 && opening_pairs > 0 && negated > 0, "pairs and wipe-offs exercised");
     end
-    if (name != "vectors") `YF_CHECK(pairs > 0 && negated > 0, "pairs and wipe-offs exercised");
     `YF_FINISH
   end
 
