@@ -198,12 +198,15 @@ as cross = Σ (I\ :sub:`k−1`·Q\ :sub:`k` − Q\ :sub:`k−1`·I\ :sub:`k`) an
 Σ (I\ :sub:`k−1`·I\ :sub:`k` + Q\ :sub:`k−1`·Q\ :sub:`k`), so a positive value means the signal
 is above the replica frequency.
 
+* with Costas set, ``zf`` is folded into half a cycle like the phase, ``zf`` = ``wrap32(zf << 1) >>> 1``,
+  so a data-bit edge between the two periods of a pair does not disturb it,
 * ``theta`` = bits ``[31:16]`` of ``wrap32(zf + 2^15)``, signed, or 0 when ``fll_cross`` and
   ``fll_dot`` are both zero (an interval with no prompt pair),
 * ``freq_err`` = (``theta`` · ``FLL_GAIN`` + 8) >>> 4, in 2^-16 Hz,
 * ``ef`` = sat16((``freq_err`` + 512) >>> 10), in 2^-6 Hz, the filter input.
 
-The discriminator is unambiguous over ±1/(2·T_code), ±500 Hz for a 1 ms code.
+The discriminator is unambiguous over ±1/(2·T_code), ±500 Hz for a 1 ms code, and over
+±1/(4·T_code) with Costas set.
 
 Code discriminator
 ^^^^^^^^^^^^^^^^^^

@@ -484,6 +484,7 @@ module yf_loop_unit
 
   // PHASE AND FREQUENCY
   logic        [31:0] phase_angle;
+  logic        [31:0] freq_angle;
   logic        [15:0] phase_round;
   logic        [15:0] freq_round;
   logic signed [15:0] phase_err_r;
@@ -495,7 +496,8 @@ module yf_loop_unit
 
   assign phase_angle = ctrl.costas ? {angle_p_r[30], angle_p_r[30:0]} : angle_p_r;
   assign phase_round = 16'((phase_angle + 32'h8000) >> 16);
-  assign freq_round  = 16'((angle_f_r + 32'h8000) >> 16);
+  assign freq_angle  = ctrl.costas ? {angle_f_r[30], angle_f_r[30:0]} : angle_f_r;
+  assign freq_round  = 16'((freq_angle + 32'h8000) >> 16);
   assign ef_wide     = (freq_err_r + 32'sd512) >>> 10;
 
   always_ff @(posedge i_clk) begin

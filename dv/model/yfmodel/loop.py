@@ -158,6 +158,8 @@ class Loop:
 
         # frequency
         zf, _ = cordic(fll[1], fll[0])
+        if costas:
+            zf = wrap32(zf << 1) >> 1
         theta = 0 if item.fll_cross == 0 and item.fll_dot == 0 else wrap32(zf + (1 << 15)) >> 16
         result.freq_err = (theta * (word(0x0A) & 0xFFFF) + 8) >> 4
         ef = sat((result.freq_err + 512) >> 10, 16)

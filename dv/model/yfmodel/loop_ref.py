@@ -181,9 +181,11 @@ def phase_discriminator(p, costas):
     return top16(zp)
 
 
-def fll_discriminator(cross, dot, fll_gain):
+def fll_discriminator(cross, dot, fll_gain, costas):
     (ncross, ndot), _ = normalize([cross, dot])
     zf, _ = cordic(ndot, ncross)
+    if costas:
+        zf = wrap(zf << 1, 32) >> 1
     theta = 0 if cross == 0 and dot == 0 else top16(zf)
     freq_err = (theta * fll_gain + 8) >> 4
     ef = sat16((freq_err + 512) >> 10)
@@ -326,7 +328,7 @@ class LoopUnit:
         res = Result()
 
         res.phase_err = phase_discriminator(item.p, prm.costas)
-        res.freq_err, ef = fll_discriminator(item.cross, item.dot, prm.fll_gain)
+        res.freq_err, ef = fll_discriminator(item.cross, item.dot, prm.fll_gain, prm.costas)
         res.code_err = code_discriminator(item.e, item.l, prm.eml_gain)
 
         lm = lock_metric(item.p)

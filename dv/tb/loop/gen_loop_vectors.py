@@ -143,6 +143,17 @@ def scenario_disc(v, rng):
         index, _, _ = v.request(item)
         v.float_check(index, "freq", freq * 65536, 0.04 * 65536)
 
+    # With Costas set the range halves, and a data-bit edge inside every other
+    # pair negates both FLL sums without moving the estimate.
+    v.params(5, 0, words(open_loops | 1))
+    for step in range(25):
+        freq = -240 + step * 20
+        sign = -1 if step % 2 else 1
+        item = make_item(5, start=int(step == 0), freq=freq,
+                         fll_scale=sign * rng.uniform(2**20, 2**38))
+        index, _, _ = v.request(item)
+        v.float_check(index, "freq", freq * 65536, 0.04 * 65536)
+
     for ch, spacing in ((3, 1.0), (4, 0.5)):
         eml_gain = round((1 - spacing / 2) * 32768)
         v.params(ch, 0, words(open_loops, eml_gain=eml_gain))
