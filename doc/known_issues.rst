@@ -49,6 +49,15 @@ Weaknesses
 - The scheduler drops a third item of a channel that already has one in flight and one waiting.
   Should that item carry the ``start`` or ``final`` flag, the commit would never complete.
 - The carrier rate word must be written to both the lane and the composer bank.
+- FLL pairs across a data-bit edge are kept, and the Costas fold corrects only the sign of the
+  total. With two code periods per interval on a data channel, an interval that starts at a bit
+  edge holds one flipped and one normal pair, which cancel, so its frequency error is noise. This
+  was found by reasoning and is not tested. A data channel run with Costas clear takes the flipped
+  pairs unfolded, and nothing rejects that setting.
+- The secondary code length is held twice (lane ``FRAME`` and integration ``INTEG_CTRL``), and no
+  check makes them agree.
+- A write response for a record issued before a ring was disabled, arriving in the exact cycle the
+  ring is enabled again, is credited to the restarted ring (found by reading the ring writer).
 - The dump-queue and scheduler proofs are bounded (depth 10 and 16). The context-store proof is
   unbounded.
 - Top-level spans are 2.5 to 5.2 ms, so each channel gives one to three tracking records. Long
