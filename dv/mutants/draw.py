@@ -91,9 +91,9 @@ def candidates(root, files, taken):
         in_assertion = False
         for number, line in enumerate((root / path).read_text().splitlines(), 1):
             code = line.split("//")[0].rstrip()
-            if line.startswith("`ifndef SYNTHESIS"):
+            if re.match(r"\s*`ifndef (SYNTHESIS|FORMAL)\b", line):
                 in_sim_only = True
-            elif line.startswith("`endif"):
+            elif re.match(r"\s*`endif", line):
                 in_sim_only = False
             if ASSERTION.search(code):
                 in_assertion = True

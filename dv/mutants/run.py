@@ -15,6 +15,19 @@ def read_rows(table):
             if line and not line.startswith("#") and not line.startswith("id\t")]
 
 
+MAX_WAIVED = 2
+
+
+def read_accepted(path):
+    accepted = {}
+    if path.is_file():
+        for line in path.read_text().splitlines():
+            words = line.split("\t")
+            if len(words) == 3 and words[0].startswith("m") and words[1] in ("proved", "waived"):
+                accepted[words[0]] = (words[1], words[2])
+    return accepted
+
+
 def read_units(path):
     units = []
     for line in path.read_text().splitlines():
@@ -73,6 +86,7 @@ def main():
     parser.add_argument("--build", type=Path, default=Path("build/mutants"))
     parser.add_argument("--timeout", type=int, default=300)
     parser.add_argument("--jobs", type=int, default=4)
+    parser.add_argument("--accepted", type=Path, default=Path("dv/mutants/equivalent.tsv"))
     args = parser.parse_args()
 
     root = args.root.resolve()
@@ -87,14 +101,25 @@ def main():
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         build = root / args.build
         results = list(pool.map(lambda row: run_mutant(root, build, row, args.timeout), rows))
+    # A survivor passes only when it is proved equivalent, or is one of at most
+    # MAX_WAIVED rows waived with a written reason.
+    accepted = read_accepted(root / args.accepted)
+    waived_total = sum(1 for kind, _ in accepted.values() if kind == "waived")
     counts = {}
     for (ident, verdict, detail), row in zip(results, rows):
+        if verdict == "survived" and ident in accepted:
+            kind, evidence = accepted[ident]
+            verdict = "equivalent" if kind == "proved" else "waived"
+            detail = evidence
         counts[verdict] = counts.get(verdict, 0) + 1
-        print(f"{ident} {verdict:9} {row[2]}:{row[3]} {row[6]} {detail}".rstrip())
+        print(f"{ident} {verdict:10} {row[2]}:{row[3]} {row[6]} {detail}".rstrip())
     others = [f"{count} {verdict}" for verdict, count in sorted(counts.items())
               if verdict not in ("killed", "survived")]
     print(", ".join([f"{counts.get('killed', 0)} killed", f"{counts.get('survived', 0)} survived"] + others))
-    sys.exit(0 if counts.get("killed", 0) == len(rows) else 1)
+    if waived_total > MAX_WAIVED:
+        print(f"{waived_total} rows waived, more than {MAX_WAIVED}")
+    good = sum(counts.get(verdict, 0) for verdict in ("killed", "equivalent", "waived"))
+    sys.exit(0 if good == len(rows) and waived_total <= MAX_WAIVED else 1)
 
 
 if __name__ == "__main__":
