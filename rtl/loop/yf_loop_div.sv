@@ -40,7 +40,6 @@ module yf_loop_div #(
     if (i_valid) begin
       rest_r[0]     <= W'(i_num < 0 ? -i_num : i_num);
       den_r[0]      <= W'(i_den);
-      quot_r[0]     <= '0;
       negative_r[0] <= i_num < 0;
       zero_r[0]     <= i_den == '0;
     end
@@ -49,7 +48,9 @@ module yf_loop_div #(
   // QUOTIENT BITS
   for (genvar j = 0; j < STEPS; j++) begin : g_step
     logic [W:0] difference;
+    logic [FRAC-1:0] quot_in;
     assign difference = {1'b0, rest_r[j]} - {1'b0, den_r[j]};
+    assign quot_in    = (j == 0) ? '0 : quot_r[j][FRAC-1:0];
 
     always_ff @(posedge i_clk) begin
       if (valid_r[j]) begin
@@ -58,10 +59,10 @@ module yf_loop_div #(
         zero_r[j+1]     <= zero_r[j];
         if (!difference[W]) begin
           rest_r[j+1] <= W'(difference[W-1:0] << 1);
-          quot_r[j+1] <= {quot_r[j][FRAC-1:0], 1'b1};
+          quot_r[j+1] <= {quot_in, 1'b1};
         end else begin
           rest_r[j+1] <= rest_r[j] << 1;
-          quot_r[j+1] <= {quot_r[j][FRAC-1:0], 1'b0};
+          quot_r[j+1] <= {quot_in, 1'b0};
         end
       end
     end
