@@ -202,3 +202,22 @@ over 600 to 800 ms of the same scenarios, and check that the code error settles 
 steady-state error, that the closure sequence passes FLL, FLL-assisted PLL and PLL in that order
 and stays in PLL, and that both FLL bandwidths follow the 50 Hz/s ramp, the narrower one with
 less spread.
+
+Test plan for the units still to come
+-------------------------------------
+
+These cases come from the design review. Their rules are fixed in the interface specification, and
+each becomes a test when its unit lands.
+
+* Kalman phase step: a C/A channel at T = 20 ms with a 5 Hz frequency error. The step loaded one
+  code period after the interval end must be the error predicted over that one period.
+* Aiding timing: aiding stamped 0.5 ms ahead of an epoch, posted 0.1 ms ahead, once with one
+  running channel and once with 127 others busy. The entry must take effect at the same epoch, and
+  the channel's records must be bit-identical between the two runs.
+* Two aiding entries in one 4 ms E1 code period, every 2 ms: each entry must take effect at the
+  first epoch at or after its stamp, and no valid command may be rejected.
+* E1 acquisition: the same code starting in each of the four blocks of the 4 ms period. The
+  reported quarter sums must tell the four alignments apart.
+* Hand-over: stop the source before the not-before time. The hand-over must be disarmed with an
+  event, the target released, and a second hand-over accepted.
+
