@@ -1,0 +1,120 @@
+Architecture
+============
+
+Yaffle-GNSS tracks up to 128 channels on the L1/E1 and L5/E5a bands with one clock of 600 MHz.
+Samples arrive on two AXI4-Stream ports at 75 MS/s, so there are eight clock cycles per sample. We
+spend those eight cycles on eight channels: a correlator lane holds eight channel slots and visits
+each of them once per sample. Sixteen lanes give the 128 channels of the default build.
+
+Every code epoch of a channel produces a dump. Dumps are added up into coherent intervals of 1 to
+100 ms, and every interval end is processed once by a shared loop unit (and, later, a shared Kalman
+engine). For every epoch, the composer prepares the NCO words that the lane loads at the channel's
+next epoch. Records go to rings in host memory, and commands come from a ring in host memory.
+
+.. code-block:: text
+
+    L1 stream -> [conditioning L1] --+--> [correlator array: lanes x 8 slots] --dumps--> [dump queue]
+    L5 stream -> [conditioning L5] --+       ^ pending updates   ^ code words                |
+                                     |       |               [code memory]                   v
+    [timebase] -- windows, time, PPS |       |                                    [extended integration]
+                                             |                                               | items
+    [context store] <-- commits --- [host interface] <-- records -- [composer] <-- [update scheduler]
+                                     AXI4-Lite, AXI4 master, irq        ^                |
+                                                                        +--- [loop unit] <+
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Job
+     - Storage
+   * - sample conditioning (one per band)
+     - input FIFO, pulse blanking, DC removal, notch filters (later), requantization, power
+       statistics
+     - flops
+   * - timebase
+     - sample windows, receiver time, PPS, time marks
+     - flops
+   * - correlator array
+     - ``NUM_LANES`` lanes, code memory and its refill arbiter, dump collector and queue
+     - slot state in flops, code memory in SRAM
+   * - context store
+     - generation bits, staging and the commit protocol
+     - flops
+   * - extended integration
+     - secondary-code wipe-off, block and interval sums, FLL cross and dot sums, raw dumps
+     - SRAM
+   * - update scheduler
+     - one item per channel, arrival-order dispatch, one item in flight per channel
+     - SRAM and a FIFO of channel numbers
+   * - loop unit
+     - discriminators, loop filters, closure sequence, lock detectors, C/N0, false lock
+     - SRAM
+   * - composer
+     - NCO word composition, residue carry, saturation, tracking records, commit completion
+     - SRAM
+   * - host interface
+     - registers, command fetch and decode, code load, record rings, interrupts
+     - FIFOs
+
+The Kalman engine, aiding queue, bit-transition search, acquisition engine, hand-over bus,
+measurement latch and notch filters are planned and not built. Their rules are fixed in the
+interface specification so that the built units do not change when they arrive.
+
+Lane
+----
+
+A lane is an eight-stage ring. Slot state enters the ring at the load stage and is written back
+eight cycles later, just before the slot's next visit, so no bypass is needed. One stage holds at
+most one 32-bit add or one 16x16 partial-product reduction, so the 64-bit carrier phase and the
+frequency accumulation are split over two stages with a registered carry. The code source (Gold
+generator or code memory) runs a few chips ahead of the prompt, into an eight-chip window that the
+five taps read from.
+
+We decide a configuration flip one code period ahead, at the epoch that opens the last period of
+an interval. The architecture allowed the flip to be decided at the interval-end epoch itself, but
+then the code source, which runs ahead, would already have produced chips of the old code past the
+boundary. Deciding one period earlier lets the source switch to the new code exactly at chip 0.
+
+Update path
+-----------
+
+Extended integration turns every dump into exactly one item: an update item at an interval end and
+an epoch item otherwise. The scheduler passes update items through the loop unit and epoch items
+straight to the composer, keeping each channel's items in order and never holding two items of one
+channel in flight. The composer writes the pending update for the next epoch and, at interval ends,
+the tracking record.
+
+Two limits apply while the transition search is missing. A data channel may only use M = 1, and a
+commit that asks for more is refused. Pilots may use any M up to ``MAX_M``.
+
+Budgets
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path
+     - Need at full load
+     - Capacity
+   * - lane
+     - one slot per cycle
+     - eight slots in eight cycles
+   * - code memory
+     - 41 M reads/s
+     - 600 M reads/s, one read per cycle
+   * - dump path
+     - 128 dumps in one window
+     - one per cycle into the queue, one per 4 cycles through integration
+   * - loop unit
+     - 128 updates per ms
+     - one per 16 cycles, 2,048 cycles for 128
+   * - composer
+     - 128 items per ms
+     - one per 8 cycles
+   * - record DMA
+     - about 25 MB/s
+     - 9.6 GB/s with 30% of write responses stalled

@@ -1,0 +1,144 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had only the requirements and the
+plan. Each finding below has the case that broke the plan, its fix, and the test or run that
+covers it now. A second set of cases, found later by reading the plan, is in the second table.
+"Not built" means the unit is not in this build, and the rule is fixed in the interface
+specification so that the unit can be tested against it when it lands.
+
+Findings of the first review
+----------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 34 28
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A stopped channel can never be restarted, because staging was released only by a
+       new-generation update that a stop never produces.
+     - serious
+     - A stop flips at an interval end like every commit, the flip dump is final, and the composer
+       completes the stop on that item.
+     - ``ctx_restart``, ``composer_commit``, ``lane_model_stop_restart_w24``
+   * - An update computed under the old configuration is loaded after a commit, so a channel
+       moved to a new PRN and Doppler runs 5 kHz off for one epoch.
+     - serious
+     - Pending updates carry generation and target epoch, and the lane discards a mismatch.
+     - ``lane_model_gen_discard_w24``, ``lane_commit``
+   * - The FMA latency exceeds the barrel turn of an eight-thread Kalman engine.
+     - serious
+     - 16 threads, one padded write-back latency, an assertion on it.
+     - not built (Kalman engine)
+   * - One pending aiding entry loses aiding that was due.
+     - serious
+     - A four-entry aiding queue in stamp order, rejects for order and full.
+     - not built (aiding queue). The lane's two word sets and stamp compare are built:
+       ``lane_stamp``, ``lane_model_aid_stamp_w24``
+   * - Aiding reached the NCO only once per interval and the carrier could not ramp.
+     - serious
+     - The composer runs at every epoch, and the lane has a frequency-rate word and two word sets.
+     - ``lane_model_rate_w24``, ``composer_rate``. Aiding input not built.
+   * - A mode change or the first aiding stepped the carrier.
+     - serious
+     - One word formula for both modes, with the base captured so that the word is continuous.
+     - ``composer_start``. Kalman mode and aiding not built.
+   * - Normalization by code periods broke R20/M.
+     - serious
+     - Normalize by the interval's sample count, which every update item carries.
+     - ``integ_random``, ``integ_model`` check the sample count. Filter not built.
+   * - A commit landed in the middle of an integration interval.
+     - serious
+     - The lane owns the framing and flips only at an interval end, decided one code period
+       ahead.
+     - ``lane_model_commit_mid_w24``, ``lane_commit``
+   * - The Kalman feedback delay double-counted corrections.
+     - serious
+     - The correction is a known control input predicted to its load epoch.
+     - not built (Kalman engine)
+   * - 32-bit NCO quantization left a code-phase drift of 0.87 chip over 1,000 updates.
+     - serious
+     - The composer keeps 48-bit words and carries the rounding residue.
+     - ``composer_residue``
+   * - The host could not choose the hand-over epoch.
+     - serious
+     - Hand-over takes a not-before time and transfers the epoch counter.
+     - not built (hand-over bus)
+   * - Raw-dump records burst faster than the AXI master.
+     - serious
+     - A full staging FIFO holds its producer, and only a full ring drops.
+     - ``host_backpressure``, ``top_all_channels``
+   * - Two hand-over sources drove the bus in one window.
+     - minor
+     - One hand-over armed at a time.
+     - not built (hand-over bus)
+   * - False late flags on 19 of every 20 epochs with N·M above 1.
+     - minor
+     - Words are composed for every epoch and tagged with the target epoch.
+     - ``lane_model_framing_w24``, ``top_one_channel``
+   * - Acquisition on single-port RAMs ran at half rate.
+     - minor
+     - Parity banks or double-width words.
+     - not built (acquisition)
+   * - A second commit toggled the generation back.
+     - minor
+     - A commit is rejected while staging is busy.
+     - ``ctx_two_commits``
+   * - Aiding stamped exactly at an epoch could be judged late.
+     - minor
+     - The lane compares its actual epoch time with the stamp.
+     - ``lane_stamp``, ``lane_model_aid_stamp_w24``
+   * - A 16-bit accumulator saturates on a strong E1 signal.
+     - minor
+     - ``ACC_WIDTH`` from 20 to 32, sums of ``ACC_WIDTH + 7`` bits.
+     - ``lane_sat``, ``lane_model_sat_w20``, ``integ_sat_acc20``, ``integ_sat_acc32``
+   * - E1 to E5a hand-over overflowed the chip index.
+     - minor
+     - Reduce modulo 1,023 chips first.
+     - not built (hand-over bus)
+   * - Hand-over scaled the front-end IF.
+     - minor
+     - Scale only the Doppler part.
+     - not built (hand-over bus)
+
+Cases of the second review
+--------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 34 28
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A Kalman phase step predicted over a whole 20 ms interval is loaded one code period after
+       the interval end, leaving the NCO 0.095 cycle off.
+     - serious
+     - Predict over the time from the interval end to the loading epoch, and split the average
+       phase at that epoch (interface specification, rules for the units still to come).
+     - not built (Kalman engine). Planned test: 5 Hz error at T = 20 ms, check the loaded step.
+   * - The epoch at which aiding takes effect depends on the other channels' load, which breaks
+       isolation.
+     - serious
+     - Recompose on aiding arrival up to a fixed cut-off of 64 windows before the epoch.
+     - not built (aiding queue). Planned test: aiding stamped 0.5 ms ahead with 1 and 127 busy
+       channels, records bit-identical.
+   * - An E1 search cannot tell which millisecond of the 4 ms code it found.
+     - serious
+     - Four non-coherent sums by block modulo 4, all four reported at the peak.
+     - not built (acquisition). Planned test: E1 code starting in each of the four blocks.
+   * - Two aiding entries in one 4 ms code period make aiding lag and then get rejected.
+     - serious
+     - Offer the newest entry before the predicted epoch and its successor, retire older ones,
+       require stamps 64 windows apart.
+     - not built (aiding queue). The lane side, set B chosen by the stamp, is covered by
+       ``lane_stamp``.
+   * - A hand-over whose source stops blocks every later hand-over.
+     - serious
+     - Reject a hand-over whose source is not running, and disarm it with an event when the
+       source stops or is reconfigured.
+     - not built (hand-over bus). Planned test: stop the source before the not-before time.
