@@ -154,6 +154,56 @@ module tb_corr_array
   end
 `endif
 
+  // ROUND-ROBIN MONITOR
+  // Watches the lane side of the dump collector. After lane i is served, the
+  // next lane served must be the first offering lane after i in circular
+  // order, and a waiting lane must never see the same lane served twice.
+  bit                   rr_checking = 1'b0;
+  int                   rr_last = -1;  // no grant seen since reset
+  int unsigned          rr_grants = 0;
+  int unsigned          rr_contended = 0;
+  logic [NUM_LANES-1:0] rr_passed[NUM_LANES];
+
+  function automatic int next_offering(logic [NUM_LANES-1:0] offering, int last);
+    for (int step = 1; step <= NUM_LANES; step++) begin
+      automatic int lane = (last + step) % NUM_LANES;
+      if (offering[lane]) return lane;
+    end
+    return -1;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n || !rr_checking) begin
+      rr_last = -1;
+      for (int lane = 0; lane < NUM_LANES; lane++) rr_passed[lane] = '0;
+    end else begin
+      automatic logic [NUM_LANES-1:0] offering = u_dut.lane_dump_valid;
+      automatic logic [NUM_LANES-1:0] taken = u_dut.lane_dump_ready;
+      if (taken != '0) begin
+        automatic int served = -1;
+        for (int lane = 0; lane < NUM_LANES; lane++) begin
+          if (taken[lane] && served < 0) served = lane;
+        end
+        `YF_CHECK($onehot(taken), $sformatf("one lane served, ready %b", taken));
+        `YF_CHECK((taken & ~offering) == '0, $sformatf("served lane %0d was offering", served));
+        if (rr_last >= 0) begin
+          `YF_CHECK_EQ(served, next_offering(offering, rr_last),
+                       $sformatf("lane served after lane %0d with lanes %b offering", rr_last, offering));
+        end
+        for (int lane = 0; lane < NUM_LANES; lane++) begin
+          if (offering[lane] && lane != served) begin
+            `YF_CHECK(!rr_passed[lane][served], $sformatf("lane %0d waits behind lane %0d twice", lane, served));
+            rr_passed[lane][served] = 1'b1;
+          end
+        end
+        rr_passed[served] = '0;
+        if ($countones(offering) > 1) rr_contended++;
+        rr_last = served;
+        rr_grants++;
+      end
+    end
+  end
+
   // HELPERS
   task automatic reset_block(int unsigned cycles);
     @(negedge clk);
@@ -355,6 +405,36 @@ module tb_corr_array
     reg_write(12'h010, 32'd0);
     reg_read(12'h010, value);
     `YF_CHECK_EQ(value, 32'd0, "high-water mark cleared to the level");
+  endtask
+
+  // All slots of all lanes first fill at the same window, then uneven epochs
+  // meet a slow queue output, so the set of offering lanes keeps changing.
+  task automatic test_round_robin();
+    int unsigned grants_aligned;
+    rr_checking = 1'b1;
+    run_epochs(20, 4);
+    check_drained();
+    grants_aligned = rr_grants;
+    `YF_CHECK_EQ(grants_aligned, CHANNELS * 4, "grants with aligned epochs");
+
+    for (int channel = 0; channel < CHANNELS; channel++) begin
+      tb_array_pkg::epoch_period[channel] = $urandom_range(2, 9);
+      tb_array_pkg::epoch_phase[channel] = $urandom_range(tb_array_pkg::epoch_period[channel] - 1);
+    end
+    ready_percent = 60;
+    windows_on = 1'b1;
+    repeat (8 * 200) @(negedge clk);
+    for (int channel = 0; channel < CHANNELS; channel++) begin
+      tb_array_pkg::epoch_period[channel] = 0;
+    end
+    ready_percent = 100;
+    repeat (400) @(negedge clk);
+    windows_on = 1'b0;
+    check_drained();
+    rr_checking = 1'b0;
+    $display("round robin: %0d grants, %0d with more than one lane offering", rr_grants, rr_contended);
+    `YF_CHECK(rr_grants > grants_aligned + 200, "grants with uneven epochs");
+    `YF_CHECK(rr_contended > rr_grants / 2, "lanes competed for most grants");
   endtask
 
   task automatic test_regs();
@@ -602,6 +682,7 @@ module tb_corr_array
         "dump_backpressure": test_dump_backpressure();
         "regs":              test_regs();
         "reset_mid":         test_reset_mid();
+        "round_robin":       test_round_robin();
 `ifdef REAL_LANES
         "real_lanes":        test_real_lanes();
 `endif

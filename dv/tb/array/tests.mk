@@ -67,6 +67,12 @@ array_reset_mid_l4_FILES := $(ARRAY_MODEL_FILES)
 array_reset_mid_l4_ARGS := -GNUM_LANES=4 +test=reset_mid +seed=10
 array_reset_mid_l4_VERILATOR := $(ARRAY_VERILATOR)
 
+TESTS += array_round_robin_l4
+array_round_robin_l4_TOP := tb_corr_array
+array_round_robin_l4_FILES := $(ARRAY_MODEL_FILES)
+array_round_robin_l4_ARGS := -GNUM_LANES=4 +test=round_robin +seed=25
+array_round_robin_l4_VERILATOR := $(ARRAY_VERILATOR)
+
 # CORRELATOR ARRAY WITH THE REAL LANES
 TESTS += array_real_lanes_l2
 array_real_lanes_l2_TOP := tb_corr_array

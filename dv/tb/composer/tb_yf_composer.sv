@@ -105,6 +105,8 @@ module tb_yf_composer #(
     logic [1023:0] words;
     wide_t        car_value;  // 48-bit values before the residue
     wide_t        code_value;
+    wide_t        car_total;  // with the residue, as compared with the limits
+    wide_t        code_total;
   } expect_t;
 
   params_t params[N][2];
@@ -113,6 +115,7 @@ module tb_yf_composer #(
   expect_t expected_rec[$];
   expect_t expected_pend[$];
   expect_t expected_commit[$];
+  expect_t last_accepted;
   bit      busy[N];
   int unsigned items_in = 0;
   int unsigned items_out = 0;
@@ -243,6 +246,8 @@ module tb_yf_composer #(
     e.code_value = sx32(p.code_nom) * 65536 + code_doppler + s.code_base + s.code_loop * 65536;
     car_total = e.car_value + s.car_residue;
     code_total = e.code_value + s.code_residue;
+    e.car_total = car_total;
+    e.code_total = code_total;
     saturate(car_total, p.car_min, p.car_max, car_word, s.car_residue, car_sat);
     saturate(code_total, p.code_min, p.code_max, code_word, s.code_residue, code_sat);
 
@@ -337,6 +342,7 @@ module tb_yf_composer #(
     if (e.pend_valid) expected_pend.push_back(e);
     if (e.commit_valid) expected_commit.push_back(e);
     if (e.record) expected_rec.push_back(e);
+    last_accepted = e;
     items_in++;
   endfunction
 
@@ -345,10 +351,16 @@ module tb_yf_composer #(
   commit_done_t    last_commit;
   int unsigned     commit_count = 0;
   longint unsigned cycle = 0;
+  logic [31:0]     last_rec_word0;
+  int unsigned     rec_beats = 0;
 
   always @(posedge clk) begin
     cycle++;
     if (pend_valid) last_pend = pend;
+    if (rst_n && rec_valid && rec_ready) begin
+      if (rec_beats % 8 == 0) last_rec_word0 = rec.data[31:0];
+      rec_beats++;
+    end
     if (commit_done_valid) begin
       last_commit = commit_done;
       commit_count++;
@@ -707,6 +719,120 @@ module tb_yf_composer #(
     epoch_valid = 1'b0;
   endtask
 
+  // SATURATION BOUNDARIES
+  // One update item at a time, with loop outputs chosen so that the total
+  // lands on a given value. The words and the flag follow from the limits by
+  // hand, and the reference must agree that the total is the intended one.
+  task automatic boundary_item(int unsigned channel, int car_corr, int code_corr, wide_t car_total,
+                               wide_t code_total, logic [31:0] car_word, logic [31:0] code_word, bit sat,
+                               string what);
+    item_t it = random_item(channel, 1'b1);
+    loop_result_t res = random_result(0);
+    it.gen = 1'b0;
+    res.car_corr = car_corr;
+    res.code_corr = code_corr;
+    offer(it, res, 1'b1);
+    drain();
+    `YF_CHECK_EQ(last_accepted.car_total, car_total, {what, ": carrier total of the stimulus"});
+    `YF_CHECK_EQ(last_accepted.code_total, code_total, {what, ": code total of the stimulus"});
+    `YF_CHECK_EQ(last_pend.set_a.car_freq, car_word, {what, ": carrier word"});
+    `YF_CHECK_EQ(last_pend.set_a.code_rate, code_word, {what, ": code word"});
+    `YF_CHECK_EQ(last_pend.sat, sat, {what, ": pending sat"});
+    `YF_CHECK_EQ(last_rec_word0[27], sat, {what, ": record word 0 bit 27"});
+  endtask
+
+  task automatic start_channel(int unsigned channel, logic [31:0] car_freq, logic [31:0] code_rate);
+    item_t it = random_item(channel, 1'b0);
+    it.gen = 1'b0;
+    it.dflags.start = 1'b1;
+    it.car_freq = car_freq;
+    it.code_rate = code_rate;
+    offer(it, '0, 1'b0);
+    drain();
+    `YF_CHECK_EQ(last_pend.set_a.car_freq, car_freq, "start keeps the carrier word");
+    `YF_CHECK_EQ(last_pend.set_a.code_rate, code_rate, "start keeps the code word");
+    `YF_CHECK_EQ(last_pend.sat, 1'b0, "start inside the limits");
+  endtask
+
+  // A 48-bit total from a word and the fraction below it
+  function automatic wide_t total(logic [31:0] word, int fraction);
+    return sx32(word) * 65536 + wide_t'(fraction);
+  endfunction
+
+  task automatic boundary_test();
+    localparam logic [31:0] CODE_MIN = 32'h0370_0000;
+    localparam logic [31:0] CODE_MAX = 32'h0390_0000;
+    localparam logic [31:0] CODE_START = 32'h0380_0000;
+    localparam logic [31:0] CAR_START = 32'h1000_0000;
+    localparam logic [31:0] CAR_MIN = 32'hF000_0000;
+    localparam logic [31:0] CAR_MAX = 32'hF0FF_FFFF;
+    localparam logic [31:0] CAR_MID = 32'hF080_0000;
+    params_t p = gps_params(1'b1, 1'b0);
+    int below;  // loop outputs that reach the limits from the start words
+    int above;
+
+    // Code with fractions. RATIO is 2^16 with CTRL[0] set, so the code
+    // Doppler K equals car_corr in units of 2^-48 and sets the fraction.
+    p.ratio = 32'h0001_0000;
+    p.code_min = CODE_MIN;
+    p.code_max = CODE_MAX;
+    set_params(5, 0, p);
+    start_channel(5, CAR_START, CODE_START);
+    below = int'(CODE_MIN - CODE_START);
+    above = int'(CODE_MAX - CODE_START);
+    boundary_item(5, 'h3000, 'h100, total(CAR_START + 'h3000, 0), total(CODE_START + 'h100, 'h3000),
+                  CAR_START + 'h3000, CODE_START + 'h100, 1'b0, "code residue 0x3000");
+    boundary_item(5, 'hD000, below - 1, total(CAR_START + 'hD000, 0), total(CODE_MIN, 0),
+                  CAR_START + 'hD000, CODE_MIN, 1'b0, "code total MIN*2^16 through the residue");
+    boundary_item(5, 1, below + 5, total(CAR_START + 1, 0), total(CODE_MIN + 5, 1),
+                  CAR_START + 1, CODE_MIN + 5, 1'b0, "code residue 1 after MIN");
+    boundary_item(5, 'hFFFE, above, total(CAR_START + 'hFFFE, 0), total(CODE_MAX, 'hFFFF),
+                  CAR_START + 'hFFFE, CODE_MAX, 1'b0, "code total (MAX+1)*2^16-1");
+    boundary_item(5, 1, above - 1, total(CAR_START + 1, 0), total(CODE_MAX, 0),
+                  CAR_START + 1, CODE_MAX, 1'b0, "code residue 0xFFFF carried");
+    boundary_item(5, 0, above + 1, total(CAR_START, 0), total(CODE_MAX + 1, 0),
+                  CAR_START, CODE_MAX, 1'b1, "code total (MAX+1)*2^16");
+    boundary_item(5, 5, above + 1, total(CAR_START + 5, 0), total(CODE_MAX + 1, 5),
+                  CAR_START + 5, CODE_MAX, 1'b1, "code total (MAX+1)*2^16+5");
+    boundary_item(5, 'hFFFF, below - 1, total(CAR_START + 'hFFFF, 0), total(CODE_MIN - 1, 'hFFFF),
+                  CAR_START + 'hFFFF, CODE_MIN, 1'b1, "code total MIN*2^16-1");
+    boundary_item(5, 1, below + 2, total(CAR_START + 1, 0), total(CODE_MIN + 2, 1),
+                  CAR_START + 1, CODE_MIN + 2, 1'b0, "code residue cleared by saturation");
+    boundary_item(5, 'hFFFF, below - 1, total(CAR_START + 'hFFFF, 0), total(CODE_MIN, 0),
+                  CAR_START + 'hFFFF, CODE_MIN, 1'b0, "code total MIN*2^16 again through the residue");
+    boundary_item(5, 1, below, total(CAR_START + 1, 0), total(CODE_MIN, 1),
+                  CAR_START + 1, CODE_MIN, 1'b0, "code residue 0 after MIN");
+
+    // Carrier with negative limits. Without aiding every carrier total is a
+    // multiple of 2^16, so MAX*2^16 is the highest total below (MAX+1)*2^16.
+    p = gps_params(1'b0, 1'b0);
+    p.car_if = CAR_MID;
+    p.car_min = CAR_MIN;
+    p.car_max = CAR_MAX;
+    p.code_min = CODE_MIN;
+    p.code_max = CODE_MAX;
+    set_params(6, 0, p);
+    start_channel(6, CAR_MID, CODE_START);
+    below = int'(CAR_MIN - CAR_MID);
+    above = int'(CAR_MAX - CAR_MID);
+    boundary_item(6, below, 0, total(CAR_MIN, 0), total(CODE_START, 0),
+                  CAR_MIN, CODE_START, 1'b0, "carrier total MIN*2^16");
+    boundary_item(6, below - 1, 0, total(CAR_MIN - 1, 0), total(CODE_START, 0),
+                  CAR_MIN, CODE_START, 1'b1, "carrier total (MIN-1)*2^16");
+    boundary_item(6, above, 0, total(CAR_MAX, 0), total(CODE_START, 0),
+                  CAR_MAX, CODE_START, 1'b0, "carrier total MAX*2^16");
+    boundary_item(6, above + 1, 0, total(CAR_MAX + 1, 0), total(CODE_START, 0),
+                  CAR_MAX, CODE_START, 1'b1, "carrier total (MAX+1)*2^16");
+    boundary_item(6, below, int'(CODE_MIN - CODE_START), total(CAR_MIN, 0), total(CODE_MIN, 0),
+                  CAR_MIN, CODE_MIN, 1'b0, "both totals MIN*2^16");
+    boundary_item(6, above + 1, int'(CODE_MAX + 1 - CODE_START), total(CAR_MAX + 1, 0), total(CODE_MAX + 1, 0),
+                  CAR_MAX, CODE_MAX, 1'b1, "both totals (MAX+1)*2^16");
+    boundary_item(6, 0, int'(CODE_MAX + 1 - CODE_START), total(CAR_MID, 0), total(CODE_MAX + 1, 0),
+                  CAR_MID, CODE_MAX, 1'b1, "code alone saturated");
+    boundary_item(6, above + 1, 0, total(CAR_MAX + 1, 0), total(CODE_START, 0),
+                  CAR_MAX, CODE_START, 1'b1, "carrier alone saturated");
+  endtask
+
   initial begin
     automatic string test = "formula";
     automatic int unsigned seed;
@@ -724,6 +850,7 @@ module tb_yf_composer #(
       "residue": residue_test();
       "record":  record_test();
       "rate":    rate_test();
+      "boundary": boundary_test();
       default:   `YF_CHECK(0, {"unknown test ", test});
     endcase
 

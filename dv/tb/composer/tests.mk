@@ -30,6 +30,11 @@ composer_rate_TOP   := tb_yf_composer
 composer_rate_FILES := $(COMPOSER_FILES)
 composer_rate_ARGS  := +test=rate +seed=6
 
+TESTS                    += composer_boundary
+composer_boundary_TOP   := tb_yf_composer
+composer_boundary_FILES := $(COMPOSER_FILES)
+composer_boundary_ARGS  := +test=boundary +seed=8
+
 TESTS                 += composer_small
 composer_small_TOP   := tb_yf_composer
 composer_small_FILES := $(COMPOSER_FILES)

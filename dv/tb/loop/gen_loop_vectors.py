@@ -2,9 +2,11 @@
 """Writes stimulus and expected results of one loop-unit test into its build folder."""
 
 import argparse
+import copy
 import math
 import random
 import sys
+from dataclasses import replace
 from pathlib import Path
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
@@ -61,6 +63,13 @@ class Vectors:
                                f"{event['data0']:x} {event['data1']:x}")
         self.results.append((item, res, info))
         return index, res, info
+
+    # Parameter and state RAMs are invalid after a reset, so the model starts
+    # afresh and the parameters must be written again.
+    def reset(self):
+        self.stim.append(f"Z {len(self.events):x}")
+        self.unit = ref.LoopUnit()
+        self.counters = dict.fromkeys(self.counters, 0)
 
     def reg_write(self, addr, data):
         if addr == 0x000:
@@ -374,8 +383,62 @@ def scenario_registers(v, rng):
     assert v.counters[0x00C] == 0 and v.counters[0x010] == 3 and v.counters[0x008] > 0
 
 
+def scenario_first_item(v, rng):
+    ctrl = ref.make_ctrl(pll=1, fll=1, dll=1, sequence=1, init_closure=1)
+    gains = ref.pll2_fll1_gains(15.0, 10.0, 1e-3)
+    gains.update(ref.dll_gains(2.0, 1e-3, 2))
+    busy = list(range(10, 14))
+    first = [0, 3, 64, 127]
+    setup = {ch: words(ctrl, gains=gains, car_init=rng.choice((-1, 1)) * rng.randrange(2**20, 2**24),
+                       code_init=rng.choice((-1, 1)) * rng.randrange(2**16, 2**20))
+             for ch in busy + first}
+
+    def item(ch, start=0):
+        return make_item(ch, start=start, phase=rng.uniform(-0.1, 0.1), freq=rng.uniform(-3, 3),
+                         tau=rng.uniform(-0.3, 0.3), amp=rng.uniform(1e6, 5e8), rng=rng)
+
+    # Each first item must differ in both outputs from the same update on a
+    # state of zeros, and after the reset in car_corr or code_corr from the
+    # update on the channel's state from before the reset.
+    def first_sight(channels, old_states):
+        for rnd in range(2):
+            for ch in channels:
+                for other in busy[:2] if rnd == 0 else busy:
+                    v.request(item(other), gap=0)
+                it = item(ch)
+                stale = []
+                for state in (ref.State(), old_states.get(ch)):
+                    if rnd == 0 and state is not None:
+                        unloaded = copy.deepcopy(v.unit)
+                        unloaded.state[ch] = replace(state)
+                        stale.append(unloaded.update(copy.deepcopy(it), 0)[0])
+                _, res, info = v.request(it, gap=0)
+                assert info["reload"] == (rnd == 0), (ch, rnd, info["reload"])
+                if stale:
+                    assert res.car_corr != stale[0].car_corr and res.code_corr != stale[0].code_corr, ch
+                for other in stale[1:]:
+                    assert (res.car_corr, res.code_corr) != (other.car_corr, other.code_corr), ch
+
+    for ch, prm in setup.items():
+        v.params(ch, 0, prm)
+    for ch in busy:
+        v.request(item(ch, start=1), gap=0)
+    first_sight(first, {})
+
+    # Reset with every channel tracked, the last item on channel 127, then
+    # first sight again in another order.
+    old_states = dict(v.unit.state)
+    v.reset()
+    for ch, prm in setup.items():
+        v.params(ch, 0, prm)
+    for ch in busy:
+        v.request(item(ch, start=1), gap=0)
+    first_sight([127, 0, 64, 3], old_states)
+
+
 SCENARIOS = dict(registers=scenario_registers, disc=scenario_disc, filter=scenario_filter, closure=scenario_closure,
-                 cn0=scenario_cn0, false_lock=scenario_false_lock, throughput=scenario_throughput)
+                 cn0=scenario_cn0, false_lock=scenario_false_lock, throughput=scenario_throughput,
+                 first_item=scenario_first_item)
 
 
 def main():

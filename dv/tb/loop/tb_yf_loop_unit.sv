@@ -73,6 +73,8 @@ module tb_yf_loop_unit;
   int unsigned  stall_percent = 0;
   bit           check_spacing = 1'b1;
   bit           registers_written = 1'b0;
+  int unsigned  requests_at_reset = 0;  // counters restart at a reset
+  int unsigned  events_at_reset = 0;
 
   task automatic load_expected();
     int fd;
@@ -227,6 +229,20 @@ module tb_yf_loop_unit;
           `YF_CHECK_EQ(value, 32'(data), $sformatf("register 'h%03h", word));
         end
         last_accept = -1;
+      end else if (tag == "Z") begin
+        int unsigned events_before;
+        void'($fscanf(fd, "%h", events_before));
+        @(negedge clk);
+        prm_valid = 1'b0;
+        req_valid = 1'b0;
+        while (result_count < requests || seen_events < events_before) @(negedge clk);
+        repeat (4) @(negedge clk);
+        rst_n = 1'b0;
+        repeat (3) @(negedge clk);
+        rst_n = 1'b1;
+        requests_at_reset = requests;
+        events_at_reset = seen_events;
+        last_accept = -1;
       end else begin
         $fatal(1, "unknown line %s in stim.txt", tag);
       end
@@ -348,9 +364,9 @@ module tb_yf_loop_unit;
     float_checks();
     if (!registers_written) begin
       reg_read(12'h004, value);
-      `YF_CHECK_EQ(value, requests, "LOOP_REQUESTS");
+      `YF_CHECK_EQ(value, requests - requests_at_reset, "LOOP_REQUESTS");
       reg_read(12'h008, value);
-      `YF_CHECK_EQ(value, event_count, "LOOP_LOCK_EVENTS");
+      `YF_CHECK_EQ(value, event_count - events_at_reset, "LOOP_LOCK_EVENTS");
     end
     $display("loop unit: %0d requests, %0d results, %0d events, %0d float checks", requests,
              result_count, seen_events, float_index.size());

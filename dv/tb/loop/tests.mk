@@ -55,6 +55,13 @@ loop_throughput_acc32_FILES := $(LOOP_FILES)
 loop_throughput_acc32_ARGS  := -GACC_WIDTH=32 +seed=9
 loop_throughput_acc32_GEN   := $(LOOP_GEN) throughput --seed 9
 
+# FIRST ITEM SINCE RESET
+TESTS                 += loop_first_item
+loop_first_item_TOP   := tb_yf_loop_unit
+loop_first_item_FILES := $(LOOP_FILES)
+loop_first_item_ARGS  := +seed=10
+loop_first_item_GEN   := $(LOOP_GEN) first_item --seed 10
+
 # REGISTERS, EVENT ENABLE AND RELOAD
 TESTS                += loop_registers
 loop_registers_TOP   := tb_yf_loop_unit
