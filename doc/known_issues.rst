@@ -37,11 +37,11 @@ Failing tests
 Weaknesses
 ----------
 
-- Nothing has been placed or routed, and the full design has not been synthesized. Unit
-  synthesis runs gave 2 to 60 ps of slack at 600 MHz before layout for the host interface,
-  extended integration, context store and composer. The lane, array, loop unit and conditioning
-  have not been synthesized. The refill arbiter and the dump collector's 16-to-1 mux are single
-  combinational stages.
+- Timing at 600 MHz is not met. ``make synth SYNTH_PARAMS=NUM_LANES=2`` estimates a miss of
+  199 ps against the 1,667 ps clock, on a quotient step of the loop unit's divider (a 31-bit
+  subtract and select in one stage). No attempt at fixing timing has been made yet, the 16-lane
+  build has not been synthesized, and nothing has been placed or routed. The refill arbiter and the
+  dump collector's 16-to-1 mux are single combinational stages and may be next.
 - The memory-code source needs codes whose last word holds at least 16 chips and periods of about
   64 chips or more for a flip to a different memory code.
 - The composer does not see a commit's reload flags. The host sets ``CTRL[1]`` of the composer
