@@ -30,9 +30,6 @@ Failing tests
   can arrive after the eight windows before a start, and codes whose last word holds only 1 or 4
   chips (33 and 100 chips) can miss a chip at the period end, because the two-word buffer refills
   one word ahead only.
-- ``top_long_pull_in``: the block model passes FLL, FLL-assisted PLL and PLL in order and settles
-  at 1,510 Hz, but with the scenario's loop gains the phase wanders by up to 0.08 cycle, so the PLL
-  lock and the closure state drop back to FLL-assisted PLL in the last quarter of the run.
 
 Weaknesses
 ----------
