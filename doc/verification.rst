@@ -48,6 +48,10 @@ concurrent assertions, so the proofs read copies of the RTL with them removed
      - every item is dispatched within the stated bound, one item in flight per channel
      - 2 channels
      - bounded, depth 16
+   * - ``formal-equiv``
+     - mutants m012 and m014 change nothing observable from reset (eqy, k-induction and PDR)
+     - timebase, context store at 8 channels
+     - proved
    * - ``formal-rings``
      - ring pointers stay aligned, inside the ring and behind ``RING_RD``, bursts stay inside one
        4 KB page, every record is written once or counted once
@@ -64,6 +68,21 @@ Rows are only added. ``make mutants`` applies each row of the units listed in
 ``dv/mutants/units.txt`` to a copy of the tree under ``build/mutants/`` and runs its test in the
 simulator. A mutant is killed by a failed check, an assertion or the cycle watchdog. A build error
 or a wall-clock time-out is not a kill.
+
+A survivor passes only when ``dv/mutants/equivalent.tsv`` lists it as proved equivalent, with its
+proof target, or as one of at most two waived rows, with the reason. Of the 30 rows, 27 are killed,
+m012 and m014 are proved equivalent by ``make formal-equiv``, and m018 is waived, because both
+branches of the changed compare return the same value. An eqy run on m018 did not finish in seven
+minutes. eqy's ``sat`` strategy was seen to prove a register fed by ``a`` equal to one fed by
+``!a``, so the proofs use its ``sby`` strategy.
+
+The test column was first filled with one test per unit at the draw. Where the first run showed that
+another existing test catches a row, the row names that test, and rows m008, m017 and m029 name the
+tests written to catch them. Row m027 falls in the integration unit's assertion bookkeeping, which
+the first draw did not yet treat as simulation-only.
+
+CI runs the rows of the units whose own tests all pass. The correlator unit's rows (m001 to m008)
+are all killed when run by hand, and join CI when ``lane_mem_busy`` passes.
 
 Reference model
 ---------------
