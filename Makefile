@@ -114,8 +114,8 @@ $(BUILD)/vbuild/%/status: FORCE
 	  --x-assign unique --x-initial unique --timescale $(TEST_TIMESCALE) $($(VTEST)_VERILATOR) \
 	  --Mdir $(abspath $(VBUILD))/obj -o sim --top-module $($(VTEST)_TOP) \
 	  $(filter-out +%,$($(VTEST)_ARGS)) -f $(abspath $(VBUILD))/files.f >> $(VBUILD)/build.log 2>&1; rc=$$?; \
-	if [ $$rc = 0 ]; then echo PASS; elif [ $$rc = 124 ] || [ $$rc = 137 ]; then echo "FAIL timeout"; \
-	else echo "FAIL build"; fi > $@
+	if [ $$rc != 0 ]; then $(judge_build); exit 0; fi; \
+	echo PASS > $@
 
 # Verilator starts every register at a random value, to find state that
 # escapes reset; the other simulator starts it at x.
