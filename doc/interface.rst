@@ -160,6 +160,8 @@ response is issued, and a read issued after the write response sees them.
      - composer
    * - ``0x9000``
      - channel context store
+   * - ``0xA000``
+     - Kalman engine
 
 Inside the block, the host interface passes an access to a unit as a one-cycle request on the
 register bus. It drives one ``reg_req_t`` (``req``, ``wr``, 12-bit ``addr``, ``wdata``) per unit
@@ -360,7 +362,7 @@ Command words are little-endian 32-bit words, word 0 at the lowest address.
      - argument ``[0]`` enable. Words 2 and 3 first latch time. Word 4 period in windows.
    * - ``0x08``
      - RESTART
-     - restarts an isolated channel's filter
+     - the channel's filter starts from its bank at its next update item, isolated or not
 
 Command outcomes, checked in this order:
 
@@ -374,7 +376,7 @@ Command outcomes, checked in this order:
    * - channel not below ``8·NUM_LANES`` (for CFG_WRITE, COMMIT, HANDOVER source and target,
        AIDING, RESTART)
      - skipped, reason ``CHANNEL``
-   * - HANDOVER, AIDING, ACQ_START, LATCH or RESTART, whose units are not built yet
+   * - HANDOVER, AIDING, ACQ_START or LATCH, whose units are not built yet
      - skipped, reason ``NOT_BUILT``
    * - CFG_WRITE with a count of 0 or above 6, or with any address outside the parameter tables
        below
@@ -549,9 +551,21 @@ drops a transfer because of backpressure.
      - ``item_t``
      - update items in arrival order
    * - loop unit
-     - composer
+     - scheduler
      - ``item_t`` and ``loop_result_t``
-     - 
+     - loop results, routed by the channel's mode
+   * - scheduler
+     - Kalman engine
+     - ``item_t``
+     - update items of channels in Kalman mode, in the order the loop unit finished them
+   * - Kalman engine
+     - scheduler
+     - channel and ``filter_result_t``
+     - in the order the engine took the items
+   * - scheduler
+     - composer
+     - ``item_t``, ``loop_result_t`` and ``filter_result_t``
+     - update items, ``kalman`` clear outside Kalman mode
    * - scheduler
      - composer
      - ``item_t``
@@ -673,7 +687,7 @@ The raw dump has no room for the sample count. It is in the tracking record.
    * - 25
      - phase step composed for the next epoch (set A)
    * - 26 to 31
-     - zero (reserved for the channel filter)
+     - channel filter result in Kalman mode (see "Channel filter"), zero otherwise
 
 A tracking record is written for every update item, that is at every interval end.
 
@@ -757,6 +771,9 @@ A tracking record is written for every update item, that is at every interval en
    * - ``0x05``
      - ``LOCK``
      - ``[1:0]`` new closure state, ``[2]`` PLL lock, ``[3]`` FLL lock, epoch time
+   * - ``0x06``
+     - ``ISOLATED``
+     - failure count. Time is the epoch time of the item whose update isolated the channel.
    * - ``0x07``
      - ``TIME_MARK``
      - ``[2:0]`` cycle phase. Time is the window of the rising edge at the input pin.
@@ -860,9 +877,6 @@ land.
   entry stamped before the predicted epoch time by more than the prediction error (64 windows),
   and as set B its successor. Older entries are retired. Stamps of consecutive entries must be
   more than 64 windows apart, or the command is rejected with ``AID_ORDER``.
-* *Kalman phase correction.* The phase step loaded at epoch ``k+1`` is predicted over the time
-  from the interval end to that epoch (one code period), not over a whole interval, and the
-  measurement model splits the average phase and frequency at that epoch.
 * *E1 acquisition.* For a 4 ms code the search keeps four non-coherent sums, selected by block
   number modulo 4, finds the peak on their total and reports the four values at the peak's code
   phase, so the host can tell which millisecond of the code it found.
@@ -880,6 +894,8 @@ Unit tables
 .. include:: interface/params_loop.rst
 
 .. include:: interface/params_composer.rst
+
+.. include:: interface/params_filter.rst
 
 .. include:: interface/regs_timebase.rst
 

@@ -71,12 +71,19 @@ Each channel holds this state:
    * - ``rc``, ``rk``
      - 16, unsigned
      - rounding residues of the carrier and code words, 2^-48
+   * - ``Fk``
+     - 50, signed
+     - sum of the channel filter's frequency steps, 2^-48
+   * - ``kal``
+     - 1
+     - the channel's latest update item was in Kalman mode
    * - ``gen``, ``active``
      - 1, 1
      - generation of the latest item, and whether the channel has had an item since its start
 
 After a reset every channel is inactive. The carrier per-channel frequency correction is
-``Bc + Lc·2^16`` and the code correction ``Bk + Lk·2^16``.
+``Bc + Lc·2^16 + Fk`` and the code correction ``Bk + Lk·2^16``. An update item is in Kalman mode
+when its filter result says so (``kalman``), and its steps are then the filter's.
 
 For each item the composer takes these steps in order:
 
@@ -85,16 +92,20 @@ For each item the composer takes these steps in order:
    differs from ``gen``. It captures when it starts the channel, or when it is a reconfiguration
    and ``CTRL[1]`` of the item's bank is set. The host sets that bit when the commit reloads the
    NCO or the loop state, and clears it when both carry over.
-#. *Loop outputs.* An update item sets ``Lc = car_corr`` and ``Lk = code_corr`` from its loop
-   result. An epoch item that captures sets both to 0. Any other epoch item keeps them.
+#. *Loop outputs.* A scalar update item sets ``Lc = car_corr`` and ``Lk = code_corr`` from its
+   loop result. When ``kal`` is set, it first adds ``(Lc − car_corr)·2^16`` to ``Fk``, with the
+   old ``Lc``, so that the correction does not step when a channel leaves Kalman mode. A Kalman
+   update item keeps ``Lc`` and ``Lk`` and adds its frequency step, sign-extended, to ``Fk``. An
+   item that captures sets ``Lc``, ``Lk``, ``Fk`` and ``kal`` to 0 before this step. Any other
+   epoch item keeps them. Every update item then sets ``kal`` to its mode.
 #. *Aiding.* ``D`` is the 48-bit aiding Doppler of the channel in carrier cycles per sample. It is
    0 in this build, which has no aiding store.
-#. *Code Doppler.* ``S = D + Lc·2^16`` when ``CTRL[0]`` is set, and ``S = D`` otherwise. Then
+#. *Code Doppler.* ``S = D + Lc·2^16 + Fk`` when ``CTRL[0]`` is set, and ``S = D`` otherwise. Then
    ``K = ⌊sat32(⌊S / 2^8⌋) · RATIO / 2^24⌋``, a 48-bit code Doppler.
 #. *Capture.* When the item captures, ``Bc = (car_freq − CAR_IF)·2^16 − D``,
    ``Bk = (code_rate − CODE_NOM)·2^16 − K``, and ``rc = rk = 0``, where ``car_freq`` and
    ``code_rate`` are the item's words at the epoch.
-#. *Sums.* ``Tc = CAR_IF·2^16 + D + Bc + Lc·2^16 + rc`` and
+#. *Sums.* ``Tc = CAR_IF·2^16 + D + Bc + Lc·2^16 + Fk + rc`` and
    ``Tk = CODE_NOM·2^16 + K + Bk + Lk·2^16 + rk``.
 #. *Saturation and residue.* For the carrier, with ``T = Tc``, ``MIN = CAR_MIN`` and
    ``MAX = CAR_MAX``: if ``T < MIN·2^16`` the word is ``MIN``, if ``T ≥ (MAX + 1)·2^16`` the word
@@ -111,7 +122,8 @@ of items, times 2^16, differs from the sum of the 48-bit values ``Tc − rc`` (o
 less than 2^16, so the mean rate is exact.
 
 The pending update of the item has ``target = seq + 1`` and the item's generation bit. Set A holds
-the carrier word, ``CAR_RATE``, the code word and a phase step of 0. Set B is invalid
+the carrier word, ``CAR_RATE``, the code word and a phase step, which is the filter's phase step
+for a Kalman update item and 0 otherwise. Set B is invalid
 (``b_valid = 0``, every word and the stamp 0) until aiding exists. ``sat`` is set when either word
 was saturated. A final item writes no pending update.
 

@@ -31,6 +31,23 @@ done.
 
 The scheduler accepts an item in every cycle except the cycle in which it queues a held item.
 
+*Filter class.* Loop results come back to the scheduler. The scheduler keeps one Kalman-mode bit
+per channel and bank, taken from every parameter write of word 0 of the filter bank
+(``CTRL[0]``), and a loop result is in Kalman mode when the bit of the bank that its generation
+selects is set. A scalar result goes to the composer. A Kalman result enters the filter queue,
+which the engine takes in order, and the item with its loop result waits in order beside the
+engine until the engine's result for it comes back. The composer's update port takes from the two
+paths in turn when both offer. The loop unit waits while the filter queue is full, and the engine
+waits while its result is not taken. Every update item thus goes to the composer exactly once, and
+a channel still has one item in flight from its transfer to the loop unit until the composer
+reports it.
+
+With ``L`` the microprogram length, an update item of a channel in Kalman mode reaches the composer
+at most ``A·N + 1`` cycles after it is queued, plus the loop unit's latency, plus
+``⌈N/16⌉·(16·L + 32)`` cycles in the engine, while the composer takes every result at once. With
+128 channels, ``A = 16`` and ``L`` of at most 1,024, that is about 134,000 cycles, well inside a
+1 ms code period of 600,000 cycles.
+
 .. list-table:: Scheduler registers (window ``0x6000``)
    :header-rows: 1
 

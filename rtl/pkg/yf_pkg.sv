@@ -163,6 +163,18 @@ package yf_pkg;
     logic lock_changed;
   } loop_result_t;
 
+  // CHANNEL FILTER RESULT (Kalman engine to composer)
+  typedef struct packed {
+    logic kalman;  // the item went through the channel filter
+    logic isolated;  // the channel is isolated and gets no correction
+    logic new_isolation;  // this update isolated the channel
+    logic [5:0] fail;  // failed innovation tests, E I in bit 0 to L Q in bit 5
+    logic [7:0] fail_run;  // consecutive failed scalar updates, saturated
+    logic signed [31:0] phase_step;  // 2^-32 cycle
+    logic signed [31:0] freq_step;  // 2^-48 cycle per sample
+    logic [4:0][31:0] state;  // binary32 A, code, phase, frequency, rate; A in [0]
+  } filter_result_t;
+
   // PENDING UPDATE (composer to lane)
   typedef struct packed {
     ch_t channel;
@@ -342,5 +354,6 @@ package yf_pkg;
   localparam logic [3:0] WIN_LOOP = 4'h7;
   localparam logic [3:0] WIN_COMPOSER = 4'h8;
   localparam logic [3:0] WIN_CONTEXT = 4'h9;
+  localparam logic [3:0] WIN_KALMAN = 4'hA;
 
 endpackage

@@ -1,0 +1,162 @@
+Kalman engine
+=============
+
+The engine runs the channel filter of every channel in Kalman mode on one binary32 fused
+multiply-add unit and one divider. It is a barrel of 16 hardware threads. Each thread runs one
+channel's update through the same fixed microprogram, and the issue slot rotates over the threads,
+so thread ``t`` issues in the cycles where the cycle count modulo 16 equals ``t``. A thread that is
+idle lets its slot pass. What the filter computes is specified in the interface specification,
+section "Channel filter". This note describes how the engine computes it.
+
+Pipeline
+--------
+
+Every instruction reads up to three registers in the cycle after its issue and writes its result
+exactly ``WB_LATENCY`` (15) cycles after its issue. The write therefore lands before the same
+thread's next issue, 16 cycles later, and a dependent instruction always finds its operand. Every
+unit but the divider is padded to that one latency, so there is at most one register write per
+cycle and no write port conflict. An assertion checks that every write happens 15 cycles after
+the issue of its instruction.
+
+A divide takes ``DIV_LATENCY`` (30) cycles in the divider. The thread that issues it skips its next
+``DIV_TURNS`` (2) turns, and the quotient is written in the write-back slot of the last skipped
+turn, 47 cycles after the issue, which no other instruction of that thread uses. A divide thus
+costs three issue slots.
+
+Each thread has 64 registers. The register file is three copies of a 1,024 x 32 1R1W array
+behind the RAM wrapper, one per read operand, and every write goes to all three.
+
+Storage
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Store
+     - Size
+     - Written by
+     - Read by
+   * - register file
+     - 3 x 1,024 x 32
+     - write-back
+     - operand read
+   * - thread inputs
+     - 16 x 16 x 32
+     - input stage (item fields converted to binary32)
+     - ``LD`` from space 0
+   * - filter parameter banks
+     - 256 x 32 x 32
+     - parameter writes of unit 4
+     - ``LD`` from space 1, and ``CTRL[0]`` by the scheduler's own copy
+   * - channel state
+     - 128 x 32 x 32
+     - ``ST``
+     - ``LD`` from space 2
+   * - thread results
+     - 16 x 16 x 32
+     - ``OUT``
+     - output stage
+
+The input stage writes one word per cycle, so taking an item costs nine cycles. A channel has at
+most one item in the engine, so two threads never touch one channel's state.
+
+Instruction set
+---------------
+
+An instruction is 64 bits wide (``instr_t`` in ``yf_kf_pkg``): opcode, destination, three
+source registers, two sign bits and a 32-bit immediate. Every value is binary32, round to nearest
+even, with subnormals, signed zeros and infinities. A NaN result is always the canonical quiet
+NaN ``0x7FC00000``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Opcode
+     - Name
+     - Operation
+   * - 0
+     - ``NOP``
+     - nothing
+   * - 1
+     - ``FMA``
+     - ``d = (±a)·b + (±c)`` with one rounding, the signs from ``neg_product`` and ``neg_addend``
+   * - 2
+     - ``DIV``
+     - ``d = a / b``
+   * - 3
+     - ``CLE``
+     - ``d = 1.0`` when ``a ≤ b``, else ``+0.0``. Any NaN gives ``+0.0``.
+   * - 4
+     - ``CLT``
+     - ``d = 1.0`` when ``a < b``, else ``+0.0``. Any NaN gives ``+0.0``.
+   * - 5
+     - ``SEL``
+     - ``d = b`` when the bits of ``a`` are not all zero, else ``c``
+   * - 6
+     - ``ABS``
+     - ``d = a`` with the sign bit cleared
+   * - 7
+     - ``I2F``
+     - ``d`` is the signed 32-bit integer in ``a`` converted to binary32
+   * - 8
+     - ``F2I``
+     - ``d`` is ``a`` rounded to a signed 32-bit integer, saturated, with NaN giving 0
+   * - 9
+     - ``LDI``
+     - ``d = imm``
+   * - 10
+     - ``LD``
+     - ``d`` is word ``imm[7:0]`` of space ``imm[9:8]``: 0 thread inputs, 1 the filter bank that
+       the item's generation selects, 2 the channel state
+   * - 11
+     - ``ST``
+     - channel state word ``imm[7:0]`` takes ``a``
+   * - 12
+     - ``OUT``
+     - result word ``imm[7:0]`` takes ``a``
+
+A pure product is ``FMA`` with an addend of ``−0.0``, and a sum is ``FMA`` with ``b = 1.0``.
+``FMA``, ``DIV`` and ``F2I`` report invalid operation, division by zero, overflow and underflow
+(tiny after rounding and inexact) into the sticky ``FP_FLAGS`` register. Every instruction has a
+fixed cost, and the microprogram has no branch, so every update takes the same time. Conditions
+are computed with ``CLE`` or ``CLT`` and applied with ``SEL``.
+
+Thread inputs and results
+-------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Input word
+     - Content
+   * - 0 to 5
+     - interval sums E I, E Q, P I, P Q, L I, L Q, binary32
+   * - 6
+     - sample count, binary32
+   * - 7
+     - code periods, binary32
+   * - 8
+     - 1.0 when the filter starts from its bank (start, first item, reload filter, restart)
+
+.. list-table::
+   :header-rows: 1
+
+   * - Result word
+     - Content
+   * - 0, 1
+     - phase step and frequency step, signed integers
+   * - 2 to 6
+     - state ``A``, ``τ``, ``φ``, ``f``, ``a``
+   * - 7, 8, 9
+     - failure mask, failure count and isolation bit, integers
+   * - 10 to 14
+     - covariance diagonal
+   * - 15
+     - 1 when this update isolated the channel
+
+Microprogram
+------------
+
+The microprogram is a constant table generated by ``rtl/kf/kf_asm.py`` from the filter program
+``rtl/kf/filter.kasm`` into ``rtl/kf/yf_kf_program_pkg.sv``. Its length, register use and issue
+slots per step are printed by the assembler.
