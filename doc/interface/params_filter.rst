@@ -166,8 +166,8 @@ periods. ``T = n·TS`` and ``R = R20·0.02/T``.
    ``freq_step·2^-48/TS``. They are kept with ``t1`` for the next update. An isolated channel's
    steps, ``Δφq`` and ``Δfq`` are 0.
 
-The float64 reference model reads the engine's two steps from the result and uses them as
-``Δφq`` and ``Δfq``, so that model and engine subtract the same applied correction.
+The float64 reference model forms its own steps by the same rule, with float64 products. Its steps
+and the engine's differ by a few units of the last place, far below the accuracy bound.
 
 Result and records
 ^^^^^^^^^^^^^^^^^^
