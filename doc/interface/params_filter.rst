@@ -124,27 +124,28 @@ periods. ``T = n·TS`` and ``R = R20·0.02/T``.
 #. *Inputs.* The six interval sums E I, E Q, P I, P Q, L I and L Q are converted to binary32
    (round to nearest even) and divided by ``n``, giving ``z``. On a data channel every ``z`` is
    negated when the prompt in-phase sum is negative.
-#. *Corrections of the last load epoch.* ``φ ← φ − Δφq − Δfq·(T − t1)``, ``f ← f − Δfq`` and
-   ``τ ← τ − β·Δfq·(T − t1)``. This assumes that the code NCO follows the carrier correction
-   (composer ``CTRL[0]`` set), which the host sets in Kalman mode.
 #. *Prediction.* With ``Φ`` the transition over ``T`` (``τ += β·f·T + β·a·T²/2``,
-   ``φ += f·T + a·T²/2``, ``f += a·T``), the state ``x`` is the corrected state taken through
-   ``Φ`` (step 2 and this step together, in the order written), and ``P ← Φ·P·Φᵀ + Q``.
-   With ``qb = fc²·H0/2`` and ``qd = 2π²·fc²·HM2``, ``Q`` has
+   ``φ += f·T + a·T²/2``, ``f += a·T``, all from the old values), ``x ← Φ·x`` and
+   ``P ← Φ·P·Φᵀ + Q``. With ``qb = fc²·H0/2`` and ``qd = 2π²·fc²·HM2``, ``Q`` has
    ``Qφφ = qb·T + qd·T³/3 + qa·T⁵/20``, ``Qφf = qd·T²/2 + qa·T⁴/8``, ``Qφa = qa·T³/6``,
    ``Qff = qd·T + qa·T³/3``, ``Qfa = qa·T²/2``, ``Qaa = qa·T``, ``Qττ = β²·Qφφ + qτ·T``,
    ``Qτφ = β·Qφφ``, ``Qτf = β·Qφf``, ``Qτa = β·Qφa``, ``QAA = qA·T`` and zero elsewhere.
-   The predicted state is ``x⁻``.
+#. *Corrections of the last load epoch.* The predicted state then loses the corrections that the
+   NCO applied at the load epoch ``t1`` after the last interval end:
+   ``φ ← φ − Δφq − Δfq·(T − t1)``, ``f ← f − Δfq`` and ``τ ← τ − β·Δfq·(T − t1)``. The code
+   term assumes that the code NCO follows the carrier correction (composer ``CTRL[0]`` set), which
+   the host sets in Kalman mode. The result is the predicted state ``x⁻``.
 #. *Measurement model at* ``x⁻``. The average phase and frequency errors over the interval include
    the corrections made inside it:
    ``φ̄ = φ − f·T/2 + a·T²/6 + (Δφq·t1 − Δfq·t1²/2)/T`` and ``f̄ = f − a·T/2 + Δfq·t1/T``.
-   With ``y = π·f̄·T``, ``s = sin(y)/y`` (1 at ``y = 0``), ``c = cos 2πφ̄`` and ``n = sin 2πφ̄``,
+   With ``y = π·f̄·T``, ``s = sin(y)/y`` (1 at ``y = 0``), ``c = cos 2πφ̄`` and ``d = sin 2πφ̄``,
    the predicted sums of tap ``k`` (offset ``Δk`` of 0 for P, ``E_OFFSET`` or ``L_OFFSET``) are
-   ``hI = A·r·s·c`` and ``hQ = A·r·s·n`` with ``r = R(τ − Δk)``. ``R`` is ``max(0, 1 − |u|)``
+   ``hI = A·r·s·c`` and ``hQ = A·r·s·d`` with ``r = R(τ − Δk)``. ``R`` is ``max(0, 1 − |u|)``
    for BPSK. For BOC(1,1) it is ``1 − 3|u|`` for ``|u| ≤ 1/2``, ``|u| − 1`` for
    ``1/2 < |u| < 1`` and 0 beyond. The rows ``H`` are the exact derivatives of ``hI`` and ``hQ``
-   with respect to ``[A, τ, φ, f, a]``, where ``R'`` at ``u = 0`` and at the corners of ``R`` is
-   taken as 0, −1 or 1 by the sign of ``u`` (0 at ``u = 0``) and the segment that holds ``u``.
+   with respect to ``[A, τ, φ, f, a]``, where ``R'`` is the slope of the segment that holds
+   ``u``, 0 at ``u = 0`` and for ``|u| ≥ 1``. A corner between two segments belongs to the
+   segment nearer to 0.
 #. *Scalar updates* in the order E I, E Q, P I, P Q, L I, L Q, each with its ``z``, ``h`` and
    ``H`` from step 4. With ``x`` the current state:
    ``ν = z − h − H·(x − x⁻)``, ``p = P·Hᵀ``, ``S = H·p + R``. The update passes when
