@@ -383,9 +383,6 @@ Command outcomes, checked in this order:
      - skipped, reason ``PARAM``, nothing written
    * - CFG_WRITE or COMMIT to a channel whose staging is busy
      - skipped, reason ``BUSY``
-   * - COMMIT that would start a data channel with M above 1 (the bit-transition search is not
-       built yet)
-     - skipped, reason ``PARAM``
    * - CODE_LOAD with a count of 0, a range past word 20,479, or an unaligned address
      - skipped, reason ``RANGE``
    * - CODE_LOAD whose data read fails
@@ -662,7 +659,8 @@ The raw dump has no room for the sample count. It is in the tracking record.
    * - 8
      - chip fraction at the epoch
    * - 9
-     - ``[23:0]`` samples in the interval, ``[30:24]`` code periods in the interval
+     - ``[23:0]`` samples in the interval, ``[30:24]`` code periods in the interval, ``[31]``
+       sums negated by the sign rule of the transition search
    * - 10 to 15
      - E, P and L interval sums, I then Q, saturated to 32 bits
    * - 16
@@ -673,7 +671,8 @@ The raw dump has no room for the sample count. It is in the tracking record.
      - code discriminator, 2^-14 chip, sign-extended
    * - 19
      - ``[1:0]`` closure state (0 FLL, 1 FLL-assisted PLL, 2 PLL), ``[2]`` PLL lock, ``[3]`` FLL
-       lock, ``[15:8]`` false-lock multiple ``k``, ``[31:16]`` false-lock attenuation, 0.01 dB
+       lock, ``[7:4]`` bit-transition hypothesis, ``[15:8]`` false-lock multiple ``k``,
+       ``[31:16]`` false-lock attenuation, 0.01 dB
    * - 20
      - ``[15:0]`` C/N0 in 0.01 dB-Hz, ``[31:16]`` lock metric
    * - 21

@@ -5,8 +5,9 @@ Extended integration turns every dump into exactly one item for the scheduler. I
 sum, an interval sum, the FLL sums and the previous prompt of each channel, and reads the
 parameter bank that the dump's ``gen`` bit selects. Its framing comes from the dump alone: the
 frame counters open blocks and intervals, and the ``block_end`` and ``interval_end`` flags close
-them. Data channels with ``M`` above 1 are refused at commit (reason ``PARAM``), so every block is
-added into the interval sum as it is.
+them. On pilots every block is added into the interval sum as it is. On data channels the blocks
+of an interval are kept apart, and at the interval end the bit-transition search chooses their
+signs.
 
 .. list-table:: Extended integration parameters (unit 1)
    :header-rows: 1
@@ -54,7 +55,11 @@ for the FLL sums) and reports whether it clamped. Let ``s`` be the dump's second
    is not valid until it is written.
 #. *Block sum.* ``b ← sat(b + w)`` for each of the twelve sums.
 #. *Block close.* When the dump has ``block_end`` or ``interval_end``, ``i ← sat(i + b)`` for each
-   of the twelve sums, with the ``b`` of step 3, and the stored block sum becomes zero.
+   of the twelve sums, with the ``b`` of step 3, and the stored block sum becomes zero. On a data
+   channel the block is instead stored as block ``k`` of the interval, where ``k`` counts the
+   blocks closed since the interval opened (0 for the first), and the interval sums are left
+   alone. A data channel that closes more than ``MAX_M`` blocks in one interval adds the extra
+   blocks into block ``MAX_M − 1`` with ``sat``.
 #. *Counts.* The interval sample count gains the dump's ``samples`` and saturates at
    ``2^24 − 1``. The period count gains 1 and saturates at 127.
 #. *Prompt.* The scaled prompt is ``p = clamp16(w_P >>> (A − 16))`` for I and for Q, where ``w_P``
@@ -73,6 +78,18 @@ for the FLL sums) and reports whether it clamped. Let ``s`` be the dump's second
    which becomes valid. It is invalid after reset until the channel's first dump.
 #. *Saturation flag.* It is set when any addition of steps 3, 4 or 7 clamps, and it stays set to
    the end of the interval.
+#. *Transition search.* On a data channel at ``interval_end``, with ``m`` blocks stored
+   (``b_0`` to ``b_(m−1)``), each hypothesis ``h`` from 0 to ``2^(m−1) − 1`` gives the signs
+   ``s_0 = +1`` and ``s_k = −1`` when bit ``k − 1`` of ``h`` is set, and ``+1`` otherwise. Its
+   power is ``(Σ s_k·PI_k)² + (Σ s_k·PQ_k)²``, computed exactly from the prompt block sums. The
+   winner is the hypothesis of largest power, and the lowest ``h`` among equals. The interval sums
+   are then ``i ← sat(i + s_k·b_k)`` for ``k`` from 0 to ``m − 1`` in order, starting from zero,
+   for each of the twelve sums. When the resulting prompt in-phase sum is negative, all twelve
+   are negated (and clamped, so ``−2^(W−1)`` becomes ``2^(W−1) − 1`` with ``sat``), and the
+   item's ``negated`` flag is set. The item's ``hypothesis`` is the winner. With ``m = 1`` the
+   single block is the interval sum, the hypothesis is 0 and no sign is changed. The search
+   evaluates one hypothesis per cycle, so an interval end of a data channel holds the dump input
+   for at most about 30 cycles, far less than the code period of slack in the dump buffers.
 #. *Interval end.* When the dump has ``interval_end``, the item is an update item with the
    interval sums (sign-extended to ``BSUM_W``), the FLL sums, the counts and the saturation flag.
    The stored interval sums, FLL sums, counts and flag then become zero.
@@ -80,8 +97,9 @@ for the FLL sums) and reports whether it clamped. Let ``s`` be the dump's second
 Every dump that is not an interval end gives an epoch item. Its ``sums``, ``fll_cross``,
 ``fll_dot``, ``samples`` and ``periods`` are zero and its ``sum_sat`` is 0. Both kinds copy
 ``channel``, ``gen``, ``flags`` (as ``dflags``), ``seq``, ``epoch_time``, ``frame``, ``car_freq``,
-``code_rate``, ``car_phase`` and ``code_frac`` from the dump. ``sched_late``, ``sched_dropped`` and
-``hypothesis`` are 0. Items leave in dump order.
+``code_rate``, ``car_phase`` and ``code_frac`` from the dump. ``sched_late`` and ``sched_dropped``
+are 0, and ``hypothesis`` and ``negated`` are 0 except on data-channel update items. Items leave in
+dump order.
 
 A channel whose raw-dump enable is set in the dump's bank writes a raw dump record for every dump,
 in dump order and before the wipe-off. A full record stream holds the dump input.

@@ -118,6 +118,7 @@ package yf_pkg;
     logic sched_late;  // waited behind the channel's previous item
     logic sched_dropped;  // an earlier item of this channel was dropped
     logic [3:0] hypothesis;  // winning bit-transition hypothesis
+    logic negated;  // the combined sums were negated to make the prompt in-phase sum positive
   } item_flags_t;
 
   typedef struct packed {
