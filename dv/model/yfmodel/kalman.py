@@ -1,0 +1,265 @@
+import math
+import struct
+from dataclasses import dataclass, field
+
+import numpy as np
+
+# PARAMETER WORDS
+CTRL = 0x00
+SHAPE = 0x01
+ISO_COUNT = 0x02
+DATA = 0x03
+TS = 0x04
+CAR_FREQ = 0x05
+BETA = 0x06
+H0 = 0x07
+HM2 = 0x08
+Q_RATE = 0x09
+Q_AMP = 0x0A
+Q_CODE = 0x0B
+R20 = 0x0C
+GATE = 0x0D
+E_OFFSET = 0x0E
+L_OFFSET = 0x0F
+A_INIT = 0x10
+P0_A = 0x11
+PARAM_WORDS = 0x16
+INTEGER_WORDS = (CTRL, SHAPE, ISO_COUNT, DATA)
+
+SHAPE_BPSK = 0
+SHAPE_BOC11 = 1
+
+# STATE INDEX
+AMP, CODE, PHASE, FREQ, RATE = range(5)
+
+# SCALAR UPDATE ORDER, E I in bit 0
+TAPS = ("E", "E", "P", "P", "L", "L")
+MIN_DIAG = 2.0 ** -126
+MAX_COUNT = 255
+
+
+def float32(value):
+    """Round a float64 to the nearest binary32 and return it as a float64."""
+    return struct.unpack("<f", struct.pack("<f", value))[0]
+
+
+def float32_bits(value):
+    return struct.unpack("<I", struct.pack("<f", value))[0]
+
+
+def bits_float32(bits):
+    return struct.unpack("<f", struct.pack("<I", bits & 0xFFFFFFFF))[0]
+
+
+def param_words(values):
+    """Parameter bank as 32-bit words, from integers and binary32 values by word."""
+    words = [0] * 32
+    for word, value in values.items():
+        words[word] = int(value) & 0xFFFFFFFF if word in INTEGER_WORDS else float32_bits(value)
+    return words
+
+
+def param_values(words):
+    """Parameter bank as the model reads it: integers, and binary32 words as floats."""
+    return {word: words[word] if word in INTEGER_WORDS else bits_float32(words[word])
+            for word in range(PARAM_WORDS)}
+
+
+def round_step(value):
+    """Nearest integer, ties to even, saturated to 32 bits. NaN gives 0 as in the engine."""
+    if math.isnan(value):
+        return 0
+    if math.isinf(value):
+        return (1 << 31) - 1 if value > 0 else -(1 << 31)
+    return max(-(1 << 31), min((1 << 31) - 1, int(round(value))))
+
+
+def correlation(shape, u):
+    """Correlation shape and its slope, with the slope at u = 0 taken as 0."""
+    mag = abs(u)
+    sign = int(u > 0) - int(u < 0)
+    if shape == SHAPE_BOC11:
+        if mag <= 0.5:
+            return 1.0 - 3.0 * mag, -3.0 * sign
+        if mag < 1.0:
+            return mag - 1.0, float(sign)
+        return 0.0, 0.0
+    if mag < 1.0:
+        return 1.0 - mag, -float(sign)
+    return 0.0, 0.0
+
+
+def sinc_and_slope(y):
+    """sin(y)/y and its derivative, by series near zero to avoid cancellation."""
+    if abs(y) < 1e-2:
+        y2 = y * y
+        return 1.0 - y2 / 6.0 + y2 * y2 / 120.0, -y / 3.0 + y * y2 / 30.0 - y * y2 * y2 / 840.0
+    s = math.sin(y) / y
+    return s, (math.cos(y) - s) / y
+
+
+@dataclass
+class Result:
+    state: list
+    diag: list
+    fail: int
+    fail_run: int
+    isolated: int
+    new_isolation: int
+    phase_step: int
+    freq_step: int
+    started: int
+    end_count_isolates: bool = True  # isolation judged on the count at the end of the update
+    margin: float = math.inf  # smallest |nu^2 - gamma S| / (gamma S) of the update
+
+
+@dataclass
+class ChannelFilter:
+    """Float64 channel filter of one channel."""
+    x: np.ndarray = field(default_factory=lambda: np.zeros(5))
+    p: np.ndarray = field(default_factory=lambda: np.zeros((5, 5)))
+    dphase: float = 0.0
+    dfreq: float = 0.0
+    t1: float = 0.0
+    count: int = 0
+    isolated: int = 0
+    valid: bool = False
+
+    def start(self, prm):
+        self.x = np.array([prm[A_INIT], 0.0, 0.0, 0.0, 0.0])
+        self.p = np.diag([prm[P0_A + k] for k in range(5)])
+        self.dphase = 0.0
+        self.dfreq = 0.0
+        self.t1 = 0.0
+        self.count = 0
+        self.isolated = 0
+        self.valid = True
+
+    def update(self, prm, sums, samples, periods, start):
+        """One update item. sums are the six integer interval sums E I, E Q, P I, P Q, L I, L Q."""
+        started = int(bool(start) or not self.valid)
+        if started:
+            self.start(prm)
+        n = float(samples)
+        ts = prm[TS]
+        beta = prm[BETA]
+        fc = prm[CAR_FREQ]
+        t = n * ts
+        r_var = prm[R20] * 0.02 / t
+
+        # INPUTS
+        z = [float32(float(s)) / n for s in sums]
+        if prm[DATA] == 1 and sums[2] < 0:
+            z = [-v for v in z]
+
+        # CORRECTIONS OF THE LAST LOAD EPOCH
+        x = self.x.copy()
+        lag = t - self.t1
+        x[PHASE] = x[PHASE] - self.dphase - self.dfreq * lag
+        x[FREQ] = x[FREQ] - self.dfreq
+        x[CODE] = x[CODE] - beta * self.dfreq * lag
+
+        # PREDICTION
+        phi = np.eye(5)
+        phi[CODE, FREQ] = beta * t
+        phi[CODE, RATE] = beta * t * t / 2.0
+        phi[PHASE, FREQ] = t
+        phi[PHASE, RATE] = t * t / 2.0
+        phi[FREQ, RATE] = t
+        x_pred = phi @ x
+        qa = prm[Q_RATE]
+        qb = fc * fc * prm[H0] / 2.0
+        qd = 2.0 * math.pi ** 2 * fc * fc * prm[HM2]
+        q = np.zeros((5, 5))
+        q[PHASE, PHASE] = qb * t + qd * t ** 3 / 3.0 + qa * t ** 5 / 20.0
+        q[PHASE, FREQ] = qd * t ** 2 / 2.0 + qa * t ** 4 / 8.0
+        q[PHASE, RATE] = qa * t ** 3 / 6.0
+        q[FREQ, FREQ] = qd * t + qa * t ** 3 / 3.0
+        q[FREQ, RATE] = qa * t ** 2 / 2.0
+        q[RATE, RATE] = qa * t
+        q[CODE, CODE] = beta * beta * q[PHASE, PHASE] + prm[Q_CODE] * t
+        q[CODE, PHASE] = beta * q[PHASE, PHASE]
+        q[CODE, FREQ] = beta * q[PHASE, FREQ]
+        q[CODE, RATE] = beta * q[PHASE, RATE]
+        q[AMP, AMP] = prm[Q_AMP] * t
+        q = np.triu(q) + np.triu(q, 1).T
+        p = phi @ self.p @ phi.T + q
+
+        # MEASUREMENT MODEL
+        amp, tau, ph, fr, ra = x_pred
+        t1 = self.t1
+        mean_phase = ph - fr * t / 2.0 + ra * t * t / 6.0 + (self.dphase * t1 - self.dfreq * t1 * t1 / 2.0) / t
+        mean_freq = fr - ra * t / 2.0 + self.dfreq * t1 / t
+        y = math.pi * mean_freq * t
+        s, ds = sinc_and_slope(y)
+        c = math.cos(2.0 * math.pi * mean_phase)
+        sn = math.sin(2.0 * math.pi * mean_phase)
+        offsets = {"E": prm[E_OFFSET], "P": 0.0, "L": prm[L_OFFSET]}
+        rows = []
+        for index, tap in enumerate(TAPS):
+            r, dr = correlation(prm[SHAPE], tau - offsets[tap])
+            rot, drot = (c, -sn) if index % 2 == 0 else (sn, c)
+            h = amp * r * s * rot
+            grad = np.array([
+                r * s * rot,
+                amp * dr * s * rot,
+                amp * r * s * 2.0 * math.pi * drot,
+                amp * r * (ds * math.pi * t * rot - s * 2.0 * math.pi * drot * t / 2.0),
+                amp * r * (-ds * math.pi * t * t / 2.0 * rot + s * 2.0 * math.pi * drot * t * t / 6.0),
+            ])
+            rows.append((h, grad))
+
+        # SCALAR UPDATES
+        x_upd = x_pred.copy()
+        count = self.count
+        fail = 0
+        reached = False
+        margin = math.inf
+        for index, (h, grad) in enumerate(rows):
+            nu = z[index] - h - grad @ (x_upd - x_pred)
+            gain = p @ grad
+            s_var = grad @ gain + r_var
+            bound = prm[GATE] * s_var
+            if bound != 0.0 and not math.isnan(nu * nu - bound):
+                margin = min(margin, abs(nu * nu - bound) / abs(bound))
+            if nu * nu <= bound:
+                x_upd = x_upd + gain * (nu / s_var)
+                p = p - np.outer(gain, gain) / s_var
+                for k in range(5):
+                    if p[k, k] < MIN_DIAG:
+                        p[k, k] = MIN_DIAG
+                count = 0
+            else:
+                fail |= 1 << index
+                count = min(count + 1, MAX_COUNT)
+                # The count can reach ISO_COUNT and clear again inside one update, so the
+                # result also tells whether the count at the end would decide alike.
+                if prm[ISO_COUNT] and count == prm[ISO_COUNT]:
+                    reached = True
+
+        # ISOLATION
+        # A frozen result carries the stored failure count, because the update stores nothing.
+        if self.isolated:
+            return Result(list(self.x), list(np.diag(self.p)), fail, self.count, 1, 0, 0, 0, started,
+                          margin=margin)
+        isolate = bool(reached)
+        end_rule = bool(prm[ISO_COUNT]) and count >= prm[ISO_COUNT]
+
+        # CORRECTION
+        t1 = t / periods
+        if isolate:
+            phase_step = freq_step = 0
+        else:
+            dphi = x_upd[PHASE] + x_upd[FREQ] * t1 + x_upd[RATE] * t1 * t1 / 2.0
+            dfr = x_upd[FREQ] + x_upd[RATE] * t1
+            phase_step = round_step(dphi * 2.0 ** 32)
+            freq_step = round_step(dfr * ts * 2.0 ** 48)
+        self.x = x_upd
+        self.p = p
+        self.count = count
+        self.isolated = int(isolate)
+        self.t1 = t1
+        self.dphase = phase_step * 2.0 ** -32
+        self.dfreq = freq_step * 2.0 ** -48 / ts
+        return Result(list(x_upd), list(np.diag(p)), fail, count, int(isolate), int(isolate),
+                      phase_step, freq_step, started, end_rule == isolate, margin)

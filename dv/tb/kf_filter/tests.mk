@@ -1,0 +1,48 @@
+KF_FILTER_FILES := rtl/pkg/yf_pkg.sv rtl/common/common.f rtl/sim_macros.f rtl/kf/kf.f dv/tb/kf_filter/tb_kf_filter.sv
+KF_FILTER_GEN   := $(PYTHON) dv/tests/cases/kf_filter_cases.py --out $$TEST_DIR --scenario
+
+# ACCURACY AGAINST THE MODEL
+TESTS                      += kf_filter_accuracy
+kf_filter_accuracy_TOP     := tb_kf_filter
+kf_filter_accuracy_FILES   := $(KF_FILTER_FILES)
+kf_filter_accuracy_ARGS    := +seed=1
+kf_filter_accuracy_GEN     := $(KF_FILTER_GEN) accuracy --seed 1
+
+# Same items, with the steps bounded by four units in the last place of the model's
+TESTS                      += kf_filter_steps
+kf_filter_steps_TOP        := tb_kf_filter
+kf_filter_steps_FILES      := $(KF_FILTER_FILES)
+kf_filter_steps_ARGS       := +seed=1
+kf_filter_steps_GEN        := $(KF_FILTER_GEN) accuracy --seed 1 --step-units 4
+
+TESTS                      += kf_filter_intervals
+kf_filter_intervals_TOP    := tb_kf_filter
+kf_filter_intervals_FILES  := $(KF_FILTER_FILES)
+kf_filter_intervals_ARGS   := +seed=2
+kf_filter_intervals_GEN    := $(KF_FILTER_GEN) intervals --seed 2
+
+# THREADS, ISOLATION AND RESTARTS
+TESTS                      += kf_filter_interleave
+kf_filter_interleave_TOP   := tb_kf_filter
+kf_filter_interleave_FILES := $(KF_FILTER_FILES)
+kf_filter_interleave_ARGS  := -GNUM_LANES=4 +seed=3
+kf_filter_interleave_GEN   := $(KF_FILTER_GEN) interleave --seed 3
+
+TESTS                      += kf_filter_isolation
+kf_filter_isolation_TOP    := tb_kf_filter
+kf_filter_isolation_FILES  := $(KF_FILTER_FILES)
+kf_filter_isolation_ARGS   := +seed=4
+kf_filter_isolation_GEN    := $(KF_FILTER_GEN) isolation --seed 4
+
+TESTS                      += kf_filter_reload
+kf_filter_reload_TOP       := tb_kf_filter
+kf_filter_reload_FILES     := $(KF_FILTER_FILES)
+kf_filter_reload_ARGS      := +seed=5
+kf_filter_reload_GEN       := $(KF_FILTER_GEN) reload --seed 5
+
+# FULL LOAD WITH A STALLED COMPOSER
+TESTS                      += kf_filter_load
+kf_filter_load_TOP         := tb_kf_filter
+kf_filter_load_FILES       := $(KF_FILTER_FILES)
+kf_filter_load_ARGS        := -GNUM_LANES=16 +seed=6 +stall=30
+kf_filter_load_GEN         := $(KF_FILTER_GEN) load --seed 6

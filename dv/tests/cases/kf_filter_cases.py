@@ -1,0 +1,540 @@
+#!/usr/bin/env python3
+"""Writes stimulus and expected results of one channel-filter test into its build folder."""
+
+import argparse
+import math
+import struct
+import sys
+from dataclasses import dataclass
+from pathlib import Path
+
+import numpy as np
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
+
+from yfmodel import kalman as kf  # noqa: E402
+
+FS = 75e6
+TS = 1.0 / FS
+SAMPLES_PER_PERIOD = 75000
+L1_FREQ = 1575.42e6
+LIGHT = 299792458.0
+L1_WAVELENGTH = LIGHT / L1_FREQ
+SAMPLE_SIGMA = 2.0  # noise of one sample per component, sample units
+SUB_STEPS = 10  # truth steps per code period
+
+# Clock and IMU figures of the reference, section "Simulation Tests"
+VCTCXO = (1e-21, 1e-20)
+OCXO = (2.51e-26, 2.51e-22)
+
+
+def imu_rate_density(accel):
+    """Frequency-rate spectral density, Hz^2/s^3, from an IMU density in m/s^2/sqrt(Hz)."""
+    return (accel / L1_WAVELENGTH) ** 2
+
+
+def double_bits(value):
+    return struct.unpack("<Q", struct.pack("<d", value))[0]
+
+
+@dataclass
+class Scenario:
+    cn0: float = 45.0  # dB-Hz
+    periods: int = 1  # code periods per interval
+    clock: tuple = VCTCXO
+    accel: float = 0.05  # IMU density, m/s^2/sqrt(Hz)
+    freq0: float = 10.0  # initial frequency error, Hz
+    phase0: float = 0.03  # initial phase error, cycles
+    code0: float = 0.05  # initial code error, chips
+    rate0: float = 0.0
+    shape: int = kf.SHAPE_BPSK
+    data: int = 1
+    beta: float = 1.0 / 1540.0
+    spacing: float = 0.5
+    iso_count: int = 0
+    gate: float = 25.0
+    q_code: float = 1e-4
+    amp_scale: float = 1.0  # A_INIT over the true amplitude
+
+
+def signal_amplitude(cn0):
+    return math.sqrt(10.0 ** (cn0 / 10.0) * 2.0 * SAMPLE_SIGMA ** 2 * TS)
+
+
+def bank_values(sc, changes=None):
+    amp = signal_amplitude(sc.cn0)
+    values = {
+        kf.CTRL: 1,
+        kf.SHAPE: sc.shape,
+        kf.ISO_COUNT: sc.iso_count,
+        kf.DATA: sc.data,
+        kf.TS: TS,
+        kf.CAR_FREQ: L1_FREQ,
+        kf.BETA: sc.beta,
+        kf.H0: sc.clock[0],
+        kf.HM2: sc.clock[1],
+        kf.Q_RATE: imu_rate_density(sc.accel),
+        kf.Q_AMP: (0.01 * amp) ** 2,
+        kf.Q_CODE: sc.q_code,
+        kf.R20: SAMPLE_SIGMA ** 2 * TS / 0.02,
+        kf.GATE: sc.gate,
+        kf.E_OFFSET: -sc.spacing,
+        kf.L_OFFSET: sc.spacing,
+        kf.A_INIT: amp * sc.amp_scale,
+        kf.P0_A: (0.3 * amp) ** 2,
+        kf.P0_A + 1: 0.1 ** 2,
+        kf.P0_A + 2: 0.1 ** 2,
+        kf.P0_A + 3: max(2.0 * abs(sc.freq0), 1.0) ** 2,
+        kf.P0_A + 4: 1.0,
+    }
+    values.update(changes or {})
+    return kf.param_words(values)
+
+
+class Truth:
+    """True signal of one channel and the NCO that the filter's steps close."""
+
+    def __init__(self, sc, rng):
+        self.sc = sc
+        self.rng = rng
+        self.amp = signal_amplitude(sc.cn0)
+        self.state = np.array([sc.code0, sc.phase0, sc.freq0, sc.rate0])  # tau, phi, f, a
+        self.nco = np.zeros(3)  # code, phase, frequency
+        self.pending = None
+        self.period = 0
+        self.bit = 1.0
+        qa = imu_rate_density(sc.accel)
+        self.q = (L1_FREQ ** 2 * sc.clock[0] / 2.0, 2.0 * math.pi ** 2 * L1_FREQ ** 2 * sc.clock[1], qa)
+        self.chol = {}
+
+    def noise_factor(self, dt):
+        if dt not in self.chol:
+            qb, qd, qa = self.q
+            beta = self.sc.beta
+            pp = qb * dt + qd * dt ** 3 / 3 + qa * dt ** 5 / 20
+            pf = qd * dt ** 2 / 2 + qa * dt ** 4 / 8
+            pa = qa * dt ** 3 / 6
+            ff = qd * dt + qa * dt ** 3 / 3
+            fa = qa * dt ** 2 / 2
+            aa = qa * dt
+            q = np.array([
+                [beta * beta * pp + self.sc.q_code * dt, beta * pp, beta * pf, beta * pa],
+                [beta * pp, pp, pf, pa],
+                [beta * pf, pf, ff, fa],
+                [beta * pa, pa, fa, aa],
+            ])
+            scale = np.sqrt(np.diag(q))
+            self.chol[dt] = (np.linalg.cholesky(q / np.outer(scale, scale)), scale)
+        return self.chol[dt]
+
+    def step(self, dt):
+        beta = self.sc.beta
+        tau, phi, f, a = self.state
+        chol, scale = self.noise_factor(dt)
+        w = (chol @ self.rng.standard_normal(4)) * scale
+        self.state = np.array([
+            tau + beta * (f * dt + a * dt * dt / 2) + w[0],
+            phi + f * dt + a * dt * dt / 2 + w[1],
+            f + a * dt + w[2],
+            a + w[3],
+        ])
+        self.nco[0] += beta * self.nco[2] * dt
+        self.nco[1] += self.nco[2] * dt
+
+    def errors(self):
+        return (self.state[0] - self.nco[0], self.state[1] - self.nco[1], self.state[2] - self.nco[2])
+
+    def load(self):
+        dphase, dfreq = self.pending
+        self.nco[1] += dphase
+        self.nco[2] += dfreq
+        self.pending = None
+
+    def interval(self, samples, periods):
+        """Integer sums E I, E Q, P I, P Q, L I, L Q of one interval."""
+        dt = samples * TS / (periods * SUB_STEPS)
+        sc = self.sc
+        acc = np.zeros(6)
+        for k in range(periods * SUB_STEPS):
+            if k % SUB_STEPS == 0:
+                if sc.data and self.period % 20 == 0:
+                    self.bit = 1.0 if self.rng.random() < 0.5 else -1.0
+                self.period += 1
+            if k == SUB_STEPS and self.pending is not None:
+                self.load()
+            tau0, phi0, f0 = self.errors()
+            self.step(dt)
+            tau1, phi1, f1 = self.errors()
+            tau, phi = float(tau0 + tau1) / 2, float(phi0 + phi1) / 2
+            rot = self.amp * self.bit * np.array([math.cos(2 * math.pi * phi), math.sin(2 * math.pi * phi)])
+            for tap, offset in enumerate((-sc.spacing, 0.0, sc.spacing)):
+                acc[2 * tap:2 * tap + 2] += kf.correlation(sc.shape, tau - offset)[0] * rot
+        if self.pending is not None:
+            self.load()
+        z = acc / (periods * SUB_STEPS)
+        z += self.rng.standard_normal(6) * SAMPLE_SIGMA / math.sqrt(samples)
+        return [int(round(v * samples)) for v in z]
+
+
+class Vectors:
+    def __init__(self, name, step_units=0):
+        self.name = name
+        self.step_units = step_units
+        self.stim = []
+        self.expect = []
+        self.events = []
+        self.items = 0
+        self.filters = {}
+        self.banks = {}
+        self.last_gen = {}
+        self.restart = set()
+        self.fails = 0
+        self.updates = 0
+        self.isolations = 0
+        self.worst_margin = math.inf
+        self.epoch = 1000
+
+    def params(self, channel, bank, words):
+        self.banks[(channel, bank)] = words
+        for word in range(kf.PARAM_WORDS):
+            self.stim.append(f"P {channel:x} {bank:x} {word:x} {words[word]:x}")
+
+    def reset(self):
+        """Engine reset. Parameter banks are written again after it."""
+        self.stim.append("Z")
+        self.filters = {}
+        self.last_gen = {}
+        self.restart = set()
+        self.fails = self.updates = self.isolations = 0
+
+    def barrier(self):
+        self.stim.append("B")
+
+    def batch(self):
+        """The items up to the next barrier are all offered now."""
+        self.stim.append("A")
+
+    def restart_command(self, channel):
+        self.stim.append(f"S {channel:x}")
+        self.restart.add(channel)
+
+    def item(self, channel, gen, sums, samples, periods, start=0, reload=0):
+        prm = kf.param_values(self.banks[(channel, gen)])
+        first = channel not in self.filters
+        new_gen = not first and reload and gen != self.last_gen[channel]
+        begin = bool(start or first or new_gen or channel in self.restart)
+        self.restart.discard(channel)
+        self.last_gen[channel] = gen
+        model = self.filters.setdefault(channel, kf.ChannelFilter())
+        result = model.update(prm, sums, samples, periods, begin)
+        if not result.end_count_isolates:
+            sys.exit(f"{self.name}: isolation rules disagree at item {self.items}")
+        self.epoch += samples
+        index = self.items
+        self.items += 1
+        self.updates += 1
+        self.fails += bin(result.fail).count("1")
+        self.worst_margin = min(self.worst_margin, result.margin)
+        if result.new_isolation:
+            self.isolations += 1
+            self.events.append(f"V {channel:x} {result.fail_run:x} {self.epoch:x}")
+        text = " ".join(f"{s & ((1 << 40) - 1):x}" for s in sums)
+        self.stim.append(f"I {index:x} {channel:x} {gen:x} {start:x} {reload:x} {samples:x} "
+                         f"{periods:x} {self.epoch:x} {text}")
+        t = samples * prm[kf.TS]
+        tol = tolerances(prm, t, result, self.step_units)
+        state = " ".join(f"{double_bits(v):x}" for v in result.state)
+        diag = " ".join(f"{double_bits(v):x}" for v in result.diag)
+        tols = " ".join(f"{double_bits(v):x}" for v in tol)
+        self.expect.append(
+            f"X {index:x} {channel:x} {result.phase_step & 0xFFFFFFFF:x} "
+            f"{result.freq_step & 0xFFFFFFFF:x} {result.fail:x} {result.fail_run:x} "
+            f"{result.isolated:x} {result.new_isolation:x} {double_bits(t / periods):x} "
+            f"{double_bits(prm[kf.TS]):x} {state} {diag} {tols}")
+        return index, result
+
+    def same(self, first, second):
+        """Results first and second must be bit-identical."""
+        self.expect.append(f"M {first:x} {second:x}")
+
+    def same_state(self, first, second):
+        self.expect.append(f"K {first:x} {second:x}")
+
+    def reg_write(self, addr, data):
+        self.stim.append(f"W {addr:x} {data:x}")
+
+    def reg_check(self, addr, value):
+        self.stim.append(f"R {addr:x} {value & 0xFFFFFFFF:x}")
+
+    def diag_check(self, addr, value, tolerance):
+        self.stim.append(f"D {addr:x} {double_bits(value):x} {double_bits(tolerance):x}")
+
+    def write(self, out, latency_limit=0):
+        out.mkdir(parents=True, exist_ok=True)
+        (out / "stim.txt").write_text("\n".join(self.stim + [f"L {latency_limit:x}", "E"]) + "\n")
+        (out / "expect.txt").write_text("\n".join(self.expect + self.events + ["E"]) + "\n")
+
+
+def step_unit(step):
+    """Unit in the last place of a binary32 holding the step, at least one."""
+    return 2.0 ** max(0, abs(step).bit_length() - 24)
+
+
+def tolerances(prm, t, result, step_units):
+    """Amplitude, code, phase, frequency, rate, then the two steps in their own units."""
+    states = [1e-3 * abs(prm[kf.A_INIT]), 1e-3, 1e-3, 0.01, 1e-3 / t]
+    if step_units:
+        return states + [step_units * step_unit(result.phase_step),
+                         step_units * step_unit(result.freq_step)]
+    return states + [1e-3 * 2.0 ** 32, 0.01 * prm[kf.TS] * 2.0 ** 48]
+
+
+class Channel:
+    """One channel's truth, closed by the model's steps of its own items."""
+
+    def __init__(self, vectors, channel, sc, rng, gen=0):
+        self.v = vectors
+        self.channel = channel
+        self.sc = sc
+        self.rng = rng
+        self.truth = Truth(sc, rng)
+        self.gen = gen
+        self.count = 0
+        self.phase_errors = []
+
+    def next_sums(self, periods=None):
+        periods = periods or self.sc.periods
+        samples = SAMPLES_PER_PERIOD * periods + int(self.rng.integers(-1, 2))
+        return self.truth.interval(samples, periods), samples, periods
+
+    def close(self, result):
+        self.truth.pending = (result.phase_step * 2.0 ** -32, result.freq_step * 2.0 ** -48 / TS)
+        error = self.truth.errors()[1] - result.state[kf.PHASE]
+        self.phase_errors.append(error)
+
+    def update(self, start=None, reload=0, sums=None, corrupt=None):
+        """One item. sums replaces the true sums, corrupt replaces some of them by tap index."""
+        start = int(self.count == 0) if start is None else start
+        clean, samples, periods = self.next_sums()
+        if corrupt:
+            sums = [corrupt.get(k, value) for k, value in enumerate(clean)]
+        index, result = self.v.item(self.channel, self.gen, sums or clean, samples, periods,
+                                    start=start, reload=reload)
+        self.close(result)
+        self.count += 1
+        return index, result
+
+
+def summary(v, channels):
+    for ch in channels:
+        tail = np.abs(np.array(ch.phase_errors[len(ch.phase_errors) // 2:]))
+        print(f"{v.name}: channel {ch.channel} updates {ch.count} model phase error against "
+              f"truth, second half: rms {math.sqrt(np.mean(tail ** 2)):.2e} max {tail.max():.2e}")
+    print(f"{v.name}: {v.items} items, {v.fails} failed scalar updates since the last reset, "
+          f"closest gate decision {v.worst_margin:.1e} of the bound")
+
+
+# SCENARIOS
+def scenario_accuracy(v, rng):
+    sc = Scenario()
+    v.params(0, 0, bank_values(sc))
+    ch = Channel(v, 0, sc, rng)
+    for _ in range(1000):
+        ch.update()
+    summary(v, [ch])
+
+
+def scenario_intervals(v, rng):
+    channels = []
+    for m in range(1, 6):
+        sc = Scenario(cn0=32.0, periods=20 * m, clock=OCXO, accel=0.2, freq0=0.5, data=0)
+        v.params(m, 0, bank_values(sc))
+        channels.append(Channel(v, m, sc, rng))
+    for _ in range(60):
+        for ch in channels:
+            ch.update()
+    summary(v, channels)
+
+
+def mixed_scenario(channel, rng):
+    periods = (1, 1, 2, 5, 20)[channel % 5]
+    return Scenario(cn0=float(rng.uniform(38.0, 50.0)), periods=periods,
+                    clock=OCXO if channel % 2 else VCTCXO,
+                    accel=0.05 if channel % 3 else 0.2,
+                    freq0=float(rng.uniform(-10.0, 10.0)) / periods,
+                    phase0=float(rng.uniform(-0.05, 0.05)),
+                    code0=float(rng.uniform(-0.1, 0.1)),
+                    shape=kf.SHAPE_BOC11 if channel % 7 == 3 else kf.SHAPE_BPSK,
+                    spacing=0.15 if channel % 7 == 3 else 0.5,
+                    data=int(periods < 20))
+
+
+def record_items(v, channels, updates):
+    """Items of every channel, in turn, with each channel's index list."""
+    indices = {ch.channel: [] for ch in channels}
+    sent = []
+    for _ in range(updates):
+        for ch in channels:
+            index, _ = ch.update()
+            indices[ch.channel].append(index)
+            sent.append((ch.channel, v.stim[-1]))
+    return indices, sent
+
+
+def replay(v, channels, indices, sent, alone):
+    """Sends the recorded items again after a reset, each channel alone or in the first order."""
+    v.reset()
+    for ch in channels:
+        v.params(ch.channel, 0, v.banks[(ch.channel, 0)])
+    groups = [[x for x in sent if x[0] == ch.channel] for ch in channels] if alone else [sent]
+    position = {ch.channel: 0 for ch in channels}
+    for group in groups:
+        for channel, line in group:
+            words = line.split()
+            sums = [int(w, 16) for w in words[9:15]]
+            sums = [s - (1 << 40) if s >> 39 else s for s in sums]
+            index, _ = v.item(channel, int(words[3], 16), sums, int(words[6], 16), int(words[7], 16),
+                              start=int(words[4], 16))
+            v.same(indices[channel][position[channel]], index)
+            position[channel] += 1
+        v.barrier()
+
+
+def scenario_interleave(v, rng):
+    channels = []
+    for channel in range(24):
+        sc = mixed_scenario(channel, rng)
+        v.params(channel, 0, bank_values(sc))
+        channels.append(Channel(v, channel, sc, rng))
+    indices, sent = record_items(v, channels, 12)
+    v.barrier()
+    replay(v, channels, indices, sent, alone=True)
+    summary(v, channels)
+
+
+def scenario_isolation(v, rng):
+    good = []
+    for channel in (0, 1, 2, 5):
+        sc = mixed_scenario(channel, rng)
+        sc.periods = 1
+        sc.iso_count = 10
+        v.params(channel, 0, bank_values(sc))
+        good.append(Channel(v, channel, sc, rng))
+    bad_sc = Scenario(iso_count=10, freq0=3.0)
+    v.params(3, 0, bank_values(bad_sc))
+    bad = Channel(v, 3, bad_sc, rng)
+    nan_sc = Scenario(iso_count=10, freq0=3.0)
+    v.params(4, 0, bank_values(nan_sc, {kf.R20: float("nan")}))
+    nan = Channel(v, 4, nan_sc, rng)
+    indices = {ch.channel: [] for ch in good}
+    sent = []
+    isolating = {}
+    for step in range(40):
+        for ch in good:
+            index, _ = ch.update()
+            indices[ch.channel].append(index)
+            sent.append((ch.channel, v.stim[-1]))
+        garbage = None
+        if 8 <= step < 20:
+            garbage = [int(g) for g in rng.integers(-(1 << 38), 1 << 38, 6)]
+        if step == 20:
+            v.barrier()
+            v.restart_command(3)
+        index, result = bad.update(sums=garbage)
+        if result.new_isolation:
+            isolating[3] = index
+        elif result.isolated and 3 in isolating:
+            v.same_state(isolating[3], index)
+        index, result = nan.update()
+        if result.new_isolation:
+            isolating[4] = index
+        elif result.isolated and 4 in isolating:
+            v.same_state(isolating[4], index)
+    if sorted(isolating) != [3, 4]:
+        sys.exit("isolation: the model isolated no channel")
+    v.barrier()
+    replay(v, good, indices, sent, alone=False)
+    summary(v, good + [bad])
+
+
+def scenario_reload(v, rng):
+    channels = []
+    for channel in range(3):
+        sc = mixed_scenario(channel, rng)
+        sc.periods = 1
+        v.params(channel, 0, bank_values(sc))
+        v.params(channel, 1, bank_values(sc, {kf.Q_RATE: 4.0 * imu_rate_density(sc.accel),
+                                                kf.R20: 2.0 * SAMPLE_SIGMA ** 2 * TS / 0.02,
+                                                kf.GATE: 16.0,
+                                                kf.A_INIT: 0.8 * signal_amplitude(sc.cn0),
+                                                kf.P0_A + 2: 0.05 ** 2}))
+        channels.append(Channel(v, channel, sc, rng))
+    # gen, reload, start per step
+    plan = ([(0, 0, 0)] * 10 + [(1, 1, 0)] + [(1, 1, 0)] * 9 + [(0, 0, 0)] * 10
+            + [(1, 1, 0)] * 10 + [(1, 0, 1)] + [(1, 0, 0)] * 9 + [(0, 1, 0)] * 10)
+    for gen, reload, start in plan:
+        for ch in channels:
+            ch.gen = gen
+            ch.update(start=start or int(ch.count == 0), reload=reload)
+    summary(v, channels)
+
+
+def scenario_load(v, rng):
+    channels = []
+    for channel in range(128):
+        sc = mixed_scenario(channel, rng)
+        sc.periods = 1
+        v.params(channel, 0, bank_values(sc))
+        channels.append(Channel(v, channel, sc, rng))
+    v.reg_check(0x000, 0)
+    v.reg_check(0x004, 0)
+    v.reg_check(0x008, 0)
+    v.reg_write(0x00C, 77)
+    results = {}
+    for round_index in range(2):
+        v.batch()
+        for ch in channels:
+            gross = round_index == 1 and ch.channel % 16 == 5
+            _, results[ch.channel] = ch.update(corrupt={5: 1 << 36} if gross else None)
+        v.barrier()
+    if v.fails != 8:
+        sys.exit(f"load: {v.fails} failed scalar updates, 8 planned")
+    for word in range(5):
+        value = results[77].diag[word]
+        v.diag_check(0x010 + 4 * word, value, 1e-3 * value)
+    v.reg_check(0x000, v.updates)
+    v.reg_check(0x004, v.fails)
+    v.reg_check(0x008, v.isolations)
+    v.reg_write(0x000, 0)
+    v.reg_check(0x000, 0)
+    v.reg_check(0x004, v.fails)
+    summary(v, channels[:4])
+
+
+SCENARIOS = {
+    "accuracy": scenario_accuracy,
+    "intervals": scenario_intervals,
+    "interleave": scenario_interleave,
+    "isolation": scenario_isolation,
+    "reload": scenario_reload,
+    "load": scenario_load,
+}
+LATENCY_LIMITS = {"load": 600000}
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--out", type=Path, required=True)
+    parser.add_argument("--scenario", choices=sorted(SCENARIOS), required=True)
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--step-units", type=int, default=0,
+                        help="bound the steps by this many units in the last place of the model's")
+    args = parser.parse_args()
+    rng = np.random.default_rng(args.seed)
+    v = Vectors(args.scenario, args.step_units)
+    SCENARIOS[args.scenario](v, rng)
+    v.write(args.out, LATENCY_LIMITS.get(args.scenario, 0))
+
+
+if __name__ == "__main__":
+    main()
