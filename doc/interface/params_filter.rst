@@ -28,7 +28,7 @@ between the two over 1,000 updates at 1e-3 cycle of phase and 0.01 Hz of frequen
    * - ``0x01``
      - ``SHAPE``
      - integer
-     - correlation shape, 0 for BPSK, 1 for BOC(1,1)
+     - correlation shape, 0 for BPSK, any other value for BOC(1,1)
    * - ``0x02``
      - ``ISO_COUNT``
      - integer
@@ -36,7 +36,7 @@ between the two over 1,000 updates at 1e-3 cycle of phase and 0.01 Hz of frequen
    * - ``0x03``
      - ``DATA``
      - integer
-     - 1 on a data channel, whose sums are wiped by the sign of the prompt in-phase sum
+     - not 0 on a data channel, whose sums are wiped by the sign of the prompt in-phase sum
    * - ``0x04``
      - ``TS``
      - binary32
@@ -153,11 +153,13 @@ periods. ``T = n·TS`` and ``R = R20·0.02/T``.
    and ``P ← P − p·pᵀ/S``, raises each diagonal element below 2^-126 to 2^-126, and clears the
    failure count. A failing update changes neither, sets its bit in the failure mask and adds one
    to the failure count (saturating at 255).
-#. *Isolation.* When ``ISO_COUNT`` is not zero and the failure count reaches it, the channel is
-   isolated. That update stores its state as usual, with the isolation bit set and zero
+#. *Isolation.* When ``ISO_COUNT`` is not zero and the failure count reaches it after any failing
+   scalar update of step 5, the channel is isolated, even if a later scalar update of the same
+   item passes. That update stores its state as usual, with the isolation bit set and zero
    corrections. An update of a channel that is already isolated stores nothing, so the filter is
    frozen, and its result holds the stored state, zero corrections and the failure mask computed
-   from the frozen state. The channel stays isolated until the filter starts from its bank again.
+   from the frozen state by steps 1 to 5. The channel stays isolated until the filter starts from
+   its bank again.
 #. *Correction.* With ``t1 = T/K``, the phase error predicted at the load epoch is
    ``Δφ = φ + f·t1 + a·t1²/2`` and the frequency error ``Δf = f + a·t1``. The phase step is the
    binary32 product ``Δφ·2^32`` rounded to the nearest integer (ties to even) and saturated to

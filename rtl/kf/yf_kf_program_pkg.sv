@@ -81,7 +81,7 @@ package yf_kf_program_pkg;
     64'h19bbb82000000000,  //   72 fma RV, TA, INVT, ZERO
     64'ha9c000000000010d,  //   73 ld GAMMA, prm[GATE]
     64'had40000000000106,  //   74 ld BETAR, prm[BETA]
-    64'h1e3402d800000000,  //   75 fma LAG, -T1S, ONE, T
+    64'h1e34002800000000,  //   75 fma LAG, -T1S, ONE, ZERO
     64'h12b200a800000000,  //   76 fma XP, -DPQ, ONE, XP
     64'h12b3e0a800000000,  //   77 fma XP, -DFQ, LAG, XP
     64'h12f300b800000000,  //   78 fma XF, -DFQ, ONE, XF

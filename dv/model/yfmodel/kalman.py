@@ -152,14 +152,8 @@ class ChannelFilter:
         if prm[DATA] == 1 and sums[2] < 0:
             z = [-v for v in z]
 
-        # CORRECTIONS OF THE LAST LOAD EPOCH
-        x = self.x.copy()
-        lag = t - self.t1
-        x[PHASE] = x[PHASE] - self.dphase - self.dfreq * lag
-        x[FREQ] = x[FREQ] - self.dfreq
-        x[CODE] = x[CODE] - beta * self.dfreq * lag
-
         # PREDICTION
+        x = self.x.copy()
         phi = np.eye(5)
         phi[CODE, FREQ] = beta * t
         phi[CODE, RATE] = beta * t * t / 2.0
@@ -167,6 +161,12 @@ class ChannelFilter:
         phi[PHASE, RATE] = t * t / 2.0
         phi[FREQ, RATE] = t
         x_pred = phi @ x
+
+        # CORRECTIONS OF THE LAST LOAD EPOCH
+        lag = t - self.t1
+        x_pred[PHASE] = x_pred[PHASE] - self.dphase - self.dfreq * lag
+        x_pred[FREQ] = x_pred[FREQ] - self.dfreq
+        x_pred[CODE] = x_pred[CODE] - beta * self.dfreq * lag
         qa = prm[Q_RATE]
         qb = fc * fc * prm[H0] / 2.0
         qd = 2.0 * math.pi ** 2 * fc * fc * prm[HM2]
