@@ -78,7 +78,7 @@ def correlation(shape, u):
     """Correlation shape and its slope, with the slope at u = 0 taken as 0."""
     mag = abs(u)
     sign = int(u > 0) - int(u < 0)
-    if shape == SHAPE_BOC11:
+    if shape != SHAPE_BPSK:
         if mag <= 0.5:
             return 1.0 - 3.0 * mag, -3.0 * sign
         if mag < 1.0:
@@ -149,7 +149,7 @@ class ChannelFilter:
 
         # INPUTS
         z = [float32(float(s)) / n for s in sums]
-        if prm[DATA] == 1 and sums[2] < 0:
+        if prm[DATA] != 0 and sums[2] < 0:
             z = [-v for v in z]
 
         # PREDICTION
