@@ -48,8 +48,6 @@ module yf_context_store
   logic [INDEX_W-1:0] done_index;
   logic           target_running;  // requested channel after this cycle's completion
   logic           target_busy;
-  logic [1:0]     target_data;
-  logic [1:0]     target_multi;
   logic           inactive_bank;
   logic           accept;
   logic [7:0]     reason;
@@ -93,8 +91,6 @@ module yf_context_store
   assign done_index = i_done.channel[INDEX_W-1:0];
   assign target_running = after_done[req_index].running;
   assign target_busy = after_done[req_index].busy;
-  assign target_data = after_done[req_index].data_flag;
-  assign target_multi = after_done[req_index].multi_block;
   assign inactive_bank = !after_done[req_index].gen;
   assign events_full = 32'(busy_count_r) + 32'(event_count) + 32'(stop_pending_r) >= NUM_CH;
   assign stop_room = !stop_pending_r || !i_done_valid;
@@ -112,10 +108,6 @@ module yf_context_store
     end else if (i_req_commit && events_full) begin
       accept = 1'b0;
       reason = REJ_BUSY;
-    end else if (i_req_commit && i_req_flags.enable && target_data[inactive_bank] &&
-                 target_multi[inactive_bank]) begin
-      accept = 1'b0;
-      reason = REJ_PARAM;
     end
   end
 

@@ -1,4 +1,4 @@
-// Extended integration: secondary wipe-off, block and interval sums, FLL sums and raw dump records.
+// Extended integration: wipe-off, block and interval sums, transition search, FLL sums, raw dumps.
 module yf_ext_integ
   import yf_pkg::*;
   import yf_integ_pkg::*;
@@ -48,6 +48,7 @@ module yf_ext_integ
     logic signed [BSUM_W-1:0]    fll_dot;
     logic [ISAMP_W-1:0]          samples;
     logic [COUNT_PERIODS_W-1:0]  periods;
+    logic [CLOSED_W-1:0]         closed;  // data-channel blocks kept apart, at most MAX_M - 1
     logic                        sat;
     prompt_t                     prev_i;
     prompt_t                     prev_q;
@@ -88,6 +89,11 @@ module yf_ext_integ
   logic [$clog2(ITEM_DEPTH+1)-1:0] item_count;
   logic [$clog2(REC_DEPTH+1)-1:0]  rec_count;
   logic [NUM_CH-1:0]              channel_valid_r;  // state word written since reset
+  logic [NUM_CH-1:0]              armed_r;  // data-channel interval with a block kept apart
+  logic [NUM_CH-1:0]              armed_gen_r;
+  logic                           search_next;
+  logic                           search_take;
+  logic                           search_busy;
 
   always_comb begin
     hazard = 1'b0;
@@ -99,8 +105,15 @@ module yf_ext_integ
 
   assign item_room    = 32'($countones(stage_valid)) + 32'(item_count) < ITEM_DEPTH;
   assign rec_room     = 32'(stage_valid[1]) + 32'(rec_count) < REC_DEPTH;
-  assign o_dump_ready = i_rst_n && !hazard && item_room && rec_room;
+  assign o_dump_ready = i_rst_n && !hazard && item_room && rec_room && !search_busy;
   assign dump_take    = i_dump_valid && o_dump_ready;
+
+  // A search is decided from flops at the take, so that the input is held from
+  // the next cycle. The conditions mirror the opening of stage 1.
+  assign search_next = i_dump.flags.interval_end && !i_dump.flags.start &&
+                       !(i_dump.frame.period == '0 && i_dump.frame.block == '0) &&
+                       armed_r[i_dump.channel] && armed_gen_r[i_dump.channel] == i_dump.gen;
+  assign search_take = dump_take && search_next;
 
   // PARAMETER BANKS
   localparam int unsigned PRM_WORD_W[INTEG_WORDS] = '{15, 32, 32, 32, 4};
@@ -128,6 +141,7 @@ module yf_ext_integ
     assign prm_word[w] = 32'(rd_data);
   end
 
+  assign prm.data     = prm_word[int'(INTEG_CTRL)][CTRL_DATA_BIT];
   assign prm.raw      = prm_word[int'(INTEG_CTRL)][CTRL_RAW_BIT];
   assign prm.sec_len  = prm_word[int'(INTEG_CTRL)][CTRL_SEC_LEN_LSB+:7];
   assign prm.sec_code = {
@@ -160,8 +174,13 @@ module yf_ext_integ
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       channel_valid_r <= '0;
+      armed_r         <= '0;
     end else if (state_wr_en) begin
       channel_valid_r[state_wr_channel] <= 1'b1;
+      armed_r[state_wr_channel]         <= state_wr.closed != '0;
+    end
+    if (state_wr_en) begin
+      armed_gen_r[state_wr_channel] <= state_wr.prev_gen;
     end
   end
 
@@ -169,12 +188,15 @@ module yf_ext_integ
   logic   s1_valid_r;
   dump_t  s1_dump_r;
   logic   s1_known_r;  // the state word is valid
+  logic   s1_search_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      s1_valid_r <= 1'b0;
+      s1_valid_r  <= 1'b0;
+      s1_search_r <= 1'b0;
     end else begin
-      s1_valid_r <= dump_take;
+      s1_valid_r  <= dump_take;
+      s1_search_r <= search_take;
     end
     if (dump_take) begin
       s1_dump_r  <= i_dump;
@@ -208,6 +230,7 @@ module yf_ext_integ
     end
     if (open_interval) begin
       s1_state.interval = '0;
+      s1_state.closed   = '0;
       s1_state.fll_cross    = '0;
       s1_state.fll_dot      = '0;
       s1_state.samples  = '0;
@@ -225,16 +248,21 @@ module yf_ext_integ
   // STAGE 2: BLOCK SUM AND PROMPT SCALING
   logic   s2_valid_r;
   dump_head_t s2_dump_r;
+  logic   s2_data_r;
+  logic   s2_search_r;
   logic   s2_pair_r;
   state_t s2_state_r;
   wipe_t  s2_wiped_r [NUM_SUMS];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      s2_valid_r <= 1'b0;
+      s2_valid_r  <= 1'b0;
+      s2_search_r <= 1'b0;
     end else begin
-      s2_valid_r <= s1_valid_r;
+      s2_valid_r  <= s1_valid_r;
+      s2_search_r <= s1_search_r;
     end
+    s2_data_r  <= prm.data;
     s2_dump_r  <= '{
         channel: s1_dump_r.channel,
         gen: s1_dump_r.gen,
@@ -281,6 +309,8 @@ module yf_ext_integ
 
   // STAGE 3: INTERVAL SUM, FLL PRODUCTS AND COUNTS
   logic                       s3_valid_r;
+  logic                       s3_data_r;
+  logic                       s3_search_r;
   dump_head_t                 s3_dump_r;
   logic                       s3_pair_r;
   state_t                     s3_state_r;
@@ -290,10 +320,13 @@ module yf_ext_integ
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      s3_valid_r <= 1'b0;
+      s3_valid_r  <= 1'b0;
+      s3_search_r <= 1'b0;
     end else begin
-      s3_valid_r <= s2_valid_r;
+      s3_valid_r  <= s2_valid_r;
+      s3_search_r <= s2_search_r;
     end
+    s3_data_r  <= s2_data_r;
     s3_dump_r  <= s2_dump_r;
     s3_pair_r  <= s2_pair_r;
     s3_state_r <= s2_state_r;
@@ -306,17 +339,29 @@ module yf_ext_integ
   end
 
   logic                      block_close;
+  logic                      keep_block;  // a data-channel block goes to its record
+  logic [CLOSED_W-1:0]       closed_next;
   sum_t                      interval_sum [NUM_SUMS];
   logic [NUM_SUMS-1:0]       interval_clamped;
   logic signed [2*PROMPT_W-1:0] product [4];
   logic [ISAMP_W:0]          samples_sum;
 
+  // A data channel keeps its first MAX_M - 1 blocks apart in the search
+  // records. The block that closes the interval, and every block from slot
+  // MAX_M - 1 on, goes into the interval sum, which is zero until then, so the
+  // interval sum is always the last block of the search.
   always_comb begin
     block_close = s3_dump_r.flags.block_end || s3_dump_r.flags.interval_end;
+    keep_block = block_close && s3_data_r && !s3_dump_r.flags.interval_end &&
+                 32'(s3_state_r.closed) + 1 < MAX_M;
+    closed_next = s3_state_r.closed;
+    if (keep_block) begin
+      closed_next = s3_state_r.closed + 1'b1;
+    end
     for (int k = 0; k < NUM_SUMS; k++) begin
       interval_sum[k] = s3_state_r.interval[k];
       interval_clamped[k] = 1'b0;
-      if (block_close) begin
+      if (block_close && !keep_block) begin
         interval_sum[k] = sat_sum((SUM_WIDTH + 1)'(s3_state_r.interval[k]) +
                                   (SUM_WIDTH + 1)'(s3_state_r.block[k]), interval_clamped[k]);
       end
@@ -330,6 +375,7 @@ module yf_ext_integ
 
   // STAGE 4: FLL PAIR TERMS
   logic                        s4_valid_r;
+  logic                        s4_search_r;
   dump_head_t                  s4_dump_r;
   logic                        s4_pair_r;
   state_t                      s4_state_r;
@@ -340,9 +386,11 @@ module yf_ext_integ
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      s4_valid_r <= 1'b0;
+      s4_valid_r  <= 1'b0;
+      s4_search_r <= 1'b0;
     end else begin
-      s4_valid_r <= s3_valid_r;
+      s4_valid_r  <= s3_valid_r;
+      s4_search_r <= s3_search_r;
     end
     s4_dump_r  <= s3_dump_r;
     s4_pair_r  <= s3_pair_r;
@@ -353,6 +401,7 @@ module yf_ext_integ
         s4_state_r.block[k] <= '0;
       end
     end
+    s4_state_r.closed  <= closed_next;
     s4_state_r.samples <= samples_sum[ISAMP_W] ? ISAMP_W'(SAMPLES_MAX) : samples_sum[ISAMP_W-1:0];
     s4_state_r.periods <= (32'(s3_state_r.periods) == PERIODS_MAX) ?
         s3_state_r.periods : s3_state_r.periods + 1'b1;
@@ -370,6 +419,7 @@ module yf_ext_integ
 
   // STAGE 5: FLL SUMS
   logic                         s5_valid_r;
+  logic                         s5_search_r;
   dump_head_t                   s5_dump_r;
   logic                         s5_pair_r;
   state_t                       s5_state_r;
@@ -379,9 +429,11 @@ module yf_ext_integ
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      s5_valid_r <= 1'b0;
+      s5_valid_r  <= 1'b0;
+      s5_search_r <= 1'b0;
     end else begin
-      s5_valid_r <= s4_valid_r;
+      s5_valid_r  <= s4_valid_r;
+      s5_search_r <= s4_search_r;
     end
     s5_dump_r  <= s4_dump_r;
     s5_pair_r  <= s4_pair_r;
@@ -413,15 +465,18 @@ module yf_ext_integ
 
   // STAGE 6: WRITE-BACK AND ITEM
   logic   s6_valid_r;
+  logic   s6_search_r;
   dump_head_t s6_dump_r;
   state_t s6_state_r;
   logic   s6_sat_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      s6_valid_r <= 1'b0;
+      s6_valid_r  <= 1'b0;
+      s6_search_r <= 1'b0;
     end else begin
-      s6_valid_r <= s5_valid_r;
+      s6_valid_r  <= s5_valid_r;
+      s6_search_r <= s5_search_r;
     end
     s6_dump_r        <= s5_dump_r;
     s6_state_r       <= s5_state_r;
@@ -433,6 +488,11 @@ module yf_ext_integ
   logic  interval_end;
   item_t item;
   logic  item_in_ready;
+  logic  item_push;
+  item_t item_in;
+  logic  search_item_valid;
+  item_t search_item;
+  logic  search_item_ready;
 
   assign interval_end = s6_dump_r.flags.interval_end;
 
@@ -449,6 +509,7 @@ module yf_ext_integ
       state_wr.fll_dot      = '0;
       state_wr.samples  = '0;
       state_wr.periods  = '0;
+      state_wr.closed   = '0;
       state_wr.sat      = 1'b0;
     end
 
@@ -480,15 +541,63 @@ module yf_ext_integ
   assign state_wr_en      = s6_valid_r;
   assign state_wr_channel = s6_dump_r.channel;
 
+  // TRANSITION SEARCH
+  // A search item waits in the search unit, and no dump is taken until it has
+  // gone, so items stay in dump order.
+  if (MAX_M > 1) begin : g_search
+    logic [NUM_SUMS-1:0][SUM_WIDTH-1:0] record_sums;
+
+    always_comb begin
+      for (int k = 0; k < NUM_SUMS; k++) begin
+        record_sums[k] = s3_state_r.block[k];
+      end
+    end
+
+    yf_integ_search #(
+        .ACC_WIDTH(ACC_WIDTH),
+        .MAX_M    (MAX_M)
+    ) u_search (
+        .i_clk          (i_clk),
+        .i_rst_n        (i_rst_n),
+        .i_wr_en        (s3_valid_r && keep_block),
+        .i_wr_block     (s3_state_r.closed),
+        .i_wr_channel   (s3_dump_r.channel),
+        .i_wr_sums      (record_sums),
+        .i_start        (search_take),
+        .i_start_channel(i_dump.channel),
+        .i_load         (s1_search_r),
+        .i_blocks       (s1_state.closed + 1'b1),
+        .i_hand_valid   (s4_search_r),
+        .i_hand_i       (s4_state_r.interval[2*CORR_P]),
+        .i_hand_q       (s4_state_r.interval[2*CORR_P+1]),
+        .i_head_valid   (s6_search_r),
+        .i_head         (item),
+        .o_busy         (search_busy),
+        .o_item_valid   (search_item_valid),
+        .o_item         (search_item),
+        .i_item_ready   (search_item_ready)
+    );
+  end else begin : g_no_search
+    logic unused_search;
+    assign unused_search     = ^{search_take, s4_search_r, search_item_ready};
+    assign search_busy       = 1'b0;
+    assign search_item_valid = 1'b0;
+    assign search_item       = '0;
+  end
+
+  assign item_push         = (s6_valid_r && !s6_search_r) || search_item_valid;
+  assign item_in           = search_item_valid ? search_item : item;
+  assign search_item_ready = item_in_ready;
+
   yf_fifo #(
       .DEPTH(ITEM_DEPTH),
       .WIDTH($bits(item_t))
   ) u_items (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
-      .i_in_valid(s6_valid_r),
+      .i_in_valid(item_push),
       .o_in_ready(item_in_ready),
-      .i_in_data(item),
+      .i_in_data(item_in),
       .o_out_valid(o_item_valid),
       .i_out_ready(i_item_ready),
       .o_out_data(o_item),
@@ -668,7 +777,30 @@ module yf_ext_integ
   assert property (@(posedge i_clk) disable iff (!i_rst_n) s6_valid_r |-> tag_r[STAGES] == written_r);
 
   a_item_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) s6_valid_r |-> item_in_ready);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    s6_valid_r && !s6_search_r |-> item_in_ready);
+
+  // The search decided at the take is the one the stored state asks for.
+  a_search_decision :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    s1_valid_r |-> s1_search_r == (s1_dump_r.flags.interval_end && !open_interval &&
+                                   state_rd.closed != '0));
+
+  a_search_on_data :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) s1_search_r |-> prm.data);
+
+  a_closed_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    state_wr_en |-> 32'(state_wr.closed) < MAX_M);
+
+  a_one_search :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) search_busy |-> !dump_take);
+
+  a_search_item_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) search_item_valid |-> !s6_valid_r);
+
+  a_search_holds_input :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) search_take |=> search_busy);
 
   a_record_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rec_push |-> rec_in_ready);

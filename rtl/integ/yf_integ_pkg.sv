@@ -15,8 +15,10 @@ package yf_integ_pkg;
   localparam int unsigned SEC_INDEX_W = 7;
   localparam int unsigned PROMPT_W = 16;  // scaled prompt for the FLL products
   localparam int unsigned COUNT_PERIODS_W = 7;
+  localparam int unsigned CLOSED_W = 3;  // blocks closed in a data-channel interval
 
   // INTEG_CTRL FIELDS
+  localparam int unsigned CTRL_DATA_BIT = 0;
   localparam int unsigned CTRL_RAW_BIT = 1;
   localparam int unsigned CTRL_SEC_LEN_LSB = 8;
 
@@ -48,6 +50,7 @@ package yf_integ_pkg;
 
   // Bank parameters as the datapath sees them.
   typedef struct packed {
+    logic              data;
     logic              raw;
     logic [6:0]        sec_len;
     logic [SEC_MAX-1:0] sec_code;

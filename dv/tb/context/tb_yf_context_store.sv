@@ -363,10 +363,6 @@ module tb_yf_context_store #(
       end else if (d_commit && room >= NUM_CH) begin
         ok = 0;
         reason = REJ_BUSY;
-      end else if (d_commit && d_flags.enable && target.data_flag[inactive] &&
-                   target.multi_block[inactive]) begin
-        ok = 0;
-        reason = REJ_PARAM;
       end
       expect_ok = ok;
       if ($test$plusargs("trace")) $display("%0t req ch %0d commit %0d en %0d ok %0d reason %0d imm %0d run %0d busy %0d", $time, d_channel, d_commit, d_flags.enable, ok, reason, immediate, target.running, target.busy);
@@ -592,7 +588,7 @@ module tb_yf_context_store #(
     for (int m = 1; m <= 5; m++) begin
       configure(c, 1, m);
       request(1, c, 1);
-      expect_response(m == 1, m == 1 ? 8'h00 : REJ_PARAM);
+      expect_response(1, 0);
       wait_idle(c);
     end
     configure(c, 0, 5);
@@ -605,7 +601,8 @@ module tb_yf_context_store #(
     wait_idle(c);
     configure(c, 1, 3);
     request(1, c, 1);
-    expect_response(0, REJ_PARAM);
+    expect_response(1, 0);
+    wait_idle(c);
     configure(c, 1, 1);
     request(1, c, 1);
     expect_response(1, 0);
