@@ -18,6 +18,42 @@ def clamp(value, bits):
     return value, False
 
 
+# TRANSITION SEARCH
+def hypothesis_signs(hypothesis, count):
+    """Signs of the blocks under a hypothesis, +1 for block 0 and for every clear bit."""
+    return [1] + [-1 if (hypothesis >> (index - 1)) & 1 else 1 for index in range(1, count)]
+
+
+def search(blocks):
+    """Winning hypothesis over the stored blocks and its signs, the lowest among equal powers."""
+    count = len(blocks)
+    best, best_power = 0, -1
+    for hypothesis in range(1 << (count - 1)):
+        signs = hypothesis_signs(hypothesis, count)
+        prompt_i = sum(sign * block[4] for sign, block in zip(signs, blocks))
+        prompt_q = sum(sign * block[5] for sign, block in zip(signs, blocks))
+        power = prompt_i * prompt_i + prompt_q * prompt_q
+        if power > best_power:
+            best, best_power = hypothesis, power
+    return best, hypothesis_signs(best, count)
+
+
+def combine(blocks, signs, width):
+    """Signed blocks added in order with clamping, then the sign rule on the prompt in-phase sum.
+
+    These clamps leave the saturation flag alone, because only the block, interval and FLL
+    additions of the dump steps set it.
+    """
+    sums = [0] * 12
+    for sign, block in zip(signs, blocks):
+        for index in range(12):
+            sums[index] = clamp(sums[index] + sign * block[index], width)[0]
+    negated = len(blocks) > 1 and sums[4] < 0
+    if negated:
+        sums = [clamp(-value, width)[0] for value in sums]
+    return sums, negated
+
+
 @dataclass
 class Item:
     channel: int
@@ -42,11 +78,14 @@ class Item:
     sched_late: bool = False
     sched_dropped: bool = False
     hypothesis: int = 0
+    negated: bool = False
 
 
 @dataclass
 class IntegState:
     block: list = field(default_factory=lambda: [0] * 12)
+    stored: list = field(default_factory=list)  # closed blocks of a data-channel interval
+    searched: list = field(default_factory=list)  # blocks of the last search, for coverage
     interval: list = field(default_factory=lambda: [0] * 12)
     cross: int = 0
     dot: int = 0
@@ -60,9 +99,10 @@ class IntegState:
 class Integ:
     """Extended integration of every channel, one dump in, one item out."""
 
-    def __init__(self, acc_width, channels=128):
+    def __init__(self, acc_width, channels=128, max_m=5):
         self.acc_width = acc_width
         self.width = acc_width + 7
+        self.max_m = max_m
         self.banks = [[{}, {}] for _ in range(channels)]
         self.state = [IntegState() for _ in range(channels)]
 
@@ -82,7 +122,7 @@ class Integ:
 
     def dump(self, channel, dump):
         """Take one lane dump (lane.Dump) of a channel and return its item."""
-        _, _, sec_len, chips = self.bank(channel, dump.gen)
+        data, _, sec_len, chips = self.bank(channel, dump.gen)
         state = self.state[channel]
         width = self.width
         flat = [value for pair in dump.sums for value in pair]
@@ -99,6 +139,7 @@ class Integ:
         if open_block:
             state.block = [0] * 12
         if open_interval:
+            state.stored = []
             state.interval = [0] * 12
             state.cross = state.dot = 0
             state.samples = state.periods = 0
@@ -112,10 +153,18 @@ class Integ:
 
         # block close
         if dump.flags & (FLAG_BLOCK_END | FLAG_INTERVAL_END):
-            for index in range(12):
-                state.interval[index], clamped = clamp(state.interval[index] + state.block[index],
-                                                       width)
-                state.sat |= clamped
+            if not data:
+                for index in range(12):
+                    state.interval[index], clamped = clamp(
+                        state.interval[index] + state.block[index], width)
+                    state.sat |= clamped
+            elif len(state.stored) < self.max_m:
+                state.stored.append(list(state.block))
+            else:
+                last = state.stored[-1]
+                for index in range(12):
+                    last[index], clamped = clamp(last[index] + state.block[index], width)
+                    state.sat |= clamped
             state.block = [0] * 12
 
         # counts
@@ -145,7 +194,13 @@ class Integ:
         # interval end
         if dump.flags & FLAG_INTERVAL_END:
             item.kind = 1
-            item.sums = list(state.interval)
+            if data:
+                item.hypothesis, signs = search(state.stored)
+                item.sums, item.negated = combine(state.stored, signs, width)
+                state.searched = state.stored
+                state.stored = []
+            else:
+                item.sums = list(state.interval)
             item.fll_cross, item.fll_dot = state.cross, state.dot
             item.samples, item.periods = state.samples, state.periods
             item.sum_sat = state.sat

@@ -120,6 +120,7 @@ module tb_yf_ext_integ #(
   int unsigned clamps = 0;
   int          beat = 0;
   int          last_channel = 0;
+  int unsigned longest_wait = 0;  // cycles a vector dump was offered, for the log
 
   // ARITHMETIC FROM THE SPECIFICATION
   function automatic longint clamp(longint value, int bits, inout bit flag);
@@ -570,6 +571,8 @@ module tb_yf_ext_integ #(
     int unsigned gen;
     int unsigned kind;
     int unsigned sat;
+    int unsigned hypothesis;
+    int unsigned negated_flag;
     logic [15:0] addr;
     logic [31:0] data;
     logic [63:0] field[13];
@@ -579,6 +582,7 @@ module tb_yf_ext_integ #(
     item_t expect_item;
     int count;
     bit take;
+    int unsigned wait_cycles;
 
     fd = $fopen(path, "r");
     `YF_CHECK(fd != 0, {"open ", path});
@@ -623,11 +627,11 @@ module tb_yf_ext_integ #(
           next.sums[k].q = sums[2*k+1];
         end
         void'($fgets(line, fd));
-        count = $sscanf(line, "I %d %h %h %d %h %h %h %h %h %h %h %h %h %h %h %h %h %h", kind,
-                        value[0], value[1], sat, value[2], value[3], value[4], value[5],
+        count = $sscanf(line, "I %d %h %h %d %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %d",
+                        kind, value[0], value[1], sat, value[2], value[3], value[4], value[5],
                         value[6], value[7], value[8], value[9], value[10], value[11], value[12],
-                        value[13], value[14], value[15]);
-        `YF_CHECK_EQ(count, 18, "item line");
+                        value[13], value[14], value[15], hypothesis, negated_flag);
+        `YF_CHECK_EQ(count, 20, "item line");
         expect_item = '0;
         expect_item.channel = next.channel;
         expect_item.gen = next.gen;
@@ -643,6 +647,8 @@ module tb_yf_ext_integ #(
         expect_item.samples = value[0][ISAMP_W-1:0];
         expect_item.periods = value[1][6:0];
         expect_item.iflags.sum_sat = sat[0];
+        expect_item.iflags.hypothesis = hypothesis[3:0];
+        expect_item.iflags.negated = negated_flag[0];
         expect_item.fll_cross = value[2];
         expect_item.fll_dot = value[3];
         for (int k = 0; k < 6; k++) begin
@@ -655,12 +661,15 @@ module tb_yf_ext_integ #(
         if (kind[0] && sat[0]) sum_sat_expected++;
         dump_valid <= 1'b1;
         dump <= next;
+        wait_cycles = 0;
         do begin
           @(negedge clk);
           take = $urandom_range(99) < 80;
           check_outputs(take, 1);
           item_ready <= take;
+          wait_cycles++;
         end while (!dump_ready_seen);
+        if (wait_cycles > longest_wait) longest_wait = wait_cycles;
         dump_valid <= 1'b0;
       end
     end
@@ -772,6 +781,7 @@ module tb_yf_ext_integ #(
     end
     `YF_CHECK_EQ(items_seen, dumps_sent, "one item per dump");
     $display("dumps %0d updates %0d records %0d", dumps_sent, updates_expected, records_seen);
+    if (name == "vectors") $display("longest dump offer %0d cycles", longest_wait);
     if (name != "vectors") begin
       $display("pairs %0d (%0d opening) negated %0d clamped %0d", pairs, opening_pairs, negated,
                clamps);

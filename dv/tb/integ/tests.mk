@@ -58,3 +58,94 @@ integ_model_acc20_m3_FILES := $(INTEG_FILES)
 integ_model_acc20_m3_ARGS := -GACC_WIDTH=20 -GMAX_M=3 +scenario=vectors +seed=8
 integ_model_acc20_m3_GEN := $(INTEG_MODEL_GEN) --seed 13 --acc-width 20 --max-m 3 --dumps 6000
 integ_model_acc20_m3_VERILATOR := $(INTEG_VERILATOR)
+
+# BIT-TRANSITION SEARCH
+# Data channels of M blocks with transitions at block edges, pilots alongside.
+TESTS += integ_bts_m1
+integ_bts_m1_TOP := tb_yf_ext_integ
+integ_bts_m1_FILES := $(INTEG_FILES)
+integ_bts_m1_ARGS := -GACC_WIDTH=24 -GMAX_M=1 +scenario=vectors +seed=21
+integ_bts_m1_GEN := $(INTEG_MODEL_GEN) --scenario bts --m 1 --seed 21 --acc-width 24 --max-m 1 --dumps 6000
+integ_bts_m1_VERILATOR := $(INTEG_VERILATOR)
+
+TESTS += integ_bts_m2
+integ_bts_m2_TOP := tb_yf_ext_integ
+integ_bts_m2_FILES := $(INTEG_FILES)
+integ_bts_m2_ARGS := -GACC_WIDTH=32 -GMAX_M=2 +scenario=vectors +seed=22
+integ_bts_m2_GEN := $(INTEG_MODEL_GEN) --scenario bts --m 2 --seed 22 --acc-width 32 --max-m 2 --dumps 6000
+integ_bts_m2_VERILATOR := $(INTEG_VERILATOR)
+
+TESTS += integ_bts_m3
+integ_bts_m3_TOP := tb_yf_ext_integ
+integ_bts_m3_FILES := $(INTEG_FILES)
+integ_bts_m3_ARGS := -GACC_WIDTH=20 -GMAX_M=3 +scenario=vectors +seed=23
+integ_bts_m3_GEN := $(INTEG_MODEL_GEN) --scenario bts --m 3 --seed 23 --acc-width 20 --max-m 3 --dumps 8000
+integ_bts_m3_VERILATOR := $(INTEG_VERILATOR)
+
+TESTS += integ_bts_m4
+integ_bts_m4_TOP := tb_yf_ext_integ
+integ_bts_m4_FILES := $(INTEG_FILES)
+integ_bts_m4_ARGS := -GACC_WIDTH=24 -GMAX_M=4 +scenario=vectors +seed=24
+integ_bts_m4_GEN := $(INTEG_MODEL_GEN) --scenario bts --m 4 --seed 24 --acc-width 24 --max-m 4 --dumps 10000
+integ_bts_m4_VERILATOR := $(INTEG_VERILATOR)
+
+TESTS += integ_bts_m5
+integ_bts_m5_TOP := tb_yf_ext_integ
+integ_bts_m5_FILES := $(INTEG_FILES)
+integ_bts_m5_ARGS := -GACC_WIDTH=32 -GMAX_M=5 +scenario=vectors +seed=25
+integ_bts_m5_GEN := $(INTEG_MODEL_GEN) --scenario bts --m 5 --seed 25 --acc-width 32 --max-m 5 --dumps 12000
+integ_bts_m5_VERILATOR := $(INTEG_VERILATOR)
+
+# every bit edge one code period ahead of the block edge, M = 5
+TESTS += integ_bts_last_ms
+integ_bts_last_ms_TOP := tb_yf_ext_integ
+integ_bts_last_ms_FILES := $(INTEG_FILES)
+integ_bts_last_ms_ARGS := -GACC_WIDTH=20 -GMAX_M=5 +scenario=vectors +seed=26
+integ_bts_last_ms_GEN := $(INTEG_MODEL_GEN) --scenario last_ms --seed 26 --acc-width 20 --max-m 5 --dumps 12000
+integ_bts_last_ms_VERILATOR := $(INTEG_VERILATOR)
+
+# equal powers, and the sign rule at zero and at the most negative sum
+TESTS += integ_bts_ties
+integ_bts_ties_TOP := tb_yf_ext_integ
+integ_bts_ties_FILES := $(INTEG_FILES)
+integ_bts_ties_ARGS := -GACC_WIDTH=24 -GMAX_M=5 +scenario=vectors +seed=27
+integ_bts_ties_GEN := $(INTEG_MODEL_GEN) --scenario ties --seed 27 --acc-width 24 --max-m 5
+integ_bts_ties_VERILATOR := $(INTEG_VERILATOR)
+
+# combined sums clamping in the search, the flag already set by a block sum or an extra block
+TESTS += integ_bts_sat_acc20
+integ_bts_sat_acc20_TOP := tb_yf_ext_integ
+integ_bts_sat_acc20_FILES := $(INTEG_FILES)
+integ_bts_sat_acc20_ARGS := -GACC_WIDTH=20 -GMAX_M=5 +scenario=vectors +seed=28
+integ_bts_sat_acc20_GEN := $(INTEG_MODEL_GEN) --scenario saturation --seed 28 --acc-width 20 --max-m 5
+integ_bts_sat_acc20_VERILATOR := $(INTEG_VERILATOR)
+
+TESTS += integ_bts_sat_acc20_m3
+integ_bts_sat_acc20_m3_TOP := tb_yf_ext_integ
+integ_bts_sat_acc20_m3_FILES := $(INTEG_FILES)
+integ_bts_sat_acc20_m3_ARGS := -GACC_WIDTH=20 -GMAX_M=3 +scenario=vectors +seed=29
+integ_bts_sat_acc20_m3_GEN := $(INTEG_MODEL_GEN) --scenario saturation --seed 29 --acc-width 20 --max-m 3
+integ_bts_sat_acc20_m3_VERILATOR := $(INTEG_VERILATOR)
+
+# combined sums clamping in the search alone, which leaves the saturation flag clear
+TESTS += integ_bts_search_clamp_acc20
+integ_bts_search_clamp_acc20_TOP := tb_yf_ext_integ
+integ_bts_search_clamp_acc20_FILES := $(INTEG_FILES)
+integ_bts_search_clamp_acc20_ARGS := -GACC_WIDTH=20 -GMAX_M=5 +scenario=vectors +seed=30
+integ_bts_search_clamp_acc20_GEN := $(INTEG_MODEL_GEN) --scenario search_clamp --seed 30 --acc-width 20 --max-m 5
+integ_bts_search_clamp_acc20_VERILATOR := $(INTEG_VERILATOR)
+
+# near-full-scale prompts whose hypotheses differ in power by at most 4
+TESTS += integ_bts_exact_acc32
+integ_bts_exact_acc32_TOP := tb_yf_ext_integ
+integ_bts_exact_acc32_FILES := $(INTEG_FILES)
+integ_bts_exact_acc32_ARGS := -GACC_WIDTH=32 -GMAX_M=5 +scenario=vectors +seed=31
+integ_bts_exact_acc32_GEN := $(INTEG_MODEL_GEN) --scenario exact --seed 31 --acc-width 32 --max-m 5
+integ_bts_exact_acc32_VERILATOR := $(INTEG_VERILATOR)
+
+TESTS += integ_bts_exact_acc20_m2
+integ_bts_exact_acc20_m2_TOP := tb_yf_ext_integ
+integ_bts_exact_acc20_m2_FILES := $(INTEG_FILES)
+integ_bts_exact_acc20_m2_ARGS := -GACC_WIDTH=20 -GMAX_M=2 +scenario=vectors +seed=32
+integ_bts_exact_acc20_m2_GEN := $(INTEG_MODEL_GEN) --scenario exact --seed 32 --acc-width 20 --max-m 2
+integ_bts_exact_acc20_m2_VERILATOR := $(INTEG_VERILATOR)

@@ -9,6 +9,8 @@ import sys
 from dataclasses import replace
 from pathlib import Path
 
+import numpy as np
+
 sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
 
 from yfmodel import loop_ref as ref  # noqa: E402
@@ -333,6 +335,94 @@ def scenario_false_lock(v, rng):
                 assert res.false_k == -2 and res.false_atten == 65535
 
 
+def coherent_item(channel, freq, t, rng, cn0=None, amp_ms=1e6, acc_width=24, start=1):
+    """An interval item as extended integration forms it from 1 ms prompts with a residual `freq`.
+
+    Returns the item and the prompt power loss of the interval sum in dB against no offset,
+    measured on the noise-free prompts.
+    """
+    count = round(t / T_CODE)
+    times = np.arange(count) * T_CODE
+    clean = amp_ms * np.exp(2j * np.pi * freq * times)
+    noisy = clean.copy()
+    if cn0 is not None:
+        sigma = amp_ms / math.sqrt(2 * 10 ** (cn0 / 10) * T_CODE)
+        noisy = noisy + np.array([complex(rng.gauss(0, sigma), rng.gauss(0, sigma))
+                                  for _ in range(count)])
+    loss = -20 * math.log10(abs(clean.sum()) / (amp_ms * count))
+
+    # FLL pairs of scaled 16-bit prompts, as the integration unit forms them
+    dumps = [(round(z.real), round(z.imag)) for z in noisy]
+    shift = acc_width - 16
+    scaled = [(max(-32768, min(32767, i >> shift)), max(-32768, min(32767, q >> shift)))
+              for i, q in dumps]
+    cross = sum(q[0] * p[1] - q[1] * p[0] for q, p in zip(scaled, scaled[1:]))
+    dot = sum(q[0] * p[0] + q[1] * p[1] for q, p in zip(scaled, scaled[1:]))
+    prompt = (sum(i for i, _ in dumps), sum(q for _, q in dumps))
+    half = (prompt[0] // 2, prompt[1] // 2)
+    noise = (round(rng.gauss(0, amp_ms)), round(rng.gauss(0, amp_ms)))
+    item = ref.Item(channel=channel, start=start, p=prompt, e=half, l=half, n=noise, cross=cross,
+                    dot=dot)
+    return item, loss
+
+
+def scenario_false_lock_20ms(v, rng):
+    """Offsets of 25 Hz and its multiples at T = 20 ms, plain and corrected, PLL and Costas."""
+    t = 20e-3
+    step_hz = 1 / (2 * t)
+    base = dict(two_t=round(2 * t * 65536), false_tol=round(0.1 * 65536),
+                false_step=round(2**42 / (2 * t * ref.FS)), fll_gain=16000)
+    gains = ref.pll2_fll1_gains(10.0, 1.0, t)
+    channels = {60: (0, 0), 61: (0, 1), 62: (1, 0), 63: (1, 1)}  # costas, correction
+    for ch, (costas, corr) in channels.items():
+        ctrl = ref.make_ctrl(costas=costas, pll=1, fll=0, dll=0, sequence=0, init_closure=2,
+                             false_corr=corr)
+        v.params(ch, 0, words(ctrl, gains=dict(gains, c2f=0), **base))
+
+    # sinc loss of the reference formula at delta f = k / (2T)
+    def formula(k):
+        return -10 * math.log10(np.sinc(k * step_hz * t) ** 2)
+
+    fired = {}
+    offsets = [25.0, -25.0, 26.5, -23.0, 75.0, -125.0, 50.0, 28.5, 21.0, 10.0, 0.0]
+    for cn0 in (None, 45.0, 40.0):
+        for freq in offsets:
+            plain = {}
+            item_seed = rng.getrandbits(32)
+            for ch, (costas, corr) in channels.items():
+                item, loss = coherent_item(ch, freq, t, random.Random(item_seed), cn0)
+                index, res, _ = v.request(item)
+                k = res.false_k
+                nearest = round(freq / step_hz)
+                if cn0 is None:
+                    if abs(freq - nearest * step_hz) <= 2.0 and nearest != 0:
+                        assert abs(k) == abs(nearest), (freq, k)
+                    else:
+                        assert k == 0, (freq, k)
+                if k == 0:
+                    assert res.false_atten == 0
+                    continue
+                fired[abs(k)] = fired.get(abs(k), 0) + 1
+                if abs(k) % 2:
+                    v.float_check(index, "atten", formula(abs(k)) * 100, 1)
+                    if abs(freq) == step_hz and cn0 is None:
+                        # The prompt sums lose what the formula says at the nearest lock point.
+                        # A sum of 1 ms prompts is a Dirichlet kernel rather than a sinc, which
+                        # departs by 0.08 dB at k = 3, so only k = 1 is compared.
+                        assert abs(loss - formula(1)) < 0.02, (freq, loss)
+                else:
+                    assert res.false_atten == 65535
+                if corr:
+                    # the correction moves the replica by -k / (2T)
+                    v.float_check(index, "car", plain[costas] - k * step_hz / ref.FS * 2**32, 2)
+                else:
+                    plain[costas] = res.car_corr
+    assert fired.get(1, 0) >= 24 and fired.get(3, 0) >= 4 and fired.get(5, 0) >= 4, fired
+    assert fired.get(2, 0) >= 4, fired
+    first = v.results[0][1]
+    assert first.false_atten == 392, first
+
+
 def scenario_throughput(v, rng):
     ctrl = ref.make_ctrl(costas=1, pll=1, fll=1, dll=1, sequence=1, init_closure=0)
     gains = ref.pll2_fll1_gains(15.0, 10.0, 1e-3)
@@ -438,7 +528,7 @@ def scenario_first_item(v, rng):
 
 SCENARIOS = dict(registers=scenario_registers, disc=scenario_disc, filter=scenario_filter, closure=scenario_closure,
                  cn0=scenario_cn0, false_lock=scenario_false_lock, throughput=scenario_throughput,
-                 first_item=scenario_first_item)
+                 first_item=scenario_first_item, false_lock_20ms=scenario_false_lock_20ms)
 
 
 def main():

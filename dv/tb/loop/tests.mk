@@ -68,3 +68,11 @@ loop_registers_TOP   := tb_yf_loop_unit
 loop_registers_FILES := $(LOOP_FILES)
 loop_registers_ARGS  := +seed=8
 loop_registers_GEN   := $(LOOP_GEN) registers --seed 8
+
+# 25 HZ FALSE LOCK AT T = 20 MS
+# Interval items formed from 1 ms prompts with offsets near multiples of 25 Hz.
+TESTS                      += loop_false_lock_20ms
+loop_false_lock_20ms_TOP   := tb_yf_loop_unit
+loop_false_lock_20ms_FILES := $(LOOP_FILES)
+loop_false_lock_20ms_ARGS  := +seed=11
+loop_false_lock_20ms_GEN   := $(LOOP_GEN) false_lock_20ms --seed 11
