@@ -5,14 +5,13 @@ The context store keeps, for each channel, the generation bit, the running state
 state and the flags of the latest accepted commit, in flops. It answers every decoder request in
 the next cycle, sends accepted commits to the correlator array and turns completions from the
 composer into events. It also follows every parameter write to keep, for each bank, the data flag
-(``INTEG_CTRL[0]``) and whether ``M`` (``FRAME[7:5]``) is above 1.
+(``INTEG_CTRL[0]``) and whether ``M`` (``FRAME[7:5]``) is above 1, which ``CTX_STATUS`` reports.
 
 Requests are handled as follows:
 
 * A CFG_WRITE is accepted when the staging is free. The response names the inactive bank, which
   the decoder then writes.
-* A COMMIT to busy staging is rejected with ``BUSY``. A COMMIT with enable set whose inactive bank
-  has the data flag set and ``M`` above 1 is rejected with ``PARAM``.
+* A COMMIT to busy staging is rejected with ``BUSY``.
 * A COMMIT with enable clear to a stopped channel is accepted and completes at once. Its
   ``STOP_DONE`` event carries time 0, because the store has no receiver time.
 * Every other COMMIT is accepted, makes the staging busy and is passed to the array in the next
@@ -59,7 +58,8 @@ waits behind a completion is rejected with ``BUSY``.
      - ``CTX_REJECT_PARAM``
      - RC
      - 0
-     - requests rejected with ``PARAM``
+     - requests rejected with ``PARAM``, which no request can cause since the transition search
+       is built (kept for software that reads it)
    * - ``0x010``
      - ``CTX_EVENTS``
      - RC
