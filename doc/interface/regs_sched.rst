@@ -42,6 +42,41 @@ waits while its result is not taken. Every update item thus goes to the composer
 a channel still has one item in flight from its transfer to the loop unit until the composer
 reports it.
 
+.. list-table:: Filter path storage
+   :header-rows: 1
+
+   * - Store
+     - Entries
+     - Contents
+   * - input register
+     - 1
+     - item and loop result on their way to either path
+   * - filter queue
+     - 2
+     - item on its way to the engine
+   * - waiting FIFO
+     - 18
+     - item and loop result of every Kalman result not yet paired with the engine's result
+   * - update register
+     - 1
+     - item, loop result and filter result offered to the composer
+
+A Kalman result leaves the input register for the filter queue and the waiting FIFO in the same
+cycle, so the waiting FIFO is sized for the engine's 16 threads and the filter queue. It waits while
+either of them is full, and the loop unit waits behind it. A scalar result waits only for the
+update register, and scalar results are taken every second cycle, well above the loop unit's rate.
+The loop unit's ready comes from registers alone, so neither the offered result nor the composer's
+ready reaches it in the same cycle.
+
+The mode of a loop result is read in the cycle in which the scheduler takes it, so a ``CTRL`` write
+in that cycle applies from the next result on. Reset clears every Kalman-mode bit, and a channel
+runs in scalar mode until its bank is written again. Writes for channels that are not built are
+ignored.
+
+The engine's result is paired with the oldest waiting item, and an assertion checks that their
+channels match. The scheduler sets ``kalman`` in the filter result that it passes on and leaves the
+other fields as the engine gave them. A scalar result carries a filter result of zero.
+
 With ``L`` the microprogram length, an update item of a channel in Kalman mode reaches the composer
 at most ``A·N + 1`` cycles after it is queued, plus the loop unit's latency, plus
 ``⌈N/16⌉·(16·L + 32)`` cycles in the engine, while the composer takes every result at once. With

@@ -14,7 +14,16 @@ module yf_update_sched_formal
     input logic       i_loop_ready,
     input logic       i_epoch_ready,
     input logic       i_done_valid,
-    input logic [1:0] i_done_channel
+    input logic [1:0] i_done_channel,
+    input logic       i_prm_valid,
+    input logic       i_prm_bank,
+    input logic       i_prm_kalman,
+    input logic       i_lres_valid,
+    input logic [1:0] i_lres_channel,
+    input logic       i_lres_gen,
+    input logic       i_kf_ready,
+    input logic       i_kf_res_valid,
+    input logic       i_upd_ready
 );
 
   localparam int unsigned BOUND = ACCEPT * NUM_CHANNELS;
@@ -31,11 +40,27 @@ module yf_update_sched_formal
   logic  loop_fire;
   logic  epoch_fire;
   logic  init_r = 1'b1;
+  prm_write_t prm;
+  item_t      lres_item;
 
   always_comb begin
     item         = '0;
     item.channel = ch_t'(i_item_channel);
     item.kind    = i_item_update ? ITEM_UPDATE : ITEM_EPOCH;
+  end
+
+  // FILTER PATH
+  // The loop results, the engine and the composer's update port are left
+  // free, as nothing of the filter path reaches the request buffer.
+  always_comb begin
+    prm               = '0;
+    prm.bank          = i_prm_bank;
+    prm.addr          = {PRM_UNIT_FILTER, 8'h00};
+    prm.data[0]       = i_prm_kalman;
+    lres_item         = '0;
+    lres_item.channel = ch_t'(i_lres_channel);
+    lres_item.gen     = i_lres_gen;
+    lres_item.kind    = ITEM_UPDATE;
   end
 
   yf_update_sched #(
@@ -46,8 +71,8 @@ module yf_update_sched_formal
       .i_rst_n(i_rst_n),
       .i_reg('0),
       .o_reg_rdata(),
-      .i_prm_valid(1'b0),
-      .i_prm('0),
+      .i_prm_valid(i_prm_valid),
+      .i_prm(prm),
       .i_item_valid(i_item_valid),
       .i_item(item),
       .o_item_ready(item_ready),
@@ -58,7 +83,23 @@ module yf_update_sched_formal
       .o_epoch_item(epoch_item),
       .i_epoch_ready(epoch_ready),
       .i_done_valid(i_done_valid),
-      .i_done_channel(ch_t'(i_done_channel))
+      .i_done_channel(ch_t'(i_done_channel)),
+      .i_lres_valid(i_lres_valid),
+      .i_lres_item(lres_item),
+      .i_lres('0),
+      .o_lres_ready(),
+      .o_kf_valid(),
+      .o_kf_item(),
+      .i_kf_ready(i_kf_ready),
+      .i_kf_res_valid(i_kf_res_valid),
+      .i_kf_res_channel('0),
+      .i_kf_res('0),
+      .o_kf_res_ready(),
+      .o_upd_valid(),
+      .o_upd_item(),
+      .o_upd_res(),
+      .o_upd_filter(),
+      .i_upd_ready(i_upd_ready)
   );
 
   assign loop_fire  = loop_valid && loop_ready;

@@ -2,8 +2,9 @@
 module yf_update_sched
   import yf_pkg::*;
 #(
-    parameter int unsigned NUM_LANES    = 16,
-    parameter int unsigned NUM_CHANNELS = SLOTS_PER_LANE * NUM_LANES
+    parameter int unsigned NUM_LANES      = 16,
+    parameter int unsigned NUM_CHANNELS   = SLOTS_PER_LANE * NUM_LANES,
+    parameter int unsigned ENGINE_THREADS = 16  // updates the Kalman engine holds at once
 ) (
     input  logic            i_clk,
     input  logic            i_rst_n,
@@ -21,12 +22,28 @@ module yf_update_sched
     output item_t           o_epoch_item,
     input  logic            i_epoch_ready,
     input  logic            i_done_valid,
-    input  ch_t             i_done_channel
+    input  ch_t             i_done_channel,
+    input  logic            i_lres_valid,
+    input  item_t           i_lres_item,
+    input  loop_result_t    i_lres,
+    output logic            o_lres_ready,
+    output logic            o_kf_valid,
+    output item_t           o_kf_item,
+    input  logic            i_kf_ready,
+    input  logic            i_kf_res_valid,
+    input  ch_t             i_kf_res_channel,
+    input  filter_result_t  i_kf_res,
+    output logic            o_kf_res_ready,
+    output logic            o_upd_valid,
+    output item_t           o_upd_item,
+    output loop_result_t    o_upd_res,
+    output filter_result_t  o_upd_filter,
+    input  logic            i_upd_ready
 );
 
   // CLASSES
-  // Each class has its own queue and destination. The channel filter will
-  // add a class here with its own port.
+  // Each class has its own queue and destination. Loop results of the update
+  // class come back and take the filter path further below.
   localparam int unsigned CLASSES = 2;
   localparam int unsigned CLASS_UPDATE = 0;
   localparam int unsigned CLASS_EPOCH = 1;
@@ -46,6 +63,18 @@ module yf_update_sched
     logic [STAMP_W-1:0] stamp;  // cycle of acceptance
     item_t item;
   } entry_t;
+
+  typedef struct packed {
+    item_t        item;
+    loop_result_t res;
+  } update_t;
+
+  localparam int unsigned UPDATE_W = $bits(update_t);
+  localparam logic [PRM_ADDR_W-1:0] PRM_FILTER_CTRL = {PRM_UNIT_FILTER, 8'h00};
+  localparam int unsigned FILTER_QUEUE_DEPTH = 2;
+  localparam int unsigned WAIT_DEPTH = ENGINE_THREADS + FILTER_QUEUE_DEPTH;
+  localparam int unsigned WAIT_COUNT_W = $clog2(WAIT_DEPTH + 1);
+  localparam int unsigned QUEUE_COUNT_W = $clog2(FILTER_QUEUE_DEPTH + 1);
 
   logic [STAMP_W-1:0] cycle_r;  // free-running cycle count
 
@@ -111,6 +140,30 @@ module yf_update_sched
   logic [COUNT_W-1:0]        flight_count_r;
   logic                      reg_write;
   logic [31:0]               reg_value;
+
+  // FILTER CLASS
+  logic [NUM_CHANNELS-1:0][1:0] kalman_r;  // Kalman mode by channel and bank
+  logic                      ctrl_write;
+  logic [CHAN_W-1:0]         lres_channel;
+  logic                      lres_fire;
+  logic                      in_valid_r;
+  update_t                   in_r;
+  logic                      in_kalman_r;  // mode of the result in the input register
+  logic                      kalman_push;
+  logic                      filter_queue_ready;
+  logic                      wait_in_ready;
+  logic [QUEUE_COUNT_W-1:0]  filter_queue_count;
+  logic                      scalar_valid;
+  logic                      wait_valid;
+  update_t                   wait_head;
+  logic [WAIT_COUNT_W-1:0]   wait_count;
+  logic                      upd_free;
+  logic                      scalar_grant;
+  logic                      kalman_grant;
+  logic                      last_kalman_r;  // path granted last, for round robin
+  logic                      upd_valid_r;
+  update_t                   upd_r;
+  filter_result_t            upd_filter_r;
 
   // ARRIVAL
   // A transfer or a done in the cycle of the arrival comes first.
@@ -373,8 +426,118 @@ module yf_update_sched
     endcase
   end
 
+  // KALMAN MODE
+  // One bit per channel and bank from CTRL[0] of the filter bank. Reset
+  // clears them, so every channel starts in scalar mode.
+  assign ctrl_write = i_prm_valid && i_prm.addr == PRM_FILTER_CTRL && 32'(i_prm.channel) < NUM_CHANNELS;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      kalman_r <= '0;
+    end else if (ctrl_write) begin
+      kalman_r[CHAN_W'(i_prm.channel)][i_prm.bank] <= i_prm.data[0];
+    end
+  end
+
+  // LOOP RESULTS
+  // A result waits in the input register until its path takes it. Ready
+  // comes from registers only, so neither the offered result nor the
+  // composer's ready reaches the loop unit in the same cycle.
+  assign lres_channel = CHAN_W'(i_lres_item.channel);
+  assign kalman_push  = in_valid_r && in_kalman_r && filter_queue_ready && wait_in_ready;
+  assign o_lres_ready = i_rst_n && (!in_valid_r || kalman_push);
+  assign lres_fire    = i_lres_valid && o_lres_ready;
+  assign scalar_valid = in_valid_r && !in_kalman_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      in_valid_r <= 1'b0;
+    end else if (lres_fire) begin
+      in_valid_r <= 1'b1;
+    end else if (kalman_push || scalar_grant) begin
+      in_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (lres_fire) begin
+      in_r        <= '{item: i_lres_item, res: i_lres};
+      in_kalman_r <= kalman_r[lres_channel][i_lres_item.gen];
+    end
+  end
+
+  // FILTER QUEUE AND WAITING ITEMS
+  // A Kalman result enters both FIFOs in the same cycle. The waiting FIFO
+  // holds it until the engine returns its filter result.
+  yf_fifo #(
+      .DEPTH(FILTER_QUEUE_DEPTH),
+      .WIDTH(ITEM_W)
+  ) u_filter_queue (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_in_valid(kalman_push),
+      .o_in_ready(filter_queue_ready),
+      .i_in_data(in_r.item),
+      .o_out_valid(o_kf_valid),
+      .i_out_ready(i_kf_ready),
+      .o_out_data(o_kf_item),
+      .o_count(filter_queue_count)
+  );
+
+  yf_fifo #(
+      .DEPTH(WAIT_DEPTH),
+      .WIDTH(UPDATE_W)
+  ) u_wait (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_in_valid(kalman_push),
+      .o_in_ready(wait_in_ready),
+      .i_in_data(in_r),
+      .o_out_valid(wait_valid),
+      .i_out_ready(kalman_grant),
+      .o_out_data(wait_head),
+      .o_count(wait_count)
+  );
+
+  // UPDATE OUTPUT
+  // The two paths take the output register in turn when both offer. The
+  // engine's result ready does not depend on its valid.
+  assign upd_free       = !upd_valid_r || i_upd_ready;
+  assign o_kf_res_ready = i_rst_n && upd_free && wait_valid && (!scalar_valid || !last_kalman_r);
+  assign kalman_grant   = i_kf_res_valid && o_kf_res_ready;
+  assign scalar_grant   = i_rst_n && upd_free && scalar_valid && !kalman_grant;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      upd_valid_r   <= 1'b0;
+      last_kalman_r <= 1'b0;
+    end else if (kalman_grant || scalar_grant) begin
+      upd_valid_r   <= 1'b1;
+      last_kalman_r <= kalman_grant;
+    end else if (i_upd_ready) begin
+      upd_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (kalman_grant) begin
+      upd_r               <= wait_head;
+      upd_filter_r        <= i_kf_res;
+      upd_filter_r.kalman <= 1'b1;
+    end else if (scalar_grant) begin
+      upd_r        <= in_r;
+      upd_filter_r <= '0;
+    end
+  end
+
+  assign o_upd_valid  = upd_valid_r;
+  assign o_upd_item   = upd_r.item;
+  assign o_upd_res    = upd_r.res;
+  assign o_upd_filter = upd_filter_r;
+
   logic unused;
-  assign unused = ^{i_prm_valid, i_prm, queue_count, i_reg.wdata, i_done_channel, i_item.channel};
+  assign unused = ^{i_prm.data[31:1], queue_count, i_reg.wdata, i_done_channel, i_item.channel,
+                    i_lres_item.channel, i_prm.channel, i_kf_res_channel};
 
   // ASSERTIONS
 `ifndef FORMAL
@@ -413,6 +576,52 @@ module yf_update_sched
 
   a_ready_in_reset :
   assert property (@(posedge i_clk) !i_rst_n |-> !o_item_ready);
+
+  // FILTER CLASS
+  a_lres_channel_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_lres_valid |-> 32'(i_lres_item.channel) < NUM_CHANNELS);
+
+  a_lres_in_flight :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_lres_valid |-> flight_r[lres_channel]);
+
+  a_lres_kind :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_lres_valid |-> i_lres_item.kind == ITEM_UPDATE);
+
+  a_lres_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_lres_valid && !o_lres_ready |=> i_lres_valid && $stable(i_lres_item) && $stable(i_lres));
+
+  a_kf_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_kf_valid && !i_kf_ready |=> o_kf_valid && $stable(o_kf_item));
+
+  a_kf_res_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_kf_res_valid && !o_kf_res_ready |=> i_kf_res_valid && $stable(i_kf_res_channel) && $stable(i_kf_res));
+
+  a_upd_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_upd_valid && !i_upd_ready |=> o_upd_valid && $stable(o_upd_item) && $stable(o_upd_res) && $stable(o_upd_filter));
+
+  a_wait_covers_queue :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(wait_count) >= 32'(filter_queue_count));
+
+  a_kf_res_taken_item :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_kf_res_valid |-> 32'(wait_count) > 32'(filter_queue_count));
+
+  a_kf_res_channel :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) kalman_grant |-> wait_head.item.channel == i_kf_res_channel);
+
+  a_upd_kind :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_upd_valid |-> o_upd_item.kind == ITEM_UPDATE);
+
+  a_upd_scalar_zero :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_upd_valid && !o_upd_filter.kalman |-> o_upd_filter == '0);
+
+  a_one_grant :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(kalman_grant && scalar_grant));
+
+  a_filter_ready_in_reset :
+  assert property (@(posedge i_clk) !i_rst_n |-> !o_lres_ready && !o_kf_res_ready);
 
 `ifndef SYNTHESIS
   // SERVICE BOUND

@@ -33,6 +33,8 @@ module tb_yf_update_sched #(
   logic       epoch_ready = 1'b0;
   logic       done_valid = 1'b0;
   ch_t        done_channel = '0;
+  logic       kf_valid;
+  logic       upd_valid;
 
   always #1 clk = !clk;
 
@@ -55,7 +57,23 @@ module tb_yf_update_sched #(
       .o_epoch_item(epoch_item),
       .i_epoch_ready(epoch_ready),
       .i_done_valid(done_valid),
-      .i_done_channel(done_channel)
+      .i_done_channel(done_channel),
+      .i_lres_valid(1'b0),
+      .i_lres_item('0),
+      .i_lres('0),
+      .o_lres_ready(),
+      .o_kf_valid(kf_valid),
+      .o_kf_item(),
+      .i_kf_ready(1'b1),
+      .i_kf_res_valid(1'b0),
+      .i_kf_res_channel('0),
+      .i_kf_res('0),
+      .o_kf_res_ready(),
+      .o_upd_valid(upd_valid),
+      .o_upd_item(),
+      .o_upd_res(),
+      .o_upd_filter(),
+      .i_upd_ready(1'b1)
   );
 
   `YF_WATCHDOG(clk, 3000000)
@@ -195,6 +213,7 @@ module tb_yf_update_sched #(
       model_reset();
     end else begin
       `YF_CHECK_EQ(item_ready, !release_last, "item ready");
+      `YF_CHECK(!kf_valid && !upd_valid, "no filter path output without loop results");
       release_last = 1'b0;
       since[0]++;
       since[1]++;

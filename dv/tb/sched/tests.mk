@@ -29,3 +29,30 @@ TESTS                 += sched_small
 sched_small_TOP   := tb_yf_update_sched
 sched_small_FILES := $(SCHED_FILES)
 sched_small_ARGS  := -GNUM_LANES=2 +test=random +seed=6
+
+FILTER_FILES := rtl/sched/sched.f rtl/sim_macros.f dv/tb/sched/tb_yf_sched_filter.sv
+
+TESTS                  += sched_filter_mix
+sched_filter_mix_TOP   := tb_yf_sched_filter
+sched_filter_mix_FILES := $(FILTER_FILES)
+sched_filter_mix_ARGS  := +test=mix +seed=11
+
+TESTS                  += sched_filter_gen
+sched_filter_gen_TOP   := tb_yf_sched_filter
+sched_filter_gen_FILES := $(FILTER_FILES)
+sched_filter_gen_ARGS  := +test=gen +seed=12
+
+TESTS                   += sched_filter_full
+sched_filter_full_TOP   := tb_yf_sched_filter
+sched_filter_full_FILES := $(FILTER_FILES)
+sched_filter_full_ARGS  := +test=full +seed=13
+
+TESTS                    += sched_filter_reset
+sched_filter_reset_TOP   := tb_yf_sched_filter
+sched_filter_reset_FILES := $(FILTER_FILES)
+sched_filter_reset_ARGS  := +test=reset +seed=14
+
+TESTS                    += sched_filter_small
+sched_filter_small_TOP   := tb_yf_sched_filter
+sched_filter_small_FILES := $(FILTER_FILES)
+sched_filter_small_ARGS  := -GNUM_LANES=2 +test=mix +seed=15
