@@ -28,6 +28,7 @@ rtl/corr/yf_corr_array.sv
 rtl/integ/yf_integ_pkg.sv
 rtl/context/yf_context_pkg.sv
 rtl/context/yf_context_store.sv
+rtl/integ/yf_integ_search.sv
 rtl/integ/yf_ext_integ.sv
 rtl/sched/yf_update_sched.sv
 rtl/loop/yf_loop_tables_pkg.sv
@@ -43,5 +44,17 @@ rtl/loop/yf_loop_lock.sv
 rtl/loop/yf_loop_regs.sv
 rtl/loop/yf_loop_unit.sv
 rtl/composer/yf_composer_pkg.sv
+rtl/composer/yf_composer_record.sv
 rtl/composer/yf_composer.sv
+rtl/kf/yf_kf_pkg.sv
+rtl/kf/yf_kf_program_pkg.sv
+rtl/kf/yf_kf_fma.sv
+rtl/kf/yf_kf_div.sv
+rtl/kf/yf_kf_delay.sv
+rtl/kf/yf_kf_i2f.sv
+rtl/kf/yf_kf_f2i.sv
+rtl/kf/yf_kf_misc.sv
+rtl/kf/yf_kf_regs.sv
+rtl/kf/yf_kf_output.sv
+rtl/kf/yf_kf_engine.sv
 rtl/yf_top.sv

@@ -75,10 +75,11 @@ module yf_top
     input  logic                    i_time_mark
 );
 
-  localparam int unsigned NUM_EVENT_SOURCES = 3;
+  localparam int unsigned NUM_EVENT_SOURCES = 4;
   localparam int unsigned EV_CONTEXT = 0;
   localparam int unsigned EV_TIMEBASE = 1;
   localparam int unsigned EV_LOOP = 2;
+  localparam int unsigned EV_KALMAN = 3;
   localparam int unsigned CM_ADDR_W = 15;
 
   // REGISTER BUS
@@ -117,9 +118,11 @@ module yf_top
   logic                 commit_valid;
   commit_req_t          commit;
   logic          [127:0] reload_loop;
-  // Filter reload and running flags wait for the channel filter and the hand-over bus.
-  /* verilator lint_off UNUSEDSIGNAL */
   logic          [127:0] reload_filter;
+  logic                 restart_valid;
+  ch_t                  restart_channel;
+  // The running flags wait for the hand-over bus.
+  /* verilator lint_off UNUSEDSIGNAL */
   logic          [127:0] running;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -148,10 +151,22 @@ module yf_top
   logic                 epoch_valid;
   logic                 epoch_ready;
   item_t                epoch_item;
-  logic                 result_valid;
-  logic                 result_ready;
-  item_t                result_item;
-  loop_result_t         result;
+  logic                 lres_valid;
+  logic                 lres_ready;
+  item_t                lres_item;
+  loop_result_t         lres;
+  logic                 kf_valid;
+  logic                 kf_ready;
+  item_t                kf_item;
+  logic                 kf_res_valid;
+  logic                 kf_res_ready;
+  ch_t                  kf_res_channel;
+  filter_result_t       kf_res;
+  logic                 upd_valid;
+  logic                 upd_ready;
+  item_t                upd_item;
+  loop_result_t         upd_res;
+  filter_result_t       upd_filter;
   logic                 pend_valid;
   pending_t             pend;
   logic                 done_valid;
@@ -248,6 +263,8 @@ module yf_top
       .i_ctx_rsp_bank       (ctx_rsp_bank),
       .o_prm_valid          (prm_valid),
       .o_prm                (prm),
+      .o_restart_valid      (restart_valid),
+      .o_restart_channel    (restart_channel),
       .o_cm_load_valid      (cm_load_valid),
       .o_cm_load_addr       (cm_load_addr),
       .o_cm_load_data       (cm_load_data),
@@ -262,7 +279,7 @@ module yf_top
 
   // Windows with no unit behind them read zero.
   assign reg_rdata[WIN_HOST] = '0;
-  for (genvar window = 10; window < 16; window++) begin : g_empty_window
+  for (genvar window = int'(WIN_KALMAN) + 1; window < 16; window++) begin : g_empty_window
     assign reg_rdata[window] = '0;
   end
 
@@ -408,23 +425,39 @@ module yf_top
   yf_update_sched #(
       .NUM_LANES(NUM_LANES)
   ) u_sched (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_reg         (reg_req[WIN_SCHED]),
-      .o_reg_rdata   (reg_rdata[WIN_SCHED]),
-      .i_prm_valid   (prm_valid),
-      .i_prm         (prm),
-      .i_item_valid  (item_valid),
-      .i_item        (item),
-      .o_item_ready  (item_ready),
-      .o_loop_valid  (loop_valid),
-      .o_loop_item   (loop_item),
-      .i_loop_ready  (loop_ready),
-      .o_epoch_valid (epoch_valid),
-      .o_epoch_item  (epoch_item),
-      .i_epoch_ready (epoch_ready),
-      .i_done_valid  (done_valid),
-      .i_done_channel(done_channel)
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_reg           (reg_req[WIN_SCHED]),
+      .o_reg_rdata     (reg_rdata[WIN_SCHED]),
+      .i_prm_valid     (prm_valid),
+      .i_prm           (prm),
+      .i_item_valid    (item_valid),
+      .i_item          (item),
+      .o_item_ready    (item_ready),
+      .o_loop_valid    (loop_valid),
+      .o_loop_item     (loop_item),
+      .i_loop_ready    (loop_ready),
+      .o_epoch_valid   (epoch_valid),
+      .o_epoch_item    (epoch_item),
+      .i_epoch_ready   (epoch_ready),
+      .i_done_valid    (done_valid),
+      .i_done_channel  (done_channel),
+      .i_lres_valid    (lres_valid),
+      .i_lres_item     (lres_item),
+      .i_lres          (lres),
+      .o_lres_ready    (lres_ready),
+      .o_kf_valid      (kf_valid),
+      .o_kf_item       (kf_item),
+      .i_kf_ready      (kf_ready),
+      .i_kf_res_valid  (kf_res_valid),
+      .i_kf_res_channel(kf_res_channel),
+      .i_kf_res        (kf_res),
+      .o_kf_res_ready  (kf_res_ready),
+      .o_upd_valid     (upd_valid),
+      .o_upd_item      (upd_item),
+      .o_upd_res       (upd_res),
+      .o_upd_filter    (upd_filter),
+      .i_upd_ready     (upd_ready)
   );
 
   // LOOP UNIT
@@ -440,14 +473,39 @@ module yf_top
       .i_req_valid  (loop_valid),
       .i_req        (loop_item),
       .o_req_ready  (loop_ready),
-      .o_res_valid  (result_valid),
-      .o_res_item   (result_item),
-      .o_res        (result),
-      .i_res_ready  (result_ready),
+      .o_res_valid  (lres_valid),
+      .o_res_item   (lres_item),
+      .o_res        (lres),
+      .i_res_ready  (lres_ready),
       .i_reload_loop(reload_loop),
       .o_ev_valid   (ev_valid[EV_LOOP]),
       .o_ev         (ev[EV_LOOP]),
       .i_ev_ready   (ev_ready[EV_LOOP])
+  );
+
+  // KALMAN ENGINE
+  yf_kf_engine #(
+      .NUM_LANES(NUM_LANES)
+  ) u_kalman (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_reg            (reg_req[WIN_KALMAN]),
+      .o_reg_rdata      (reg_rdata[WIN_KALMAN]),
+      .i_prm_valid      (prm_valid),
+      .i_prm            (prm),
+      .i_reload_filter  (reload_filter),
+      .i_restart_valid  (restart_valid),
+      .i_restart_channel(restart_channel),
+      .i_item_valid     (kf_valid),
+      .i_item           (kf_item),
+      .o_item_ready     (kf_ready),
+      .o_res_valid      (kf_res_valid),
+      .o_res_channel    (kf_res_channel),
+      .o_res            (kf_res),
+      .i_res_ready      (kf_res_ready),
+      .o_ev_valid       (ev_valid[EV_KALMAN]),
+      .o_ev             (ev[EV_KALMAN]),
+      .i_ev_ready       (ev_ready[EV_KALMAN])
   );
 
   // COMPOSER
@@ -460,10 +518,11 @@ module yf_top
       .o_reg_rdata        (reg_rdata[WIN_COMPOSER]),
       .i_prm_valid        (prm_valid),
       .i_prm              (prm),
-      .i_upd_valid        (result_valid),
-      .i_upd_item         (result_item),
-      .i_upd_res          (result),
-      .o_upd_ready        (result_ready),
+      .i_upd_valid        (upd_valid),
+      .i_upd_item         (upd_item),
+      .i_upd_res          (upd_res),
+      .i_upd_filter       (upd_filter),
+      .o_upd_ready        (upd_ready),
       .i_epoch_valid      (epoch_valid),
       .i_epoch_item       (epoch_item),
       .o_epoch_ready      (epoch_ready),

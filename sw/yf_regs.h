@@ -14,6 +14,7 @@
 #define YF_WIN_LOOP 0x7000u
 #define YF_WIN_COMPOSER 0x8000u
 #define YF_WIN_CONTEXT 0x9000u
+#define YF_WIN_KALMAN 0xa000u
 #define YF_WIN_OFFSET_MASK 0x0fffu
 
 /* HOST REGISTERS */
@@ -137,6 +138,55 @@
 /* LATCH: argument [0] enable, words 2 and 3 first time, word 4 period */
 #define YF_LATCH_ENABLE 0x1u
 
+/* FILTER PARAMETERS (unit 4), binary32 from TS on */
+#define YF_FILTER_CTRL 0x00u
+#define YF_FILTER_SHAPE 0x01u
+#define YF_FILTER_ISO_COUNT 0x02u
+#define YF_FILTER_DATA 0x03u
+#define YF_FILTER_TS 0x04u
+#define YF_FILTER_CAR_FREQ 0x05u
+#define YF_FILTER_BETA 0x06u
+#define YF_FILTER_H0 0x07u
+#define YF_FILTER_HM2 0x08u
+#define YF_FILTER_Q_RATE 0x09u
+#define YF_FILTER_Q_AMP 0x0au
+#define YF_FILTER_Q_CODE 0x0bu
+#define YF_FILTER_R20 0x0cu
+#define YF_FILTER_GATE 0x0du
+#define YF_FILTER_E_OFFSET 0x0eu
+#define YF_FILTER_L_OFFSET 0x0fu
+#define YF_FILTER_A_INIT 0x10u
+#define YF_FILTER_P0_A 0x11u
+#define YF_FILTER_P0_CODE 0x12u
+#define YF_FILTER_P0_PHASE 0x13u
+#define YF_FILTER_P0_FREQ 0x14u
+#define YF_FILTER_P0_RATE 0x15u
+#define YF_FILTER_WORDS 22u /* 0x16 to 0x1f are reserved */
+
+#define YF_FILTER_CTRL_KALMAN 0x1u
+#define YF_FILTER_SHAPE_BPSK 0u
+#define YF_FILTER_SHAPE_BOC11 1u
+#define YF_FILTER_ISO_COUNT_MAX 255u
+
+/* KALMAN ENGINE REGISTERS (window 0xa000) */
+#define YF_KF_UPDATES 0x000u
+#define YF_KF_FAILS 0x004u
+#define YF_KF_ISOLATIONS 0x008u
+#define YF_KF_DIAG_CHANNEL 0x00cu
+#define YF_KF_DIAG_A 0x010u
+#define YF_KF_DIAG_CODE 0x014u
+#define YF_KF_DIAG_PHASE 0x018u
+#define YF_KF_DIAG_FREQ 0x01cu
+#define YF_KF_DIAG_RATE 0x020u
+#define YF_KF_FP_FLAGS 0x024u
+#define YF_KF_MAX_LATENCY 0x028u
+
+#define YF_KF_DIAG_CHANNEL_MASK 0x7fu
+#define YF_KF_FP_INVALID 0x1u
+#define YF_KF_FP_DIV_ZERO 0x2u
+#define YF_KF_FP_OVERFLOW 0x4u
+#define YF_KF_FP_UNDERFLOW 0x8u
+
 /* LANE PARAMETERS (unit 0) */
 #define YF_LANE_CODE 0x00u
 #define YF_LANE_G1_CTRL 0x01u
@@ -229,6 +279,17 @@
 #define YF_DUMP_SEC_SHIFT 24u
 #define YF_DUMP_SEC_MASK 0x7f000000u
 
+/* tracking record words that change in Kalman mode */
+#define YF_TRK_CAR_CORR_WORD 21u /* filter frequency step in Kalman mode, 2^-48 cycle per sample */
+#define YF_TRK_PHASE_STEP_WORD 25u
+#define YF_TRK_FILTER_A_WORD 26u /* A, code, phase, frequency and rate in words 26 to 30, binary32 */
+#define YF_TRK_FILTER_WORD 31u
+#define YF_TRK_FILTER_FAIL_MASK 0x0000003fu /* E I in bit 0 to L Q in bit 5 */
+#define YF_TRK_FILTER_ISOLATED 0x00000040u
+#define YF_TRK_FILTER_KALMAN 0x00000080u
+#define YF_TRK_FILTER_FAIL_RUN_SHIFT 8u
+#define YF_TRK_FILTER_FAIL_RUN_MASK 0x0000ff00u
+
 /* receiver time words of every record */
 #define YF_REC_TIME_LO_WORD 2u
 #define YF_REC_TIME_HI_WORD 3u
@@ -245,6 +306,7 @@
 #define YF_EV_START_DONE 0x03u
 #define YF_EV_STOP_DONE 0x04u
 #define YF_EV_LOCK 0x05u
+#define YF_EV_ISOLATED 0x06u /* argument is the failure count */
 #define YF_EV_TIME_MARK 0x07u
 #define YF_EV_CODE_LOADED 0x08u
 #define YF_EV_ERROR 0x0au

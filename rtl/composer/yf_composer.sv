@@ -15,6 +15,7 @@ module yf_composer
     input  logic                i_upd_valid,
     input  item_t               i_upd_item,
     input  loop_result_t        i_upd_res,
+    input  filter_result_t      i_upd_filter,
     output logic                o_upd_ready,
     input  logic                i_epoch_valid,
     input  item_t               i_epoch_item,
@@ -31,9 +32,9 @@ module yf_composer
 );
 
   localparam int unsigned CHAN_W = (NUM_CHANNELS > 1) ? $clog2(NUM_CHANNELS) : 1;
-  localparam int unsigned CREDITS = 2;  // items between acceptance and the output stage
+  localparam int unsigned CREDITS = 3;  // items between acceptance and the output stage
   localparam int unsigned CREDIT_W = $clog2(CREDITS + 1);
-  localparam int unsigned STAGES = 9;
+  localparam int unsigned STAGES = 13;
   localparam int unsigned REC_BEATS = 8;
 
   localparam logic [11:0] REG_ITEMS = 12'h000;
@@ -42,9 +43,10 @@ module yf_composer
   localparam logic [11:0] REG_REC_WAIT = 12'h00C;
 
   typedef struct packed {
-    item_t        item;
-    loop_result_t res;
-    logic         update;
+    item_t          item;
+    loop_result_t   res;
+    filter_result_t filter;
+    logic           update;
   } work_t;
 
   // Aiding Doppler, 2^-48 cycle per sample. There is no aiding store yet.
@@ -69,6 +71,7 @@ module yf_composer
     in_work.update = pick_update;
     in_work.item   = pick_update ? i_upd_item : i_epoch_item;
     in_work.res    = pick_update ? i_upd_res : '0;
+    in_work.filter = pick_update ? i_upd_filter : '0;
   end
 
   always_ff @(posedge i_clk) begin
@@ -166,10 +169,12 @@ module yf_composer
   logic               s0_gen;
   logic               s0_start;
   logic               s0_update;
+  logic               s0_kalman;
   logic signed [31:0] s0_car_freq;
   logic signed [31:0] s0_code_rate;
   logic signed [31:0] s0_car_corr;
   logic signed [31:0] s0_code_corr;
+  logic signed [31:0] s0_freq_step;
 
   always_ff @(posedge i_clk) begin
     if (in_fire) begin
@@ -177,10 +182,12 @@ module yf_composer
       s0_gen       <= in_work.item.gen;
       s0_start     <= in_work.item.dflags.start;
       s0_update    <= in_work.update;
+      s0_kalman    <= in_work.update && in_work.filter.kalman;
       s0_car_freq  <= in_work.item.car_freq;
       s0_code_rate <= in_work.item.code_rate;
       s0_car_corr  <= in_work.res.car_corr;
       s0_code_corr <= in_work.res.code_corr;
+      s0_freq_step <= in_work.filter.freq_step;
     end
   end
 
@@ -192,14 +199,21 @@ module yf_composer
     logic                        starts;
     logic                        reconfigures;
     logic                        gen;
+    logic                        aided;
+    logic                        kalman;
     logic signed [31:0]          car_loop;
     logic signed [31:0]          code_loop;
     logic [RES_W-1:0]            car_residue_in;
     logic [RES_W-1:0]            code_residue_in;
+    logic signed [BASE_W-1:0]    filter_in;  // Fk before this item
+    logic signed [BASE_W-1:0]    filter_step;  // added to Fk by this item
+    logic [32:0]                 filter_low;  // low 32 bits of Fk with their carry
+    logic signed [BASE_W-1:0]    filter_freq;  // Fk after this item
     logic signed [32:0]          car_sum;  // CAR_IF + car loop
     logic signed [32:0]          code_sum;  // CODE_NOM + code loop
     logic signed [32:0]          car_delta;  // car_freq - CAR_IF
     logic signed [32:0]          code_delta;  // code_rate - CODE_NOM
+    logic signed [SCALED_W-1:0]  scaled;  // S / 2^8
     logic signed [31:0]          doppler_in;  // S / 2^8, saturated
     logic [31:0]                 ratio;
     logic signed [BASE_W-1:0]    car_base;
@@ -241,10 +255,10 @@ module yf_composer
     end
   end
 
-  function automatic logic signed [31:0] sat32(logic signed [40:0] value);
-    if (value > 41'sd2147483647) begin
+  function automatic logic signed [31:0] sat32(logic signed [SCALED_W-1:0] value);
+    if (value > SCALED_W'(64'sd2147483647)) begin
       return 32'sh7fffffff;
-    end else if (value < -41'sd2147483648) begin
+    end else if (value < SCALED_W'(-64'sd2147483648)) begin
       return 32'sh80000000;
     end
     return value[31:0];
@@ -255,16 +269,21 @@ module yf_composer
   logic               p0_starts;
   logic               p0_reconfigures;
   logic               p0_capture;
-  logic signed [31:0] p0_car_loop;
-  logic signed [40:0] p0_scaled;
+  logic               p0_scalar;
+  logic               p0_kalman_before;
+  logic signed [31:0] p0_car_before;
+  logic signed [31:0] p0_code_before;
+  logic signed [32:0] p0_rebase;
 
-  assign p0_active       = active_r[s0_channel];
-  assign p0_starts       = s0_start || !p0_active;
-  assign p0_reconfigures = p0_active && !s0_start && state_rd.gen != s0_gen;
-  assign p0_capture      = p0_starts || (p0_reconfigures && prm[PRM_CTRL][CTRL_RECAPTURE]);
-  assign p0_car_loop = s0_update ? s0_car_corr : (p0_capture ? '0 : state_rd.car_loop);
-  assign p0_scaled   = 41'(AID_DOPPLER >>> 8) +
-                       (prm[PRM_CTRL][CTRL_CARRIER_AIDED] ? 41'(p0_car_loop) <<< 8 : 41'sd0);
+  assign p0_active        = active_r[s0_channel];
+  assign p0_starts        = s0_start || !p0_active;
+  assign p0_reconfigures  = p0_active && !s0_start && state_rd.gen != s0_gen;
+  assign p0_capture       = p0_starts || (p0_reconfigures && prm[PRM_CTRL][CTRL_RECAPTURE]);
+  assign p0_scalar        = s0_update && !s0_kalman;
+  assign p0_kalman_before = p0_capture ? 1'b0 : state_rd.kalman;
+  assign p0_car_before    = p0_capture ? '0 : state_rd.car_loop;
+  assign p0_code_before   = p0_capture ? '0 : state_rd.code_loop;
+  assign p0_rebase        = 33'(p0_car_before) - 33'(s0_car_corr);
 
   always_comb begin
     pipe_nxt[1]                 = '0;
@@ -272,15 +291,17 @@ module yf_composer
     pipe_nxt[1].reconfigures    = p0_reconfigures;
     pipe_nxt[1].capture         = p0_capture;
     pipe_nxt[1].gen             = s0_gen;
-    pipe_nxt[1].car_loop        = p0_car_loop;
-    pipe_nxt[1].code_loop       = s0_update ? s0_code_corr : (p0_capture ? '0 : state_rd.code_loop);
+    pipe_nxt[1].aided           = prm[PRM_CTRL][CTRL_CARRIER_AIDED];
+    pipe_nxt[1].kalman          = s0_update ? s0_kalman : p0_kalman_before;
+    pipe_nxt[1].car_loop        = p0_scalar ? s0_car_corr : p0_car_before;
+    pipe_nxt[1].code_loop       = p0_scalar ? s0_code_corr : p0_code_before;
     pipe_nxt[1].car_residue_in  = p0_capture ? '0 : state_rd.car_residue;
     pipe_nxt[1].code_residue_in = p0_capture ? '0 : state_rd.code_residue;
-    pipe_nxt[1].car_sum         = 33'(signed'(prm[PRM_CAR_IF])) + 33'(p0_car_loop);
+    pipe_nxt[1].filter_in       = p0_capture ? '0 : state_rd.filter_freq;
+    pipe_nxt[1].car_sum         = 33'(signed'(prm[PRM_CAR_IF])) + 33'(pipe_nxt[1].car_loop);
     pipe_nxt[1].code_sum        = 33'(signed'(prm[PRM_CODE_NOM])) + 33'(pipe_nxt[1].code_loop);
     pipe_nxt[1].car_delta       = 33'(s0_car_freq) - 33'(signed'(prm[PRM_CAR_IF]));
     pipe_nxt[1].code_delta      = 33'(s0_code_rate) - 33'(signed'(prm[PRM_CODE_NOM]));
-    pipe_nxt[1].doppler_in      = sat32(p0_scaled);
     pipe_nxt[1].ratio           = prm[PRM_RATIO];
     pipe_nxt[1].car_base        = state_rd.car_base;
     pipe_nxt[1].code_base       = state_rd.code_base;
@@ -289,113 +310,157 @@ module yf_composer
     pipe_nxt[1].code_min        = prm[PRM_CODE_MIN];
     pipe_nxt[1].code_max        = prm[PRM_CODE_MAX];
     pipe_nxt[1].car_rate        = prm[PRM_CAR_RATE];
+
+    // A scalar item after a Kalman item moves the old carrier loop output into Fk.
+    if (s0_kalman) begin
+      pipe_nxt[1].filter_step = BASE_W'(s0_freq_step);
+    end else if (p0_scalar && p0_kalman_before) begin
+      pipe_nxt[1].filter_step = BASE_W'(p0_rebase) <<< 16;
+    end
   end
 
-  // STAGE 2: PARTIAL PRODUCTS AND CARRIER BASE
+  // STAGE 2: FILTER SUM LOW HALF AND CARRIER BASE
   always_comb begin
-    pipe_nxt[2]          = pipe_r[1];
-    pipe_nxt[2].pp_ll    = 32'(pipe_r[1].doppler_in[15:0]) * 32'(pipe_r[1].ratio[15:0]);
-    pipe_nxt[2].pp_lh    = 32'(pipe_r[1].doppler_in[15:0]) * 32'(pipe_r[1].ratio[31:16]);
-    pipe_nxt[2].pp_hl    = 33'(signed'(pipe_r[1].doppler_in[31:16])) * 33'(signed'({1'b0, pipe_r[1].ratio[15:0]}));
-    pipe_nxt[2].pp_hh    = 33'(signed'(pipe_r[1].doppler_in[31:16])) * 33'(signed'({1'b0, pipe_r[1].ratio[31:16]}));
+    pipe_nxt[2]            = pipe_r[1];
+    pipe_nxt[2].filter_low = 33'(pipe_r[1].filter_in[31:0]) + 33'(pipe_r[1].filter_step[31:0]);
     if (pipe_r[1].capture) begin
       pipe_nxt[2].car_base = (BASE_W'(pipe_r[1].car_delta) <<< 16) - AID_DOPPLER;
     end
   end
 
-  // STAGE 3: MIDDLE PRODUCTS AND CARRIER HIGH SUM
+  // STAGE 3: FILTER SUM HIGH HALF AND CARRIER HIGH SUM
   always_comb begin
-    pipe_nxt[3]          = pipe_r[2];
-    pipe_nxt[3].mid      = 34'(signed'({1'b0, pipe_r[2].pp_lh})) + 34'(pipe_r[2].pp_hl);
-    pipe_nxt[3].car_low  = 18'(pipe_r[2].car_base[15:0]) + 18'(AID_DOPPLER[15:0]) + 18'(pipe_r[2].car_residue_in);
-    pipe_nxt[3].car_high = 36'(pipe_r[2].car_base >>> 16) + 36'(AID_DOPPLER >>> 16) + 36'(pipe_r[2].car_sum);
+    pipe_nxt[3]                          = pipe_r[2];
+    pipe_nxt[3].filter_freq[31:0]        = pipe_r[2].filter_low[31:0];
+    pipe_nxt[3].filter_freq[BASE_W-1:32] = pipe_r[2].filter_in[BASE_W-1:32] +
+                                           pipe_r[2].filter_step[BASE_W-1:32] +
+                                           (BASE_W - 32)'(pipe_r[2].filter_low[32]);
+    pipe_nxt[3].car_high                 = 36'(pipe_r[2].car_base >>> 16) + 36'(AID_DOPPLER >>> 16) +
+                                           36'(pipe_r[2].car_sum);
   end
 
-  // STAGE 4: PRODUCT LOW HALF AND CARRIER TOTAL
+  // STAGE 4: CODE DOPPLER SUM AND CARRIER LOW SUM
   always_comb begin
-    pipe_nxt[4]              = pipe_r[3];
-    pipe_nxt[4].low          = 33'(pipe_r[3].pp_ll) + {1'b0, pipe_r[3].mid[15:0], 16'd0};
-    pipe_nxt[4].mid_high     = 18'(pipe_r[3].mid >>> 16);
-    pipe_nxt[4].car_total    = pipe_r[3].car_high + 36'(pipe_r[3].car_low[17:16]);
-    pipe_nxt[4].car_fraction = pipe_r[3].car_low[15:0];
+    pipe_nxt[4]          = pipe_r[3];
+    pipe_nxt[4].scaled   = SCALED_W'(AID_DOPPLER >>> 8);
+    if (pipe_r[3].aided) begin
+      pipe_nxt[4].scaled = SCALED_W'(AID_DOPPLER >>> 8) + (SCALED_W'(pipe_r[3].car_loop) <<< 8) +
+                           SCALED_W'(pipe_r[3].filter_freq >>> 8);
+    end
+    pipe_nxt[4].car_low  = 18'(pipe_r[3].car_base[15:0]) + 18'(pipe_r[3].filter_freq[15:0]) +
+                           18'(AID_DOPPLER[15:0]) + 18'(pipe_r[3].car_residue_in);
+    pipe_nxt[4].car_high = pipe_r[3].car_high + 36'(pipe_r[3].filter_freq >>> 16);
   end
 
-  // STAGE 5: PRODUCT HIGH HALF AND CARRIER SATURATION
-  logic signed [33:0] p4_high;
-
-  assign p4_high = 34'(pipe_r[4].pp_hh) + 34'(pipe_r[4].mid_high) + 34'(pipe_r[4].low[32]);
-
+  // STAGE 5: CODE DOPPLER SATURATION AND CARRIER TOTAL
   always_comb begin
-    pipe_nxt[5]         = pipe_r[4];
-    pipe_nxt[5].doppler = {p4_high[DOPPLER_W-9:0], pipe_r[4].low[31:24]};
-    if (pipe_r[4].car_total < 36'(pipe_r[4].car_min)) begin
-      pipe_nxt[5].car_word    = pipe_r[4].car_min;
-      pipe_nxt[5].car_residue = '0;
-      pipe_nxt[5].car_sat     = 1'b1;
-    end else if (pipe_r[4].car_total > 36'(pipe_r[4].car_max)) begin
-      pipe_nxt[5].car_word    = pipe_r[4].car_max;
-      pipe_nxt[5].car_residue = '0;
-      pipe_nxt[5].car_sat     = 1'b1;
+    pipe_nxt[5]              = pipe_r[4];
+    pipe_nxt[5].doppler_in   = sat32(pipe_r[4].scaled);
+    pipe_nxt[5].car_total    = pipe_r[4].car_high + 36'(pipe_r[4].car_low[17:16]);
+    pipe_nxt[5].car_fraction = pipe_r[4].car_low[15:0];
+  end
+
+  // STAGE 6: PARTIAL PRODUCTS AND CARRIER SATURATION
+  always_comb begin
+    pipe_nxt[6]       = pipe_r[5];
+    pipe_nxt[6].pp_ll = 32'(pipe_r[5].doppler_in[15:0]) * 32'(pipe_r[5].ratio[15:0]);
+    pipe_nxt[6].pp_lh = 32'(pipe_r[5].doppler_in[15:0]) * 32'(pipe_r[5].ratio[31:16]);
+    pipe_nxt[6].pp_hl = 33'(signed'(pipe_r[5].doppler_in[31:16])) * 33'(signed'({1'b0, pipe_r[5].ratio[15:0]}));
+    pipe_nxt[6].pp_hh = 33'(signed'(pipe_r[5].doppler_in[31:16])) * 33'(signed'({1'b0, pipe_r[5].ratio[31:16]}));
+    if (pipe_r[5].car_total < 36'(pipe_r[5].car_min)) begin
+      pipe_nxt[6].car_word    = pipe_r[5].car_min;
+      pipe_nxt[6].car_residue = '0;
+      pipe_nxt[6].car_sat     = 1'b1;
+    end else if (pipe_r[5].car_total > 36'(pipe_r[5].car_max)) begin
+      pipe_nxt[6].car_word    = pipe_r[5].car_max;
+      pipe_nxt[6].car_residue = '0;
+      pipe_nxt[6].car_sat     = 1'b1;
     end else begin
-      pipe_nxt[5].car_word    = pipe_r[4].car_total[31:0];
-      pipe_nxt[5].car_residue = pipe_r[4].car_fraction;
-      pipe_nxt[5].car_sat     = 1'b0;
+      pipe_nxt[6].car_word    = pipe_r[5].car_total[31:0];
+      pipe_nxt[6].car_residue = pipe_r[5].car_fraction;
+      pipe_nxt[6].car_sat     = 1'b0;
     end
   end
 
-  // STAGE 6: CODE BASE
+  // STAGE 7: MIDDLE PRODUCTS
   always_comb begin
-    pipe_nxt[6] = pipe_r[5];
-    if (pipe_r[5].capture) begin
-      pipe_nxt[6].code_base = (BASE_W'(pipe_r[5].code_delta) <<< 16) - BASE_W'(pipe_r[5].doppler);
+    pipe_nxt[7]     = pipe_r[6];
+    pipe_nxt[7].mid = 34'(signed'({1'b0, pipe_r[6].pp_lh})) + 34'(pipe_r[6].pp_hl);
+  end
+
+  // STAGE 8: PRODUCT LOW HALF
+  always_comb begin
+    pipe_nxt[8]          = pipe_r[7];
+    pipe_nxt[8].low      = 33'(pipe_r[7].pp_ll) + {1'b0, pipe_r[7].mid[15:0], 16'd0};
+    pipe_nxt[8].mid_high = 18'(pipe_r[7].mid >>> 16);
+  end
+
+  // STAGE 9: PRODUCT HIGH HALF
+  logic signed [33:0] p8_high;
+
+  assign p8_high = 34'(pipe_r[8].pp_hh) + 34'(pipe_r[8].mid_high) + 34'(pipe_r[8].low[32]);
+
+  always_comb begin
+    pipe_nxt[9]         = pipe_r[8];
+    pipe_nxt[9].doppler = {p8_high[DOPPLER_W-9:0], pipe_r[8].low[31:24]};
+  end
+
+  // STAGE 10: CODE BASE
+  always_comb begin
+    pipe_nxt[10] = pipe_r[9];
+    if (pipe_r[9].capture) begin
+      pipe_nxt[10].code_base = (BASE_W'(pipe_r[9].code_delta) <<< 16) - BASE_W'(pipe_r[9].doppler);
     end
   end
 
-  // STAGE 7: CODE SUMS
+  // STAGE 11: CODE SUMS
   always_comb begin
-    pipe_nxt[7]           = pipe_r[6];
-    pipe_nxt[7].code_low  = 18'(pipe_r[6].code_base[15:0]) + 18'(pipe_r[6].doppler[15:0]) +
-                            18'(pipe_r[6].code_residue_in);
-    pipe_nxt[7].code_high = 36'(pipe_r[6].code_base >>> 16) + 36'(pipe_r[6].doppler >>> 16);
+    pipe_nxt[11]           = pipe_r[10];
+    pipe_nxt[11].code_low  = 18'(pipe_r[10].code_base[15:0]) + 18'(pipe_r[10].doppler[15:0]) +
+                             18'(pipe_r[10].code_residue_in);
+    pipe_nxt[11].code_high = 36'(pipe_r[10].code_base >>> 16) + 36'(pipe_r[10].doppler >>> 16);
   end
 
-  // STAGE 8: CODE TOTAL
+  // STAGE 12: CODE TOTAL
   always_comb begin
-    pipe_nxt[8]               = pipe_r[7];
-    pipe_nxt[8].code_total    = pipe_r[7].code_high + 36'(pipe_r[7].code_sum) + 36'(pipe_r[7].code_low[17:16]);
-    pipe_nxt[8].code_fraction = pipe_r[7].code_low[15:0];
+    pipe_nxt[12]               = pipe_r[11];
+    pipe_nxt[12].code_total    = pipe_r[11].code_high + 36'(pipe_r[11].code_sum) +
+                                 36'(pipe_r[11].code_low[17:16]);
+    pipe_nxt[12].code_fraction = pipe_r[11].code_low[15:0];
   end
 
   // CODE SATURATION
-  composed_t p8_result;
+  composed_t last_result;
   pipe_t     last;
 
   assign last = pipe_r[STAGES-1];
 
   always_comb begin
-    p8_result.state.car_base    = last.car_base;
-    p8_result.state.code_base   = last.code_base;
-    p8_result.state.car_loop    = last.car_loop;
-    p8_result.state.code_loop   = last.code_loop;
-    p8_result.state.car_residue = last.car_residue;
-    p8_result.state.gen         = last.gen;
-    p8_result.car_word          = last.car_word;
-    p8_result.car_rate          = last.car_rate;
-    p8_result.car_sat           = last.car_sat;
-    p8_result.starts            = last.starts;
-    p8_result.reconfigures      = last.reconfigures;
+    last_result.state.car_base    = last.car_base;
+    last_result.state.code_base   = last.code_base;
+    last_result.state.car_loop    = last.car_loop;
+    last_result.state.code_loop   = last.code_loop;
+    last_result.state.car_residue = last.car_residue;
+    last_result.state.filter_freq = last.filter_freq;
+    last_result.state.kalman      = last.kalman;
+    last_result.state.gen         = last.gen;
+    last_result.car_word          = last.car_word;
+    last_result.car_rate          = last.car_rate;
+    last_result.car_sat           = last.car_sat;
+    last_result.starts            = last.starts;
+    last_result.reconfigures      = last.reconfigures;
     if (last.code_total < 36'(last.code_min)) begin
-      p8_result.code_word          = last.code_min;
-      p8_result.state.code_residue = '0;
-      p8_result.code_sat           = 1'b1;
+      last_result.code_word          = last.code_min;
+      last_result.state.code_residue = '0;
+      last_result.code_sat           = 1'b1;
     end else if (last.code_total > 36'(last.code_max)) begin
-      p8_result.code_word          = last.code_max;
-      p8_result.state.code_residue = '0;
-      p8_result.code_sat           = 1'b1;
+      last_result.code_word          = last.code_max;
+      last_result.state.code_residue = '0;
+      last_result.code_sat           = 1'b1;
     end else begin
-      p8_result.code_word          = last.code_total[31:0];
-      p8_result.state.code_residue = last.code_fraction;
-      p8_result.code_sat           = 1'b0;
+      last_result.code_word          = last.code_total[31:0];
+      last_result.state.code_residue = last.code_fraction;
+      last_result.code_sat           = 1'b0;
     end
   end
 
@@ -413,7 +478,7 @@ module yf_composer
       .i_rst_n(i_rst_n),
       .i_in_valid(valid_r[STAGES-1]),
       .o_in_ready(result_in_ready),
-      .i_in_data(p8_result),
+      .i_in_data(last_result),
       .o_out_valid(result_valid),
       .i_out_ready(out_load),
       .o_out_data(result_head),
@@ -482,7 +547,7 @@ module yf_composer
     o_pend.set_a.car_freq     = out_result_r.car_word;
     o_pend.set_a.car_rate     = out_result_r.car_rate;
     o_pend.set_a.code_rate    = out_result_r.code_word;
-    o_pend.set_a.phase_step   = '0;
+    o_pend.set_a.phase_step   = out_work_r.filter.kalman ? out_work_r.filter.phase_step : '0;
     o_pend.sat                = out_result_r.car_sat || out_result_r.code_sat;
 
     o_done_valid              = state_write;
@@ -501,84 +566,21 @@ module yf_composer
   end
 
   // TRACKING RECORD
-  logic [REC_BEATS*4-1:0][31:0] words;
-  item_t                        rec_item;
-  loop_result_t                 rec_res;
+  logic [REC_WORDS-1:0][31:0] words;
 
-  function automatic logic [31:0] sum32(logic signed [BSUM_W-1:0] value);
-    if (value > BSUM_W'(64'sh7fffffff)) begin
-      return 32'h7fffffff;
-    end else if (value < BSUM_W'(-64'sh80000000)) begin
-      return 32'h80000000;
-    end
-    return value[31:0];
-  endfunction
-
-  assign rec_item = out_work_r.item;
-  assign rec_res  = out_work_r.res;
-
-  always_comb begin
-    words = '0;
-
-    // header
-    words[0][2:0]   = CLASS_TRACKING;
-    words[0][14:8]  = rec_item.channel;
-    words[0][15]    = rec_item.gen;
-    words[0][16]    = rec_item.dflags.start;
-    words[0][17]    = rec_item.dflags.flip;
-    words[0][18]    = rec_item.dflags.final_dump;
-    words[0][19]    = rec_item.dflags.late;
-    words[0][20]    = rec_item.dflags.dropped;
-    words[0][21]    = rec_item.dflags.sat;
-    words[0][22]    = rec_item.dflags.set_b;
-    words[0][23]    = rec_item.dflags.block_end;
-    words[0][24]    = rec_item.dflags.interval_end;
-    words[0][25]    = rec_item.iflags.sum_sat;
-    words[0][26]    = rec_item.iflags.sched_late;
-    words[0][27]    = out_result_r.car_sat || out_result_r.code_sat;
-
-    // epoch and words at the epoch
-    words[1][15:0]  = rec_item.seq;
-    words[1][20:16] = rec_item.frame.period;
-    words[1][23:21] = rec_item.frame.block;
-    words[1][30:24] = rec_item.frame.sec;
-    words[2]        = rec_item.epoch_time[31:0];
-    words[3]        = rec_item.epoch_time[63:32];
-    words[4]        = rec_item.car_freq;
-    words[5]        = rec_item.code_rate;
-    words[6]        = rec_item.car_phase[31:0];
-    words[7]        = rec_item.car_phase[63:32];
-    words[8]        = rec_item.code_frac;
-    words[9][23:0]  = rec_item.samples;
-    words[9][30:24] = rec_item.periods;
-
-    // interval sums
-    words[10]       = sum32(rec_item.sums[CORR_E].i);
-    words[11]       = sum32(rec_item.sums[CORR_E].q);
-    words[12]       = sum32(rec_item.sums[CORR_P].i);
-    words[13]       = sum32(rec_item.sums[CORR_P].q);
-    words[14]       = sum32(rec_item.sums[CORR_L].i);
-    words[15]       = sum32(rec_item.sums[CORR_L].q);
-
-    // loop result
-    words[16]       = 32'(rec_res.phase_err);
-    words[17]       = rec_res.freq_err;
-    words[18]       = 32'(rec_res.code_err);
-    words[19][1:0]  = rec_res.closure;
-    words[19][2]    = rec_res.pll_lock;
-    words[19][3]    = rec_res.fll_lock;
-    words[19][15:8] = rec_res.false_k;
-    words[19][31:16] = rec_res.false_atten;
-    words[20][15:0] = rec_res.cn0;
-    words[20][31:16] = rec_res.lock_metric;
-    words[21]       = rec_res.car_corr;
-    words[22]       = rec_res.code_corr;
-
-    // composed set A
-    words[23]       = out_result_r.car_word;
-    words[24]       = out_result_r.code_word;
-    words[25]       = '0;
-  end
+  yf_composer_record u_record (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(o_rec_valid),
+      .i_item(out_work_r.item),
+      .i_res(out_work_r.res),
+      .i_filter(out_work_r.filter),
+      .i_car_word(out_result_r.car_word),
+      .i_code_word(out_result_r.code_word),
+      .i_phase_step(o_pend.set_a.phase_step),
+      .i_sat(o_pend.sat),
+      .o_words(words)
+  );
 
   assign o_rec_valid = out_valid_r && out_work_r.update;
   assign o_rec.last  = beat_r == 3'(REC_BEATS - 1);
@@ -629,8 +631,7 @@ module yf_composer
   end
 
   logic unused;
-  assign unused = ^{i_reg.wdata, work_in_ready, result_in_ready, work_count, result_count, last, rec_item,
-                    rec_res};
+  assign unused = ^{i_reg.wdata, work_in_ready, result_in_ready, work_count, result_count, last};
 
   // ASSERTIONS
 `ifndef FORMAL
@@ -640,8 +641,8 @@ module yf_composer
   a_result_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_r[STAGES-1] |-> result_in_ready);
 
-  a_credit_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) credit_r <= CREDIT_W'(CREDITS));
+  a_credit_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) credit_r == work_count);
 
   a_result_with_work :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) result_valid |-> work_valid);

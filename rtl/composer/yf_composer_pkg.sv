@@ -22,6 +22,8 @@ package yf_composer_pkg;
   localparam int unsigned BASE_W = 50;  // base terms, 2^-48
   localparam int unsigned RES_W = 16;  // rounding residue
   localparam int unsigned DOPPLER_W = 42;  // scaled code Doppler K, 2^-48
+  localparam int unsigned SCALED_W = 44;  // code Doppler input S / 2^8 before saturation
+  localparam int unsigned REC_WORDS = 32;  // tracking record
 
   // CHANNEL STATE
   typedef struct packed {
@@ -31,6 +33,8 @@ package yf_composer_pkg;
     logic signed [31:0]       code_loop;
     logic [RES_W-1:0]         car_residue;
     logic [RES_W-1:0]         code_residue;
+    logic signed [BASE_W-1:0] filter_freq;  // Fk, sum of the filter's frequency steps, 2^-48
+    logic                     kalman;  // the latest update item was in Kalman mode
     logic                     gen;
   } chan_state_t;
 

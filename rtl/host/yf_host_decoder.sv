@@ -1,4 +1,4 @@
-// Command decoder: checks, context store requests, parameter writes and command events.
+// Command decoder: checks, context store requests, parameter writes, filter restarts and command events.
 module yf_host_decoder
   import yf_pkg::*;
   import yf_host_pkg::*;
@@ -7,7 +7,8 @@ module yf_host_decoder
     parameter int unsigned MAX_M          = 5,
     parameter int unsigned INTEG_WORDS    = 16,
     parameter int unsigned LOOP_WORDS     = 16,
-    parameter int unsigned COMPOSER_WORDS = 16
+    parameter int unsigned COMPOSER_WORDS = 16,
+    parameter int unsigned FILTER_WORDS   = 22
 ) (
     input  logic                          i_clk,
     input  logic                          i_rst_n,
@@ -39,6 +40,9 @@ module yf_host_decoder
     // PARAMETER WRITES
     output logic                          o_prm_valid,
     output prm_write_t                    o_prm,
+    // FILTER RESTART
+    output logic                          o_restart_valid,
+    output ch_t                           o_restart_channel,
     // EVENTS
     output logic                          o_ev_valid,
     input  logic                          i_ev_ready,
@@ -95,6 +99,7 @@ module yf_host_decoder
       PRM_UNIT_INTEG: return 32'(word) < INTEG_WORDS;
       PRM_UNIT_LOOP: return 32'(word) < LOOP_WORDS;
       PRM_UNIT_COMPOSER: return 32'(word) < COMPOSER_WORDS;
+      PRM_UNIT_FILTER: return 32'(word) < FILTER_WORDS;
       default: return 1'b0;
     endcase
   endfunction
@@ -127,7 +132,7 @@ module yf_host_decoder
   logic [7:0] static_reason;
 
   assign needs_channel = opcode inside {OP_CFG_WRITE, OP_COMMIT, OP_HANDOVER, OP_AIDING, OP_RESTART};
-  assign not_built = opcode inside {OP_HANDOVER, OP_AIDING, OP_ACQ_START, OP_LATCH, OP_RESTART};
+  assign not_built = opcode inside {OP_HANDOVER, OP_AIDING, OP_ACQ_START, OP_LATCH};
 
   always_comb begin
     static_reject = 1'b1;
@@ -262,6 +267,10 @@ module yf_host_decoder
 
   assign o_prm_valid = i_rst_n && state_r == D_WRITE;
 
+  // A restart has no event. It goes out in the decision cycle, which lasts one cycle.
+  assign o_restart_valid = i_rst_n && state_r == D_DECIDE && !static_reject && opcode == OP_RESTART;
+  assign o_restart_channel = channel_field[CH_W-1:0];
+
   logic [PRM_ADDR_W-1:0] write_addr;
 
   always_comb begin
@@ -310,7 +319,11 @@ module yf_host_decoder
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_prm_valid |-> write_index_r < cfg_count);
 
   a_quiet_in_reset :
-  assert property (@(posedge i_clk) !i_rst_n |-> !o_ctx_req_valid && !o_prm_valid && !o_ev_valid);
+  assert property (@(posedge i_clk)
+    !i_rst_n |-> !o_ctx_req_valid && !o_prm_valid && !o_ev_valid && !o_restart_valid);
+
+  a_restart_pulse :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_restart_valid |=> !o_restart_valid);
 
   a_load_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

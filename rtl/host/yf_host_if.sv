@@ -10,7 +10,8 @@ module yf_host_if
     parameter int unsigned INTEG_WORDS       = 16,
     parameter int unsigned LOOP_WORDS        = 16,
     parameter int unsigned COMPOSER_WORDS    = 16,
-    parameter logic [15:0] UNIT_WINDOWS      = 16'h03ff
+    parameter int unsigned FILTER_WORDS      = 22,
+    parameter logic [15:0] UNIT_WINDOWS      = 16'h07ff
 ) (
     input  logic                               i_clk,
     input  logic                               i_rst_n,
@@ -89,6 +90,9 @@ module yf_host_if
     // PARAMETER WRITES
     output logic                               o_prm_valid,
     output prm_write_t                         o_prm,
+    // FILTER RESTART
+    output logic                               o_restart_valid,
+    output ch_t                                o_restart_channel,
     // CODE MEMORY LOAD
     output logic                               o_cm_load_valid,
     output logic          [     CM_ADDR_W-1:0] o_cm_load_addr,
@@ -272,7 +276,8 @@ module yf_host_if
       .MAX_M(MAX_M),
       .INTEG_WORDS(INTEG_WORDS),
       .LOOP_WORDS(LOOP_WORDS),
-      .COMPOSER_WORDS(COMPOSER_WORDS)
+      .COMPOSER_WORDS(COMPOSER_WORDS),
+      .FILTER_WORDS(FILTER_WORDS)
   ) u_decoder (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
@@ -301,6 +306,8 @@ module yf_host_if
       .i_ctx_rsp_bank(i_ctx_rsp_bank),
       .o_prm_valid(o_prm_valid),
       .o_prm(o_prm),
+      .o_restart_valid(o_restart_valid),
+      .o_restart_channel(o_restart_channel),
       .o_ev_valid(decoder_ev_valid),
       .i_ev_ready(decoder_ev_ready),
       .o_ev(decoder_ev)

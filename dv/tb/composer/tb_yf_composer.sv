@@ -26,6 +26,7 @@ module tb_yf_composer #(
   logic         upd_valid = 1'b0;
   item_t        upd_item = '0;
   loop_result_t upd_res = '0;
+  filter_result_t upd_filter = '0;
   logic         upd_ready;
   logic         epoch_valid = 1'b0;
   item_t        epoch_item = '0;
@@ -54,6 +55,7 @@ module tb_yf_composer #(
       .i_upd_valid(upd_valid),
       .i_upd_item(upd_item),
       .i_upd_res(upd_res),
+      .i_upd_filter(upd_filter),
       .o_upd_ready(upd_ready),
       .i_epoch_valid(epoch_valid),
       .i_epoch_item(epoch_item),
@@ -91,6 +93,8 @@ module tb_yf_composer #(
     wide_t       code_loop;
     wide_t       car_residue;
     wide_t       code_residue;
+    wide_t       filter_freq;  // Fk
+    bit          kalman;
     bit          gen;
     bit          active;
   } chan_t;
@@ -166,7 +170,7 @@ module tb_yf_composer #(
     return 32'(clamp32(v));
   endfunction
 
-  function automatic logic [1023:0] record_words(item_t it, loop_result_t res, pending_t p);
+  function automatic logic [1023:0] record_words(item_t it, loop_result_t res, filter_result_t filt, pending_t p);
     logic [31:0] w[32];
     logic [1023:0] flat;
     foreach (w[i]) w[i] = '0;
@@ -182,7 +186,7 @@ module tb_yf_composer #(
     w[6] = it.car_phase[31:0];
     w[7] = it.car_phase[63:32];
     w[8] = it.code_frac;
-    w[9] = {1'b0, it.periods, it.samples};
+    w[9] = {it.iflags.negated, it.periods, it.samples};
     w[10] = sat_sum(it.sums[1].i);
     w[11] = sat_sum(it.sums[1].q);
     w[12] = sat_sum(it.sums[2].i);
@@ -192,19 +196,23 @@ module tb_yf_composer #(
     w[16] = {{16{res.phase_err[15]}}, res.phase_err};
     w[17] = res.freq_err;
     w[18] = {{16{res.code_err[15]}}, res.code_err};
-    w[19] = {res.false_atten, res.false_k, 4'd0, res.fll_lock, res.pll_lock, res.closure};
+    w[19] = {res.false_atten, res.false_k, it.iflags.hypothesis, res.fll_lock, res.pll_lock, res.closure};
     w[20] = {res.lock_metric, res.cn0};
-    w[21] = res.car_corr;
+    w[21] = filt.kalman ? filt.freq_step : res.car_corr;
     w[22] = res.code_corr;
     w[23] = p.set_a.car_freq;
     w[24] = p.set_a.code_rate;
     w[25] = p.set_a.phase_step;
+    if (filt.kalman) begin
+      for (int i = 0; i < 5; i++) w[26+i] = filt.state[i];
+      w[31] = {16'd0, filt.fail_run, 1'b1, filt.isolated, filt.fail};
+    end
     for (int i = 0; i < 32; i++) flat[i*32+:32] = w[i];
     return flat;
   endfunction
 
   // The reference for one item. It reads and updates the channel state.
-  function automatic expect_t compose(item_t it, loop_result_t res, bit update);
+  function automatic expect_t compose(item_t it, loop_result_t res, filter_result_t filt, bit update);
     expect_t e;
     int unsigned c = int'(it.channel);
     params_t p = params[c][it.gen];
@@ -212,6 +220,7 @@ module tb_yf_composer #(
     bit starts = it.dflags.start || !s.active;
     bit reconfigures = s.active && !starts && it.gen != s.gen;
     bit capture = starts || (reconfigures && p.ctrl[1]);
+    bit kalman = update && filt.kalman;
     wide_t doppler = 0;  // no aiding store
     wide_t scaled;
     wide_t code_doppler;
@@ -222,19 +231,26 @@ module tb_yf_composer #(
     logic [31:0] car_word;
     logic [31:0] code_word;
 
-    if (update) begin
-      s.car_loop = sx32(res.car_corr);
-      s.code_loop = sx32(res.code_corr);
-    end else if (capture) begin
+    if (capture) begin
       s.car_loop = 0;
       s.code_loop = 0;
-    end
-    if (capture) begin
+      s.filter_freq = 0;
+      s.kalman = 0;
       s.car_residue = 0;
       s.code_residue = 0;
     end
+    if (kalman) begin
+      s.filter_freq += sx32(filt.freq_step);
+    end else if (update) begin
+      if (s.kalman) s.filter_freq += (s.car_loop - sx32(res.car_corr)) * 65536;
+      s.car_loop = sx32(res.car_corr);
+      s.code_loop = sx32(res.code_corr);
+    end
+    if (update) s.kalman = kalman;
+    `YF_CHECK(s.filter_freq < (wide_t'(1) <<< 49) && s.filter_freq >= -(wide_t'(1) <<< 49),
+              "stimulus keeps Fk inside 50 bits");
 
-    scaled = doppler + (p.ctrl[0] ? s.car_loop * 65536 : 0);
+    scaled = doppler + (p.ctrl[0] ? s.car_loop * 65536 + s.filter_freq : 0);
     code_doppler = (clamp32(scaled >>> 8) * wide_t'(p.ratio)) >>> 24;
 
     if (capture) begin
@@ -242,7 +258,7 @@ module tb_yf_composer #(
       s.code_base = (sx32(it.code_rate) - sx32(p.code_nom)) * 65536 - code_doppler;
     end
 
-    e.car_value = sx32(p.car_if) * 65536 + doppler + s.car_base + s.car_loop * 65536;
+    e.car_value = sx32(p.car_if) * 65536 + doppler + s.car_base + s.car_loop * 65536 + s.filter_freq;
     e.code_value = sx32(p.code_nom) * 65536 + code_doppler + s.code_base + s.code_loop * 65536;
     car_total = e.car_value + s.car_residue;
     code_total = e.code_value + s.code_residue;
@@ -260,13 +276,14 @@ module tb_yf_composer #(
     e.pend.set_a.car_freq = car_word;
     e.pend.set_a.car_rate = p.car_rate;
     e.pend.set_a.code_rate = code_word;
+    e.pend.set_a.phase_step = kalman ? filt.phase_step : '0;
     e.pend.sat = car_sat || code_sat;
     e.commit_valid = it.dflags.final_dump || starts || reconfigures;
     e.commit.channel = it.channel;
     e.commit.epoch_time = it.epoch_time;
     e.commit.kind = it.dflags.final_dump ? DONE_STOP : starts ? DONE_START : DONE_COMMIT;
     e.record = update;
-    e.words = record_words(it, res, e.pend);
+    e.words = record_words(it, res, kalman ? filt : '0, e.pend);
 
     s.gen = it.gen;
     s.active = !it.dflags.final_dump;
@@ -277,8 +294,8 @@ module tb_yf_composer #(
   // SCOREBOARD
   always @(posedge clk) begin
     if (rst_n) begin
-      if (upd_valid && upd_ready) accept(upd_item, upd_res, 1'b1);
-      if (epoch_valid && epoch_ready) accept(epoch_item, '0, 1'b0);
+      if (upd_valid && upd_ready) accept(upd_item, upd_res, upd_filter, 1'b1);
+      if (epoch_valid && epoch_ready) accept(epoch_item, '0, '0, 1'b0);
       `YF_CHECK(!(upd_valid && upd_ready && epoch_valid && epoch_ready), "one item per cycle");
 
       if (done_valid) begin
@@ -333,11 +350,11 @@ module tb_yf_composer #(
     end
   end
 
-  function automatic void accept(item_t it, loop_result_t res, bit update);
+  function automatic void accept(item_t it, loop_result_t res, filter_result_t filt, bit update);
     expect_t e;
     `YF_CHECK(!busy[int'(it.channel)], "one item per channel in the composer");
     busy[int'(it.channel)] = 1'b1;
-    e = compose(it, res, update);
+    e = compose(it, res, filt, update);
     expected.push_back(e);
     if (e.pend_valid) expected_pend.push_back(e);
     if (e.commit_valid) expected_commit.push_back(e);
@@ -352,6 +369,7 @@ module tb_yf_composer #(
   int unsigned     commit_count = 0;
   longint unsigned cycle = 0;
   logic [31:0]     last_rec_word0;
+  logic [1023:0]   last_rec_words;
   int unsigned     rec_beats = 0;
 
   always @(posedge clk) begin
@@ -359,6 +377,7 @@ module tb_yf_composer #(
     if (pend_valid) last_pend = pend;
     if (rst_n && rec_valid && rec_ready) begin
       if (rec_beats % 8 == 0) last_rec_word0 = rec.data[31:0];
+      last_rec_words[(rec_beats%8)*128+:128] = rec.data;
       rec_beats++;
     end
     if (commit_done_valid) begin
@@ -432,7 +451,7 @@ module tb_yf_composer #(
     it.dflags = 9'($urandom);
     it.dflags.start = 1'b0;
     it.dflags.final_dump = 1'b0;
-    it.iflags = 7'($urandom);
+    it.iflags = item_flags_t'($urandom);
     it.seq = 16'($urandom);
     it.epoch_time = {$urandom, $urandom};
     it.frame = 15'($urandom);
@@ -461,12 +480,13 @@ module tb_yf_composer #(
 
   // Offers one item and waits for its acceptance. The composer never holds two
   // items of one channel, as the scheduler guarantees.
-  task automatic offer(item_t it, loop_result_t res, bit update);
+  task automatic offer(item_t it, loop_result_t res, bit update, filter_result_t filt = '0);
     while (busy[int'(it.channel)]) @(negedge clk);
     @(negedge clk);
     if (update) begin
       upd_item = it;
       upd_res = res;
+      upd_filter = filt;
       upd_valid = 1'b1;
       do @(posedge clk); while (!upd_ready);
       @(negedge clk);
@@ -833,6 +853,206 @@ module tb_yf_composer #(
                   CAR_MAX, CODE_START, 1'b1, "carrier alone saturated");
   endtask
 
+  // KALMAN MODE
+  function automatic logic [31:0] rec_word(int index);
+    return last_rec_words[index*32+:32];
+  endfunction
+
+  function automatic filter_result_t random_filter(int unsigned spread);
+    filter_result_t f;
+    f = filter_result_t'($bits(filter_result_t)'({$urandom, $urandom, $urandom, $urandom, $urandom, $urandom,
+                                                  $urandom, $urandom}));
+    f.kalman = 1'b1;
+    f.new_isolation = 1'b0;
+    f.freq_step = 32'(signed'($urandom_range(2 * spread)) - signed'(spread));
+    if (f.isolated) begin
+      f.phase_step = '0;
+      f.freq_step = '0;
+    end
+    return f;
+  endfunction
+
+  function automatic filter_result_t step_filter(int freq_step, int phase_step);
+    filter_result_t f = random_filter(0);
+    f.isolated = 1'b0;
+    f.freq_step = freq_step;
+    f.phase_step = phase_step;
+    return f;
+  endfunction
+
+  task automatic kalman_item(int unsigned channel, bit gen, filter_result_t f);
+    item_t it = random_item(channel, 1'b1);
+    it.gen = gen;
+    offer(it, random_result(32'h7FFF_FFFF), 1'b1, f);
+    drain();
+  endtask
+
+  task automatic scalar_item(int unsigned channel, bit gen, int car_corr, int code_corr);
+    item_t it = random_item(channel, 1'b1);
+    loop_result_t res = random_result(0);
+    it.gen = gen;
+    res.car_corr = car_corr;
+    res.code_corr = code_corr;
+    offer(it, res, 1'b1);
+    drain();
+  endtask
+
+  task automatic check_words(logic [31:0] car_word, logic [31:0] code_word, logic [31:0] phase_step, string what);
+    `YF_CHECK_EQ(last_pend.set_a.car_freq, car_word, {what, ": carrier word"});
+    `YF_CHECK_EQ(last_pend.set_a.code_rate, code_word, {what, ": code word"});
+    `YF_CHECK_EQ(last_pend.set_a.phase_step, phase_step, {what, ": phase step"});
+    `YF_CHECK_EQ(rec_word(25), phase_step, {what, ": record word 25"});
+  endtask
+
+  // Random items with channels that move in and out of Kalman mode.
+  task automatic kalman_formula_test();
+    bit mode[8];
+    for (int c = 0; c < 8; c++) begin
+      set_params(c, 0, random_params());
+      set_params(c, 1, random_params());
+      mode[c] = 1'($urandom_range(1));
+    end
+    for (int i = 0; i < 3000; i++) begin
+      automatic int unsigned c = $urandom_range(7);
+      automatic bit update = $urandom_range(2) != 0;
+      automatic item_t it = random_item(c, update);
+      automatic int unsigned pick = $urandom_range(99);
+      automatic filter_result_t f = '0;
+      if ($urandom_range(9) == 0) mode[c] = !mode[c];
+      it.gen = chans[c].gen;
+      if (pick < 3) begin
+        it.dflags.start = 1'b1;
+        it.gen = !chans[c].gen;
+      end else if (pick < 6) begin
+        it.gen = !chans[c].gen;
+      end else if (pick < 8) begin
+        it.dflags.final_dump = 1'b1;
+      end
+      if (update && mode[c]) f = random_filter($urandom_range(3) == 0 ? 32'h7FFF_FFFF : 32'h0004_0000);
+      offer(it, random_result(32'h0100_0000), update, f);
+    end
+    drain();
+  endtask
+
+  // A channel that starts on a Kalman item takes the filter's step on top of the
+  // captured word, and fractions of a step carry over in the residue.
+  task automatic kalman_start_test();
+    params_t p = gps_params(1'b0, 1'b0);
+    item_t it;
+    filter_result_t f;
+    set_params(20, 1, p);
+    it = random_item(20, 1'b1);
+    it.gen = 1'b1;
+    it.dflags.start = 1'b1;
+    it.car_freq = 32'h1012_3456;
+    it.code_rate = 32'h037E_1234;
+    f = step_filter(32'h0003_8000, 32'h1234_5678);
+    offer(it, random_result(32'h7FFF_FFFF), 1'b1, f);
+    drain();
+    check_words(32'h1012_3459, 32'h037E_1234, 32'h1234_5678, "Kalman start");
+    `YF_CHECK_EQ(rec_word(21), 32'h0003_8000, "record word 21 is the frequency step");
+    for (int i = 0; i < 5; i++) begin
+      `YF_CHECK_EQ(rec_word(26 + i), f.state[i], $sformatf("record word %0d is filter state %0d", 26 + i, i));
+    end
+    `YF_CHECK_EQ(rec_word(31), {16'd0, f.fail_run, 1'b1, 1'b0, f.fail}, "record word 31");
+
+    kalman_item(20, 1'b1, step_filter(32'h0000_8000, -32'sd77));
+    check_words(32'h1012_345A, 32'h037E_1234, -32'sd77, "half steps add up");
+    kalman_item(20, 1'b1, step_filter(32'h0000_8000, 0));
+    check_words(32'h1012_345B, 32'h037E_1234, 32'd0, "residue carried");
+    kalman_item(20, 1'b1, step_filter(-32'sh0000_8000, 0));
+    check_words(32'h1012_345A, 32'h037E_1234, 32'd0, "negative half step");
+  endtask
+
+  // Scalar, then Kalman, then scalar again. The carrier word moves only by the
+  // filter's steps inside Kalman mode and by loop output changes outside it.
+  task automatic kalman_switch_test();
+    params_t p = gps_params(1'b0, 1'b0);
+    item_t it;
+    set_params(21, 0, p);
+    start_channel(21, 32'h1000_0000, 32'h0380_0000);
+
+    scalar_item(21, 1'b0, 5000, -40);
+    check_words(32'h1000_0000 + 32'd5000, 32'h0380_0000 - 32'd40, 32'd0, "scalar");
+    `YF_CHECK_EQ(rec_word(31), 32'd0, "scalar record word 31");
+    `YF_CHECK_EQ(rec_word(26), 32'd0, "scalar record word 26");
+    `YF_CHECK_EQ(rec_word(21), 32'd5000, "scalar record word 21");
+
+    kalman_item(21, 1'b0, step_filter(0, 32'h0100_0000));
+    check_words(32'h1000_0000 + 32'd5000, 32'h0380_0000 - 32'd40, 32'h0100_0000, "into Kalman mode, no step");
+    kalman_item(21, 1'b0, step_filter(-3 * 65536, -32'sh0010_0000));
+    check_words(32'h1000_0000 + 32'd4997, 32'h0380_0000 - 32'd40, -32'sh0010_0000, "filter step");
+    `YF_CHECK_EQ(rec_word(21), -32'sd196608, "Kalman record word 21");
+
+    scalar_item(21, 1'b0, -20000, 9);
+    check_words(32'h1000_0000 + 32'd4997, 32'h0380_0000 + 32'd9, 32'd0, "out of Kalman mode, no step");
+    scalar_item(21, 1'b0, -19990, 9);
+    check_words(32'h1000_0000 + 32'd5007, 32'h0380_0000 + 32'd9, 32'd0, "loop output change after the switch");
+
+    kalman_item(21, 1'b0, step_filter(2 * 65536, 0));
+    check_words(32'h1000_0000 + 32'd5009, 32'h0380_0000 + 32'd9, 32'd0, "Kalman mode again");
+    scalar_item(21, 1'b0, 123, 0);
+    check_words(32'h1000_0000 + 32'd5009, 32'h0380_0000, 32'd0, "scalar mode again");
+
+    // epoch items keep the words in both modes
+    it = random_item(21, 1'b0);
+    it.gen = 1'b0;
+    offer(it, '0, 1'b0);
+    drain();
+    check_words(32'h1000_0000 + 32'd5009, 32'h0380_0000, 32'd0, "epoch item");
+  endtask
+
+  // Carrier-aided code with RATIO 1/2: the code Doppler follows Lc and Fk.
+  task automatic kalman_code_test();
+    params_t p = gps_params(1'b1, 1'b0);
+    p.ratio = 32'h8000_0000;
+    set_params(22, 0, p);
+    start_channel(22, 32'h1000_0000, 32'h0380_0000);
+
+    kalman_item(22, 1'b0, step_filter(32'h0004_0000, 0));
+    check_words(32'h1000_0004, 32'h0380_0002, 32'd0, "code follows the filter step");
+    scalar_item(22, 1'b0, 100, 7);
+    check_words(32'h1000_0004, 32'h0380_0002 + 32'd7, 32'd0, "code Doppler kept at the switch");
+    scalar_item(22, 1'b0, 104, 7);
+    check_words(32'h1000_0008, 32'h0380_0004 + 32'd7, 32'd0, "code Doppler after the switch");
+    kalman_item(22, 1'b0, step_filter(-32'sh0008_0000, 0));
+    check_words(32'h1000_0000, 32'h0380_0000 + 32'd7, 32'd0, "code Doppler back to zero");
+  endtask
+
+  // An isolated channel gets zero steps, and its words stay where they are.
+  task automatic kalman_isolated_test();
+    params_t p = gps_params(1'b1, 1'b0);
+    filter_result_t f;
+    set_params(23, 1, p);
+    start_channel_gen(23, 1'b1, 32'h1000_0000, 32'h0380_0000);
+    // K is 212 in units of 2^-48, below one code word LSB
+    kalman_item(23, 1'b1, step_filter(5 * 65536, 32'h0200_0000));
+    check_words(32'h1000_0005, 32'h0380_0000, 32'h0200_0000, "before isolation");
+    for (int i = 0; i < 3; i++) begin
+      f = step_filter(0, 0);
+      f.isolated = 1'b1;
+      f.new_isolation = i == 0;
+      f.fail = 6'h3F;
+      f.fail_run = 8'(10 + i);
+      kalman_item(23, 1'b1, f);
+      check_words(32'h1000_0005, 32'h0380_0000, 32'd0, "isolated");
+      `YF_CHECK_EQ(rec_word(21), 32'd0, "isolated record word 21");
+      `YF_CHECK_EQ(rec_word(31), {16'd0, 8'(10 + i), 1'b1, 1'b1, 6'h3F}, "isolated record word 31");
+    end
+  endtask
+
+  task automatic start_channel_gen(int unsigned channel, bit gen, logic [31:0] car_freq, logic [31:0] code_rate);
+    item_t it = random_item(channel, 1'b0);
+    it.gen = gen;
+    it.dflags.start = 1'b1;
+    it.car_freq = car_freq;
+    it.code_rate = code_rate;
+    offer(it, '0, 1'b0);
+    drain();
+    `YF_CHECK_EQ(last_pend.set_a.car_freq, car_freq, "start keeps the carrier word");
+    `YF_CHECK_EQ(last_pend.set_a.code_rate, code_rate, "start keeps the code word");
+  endtask
+
   initial begin
     automatic string test = "formula";
     automatic int unsigned seed;
@@ -851,6 +1071,11 @@ module tb_yf_composer #(
       "record":  record_test();
       "rate":    rate_test();
       "boundary": boundary_test();
+      "kalman_formula": kalman_formula_test();
+      "kalman_start": kalman_start_test();
+      "kalman_switch": kalman_switch_test();
+      "kalman_code": kalman_code_test();
+      "kalman_isolated": kalman_isolated_test();
       default:   `YF_CHECK(0, {"unknown test ", test});
     endcase
 

@@ -39,3 +39,28 @@ TESTS                 += composer_small
 composer_small_TOP   := tb_yf_composer
 composer_small_FILES := $(COMPOSER_FILES)
 composer_small_ARGS  := -GNUM_LANES=2 +test=formula +seed=7
+
+TESTS                         += composer_kalman_formula
+composer_kalman_formula_TOP   := tb_yf_composer
+composer_kalman_formula_FILES := $(COMPOSER_FILES)
+composer_kalman_formula_ARGS  := +test=kalman_formula +seed=9
+
+TESTS                       += composer_kalman_start
+composer_kalman_start_TOP   := tb_yf_composer
+composer_kalman_start_FILES := $(COMPOSER_FILES)
+composer_kalman_start_ARGS  := +test=kalman_start +seed=10
+
+TESTS                        += composer_kalman_switch
+composer_kalman_switch_TOP   := tb_yf_composer
+composer_kalman_switch_FILES := $(COMPOSER_FILES)
+composer_kalman_switch_ARGS  := +test=kalman_switch +seed=11
+
+TESTS                      += composer_kalman_code
+composer_kalman_code_TOP   := tb_yf_composer
+composer_kalman_code_FILES := $(COMPOSER_FILES)
+composer_kalman_code_ARGS  := +test=kalman_code +seed=12
+
+TESTS                          += composer_kalman_isolated
+composer_kalman_isolated_TOP   := tb_yf_composer
+composer_kalman_isolated_FILES := $(COMPOSER_FILES)
+composer_kalman_isolated_ARGS  := +test=kalman_isolated +seed=13

@@ -9,7 +9,7 @@ module tb_host_if #(
 
   import yf_pkg::*;
 
-  localparam int unsigned NEV = 3;
+  localparam int unsigned NEV = 4;  // context store, timebase, loop unit and Kalman engine
   localparam int unsigned NUM_CHANNELS = 8 * NUM_LANES;
 
   // register offsets, written out from the specification tables
@@ -125,6 +125,8 @@ module tb_host_if #(
   logic ctx_rsp_bank = 1'b0;
   logic prm_valid;
   prm_write_t prm;
+  logic restart_valid;
+  ch_t restart_channel;
   logic cm_valid;
   logic [14:0] cm_addr;
   logic [31:0] cm_data;
@@ -215,6 +217,8 @@ module tb_host_if #(
       .i_ctx_rsp_bank(ctx_rsp_bank),
       .o_prm_valid(prm_valid),
       .o_prm(prm),
+      .o_restart_valid(restart_valid),
+      .o_restart_channel(restart_channel),
       .o_cm_load_valid(cm_valid),
       .o_cm_load_addr(cm_addr),
       .o_cm_load_data(cm_data),
@@ -355,6 +359,8 @@ module tb_host_if #(
 
   // OTHER LOGS
   prm_write_t prm_log[$];
+  ch_t restart_log[$];
+  longint unsigned restart_cycle_log[$];
   logic [31:0] cm_mem[int];
   int cm_writes = 0;
   longint unsigned cm_last_cycle = 0;
@@ -449,6 +455,10 @@ module tb_host_if #(
       model_units();
       model_producers();
       if (prm_valid) prm_log.push_back(prm);
+      if (restart_valid) begin
+        restart_log.push_back(restart_channel);
+        restart_cycle_log.push_back(cycle);
+      end
       if (cm_valid && cm_ready) begin
         cm_mem[int'(cm_addr)] = cm_data;
         cm_writes++;
@@ -932,6 +942,7 @@ module tb_host_if #(
     case (unit)
       0: return word < 13;
       1, 2, 3: return word < 16;
+      4: return word < 22;
       default: return 0;
     endcase
   endfunction
@@ -948,7 +959,7 @@ module tb_host_if #(
     needs_channel = opcode inside {1, 2, 3, 4, 8};
     if (needs_channel && channel >= NUM_CHANNELS) return 2;
     if (opcode == 3 && int'(words[1][6:0]) >= NUM_CHANNELS) return 2;
-    if (opcode inside {3, 4, 5, 7, 8}) return 5;
+    if (opcode inside {3, 4, 5, 7}) return 5;
     if (opcode == 1) begin
       count = int'(words[0][18:16]);
       if (count < 1 || count > 6) return 4;
@@ -994,6 +1005,7 @@ module tb_host_if #(
       "backpressure": test_backpressure();
       "reset": test_reset();
       "events": test_events();
+      "restart": test_restart();
       default: `YF_CHECK(0, {"unknown test ", test_name});
     endcase
     `YF_FINISH
@@ -1030,7 +1042,7 @@ module tb_host_if #(
     `YF_CHECK_EQ(unit_req_log.size(), 0, "bad strobe sends no request");
 
     // unmapped windows
-    for (int window = 10; window < 16; window++) begin
+    for (int window = 11; window < 16; window++) begin
       axil_read(16'(window << 12), data, resp);
       `YF_CHECK_EQ(resp, 2'b10, "unmapped read SLVERR");
       `YF_CHECK_EQ(data, 32'h0, "unmapped read zero");
@@ -1040,7 +1052,7 @@ module tb_host_if #(
     `YF_CHECK_EQ(unit_req_log.size(), 0, "unmapped windows send no request");
 
     // unit windows
-    for (int window = 1; window < 10; window++) begin
+    for (int window = 1; window < 11; window++) begin
       unit_req_log.delete();
       unit_req_window_log.delete();
       wr(16'(window << 12) | 16'h024, 32'hc0de_0000 | 32'(window));
@@ -1152,6 +1164,7 @@ module tb_host_if #(
     int ev_index = 0;
     prm_write_t expected_prm_q[$];
     ctx_req_t expected_ctx_q[$];
+    ch_t expected_restart_q[$];
     logic [31:0] frame_ok;
     frame_ok = 32'd5 | (32'd2 << 5) | (32'd10 << 8) | (32'd4 << 15) | (32'd1 << 20) | (32'd9 << 23);
 
@@ -1171,6 +1184,8 @@ module tb_host_if #(
     cases.push_back(make_case(header(8'h05, 8'd200, 16'd0), 0, 0, 0, 0, 0, 0, 0, 1, 0, 0));
     cases.push_back(make_case(header(8'h07, 8'd0, 16'd1), 0, 0, 0, 0, 0, 0, 0, 1, 0, 0));
     cases.push_back(make_case(header(8'h08, 8'd9, 16'd0), 0, 0, 0, 0, 0, 0, 0, 1, 0, 0));
+    cases.push_back(make_case(header(8'h08, 8'd130, 16'd0), 0, 0, 0, 0, 0, 0, 0, 1, 0, 0));
+    cases.push_back(make_case(header(8'h08, 8'd1, 16'hffff), 32'hffff_ffff, 0, 0, 0, 0, 0, 0, 1, 0, 0));
     // CFG_WRITE counts and addresses
     cases.push_back(make_case(header(8'h01, 8'd9, 16'd0), 32'h0000, 32'd1, 0, 0, 0, 0, 0, 1, 0, 0));
     cases.push_back(make_case(header(8'h01, 8'd9, 16'd7), 32'h0000, 32'd1, 0, 0, 0, 0, 0, 1, 0, 0));
@@ -1178,6 +1193,10 @@ module tb_host_if #(
     cases.push_back(make_case(header(8'h01, 8'd9, 16'd2), 32'h000c, 32'd1, 32'd2, 0, 0, 0, 0, 1, 0, 0));
     cases.push_back(make_case(header(8'h01, 8'd9, 16'd1), 32'h0110, 32'd1, 0, 0, 0, 0, 0, 1, 0, 0));
     cases.push_back(make_case(header(8'h01, 8'd9, 16'd2), 32'h03fe, 32'd1, 32'd2, 0, 0, 0, 0, 1, 0, 0));
+    cases.push_back(make_case(header(8'h01, 8'd9, 16'd2), 32'h041f, 32'd1, 32'd2, 0, 0, 0, 0, 1, 0, 0));
+    cases.push_back(make_case(header(8'h01, 8'd9, 16'd1), 32'h0500, 32'd1, 0, 0, 0, 0, 0, 1, 0, 0));
+    cases.push_back(make_case(header(8'h01, 8'd10, 16'd2), 32'h0414, 32'h3f80_0000, 32'h4000_0000, 0, 0, 0, 0, 1, 0, 0));
+    cases.push_back(make_case(header(8'h01, 8'd10, 16'd2), 32'h0415, 32'h3f80_0000, 32'h4000_0000, 0, 0, 0, 0, 1, 0, 0));
     // lane field ranges
     cases.push_back(make_case(header(8'h01, 8'd9, 16'd1), 32'h0000, 32'd0, 0, 0, 0, 0, 0, 1, 0, 0));
     cases.push_back(make_case(header(8'h01, 8'd9, 16'd1), 32'h0000, 32'd10231, 0, 0, 0, 0, 0, 1, 0, 0));
@@ -1237,6 +1256,9 @@ module tb_host_if #(
           end
         end
       end
+      if (reason == 0 && cases[index].words[0][7:0] == 8'h08) begin
+        expected_restart_q.push_back(cases[index].words[0][14:8]);
+      end
       if (reason != 0) begin
         events.push_back('{code: 8'h01, channel: cases[index].words[0][14:8], arg: 16'(reason),
                            stamp: 0, data0: 32'(index), data1: 32'(cases[index].words[0][7:0])});
@@ -1279,6 +1301,11 @@ module tb_host_if #(
     foreach (prm_log[index]) begin
       if (index >= expected_prm_q.size()) break;
       `YF_CHECK_EQ(prm_log[index], expected_prm_q[index], $sformatf("parameter write %0d", index));
+    end
+    `YF_CHECK_EQ(restart_log.size(), expected_restart_q.size(), "filter restarts");
+    foreach (restart_log[index]) begin
+      if (index >= expected_restart_q.size()) break;
+      `YF_CHECK_EQ(restart_log[index], expected_restart_q[index], $sformatf("restart %0d channel", index));
     end
     expect_reg(A_CMD_CTRL, 32'h1, "queue enabled, not halted");
 
@@ -1635,6 +1662,44 @@ module tb_host_if #(
     `YF_CHECK_EQ(seen[NEV], 1, "one L1 overflow event");
     `YF_CHECK_EQ(seen[NEV+1], 1, "one L5 overflow event");
     expect_bits(A_IRQ_STATUS, 32'h6_0000, 32'h6_0000, "overflow status bits");
+  endtask
+
+  // FILTER RESTART
+  // Accepted restarts pulse for one cycle each, write no event and send no
+  // context request. A channel out of range is rejected.
+  task automatic test_restart();
+    int channels[$];
+    ev_rec_t got;
+    channels = '{0, NUM_CHANNELS - 1, 5, 5, NUM_CHANNELS, 3};
+    ring_setup(4, 64'h0000_0003_0000_0000, 16, 1, 1, 0);
+    cmd_size_log2 = 4;
+    cmd_queue_setup();
+    restart_log.delete();
+    restart_cycle_log.delete();
+    foreach (channels[index]) push_command('{header(8'h08, 8'(channels[index]), 16'd0), 0, 0, 0, 0, 0, 0, 0});
+    ring_doorbell();
+    wait_head(channels.size(), 2000);
+    wait_sent(5000);
+
+    `YF_CHECK_EQ(restart_log.size(), channels.size() - 1, "one pulse per accepted restart");
+    for (int index = 0, pulse = 0; index < channels.size(); index++) begin
+      if (channels[index] >= NUM_CHANNELS || pulse >= restart_log.size()) continue;
+      `YF_CHECK_EQ(int'(restart_log[pulse]), channels[index], $sformatf("restart %0d channel", pulse));
+      if (pulse > 0) begin
+        `YF_CHECK(restart_cycle_log[pulse] > restart_cycle_log[pulse-1] + 1, "pulses are one cycle wide");
+      end
+      pulse++;
+    end
+    `YF_CHECK_EQ(ctx_log.size(), 0, "no context request");
+    `YF_CHECK_EQ(prm_log.size(), 0, "no parameter write");
+    `YF_CHECK_EQ(written[4].size(), 1, "only the rejected restart writes an event");
+    if (written[4].size() == 1) begin
+      got = decode_event(written[4][0]);
+      `YF_CHECK_EQ(got.code, 8'h01, "reject event");
+      `YF_CHECK_EQ(got.arg, 16'h02, "reason CHANNEL");
+      `YF_CHECK_EQ(got.data0, 32'd4, "ring index of the rejected restart");
+      `YF_CHECK_EQ(got.data1, 32'h08, "opcode RESTART");
+    end
   endtask
 
   // RESET IN MID-TRAFFIC
