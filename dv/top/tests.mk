@@ -85,3 +85,35 @@ top_long_dynamics_TOP     := tb_model_selfcheck
 top_long_dynamics_FILES   := dv/tb/model/tb_model_selfcheck.sv
 top_long_dynamics_ARGS    := +seed=1
 top_long_dynamics_GEN     := $(TB_TOP_LONG) dynamics --ms 800
+
+# KALMAN MODE
+# The generator also runs the float64 filter model beside the engine's model and
+# checks each test's behaviour (pull-in, carrier word at the switches, isolation
+# and restart), so a failed check there fails the generator.
+TESTS                        += top_kalman_pull_in
+top_kalman_pull_in_TOP       := tb_top
+top_kalman_pull_in_FILES     := $(TB_TOP_FILES)
+top_kalman_pull_in_ARGS      := -GNUM_LANES=2 +seed=11 +watchdog=14000000
+top_kalman_pull_in_GEN       := $(TB_TOP_GEN) kalman_pull_in --ms 8.2
+top_kalman_pull_in_VERILATOR := $(TB_TOP_VERILATOR)
+
+TESTS                       += top_kalman_switch
+top_kalman_switch_TOP       := tb_top
+top_kalman_switch_FILES     := $(TB_TOP_FILES)
+top_kalman_switch_ARGS      := -GNUM_LANES=2 +seed=12 +watchdog=14000000
+top_kalman_switch_GEN       := $(TB_TOP_GEN) kalman_switch --ms 7.5
+top_kalman_switch_VERILATOR := $(TB_TOP_VERILATOR)
+
+TESTS                          += top_kalman_isolation
+top_kalman_isolation_TOP       := tb_top
+top_kalman_isolation_FILES     := $(TB_TOP_FILES)
+top_kalman_isolation_ARGS      := -GNUM_LANES=2 +seed=13 +watchdog=28000000
+top_kalman_isolation_GEN       := $(TB_TOP_GEN) kalman_isolation --ms 7.5
+top_kalman_isolation_VERILATOR := $(TB_TOP_VERILATOR)
+
+TESTS                      += top_kalman_mixed
+top_kalman_mixed_TOP       := tb_top
+top_kalman_mixed_FILES     := $(TB_TOP_FILES)
+top_kalman_mixed_ARGS      := -GNUM_LANES=2 +seed=14 +gap=2 +watchdog=10000000
+top_kalman_mixed_GEN       := $(TB_TOP_GEN) kalman_mixed --ms 5.2
+top_kalman_mixed_VERILATOR := $(TB_TOP_VERILATOR)

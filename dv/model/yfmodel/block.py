@@ -1,5 +1,6 @@
 import heapq
 import os
+import pathlib
 from dataclasses import dataclass, field
 
 import numpy as np
@@ -8,7 +9,8 @@ from . import records
 from .composer import DONE_COMMIT, DONE_START, DONE_STOP, Composer
 from .cond import Cond
 from .integ import Integ
-from .lane import COMMIT_ENABLE, COMMIT_RELOAD_LOOP, Lane, sample_rails
+from .lane import COMMIT_ENABLE, COMMIT_RELOAD_FILTER, COMMIT_RELOAD_LOOP, FLAG_START, Lane, \
+    sample_rails
 from .loop import Loop
 
 MASK32 = 0xFFFFFFFF
@@ -29,6 +31,7 @@ EV_COMMIT_DONE = 0x02
 EV_START_DONE = 0x03
 EV_STOP_DONE = 0x04
 EV_LOCK = 0x05
+EV_ISOLATED = 0x06
 EV_CODE_LOADED = 0x08
 
 REJ_OPCODE = 0x01
@@ -46,12 +49,18 @@ COMMAND_DELAY = 4
 COMMAND_MARGIN = 64
 END_MARGIN = 4
 
+# A RESTART must also miss the channel's item in the engine, which holds it for up to
+# 16 * 1,024 + 32 cycles (about 2,050 windows) in a build of at most 16 channels.
+RESTART_MARGIN = 4096
+
 # The receiver time counts the window in progress, so stream sample n is played in the window
 # of receiver time n + 1.
 FIRST_WINDOW_TIME = 1
 
 CODE_WORDS = 20480
-PARAM_WORDS = {0: 0x0D, 1: 0x05, 2: 0x10, 3: 0x09}  # listed words per parameter unit
+PARAM_WORDS = {0: 0x0D, 1: 0x05, 2: 0x10, 3: 0x09, 4: 0x16}  # listed words per parameter unit
+
+FILTER_PROGRAM = pathlib.Path(__file__).resolve().parents[3] / "rtl" / "kf" / "filter.kasm"
 
 
 def nop():
@@ -79,6 +88,10 @@ def cfg_writes(channel, unit, bank_words):
     return out
 
 
+def restart(channel):
+    return raw_command(OP_RESTART, channel)
+
+
 def commit(channel, enable=True, reload_nco=False, reload_loop=False, reload_filter=False,
            timed=True, not_before=0):
     argument = int(enable) | int(reload_nco) << 1 | int(reload_loop) << 2 \
@@ -91,6 +104,59 @@ def raw_command(opcode, channel=0, argument=0, words=()):
     out = [(opcode & 0xFF) | (channel & 0x7F) << 8 | (argument & 0xFFFF) << 16]
     out += [value & MASK32 for value in words]
     return out + [0] * (8 - len(out))
+
+
+# CHANNEL FILTER
+
+
+@dataclass
+class FilterResult:
+    kalman: bool
+    isolated: bool
+    new_isolation: bool
+    fail: int
+    fail_run: int
+    phase_step: int
+    freq_step: int
+    state: list  # binary32 words, A first
+    diag: list
+    reload: bool
+
+
+class FilterEngine:
+    """Kalman engine at the item level: the instruction-set simulator runs the filter program
+    once per update item, and the engine keeps each channel's state words and reload rule."""
+
+    STATE_WORDS = 32
+    PRM_WORDS = 32
+
+    def __init__(self, channels, program=FILTER_PROGRAM):
+        self.isa = None  # loaded at the first update, so that a RESTART alone needs no program
+        self.path = program
+        self.program = None
+        self.state = [[0] * self.STATE_WORDS for _ in range(channels)]
+        self.seen = [False] * channels
+        self.last_gen = [0] * channels
+        self.restart = [False] * channels
+
+    def update(self, item, bank_words, reload_filter):
+        channel = item.channel
+        reload = bool(item.dflags & FLAG_START) or not self.seen[channel] \
+            or (reload_filter and item.gen != self.last_gen[channel]) or self.restart[channel]
+        self.seen[channel] = True
+        self.last_gen[channel] = item.gen
+        self.restart[channel] = False
+        if self.program is None:
+            from . import kf_isa
+            self.isa = kf_isa
+            self.program = kf_isa.load(self.path)
+        inputs = self.isa.input_words(item.sums[2:8], item.samples, item.periods, reload)
+        prm = [bank_words.get(word, 0) for word in range(self.PRM_WORDS)]
+        out, self.state[channel] = self.isa.run(self.program, inputs, prm, self.state[channel])
+        fields = self.isa.result(out)
+        return FilterResult(True, bool(fields["isolated"]), bool(fields["new_isolation"]),
+                            fields["fail"], fields["fail_run"], fields["phase_step"],
+                            fields["freq_step"], fields["state"], fields["diag"], reload)
 
 
 # SCENARIO
@@ -135,21 +201,24 @@ class Block:
         self.channels = 8 * num_lanes
         self.acc_width = acc_width
         self.max_m = max_m
-        self.integ = Integ(acc_width, self.channels)
+        self.integ = Integ(acc_width, self.channels, max_m)
         self.loop = Loop(self.channels)
         self.composer = Composer(self.channels)
+        self.filter_banks = [[{}, {}] for _ in range(self.channels)]
+        self.engine = None  # built at the first use, so scalar runs need no filter program
         self.gen = [0] * self.channels
         self.running = [False] * self.channels
         self.busy = [False] * self.channels
         self.reload_loop = [False] * self.channels
-        self.data_flag = [[False, False] for _ in range(self.channels)]
-        self.m_above_1 = [[False, False] for _ in range(self.channels)]
+        self.reload_filter = [False] * self.channels
         self.records = []
         self.trace = []  # (channel, item, result, composed) of every update item
+        self.filter_trace = []  # (channel, item, filtered, bank words) of every Kalman item
         self.code_memory = {}
         self.busy_windows = {}  # channel to windows at which its staging changes
         self.epoch_windows = {}  # channel to epoch windows
         self.command_windows = []  # (channel, window) of commands that read the staging
+        self.restart_windows = []  # (channel, window) of executed RESTART commands
 
     # RECORDS
 
@@ -199,7 +268,7 @@ class Block:
             checked.append(words[1] & 0x7F)
         if any(value >= self.channels for value in checked):
             return self._reject(index, words, REJ_CHANNEL, window)
-        if opcode in (OP_HANDOVER, OP_AIDING, OP_ACQ_START, OP_LATCH, OP_RESTART):
+        if opcode in (OP_HANDOVER, OP_AIDING, OP_ACQ_START, OP_LATCH):
             return self._reject(index, words, REJ_NOT_BUILT, window)
         if opcode == OP_CFG_WRITE:
             return self._cfg_write(index, words, channel, argument & 7, window)
@@ -207,6 +276,9 @@ class Block:
             return self._commit(index, words, channel, argument, window)
         if opcode == OP_CODE_LOAD:
             return self._code_load(index, words, window)
+        if opcode == OP_RESTART:
+            self.restart_windows.append((channel, window))
+            self._filter_engine().restart[channel] = True
         return None
 
     def _cfg_write(self, index, words, channel, count, window):
@@ -226,16 +298,14 @@ class Block:
             unit, word = addr >> 8, addr & 0xFF
             if unit == 0:
                 self.lanes[lane].write_param(slot, bank, word, value)
-                if word == 0x07:
-                    self.m_above_1[channel][bank] = (value >> 5) & 7 > 1
             elif unit == 1:
                 self.integ.write_param(channel, bank, word, value)
-                if word == 0x00:
-                    self.data_flag[channel][bank] = bool(value & 1)
             elif unit == 2:
                 self.loop.write_param(channel, bank, word, value)
             elif unit == 3:
                 self.composer.write_param(channel, bank, word, value)
+            elif unit == 4:
+                self.filter_banks[channel][bank][word] = value & MASK32
         return None
 
     def _commit(self, index, words, channel, argument, window):
@@ -247,11 +317,9 @@ class Block:
         if not enable and not self.running[channel]:
             self._event(EV_STOP_DONE, channel, 0, 0)
             return None
-        bank = self.gen[channel] ^ 1
-        if enable and self.data_flag[channel][bank] and self.m_above_1[channel][bank]:
-            return self._reject(index, words, REJ_PARAM, window)
         self.busy[channel] = True
         self.reload_loop[channel] = bool(flags & COMMIT_RELOAD_LOOP)
+        self.reload_filter[channel] = bool(flags & COMMIT_RELOAD_FILTER)
         not_before = words[2] | words[3] << 32
         lane, slot = divmod(channel, 8)
         self.lanes[lane].commit(slot, flags, not_before)
@@ -285,15 +353,29 @@ class Block:
                 argument = result.closure | int(result.pll_lock) << 2 | int(result.fll_lock) << 3
                 self._event(EV_LOCK, channel, argument, epoch,
                             result.cn0 | result.lock_metric << 16, result.freq_err)
-        composed = self.composer.item(item, result)
+        filtered = None
+        bank = self.filter_banks[channel][item.gen]
+        if item.kind == 1 and bank.get(0x00, 0) & 1:
+            filtered = self._filter_engine().update(item, bank, self.reload_filter[channel])
+            if filtered.new_isolation:
+                self._event(EV_ISOLATED, channel, filtered.fail_run, epoch)
+        composed = self.composer.item(item, result, filtered)
         if item.kind == 1:
             self._record(records.CLASS_TRACKING, channel,
-                         records.tracking(item, result, composed.words, composed.sat), epoch)
+                         records.tracking(item, result, composed.words, composed.sat, filtered),
+                         epoch)
             self.trace.append((channel, item, result, composed))
+            if filtered is not None:
+                self.filter_trace.append((channel, item, filtered, dict(bank)))
         if composed.pending is not None:
             self._push(epoch + 1, "update", (lane_index, dump.slot, composed.pending))
         if composed.done is not None:
             self._push(epoch + 1, "done", (channel, composed.done, epoch))
+
+    def _filter_engine(self):
+        if self.engine is None:
+            self.engine = FilterEngine(self.channels)
+        return self.engine
 
     def _done(self, channel, kind, epoch):
         self.busy[channel] = False
@@ -388,6 +470,10 @@ class Block:
             for epoch in self.epoch_windows.get(channel, []) + self.busy_windows.get(channel, []):
                 assert abs(epoch - window) > COMMAND_MARGIN, \
                     f"command to channel {channel} at {window} near its epoch {epoch}"
+        for channel, window in self.restart_windows:
+            for epoch in self.epoch_windows.get(channel, []):
+                assert not -COMMAND_MARGIN <= window - epoch <= RESTART_MARGIN, \
+                    f"RESTART of channel {channel} at {window} near its epoch {epoch}"
 
     # OUTPUT
 

@@ -16,6 +16,10 @@ def sat32(value):
     return max(-(1 << 31), min((1 << 31) - 1, value))
 
 
+def fits(value, bits):
+    return -(1 << (bits - 1)) <= value < 1 << (bits - 1)
+
+
 @dataclass
 class ComposerState:
     base_car: int = 0  # Bc, 2^-48
@@ -24,6 +28,8 @@ class ComposerState:
     loop_code: int = 0  # Lk
     residue_car: int = 0
     residue_code: int = 0
+    filter_car: int = 0  # Fk, 2^-48
+    kalman: bool = False  # kal
     gen: int = 0
     active: bool = False
 
@@ -46,7 +52,7 @@ class Composer:
     def write_param(self, channel, bank, addr, data):
         self.banks[channel][bank][addr & 0xFF] = data & 0xFFFFFFFF
 
-    def item(self, item, result=None):
+    def item(self, item, result=None, filtered=None):
         words = self.banks[item.channel][item.gen]
 
         def word(addr):
@@ -63,14 +69,23 @@ class Composer:
         capture = start or (reconfigure and bool(ctrl & 2))
 
         # loop outputs and aiding
-        if item.kind == 1:
+        if capture:
+            state.loop_car = state.loop_code = state.filter_car = 0
+            state.kalman = False
+        kalman = item.kind == 1 and filtered is not None and filtered.kalman
+        if kalman:
+            state.filter_car += signed32(filtered.freq_step)
+        elif item.kind == 1:
+            if state.kalman:
+                state.filter_car += (state.loop_car - result.car_corr) * (1 << 16)
             state.loop_car, state.loop_code = result.car_corr, result.code_corr
-        elif capture:
-            state.loop_car = state.loop_code = 0
+        if item.kind == 1:
+            state.kalman = kalman
+        assert fits(state.filter_car, 50), f"channel {item.channel} Fk out of its 50 bits"
         doppler = 0
 
         # code Doppler
-        carrier_aid = doppler + (state.loop_car << 16) if ctrl & 1 else doppler
+        carrier_aid = doppler + (state.loop_car << 16) + state.filter_car if ctrl & 1 else doppler
         code_doppler = (sat32(carrier_aid >> 8) * ratio) >> 24
 
         # capture
@@ -81,7 +96,7 @@ class Composer:
 
         # sums
         total_car = (car_if << 16) + doppler + state.base_car + (state.loop_car << 16) \
-            + state.residue_car
+            + state.filter_car + state.residue_car
         total_code = (code_nom << 16) + code_doppler + state.base_code + (state.loop_code << 16) \
             + state.residue_code
 
@@ -103,7 +118,8 @@ class Composer:
             done = DONE_START
         elif reconfigure:
             done = DONE_COMMIT
-        set_a = (car_word & 0xFFFFFFFF, word(0x08), code_word & 0xFFFFFFFF, 0)
+        phase_step = filtered.phase_step & 0xFFFFFFFF if kalman else 0
+        set_a = (car_word & 0xFFFFFFFF, word(0x08), code_word & 0xFFFFFFFF, phase_step)
         pending = None
         if not final:
             pending = Update(item.gen, (item.seq + 1) & 0xFFFF, set_a)

@@ -46,26 +46,38 @@ def raw_dump(channel, dump):
     return words
 
 
-def tracking(item, result, set_a, word_sat):
-    """Tracking record, 32 words, of an update item, its loop result and the composed set A."""
+def filter_words(filtered):
+    """Words 26 to 31 of a tracking record, zero outside Kalman mode."""
+    if filtered is None or not filtered.kalman:
+        return [0] * 6
+    status = (filtered.fail & 0x3F) | int(filtered.isolated) << 6 | 1 << 7 \
+        | (filtered.fail_run & 0xFF) << 8
+    return [value & MASK32 for value in filtered.state] + [status]
+
+
+def tracking(item, result, set_a, word_sat, filtered=None):
+    """Tracking record, 32 words, of an update item, its loop and filter results and the
+    composed set A."""
     flags = header_dump_flags(item.dflags) | int(item.sum_sat) << 9 | int(item.sched_late) << 10 \
         | int(word_sat) << 11
     sums = [max(-(1 << 31), min((1 << 31) - 1, value)) & MASK32 for value in item.sums[2:8]]
+    kalman = filtered is not None and filtered.kalman
+    car_corr = filtered.freq_step if kalman else result.car_corr
     words = [header(CLASS_TRACKING, item.channel, item.gen, flags),
              frame_word(item.seq, item.period, item.block, item.sec),
              item.epoch_time & MASK32, item.epoch_time >> 32 & MASK32,
              item.car_freq & MASK32, item.code_rate & MASK32,
              item.car_phase & MASK32, item.car_phase >> 32 & MASK32,
              item.code_frac & MASK32,
-             (item.samples & 0xFFFFFF) | (item.periods & 0x7F) << 24]
+             (item.samples & 0xFFFFFF) | (item.periods & 0x7F) << 24 | int(item.negated) << 31]
     words += sums
     words += [result.phase_err & MASK32, result.freq_err & MASK32, result.code_err & MASK32,
               (result.closure & 3) | int(result.pll_lock) << 2 | int(result.fll_lock) << 3
-              | (result.false_k & 0xFF) << 8 | (result.false_atten & 0xFFFF) << 16,
+              | (item.hypothesis & 0xF) << 4 | (result.false_k & 0xFF) << 8 | (result.false_atten & 0xFFFF) << 16,
               (result.cn0 & 0xFFFF) | (result.lock_metric & 0xFFFF) << 16,
-              result.car_corr & MASK32, result.code_corr & MASK32]
+              car_corr & MASK32, result.code_corr & MASK32]
     words += [set_a[0] & MASK32, set_a[2] & MASK32, set_a[3] & MASK32]
-    words += [0] * 6
+    words += filter_words(filtered)
     return words
 
 

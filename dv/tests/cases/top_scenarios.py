@@ -3,13 +3,14 @@ import argparse
 import math
 import os
 import pathlib
+import struct
 import sys
 
 import numpy as np
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[2] / "model"))
 
-from yfmodel import block, codes, signal  # noqa: E402
+from yfmodel import block, codes, records, signal  # noqa: E402
 
 FS = signal.SAMPLE_RATE
 MS = 75000  # windows per millisecond
@@ -33,6 +34,19 @@ def signed_word(value):
     return int(value) & 0xFFFFFFFF
 
 
+def float_word(value):
+    return struct.unpack("<I", struct.pack("<f", value))[0]
+
+
+def float_value(word):
+    return struct.unpack("<f", struct.pack("<I", word & 0xFFFFFFFF))[0]
+
+
+def signed(word):
+    word &= 0xFFFFFFFF
+    return word - (1 << 32) if word >> 31 else word
+
+
 # CHANNEL SETUP
 
 
@@ -42,8 +56,11 @@ class Channel:
     def __init__(self, number, prn=1, band=0, doppler=510.0, replica_doppler=None,
                  doppler_rate=0.0, code_bias_samples=0.0, carrier_offset=0.0, cn0=None,
                  snr_db=None, raw=False, loop="dll", bn_pll=15.0, bn_fll=10.0, bn_dll=2.0,
-                 code_aided=False, code_doppler=False, bits=False, periods=1, seed=1):
+                 code_aided=False, code_doppler=False, bits=False, periods=1, seed=1,
+                 filter_bank=None, present=True):
         self.number, self.band, self.prn = number, band, prn
+        self.filter = filter_bank  # unit 4 words, or None to leave the filter bank unwritten
+        self.present = present  # False leaves the signal out of the stream
         chip_rate = signal.L1_CHIP_RATE if band == 0 else signal.L5_CHIP_RATE
         carrier = signal.L1_CARRIER if band == 0 else signal.L5_CARRIER
         chips = codes.ca_code(prn) if band == 0 else codes.l5_code(prn)
@@ -85,6 +102,8 @@ class Channel:
         out = []
         for unit, words in ((0, self.lane), (1, self.integ), (2, self.loop), (3, self.composer)):
             out += block.cfg_writes(self.number, unit, words)
+        if self.filter is not None:
+            out += block.cfg_writes(self.number, 4, self.filter)
         return out
 
 
@@ -128,7 +147,7 @@ def loop_bank(kind, bn_pll, bn_fll, bn_dll, costas, t):
 def band_stream(channels, band, windows, seed):
     sources = []
     for channel in channels:
-        if channel.band != band:
+        if channel.band != band or not channel.present:
             continue
         source = channel.source
         if channel.snr_db is not None:
@@ -325,6 +344,240 @@ def trim_errors(plan, model):
     return {1: raw[:1], 4: events[:kept]}
 
 
+# KALMAN MODE
+# Noise figures of the filter banks: 4-bit samples with SIGMA per rail, wiped by the
+# (3, 1) replica, give a variance of about 41 per sample in a normalized sum.
+R20 = 41.0 / (0.02 * FS)
+PHASE_LIMIT = 1e-3  # cycles, float64 model against the engine
+FREQ_LIMIT = 0.01  # Hz
+P0 = (0.0025, 0.01, 0.1, 100.0, 10.0)  # A, code, phase, frequency, rate
+NOISE = (2e-19, 2e-20, 1.0, 1e-3, 1e-4)  # h0, h-2, frequency rate, amplitude, code
+
+
+def filter_bank(kalman=True, band=0, iso_count=0, gate=25.0, a_init=0.55, p0=P0, noise=NOISE):
+    """Unit 4 words of a channel filter bank, CTRL[0] set in Kalman mode."""
+    carrier = signal.L1_CARRIER if band == 0 else signal.L5_CARRIER
+    beta = 1 / 1540 if band == 0 else 1 / 115
+    floats = [1 / FS, carrier, beta, *noise, R20, gate, 0.5, -0.5, a_init, *p0]
+    words = {0x00: int(kalman), 0x01: 0, 0x02: iso_count, 0x03: 0}
+    for offset, value in enumerate(floats):
+        words[0x04 + offset] = float_word(value)
+    return words
+
+
+def kalman_channel(number, kalman=True, **options):
+    """A GPS L1 C/A channel at 1 ms intervals with carrier-aided code."""
+    settings = dict(prn=3 + number, doppler=1510.0, replica_doppler=1500.0,
+                    carrier_offset=math.pi / 4, cn0=55.0, loop="pull_in", bn_pll=10.0,
+                    code_doppler=True, code_aided=True, periods=1, seed=number)
+    filter_options = {key: options.pop(key) for key in ("iso_count", "gate", "a_init", "p0",
+                                                        "noise") if key in options}
+    settings.update(options)
+    return Channel(number, filter_bank=filter_bank(kalman, **filter_options), **settings)
+
+
+def kalman_pull_in(windows):
+    plan = Plan(windows, [kalman_channel(0)])
+    plan.checks = [check_pull_in]
+    return plan
+
+
+def kalman_switch(windows):
+    """Channel 0 runs scalar, is reconfigured to Kalman mode and then back to scalar."""
+    channel = kalman_channel(0, kalman=False)
+    plan = Plan(windows, [channel])
+    for first, kalman in ((MS, True), (4 * MS, False)):
+        channel.filter = filter_bank(kalman)
+        for words in channel.commands():
+            plan.command(first + 17000, words)
+        plan.command(first + 18000, block.commit(0, reload_filter=kalman,
+                                                 not_before=first + 19000))
+    plan.checks = [check_switch]
+    return plan
+
+
+def kalman_isolation(windows, present):
+    """Channel 1 tracks in Kalman mode. In the second run, channel 0 joins in Kalman mode with no
+    signal and a gate that fails every scalar update, is isolated, and restarts later."""
+    channels = [kalman_channel(1, prn=7)]
+    if present:
+        channels.insert(0, kalman_channel(0, prn=12, present=False, iso_count=9, gate=1e-9))
+    plan = Plan(windows, channels)
+    if present:
+        plan.command(START + 4 * MS + MS // 2, block.restart(0))
+    plan.checks = [check_isolation] if present else []
+    return plan
+
+
+def kalman_mixed(windows):
+    """Kalman and scalar channels on both lanes, with scalar channels that carry a filter bank in
+    scalar mode and one that has none."""
+    channels = [kalman_channel(0), kalman_channel(1, kalman=False, loop="dll"),
+                kalman_channel(5, doppler=-2210.0, replica_doppler=-2200.0, cn0=50.0,
+                               a_init=0.3),
+                kalman_channel(8, doppler=820.0, replica_doppler=800.0),
+                Channel(9, prn=20, doppler=300.0, code_bias_samples=2.0, cn0=50.0, loop="dll",
+                        code_doppler=True),
+                kalman_channel(12, kalman=False, doppler=-610.0, replica_doppler=-600.0)]
+    plan = Plan(windows, channels)
+    # channel 0 carries its filter over a reconfiguration, and channel 8 reloads it
+    for channel, reload in ((channels[0], False), (channels[3], True)):
+        for words in channel.commands():
+            plan.command(MS + 17000, words)
+        plan.command(MS + 18000, block.commit(channel.number, reload_filter=reload,
+                                              not_before=MS + 19000))
+    plan.checks = [check_mixed]
+    return plan
+
+
+# KALMAN CHECKS
+# The generator checks what the bit-exact records cannot tell: the filter against the float64
+# model and the behaviour each test is about. A failed check fails the generator.
+
+
+class CheckFailed(Exception):
+    pass
+
+
+def require(condition, message):
+    if not condition:
+        raise CheckFailed(message)
+
+
+def tracking_words(model, channel):
+    return [record.words for record in model.records
+            if record.record_class == records.CLASS_TRACKING and record.channel == channel]
+
+
+def kalman_record(words):
+    return bool(words[31] >> 7 & 1)
+
+
+def check_float64(model):
+    """Phase and frequency of every Kalman update against the float64 model fed the same items."""
+    from yfmodel import kalman
+    filters = {}
+    worst_phase = worst_freq = 0.0
+    for channel, item, filtered, bank in model.filter_trace:
+        prm = kalman.param_values([bank.get(word, 0) for word in range(32)])
+        reference = filters.setdefault(channel, kalman.ChannelFilter())
+        result = reference.update(prm, item.sums[2:8], item.samples, item.periods,
+                                  filtered.reload)
+        phase = abs(float_value(filtered.state[2]) - result.state[2])
+        freq = abs(float_value(filtered.state[3]) - result.state[3])
+        require(phase <= PHASE_LIMIT and freq <= FREQ_LIMIT,
+                f"channel {channel} item {item.seq}: engine phase and frequency differ from the "
+                f"float64 model by {phase:.3g} cycle and {freq:.3g} Hz")
+        worst_phase, worst_freq = max(worst_phase, phase), max(worst_freq, freq)
+    require(model.filter_trace, "no Kalman update items")
+    print(f"  float64 model: {len(model.filter_trace)} updates, largest differences "
+          f"{worst_phase:.3g} cycle and {worst_freq:.3g} Hz")
+
+
+def prompt_phase(words):
+    return math.atan2(signed(words[13]), signed(words[12])) / (2 * math.pi)
+
+
+def check_pull_in(plan, model):
+    rows = tracking_words(model, 0)
+    require(len(rows) >= 5 and all(kalman_record(words) for words in rows),
+            "every tracking record of the pull-in is in Kalman mode")
+    errors = [abs(prompt_phase(words)) for words in rows]
+    print("  prompt phase error, cycles: " + " ".join(f"{value:.3f}" for value in errors))
+    early, late = max(errors[:2]), max(errors[-2:])
+    require(late < early / 2 and late < 0.05,
+            f"carrier phase error {early:.3f} cycle at the start, {late:.3f} at the end")
+    signal_hz = plan.channels[0].source.carrier_freq * FS
+    start_hz, end_hz = (signed(rows[index][23]) * FS / 2 ** 32 for index in (0, -1))
+    print(f"  carrier word {start_hz:.2f} Hz at the start, {end_hz:.2f} Hz at the end, "
+          f"signal {signal_hz:.2f} Hz")
+    require(abs(end_hz - signal_hz) < min(5.0, abs(start_hz - signal_hz) / 2),
+            "carrier word does not move to the signal's frequency")
+
+
+def check_switch(plan, model):
+    rows = tracking_words(model, 0)
+    modes = [kalman_record(words) for words in rows]
+    print("  modes: " + "".join("K" if mode else "S" for mode in modes))
+    entries = [index for index in range(1, len(rows)) if modes[index] and not modes[index - 1]]
+    exits = [index for index in range(1, len(rows)) if modes[index - 1] and not modes[index]]
+    require(len(entries) == 1 and len(exits) == 1, "one switch into Kalman mode and one out")
+    for index in entries + exits:
+        before, after = signed(rows[index - 1][23]), signed(rows[index][23])
+        step = signed(rows[index][21]) if modes[index] else 0
+        # the residue of the word carries at most one unit each way
+        require(abs((after - before) * (1 << 16) - step) < 2 * (1 << 16),
+                f"carrier word steps from {before} to {after} at record {index} "
+                f"(filter step {step})")
+    # the re-base of Fk is only seen when the loop output moved while the filter ran
+    require(rows[entries[0] - 1][21] != rows[exits[0]][21],
+            "loop carrier correction unchanged over the Kalman stretch")
+
+
+def check_isolation(plan, model):
+    rows = tracking_words(model, 0)
+    events = [record.words for record in model.records
+              if record.record_class == records.CLASS_EVENT and record.channel == 0
+              and record.words[0] >> 16 & 0xFF == block.EV_ISOLATED]
+    require(len(events) == 2, f"{len(events)} ISOLATED events of channel 0, expected 2")
+    isolated = [bool(words[31] >> 6 & 1) for words in rows]
+    print("  isolated: " + "".join("I" if flag else "-" for flag in isolated))
+    first = isolated.index(True)
+    frozen = [index for index in range(first, len(rows)) if isolated[index]]
+    restart = next(index for index in range(first, len(rows)) if not isolated[index])
+    require(frozen[:restart - first] == list(range(first, restart)) and restart - first >= 3,
+            "the channel stays isolated until the RESTART")
+    for index in range(first, restart):
+        require(rows[index][21] == 0 and rows[index][25] == 0,
+                f"isolated record {index} carries a correction")
+        require(rows[index][26:31] == rows[first][26:31] and rows[index][31] == rows[first][31],
+                f"isolated record {index} is not frozen")
+    require(events[0][1] == rows[first][31] >> 8 & 0xFF,
+            "ISOLATED argument is the failure count")
+    amplitude = plan.channels[0].filter[0x10]
+    require(rows[restart][31] >> 8 & 0xFF == 6 and rows[restart][26] == amplitude,
+            "the first record after the RESTART starts from the bank")
+
+
+def check_mixed(plan, model):
+    modes = {}
+    for channel in plan.channels:
+        rows = tracking_words(model, channel.number)
+        require(rows, f"channel {channel.number} has tracking records")
+        modes[channel.number] = {kalman_record(words) for words in rows}
+        expect = {channel.filter is not None and bool(channel.filter[0x00] & 1)}
+        require(modes[channel.number] == expect, f"channel {channel.number} mode")
+        if expect == {False}:
+            require(all(words[26:32] == [0] * 6 for words in rows),
+                    f"channel {channel.number} filter words outside Kalman mode")
+    starts, flips = {}, {}
+    for channel, item, filtered, _ in model.filter_trace:
+        gens = flips.setdefault(channel, [])
+        gens.append(item.gen)
+        starts.setdefault(channel, []).append(filtered.reload)
+    print("  filter starts: " + ", ".join(
+        f"{channel} " + "".join("R" if reload else "-" for reload in flags)
+        for channel, flags in sorted(starts.items())))
+    for channel, reload in ((0, False), (8, True)):
+        gens = flips[channel]
+        require(len(set(gens)) == 2 and gens[-1] != gens[0], f"channel {channel} flipped")
+        expect = [index == 0 or (reload and gens[index] != gens[index - 1])
+                  for index in range(len(gens))]
+        require(starts[channel] == expect,
+                f"channel {channel} filter starts after the commit with reload filter {reload}")
+
+
+def check_same_channel(first, second, channel):
+    """The model's records of a channel in two runs, for the classes the testbench compares."""
+    for record_class in (records.CLASS_TRACKING, records.CLASS_RAW_DUMP):
+        a = [r.words for r in first.records if r.record_class == record_class
+             and r.channel == channel]
+        b = [r.words for r in second.records if r.record_class == record_class
+             and r.channel == channel]
+        require(a == b, f"channel {channel} class {record_class} differs between the runs")
+        require(a or record_class != records.CLASS_TRACKING, f"channel {channel} has no records")
+
+
 SCENARIOS = {
     "one_channel": one_channel,
     "conditioning": conditioning,
@@ -335,6 +588,11 @@ SCENARIOS = {
     "isolation_base": lambda windows: isolation(windows, False),
     "isolation": lambda windows: isolation(windows, True),
     "errors": errors,
+    "kalman_pull_in": kalman_pull_in,
+    "kalman_switch": kalman_switch,
+    "kalman_isolation_base": lambda windows: kalman_isolation(windows, False),
+    "kalman_isolation": lambda windows: kalman_isolation(windows, True),
+    "kalman_mixed": kalman_mixed,
 }
 
 
@@ -384,6 +642,11 @@ TESTS = {
     "isolation": [("isolation_base", {}), ("isolation", {"touched_mask": TOUCHED})],
     "reset": [("one_channel", {"reset_at": MS + 258}), ("one_channel", {"first_cycle_access": 1})],
     "errors": [("errors", {})],
+    "kalman_pull_in": [("kalman_pull_in", {})],
+    "kalman_switch": [("kalman_switch", {})],
+    "kalman_isolation": [("kalman_isolation_base", {}),
+                         ("kalman_isolation", {"touched_mask": 1 << 0})],
+    "kalman_mixed": [("kalman_mixed", {})],
 }
 
 
@@ -397,6 +660,7 @@ def main():
     os.makedirs(args.out, exist_ok=True)
     windows = int(args.ms * MS)
     runs = TESTS[args.test]
+    models = []
     for run, (name, extra) in enumerate(runs):
         plan = SCENARIOS[name](windows)
         # the first-cycle run plays one beat before the bands are enabled
@@ -405,6 +669,13 @@ def main():
         write_run(args.out, run, plan, model, extra)
         counts = [sum(1 for r in model.records if r.record_class == k) for k in range(5)]
         print(f"run {run} {name}: {windows} windows, records per class {counts}")
+        if model.filter_trace:
+            check_float64(model)
+        for check in getattr(plan, "checks", []):
+            check(plan, model)
+        models.append(model)
+    if args.test == "kalman_isolation":
+        check_same_channel(models[0], models[1], 1)
     with open(os.path.join(args.out, "runs.txt"), "w") as out:
         out.write(f"{len(runs)}\n")
 
