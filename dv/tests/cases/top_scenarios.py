@@ -308,7 +308,7 @@ def errors(windows):
         block.raw_command(block.OP_CODE_LOAD, 0, 0, [0, 4, 0, 0x2008, 0]),
         block.cfg_write(1, 0x0100, [1 << 8 | 1]),
         block.cfg_write(1, 0x0007, [codes.frame_word(20, 2)]),
-        block.commit(1, not_before=0),
+        block.cfg_write(1, 0x0416, [1]),
         block.commit(2, enable=False),
         block.nop(),
     ]
