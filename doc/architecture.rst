@@ -53,6 +53,10 @@ Units
    * - loop unit
      - discriminators, loop filters, closure sequence, lock detectors, C/N0, false lock
      - SRAM
+   * - Kalman engine
+     - channel filter of every channel in Kalman mode on one binary32 FMA and one divider, 16
+       hardware threads, fixed microprogram
+     - register file and state SRAM
    * - composer
      - NCO word composition, residue carry, saturation, tracking records, commit completion
      - SRAM
@@ -60,8 +64,8 @@ Units
      - registers, command fetch and decode, code load, record rings, interrupts
      - FIFOs
 
-The Kalman engine, aiding queue, bit-transition search, acquisition engine, hand-over bus,
-measurement latch and notch filters are planned and not built. Their rules are fixed in the
+The aiding queue, bit-transition search, acquisition engine, hand-over bus, measurement latch and
+notch filters are planned and not built. Their rules are fixed in the
 interface specification so that the built units do not change when they arrive.
 
 Lane
@@ -85,8 +89,25 @@ Update path
 Extended integration turns every dump into exactly one item: an update item at an interval end and
 an epoch item otherwise. The scheduler passes update items through the loop unit and epoch items
 straight to the composer, keeping each channel's items in order and never holding two items of one
-channel in flight. The composer writes the pending update for the next epoch and, at interval ends,
-the tracking record.
+channel in flight. Loop results come back to the scheduler. A channel in Kalman mode then goes
+through the Kalman engine, and every update reaches the composer through one port. The composer
+writes the pending update for the next epoch and, at interval ends, the tracking record.
+
+The loop unit runs for Kalman channels too, so lock, C/N0 and false lock are always reported. In
+Kalman mode the composer takes the carrier correction from the filter's frequency and phase steps
+and keeps the loop outputs it had, so a change of mode in either direction leaves the carrier word
+where it was.
+
+Kalman engine
+-------------
+
+The engine is a barrel of 16 threads sharing one binary32 FMA and one divider, described in
+``doc/kalman.rst``. A thread runs one channel's update through a fixed microprogram with no
+branches, so every update costs the same number of cycles, and results leave in the order the
+items arrived. The filter works on errors relative to the NCO. The corrections it asks for are
+quantized to the NCO's resolution before they are applied, and the filter subtracts the quantized
+values, predicted to the epoch at which the lane loads them, at its next update. We chose 16
+threads because the FMA's write-back latency of 15 cycles must fit in one barrel turn.
 
 Two limits apply while the transition search is missing. A data channel may only use M = 1, and a
 commit that asks for more is refused. Pilots may use any M up to ``MAX_M``.

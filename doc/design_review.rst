@@ -32,7 +32,7 @@ Findings of the first review
    * - The FMA latency exceeds the barrel turn of an eight-thread Kalman engine.
      - serious
      - 16 threads, one padded write-back latency, an assertion on it.
-     - not built (Kalman engine)
+     - ``kf_isa_chain``, ``kf_isa_divide`` with the write-back assertions on
    * - One pending aiding entry loses aiding that was due.
      - serious
      - A four-entry aiding queue in stamp order, rejects for order and full.
@@ -45,11 +45,12 @@ Findings of the first review
    * - A mode change or the first aiding stepped the carrier.
      - serious
      - One word formula for both modes, with the base captured so that the word is continuous.
-     - ``composer_start``. Kalman mode and aiding not built.
+     - ``composer_start``, ``composer_kalman_switch``, ``top_kalman_switch``. Aiding not built.
    * - Normalization by code periods broke R20/M.
      - serious
      - Normalize by the interval's sample count, which every update item carries.
-     - ``integ_random``, ``integ_model`` check the sample count. Filter not built.
+     - ``integ_random``, ``integ_model`` check the sample count, ``kf_filter_intervals`` runs
+       M = 1 to 5 with ``R = R20·0.02/T``
    * - A commit landed in the middle of an integration interval.
      - serious
      - The lane owns the framing and flips only at an interval end, decided one code period
@@ -58,11 +59,12 @@ Findings of the first review
    * - The Kalman feedback delay double-counted corrections.
      - serious
      - The correction is a known control input predicted to its load epoch.
-     - not built (Kalman engine)
+     - ``kf_filter_accuracy``, ``kf_filter_intervals``, ``top_kalman_pull_in``
    * - 32-bit NCO quantization left a code-phase drift of 0.87 chip over 1,000 updates.
      - serious
-     - The composer keeps 48-bit words and carries the rounding residue.
-     - ``composer_residue``
+     - The composer keeps 48-bit words and carries the rounding residue, and the filter subtracts
+       its steps after quantization.
+     - ``composer_residue``, ``kf_filter_accuracy``
    * - The host could not choose the hand-over epoch.
      - serious
      - Hand-over takes a not-before time and transfers the epoch counter.
@@ -119,8 +121,9 @@ Cases of the second review
        the interval end, leaving the NCO 0.095 cycle off.
      - serious
      - Predict over the time from the interval end to the loading epoch, and split the average
-       phase at that epoch (interface specification, rules for the units still to come).
-     - not built (Kalman engine). Planned test: 5 Hz error at T = 20 ms, check the loaded step.
+       phase at that epoch (interface specification, "Channel filter").
+     - ``kf_filter_intervals`` checks every step against the prediction to one code period from
+       the engine's own state, at 20 to 100 ms
    * - The epoch at which aiding takes effect depends on the other channels' load, which breaks
        isolation.
      - serious
@@ -142,3 +145,10 @@ Cases of the second review
      - Reject a hand-over whose source is not running, and disarm it with an event when the
        source stops or is reconfigured.
      - not built (hand-over bus). Planned test: stop the source before the not-before time.
+   * - A correction subtracted before the prediction is counted twice: the frequency step, already
+       taken off ``f``, is carried into the phase again by the transition, so the 100 ms channel of
+       ``kf_filter_intervals`` lost lock in the model.
+     - serious
+     - Predict first and then take off the applied corrections (interface specification, "Channel
+       filter", steps 2 and 3). Found while writing the float64 model.
+     - ``kf_filter_intervals``

@@ -9,22 +9,24 @@ section "Failing tests", so a test listed there runs and is reported without fai
 Features not built
 ------------------
 
-- The Kalman engine and the five-state channel filter, so Kalman mode, the normalized-innovation
-  test and isolation of a channel are missing. The filter accuracy target (1e-3 cycle and 0.01 Hz
-  of a float64 model over 1,000 updates) is not measured.
 - Aiding: the aiding queue, recomposition on arrival and the aiding command. AIDING is rejected
   with ``NOT_BUILT``. The lane's second word set and stamp compare are built and tested.
-- The bit-transition search. A data channel may only use M = 1, and a commit asking for more is
-  rejected with ``PARAM``.
 - Acquisition, so the acquisition target (peak code phase and Doppler bin matching numpy.fft in
   95% of trials at -21 dB) is not measured.
 - The L5 hand-over bus, the measurement latch and its records, and the two adaptive notch filters.
 - The full-load target (128 channels at 1 ms, acquisition running, 30% of write responses stalled)
-  is not measured. Top-level tests use the two-lane build, and the scheduler's bound of 2,049
-  cycles for 128 channels is shown by ``sched_burst`` at unit level only.
+  is not measured on the whole block. Top-level tests use the two-lane build. At unit level,
+  ``sched_burst`` shows the scheduler's bound of 2,049 cycles for 128 channels, and
+  ``kf_filter_load`` gives 128 filter updates offered at once, with 30% of result cycles stalled,
+  a worst latency of 131,362 cycles against the 600,000 cycles of a 1 ms code period.
 
 Failing tests
 -------------
+
+- ``kf_filter_steps``: the engine's phase and frequency steps differ from the float64 model's by
+  up to about 160 and 40 units in the start transient, where the specification says "a few units
+  of the last place". The engine's sin, cos and sinc approximations (errors up to 6.5e-7) account
+  for it. The states stay within 3e-8 cycle and 6e-6 Hz of the model.
 
 - ``lane_mem_busy``: with the code-memory grant busy 60% of the time, a memory code's first words
   can arrive after the eight windows before a start, and codes whose last word holds only 1 or 4
@@ -41,6 +43,38 @@ Weaknesses
   dump collector's 16-to-1 mux are single combinational stages and may be next.
 - The memory-code source needs codes whose last word holds at least 16 chips and periods of about
   64 chips or more for a flip to a different memory code.
+- A failing scalar update of the filter program zeroes its gain and innovation but not the vector
+  ``p = P·Hᵀ``. When ``P``, the state or the bank already holds a NaN or an infinity, the failing
+  update spreads it into ``x`` and ``P``, where the specification says that a failing update
+  changes neither. Zeroing ``p`` needs about 30 issue slots, and the program uses 1,022 of 1,024.
+- The filter program leaves two free issue slots, so any change to it must first make room.
+- In Kalman mode the filter's code model assumes that the code NCO follows the carrier correction
+  (composer ``CTRL[0]`` set). Nothing checks that the host sets it.
+- A Kalman update that misses its load epoch (a late pending update) loses its phase step in the
+  lane, while the filter still subtracts it at its next update. Found by reasoning; at full load
+  the updates finish in time, so it is not tested.
+- Pull-in in Kalman mode depends on the initial variances. With ``P0`` of 0.01, 0.01, 0.04, 400
+  and 100, a channel started at 0.19 cycle of phase error drifted to 0.47 cycle over 15 ms in the
+  block model, because the first update blames the weak in-phase sums on the amplitude. The tests
+  use 0.0025, 0.01, 0.1, 100 and 10.
+- The scheduler's ready to the Kalman engine's result follows the composer's ready in the same
+  cycle, a combinational path through the scheduler.
+- The engine's integer-to-float rounding stage has about 33 bits of carry in one stage (a 25-bit
+  increment into the exponent), and the transition search adds up to 42 bits in one stage at an
+  ``ACC_WIDTH`` of 32. Unit synthesis estimates meet 1,667 ps with margins of 2 to 19 ps, and the
+  search unit alone missed by 15 ps at an ``ACC_WIDTH`` of 32.
+- A clamp in the transition search's combined sums does not set the item's saturation flag, as
+  the specification states. The host cannot tell such a clamp from the record.
+- A COMMIT that starts a channel whose bank holds a code length of 0 and other unwritten words is
+  accepted, and the lane's phase and prefill assertions then fail. This showed in ``top_errors``
+  once the data-channel reject was gone, and the scenario no longer commits that channel. The
+  specification does not define such a start, and nothing rejects it.
+- CFG_WRITE accepts extended-integration and composer words up to 15, while their tables list 5
+  and 9 words. The block model rejects the others.
+- The composer's sum of filter frequency steps ``Fk`` wraps at 50 bits. Only extreme steps reach
+  that range, and no test does.
+- The transition search is tested at unit level only. No top-level test runs a data channel with
+  M above 1, and there is no proof of the search.
 - The composer does not see a commit's reload flags. The host sets ``CTRL[1]`` of the composer
   bank to recapture the words at a reconfiguration.
 - The scheduler drops a third item of a channel that already has one in flight and one waiting.

@@ -45,9 +45,11 @@ concurrent assertions, so the proofs read copies of the RTL with them removed
      - 2 lanes, 4-entry queue
      - bounded, depth 10
    * - ``formal-sched``
-     - every item is dispatched within the stated bound, one item in flight per channel
-     - 2 channels
-     - bounded, depth 16
+     - every item is dispatched within the stated bound, one item in flight per channel; on the
+       filter path every result reaches the engine and the composer port exactly once, in order,
+       with its own loop and filter results
+     - 2 channels, 2 engine threads
+     - bounded, depth 16 (service bound) and 14 (filter path)
    * - ``formal-equiv``
      - mutants m012 and m014 change nothing observable from reset (eqy, k-induction and PDR)
      - timebase, context store at 8 channels
@@ -70,11 +72,12 @@ simulator. A mutant is killed by a failed check, an assertion or the cycle watch
 or a wall-clock time-out is not a kill.
 
 A survivor passes only when ``dv/mutants/equivalent.tsv`` lists it as proved equivalent, with its
-proof target, or as one of at most two waived rows, with the reason. Of the 30 rows, 27 are killed,
-m012 and m014 are proved equivalent by ``make formal-equiv``, and m018 is waived, because both
-branches of the changed compare return the same value. An eqy run on m018 did not finish in seven
-minutes. eqy's ``sat`` strategy was seen to prove a register fed by ``a`` equal to one fed by
-``!a``, so the proofs use its ``sby`` strategy.
+proof target, or as one of at most two waived rows, with the reason. Of the 30 rows drawn, m018
+(composer) and m025 (extended integration) left the table when the lines they changed were
+rewritten, and eight rows follow lines that moved. Of the 28 left, 26 are killed and m012 and m014
+are proved equivalent by ``make formal-equiv``, which was run again after the context store
+changed. eqy's ``sat`` strategy was seen to prove a register fed by ``a`` equal to one fed by
+``!a``, so the proofs use its ``sby`` strategy. No rows are drawn yet for the Kalman engine.
 
 The test column was first filled with one test per unit at the draw. Where the first run showed that
 another existing test catches a row, the row names that test, and rows m008, m017 and m029 name the
@@ -117,15 +120,15 @@ item is a pipeline matter that these cases do not test.
 
 * ``integ.py``, ``loop.py`` and ``composer.py`` follow the arithmetic of the extended
   integration, loop unit and composer parameter tables, one item at a time per channel. They are
-  meant to be bit-exact, but no testbench has compared them with the RTL yet. The loop model
-  agrees field for field with the loop designer's own model (``loop_ref.py``), written apart from
-  the same tables, on 3,000 random items.
+  bit-exact, and the top-level tests compare them with the RTL through the block model. The loop
+  model agrees field for field with a second model (``loop_ref.py``), written apart from the same
+  tables, on 3,000 random items. ``integ.py`` also holds the bit-transition search.
 * ``records.py`` formats the raw dump, tracking and event records as 32-bit words and 128-bit
   beats.
 
 The block model ``block.py`` chains these units and is described with the top-level testbench
-below. What is not modelled yet: the scheduler's timing, the ring writer's drop decisions, the
-Kalman filter in float64, acquisition and the measurement latch. The lane model treats its dump buffer as always
+below. What is not modelled yet: the scheduler's timing, the ring writer's drop decisions,
+acquisition and the measurement latch. The lane model treats its dump buffer as always
 drained, so the drop counter stays zero.
 
 The self-check ``dv/model/selfcheck.py`` runs as the test ``model_selfcheck``. It checks:
@@ -144,6 +147,74 @@ The self-check ``dv/model/selfcheck.py`` runs as the test ``model_selfcheck``. I
   carrier table's amplitude),
 * that an update item of extended integration holds the exact sum of its interval's dumps, the
   CORDIC angle and gain against ``atan2``, and the composer's exact mean rate over 500 items.
+
+Kalman engine and channel filter
+--------------------------------
+
+The engine is checked at three levels, each against a model written apart from the RTL.
+
+* The FMA and the divider have their own testbenches (``kf_fma_*``, ``kf_div_*``). A generator
+  writes operands with the expected result and flags from softfloatpy (round to nearest even,
+  tininess after rounding), and the testbench streams one operation per cycle with random idle
+  cycles and compares every bit, with any NaN expected as ``0x7FC00000``. Each unit has a directed
+  set of special classes and boundaries and a random set of 120,000 operations.
+* The instruction-level testbench (``kf_isa_*``) runs small test programs on the whole engine and
+  compares every result word with the instruction-set simulator ``dv/model/yfmodel/kf_isa.py``,
+  which executes the instruction set of ``doc/kalman.rst`` with softfloatpy. The test programs are
+  assembled from the sources next to them, and the generator refuses a package that differs from
+  its source. These tests cover every opcode with special operands, a dependent chain on all 16
+  threads with the write-back latency assertion on, divides on every thread in one round, memory
+  spaces and banks, the reload rule, result order under backpressure, reset in mid-traffic and the
+  registers.
+* The filter-level testbench (``kf_filter_*``) feeds update items directly and compares every
+  result with the float64 model ``dv/model/yfmodel/kalman.py``, written from the interface
+  specification, section "Channel filter". The generator ``dv/tests/cases/kf_filter_cases.py``
+  simulates the true signal with the clock and IMU figures of *Weak Signal Carrier Tracking Using
+  Extended Coherent Integration with an Ultra-Tight GNSS/IMU Receiver*, section "Simulation
+  Tests", and closes the NCO with the model's own steps. The engine therefore runs open loop on
+  the model's items, and its steps differ from the model's by the rounding of binary32.
+
+.. list-table:: Filter-level tests
+   :header-rows: 1
+
+   * - Test
+     - What it shows
+   * - ``kf_filter_accuracy``
+     - 1,000 updates at 1 ms (GPS L1 C/A, VCTCXO, IMU 5 cm/s²/√Hz, 45 dB-Hz, 10 Hz initial
+       error) within 1e-3 cycle and 0.01 Hz of the model
+   * - ``kf_filter_steps``
+     - the same items, with each step within four units of the model's step
+   * - ``kf_filter_intervals``
+     - 20 to 100 ms intervals (N = 20, M = 1 to 5) with the OCXO and IMU 20 cm/s²/√Hz
+   * - ``kf_filter_interleave``
+     - 24 channels interleaved on 16 threads, each bit-identical to its run alone
+   * - ``kf_filter_isolation``
+     - garbage sums and NaN parameters isolate their channels at the predicted update, the
+       results freeze, RESTART restarts them, and the other channels are bit-identical to a run
+       without them
+   * - ``kf_filter_reload``
+     - start, reload filter with a generation change, both banks
+   * - ``kf_filter_load``
+     - 128 items at once with 30% of result cycles stalled, each result within 600,000 cycles,
+       counters and the covariance diagonal registers
+
+The block model runs a channel in Kalman mode through the instruction-set simulator with the
+filter program, so top-level records stay bit-exact in Kalman mode, and the generator also
+compares every filter state with the float64 model within 1e-3 cycle and 0.01 Hz.
+
+Transition search
+-----------------
+
+``integ.py`` models the bit-transition search bit for bit, and the integration testbench compares
+every item with it (``integ_bts_*``). The cases cover M = 1 to 5 with transitions at every block
+boundary and in random patterns, a transition in the last millisecond of an M = 5 block, ties and
+the sign rule at zero and at the most negative sum, sums that differ by at most 4 near full scale,
+saturation at an ``ACC_WIDTH`` of 20, and builds with ``MAX_M`` of 1 to 5 and ``ACC_WIDTH`` of 20,
+24 and 32. The generator checks its own coverage (every hypothesis winning, ties, clamps) and
+stops when a case misses it. ``loop_false_lock_20ms`` drives the loop unit with 25 Hz of
+frequency error at a 20 ms interval and checks the false-lock multiple and the attenuation of
+3.92 dB against the formula of *Weak Signal Carrier Tracking Using Extended Coherent Integration
+with an Ultra-Tight GNSS/IMU Receiver*, section "Effect of False Frequency Lock".
 
 Top-level testbench
 -------------------
@@ -214,6 +285,16 @@ scenario that breaks them.
    * - ``top_errors``
      - every reject reason of this build, a full ring, a write error on the event ring and a
        command read error with resume, with 30% of B cycles stalled
+   * - ``top_kalman_pull_in``
+     - a channel started in Kalman mode at 1510 Hz with a π/4 carrier offset
+   * - ``top_kalman_switch``
+     - a scalar channel reconfigured to Kalman mode and back, with the carrier word continuous at
+       both switches
+   * - ``top_kalman_isolation``
+     - a Kalman channel isolated by its innovation test, its frozen records and its RESTART, with a
+       second channel bit-identical to a run without the first
+   * - ``top_kalman_mixed``
+     - scalar and Kalman channels together, and the reload rule across commits
 
 Pull-in, closure and convergence take longer than an RTL run can cover. The tests
 ``top_long_one_channel``, ``top_long_pull_in`` and ``top_long_dynamics`` run the block model alone
@@ -228,8 +309,6 @@ Test plan for the units still to come
 These cases come from the design review. Their rules are fixed in the interface specification, and
 each becomes a test when its unit lands.
 
-* Kalman phase step: a C/A channel at T = 20 ms with a 5 Hz frequency error. The step loaded one
-  code period after the interval end must be the error predicted over that one period.
 * Aiding timing: aiding stamped 0.5 ms ahead of an epoch, posted 0.1 ms ahead, once with one
   running channel and once with 127 others busy. The entry must take effect at the same epoch, and
   the channel's records must be bit-identical between the two runs.

@@ -12,8 +12,9 @@ tracking, raw-dump and event records through rings written by the block's AXI4 m
  [timebase] -- windows, time, PPS |       |                                    [extended integration]
                                           |                                               | items
  [context store] <-- commits --- [host interface] <-- records -- [composer] <-- [update scheduler]
-                                  AXI4-Lite, AXI4 master, irq        ^                |
-                                                                     +--- [loop unit] <+
+                                  AXI4-Lite, AXI4 master, irq                         |      ^   |
+                                                                          [loop unit] <+-----+   |
+                                                                      [Kalman engine] <----------+
 ```
 
 ## Features that work today
@@ -26,24 +27,30 @@ tracking, raw-dump and event records through rings written by the block's AXI4 m
   a programmable two-register Gold generator (GPS L1 C/A and L5) and a 64-code memory.
 - Atomic per-channel start, stop and reconfiguration at interval ends, with generation-tagged
   pending updates.
-- Extended integration over N code periods and M blocks with secondary-code wipe-off on pilots
+- Extended integration over N code periods and M blocks with secondary-code wipe-off on pilots,
+  the maximum-likelihood bit-transition search over up to 16 sign hypotheses on data channels,
   and FLL cross and dot sums.
-- A scheduler with one item in flight per channel and a stated service bound.
+- A scheduler with one item in flight per channel, a stated service bound, and a filter class that
+  takes Kalman-mode updates through the Kalman engine in order.
+- The Kalman engine: a binary32 fused multiply-add and divider (checked bit for bit against
+  softfloatpy), 16 hardware threads and a fixed microprogram that runs the five-state channel
+  filter with its normalized-innovation test, isolation and restart, and corrections predicted to
+  their load epoch.
 - The loop unit: Costas and pure-PLL discriminators, FLL cross-dot, normalized early-minus-late,
   bilinear-transform loop filters, the closure sequence FLL, FLL-assisted PLL, PLL, lock detectors,
   C/N0 and the false-lock detector.
-- The composer: one word formula, 48-bit precision with the rounding residue carried, saturation.
+- The composer: one word formula for scalar and Kalman mode, 48-bit precision with the rounding
+  residue carried, saturation.
 - The host interface: registers, command ring with every command decoded, code-memory load,
   five record rings with credit arbitration, overflow counters and interrupt coalescing.
 
-Not built yet: the Kalman engine and channel filter, aiding, the bit-transition search (data
-channels are limited to M = 1), acquisition, the L5 hand-over, the measurement latch and the notch
+Not built yet: aiding, acquisition, the L5 hand-over, the measurement latch and the notch
 filters. Their commands are rejected with reason `NOT_BUILT`.
 
 ## Documents
 
 - `doc/interface.rst`: ports, registers, commands, records and every rule a test needs.
-- `doc/architecture.rst`, `doc/lane.rst`: the design.
+- `doc/architecture.rst`, `doc/lane.rst`, `doc/kalman.rst`: the design.
 - `doc/design_review.rst`: the review findings and the test that covers each.
 - `doc/verification.rst`: the reference model, the testbenches and how tests are run.
 - `doc/known_issues.rst`: the known-issues list.
@@ -70,10 +77,13 @@ Every figure below names the make target that produced it, run on this repositor
 | `make lint` | Verilator `-Wall` and slang clean on five builds: `NUM_LANES` 2, 4 and 16, and two builds with `MAX_M` 1 and 3 and `ACC_WIDTH` 20 and 32 |
 | `make test` | 128 tests, each in the simulator and in Verilator: 127 pass and `lane_mem_busy` fails as a listed known issue. A run takes about 11 minutes with `-j8`. |
 | `make elab` | the full design passes the synthesis lint with no latch, combinational loop, undriven or multiply driven net |
-| `make mutants` | the 22 rows of the eight units in `dv/mutants/units.txt`: 19 killed, 2 proved equivalent (`make formal-equiv`), 1 waived. The 8 correlator rows are killed when run by hand. |
-| `make formal` | context-store isolation proved unbounded; dump queue (depth 10), scheduler service bound (depth 16) and record-ring pointers (depth 16) hold as bounded proofs |
+| `make mutants` | the 20 rows of the eight units in `dv/mutants/units.txt`: 18 killed, 2 proved equivalent (`make formal-equiv`). The 8 correlator rows are killed when run by hand. |
+| `make formal` | context-store isolation proved unbounded; dump queue (depth 10), scheduler service bound (depth 16), the scheduler's filter path (depth 14) and record-ring pointers (depth 16) hold as bounded proofs |
+| `make test-kf_filter_accuracy` | 1,000 filter updates at 1 ms: the engine's states stay within 2.1e-8 cycle of phase and 8.0e-6 Hz of frequency of the float64 model (the target is 1e-3 cycle and 0.01 Hz) |
+| `make test-kf_filter_load` | 128 filter updates offered at once, 30% of result cycles stalled: worst latency 131,362 cycles, against 600,000 cycles in 1 ms; one update costs 16,384 cycles |
 | `make synth SYNTH_PARAMS=NUM_LANES=2` | 339,908 cells, 91,065 of them registers; the synthesis estimate misses the 1,667 ps clock by 199 ps on the loop unit's divider |
 
 The default 16-lane build has not been synthesized, and nothing has been placed or routed. The
-requirements' targets for full load, filter accuracy and acquisition are not measured yet, because
-the Kalman engine and the acquisition engine are not built (see `doc/known_issues.rst`).
+synthesis figures above predate the Kalman engine and the transition search. The full-load target
+is measured for the engine alone, and the acquisition target is not measured, because the
+acquisition engine is not built (see `doc/known_issues.rst`).
