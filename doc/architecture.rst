@@ -45,7 +45,8 @@ Units
      - generation bits, staging and the commit protocol
      - flops
    * - extended integration
-     - secondary-code wipe-off, block and interval sums, FLL cross and dot sums, raw dumps
+     - secondary-code wipe-off, block and interval sums, bit-transition search, FLL cross and dot
+       sums, raw dumps
      - SRAM
    * - update scheduler
      - one item per channel, arrival-order dispatch, one item in flight per channel
@@ -64,8 +65,8 @@ Units
      - registers, command fetch and decode, code load, record rings, interrupts
      - FIFOs
 
-The aiding queue, bit-transition search, acquisition engine, hand-over bus, measurement latch and
-notch filters are planned and not built. Their rules are fixed in the
+The aiding queue, acquisition engine, hand-over bus, measurement latch and notch filters are
+planned and not built. Their rules are fixed in the
 interface specification so that the built units do not change when they arrive.
 
 Lane
@@ -109,8 +110,10 @@ quantized to the NCO's resolution before they are applied, and the filter subtra
 values, predicted to the epoch at which the lane loads them, at its next update. We chose 16
 threads because the FMA's write-back latency of 15 cycles must fit in one barrel turn.
 
-Two limits apply while the transition search is missing. A data channel may only use M = 1, and a
-commit that asks for more is refused. Pilots may use any M up to ``MAX_M``.
+On data channels, extended integration keeps the blocks of an interval apart and, at the
+interval end, searches the sign hypotheses one per cycle for the largest prompt power, then adds
+the blocks with the winning signs. The dump input waits during the search, at most 30 cycles at
+M = 5, which the dump buffers absorb.
 
 Budgets
 -------
