@@ -110,6 +110,9 @@ quantized to the NCO's resolution before they are applied, and the filter subtra
 values, predicted to the epoch at which the lane loads them, at its next update. We chose 16
 threads because the FMA's write-back latency of 15 cycles must fit in one barrel turn.
 
+Transition search
+-----------------
+
 On data channels, extended integration keeps the blocks of an interval apart and, at the
 interval end, searches the sign hypotheses one per cycle for the largest prompt power, then adds
 the blocks with the winning signs. The dump input waits during the search, at most 30 cycles at
