@@ -18,7 +18,9 @@ unit but the divider is padded to that one latency, so there is at most one regi
 cycle and no write port conflict. An assertion checks that every write happens 15 cycles after
 the issue of its instruction.
 
-A divide takes ``DIV_LATENCY`` (30) cycles in the divider. The thread that issues it skips its next
+A divide takes ``DIV_LATENCY`` (30) cycles in the divider, a radix-2 digit recurrence with one
+quotient bit per stage that accepts a divide in every cycle, because all 16 threads may divide in
+the same turn. An update has 10 divides, so the divider is busy in fewer than 1% of the cycles. The thread that issues it skips its next
 ``DIV_TURNS`` (2) turns, and the quotient is written in the write-back slot of the last skipped
 turn, 47 cycles after the issue, which no other instruction of that thread uses. A divide thus
 costs three issue slots.
