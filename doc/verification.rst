@@ -77,7 +77,9 @@ proof target, or as one of at most two waived rows, with the reason. Of the 30 r
 rewritten, and eight rows follow lines that moved. Of the 28 left, 26 are killed and m012 and m014
 are proved equivalent by ``make formal-equiv``, which was run again after the context store
 changed. eqy's ``sat`` strategy was seen to prove a register fed by ``a`` equal to one fed by
-``!a``, so the proofs use its ``sby`` strategy. No rows are drawn yet for the Kalman engine.
+``!a``, so the proofs use its ``sby`` strategy. Four rows (m031 to m034) were drawn for the
+Kalman engine after its tests first ran, from its hand-written files, with the generated program
+table left out.
 
 The test column was first filled with one test per unit at the draw. Where the first run showed that
 another existing test catches a row, the row names that test, and rows m008, m017 and m029 name the
@@ -85,7 +87,9 @@ tests written to catch them. Row m027 falls in the integration unit's assertion 
 the first draw did not yet treat as simulation-only.
 
 CI runs the rows of the units whose own tests all pass. The correlator unit's rows (m001 to m008)
-are all killed when run by hand, and join CI when ``lane_mem_busy`` passes.
+are all killed when run by hand, and join CI when ``lane_mem_busy`` passes. The Kalman engine's
+rows are all killed when run by hand (``dv/mutants/run.py`` with a units file naming ``kf``), and
+join CI when ``kf_filter_steps`` passes.
 
 Reference model
 ---------------
