@@ -185,11 +185,13 @@ The engine is checked at three levels, each against a model written apart from t
      - What it shows
    * - ``kf_filter_accuracy``
      - 1,000 updates at 1 ms (GPS L1 C/A, VCTCXO, IMU 5 cm/s²/√Hz, 45 dB-Hz, 10 Hz initial
-       error) within 1e-3 cycle and 0.01 Hz of the model
+       error) within 1e-3 cycle and 0.01 Hz of the model, and the covariance diagonal registers
+       positive and within 1e-3 of the model's after every update
    * - ``kf_filter_steps``
      - the same items, with each step within four units of the model's step
    * - ``kf_filter_intervals``
-     - 20 to 100 ms intervals (N = 20, M = 1 to 5) with the OCXO and IMU 20 cm/s²/√Hz
+     - 20 to 100 ms intervals (N = 20, M = 1 to 5) with the OCXO and IMU 20 cm/s²/√Hz, 60
+       updates each, and the 100 ms channel's covariance diagonal after every update
    * - ``kf_filter_interleave``
      - 24 channels interleaved on 16 threads, each bit-identical to its run alone
    * - ``kf_filter_isolation``
@@ -201,6 +203,9 @@ The engine is checked at three levels, each against a model written apart from t
    * - ``kf_filter_load``
      - 128 items at once with 30% of result cycles stalled, each result within 600,000 cycles,
        counters and the covariance diagonal registers
+
+The covariance is kept as one triangle, so it is symmetric by construction. Its diagonal is
+seen only through the ``DIAG`` registers, for one channel at a time.
 
 The block model runs a channel in Kalman mode through the instruction-set simulator with the
 filter program, so top-level records stay bit-exact in Kalman mode, and the generator also

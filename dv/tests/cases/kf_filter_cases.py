@@ -335,12 +335,22 @@ def summary(v, channels):
 
 
 # SCENARIOS
+def check_diagonal(v, result):
+    """The covariance diagonal registers after an update of the DIAG channel: positive, and
+    within 1e-3 of the model's diagonal."""
+    for word in range(5):
+        value = result.diag[word]
+        v.diag_check(0x010 + 4 * word, value, 1e-3 * abs(value))
+
+
 def scenario_accuracy(v, rng):
     sc = Scenario()
     v.params(0, 0, bank_values(sc))
+    v.reg_write(0x00C, 0)
     ch = Channel(v, 0, sc, rng)
     for _ in range(1000):
-        ch.update()
+        _, result = ch.update()
+        check_diagonal(v, result)
     summary(v, [ch])
 
 
@@ -350,9 +360,12 @@ def scenario_intervals(v, rng):
         sc = Scenario(cn0=32.0, periods=20 * m, clock=OCXO, accel=0.2, freq0=0.5, data=0)
         v.params(m, 0, bank_values(sc))
         channels.append(Channel(v, m, sc, rng))
+    v.reg_write(0x00C, 5)
     for _ in range(60):
         for ch in channels:
-            ch.update()
+            _, result = ch.update()
+            if ch.channel == 5:
+                check_diagonal(v, result)
     summary(v, channels)
 
 
