@@ -43,6 +43,10 @@ Weaknesses
   dump collector's 16-to-1 mux are single combinational stages and may be next.
 - The memory-code source needs codes whose last word holds at least 16 chips and periods of about
   64 chips or more for a flip to a different memory code.
+- The filter accuracy bound is checked over 1,000 updates only at 1 ms with the VCTCXO and an IMU
+  of 5 cm/s²/√Hz (``kf_filter_accuracy``). The 20 to 100 ms intervals run with the OCXO and an IMU
+  of 20 cm/s²/√Hz for 60 updates each (``kf_filter_intervals``), and the other pairings of clock,
+  IMU and interval are not run.
 - A failing scalar update of the filter program zeroes its gain and innovation but not the vector
   ``p = P·Hᵀ``. When ``P``, the state or the bank already holds a NaN or an infinity, the failing
   update spreads it into ``x`` and ``P``, where the specification says that a failing update
