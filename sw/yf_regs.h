@@ -290,6 +290,13 @@
 #define YF_TRK_FILTER_FAIL_RUN_SHIFT 8u
 #define YF_TRK_FILTER_FAIL_RUN_MASK 0x0000ff00u
 
+/* tracking record fields of the bit-transition search */
+#define YF_TRK_COUNTS_WORD 9u
+#define YF_TRK_NEGATED (1u << 31) /* sums negated by the sign rule */
+#define YF_TRK_LOOP_WORD 19u
+#define YF_TRK_HYPOTHESIS_SHIFT 4u
+#define YF_TRK_HYPOTHESIS_MASK 0x000000f0u
+
 /* receiver time words of every record */
 #define YF_REC_TIME_LO_WORD 2u
 #define YF_REC_TIME_HI_WORD 3u
