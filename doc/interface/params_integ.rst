@@ -87,7 +87,8 @@ for the FLL sums) and reports whether it clamped. Let ``s`` be the dump's second
    for each of the twelve sums. When the resulting prompt in-phase sum is negative, all twelve
    are negated (and clamped, so ``−2^(W−1)`` becomes ``2^(W−1) − 1`` with ``sat``), and the
    item's ``negated`` flag is set. The item's ``hypothesis`` is the winner. With ``m = 1`` the
-   single block is the interval sum, the hypothesis is 0 and no sign is changed. The clamps of
+   single block is the interval sum, the hypothesis is 0, the sign rule does not apply and
+   ``negated`` is 0. The clamps of
    this step do not set the saturation flag of step 9. The block count starts again from 0 after
    every interval end. The search
    evaluates one hypothesis per cycle, so an interval end of a data channel holds the dump input

@@ -25,9 +25,10 @@ most ``N − 1`` transfers of other items of its class.
 
 Let ``A`` be the most cycles that a destination takes between two transfers while it is offered
 items (16 for the loop unit, at least 3, which is the scheduler's own fastest spacing). An item is
-then transferred at most ``A·N + 1`` cycles after it is queued. At 128 channels an update item
-waits at most 2,049 cycles. A late item waits in addition until its channel's previous item is
-done.
+then transferred at most ``A·N + 1`` cycles after it is queued. With no channel in Kalman mode,
+an update item waits at most 2,049 cycles at 128 channels. A late item waits in addition until
+its channel's previous item is done. The proved property is the count of transfers, which does
+not depend on ``A``.
 
 The scheduler accepts an item in every cycle except the cycle in which it queues a held item.
 
@@ -77,11 +78,13 @@ The engine's result is paired with the oldest waiting item, and an assertion che
 channels match. The scheduler sets ``kalman`` in the filter result that it passes on and leaves the
 other fields as the engine gave them. A scalar result carries a filter result of zero.
 
-With ``L`` the microprogram length, an update item of a channel in Kalman mode reaches the composer
-at most ``A·N + 1`` cycles after it is queued, plus the loop unit's latency, plus
-``⌈N/16⌉·(16·L + 32)`` cycles in the engine, while the composer takes every result at once. With
-128 channels, ``A = 16`` and ``L`` of at most 1,024, that is about 134,000 cycles, well inside a
-1 ms code period of 600,000 cycles.
+The loop unit waits while the filter queue is full, so channels in Kalman mode also delay the
+scalar update items queued behind them. With ``L`` the microprogram length and ``K`` channels in
+Kalman mode, every update item, scalar or Kalman, reaches the composer at most ``16·N + 1`` cycles
+after it is queued, plus the loop unit's latency, plus ``⌈K/16⌉·(16·L + 32)`` cycles of the
+engine, while the composer takes every result at once. With 128 channels, all in Kalman mode,
+and ``L`` of at most 1,024, that is about 134,000 cycles, well inside a 1 ms code period of
+600,000 cycles.
 
 .. list-table:: Scheduler registers (window ``0x6000``)
    :header-rows: 1
