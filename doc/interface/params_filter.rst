@@ -32,7 +32,7 @@ between the two over 1,000 updates at 1e-3 cycle of phase and 0.01 Hz of frequen
    * - ``0x02``
      - ``ISO_COUNT``
      - integer
-     - consecutive failed scalar updates that isolate the channel, 0 never isolates, at most 255
+     - consecutive failed items that isolate the channel, 0 never isolates, at most 255
    * - ``0x03``
      - ``DATA``
      - integer
@@ -150,12 +150,14 @@ periods. ``T = n·TS`` and ``R = R20·0.02/T``.
    ``H`` from step 4. With ``x`` the current state:
    ``ν = z − h − H·(x − x⁻)``, ``p = P·Hᵀ``, ``S = H·p + R``. The update passes when
    ``ν² ≤ γ·S``, which is false when any of them is NaN. A passing update sets ``x ← x + p·ν/S``
-   and ``P ← P − p·pᵀ/S``, raises each diagonal element below 2^-126 to 2^-126, and clears the
-   failure count. A failing update changes neither, sets its bit in the failure mask and adds one
-   to the failure count (saturating at 255).
-#. *Isolation.* When ``ISO_COUNT`` is not zero and the failure count reaches it after any failing
-   scalar update of step 5, the channel is isolated, even if a later scalar update of the same
-   item passes. That update stores its state as usual, with the isolation bit set and zero
+   and ``P ← P − p·pᵀ/S`` and raises each diagonal element below 2^-126 to 2^-126. A failing
+   update changes neither and sets its bit in the failure mask. The item fails when any of its six
+   scalar updates fails. A failing item adds one to the failure count (saturating at 255), and a
+   passing item clears it. Items, not scalar updates, are counted, because on a lost signal the
+   quadrature updates pass about as often as they fail, and a count of scalar updates would
+   never grow.
+#. *Isolation.* When ``ISO_COUNT`` is not zero and the failure count is at least ``ISO_COUNT``,
+   the channel is isolated. That update stores its state as usual, with the isolation bit set and zero
    corrections. An update of a channel that is already isolated stores nothing, so the filter is
    frozen, and its result holds the stored state, zero corrections and the failure mask computed
    from the frozen state by steps 1 to 5. The channel stays isolated until the filter starts from

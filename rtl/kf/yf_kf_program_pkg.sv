@@ -3,7 +3,7 @@ package yf_kf_program_pkg;
 
   import yf_kf_pkg::*;
 
-  localparam int unsigned PROGRAM_LENGTH = 1002;
+  localparam int unsigned PROGRAM_LENGTH = 981;
 
   localparam logic [63:0] PROGRAM[PROGRAM_LENGTH] = '{
     64'h900000003f800000,  //    0 ldi ONE, 1.0
@@ -369,645 +369,624 @@ package yf_kf_program_pkg;
     64'h4f1bec0000000000,  //  360 clt TB, P44, TA
     64'h56fcedb000000000,  //  361 sel P44, TB, TA, P44
     64'h1a79029800000000,  //  362 fma MASK, -PASS, ONE, MASK
-    64'h4eeaf80000000000,  //  363 clt TA, COUNT, SATC
-    64'h1eea03b000000000,  //  364 fma TA, COUNT, ONE, TA
-    64'h5ab907b000000000,  //  365 sel COUNT, PASS, NISO, TA
-    64'h1fea002000000000,  //  366 fma HIT, COUNT, ONE, ZERO
-    64'haec0000000000001,  //  367 ld TA, in[1]
-    64'h1efba02000000000,  //  368 fma TA, TA, WN, ZERO
-    64'h1bac882000000000,  //  369 fma H1R, RD, BQ1, ZERO
-    64'h1deb8bb800000000,  //  370 fma NU, -RT, BQ1, TA
-    64'h1b6b842000000000,  //  371 fma H0R, RT, BQ0, ZERO
-    64'h1beb8c2000000000,  //  372 fma H2R, RT, BQ2, ZERO
-    64'h1c2b902000000000,  //  373 fma H3R, RT, BQ3, ZERO
-    64'h1c6b942000000000,  //  374 fma H4R, RT, BQ4, ZERO
-    64'h1ded0f7800000000,  //  375 fma NU, -H0R, DA, NU
-    64'h1dee137800000000,  //  376 fma NU, -H1R, DT, NU
-    64'h1def177800000000,  //  377 fma NU, -H2R, DP, NU
-    64'h1df01b7800000000,  //  378 fma NU, -H3R, DF, NU
-    64'h1df11f7800000000,  //  379 fma NU, -H4R, DR, NU
-    64'h1c8db42000000000,  //  380 fma PH0, P00, H0R, ZERO
-    64'h1c8ebb2000000000,  //  381 fma PH0, P01, H1R, PH0
-    64'h1c8fbf2000000000,  //  382 fma PH0, P02, H2R, PH0
-    64'h1c90c32000000000,  //  383 fma PH0, P03, H3R, PH0
-    64'h1c91c72000000000,  //  384 fma PH0, P04, H4R, PH0
-    64'h1cceb42000000000,  //  385 fma PH1, P01, H0R, ZERO
-    64'h1cd2bb3000000000,  //  386 fma PH1, P11, H1R, PH1
-    64'h1cd3bf3000000000,  //  387 fma PH1, P12, H2R, PH1
-    64'h1cd4c33000000000,  //  388 fma PH1, P13, H3R, PH1
-    64'h1cd5c73000000000,  //  389 fma PH1, P14, H4R, PH1
-    64'h1d0fb42000000000,  //  390 fma PH2, P02, H0R, ZERO
-    64'h1d13bb4000000000,  //  391 fma PH2, P12, H1R, PH2
-    64'h1d16bf4000000000,  //  392 fma PH2, P22, H2R, PH2
-    64'h1d17c34000000000,  //  393 fma PH2, P23, H3R, PH2
-    64'h1d18c74000000000,  //  394 fma PH2, P24, H4R, PH2
-    64'h1d50b42000000000,  //  395 fma PH3, P03, H0R, ZERO
-    64'h1d54bb5000000000,  //  396 fma PH3, P13, H1R, PH3
-    64'h1d57bf5000000000,  //  397 fma PH3, P23, H2R, PH3
-    64'h1d59c35000000000,  //  398 fma PH3, P33, H3R, PH3
-    64'h1d5ac75000000000,  //  399 fma PH3, P34, H4R, PH3
-    64'h1d91b42000000000,  //  400 fma PH4, P04, H0R, ZERO
-    64'h1d95bb6000000000,  //  401 fma PH4, P14, H1R, PH4
-    64'h1d98bf6000000000,  //  402 fma PH4, P24, H2R, PH4
-    64'h1d9ac36000000000,  //  403 fma PH4, P34, H3R, PH4
-    64'h1d9bc76000000000,  //  404 fma PH4, P44, H4R, PH4
-    64'h1e2dca6000000000,  //  405 fma SV, H0R, PH0, RV
-    64'h1e2ecf8000000000,  //  406 fma SV, H1R, PH1, SV
-    64'h1e2fd38000000000,  //  407 fma SV, H2R, PH2, SV
-    64'h1e30d78000000000,  //  408 fma SV, H3R, PH3, SV
-    64'h1e31db8000000000,  //  409 fma SV, H4R, PH4, SV
-    64'h1ef7dc2000000000,  //  410 fma TA, NU, NU, ZERO
-    64'h1f27e02000000000,  //  411 fma TB, GAMMA, SV, ZERO
-    64'h3e7bf00000000000,  //  412 cle PASS, TA, TB
-    64'h2e80e00000000000,  //  413 div INVS, ONE, SV
-    64'h5eb9e82000000000,  //  414 sel INVS, PASS, INVS, ZERO
-    64'h5df9dc2000000000,  //  415 sel NU, PASS, NU, ZERO
-    64'h1b72e82000000000,  //  416 fma H0R, PH0, INVS, ZERO
-    64'h1bb3e82000000000,  //  417 fma H1R, PH1, INVS, ZERO
-    64'h1bf4e82000000000,  //  418 fma H2R, PH2, INVS, ZERO
-    64'h1c35e82000000000,  //  419 fma H3R, PH3, INVS, ZERO
-    64'h1c76e82000000000,  //  420 fma H4R, PH4, INVS, ZERO
-    64'h10eddc3000000000,  //  421 fma DA, H0R, NU, DA
-    64'h112edc4000000000,  //  422 fma DT, H1R, NU, DT
-    64'h116fdc5000000000,  //  423 fma DP, H2R, NU, DP
-    64'h11b0dc6000000000,  //  424 fma DF, H3R, NU, DF
-    64'h11f1dc7000000000,  //  425 fma DR, H4R, NU, DR
-    64'h136dc8d800000000,  //  426 fma P00, -H0R, PH0, P00
-    64'h13adcce800000000,  //  427 fma P01, -H0R, PH1, P01
-    64'h13edd0f800000000,  //  428 fma P02, -H0R, PH2, P02
-    64'h142dd50800000000,  //  429 fma P03, -H0R, PH3, P03
-    64'h146dd91800000000,  //  430 fma P04, -H0R, PH4, P04
-    64'h14aecd2800000000,  //  431 fma P11, -H1R, PH1, P11
-    64'h14eed13800000000,  //  432 fma P12, -H1R, PH2, P12
-    64'h152ed54800000000,  //  433 fma P13, -H1R, PH3, P13
-    64'h156ed95800000000,  //  434 fma P14, -H1R, PH4, P14
-    64'h15afd16800000000,  //  435 fma P22, -H2R, PH2, P22
-    64'h15efd57800000000,  //  436 fma P23, -H2R, PH3, P23
-    64'h162fd98800000000,  //  437 fma P24, -H2R, PH4, P24
-    64'h1670d59800000000,  //  438 fma P33, -H3R, PH3, P33
-    64'h16b0d9a800000000,  //  439 fma P34, -H3R, PH4, P34
-    64'h16f1d9b800000000,  //  440 fma P44, -H4R, PH4, P44
-    64'h9ec0000000800000,  //  441 ldi TA, MIN_DIAG
-    64'h9f000000ff800000,  //  442 ldi TB, NEG_INF
-    64'h5ef9efc000000000,  //  443 sel TA, PASS, TA, TB
-    64'h4f0dec0000000000,  //  444 clt TB, P00, TA
-    64'h537cecd000000000,  //  445 sel P00, TB, TA, P00
-    64'h4f12ec0000000000,  //  446 clt TB, P11, TA
-    64'h54bced2000000000,  //  447 sel P11, TB, TA, P11
-    64'h4f16ec0000000000,  //  448 clt TB, P22, TA
-    64'h55bced6000000000,  //  449 sel P22, TB, TA, P22
-    64'h4f19ec0000000000,  //  450 clt TB, P33, TA
-    64'h567ced9000000000,  //  451 sel P33, TB, TA, P33
-    64'h4f1bec0000000000,  //  452 clt TB, P44, TA
-    64'h56fcedb000000000,  //  453 sel P44, TB, TA, P44
-    64'h9ec0000040000000,  //  454 ldi TA, 2.0
-    64'h1a79ee9800000000,  //  455 fma MASK, -PASS, TA, MASK
-    64'h4eeaf80000000000,  //  456 clt TA, COUNT, SATC
-    64'h1eea03b000000000,  //  457 fma TA, COUNT, ONE, TA
-    64'h5ab907b000000000,  //  458 sel COUNT, PASS, NISO, TA
-    64'h1fffa82000000000,  //  459 fma HIT, HIT, COUNT, ZERO
-    64'h4f02240000000000,  //  460 clt TB, ZERO, XT
-    64'h4f49080000000000,  //  461 clt TC, XT, ZERO
-    64'h6ec9000000000000,  //  462 abs TA, XT
-    64'h9c800000bf800000,  //  463 ldi PH0, -1.0
-    64'h5cfccbd000000000,  //  464 sel PH1, TB, PH0, TC
-    64'h4d3b000000000000,  //  465 clt PH2, TA, ONE
-    64'h9f0000003f000000,  //  466 ldi TB, 0.5
-    64'h3d7bf00000000000,  //  467 cle PH3, TA, TB
-    64'had80000000000101,  //  468 ld PH4, prm[SHAPE]
-    64'h7db6000000000000,  //  469 i2f PH4, PH4
-    64'h9f000000c0400000,  //  470 ldi TB, -3.0
-    64'h5f35f00000000000,  //  471 sel TB, PH3, TB, ONE
-    64'h5f75032000000000,  //  472 sel TC, PH3, ONE, PH0
-    64'h5f36f32000000000,  //  473 sel TB, PH4, TB, PH0
-    64'h5f76f40000000000,  //  474 sel TC, PH4, TC, ONE
-    64'h5f34f02000000000,  //  475 sel TB, PH2, TB, ZERO
-    64'h5f74f42000000000,  //  476 sel TC, PH2, TC, ZERO
-    64'h1afcefd000000000,  //  477 fma RT, TB, TA, TC
-    64'h1b3ccc2800000000,  //  478 fma RD, -TB, PH1, ZERO
-    64'haec0000000000002,  //  479 ld TA, in[2]
-    64'h1efba02000000000,  //  480 fma TA, TA, WN, ZERO
-    64'h1bac742000000000,  //  481 fma H1R, RD, BI1, ZERO
-    64'h1deb77b800000000,  //  482 fma NU, -RT, BI1, TA
-    64'h1b6b702000000000,  //  483 fma H0R, RT, BI0, ZERO
-    64'h1beb782000000000,  //  484 fma H2R, RT, BI2, ZERO
-    64'h1c2b7c2000000000,  //  485 fma H3R, RT, BI3, ZERO
-    64'h1c6b802000000000,  //  486 fma H4R, RT, BI4, ZERO
-    64'h1ded0f7800000000,  //  487 fma NU, -H0R, DA, NU
-    64'h1dee137800000000,  //  488 fma NU, -H1R, DT, NU
-    64'h1def177800000000,  //  489 fma NU, -H2R, DP, NU
-    64'h1df01b7800000000,  //  490 fma NU, -H3R, DF, NU
-    64'h1df11f7800000000,  //  491 fma NU, -H4R, DR, NU
-    64'h1c8db42000000000,  //  492 fma PH0, P00, H0R, ZERO
-    64'h1c8ebb2000000000,  //  493 fma PH0, P01, H1R, PH0
-    64'h1c8fbf2000000000,  //  494 fma PH0, P02, H2R, PH0
-    64'h1c90c32000000000,  //  495 fma PH0, P03, H3R, PH0
-    64'h1c91c72000000000,  //  496 fma PH0, P04, H4R, PH0
-    64'h1cceb42000000000,  //  497 fma PH1, P01, H0R, ZERO
-    64'h1cd2bb3000000000,  //  498 fma PH1, P11, H1R, PH1
-    64'h1cd3bf3000000000,  //  499 fma PH1, P12, H2R, PH1
-    64'h1cd4c33000000000,  //  500 fma PH1, P13, H3R, PH1
-    64'h1cd5c73000000000,  //  501 fma PH1, P14, H4R, PH1
-    64'h1d0fb42000000000,  //  502 fma PH2, P02, H0R, ZERO
-    64'h1d13bb4000000000,  //  503 fma PH2, P12, H1R, PH2
-    64'h1d16bf4000000000,  //  504 fma PH2, P22, H2R, PH2
-    64'h1d17c34000000000,  //  505 fma PH2, P23, H3R, PH2
-    64'h1d18c74000000000,  //  506 fma PH2, P24, H4R, PH2
-    64'h1d50b42000000000,  //  507 fma PH3, P03, H0R, ZERO
-    64'h1d54bb5000000000,  //  508 fma PH3, P13, H1R, PH3
-    64'h1d57bf5000000000,  //  509 fma PH3, P23, H2R, PH3
-    64'h1d59c35000000000,  //  510 fma PH3, P33, H3R, PH3
-    64'h1d5ac75000000000,  //  511 fma PH3, P34, H4R, PH3
-    64'h1d91b42000000000,  //  512 fma PH4, P04, H0R, ZERO
-    64'h1d95bb6000000000,  //  513 fma PH4, P14, H1R, PH4
-    64'h1d98bf6000000000,  //  514 fma PH4, P24, H2R, PH4
-    64'h1d9ac36000000000,  //  515 fma PH4, P34, H3R, PH4
-    64'h1d9bc76000000000,  //  516 fma PH4, P44, H4R, PH4
-    64'h1e2dca6000000000,  //  517 fma SV, H0R, PH0, RV
-    64'h1e2ecf8000000000,  //  518 fma SV, H1R, PH1, SV
-    64'h1e2fd38000000000,  //  519 fma SV, H2R, PH2, SV
-    64'h1e30d78000000000,  //  520 fma SV, H3R, PH3, SV
-    64'h1e31db8000000000,  //  521 fma SV, H4R, PH4, SV
-    64'h1ef7dc2000000000,  //  522 fma TA, NU, NU, ZERO
-    64'h1f27e02000000000,  //  523 fma TB, GAMMA, SV, ZERO
-    64'h3e7bf00000000000,  //  524 cle PASS, TA, TB
-    64'h2e80e00000000000,  //  525 div INVS, ONE, SV
-    64'h5eb9e82000000000,  //  526 sel INVS, PASS, INVS, ZERO
-    64'h5df9dc2000000000,  //  527 sel NU, PASS, NU, ZERO
-    64'h1b72e82000000000,  //  528 fma H0R, PH0, INVS, ZERO
-    64'h1bb3e82000000000,  //  529 fma H1R, PH1, INVS, ZERO
-    64'h1bf4e82000000000,  //  530 fma H2R, PH2, INVS, ZERO
-    64'h1c35e82000000000,  //  531 fma H3R, PH3, INVS, ZERO
-    64'h1c76e82000000000,  //  532 fma H4R, PH4, INVS, ZERO
-    64'h10eddc3000000000,  //  533 fma DA, H0R, NU, DA
-    64'h112edc4000000000,  //  534 fma DT, H1R, NU, DT
-    64'h116fdc5000000000,  //  535 fma DP, H2R, NU, DP
-    64'h11b0dc6000000000,  //  536 fma DF, H3R, NU, DF
-    64'h11f1dc7000000000,  //  537 fma DR, H4R, NU, DR
-    64'h136dc8d800000000,  //  538 fma P00, -H0R, PH0, P00
-    64'h13adcce800000000,  //  539 fma P01, -H0R, PH1, P01
-    64'h13edd0f800000000,  //  540 fma P02, -H0R, PH2, P02
-    64'h142dd50800000000,  //  541 fma P03, -H0R, PH3, P03
-    64'h146dd91800000000,  //  542 fma P04, -H0R, PH4, P04
-    64'h14aecd2800000000,  //  543 fma P11, -H1R, PH1, P11
-    64'h14eed13800000000,  //  544 fma P12, -H1R, PH2, P12
-    64'h152ed54800000000,  //  545 fma P13, -H1R, PH3, P13
-    64'h156ed95800000000,  //  546 fma P14, -H1R, PH4, P14
-    64'h15afd16800000000,  //  547 fma P22, -H2R, PH2, P22
-    64'h15efd57800000000,  //  548 fma P23, -H2R, PH3, P23
-    64'h162fd98800000000,  //  549 fma P24, -H2R, PH4, P24
-    64'h1670d59800000000,  //  550 fma P33, -H3R, PH3, P33
-    64'h16b0d9a800000000,  //  551 fma P34, -H3R, PH4, P34
-    64'h16f1d9b800000000,  //  552 fma P44, -H4R, PH4, P44
-    64'h9ec0000000800000,  //  553 ldi TA, MIN_DIAG
-    64'h9f000000ff800000,  //  554 ldi TB, NEG_INF
-    64'h5ef9efc000000000,  //  555 sel TA, PASS, TA, TB
-    64'h4f0dec0000000000,  //  556 clt TB, P00, TA
-    64'h537cecd000000000,  //  557 sel P00, TB, TA, P00
-    64'h4f12ec0000000000,  //  558 clt TB, P11, TA
-    64'h54bced2000000000,  //  559 sel P11, TB, TA, P11
-    64'h4f16ec0000000000,  //  560 clt TB, P22, TA
-    64'h55bced6000000000,  //  561 sel P22, TB, TA, P22
-    64'h4f19ec0000000000,  //  562 clt TB, P33, TA
-    64'h567ced9000000000,  //  563 sel P33, TB, TA, P33
-    64'h4f1bec0000000000,  //  564 clt TB, P44, TA
-    64'h56fcedb000000000,  //  565 sel P44, TB, TA, P44
-    64'h9ec0000040800000,  //  566 ldi TA, 4.0
-    64'h1a79ee9800000000,  //  567 fma MASK, -PASS, TA, MASK
-    64'h4eeaf80000000000,  //  568 clt TA, COUNT, SATC
-    64'h1eea03b000000000,  //  569 fma TA, COUNT, ONE, TA
-    64'h5ab907b000000000,  //  570 sel COUNT, PASS, NISO, TA
-    64'h1fffa82000000000,  //  571 fma HIT, HIT, COUNT, ZERO
-    64'haec0000000000003,  //  572 ld TA, in[3]
-    64'h1efba02000000000,  //  573 fma TA, TA, WN, ZERO
-    64'h1bac882000000000,  //  574 fma H1R, RD, BQ1, ZERO
-    64'h1deb8bb800000000,  //  575 fma NU, -RT, BQ1, TA
-    64'h1b6b842000000000,  //  576 fma H0R, RT, BQ0, ZERO
-    64'h1beb8c2000000000,  //  577 fma H2R, RT, BQ2, ZERO
-    64'h1c2b902000000000,  //  578 fma H3R, RT, BQ3, ZERO
-    64'h1c6b942000000000,  //  579 fma H4R, RT, BQ4, ZERO
-    64'h1ded0f7800000000,  //  580 fma NU, -H0R, DA, NU
-    64'h1dee137800000000,  //  581 fma NU, -H1R, DT, NU
-    64'h1def177800000000,  //  582 fma NU, -H2R, DP, NU
-    64'h1df01b7800000000,  //  583 fma NU, -H3R, DF, NU
-    64'h1df11f7800000000,  //  584 fma NU, -H4R, DR, NU
-    64'h1c8db42000000000,  //  585 fma PH0, P00, H0R, ZERO
-    64'h1c8ebb2000000000,  //  586 fma PH0, P01, H1R, PH0
-    64'h1c8fbf2000000000,  //  587 fma PH0, P02, H2R, PH0
-    64'h1c90c32000000000,  //  588 fma PH0, P03, H3R, PH0
-    64'h1c91c72000000000,  //  589 fma PH0, P04, H4R, PH0
-    64'h1cceb42000000000,  //  590 fma PH1, P01, H0R, ZERO
-    64'h1cd2bb3000000000,  //  591 fma PH1, P11, H1R, PH1
-    64'h1cd3bf3000000000,  //  592 fma PH1, P12, H2R, PH1
-    64'h1cd4c33000000000,  //  593 fma PH1, P13, H3R, PH1
-    64'h1cd5c73000000000,  //  594 fma PH1, P14, H4R, PH1
-    64'h1d0fb42000000000,  //  595 fma PH2, P02, H0R, ZERO
-    64'h1d13bb4000000000,  //  596 fma PH2, P12, H1R, PH2
-    64'h1d16bf4000000000,  //  597 fma PH2, P22, H2R, PH2
-    64'h1d17c34000000000,  //  598 fma PH2, P23, H3R, PH2
-    64'h1d18c74000000000,  //  599 fma PH2, P24, H4R, PH2
-    64'h1d50b42000000000,  //  600 fma PH3, P03, H0R, ZERO
-    64'h1d54bb5000000000,  //  601 fma PH3, P13, H1R, PH3
-    64'h1d57bf5000000000,  //  602 fma PH3, P23, H2R, PH3
-    64'h1d59c35000000000,  //  603 fma PH3, P33, H3R, PH3
-    64'h1d5ac75000000000,  //  604 fma PH3, P34, H4R, PH3
-    64'h1d91b42000000000,  //  605 fma PH4, P04, H0R, ZERO
-    64'h1d95bb6000000000,  //  606 fma PH4, P14, H1R, PH4
-    64'h1d98bf6000000000,  //  607 fma PH4, P24, H2R, PH4
-    64'h1d9ac36000000000,  //  608 fma PH4, P34, H3R, PH4
-    64'h1d9bc76000000000,  //  609 fma PH4, P44, H4R, PH4
-    64'h1e2dca6000000000,  //  610 fma SV, H0R, PH0, RV
-    64'h1e2ecf8000000000,  //  611 fma SV, H1R, PH1, SV
-    64'h1e2fd38000000000,  //  612 fma SV, H2R, PH2, SV
-    64'h1e30d78000000000,  //  613 fma SV, H3R, PH3, SV
-    64'h1e31db8000000000,  //  614 fma SV, H4R, PH4, SV
-    64'h1ef7dc2000000000,  //  615 fma TA, NU, NU, ZERO
-    64'h1f27e02000000000,  //  616 fma TB, GAMMA, SV, ZERO
-    64'h3e7bf00000000000,  //  617 cle PASS, TA, TB
-    64'h2e80e00000000000,  //  618 div INVS, ONE, SV
-    64'h5eb9e82000000000,  //  619 sel INVS, PASS, INVS, ZERO
-    64'h5df9dc2000000000,  //  620 sel NU, PASS, NU, ZERO
-    64'h1b72e82000000000,  //  621 fma H0R, PH0, INVS, ZERO
-    64'h1bb3e82000000000,  //  622 fma H1R, PH1, INVS, ZERO
-    64'h1bf4e82000000000,  //  623 fma H2R, PH2, INVS, ZERO
-    64'h1c35e82000000000,  //  624 fma H3R, PH3, INVS, ZERO
-    64'h1c76e82000000000,  //  625 fma H4R, PH4, INVS, ZERO
-    64'h10eddc3000000000,  //  626 fma DA, H0R, NU, DA
-    64'h112edc4000000000,  //  627 fma DT, H1R, NU, DT
-    64'h116fdc5000000000,  //  628 fma DP, H2R, NU, DP
-    64'h11b0dc6000000000,  //  629 fma DF, H3R, NU, DF
-    64'h11f1dc7000000000,  //  630 fma DR, H4R, NU, DR
-    64'h136dc8d800000000,  //  631 fma P00, -H0R, PH0, P00
-    64'h13adcce800000000,  //  632 fma P01, -H0R, PH1, P01
-    64'h13edd0f800000000,  //  633 fma P02, -H0R, PH2, P02
-    64'h142dd50800000000,  //  634 fma P03, -H0R, PH3, P03
-    64'h146dd91800000000,  //  635 fma P04, -H0R, PH4, P04
-    64'h14aecd2800000000,  //  636 fma P11, -H1R, PH1, P11
-    64'h14eed13800000000,  //  637 fma P12, -H1R, PH2, P12
-    64'h152ed54800000000,  //  638 fma P13, -H1R, PH3, P13
-    64'h156ed95800000000,  //  639 fma P14, -H1R, PH4, P14
-    64'h15afd16800000000,  //  640 fma P22, -H2R, PH2, P22
-    64'h15efd57800000000,  //  641 fma P23, -H2R, PH3, P23
-    64'h162fd98800000000,  //  642 fma P24, -H2R, PH4, P24
-    64'h1670d59800000000,  //  643 fma P33, -H3R, PH3, P33
-    64'h16b0d9a800000000,  //  644 fma P34, -H3R, PH4, P34
-    64'h16f1d9b800000000,  //  645 fma P44, -H4R, PH4, P44
-    64'h9ec0000000800000,  //  646 ldi TA, MIN_DIAG
-    64'h9f000000ff800000,  //  647 ldi TB, NEG_INF
-    64'h5ef9efc000000000,  //  648 sel TA, PASS, TA, TB
-    64'h4f0dec0000000000,  //  649 clt TB, P00, TA
-    64'h537cecd000000000,  //  650 sel P00, TB, TA, P00
-    64'h4f12ec0000000000,  //  651 clt TB, P11, TA
-    64'h54bced2000000000,  //  652 sel P11, TB, TA, P11
-    64'h4f16ec0000000000,  //  653 clt TB, P22, TA
-    64'h55bced6000000000,  //  654 sel P22, TB, TA, P22
-    64'h4f19ec0000000000,  //  655 clt TB, P33, TA
-    64'h567ced9000000000,  //  656 sel P33, TB, TA, P33
-    64'h4f1bec0000000000,  //  657 clt TB, P44, TA
-    64'h56fcedb000000000,  //  658 sel P44, TB, TA, P44
-    64'h9ec0000041000000,  //  659 ldi TA, 8.0
-    64'h1a79ee9800000000,  //  660 fma MASK, -PASS, TA, MASK
-    64'h4eeaf80000000000,  //  661 clt TA, COUNT, SATC
-    64'h1eea03b000000000,  //  662 fma TA, COUNT, ONE, TA
-    64'h5ab907b000000000,  //  663 sel COUNT, PASS, NISO, TA
-    64'h1fffa82000000000,  //  664 fma HIT, HIT, COUNT, ZERO
-    64'haec000000000010f,  //  665 ld TA, prm[L_OFFSET]
-    64'h1efb009800000000,  //  666 fma TA, -TA, ONE, XT
-    64'h4f02ec0000000000,  //  667 clt TB, ZERO, TA
-    64'h4f7b080000000000,  //  668 clt TC, TA, ZERO
-    64'h6efb000000000000,  //  669 abs TA, TA
-    64'h9c800000bf800000,  //  670 ldi PH0, -1.0
-    64'h5cfccbd000000000,  //  671 sel PH1, TB, PH0, TC
-    64'h4d3b000000000000,  //  672 clt PH2, TA, ONE
-    64'h9f0000003f000000,  //  673 ldi TB, 0.5
-    64'h3d7bf00000000000,  //  674 cle PH3, TA, TB
-    64'had80000000000101,  //  675 ld PH4, prm[SHAPE]
-    64'h7db6000000000000,  //  676 i2f PH4, PH4
-    64'h9f000000c0400000,  //  677 ldi TB, -3.0
-    64'h5f35f00000000000,  //  678 sel TB, PH3, TB, ONE
-    64'h5f75032000000000,  //  679 sel TC, PH3, ONE, PH0
-    64'h5f36f32000000000,  //  680 sel TB, PH4, TB, PH0
-    64'h5f76f40000000000,  //  681 sel TC, PH4, TC, ONE
-    64'h5f34f02000000000,  //  682 sel TB, PH2, TB, ZERO
-    64'h5f74f42000000000,  //  683 sel TC, PH2, TC, ZERO
-    64'h1afcefd000000000,  //  684 fma RT, TB, TA, TC
-    64'h1b3ccc2800000000,  //  685 fma RD, -TB, PH1, ZERO
-    64'haec0000000000004,  //  686 ld TA, in[4]
-    64'h1efba02000000000,  //  687 fma TA, TA, WN, ZERO
-    64'h1bac742000000000,  //  688 fma H1R, RD, BI1, ZERO
-    64'h1deb77b800000000,  //  689 fma NU, -RT, BI1, TA
-    64'h1b6b702000000000,  //  690 fma H0R, RT, BI0, ZERO
-    64'h1beb782000000000,  //  691 fma H2R, RT, BI2, ZERO
-    64'h1c2b7c2000000000,  //  692 fma H3R, RT, BI3, ZERO
-    64'h1c6b802000000000,  //  693 fma H4R, RT, BI4, ZERO
-    64'h1ded0f7800000000,  //  694 fma NU, -H0R, DA, NU
-    64'h1dee137800000000,  //  695 fma NU, -H1R, DT, NU
-    64'h1def177800000000,  //  696 fma NU, -H2R, DP, NU
-    64'h1df01b7800000000,  //  697 fma NU, -H3R, DF, NU
-    64'h1df11f7800000000,  //  698 fma NU, -H4R, DR, NU
-    64'h1c8db42000000000,  //  699 fma PH0, P00, H0R, ZERO
-    64'h1c8ebb2000000000,  //  700 fma PH0, P01, H1R, PH0
-    64'h1c8fbf2000000000,  //  701 fma PH0, P02, H2R, PH0
-    64'h1c90c32000000000,  //  702 fma PH0, P03, H3R, PH0
-    64'h1c91c72000000000,  //  703 fma PH0, P04, H4R, PH0
-    64'h1cceb42000000000,  //  704 fma PH1, P01, H0R, ZERO
-    64'h1cd2bb3000000000,  //  705 fma PH1, P11, H1R, PH1
-    64'h1cd3bf3000000000,  //  706 fma PH1, P12, H2R, PH1
-    64'h1cd4c33000000000,  //  707 fma PH1, P13, H3R, PH1
-    64'h1cd5c73000000000,  //  708 fma PH1, P14, H4R, PH1
-    64'h1d0fb42000000000,  //  709 fma PH2, P02, H0R, ZERO
-    64'h1d13bb4000000000,  //  710 fma PH2, P12, H1R, PH2
-    64'h1d16bf4000000000,  //  711 fma PH2, P22, H2R, PH2
-    64'h1d17c34000000000,  //  712 fma PH2, P23, H3R, PH2
-    64'h1d18c74000000000,  //  713 fma PH2, P24, H4R, PH2
-    64'h1d50b42000000000,  //  714 fma PH3, P03, H0R, ZERO
-    64'h1d54bb5000000000,  //  715 fma PH3, P13, H1R, PH3
-    64'h1d57bf5000000000,  //  716 fma PH3, P23, H2R, PH3
-    64'h1d59c35000000000,  //  717 fma PH3, P33, H3R, PH3
-    64'h1d5ac75000000000,  //  718 fma PH3, P34, H4R, PH3
-    64'h1d91b42000000000,  //  719 fma PH4, P04, H0R, ZERO
-    64'h1d95bb6000000000,  //  720 fma PH4, P14, H1R, PH4
-    64'h1d98bf6000000000,  //  721 fma PH4, P24, H2R, PH4
-    64'h1d9ac36000000000,  //  722 fma PH4, P34, H3R, PH4
-    64'h1d9bc76000000000,  //  723 fma PH4, P44, H4R, PH4
-    64'h1e2dca6000000000,  //  724 fma SV, H0R, PH0, RV
-    64'h1e2ecf8000000000,  //  725 fma SV, H1R, PH1, SV
-    64'h1e2fd38000000000,  //  726 fma SV, H2R, PH2, SV
-    64'h1e30d78000000000,  //  727 fma SV, H3R, PH3, SV
-    64'h1e31db8000000000,  //  728 fma SV, H4R, PH4, SV
-    64'h1ef7dc2000000000,  //  729 fma TA, NU, NU, ZERO
-    64'h1f27e02000000000,  //  730 fma TB, GAMMA, SV, ZERO
-    64'h3e7bf00000000000,  //  731 cle PASS, TA, TB
-    64'h2e80e00000000000,  //  732 div INVS, ONE, SV
-    64'h5eb9e82000000000,  //  733 sel INVS, PASS, INVS, ZERO
-    64'h5df9dc2000000000,  //  734 sel NU, PASS, NU, ZERO
-    64'h1b72e82000000000,  //  735 fma H0R, PH0, INVS, ZERO
-    64'h1bb3e82000000000,  //  736 fma H1R, PH1, INVS, ZERO
-    64'h1bf4e82000000000,  //  737 fma H2R, PH2, INVS, ZERO
-    64'h1c35e82000000000,  //  738 fma H3R, PH3, INVS, ZERO
-    64'h1c76e82000000000,  //  739 fma H4R, PH4, INVS, ZERO
-    64'h10eddc3000000000,  //  740 fma DA, H0R, NU, DA
-    64'h112edc4000000000,  //  741 fma DT, H1R, NU, DT
-    64'h116fdc5000000000,  //  742 fma DP, H2R, NU, DP
-    64'h11b0dc6000000000,  //  743 fma DF, H3R, NU, DF
-    64'h11f1dc7000000000,  //  744 fma DR, H4R, NU, DR
-    64'h136dc8d800000000,  //  745 fma P00, -H0R, PH0, P00
-    64'h13adcce800000000,  //  746 fma P01, -H0R, PH1, P01
-    64'h13edd0f800000000,  //  747 fma P02, -H0R, PH2, P02
-    64'h142dd50800000000,  //  748 fma P03, -H0R, PH3, P03
-    64'h146dd91800000000,  //  749 fma P04, -H0R, PH4, P04
-    64'h14aecd2800000000,  //  750 fma P11, -H1R, PH1, P11
-    64'h14eed13800000000,  //  751 fma P12, -H1R, PH2, P12
-    64'h152ed54800000000,  //  752 fma P13, -H1R, PH3, P13
-    64'h156ed95800000000,  //  753 fma P14, -H1R, PH4, P14
-    64'h15afd16800000000,  //  754 fma P22, -H2R, PH2, P22
-    64'h15efd57800000000,  //  755 fma P23, -H2R, PH3, P23
-    64'h162fd98800000000,  //  756 fma P24, -H2R, PH4, P24
-    64'h1670d59800000000,  //  757 fma P33, -H3R, PH3, P33
-    64'h16b0d9a800000000,  //  758 fma P34, -H3R, PH4, P34
-    64'h16f1d9b800000000,  //  759 fma P44, -H4R, PH4, P44
-    64'h9ec0000000800000,  //  760 ldi TA, MIN_DIAG
-    64'h9f000000ff800000,  //  761 ldi TB, NEG_INF
-    64'h5ef9efc000000000,  //  762 sel TA, PASS, TA, TB
-    64'h4f0dec0000000000,  //  763 clt TB, P00, TA
-    64'h537cecd000000000,  //  764 sel P00, TB, TA, P00
-    64'h4f12ec0000000000,  //  765 clt TB, P11, TA
-    64'h54bced2000000000,  //  766 sel P11, TB, TA, P11
-    64'h4f16ec0000000000,  //  767 clt TB, P22, TA
-    64'h55bced6000000000,  //  768 sel P22, TB, TA, P22
-    64'h4f19ec0000000000,  //  769 clt TB, P33, TA
-    64'h567ced9000000000,  //  770 sel P33, TB, TA, P33
-    64'h4f1bec0000000000,  //  771 clt TB, P44, TA
-    64'h56fcedb000000000,  //  772 sel P44, TB, TA, P44
-    64'h9ec0000041800000,  //  773 ldi TA, 16.0
-    64'h1a79ee9800000000,  //  774 fma MASK, -PASS, TA, MASK
-    64'h4eeaf80000000000,  //  775 clt TA, COUNT, SATC
-    64'h1eea03b000000000,  //  776 fma TA, COUNT, ONE, TA
-    64'h5ab907b000000000,  //  777 sel COUNT, PASS, NISO, TA
-    64'h1fffa82000000000,  //  778 fma HIT, HIT, COUNT, ZERO
-    64'haec0000000000005,  //  779 ld TA, in[5]
-    64'h1efba02000000000,  //  780 fma TA, TA, WN, ZERO
-    64'h1bac882000000000,  //  781 fma H1R, RD, BQ1, ZERO
-    64'h1deb8bb800000000,  //  782 fma NU, -RT, BQ1, TA
-    64'h1b6b842000000000,  //  783 fma H0R, RT, BQ0, ZERO
-    64'h1beb8c2000000000,  //  784 fma H2R, RT, BQ2, ZERO
-    64'h1c2b902000000000,  //  785 fma H3R, RT, BQ3, ZERO
-    64'h1c6b942000000000,  //  786 fma H4R, RT, BQ4, ZERO
-    64'h1ded0f7800000000,  //  787 fma NU, -H0R, DA, NU
-    64'h1dee137800000000,  //  788 fma NU, -H1R, DT, NU
-    64'h1def177800000000,  //  789 fma NU, -H2R, DP, NU
-    64'h1df01b7800000000,  //  790 fma NU, -H3R, DF, NU
-    64'h1df11f7800000000,  //  791 fma NU, -H4R, DR, NU
-    64'h1c8db42000000000,  //  792 fma PH0, P00, H0R, ZERO
-    64'h1c8ebb2000000000,  //  793 fma PH0, P01, H1R, PH0
-    64'h1c8fbf2000000000,  //  794 fma PH0, P02, H2R, PH0
-    64'h1c90c32000000000,  //  795 fma PH0, P03, H3R, PH0
-    64'h1c91c72000000000,  //  796 fma PH0, P04, H4R, PH0
-    64'h1cceb42000000000,  //  797 fma PH1, P01, H0R, ZERO
-    64'h1cd2bb3000000000,  //  798 fma PH1, P11, H1R, PH1
-    64'h1cd3bf3000000000,  //  799 fma PH1, P12, H2R, PH1
-    64'h1cd4c33000000000,  //  800 fma PH1, P13, H3R, PH1
-    64'h1cd5c73000000000,  //  801 fma PH1, P14, H4R, PH1
-    64'h1d0fb42000000000,  //  802 fma PH2, P02, H0R, ZERO
-    64'h1d13bb4000000000,  //  803 fma PH2, P12, H1R, PH2
-    64'h1d16bf4000000000,  //  804 fma PH2, P22, H2R, PH2
-    64'h1d17c34000000000,  //  805 fma PH2, P23, H3R, PH2
-    64'h1d18c74000000000,  //  806 fma PH2, P24, H4R, PH2
-    64'h1d50b42000000000,  //  807 fma PH3, P03, H0R, ZERO
-    64'h1d54bb5000000000,  //  808 fma PH3, P13, H1R, PH3
-    64'h1d57bf5000000000,  //  809 fma PH3, P23, H2R, PH3
-    64'h1d59c35000000000,  //  810 fma PH3, P33, H3R, PH3
-    64'h1d5ac75000000000,  //  811 fma PH3, P34, H4R, PH3
-    64'h1d91b42000000000,  //  812 fma PH4, P04, H0R, ZERO
-    64'h1d95bb6000000000,  //  813 fma PH4, P14, H1R, PH4
-    64'h1d98bf6000000000,  //  814 fma PH4, P24, H2R, PH4
-    64'h1d9ac36000000000,  //  815 fma PH4, P34, H3R, PH4
-    64'h1d9bc76000000000,  //  816 fma PH4, P44, H4R, PH4
-    64'h1e2dca6000000000,  //  817 fma SV, H0R, PH0, RV
-    64'h1e2ecf8000000000,  //  818 fma SV, H1R, PH1, SV
-    64'h1e2fd38000000000,  //  819 fma SV, H2R, PH2, SV
-    64'h1e30d78000000000,  //  820 fma SV, H3R, PH3, SV
-    64'h1e31db8000000000,  //  821 fma SV, H4R, PH4, SV
-    64'h1ef7dc2000000000,  //  822 fma TA, NU, NU, ZERO
-    64'h1f27e02000000000,  //  823 fma TB, GAMMA, SV, ZERO
-    64'h3e7bf00000000000,  //  824 cle PASS, TA, TB
-    64'h2e80e00000000000,  //  825 div INVS, ONE, SV
-    64'h5eb9e82000000000,  //  826 sel INVS, PASS, INVS, ZERO
-    64'h5df9dc2000000000,  //  827 sel NU, PASS, NU, ZERO
-    64'h1b72e82000000000,  //  828 fma H0R, PH0, INVS, ZERO
-    64'h1bb3e82000000000,  //  829 fma H1R, PH1, INVS, ZERO
-    64'h1bf4e82000000000,  //  830 fma H2R, PH2, INVS, ZERO
-    64'h1c35e82000000000,  //  831 fma H3R, PH3, INVS, ZERO
-    64'h1c76e82000000000,  //  832 fma H4R, PH4, INVS, ZERO
-    64'h10eddc3000000000,  //  833 fma DA, H0R, NU, DA
-    64'h112edc4000000000,  //  834 fma DT, H1R, NU, DT
-    64'h116fdc5000000000,  //  835 fma DP, H2R, NU, DP
-    64'h11b0dc6000000000,  //  836 fma DF, H3R, NU, DF
-    64'h11f1dc7000000000,  //  837 fma DR, H4R, NU, DR
-    64'h136dc8d800000000,  //  838 fma P00, -H0R, PH0, P00
-    64'h13adcce800000000,  //  839 fma P01, -H0R, PH1, P01
-    64'h13edd0f800000000,  //  840 fma P02, -H0R, PH2, P02
-    64'h142dd50800000000,  //  841 fma P03, -H0R, PH3, P03
-    64'h146dd91800000000,  //  842 fma P04, -H0R, PH4, P04
-    64'h14aecd2800000000,  //  843 fma P11, -H1R, PH1, P11
-    64'h14eed13800000000,  //  844 fma P12, -H1R, PH2, P12
-    64'h152ed54800000000,  //  845 fma P13, -H1R, PH3, P13
-    64'h156ed95800000000,  //  846 fma P14, -H1R, PH4, P14
-    64'h15afd16800000000,  //  847 fma P22, -H2R, PH2, P22
-    64'h15efd57800000000,  //  848 fma P23, -H2R, PH3, P23
-    64'h162fd98800000000,  //  849 fma P24, -H2R, PH4, P24
-    64'h1670d59800000000,  //  850 fma P33, -H3R, PH3, P33
-    64'h16b0d9a800000000,  //  851 fma P34, -H3R, PH4, P34
-    64'h16f1d9b800000000,  //  852 fma P44, -H4R, PH4, P44
-    64'h9ec0000000800000,  //  853 ldi TA, MIN_DIAG
-    64'h9f000000ff800000,  //  854 ldi TB, NEG_INF
-    64'h5ef9efc000000000,  //  855 sel TA, PASS, TA, TB
-    64'h4f0dec0000000000,  //  856 clt TB, P00, TA
-    64'h537cecd000000000,  //  857 sel P00, TB, TA, P00
-    64'h4f12ec0000000000,  //  858 clt TB, P11, TA
-    64'h54bced2000000000,  //  859 sel P11, TB, TA, P11
-    64'h4f16ec0000000000,  //  860 clt TB, P22, TA
-    64'h55bced6000000000,  //  861 sel P22, TB, TA, P22
-    64'h4f19ec0000000000,  //  862 clt TB, P33, TA
-    64'h567ced9000000000,  //  863 sel P33, TB, TA, P33
-    64'h4f1bec0000000000,  //  864 clt TB, P44, TA
-    64'h56fcedb000000000,  //  865 sel P44, TB, TA, P44
-    64'h9ec0000042000000,  //  866 ldi TA, 32.0
-    64'h1a79ee9800000000,  //  867 fma MASK, -PASS, TA, MASK
-    64'h4eeaf80000000000,  //  868 clt TA, COUNT, SATC
-    64'h1eea03b000000000,  //  869 fma TA, COUNT, ONE, TA
-    64'h5ab907b000000000,  //  870 sel COUNT, PASS, NISO, TA
-    64'h1fffa82000000000,  //  871 fma HIT, HIT, COUNT, ZERO
-    64'h1208003000000000,  //  872 fma XA, XA, ONE, DA
-    64'h1249004000000000,  //  873 fma XT, XT, ONE, DT
-    64'h128a005000000000,  //  874 fma XP, XP, ONE, DP
-    64'h12cb006000000000,  //  875 fma XF, XF, ONE, DF
-    64'h130c007000000000,  //  876 fma XR, XR, ONE, DR
-    64'haec0000000000008,  //  877 ld TA, in[IN_RELOAD]
-    64'haf00000000000218,  //  878 ld TB, state[S_ISOLATED]
-    64'h59bb0bc000000000,  //  879 sel FROZEN, TA, ZERO, TB
-    64'h6eff000000000000,  //  880 abs TA, HIT
-    64'h3efb080000000000,  //  881 cle TA, TA, ZERO
-    64'h4f01080000000000,  //  882 clt TB, NISO, ZERO
-    64'h5efcec2000000000,  //  883 sel TA, TB, TA, ZERO
-    64'h59e60bb000000000,  //  884 sel NEWISO, FROZEN, ZERO, TA
-    64'h5a26027000000000,  //  885 sel ISO, FROZEN, ONE, NEWISO
-    64'haec0000000000006,  //  886 ld TA, in[IN_SAMPLES]
-    64'habc0000000000104,  //  887 ld TSR, prm[TS]
-    64'h1b7bbc2000000000,  //  888 fma T, TA, TSR, ZERO
-    64'haec0000000000007,  //  889 ld TA, in[IN_PERIODS]
-    64'h2badec0000000000,  //  890 div T1N, T, TA
-    64'h9f0000003f000000,  //  891 ldi TB, 0.5
-    64'h1f2ef02000000000,  //  892 fma TB, T1N, TB, ZERO
-    64'h1eccf0b000000000,  //  893 fma TA, XR, TB, XF
-    64'h1efbb8a000000000,  //  894 fma TA, TA, T1N, XP
-    64'h9f0000004f800000,  //  895 ldi TB, TWO_POW_32
-    64'h1efbf02000000000,  //  896 fma TA, TA, TB, ZERO
-    64'h8c3b000000000000,  //  897 f2i PSTEP, TA
-    64'h5c280b0000000000,  //  898 sel PSTEP, ISO, ZERO, PSTEP
-    64'h1eccb8b000000000,  //  899 fma TA, XR, T1N, XF
-    64'h1efbbc2000000000,  //  900 fma TA, TA, TSR, ZERO
-    64'h9f00000057800000,  //  901 ldi TB, TWO_POW_48
-    64'h1efbf02000000000,  //  902 fma TA, TA, TB, ZERO
-    64'h8c7b000000000000,  //  903 f2i FSTEP, TA
-    64'h5c680b1000000000,  //  904 sel FSTEP, ISO, ZERO, FSTEP
-    64'hc030000000000000,  //  905 out 0, PSTEP
-    64'hc031000000000001,  //  906 out 1, FSTEP
-    64'h7ef0000000000000,  //  907 i2f TA, PSTEP
-    64'h9f0000002f800000,  //  908 ldi TB, TWO_POW_M32
-    64'h1efbf02000000000,  //  909 fma TA, TA, TB, ZERO
-    64'hb03b000000000214,  //  910 st state[S_DPHASE], TA
-    64'h7ef1000000000000,  //  911 i2f TA, FSTEP
-    64'h9f00000027800000,  //  912 ldi TB, TWO_POW_M48
-    64'h1efbf02000000000,  //  913 fma TA, TA, TB, ZERO
-    64'h2efbbc0000000000,  //  914 div TA, TA, TSR
-    64'hb03b000000000215,  //  915 st state[S_DFREQ], TA
-    64'haec0000000000216,  //  916 ld TA, state[S_T1]
-    64'h5ee6eee000000000,  //  917 sel TA, FROZEN, TA, T1N
-    64'hb03b000000000216,  //  918 st state[S_T1], TA
-    64'haec0000000000200,  //  919 ld TA, state[S_A]
-    64'h5ee6ec8000000000,  //  920 sel TA, FROZEN, TA, XA
-    64'hb03b000000000200,  //  921 st state[S_A], TA
-    64'hc03b000000000002,  //  922 out 2, TA
-    64'haec0000000000201,  //  923 ld TA, state[S_CODE]
-    64'h5ee6ec9000000000,  //  924 sel TA, FROZEN, TA, XT
-    64'hb03b000000000201,  //  925 st state[S_CODE], TA
-    64'hc03b000000000003,  //  926 out 3, TA
-    64'haec0000000000202,  //  927 ld TA, state[S_PHASE]
-    64'h5ee6eca000000000,  //  928 sel TA, FROZEN, TA, XP
-    64'hb03b000000000202,  //  929 st state[S_PHASE], TA
-    64'hc03b000000000004,  //  930 out 4, TA
-    64'haec0000000000203,  //  931 ld TA, state[S_FREQ]
-    64'h5ee6ecb000000000,  //  932 sel TA, FROZEN, TA, XF
-    64'hb03b000000000203,  //  933 st state[S_FREQ], TA
-    64'hc03b000000000005,  //  934 out 5, TA
-    64'haec0000000000204,  //  935 ld TA, state[S_RATE]
-    64'h5ee6ecc000000000,  //  936 sel TA, FROZEN, TA, XR
-    64'hb03b000000000204,  //  937 st state[S_RATE], TA
-    64'hc03b000000000006,  //  938 out 6, TA
-    64'haec0000000000205,  //  939 ld TA, state[S_P00]
-    64'h5ee6ecd000000000,  //  940 sel TA, FROZEN, TA, P00
-    64'hb03b000000000205,  //  941 st state[S_P00], TA
-    64'hc03b00000000000a,  //  942 out 10, TA
-    64'haec000000000020a,  //  943 ld TA, state[S_P11]
-    64'h5ee6ed2000000000,  //  944 sel TA, FROZEN, TA, P11
-    64'hb03b00000000020a,  //  945 st state[S_P11], TA
-    64'hc03b00000000000b,  //  946 out 11, TA
-    64'haec000000000020e,  //  947 ld TA, state[S_P22]
-    64'h5ee6ed6000000000,  //  948 sel TA, FROZEN, TA, P22
-    64'hb03b00000000020e,  //  949 st state[S_P22], TA
-    64'hc03b00000000000c,  //  950 out 12, TA
-    64'haec0000000000211,  //  951 ld TA, state[S_P33]
-    64'h5ee6ed9000000000,  //  952 sel TA, FROZEN, TA, P33
-    64'hb03b000000000211,  //  953 st state[S_P33], TA
-    64'hc03b00000000000d,  //  954 out 13, TA
-    64'haec0000000000213,  //  955 ld TA, state[S_P44]
-    64'h5ee6edb000000000,  //  956 sel TA, FROZEN, TA, P44
-    64'hb03b000000000213,  //  957 st state[S_P44], TA
-    64'hc03b00000000000e,  //  958 out 14, TA
-    64'haec0000000000206,  //  959 ld TA, state[S_P01]
-    64'h5ee6ece000000000,  //  960 sel TA, FROZEN, TA, P01
-    64'hb03b000000000206,  //  961 st state[S_P01], TA
-    64'haec0000000000207,  //  962 ld TA, state[S_P02]
-    64'h5ee6ecf000000000,  //  963 sel TA, FROZEN, TA, P02
-    64'hb03b000000000207,  //  964 st state[S_P02], TA
-    64'haec0000000000208,  //  965 ld TA, state[S_P03]
-    64'h5ee6ed0000000000,  //  966 sel TA, FROZEN, TA, P03
-    64'hb03b000000000208,  //  967 st state[S_P03], TA
-    64'haec0000000000209,  //  968 ld TA, state[S_P04]
-    64'h5ee6ed1000000000,  //  969 sel TA, FROZEN, TA, P04
-    64'hb03b000000000209,  //  970 st state[S_P04], TA
-    64'haec000000000020b,  //  971 ld TA, state[S_P12]
-    64'h5ee6ed3000000000,  //  972 sel TA, FROZEN, TA, P12
-    64'hb03b00000000020b,  //  973 st state[S_P12], TA
-    64'haec000000000020c,  //  974 ld TA, state[S_P13]
-    64'h5ee6ed4000000000,  //  975 sel TA, FROZEN, TA, P13
-    64'hb03b00000000020c,  //  976 st state[S_P13], TA
-    64'haec000000000020d,  //  977 ld TA, state[S_P14]
-    64'h5ee6ed5000000000,  //  978 sel TA, FROZEN, TA, P14
-    64'hb03b00000000020d,  //  979 st state[S_P14], TA
-    64'haec000000000020f,  //  980 ld TA, state[S_P23]
-    64'h5ee6ed7000000000,  //  981 sel TA, FROZEN, TA, P23
-    64'hb03b00000000020f,  //  982 st state[S_P23], TA
-    64'haec0000000000210,  //  983 ld TA, state[S_P24]
-    64'h5ee6ed8000000000,  //  984 sel TA, FROZEN, TA, P24
-    64'hb03b000000000210,  //  985 st state[S_P24], TA
-    64'haec0000000000212,  //  986 ld TA, state[S_P34]
-    64'h5ee6eda000000000,  //  987 sel TA, FROZEN, TA, P34
-    64'hb03b000000000212,  //  988 st state[S_P34], TA
-    64'h1f2a001400000000,  //  989 fma TB, COUNT, ONE, -NISO
-    64'haec0000000000217,  //  990 ld TA, state[S_COUNT]
-    64'h5ee6efc000000000,  //  991 sel TA, FROZEN, TA, TB
-    64'hb03b000000000217,  //  992 st state[S_COUNT], TA
-    64'h8efb000000000000,  //  993 f2i TA, TA
-    64'hc03b000000000008,  //  994 out 8, TA
-    64'hb028000000000218,  //  995 st state[S_ISOLATED], ISO
-    64'h8ee8000000000000,  //  996 f2i TA, ISO
-    64'hc03b000000000009,  //  997 out 9, TA
-    64'h8ee7000000000000,  //  998 f2i TA, NEWISO
-    64'hc03b00000000000f,  //  999 out 15, TA
-    64'h8ee9000000000000,  // 1000 f2i TA, MASK
-    64'hc03b000000000007  // 1001 out 7, TA
+    64'haec0000000000001,  //  363 ld TA, in[1]
+    64'h1efba02000000000,  //  364 fma TA, TA, WN, ZERO
+    64'h1bac882000000000,  //  365 fma H1R, RD, BQ1, ZERO
+    64'h1deb8bb800000000,  //  366 fma NU, -RT, BQ1, TA
+    64'h1b6b842000000000,  //  367 fma H0R, RT, BQ0, ZERO
+    64'h1beb8c2000000000,  //  368 fma H2R, RT, BQ2, ZERO
+    64'h1c2b902000000000,  //  369 fma H3R, RT, BQ3, ZERO
+    64'h1c6b942000000000,  //  370 fma H4R, RT, BQ4, ZERO
+    64'h1ded0f7800000000,  //  371 fma NU, -H0R, DA, NU
+    64'h1dee137800000000,  //  372 fma NU, -H1R, DT, NU
+    64'h1def177800000000,  //  373 fma NU, -H2R, DP, NU
+    64'h1df01b7800000000,  //  374 fma NU, -H3R, DF, NU
+    64'h1df11f7800000000,  //  375 fma NU, -H4R, DR, NU
+    64'h1c8db42000000000,  //  376 fma PH0, P00, H0R, ZERO
+    64'h1c8ebb2000000000,  //  377 fma PH0, P01, H1R, PH0
+    64'h1c8fbf2000000000,  //  378 fma PH0, P02, H2R, PH0
+    64'h1c90c32000000000,  //  379 fma PH0, P03, H3R, PH0
+    64'h1c91c72000000000,  //  380 fma PH0, P04, H4R, PH0
+    64'h1cceb42000000000,  //  381 fma PH1, P01, H0R, ZERO
+    64'h1cd2bb3000000000,  //  382 fma PH1, P11, H1R, PH1
+    64'h1cd3bf3000000000,  //  383 fma PH1, P12, H2R, PH1
+    64'h1cd4c33000000000,  //  384 fma PH1, P13, H3R, PH1
+    64'h1cd5c73000000000,  //  385 fma PH1, P14, H4R, PH1
+    64'h1d0fb42000000000,  //  386 fma PH2, P02, H0R, ZERO
+    64'h1d13bb4000000000,  //  387 fma PH2, P12, H1R, PH2
+    64'h1d16bf4000000000,  //  388 fma PH2, P22, H2R, PH2
+    64'h1d17c34000000000,  //  389 fma PH2, P23, H3R, PH2
+    64'h1d18c74000000000,  //  390 fma PH2, P24, H4R, PH2
+    64'h1d50b42000000000,  //  391 fma PH3, P03, H0R, ZERO
+    64'h1d54bb5000000000,  //  392 fma PH3, P13, H1R, PH3
+    64'h1d57bf5000000000,  //  393 fma PH3, P23, H2R, PH3
+    64'h1d59c35000000000,  //  394 fma PH3, P33, H3R, PH3
+    64'h1d5ac75000000000,  //  395 fma PH3, P34, H4R, PH3
+    64'h1d91b42000000000,  //  396 fma PH4, P04, H0R, ZERO
+    64'h1d95bb6000000000,  //  397 fma PH4, P14, H1R, PH4
+    64'h1d98bf6000000000,  //  398 fma PH4, P24, H2R, PH4
+    64'h1d9ac36000000000,  //  399 fma PH4, P34, H3R, PH4
+    64'h1d9bc76000000000,  //  400 fma PH4, P44, H4R, PH4
+    64'h1e2dca6000000000,  //  401 fma SV, H0R, PH0, RV
+    64'h1e2ecf8000000000,  //  402 fma SV, H1R, PH1, SV
+    64'h1e2fd38000000000,  //  403 fma SV, H2R, PH2, SV
+    64'h1e30d78000000000,  //  404 fma SV, H3R, PH3, SV
+    64'h1e31db8000000000,  //  405 fma SV, H4R, PH4, SV
+    64'h1ef7dc2000000000,  //  406 fma TA, NU, NU, ZERO
+    64'h1f27e02000000000,  //  407 fma TB, GAMMA, SV, ZERO
+    64'h3e7bf00000000000,  //  408 cle PASS, TA, TB
+    64'h2e80e00000000000,  //  409 div INVS, ONE, SV
+    64'h5eb9e82000000000,  //  410 sel INVS, PASS, INVS, ZERO
+    64'h5df9dc2000000000,  //  411 sel NU, PASS, NU, ZERO
+    64'h1b72e82000000000,  //  412 fma H0R, PH0, INVS, ZERO
+    64'h1bb3e82000000000,  //  413 fma H1R, PH1, INVS, ZERO
+    64'h1bf4e82000000000,  //  414 fma H2R, PH2, INVS, ZERO
+    64'h1c35e82000000000,  //  415 fma H3R, PH3, INVS, ZERO
+    64'h1c76e82000000000,  //  416 fma H4R, PH4, INVS, ZERO
+    64'h10eddc3000000000,  //  417 fma DA, H0R, NU, DA
+    64'h112edc4000000000,  //  418 fma DT, H1R, NU, DT
+    64'h116fdc5000000000,  //  419 fma DP, H2R, NU, DP
+    64'h11b0dc6000000000,  //  420 fma DF, H3R, NU, DF
+    64'h11f1dc7000000000,  //  421 fma DR, H4R, NU, DR
+    64'h136dc8d800000000,  //  422 fma P00, -H0R, PH0, P00
+    64'h13adcce800000000,  //  423 fma P01, -H0R, PH1, P01
+    64'h13edd0f800000000,  //  424 fma P02, -H0R, PH2, P02
+    64'h142dd50800000000,  //  425 fma P03, -H0R, PH3, P03
+    64'h146dd91800000000,  //  426 fma P04, -H0R, PH4, P04
+    64'h14aecd2800000000,  //  427 fma P11, -H1R, PH1, P11
+    64'h14eed13800000000,  //  428 fma P12, -H1R, PH2, P12
+    64'h152ed54800000000,  //  429 fma P13, -H1R, PH3, P13
+    64'h156ed95800000000,  //  430 fma P14, -H1R, PH4, P14
+    64'h15afd16800000000,  //  431 fma P22, -H2R, PH2, P22
+    64'h15efd57800000000,  //  432 fma P23, -H2R, PH3, P23
+    64'h162fd98800000000,  //  433 fma P24, -H2R, PH4, P24
+    64'h1670d59800000000,  //  434 fma P33, -H3R, PH3, P33
+    64'h16b0d9a800000000,  //  435 fma P34, -H3R, PH4, P34
+    64'h16f1d9b800000000,  //  436 fma P44, -H4R, PH4, P44
+    64'h9ec0000000800000,  //  437 ldi TA, MIN_DIAG
+    64'h9f000000ff800000,  //  438 ldi TB, NEG_INF
+    64'h5ef9efc000000000,  //  439 sel TA, PASS, TA, TB
+    64'h4f0dec0000000000,  //  440 clt TB, P00, TA
+    64'h537cecd000000000,  //  441 sel P00, TB, TA, P00
+    64'h4f12ec0000000000,  //  442 clt TB, P11, TA
+    64'h54bced2000000000,  //  443 sel P11, TB, TA, P11
+    64'h4f16ec0000000000,  //  444 clt TB, P22, TA
+    64'h55bced6000000000,  //  445 sel P22, TB, TA, P22
+    64'h4f19ec0000000000,  //  446 clt TB, P33, TA
+    64'h567ced9000000000,  //  447 sel P33, TB, TA, P33
+    64'h4f1bec0000000000,  //  448 clt TB, P44, TA
+    64'h56fcedb000000000,  //  449 sel P44, TB, TA, P44
+    64'h9ec0000040000000,  //  450 ldi TA, 2.0
+    64'h1a79ee9800000000,  //  451 fma MASK, -PASS, TA, MASK
+    64'h4f02240000000000,  //  452 clt TB, ZERO, XT
+    64'h4f49080000000000,  //  453 clt TC, XT, ZERO
+    64'h6ec9000000000000,  //  454 abs TA, XT
+    64'h9c800000bf800000,  //  455 ldi PH0, -1.0
+    64'h5cfccbd000000000,  //  456 sel PH1, TB, PH0, TC
+    64'h4d3b000000000000,  //  457 clt PH2, TA, ONE
+    64'h9f0000003f000000,  //  458 ldi TB, 0.5
+    64'h3d7bf00000000000,  //  459 cle PH3, TA, TB
+    64'had80000000000101,  //  460 ld PH4, prm[SHAPE]
+    64'h7db6000000000000,  //  461 i2f PH4, PH4
+    64'h9f000000c0400000,  //  462 ldi TB, -3.0
+    64'h5f35f00000000000,  //  463 sel TB, PH3, TB, ONE
+    64'h5f75032000000000,  //  464 sel TC, PH3, ONE, PH0
+    64'h5f36f32000000000,  //  465 sel TB, PH4, TB, PH0
+    64'h5f76f40000000000,  //  466 sel TC, PH4, TC, ONE
+    64'h5f34f02000000000,  //  467 sel TB, PH2, TB, ZERO
+    64'h5f74f42000000000,  //  468 sel TC, PH2, TC, ZERO
+    64'h1afcefd000000000,  //  469 fma RT, TB, TA, TC
+    64'h1b3ccc2800000000,  //  470 fma RD, -TB, PH1, ZERO
+    64'haec0000000000002,  //  471 ld TA, in[2]
+    64'h1efba02000000000,  //  472 fma TA, TA, WN, ZERO
+    64'h1bac742000000000,  //  473 fma H1R, RD, BI1, ZERO
+    64'h1deb77b800000000,  //  474 fma NU, -RT, BI1, TA
+    64'h1b6b702000000000,  //  475 fma H0R, RT, BI0, ZERO
+    64'h1beb782000000000,  //  476 fma H2R, RT, BI2, ZERO
+    64'h1c2b7c2000000000,  //  477 fma H3R, RT, BI3, ZERO
+    64'h1c6b802000000000,  //  478 fma H4R, RT, BI4, ZERO
+    64'h1ded0f7800000000,  //  479 fma NU, -H0R, DA, NU
+    64'h1dee137800000000,  //  480 fma NU, -H1R, DT, NU
+    64'h1def177800000000,  //  481 fma NU, -H2R, DP, NU
+    64'h1df01b7800000000,  //  482 fma NU, -H3R, DF, NU
+    64'h1df11f7800000000,  //  483 fma NU, -H4R, DR, NU
+    64'h1c8db42000000000,  //  484 fma PH0, P00, H0R, ZERO
+    64'h1c8ebb2000000000,  //  485 fma PH0, P01, H1R, PH0
+    64'h1c8fbf2000000000,  //  486 fma PH0, P02, H2R, PH0
+    64'h1c90c32000000000,  //  487 fma PH0, P03, H3R, PH0
+    64'h1c91c72000000000,  //  488 fma PH0, P04, H4R, PH0
+    64'h1cceb42000000000,  //  489 fma PH1, P01, H0R, ZERO
+    64'h1cd2bb3000000000,  //  490 fma PH1, P11, H1R, PH1
+    64'h1cd3bf3000000000,  //  491 fma PH1, P12, H2R, PH1
+    64'h1cd4c33000000000,  //  492 fma PH1, P13, H3R, PH1
+    64'h1cd5c73000000000,  //  493 fma PH1, P14, H4R, PH1
+    64'h1d0fb42000000000,  //  494 fma PH2, P02, H0R, ZERO
+    64'h1d13bb4000000000,  //  495 fma PH2, P12, H1R, PH2
+    64'h1d16bf4000000000,  //  496 fma PH2, P22, H2R, PH2
+    64'h1d17c34000000000,  //  497 fma PH2, P23, H3R, PH2
+    64'h1d18c74000000000,  //  498 fma PH2, P24, H4R, PH2
+    64'h1d50b42000000000,  //  499 fma PH3, P03, H0R, ZERO
+    64'h1d54bb5000000000,  //  500 fma PH3, P13, H1R, PH3
+    64'h1d57bf5000000000,  //  501 fma PH3, P23, H2R, PH3
+    64'h1d59c35000000000,  //  502 fma PH3, P33, H3R, PH3
+    64'h1d5ac75000000000,  //  503 fma PH3, P34, H4R, PH3
+    64'h1d91b42000000000,  //  504 fma PH4, P04, H0R, ZERO
+    64'h1d95bb6000000000,  //  505 fma PH4, P14, H1R, PH4
+    64'h1d98bf6000000000,  //  506 fma PH4, P24, H2R, PH4
+    64'h1d9ac36000000000,  //  507 fma PH4, P34, H3R, PH4
+    64'h1d9bc76000000000,  //  508 fma PH4, P44, H4R, PH4
+    64'h1e2dca6000000000,  //  509 fma SV, H0R, PH0, RV
+    64'h1e2ecf8000000000,  //  510 fma SV, H1R, PH1, SV
+    64'h1e2fd38000000000,  //  511 fma SV, H2R, PH2, SV
+    64'h1e30d78000000000,  //  512 fma SV, H3R, PH3, SV
+    64'h1e31db8000000000,  //  513 fma SV, H4R, PH4, SV
+    64'h1ef7dc2000000000,  //  514 fma TA, NU, NU, ZERO
+    64'h1f27e02000000000,  //  515 fma TB, GAMMA, SV, ZERO
+    64'h3e7bf00000000000,  //  516 cle PASS, TA, TB
+    64'h2e80e00000000000,  //  517 div INVS, ONE, SV
+    64'h5eb9e82000000000,  //  518 sel INVS, PASS, INVS, ZERO
+    64'h5df9dc2000000000,  //  519 sel NU, PASS, NU, ZERO
+    64'h1b72e82000000000,  //  520 fma H0R, PH0, INVS, ZERO
+    64'h1bb3e82000000000,  //  521 fma H1R, PH1, INVS, ZERO
+    64'h1bf4e82000000000,  //  522 fma H2R, PH2, INVS, ZERO
+    64'h1c35e82000000000,  //  523 fma H3R, PH3, INVS, ZERO
+    64'h1c76e82000000000,  //  524 fma H4R, PH4, INVS, ZERO
+    64'h10eddc3000000000,  //  525 fma DA, H0R, NU, DA
+    64'h112edc4000000000,  //  526 fma DT, H1R, NU, DT
+    64'h116fdc5000000000,  //  527 fma DP, H2R, NU, DP
+    64'h11b0dc6000000000,  //  528 fma DF, H3R, NU, DF
+    64'h11f1dc7000000000,  //  529 fma DR, H4R, NU, DR
+    64'h136dc8d800000000,  //  530 fma P00, -H0R, PH0, P00
+    64'h13adcce800000000,  //  531 fma P01, -H0R, PH1, P01
+    64'h13edd0f800000000,  //  532 fma P02, -H0R, PH2, P02
+    64'h142dd50800000000,  //  533 fma P03, -H0R, PH3, P03
+    64'h146dd91800000000,  //  534 fma P04, -H0R, PH4, P04
+    64'h14aecd2800000000,  //  535 fma P11, -H1R, PH1, P11
+    64'h14eed13800000000,  //  536 fma P12, -H1R, PH2, P12
+    64'h152ed54800000000,  //  537 fma P13, -H1R, PH3, P13
+    64'h156ed95800000000,  //  538 fma P14, -H1R, PH4, P14
+    64'h15afd16800000000,  //  539 fma P22, -H2R, PH2, P22
+    64'h15efd57800000000,  //  540 fma P23, -H2R, PH3, P23
+    64'h162fd98800000000,  //  541 fma P24, -H2R, PH4, P24
+    64'h1670d59800000000,  //  542 fma P33, -H3R, PH3, P33
+    64'h16b0d9a800000000,  //  543 fma P34, -H3R, PH4, P34
+    64'h16f1d9b800000000,  //  544 fma P44, -H4R, PH4, P44
+    64'h9ec0000000800000,  //  545 ldi TA, MIN_DIAG
+    64'h9f000000ff800000,  //  546 ldi TB, NEG_INF
+    64'h5ef9efc000000000,  //  547 sel TA, PASS, TA, TB
+    64'h4f0dec0000000000,  //  548 clt TB, P00, TA
+    64'h537cecd000000000,  //  549 sel P00, TB, TA, P00
+    64'h4f12ec0000000000,  //  550 clt TB, P11, TA
+    64'h54bced2000000000,  //  551 sel P11, TB, TA, P11
+    64'h4f16ec0000000000,  //  552 clt TB, P22, TA
+    64'h55bced6000000000,  //  553 sel P22, TB, TA, P22
+    64'h4f19ec0000000000,  //  554 clt TB, P33, TA
+    64'h567ced9000000000,  //  555 sel P33, TB, TA, P33
+    64'h4f1bec0000000000,  //  556 clt TB, P44, TA
+    64'h56fcedb000000000,  //  557 sel P44, TB, TA, P44
+    64'h9ec0000040800000,  //  558 ldi TA, 4.0
+    64'h1a79ee9800000000,  //  559 fma MASK, -PASS, TA, MASK
+    64'haec0000000000003,  //  560 ld TA, in[3]
+    64'h1efba02000000000,  //  561 fma TA, TA, WN, ZERO
+    64'h1bac882000000000,  //  562 fma H1R, RD, BQ1, ZERO
+    64'h1deb8bb800000000,  //  563 fma NU, -RT, BQ1, TA
+    64'h1b6b842000000000,  //  564 fma H0R, RT, BQ0, ZERO
+    64'h1beb8c2000000000,  //  565 fma H2R, RT, BQ2, ZERO
+    64'h1c2b902000000000,  //  566 fma H3R, RT, BQ3, ZERO
+    64'h1c6b942000000000,  //  567 fma H4R, RT, BQ4, ZERO
+    64'h1ded0f7800000000,  //  568 fma NU, -H0R, DA, NU
+    64'h1dee137800000000,  //  569 fma NU, -H1R, DT, NU
+    64'h1def177800000000,  //  570 fma NU, -H2R, DP, NU
+    64'h1df01b7800000000,  //  571 fma NU, -H3R, DF, NU
+    64'h1df11f7800000000,  //  572 fma NU, -H4R, DR, NU
+    64'h1c8db42000000000,  //  573 fma PH0, P00, H0R, ZERO
+    64'h1c8ebb2000000000,  //  574 fma PH0, P01, H1R, PH0
+    64'h1c8fbf2000000000,  //  575 fma PH0, P02, H2R, PH0
+    64'h1c90c32000000000,  //  576 fma PH0, P03, H3R, PH0
+    64'h1c91c72000000000,  //  577 fma PH0, P04, H4R, PH0
+    64'h1cceb42000000000,  //  578 fma PH1, P01, H0R, ZERO
+    64'h1cd2bb3000000000,  //  579 fma PH1, P11, H1R, PH1
+    64'h1cd3bf3000000000,  //  580 fma PH1, P12, H2R, PH1
+    64'h1cd4c33000000000,  //  581 fma PH1, P13, H3R, PH1
+    64'h1cd5c73000000000,  //  582 fma PH1, P14, H4R, PH1
+    64'h1d0fb42000000000,  //  583 fma PH2, P02, H0R, ZERO
+    64'h1d13bb4000000000,  //  584 fma PH2, P12, H1R, PH2
+    64'h1d16bf4000000000,  //  585 fma PH2, P22, H2R, PH2
+    64'h1d17c34000000000,  //  586 fma PH2, P23, H3R, PH2
+    64'h1d18c74000000000,  //  587 fma PH2, P24, H4R, PH2
+    64'h1d50b42000000000,  //  588 fma PH3, P03, H0R, ZERO
+    64'h1d54bb5000000000,  //  589 fma PH3, P13, H1R, PH3
+    64'h1d57bf5000000000,  //  590 fma PH3, P23, H2R, PH3
+    64'h1d59c35000000000,  //  591 fma PH3, P33, H3R, PH3
+    64'h1d5ac75000000000,  //  592 fma PH3, P34, H4R, PH3
+    64'h1d91b42000000000,  //  593 fma PH4, P04, H0R, ZERO
+    64'h1d95bb6000000000,  //  594 fma PH4, P14, H1R, PH4
+    64'h1d98bf6000000000,  //  595 fma PH4, P24, H2R, PH4
+    64'h1d9ac36000000000,  //  596 fma PH4, P34, H3R, PH4
+    64'h1d9bc76000000000,  //  597 fma PH4, P44, H4R, PH4
+    64'h1e2dca6000000000,  //  598 fma SV, H0R, PH0, RV
+    64'h1e2ecf8000000000,  //  599 fma SV, H1R, PH1, SV
+    64'h1e2fd38000000000,  //  600 fma SV, H2R, PH2, SV
+    64'h1e30d78000000000,  //  601 fma SV, H3R, PH3, SV
+    64'h1e31db8000000000,  //  602 fma SV, H4R, PH4, SV
+    64'h1ef7dc2000000000,  //  603 fma TA, NU, NU, ZERO
+    64'h1f27e02000000000,  //  604 fma TB, GAMMA, SV, ZERO
+    64'h3e7bf00000000000,  //  605 cle PASS, TA, TB
+    64'h2e80e00000000000,  //  606 div INVS, ONE, SV
+    64'h5eb9e82000000000,  //  607 sel INVS, PASS, INVS, ZERO
+    64'h5df9dc2000000000,  //  608 sel NU, PASS, NU, ZERO
+    64'h1b72e82000000000,  //  609 fma H0R, PH0, INVS, ZERO
+    64'h1bb3e82000000000,  //  610 fma H1R, PH1, INVS, ZERO
+    64'h1bf4e82000000000,  //  611 fma H2R, PH2, INVS, ZERO
+    64'h1c35e82000000000,  //  612 fma H3R, PH3, INVS, ZERO
+    64'h1c76e82000000000,  //  613 fma H4R, PH4, INVS, ZERO
+    64'h10eddc3000000000,  //  614 fma DA, H0R, NU, DA
+    64'h112edc4000000000,  //  615 fma DT, H1R, NU, DT
+    64'h116fdc5000000000,  //  616 fma DP, H2R, NU, DP
+    64'h11b0dc6000000000,  //  617 fma DF, H3R, NU, DF
+    64'h11f1dc7000000000,  //  618 fma DR, H4R, NU, DR
+    64'h136dc8d800000000,  //  619 fma P00, -H0R, PH0, P00
+    64'h13adcce800000000,  //  620 fma P01, -H0R, PH1, P01
+    64'h13edd0f800000000,  //  621 fma P02, -H0R, PH2, P02
+    64'h142dd50800000000,  //  622 fma P03, -H0R, PH3, P03
+    64'h146dd91800000000,  //  623 fma P04, -H0R, PH4, P04
+    64'h14aecd2800000000,  //  624 fma P11, -H1R, PH1, P11
+    64'h14eed13800000000,  //  625 fma P12, -H1R, PH2, P12
+    64'h152ed54800000000,  //  626 fma P13, -H1R, PH3, P13
+    64'h156ed95800000000,  //  627 fma P14, -H1R, PH4, P14
+    64'h15afd16800000000,  //  628 fma P22, -H2R, PH2, P22
+    64'h15efd57800000000,  //  629 fma P23, -H2R, PH3, P23
+    64'h162fd98800000000,  //  630 fma P24, -H2R, PH4, P24
+    64'h1670d59800000000,  //  631 fma P33, -H3R, PH3, P33
+    64'h16b0d9a800000000,  //  632 fma P34, -H3R, PH4, P34
+    64'h16f1d9b800000000,  //  633 fma P44, -H4R, PH4, P44
+    64'h9ec0000000800000,  //  634 ldi TA, MIN_DIAG
+    64'h9f000000ff800000,  //  635 ldi TB, NEG_INF
+    64'h5ef9efc000000000,  //  636 sel TA, PASS, TA, TB
+    64'h4f0dec0000000000,  //  637 clt TB, P00, TA
+    64'h537cecd000000000,  //  638 sel P00, TB, TA, P00
+    64'h4f12ec0000000000,  //  639 clt TB, P11, TA
+    64'h54bced2000000000,  //  640 sel P11, TB, TA, P11
+    64'h4f16ec0000000000,  //  641 clt TB, P22, TA
+    64'h55bced6000000000,  //  642 sel P22, TB, TA, P22
+    64'h4f19ec0000000000,  //  643 clt TB, P33, TA
+    64'h567ced9000000000,  //  644 sel P33, TB, TA, P33
+    64'h4f1bec0000000000,  //  645 clt TB, P44, TA
+    64'h56fcedb000000000,  //  646 sel P44, TB, TA, P44
+    64'h9ec0000041000000,  //  647 ldi TA, 8.0
+    64'h1a79ee9800000000,  //  648 fma MASK, -PASS, TA, MASK
+    64'haec000000000010f,  //  649 ld TA, prm[L_OFFSET]
+    64'h1efb009800000000,  //  650 fma TA, -TA, ONE, XT
+    64'h4f02ec0000000000,  //  651 clt TB, ZERO, TA
+    64'h4f7b080000000000,  //  652 clt TC, TA, ZERO
+    64'h6efb000000000000,  //  653 abs TA, TA
+    64'h9c800000bf800000,  //  654 ldi PH0, -1.0
+    64'h5cfccbd000000000,  //  655 sel PH1, TB, PH0, TC
+    64'h4d3b000000000000,  //  656 clt PH2, TA, ONE
+    64'h9f0000003f000000,  //  657 ldi TB, 0.5
+    64'h3d7bf00000000000,  //  658 cle PH3, TA, TB
+    64'had80000000000101,  //  659 ld PH4, prm[SHAPE]
+    64'h7db6000000000000,  //  660 i2f PH4, PH4
+    64'h9f000000c0400000,  //  661 ldi TB, -3.0
+    64'h5f35f00000000000,  //  662 sel TB, PH3, TB, ONE
+    64'h5f75032000000000,  //  663 sel TC, PH3, ONE, PH0
+    64'h5f36f32000000000,  //  664 sel TB, PH4, TB, PH0
+    64'h5f76f40000000000,  //  665 sel TC, PH4, TC, ONE
+    64'h5f34f02000000000,  //  666 sel TB, PH2, TB, ZERO
+    64'h5f74f42000000000,  //  667 sel TC, PH2, TC, ZERO
+    64'h1afcefd000000000,  //  668 fma RT, TB, TA, TC
+    64'h1b3ccc2800000000,  //  669 fma RD, -TB, PH1, ZERO
+    64'haec0000000000004,  //  670 ld TA, in[4]
+    64'h1efba02000000000,  //  671 fma TA, TA, WN, ZERO
+    64'h1bac742000000000,  //  672 fma H1R, RD, BI1, ZERO
+    64'h1deb77b800000000,  //  673 fma NU, -RT, BI1, TA
+    64'h1b6b702000000000,  //  674 fma H0R, RT, BI0, ZERO
+    64'h1beb782000000000,  //  675 fma H2R, RT, BI2, ZERO
+    64'h1c2b7c2000000000,  //  676 fma H3R, RT, BI3, ZERO
+    64'h1c6b802000000000,  //  677 fma H4R, RT, BI4, ZERO
+    64'h1ded0f7800000000,  //  678 fma NU, -H0R, DA, NU
+    64'h1dee137800000000,  //  679 fma NU, -H1R, DT, NU
+    64'h1def177800000000,  //  680 fma NU, -H2R, DP, NU
+    64'h1df01b7800000000,  //  681 fma NU, -H3R, DF, NU
+    64'h1df11f7800000000,  //  682 fma NU, -H4R, DR, NU
+    64'h1c8db42000000000,  //  683 fma PH0, P00, H0R, ZERO
+    64'h1c8ebb2000000000,  //  684 fma PH0, P01, H1R, PH0
+    64'h1c8fbf2000000000,  //  685 fma PH0, P02, H2R, PH0
+    64'h1c90c32000000000,  //  686 fma PH0, P03, H3R, PH0
+    64'h1c91c72000000000,  //  687 fma PH0, P04, H4R, PH0
+    64'h1cceb42000000000,  //  688 fma PH1, P01, H0R, ZERO
+    64'h1cd2bb3000000000,  //  689 fma PH1, P11, H1R, PH1
+    64'h1cd3bf3000000000,  //  690 fma PH1, P12, H2R, PH1
+    64'h1cd4c33000000000,  //  691 fma PH1, P13, H3R, PH1
+    64'h1cd5c73000000000,  //  692 fma PH1, P14, H4R, PH1
+    64'h1d0fb42000000000,  //  693 fma PH2, P02, H0R, ZERO
+    64'h1d13bb4000000000,  //  694 fma PH2, P12, H1R, PH2
+    64'h1d16bf4000000000,  //  695 fma PH2, P22, H2R, PH2
+    64'h1d17c34000000000,  //  696 fma PH2, P23, H3R, PH2
+    64'h1d18c74000000000,  //  697 fma PH2, P24, H4R, PH2
+    64'h1d50b42000000000,  //  698 fma PH3, P03, H0R, ZERO
+    64'h1d54bb5000000000,  //  699 fma PH3, P13, H1R, PH3
+    64'h1d57bf5000000000,  //  700 fma PH3, P23, H2R, PH3
+    64'h1d59c35000000000,  //  701 fma PH3, P33, H3R, PH3
+    64'h1d5ac75000000000,  //  702 fma PH3, P34, H4R, PH3
+    64'h1d91b42000000000,  //  703 fma PH4, P04, H0R, ZERO
+    64'h1d95bb6000000000,  //  704 fma PH4, P14, H1R, PH4
+    64'h1d98bf6000000000,  //  705 fma PH4, P24, H2R, PH4
+    64'h1d9ac36000000000,  //  706 fma PH4, P34, H3R, PH4
+    64'h1d9bc76000000000,  //  707 fma PH4, P44, H4R, PH4
+    64'h1e2dca6000000000,  //  708 fma SV, H0R, PH0, RV
+    64'h1e2ecf8000000000,  //  709 fma SV, H1R, PH1, SV
+    64'h1e2fd38000000000,  //  710 fma SV, H2R, PH2, SV
+    64'h1e30d78000000000,  //  711 fma SV, H3R, PH3, SV
+    64'h1e31db8000000000,  //  712 fma SV, H4R, PH4, SV
+    64'h1ef7dc2000000000,  //  713 fma TA, NU, NU, ZERO
+    64'h1f27e02000000000,  //  714 fma TB, GAMMA, SV, ZERO
+    64'h3e7bf00000000000,  //  715 cle PASS, TA, TB
+    64'h2e80e00000000000,  //  716 div INVS, ONE, SV
+    64'h5eb9e82000000000,  //  717 sel INVS, PASS, INVS, ZERO
+    64'h5df9dc2000000000,  //  718 sel NU, PASS, NU, ZERO
+    64'h1b72e82000000000,  //  719 fma H0R, PH0, INVS, ZERO
+    64'h1bb3e82000000000,  //  720 fma H1R, PH1, INVS, ZERO
+    64'h1bf4e82000000000,  //  721 fma H2R, PH2, INVS, ZERO
+    64'h1c35e82000000000,  //  722 fma H3R, PH3, INVS, ZERO
+    64'h1c76e82000000000,  //  723 fma H4R, PH4, INVS, ZERO
+    64'h10eddc3000000000,  //  724 fma DA, H0R, NU, DA
+    64'h112edc4000000000,  //  725 fma DT, H1R, NU, DT
+    64'h116fdc5000000000,  //  726 fma DP, H2R, NU, DP
+    64'h11b0dc6000000000,  //  727 fma DF, H3R, NU, DF
+    64'h11f1dc7000000000,  //  728 fma DR, H4R, NU, DR
+    64'h136dc8d800000000,  //  729 fma P00, -H0R, PH0, P00
+    64'h13adcce800000000,  //  730 fma P01, -H0R, PH1, P01
+    64'h13edd0f800000000,  //  731 fma P02, -H0R, PH2, P02
+    64'h142dd50800000000,  //  732 fma P03, -H0R, PH3, P03
+    64'h146dd91800000000,  //  733 fma P04, -H0R, PH4, P04
+    64'h14aecd2800000000,  //  734 fma P11, -H1R, PH1, P11
+    64'h14eed13800000000,  //  735 fma P12, -H1R, PH2, P12
+    64'h152ed54800000000,  //  736 fma P13, -H1R, PH3, P13
+    64'h156ed95800000000,  //  737 fma P14, -H1R, PH4, P14
+    64'h15afd16800000000,  //  738 fma P22, -H2R, PH2, P22
+    64'h15efd57800000000,  //  739 fma P23, -H2R, PH3, P23
+    64'h162fd98800000000,  //  740 fma P24, -H2R, PH4, P24
+    64'h1670d59800000000,  //  741 fma P33, -H3R, PH3, P33
+    64'h16b0d9a800000000,  //  742 fma P34, -H3R, PH4, P34
+    64'h16f1d9b800000000,  //  743 fma P44, -H4R, PH4, P44
+    64'h9ec0000000800000,  //  744 ldi TA, MIN_DIAG
+    64'h9f000000ff800000,  //  745 ldi TB, NEG_INF
+    64'h5ef9efc000000000,  //  746 sel TA, PASS, TA, TB
+    64'h4f0dec0000000000,  //  747 clt TB, P00, TA
+    64'h537cecd000000000,  //  748 sel P00, TB, TA, P00
+    64'h4f12ec0000000000,  //  749 clt TB, P11, TA
+    64'h54bced2000000000,  //  750 sel P11, TB, TA, P11
+    64'h4f16ec0000000000,  //  751 clt TB, P22, TA
+    64'h55bced6000000000,  //  752 sel P22, TB, TA, P22
+    64'h4f19ec0000000000,  //  753 clt TB, P33, TA
+    64'h567ced9000000000,  //  754 sel P33, TB, TA, P33
+    64'h4f1bec0000000000,  //  755 clt TB, P44, TA
+    64'h56fcedb000000000,  //  756 sel P44, TB, TA, P44
+    64'h9ec0000041800000,  //  757 ldi TA, 16.0
+    64'h1a79ee9800000000,  //  758 fma MASK, -PASS, TA, MASK
+    64'haec0000000000005,  //  759 ld TA, in[5]
+    64'h1efba02000000000,  //  760 fma TA, TA, WN, ZERO
+    64'h1bac882000000000,  //  761 fma H1R, RD, BQ1, ZERO
+    64'h1deb8bb800000000,  //  762 fma NU, -RT, BQ1, TA
+    64'h1b6b842000000000,  //  763 fma H0R, RT, BQ0, ZERO
+    64'h1beb8c2000000000,  //  764 fma H2R, RT, BQ2, ZERO
+    64'h1c2b902000000000,  //  765 fma H3R, RT, BQ3, ZERO
+    64'h1c6b942000000000,  //  766 fma H4R, RT, BQ4, ZERO
+    64'h1ded0f7800000000,  //  767 fma NU, -H0R, DA, NU
+    64'h1dee137800000000,  //  768 fma NU, -H1R, DT, NU
+    64'h1def177800000000,  //  769 fma NU, -H2R, DP, NU
+    64'h1df01b7800000000,  //  770 fma NU, -H3R, DF, NU
+    64'h1df11f7800000000,  //  771 fma NU, -H4R, DR, NU
+    64'h1c8db42000000000,  //  772 fma PH0, P00, H0R, ZERO
+    64'h1c8ebb2000000000,  //  773 fma PH0, P01, H1R, PH0
+    64'h1c8fbf2000000000,  //  774 fma PH0, P02, H2R, PH0
+    64'h1c90c32000000000,  //  775 fma PH0, P03, H3R, PH0
+    64'h1c91c72000000000,  //  776 fma PH0, P04, H4R, PH0
+    64'h1cceb42000000000,  //  777 fma PH1, P01, H0R, ZERO
+    64'h1cd2bb3000000000,  //  778 fma PH1, P11, H1R, PH1
+    64'h1cd3bf3000000000,  //  779 fma PH1, P12, H2R, PH1
+    64'h1cd4c33000000000,  //  780 fma PH1, P13, H3R, PH1
+    64'h1cd5c73000000000,  //  781 fma PH1, P14, H4R, PH1
+    64'h1d0fb42000000000,  //  782 fma PH2, P02, H0R, ZERO
+    64'h1d13bb4000000000,  //  783 fma PH2, P12, H1R, PH2
+    64'h1d16bf4000000000,  //  784 fma PH2, P22, H2R, PH2
+    64'h1d17c34000000000,  //  785 fma PH2, P23, H3R, PH2
+    64'h1d18c74000000000,  //  786 fma PH2, P24, H4R, PH2
+    64'h1d50b42000000000,  //  787 fma PH3, P03, H0R, ZERO
+    64'h1d54bb5000000000,  //  788 fma PH3, P13, H1R, PH3
+    64'h1d57bf5000000000,  //  789 fma PH3, P23, H2R, PH3
+    64'h1d59c35000000000,  //  790 fma PH3, P33, H3R, PH3
+    64'h1d5ac75000000000,  //  791 fma PH3, P34, H4R, PH3
+    64'h1d91b42000000000,  //  792 fma PH4, P04, H0R, ZERO
+    64'h1d95bb6000000000,  //  793 fma PH4, P14, H1R, PH4
+    64'h1d98bf6000000000,  //  794 fma PH4, P24, H2R, PH4
+    64'h1d9ac36000000000,  //  795 fma PH4, P34, H3R, PH4
+    64'h1d9bc76000000000,  //  796 fma PH4, P44, H4R, PH4
+    64'h1e2dca6000000000,  //  797 fma SV, H0R, PH0, RV
+    64'h1e2ecf8000000000,  //  798 fma SV, H1R, PH1, SV
+    64'h1e2fd38000000000,  //  799 fma SV, H2R, PH2, SV
+    64'h1e30d78000000000,  //  800 fma SV, H3R, PH3, SV
+    64'h1e31db8000000000,  //  801 fma SV, H4R, PH4, SV
+    64'h1ef7dc2000000000,  //  802 fma TA, NU, NU, ZERO
+    64'h1f27e02000000000,  //  803 fma TB, GAMMA, SV, ZERO
+    64'h3e7bf00000000000,  //  804 cle PASS, TA, TB
+    64'h2e80e00000000000,  //  805 div INVS, ONE, SV
+    64'h5eb9e82000000000,  //  806 sel INVS, PASS, INVS, ZERO
+    64'h5df9dc2000000000,  //  807 sel NU, PASS, NU, ZERO
+    64'h1b72e82000000000,  //  808 fma H0R, PH0, INVS, ZERO
+    64'h1bb3e82000000000,  //  809 fma H1R, PH1, INVS, ZERO
+    64'h1bf4e82000000000,  //  810 fma H2R, PH2, INVS, ZERO
+    64'h1c35e82000000000,  //  811 fma H3R, PH3, INVS, ZERO
+    64'h1c76e82000000000,  //  812 fma H4R, PH4, INVS, ZERO
+    64'h10eddc3000000000,  //  813 fma DA, H0R, NU, DA
+    64'h112edc4000000000,  //  814 fma DT, H1R, NU, DT
+    64'h116fdc5000000000,  //  815 fma DP, H2R, NU, DP
+    64'h11b0dc6000000000,  //  816 fma DF, H3R, NU, DF
+    64'h11f1dc7000000000,  //  817 fma DR, H4R, NU, DR
+    64'h136dc8d800000000,  //  818 fma P00, -H0R, PH0, P00
+    64'h13adcce800000000,  //  819 fma P01, -H0R, PH1, P01
+    64'h13edd0f800000000,  //  820 fma P02, -H0R, PH2, P02
+    64'h142dd50800000000,  //  821 fma P03, -H0R, PH3, P03
+    64'h146dd91800000000,  //  822 fma P04, -H0R, PH4, P04
+    64'h14aecd2800000000,  //  823 fma P11, -H1R, PH1, P11
+    64'h14eed13800000000,  //  824 fma P12, -H1R, PH2, P12
+    64'h152ed54800000000,  //  825 fma P13, -H1R, PH3, P13
+    64'h156ed95800000000,  //  826 fma P14, -H1R, PH4, P14
+    64'h15afd16800000000,  //  827 fma P22, -H2R, PH2, P22
+    64'h15efd57800000000,  //  828 fma P23, -H2R, PH3, P23
+    64'h162fd98800000000,  //  829 fma P24, -H2R, PH4, P24
+    64'h1670d59800000000,  //  830 fma P33, -H3R, PH3, P33
+    64'h16b0d9a800000000,  //  831 fma P34, -H3R, PH4, P34
+    64'h16f1d9b800000000,  //  832 fma P44, -H4R, PH4, P44
+    64'h9ec0000000800000,  //  833 ldi TA, MIN_DIAG
+    64'h9f000000ff800000,  //  834 ldi TB, NEG_INF
+    64'h5ef9efc000000000,  //  835 sel TA, PASS, TA, TB
+    64'h4f0dec0000000000,  //  836 clt TB, P00, TA
+    64'h537cecd000000000,  //  837 sel P00, TB, TA, P00
+    64'h4f12ec0000000000,  //  838 clt TB, P11, TA
+    64'h54bced2000000000,  //  839 sel P11, TB, TA, P11
+    64'h4f16ec0000000000,  //  840 clt TB, P22, TA
+    64'h55bced6000000000,  //  841 sel P22, TB, TA, P22
+    64'h4f19ec0000000000,  //  842 clt TB, P33, TA
+    64'h567ced9000000000,  //  843 sel P33, TB, TA, P33
+    64'h4f1bec0000000000,  //  844 clt TB, P44, TA
+    64'h56fcedb000000000,  //  845 sel P44, TB, TA, P44
+    64'h9ec0000042000000,  //  846 ldi TA, 32.0
+    64'h1a79ee9800000000,  //  847 fma MASK, -PASS, TA, MASK
+    64'h4f02a40000000000,  //  848 clt TB, ZERO, MASK
+    64'h4eeaf80000000000,  //  849 clt TA, COUNT, SATC
+    64'h1eea03b000000000,  //  850 fma TA, COUNT, ONE, TA
+    64'h5abcec1000000000,  //  851 sel COUNT, TB, TA, NISO
+    64'h1208003000000000,  //  852 fma XA, XA, ONE, DA
+    64'h1249004000000000,  //  853 fma XT, XT, ONE, DT
+    64'h128a005000000000,  //  854 fma XP, XP, ONE, DP
+    64'h12cb006000000000,  //  855 fma XF, XF, ONE, DF
+    64'h130c007000000000,  //  856 fma XR, XR, ONE, DR
+    64'haec0000000000008,  //  857 ld TA, in[IN_RELOAD]
+    64'haf00000000000218,  //  858 ld TB, state[S_ISOLATED]
+    64'h59bb0bc000000000,  //  859 sel FROZEN, TA, ZERO, TB
+    64'h3ec2a80000000000,  //  860 cle TA, ZERO, COUNT
+    64'h4f01080000000000,  //  861 clt TB, NISO, ZERO
+    64'h5efcec2000000000,  //  862 sel TA, TB, TA, ZERO
+    64'h59e60bb000000000,  //  863 sel NEWISO, FROZEN, ZERO, TA
+    64'h5a26027000000000,  //  864 sel ISO, FROZEN, ONE, NEWISO
+    64'haec0000000000006,  //  865 ld TA, in[IN_SAMPLES]
+    64'habc0000000000104,  //  866 ld TSR, prm[TS]
+    64'h1b7bbc2000000000,  //  867 fma T, TA, TSR, ZERO
+    64'haec0000000000007,  //  868 ld TA, in[IN_PERIODS]
+    64'h2badec0000000000,  //  869 div T1N, T, TA
+    64'h9f0000003f000000,  //  870 ldi TB, 0.5
+    64'h1f2ef02000000000,  //  871 fma TB, T1N, TB, ZERO
+    64'h1eccf0b000000000,  //  872 fma TA, XR, TB, XF
+    64'h1efbb8a000000000,  //  873 fma TA, TA, T1N, XP
+    64'h9f0000004f800000,  //  874 ldi TB, TWO_POW_32
+    64'h1efbf02000000000,  //  875 fma TA, TA, TB, ZERO
+    64'h8c3b000000000000,  //  876 f2i PSTEP, TA
+    64'h5c280b0000000000,  //  877 sel PSTEP, ISO, ZERO, PSTEP
+    64'h1eccb8b000000000,  //  878 fma TA, XR, T1N, XF
+    64'h1efbbc2000000000,  //  879 fma TA, TA, TSR, ZERO
+    64'h9f00000057800000,  //  880 ldi TB, TWO_POW_48
+    64'h1efbf02000000000,  //  881 fma TA, TA, TB, ZERO
+    64'h8c7b000000000000,  //  882 f2i FSTEP, TA
+    64'h5c680b1000000000,  //  883 sel FSTEP, ISO, ZERO, FSTEP
+    64'hc030000000000000,  //  884 out 0, PSTEP
+    64'hc031000000000001,  //  885 out 1, FSTEP
+    64'h7ef0000000000000,  //  886 i2f TA, PSTEP
+    64'h9f0000002f800000,  //  887 ldi TB, TWO_POW_M32
+    64'h1efbf02000000000,  //  888 fma TA, TA, TB, ZERO
+    64'hb03b000000000214,  //  889 st state[S_DPHASE], TA
+    64'h7ef1000000000000,  //  890 i2f TA, FSTEP
+    64'h9f00000027800000,  //  891 ldi TB, TWO_POW_M48
+    64'h1efbf02000000000,  //  892 fma TA, TA, TB, ZERO
+    64'h2efbbc0000000000,  //  893 div TA, TA, TSR
+    64'hb03b000000000215,  //  894 st state[S_DFREQ], TA
+    64'haec0000000000216,  //  895 ld TA, state[S_T1]
+    64'h5ee6eee000000000,  //  896 sel TA, FROZEN, TA, T1N
+    64'hb03b000000000216,  //  897 st state[S_T1], TA
+    64'haec0000000000200,  //  898 ld TA, state[S_A]
+    64'h5ee6ec8000000000,  //  899 sel TA, FROZEN, TA, XA
+    64'hb03b000000000200,  //  900 st state[S_A], TA
+    64'hc03b000000000002,  //  901 out 2, TA
+    64'haec0000000000201,  //  902 ld TA, state[S_CODE]
+    64'h5ee6ec9000000000,  //  903 sel TA, FROZEN, TA, XT
+    64'hb03b000000000201,  //  904 st state[S_CODE], TA
+    64'hc03b000000000003,  //  905 out 3, TA
+    64'haec0000000000202,  //  906 ld TA, state[S_PHASE]
+    64'h5ee6eca000000000,  //  907 sel TA, FROZEN, TA, XP
+    64'hb03b000000000202,  //  908 st state[S_PHASE], TA
+    64'hc03b000000000004,  //  909 out 4, TA
+    64'haec0000000000203,  //  910 ld TA, state[S_FREQ]
+    64'h5ee6ecb000000000,  //  911 sel TA, FROZEN, TA, XF
+    64'hb03b000000000203,  //  912 st state[S_FREQ], TA
+    64'hc03b000000000005,  //  913 out 5, TA
+    64'haec0000000000204,  //  914 ld TA, state[S_RATE]
+    64'h5ee6ecc000000000,  //  915 sel TA, FROZEN, TA, XR
+    64'hb03b000000000204,  //  916 st state[S_RATE], TA
+    64'hc03b000000000006,  //  917 out 6, TA
+    64'haec0000000000205,  //  918 ld TA, state[S_P00]
+    64'h5ee6ecd000000000,  //  919 sel TA, FROZEN, TA, P00
+    64'hb03b000000000205,  //  920 st state[S_P00], TA
+    64'hc03b00000000000a,  //  921 out 10, TA
+    64'haec000000000020a,  //  922 ld TA, state[S_P11]
+    64'h5ee6ed2000000000,  //  923 sel TA, FROZEN, TA, P11
+    64'hb03b00000000020a,  //  924 st state[S_P11], TA
+    64'hc03b00000000000b,  //  925 out 11, TA
+    64'haec000000000020e,  //  926 ld TA, state[S_P22]
+    64'h5ee6ed6000000000,  //  927 sel TA, FROZEN, TA, P22
+    64'hb03b00000000020e,  //  928 st state[S_P22], TA
+    64'hc03b00000000000c,  //  929 out 12, TA
+    64'haec0000000000211,  //  930 ld TA, state[S_P33]
+    64'h5ee6ed9000000000,  //  931 sel TA, FROZEN, TA, P33
+    64'hb03b000000000211,  //  932 st state[S_P33], TA
+    64'hc03b00000000000d,  //  933 out 13, TA
+    64'haec0000000000213,  //  934 ld TA, state[S_P44]
+    64'h5ee6edb000000000,  //  935 sel TA, FROZEN, TA, P44
+    64'hb03b000000000213,  //  936 st state[S_P44], TA
+    64'hc03b00000000000e,  //  937 out 14, TA
+    64'haec0000000000206,  //  938 ld TA, state[S_P01]
+    64'h5ee6ece000000000,  //  939 sel TA, FROZEN, TA, P01
+    64'hb03b000000000206,  //  940 st state[S_P01], TA
+    64'haec0000000000207,  //  941 ld TA, state[S_P02]
+    64'h5ee6ecf000000000,  //  942 sel TA, FROZEN, TA, P02
+    64'hb03b000000000207,  //  943 st state[S_P02], TA
+    64'haec0000000000208,  //  944 ld TA, state[S_P03]
+    64'h5ee6ed0000000000,  //  945 sel TA, FROZEN, TA, P03
+    64'hb03b000000000208,  //  946 st state[S_P03], TA
+    64'haec0000000000209,  //  947 ld TA, state[S_P04]
+    64'h5ee6ed1000000000,  //  948 sel TA, FROZEN, TA, P04
+    64'hb03b000000000209,  //  949 st state[S_P04], TA
+    64'haec000000000020b,  //  950 ld TA, state[S_P12]
+    64'h5ee6ed3000000000,  //  951 sel TA, FROZEN, TA, P12
+    64'hb03b00000000020b,  //  952 st state[S_P12], TA
+    64'haec000000000020c,  //  953 ld TA, state[S_P13]
+    64'h5ee6ed4000000000,  //  954 sel TA, FROZEN, TA, P13
+    64'hb03b00000000020c,  //  955 st state[S_P13], TA
+    64'haec000000000020d,  //  956 ld TA, state[S_P14]
+    64'h5ee6ed5000000000,  //  957 sel TA, FROZEN, TA, P14
+    64'hb03b00000000020d,  //  958 st state[S_P14], TA
+    64'haec000000000020f,  //  959 ld TA, state[S_P23]
+    64'h5ee6ed7000000000,  //  960 sel TA, FROZEN, TA, P23
+    64'hb03b00000000020f,  //  961 st state[S_P23], TA
+    64'haec0000000000210,  //  962 ld TA, state[S_P24]
+    64'h5ee6ed8000000000,  //  963 sel TA, FROZEN, TA, P24
+    64'hb03b000000000210,  //  964 st state[S_P24], TA
+    64'haec0000000000212,  //  965 ld TA, state[S_P34]
+    64'h5ee6eda000000000,  //  966 sel TA, FROZEN, TA, P34
+    64'hb03b000000000212,  //  967 st state[S_P34], TA
+    64'h1f2a001400000000,  //  968 fma TB, COUNT, ONE, -NISO
+    64'haec0000000000217,  //  969 ld TA, state[S_COUNT]
+    64'h5ee6efc000000000,  //  970 sel TA, FROZEN, TA, TB
+    64'hb03b000000000217,  //  971 st state[S_COUNT], TA
+    64'h8efb000000000000,  //  972 f2i TA, TA
+    64'hc03b000000000008,  //  973 out 8, TA
+    64'hb028000000000218,  //  974 st state[S_ISOLATED], ISO
+    64'h8ee8000000000000,  //  975 f2i TA, ISO
+    64'hc03b000000000009,  //  976 out 9, TA
+    64'h8ee7000000000000,  //  977 f2i TA, NEWISO
+    64'hc03b00000000000f,  //  978 out 15, TA
+    64'h8ee9000000000000,  //  979 f2i TA, MASK
+    64'hc03b000000000007  //  980 out 7, TA
   };
 
 endpackage

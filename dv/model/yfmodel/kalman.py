@@ -228,14 +228,13 @@ class ChannelFilter:
                 for k in range(5):
                     if p[k, k] < MIN_DIAG:
                         p[k, k] = MIN_DIAG
-                count = 0
             else:
                 fail |= 1 << index
-                count = min(count + 1, MAX_COUNT)
-                # The count can reach ISO_COUNT and clear again inside one update, so the
-                # result also tells whether the count at the end would decide alike.
-                if prm[ISO_COUNT] and count == prm[ISO_COUNT]:
-                    reached = True
+
+        # FAILURE COUNT
+        # An item fails when any of its scalar updates fails, and only a passing item clears it.
+        count = min(count + 1, MAX_COUNT) if fail else 0
+        reached = bool(prm[ISO_COUNT]) and count >= prm[ISO_COUNT]
 
         # ISOLATION
         # A frozen result carries the stored failure count, because the update stores nothing.

@@ -439,6 +439,11 @@ def scenario_isolation(v, rng):
     nan_sc = Scenario(iso_count=10, freq0=3.0)
     v.params(4, 0, bank_values(nan_sc, {kf.R20: float("nan")}))
     nan = Channel(v, 4, nan_sc, rng)
+    # The signal of channel 6 is lost at item 12: only the in-phase updates fail, and the
+    # quadrature updates keep passing.
+    lost_sc = Scenario(iso_count=3, freq0=1.0)
+    v.params(6, 0, bank_values(lost_sc))
+    lost = Channel(v, 6, lost_sc, rng)
     indices = {ch.channel: [] for ch in good}
     sent = []
     isolating = {}
@@ -463,8 +468,17 @@ def scenario_isolation(v, rng):
             isolating[4] = index
         elif result.isolated and 4 in isolating:
             v.same_state(isolating[4], index)
-    if sorted(isolating) != [3, 4]:
-        sys.exit("isolation: the model isolated no channel")
+        if step == 12:
+            lost.truth.amp = 0.0
+        index, result = lost.update()
+        if result.new_isolation:
+            isolating[6] = index
+        elif result.isolated and 6 in isolating:
+            v.same_state(isolating[6], index)
+        if step < 12 and result.fail:
+            sys.exit(f"isolation: channel 6 failed an update at item {step} before its signal was lost")
+    if sorted(isolating) != [3, 4, 6]:
+        sys.exit(f"isolation: the model isolated channels {sorted(isolating)}, not 3, 4 and 6")
     v.barrier()
     replay(v, good, indices, sent, alone=False)
     summary(v, good + [bad])

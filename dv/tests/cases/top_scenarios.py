@@ -398,10 +398,11 @@ def kalman_switch(windows):
 
 def kalman_isolation(windows, present):
     """Channel 1 tracks in Kalman mode. In the second run, channel 0 joins in Kalman mode with no
-    signal and a gate that fails every scalar update, is isolated, and restarts later."""
+    signal and a gate that fails every scalar update, is isolated after two failed items, and
+    restarts later."""
     channels = [kalman_channel(1, prn=7)]
     if present:
-        channels.insert(0, kalman_channel(0, prn=12, present=False, iso_count=9, gate=1e-9))
+        channels.insert(0, kalman_channel(0, prn=12, present=False, iso_count=2, gate=1e-9))
     plan = Plan(windows, channels)
     if present:
         plan.command(START + 4 * MS + MS // 2, block.restart(0))
@@ -535,7 +536,7 @@ def check_isolation(plan, model):
     require(events[0][1] == rows[first][31] >> 8 & 0xFF,
             "ISOLATED argument is the failure count")
     amplitude = plan.channels[0].filter[0x10]
-    require(rows[restart][31] >> 8 & 0xFF == 6 and rows[restart][26] == amplitude,
+    require(rows[restart][31] >> 8 & 0xFF == 1 and rows[restart][26] == amplitude,
             "the first record after the RESTART starts from the bank")
 
 
