@@ -152,3 +152,49 @@ Cases of the second review
      - Predict first and then take off the applied corrections (interface specification, "Channel
        filter", steps 2 and 3). Found while writing the float64 model.
      - ``kf_filter_intervals``
+
+Review of the channel filter and its path
+-----------------------------------------
+
+The specification of the channel filter, the Kalman engine, the filter class of the scheduler, the
+composer's Kalman mode and the transition search was given, with the requirements and without the
+RTL, to a reviewer who had no part in it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 34 28
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - In Kalman mode nothing closes the code loop. A DLL output of 5 units frozen in ``Lk`` at
+       the switch drifts the code by 0.087 chip/s, so every tap reads zero after about 17 s. A
+       start in Kalman mode forms the code base with the first frequency step already in it, and
+       a DLL that ran open during Kalman mode steps the code rate when the channel leaves it.
+     - serious
+     - None yet. The code is meant to follow the host's navigation solution through aiding, which
+       is not built. Listed in the known issues.
+     - not covered
+   * - On a lost signal the quadrature updates pass about as often as the in-phase updates fail,
+       so a count of consecutive failed scalar updates runs 1, 0, 1, 0 and never isolates the
+       channel.
+     - serious
+     - The failure count counts items, and an item fails when any of its scalar updates fails.
+     - ``kf_filter_isolation``, ``top_kalman_isolation``
+   * - A reconfiguration that keeps the filter loses the phase step of the flip item, because the
+       lane discards its pending update of the old generation, while the filter still subtracts it
+       at the next update.
+     - minor
+     - None yet. Listed in the known issues.
+     - not covered
+   * - Kalman channels holding the loop unit delay scalar items behind them far beyond the
+       2,049 cycles that the scheduler stated.
+     - minor
+     - One bound for every update item, with the engine's share for the Kalman channels.
+     - ``sched_filter_full``, ``kf_filter_load``
+   * - The sign rule of the transition search read both ways at ``m = 1``.
+     - minor
+     - The rule does not apply at ``m = 1``.
+     - ``integ_bts_m1``
+

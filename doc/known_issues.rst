@@ -18,7 +18,7 @@ Features not built
   is not measured on the whole block. Top-level tests use the two-lane build. At unit level,
   ``sched_burst`` shows the scheduler's bound of 2,049 cycles for 128 channels, and
   ``kf_filter_load`` gives 128 filter updates offered at once, with 30% of result cycles stalled,
-  a worst latency of 131,362 cycles against the 600,000 cycles of a 1 ms code period.
+  a worst latency of 128,672 cycles against the 600,000 cycles of a 1 ms code period.
 
 Failing tests
 -------------
@@ -50,8 +50,17 @@ Weaknesses
 - A failing scalar update of the filter program zeroes its gain and innovation but not the vector
   ``p = P·Hᵀ``. When ``P``, the state or the bank already holds a NaN or an infinity, the failing
   update spreads it into ``x`` and ``P``, where the specification says that a failing update
-  changes neither. Zeroing ``p`` needs about 30 issue slots, and the program uses 1,022 of 1,024.
-- The filter program leaves two free issue slots, so any change to it must first make room.
+  changes neither. Zeroing ``p`` needs about 30 issue slots, and the program uses 1,001 of 1,024.
+- In Kalman mode nothing closes the code loop (found by the review of the filter's
+  specification). The code follows the host's aiding, which is not built, and any loop code
+  correction frozen in the composer at the switch stays in the code rate. A 5-unit correction
+  drifts the code by 0.087 chip/s. A start in Kalman mode forms the code base with the first
+  frequency step in it, and the DLL runs open while the channel is in Kalman mode and steps the
+  code rate when it leaves. So Kalman mode holds the code for a few seconds at most today.
+- A reconfiguration of a Kalman channel that keeps the filter loses the flip item's phase step,
+  because the lane discards the pending update of the old generation, while the filter subtracts
+  the step at its next update (found by the same review).
+- The filter program leaves 23 free issue slots.
 - In Kalman mode the filter's code model assumes that the code NCO follows the carrier correction
   (composer ``CTRL[0]`` set). Nothing checks that the host sets it.
 - A Kalman update that misses its load epoch (a late pending update) loses its phase step in the
