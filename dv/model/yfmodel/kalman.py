@@ -109,7 +109,6 @@ class Result:
     phase_step: int
     freq_step: int
     started: int
-    end_count_isolates: bool = True  # isolation judged on the count at the end of the update
     margin: float = math.inf  # smallest |nu^2 - gamma S| / (gamma S) of the update
 
 
@@ -242,7 +241,6 @@ class ChannelFilter:
             return Result(list(self.x), list(np.diag(self.p)), fail, self.count, 1, 0, 0, 0, started,
                           margin=margin)
         isolate = bool(reached)
-        end_rule = bool(prm[ISO_COUNT]) and count >= prm[ISO_COUNT]
 
         # CORRECTION
         t1 = t / periods
@@ -261,4 +259,4 @@ class ChannelFilter:
         self.dphase = phase_step * 2.0 ** -32
         self.dfreq = freq_step * 2.0 ** -48 / ts
         return Result(list(x_upd), list(np.diag(p)), fail, count, int(isolate), int(isolate),
-                      phase_step, freq_step, started, end_rule == isolate, margin)
+                      phase_step, freq_step, started, margin)

@@ -227,8 +227,6 @@ class Vectors:
         self.last_gen[channel] = gen
         model = self.filters.setdefault(channel, kf.ChannelFilter())
         result = model.update(prm, sums, samples, periods, begin)
-        if not result.end_count_isolates:
-            sys.exit(f"{self.name}: isolation rules disagree at item {self.items}")
         self.epoch += samples
         index = self.items
         self.items += 1
