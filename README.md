@@ -75,7 +75,7 @@ Every figure below names the make target that produced it, run on this repositor
 | Target | Result |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang clean on five builds: `NUM_LANES` 2, 4 and 16, and two builds with `MAX_M` 1 and 3 and `ACC_WIDTH` 20 and 32 |
-| `make test` | 128 tests, each in the simulator and in Verilator: 127 pass and `lane_mem_busy` fails as a listed known issue. A run takes about 11 minutes with `-j8`. |
+| `make test` | 176 tests, each in the simulator and in Verilator: 174 pass, and `lane_mem_busy` and `kf_filter_steps` fail as listed known issues. `.ci/run` (lint, test, elab, mutants) takes about 27 minutes with `-j8`. |
 | `make elab` | the full design passes the synthesis lint with no latch, combinational loop, undriven or multiply driven net |
 | `make mutants` | the 20 rows of the eight units in `dv/mutants/units.txt`: 18 killed, 2 proved equivalent (`make formal-equiv`). The 8 correlator rows are killed when run by hand. |
 | `make formal` | context-store isolation proved unbounded; dump queue (depth 10), scheduler service bound (depth 16), the scheduler's filter path (depth 14) and record-ring pointers (depth 16) hold as bounded proofs |
