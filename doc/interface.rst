@@ -162,6 +162,8 @@ response is issued, and a read issued after the write response sees them.
      - channel context store
    * - ``0xA000``
      - Kalman engine
+   * - ``0xB000``
+     - acquisition engine
 
 Inside the block, the host interface passes an access to a unit as a one-cycle request on the
 register bus. It drives one ``reg_req_t`` (``req``, ``wr``, 12-bit ``addr``, ``wdata``) per unit
@@ -579,6 +581,12 @@ drops a transfer because of backpressure.
      - every unit
      - ``prm_write_t``
      - no ready, one write per cycle
+   * - decoder
+     - composer, correlator array, timebase, acquisition
+     - ``cmd_words_t``
+     - AIDING, HANDOVER, LATCH and ACQ_START, one command at a time. A one-cycle request, and the
+       unit that owns the opcode answers ``ok`` or a reject reason in a later cycle. The decoder
+       waits for the answer.
    * - context store
      - correlator array
      - ``commit_req_t``
@@ -784,8 +792,10 @@ A tracking record is written for every update item, that is at every interval en
      - ``[7:0]`` source: 1 L1 sample overflow, 2 L5 sample overflow
 
 Reject reasons: ``0x01`` OPCODE, ``0x02`` CHANNEL, ``0x03`` BUSY, ``0x04`` PARAM, ``0x05``
-NOT_BUILT, ``0x06`` RANGE, and, for the units to come, ``0x07`` AID_ORDER, ``0x08`` AID_FULL,
-``0x09`` HO_ARMED, ``0x0A`` HO_SOURCE, ``0x0B`` HO_TARGET.
+NOT_BUILT, ``0x06`` RANGE, ``0x07`` AID_ORDER, ``0x08`` AID_FULL, ``0x09`` HO_ARMED, ``0x0A``
+HO_SOURCE, ``0x0B`` HO_TARGET, ``0x0C`` NOT_RUNNING and ``0x0D`` ACQ_BUSY. The checks that give
+the last seven are made by the unit that executes the command, after the checks of the table
+above, and are listed with the command's unit.
 
 Record rings
 ------------

@@ -121,6 +121,15 @@ module yf_top
   logic          [127:0] reload_filter;
   logic                 restart_valid;
   ch_t                  restart_channel;
+  // Unit commands have no executing unit until aiding, hand-over, latch and acquisition land, and
+  // the decoder rejects them as not built before they reach this port.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                 unit_valid;
+  cmd_words_t           unit_words;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                 unit_rsp_valid;
+  logic                 unit_rsp_ok;
+  logic          [ 7:0] unit_rsp_reason;
   // The running flags wait for the hand-over bus.
   /* verilator lint_off UNUSEDSIGNAL */
   logic          [127:0] running;
@@ -265,6 +274,11 @@ module yf_top
       .o_prm                (prm),
       .o_restart_valid      (restart_valid),
       .o_restart_channel    (restart_channel),
+      .o_unit_valid         (unit_valid),
+      .o_unit_words         (unit_words),
+      .i_unit_rsp_valid     (unit_rsp_valid),
+      .i_unit_rsp_ok        (unit_rsp_ok),
+      .i_unit_rsp_reason    (unit_rsp_reason),
       .o_cm_load_valid      (cm_load_valid),
       .o_cm_load_addr       (cm_load_addr),
       .o_cm_load_data       (cm_load_data),
@@ -276,6 +290,12 @@ module yf_top
       .i_ev                 (ev),
       .o_ev_ready           (ev_ready)
   );
+
+  // UNIT COMMAND RESPONSES
+  // One unit command is outstanding at a time, so the responses are merged by OR.
+  assign unit_rsp_valid = 1'b0;
+  assign unit_rsp_ok = 1'b0;
+  assign unit_rsp_reason = '0;
 
   // Windows with no unit behind them read zero.
   assign reg_rdata[WIN_HOST] = '0;

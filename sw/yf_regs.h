@@ -15,6 +15,7 @@
 #define YF_WIN_COMPOSER 0x8000u
 #define YF_WIN_CONTEXT 0x9000u
 #define YF_WIN_KALMAN 0xa000u
+#define YF_WIN_ACQ 0xb000u
 #define YF_WIN_OFFSET_MASK 0x0fffu
 
 /* HOST REGISTERS */
@@ -333,5 +334,7 @@
 #define YF_REJ_HO_ARMED 0x09u
 #define YF_REJ_HO_SOURCE 0x0au
 #define YF_REJ_HO_TARGET 0x0bu
+#define YF_REJ_NOT_RUNNING 0x0cu
+#define YF_REJ_ACQ_BUSY 0x0du
 
 #endif

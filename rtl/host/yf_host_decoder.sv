@@ -43,6 +43,12 @@ module yf_host_decoder
     // FILTER RESTART
     output logic                          o_restart_valid,
     output ch_t                           o_restart_channel,
+
+    output logic                          o_unit_valid,
+    output cmd_words_t                    o_unit_words,
+    input  logic                          i_unit_rsp_valid,
+    input  logic                          i_unit_rsp_ok,
+    input  logic          [         7:0]  i_unit_rsp_reason,
     // EVENTS
     output logic                          o_ev_valid,
     input  logic                          i_ev_ready,
@@ -57,6 +63,7 @@ module yf_host_decoder
     D_CHECK,
     D_DECIDE,
     D_CTX,
+    D_UNIT,
     D_WRITE,
     D_LOAD_REQ,
     D_LOAD_WAIT,
@@ -127,11 +134,13 @@ module yf_host_decoder
 
   // DECISION
   logic       needs_channel;
+  logic       unit_command;
   logic       not_built;
   logic       static_reject;
   logic [7:0] static_reason;
 
   assign needs_channel = opcode inside {OP_CFG_WRITE, OP_COMMIT, OP_HANDOVER, OP_AIDING, OP_RESTART};
+  assign unit_command = opcode inside {OP_HANDOVER, OP_AIDING, OP_ACQ_START, OP_LATCH};
   assign not_built = opcode inside {OP_HANDOVER, OP_AIDING, OP_ACQ_START, OP_LATCH};
 
   always_comb begin
@@ -179,6 +188,8 @@ module yf_host_decoder
             state_r <= D_EVENT;
           end else if (opcode == OP_CFG_WRITE || opcode == OP_COMMIT) begin
             state_r <= D_CTX;
+          end else if (unit_command) begin
+            state_r <= D_UNIT;
           end else if (opcode == OP_CODE_LOAD) begin
             state_r <= D_LOAD_REQ;
           end else begin
@@ -193,6 +204,11 @@ module yf_host_decoder
             state_r <= D_WRITE;
           end else begin
             state_r <= D_DONE;
+          end
+        end
+        D_UNIT: begin
+          if (i_unit_rsp_valid) begin
+            state_r <= i_unit_rsp_ok ? D_DONE : D_EVENT;
           end
         end
         D_WRITE: begin
@@ -241,6 +257,10 @@ module yf_host_decoder
       ev_reason_r <= i_ctx_rsp_reason;
       ev_time_r   <= i_time;
     end
+    if (state_r == D_UNIT && i_unit_rsp_valid) begin
+      ev_reason_r <= i_unit_rsp_reason;
+      ev_time_r   <= i_time;
+    end
     if (state_r == D_LOAD_WAIT) begin
       ev_code_r <= EV_CODE_LOADED;
       ev_time_r <= i_time;
@@ -266,6 +286,10 @@ module yf_host_decoder
   assign o_ctx_req_not_before = {words_r[3], words_r[2]};
 
   assign o_prm_valid = i_rst_n && state_r == D_WRITE;
+
+  // A unit command goes out in the decision cycle, and the unit answers in a later cycle.
+  assign o_unit_valid = i_rst_n && state_r == D_DECIDE && !static_reject && unit_command;
+  assign o_unit_words = words_r;
 
   // A restart has no event. It goes out in the decision cycle, which lasts one cycle.
   assign o_restart_valid = i_rst_n && state_r == D_DECIDE && !static_reject && opcode == OP_RESTART;
@@ -315,12 +339,15 @@ module yf_host_decoder
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_ev_valid && !i_ev_ready |=> o_ev_valid && $stable(o_ev));
 
+  a_unit_no_stray :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_unit_rsp_valid |-> state_r == D_UNIT);
+
   a_prm_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_prm_valid |-> write_index_r < cfg_count);
 
   a_quiet_in_reset :
   assert property (@(posedge i_clk)
-    !i_rst_n |-> !o_ctx_req_valid && !o_prm_valid && !o_ev_valid && !o_restart_valid);
+    !i_rst_n |-> !o_ctx_req_valid && !o_prm_valid && !o_ev_valid && !o_restart_valid && !o_unit_valid);
 
   a_restart_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_restart_valid |=> !o_restart_valid);

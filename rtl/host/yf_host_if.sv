@@ -93,6 +93,12 @@ module yf_host_if
     // FILTER RESTART
     output logic                               o_restart_valid,
     output ch_t                                o_restart_channel,
+
+    output logic                               o_unit_valid,
+    output cmd_words_t                         o_unit_words,
+    input  logic                               i_unit_rsp_valid,
+    input  logic                               i_unit_rsp_ok,
+    input  logic          [               7:0] i_unit_rsp_reason,
     // CODE MEMORY LOAD
     output logic                               o_cm_load_valid,
     output logic          [     CM_ADDR_W-1:0] o_cm_load_addr,
@@ -308,6 +314,11 @@ module yf_host_if
       .o_prm(o_prm),
       .o_restart_valid(o_restart_valid),
       .o_restart_channel(o_restart_channel),
+      .o_unit_valid(o_unit_valid),
+      .o_unit_words(o_unit_words),
+      .i_unit_rsp_valid(i_unit_rsp_valid),
+      .i_unit_rsp_ok(i_unit_rsp_ok),
+      .i_unit_rsp_reason(i_unit_rsp_reason),
       .o_ev_valid(decoder_ev_valid),
       .i_ev_ready(decoder_ev_ready),
       .o_ev(decoder_ev)

@@ -186,6 +186,7 @@ package yf_pkg;
     logic b_valid;
     rx_time_t b_stamp;  // set B is loaded when the epoch time is at or after this
     logic sat;  // a word was saturated
+    logic [15:0] cn0;  // C/N0 of the latest update item, 0.01 dB-Hz, for the measurement latch
   } pending_t;
 
   // PARAMETER WRITE (decoder to every unit)
@@ -311,6 +312,8 @@ package yf_pkg;
   localparam logic [7:0] REJ_HO_ARMED = 8'h09;
   localparam logic [7:0] REJ_HO_SOURCE = 8'h0a;
   localparam logic [7:0] REJ_HO_TARGET = 8'h0b;
+  localparam logic [7:0] REJ_NOT_RUNNING = 8'h0c;
+  localparam logic [7:0] REJ_ACQ_BUSY = 8'h0d;
 
   typedef struct packed {
     logic [7:0] code;
@@ -356,5 +359,9 @@ package yf_pkg;
   localparam logic [3:0] WIN_COMPOSER = 4'h8;
   localparam logic [3:0] WIN_CONTEXT = 4'h9;
   localparam logic [3:0] WIN_KALMAN = 4'hA;
+  localparam logic [3:0] WIN_ACQ = 4'hB;
+
+  // UNIT COMMANDS (decoder to the unit that executes AIDING, HANDOVER, ACQ_START or LATCH)
+  typedef logic [7:0][31:0] cmd_words_t;
 
 endpackage

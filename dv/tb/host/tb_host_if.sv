@@ -127,6 +127,8 @@ module tb_host_if #(
   prm_write_t prm;
   logic restart_valid;
   ch_t restart_channel;
+  logic unit_valid;
+  cmd_words_t unit_words;
   logic cm_valid;
   logic [14:0] cm_addr;
   logic [31:0] cm_data;
@@ -219,6 +221,11 @@ module tb_host_if #(
       .o_prm(prm),
       .o_restart_valid(restart_valid),
       .o_restart_channel(restart_channel),
+      .o_unit_valid(unit_valid),
+      .o_unit_words(unit_words),
+      .i_unit_rsp_valid(1'b0),
+      .i_unit_rsp_ok(1'b0),
+      .i_unit_rsp_reason(8'd0),
       .o_cm_load_valid(cm_valid),
       .o_cm_load_addr(cm_addr),
       .o_cm_load_data(cm_data),
