@@ -816,7 +816,9 @@ A write response other than ``OKAY`` disables the ring: ``RING_CTRL.enable`` cle
 ``RING_CTRL`` bit 8 and ``IRQ_STATUS[8+k]`` are set, ``RING_WR`` does not advance past the record,
 and the records of that class still in flight or arriving later are dropped and counted. The record
 whose write failed is not counted. Records still in flight when the host disables a ring complete and
-advance ``RING_WR``. Writing enable to an enabled ring has no effect.
+advance ``RING_WR``. A write response that is taken once the ring has been enabled again,
+including in the cycle the enable takes effect, belongs to the old ring: its record is dropped and
+counted in ``RING_OVERFLOW``, and it neither advances ``RING_WR`` nor counts for coalescing. Writing enable to an enabled ring has no effect.
 
 Event records (class 4) are formed inside the host interface from the event streams of the units.
 Each class has a staging FIFO of at least two records. When it is full its producer waits. The

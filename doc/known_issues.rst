@@ -100,8 +100,6 @@ Weaknesses
   pairs unfolded, and nothing rejects that setting.
 - The secondary code length is held twice (lane ``FRAME`` and integration ``INTEG_CTRL``), and no
   check makes them agree.
-- A write response for a record issued before a ring was disabled, arriving in the exact cycle the
-  ring is enabled again, is credited to the restarted ring (found by reading the ring writer).
 - The dump-queue and scheduler proofs are bounded (depth 10 and 16). The context-store proof is
   unbounded.
 - Top-level spans are 2.5 to 5.2 ms, so each channel gives one to three tracking records. Long

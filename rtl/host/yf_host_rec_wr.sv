@@ -143,7 +143,8 @@ module yf_host_rec_wr
 
   assign b_take = i_m_bvalid && o_m_bready;
   assign b_class = out_class_r[out_head_r];
-  assign b_stale = out_stale_r[out_head_r];
+  // A response taken in the cycle its ring starts again belongs to the old ring, like one taken later.
+  assign b_stale = out_stale_r[out_head_r] || start_pad[b_class];
   assign b_error = b_take && !b_stale && i_m_bresp != AXI_OKAY;
 
   always_comb begin

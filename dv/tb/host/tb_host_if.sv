@@ -244,6 +244,8 @@ module tb_host_if #(
   int unsigned aw_stall = 20;
   int unsigned w_stall = 20;
   int unsigned b_stall = 20;
+  bit b_hold = 1'b0;  // keep write responses back
+  int b_start_ring = -1;  // release one held response in the cycle this ring starts
   int unsigned cm_stall = 30;
   int unsigned rec_stall = 0;
 
@@ -543,7 +545,15 @@ module tb_host_if #(
       bq.push_back('{resp: error ? 2'b10 : 2'b00, ready_at: cycle + 64'(1 + int'($urandom % 6))});
     end
     m_bvalid = 1'b0;
-    if (bq.size() != 0 && bq[0].ready_at <= cycle && !chance(b_stall) && m_bready) begin
+    if (b_hold && b_start_ring >= 0 && bq.size() != 0 && u_dut.ring_start[b_start_ring]) begin
+      m_bvalid = 1'b1;
+      m_bresp = bq[0].resp;
+      m_bid = '0;
+      void'(bq.pop_front());
+      aw_outstanding--;
+      last_b_cycle = cycle;
+      b_start_ring = -1;
+    end else if (bq.size() != 0 && bq[0].ready_at <= cycle && !chance(b_stall) && m_bready && !b_hold) begin
       m_bvalid = 1'b1;
       m_bresp = bq[0].resp;
       m_bid = '0;
@@ -1013,6 +1023,7 @@ module tb_host_if #(
       "reset": test_reset();
       "events": test_events();
       "restart": test_restart();
+      "ring_restart": test_ring_restart();
       default: `YF_CHECK(0, {"unknown test ", test_name});
     endcase
     `YF_FINISH
@@ -1498,6 +1509,38 @@ module tb_host_if #(
     for (int id = 50; id < 55; id++) ids.push_back(id);
     check_ring_ids(2, ids, 0);
     expect_reg(ring_reg(2, R_WR), 32'(5 * 64), "RING_WR after restart");
+  endtask
+
+  // A response to a record of the old ring, taken in the cycle the ring starts again, belongs to
+  // the old ring: it is dropped and counted, and RING_WR and the coalescing count stay at zero.
+  task automatic test_ring_restart();
+    longint unsigned base;
+    base = 64'h0000_0006_0002_0000;
+    b_stall = 0;
+    ring_setup(2, base, 14, 1, 1, 0);
+    wr(A_IRQ_ENABLE, 32'h1 << 2);
+    b_hold = 1'b1;
+    send_records(2, 0, 1);
+    while (bq.size() == 0) @(negedge clk);
+    wr(ring_reg(2, R_CTRL), 32'd0);
+    expect_reg(ring_reg(2, R_WR), 32'd0, "RING_WR while the response is held");
+    b_start_ring = 2;
+    wr(ring_reg(2, R_RD), 32'd0);
+    wr(ring_reg(2, R_CTRL), 32'd1);
+    wait_cycles(20);
+    `YF_CHECK_EQ(b_start_ring, -1, "held response released in the start cycle");
+    b_hold = 1'b0;
+    expect_reg(ring_reg(2, R_WR), 32'd0, "RING_WR after restart");
+    expect_reg(ring_reg(2, R_OVERFLOW), 32'd1, "old record counted as dropped");
+    expect_bits(A_IRQ_STATUS, 32'h1f, 32'h0, "no coalescing event from the old record");
+    `YF_CHECK_EQ(irq, 1'b0, "irq stays low");
+
+    // the restarted ring then works from offset zero
+    written[2].delete();
+    send_records(2, 10, 3);
+    wait_sent(20000);
+    check_ring_ids(2, '{10, 11, 12}, 0);
+    expect_reg(ring_reg(2, R_WR), 32'(3 * 64), "RING_WR after new records");
   endtask
 
   // CREDIT FAIRNESS
