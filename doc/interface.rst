@@ -881,7 +881,8 @@ land.
 * *Aiding timing.* An aiding entry takes effect at the first code epoch at or after its stamp,
   whatever the load from other channels. The composer recomposes a channel's pending words when an
   aiding entry arrives, up to a cut-off of 64 windows before the predicted epoch time. An entry
-  that arrives later takes effect one epoch later and is counted as late aiding.
+  that arrives later takes effect one epoch later and is counted as late aiding. The exact
+  rules are under "Aiding" with the composer's parameters.
 * *Several entries in one code period.* For epoch ``k+1`` the composer offers, as set A, the newest
   entry stamped before the predicted epoch time by more than the prediction error (64 windows),
   and as set B its successor. Older entries are retired. Stamps of consecutive entries must be

@@ -33,6 +33,16 @@
      - ``CAR_RATE``
      - carrier frequency rate written into every pending update, 2^-64 cycle per sample per
        sample
+   * - ``0x09``
+     - ``AID_SCALE``
+     - range rate to carrier Doppler, unsigned, 2^55/(λ·fs) cycle per sample per m/s (about
+       2,524,000,000 for L1 and 1,885,000,000 for L5 at 75 MS/s)
+   * - ``0x0A``
+     - ``AID_ACC_SCALE``
+     - range acceleration to carrier rate, unsigned, 2^74/(λ·fs²) (about 17,650,000 for L1)
+   * - ``0x0B``
+     - ``PERIOD``
+     - nominal windows per code period, unsigned (75,000 for a 1 ms code)
 
 The composer reads the bank that the item's generation bit selects. The host must write
 ``CAR_RATE`` with the lane's ``CAR_RATE``, because the composer's word replaces the lane's at the
@@ -46,7 +56,8 @@ The composer prepares the words for epoch ``k + 1`` from item ``k`` of every run
 whether the item is an update or an epoch item. The arithmetic below is exact integer arithmetic
 on signed values. No intermediate value wraps. Every value marked 48-bit is in units of 2^-48
 cycle (or chip) per sample, that is a 32-bit word with 16 fraction bits below it. ``⌊x⌋`` rounds
-towards minus infinity, and ``sat32(x)`` clamps ``x`` to the signed 32-bit range.
+towards minus infinity, ``sat32(x)`` clamps ``x`` to the signed 32-bit range, and times are
+64-bit window counts.
 
 Each channel holds this state:
 
@@ -80,6 +91,18 @@ Each channel holds this state:
    * - ``gen``, ``active``
      - 1, 1
      - generation of the latest item, and whether the channel has had an item since its start
+   * - ``cn0``
+     - 16
+     - loop C/N0 of the channel's latest update item since its start, 0 before the first
+   * - ``Q``
+     - 4 entries
+     - the aiding queue (below)
+   * - ``Dr``, ``aided``
+     - 48 signed, 1
+     - aiding reference Doppler, and whether the latest composition had a set A entry
+   * - ``P``, ``E``
+     - 64, 64
+     - predicted epoch time and epoch time of the latest composed item
 
 After a reset every channel is inactive. The carrier per-channel frequency correction is
 ``Bc + Lc·2^16 + Fk`` and the code correction ``Bk + Lk·2^16``. An update item is in Kalman mode
@@ -91,44 +114,127 @@ For each item the composer takes these steps in order:
    inactive. It is a reconfiguration when it does not start the channel and its generation bit
    differs from ``gen``. It captures when it starts the channel, or when it is a reconfiguration
    and ``CTRL[1]`` of the item's bank is set. The host sets that bit when the commit reloads the
-   NCO or the loop state, and clears it when both carry over.
+   NCO or the loop state, and clears it when both carry over. An item that starts the channel
+   empties ``Q``.
 #. *Loop outputs.* A scalar update item sets ``Lc = car_corr`` and ``Lk = code_corr`` from its
    loop result. When ``kal`` is set, it first adds ``(Lc − car_corr)·2^16`` to ``Fk``, with the
    old ``Lc``, so that the correction does not step when a channel leaves Kalman mode. A Kalman
    update item keeps ``Lc`` and ``Lk`` and adds its frequency step, sign-extended, to ``Fk``. An
    item that captures sets ``Lc``, ``Lk``, ``Fk`` and ``kal`` to 0 before this step. Any other
-   epoch item keeps them. Every update item then sets ``kal`` to its mode.
-#. *Aiding.* ``D`` is the 48-bit aiding Doppler of the channel in carrier cycles per sample. It is
-   0 in this build, which has no aiding store.
-#. *Code Doppler.* ``S = D + Lc·2^16 + Fk`` when ``CTRL[0]`` is set, and ``S = D`` otherwise. Then
-   ``K = ⌊sat32(⌊S / 2^8⌋) · RATIO / 2^24⌋``, a 48-bit code Doppler.
-#. *Capture.* When the item captures, ``Bc = (car_freq − CAR_IF)·2^16 − D``,
-   ``Bk = (code_rate − CODE_NOM)·2^16 − K``, and ``rc = rk = 0``, where ``car_freq`` and
-   ``code_rate`` are the item's words at the epoch.
-#. *Sums.* ``Tc = CAR_IF·2^16 + D + Bc + Lc·2^16 + Fk + rc`` and
-   ``Tk = CODE_NOM·2^16 + K + Bk + Lk·2^16 + rk``.
-#. *Saturation and residue.* For the carrier, with ``T = Tc``, ``MIN = CAR_MIN`` and
+   epoch item keeps them. Every update item then sets ``kal`` to its mode and ``cn0`` to its loop
+   result's ``cn0``. An epoch item that starts the channel sets ``cn0`` to 0.
+#. *Aiding.* The predicted epoch time is ``P = epoch_time + PERIOD``. The composer selects the
+   sets A and B from ``Q`` as described under "Aiding" and forms the aiding terms ``G_A`` and
+   ``G_B`` (48-bit), with ``G_A = 0`` when set A has no entry.
+#. *Code Doppler.* For each set X with a term, ``S_X = G_X + Lc·2^16 + Fk`` when ``CTRL[0]`` is
+   set, and ``S_X = G_X`` otherwise. Then ``K_X = ⌊sat32(⌊S_X / 2^8⌋) · RATIO / 2^24⌋``, a
+   48-bit code Doppler.
+#. *Capture.* When the item captures, ``Bc = (car_freq − CAR_IF)·2^16 − G_A``,
+   ``Bk = (code_rate − CODE_NOM)·2^16 − K_A``, and ``rc = rk = 0``, where ``car_freq`` and
+   ``code_rate`` are the item's words at the epoch. ``G_A`` is always 0 at a capture.
+#. *Sums.* ``Tc_X = CAR_IF·2^16 + G_X + Bc + Lc·2^16 + Fk + rc`` and
+   ``Tk_X = CODE_NOM·2^16 + K_X + Bk + Lk·2^16 + rk``, with the residues as they were before this
+   step, for both sets.
+#. *Saturation and residue.* For the carrier, with ``T = Tc_X``, ``MIN = CAR_MIN`` and
    ``MAX = CAR_MAX``: if ``T < MIN·2^16`` the word is ``MIN``, if ``T ≥ (MAX + 1)·2^16`` the word
-   is ``MAX``, and in both cases the new residue is 0 and the word is saturated. Otherwise the word
-   is ``⌊T / 2^16⌋`` and the new residue is ``T mod 2^16``. The code word is formed in the same way
-   from ``Tk``, ``CODE_MIN`` and ``CODE_MAX``.
-#. *Write-back.* ``gen`` takes the item's generation bit and the channel becomes active. A final
-   item makes it inactive instead.
+   is ``MAX``, and in both cases the residue is 0 and the word is saturated. Otherwise the word
+   is ``⌊T / 2^16⌋`` and the residue is ``T mod 2^16``. The code word is formed in the same way
+   from ``Tk_X``, ``CODE_MIN`` and ``CODE_MAX``. Set A's residues become the new ``rc`` and
+   ``rk``. Set B's are dropped.
+#. *Write-back.* ``gen`` takes the item's generation bit, ``P`` and ``E`` take the item's
+   predicted epoch time and epoch time, and the channel becomes active. A final item makes it
+   inactive instead and empties ``Q``.
 
 A capture therefore makes the first carrier word ``car_freq + car_corr`` and the first code word
 ``code_rate + code_corr`` (``car_freq`` and ``code_rate`` alone on an epoch item), so a start
-never steps the words. Between captures and saturations, the sum of the 32-bit words over any run
-of items, times 2^16, differs from the sum of the 48-bit values ``Tc − rc`` (or ``Tk − rk``) by
-less than 2^16, so the mean rate is exact.
+never steps the words. Between captures and saturations, the sum of the set A words over any run
+of items, times 2^16, differs from the sum of the 48-bit values ``Tc_A − rc`` (or ``Tk_A − rk``)
+by less than 2^16, so the mean rate is exact.
 
-The pending update of the item has ``target = seq + 1`` and the item's generation bit. Set A holds
-the carrier word, ``CAR_RATE``, the code word and a phase step, which is the filter's phase step
-for a Kalman update item and 0 otherwise. Set B is invalid
-(``b_valid = 0``, every word and the stamp 0) until aiding exists. ``sat`` is set when either word
-was saturated. A final item writes no pending update.
+The pending update of the item has ``target = seq + 1``, the item's generation bit and ``cn0``.
+Set A holds the carrier word, the rate word, the code word and a phase step, which is the
+filter's phase step for a Kalman update item and 0 otherwise. The rate word is the entry's ``R``
+(below) when set A has an entry, and ``CAR_RATE`` otherwise. When set B has an entry,
+``b_valid`` is 1, ``b_stamp`` is the entry's stamp and set B holds its own carrier and code
+words, its entry's ``R`` and the same phase step. Otherwise ``b_valid`` is 0 and set B and
+``b_stamp`` are 0. ``sat`` is set when any word of set A, or of a valid set B, was saturated. A
+final item writes no pending update.
 
 The composer reports the item to the scheduler in the cycle that it writes the channel's state,
 and in the same cycle it reports to the context store: ``DONE_START`` for an item that starts the
 channel, ``DONE_COMMIT`` for a reconfiguration and ``DONE_STOP`` for a final item, each with the
 item's epoch time. An update item also produces a tracking record whose words 23 to 25 are set A.
 The record's word 0 bit 27 is the pending update's ``sat``.
+
+Aiding
+^^^^^^
+
+An AIDING command gives a channel an entry: range rate ``rr`` (word 1), range acceleration
+``acc`` (word 2) and stamp ``s`` (words 4 and 5). The composer keeps up to four entries per
+channel in ``Q``, in stamp order, each with its arrival time ``a``, the receiver time in the cycle
+the composer takes the command. The entry that set A used last stays in ``Q`` as the active entry
+until a newer one replaces it.
+
+*Taking a command.* The composer checks, in this order, and answers the decoder with the first
+reason that applies:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Condition
+     - Answer
+   * - the channel is not active (no item since its start, or stopped)
+     - ``NOT_RUNNING``
+   * - ``Q`` is not empty and ``s ≤ s_last + 64``, where ``s_last`` is the newest stamp in ``Q``
+     - ``AID_ORDER``
+   * - ``Q`` holds four entries
+     - ``AID_FULL``
+   * - otherwise
+     - ok, the entry is appended
+
+Each reject increments its counter. An accepted entry is *visible* to the channel's latest
+composition when ``P − a > 64``. If it is, the composer recomposes (below). It counts the entry as
+late when ``s ≤ P`` and either it is not visible or ``s ≤ E``, because such an entry takes effect
+one or more epochs after the first epoch at or after its stamp. The composer executes one command
+at a time and takes no item while it does, and it answers after any recomposition has written its
+pending update.
+
+*Selection.* A composition with predicted epoch time ``P`` sees the entries of ``Q`` with
+``P − a > 64``. Set A is the newest seen entry with ``P − s > 64``. Set B is the entry after set
+A, when there is one and it is seen. With no set A entry there is no set B either. The entries
+older than set A are retired from ``Q``. The first entry after a start is therefore used first as
+set A, and so an entry stamped within 64 windows before ``P``, or after it, takes effect at a
+later epoch when it is the channel's first.
+
+*Doppler.* For the entry of set X, with the scales of the item's bank:
+
+* ``D0_X = ⌊(−rr) · AID_SCALE / 2^17⌋`` (48-bit Doppler at the stamp),
+* ``R_X = sat32(⌊(−acc) · AID_ACC_SCALE / 2^26⌋)`` (rate word, 2^-64 cycle per sample per
+  sample),
+* ``dt_X = P − s``, clamped to the signed 32-bit range,
+* ``D_X = D0_X + ⌊R_X · dt_X / 2^16⌋``, the entry's Doppler extrapolated to ``P``.
+
+The extrapolation ends after 2^31 − 1 windows (28.6 s at 75 MS/s), so the host must send entries
+more often than that.
+
+*Reference.* A composition is a first activation when the item captures or ``aided`` is clear.
+With a set A entry, a first activation sets ``Dr = D_A``, and otherwise ``Dr`` keeps its value.
+Then ``G_A = D_A − Dr`` and ``G_B = D_B − Dr``. So when aiding first becomes active, and at every
+capture, set A's words are those of the unaided formula and do not step, and from then on the
+words follow the change of the aiding Doppler. ``aided`` is then set when set A had an entry and
+cleared otherwise.
+
+*Recomposition.* A recomposition repeats the composition of the channel's latest item with the
+entry added to ``Q``. It starts from the state that the item found (``rc``, ``rk``, ``Dr``,
+``aided``, and the same loop outputs, filter step, bases and capture), uses the same ``P`` and
+bank, and replaces what the item wrote: residues, ``Dr``, ``aided``, the retirement of ``Q``, and
+the pending update with the same target, generation, phase step and ``cn0``. The words are
+therefore exactly those that the item would have given with the entry already queued, whatever
+the order in which the item and the command reached the composer. A recomposition writes no
+record, no completion and no report to the scheduler, and the tracking record of the item keeps
+the words of its first composition.
+
+*Range.* The recomposition's pending update reaches the lane in time when the command is taken
+more than 64 windows before the epoch and the composer finishes its items in flight within that
+time, which the budgets give. With ``PERIOD`` within 64 windows of the true period, the cut-off
+``P − a > 64`` is always before the epoch's load.
