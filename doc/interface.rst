@@ -344,8 +344,9 @@ Command words are little-endian 32-bit words, word 0 at the lowest address.
        high).
    * - ``0x03``
      - HANDOVER
-     - channel is the source. Word 1 ``[6:0]`` target channel. Words 2 and 3 not-before time.
-       Word 4 inter-band code offset, chips, 2^-16.
+     - channel is the source. Word 1 ``[6:0]`` target channel, ``[8]`` 4 ms source code. Words 2
+       and 3 not-before time. Word 4 ``[15:0]`` inter-band code offset, chips, 2^-16 (see "L5
+       hand-over").
    * - ``0x04``
      - AIDING
      - Word 1 range rate, signed, 2^-10 m/s. Word 2 range acceleration, signed, 2^-16 m/s².
@@ -378,7 +379,7 @@ Command outcomes, checked in this order:
    * - channel not below ``8·NUM_LANES`` (for CFG_WRITE, COMMIT, HANDOVER source and target,
        AIDING, RESTART)
      - skipped, reason ``CHANNEL``
-   * - HANDOVER, AIDING, ACQ_START or LATCH, whose units are not built yet
+   * - AIDING, ACQ_START or LATCH, whose units are not built yet
      - skipped, reason ``NOT_BUILT``
    * - CFG_WRITE with a count of 0 or above 6, or with any address outside the parameter tables
        below
@@ -591,6 +592,10 @@ drops a transfer because of backpressure.
      - correlator array
      - ``commit_req_t``
      - 
+   * - correlator array (hand-over unit)
+     - context store
+     - source and target channels
+     - hand-over reservation, answered in the next cycle, and release, no answer
    * - composer
      - context store
      - ``commit_done_t``
@@ -787,6 +792,9 @@ A tracking record is written for every update item, that is at every interval en
    * - ``0x08``
      - ``CODE_LOADED``
      - data 0 first word, data 1 count
+   * - ``0x09``
+     - ``HANDOVER``
+     - ``0`` transferred, ``1`` disarmed. Data 0 source, data 1 target (see "L5 hand-over").
    * - ``0x0A``
      - ``ERROR``
      - ``[7:0]`` source: 1 L1 sample overflow, 2 L5 sample overflow
@@ -889,9 +897,7 @@ land.
 * *E1 acquisition.* For a 4 ms code the search keeps four non-coherent sums, selected by block
   number modulo 4, finds the peak on their total and reports the four values at the peak's code
   phase, so the host can tell which millisecond of the code it found.
-* *Hand-over.* A hand-over whose source is not running is rejected (``HO_SOURCE``). If the source
-  stops or is reconfigured before the transfer, the hand-over is disarmed, the target is released
-  and an event is written.
+* *Hand-over.* The hand-over is built, and its rules are in "L5 hand-over" below.
 
 Unit tables
 -----------
@@ -921,3 +927,5 @@ Unit tables
 .. include:: interface/regs_composer.rst
 
 .. include:: interface/regs_context.rst
+
+.. include:: interface/handover.rst

@@ -123,6 +123,22 @@
 
 /* HANDOVER: word 1 [6:0] target, words 2 and 3 not-before, word 4 code offset */
 #define YF_HANDOVER_TARGET_MASK 0x7fu
+#define YF_HANDOVER_4MS 0x100u /* word 1, E1 source, K = 4 */
+#define YF_HANDOVER_OFFSET_MASK 0x7fffu /* word 4, 2^-16 chip, bit 15 is rejected */
+#define YF_HANDOVER_TRANSFERRED 0u /* EV_HANDOVER argument */
+#define YF_HANDOVER_DISARMED 1u
+
+/* CORRELATOR ARRAY HAND-OVER REGISTERS (window 0x4000) */
+#define YF_CORR_HO_RATIO 0x020u
+#define YF_CORR_HO_IF_SOURCE 0x024u
+#define YF_CORR_HO_IF_TARGET 0x028u
+#define YF_CORR_HO_STATUS 0x02cu
+#define YF_CORR_HO_TRANSFERS 0x030u
+#define YF_CORR_HO_DISARMS 0x034u
+#define YF_CORR_HO_RATIO_RESET 0xbf2b3885u /* round(115/154 * 2^32) */
+#define YF_CORR_HO_STATUS_ARMED 0x1u
+#define YF_CORR_HO_STATUS_SOURCE_SHIFT 8u
+#define YF_CORR_HO_STATUS_TARGET_SHIFT 16u
 
 /* ACQ_START word 1 */
 #define YF_ACQ_CODE_NUM_MASK 0x03fu
@@ -317,6 +333,7 @@
 #define YF_EV_ISOLATED 0x06u /* argument is the failure count */
 #define YF_EV_TIME_MARK 0x07u
 #define YF_EV_CODE_LOADED 0x08u
+#define YF_EV_HANDOVER 0x09u /* data 0 source, data 1 target */
 #define YF_EV_ERROR 0x0au
 
 #define YF_EV_ERROR_L1_OVERFLOW 1u

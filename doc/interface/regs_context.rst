@@ -17,12 +17,19 @@ Requests are handled as follows:
 * Every other COMMIT is accepted, makes the staging busy and is passed to the array in the next
   cycle. The response names the bank being committed.
 
+The hand-over unit makes two more requests. A reservation names a source and a target and is
+answered in the next cycle with the checks ``HO_SOURCE``, ``HO_TARGET`` and ``BUSY`` of "L5
+hand-over". An accepted reservation makes the target's staging busy with a pending start and
+passes a start to the array, as a COMMIT does, and it is not counted in ``CTX_COMMITS``. A release
+clears the target's staging and pending start and leaves its generation bit and running state
+alone. It writes no event.
+
 A completion releases the staging, toggles the generation bit, and sets the running state (start
 and reconfiguration) or clears it (stop). Its event carries the epoch time of the completing item.
 A stop therefore toggles the generation bit like every flip, and the next start toggles it again.
 
-When a request and a completion for the same channel arrive in one cycle, the completion takes
-effect first. A CFG_WRITE or COMMIT in the cycle its channel completes is therefore accepted.
+When a request and a completion or release for the same channel arrive in one cycle, the
+completion or release takes effect first. A CFG_WRITE or COMMIT in the cycle its channel completes is therefore accepted.
 
 Events wait in one FIFO with one entry per channel, so the events of a channel leave in the order
 they happened. Each busy channel holds a place in it for its completion, so no completion is lost.

@@ -38,6 +38,36 @@ per-channel counters are read through a channel select register.
      - 0
      - ``[4:0]`` highest queue level since reset or since the last write. A write sets it to the
        current level.
+   * - ``0x020``
+     - ``HO_RATIO``
+     - RW
+     - ``0xBF2B3885``
+     - target to source carrier ratio, unsigned, 2^-32
+   * - ``0x024``
+     - ``HO_IF_SOURCE``
+     - RW
+     - 0
+     - ``IF_S``, source band IF as a carrier word, signed, 2^-32 cycle per sample
+   * - ``0x028``
+     - ``HO_IF_TARGET``
+     - RW
+     - 0
+     - ``IF_T``, target band IF, same format
+   * - ``0x02C``
+     - ``HO_STATUS``
+     - RO
+     - 0
+     - ``[0]`` armed, ``[14:8]`` source, ``[22:16]`` target of the armed or latest hand-over
+   * - ``0x030``
+     - ``HO_TRANSFERS``
+     - RC
+     - 0
+     - transfers, saturating 32-bit count
+   * - ``0x034``
+     - ``HO_DISARMS``
+     - RC
+     - 0
+     - disarms, saturating 32-bit count
    * - ``0x100 + 4·n``
      - ``LANE_STATUS``
      - RO
