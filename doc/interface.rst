@@ -378,7 +378,7 @@ Command outcomes, checked in this order:
    * - channel not below ``8·NUM_LANES`` (for CFG_WRITE, COMMIT, HANDOVER source and target,
        AIDING, RESTART)
      - skipped, reason ``CHANNEL``
-   * - HANDOVER, AIDING, ACQ_START or LATCH, whose units are not built yet
+   * - HANDOVER, AIDING or ACQ_START, whose units are not built yet
      - skipped, reason ``NOT_BUILT``
    * - CFG_WRITE with a count of 0 or above 6, or with any address outside the parameter tables
        below
@@ -704,7 +704,7 @@ A tracking record is written for every update item, that is at every interval en
    * - Word
      - Content
    * - 0
-     - header
+     - header, trigger flags in ``[19:16]``
    * - 1
      - ``[13:0]`` chip index
    * - 2, 3
@@ -719,6 +719,9 @@ A tracking record is written for every update item, that is at every interval en
      - ``[15:0]`` C/N0, 0.01 dB-Hz
    * - 9 to 15
      - zero
+
+A measurement record is written for every running channel at every latch. Its rules are in
+"Measurement latch" below.
 
 .. list-table:: Acquisition record, 64 bytes
    :header-rows: 1
@@ -795,7 +798,8 @@ Reject reasons: ``0x01`` OPCODE, ``0x02`` CHANNEL, ``0x03`` BUSY, ``0x04`` PARAM
 NOT_BUILT, ``0x06`` RANGE, ``0x07`` AID_ORDER, ``0x08`` AID_FULL, ``0x09`` HO_ARMED, ``0x0A``
 HO_SOURCE, ``0x0B`` HO_TARGET, ``0x0C`` NOT_RUNNING and ``0x0D`` ACQ_BUSY. The checks that give
 the last seven are made by the unit that executes the command, after the checks of the table
-above, and are listed with the command's unit.
+above, and are listed with the command's unit. The timebase also rejects a malformed LATCH with
+``PARAM`` (see "Measurement latch").
 
 Record rings
 ------------
@@ -905,6 +909,8 @@ Unit tables
 .. include:: interface/params_composer.rst
 
 .. include:: interface/params_filter.rst
+
+.. include:: interface/latch.rst
 
 .. include:: interface/regs_timebase.rst
 

@@ -139,6 +139,18 @@
 /* LATCH: argument [0] enable, words 2 and 3 first time, word 4 period */
 #define YF_LATCH_ENABLE 0x1u
 
+/* TIMEBASE LATCH REGISTERS (window 0x1000) */
+#define YF_TB_LATCH_CTRL 0x040u
+#define YF_TB_LATCH_NOW 0x044u
+#define YF_TB_LATCH_COUNT 0x048u
+#define YF_TB_LATCH_OVERRUN 0x04cu
+#define YF_TB_LATCH_TIME_LO 0x050u
+#define YF_TB_LATCH_TIME_HI 0x054u
+#define YF_LATCH_CTRL_PPS 0x001u
+#define YF_LATCH_CTRL_MARK 0x002u
+#define YF_LATCH_CTRL_ARMED 0x100u
+#define YF_LATCH_CTRL_BUSY 0x200u
+
 /* FILTER PARAMETERS (unit 4), binary32 from TS on */
 #define YF_FILTER_CTRL 0x00u
 #define YF_FILTER_SHAPE 0x01u
@@ -301,6 +313,20 @@
 /* receiver time words of every record */
 #define YF_REC_TIME_LO_WORD 2u
 #define YF_REC_TIME_HI_WORD 3u
+
+/* measurement record */
+#define YF_MEAS_CMD (1u << 16) /* trigger flags in the header */
+#define YF_MEAS_NOW (1u << 17)
+#define YF_MEAS_PPS (1u << 18)
+#define YF_MEAS_MARK (1u << 19)
+#define YF_MEAS_CHIP_WORD 1u
+#define YF_MEAS_CHIP_MASK 0x00003fffu
+#define YF_MEAS_CHIP_FRAC_WORD 4u
+#define YF_MEAS_PHASE_LO_WORD 5u
+#define YF_MEAS_PHASE_HI_WORD 6u
+#define YF_MEAS_FREQ_WORD 7u
+#define YF_MEAS_CN0_WORD 8u
+#define YF_MEAS_CN0_MASK 0x0000ffffu
 
 /* EVENT RECORDS */
 #define YF_EV_CODE_SHIFT 16u

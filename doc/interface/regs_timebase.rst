@@ -1,8 +1,8 @@
 Timebase registers
 ~~~~~~~~~~~~~~~~~~
 
-The timebase at ``0x1000`` forms the sample windows, keeps the receiver time, drives ``o_pps`` and
-captures time marks.
+The timebase at ``0x1000`` forms the sample windows, keeps the receiver time, drives ``o_pps``,
+captures time marks and decides the windows of the measurement latch.
 
 .. list-table::
    :header-rows: 1
@@ -67,6 +67,37 @@ captures time marks.
      - RC
      - 0
      - rising edges lost because an earlier ``TIME_MARK`` event was still waiting (saturates)
+   * - ``0x040``
+     - ``LATCH_CTRL``
+     - RW
+     - 0
+     - ``[0]`` PPS latch enable, ``[1]`` time-mark latch enable, ``[8]`` a LATCH command schedule
+       is armed (RO), ``[9]`` the array is busy draining a latch (RO)
+   * - ``0x044``
+     - ``LATCH_NOW``
+     - WO
+     - 0
+     - any write requests a latch
+   * - ``0x048``
+     - ``LATCH_COUNT``
+     - RC
+     - 0
+     - latches taken (saturates)
+   * - ``0x04C``
+     - ``LATCH_OVERRUN``
+     - RC
+     - 0
+     - latches skipped because the array was busy (saturates)
+   * - ``0x050``
+     - ``LATCH_TIME_LO``
+     - RO
+     - 0
+     - time of the last latch taken ``[31:0]``
+   * - ``0x054``
+     - ``LATCH_TIME_HI``
+     - RO
+     - 0
+     - time of the last latch taken ``[63:32]``
 
 Receiver time
 ^^^^^^^^^^^^^
@@ -107,3 +138,10 @@ result does not depend on it. The pin must stay high, and then low, for at least
 period each, or an edge can be missed. The timebase holds one event. An edge that arrives while the
 previous event has not been taken by the host interface is counted in ``MARK_MISSED`` and
 otherwise dropped.
+
+Latch
+^^^^^
+
+The latch rules are in "Measurement latch". A window with several triggers counts once in
+``LATCH_COUNT`` or ``LATCH_OVERRUN``. ``LATCH_TIME_LO`` and ``LATCH_TIME_HI`` change together in
+the cycle a latch window starts, so a host that reads them between latches reads one time.
