@@ -81,6 +81,20 @@
 #define YF_RING_COAL_COUNT_MASK 0xffffu
 #define YF_RING_CREDIT_MASK 0xfu
 
+/* CONDITIONING NOTCH FILTERS, offsets in YF_WIN_COND_L1 and YF_WIN_COND_L5, notch n of 1 and 2 */
+#define YF_NOTCH_CTRL(n) (0x040u + 0x10u * ((n) - 1u))
+#define YF_NOTCH_FREQ(n) (0x044u + 0x10u * ((n) - 1u))
+#define YF_NOTCH_THRESHOLD(n) (0x048u + 0x10u * ((n) - 1u))
+#define YF_NOTCH_POWER(n) (0x04cu + 0x10u * ((n) - 1u))
+#define YF_NOTCH_STATUS 0x060u
+
+#define YF_NOTCH_CTRL_ENABLE 0x1u
+#define YF_NOTCH_CTRL_RADIUS_SHIFT 8u /* pole radius 1 - 2^-p */
+#define YF_NOTCH_CTRL_RADIUS_MASK 0x00000f00u
+#define YF_NOTCH_CTRL_STEP_SHIFT 16u /* frequency step 2^u in 2^-32 cycle */
+#define YF_NOTCH_CTRL_STEP_MASK 0x001f0000u
+#define YF_NOTCH_STATUS_DETECT(n) (1u << ((n) - 1u))
+
 /* COMMANDS */
 #define YF_CMD_BYTES 32u
 #define YF_CMD_WORDS 8u

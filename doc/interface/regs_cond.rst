@@ -3,8 +3,7 @@ Sample conditioning registers
 
 Each band has its own conditioning unit, L1/E1 at ``0x2000`` and L5/E5a at ``0x3000``, with the
 same layout. A sample passes, in this order, through the input FIFO, pulse blanking, DC removal,
-notch 1, notch 2, requantization and the power statistics. The notch filters are not built yet,
-and the DC-removed value passes unchanged to requantization. A reference model must follow the
+notch 1, notch 2, requantization and the power statistics. A reference model must follow the
 arithmetic below bit for bit.
 
 .. list-table::
@@ -81,6 +80,32 @@ arithmetic below bit for bit.
      - RO
      - 0
      - ``[3:0]`` samples in the input FIFO
+   * - ``0x040``, ``0x050``
+     - ``NOTCH1_CTRL``, ``NOTCH2_CTRL``
+     - RW
+     - 0
+     - ``[0]`` enable, ``[11:8]`` radius shift ``p``, ``[20:16]`` step shift ``u``
+   * - ``0x044``, ``0x054``
+     - ``NOTCH1_FREQ``, ``NOTCH2_FREQ``
+     - RW
+     - 0
+     - frequency ``w``, a phase increment per sample in units of 2^-32 cycle. A write sets it,
+       and a read returns the current estimate.
+   * - ``0x048``, ``0x058``
+     - ``NOTCH1_THRESHOLD``, ``NOTCH2_THRESHOLD``
+     - RW
+     - 0
+     - detection threshold on the removed power
+   * - ``0x04C``, ``0x05C``
+     - ``NOTCH1_POWER``, ``NOTCH2_POWER``
+     - RO
+     - 0
+     - power removed over the last complete window, in units of 2^-4 input step squared
+   * - ``0x060``
+     - ``NOTCH_STATUS``
+     - RO
+     - 0
+     - ``[0]`` notch 1 detection, ``[1]`` notch 2 detection, from the last complete window
 
 Input FIFO
 ^^^^^^^^^^
@@ -120,6 +145,56 @@ The result of the update always lies in −32,768 to +32,768. A blanked sample g
 and leaves ``m`` unchanged. With ``s`` of 0, ``y = x · 2^12`` and ``m`` is held at 0, so enabling DC
 removal starts the average from zero. ``DC_I`` and ``DC_Q`` read ``m``.
 
+*Notch filters.* Notch 1 and then notch 2 each replace ``y`` by their output, and
+requantization takes the result. Each is a first-order complex notch on ``y = y_I + j y_Q``,
+
+.. code-block:: text
+
+   H(z) = (1 − a z^-1) / (1 − (1 − 2^-p) a z^-1),   a = e^(j 2π w / 2^32)
+
+whose zero follows the strongest narrow-band component by a sign-sign LMS rule on ``w``. We keep
+the filter in its prediction form, where the state ``e`` (a pair, like ``y``) is the estimate of
+the tone in the next sample. For each sample, with the notch enabled,
+
+.. code-block:: text
+
+   y' = y − e                                 (per rail, saturated to 18-bit signed)
+   g  = σ(y'_I) σ(e_Q) − σ(y'_Q) σ(e_I)       (σ(t) = −1 for t < 0, +1 otherwise)
+   w ← (w − 2^u · g / 2) mod 2^32
+   s  = e + floor(y' / 2^p)                   (per rail, 18-bit signed, never saturates)
+   S  = floor(s / 4)                          (per rail, 16-bit signed)
+   i  = floor(w / 2^20 + 1/2) mod 4096        (w after this sample's update)
+   A_I = trunc(16384 cos(2π i / 4096)),  A_Q = trunc(16384 sin(2π i / 4096))
+   R_I = A_I S_I − A_Q S_Q,  R_Q = A_I S_Q + A_Q S_I
+   e ← floor((R + 2^11) / 2^12)               (per rail, saturated to 18-bit signed)
+
+``y'`` is the notch output, and ``g`` and ``s`` use the estimate ``e`` that was subtracted from
+this sample. ``trunc`` rounds toward zero, so ``|A| ≤ 2^14`` and the loop never gains. ``A`` comes
+from a constant table of 4,096 entries, built from a quarter wave in
+``rtl/cond/yf_cond_trig_pkg.sv`` by ``rtl/cond/gen_cond_tables.py``. The values at multiples of
+1,024 are exactly 0 and ±16,384.
+
+A blanked sample leaves both notches as ``y' = 0``. An enabled notch coasts through it: ``s`` is
+``e`` (from ``y' = 0``), so the estimate keeps turning at ``w``, and ``w`` is not updated.
+
+A disabled notch passes ``y`` unchanged, holds ``e`` at 0 and keeps ``w``, so enabling it starts
+the estimate from zero at the frequency last written or reached. A write to ``NOTCHn_FREQ``
+replaces ``w`` for the samples that follow. The pole radius is ``1 − 2^-p``. A larger ``p``
+gives a narrower notch and a slower estimate, and a larger ``u`` a faster but noisier frequency.
+
+Each sample also gives the power that each notch removed,
+
+.. code-block:: text
+
+   E = floor(e / 4)                           (per rail, the e subtracted from this sample)
+   q = floor((E_I² + E_Q²) / 2^16)            (2^-4 input step squared, 0 when disabled)
+
+which the statistics add up per window, below.
+
+While either notch is enabled, the datapath takes at most one sample every eight cycles, which
+is the rate of the timebase's windows, and a sample takes two more cycles to pass. With both
+notches disabled, the timing is that of a unit without notches.
+
 *Requantization.* With ``r`` from 0 to 15, the output value is
 
 .. code-block:: text
@@ -138,5 +213,12 @@ starts from zero. A write to ``STAT_CTRL`` discards the current window and start
 the new size, and the registers keep the last complete window. A window of 2^24 samples sums at
 most 2^31, so the power sum never wraps.
 
-Register writes to ``BLANK_CTRL``, ``DC_CTRL`` and ``REQ_CTRL`` apply to the samples that pass
-their stage after the write, so a sample already in the datapath may use the old or the new value.
+The statistics also add each sample's removed power ``q`` of notch 1 and notch 2 into two
+sums, which saturate at 2^32 − 1. At the end of a window they are written to ``NOTCH1_POWER`` and
+``NOTCH2_POWER``, and ``NOTCH_STATUS`` bit ``n − 1`` is set when the sum of notch ``n`` is above
+``NOTCHn_THRESHOLD`` and cleared otherwise. A disabled notch sums zero, so its bit clears at the
+next window end. A write to ``STAT_CTRL`` discards these sums with the others.
+
+Register writes to ``BLANK_CTRL``, ``DC_CTRL``, ``REQ_CTRL``, ``NOTCHn_CTRL`` and ``NOTCHn_FREQ``
+apply to the samples that pass their stage after the write, so a sample already in the datapath may
+use the old or the new value.
