@@ -104,8 +104,8 @@ The stages are grouped in pairs. Inside a pair the only rotations are by ``-j`` 
 ``+j`` (inverse), which are exact. Five complex multipliers sit between the pairs, after stages 2,
 4, 6, 8 and 10. A twiddle factor is ``c + j d`` with ``c`` and ``d`` 16-bit signed numbers with
 14 fraction bits, so 1.0 is 16,384. The values come from a quarter-wave table of 1,025 entries,
-``16384 * cos(2 pi r / 4096)`` rounded to the nearest integer for ``r`` from 0 to 1,024, which ``rtl/acq/gen_twiddle.py`` generates into ``rtl/acq/yf_acq_twiddle_pkg.sv``. The
-other quadrants use the same entries with sign changes, so ``|c - cos|`` and ``|d - sin|`` are at
+``16384 * cos(2 pi r / 4096)`` rounded to the nearest integer for ``r`` from 0 to 1,024, which
+``rtl/acq/gen_twiddle.py`` generates into ``rtl/acq/yf_acq_twiddle_pkg.sv``. The other quadrants use the same entries with sign changes, so ``|c - cos|`` and ``|d - sin|`` are at
 most ``2^-15``. The inverse pipeline uses the conjugate factors.
 
 A multiplier forms ``a c - b d`` and ``a d + b c`` exactly and rounds each rail to an integer by

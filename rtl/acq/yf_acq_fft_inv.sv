@@ -1,0 +1,133 @@
+// Inverse 4096-point FFT without the 1/4096, radix-2^2 SDF in decimation in time, bit-reversed input.
+module yf_acq_fft_inv
+  import yf_acq_fft_pkg::*;
+#(
+    parameter int unsigned IN_W  = 8,
+    parameter int unsigned OUT_W = IN_W + 13
+) (
+    input  logic                       i_clk,
+    input  logic                       i_rst_n,
+    input  logic                       i_valid,
+    input  logic signed [    IN_W-1:0] i_re,
+    input  logic signed [    IN_W-1:0] i_im,
+    output logic                       o_valid,
+    output logic signed [   OUT_W-1:0] o_re,
+    output logic signed [   OUT_W-1:0] o_im,
+    output logic        [FFT_LOG2-1:0] o_index
+);
+
+  localparam int unsigned FULL_W = stage_width(IN_W, FFT_LOG2);
+
+  if (IN_W < 2 || IN_W > 19 || OUT_W < FULL_W) begin : g_size_check
+    $error("yf_acq_fft_inv takes IN_W 2 to 19 and OUT_W of at least IN_W + 13");
+  end
+
+  // INPUT POSITION
+  logic [FFT_LOG2-1:0] pos_r;
+  logic                beat_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pos_r  <= '0;
+      beat_r <= 1'b0;
+    end else begin
+      if (i_valid) begin
+        pos_r <= pos_r + FFT_LOG2'(1);
+      end
+      beat_r <= i_valid;
+    end
+  end
+
+  // STAGES
+  // Stage s has a delay of 2^(s-1). A twiddle multiplier leads every pair but the first, and the
+  // second stage of each pair turns quarter 3 by +j.
+  for (genvar s = 0; s <= FFT_LOG2; s++) begin : g_stage
+    localparam int unsigned W = stage_width(IN_W, s);
+
+    logic                  live;
+    logic [FFT_LOG2-1:0]   pos;
+    logic signed [W-1:0]   re;
+    logic signed [W-1:0]   im;
+
+    if (s == 0) begin : g_input
+      assign live = 1'b1;
+      assign pos = pos_r;
+      assign re = i_re;
+      assign im = i_im;
+    end else begin : g_butterfly
+      localparam int unsigned DELAY = 2 ** (s - 1);
+      localparam int unsigned W_IN = stage_width(IN_W, s - 1);
+      localparam bit PAIR_END = s % 2 == 0;
+
+      logic                   live_stage;
+      logic [FFT_LOG2-1:0]    pos_stage;
+      logic signed [W_IN-1:0] re_stage;
+      logic signed [W_IN-1:0] im_stage;
+
+      if (!PAIR_END && s > 1) begin : g_twiddle
+        yf_acq_fft_twiddle #(
+            .WIDTH(W_IN),
+            .QUARTER_LOG2(s - 1),
+            .INVERSE(1'b1)
+        ) u_twiddle (
+            .i_clk(i_clk),
+            .i_rst_n(i_rst_n),
+            .i_beat(i_valid),
+            .i_live(g_stage[s-1].live),
+            .i_pos(g_stage[s-1].pos),
+            .i_re(g_stage[s-1].re),
+            .i_im(g_stage[s-1].im),
+            .o_live(live_stage),
+            .o_pos(pos_stage),
+            .o_re(re_stage),
+            .o_im(im_stage)
+        );
+      end else begin : g_direct
+        assign live_stage = g_stage[s-1].live;
+        assign pos_stage = g_stage[s-1].pos;
+        assign re_stage = g_stage[s-1].re;
+        assign im_stage = g_stage[s-1].im;
+      end
+
+      yf_acq_fft_stage #(
+          .DELAY(DELAY),
+          .IN_W(W_IN),
+          .OUT_W(W),
+          .ROTATE(PAIR_END),
+          .ROTATE_LSB(PAIR_END ? s - 2 : 0),
+          .INVERSE(1'b1)
+      ) u_stage (
+          .i_clk(i_clk),
+          .i_rst_n(i_rst_n),
+          .i_beat(i_valid),
+          .i_live(live_stage),
+          .i_pos(pos_stage),
+          .i_re(re_stage),
+          .i_im(im_stage),
+          .o_live(live),
+          .o_pos(pos),
+          .o_re(re),
+          .o_im(im)
+      );
+    end
+  end
+
+  // OUTPUT
+  assign o_valid = beat_r && g_stage[FFT_LOG2].live;
+  assign o_re = OUT_W'(g_stage[FFT_LOG2].re);
+  assign o_im = OUT_W'(g_stage[FFT_LOG2].im);
+  assign o_index = g_stage[FFT_LOG2].pos;
+
+  // ASSERTIONS
+  // verilog_format: off
+  a_valid_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(i_valid));
+
+  a_input_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> !$isunknown({i_re, i_im}));
+
+  a_output_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> !$isunknown({o_re, o_im, o_index}));
+  // verilog_format: on
+
+endmodule
