@@ -144,7 +144,8 @@ def loop_bank(kind, bn_pll, bn_fll, bn_dll, costas, t):
     return words
 
 
-def band_stream(channels, band, windows, seed):
+def band_stream(channels, band, windows, seed, tones=()):
+    """Signals of the band's channels, CW tones (hertz, amplitude in steps) and noise."""
     sources = []
     for channel in channels:
         if channel.band != band or not channel.present:
@@ -164,6 +165,9 @@ def band_stream(channels, band, windows, seed):
         samples = signal.complex_samples(sources, first, count) if sources else \
             np.zeros(count, dtype=np.complex128)
         samples = samples + rng.normal(0.0, SIGMA, count) + 1j * rng.normal(0.0, SIGMA, count)
+        n = np.arange(first, first + count, dtype=np.float64)
+        for hertz, amplitude in tones:
+            samples = samples + amplitude * np.exp(2j * np.pi * hertz / FS * n)
         out[first:first + count] = signal.tdata(*signal.quantize(samples, 1.0))
     return out
 
@@ -192,8 +196,9 @@ class Plan:
 
     def streams(self):
         if not hasattr(self, "_streams"):
-            self._streams = (band_stream(self.channels, 0, self.windows, self.seed),
-                             band_stream(self.channels, 1, self.windows, self.seed))
+            tones = getattr(self, "tones", {})
+            self._streams = tuple(band_stream(self.channels, band, self.windows, self.seed,
+                                              tones.get(band, ())) for band in (0, 1))
         return self._streams
 
     def model(self, num_lanes=2):
@@ -342,6 +347,49 @@ def trim_errors(plan, model):
     plan.config["expect_overflow 1"] = len(raw) - 1
     plan.config["expect_overflow 4"] = len(events) - kept
     return {1: raw[:1], 4: events[:kept]}
+
+
+# NOTCH FILTERS
+NOTCH_TONES = ((1.25e6, 6.0), (-3.7e6, 3.0))  # L1 tones, hertz and amplitude in steps
+
+
+def notch_word(hertz):
+    return round(hertz / FS * 2 ** 32) & 0xFFFFFFFF
+
+
+def notch_scenario(windows, enabled=True):
+    """Two L1 channels through a strong CW tone and a weaker one, with both notches on."""
+    plan = Plan(windows, [Channel(0, prn=1, doppler=510.0, code_bias_samples=3.0, cn0=50.0,
+                                  raw=True, loop="dll"),
+                          Channel(1, prn=9, doppler=-1210.0, code_bias_samples=1.0, cn0=47.0,
+                                  loop="dll", code_doppler=True)])
+    plan.tones = {0: NOTCH_TONES}
+    if enabled:
+        # each notch starts 300 kHz away from its tone
+        for index, (hertz, _) in enumerate(NOTCH_TONES):
+            base = 0x040 + 0x10 * index
+            plan.cond_writes[0] += [(base + 0x4, notch_word(hertz + 3e5)),
+                                    (base + 0x8, 1000), (base, 1 | 4 << 8 | 20 << 16)]
+        plan.checks = [check_notch]
+    return plan
+
+
+def check_notch(plan, model):
+    notches = model.cond[0].notches
+    for state, (hertz, _) in zip(notches, NOTCH_TONES):
+        reached = signed(state.freq) * FS / 2 ** 32
+        print(f"  notch at {reached / 1e6:+.4f} MHz, tone at {hertz / 1e6:+.4f} MHz")
+        require(abs(reached - hertz) < 2e5, "a notch is not on its tone at the end")
+    reference = notch_scenario(plan.windows, enabled=False).model()
+    for channel in plan.channels:
+        with_notch = [words[20] & 0xFFFF for words in tracking_words(model, channel.number)]
+        without = [words[20] & 0xFFFF for words in tracking_words(reference, channel.number)]
+        require(with_notch, f"channel {channel.number} has tracking records")
+        print(f"  channel {channel.number} C/N0 with the notches "
+              + " ".join(f"{value / 100:.1f}" for value in with_notch) + " dB-Hz, without "
+              + " ".join(f"{value / 100:.1f}" for value in without))
+        gain = (sum(with_notch) / len(with_notch) - sum(without) / len(without)) / 100
+        require(gain >= 1.0, f"channel {channel.number} gains {gain:.1f} dB from the notches")
 
 
 # KALMAN MODE
@@ -594,6 +642,7 @@ SCENARIOS = {
     "kalman_isolation_base": lambda windows: kalman_isolation(windows, False),
     "kalman_isolation": lambda windows: kalman_isolation(windows, True),
     "kalman_mixed": kalman_mixed,
+    "notch": notch_scenario,
 }
 
 
@@ -648,6 +697,7 @@ TESTS = {
     "kalman_isolation": [("kalman_isolation_base", {}),
                          ("kalman_isolation", {"touched_mask": 1 << 0})],
     "kalman_mixed": [("kalman_mixed", {})],
+    "notch": [("notch", {})],
 }
 
 
