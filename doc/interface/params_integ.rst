@@ -17,8 +17,7 @@ signs.
      - Fields
    * - ``0x00``
      - ``INTEG_CTRL``
-     - ``[0]`` data channel (1 data, 0 pilot), ``[1]`` raw-dump enable, ``[14:8]`` secondary
-       code length (1 to 100, 1 for none)
+     - ``[0]`` data channel (1 data, 0 pilot), ``[1]`` raw-dump enable
    * - ``0x01``
      - ``SEC_CODE_0``
      - secondary chips 0 to 31, chip ``i`` in bit ``i``
@@ -32,8 +31,9 @@ signs.
      - ``SEC_CODE_3``
      - ``[3:0]`` chips 96 to 99
 
-A secondary length of 0 or above 100 is rejected by CFG_WRITE with reason ``PARAM``. The length
-must equal the lane's ``FRAME[14:8]``. A chip of 1 negates the dump, and a chip of 0 leaves it.
+The secondary code length is the lane's ``FRAME[14:8]`` alone. The lane keeps the dump's secondary
+index below it, so chips past the length are never read. A chip of 1 negates the dump, and a chip
+of 0 leaves it. A channel without a secondary code has a length of 1 and chip 0 written as 0.
 
 Dump arithmetic
 ^^^^^^^^^^^^^^^
@@ -42,9 +42,9 @@ Dump arithmetic
 are within the signed ``A``-bit range, as the lane saturates them. Every saturating addition
 below clamps its exact result to the signed ``W``-bit range (or the signed ``BSUM_W``-bit range
 for the FLL sums) and reports whether it clamped. Let ``s`` be the dump's secondary index and
-``L`` the secondary length of the bank.
+``c`` the secondary chips of the bank (chips 100 to 127 read as 0).
 
-#. *Wipe-off.* The dump is negated when ``L`` is above 1, ``s`` is below ``L`` and chip ``s`` is 1.
+#. *Wipe-off.* The dump is negated when chip ``s`` of ``c`` is 1.
    Each of the twelve sums ``x`` (six correlators, I and Q) becomes ``w = x`` or ``w = −x``,
    computed exactly (``−x`` of ``−2^(A−1)`` is ``2^(A−1)``).
 #. *Opening.* The block opens when ``frame.period`` is 0. The interval opens when ``frame.period``
@@ -67,15 +67,20 @@ for the FLL sums) and reports whether it clamped. Let ``s`` be the dump's second
    32,767.
 #. *FLL pair.* A pair is formed with the stored previous prompt ``q`` when all of these hold: the
    previous prompt is valid, its ``gen`` equals the dump's, its epoch number is the dump's ``seq``
-   minus 1 (modulo 2^16), and the dump has no ``start`` flag. Then
+   minus 1 (modulo 2^16), the dump has no ``start`` flag, and, on a data channel, the previous
+   dump did not close a block of more than one code period (it had ``block_end`` or
+   ``interval_end`` and a ``frame.period`` other than 0). Then
    ``cross ← sat(cross + (q_I·p_Q − q_Q·p_I))`` and ``dot ← sat(dot + (q_I·p_I + q_Q·p_Q))``,
    both ``BSUM_W`` bits, where the bracketed terms are exact.
    A pair whose later dump opens an interval is added after the opening clears the sums, so it
-   belongs to the new interval and an interval of one code period still measures frequency. Pairs
-   across a data-bit edge are kept, because the loop unit folds the frequency angle on Costas
-   channels.
-#. *Previous prompt.* ``p``, the dump's ``gen`` and ``seq`` are stored as the previous prompt,
-   which becomes valid. It is invalid after reset until the channel's first dump.
+   belongs to the new interval and an interval of one code period still measures frequency. The
+   host aligns the blocks of a data channel with its data bits, so a pair that could straddle a
+   bit edge is never formed, and the frequency sums of a data channel hold no flipped pair
+   whatever the loop unit's Costas setting. With ``N = 1`` the block edges say nothing about the
+   bit edges, so the pair across each is kept, and only the Costas fold of the loop unit corrects
+   a flipped pair (see "Known issues").
+#. *Previous prompt.* ``p``, the dump's ``gen`` and ``seq``, and whether the dump closed a block of
+   more than one code period, are stored as the previous prompt, which becomes valid. It is invalid after reset until the channel's first dump.
 #. *Saturation flag.* It is set when any addition of steps 3, 4 or 7 clamps, and it stays set to
    the end of the interval.
 #. *Transition search.* On a data channel at ``interval_end``, with ``m`` blocks stored

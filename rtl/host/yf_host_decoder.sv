@@ -123,8 +123,7 @@ module yf_host_decoder
         prm_addr_r[word] <= addr;
         word_used_r[word] <= 3'(word) < cfg_count;
         word_ok_r[word] <= prm_addr_ok(addr) &&
-            (addr[15:8] != PRM_UNIT_LANE || lane_word_ok(addr[7:0], words_r[2+word][29:0], 3'(MAX_M))) &&
-            (addr[15:8] != PRM_UNIT_INTEG || integ_word_ok(addr[7:0], words_r[2+word][14:8]));
+            (addr[15:8] != PRM_UNIT_LANE || lane_word_ok(addr[7:0], words_r[2+word][29:0], 3'(MAX_M)));
       end
       load_ok_r <= words_r[2] != '0 && words_r[2] <= 32'(CM_WORDS) &&
           (17'(words_r[1][14:0]) + 17'(words_r[2][15:0])) <= 17'(CM_WORDS) &&

@@ -102,19 +102,4 @@ package yf_host_pkg;
     return ok;
   endfunction
 
-  // EXTENDED INTEGRATION PARAMETER RANGE CHECK
-  localparam logic [7:0] INTEG_CTRL_WORD = 8'h00;
-
-  // True unless the word is INTEG_CTRL and its secondary length (bits [14:8]) is out of range.
-  function automatic logic integ_word_ok(logic [7:0] word, logic [6:0] sec_len);
-    logic ok;
-
-    ok = 1'b1;
-    case (word)
-      INTEG_CTRL_WORD: ok = sec_len != '0 && sec_len <= 7'd100;
-      default: ok = 1'b1;
-    endcase
-    return ok;
-  endfunction
-
 endpackage

@@ -54,6 +54,7 @@ module yf_ext_integ
     prompt_t                     prev_q;
     logic                        prev_gen;
     seq_t                        prev_seq;
+    logic                        prev_edge;  // the previous dump closed a block of several periods
   } state_t;
 
   localparam int unsigned STATE_W = $bits(state_t);
@@ -116,7 +117,7 @@ module yf_ext_integ
   assign search_take = dump_take && search_next;
 
   // PARAMETER BANKS
-  localparam int unsigned PRM_WORD_W[INTEG_WORDS] = '{15, 32, 32, 32, 4};
+  localparam int unsigned PRM_WORD_W[INTEG_WORDS] = '{2, 32, 32, 32, 4};
 
   logic [31:0] prm_word[INTEG_WORDS];
   integ_prm_t  prm;
@@ -143,7 +144,6 @@ module yf_ext_integ
 
   assign prm.data     = prm_word[int'(INTEG_CTRL)][CTRL_DATA_BIT];
   assign prm.raw      = prm_word[int'(INTEG_CTRL)][CTRL_RAW_BIT];
-  assign prm.sec_len  = prm_word[int'(INTEG_CTRL)][CTRL_SEC_LEN_LSB+:7];
   assign prm.sec_code = {
     prm_word[int'(INTEG_SEC_CODE_3)][3:0],
     prm_word[int'(INTEG_SEC_CODE_2)],
@@ -215,14 +215,14 @@ module yf_ext_integ
   assign sec_code = $bits(sec_code)'(prm.sec_code);
 
   always_comb begin
-    negate = prm.sec_len > 7'd1 && s1_dump_r.frame.sec < prm.sec_len &&
-             sec_code[s1_dump_r.frame.sec];
+    negate = sec_code[s1_dump_r.frame.sec];
 
     open_interval = s1_dump_r.flags.start || !s1_known_r || state_rd.prev_gen != s1_dump_r.gen ||
                     (s1_dump_r.frame.period == '0 && s1_dump_r.frame.block == '0);
     open_block = open_interval || s1_dump_r.frame.period == '0;
+    // A pair across a block edge of a data channel may straddle a bit edge, so it is not formed.
     pair_ok = s1_known_r && state_rd.prev_gen == s1_dump_r.gen && !s1_dump_r.flags.start &&
-              s1_dump_r.seq == state_rd.prev_seq + 1'b1;
+              s1_dump_r.seq == state_rd.prev_seq + 1'b1 && !(prm.data && state_rd.prev_edge);
 
     s1_state = state_rd;
     if (open_block) begin
@@ -442,6 +442,8 @@ module yf_ext_integ
     s5_state_r.prev_q   <= s4_prompt_q_r;
     s5_state_r.prev_gen <= s4_dump_r.gen;
     s5_state_r.prev_seq <= s4_dump_r.seq;
+    s5_state_r.prev_edge <= (s4_dump_r.flags.block_end || s4_dump_r.flags.interval_end) &&
+        s4_dump_r.frame.period != '0;
     s5_sat_r   <= s4_sat_r;
     s5_cross_r <= cross_term;
     s5_dot_r   <= dot_term;
@@ -823,10 +825,6 @@ module yf_ext_integ
   a_item_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_item_valid && !i_item_ready |=> o_item_valid && $stable(o_item));
-
-  a_secondary_length :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    s1_valid_r |-> prm.sec_len != '0 && 32'(prm.sec_len) <= SEC_MAX);
 
   a_max_m :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -20,7 +20,6 @@ package yf_integ_pkg;
   // INTEG_CTRL FIELDS
   localparam int unsigned CTRL_DATA_BIT = 0;
   localparam int unsigned CTRL_RAW_BIT = 1;
-  localparam int unsigned CTRL_SEC_LEN_LSB = 8;
 
   // REGISTER OFFSETS
   localparam logic [11:0] REG_DUMPS = 12'h000;
@@ -52,7 +51,6 @@ package yf_integ_pkg;
   typedef struct packed {
     logic              data;
     logic              raw;
-    logic [6:0]        sec_len;
     logic [SEC_MAX-1:0] sec_code;
   } integ_prm_t;
 

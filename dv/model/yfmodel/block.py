@@ -248,8 +248,6 @@ class Block:
             period, block, sec = (data >> 15) & 0x1F, (data >> 20) & 7, (data >> 23) & 0x7F
             return (1 <= n <= 20 and 1 <= m <= self.max_m and 1 <= sec_len <= 100
                     and period < n and block < m and sec < sec_len)
-        if unit == 1 and word == 0x00:
-            return 1 <= (data >> 8) & 0x7F <= 100
         return True
 
     def _reject(self, index, words, reason, window):

@@ -115,20 +115,21 @@ class Integ:
         chips = 0
         for index in range(4):
             chips |= words.get(0x01 + index, 0) << (32 * index)
-        return bool(ctrl & 1), bool(ctrl & 2), (ctrl >> 8) & 0x7F, chips
+        chips &= (1 << 100) - 1
+        return bool(ctrl & 1), bool(ctrl & 2), chips
 
     def raw_enabled(self, channel, gen):
         return self.bank(channel, gen)[1]
 
     def dump(self, channel, dump):
         """Take one lane dump (lane.Dump) of a channel and return its item."""
-        data, _, sec_len, chips = self.bank(channel, dump.gen)
+        data, _, chips = self.bank(channel, dump.gen)
         state = self.state[channel]
         width = self.width
         flat = [value for pair in dump.sums for value in pair]
 
         # wipe-off
-        if sec_len > 1 and dump.sec < sec_len and (chips >> dump.sec) & 1:
+        if (chips >> dump.sec) & 1:
             flat = [-value for value in flat]
 
         # opening
@@ -177,14 +178,16 @@ class Integ:
         prompt_q = clamp(flat[5] >> shift, 16)[0]
         prev = state.prev
         paired = (prev is not None and prev[2] == dump.gen
-                  and prev[3] == (dump.seq - 1) & 0xFFFF and not start)
+                  and prev[3] == (dump.seq - 1) & 0xFFFF and not start
+                  and not (data and prev[4]))
         if paired:
             q_i, q_q = prev[0], prev[1]
             state.cross, clamped = clamp(state.cross + (q_i * prompt_q - q_q * prompt_i), BSUM_W)
             state.sat |= clamped
             state.dot, clamped = clamp(state.dot + (q_i * prompt_i + q_q * prompt_q), BSUM_W)
             state.sat |= clamped
-        state.prev = (prompt_i, prompt_q, dump.gen, dump.seq)
+        block_edge = bool(dump.flags & (FLAG_BLOCK_END | FLAG_INTERVAL_END)) and dump.period != 0
+        state.prev = (prompt_i, prompt_q, dump.gen, dump.seq, block_edge)
 
         item = Item(channel=channel, gen=dump.gen, kind=0, dflags=dump.flags, seq=dump.seq,
                     epoch_time=dump.epoch_time, period=dump.period, block=dump.block,

@@ -944,13 +944,6 @@ module tb_host_if #(
     endcase
   endfunction
 
-  function automatic bit ref_integ_ok(int word, logic [31:0] data);
-    int sec;
-    sec = int'(data[14:8]);
-    if (word == 0) return sec >= 1 && sec <= 100;
-    return 1;
-  endfunction
-
   function automatic bit ref_addr_ok(int addr);
     int unit;
     int word;
@@ -985,7 +978,6 @@ module tb_host_if #(
         addr = (int'(words[1][15:0]) + index) & 32'hffff;
         if (!ref_addr_ok(addr)) return 4;
         if ((addr >> 8) == 0 && !ref_lane_ok(addr & 255, words[2+index])) return 4;
-        if ((addr >> 8) == 1 && !ref_integ_ok(addr & 255, words[2+index])) return 4;
       end
     end
     if (opcode == 6) begin
@@ -1227,7 +1219,7 @@ module tb_host_if #(
     cases.push_back(make_case(header(8'h01, 8'd9, 16'd1), 32'h0007, (frame_ok & ~(32'h7 << 20)) | (32'd2 << 20), 0, 0, 0, 0, 0, 1, 0, 0));
     cases.push_back(make_case(header(8'h01, 8'd9, 16'd1), 32'h0007, (frame_ok & ~(32'h7f << 23)) | (32'd10 << 23), 0, 0, 0, 0, 0, 1, 0, 0));
     cases.push_back(make_case(header(8'h01, 8'd9, 16'd1), 32'h0001, 32'd15 << 14, 0, 0, 0, 0, 0, 1, 0, 0));
-    // INTEG_CTRL secondary length
+    // INTEG_CTRL, whose unused bits are not checked
     cases.push_back(make_case(header(8'h01, 8'd9, 16'd1), 32'h0100, 32'h0003, 0, 0, 0, 0, 0, 1, 0, 0));
     cases.push_back(make_case(header(8'h01, 8'd9, 16'd1), 32'h0100, (32'd101 << 8) | 32'h1, 0, 0, 0, 0, 0, 1, 0, 0));
     cases.push_back(make_case(header(8'h01, 8'd9, 16'd5), 32'h0100, 32'd127 << 8, 32'h1, 32'h2, 32'h3, 32'h4, 0, 1, 0, 0));

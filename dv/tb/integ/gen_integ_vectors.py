@@ -40,7 +40,7 @@ def random_bank(rng, max_m):
 
 
 def bank_writes(channel, bank, config):
-    ctrl = int(config["data"]) | (config["sec_len"] << 8)
+    ctrl = int(config["data"])
     words = [ctrl] + [(config["code"] >> (32 * index)) & 0xFFFFFFFF for index in range(4)]
     return [(channel, bank, INTEG_UNIT | index, word) for index, word in enumerate(words)]
 
@@ -126,6 +126,7 @@ class Vectors:
         self.model = Integ(acc_width, max_m=max_m)
         self.lines = []
         self.updates = []  # data-channel update items with the blocks they searched
+        self.items = []
 
     def write_bank(self, channel, bank, config):
         for number, bank_number, addr, data in bank_writes(channel, bank, config):
@@ -134,6 +135,7 @@ class Vectors:
 
     def send(self, dump):
         item = self.model.dump(dump.slot, dump)
+        self.items.append(item)
         mask = (1 << BSUM_W) - 1
         sums = " ".join(f"{value & mask:x}" for value in item.sums)
         self.lines.append(dump.line())
@@ -244,15 +246,16 @@ def hand_checks():
 
 # SIGNAL DUMPS
 class Lane:
-    """One channel's framing and signal, 1 ms code periods and N = 20."""
+    """One channel's framing and signal, 1 ms code periods and N = 20 unless given."""
 
-    def __init__(self, rng, number, data, m, cn0, acc_width, sec_len=1, bit_offset=0):
+    def __init__(self, rng, number, data, m, cn0, acc_width, sec_len=1, bit_offset=0, n=20):
         self.rng = rng
         self.number = number
         self.config = {"data": data, "sec_len": sec_len, "code": code_of(NH20 if sec_len == 20
                                                                           else [0] * 20),
-                       "n": 20, "m": m}
+                       "n": n, "m": m}
         self.m = m
+        self.n = n
         self.acc_width = acc_width
         self.sigma = float(1 << (acc_width - 8))
         self.amplitude = self.sigma * math.sqrt(2 * 10 ** (cn0 / 10) * 1e-3)
@@ -269,6 +272,7 @@ class Lane:
         self.bits = {}
         self.patterns = []
         self.truth = {}  # epoch time of an interval end: hypothesis of the sent bits
+        self.opens_at_edge = {}  # epoch time of an interval end: the interval opened at a bit edge
         self.cn0 = cn0
 
     def bit(self, index):
@@ -319,13 +323,15 @@ class Lane:
         if self.dropped:
             flags |= FLAG_DROPPED
         self.seq = (self.seq + 1) & 0xFFFF
-        if self.period == 19:
+        if self.period == self.n - 1:
             flags |= FLAG_BLOCK_END
             if self.block == self.m - 1:
                 flags |= FLAG_INTERVAL_END
+        if flags & FLAG_INTERVAL_END:
+            self.opens_at_edge[self.time] = (self.ms - (self.n * self.m - 1)) % 20 == 0
         if flags & FLAG_INTERVAL_END and self.config["data"]:
             # majority bit of each block, 19 or 20 of its 20 code periods
-            first = self.ms // 20 - (self.m - 1)
+            first = self.ms // self.n - (self.m - 1)
             levels = [self.bit(first + block) for block in range(self.m)]
             expected = sum(1 << (block - 1) for block in range(1, self.m)
                            if levels[block] != levels[0])
@@ -355,7 +361,7 @@ class Lane:
         self.ms += 1
         self.time = (self.time + 75000) & ((1 << 64) - 1)
         self.period += 1
-        if self.period == 20:
+        if self.period == self.n:
             self.period = 0
             self.block = (self.block + 1) % self.m
 
@@ -364,8 +370,8 @@ class Lane:
         self.start = True
         self.seq = 0
         self.ms += 20 * self.rng.randrange(1, 4) + self.rng.randrange(20)
-        self.period = self.ms % 20
-        self.block = (self.ms // 20) % self.m
+        self.period = self.ms % self.n
+        self.block = (self.ms // self.n) % self.m
         self.bits = {}
         self.patterns = []
 
@@ -429,6 +435,42 @@ def check_truth(vectors, lanes, m):
     return strong
 
 
+def scenario_fll_edges(args, rng, vectors):
+    """Data channels of two code periods per interval, with bit edges on block edges.
+
+    A pair across a block edge of a data channel is not formed, so an interval that opens at a bit
+    edge keeps only the pair inside its block, and its frequency angle stays that of the signal.
+    Pilots alongside keep their pairs across the block edge.
+    """
+    lanes = []
+    for number in range(6):
+        lane = Lane(rng, 7 + 11 * number, True, 1, 55.0, args.acc_width, n=2)
+        lane.freq = [150.0, -150.0, 60.0][number % 3]
+        lanes.append(lane)
+    for number in range(2):
+        lane = Lane(rng, 100 + number, False, 1, 55.0, args.acc_width, n=2)
+        lane.freq = 120.0
+        lanes.append(lane)
+    interleave(vectors, lanes, rng, args.dumps)
+
+    by_number = {lane.number: lane for lane in lanes}
+    checked = edges = 0
+    for item in vectors.items:
+        lane = by_number[item.channel]
+        if item.kind != 1 or item.dflags & FLAG_START:
+            continue
+        expected = 2 * math.pi * lane.freq * 1e-3
+        angle = math.atan2(item.fll_cross, item.fll_dot)
+        require(abs(angle - expected) < 0.35,
+                f"channel {item.channel} seq {item.seq}: FLL angle {angle:.3f}, signal "
+                f"{expected:.3f}")
+        checked += 1
+        edges += lane.config["data"] and lane.opens_at_edge.get(item.epoch_time, False)
+    require(checked >= 200, f"only {checked} intervals checked")
+    require(edges >= 10, f"only {edges} data intervals open at a bit edge")
+    return f"{checked} intervals, {edges} data intervals open at a bit edge"
+
+
 def scenario_last_ms(args, rng, vectors):
     """M = 5 with every bit edge one code period ahead of the block edge."""
     lanes = []
@@ -488,7 +530,8 @@ class Framer:
 def run_framers(vectors, rng, streams, numbers):
     """Interleave the dump streams of several data channels, each in its own order."""
     for number in numbers:
-        config = {"data": True, "sec_len": 1, "code": rng.getrandbits(100)}
+        # no secondary code: chip 0 is 0, and the chips above it are never read
+        config = {"data": True, "sec_len": 1, "code": rng.getrandbits(100) & ~1}
         vectors.write_bank(number, 0, config)
         vectors.write_bank(number, 1, config)
     streams = list(streams)
@@ -777,6 +820,7 @@ SCENARIOS = {
     "random": scenario_random,
     "bts": scenario_bts,
     "last_ms": scenario_last_ms,
+    "fll_edges": scenario_fll_edges,
     "ties": scenario_ties,
     "exact": scenario_exact,
     "saturation": lambda args, rng, vectors: scenario_saturation(args, rng, vectors, True),

@@ -94,6 +94,7 @@ module tb_yf_ext_integ #(
     longint prev_q;
     bit     prev_gen;
     int unsigned prev_seq;
+    bit          prev_edge;  // the previous dump closed a block of several periods
   } model_t;
 
   lane_t       lanes[NUM_CH];
@@ -158,8 +159,7 @@ module tb_yf_ext_integ #(
     item_t expect_item;
     logic [511:0] record;
 
-    negate = bank.sec_len > 1 && d.frame.sec < bank.sec_len && d.frame.sec < 100 &&
-             bank.code[d.frame.sec];
+    negate = d.frame.sec < 100 && bank.code[d.frame.sec];
     if (negate) negated++;
     for (int k = 0; k < 12; k++) wiped[k] = negate ? -raw_sum(d, k) : raw_sum(d, k);
 
@@ -178,7 +178,7 @@ module tb_yf_ext_integ #(
       model[c].sat = 0;
     end
     pair = model[c].known && model[c].prev_gen == d.gen && !d.flags.start &&
-           d.seq == 16'(model[c].prev_seq + 1);
+           d.seq == 16'(model[c].prev_seq + 1) && !(bank.data && model[c].prev_edge);
 
     for (int k = 0; k < 12; k++) begin
       model[c].block[k] = clamp(model[c].block[k] + wiped[k], SUM_WIDTH, block_flag);
@@ -208,6 +208,7 @@ module tb_yf_ext_integ #(
     model[c].prev_q = p_q;
     model[c].prev_gen = d.gen;
     model[c].prev_seq = d.seq;
+    model[c].prev_edge = (d.flags.block_end || d.flags.interval_end) && d.frame.period != 0;
     model[c].known = 1;
     if (block_flag || fll_flag) begin
       model[c].sat = 1;
@@ -311,7 +312,7 @@ module tb_yf_ext_integ #(
     write.channel = CH_W'(c);
     write.bank = b;
     write.addr = {PRM_UNIT_INTEG, 8'h00};
-    write.data = {17'd0, 7'(bank.sec_len), 6'd0, bank.raw, bank.data};
+    write.data = {30'd0, bank.raw, bank.data};
     prm_queue.push_back(write);
     for (int w = 0; w < 4; w++) begin
       write.addr = {PRM_UNIT_INTEG, 8'(w + 1)};
@@ -428,7 +429,7 @@ module tb_yf_ext_integ #(
       d.sums[k].i = SUM_W'(random_sum(c));
       d.sums[k].q = SUM_W'(random_sum(c));
       if (saturating) begin
-        bit chip = bank.sec_len > 1 && d.frame.sec < bank.sec_len && bank.code[d.frame.sec];
+        bit chip = d.frame.sec < 100 && bank.code[d.frame.sec];
         longint top = (longint'(1) <<< (ACC_WIDTH - 1)) - 1;
         d.sums[k].i = SUM_W'(chip ? -top - 1 : top);
         d.sums[k].q = SUM_W'(chip ? top : -top - 1);

@@ -149,3 +149,11 @@ integ_bts_exact_acc20_m2_FILES := $(INTEG_FILES)
 integ_bts_exact_acc20_m2_ARGS := -GACC_WIDTH=20 -GMAX_M=2 +scenario=vectors +seed=32
 integ_bts_exact_acc20_m2_GEN := $(INTEG_MODEL_GEN) --scenario exact --seed 32 --acc-width 20 --max-m 2
 integ_bts_exact_acc20_m2_VERILATOR := $(INTEG_VERILATOR)
+
+# FLL pairs of data channels stop at block edges, which carry the bit edges
+TESTS += integ_fll_edges
+integ_fll_edges_TOP := tb_yf_ext_integ
+integ_fll_edges_FILES := $(INTEG_FILES)
+integ_fll_edges_ARGS := -GACC_WIDTH=24 +scenario=vectors +seed=31
+integ_fll_edges_GEN := $(INTEG_MODEL_GEN) --scenario fll_edges --seed 31 --acc-width 24 --dumps 3000
+integ_fll_edges_VERILATOR := $(INTEG_VERILATOR)
