@@ -212,7 +212,10 @@ module yf_rings_formal
   assign b_okay      = i_m_bresp == AXI_OKAY;
   assign head_class  = q_class[q_head_r];
   assign head_offset = q_offset[q_head_r];
-  assign head_stale  = q_stale[q_head_r];
+  // A response taken in the cycle its ring starts again belongs to the old ring.
+  logic [7:0] start_pad;
+  assign start_pad   = 8'(start_r);
+  assign head_stale  = q_stale[q_head_r] || start_pad[head_class];
 
   // DATA BURSTS
   logic       w_due_r;  // a kept record still owes its last beat
