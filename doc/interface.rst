@@ -658,7 +658,8 @@ The raw dump has no room for the sample count. It is in the tracking record.
      - Content
    * - 0
      - header, dump flags, and in ``[25]`` interval sum saturated, ``[26]`` scheduler late,
-       ``[27]`` word saturated by the composer
+       ``[27]`` word saturated by the composer, ``[28]`` later items merged into this one by the
+       scheduler
    * - 1
      - as in the raw dump
    * - 2, 3

@@ -90,16 +90,11 @@ Weaknesses
   M above 1, and there is no proof of the search.
 - The composer does not see a commit's reload flags. The host sets ``CTRL[1]`` of the composer
   bank to recapture the words at a reconfiguration.
-- The scheduler drops a third item of a channel that already has one in flight and one waiting.
-  Should that item carry the ``start`` or ``final`` flag, the commit would never complete.
 - The carrier rate word must be written to both the lane and the composer bank.
-- FLL pairs across a data-bit edge are kept, and the Costas fold corrects only the sign of the
-  total. With two code periods per interval on a data channel, an interval that starts at a bit
-  edge holds one flipped and one normal pair, which cancel, so its frequency error is noise. This
-  was found by reasoning and is not tested. A data channel run with Costas clear takes the flipped
-  pairs unfolded, and nothing rejects that setting.
-- The secondary code length is held twice (lane ``FRAME`` and integration ``INTEG_CTRL``), and no
-  check makes them agree.
+- A data channel with blocks of one code period (``N = 1``) keeps the FLL pair across every block
+  edge, because the framing does not show where its bit edges are. With ``M`` above 1 such an
+  interval can hold one flipped and one normal pair, which cancel, and a data channel with ``N = 1``
+  and Costas clear takes a flipped pair unfolded. Nothing rejects these settings.
 - The dump-queue and scheduler proofs are bounded (depth 10 and 16). The context-store proof is
   unbounded.
 - Top-level spans are 2.5 to 5.2 ms, so each channel gives one to three tracking records. Long

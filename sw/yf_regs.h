@@ -312,6 +312,7 @@
 #define YF_TRK_SUM_SAT (1u << 25)
 #define YF_TRK_SCHED_LATE (1u << 26)
 #define YF_TRK_WORD_SAT (1u << 27)
+#define YF_TRK_SCHED_MERGED (1u << 28)
 
 /* word 1 of dump records */
 #define YF_DUMP_SEQ_MASK 0x0000ffffu

@@ -8,15 +8,25 @@ composer), each class in arrival order.
 
 An arriving item is handled by the state of its channel in the cycle it is accepted:
 
-* With no item held and none in flight, it is queued at once.
-* With no item held and one in flight, it is held and flagged ``sched_late``. It is queued in the
-  cycle after the composer reports the channel done.
-* With an item already held, it is dropped, the ``DROPPED`` counter increments and the channel's
-  next item that is held is flagged ``sched_dropped``.
+* With no item held and none offered or in flight, it is queued at once.
+* With no item held and one offered or in flight, it is held and flagged ``sched_late``. It is
+  queued in the cycle after the composer reports the channel done.
+* With an item already held, it is merged into the held item. Its dump flags are ORed into the
+  held item's, the held item is flagged ``sched_dropped`` (it has absorbed a later item), and the
+  ``MERGED`` counter increments. The held item keeps its place, its kind, its epoch and its sums,
+  and the arriving item's sums and words are not used.
 
-An item is held from its acceptance until its transfer, including the cycles in which it is
-offered and not taken. A transfer or a report of the same channel in the cycle of the arrival
-counts as earlier than the arrival.
+An item is held from its acceptance until it is first offered to the loop unit or the composer
+(its valid rises), and it is offered from then until its transfer. A report of the same channel
+in the cycle of the arrival counts as earlier than the arrival, and so does the first cycle of an
+offer.
+
+No item is lost. Every accepted item is either transferred once, in the channel's arrival order,
+or merged into the item of its channel that was accepted before it. So a ``start`` or ``final``
+flag always reaches the composer, and a stop completes however far the channel's updates fall
+behind. A channel that falls behind this way has its next epochs loaded late by the lane, which
+counts them and flags the next dumps ``late``, and the tracking record of a merged item has
+``sched_dropped`` set (word 0 bit 28).
 
 Every queued item has a channel that is not in flight, so a channel that waits never blocks the
 queue. Each channel has at most one item queued, so at most ``N − 1`` items of other channels are
@@ -100,10 +110,10 @@ and ``L`` of at most 1,024, that is about 134,000 cycles, well inside a 1 ms cod
      - 0
      - items flagged ``sched_late`` (saturates)
    * - ``0x004``
-     - ``DROPPED``
+     - ``MERGED``
      - RC
      - 0
-     - items dropped (saturates)
+     - items merged into a held item (saturates)
    * - ``0x008``
      - ``MAX_LATENCY``
      - RC
@@ -113,7 +123,7 @@ and ``L`` of at most 1,024, that is about 134,000 cycles, well inside a 1 ms cod
      - ``OCCUPANCY``
      - RO
      - 0
-     - ``[7:0]`` items held, ``[15:8]`` items in flight
+     - ``[7:0]`` items held or offered, ``[15:8]`` items in flight
 
 Counters are 32 bits wide. ``MAX_LATENCY`` counts from the cycle of the item's acceptance to the
 cycle of the report, and a write clears it.

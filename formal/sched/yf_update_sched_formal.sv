@@ -11,6 +11,7 @@ module yf_update_sched_formal
     input logic       i_item_valid,
     input logic [1:0] i_item_channel,
     input logic       i_item_update,
+    input logic [8:0] i_item_flags,
     input logic       i_loop_ready,
     input logic       i_epoch_ready,
     input logic       i_done_valid,
@@ -43,10 +44,14 @@ module yf_update_sched_formal
   prm_write_t prm;
   item_t      lres_item;
 
+  logic [3:0] arrival_seq_r[NUM_CHANNELS];  // arrivals of each channel so far
+
   always_comb begin
     item         = '0;
     item.channel = ch_t'(i_item_channel);
     item.kind    = i_item_update ? ITEM_UPDATE : ITEM_EPOCH;
+    item.dflags  = dump_flags_t'(i_item_flags);
+    item.seq     = seq_t'(arrival_seq_r[i_item_channel[0]]);
   end
 
   // FILTER PATH
@@ -194,6 +199,60 @@ module yf_update_sched_formal
     end
   end
 
+  // ITEM ACCOUNTING
+  // Each channel's accepted items that are neither transferred nor merged, oldest first, with
+  // the flags that they and the items merged into them carry.
+  logic       item_fire;
+  logic [1:0] open_count_r[NUM_CHANNELS];
+  logic [1:0][3:0] open_seq_r[NUM_CHANNELS];
+  logic [1:0][8:0] open_flags_r[NUM_CHANNELS];
+  logic [1:0]      open_merged_r[NUM_CHANNELS];
+
+  assign item_fire = i_rst_n && i_item_valid && item_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int c = 0; c < NUM_CHANNELS; c++) begin
+        arrival_seq_r[c] <= '0;
+        open_count_r[c]  <= '0;
+      end
+    end else begin
+      for (int c = 0; c < NUM_CHANNELS; c++) begin
+        logic [1:0] count;
+        logic [1:0][3:0] seqs;
+        logic [1:0][8:0] flags;
+        logic [1:0]      merged;
+        count  = open_count_r[c];
+        seqs   = open_seq_r[c];
+        flags  = open_flags_r[c];
+        merged = open_merged_r[c];
+        if ((loop_fire && loop_item.channel[0] == c[0]) ||
+            (epoch_fire && epoch_item.channel[0] == c[0])) begin
+          seqs[0]   = seqs[1];
+          flags[0]  = flags[1];
+          merged[0] = merged[1];
+          count     = count - 1'b1;
+        end
+        if (item_fire && i_item_channel[0] == c[0]) begin
+          arrival_seq_r[c] <= arrival_seq_r[c] + 1'b1;
+          if (u_dut.in_merge) begin
+            flags[count-1'b1]  = flags[count-1'b1] | i_item_flags;
+            merged[count-1'b1] = 1'b1;
+          end else begin
+            seqs[count]   = arrival_seq_r[c];
+            flags[count]  = i_item_flags;
+            merged[count] = 1'b0;
+            count         = count + 1'b1;
+          end
+        end
+        open_count_r[c]  <= count;
+        open_seq_r[c]    <= seqs;
+        open_flags_r[c]  <= flags;
+        open_merged_r[c] <= merged;
+      end
+    end
+  end
+
   // PROPERTIES
   always_comb begin
     if (i_rst_n && !init_r) begin
@@ -206,6 +265,26 @@ module yf_update_sched_formal
       assert (!(loop_fire && epoch_fire && loop_item.channel == epoch_item.channel));
       assert (!loop_valid || loop_item.kind == ITEM_UPDATE);
       assert (!epoch_valid || epoch_item.kind == ITEM_EPOCH);
+
+      // nothing lost or duplicated, and each channel's order kept: a transfer is the oldest open
+      // item of its channel, with every flag merged into it
+      for (int c = 0; c < NUM_CHANNELS; c++) begin
+        assert (open_count_r[c] <= 2'd2);
+        assert (!(item_fire && i_item_channel[0] == c[0] && u_dut.in_merge) ||
+                open_count_r[c] != '0);
+      end
+      if (loop_fire) begin
+        assert (open_count_r[loop_item.channel[0]] != '0);
+        assert (loop_item.seq[3:0] == open_seq_r[loop_item.channel[0]][0]);
+        assert (loop_item.dflags == dump_flags_t'(open_flags_r[loop_item.channel[0]][0]));
+        assert (loop_item.iflags.sched_dropped == open_merged_r[loop_item.channel[0]][0]);
+      end
+      if (epoch_fire) begin
+        assert (open_count_r[epoch_item.channel[0]] != '0);
+        assert (epoch_item.seq[3:0] == open_seq_r[epoch_item.channel[0]][0]);
+        assert (epoch_item.dflags == dump_flags_t'(open_flags_r[epoch_item.channel[0]][0]));
+        assert (epoch_item.iflags.sched_dropped == open_merged_r[epoch_item.channel[0]][0]);
+      end
     end
   end
 

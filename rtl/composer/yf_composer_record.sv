@@ -46,6 +46,7 @@ module yf_composer_record
     o_words[0][25]    = i_item.iflags.sum_sat;
     o_words[0][26]    = i_item.iflags.sched_late;
     o_words[0][27]    = i_sat;
+    o_words[0][28]    = i_item.iflags.sched_dropped;
 
     // epoch and o_words at the epoch
     o_words[1][15:0]  = i_item.seq;

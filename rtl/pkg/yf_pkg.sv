@@ -116,7 +116,7 @@ package yf_pkg;
   typedef struct packed {
     logic sum_sat;  // block or interval sum saturated
     logic sched_late;  // waited behind the channel's previous item
-    logic sched_dropped;  // an earlier item of this channel was dropped
+    logic sched_dropped;  // later items of this channel were merged into this one
     logic [3:0] hypothesis;  // winning bit-transition hypothesis
     logic negated;  // the combined sums were negated to make the prompt in-phase sum positive
   } item_flags_t;

@@ -55,7 +55,7 @@ module yf_update_sched
   localparam int unsigned COUNT_W = $clog2(NUM_CHANNELS + 1);
 
   localparam logic [11:0] REG_LATE = 12'h000;
-  localparam logic [11:0] REG_DROPPED = 12'h004;
+  localparam logic [11:0] REG_MERGED = 12'h004;
   localparam logic [11:0] REG_MAX_LATENCY = 12'h008;
   localparam logic [11:0] REG_OCCUPANCY = 12'h00C;
 
@@ -79,10 +79,12 @@ module yf_update_sched
   logic [STAMP_W-1:0] cycle_r;  // free-running cycle count
 
   // PER-CHANNEL STATE
-  logic [NUM_CHANNELS-1:0] held_r;  // an item waits in the request buffer
+  logic [NUM_CHANNELS-1:0] held_r;  // an item waits in the request buffer, not yet read
+  logic [NUM_CHANNELS-1:0] sending_r;  // an item is read out and offered, not yet transferred
   logic [NUM_CHANNELS-1:0] parked_r;  // the held item waits for its channel's done
   logic [NUM_CHANNELS-1:0] flight_r;  // an item is in flight
-  logic [NUM_CHANNELS-1:0] drop_mark_r;  // the next held item gets sched_dropped
+  logic [NUM_CHANNELS-1:0] merge_mark_r;  // later items were merged into the held item
+  dump_flags_t [NUM_CHANNELS-1:0] merge_flags_r;  // their dump flags, until the held item is read
   logic [NUM_CHANNELS-1:0] held_update_r;  // class of the held item
 
   // ARRIVAL
@@ -92,7 +94,8 @@ module yf_update_sched
   logic              in_sent_now;
   logic              in_held;
   logic              in_busy;
-  logic              in_drop;
+  logic              in_merge;
+  logic              merge_load;  // the merge goes straight into the output register
   logic              in_park;
   logic              in_queue;
   entry_t            in_entry;
@@ -134,7 +137,7 @@ module yf_update_sched
 
   // REGISTERS
   logic [31:0]               late_count_r;
-  logic [31:0]               drop_count_r;
+  logic [31:0]               merge_count_r;
   logic [31:0]               max_latency_r;
   logic [COUNT_W-1:0]        held_count_r;
   logic [COUNT_W-1:0]        flight_count_r;
@@ -174,16 +177,17 @@ module yf_update_sched
   assign in_done_now  = i_done_valid && done_channel == in_channel;
   assign in_sent_now  = (out_fire[CLASS_UPDATE] && out_channel[CLASS_UPDATE] == in_channel) ||
                         (out_fire[CLASS_EPOCH] && out_channel[CLASS_EPOCH] == in_channel);
-  assign in_held      = held_r[in_channel] && !in_sent_now;
-  assign in_busy      = (flight_r[in_channel] || in_sent_now) && !in_done_now;
-  assign in_drop      = in_fire && in_held;
+  assign in_held      = held_r[in_channel];
+  assign in_busy      = (flight_r[in_channel] || sending_r[in_channel] || in_sent_now) && !in_done_now;
+  assign in_merge     = in_fire && in_held;
+  assign merge_load   = in_merge && |read_pending_r && read_channel_r == in_channel;
   assign in_park      = in_fire && !in_held && in_busy;
   assign in_queue     = in_fire && !in_held && !in_busy;
 
   always_comb begin
     in_entry                     = '{stamp: cycle_r, item: i_item};
     in_entry.item.iflags.sched_late    = i_item.iflags.sched_late || in_busy;
-    in_entry.item.iflags.sched_dropped = i_item.iflags.sched_dropped || drop_mark_r[in_channel];
+    in_entry.item.iflags.sched_dropped = i_item.iflags.sched_dropped;
   end
 
   // QUEUE PUSHES
@@ -294,6 +298,10 @@ module yf_update_sched
         out_item_r[k]         <= read_entry.item;
         out_item_r[k].channel <= ch_t'(read_channel_r);
         out_item_r[k].kind    <= (k == CLASS_UPDATE) ? ITEM_UPDATE : ITEM_EPOCH;
+        out_item_r[k].dflags  <= read_entry.item.dflags | merge_flags_r[read_channel_r] |
+            (merge_load ? i_item.dflags : '0);
+        out_item_r[k].iflags.sched_dropped <= read_entry.item.iflags.sched_dropped ||
+            merge_mark_r[read_channel_r] || merge_load;
       end
     end
   end
@@ -307,9 +315,11 @@ module yf_update_sched
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       held_r          <= '0;
+      sending_r       <= '0;
       parked_r        <= '0;
       flight_r        <= '0;
-      drop_mark_r     <= '0;
+      merge_mark_r    <= '0;
+      merge_flags_r   <= '0;
       held_update_r   <= '0;
       release_valid_r <= 1'b0;
       release_update_r <= 1'b0;
@@ -327,20 +337,33 @@ module yf_update_sched
         end
       end
 
-      // An item stays held until its transfer, and is in flight from then on.
+      // An item is sent from its read until its transfer, and is in flight from then on.
       for (int k = 0; k < CLASSES; k++) begin
         if (out_fire[k]) begin
-          held_r[out_channel[k]]   <= 1'b0;
-          flight_r[out_channel[k]] <= 1'b1;
+          sending_r[out_channel[k]] <= 1'b0;
+          flight_r[out_channel[k]]  <= 1'b1;
         end
       end
 
-      if (in_drop) begin
-        drop_mark_r[in_channel] <= 1'b1;
+      // An item leaves the buffer when it is loaded into its output register, and a later
+      // arrival then waits behind it as a new held item.
+      if (|read_pending_r) begin
+        held_r[read_channel_r]        <= 1'b0;
+        sending_r[read_channel_r]     <= 1'b1;
+        merge_flags_r[read_channel_r] <= '0;
+        merge_mark_r[read_channel_r]  <= 1'b0;
+      end
+
+      if (in_merge) begin
+        if (!merge_load) begin
+          merge_flags_r[in_channel] <= merge_flags_r[in_channel] | i_item.dflags;
+          merge_mark_r[in_channel]  <= 1'b1;
+        end
       end else if (in_fire) begin
         held_r[in_channel]        <= 1'b1;
         held_update_r[in_channel] <= i_item.kind == ITEM_UPDATE;
-        drop_mark_r[in_channel]   <= 1'b0;
+        merge_flags_r[in_channel] <= '0;
+        merge_mark_r[in_channel]  <= 1'b0;
         if (in_park) begin
           parked_r[in_channel] <= 1'b1;
         end
@@ -401,12 +424,12 @@ module yf_update_sched
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       late_count_r  <= '0;
-      drop_count_r  <= '0;
+      merge_count_r <= '0;
       max_latency_r <= '0;
       o_reg_rdata   <= '0;
     end else begin
       late_count_r <= counter_next(late_count_r, reg_write && i_reg.addr == REG_LATE, in_park);
-      drop_count_r <= counter_next(drop_count_r, reg_write && i_reg.addr == REG_DROPPED, in_drop);
+      merge_count_r <= counter_next(merge_count_r, reg_write && i_reg.addr == REG_MERGED, in_merge);
       if (reg_write && i_reg.addr == REG_MAX_LATENCY) begin
         max_latency_r <= '0;
       end else if (latency_valid_r && latency_r > max_latency_r) begin
@@ -419,7 +442,7 @@ module yf_update_sched
   always_comb begin
     case (i_reg.addr)
       REG_LATE:        reg_value = late_count_r;
-      REG_DROPPED:     reg_value = drop_count_r;
+      REG_MERGED:      reg_value = merge_count_r;
       REG_MAX_LATENCY: reg_value = max_latency_r;
       REG_OCCUPANCY:   reg_value = (32'(flight_count_r) << 8) | 32'(held_count_r);
       default:         reg_value = '0;
@@ -551,7 +574,7 @@ module yf_update_sched
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (push & ~push_ready) == '0);
 
   a_grant_not_in_flight :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) grant_any |-> !flight_r[grant_channel] && held_r[grant_channel]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) grant_any |-> !flight_r[grant_channel] && held_r[grant_channel] && !sending_r[grant_channel]);
 
   a_sent_not_in_flight :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) out_fire[CLASS_UPDATE] |-> !flight_r[out_channel[CLASS_UPDATE]]);
@@ -560,7 +583,13 @@ module yf_update_sched
   assert property (@(posedge i_clk) disable iff (!i_rst_n) out_fire[CLASS_EPOCH] |-> !flight_r[out_channel[CLASS_EPOCH]]);
 
   a_parked_in_flight :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (parked_r & ~flight_r) == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (parked_r & ~(flight_r | sending_r)) == '0);
+
+  a_held_parked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (parked_r & ~held_r) == '0);
+
+  a_sending_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (sending_r & flight_r) == '0);
 
   a_loop_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_loop_valid && !i_loop_ready |=> o_loop_valid && $stable(o_loop_item));

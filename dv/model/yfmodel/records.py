@@ -59,7 +59,7 @@ def tracking(item, result, set_a, word_sat, filtered=None):
     """Tracking record, 32 words, of an update item, its loop and filter results and the
     composed set A."""
     flags = header_dump_flags(item.dflags) | int(item.sum_sat) << 9 | int(item.sched_late) << 10 \
-        | int(word_sat) << 11
+        | int(word_sat) << 11 | int(item.sched_dropped) << 12
     sums = [max(-(1 << 31), min((1 << 31) - 1, value)) & MASK32 for value in item.sums[2:8]]
     kalman = filtered is not None and filtered.kalman
     car_corr = filtered.freq_step if kalman else result.car_corr

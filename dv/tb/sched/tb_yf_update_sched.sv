@@ -14,7 +14,7 @@ module tb_yf_update_sched #(
   localparam int unsigned BOUND[2] = '{16 * N + 1, 8 * N + 1};
 
   localparam logic [11:0] REG_LATE = 12'h000;
-  localparam logic [11:0] REG_DROPPED = 12'h004;
+  localparam logic [11:0] REG_MERGED = 12'h004;
   localparam logic [11:0] REG_MAX_LATENCY = 12'h008;
   localparam logic [11:0] REG_OCCUPANCY = 12'h00C;
 
@@ -100,18 +100,19 @@ module tb_yf_update_sched #(
     longint unsigned id;
     bit              update;
     bit              late;
-    bit              dropped;
+    bit              dropped;  // later items merged into it
+    dump_flags_t     flags;
     bit              parked;
     longint unsigned arrival;
     longint unsigned queued;
     int unsigned     overtaken;
   } held_t;
 
-  held_t           held[N];
+  held_t           held[N];  // accepted, not yet offered
+  held_t           sending[N];  // offered, not yet transferred
   bit              flight[N];
   longint unsigned flight_arrival[N];
   longint unsigned done_due[N];  // 0 for none
-  bit              drop_mark[N];
   int unsigned     order[2][$];
   longint unsigned cycle = 0;
   int unsigned     late_count = 0;
@@ -137,7 +138,7 @@ module tb_yf_update_sched #(
       held[c] = '{default: 0};
       flight[c] = 1'b0;
       done_due[c] = 0;
-      drop_mark[c] = 1'b0;
+      sending[c] = '{default: 0};
     end
     order[0].delete();
     order[1].delete();
@@ -155,12 +156,13 @@ module tb_yf_update_sched #(
     transfers[k]++;
     `YF_CHECK(c < N, "transfer channel in range");
     if (c >= N) return;
-    `YF_CHECK(held[c].valid, $sformatf("transfer of channel %0d with no item held", c));
+    `YF_CHECK(sending[c].valid, $sformatf("transfer of channel %0d with no item offered", c));
     `YF_CHECK(!flight[c], $sformatf("second item in flight on channel %0d", c));
-    `YF_CHECK_EQ(out.epoch_time, held[c].id, $sformatf("item of channel %0d", c));
+    `YF_CHECK_EQ(out.epoch_time, sending[c].id, $sformatf("item of channel %0d", c));
     `YF_CHECK_EQ(out.kind == ITEM_UPDATE, k == UPDATE, "class of the output");
-    `YF_CHECK_EQ(out.iflags.sched_late, held[c].late, $sformatf("sched_late of channel %0d", c));
-    `YF_CHECK_EQ(out.iflags.sched_dropped, held[c].dropped, $sformatf("sched_dropped of channel %0d", c));
+    `YF_CHECK_EQ(out.iflags.sched_late, sending[c].late, $sformatf("sched_late of channel %0d", c));
+    `YF_CHECK_EQ(out.iflags.sched_dropped, sending[c].dropped, $sformatf("sched_dropped of channel %0d", c));
+    `YF_CHECK_EQ(out.dflags, sending[c].flags, $sformatf("dump flags of channel %0d", c));
     if (order[k].size() != 0) begin
       `YF_CHECK_EQ(order[k][0], c, "queue order");
       if (order[k][0] == c) begin
@@ -173,30 +175,41 @@ module tb_yf_update_sched #(
       held[order[k][i]].overtaken++;
       if (held[order[k][i]].overtaken > worst_overtaken) worst_overtaken = held[order[k][i]].overtaken;
     end
-    wait_cycles = cycle - held[c].queued;
-    if (ready_mode[k] == READY_PACED && held[c].queued >= paced_since[k]) begin
+    wait_cycles = cycle - sending[c].queued;
+    if (ready_mode[k] == READY_PACED && sending[c].queued >= paced_since[k]) begin
       if (wait_cycles > worst_wait[k]) worst_wait[k] = wait_cycles;
       `YF_CHECK(wait_cycles <= 64'(BOUND[k]), $sformatf("service bound: channel %0d waited %0d cycles", c, wait_cycles));
     end
     flight[c] = 1'b1;
-    flight_arrival[c] = held[c].arrival;
+    flight_arrival[c] = sending[c].arrival;
     done_due[c] = cycle + 64'(done_min) + 64'($urandom_range(done_max - done_min));
-    held[c].valid = 1'b0;
+    sending[c].valid = 1'b0;
     since[k] = 0;
+  endfunction
+
+  // OFFER
+  function automatic void on_offer(item_t out);
+    int unsigned c = int'(out.channel);
+    if (c >= N || sending[c].valid) return;
+    `YF_CHECK(held[c].valid && !held[c].parked, $sformatf("offer of channel %0d with no item queued", c));
+    sending[c] = held[c];
+    held[c].valid = 1'b0;
   endfunction
 
   // ARRIVAL
   function automatic void on_arrival(item_t in);
     int unsigned c = int'(in.channel);
+    bit busy = flight[c] || sending[c].valid;
     if (held[c].valid) begin
       drop_count++;
-      drop_mark[c] = 1'b1;
+      held[c].dropped = 1'b1;
+      held[c].flags = held[c].flags | in.dflags;
       return;
     end
-    held[c] = '{valid: 1'b1, id: in.epoch_time, update: in.kind == ITEM_UPDATE, late: flight[c],
-                dropped: drop_mark[c], parked: flight[c], arrival: cycle, queued: cycle, overtaken: 0};
-    drop_mark[c] = 1'b0;
-    if (flight[c]) begin
+    held[c] = '{valid: 1'b1, id: in.epoch_time, update: in.kind == ITEM_UPDATE, late: busy,
+                dropped: 1'b0, flags: in.dflags, parked: busy, arrival: cycle, queued: cycle,
+                overtaken: 0};
+    if (busy) begin
       late_count++;
     end else begin
       order[held[c].update ? UPDATE : EPOCH].push_back(c);
@@ -217,6 +230,9 @@ module tb_yf_update_sched #(
       release_last = 1'b0;
       since[0]++;
       since[1]++;
+      // an offer starts before the arrival of its cycle
+      if (loop_valid) on_offer(loop_item);
+      if (epoch_valid) on_offer(epoch_item);
       if (loop_valid && loop_ready) on_transfer(loop_item, UPDATE);
       if (epoch_valid && epoch_ready) on_transfer(epoch_item, EPOCH);
       if (done_valid) begin
@@ -259,6 +275,7 @@ module tb_yf_update_sched #(
         item.channel = ch_t'(next.channel);
         item.kind = next.update ? ITEM_UPDATE : ITEM_EPOCH;
         item.seq = seq_t'(next_id);
+        item.dflags = dump_flags_t'($urandom);
         item.epoch_time = next_id;
         next_id++;
         item_valid = 1'b1;
@@ -307,7 +324,7 @@ module tb_yf_update_sched #(
 
   function automatic bit idle();
     bit busy = 1'b0;
-    foreach (held[c]) busy |= held[c].valid || flight[c];
+    foreach (held[c]) busy |= held[c].valid || sending[c].valid || flight[c];
     return !busy && send_queue.size() == 0 && !item_valid;
   endfunction
 
@@ -341,8 +358,8 @@ module tb_yf_update_sched #(
     logic [31:0] value;
     read_reg(REG_LATE, value);
     `YF_CHECK_EQ(value, late_count, {where, ": LATE"});
-    read_reg(REG_DROPPED, value);
-    `YF_CHECK_EQ(value, drop_count, {where, ": DROPPED"});
+    read_reg(REG_MERGED, value);
+    `YF_CHECK_EQ(value, drop_count, {where, ": MERGED"});
     read_reg(REG_MAX_LATENCY, value);
     `YF_CHECK_EQ(value, 32'(max_latency), {where, ": MAX_LATENCY"});
     read_reg(REG_OCCUPANCY, value);
@@ -353,7 +370,7 @@ module tb_yf_update_sched #(
     int unsigned held_count = 0;
     int unsigned flight_count = 0;
     foreach (held[c]) begin
-      held_count += held[c].valid;
+      held_count += 32'(held[c].valid) + 32'(sending[c].valid);
       flight_count += flight[c];
     end
     return (flight_count << 8) | held_count;
@@ -376,7 +393,7 @@ module tb_yf_update_sched #(
     drain();
     check_registers("burst");
 
-    // a second wave while the first is in flight gives late and dropped items
+    // a second wave while the first is in flight gives late and merged items
     done_min = 200;
     done_max = 400;
     for (int c = 0; c < N; c++) send(c, 1'b1);
@@ -385,7 +402,7 @@ module tb_yf_update_sched #(
     wait_sent();
     drain();
     check_registers("second wave");
-    `YF_CHECK(late_count > 0 && drop_count > 0, "second wave made late and dropped items");
+    `YF_CHECK(late_count > 0 && drop_count > 0, "second wave made late and merged items");
   endtask
 
   task automatic late_drop_test();
@@ -394,21 +411,21 @@ module tb_yf_update_sched #(
     done_max = 300;
     send(5, 1'b1);
     send(5, 1'b0, 40);  // arrives while the first is in flight
-    send(5, 1'b1, 5);  // arrives while the second is held: dropped
+    send(5, 1'b1, 5);  // arrives while the second is held: merged into it
     send(6, 1'b0, 2);
     wait_sent();
     repeat (700) @(posedge clk);
-    send(5, 1'b0);  // after everything: flagged dropped
+    send(5, 1'b0);  // after everything: a clean item
     wait_sent();
     drain();
     check_registers("late and drop");
     read_reg(REG_LATE, value);
     `YF_CHECK_EQ(value, 32'd1, "one late item");
-    read_reg(REG_DROPPED, value);
-    `YF_CHECK_EQ(value, 32'd1, "one dropped item");
-    write_reg(REG_DROPPED);
-    read_reg(REG_DROPPED, value);
-    `YF_CHECK_EQ(value, 32'd0, "DROPPED cleared by a write");
+    read_reg(REG_MERGED, value);
+    `YF_CHECK_EQ(value, 32'd1, "one merged item");
+    write_reg(REG_MERGED);
+    read_reg(REG_MERGED, value);
+    `YF_CHECK_EQ(value, 32'd0, "MERGED cleared by a write");
     drop_count = 0;
   endtask
 
