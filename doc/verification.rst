@@ -45,7 +45,9 @@ concurrent assertions, so the proofs read copies of the RTL with them removed
      - 2 lanes, 4-entry queue
      - bounded, depth 10
    * - ``formal-sched``
-     - every item is dispatched within the stated bound, one item in flight per channel; on the
+     - every item is dispatched within the stated bound, one item in flight per channel; every
+       accepted item is transferred exactly once in its channel's arrival order or merged into
+       the item accepted before it, and a transfer carries every flag merged into it; on the
        filter path every result reaches the engine and the composer port exactly once, in order,
        with its own loop and filter results
      - 2 channels, 2 engine threads
