@@ -244,7 +244,9 @@ module tb_yf_acq_fft;
         next++;
       end
       valid <= 1'b0;
-      @(posedge clk);
+      in_re <= 'x;
+      in_im <= 'x;
+      repeat (2) @(posedge clk);
       first_epoch_outputs = outputs;
       `YF_CHECK_EQ(first_epoch_outputs, reset_after > LATENCY ? reset_after - LATENCY : 0,
                    "outputs before the reset");
