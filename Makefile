@@ -33,10 +33,11 @@ all: lint test elab
 # A build is a comma-separated list of top parameters, or the word default.
 # A unit entry of LINT_UNITS is top:file list:build, for units and widths that the yf_top builds
 # do not reach. The list is linted after the block package and the common units.
-# The generated filter program must match its source.
+# The generated filter program and twiddle table must match their generators.
 lint:
 	@status=0; \
 	$(PYTHON) rtl/kf/kf_asm.py rtl/kf/filter.kasm --check rtl/kf/yf_kf_program_pkg.sv || status=1; \
+	$(PYTHON) rtl/acq/gen_twiddle.py --check || status=1; \
 	for top in $(LINT_TOPS); do \
 	  for build in $(LINT_BUILDS); do \
 	    params=""; \

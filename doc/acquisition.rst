@@ -63,6 +63,28 @@ order and delivers natural order, so the output of the forward pipeline can feed
      - at least ``IN_W + 13``, default ``IN_W + 13``
      - bits per output rail
 
+Structure
+~~~~~~~~~
+
+The forward pipeline is a chain of twelve radix-2 SDF butterfly stages with delays of 2,048, 1,024
+and so on down to 1 beat. The inverse pipeline has the same stages in the opposite order, with
+delays from 1 up to 2,048. A stage with delay ``D`` works on spans of ``2D`` positions. In the
+first half of a span it stores its input in the delay line and sends out the differences stored
+during the previous span. In the second half it sends out the sums of the stored and the new
+samples and stores their differences. The stages form six pairs, with a twiddle multiplier
+between two pairs.
+
+Delay lines of up to 512 bits are shift registers. A longer line is a single-port RAM behind
+``yf_ram_sp`` whose words hold two samples, so the line reads a word on even beats and writes one
+on odd beats. A read returns its word in the cycle after the beat, and a register holds it until
+the beats that need it. ``yf_ram_sp`` keeps lines of up to 4,096 bits in flops and tiles larger
+ones with macros.
+
+Every register moves on input beats only, and each stage tracks the stream position of its input.
+A flag travels with the samples and marks those that belong to a frame, so the samples left over
+from before a reset are never shown on ``o_valid``. A reset therefore needs no clearing of the
+delay lines.
+
 Framing and order
 ~~~~~~~~~~~~~~~~~
 
@@ -92,9 +114,10 @@ Scaling
 The pipelines keep full growth. Stage ``s`` (1 to 12) of the twelve radix-2 butterfly stages
 delivers rails of ``IN_W + s + 1`` bits, and a twiddle multiplier keeps the width of its input.
 Every intermediate value after ``s`` stages is a sum of ``2^s`` input samples, each turned by a
-factor of unit magnitude, so its magnitude is at most ``2^s * sqrt(2) * 2^(IN_W-1)``, which is
-below ``2^(IN_W+s)`` by 29% of that value. The rounding error (see below) is far smaller than
-this margin for every ``IN_W`` in range, so no input in range can overflow. The output has
+factor of unit magnitude, so its magnitude is at most ``2^s * sqrt(2) * 2^(IN_W-1)``, about 71%
+of ``2^(IN_W+s)``. With the error bound below added, every rail stays below 81% of its range for
+every ``IN_W`` from 2 to 19, so no input in range can overflow. Assertions in the butterfly
+stages and multipliers check this on every sample that belongs to a frame. The output has
 ``IN_W + 13`` significant bits and is sign-extended to ``OUT_W``.
 
 Twiddles and rounding
@@ -103,10 +126,12 @@ Twiddles and rounding
 The stages are grouped in pairs. Inside a pair the only rotations are by ``-j`` (forward) or
 ``+j`` (inverse), which are exact. Five complex multipliers sit between the pairs, after stages 2,
 4, 6, 8 and 10. A twiddle factor is ``c + j d`` with ``c`` and ``d`` 16-bit signed numbers with
-14 fraction bits, so 1.0 is 16,384. The values come from a quarter-wave table of 1,025 entries,
-``16384 * cos(2 pi r / 4096)`` rounded to the nearest integer for ``r`` from 0 to 1,024, which
-``rtl/acq/gen_twiddle.py`` generates into ``rtl/acq/yf_acq_twiddle_pkg.sv``. The other quadrants use the same entries with sign changes, so ``|c - cos|`` and ``|d - sin|`` are at
-most ``2^-15``. The inverse pipeline uses the conjugate factors.
+14 fraction bits, so 1.0 is 16,384. The values come from a quarter-wave table of 1,024 entries,
+``16384 * cos(2 pi r / 4096)`` rounded to the nearest integer for ``r`` from 0 to 1,023, which
+``rtl/acq/gen_twiddle.py`` generates into ``rtl/acq/yf_acq_twiddle_pkg.sv``. The cosine of a
+quarter turn is zero and is not stored. The other quadrants use the same entries with sign
+changes, so ``|c - cos|`` and ``|d - sin|`` are at most ``2^-15``. The inverse pipeline uses the
+conjugate factors.
 
 A multiplier forms ``a c - b d`` and ``a d + b c`` exactly and rounds each rail to an integer by
 adding one half and truncating (round half up), so the rounding error of a rail is at most one
@@ -127,3 +152,12 @@ The same recursion on the L2 norm of the frame's error vector, with ``sqrt(2)`` 
 ``2^(s/2) ||x||`` in place of ``2^s A`` and ``64 r`` in place of ``r``, bounds the frame error
 energy. The tests check every output against the first bound and every complete frame against
 the second, with the exact DFT taken from numpy.
+
+Synthesis
+~~~~~~~~~
+
+Each pipeline was synthesized alone at ``IN_W`` = 19 with ``make synth SYNTH_TOP=yf_acq_fft_fwd
+SYNTH_PARAMS=IN_W=19 TOP_FILES=syn/acq_fft.f`` (and ``yf_acq_fft_inv``). Both meet the 1,667 ps
+clock by the layout estimate of synthesis, the forward pipeline with 9 ps and the inverse with
+14 ps to spare. The forward pipeline uses 25 RAM macros and the inverse 32, because the inverse
+has its long delay lines at the end, where the rails are widest.

@@ -12,7 +12,7 @@ PER_LINE = 8
 
 
 def quarter_cosine():
-    return [round((1 << FRACTION_BITS) * math.cos(2 * math.pi * r / POINTS)) for r in range(QUARTER + 1)]
+    return [round((1 << FRACTION_BITS) * math.cos(2 * math.pi * r / POINTS)) for r in range(QUARTER)]
 
 
 def render(table):
@@ -23,7 +23,7 @@ def render(table):
         f"  localparam int unsigned TWIDDLE_ENTRIES = {len(table)};",
         f"  localparam int unsigned TWIDDLE_MAGNITUDE_W = {MAGNITUDE_W};",
         "",
-        f"  // round(2^{FRACTION_BITS} cos(2 pi r / {POINTS})) for r = 0 to {QUARTER}",
+        f"  // round(2^{FRACTION_BITS} cos(2 pi r / {POINTS})) for r = 0 to {QUARTER - 1}",
         "  localparam logic [TWIDDLE_MAGNITUDE_W-1:0] QUARTER_COSINE[TWIDDLE_ENTRIES] = '{",
     ]
     for start in range(0, len(table), PER_LINE):

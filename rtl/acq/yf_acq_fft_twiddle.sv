@@ -50,8 +50,8 @@ module yf_acq_fft_twiddle
   logic [QUARTER_LOG2-1:0]        offset;
   logic [1:0]                     quarter;
   logic [QUARTER_W-1:0]           angle;
-  logic [QUARTER_W:0]             entry_cos;
-  logic [QUARTER_W:0]             entry_sin;
+  logic [TWIDDLE_MAGNITUDE_W-1:0] cos_angle;
+  logic [TWIDDLE_MAGNITUDE_W-1:0] sin_angle;  // cos of a quarter turn less the angle
   logic [TWIDDLE_MAGNITUDE_W-1:0] magnitude_cos_r;
   logic [TWIDDLE_MAGNITUDE_W-1:0] magnitude_sin_r;
   logic                           negate_cos_r;
@@ -71,11 +71,11 @@ module yf_acq_fft_twiddle
     endcase
   end
 
+  // The table stops short of the quarter turn, whose cosine is zero.
   assign angle = index_r[QUARTER_W-1:0];
-  assign entry_cos = (QUARTER_W + 1)'(angle);
-  assign entry_sin = (QUARTER_W + 1)'(FFT_POINTS / 4) - (QUARTER_W + 1)'(angle);
+  assign cos_angle = QUARTER_COSINE[angle];
+  assign sin_angle = (angle == '0) ? '0 : QUARTER_COSINE[QUARTER_W'(0) - angle];
 
-  // cos and sin of the angle from the first-quadrant table, by quadrant
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       ahead_r <= '0;
@@ -86,14 +86,15 @@ module yf_acq_fft_twiddle
     end
   end
 
+  // cos and sin of the angle from the first-quadrant table, by quadrant
   always_ff @(posedge i_clk) begin
     if (i_beat) begin
       if (index_r[FFT_LOG2-1-:2] == 2'd1) begin
-        magnitude_cos_r <= QUARTER_COSINE[entry_sin];
-        magnitude_sin_r <= QUARTER_COSINE[entry_cos];
+        magnitude_cos_r <= sin_angle;
+        magnitude_sin_r <= cos_angle;
       end else begin
-        magnitude_cos_r <= QUARTER_COSINE[entry_cos];
-        magnitude_sin_r <= QUARTER_COSINE[entry_sin];
+        magnitude_cos_r <= cos_angle;
+        magnitude_sin_r <= sin_angle;
       end
       negate_cos_r <= index_r[FFT_LOG2-1-:2] != 2'd0;
       negate_sin_r <= (index_r[FFT_LOG2-1-:2] == 2'd2) ^ !INVERSE;
