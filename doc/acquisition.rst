@@ -125,7 +125,17 @@ Twiddles and rounding
 
 The stages are grouped in pairs. Inside a pair the only rotations are by ``-j`` (forward) or
 ``+j`` (inverse), which are exact. Five complex multipliers sit between the pairs, after stages 2,
-4, 6, 8 and 10. A twiddle factor is ``c + j d`` with ``c`` and ``d`` 16-bit signed numbers with
+4, 6, 8 and 10. Let ``L`` be the smaller delay of a pair (1, 4, 16 and so on), and for a sample
+at stream position ``m`` let ``q = floor(m / L) mod 4`` be its quarter and ``i = m mod L`` its
+offset within the quarter.
+
+* The second stage of a pair turns its input by ``-j`` (forward) or ``+j`` (inverse) where
+  ``q = 3``, before the butterfly.
+* In the forward pipeline the multiplier after the pair multiplies the sample by
+  ``exp(-j 2 pi i p / (4L))``, where ``p`` is 0, 2, 1 or 3 for ``q`` = 0, 1, 2 or 3. In the
+  inverse pipeline the multiplier before the pair uses the conjugate factor.
+
+A twiddle factor is ``c + j d`` with ``c`` and ``d`` 16-bit signed numbers with
 14 fraction bits, so 1.0 is 16,384. The values come from a quarter-wave table of 1,024 entries,
 ``16384 * cos(2 pi r / 4096)`` rounded to the nearest integer for ``r`` from 0 to 1,023, which
 ``rtl/acq/gen_twiddle.py`` generates into ``rtl/acq/yf_acq_twiddle_pkg.sv``. The cosine of a
@@ -135,7 +145,8 @@ conjugate factors.
 
 A multiplier forms ``a c - b d`` and ``a d + b c`` exactly and rounds each rail to an integer by
 adding one half and truncating (round half up), so the rounding error of a rail is at most one
-half.
+half. With these rules the output is defined bit for bit, and ``dv/tb/acq/fft_model.py`` models
+it in Python.
 
 Error bound
 ~~~~~~~~~~~
@@ -151,7 +162,8 @@ of ``IN_W`` = 8 it is about 1,100, against outputs of up to ``2^20``.
 The same recursion on the L2 norm of the frame's error vector, with ``sqrt(2)`` per stage,
 ``2^(s/2) ||x||`` in place of ``2^s A`` and ``64 r`` in place of ``r``, bounds the frame error
 energy. The tests check every output against the first bound and every complete frame against
-the second, with the exact DFT taken from numpy.
+the second, with the exact DFT taken from numpy. They also require every output to equal the
+fixed-point model, and the vector generator stops if the model itself breaks either bound.
 
 Synthesis
 ~~~~~~~~~

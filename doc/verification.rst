@@ -225,6 +225,22 @@ frequency error at a 20 ms interval and checks the false-lock multiple and the a
 3.92 dB against the formula of *Weak Signal Carrier Tracking Using Extended Coherent Integration
 with an Ultra-Tight GNSS/IMU Receiver*, section "Effect of False Frequency Lock".
 
+Acquisition FFT pipelines
+-------------------------
+
+The FFT testbench (``fft_*``) streams frames through ``yf_acq_fft_fwd``, ``yf_acq_fft_inv`` or
+both in a chain, and compares every output with numpy.fft within the per-output and per-frame
+bounds of ``doc/acquisition.rst``, section "Error bound". Every output must also equal the
+fixed-point model ``dv/tb/acq/fft_model.py`` bit for bit, and the generator stops if the model
+breaks the bounds. The testbench checks ``o_index``, the latency of every output in input beats
+and the number of outputs.
+
+The cases are random frames back to back and with 30% idle cycles, impulses, tones on and between
+bins, zero frames, full-scale corners and frames whose signs add up in one bin, at ``IN_W`` of 2,
+8 and 19. A reset comes once in the first frame, before any output, and once in the second frame,
+after which clean frames must come out exactly. The round trip runs the forward and the inverse
+pipeline in a chain and expects 4,096 times the input.
+
 Top-level testbench
 -------------------
 

@@ -1,10 +1,15 @@
 #!/usr/bin/env python3
-"""Writes input frames and numpy.fft results with their error bounds for the FFT pipeline tests."""
+"""Writes input frames, numpy.fft results with their error bounds and the fixed-point model's
+exact outputs for the FFT pipeline tests."""
 import argparse
 import math
+import sys
 from pathlib import Path
 
 import numpy as np
+
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+import fft_model  # noqa: E402
 
 POINTS = 4096
 LOG2 = 12
@@ -111,6 +116,28 @@ def expected_of(frame, direction):
     return np.fft.ifft(frame) * POINTS
 
 
+def model_of(frame, direction):
+    """The fixed-point model's output in natural index order."""
+    if direction == "fwd":
+        re, im = fft_model.forward(frame.real, frame.imag)
+        exact = np.zeros(POINTS, dtype=complex)
+        exact[REVERSED] = re + 1j * im
+        return exact
+    re, im = fft_model.inverse(frame.real[REVERSED], frame.imag[REVERSED])
+    return re + 1j * im
+
+
+def record(bound, expected, exact):
+    """Checks the model against numpy within the bound, so that the bound holds for it too."""
+    sample, energy = bound
+    error = exact - expected
+    worst = max(np.abs(error.real).max(), np.abs(error.imag).max())
+    if worst > sample or np.linalg.norm(error) > energy:
+        raise SystemExit(f"model error {worst:.3f} (L2 {np.linalg.norm(error):.3f}) above the bound "
+                         f"{sample:.3f} (L2 {energy:.3f})")
+    return bound, expected, exact
+
+
 def write_frames(path_in, path_out, epochs, direction, width, reset_after):
     """epochs: list of frame lists; epoch 0 ends with the reset after reset_after samples."""
     samples = []
@@ -124,7 +151,8 @@ def write_frames(path_in, path_out, epochs, direction, width, reset_after):
             stream.extend(order)
             expected = expected_of(frame, direction)
             sample, energy = bounds(np.abs(frame).max(), np.linalg.norm(frame))
-            records.append((with_margin(sample, energy, expected), expected))
+            records.append(record(with_margin(sample, energy, expected), expected,
+                                  model_of(frame, direction)))
         if epoch == 0 and reset_after:
             stream = stream[:reset_after]
             complete = (reset_after - LATENCY + POINTS - 1) // POINTS if reset_after > LATENCY else 0
@@ -149,7 +177,9 @@ def write_round_trip(path_in, path_out, frames, width):
         # of it exceeds 64 e.
         spread = math.sqrt(POINTS) * forward_energy
         expected = frame * POINTS
-        records.append((with_margin(spread + inverse_sample, spread + inverse_energy, expected), expected))
+        exact = model_of(model_of(frame, "fwd"), "inv")
+        records.append(record(with_margin(spread + inverse_sample, spread + inverse_energy, expected),
+                              expected, exact))
     write_inputs(path_in, samples, width)
     write_expected(path_out, [[], records])
 
@@ -168,10 +198,10 @@ def write_expected(path, epochs):
     with open(path, "w") as out:
         out.write(f"{len(epochs[0])} {len(epochs[1])}\n")
         for records in epochs:
-            for (sample, energy), expected in records:
+            for (sample, energy), expected, exact in records:
                 out.write(f"{sample:.6f} {energy:.6f}\n")
-                for value in expected:
-                    out.write(f"{value.real:.6f} {value.imag:.6f}\n")
+                for value, model in zip(expected, exact):
+                    out.write(f"{value.real:.6f} {value.imag:.6f} {int(model.real)} {int(model.imag)}\n")
 
 
 def main():

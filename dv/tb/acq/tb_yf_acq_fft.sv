@@ -1,4 +1,4 @@
-// Streams frames through the acquisition FFT pipelines and compares them with numpy.fft.
+// Streams frames through the acquisition FFT pipelines and compares them with numpy.fft and the model.
 `include "yf_tb_pkg.svh"
 
 module tb_yf_acq_fft;
@@ -16,8 +16,10 @@ module tb_yf_acq_fft;
   typedef struct {
     real sample_bound;  // of each rail's error
     real energy_bound;  // of the frame's L2 error
-    real re[FFT_POINTS];
+    real re[FFT_POINTS];  // exact DFT from numpy, natural index order
     real im[FFT_POINTS];
+    longint model_re[FFT_POINTS];  // fixed-point model of the dataflow
+    longint model_im[FFT_POINTS];
   } frame_t;
 
   logic                    clk = 1'b0;
@@ -136,7 +138,8 @@ module tb_yf_acq_fft;
           $fatal(1, "unreadable bounds of frame %0d", f);
         end
         for (int k = 0; k < FFT_POINTS; k++) begin
-          if ($fscanf(fd, "%f %f", expected[epoch][f].re[k], expected[epoch][f].im[k]) != 2) begin
+          if ($fscanf(fd, "%f %f %d %d", expected[epoch][f].re[k], expected[epoch][f].im[k],
+                      expected[epoch][f].model_re[k], expected[epoch][f].model_im[k]) != 4) begin
             $fatal(1, "unreadable expected value %0d of frame %0d", k, f);
           end
         end
@@ -190,6 +193,12 @@ module tb_yf_acq_fft;
                   frame, out_index, longint'(out_re), longint'(out_im),
                   expected[epoch][frame].re[out_index], expected[epoch][frame].im[out_index], bound));
         if (error / bound > worst_ratio) worst_ratio = error / bound;
+        `YF_CHECK_EQ(longint'(out_re), expected[epoch][frame].model_re[out_index], $sformatf(
+                     "epoch %0d frame %0d index %0d: real part against the model", epoch, frame,
+                     out_index));
+        `YF_CHECK_EQ(longint'(out_im), expected[epoch][frame].model_im[out_index], $sformatf(
+                     "epoch %0d frame %0d index %0d: imaginary part against the model", epoch,
+                     frame, out_index));
         frame_energy += error_re * error_re + error_im * error_im;
         if (position == FFT_POINTS - 1) begin
           `YF_CHECK($sqrt(frame_energy) <= expected[epoch][frame].energy_bound, $sformatf(
