@@ -80,10 +80,11 @@ on odd beats. A read returns its word in the cycle after the beat, and a registe
 the beats that need it. ``yf_ram_sp`` keeps lines of up to 4,096 bits in flops and tiles larger
 ones with macros.
 
-Every register moves on input beats only, and each stage tracks the stream position of its input.
-A flag travels with the samples and marks those that belong to a frame, so the samples left over
-from before a reset are never shown on ``o_valid``. A reset therefore needs no clearing of the
-delay lines.
+Every register moves on input beats only. Each stage and multiplier counts the stream position of
+its input from reset, starting from minus the number of beats between the pipeline input and
+itself, so the twiddle lookup can run three positions ahead of the data. A flag travels with the
+samples and marks those that belong to a frame, so the samples left over from before a reset are
+never shown on ``o_valid``. A reset therefore needs no clearing of the delay lines.
 
 Framing and order
 ~~~~~~~~~~~~~~~~~
@@ -170,6 +171,6 @@ Synthesis
 
 Each pipeline was synthesized alone at ``IN_W`` = 19 with ``make synth SYNTH_TOP=yf_acq_fft_fwd
 SYNTH_PARAMS=IN_W=19 TOP_FILES=syn/acq_fft.f`` (and ``yf_acq_fft_inv``). Both meet the 1,667 ps
-clock by the layout estimate of synthesis, the forward pipeline with 9 ps and the inverse with
-14 ps to spare. The forward pipeline uses 25 RAM macros and the inverse 32, because the inverse
+clock by the layout estimate of synthesis, the forward pipeline with 12 ps and the inverse with
+26 ps to spare. The forward pipeline uses 25 RAM macros and the inverse 32, because the inverse
 has its long delay lines at the end, where the rails are widest.

@@ -17,22 +17,35 @@ module yf_acq_fft_inv
 );
 
   localparam int unsigned FULL_W = stage_width(IN_W, FFT_LOG2);
+  localparam bit INVERSE = 1'b1;
+  localparam string NAME = "yf_acq_fft_inv";
 
   if (IN_W < 2 || IN_W > 19 || OUT_W < FULL_W) begin : g_size_check
-    $error("yf_acq_fft_inv takes IN_W 2 to 19 and OUT_W of at least IN_W + 13");
+    $error("%s takes IN_W 2 to 19 and OUT_W of at least IN_W + 13", NAME);
   end
 
-  // INPUT POSITION
-  logic [FFT_LOG2-1:0] pos_r;
+  // LATENCY
+  localparam int unsigned LAST_DELAY = INVERSE ? 2 ** (FFT_LOG2 - 1) : 1;
+  localparam int unsigned LATENCY = stage_offset(INVERSE, FFT_LOG2) + LAST_DELAY;
+
+  if (LATENCY != FFT_LATENCY) begin : g_latency_check
+    $error("%s has a latency of %0d beats, FFT_LATENCY is %0d", NAME, LATENCY, FFT_LATENCY);
+  end
+
+  // OUTPUT POSITION
+  // After input beat b the last stage holds output position b - FFT_LATENCY.
+  localparam logic [FFT_LOG2-1:0] OUT_POS_RESET = FFT_LOG2'(FFT_POINTS - (FFT_LATENCY + 1) % FFT_POINTS);
+
+  logic [FFT_LOG2-1:0] out_pos_r;
   logic                beat_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      pos_r  <= '0;
-      beat_r <= 1'b0;
+      out_pos_r <= OUT_POS_RESET;
+      beat_r    <= 1'b0;
     end else begin
       if (i_valid) begin
-        pos_r <= pos_r + FFT_LOG2'(1);
+        out_pos_r <= out_pos_r + FFT_LOG2'(1);
       end
       beat_r <= i_valid;
     end
@@ -45,13 +58,11 @@ module yf_acq_fft_inv
     localparam int unsigned W = stage_width(IN_W, s);
 
     logic                  live;
-    logic [FFT_LOG2-1:0]   pos;
     logic signed [W-1:0]   re;
     logic signed [W-1:0]   im;
 
     if (s == 0) begin : g_input
       assign live = 1'b1;
-      assign pos = pos_r;
       assign re = i_re;
       assign im = i_im;
     end else begin : g_butterfly
@@ -60,7 +71,6 @@ module yf_acq_fft_inv
       localparam bit PAIR_END = s % 2 == 0;
 
       logic                   live_stage;
-      logic [FFT_LOG2-1:0]    pos_stage;
       logic signed [W_IN-1:0] re_stage;
       logic signed [W_IN-1:0] im_stage;
 
@@ -68,23 +78,21 @@ module yf_acq_fft_inv
         yf_acq_fft_twiddle #(
             .WIDTH(W_IN),
             .QUARTER_LOG2(s - 1),
-            .INVERSE(1'b1)
+            .INVERSE(1'b1),
+            .OFFSET(stage_offset(INVERSE, s) - MULTIPLIER_LATENCY)
         ) u_twiddle (
             .i_clk(i_clk),
             .i_rst_n(i_rst_n),
             .i_beat(i_valid),
             .i_live(g_stage[s-1].live),
-            .i_pos(g_stage[s-1].pos),
-            .i_re(g_stage[s-1].re),
+              .i_re(g_stage[s-1].re),
             .i_im(g_stage[s-1].im),
             .o_live(live_stage),
-            .o_pos(pos_stage),
-            .o_re(re_stage),
+              .o_re(re_stage),
             .o_im(im_stage)
         );
       end else begin : g_direct
         assign live_stage = g_stage[s-1].live;
-        assign pos_stage = g_stage[s-1].pos;
         assign re_stage = g_stage[s-1].re;
         assign im_stage = g_stage[s-1].im;
       end
@@ -95,17 +103,16 @@ module yf_acq_fft_inv
           .OUT_W(W),
           .ROTATE(PAIR_END),
           .ROTATE_LSB(PAIR_END ? s - 2 : 0),
-          .INVERSE(1'b1)
+          .INVERSE(1'b1),
+          .OFFSET(stage_offset(INVERSE, s))
       ) u_stage (
           .i_clk(i_clk),
           .i_rst_n(i_rst_n),
           .i_beat(i_valid),
           .i_live(live_stage),
-          .i_pos(pos_stage),
           .i_re(re_stage),
           .i_im(im_stage),
           .o_live(live),
-          .o_pos(pos),
           .o_re(re),
           .o_im(im)
       );
@@ -116,7 +123,7 @@ module yf_acq_fft_inv
   assign o_valid = beat_r && g_stage[FFT_LOG2].live;
   assign o_re = OUT_W'(g_stage[FFT_LOG2].re);
   assign o_im = OUT_W'(g_stage[FFT_LOG2].im);
-  assign o_index = g_stage[FFT_LOG2].pos;
+  assign o_index = out_pos_r;
 
   // ASSERTIONS
   // verilog_format: off

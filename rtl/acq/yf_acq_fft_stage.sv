@@ -7,17 +7,16 @@ module yf_acq_fft_stage
     parameter int unsigned OUT_W = 10,
     parameter bit ROTATE = 1'b0,  // turn the second operand in quarter 3
     parameter int unsigned ROTATE_LSB = 0,  // position bits [ROTATE_LSB+1:ROTATE_LSB] give the quarter
-    parameter bit INVERSE = 1'b0  // turn by +j instead of -j
+    parameter bit INVERSE = 1'b0,  // turn by +j instead of -j
+    parameter int unsigned OFFSET = 0  // beats from the pipeline input to this stage's input
 ) (
     input  logic                       i_clk,
     input  logic                       i_rst_n,
     input  logic                       i_beat,
     input  logic                       i_live,  // the input belongs to a frame
-    input  logic        [FFT_LOG2-1:0] i_pos,
     input  logic signed [    IN_W-1:0] i_re,
     input  logic signed [    IN_W-1:0] i_im,
     output logic                       o_live,
-    output logic        [FFT_LOG2-1:0] o_pos,
     output logic signed [   OUT_W-1:0] o_re,
     output logic signed [   OUT_W-1:0] o_im
 );
@@ -32,14 +31,28 @@ module yf_acq_fft_stage
 
   typedef logic signed [OUT_W-1:0] rail_t;
 
+  // POSITION
+  // The input position runs OFFSET beats behind the pipeline input, from reset on.
+  localparam logic [FFT_LOG2-1:0] POS_RESET = FFT_LOG2'(FFT_POINTS - OFFSET % FFT_POINTS);
+
+  logic [FFT_LOG2-1:0] pos_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pos_r <= POS_RESET;
+    end else if (i_beat) begin
+      pos_r <= pos_r + FFT_LOG2'(1);
+    end
+  end
+
   // PHASE
   // The first half of a span fills the delay line and sends out the differences of the last
   // span, the second half adds and subtracts.
   logic second_half;
   logic rotate;
 
-  assign second_half = i_pos[PHASE_BIT];
-  assign rotate = ROTATE && i_pos[ROTATE_LSB+1-:2] == 2'b11;
+  assign second_half = pos_r[PHASE_BIT];
+  assign rotate = ROTATE && pos_r[ROTATE_LSB+1-:2] == 2'b11;
 
   // BUTTERFLY
   logic [2*OUT_W-1:0] delayed;
@@ -102,9 +115,8 @@ module yf_acq_fft_stage
   // OUTPUT
   // The output runs DELAY positions behind the input. It belongs to a frame once a live input
   // has reached the second half of a span.
-  logic started_r;
-  logic live_r;
-  logic [FFT_LOG2-1:0] pos_r;
+  logic  started_r;
+  logic  live_r;
   rail_t re_r;
   rail_t im_r;
 
@@ -112,11 +124,9 @@ module yf_acq_fft_stage
     if (!i_rst_n) begin
       started_r <= 1'b0;
       live_r    <= 1'b0;
-      pos_r     <= '0;
     end else if (i_beat) begin
       started_r <= started_r || (i_live && second_half);
       live_r    <= i_live && (started_r || second_half);
-      pos_r     <= i_pos - FFT_LOG2'(DELAY);
     end
   end
 
@@ -128,7 +138,6 @@ module yf_acq_fft_stage
   end
 
   assign o_live = live_r;
-  assign o_pos = pos_r;
   assign o_re = re_r;
   assign o_im = im_r;
 

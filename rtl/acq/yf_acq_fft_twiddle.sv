@@ -5,17 +5,16 @@ module yf_acq_fft_twiddle
 #(
     parameter int unsigned WIDTH = 16,  // bits per rail in and out
     parameter int unsigned QUARTER_LOG2 = 2,  // log2 of a quarter of the span that the factors cover
-    parameter bit INVERSE = 1'b0  // conjugate factors
+    parameter bit INVERSE = 1'b0,  // conjugate factors
+    parameter int unsigned OFFSET = 0  // beats from the pipeline input to this multiplier's input
 ) (
     input  logic                       i_clk,
     input  logic                       i_rst_n,
     input  logic                       i_beat,
     input  logic                       i_live,
-    input  logic        [FFT_LOG2-1:0] i_pos,
     input  logic signed [   WIDTH-1:0] i_re,
     input  logic signed [   WIDTH-1:0] i_im,
     output logic                       o_live,
-    output logic        [FFT_LOG2-1:0] o_pos,
     output logic signed [   WIDTH-1:0] o_re,
     output logic signed [   WIDTH-1:0] o_im
 );
@@ -42,9 +41,11 @@ module yf_acq_fft_twiddle
   typedef logic signed [UPPER_W-1:0] upper_t;
 
   // TWIDDLE LOOKUP
-  // The lookup runs TWIDDLE_LEAD positions ahead, because positions advance by one per beat, so
-  // the factor of a sample is ready when the sample arrives.
-  logic [QUARTER_LOG2+1:0]        ahead_r;  // quarter and offset of a later position
+  // Positions advance by one per beat from reset on, so the lookup can run TWIDDLE_LEAD positions
+  // ahead and have the factor of a sample ready when the sample arrives.
+  localparam int unsigned AHEAD_RESET = (FFT_POINTS - OFFSET % FFT_POINTS + TWIDDLE_LEAD) % FFT_POINTS;
+
+  logic [QUARTER_LOG2+1:0]        ahead_r;  // quarter and offset of the position TWIDDLE_LEAD on
   logic [QUARTER_LOG2+1:0]        exponent;  // offset in the quarter times the reversed quarter
   logic [FFT_LOG2-1:0]            index_r;  // angle 2 pi index_r / FFT_POINTS, below 3/4 turn
   logic [QUARTER_LOG2-1:0]        offset;
@@ -78,10 +79,10 @@ module yf_acq_fft_twiddle
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      ahead_r <= '0;
+      ahead_r <= (QUARTER_LOG2 + 2)'(AHEAD_RESET);
       index_r <= '0;
     end else if (i_beat) begin
-      ahead_r <= (QUARTER_LOG2 + 2)'(i_pos + FFT_LOG2'(TWIDDLE_LEAD));
+      ahead_r <= ahead_r + (QUARTER_LOG2 + 2)'(1);
       index_r <= FFT_LOG2'(exponent) << INDEX_SHIFT;
     end
   end
@@ -189,27 +190,22 @@ module yf_acq_fft_twiddle
   end
 
   // SIDE BAND
-  logic                live_r[1:MULTIPLIER_LATENCY];
-  logic [FFT_LOG2-1:0] pos_r [1:MULTIPLIER_LATENCY];
+  logic live_r[1:MULTIPLIER_LATENCY];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int s = 1; s <= MULTIPLIER_LATENCY; s++) begin
         live_r[s] <= 1'b0;
-        pos_r[s]  <= '0;
       end
     end else if (i_beat) begin
       live_r[1] <= i_live;
-      pos_r[1]  <= i_pos;
       for (int s = 2; s <= MULTIPLIER_LATENCY; s++) begin
         live_r[s] <= live_r[s-1];
-        pos_r[s]  <= pos_r[s-1];
       end
     end
   end
 
   assign o_live = live_r[MULTIPLIER_LATENCY];
-  assign o_pos = pos_r[MULTIPLIER_LATENCY];
   assign o_re = re_r;
   assign o_im = im_r;
 
