@@ -163,8 +163,20 @@ of ``IN_W`` = 8 it is about 1,100, against outputs of up to ``2^20``.
 The same recursion on the L2 norm of the frame's error vector, with ``sqrt(2)`` per stage,
 ``2^(s/2) ||x||`` in place of ``2^s A`` and ``64 r`` in place of ``r``, bounds the frame error
 energy. The tests check every output against the first bound and every complete frame against
-the second, with the exact DFT taken from numpy. They also require every output to equal the
-fixed-point model, and the vector generator stops if the model itself breaks either bound.
+the second, with the exact DFT taken from numpy. Both bounds get a margin of ``1e-6`` of the
+largest exact output for the float64 arithmetic of numpy. The tests also require every output to
+equal the fixed-point model, and the vector generator stops if the model itself breaks either
+bound.
+
+For the forward pipeline followed by the inverse one, the inverse DFT turns the forward error
+vector of L2 norm ``E2`` into one of L2 norm ``64 E2``, and no output of it exceeds that. The
+round-trip bound is therefore ``64 E2`` plus the bound of the inverse pipeline for an input of
+peak ``max |X| + E`` and norm ``||X|| + E2``, against ``4096 x[n]``.
+
+The bounds are for the worst case, and the rounding errors mostly cancel. With random full-scale
+frames at ``IN_W`` = 8, ``make test-fft_fwd_random`` reports an L2 error of about 840 per frame
+(13 per output) against a bound of 2,900, and the largest error of one output is 4% of its
+bound. Most of the error comes from the rounding after stage 2, which 10 more stages amplify.
 
 Synthesis
 ~~~~~~~~~
