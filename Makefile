@@ -8,8 +8,8 @@ SIM_MACROS     := rtl/sim_macros.f
 LINT_WAIVERS   := rtl/lint_waivers.vlt
 LINT_TOPS      ?= yf_top
 LINT_BUILDS    ?= NUM_LANES=2 NUM_LANES=4 NUM_LANES=16 NUM_LANES=2,MAX_M=1,ACC_WIDTH=20 NUM_LANES=4,MAX_M=3,ACC_WIDTH=32
-LINT_UNITS     ?= $(foreach top,yf_acq_fft_fwd yf_acq_fft_inv,$(foreach width,2 8 19,$(top):rtl/acq/acq.f:IN_W=$(width)))
-LINT_UNIT_FILES := rtl/pkg/yf_pkg.sv -f rtl/common/common.f
+LINT_UNITS     ?= $(foreach top,yf_acq_fft_fwd yf_acq_fft_inv,$(foreach width,2 8 19,$(top):rtl/acq/fft.f:IN_W=$(width)))
+LINT_UNIT_FILES := rtl/pkg/yf_pkg.sv rtl/common/common.f
 ELAB_TOP       ?= yf_top
 ELAB_PARAMS    ?=
 SYNTH_TOP      ?= yf_top
@@ -32,7 +32,7 @@ all: lint test elab
 # LINT
 # A build is a comma-separated list of top parameters, or the word default.
 # A unit entry of LINT_UNITS is top:file list:build, for units and widths that the yf_top builds
-# do not reach. The list is linted after the block package and the common units.
+# do not reach. The list is linted after the block package and the common units, each file once.
 # The generated filter program and twiddle table must match their generators.
 lint:
 	@status=0; \
@@ -48,13 +48,15 @@ lint:
 	    $(SLANG) -q -Werror --top $$top $$params -f $(TOP_FILES) -f $(SIM_MACROS) || status=1; \
 	  done; \
 	done; \
+	mkdir -p $(BUILD)/lint; \
 	for unit in $(LINT_UNITS); do \
 	  IFS=: read -r top list build <<< "$$unit"; \
 	  params=$$(echo "$$build" | tr ',' '\n' | sed 's/^/-G/' | tr '\n' ' '); \
 	  echo "lint $$top $$build"; \
-	  $(VERILATOR) --lint-only --quiet -Wall --top-module $$top $$params \
-	    $(LINT_WAIVERS) $(LINT_UNIT_FILES) -f $$list -f $(SIM_MACROS) || status=1; \
-	  $(SLANG) -q -Werror --top $$top $$params $(LINT_UNIT_FILES) -f $$list -f $(SIM_MACROS) || status=1; \
+	  files=$(BUILD)/lint/$$top.f; \
+	  if ! $(PYTHON) dv/flist.py $(LINT_UNIT_FILES) $$list $(SIM_MACROS) > $$files; then status=1; continue; fi; \
+	  $(VERILATOR) --lint-only --quiet -Wall --top-module $$top $$params $(LINT_WAIVERS) -f $$files || status=1; \
+	  $(SLANG) -q -Werror --top $$top $$params -f $$files || status=1; \
 	done; \
 	[ $$status = 0 ] && echo "lint passed" || echo "lint failed"; \
 	exit $$status

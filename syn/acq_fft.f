@@ -1,3 +1,3 @@
 rtl/pkg/yf_pkg.sv
 -f rtl/common/common.f
--f rtl/acq/acq.f
+-f rtl/acq/fft.f

@@ -1,7 +1,7 @@
 # FFT PIPELINES
 # Expected values come from numpy.fft, and every output must lie within the error bound of
 # doc/acquisition.rst, "Error bound". +idle is the percentage of cycles without an input beat.
-FFT_FILES := rtl/common/common.f rtl/acq/acq.f rtl/sim_macros.f dv/tb/acq/tb_yf_acq_fft.sv
+FFT_FILES := rtl/common/common.f rtl/acq/fft.f rtl/sim_macros.f dv/tb/acq/tb_yf_acq_fft.sv
 FFT_GEN   := $(PYTHON) dv/tb/acq/gen_fft_vectors.py --out $$TEST_DIR
 
 # forward: random frames back to back
