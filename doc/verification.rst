@@ -211,20 +211,6 @@ The block model runs a channel in Kalman mode through the instruction-set simula
 filter program, so top-level records stay bit-exact in Kalman mode, and the generator also
 compares every filter state with the float64 model within 1e-3 cycle and 0.01 Hz.
 
-Transition search
------------------
-
-``integ.py`` models the bit-transition search bit for bit, and the integration testbench compares
-every item with it (``integ_bts_*``). The cases cover M = 1 to 5 with transitions at every block
-boundary and in random patterns, a transition in the last millisecond of an M = 5 block, ties and
-the sign rule at zero and at the most negative sum, sums that differ by at most 4 near full scale,
-saturation at an ``ACC_WIDTH`` of 20, and builds with ``MAX_M`` of 1 to 5 and ``ACC_WIDTH`` of 20,
-24 and 32. The generator checks its own coverage (every hypothesis winning, ties, clamps) and
-stops when a case misses it. ``loop_false_lock_20ms`` drives the loop unit with 25 Hz of
-frequency error at a 20 ms interval and checks the false-lock multiple and the attenuation of
-3.92 dB against the formula of *Weak Signal Carrier Tracking Using Extended Coherent Integration
-with an Ultra-Tight GNSS/IMU Receiver*, section "Effect of False Frequency Lock".
-
 Acquisition FFT pipelines
 -------------------------
 
@@ -240,6 +226,20 @@ bins, zero frames, full-scale corners and frames whose signs add up in one bin, 
 8 and 19. A reset comes once in the first frame, before any output, and once in the second frame,
 after which clean frames must come out exactly. The round trip runs the forward and the inverse
 pipeline in a chain and expects 4,096 times the input.
+
+Transition search
+-----------------
+
+``integ.py`` models the bit-transition search bit for bit, and the integration testbench compares
+every item with it (``integ_bts_*``). The cases cover M = 1 to 5 with transitions at every block
+boundary and in random patterns, a transition in the last millisecond of an M = 5 block, ties and
+the sign rule at zero and at the most negative sum, sums that differ by at most 4 near full scale,
+saturation at an ``ACC_WIDTH`` of 20, and builds with ``MAX_M`` of 1 to 5 and ``ACC_WIDTH`` of 20,
+24 and 32. The generator checks its own coverage (every hypothesis winning, ties, clamps) and
+stops when a case misses it. ``loop_false_lock_20ms`` drives the loop unit with 25 Hz of
+frequency error at a 20 ms interval and checks the false-lock multiple and the attenuation of
+3.92 dB against the formula of *Weak Signal Carrier Tracking Using Extended Coherent Integration
+with an Ultra-Tight GNSS/IMU Receiver*, section "Effect of False Frequency Lock".
 
 Top-level testbench
 -------------------
