@@ -104,10 +104,10 @@ module yf_acq_fft_fwd
             .i_rst_n(i_rst_n),
             .i_beat(i_valid),
             .i_live(live_stage),
-              .i_re(re_stage),
+            .i_re(re_stage),
             .i_im(im_stage),
             .o_live(live),
-              .o_re(re),
+            .o_re(re),
             .o_im(im)
         );
       end else begin : g_direct

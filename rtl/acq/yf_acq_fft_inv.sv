@@ -85,10 +85,10 @@ module yf_acq_fft_inv
             .i_rst_n(i_rst_n),
             .i_beat(i_valid),
             .i_live(g_stage[s-1].live),
-              .i_re(g_stage[s-1].re),
+            .i_re(g_stage[s-1].re),
             .i_im(g_stage[s-1].im),
             .o_live(live_stage),
-              .o_re(re_stage),
+            .o_re(re_stage),
             .o_im(im_stage)
         );
       end else begin : g_direct
