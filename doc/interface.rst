@@ -354,7 +354,7 @@ Command words are little-endian 32-bit words, word 0 at the lowest address.
      - ACQ_START
      - Word 1 ``[5:0]`` code number, ``[6]`` code source (1 for memory), ``[7]`` 4 ms code,
        ``[9:8]`` code quarter. Word 2 first Doppler bin, signed Hz. Word 3 bin step, Hz. Word 4
-       bin count. Word 5 block count.
+       bin count. Word 5 block count. Ranges and checks in ``doc/acquisition.rst``.
    * - ``0x06``
      - CODE_LOAD
      - Word 1 ``[14:0]`` first code-memory word. Word 2 word count, 1 to 20,480. Words 4 and 5
@@ -921,3 +921,5 @@ Unit tables
 .. include:: interface/regs_composer.rst
 
 .. include:: interface/regs_context.rst
+
+.. include:: interface/regs_acq.rst

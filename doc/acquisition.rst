@@ -1,0 +1,305 @@
+Acquisition engine
+==================
+
+The acquisition engine searches one code over a grid of Doppler bins and code phases while the
+correlator lanes keep tracking. An ACQ_START command makes it capture ``B`` milliseconds of the
+conditioned L1/E1 stream at 4.096 MS/s. It then transforms the replica once and, for every bin and
+every millisecond block, wipes off the bin's carrier, correlates the block with the replica through
+a forward FFT, a multiply by the stored conjugate replica spectrum and an inverse FFT, and adds the
+squared magnitudes into 4,096 non-coherent sums. The largest sum, a second peak and a noise mean
+go to the host as one acquisition record on ring 3.
+
+.. code-block:: text
+
+    window_samples.l1 -> [decimator] -> [capture RAM 10,240 x 32]
+                                               |
+    [Gold generator | code memory] -> [replica] |
+                  |                             v
+                  +----------> [carrier wipe-off] -> [forward FFT] -> [x conj(R)] -> [inverse FFT]
+                                                           | replica spectrum   ^
+                                                           +--> [replica RAM] --+
+    [inverse FFT] -> [|y|^2] -> [sum RAM, two banks] -> [peak finder] -> [record]
+
+Every stage after the capture takes one sample per cycle with no stall, so a search of ``N`` bins
+and ``B`` blocks costs about ``4096·(N·B + 4)`` cycles after the capture. We measure the search
+time in the top-level test and give it under "Search time" below.
+
+All arithmetic below is integer. ``rq(v, s, w)`` is the requantization used at every narrowing
+step: add ``2^(s−1)`` when ``s`` is not zero, shift right arithmetically by ``s``, and saturate to
+the symmetric range ``−(2^(w−1)−1)`` to ``+(2^(w−1)−1)``. A reference model must follow these steps
+bit for bit.
+
+Capture
+-------
+
+The capture starts at the first window that starts after the engine has accepted the command. Its
+receiver time is reported in record words 2 and 3. From then on, every window's L1/E1 sample
+(``window_samples.l1``, the sample that the lanes see) enters the decimator, including windows
+in which the band is disabled and the sample is zero.
+
+We decimate from 75 MS/s to 4.096 MS/s by integrate and dump. The ratio is exactly 9,375/512, so
+the dump is timed by a phase counter of modulus 9,375 that gains 512 per input sample:
+
+#. ``sum_i += x_i`` and ``sum_q += x_q`` (the sums start at zero).
+#. ``θ += 512`` (``θ`` starts at zero).
+#. If ``θ ≥ 9375``: ``θ −= 9375``, the captured sample is ``(rq(sum_i, c, 4), rq(sum_q, c, 4))``,
+   and both sums clear.
+
+``c`` is the capture shift of ``ACQ_SCALE``. Captured samples lie in −7 to +7. A dump covers 18
+or 19 input samples (19 for the first). The integrate-and-dump filter is the anti-alias filter.
+Its response, normalized to DC, is ``|sin(π·f·L/75 MHz) / (L·sin(π·f/75 MHz))|`` for a length ``L``
+of 18 or 19, which is
+about −0.9 dB at ±1 MHz and −3.9 dB at ±2.048 MHz and has its first nulls near ±4.1 MHz, so the
+band edge aliases. We accept this, because a search only needs the main lobe of the
+C/A and E1 spectra.
+
+The capture takes exactly ``4096·B`` samples, where ``B`` is the block count of the command, and
+stops. Sample ``m`` is stored in byte ``m mod 4`` of capture word ``m div 4``, with I in bits
+``[3:0]`` and Q in bits ``[7:4]`` of the byte. The capture RAM holds 10,240 words, that is 40,960
+samples or 10 ms. The host can read it back through ``ACQ_CAPTURE_INDEX`` and
+``ACQ_CAPTURE_DATA`` while the engine is idle.
+
+Replica
+-------
+
+The replica is one millisecond of code, 1,023 chips, sampled 4,096 times. The code NCO gains
+``1023·2^20`` per sample in units of 2^-32 chip, so sample ``n`` (0 to 4,095) reads chip
+``floor(1023·n / 4096)`` of the replica's millisecond, and its half-chip bit is 1 when
+``(1023·n) mod 4096 ≥ 2048``.
+
+Command word 1 selects the code:
+
+* Bit 7 clear, a 1 ms code. The replica is chips 0 to 1,022.
+* Bit 7 set, a 4 ms E1 code of 4,092 chips with BOC(1,1). The code quarter ``q`` (bits ``[9:8]``)
+  selects chips ``1023·q`` to ``1023·q + 1022``.
+* Bit 6 clear, the Gold source. Chip ``j`` of the code is the output of the two generators of
+  ``ACQ_G1_*`` and ``ACQ_G2_*`` after ``j`` steps, with the lane's generator rules (the state is
+  loaded at chip 0 and, when a reload count is set, after every ``r`` chips).
+* Bit 6 set, the code memory. Chip ``j`` of code ``n`` (bits ``[5:0]``) is bit ``j mod 32`` of
+  code-memory word ``320·n + (j div 32)``, as for the lanes. The words are read through the
+  correlator array's acquisition port.
+
+A chip bit 0 gives +128 and a chip bit 1 gives −128. With BOC the value is negated when the
+half-chip bit is 1. The replica enters the forward FFT as a real frame (imaginary part zero). Its
+spectrum ``R(k)`` is requantized to ``rq(R, 4, 16)`` in both parts and stored conjugated in the
+replica RAM (4,096 x 32) at the natural index ``k``.
+
+The engine builds the replica into a chip register while the capture runs, so the replica never
+delays the search.
+
+Search
+------
+
+Bins are searched in order ``b = 0`` to ``N − 1`` at frequency ``f_b = f_0 + b·Δf`` (Hz, from the
+command). For every bin, blocks ``k = 0`` to ``B − 1`` are searched in order, and block ``k`` is
+captured samples ``4096·k`` to ``4096·k + 4095``.
+
+*Carrier NCO.* The bin's frequency word is the low 32 bits of ``floor(f_b · 68719477 / 2^16)``,
+in 2^-32 cycle per sample at 4.096 MS/s. The constant is ``2^48 / 4096000`` rounded, so 500 Hz
+gives ``0x00080000``. The phase ``φ`` is zero at the first sample of block 0 of every bin and
+gains the word after every sample, through all blocks of the bin.
+
+*Sine table.* The index is ``φ[31:26]``, and the table holds
+``C(i) = round(31·cos(2π·(i + 0.5)/64))`` and ``S(i) = round(31·sin(2π·(i + 0.5)/64))`` (``round``
+to the nearest integer, halves away from zero). The table is generated by
+``rtl/acq/gen_acq_tables.py``.
+
+*Wipe-off.* For a captured sample ``(x_i, x_q)``, ``w_i = x_i·C + x_q·S`` and
+``w_q = x_q·C − x_i·S``. These enter the forward FFT on 10-bit rails.
+
+*Forward spectrum.* ``X(k)`` is the forward FFT of the 4,096 wiped samples of the block, without
+scaling. It is requantized to ``Xq = rq(X, x, 16)`` in both parts, where ``x`` is the spectrum shift
+of ``ACQ_SCALE``.
+
+*Product.* With the stored conjugate ``Rc = (Rr, −Ri)``, ``P_r = Xq_r·Rc_r − Xq_i·Rc_i`` and
+``P_i = Xq_r·Rc_i + Xq_i·Rc_r``, exact in 32 bits. The inverse FFT takes ``rq(P, p, 16)``, where
+``p`` is the product shift.
+
+*Correlation.* ``Y(τ)`` is the inverse FFT without the 1/4096 factor. It is requantized to
+``Yq = rq(Y, y, 16)``, where ``y`` is the correlation shift, and the block's power at code phase
+``τ`` is ``p(τ) = Yq_r² + Yq_i²`` (below 2^31).
+
+*Sums.* For a 1 ms code there is one sum per code phase, ``S_0(τ)``. For a 4 ms code there are
+four, and block ``k`` adds to ``S_(k mod 4)``. A sum is the total of its blocks' powers, saturated
+at ``2^32 − 1``, and a sum with no block is zero. The total is ``T(τ) = S_0(τ)`` for a 1 ms code
+and ``min(S_0 + S_1 + S_2 + S_3, 2^32 − 1)`` for a 4 ms code.
+
+The code phase has this meaning: a peak at ``τ`` means that the first sample of the replica's
+millisecond lines up with captured sample ``τ`` (and ``τ + 4096·k``).
+
+ACQ_SCALE defaults (capture 2, spectrum 0, product 11, correlation 7) suit conditioned samples
+with a standard deviation of 2 to 3 LSB per component. With them, the noise of ``Yq`` has a
+standard deviation of several hundred and ten blocks of a strong peak still fit in 32 bits.
+
+Results
+-------
+
+The peak finder watches the totals of the last block of every bin as they are written.
+
+*Peak.* The peak is the largest ``T`` of the search. On equal values the earlier one wins, in
+search order (bins in order, code phases 0 to 4,095 inside a bin).
+
+*Second peak.* The second peak is the largest ``T`` in the peak's bin at a code phase whose
+circular distance ``min(|τ − τ_p|, 4096 − |τ − τ_p|)`` from the peak's code phase ``τ_p`` is at
+least 5 samples. One chip is 4.004 samples, so the cells that are not excluded are more than one
+chip away. It is zero if no cell qualifies (never the case for 4,096 cells).
+
+*Noise mean.* The noise mean is ``floor(ΣT / 4096)`` over all 4,096 code phases of the peak's bin,
+the peak and its neighbours included.
+
+*E1 sums.* For a 4 ms code, record words 9 to 12 hold ``S_0`` to ``S_3`` at the peak. For a 1 ms
+code they are zero.
+
+Command
+-------
+
+ACQ_START (opcode ``0x05``) reaches the engine through the decoder's unit-command port. The
+channel field of the header is ignored.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Field
+   * - 1
+     - ``[5:0]`` memory code number, ``[6]`` source (1 memory, 0 Gold), ``[7]`` 4 ms E1 code with
+       BOC(1,1), ``[9:8]`` code quarter (4 ms codes only)
+   * - 2
+     - first bin ``f_0``, signed Hz
+   * - 3
+     - bin step ``Δf``, Hz, 0 to 65,535
+   * - 4
+     - bin count ``N``, 1 to 255
+   * - 5
+     - block count ``B``, 1 to 10
+
+The engine answers two cycles after the request. The checks, in this order:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Condition
+     - Outcome
+   * - ``N`` of 0 or above 255, ``B`` of 0 or above 10, ``Δf`` above 65,535, ``f_0`` below
+       −2,048,000, or a last bin ``f_0 + (N−1)·Δf`` above +2,047,999
+     - rejected, reason ``RANGE`` (``0x06``)
+   * - a search accepted earlier whose record has not yet been handed to the host interface
+     - rejected, reason ``ACQ_BUSY`` (``0x0D``)
+   * - otherwise
+     - accepted, the search number increments
+
+Unused bits of the command words are ignored. A host enables the L1 band before it starts a
+search, because the capture waits for windows.
+
+Record
+------
+
+The record follows the acquisition record table of the interface specification. The header has
+class 3 and channel 0, and its class flags are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bit
+     - Flag
+   * - 16
+     - 4 ms code
+   * - 17
+     - a captured sample saturated in the capture requantization
+   * - 18
+     - a value saturated in ``rq`` of the replica spectrum, ``Xq``, the product or ``Yq``
+   * - 19
+     - a sum or a total saturated at ``2^32 − 1``
+
+Word 1 ``[15:0]`` is the search number, the count of accepted ACQ_START commands since reset
+(the first search is 1, wrapping at 16 bits). Word 6 is ``f_0 + b_p·Δf`` of the peak's bin.
+The record is offered to the host interface as four beats, and the engine is busy until the last
+beat has been taken.
+
+Search time
+-----------
+
+Not yet measured.
+
+Engine ports
+------------
+
+``yf_acq_engine`` sits in ``yf_top`` beside the correlator array.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type
+     - Description
+   * - ``i_clk``, ``i_rst_n``
+     - in
+     - 1, 1
+     - clock and synchronous reset
+   * - ``i_window_start``
+     - in
+     - 1
+     - window-start strobe of the timebase
+   * - ``i_sample``
+     - in
+     - ``sample_t``
+     - ``window_samples.l1`` of the window
+   * - ``i_window_time``
+     - in
+     - ``rx_time_t``
+     - receiver time of the window
+   * - ``i_cmd_valid``, ``i_cmd_words``
+     - in
+     - 1, ``cmd_words_t``
+     - unit-command request of the decoder (every unit command, the engine takes opcode
+       ``0x05``)
+   * - ``o_cmd_rsp_valid``, ``o_cmd_rsp_ok``, ``o_cmd_rsp_reason``
+     - out
+     - 1, 1, 8
+     - answer to ACQ_START, zero otherwise
+   * - ``o_code_valid``, ``i_code_ready``, ``o_code_addr``
+     - out, in, out
+     - 1, 1, 15
+     - code-memory read request to the array's acquisition port
+   * - ``i_code_rvalid``, ``i_code_rdata``
+     - in
+     - 1, 32
+     - read data, one cycle after the request is taken
+   * - ``o_rec_valid``, ``o_rec``, ``i_rec_ready``
+     - out, out, in
+     - 1, ``rec_beat_t``, 1
+     - acquisition record beats to the host interface's class-3 input
+   * - ``i_reg``, ``o_reg_rdata``
+     - in, out
+     - ``reg_req_t``, 32
+     - register window ``0xB000``
+
+RAMs
+----
+
+.. list-table::
+   :header-rows: 1
+
+   * - RAM
+     - Size
+     - Wrapper
+     - Use
+   * - capture
+     - 10,240 x 32
+     - ``yf_ram_sp``
+     - written by the decimator, one word per four samples, read one word per four cycles
+   * - replica
+     - 4,096 x 32
+     - ``yf_ram_sp``
+     - written from the replica frame, read once per forward output beat
+   * - sums
+     - two banks of 2,048 x 128
+     - ``yf_ram_sp``
+     - even code phases in bank 0 and odd in bank 1, four 32-bit sums per word
+
+The sums are updated by read-modify-write at one code phase per cycle. A code phase is read in one
+cycle and written three cycles later, and because consecutive code phases alternate banks and
+the latency is odd, each bank sees one read or one write per cycle. This relies on the inverse
+FFT's output being gap-free, which holds because the engine feeds the forward FFT in every cycle
+from the replica frame to the last flush frame.
