@@ -81,8 +81,8 @@ package yf_acq_pkg;
     logic [1:0] quarter;
     logic signed [31:0] first_hz;
     logic [15:0] step_hz;
-    logic [BIN_W-1:0] bins;
-    logic [BLOCK_W-1:0] blocks;
+    logic [BIN_W-1:0] bin_count;
+    logic [BLOCK_W-1:0] block_count;
   } acq_cmd_t;
 
   // peak of a bin or of the search
