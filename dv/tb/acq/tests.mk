@@ -1,0 +1,10 @@
+# ACQUISITION ENGINE
+ACQ_FILES := rtl/acq/acq.f rtl/sim_macros.f
+# The testbench models use int arithmetic on narrow fields.
+ACQ_VERILATOR := -Wno-WIDTHEXPAND -Wno-WIDTHTRUNC
+
+TESTS += acq_capture
+acq_capture_TOP := tb_acq_capture
+acq_capture_FILES := $(ACQ_FILES) dv/tb/acq/tb_acq_capture.sv
+acq_capture_ARGS := +seed=1 +blocks=2
+acq_capture_VERILATOR := $(ACQ_VERILATOR)
