@@ -8,3 +8,9 @@ acq_capture_TOP := tb_acq_capture
 acq_capture_FILES := $(ACQ_FILES) dv/tb/acq/tb_acq_capture.sv
 acq_capture_ARGS := +seed=1 +blocks=2
 acq_capture_VERILATOR := $(ACQ_VERILATOR)
+
+TESTS += acq_replica
+acq_replica_TOP := tb_acq_replica
+acq_replica_FILES := $(ACQ_FILES) dv/tb/acq/tb_acq_replica.sv
+acq_replica_ARGS := +seed=1
+acq_replica_VERILATOR := $(ACQ_VERILATOR)
