@@ -5,3 +5,4 @@ rtl/corr/yf_gold_gen.sv
 rtl/acq/yf_acq_pkg.sv
 rtl/acq/yf_acq_capture.sv
 rtl/acq/yf_acq_replica.sv
+rtl/acq/yf_acq_peak.sv
