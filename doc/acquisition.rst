@@ -173,7 +173,7 @@ channel field of the header is ignored.
    * - 5
      - block count ``B``, 1 to 10
 
-The engine answers two cycles after the request. The checks, in this order:
+The engine answers three cycles after the request. The checks, in this order:
 
 .. list-table::
    :header-rows: 1

@@ -6,3 +6,4 @@ rtl/acq/yf_acq_pkg.sv
 rtl/acq/yf_acq_capture.sv
 rtl/acq/yf_acq_replica.sv
 rtl/acq/yf_acq_peak.sv
+rtl/acq/yf_acq_cmd.sv

@@ -26,3 +26,9 @@ acq_peak_gaps_TOP := tb_acq_peak
 acq_peak_gaps_FILES := $(ACQ_FILES) dv/tb/acq/tb_acq_peak.sv
 acq_peak_gaps_ARGS := +seed=2 +gaps=30 +searches=6
 acq_peak_gaps_VERILATOR := $(ACQ_VERILATOR)
+
+TESTS += acq_cmd
+acq_cmd_TOP := tb_acq_cmd
+acq_cmd_FILES := $(ACQ_FILES) dv/tb/acq/tb_acq_cmd.sv
+acq_cmd_ARGS := +seed=1
+acq_cmd_VERILATOR := $(ACQ_VERILATOR)
