@@ -14,3 +14,5 @@ rtl/acq/yf_acq_fft_stage.sv
 rtl/acq/yf_acq_fft_twiddle.sv
 rtl/acq/yf_acq_fft_fwd.sv
 rtl/acq/yf_acq_fft_inv.sv
+rtl/acq/yf_acq_freq.sv
+rtl/acq/yf_acq_requant.sv

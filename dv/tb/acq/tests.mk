@@ -33,6 +33,12 @@ acq_cmd_FILES := $(ACQ_FILES) dv/tb/acq/tb_acq_cmd.sv
 acq_cmd_ARGS := +seed=1
 acq_cmd_VERILATOR := $(ACQ_VERILATOR)
 
+TESTS += acq_freq
+acq_freq_TOP := tb_acq_freq
+acq_freq_FILES := $(ACQ_FILES) dv/tb/acq/tb_acq_freq.sv
+acq_freq_ARGS := +seed=1
+acq_freq_VERILATOR := $(ACQ_VERILATOR)
+
 # FFT PIPELINES
 FFT_FILES := rtl/common/common.f rtl/acq/acq.f rtl/sim_macros.f dv/tb/acq/tb_yf_acq_fft.sv
 FFT_GEN   := $(PYTHON) dv/tb/acq/gen_fft_vectors.py --out $$TEST_DIR
