@@ -3,6 +3,7 @@ rtl/pkg/yf_pkg.sv
 rtl/corr/yf_corr_pkg.sv
 rtl/corr/yf_gold_gen.sv
 rtl/acq/yf_acq_pkg.sv
+rtl/acq/yf_acq_tables_pkg.sv
 rtl/acq/yf_acq_capture.sv
 rtl/acq/yf_acq_replica.sv
 rtl/acq/yf_acq_peak.sv
@@ -16,3 +17,7 @@ rtl/acq/yf_acq_fft_fwd.sv
 rtl/acq/yf_acq_fft_inv.sv
 rtl/acq/yf_acq_freq.sv
 rtl/acq/yf_acq_requant.sv
+rtl/acq/yf_acq_feed.sv
+rtl/acq/yf_acq_xmul.sv
+rtl/acq/yf_acq_accum.sv
+rtl/acq/yf_acq_engine.sv

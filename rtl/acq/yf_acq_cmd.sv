@@ -84,6 +84,10 @@ module yf_acq_cmd
     o_cmd <= cmd_r;
   end
 
+  // Words 6 and 7 carry nothing for ACQ_START.
+  logic unused_words;
+  assign unused_words = ^i_cmd_words[7:6];
+
   // ASSERTIONS
   a_one_request :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

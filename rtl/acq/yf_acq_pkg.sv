@@ -73,6 +73,19 @@ package yf_acq_pkg;
     logic [3:0] correlation;
   } acq_scale_t;
 
+  // FRAMES THROUGH THE FFT PIPELINES
+  typedef enum logic [1:0] {
+    FRAME_FLUSH   = 2'd0,
+    FRAME_REPLICA = 2'd1,
+    FRAME_SEARCH  = 2'd2
+  } frame_kind_e;
+
+  typedef struct packed {
+    frame_kind_e kind;
+    logic [BIN_W-1:0] bin;
+    logic [BLOCK_W-1:0] block;
+  } frame_tag_t;
+
   // ACQ_START fields after the checks
   typedef struct packed {
     logic [5:0] code_num;

@@ -39,6 +39,14 @@ acq_freq_FILES := $(ACQ_FILES) dv/tb/acq/tb_acq_freq.sv
 acq_freq_ARGS := +seed=1
 acq_freq_VERILATOR := $(ACQ_VERILATOR)
 
+# one search of 7 bins and 2 blocks on a planted Gold code, against a float model
+TESTS += acq_engine_gold
+acq_engine_gold_TOP := tb_acq_engine
+acq_engine_gold_FILES := $(ACQ_FILES) dv/tb/acq/tb_acq_engine.sv
+acq_engine_gold_ARGS := +seed=1
+acq_engine_gold_GEN := $(PYTHON) dv/tb/acq/gen_acq_engine_case.py --out $$TEST_DIR --seed 1
+acq_engine_gold_VERILATOR := $(ACQ_VERILATOR)
+
 # FFT PIPELINES
 FFT_FILES := rtl/common/common.f rtl/acq/acq.f rtl/sim_macros.f dv/tb/acq/tb_yf_acq_fft.sv
 FFT_GEN   := $(PYTHON) dv/tb/acq/gen_fft_vectors.py --out $$TEST_DIR

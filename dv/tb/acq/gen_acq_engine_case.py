@@ -1,0 +1,189 @@
+#!/usr/bin/env python3
+"""Writes window samples with one planted signal, and the search results that a float model of the
+acquisition chain expects, for the engine test."""
+import argparse
+import math
+from pathlib import Path
+
+import numpy as np
+
+N = 4096
+WINDOW_RATE = 75e6
+SAMPLE_RATE = 4.096e6
+CHIP_RATE = 1.023e6
+K = 68719477
+
+
+def rq(value, shift, width=16):
+    value = np.asarray(value, dtype=np.int64)
+    if shift:
+        value = value + (1 << (shift - 1))
+    value = value >> shift
+    limit = (1 << (width - 1)) - 1
+    return np.clip(value, -limit, limit)
+
+
+def round_half_up(value):
+    return np.floor(np.asarray(value) + 0.5).astype(np.int64)
+
+
+def lfsr_chips(mask, length, init, count):
+    state = init & ((1 << length) - 1)
+    chips = []
+    for _ in range(count):
+        chips.append((state >> (length - 1)) & 1)
+        feedback = bin(state & mask).count("1") & 1
+        state = ((state << 1) | feedback) & ((1 << length) - 1)
+    return np.array(chips, dtype=np.int64)
+
+
+def gold_code(g1, g2, count):
+    return lfsr_chips(*g1, count) ^ lfsr_chips(*g2, count)
+
+
+def capture(window_i, window_q, blocks, shift):
+    out = []
+    theta = 0
+    sum_i = sum_q = 0
+    for xi, xq in zip(window_i, window_q):
+        sum_i += int(xi)
+        sum_q += int(xq)
+        theta += 512
+        if theta >= 9375:
+            theta -= 9375
+            out.append((int(rq(sum_i, shift, 4)), int(rq(sum_q, shift, 4))))
+            sum_i = sum_q = 0
+            if len(out) == N * blocks:
+                break
+    return np.array(out, dtype=np.int64)
+
+
+def table():
+    def away(value):
+        return int(math.copysign(math.floor(abs(value) + 0.5), value))
+    angles = [2 * math.pi * (index + 0.5) / 64 for index in range(64)]
+    return (np.array([away(31 * math.cos(a)) for a in angles], dtype=np.int64),
+            np.array([away(31 * math.sin(a)) for a in angles], dtype=np.int64))
+
+
+def replica(chips, first_chip, boc):
+    n = np.arange(N)
+    position = 1023 * n
+    chip = chips[first_chip + position // 4096]
+    half = (position % 4096) >= 2048
+    value = chip ^ (half & boc)
+    return np.where(value == 1, -128, 128)
+
+
+def search(captured, rep, first_hz, step_hz, bins, blocks, scale, four_ms):
+    cos_table, sin_table = table()
+    spectrum = np.fft.fft(rep)
+    r_re = rq(round_half_up(spectrum.real), 4)
+    r_im = rq(round_half_up(spectrum.imag), 4)
+    conj = r_re - 1j * r_im
+    grid = np.zeros((bins, N), dtype=np.int64)
+    lanes = np.zeros((bins, N, 4), dtype=np.int64)
+    n = np.arange(N * blocks, dtype=np.int64)
+    for b in range(bins):
+        hz = first_hz + b * step_hz
+        word = ((hz * K) >> 16) & 0xFFFFFFFF
+        phase = (n * word) & 0xFFFFFFFF
+        index = phase >> 26
+        c = cos_table[index]
+        s = sin_table[index]
+        wi = captured[:, 0] * c + captured[:, 1] * s
+        wq = captured[:, 1] * c - captured[:, 0] * s
+        sums = np.zeros((N, 4), dtype=np.int64)
+        for k in range(blocks):
+            x = np.fft.fft(wi[k * N:(k + 1) * N] + 1j * wq[k * N:(k + 1) * N])
+            x_re = rq(round_half_up(x.real), scale["spectrum"])
+            x_im = rq(round_half_up(x.imag), scale["spectrum"])
+            product = (x_re + 1j * x_im) * conj
+            p_re = rq(product.real.astype(np.int64), scale["product"])
+            p_im = rq(product.imag.astype(np.int64), scale["product"])
+            y = np.fft.ifft(p_re + 1j * p_im) * N
+            y_re = rq(round_half_up(y.real), scale["correlation"])
+            y_im = rq(round_half_up(y.imag), scale["correlation"])
+            power = y_re * y_re + y_im * y_im
+            lane = k % 4 if four_ms else 0
+            sums[:, lane] = np.minimum(sums[:, lane] + power, 2**32 - 1)
+        lanes[b] = sums
+        grid[b] = np.minimum(sums.sum(axis=1), 2**32 - 1)
+    flat = int(np.argmax(grid))
+    peak_bin, peak_phase = divmod(flat, N)
+    row = grid[peak_bin]
+    distance = np.abs(np.arange(N) - peak_phase)
+    distance = np.minimum(distance, N - distance)
+    second = int(row[distance >= 5].max())
+    noise = int(row.sum() >> 12)
+    return {
+        "peak_bin": peak_bin,
+        "peak_phase": peak_phase,
+        "peak": int(grid[peak_bin, peak_phase]),
+        "second": second,
+        "noise": noise,
+        "sums": [int(v) for v in lanes[peak_bin, peak_phase]] if four_ms else [0, 0, 0, 0],
+    }
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--blocks", type=int, default=2)
+    parser.add_argument("--bins", type=int, default=7)
+    parser.add_argument("--step", type=int, default=500)
+    parser.add_argument("--first", type=int, default=-1500)
+    parser.add_argument("--doppler", type=float, default=1000.0)
+    parser.add_argument("--code-start", type=int, default=23456, help="window of the code's chip 0")
+    parser.add_argument("--snr-db", type=float, default=-18.0, help="per window sample")
+    parser.add_argument("--sigma", type=float, default=2.0)
+    parser.add_argument("--lead", type=int, default=40, help="windows before the capture")
+    args = parser.parse_args()
+
+    rng = np.random.default_rng(args.seed)
+    g1 = (0x204, 10, 0x3FF)
+    g2 = (0x3A6, 10, 0x1A5)
+    code = gold_code(g1, g2, 1023)
+    windows = int(N * args.blocks * WINDOW_RATE / SAMPLE_RATE) + 200 + args.lead
+    t = (np.arange(windows) - args.lead) / WINDOW_RATE
+    chip_index = np.floor((np.arange(windows) - args.lead - args.code_start) * CHIP_RATE / WINDOW_RATE)
+    chips = code[(chip_index.astype(np.int64)) % 1023]
+    amplitude = args.sigma * math.sqrt(2) * 10 ** (args.snr_db / 20)
+    carrier = np.exp(2j * np.pi * args.doppler * t)
+    signal = amplitude * np.where(chips == 1, -1.0, 1.0) * carrier
+    noise = args.sigma * (rng.standard_normal(windows) + 1j * rng.standard_normal(windows))
+    total = signal + noise
+    window_i = np.clip(np.round(total.real), -8, 7).astype(np.int64)
+    window_q = np.clip(np.round(total.imag), -8, 7).astype(np.int64)
+
+    scale = {"capture": 2, "spectrum": 0, "product": 11, "correlation": 7}
+    captured = capture(window_i[args.lead:], window_q[args.lead:], args.blocks, scale["capture"])
+    rep = replica(code, 0, False)
+    result = search(captured, rep, args.first, args.step, args.bins, args.blocks, scale, False)
+    expected_phase = round(args.code_start * SAMPLE_RATE / WINDOW_RATE) % N
+
+    out = Path(args.out)
+    out.mkdir(parents=True, exist_ok=True)
+    with open(out / "windows.hex", "w") as handle:
+        for xi, xq in zip(window_i, window_q):
+            handle.write(f"{(int(xi) & 15) << 4 | (int(xq) & 15):02x}\n")
+    with open(out / "captured.hex", "w") as handle:
+        for word in range(len(captured) // 4):
+            value = 0
+            for lane in range(4):
+                xi, xq = captured[4 * word + lane]
+                value |= ((int(xq) & 15) << 4 | (int(xi) & 15)) << (8 * lane)
+            handle.write(f"{value:08x}\n")
+    with open(out / "case.txt", "w") as handle:
+        fields = [len(window_i), args.lead, args.first, args.step, args.bins, args.blocks,
+                  g1[0], g1[1], g1[2], g2[0], g2[1], g2[2],
+                  result["peak_bin"], result["peak_phase"], result["peak"], result["second"],
+                  result["noise"], expected_phase,
+                  int(np.abs(np.round(args.doppler - args.first) / args.step))]
+        handle.write(" ".join(str(value) for value in fields) + "\n")
+    print("model", result, "expected phase", expected_phase)
+
+
+if __name__ == "__main__":
+    main()

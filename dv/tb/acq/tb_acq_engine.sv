@@ -1,0 +1,257 @@
+// One search of yf_acq_engine on a planted Gold-code signal against a float model of the chain.
+`include "yf_tb_pkg.svh"
+
+module tb_acq_engine;
+
+  import yf_pkg::*;
+  import yf_acq_pkg::*;
+
+  localparam int unsigned MAX_WINDOWS = 800_000;
+  localparam real TOLERANCE = 0.01;  // float FFTs of the model against the pipelines
+
+  logic        clk = 1'b0;
+  logic        rst_n;
+  logic        window_start;
+  sample_t     sample;
+  rx_time_t    window_time;
+  logic        cmd_valid;
+  cmd_words_t  cmd_words;
+  logic        rsp_valid;
+  logic        rsp_ok;
+  logic [7:0]  rsp_reason;
+  logic        code_valid;
+  logic        code_ready;
+  logic [14:0] code_addr;
+  logic        code_rvalid;
+  logic [31:0] code_rdata;
+  logic        rec_valid;
+  rec_beat_t   rec;
+  logic        rec_ready;
+  reg_req_t    reg_req;
+  logic [31:0] reg_rdata;
+
+  always #1 clk = !clk;
+
+  yf_acq_engine u_dut (
+      .i_clk           (clk),
+      .i_rst_n         (rst_n),
+      .i_window_start  (window_start),
+      .i_sample        (sample),
+      .i_window_time   (window_time),
+      .i_cmd_valid     (cmd_valid),
+      .i_cmd_words     (cmd_words),
+      .o_cmd_rsp_valid (rsp_valid),
+      .o_cmd_rsp_ok    (rsp_ok),
+      .o_cmd_rsp_reason(rsp_reason),
+      .o_code_valid    (code_valid),
+      .i_code_ready    (code_ready),
+      .o_code_addr     (code_addr),
+      .i_code_rvalid   (code_rvalid),
+      .i_code_rdata    (code_rdata),
+      .o_rec_valid     (rec_valid),
+      .o_rec           (rec),
+      .i_rec_ready     (rec_ready),
+      .i_reg           (reg_req),
+      .o_reg_rdata     (reg_rdata)
+  );
+
+  `YF_WATCHDOG(clk, 8_000_000)
+
+  // CASE
+  logic [7:0]  windows[MAX_WINDOWS];
+  logic [31:0] captured[CAP_WORDS];
+  int          window_count;
+  int          lead;
+  int          first_hz;
+  int          step_hz;
+  int          bin_count;
+  int          block_count;
+  int          g1_mask, g1_length, g1_init;
+  int          g2_mask, g2_length, g2_init;
+  int          model_bin;
+  int          model_phase;
+  longint      model_peak;
+  longint      model_second;
+  longint      model_noise;
+  int          planted_phase;
+  int          planted_bin;
+
+  task automatic read_case();
+    string dir;
+    int fd;
+    int count;
+    if (!$value$plusargs("test_dir=%s", dir)) $fatal(1, "no +test_dir");
+    $readmemh({dir, "/windows.hex"}, windows);
+    $readmemh({dir, "/captured.hex"}, captured);
+    fd = $fopen({dir, "/case.txt"}, "r");
+    if (fd == 0) $fatal(1, "no case.txt");
+    count = $fscanf(fd, "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d", window_count,
+                    lead, first_hz, step_hz, bin_count, block_count, g1_mask, g1_length,
+                    g1_init, g2_mask, g2_length, g2_init, model_bin, model_phase, model_peak,
+                    model_second, model_noise, planted_phase, planted_bin);
+    if (count != 19) $fatal(1, "case.txt has %0d fields", count);
+    $fclose(fd);
+  endtask
+
+  // WINDOWS
+  // One window every eight cycles, times from 1.
+  int window_index = -1;
+  int cycle = 0;
+  bit windows_on = 1'b0;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    window_start <= 1'b0;
+    if (windows_on && window_index + 1 < window_count && cycle % 8 == 0) begin
+      window_index <= window_index + 1;
+      window_start <= 1'b1;
+      window_time  <= window_time + 1;
+      sample       <= windows[window_index+1];
+    end
+  end
+
+  // CODE MEMORY
+  // The Gold source reads nothing, so any read is a failure.
+  assign code_ready  = 1'b1;
+  assign code_rvalid = 1'b0;
+  assign code_rdata  = '0;
+
+  always @(posedge clk) begin
+    if (rst_n) `YF_CHECK(!code_valid, "no code memory read for a Gold replica");
+  end
+
+  // REGISTER ACCESS
+  task automatic reg_write(logic [11:0] addr, logic [31:0] data);
+    reg_req <= '{req: 1'b1, wr: 1'b1, addr: addr, wdata: data};
+    @(posedge clk);
+    reg_req <= '0;
+    @(posedge clk);
+  endtask
+
+  task automatic reg_read(logic [11:0] addr, output logic [31:0] data);
+    reg_req <= '{req: 1'b1, wr: 1'b0, addr: addr, wdata: '0};
+    @(posedge clk);
+    reg_req <= '0;
+    @(negedge clk);
+    data = reg_rdata;
+    @(posedge clk);
+  endtask
+
+  // COMMANDS
+  task automatic command(int bin_number, int blocks, output logic ok, output logic [7:0] reason);
+    cmd_words <= '0;
+    cmd_words[0] <= 32'(OP_ACQ_START);
+    cmd_words[1] <= 32'h0;
+    cmd_words[2] <= 32'(first_hz);
+    cmd_words[3] <= 32'(step_hz);
+    cmd_words[4] <= 32'(bin_number);
+    cmd_words[5] <= 32'(blocks);
+    cmd_valid <= 1'b1;
+    @(posedge clk);
+    cmd_valid <= 1'b0;
+    @(negedge clk);
+    while (!rsp_valid) @(negedge clk);
+    ok = rsp_ok;
+    reason = rsp_reason;
+    repeat (2) @(posedge clk);
+  endtask
+
+  // RECORD
+  logic [15:0][31:0] words;
+  int beats = 0;
+
+  always @(posedge clk) begin
+    rec_ready <= ($urandom_range(0, 2) != 0);
+    if (rec_valid && rec_ready) begin
+      for (int word = 0; word < 4; word++) words[4*beats+word] = rec.data[32*word+:32];
+      `YF_CHECK_EQ(rec.last, beats == 3, "last beat");
+      beats++;
+    end
+  end
+
+  function automatic bit close(longint actual, longint expected, real tolerance);
+    real difference = (actual > expected) ? actual - expected : expected - actual;
+    return difference <= tolerance * expected;
+  endfunction
+
+  initial begin
+    int unsigned seed;
+    logic ok;
+    logic [7:0] reason;
+    logic [31:0] value;
+    int search_cycles;
+    seed = yf_tb_pkg::seed_from_plusargs();
+    read_case();
+    rst_n = 1'b0;
+    reg_req = '0;
+    cmd_valid = 1'b0;
+    cmd_words = '0;
+    window_time = '0;
+    sample = '0;
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+
+    reg_read(REG_SCALE, value);
+    `YF_CHECK_EQ(value, SCALE_RESET, "ACQ_SCALE reset");
+    reg_write(REG_G1_CTRL, 32'(g1_mask) | (32'(g1_length) << 14));
+    reg_write(REG_G1_STATE, 32'(g1_init));
+    reg_write(REG_G2_CTRL, 32'(g2_mask) | (32'(g2_length) << 14));
+    reg_write(REG_G2_STATE, 32'(g2_init));
+    reg_read(REG_G2_CTRL, value);
+    `YF_CHECK_EQ(value, 32'(g2_mask) | (32'(g2_length) << 14), "ACQ_G2_CTRL");
+
+    // start so that the capture begins at window lead, whose time is lead + 1
+    windows_on = 1'b1;
+    while (window_index != lead - 10) @(posedge clk);
+    command(0, block_count, ok, reason);
+    `YF_CHECK_EQ(reason, REJ_RANGE, "zero bins");
+    while (window_index != lead - 1 || !window_start) @(posedge clk);
+    command(bin_count, block_count, ok, reason);
+    `YF_CHECK(ok, "search accepted");
+    command(bin_count, block_count, ok, reason);
+    `YF_CHECK_EQ(reason, REJ_ACQ_BUSY, "second search while busy");
+    reg_read(REG_STATUS, value);
+    `YF_CHECK_EQ(value, 32'h3, "busy in the capture phase");
+
+    while (beats < 4) @(posedge clk);
+    $display("record: peak %0d bin %0d Hz phase %0d second %0d noise %0d", words[4], $signed(
+             words[6]), words[5], words[7], words[8]);
+    $display("model:  peak %0d bin %0d Hz phase %0d second %0d noise %0d", model_peak,
+             first_hz + model_bin * step_hz, model_phase, model_second, model_noise);
+    `YF_CHECK_EQ(words[0][15:0], 16'h0003, "header class and channel");
+    `YF_CHECK_EQ(words[0][16], 1'b0, "1 ms code flag");
+    `YF_CHECK_EQ(words[1], 32'd1, "search number");
+    `YF_CHECK_EQ({words[3], words[2]}, 64'(lead + 1), "time of the first captured sample");
+    `YF_CHECK_EQ(words[5], 32'(model_phase), "code phase");
+    `YF_CHECK_EQ($signed(words[6]), first_hz + model_bin * step_hz, "Doppler bin");
+    `YF_CHECK(close(words[4], model_peak, TOLERANCE), "peak value");
+    `YF_CHECK(close(words[7], model_second, TOLERANCE), "second peak");
+    `YF_CHECK(close(words[8], model_noise, TOLERANCE), "noise mean");
+    `YF_CHECK(model_bin == planted_bin, "model finds the planted bin");
+    `YF_CHECK(model_phase >= planted_phase - 1 && model_phase <= planted_phase + 1,
+              "model finds the planted code phase");
+    for (int word = 9; word < 16; word++) `YF_CHECK_EQ(words[word], 32'd0, "zero words");
+
+    // idle once the flush frames are through
+    do reg_read(REG_STATUS, value); while (value[0]);
+    reg_read(REG_SEARCHES, value);
+    `YF_CHECK_EQ(value, 32'd1, "ACQ_SEARCHES");
+    reg_read(REG_SEARCH_CYCLES, value);
+    search_cycles = value;
+    $display("search cycles %0d for %0d bins of %0d blocks", search_cycles, bin_count,
+             block_count);
+    `YF_CHECK(value > 32'(4096 * (1 + bin_count * block_count)), "search cycles");
+    reg_read(REG_TOTAL_CYCLES, value);
+    `YF_CHECK(value > 32'(search_cycles + 8 * 18 * 4096 * block_count), "total cycles");
+
+    // capture readback
+    for (int word = 0; word < 1024 * block_count; word += 7) begin
+      reg_write(REG_CAPTURE_INDEX, 32'(word));
+      reg_read(REG_CAPTURE_DATA, value);
+      `YF_CHECK_EQ(value, captured[word], $sformatf("capture word %0d", word));
+    end
+    `YF_FINISH
+  end
+
+endmodule
