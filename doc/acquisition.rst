@@ -20,9 +20,8 @@ go to the host as one acquisition record on ring 3.
                                                            +--> [replica RAM] --+
     [inverse FFT] -> [|y|^2] -> [sum RAM, two banks] -> [peak finder] -> [record]
 
-Every stage after the capture takes one sample per cycle with no stall, so a search of ``N`` bins
-and ``B`` blocks costs about ``4096·(N·B + 4)`` cycles after the capture. We measure the search
-time in the top-level test and give it under "Search time" below.
+Every stage after the capture takes one sample per cycle with no stall, so the search time grows
+by 4,096 cycles per bin and block (see "Search time" below).
 
 All arithmetic below is integer. ``rq(v, s, w)`` is the requantization used at every narrowing
 step: add ``2^(s−1)`` when ``s`` is not zero, shift right arithmetically by ``s``, and saturate to
@@ -219,7 +218,32 @@ beat has been taken.
 Search time
 -----------
 
-Not yet measured.
+The capture takes ``B`` milliseconds from the first captured window (75,000 windows per
+millisecond). The search then feeds the forward FFT without a gap: the replica frame, ``N·B``
+block frames and flush frames of zeros. The record's first beat is offered 77 cycles into the
+third flush frame, once the last block has passed both pipelines (4,121 beats each), the
+product stage, the sums and the peak finder. So the search time, from the end of the capture to
+the first beat of the record, is ``4096·(N·B + 3) + 77`` cycles.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bins and blocks
+     - Search time
+     - Source
+   * - 7 x 2
+     - 69,709 cycles
+     - measured, ``make test-acq_engine_gold`` (``ACQ_SEARCH_CYCLES``)
+   * - 41 x 1
+     - 180,301 cycles, 0.30 ms
+     - formula
+   * - 41 x 10
+     - 1,691,725 cycles, 2.82 ms
+     - formula
+
+The engine stays busy until the third flush frame ends, at most 4,019 cycles after the first
+beat of the record, because the pipelines must stop at a frame boundary. Flush frames still in
+the pipelines are discarded by their tags at the start of the next search.
 
 Engine ports
 ------------

@@ -64,8 +64,11 @@ Units
    * - host interface
      - registers, command fetch and decode, code load, record rings, interrupts
      - FIFOs
+   * - acquisition engine
+     - capture at 4.096 MS/s, replica, FFT search over Doppler bins, peak (``doc/acquisition.rst``)
+     - SRAM
 
-The aiding queue, acquisition engine, hand-over bus, measurement latch and notch filters are
+The aiding queue, hand-over bus, measurement latch and notch filters are
 planned and not built. Their rules are fixed in the
 interface specification so that the built units do not change when they arrive.
 

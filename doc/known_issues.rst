@@ -11,8 +11,10 @@ Features not built
 
 - Aiding: the aiding queue, recomposition on arrival and the aiding command. AIDING is rejected
   with ``NOT_BUILT``. The lane's second word set and stamp compare are built and tested.
-- Acquisition, so the acquisition target (peak code phase and Doppler bin matching numpy.fft in
-  95% of trials at -21 dB) is not measured.
+- The acquisition target (peak code phase and Doppler bin matching numpy.fft in 95% of trials at
+  -21 dB) is not measured. The engine is built and tested against a float model at -18 dB
+  (``acq_engine_gold``, ``acq_engine_e1``), and the block model rejects an accepted ACQ_START
+  because it has no search yet.
 - The L5 hand-over bus, the measurement latch and its records, and the two adaptive notch filters.
 - The full-load target (128 channels at 1 ms, acquisition running, 30% of write responses stalled)
   is not measured on the whole block. Top-level tests use the two-lane build. At unit level,
@@ -106,5 +108,16 @@ Weaknesses
   unbounded.
 - Top-level spans are 2.5 to 5.2 ms, so each channel gives one to three tracking records. Long
   behaviour is shown by the block model alone (``top_long_*``).
+- The acquisition engine waits for windows to capture, so a search started with no band enabled
+  stays busy until reset, and no command or register aborts it.
+- The acquisition engine stays busy for up to 4,019 cycles after its record, because its FFT
+  pipelines are fed in whole frames. A search right after a record gets ``ACQ_BUSY``.
+- The acquisition tests compare the record with a float64 model within 1%, so they show the
+  arithmetic and the scaling but not bit-exactness. No top-level test runs ACQ_START through the
+  command ring yet, and the acquisition units have not been synthesized. Stages that may be long
+  at 600 MHz: the requantizer's variable shift and saturation, the peak finder's compare, select
+  and exclusion test per code phase, and the 33-bit saturating add of the sums.
+- The acquisition second peak is searched in the peak's Doppler bin only, and the noise mean
+  includes the peak and its neighbours (``doc/acquisition.rst``).
 - Top-level tests do not cover interrupt coalescing, ring credits, ring wrap, PPS, time marks, a
   successful code load or sample overflow. Those are covered by unit tests only.

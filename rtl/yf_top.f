@@ -57,4 +57,23 @@ rtl/kf/yf_kf_misc.sv
 rtl/kf/yf_kf_regs.sv
 rtl/kf/yf_kf_output.sv
 rtl/kf/yf_kf_engine.sv
+rtl/acq/yf_acq_pkg.sv
+rtl/acq/yf_acq_tables_pkg.sv
+rtl/acq/yf_acq_fft_pkg.sv
+rtl/acq/yf_acq_twiddle_pkg.sv
+rtl/acq/yf_acq_fft_delay.sv
+rtl/acq/yf_acq_fft_stage.sv
+rtl/acq/yf_acq_fft_twiddle.sv
+rtl/acq/yf_acq_fft_fwd.sv
+rtl/acq/yf_acq_fft_inv.sv
+rtl/acq/yf_acq_requant.sv
+rtl/acq/yf_acq_freq.sv
+rtl/acq/yf_acq_capture.sv
+rtl/acq/yf_acq_replica.sv
+rtl/acq/yf_acq_cmd.sv
+rtl/acq/yf_acq_feed.sv
+rtl/acq/yf_acq_xmul.sv
+rtl/acq/yf_acq_accum.sv
+rtl/acq/yf_acq_peak.sv
+rtl/acq/yf_acq_engine.sv
 rtl/yf_top.sv

@@ -121,12 +121,8 @@ module yf_top
   logic          [127:0] reload_filter;
   logic                 restart_valid;
   ch_t                  restart_channel;
-  // Unit commands have no executing unit until aiding, hand-over, latch and acquisition land, and
-  // the decoder rejects them as not built before they reach this port.
-  /* verilator lint_off UNUSEDSIGNAL */
   logic                 unit_valid;
   cmd_words_t           unit_words;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic                 unit_rsp_valid;
   logic                 unit_rsp_ok;
   logic          [ 7:0] unit_rsp_reason;
@@ -140,12 +136,11 @@ module yf_top
   logic                 cm_load_ready;
   logic [CM_ADDR_W-1:0] cm_load_addr;
   logic          [31:0] cm_load_data;
-  // The acquisition read port has no user until the acquisition engine is built.
-  /* verilator lint_off UNUSEDSIGNAL */
+  logic                 acq_code_valid;
+  logic [CM_ADDR_W-1:0] acq_code_addr;
   logic                 acq_ready;
   logic                 acq_rvalid;
   logic          [31:0] acq_rdata;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // UPDATE PATH
   logic                 dump_valid;
@@ -185,7 +180,7 @@ module yf_top
 
   // RECORDS AND EVENTS
   logic [NUM_CLASSES-1:0] rec_valid;
-  // Measurement and acquisition classes have no producer yet, and events are merged inside the host.
+  // The measurement class has no producer yet, and events are merged inside the host.
   /* verilator lint_off UNUSEDSIGNAL */
   logic [NUM_CLASSES-1:0] rec_ready;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -293,13 +288,17 @@ module yf_top
 
   // UNIT COMMAND RESPONSES
   // One unit command is outstanding at a time, so the responses are merged by OR.
-  assign unit_rsp_valid = 1'b0;
-  assign unit_rsp_ok = 1'b0;
-  assign unit_rsp_reason = '0;
+  logic       acq_rsp_valid;
+  logic       acq_rsp_ok;
+  logic [7:0] acq_rsp_reason;
+
+  assign unit_rsp_valid = acq_rsp_valid;
+  assign unit_rsp_ok = acq_rsp_ok;
+  assign unit_rsp_reason = acq_rsp_reason;
 
   // Windows with no unit behind them read zero.
   assign reg_rdata[WIN_HOST] = '0;
-  for (genvar window = int'(WIN_KALMAN) + 1; window < 16; window++) begin : g_empty_window
+  for (genvar window = int'(WIN_ACQ) + 1; window < 16; window++) begin : g_empty_window
     assign reg_rdata[window] = '0;
   end
 
@@ -379,9 +378,9 @@ module yf_top
       .o_load_ready  (cm_load_ready),
       .i_load_addr   (cm_load_addr),
       .i_load_data   (cm_load_data),
-      .i_acq_valid   (1'b0),
+      .i_acq_valid   (acq_code_valid),
       .o_acq_ready   (acq_ready),
-      .i_acq_addr    ('0),
+      .i_acq_addr    (acq_code_addr),
       .o_acq_rvalid  (acq_rvalid),
       .o_acq_rdata   (acq_rdata),
       .i_reg         (reg_req[WIN_CORR]),
@@ -557,11 +556,33 @@ module yf_top
       .i_rec_ready        (rec_ready[CLASS_TRACKING])
   );
 
-  // Measurement and acquisition records have no producer in this build.
+  // ACQUISITION ENGINE
+  yf_acq_engine u_acq (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_window_start  (window_start),
+      .i_sample        (window_samples.l1),
+      .i_window_time   (window_time),
+      .i_cmd_valid     (unit_valid),
+      .i_cmd_words     (unit_words),
+      .o_cmd_rsp_valid (acq_rsp_valid),
+      .o_cmd_rsp_ok    (acq_rsp_ok),
+      .o_cmd_rsp_reason(acq_rsp_reason),
+      .o_code_valid    (acq_code_valid),
+      .i_code_ready    (acq_ready),
+      .o_code_addr     (acq_code_addr),
+      .i_code_rvalid   (acq_rvalid),
+      .i_code_rdata    (acq_rdata),
+      .o_rec_valid     (rec_valid[CLASS_ACQUISITION]),
+      .o_rec           (rec[CLASS_ACQUISITION]),
+      .i_rec_ready     (rec_ready[CLASS_ACQUISITION]),
+      .i_reg           (reg_req[WIN_ACQ]),
+      .o_reg_rdata     (reg_rdata[WIN_ACQ])
+  );
+
+  // Measurement records have no producer in this build.
   assign rec_valid[CLASS_MEASUREMENT] = 1'b0;
   assign rec[CLASS_MEASUREMENT] = '0;
-  assign rec_valid[CLASS_ACQUISITION] = 1'b0;
-  assign rec[CLASS_ACQUISITION] = '0;
   assign rec_valid[CLASS_EVENT] = 1'b0;
   assign rec[CLASS_EVENT] = '0;
 

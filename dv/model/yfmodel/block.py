@@ -268,8 +268,10 @@ class Block:
             checked.append(words[1] & 0x7F)
         if any(value >= self.channels for value in checked):
             return self._reject(index, words, REJ_CHANNEL, window)
-        if opcode in (OP_HANDOVER, OP_AIDING, OP_ACQ_START, OP_LATCH):
+        if opcode in (OP_HANDOVER, OP_AIDING, OP_LATCH):
             return self._reject(index, words, REJ_NOT_BUILT, window)
+        if opcode == OP_ACQ_START:
+            return self._acq_start(index, words, window)
         if opcode == OP_CFG_WRITE:
             return self._cfg_write(index, words, channel, argument & 7, window)
         if opcode == OP_COMMIT:
@@ -280,6 +282,15 @@ class Block:
             self.restart_windows.append((channel, window))
             self._filter_engine().restart[channel] = True
         return None
+
+    def _acq_start(self, index, words, window):
+        """The range checks of doc/acquisition.rst. The search itself is not modelled here."""
+        first = words[2] - (1 << 32) if words[2] & (1 << 31) else words[2]
+        step, bins, blocks = words[3], words[4], words[5]
+        if (not 1 <= bins <= 255 or not 1 <= blocks <= 10 or step > 0xFFFF or first < -2048000
+                or first + (bins - 1) * step > 2047999):
+            return self._reject(index, words, REJ_RANGE, window)
+        raise NotImplementedError("the block model has no acquisition search")
 
     def _cfg_write(self, index, words, channel, count, window):
         first = words[1] & 0xFFFF

@@ -139,16 +139,26 @@ def main():
     parser.add_argument("--snr-db", type=float, default=-18.0, help="per window sample")
     parser.add_argument("--sigma", type=float, default=2.0)
     parser.add_argument("--lead", type=int, default=40, help="windows before the capture")
+    parser.add_argument("--four-ms", action="store_true", help="random 4 ms memory code with BOC")
+    parser.add_argument("--quarter", type=int, default=0)
+    parser.add_argument("--code-num", type=int, default=5)
     args = parser.parse_args()
 
     rng = np.random.default_rng(args.seed)
     g1 = (0x204, 10, 0x3FF)
     g2 = (0x3A6, 10, 0x1A5)
-    code = gold_code(g1, g2, 1023)
+    length = 4092 if args.four_ms else 1023
+    if args.four_ms:
+        code = rng.integers(0, 2, length)
+    else:
+        code = gold_code(g1, g2, length)
     windows = int(N * args.blocks * WINDOW_RATE / SAMPLE_RATE) + 200 + args.lead
     t = (np.arange(windows) - args.lead) / WINDOW_RATE
-    chip_index = np.floor((np.arange(windows) - args.lead - args.code_start) * CHIP_RATE / WINDOW_RATE)
-    chips = code[(chip_index.astype(np.int64)) % 1023]
+    chip_phase = (np.arange(windows) - args.lead - args.code_start) * CHIP_RATE / WINDOW_RATE
+    chip_index = np.floor(chip_phase).astype(np.int64)
+    chips = code[chip_index % length]
+    if args.four_ms:
+        chips = chips ^ (np.floor(2 * chip_phase).astype(np.int64) & 1)
     amplitude = args.sigma * math.sqrt(2) * 10 ** (args.snr_db / 20)
     carrier = np.exp(2j * np.pi * args.doppler * t)
     signal = amplitude * np.where(chips == 1, -1.0, 1.0) * carrier
@@ -159,8 +169,9 @@ def main():
 
     scale = {"capture": 2, "spectrum": 0, "product": 11, "correlation": 7}
     captured = capture(window_i[args.lead:], window_q[args.lead:], args.blocks, scale["capture"])
-    rep = replica(code, 0, False)
-    result = search(captured, rep, args.first, args.step, args.bins, args.blocks, scale, False)
+    rep = replica(code, 1023 * args.quarter if args.four_ms else 0, args.four_ms)
+    result = search(captured, rep, args.first, args.step, args.bins, args.blocks, scale,
+                    args.four_ms)
     expected_phase = round(args.code_start * SAMPLE_RATE / WINDOW_RATE) % N
 
     out = Path(args.out)
@@ -175,12 +186,20 @@ def main():
                 xi, xq = captured[4 * word + lane]
                 value |= ((int(xq) & 15) << 4 | (int(xi) & 15)) << (8 * lane)
             handle.write(f"{value:08x}\n")
+    memory = np.zeros(20480, dtype=np.int64)
+    if args.four_ms:
+        for chip in range(length):
+            memory[320 * args.code_num + chip // 32] |= int(code[chip]) << (chip % 32)
+    with open(out / "code_mem.hex", "w") as handle:
+        for word in memory:
+            handle.write(f"{int(word):08x}\n")
     with open(out / "case.txt", "w") as handle:
         fields = [len(window_i), args.lead, args.first, args.step, args.bins, args.blocks,
                   g1[0], g1[1], g1[2], g2[0], g2[1], g2[2],
                   result["peak_bin"], result["peak_phase"], result["peak"], result["second"],
                   result["noise"], expected_phase,
-                  int(np.abs(np.round(args.doppler - args.first) / args.step))]
+                  int(np.abs(np.round(args.doppler - args.first) / args.step)),
+                  int(args.four_ms), int(args.four_ms), args.quarter, args.code_num] + result["sums"]
         handle.write(" ".join(str(value) for value in fields) + "\n")
     print("model", result, "expected phase", expected_phase)
 

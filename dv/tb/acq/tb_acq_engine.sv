@@ -1,4 +1,4 @@
-// One search of yf_acq_engine on a planted Gold-code signal against a float model of the chain.
+// One search of yf_acq_engine on a planted signal against a float model of the chain.
 `include "yf_tb_pkg.svh"
 
 module tb_acq_engine;
@@ -75,6 +75,12 @@ module tb_acq_engine;
   longint      model_noise;
   int          planted_phase;
   int          planted_bin;
+  int          mem_src;
+  int          four_ms;
+  int          quarter;
+  int          code_num;
+  longint      model_sums[SUMS];
+  logic [31:0] code_mem[20480];
 
   task automatic read_case();
     string dir;
@@ -83,13 +89,16 @@ module tb_acq_engine;
     if (!$value$plusargs("test_dir=%s", dir)) $fatal(1, "no +test_dir");
     $readmemh({dir, "/windows.hex"}, windows);
     $readmemh({dir, "/captured.hex"}, captured);
+    $readmemh({dir, "/code_mem.hex"}, code_mem);
     fd = $fopen({dir, "/case.txt"}, "r");
     if (fd == 0) $fatal(1, "no case.txt");
     count = $fscanf(fd, "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d", window_count,
                     lead, first_hz, step_hz, bin_count, block_count, g1_mask, g1_length,
                     g1_init, g2_mask, g2_length, g2_init, model_bin, model_phase, model_peak,
                     model_second, model_noise, planted_phase, planted_bin);
-    if (count != 19) $fatal(1, "case.txt has %0d fields", count);
+    count += $fscanf(fd, "%d %d %d %d %d %d %d %d", mem_src, four_ms, quarter, code_num,
+                     model_sums[0], model_sums[1], model_sums[2], model_sums[3]);
+    if (count != 27) $fatal(1, "case.txt has %0d fields", count);
     $fclose(fd);
   endtask
 
@@ -111,13 +120,15 @@ module tb_acq_engine;
   end
 
   // CODE MEMORY
-  // The Gold source reads nothing, so any read is a failure.
-  assign code_ready  = 1'b1;
-  assign code_rvalid = 1'b0;
-  assign code_rdata  = '0;
+  // Ready is random, and data follows one cycle after a taken read. A Gold
+  // replica reads nothing.
+  int code_reads = 0;
 
   always @(posedge clk) begin
-    if (rst_n) `YF_CHECK(!code_valid, "no code memory read for a Gold replica");
+    code_ready  <= ($urandom_range(0, 2) != 0);
+    code_rvalid <= code_valid && code_ready;
+    code_rdata  <= code_mem[code_addr];
+    if (code_valid && code_ready) code_reads++;
   end
 
   // REGISTER ACCESS
@@ -141,7 +152,8 @@ module tb_acq_engine;
   task automatic command(int bin_number, int blocks, output logic ok, output logic [7:0] reason);
     cmd_words <= '0;
     cmd_words[0] <= 32'(OP_ACQ_START);
-    cmd_words[1] <= 32'h0;
+    cmd_words[1] <= 32'(code_num) | (32'(mem_src) << 6) | (32'(four_ms) << 7) |
+                    (32'(quarter) << 8);
     cmd_words[2] <= 32'(first_hz);
     cmd_words[3] <= 32'(step_hz);
     cmd_words[4] <= 32'(bin_number);
@@ -220,7 +232,9 @@ module tb_acq_engine;
     $display("model:  peak %0d bin %0d Hz phase %0d second %0d noise %0d", model_peak,
              first_hz + model_bin * step_hz, model_phase, model_second, model_noise);
     `YF_CHECK_EQ(words[0][15:0], 16'h0003, "header class and channel");
-    `YF_CHECK_EQ(words[0][16], 1'b0, "1 ms code flag");
+    `YF_CHECK_EQ(words[0][16], 1'(four_ms), "4 ms code flag");
+    `YF_CHECK_EQ(code_reads, mem_src ? (four_ms && quarter != 0 ? 33 : 32) : 0,
+                 "code memory reads");
     `YF_CHECK_EQ(words[1], 32'd1, "search number");
     `YF_CHECK_EQ({words[3], words[2]}, 64'(lead + 1), "time of the first captured sample");
     `YF_CHECK_EQ(words[5], 32'(model_phase), "code phase");
@@ -231,7 +245,16 @@ module tb_acq_engine;
     `YF_CHECK(model_bin == planted_bin, "model finds the planted bin");
     `YF_CHECK(model_phase >= planted_phase - 1 && model_phase <= planted_phase + 1,
               "model finds the planted code phase");
-    for (int word = 9; word < 16; word++) `YF_CHECK_EQ(words[word], 32'd0, "zero words");
+    for (int index = 0; index < SUMS; index++) begin
+      if (four_ms) begin
+        `YF_CHECK(close(words[9+index], model_sums[index], TOLERANCE),
+                  $sformatf("sum %0d at the peak", index));
+        $display("sum %0d: record %0d model %0d", index, words[9+index], model_sums[index]);
+      end else begin
+        `YF_CHECK_EQ(words[9+index], 32'd0, "sums of a 1 ms code");
+      end
+    end
+    for (int word = 13; word < 16; word++) `YF_CHECK_EQ(words[word], 32'd0, "zero words");
 
     // idle once the flush frames are through
     do reg_read(REG_STATUS, value); while (value[0]);

@@ -44,8 +44,18 @@ TESTS += acq_engine_gold
 acq_engine_gold_TOP := tb_acq_engine
 acq_engine_gold_FILES := $(ACQ_FILES) dv/tb/acq/tb_acq_engine.sv
 acq_engine_gold_ARGS := +seed=1
-acq_engine_gold_GEN := $(PYTHON) dv/tb/acq/gen_acq_engine_case.py --out $$TEST_DIR --seed 1
+acq_engine_gold_GEN := $(PYTHON) rtl/acq/gen_acq_tables.py --check && \
+  $(PYTHON) dv/tb/acq/gen_acq_engine_case.py --out $$TEST_DIR --seed 1
 acq_engine_gold_VERILATOR := $(ACQ_VERILATOR)
+
+# a 4 ms memory code with BOC in quarter 2, four blocks, the four sums at the peak
+TESTS += acq_engine_e1
+acq_engine_e1_TOP := tb_acq_engine
+acq_engine_e1_FILES := $(ACQ_FILES) dv/tb/acq/tb_acq_engine.sv
+acq_engine_e1_ARGS := +seed=2
+acq_engine_e1_GEN := $(PYTHON) dv/tb/acq/gen_acq_engine_case.py --out $$TEST_DIR --seed 2 \
+  --four-ms --quarter 2 --blocks 4 --bins 5 --first -1000 --doppler 500 --code-start 12345
+acq_engine_e1_VERILATOR := $(ACQ_VERILATOR)
 
 # FFT PIPELINES
 FFT_FILES := rtl/common/common.f rtl/acq/acq.f rtl/sim_macros.f dv/tb/acq/tb_yf_acq_fft.sv

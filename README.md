@@ -43,14 +43,17 @@ tracking, raw-dump and event records through rings written by the block's AXI4 m
   residue carried, saturation.
 - The host interface: registers, command ring with every command decoded, code-memory load,
   five record rings with credit arbitration, overflow counters and interrupt coalescing.
+- The acquisition engine: a 4.096 MS/s capture of up to 10 ms beside tracking, a Gold or
+  code-memory replica with BOC(1,1) for E1, FFT correlation over up to 255 Doppler bins with
+  non-coherent sums of up to 10 blocks, and a peak, second peak and noise mean per search.
 
-Not built yet: aiding, acquisition, the L5 hand-over, the measurement latch and the notch
-filters. Their commands are rejected with reason `NOT_BUILT`.
+Not built yet: aiding, the L5 hand-over, the measurement latch and the notch filters. Their
+commands are rejected with reason `NOT_BUILT`.
 
 ## Documents
 
 - `doc/interface.rst`: ports, registers, commands, records and every rule a test needs.
-- `doc/architecture.rst`, `doc/lane.rst`, `doc/kalman.rst`: the design.
+- `doc/architecture.rst`, `doc/lane.rst`, `doc/kalman.rst`, `doc/acquisition.rst`: the design.
 - `doc/design_review.rst`: the review findings and the test that covers each.
 - `doc/verification.rst`: the reference model, the testbenches and how tests are run.
 - `doc/known_issues.rst`: the known-issues list.
@@ -85,5 +88,5 @@ Every figure below names the make target that produced it, run on this repositor
 
 The default 16-lane build has not been synthesized, and nothing has been placed or routed. The
 synthesis figures above predate the Kalman engine and the transition search. The full-load target
-is measured for the engine alone, and the acquisition target is not measured, because the
-acquisition engine is not built (see `doc/known_issues.rst`).
+is measured for the engine alone, and the acquisition target is not measured yet (see
+`doc/known_issues.rst`).
