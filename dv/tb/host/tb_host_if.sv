@@ -129,6 +129,16 @@ module tb_host_if #(
   ch_t restart_channel;
   logic unit_valid;
   cmd_words_t unit_words;
+  logic [2:1] unit_pending;
+
+  // UNIT STAND-IN
+  // Only ACQ_START reaches the unit port in this build. The stand-in rejects it
+  // with RANGE two cycles later, as the acquisition engine does for the bin
+  // count of 0 in every ACQ_START of this testbench.
+  always @(posedge clk) begin
+    unit_pending <= {unit_pending[1], unit_valid && unit_words[0][7:0] == 8'h05 &&
+                     unit_words[4] == '0};
+  end
   logic cm_valid;
   logic [14:0] cm_addr;
   logic [31:0] cm_data;
@@ -223,9 +233,9 @@ module tb_host_if #(
       .o_restart_channel(restart_channel),
       .o_unit_valid(unit_valid),
       .o_unit_words(unit_words),
-      .i_unit_rsp_valid(1'b0),
+      .i_unit_rsp_valid(unit_pending[2] === 1'b1),
       .i_unit_rsp_ok(1'b0),
-      .i_unit_rsp_reason(8'd0),
+      .i_unit_rsp_reason(8'h06),
       .o_cm_load_valid(cm_valid),
       .o_cm_load_addr(cm_addr),
       .o_cm_load_data(cm_data),
@@ -966,7 +976,8 @@ module tb_host_if #(
     needs_channel = opcode inside {1, 2, 3, 4, 8};
     if (needs_channel && channel >= NUM_CHANNELS) return 2;
     if (opcode == 3 && int'(words[1][6:0]) >= NUM_CHANNELS) return 2;
-    if (opcode inside {3, 4, 5, 7}) return 5;
+    if (opcode inside {3, 4, 7}) return 5;
+    if (opcode == 5) return 6;
     if (opcode == 1) begin
       count = int'(words[0][18:16]);
       if (count < 1 || count > 6) return 4;
