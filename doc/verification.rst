@@ -225,6 +225,22 @@ frequency error at a 20 ms interval and checks the false-lock multiple and the a
 3.92 dB against the formula of *Weak Signal Carrier Tracking Using Extended Coherent Integration
 with an Ultra-Tight GNSS/IMU Receiver*, section "Effect of False Frequency Lock".
 
+Acquisition engine
+------------------
+
+Each unit of the acquisition engine has its own testbench in ``dv/tb/acq``, with expected values
+written from ``doc/acquisition.rst``: the decimator and capture against a testbench model over
+random windows and three capture shifts (``acq_capture``), the replica of Gold and memory codes
+in all four quarters with BOC (``acq_replica``), the bin words against 64-bit arithmetic
+(``acq_freq``), the ACQ_START checks at and around every limit (``acq_cmd``), and the peak finder
+on planted grids with every wrapped exclusion and ties between bins (``acq_peak``,
+``acq_peak_gaps``). ``acq_engine_gold`` and ``acq_engine_e1`` run whole searches on a planted
+signal and compare the record with a float64 model of the chain in
+``dv/tb/acq/gen_acq_engine_case.py`` within 1%. The model uses numpy's FFT with the
+specification's requantizations, so the tests show the scaling and the arithmetic around the FFT
+pipelines, not bit-exact records. The block model rejects ACQ_START by its ranges only and has
+no search.
+
 Top-level testbench
 -------------------
 
