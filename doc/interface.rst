@@ -355,7 +355,7 @@ Command words are little-endian 32-bit words, word 0 at the lowest address.
      - ACQ_START
      - Word 1 ``[5:0]`` code number, ``[6]`` code source (1 for memory), ``[7]`` 4 ms code,
        ``[9:8]`` code quarter. Word 2 first Doppler bin, signed Hz. Word 3 bin step, Hz. Word 4
-       bin count. Word 5 block count.
+       bin count. Word 5 block count. Ranges and checks in ``doc/acquisition.rst``.
    * - ``0x06``
      - CODE_LOAD
      - Word 1 ``[14:0]`` first code-memory word. Word 2 word count, 1 to 20,480. Words 4 and 5
@@ -379,7 +379,7 @@ Command outcomes, checked in this order:
    * - channel not below ``8·NUM_LANES`` (for CFG_WRITE, COMMIT, HANDOVER source and target,
        AIDING, RESTART)
      - skipped, reason ``CHANNEL``
-   * - AIDING or ACQ_START, whose units are not built yet
+   * - AIDING, whose unit is not built yet
      - skipped, reason ``NOT_BUILT``
    * - CFG_WRITE with a count of 0 or above 6, or with any address outside the parameter tables
        below
@@ -939,3 +939,5 @@ Unit tables
 .. include:: interface/regs_context.rst
 
 .. include:: interface/handover.rst
+
+.. include:: interface/regs_acq.rst

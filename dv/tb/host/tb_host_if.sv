@@ -129,6 +129,9 @@ module tb_host_if #(
   ch_t restart_channel;
   logic unit_valid;
   cmd_words_t unit_words;
+  logic unit_rsp_valid = 1'b0;
+  logic unit_rsp_ok = 1'b0;
+  logic [7:0] unit_rsp_reason = '0;
   logic cm_valid;
   logic [14:0] cm_addr;
   logic [31:0] cm_data;
@@ -223,9 +226,9 @@ module tb_host_if #(
       .o_restart_channel(restart_channel),
       .o_unit_valid(unit_valid),
       .o_unit_words(unit_words),
-      .i_unit_rsp_valid(1'b0),
-      .i_unit_rsp_ok(1'b0),
-      .i_unit_rsp_reason(8'd0),
+      .i_unit_rsp_valid(unit_rsp_valid),
+      .i_unit_rsp_ok(unit_rsp_ok),
+      .i_unit_rsp_reason(unit_rsp_reason),
       .o_cm_load_valid(cm_valid),
       .o_cm_load_addr(cm_addr),
       .o_cm_load_data(cm_data),
@@ -354,6 +357,12 @@ module tb_host_if #(
   } ctx_req_t;
 
   ctx_answer_t ctx_script[$];
+  ctx_answer_t unit_script[$];  // answers of the units that execute unit commands
+  cmd_words_t unit_log[$];
+  bit unit_pending = 1'b0;
+  ctx_answer_t unit_next;
+  // Unit commands that the decoder still rejects as not built.
+  int not_built_ops[$] = '{3, 4, 7};
   ctx_req_t ctx_log[$];
   bit ctx_pending = 1'b0;
   ctx_answer_t ctx_next;
@@ -429,6 +438,7 @@ module tb_host_if #(
     wq.delete();
     bq.delete();
     ctx_pending = 1'b0;
+    unit_pending = 1'b0;
     for (int rec_class = 0; rec_class < 5; rec_class++) begin
       send_q[rec_class].delete();
       beat_index[rec_class] = 0;
@@ -445,6 +455,7 @@ module tb_host_if #(
       m_wready = 1'b0;
       m_bvalid = 1'b0;
       ctx_rsp_valid = 1'b0;
+      unit_rsp_valid = 1'b0;
       cm_ready = 1'b0;
       rec_valid = '0;
       ev_valid = '0;
@@ -461,6 +472,7 @@ module tb_host_if #(
       model_read();
       model_write();
       model_ctx();
+      model_unit_cmd();
       model_units();
       model_producers();
       if (prm_valid) prm_log.push_back(prm);
@@ -577,6 +589,22 @@ module tb_host_if #(
                           not_before: ctx_req_not_before});
       ctx_next = (ctx_script.size() != 0) ? ctx_script.pop_front() : '{ok: 1'b1, reason: 8'd0, bank: 1'b0};
       ctx_pending = 1'b1;
+    end
+  endtask
+
+  // A unit answers its command in the cycle after the request.
+  task automatic model_unit_cmd();
+    unit_rsp_valid = 1'b0;
+    if (unit_pending) begin
+      unit_rsp_valid = 1'b1;
+      unit_rsp_ok = unit_next.ok;
+      unit_rsp_reason = unit_next.reason;
+      unit_pending = 1'b0;
+    end
+    if (unit_valid) begin
+      unit_log.push_back(unit_words);
+      unit_next = (unit_script.size() != 0) ? unit_script.pop_front() : '{ok: 1'b1, reason: 8'd0, bank: 1'b0};
+      unit_pending = 1'b1;
     end
   endtask
 
@@ -969,7 +997,7 @@ module tb_host_if #(
     needs_channel = opcode inside {1, 2, 3, 4, 8};
     if (needs_channel && channel >= NUM_CHANNELS) return 2;
     if (opcode == 3 && int'(words[1][6:0]) >= NUM_CHANNELS) return 2;
-    if (opcode inside {3, 4, 5, 7}) return 5;
+    foreach (not_built_ops[index]) if (opcode == not_built_ops[index]) return 5;
     if (opcode == 1) begin
       count = int'(words[0][18:16]);
       if (count < 1 || count > 6) return 4;
@@ -1175,6 +1203,7 @@ module tb_host_if #(
     prm_write_t expected_prm_q[$];
     ctx_req_t expected_ctx_q[$];
     ch_t expected_restart_q[$];
+    cmd_words_t expected_unit_q[$];
     logic [31:0] frame_ok;
     frame_ok = 32'd5 | (32'd2 << 5) | (32'd10 << 8) | (32'd4 << 15) | (32'd1 << 20) | (32'd9 << 23);
 
@@ -1235,6 +1264,10 @@ module tb_host_if #(
     // commits accepted and rejected by M above 1
     cases.push_back(make_case(header(8'h02, 8'd12, 16'h001f), 32'h0, 32'h1111_2222, 32'h3333, 0, 0, 0, 0, 1, 0, 0));
     cases.push_back(make_case(header(8'h02, 8'd13, 16'h0001), 32'h0, 32'h0, 32'h0, 0, 0, 0, 0, 0, 8'h04, 0));
+    // unit commands, answered ok or rejected by their unit
+    cases.push_back(make_case(header(8'h05, 8'd0, 16'd0), 32'h0000_0041, 32'hffff_d8f0, 32'd500, 32'd41, 32'd10, 0, 0, 1, 0, 0));
+    cases.push_back(make_case(header(8'h05, 8'd0, 16'd0), 32'h0000_0003, 32'd0, 32'd500, 32'd41, 32'd10, 0, 0, 0, 8'h0d, 0));
+    cases.push_back(make_case(header(8'h05, 8'd0, 16'd0), 32'h0000_0003, 32'd0, 32'd0, 32'd0, 32'd0, 0, 0, 0, 8'h06, 0));
     // CODE_LOAD ranges
     cases.push_back(make_case(header(8'h06, 8'd0, 16'd0), 32'd0, 32'd0, 0, 32'h1000, 0, 0, 0, 1, 0, 0));
     cases.push_back(make_case(header(8'h06, 8'd0, 16'd0), 32'd20000, 32'd481, 0, 32'h1000, 0, 0, 0, 1, 0, 0));
@@ -1265,6 +1298,13 @@ module tb_host_if #(
                                        data: cases[index].words[2+word]});
           end
         end
+      end
+      if (reason == 0 && cases[index].words[0][7:0] inside {8'h03, 8'h04, 8'h05, 8'h07}) begin
+        cmd_words_t words;
+        for (int word = 0; word < 8; word++) words[word] = cases[index].words[word];
+        unit_script.push_back(cases[index].answer);
+        expected_unit_q.push_back(words);
+        if (!cases[index].answer.ok) reason = int'(cases[index].answer.reason);
       end
       if (reason == 0 && cases[index].words[0][7:0] == 8'h08) begin
         expected_restart_q.push_back(cases[index].words[0][14:8]);
@@ -1316,6 +1356,11 @@ module tb_host_if #(
     foreach (restart_log[index]) begin
       if (index >= expected_restart_q.size()) break;
       `YF_CHECK_EQ(restart_log[index], expected_restart_q[index], $sformatf("restart %0d channel", index));
+    end
+    `YF_CHECK_EQ(unit_log.size(), expected_unit_q.size(), "unit commands");
+    foreach (unit_log[index]) begin
+      if (index >= expected_unit_q.size()) break;
+      `YF_CHECK_EQ(unit_log[index], expected_unit_q[index], $sformatf("unit command %0d words", index));
     end
     expect_reg(A_CMD_CTRL, 32'h1, "queue enabled, not halted");
 
