@@ -218,6 +218,7 @@ module tb_yf_acq_fft;
   // STIMULUS
   int unsigned idle_percent = 0;
   longint      reset_after = 0;  // input beats before the reset in mid-frame, 0 for none
+  bit          busy_reset = 0;  // i_valid high with random samples during the reset
 
   task automatic send(longint re, longint im);
     while ($urandom_range(99) < idle_percent) begin
@@ -240,6 +241,7 @@ module tb_yf_acq_fft;
     void'($value$plusargs("test_dir=%s", test_dir));
     void'($value$plusargs("idle=%d", idle_percent));
     void'($value$plusargs("reset_after=%d", reset_after));
+    void'($value$plusargs("busy_reset=%d", busy_reset));
     load(test_dir);
     epoch = (reset_after > 0) ? 0 : 1;
 
@@ -260,7 +262,14 @@ module tb_yf_acq_fft;
       `YF_CHECK_EQ(first_epoch_outputs, reset_after > LATENCY ? reset_after - LATENCY : 0,
                    "outputs before the reset");
       rst_n <= 1'b0;
-      repeat (3) @(posedge clk);
+      for (int i = 0; i < 3; i++) begin
+        if (busy_reset) begin
+          valid <= 1'b1;
+          in_re <= IN_W'($urandom);
+          in_im <= IN_W'($urandom);
+        end
+        @(posedge clk);
+      end
       rst_n <= 1'b1;
       epoch = 1;
     end

@@ -58,6 +58,13 @@ fft_fwd_reset_early_FILES := $(FFT_FILES)
 fft_fwd_reset_early_ARGS  := -GMODE=0 -GIN_W=8 +seed=9 +reset_after=1000
 fft_fwd_reset_early_GEN   := $(FFT_GEN) --direction fwd --set reset --width 8 --frames 2 --seed 9 --reset-after 1000
 
+# forward: reset in the second frame with i_valid high and random samples during the reset
+TESTS                    += fft_fwd_reset_busy
+fft_fwd_reset_busy_TOP   := tb_yf_acq_fft
+fft_fwd_reset_busy_FILES := $(FFT_FILES)
+fft_fwd_reset_busy_ARGS  := -GMODE=0 -GIN_W=8 +seed=10 +reset_after=7000 +busy_reset=1
+fft_fwd_reset_busy_GEN   := $(FFT_GEN) --direction fwd --set reset --width 8 --frames 2 --seed 10 --reset-after 7000
+
 # inverse: bit-reversed spectra in, the same kinds of frames
 TESTS                += fft_inv_random
 fft_inv_random_TOP   := tb_yf_acq_fft
@@ -100,6 +107,12 @@ fft_inv_reset_TOP   := tb_yf_acq_fft
 fft_inv_reset_FILES := $(FFT_FILES)
 fft_inv_reset_ARGS  := -GMODE=1 -GIN_W=8 +seed=18 +idle=10 +reset_after=5596
 fft_inv_reset_GEN   := $(FFT_GEN) --direction inv --set reset --width 8 --frames 2 --seed 18 --reset-after 5596
+
+TESTS                    += fft_inv_reset_busy
+fft_inv_reset_busy_TOP   := tb_yf_acq_fft
+fft_inv_reset_busy_FILES := $(FFT_FILES)
+fft_inv_reset_busy_ARGS  := -GMODE=1 -GIN_W=8 +seed=19 +reset_after=7000 +busy_reset=1
+fft_inv_reset_busy_GEN   := $(FFT_GEN) --direction inv --set reset --width 8 --frames 2 --seed 19 --reset-after 7000
 
 # forward then inverse: 4096 times the input, within the bound of the two passes
 TESTS                += fft_round_trip
