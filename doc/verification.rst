@@ -223,7 +223,7 @@ and the number of outputs.
 
 The cases are random frames back to back and with 30% idle cycles, impulses, tones on and between
 bins, zero frames, full-scale corners and frames whose signs add up in one bin, at ``IN_W`` of 2,
-8 and 19. A reset comes once in the first frame, before any output, and once in the second frame,
+8 and 19 and at the engine's widths (10 forward, 16 inverse). A reset comes once in the first frame, before any output, and once in the second frame,
 also with ``i_valid`` high and random samples during the reset. The frames after it must come out
 exactly. The round trip runs the forward and the inverse
 pipeline in a chain and expects 4,096 times the input.

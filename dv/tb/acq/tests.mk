@@ -114,6 +114,19 @@ fft_inv_reset_busy_FILES := $(FFT_FILES)
 fft_inv_reset_busy_ARGS  := -GMODE=1 -GIN_W=8 +seed=19 +reset_after=7000 +busy_reset=1
 fft_inv_reset_busy_GEN   := $(FFT_GEN) --direction inv --set reset --width 8 --frames 2 --seed 19 --reset-after 7000
 
+# the widths the acquisition engine builds: 10 bits forward, 16 bits inverse
+TESTS                  += fft_fwd_width10
+fft_fwd_width10_TOP     := tb_yf_acq_fft
+fft_fwd_width10_FILES   := $(FFT_FILES)
+fft_fwd_width10_ARGS    := -GMODE=0 -GIN_W=10 +seed=11 +idle=10
+fft_fwd_width10_GEN     := $(FFT_GEN) --direction fwd --set extreme --width 10 --seed 11
+
+TESTS                  += fft_inv_width16
+fft_inv_width16_TOP     := tb_yf_acq_fft
+fft_inv_width16_FILES   := $(FFT_FILES)
+fft_inv_width16_ARGS    := -GMODE=1 -GIN_W=16 +seed=22 +idle=10
+fft_inv_width16_GEN     := $(FFT_GEN) --direction inv --set extreme --width 16 --seed 22
+
 # forward then inverse: 4096 times the input, within the bound of the two passes
 TESTS                += fft_round_trip
 fft_round_trip_TOP   := tb_yf_acq_fft
