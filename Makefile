@@ -29,10 +29,11 @@ all: lint test elab
 
 # LINT
 # A build is a comma-separated list of top parameters, or the word default.
-# The generated filter program must match its source.
+# The generated filter program and the notch table must match their sources.
 lint:
 	@status=0; \
 	$(PYTHON) rtl/kf/kf_asm.py rtl/kf/filter.kasm --check rtl/kf/yf_kf_program_pkg.sv || status=1; \
+	$(PYTHON) rtl/cond/gen_cond_tables.py --check || status=1; \
 	for top in $(LINT_TOPS); do \
 	  for build in $(LINT_BUILDS); do \
 	    params=""; \

@@ -192,7 +192,7 @@ Each sample also gives the power that each notch removed,
 which the statistics add up per window, below.
 
 While either notch is enabled, the datapath takes at most one sample every eight cycles, which
-is the rate of the timebase's windows, and a sample takes two more cycles to pass. With both
+is the rate of the timebase's windows, and a sample takes three more cycles to pass. With both
 notches disabled, the timing is that of a unit without notches.
 
 *Requantization.* With ``r`` from 0 to 15, the output value is

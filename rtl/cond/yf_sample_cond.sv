@@ -1,4 +1,4 @@
-// Sample conditioning of one band: input FIFO, blanking, DC removal, requantization and statistics.
+// Sample conditioning of one band: input FIFO, blanking, DC removal, notch filters, requantization and statistics.
 module yf_sample_cond
   import yf_pkg::*;
 (
@@ -24,6 +24,8 @@ module yf_sample_cond
   localparam int unsigned ROUND_W = 19;  // value with the rounding constant
   localparam int unsigned STAT_LOG2_MAX = 24;
   localparam int unsigned DC_SHIFT_MAX = 12;
+  localparam int unsigned NUM_NOTCH = 2;
+  localparam int unsigned NOTCH_POWER_W = 16;  // removed power of one sample
 
   // REGISTER OFFSETS
   localparam logic [REG_ADDR_W-1:0] REG_BLANK_CTRL = 12'h000;
@@ -39,6 +41,12 @@ module yf_sample_cond
   localparam logic [REG_ADDR_W-1:0] REG_DC_I = 12'h030;
   localparam logic [REG_ADDR_W-1:0] REG_DC_Q = 12'h034;
   localparam logic [REG_ADDR_W-1:0] REG_FIFO_LEVEL = 12'h038;
+  localparam logic [REG_ADDR_W-1:0] REG_NOTCH_CTRL = 12'h040;  // notch n at + 0x10 (n - 1)
+  localparam logic [REG_ADDR_W-1:0] REG_NOTCH_FREQ = 12'h044;
+  localparam logic [REG_ADDR_W-1:0] REG_NOTCH_THRESHOLD = 12'h048;
+  localparam logic [REG_ADDR_W-1:0] REG_NOTCH_POWER = 12'h04C;
+  localparam logic [REG_ADDR_W-1:0] REG_NOTCH_STATUS = 12'h060;
+  localparam logic [REG_ADDR_W-1:0] NOTCH_STRIDE = 12'h010;
 
   // CONFIGURATION REGISTERS
   logic [ 3:0] blank_threshold_r;
@@ -48,9 +56,36 @@ module yf_sample_cond
   logic [ 4:0] stat_log2_r;
   logic        reg_write;
   logic        stat_restart;
+  logic [NUM_NOTCH-1:0]       notch_enable_r;
+  logic [NUM_NOTCH-1:0][ 3:0] notch_radius_r;
+  logic [NUM_NOTCH-1:0][ 4:0] notch_step_r;
+  logic [NUM_NOTCH-1:0][31:0] notch_threshold_r;
+  logic [NUM_NOTCH-1:0]       notch_freq_write;
 
   assign reg_write    = i_reg.req && i_reg.wr;
   assign stat_restart = reg_write && i_reg.addr == REG_STAT_CTRL;
+
+  // NOTCH REGISTERS
+  for (genvar n = 0; n < NUM_NOTCH; n++) begin : g_notch_regs
+    localparam logic [REG_ADDR_W-1:0] OFFSET = REG_ADDR_W'(n) * NOTCH_STRIDE;
+
+    assign notch_freq_write[n] = reg_write && i_reg.addr == REG_NOTCH_FREQ + OFFSET;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        notch_enable_r[n]    <= 1'b0;
+        notch_radius_r[n]    <= '0;
+        notch_step_r[n]      <= '0;
+        notch_threshold_r[n] <= '0;
+      end else if (reg_write && i_reg.addr == REG_NOTCH_CTRL + OFFSET) begin
+        notch_enable_r[n] <= i_reg.wdata[0];
+        notch_radius_r[n] <= i_reg.wdata[11:8];
+        notch_step_r[n]   <= i_reg.wdata[20:16];
+      end else if (reg_write && i_reg.addr == REG_NOTCH_THRESHOLD + OFFSET) begin
+        notch_threshold_r[n] <= i_reg.wdata;
+      end
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -82,6 +117,7 @@ module yf_sample_cond
   logic       pop;
   logic       overflow;
   logic       move;
+  logic       advance;
 
   assign o_tready = i_rst_n;
   assign overflow = i_rst_n && i_tvalid && !fifo_ready;
@@ -96,14 +132,16 @@ module yf_sample_cond
       .o_in_ready (fifo_ready),
       .i_in_data  (i_tdata),
       .o_out_valid(fifo_valid),
-      .i_out_ready(move),
+      .i_out_ready(advance),
       .o_out_data (fifo_data),
       .o_count    (fifo_count)
   );
 
-  // Every stage advances together when the output is free or being taken.
+  // The stages after the notches advance together when the output is free or
+  // being taken. Those before them do the same while the notches are bypassed,
+  // and otherwise whenever the DC stage is empty or hands its sample over.
   assign move = !o_valid || i_ready;
-  assign pop  = move && fifo_valid;
+  assign pop  = advance && fifo_valid;
 
   // BLANKING
   logic signed [3:0] raw_i;
@@ -129,7 +167,7 @@ module yf_sample_cond
     if (!i_rst_n) begin
       hold_left_r   <= '0;
       blank_valid_r <= 1'b0;
-    end else if (move) begin
+    end else if (advance) begin
       blank_valid_r <= fifo_valid;
       if (fifo_valid) begin
         if (trigger) begin
@@ -142,7 +180,7 @@ module yf_sample_cond
   end
 
   always_ff @(posedge i_clk) begin
-    if (move) begin
+    if (advance) begin
       blank_flag_r <= blank;
       blank_i_r    <= blank ? 4'sd0 : raw_i;
       blank_q_r    <= blank ? 4'sd0 : raw_q;
@@ -161,6 +199,7 @@ module yf_sample_cond
   logic                   dc_valid_r;
   logic signed [ Y_W-1:0] dc_y_i_r;
   logic signed [ Y_W-1:0] dc_y_q_r;
+  logic                   dc_blank_r;
 
   // The sum needs two guard bits on the way, and the result always fits.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -189,10 +228,10 @@ module yf_sample_cond
     end else if (!dc_on) begin
       dc_i_r <= '0;
       dc_q_r <= '0;
-      if (move) begin
+      if (advance) begin
         dc_valid_r <= blank_valid_r;
       end
-    end else if (move) begin
+    end else if (advance) begin
       dc_valid_r <= blank_valid_r;
       if (blank_valid_r && !blank_flag_r) begin
         dc_i_r <= dc_i_nxt;
@@ -202,19 +241,69 @@ module yf_sample_cond
   end
 
   always_ff @(posedge i_clk) begin
-    if (move) begin
-      dc_y_i_r  <= blank_flag_r ? '0 : ((Y_W)'(blank_i_r) <<< FRAC_W) - (Y_W)'(dc_i_r);
-      dc_y_q_r  <= blank_flag_r ? '0 : ((Y_W)'(blank_q_r) <<< FRAC_W) - (Y_W)'(dc_q_r);
+    if (advance) begin
+      dc_y_i_r   <= blank_flag_r ? '0 : ((Y_W)'(blank_i_r) <<< FRAC_W) - (Y_W)'(dc_i_r);
+      dc_y_q_r   <= blank_flag_r ? '0 : ((Y_W)'(blank_q_r) <<< FRAC_W) - (Y_W)'(dc_q_r);
+      dc_blank_r <= blank_flag_r;
     end
   end
 
   // NOTCH FILTERS
-  // Notch 1 and notch 2 are not built, so the DC-removed value passes through.
-  logic signed [Y_W-1:0] notch_i;
-  logic signed [Y_W-1:0] notch_q;
+  // With both notches off and the filter empty, the DC stage feeds
+  // requantization directly, with the timing of a unit without notches. A
+  // sample never overtakes one still in the filter.
+  logic                                 notch_on;
+  logic                                 bypass;
+  logic                                 notch_ready;
+  logic                                 notch_accept;
+  logic                                 notch_valid;
+  logic                                 notch_busy;
+  logic                                 notch_take;
+  logic signed [Y_W-1:0]                notch_y_i;
+  logic signed [Y_W-1:0]                notch_y_q;
+  logic [NUM_NOTCH-1:0][NOTCH_POWER_W-1:0] notch_power;
+  logic [NUM_NOTCH-1:0][          31:0] notch_freq;
+  logic                                 round_in_valid;
+  logic signed [Y_W-1:0]                notch_i;
+  logic signed [Y_W-1:0]                notch_q;
+  logic [NUM_NOTCH-1:0][NOTCH_POWER_W-1:0] removed;
 
-  assign notch_i = dc_y_i_r;
-  assign notch_q = dc_y_q_r;
+  assign notch_on     = |notch_enable_r;
+  assign bypass       = !notch_on && !notch_busy;
+  assign notch_accept = dc_valid_r && notch_on && notch_ready;
+  assign notch_take   = move && notch_valid;
+  assign advance      = bypass ? move : (!dc_valid_r || notch_accept);
+
+  yf_cond_notch #(
+      .Y_W      (Y_W),
+      .NUM_NOTCH(NUM_NOTCH),
+      .POWER_W  (NOTCH_POWER_W)
+  ) u_notch (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_enable      (notch_enable_r),
+      .i_radius_shift(notch_radius_r),
+      .i_step_shift  (notch_step_r),
+      .i_freq_write  (notch_freq_write),
+      .i_freq_wdata  (i_reg.wdata),
+      .o_freq        (notch_freq),
+      .i_valid       (dc_valid_r && notch_on),
+      .o_ready       (notch_ready),
+      .i_blank       (dc_blank_r),
+      .i_y_i         (dc_y_i_r),
+      .i_y_q         (dc_y_q_r),
+      .o_valid       (notch_valid),
+      .o_y_i         (notch_y_i),
+      .o_y_q         (notch_y_q),
+      .o_power       (notch_power),
+      .i_take        (notch_take),
+      .o_busy        (notch_busy)
+  );
+
+  assign round_in_valid = notch_valid || (bypass && dc_valid_r);
+  assign notch_i        = notch_valid ? notch_y_i : dc_y_i_r;
+  assign notch_q        = notch_valid ? notch_y_q : dc_y_q_r;
+  assign removed        = notch_valid ? notch_power : '0;
 
   // REQUANTIZATION
   // Round half up at the shift, then saturate to four bits.
@@ -222,6 +311,7 @@ module yf_sample_cond
   logic signed [ROUND_W-1:0] round_i_r;
   logic signed [ROUND_W-1:0] round_q_r;
   logic                      round_valid_r;
+  logic [NUM_NOTCH-1:0][NOTCH_POWER_W-1:0] round_removed_r;
   logic signed [        3:0] sat_i;
   logic signed [        3:0] sat_q;
 
@@ -231,7 +321,7 @@ module yf_sample_cond
     if (!i_rst_n) begin
       round_valid_r <= 1'b0;
     end else if (move) begin
-      round_valid_r <= dc_valid_r;
+      round_valid_r <= round_in_valid;
     end
   end
 
@@ -239,6 +329,7 @@ module yf_sample_cond
     if (move) begin
       round_i_r <= ((ROUND_W)'(notch_i) + round_const) >>> req_shift_r;
       round_q_r <= ((ROUND_W)'(notch_q) + round_const) >>> req_shift_r;
+      round_removed_r <= removed;
     end
   end
 
@@ -288,6 +379,11 @@ module yf_sample_cond
   logic [             31:0] stat_full_latched_r;
   logic [             31:0] stat_windows_r;
   logic [              4:0] stat_log2;
+  logic [NUM_NOTCH-1:0][NOTCH_POWER_W-1:0] stat_removed_r;
+  logic [NUM_NOTCH-1:0][31:0] notch_sum_r;
+  logic [NUM_NOTCH-1:0][31:0] notch_sum_nxt;
+  logic [NUM_NOTCH-1:0][31:0] notch_power_latched_r;
+  logic [NUM_NOTCH-1:0]       notch_detect_r;
 
   function automatic logic [7:0] square(logic signed [3:0] value);
     logic signed [7:0] wide;
@@ -300,6 +396,13 @@ module yf_sample_cond
   assign power_sum_nxt = power_sum_r + 32'(stat_power_r);
   assign full_sum_nxt = full_sum_r + 32'(stat_full_r);
 
+  // The removed-power sums saturate, because a strong tone over 2^24 samples can pass 2^32.
+  for (genvar n = 0; n < NUM_NOTCH; n++) begin : g_notch_sum
+    logic [32:0] wide;
+    assign wide             = 33'(notch_sum_r[n]) + 33'(stat_removed_r[n]);
+    assign notch_sum_nxt[n] = wide[32] ? '1 : wide[31:0];
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       stat_valid_r <= 1'b0;
@@ -308,6 +411,7 @@ module yf_sample_cond
     end
     stat_power_r <= square(sat_i) + square(sat_q);
     stat_full_r  <= sat_i == 4'sd7 || sat_i == -4'sd8 || sat_q == 4'sd7 || sat_q == -4'sd8;
+    stat_removed_r <= round_removed_r;
   end
 
   always_ff @(posedge i_clk) begin
@@ -318,10 +422,14 @@ module yf_sample_cond
       stat_power_latched_r <= '0;
       stat_full_latched_r  <= '0;
       stat_windows_r       <= '0;
+      notch_sum_r           <= '0;
+      notch_power_latched_r <= '0;
+      notch_detect_r        <= '0;
     end else if (stat_restart) begin
       stat_count_r <= '0;
       power_sum_r  <= '0;
       full_sum_r   <= '0;
+      notch_sum_r  <= '0;
     end else if (stat_valid_r) begin
       if (stat_count_r == stat_last) begin
         stat_count_r         <= '0;
@@ -330,10 +438,16 @@ module yf_sample_cond
         stat_power_latched_r <= power_sum_nxt;
         stat_full_latched_r  <= full_sum_nxt;
         stat_windows_r       <= stat_windows_r + 1'b1;
+        notch_sum_r           <= '0;
+        notch_power_latched_r <= notch_sum_nxt;
+        for (int n = 0; n < NUM_NOTCH; n++) begin
+          notch_detect_r[n] <= notch_sum_nxt[n] > notch_threshold_r[n];
+        end
       end else begin
         stat_count_r <= stat_count_r + 1'b1;
         power_sum_r  <= power_sum_nxt;
         full_sum_r   <= full_sum_nxt;
+        notch_sum_r  <= notch_sum_nxt;
       end
     end
   end
@@ -393,8 +507,20 @@ module yf_sample_cond
       REG_DC_I:            read_value = 32'(dc_i_r);
       REG_DC_Q:            read_value = 32'(dc_q_r);
       REG_FIFO_LEVEL:      read_value = 32'(fifo_count);
+      REG_NOTCH_STATUS:    read_value = 32'(notch_detect_r);
       default:             read_value = '0;
     endcase
+    for (int n = 0; n < NUM_NOTCH; n++) begin
+      if (i_reg.addr == REG_NOTCH_CTRL + REG_ADDR_W'(n) * NOTCH_STRIDE) begin
+        read_value = {11'h0, notch_step_r[n], 4'h0, notch_radius_r[n], 7'h0, notch_enable_r[n]};
+      end else if (i_reg.addr == REG_NOTCH_FREQ + REG_ADDR_W'(n) * NOTCH_STRIDE) begin
+        read_value = notch_freq[n];
+      end else if (i_reg.addr == REG_NOTCH_THRESHOLD + REG_ADDR_W'(n) * NOTCH_STRIDE) begin
+        read_value = notch_threshold_r[n];
+      end else if (i_reg.addr == REG_NOTCH_POWER + REG_ADDR_W'(n) * NOTCH_STRIDE) begin
+        read_value = notch_power_latched_r[n];
+      end
+    end
   end
 
   always_ff @(posedge i_clk) begin
