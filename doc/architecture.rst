@@ -32,7 +32,7 @@ Units
      - Job
      - Storage
    * - sample conditioning (one per band)
-     - input FIFO, pulse blanking, DC removal, notch filters (later), requantization, power
+     - input FIFO, pulse blanking, DC removal, notch filters, requantization, power
        statistics
      - flops
    * - timebase
@@ -65,9 +65,68 @@ Units
      - registers, command fetch and decode, code load, record rings, interrupts
      - FIFOs
 
-The aiding queue, acquisition engine, hand-over bus, measurement latch and notch filters are
+The aiding queue, acquisition engine, hand-over bus and measurement latch are
 planned and not built. Their rules are fixed in the
 interface specification so that the built units do not change when they arrive.
+
+Sample conditioning
+-------------------
+
+A conditioning unit is a short pipeline whose stages advance together when the output register
+is free. The two notch filters (``yf_cond_notch``) sit between DC removal and requantization and
+share one engine with one complex multiplier, four 16x16 products per cycle. Because each notch
+is recursive, the engine takes one sample and finishes both filters before it takes the next, so
+it runs at one sample per eight cycles, the stream's rate. When both notches are off and the
+engine is empty, the DC stage feeds requantization directly, with the old timing.
+
+.. list-table:: Notch schedule, phase 0 being the cycle after the sample is taken
+   :header-rows: 1
+
+   * - Phase
+     - Notch 1
+     - Notch 2
+     - Multiplier
+   * - taken
+     - output (subtract the estimate)
+     -
+     -
+   * - 0
+     - frequency update, leakage
+     - output
+     - squares of both estimates
+   * - 1
+     - table index
+     - frequency update, leakage
+     -
+   * - 2
+     - table read
+     - table index
+     -
+   * - 3
+     - quadrant
+     - table read
+     -
+   * - 4
+     - rotation products
+     - quadrant
+     - notch 1
+   * - 5
+     - product sums
+     - rotation products
+     - notch 2
+   * - 6
+     - rounding, new estimate
+     - product sums
+     -
+   * - 7
+     -
+     - rounding, new estimate
+     -
+
+The sample leaves the engine after phase 1 with both notch outputs and both removed powers.
+Notch 2's new estimate is written at the edge that takes the next sample, which needs it only
+in its phase 0. The table holds a quarter wave of sine and one of cosine, 1,024 entries of 15
+bits each, as constants in logic.
 
 Lane
 ----

@@ -13,7 +13,7 @@ Features not built
   with ``NOT_BUILT``. The lane's second word set and stamp compare are built and tested.
 - Acquisition, so the acquisition target (peak code phase and Doppler bin matching numpy.fft in
   95% of trials at -21 dB) is not measured.
-- The L5 hand-over bus, the measurement latch and its records, and the two adaptive notch filters.
+- The L5 hand-over bus and the measurement latch and its records.
 - The full-load target (128 channels at 1 ms, acquisition running, 30% of write responses stalled)
   is not measured on the whole block. Top-level tests use the two-lane build. At unit level,
   ``sched_burst`` shows the scheduler's bound of 2,049 cycles for 128 channels, and
@@ -36,6 +36,13 @@ Failing tests
 Weaknesses
 ----------
 
+- A notch filter's sign-sign frequency update finds a tone slowly when the tone is far from the
+  notch's frequency. In a model run from ``w = 0`` with ``p`` of 2 to 3 and ``u`` of 20, tones
+  at 0.41 to 0.45 cycle per sample were not reached within 8,000 samples. The notch tests
+  therefore start far tones from a nearby frequency.
+- While a notch is enabled, the conditioning unit passes one sample per eight cycles, exactly the
+  stream's rate, so it has no spare throughput to empty its FIFO after a burst. Only the FIFO's
+  eight samples absorb jitter in the stream.
 - Timing at 600 MHz is not met. ``make synth SYNTH_PARAMS=NUM_LANES=2`` estimates a miss of
   199 ps against the 1,667 ps clock, on a quotient step of the loop unit's divider (a 31-bit
   subtract and select in one stage). No attempt at fixing timing has been made yet, the 16-lane

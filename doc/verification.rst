@@ -225,6 +225,40 @@ frequency error at a 20 ms interval and checks the false-lock multiple and the a
 3.92 dB against the formula of *Weak Signal Carrier Tracking Using Extended Coherent Integration
 with an Ultra-Tight GNSS/IMU Receiver*, section "Effect of False Frequency Lock".
 
+Notch filters
+-------------
+
+The notch testbench ``dv/tb/cond/tb_cond_notch.sv`` replays a command file of register writes,
+beats with their expected outputs and register reads against ``yf_sample_cond``. The generator
+``dv/tb/cond/gen_notch_cases.py`` holds its own model of the conditioning arithmetic, written from
+"Sample conditioning registers" apart from ``cond.py`` and the RTL, and it checks each case's
+targets on the model's output, stopping when one is missed. The generator also checks that the
+committed rotation table matches ``rtl/cond/gen_cond_tables.py``. Beats come every eight cycles
+to a consumer that takes at most one sample per eight cycles, or every 9 to 13 cycles with a
+burst of four every 64 beats to a consumer that is ready three cycles out of four. A dropped beat
+fails the test.
+
+.. list-table:: Notch tests
+   :header-rows: 1
+
+   * - Test
+     - What it shows
+   * - ``notch_bypass``
+     - disabled notches with every field set pass 2,700 samples bit for bit, with blanking, DC
+       removal and requantization on, and a notch enabled and disabled again keeps its frequency
+   * - ``notch_tone``
+     - a tone of 3 steps at 0.13 cycle acquired from ``w = 0``, reduced by 25 dB or more, the
+       frequency read back within 2^-12 cycle, the removed power and the detection flag
+   * - ``notch_two_tones``
+     - tones at −0.2 and 0.3 cycle on notch 1 and notch 2, each reduced by 20 dB or more and
+       read back within 2^-12 cycle
+   * - ``notch_moving``
+     - a tone sweeping from 0.10 to 0.12 cycle over 12,288 samples, followed within 2^-10 cycle
+       and reduced by 15 dB or more
+   * - ``notch_blank_reset``
+     - pulses blanked while both notches coast, then a reset with the FIFO full and a sample in
+       the engine, the registers at their reset values and a fresh run after it
+
 Top-level testbench
 -------------------
 

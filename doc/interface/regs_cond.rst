@@ -182,14 +182,22 @@ the estimate from zero at the frequency last written or reached. A write to ``NO
 replaces ``w`` for the samples that follow. The pole radius is ``1 − 2^-p``. A larger ``p``
 gives a narrower notch and a slower estimate, and a larger ``u`` a faster but noisier frequency.
 
+The frequency moves by at most ``2^u`` per sample, and a notch far from a tone sees little of it,
+so a tone near the opposite side of the circle from ``w`` may take a long time to be found.
+Software should start a notch from a spectrum estimate of the tone, or acquire with a wide notch
+and a large step and then narrow both. In ``notch_tone`` a tone of 3 input steps at 0.13 cycle per
+sample, in noise of 1.5 steps per rail, is acquired from ``w = 0`` in 8,192 samples with ``p`` of
+3 and ``u`` of 20. After 8,192 more samples with ``p`` of 6 and ``u`` of 16, it is 37.7 dB weaker
+at the output and ``w`` is within 4.1·10^-5 cycle of it.
+
 Each sample also gives the power that each notch removed,
 
 .. code-block:: text
 
-   E = floor(e / 4)                           (per rail, the e subtracted from this sample)
+   E = floor(e / 4)                           (per rail, e before the sample's update)
    q = floor((E_I² + E_Q²) / 2^16)            (2^-4 input step squared, 0 when disabled)
 
-which the statistics add up per window, below.
+which the statistics add up per window, below. A blanked sample counts its ``q`` too.
 
 While either notch is enabled, the datapath takes at most one sample every eight cycles, which
 is the rate of the timebase's windows, and a sample takes three more cycles to pass. With both

@@ -313,7 +313,7 @@ def case_tone(case):
     expect_notch_registers(case)
     reduction = reduction_db(case, beats[-4096:], outputs[-4096:], frequency, 8192 + 4096)
     error = signed_cycles(case.model.notches[1].freq) - frequency
-    case.require(reduction <= -25, f"tone at {frequency} cycle reduced by {reduction:.1f} dB (25 dB or more)")
+    case.require(reduction <= -25, f"tone at {frequency} cycle reduced by {-reduction:.1f} dB (25 dB or more)")
     case.require(abs(error) <= 2**-12, f"frequency error {error:.2e} cycle (2^-12 or less)")
     case.require(case.model.status & 1 == 1, "notch 1 detection set")
 
@@ -337,7 +337,7 @@ def case_two_tones(case):
     for n, (frequency, _) in zip((1, 2), tones):
         reduction = reduction_db(case, beats[-4096:], outputs[-4096:], frequency, 8192 + 4096)
         error = signed_cycles(case.model.notches[n].freq) - frequency
-        case.require(reduction <= -20, f"tone at {frequency} cycle reduced by {reduction:.1f} dB (20 dB or more)")
+        case.require(reduction <= -20, f"tone at {frequency} cycle reduced by {-reduction:.1f} dB (20 dB or more)")
         case.require(abs(error) <= 2**-12, f"notch {n} frequency error {error:.2e} cycle (2^-12 or less)")
     case.require(case.model.status == 3, "both detections set")
 
@@ -358,7 +358,7 @@ def case_moving(case):
     before = abs(np.mean(beats_value(beats[-4096:]) * np.exp(-1j * phase)))
     after = abs(np.mean(outputs[-4096:] * np.exp(-1j * phase)))
     reduction = 20 * math.log10(max(after, 1e-9) / before)
-    case.require(reduction <= -15, f"moving tone reduced by {reduction:.1f} dB (15 dB or more)")
+    case.require(reduction <= -15, f"moving tone reduced by {-reduction:.1f} dB (15 dB or more)")
 
 
 def case_blank_reset(case):

@@ -19,8 +19,8 @@ tracking, raw-dump and event records through rings written by the block's AXI4 m
 
 ## Features that work today
 
-- Two sample streams of 4-bit I and Q with input FIFOs, pulse blanking, DC removal,
-  requantization and power statistics per band.
+- Two sample streams of 4-bit I and Q with input FIFOs, pulse blanking, DC removal, two
+  adaptive notch filters, requantization and power statistics per band.
 - Receiver time, PPS from an atomic compare value, and time marks through a synchronizer.
 - Correlator lanes of eight channel slots: 32-bit carrier and code NCOs with a frequency-rate
   word, 3-bit carrier wipe-off, five taps at programmable spacing, BOC(1,1), a noise correlator,
@@ -44,8 +44,8 @@ tracking, raw-dump and event records through rings written by the block's AXI4 m
 - The host interface: registers, command ring with every command decoded, code-memory load,
   five record rings with credit arbitration, overflow counters and interrupt coalescing.
 
-Not built yet: aiding, acquisition, the L5 hand-over, the measurement latch and the notch
-filters. Their commands are rejected with reason `NOT_BUILT`.
+Not built yet: aiding, acquisition, the L5 hand-over and the measurement latch. Their commands
+are rejected with reason `NOT_BUILT`.
 
 ## Documents
 
