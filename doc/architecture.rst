@@ -128,6 +128,10 @@ Notch 2's new estimate is written at the edge that takes the next sample, which 
 in its phase 0. The table holds a quarter wave of sine and one of cosine, 1,024 entries of 15
 bits each, as constants in logic.
 
+``make synth SYNTH_TOP=yf_sample_cond`` estimates one conditioning unit at 16,284 cells and an
+area of 1,891.6 µm², and meets the 1,667 ps clock with 37 ps to spare. The same run on the unit
+without notches gave 2,871 cells and 395.3 µm².
+
 Lane
 ----
 
