@@ -95,12 +95,12 @@ engine is empty, the DC stage feeds requantization directly, with the old timing
      - output
      - squares of both estimates
    * - 1
-     - table index
+     - rotation index
      - frequency update, leakage
      -
    * - 2
      - table read
-     - table index
+     - rotation index
      -
    * - 3
      - quadrant
@@ -125,11 +125,13 @@ engine is empty, the DC stage feeds requantization directly, with the old timing
 
 The sample leaves the engine after phase 1 with both notch outputs and both removed powers.
 Notch 2's new estimate is written at the edge that takes the next sample, which needs it only
-in its phase 0. The table holds a quarter wave of sine and one of cosine, 1,024 entries of 15
-bits each, as constants in logic.
+in its phase 0. The rotation (``yf_cond_rotation``) is a free-running pipeline of three
+stages: index rounding, table read and quadrant. Its table holds an eighth wave of sine and one of
+cosine, 513 entries of 15 bits each, as constants in logic. Past the eighth wave, it reads the
+table at the mirrored index and swaps sine and cosine.
 
-``make synth SYNTH_TOP=yf_sample_cond`` estimates one conditioning unit at 16,284 cells and an
-area of 1,891.6 µm², and meets the 1,667 ps clock with 37 ps to spare. The same run on the unit
+``make synth SYNTH_TOP=yf_sample_cond`` estimates one conditioning unit at 13,350 cells and an
+area of 1,618.6 µm², and meets the 1,667 ps clock with 32 ps to spare. The same run on the unit
 without notches gave 2,871 cells and 395.3 µm².
 
 Lane

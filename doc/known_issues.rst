@@ -43,9 +43,10 @@ Weaknesses
 - While a notch is enabled, the conditioning unit passes one sample per eight cycles, exactly the
   stream's rate, so it has no spare throughput to empty its FIFO after a burst. Only the FIFO's
   eight samples absorb jitter in the stream.
-- The notch filters make each conditioning unit about 4.8 times larger (1,891.6 against
-  395.3 µm² in ``make synth SYNTH_TOP=yf_sample_cond``). How much of it is the rotation table and
-  how much the multiplier was not measured.
+- The notch filters make each conditioning unit about 4.1 times larger (1,618.6 against
+  395.3 µm² in ``make synth SYNTH_TOP=yf_sample_cond``). A synthesis run of the earlier
+  quarter-wave engine with its table replaced by a stub put the table at about half of the
+  engine (663 of 1,338 µm²), and the eighth-wave table now in use saved 273 µm² per unit.
 - Timing at 600 MHz is not met. ``make synth SYNTH_PARAMS=NUM_LANES=2`` estimates a miss of
   199 ps against the 1,667 ps clock, on a quotient step of the loop unit's divider (a 31-bit
   subtract and select in one stage). No attempt at fixing timing has been made yet, the 16-lane

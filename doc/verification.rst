@@ -258,6 +258,9 @@ fails the test.
    * - ``notch_blank_reset``
      - pulses blanked while both notches coast, then a reset with the FIFO full and a sample in
        the engine, the registers at their reset values and a fresh run after it
+   * - ``notch_rotation``
+     - every index of the rotation pipeline, reached by rounding down and up, against
+       ``trunc(16384 cos)`` and ``trunc(16384 sin)`` computed by the testbench in real arithmetic
 
 Top-level testbench
 -------------------

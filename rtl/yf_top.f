@@ -15,6 +15,7 @@ rtl/host/yf_host_rec_arb.sv
 rtl/host/yf_host_rec_wr.sv
 rtl/host/yf_host_if.sv
 rtl/cond/yf_cond_trig_pkg.sv
+rtl/cond/yf_cond_rotation.sv
 rtl/cond/yf_cond_notch.sv
 rtl/cond/yf_sample_cond.sv
 rtl/timebase/yf_timebase.sv

@@ -170,7 +170,7 @@ the tone in the next sample. For each sample, with the notch enabled,
 
 ``y'`` is the notch output, and ``g`` and ``s`` use the estimate ``e`` that was subtracted from
 this sample. ``trunc`` rounds toward zero, so ``|A| ≤ 2^14`` and the loop never gains. ``A`` comes
-from a constant table of 4,096 entries, built from a quarter wave in
+from a constant table of 4,096 entries, built from an eighth wave in
 ``rtl/cond/yf_cond_trig_pkg.sv`` by ``rtl/cond/gen_cond_tables.py``. The values at multiples of
 1,024 are exactly 0 and ±16,384.
 

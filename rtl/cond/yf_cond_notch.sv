@@ -1,7 +1,5 @@
 // Two adaptive complex notch filters in series, one sample per eight cycles on one complex multiplier.
-module yf_cond_notch
-  import yf_cond_trig_pkg::*;
-#(
+module yf_cond_notch #(
     parameter int unsigned Y_W = 18,
     parameter int unsigned NUM_NOTCH = 2,
     parameter int unsigned POWER_W = 16
@@ -33,7 +31,6 @@ module yf_cond_notch
   localparam int unsigned MUL_W = 16;  // multiplier operands
   localparam int unsigned PRODUCT_W = 2 * MUL_W;
   localparam int unsigned SUM_W = PRODUCT_W + 1;
-  localparam int unsigned TRIG_W = 15;  // quarter-table entries, 2^14 is one
   localparam int unsigned ROUND_SHIFT = 12;
   localparam int unsigned POWER_SHIFT = 16;
   localparam int unsigned OPERAND_SHIFT = Y_W - MUL_W;
@@ -58,7 +55,10 @@ module yf_cond_notch
   logic [2:0] phase_r;
   logic       accept;
   logic       free;
+  // Phases 2 and 3 act only inside the rotation pipeline, which runs freely.
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [7:0] step;  // one-hot phase of the running sample
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign free    = !run_r || 32'(phase_r) == LAST_PHASE;
   assign o_ready = free && (!o_valid || i_take);
@@ -183,53 +183,22 @@ module yf_cond_notch
     end
   end
 
-  // ROTATION TABLE
-  // Index rounding in phase 1 and 2, table read in phase 2 and 3, quadrant
-  // unfolding in phase 3 and 4.
-  logic [11:0] index_r;
-  logic [ 1:0] quadrant_r;
-  logic [TRIG_W-1:0] sine_r;
-  logic [TRIG_W-1:0] cosine_r;
-  operand_t    rot_i_r;
-  operand_t    rot_q_r;
-  logic [12:0] index_top;  // w[31:19] of the notch being looked up
-  operand_t    sine;
-  operand_t    cosine;
+  // ROTATION
+  // Notch 1 presents its frequency in phase 1 and notch 2 in phase 2, and
+  // their rotations arrive in phase 4 and 5.
+  logic [12:0] freq_top;
+  operand_t    rot_i;
+  operand_t    rot_q;
 
-  assign index_top  = step[1] ? freq_r[0][31:19] : freq_r[1][31:19];
-  assign sine       = operand_t'(sine_r);
-  assign cosine     = operand_t'(cosine_r);
+  assign freq_top = step[1] ? freq_r[0][31:19] : freq_r[1][31:19];
 
-  always_ff @(posedge i_clk) begin
-    if (step[1] || step[2]) begin
-      index_r <= index_top[12:1] + 12'(index_top[0]);
-    end
-    if (step[2] || step[3]) begin
-      quadrant_r <= index_r[11:10];
-      sine_r     <= quarter_sine(index_r[9:0]);
-      cosine_r   <= quarter_cosine(index_r[9:0]);
-    end
-    if (step[3] || step[4]) begin
-      case (quadrant_r)
-        2'd0: begin
-          rot_i_r <= cosine;
-          rot_q_r <= sine;
-        end
-        2'd1: begin
-          rot_i_r <= -sine;
-          rot_q_r <= cosine;
-        end
-        2'd2: begin
-          rot_i_r <= -cosine;
-          rot_q_r <= -sine;
-        end
-        default: begin
-          rot_i_r <= sine;
-          rot_q_r <= -cosine;
-        end
-      endcase
-    end
-  end
+  yf_cond_rotation u_rotation (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_freq_top(freq_top),
+      .o_rot_i   (rot_i),
+      .o_rot_q   (rot_q)
+  );
 
   // COMPLEX MULTIPLIER
   // Four 16x16 products per use: the squares of both estimates in phase 0,
@@ -251,13 +220,13 @@ module yf_cond_notch
       mul_a[3] = operand_t'(est_q_r[1] >>> OPERAND_SHIFT);
       mul_b    = mul_a;
     end else begin
-      mul_a[0] = rot_i_r;
+      mul_a[0] = rot_i;
       mul_b[0] = scaled_i;
-      mul_a[1] = rot_q_r;
+      mul_a[1] = rot_q;
       mul_b[1] = scaled_q;
-      mul_a[2] = rot_i_r;
+      mul_a[2] = rot_i;
       mul_b[2] = scaled_q;
-      mul_a[3] = rot_q_r;
+      mul_a[3] = rot_q;
       mul_b[3] = scaled_i;
     end
   end

@@ -35,3 +35,11 @@ notch_blank_reset_TOP := tb_cond_notch
 notch_blank_reset_FILES := $(NOTCH_FILES)
 notch_blank_reset_ARGS := +seed=45
 notch_blank_reset_GEN := $(NOTCH_GEN) --case blank_reset --seed 45
+
+# ROTATION TABLE
+# Every index, reached by rounding down and by rounding up, against the
+# formula in real arithmetic.
+TESTS += notch_rotation
+notch_rotation_TOP := tb_cond_rotation
+notch_rotation_FILES := rtl/cond/cond.f rtl/sim_macros.f dv/tb/cond/tb_cond_rotation.sv
+notch_rotation_ARGS := +seed=46
