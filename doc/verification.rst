@@ -45,7 +45,9 @@ concurrent assertions, so the proofs read copies of the RTL with them removed
      - 2 lanes, 4-entry queue
      - bounded, depth 10
    * - ``formal-sched``
-     - every item is dispatched within the stated bound, one item in flight per channel; on the
+     - every item is dispatched within the stated bound, one item in flight per channel; every
+       accepted item is transferred exactly once in its channel's arrival order or merged into
+       the item accepted before it, and a transfer carries every flag merged into it; on the
        filter path every result reaches the engine and the composer port exactly once, in order,
        with its own loop and filter results
      - 2 channels, 2 engine threads
@@ -261,6 +263,22 @@ fails the test.
    * - ``notch_rotation``
      - every index of the rotation pipeline, reached by rounding down and up, against
        ``trunc(16384 cos)`` and ``trunc(16384 sin)`` computed by the testbench in real arithmetic
+
+Acquisition FFT pipelines
+-------------------------
+
+The FFT testbench (``fft_*``) streams frames through ``yf_acq_fft_fwd``, ``yf_acq_fft_inv`` or
+both in a chain, and compares every output with numpy.fft within the per-output and per-frame
+bounds of ``doc/acquisition.rst``, section "Error bound". Every output must also equal the
+fixed-point model ``dv/tb/acq/fft_model.py`` bit for bit, and the generator stops if the model
+breaks the bounds. The testbench checks ``o_index``, the latency of every output in input beats
+and the number of outputs.
+
+The cases are random frames back to back and with 30% idle cycles, impulses, tones on and between
+bins, zero frames, full-scale corners and frames whose signs add up in one bin, at ``IN_W`` of 2,
+8 and 19. A reset comes once in the first frame, before any output, and once in the second frame,
+after which clean frames must come out exactly. The round trip runs the forward and the inverse
+pipeline in a chain and expects 4,096 times the input.
 
 Top-level testbench
 -------------------
