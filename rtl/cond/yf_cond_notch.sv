@@ -99,7 +99,7 @@ module yf_cond_notch #(
     return saturate((Y_W + 3)'(value) - (Y_W + 3)'(estimate));
   endfunction
 
-  // -1, 0 or +1 times the step: -g/2 of the sign-sign rule
+  // the step times -g/2 of the sign-sign rule, so -1, 0 or +1 times it
   function automatic logic [31:0] freq_step(value_t out_i, value_t out_q, value_t est_i, value_t est_q,
                                              logic [4:0] shift);
     logic minus_a;
