@@ -237,7 +237,8 @@ beats with their expected outputs and register reads against ``yf_sample_cond``.
 targets on the model's output, stopping when one is missed. The generator also checks that the
 committed rotation table matches ``rtl/cond/gen_cond_tables.py``. Beats come every eight cycles
 to a consumer that takes at most one sample per eight cycles, or every 9 to 13 cycles with a
-burst of four every 64 beats to a consumer that is ready three cycles out of four. A dropped beat
+burst of four every 64 beats to a consumer that is ready three cycles out of four, or in bursts
+of six, 100 cycles apart, to a consumer that is ready two cycles out of five. A dropped beat
 fails the test.
 
 .. list-table:: Notch tests
@@ -260,6 +261,10 @@ fails the test.
    * - ``notch_blank_reset``
      - pulses blanked while both notches coast, then a reset with the FIFO full and a sample in
        the engine, the registers at their reset values and a fresh run after it
+   * - ``notch_toggle``
+     - 3,000 beats with about 300 register writes that switch the notches on and off while
+       samples are in flight, in all three pacings. With a radius shift of 15 the estimates stay
+       near zero and every sample must leave unchanged, in order and exactly once
    * - ``notch_rotation``
      - every index of the rotation pipeline, reached by rounding down and up, against
        ``trunc(16384 cos)`` and ``trunc(16384 sin)`` computed by the testbench in real arithmetic

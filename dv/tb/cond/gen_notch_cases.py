@@ -387,12 +387,35 @@ def case_blank_reset(case):
     expect_notch_registers(case)
 
 
+def case_toggle(case):
+    # Notches switched on and off between beats while samples are in flight. With a radius shift
+    # of 15, DC removal and blanking off and r of 12, an estimate stays within 8 of zero, so the
+    # output equals the input whichever path a sample takes, and any lost, doubled or reordered
+    # sample shows.
+    beats = [int(b) for b in case.rng.integers(0, 256, 3000)]
+    choices = case.rng.random((3000, 3))
+    changed = 0
+    for index, beat in enumerate(beats):
+        if choices[index, 0] < 0.1:
+            n = 1 + int(choices[index, 1] < 0.5)
+            case.write(NOTCH_BASE[n], notch_ctrl(choices[index, 2] < 0.5, 15, 12 + index % 9))
+        if index % 500 == 0:
+            case.pace(index // 500 % 3)
+        byte, _ = case.model.sample(beat)
+        changed += int(byte != beat)
+        case.lines.append(f"B {beat:02x} {byte:02x}")
+    case.lines.append("D")
+    case.expect(STATUS_OVERFLOW_COUNT)
+    case.require(changed == 0, f"{changed} beats changed by the model, none expected")
+
+
 CASES = {
     "bypass": case_bypass,
     "tone": case_tone,
     "two_tones": case_two_tones,
     "moving": case_moving,
     "blank_reset": case_blank_reset,
+    "toggle": case_toggle,
 }
 
 

@@ -39,15 +39,19 @@ module tb_cond_notch;
   // Mode 0 sends a beat every eight cycles and takes a sample at most every
   // eight cycles, like the timebase at full rate. Mode 1 sends a beat every 9
   // to 13 cycles with a burst of four every 64 beats, and takes on three
-  // cycles out of four. Junk beats before a reset come back to back.
+  // cycles out of four. Mode 2 sends bursts of six beats 100 cycles apart and
+  // takes on two cycles out of five, so that results wait in the filter while
+  // the FIFO is full. Junk beats before a reset come back to back.
   int unsigned pace = 1;
   int unsigned since_take = 0;
 
   always @(negedge clk) begin
     if (pace == 0) begin
       out_ready <= since_take >= 7;
-    end else begin
+    end else if (pace == 1) begin
       out_ready <= $urandom_range(3) != 0;
+    end else begin
+      out_ready <= $urandom_range(4) < 2;
     end
   end
 
@@ -88,9 +92,16 @@ module tb_cond_notch;
     rdata = reg_rdata;
   endtask
 
+  int unsigned beats_sent = 0;
+
   task automatic send_beat(logic [7:0] beat, bit burst);
     int unsigned gap;
-    gap = burst ? 0 : (pace == 0 ? 6 : $urandom_range(11, 7));
+    beats_sent++;
+    if (pace == 2) begin
+      gap = beats_sent % 6 == 0 ? 100 : 0;
+    end else begin
+      gap = burst ? 0 : (pace == 0 ? 6 : $urandom_range(11, 7));
+    end
     @(negedge clk);
     tvalid = 1'b1;
     tdata = beat;

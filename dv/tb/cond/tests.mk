@@ -43,3 +43,9 @@ TESTS += notch_rotation
 notch_rotation_TOP := tb_cond_rotation
 notch_rotation_FILES := rtl/cond/cond.f rtl/sim_macros.f dv/tb/cond/tb_cond_rotation.sv
 notch_rotation_ARGS := +seed=46
+
+TESTS += notch_toggle
+notch_toggle_TOP := tb_cond_notch
+notch_toggle_FILES := $(NOTCH_FILES)
+notch_toggle_ARGS := +seed=47
+notch_toggle_GEN := $(NOTCH_GEN) --case toggle --seed 47
