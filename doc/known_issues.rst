@@ -37,9 +37,11 @@ Weaknesses
 ----------
 
 - A notch filter's sign-sign frequency update finds a tone slowly when the tone is far from the
-  notch's frequency. In a model run from ``w = 0`` with ``p`` of 2 to 3 and ``u`` of 20, tones
-  at 0.41 to 0.45 cycle per sample were not reached within 8,000 samples. The notch tests
-  therefore start far tones from a nearby frequency.
+  notch's frequency. In runs of the model in ``dv/tb/cond/gen_notch_cases.py`` from ``w = 0``
+  with ``u`` of 20 and ``p`` of 2 or 3, a tone of 3 steps in noise of 1.5 steps per rail came
+  within 10^-3 cycle in 1,800 to 2,000 samples at 0.2 cycle per sample, and in 6,700 to 10,600
+  samples at 0.41 to 0.45 cycle (one noise seed each). The notch tests start the tones below
+  0.2 cycle away from their notches.
 - While a notch is enabled, the conditioning unit passes one sample per eight cycles, exactly the
   stream's rate, so it has no spare throughput to empty its FIFO after a burst. Only the FIFO's
   eight samples absorb jitter in the stream.
