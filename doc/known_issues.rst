@@ -15,7 +15,7 @@ Features not built
   -21 dB) is not measured. The engine is built and tested against a float model at -18 dB
   (``acq_engine_gold``, ``acq_engine_e1``), and the block model rejects an accepted ACQ_START
   because it has no search yet.
-- The L5 hand-over bus, the measurement latch and its records, and the two adaptive notch filters.
+- The L5 hand-over bus and the measurement latch and its records.
 - The full-load target (128 channels at 1 ms, acquisition running, 30% of write responses stalled)
   is not measured on the whole block. Top-level tests use the two-lane build. At unit level,
   ``sched_burst`` shows the scheduler's bound of 2,049 cycles for 128 channels, and
@@ -38,6 +38,19 @@ Failing tests
 Weaknesses
 ----------
 
+- A notch filter's sign-sign frequency update finds a tone slowly when the tone is far from the
+  notch's frequency. In runs of the model in ``dv/tb/cond/gen_notch_cases.py`` from ``w = 0``
+  with ``u`` of 20 and ``p`` of 2 or 3, a tone of 3 steps in noise of 1.5 steps per rail came
+  within 10^-3 cycle in 1,800 to 2,000 samples at 0.2 cycle per sample, and in 6,700 to 10,600
+  samples at 0.41 to 0.45 cycle (one noise seed each). The notch tests start the tones below
+  0.2 cycle away from their notches.
+- While a notch is enabled, the conditioning unit passes one sample per eight cycles, exactly the
+  stream's rate, so it has no spare throughput to empty its FIFO after a burst. Only the FIFO's
+  eight samples absorb jitter in the stream.
+- The notch filters make each conditioning unit about 4.1 times larger (1,618.6 against
+  395.3 µm² in ``make synth SYNTH_TOP=yf_sample_cond``). A synthesis run of the earlier
+  quarter-wave engine with its table replaced by a stub put the table at about half of the
+  engine (663 of 1,338 µm²), and the eighth-wave table now in use saved 273 µm² per unit.
 - Timing at 600 MHz is not met. ``make synth SYNTH_PARAMS=NUM_LANES=2`` estimates a miss of
   199 ps against the 1,667 ps clock, on a quotient step of the loop unit's divider (a 31-bit
   subtract and select in one stage). No attempt at fixing timing has been made yet, the 16-lane
