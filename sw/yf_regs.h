@@ -81,6 +81,20 @@
 #define YF_RING_COAL_COUNT_MASK 0xffffu
 #define YF_RING_CREDIT_MASK 0xfu
 
+/* CONDITIONING NOTCH FILTERS, offsets in YF_WIN_COND_L1 and YF_WIN_COND_L5, notch n of 1 and 2 */
+#define YF_NOTCH_CTRL(n) (0x040u + 0x10u * ((n) - 1u))
+#define YF_NOTCH_FREQ(n) (0x044u + 0x10u * ((n) - 1u))
+#define YF_NOTCH_THRESHOLD(n) (0x048u + 0x10u * ((n) - 1u))
+#define YF_NOTCH_POWER(n) (0x04cu + 0x10u * ((n) - 1u))
+#define YF_NOTCH_STATUS 0x060u
+
+#define YF_NOTCH_CTRL_ENABLE 0x1u
+#define YF_NOTCH_CTRL_RADIUS_SHIFT 8u /* pole radius 1 - 2^-p */
+#define YF_NOTCH_CTRL_RADIUS_MASK 0x00000f00u
+#define YF_NOTCH_CTRL_STEP_SHIFT 16u /* frequency step 2^u in 2^-32 cycle */
+#define YF_NOTCH_CTRL_STEP_MASK 0x001f0000u
+#define YF_NOTCH_STATUS_DETECT(n) (1u << ((n) - 1u))
+
 /* COMMANDS */
 #define YF_CMD_BYTES 32u
 #define YF_CMD_WORDS 8u
@@ -123,6 +137,22 @@
 
 /* HANDOVER: word 1 [6:0] target, words 2 and 3 not-before, word 4 code offset */
 #define YF_HANDOVER_TARGET_MASK 0x7fu
+#define YF_HANDOVER_4MS 0x100u /* word 1, E1 source, K = 4 */
+#define YF_HANDOVER_OFFSET_MASK 0x7fffu /* word 4, 2^-16 chip, bit 15 is rejected */
+#define YF_HANDOVER_TRANSFERRED 0u /* EV_HANDOVER argument */
+#define YF_HANDOVER_DISARMED 1u
+
+/* CORRELATOR ARRAY HAND-OVER REGISTERS (window 0x4000) */
+#define YF_CORR_HO_RATIO 0x020u
+#define YF_CORR_HO_IF_SOURCE 0x024u
+#define YF_CORR_HO_IF_TARGET 0x028u
+#define YF_CORR_HO_STATUS 0x02cu
+#define YF_CORR_HO_TRANSFERS 0x030u
+#define YF_CORR_HO_DISARMS 0x034u
+#define YF_CORR_HO_RATIO_RESET 0xbf2b3885u /* round(115/154 * 2^32) */
+#define YF_CORR_HO_STATUS_ARMED 0x1u
+#define YF_CORR_HO_STATUS_SOURCE_SHIFT 8u
+#define YF_CORR_HO_STATUS_TARGET_SHIFT 16u
 
 /* ACQ_START word 1 */
 #define YF_ACQ_CODE_NUM_MASK 0x03fu
@@ -138,6 +168,18 @@
 
 /* LATCH: argument [0] enable, words 2 and 3 first time, word 4 period */
 #define YF_LATCH_ENABLE 0x1u
+
+/* TIMEBASE LATCH REGISTERS (window 0x1000) */
+#define YF_TB_LATCH_CTRL 0x040u
+#define YF_TB_LATCH_NOW 0x044u
+#define YF_TB_LATCH_COUNT 0x048u
+#define YF_TB_LATCH_OVERRUN 0x04cu
+#define YF_TB_LATCH_TIME_LO 0x050u
+#define YF_TB_LATCH_TIME_HI 0x054u
+#define YF_LATCH_CTRL_PPS 0x001u
+#define YF_LATCH_CTRL_MARK 0x002u
+#define YF_LATCH_CTRL_ARMED 0x100u
+#define YF_LATCH_CTRL_BUSY 0x200u
 
 /* FILTER PARAMETERS (unit 4), binary32 from TS on */
 #define YF_FILTER_CTRL 0x00u
@@ -307,6 +349,7 @@
 #define YF_TRK_SUM_SAT (1u << 25)
 #define YF_TRK_SCHED_LATE (1u << 26)
 #define YF_TRK_WORD_SAT (1u << 27)
+#define YF_TRK_SCHED_MERGED (1u << 28)
 
 /* word 1 of dump records */
 #define YF_DUMP_SEQ_MASK 0x0000ffffu
@@ -339,6 +382,20 @@
 #define YF_REC_TIME_LO_WORD 2u
 #define YF_REC_TIME_HI_WORD 3u
 
+/* measurement record */
+#define YF_MEAS_CMD (1u << 16) /* trigger flags in the header */
+#define YF_MEAS_NOW (1u << 17)
+#define YF_MEAS_PPS (1u << 18)
+#define YF_MEAS_MARK (1u << 19)
+#define YF_MEAS_CHIP_WORD 1u
+#define YF_MEAS_CHIP_MASK 0x00003fffu
+#define YF_MEAS_CHIP_FRAC_WORD 4u
+#define YF_MEAS_PHASE_LO_WORD 5u
+#define YF_MEAS_PHASE_HI_WORD 6u
+#define YF_MEAS_FREQ_WORD 7u
+#define YF_MEAS_CN0_WORD 8u
+#define YF_MEAS_CN0_MASK 0x0000ffffu
+
 /* EVENT RECORDS */
 #define YF_EV_CODE_SHIFT 16u
 #define YF_EV_CODE_MASK 0x00ff0000u
@@ -354,6 +411,7 @@
 #define YF_EV_ISOLATED 0x06u /* argument is the failure count */
 #define YF_EV_TIME_MARK 0x07u
 #define YF_EV_CODE_LOADED 0x08u
+#define YF_EV_HANDOVER 0x09u /* data 0 source, data 1 target */
 #define YF_EV_ERROR 0x0au
 
 #define YF_EV_ERROR_L1_OVERFLOW 1u

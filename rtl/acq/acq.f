@@ -1,5 +1,3 @@
-rtl/pkg/yf_pkg.sv
--f rtl/common/common.f
 rtl/corr/yf_corr_pkg.sv
 rtl/corr/yf_gold_gen.sv
 rtl/acq/yf_acq_pkg.sv
@@ -8,13 +6,7 @@ rtl/acq/yf_acq_capture.sv
 rtl/acq/yf_acq_replica.sv
 rtl/acq/yf_acq_peak.sv
 rtl/acq/yf_acq_cmd.sv
-rtl/acq/yf_acq_fft_pkg.sv
-rtl/acq/yf_acq_twiddle_pkg.sv
-rtl/acq/yf_acq_fft_delay.sv
-rtl/acq/yf_acq_fft_stage.sv
-rtl/acq/yf_acq_fft_twiddle.sv
-rtl/acq/yf_acq_fft_fwd.sv
-rtl/acq/yf_acq_fft_inv.sv
+-f rtl/acq/fft.f
 rtl/acq/yf_acq_freq.sv
 rtl/acq/yf_acq_requant.sv
 rtl/acq/yf_acq_feed.sv

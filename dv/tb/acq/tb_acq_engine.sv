@@ -1,4 +1,4 @@
-// One search of yf_acq_engine on a planted signal against a float model of the chain.
+// One search of yf_acq_engine on a planted signal against a bit-exact model of the chain.
 `include "yf_tb_pkg.svh"
 
 module tb_acq_engine;
@@ -7,7 +7,6 @@ module tb_acq_engine;
   import yf_acq_pkg::*;
 
   localparam int unsigned MAX_WINDOWS = 800_000;
-  localparam real TOLERANCE = 0.01;  // float FFTs of the model against the pipelines
 
   logic        clk = 1'b0;
   logic        rst_n;
@@ -80,6 +79,8 @@ module tb_acq_engine;
   int          quarter;
   int          code_num;
   longint      model_sums[SUMS];
+  int          model_flags[3];  // capture, requantization and sum saturation
+  int          scale;
   logic [31:0] code_mem[20480];
 
   task automatic read_case();
@@ -98,7 +99,8 @@ module tb_acq_engine;
                     model_second, model_noise, planted_phase, planted_bin);
     count += $fscanf(fd, "%d %d %d %d %d %d %d %d", mem_src, four_ms, quarter, code_num,
                      model_sums[0], model_sums[1], model_sums[2], model_sums[3]);
-    if (count != 27) $fatal(1, "case.txt has %0d fields", count);
+    count += $fscanf(fd, "%d %d %d %d", model_flags[0], model_flags[1], model_flags[2], scale);
+    if (count != 31) $fatal(1, "case.txt has %0d fields", count);
     $fclose(fd);
   endtask
 
@@ -181,11 +183,6 @@ module tb_acq_engine;
     end
   end
 
-  function automatic bit close(longint actual, longint expected, real tolerance);
-    real difference = (actual > expected) ? actual - expected : expected - actual;
-    return difference <= tolerance * expected;
-  endfunction
-
   initial begin
     int unsigned seed;
     logic ok;
@@ -206,6 +203,7 @@ module tb_acq_engine;
 
     reg_read(REG_SCALE, value);
     `YF_CHECK_EQ(value, SCALE_RESET, "ACQ_SCALE reset");
+    reg_write(REG_SCALE, 32'(scale));
     reg_write(REG_G1_CTRL, 32'(g1_mask) | (32'(g1_length) << 14));
     reg_write(REG_G1_STATE, 32'(g1_init));
     reg_write(REG_G2_CTRL, 32'(g2_mask) | (32'(g2_length) << 14));
@@ -233,22 +231,26 @@ module tb_acq_engine;
              first_hz + model_bin * step_hz, model_phase, model_second, model_noise);
     `YF_CHECK_EQ(words[0][15:0], 16'h0003, "header class and channel");
     `YF_CHECK_EQ(words[0][16], 1'(four_ms), "4 ms code flag");
+    `YF_CHECK_EQ(words[0][17], 1'(model_flags[0]), "capture saturation flag");
+    `YF_CHECK_EQ(words[0][18], 1'(model_flags[1]), "requantization saturation flag");
+    `YF_CHECK_EQ(words[0][19], 1'(model_flags[2]), "sum saturation flag");
+    `YF_CHECK_EQ(words[0][31:20], 12'd0, "unused flags");
     `YF_CHECK_EQ(code_reads, mem_src ? (four_ms && quarter != 0 ? 33 : 32) : 0,
                  "code memory reads");
     `YF_CHECK_EQ(words[1], 32'd1, "search number");
     `YF_CHECK_EQ({words[3], words[2]}, 64'(lead + 1), "time of the first captured sample");
     `YF_CHECK_EQ(words[5], 32'(model_phase), "code phase");
     `YF_CHECK_EQ($signed(words[6]), first_hz + model_bin * step_hz, "Doppler bin");
-    `YF_CHECK(close(words[4], model_peak, TOLERANCE), "peak value");
-    `YF_CHECK(close(words[7], model_second, TOLERANCE), "second peak");
-    `YF_CHECK(close(words[8], model_noise, TOLERANCE), "noise mean");
+    `YF_CHECK_EQ(longint'(words[4]), model_peak, "peak value");
+    `YF_CHECK_EQ(longint'(words[7]), model_second, "second peak");
+    `YF_CHECK_EQ(longint'(words[8]), model_noise, "noise mean");
     `YF_CHECK(model_bin == planted_bin, "model finds the planted bin");
     `YF_CHECK(model_phase >= planted_phase - 1 && model_phase <= planted_phase + 1,
               "model finds the planted code phase");
     for (int index = 0; index < SUMS; index++) begin
       if (four_ms) begin
-        `YF_CHECK(close(words[9+index], model_sums[index], TOLERANCE),
-                  $sformatf("sum %0d at the peak", index));
+        `YF_CHECK_EQ(longint'(words[9+index]), model_sums[index],
+                     $sformatf("sum %0d at the peak", index));
         $display("sum %0d: record %0d model %0d", index, words[9+index], model_sums[index]);
       end else begin
         `YF_CHECK_EQ(words[9+index], 32'd0, "sums of a 1 ms code");
