@@ -256,8 +256,9 @@ on planted grids with every wrapped exclusion and ties between bins (``acq_peak`
 searches on a planted signal and compare every word of the record, the capture read back through
 the registers and the code-memory reads with the model in ``dv/tb/acq/gen_acq_engine_case.py``.
 That model follows ``doc/acquisition.rst`` and takes the FFTs from the fixed-point model of the
-pipelines (``dv/tb/acq/fft_model.py``), so the records must match bit for bit. The cases are a
-1 ms Gold code over 7 bins and 2 blocks, a 4 ms memory code with BOC in quarter 2 over 5 bins and
+pipelines (``dv/tb/acq/fft_model.py``), so the records must match bit for bit. The cases are two
+searches of a 1 ms Gold code over 7 bins and 2 blocks, the second finding the first's flush
+frames in the pipelines, a 4 ms memory code with BOC in quarter 2 over 5 bins and
 4 blocks, and a strong signal with small shifts that sets all three saturation flags and ties
 saturated totals. The block model rejects ACQ_START by its ranges only and has no search.
 

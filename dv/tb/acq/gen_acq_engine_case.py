@@ -160,6 +160,8 @@ def main():
     parser.add_argument("--four-ms", action="store_true", help="random 4 ms memory code with BOC")
     parser.add_argument("--quarter", type=int, default=0)
     parser.add_argument("--code-num", type=int, default=5)
+    parser.add_argument("--second-lead", type=int, default=0,
+                        help="window at which a second search of the same kind starts, 0 for none")
     parser.add_argument("--scale", type=lambda text: int(text, 0), default=0x070B0002,
                         help="ACQ_SCALE of the search")
     args = parser.parse_args()
@@ -172,7 +174,7 @@ def main():
         code = rng.integers(0, 2, length)
     else:
         code = gold_code(g1, g2, length)
-    windows = int(N * args.blocks * WINDOW_RATE / SAMPLE_RATE) + 200 + args.lead
+    windows = int(N * args.blocks * WINDOW_RATE / SAMPLE_RATE) + 200 + max(args.lead, args.second_lead)
     t = (np.arange(windows) - args.lead) / WINDOW_RATE
     chip_phase = (np.arange(windows) - args.lead - args.code_start) * CHIP_RATE / WINDOW_RATE
     chip_index = np.floor(chip_phase).astype(np.int64)
@@ -194,6 +196,18 @@ def main():
     result = search(captured, rep, args.first, args.step, args.bins, args.blocks, scale,
                     args.four_ms)
     expected_phase = round(args.code_start * SAMPLE_RATE / WINDOW_RATE) % N
+    flags = [int(SATURATED["capture"]), int(SATURATED["rq"]), int(SATURATED["sum"])]
+    second = {"peak_bin": 0, "peak_phase": 0, "peak": 0, "second": 0, "noise": 0}
+    second_flags = [0, 0, 0]
+    if args.second_lead:
+        for key in SATURATED:
+            SATURATED[key] = False
+        captured_2 = capture(window_i[args.second_lead:], window_q[args.second_lead:], args.blocks,
+                             scale["capture"])
+        second = search(captured_2, rep, args.first, args.step, args.bins, args.blocks, scale,
+                        args.four_ms)
+        second_flags = [int(SATURATED["capture"]), int(SATURATED["rq"]), int(SATURATED["sum"])]
+        print("second search", second)
 
     out = Path(args.out)
     out.mkdir(parents=True, exist_ok=True)
@@ -221,7 +235,9 @@ def main():
                   result["noise"], expected_phase,
                   int(np.abs(np.round(args.doppler - args.first) / args.step)),
                   int(args.four_ms), int(args.four_ms), args.quarter, args.code_num] + result["sums"]
-        fields += [int(SATURATED["capture"]), int(SATURATED["rq"]), int(SATURATED["sum"]), args.scale]
+        fields += flags + [args.scale, args.second_lead]
+        fields += [second[key] for key in ("peak_bin", "peak_phase", "peak", "second", "noise")]
+        fields += second_flags
         handle.write(" ".join(str(value) for value in fields) + "\n")
     print("model", result, "expected phase", expected_phase)
 

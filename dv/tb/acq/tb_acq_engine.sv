@@ -81,6 +81,9 @@ module tb_acq_engine;
   longint      model_sums[SUMS];
   int          model_flags[3];  // capture, requantization and sum saturation
   int          scale;
+  int          second_lead;  // window of a second search, 0 for none
+  longint      second_model[5];  // bin, phase, peak, second peak, noise
+  int          second_flags[3];
   logic [31:0] code_mem[20480];
 
   task automatic read_case();
@@ -99,8 +102,12 @@ module tb_acq_engine;
                     model_second, model_noise, planted_phase, planted_bin);
     count += $fscanf(fd, "%d %d %d %d %d %d %d %d", mem_src, four_ms, quarter, code_num,
                      model_sums[0], model_sums[1], model_sums[2], model_sums[3]);
-    count += $fscanf(fd, "%d %d %d %d", model_flags[0], model_flags[1], model_flags[2], scale);
-    if (count != 31) $fatal(1, "case.txt has %0d fields", count);
+    count += $fscanf(fd, "%d %d %d %d %d", model_flags[0], model_flags[1], model_flags[2], scale,
+                     second_lead);
+    count += $fscanf(fd, "%d %d %d %d %d %d %d %d", second_model[0], second_model[1],
+                     second_model[2], second_model[3], second_model[4], second_flags[0],
+                     second_flags[1], second_flags[2]);
+    if (count != 40) $fatal(1, "case.txt has %0d fields", count);
     $fclose(fd);
   endtask
 
@@ -275,6 +282,33 @@ module tb_acq_engine;
       reg_write(REG_CAPTURE_INDEX, 32'(word));
       reg_read(REG_CAPTURE_DATA, value);
       `YF_CHECK_EQ(value, captured[word], $sformatf("capture word %0d", word));
+    end
+
+    // A second search finds the flush frames of the first still in the pipelines.
+    if (second_lead != 0) begin
+      `YF_CHECK(window_index < second_lead - 1, "second search window not yet passed");
+      while (window_index != second_lead - 1 || !window_start) @(posedge clk);
+      beats = 0;
+      command(bin_count, block_count, ok, reason);
+      `YF_CHECK(ok, "second search accepted");
+      while (beats < 4) @(posedge clk);
+      $display("second record: peak %0d bin %0d Hz phase %0d second %0d noise %0d", words[4],
+               $signed(words[6]), words[5], words[7], words[8]);
+      `YF_CHECK_EQ(words[1], 32'd2, "second search number");
+      `YF_CHECK_EQ({words[3], words[2]}, 64'(second_lead + 1), "second capture time");
+      `YF_CHECK_EQ(words[0][19:17], {1'(second_flags[2]), 1'(second_flags[1]),
+                                     1'(second_flags[0])}, "second search flags");
+      `YF_CHECK_EQ($signed(words[6]), first_hz + int'(second_model[0]) * step_hz,
+                   "second Doppler bin");
+      `YF_CHECK_EQ(longint'(words[5]), second_model[1], "second code phase");
+      `YF_CHECK_EQ(longint'(words[4]), second_model[2], "second peak value");
+      `YF_CHECK_EQ(longint'(words[7]), second_model[3], "second search's second peak");
+      `YF_CHECK_EQ(longint'(words[8]), second_model[4], "second noise mean");
+      do reg_read(REG_STATUS, value); while (value[0]);
+      reg_read(REG_SEARCHES, value);
+      `YF_CHECK_EQ(value, 32'd2, "ACQ_SEARCHES after two");
+      reg_read(REG_SEARCH_CYCLES, value);
+      `YF_CHECK_EQ(int'(value), search_cycles, "search cycles of the same search again");
     end
     `YF_FINISH
   end

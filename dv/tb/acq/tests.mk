@@ -39,13 +39,13 @@ acq_freq_FILES := $(ACQ_FILES) dv/tb/acq/tb_acq_freq.sv
 acq_freq_ARGS := +seed=1
 acq_freq_VERILATOR := $(ACQ_VERILATOR)
 
-# one search of 7 bins and 2 blocks on a planted Gold code, against a bit-exact model
+# two searches of 7 bins and 2 blocks on a planted Gold code, against a bit-exact model
 TESTS += acq_engine_gold
 acq_engine_gold_TOP := tb_acq_engine
 acq_engine_gold_FILES := $(ACQ_FILES) dv/tb/acq/tb_acq_engine.sv
 acq_engine_gold_ARGS := +seed=1
 acq_engine_gold_GEN := $(PYTHON) rtl/acq/gen_acq_tables.py --check && \
-  $(PYTHON) dv/tb/acq/gen_acq_engine_case.py --out $$TEST_DIR --seed 1
+  $(PYTHON) dv/tb/acq/gen_acq_engine_case.py --out $$TEST_DIR --seed 1 --second-lead 180000
 acq_engine_gold_VERILATOR := $(ACQ_VERILATOR)
 
 # a 4 ms memory code with BOC in quarter 2, four blocks, the four sums at the peak
