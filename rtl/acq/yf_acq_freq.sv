@@ -13,7 +13,7 @@ module yf_acq_freq
   localparam int unsigned HZ_W = 24;
   localparam int unsigned STEP_W = 5;
   localparam int unsigned KEEP_W = FREQ_K_W - 16;  // product bits below the word's high part
-  localparam logic [FREQ_K_W-1:0] K = FREQ_K_W'(FREQ_K);
+  localparam logic [2**STEP_W-1:0] K = (2 ** STEP_W)'(FREQ_K);  // padded for the step index
 
   // One multiplier bit per cycle, least significant first. The high part adds
   // the multiplicand and the pair shifts right by one, so no add is wider than

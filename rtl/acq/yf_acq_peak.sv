@@ -40,6 +40,7 @@ module yf_acq_peak
   logic      [ACQ_LOG_N-1:0]  best_phase_nxt;
   logic      [SUMS-1:0][31:0] best_sums_nxt;
   logic      [     31:0]      second_nxt;
+  logic      [     31:0]      prefix_low;
   logic      [     32:0]      noise_add;
 
   assign first_cell = i_phase == '0;
@@ -51,6 +52,15 @@ module yf_acq_peak
   assign noise_add  = first_cell ? {1'b0, i_total} : {1'b0, noise_lo_r} + {1'b0, i_total};
 
   always_comb begin
+    prefix_low = '0;
+    for (int index = 0; index < HEAD; index++) begin
+      if (low_cell == 3'(index)) begin
+        prefix_low = prefix_r[index];
+      end
+    end
+  end
+
+  always_comb begin
     best_nxt       = best_r;
     best_phase_nxt = best_phase_r;
     best_sums_nxt  = best_sums_r;
@@ -59,7 +69,7 @@ module yf_acq_peak
       best_nxt       = i_total;
       best_phase_nxt = i_phase;
       best_sums_nxt  = i_sums;
-      second_nxt     = first_cell ? '0 : prefix_r[low_cell];
+      second_nxt     = first_cell ? '0 : prefix_low;
     end else if (eligible && i_total > second_r) begin
       second_nxt = i_total;
     end
