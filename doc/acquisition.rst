@@ -126,9 +126,11 @@ and ``min(S_0 + S_1 + S_2 + S_3, 2^32 − 1)`` for a 4 ms code.
 The code phase has this meaning: a peak at ``τ`` means that the first sample of the replica's
 millisecond lines up with captured sample ``τ`` (and ``τ + 4096·k``).
 
-ACQ_SCALE defaults (capture 2, spectrum 0, product 11, correlation 7) suit conditioned samples
-with a standard deviation of 2 to 3 LSB per component. With them, the noise of ``Yq`` has a
-standard deviation of several hundred and ten blocks of a strong peak still fit in 32 bits.
+The ``ACQ_SCALE`` defaults are capture 2, spectrum 0, product 11 and correlation 7. With
+conditioned samples of 2 LSB standard deviation per rail, the noise of ``Yq`` has a standard
+deviation of about 800, and a signal at −18 dB per window sample adds about 5·10^8 per block at
+its peak, so that peak saturates after eight blocks (``acq_engine_gold``). A host that sums ten
+blocks of strong signals raises the correlation shift.
 
 Results
 -------
