@@ -184,7 +184,7 @@ The engine answers three cycles after the request. The checks, in this order:
    * - ``N`` of 0 or above 255, ``B`` of 0 or above 10, ``Δf`` above 65,535, ``f_0`` below
        −2,048,000, or a last bin ``f_0 + (N−1)·Δf`` above +2,047,999
      - rejected, reason ``RANGE`` (``0x06``)
-   * - a search accepted earlier whose record has not yet been handed to the host interface
+   * - the engine is busy with an earlier search (``ACQ_STATUS[0]``, see "Search time")
      - rejected, reason ``ACQ_BUSY`` (``0x0D``)
    * - otherwise
      - accepted, the search number increments
@@ -214,8 +214,7 @@ class 3 and channel 0, and its class flags are:
 
 Word 1 ``[15:0]`` is the search number, the count of accepted ACQ_START commands since reset
 (the first search is 1, wrapping at 16 bits). Word 6 is ``f_0 + b_p·Δf`` of the peak's bin.
-The record is offered to the host interface as four beats, and the engine is busy until the last
-beat has been taken.
+The record is offered to the host interface as four beats.
 
 Search time
 -----------
@@ -243,8 +242,9 @@ the first beat of the record, is ``4096·(N·B + 3) + 77`` cycles.
      - 1,691,725 cycles, 2.82 ms
      - formula
 
-The engine stays busy until the third flush frame ends, at most 4,019 cycles after the first
-beat of the record, because the pipelines must stop at a frame boundary. Flush frames still in
+The engine stays busy until the record has been taken and the third flush frame has been fed,
+which is 4,019 cycles after the first beat of the record unless the host interface holds the
+record longer, because the pipelines must stop at a frame boundary. Flush frames still in
 the pipelines are discarded by their tags at the start of the next search.
 
 Engine ports

@@ -17,8 +17,8 @@ a search affects only later searches.
      - ``ACQ_STATUS``
      - RO
      - 0
-     - ``[0]`` busy, from an accepted ACQ_START until the last beat of its record is taken,
-       ``[2:1]`` phase (0 idle, 1 capture, 2 search, 3 record)
+     - ``[0]`` busy, from an accepted ACQ_START until its record is taken and its last flush
+       frame is fed, ``[2:1]`` phase (0 idle, 1 capture, 2 search, 3 record and flush)
    * - ``0x004``
      - ``ACQ_SEARCHES``
      - RO
