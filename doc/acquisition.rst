@@ -330,6 +330,17 @@ the latency is odd, each bank sees one read or one write per cycle. This relies 
 FFT's output being gap-free, which holds because the engine feeds the forward FFT in every cycle
 from the replica frame to the last flush frame.
 
+Synthesis
+---------
+
+Each acquisition unit but the FFT pipelines was synthesized on its own with
+``make synth SYNTH_TOP=<unit>`` against the 1,667 ps clock and the port delays of
+``syn/yf_top.sdc``. The estimates meet the clock with this much to spare: ``yf_acq_capture``
+118 ps, ``yf_acq_replica`` 69 ps, ``yf_acq_feed`` 8 ps, ``yf_acq_peak`` 6 ps, ``yf_acq_cmd``
+4 ps, ``yf_acq_accum`` 4 ps and ``yf_acq_xmul`` 0 ps. Synthesis trades spare time for area, so
+small margins are expected. The latest paths are the product stage's 16 x 16 multiply, the
+accumulator's pair sum and the carrier phase add.
+
 FFT pipelines
 -------------
 

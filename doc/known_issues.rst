@@ -106,10 +106,9 @@ Weaknesses
   stays busy until reset, and no command or register aborts it.
 - The acquisition engine stays busy for up to 4,019 cycles after its record, because its FFT
   pipelines are fed in whole frames. A search right after a record gets ``ACQ_BUSY``.
-- No top-level test of this branch runs ACQ_START through the command ring, and the acquisition
-  units have not been synthesized. Stages that may be long
-  at 600 MHz: the requantizer's variable shift and saturation, the peak finder's compare, select
-  and exclusion test per code phase, and the 33-bit saturating add of the sums.
+- No top-level test of this branch runs ACQ_START through the command ring. The acquisition units
+  meet the clock one at a time by the synthesis estimate, with 0 to 118 ps to spare, but the
+  engine with its FFT pipelines and the block with the engine have not been synthesized.
 - The acquisition second peak is searched in the peak's Doppler bin only, and the noise mean
   includes the peak and its neighbours (``doc/acquisition.rst``).
 - Top-level tests do not cover interrupt coalescing, ring credits, ring wrap, PPS, time marks, a
