@@ -420,10 +420,11 @@ on odd beats. A read returns its word in the cycle after the beat, and a registe
 the beats that need it. ``yf_ram_sp`` keeps lines of up to 4,096 bits in flops and tiles larger
 ones with macros.
 
-Every register moves on input beats only, and each stage tracks the stream position of its input.
-A flag travels with the samples and marks those that belong to a frame, so the samples left over
-from before a reset are never shown on ``o_valid``. A reset therefore needs no clearing of the
-delay lines.
+Every register moves on input beats only. Each stage and multiplier counts the stream position of
+its input from reset, starting from minus the number of beats between the pipeline input and
+itself, so the twiddle lookup can run three positions ahead of the data. A flag travels with the
+samples and marks those that belong to a frame, so the samples left over from before a reset are
+never shown on ``o_valid``. A reset therefore needs no clearing of the delay lines.
 
 Framing and order
 ~~~~~~~~~~~~~~~~~
@@ -502,14 +503,26 @@ of ``IN_W`` = 8 it is about 1,100, against outputs of up to ``2^20``.
 The same recursion on the L2 norm of the frame's error vector, with ``sqrt(2)`` per stage,
 ``2^(s/2) ||x||`` in place of ``2^s A`` and ``64 r`` in place of ``r``, bounds the frame error
 energy. The tests check every output against the first bound and every complete frame against
-the second, with the exact DFT taken from numpy. They also require every output to equal the
-fixed-point model, and the vector generator stops if the model itself breaks either bound.
+the second, with the exact DFT taken from numpy. Both bounds get a margin of ``1e-6`` of the
+largest exact output for the float64 arithmetic of numpy. The tests also require every output to
+equal the fixed-point model, and the vector generator stops if the model itself breaks either
+bound.
+
+For the forward pipeline followed by the inverse one, the inverse DFT turns the forward error
+vector of L2 norm ``E2`` into one of L2 norm ``64 E2``, and no output of it exceeds that. The
+round-trip bound is therefore ``64 E2`` plus the bound of the inverse pipeline for an input of
+peak ``max |X| + E`` and norm ``||X|| + E2``, against ``4096 x[n]``.
+
+The bounds are for the worst case, and the rounding errors mostly cancel. With random full-scale
+frames at ``IN_W`` = 8, ``make test-fft_fwd_random`` reports an L2 error of about 840 per frame
+(13 per output) against a bound of 2,900, and the largest error of one output is 4% of its
+bound. Most of the error comes from the rounding after stage 2, which 10 more stages amplify.
 
 Synthesis
 ~~~~~~~~~
 
 Each pipeline was synthesized alone at ``IN_W`` = 19 with ``make synth SYNTH_TOP=yf_acq_fft_fwd
 SYNTH_PARAMS=IN_W=19 TOP_FILES=syn/acq_fft.f`` (and ``yf_acq_fft_inv``). Both meet the 1,667 ps
-clock by the layout estimate of synthesis, the forward pipeline with 9 ps and the inverse with
-14 ps to spare. The forward pipeline uses 25 RAM macros and the inverse 32, because the inverse
+clock by the layout estimate of synthesis, the forward pipeline with 12 ps and the inverse with
+26 ps to spare. The forward pipeline uses 25 RAM macros and the inverse 32, because the inverse
 has its long delay lines at the end, where the rails are widest.
