@@ -230,6 +230,11 @@ module tb_acq_engine;
     `YF_CHECK_EQ(reason, REJ_ACQ_BUSY, "second search while busy");
     reg_read(REG_STATUS, value);
     `YF_CHECK_EQ(value, 32'h3, "busy in the capture phase");
+    reg_write(REG_CAPTURE_INDEX, 32'd0);
+    reg_read(REG_CAPTURE_DATA, value);
+    `YF_CHECK_EQ(value, 32'd0, "capture data reads zero while busy");
+    do reg_read(REG_STATUS, value); while (value == 32'h3);
+    `YF_CHECK_EQ(value, 32'h5, "busy in the search phase");
 
     while (beats < 4) @(posedge clk);
     $display("record: peak %0d bin %0d Hz phase %0d second %0d noise %0d", words[4], $signed(
