@@ -12,9 +12,10 @@ Features not built
 - Aiding: the aiding queue, recomposition on arrival and the aiding command. AIDING is rejected
   with ``NOT_BUILT``. The lane's second word set and stamp compare are built and tested.
 - The acquisition target (peak code phase and Doppler bin matching numpy.fft in 95% of trials at
-  -21 dB) is not measured. The engine is built and tested against a float model at -18 dB
-  (``acq_engine_gold``, ``acq_engine_e1``), and the block model rejects an accepted ACQ_START
-  because it has no search yet.
+  -21 dB) is not measured. The engine is built, and its records match a bit-exact model in
+  single searches at -18 dB and -6 dB (``acq_engine_gold``, ``acq_engine_e1``,
+  ``acq_engine_sat``). The block model rejects an accepted ACQ_START because it has no search
+  yet.
 - The L5 hand-over bus and the measurement latch and its records.
 - The full-load target (128 channels at 1 ms, acquisition running, 30% of write responses stalled)
   is not measured on the whole block. Top-level tests use the two-lane build. At unit level,
@@ -118,11 +119,11 @@ Weaknesses
   stays busy until reset, and no command or register aborts it.
 - The acquisition engine stays busy for up to 4,019 cycles after its record, because its FFT
   pipelines are fed in whole frames. A search right after a record gets ``ACQ_BUSY``.
-- The acquisition tests compare the record with a float64 model within 1%, so they show the
-  arithmetic and the scaling but not bit-exactness. No top-level test runs ACQ_START through the
-  command ring yet, and the acquisition units have not been synthesized. Stages that may be long
-  at 600 MHz: the requantizer's variable shift and saturation, the peak finder's compare, select
-  and exclusion test per code phase, and the 33-bit saturating add of the sums.
+- No top-level test of this branch runs ACQ_START through the command ring. The acquisition units
+  meet the clock one at a time by the synthesis estimate, with 0 to 118 ps to spare, but the
+  whole engine misses it by 46 ps on the power stage's 31-bit add
+  (``make synth SYNTH_TOP=yf_acq_engine``), and the block with the engine has not been
+  synthesized.
 - The acquisition second peak is searched in the peak's Doppler bin only, and the noise mean
   includes the peak and its neighbours (``doc/acquisition.rst``).
 - Top-level tests do not cover interrupt coalescing, ring credits, ring wrap, PPS, time marks, a

@@ -230,6 +230,25 @@ also with ``i_valid`` high and random samples during the reset. The frames after
 exactly. The round trip runs the forward and the inverse
 pipeline in a chain and expects 4,096 times the input.
 
+Acquisition engine
+------------------
+
+Each unit of the acquisition engine has its own testbench in ``dv/tb/acq``, with expected values
+written from ``doc/acquisition.rst``: the decimator and capture against a testbench model over
+random windows and three capture shifts (``acq_capture``), the replica of Gold and memory codes
+in all four quarters with BOC (``acq_replica``), the bin words against 64-bit arithmetic
+(``acq_freq``), the ACQ_START checks at and around every limit (``acq_cmd``), and the peak finder
+on planted grids with every wrapped exclusion and ties between bins (``acq_peak``,
+``acq_peak_gaps``). ``acq_engine_gold``, ``acq_engine_e1`` and ``acq_engine_sat`` run whole
+searches on a planted signal and compare every word of the record, the capture read back through
+the registers and the code-memory reads with the model in ``dv/tb/acq/gen_acq_engine_case.py``.
+That model follows ``doc/acquisition.rst`` and takes the FFTs from the fixed-point model of the
+pipelines (``dv/tb/acq/fft_model.py``), so the records must match bit for bit. The cases are two
+searches of a 1 ms Gold code over 7 bins and 2 blocks, the second finding the first's flush
+frames in the pipelines, a 4 ms memory code with BOC in quarter 2 over 5 bins and
+4 blocks, and a strong signal with small shifts that sets all three saturation flags and ties
+saturated totals. The block model rejects ACQ_START by its ranges only and has no search.
+
 Transition search
 -----------------
 
@@ -285,22 +304,6 @@ fails the test.
    * - ``notch_rotation``
      - every index of the rotation pipeline, reached by rounding down and up, against
        ``trunc(16384 cos)`` and ``trunc(16384 sin)`` computed by the testbench in real arithmetic
-
-Acquisition engine
-------------------
-
-Each unit of the acquisition engine has its own testbench in ``dv/tb/acq``, with expected values
-written from ``doc/acquisition.rst``: the decimator and capture against a testbench model over
-random windows and three capture shifts (``acq_capture``), the replica of Gold and memory codes
-in all four quarters with BOC (``acq_replica``), the bin words against 64-bit arithmetic
-(``acq_freq``), the ACQ_START checks at and around every limit (``acq_cmd``), and the peak finder
-on planted grids with every wrapped exclusion and ties between bins (``acq_peak``,
-``acq_peak_gaps``). ``acq_engine_gold`` and ``acq_engine_e1`` run whole searches on a planted
-signal and compare the record with a float64 model of the chain in
-``dv/tb/acq/gen_acq_engine_case.py`` within 1%. The model uses numpy's FFT with the
-specification's requantizations, so the tests show the scaling and the arithmetic around the FFT
-pipelines, not bit-exact records. The block model rejects ACQ_START by its ranges only and has
-no search.
 
 Top-level testbench
 -------------------
