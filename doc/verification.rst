@@ -131,9 +131,23 @@ item is a pipeline matter that these cases do not test.
   beats.
 
 The block model ``block.py`` chains these units and is described with the top-level testbench
-below. What is not modelled yet: the scheduler's timing, the ring writer's drop decisions,
-acquisition and the measurement latch. The lane model treats its dump buffer as always
-drained, so the drop counter stays zero.
+below. It also holds the units behind AIDING, HANDOVER and LATCH, written from the interface
+specification, sections "Aiding" (composer parameters), "L5 hand-over" and "Measurement latch":
+
+* ``composer.py`` keeps each channel's aiding queue, selects sets A and B, extrapolates the
+  entries, keeps the reference Doppler and recomposes the latest item when an entry arrives
+  before the cut-off, with the six aiding counters.
+* The hand-over arms at the command, decides at each epoch of its source, derives the target's
+  words from the source's state after the epoch's loads and starts the target two windows later.
+* The latch takes the LATCH command schedule and PPS triggers, and copies every running slot's
+  state at the latch window into a measurement record. The lane keeps each slot's ``cn0`` from
+  the pending updates it loads.
+
+``BUILT_UNITS`` in ``block.py`` names the units the RTL has, and the model rejects the others'
+commands with ``NOT_BUILT``. What is not modelled yet: the scheduler's timing, the ring writer's
+drop decisions, acquisition, the ``LATCH_NOW`` and time-mark triggers, a skipped latch
+(``LATCH_OVERRUN``) and the hand-over's ``BUSY`` reject. The lane model treats its dump buffer as
+always drained, so the drop counter stays zero.
 
 The self-check ``dv/model/selfcheck.py`` runs as the test ``model_selfcheck``. It checks:
 
@@ -310,7 +324,13 @@ Pull-in, closure and convergence take longer than an RTL run can cover. The test
 over 600 to 800 ms of the same scenarios, and check that the code error settles at the predicted
 steady-state error, that the closure sequence passes FLL, FLL-assisted PLL and PLL in that order
 and stays in PLL, and that both FLL bandwidths follow the 50 Hz/s ramp, the narrower one with
-less spread.
+less spread. ``top_long_latch`` latches an aided channel under a 500 Hz/s ramp, a Kalman channel
+and an L5 channel reconfigured with reload NCO every 0.25 ms for 300 ms, and checks that each
+record's phase and frequency word equal the sum of the NCO increments since the start, formed in
+closed form from the words each epoch loaded. ``top_long_aiding`` runs 100 periods of a 4 ms code
+with an entry every 2 ms, each loaded at the first epoch at or after its stamp with no reject,
+and 400 aided items under a ramp whose carrier words stay within one unit of the exact sum of the
+aiding terms.
 
 Test plan for the units still to come
 -------------------------------------

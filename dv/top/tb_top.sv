@@ -160,6 +160,9 @@ module tb_top #(
   int unsigned ring_full_rd;
   int unsigned expect_overflow[NUM_CLASSES];
   int unsigned touched_mask;
+  int unsigned compare;
+  int unsigned check_addr[$];
+  int unsigned check_data[$];
   int unsigned setup_addr[$];
   int unsigned setup_data[$];
   logic [31:0] commands[$][CMD_WORDS];
@@ -178,6 +181,9 @@ module tb_top #(
     ring_full_class = '1;
     ring_full_rd = 0;
     touched_mask = 0;
+    compare = 0;
+    check_addr.delete();
+    check_data.delete();
     setup_addr.delete();
     setup_data.delete();
     foreach (expect_overflow[i]) expect_overflow[i] = '1;
@@ -194,6 +200,12 @@ module tb_top #(
         "ring_full_class": ring_full_class = value;
         "ring_full_rd": ring_full_rd = value;
         "touched_mask": touched_mask = value;
+        "compare": compare = value;
+        "expect_reg": begin
+          void'($fscanf(fd, "%d", k));
+          check_addr.push_back(value);
+          check_data.push_back(k);
+        end
         "expect_overflow": begin
           void'($fscanf(fd, "%d", k));
           expect_overflow[value] = k;
@@ -383,6 +395,11 @@ module tb_top #(
       `YF_CHECK(data[12], "IRQ_STATUS[12] after an event ring write error");
       `YF_CHECK_EQ(irq, 1'b1, "o_irq with an enabled write error");
     end
+    foreach (check_addr[i]) begin
+      host.read_reg(16'(check_addr[i]), data);
+      `YF_CHECK_EQ(data, check_data[i], $sformatf("register 0x%04h at the end of the run",
+                                                 check_addr[i]));
+    end
     for (int k = 0; k < NUM_CLASSES; k++) begin
       if (expect_overflow[k] == '1) continue;
       host.read_reg(ring_reg(k, RING_OVERFLOW), data);
@@ -505,7 +522,7 @@ module tb_top #(
     join_none
 
     for (int unsigned run = 0; run < runs && run < MAX_RUNS; run++) do_run(run);
-    if (touched_mask != 0 && runs == 2) compare_runs();
+    if ((touched_mask != 0 || compare != 0) && runs == 2) compare_runs();
     `YF_CHECK(reset_checked > 0, "outputs checked during reset");
     `YF_CHECK_EQ(reset_violations, 0, "outputs that were not low during reset");
     `YF_FINISH

@@ -117,3 +117,15 @@ top_kalman_mixed_FILES     := $(TB_TOP_FILES)
 top_kalman_mixed_ARGS      := -GNUM_LANES=2 +seed=14 +gap=2 +watchdog=10000000
 top_kalman_mixed_GEN       := $(TB_TOP_GEN) kalman_mixed --ms 5.2
 top_kalman_mixed_VERILATOR := $(TB_TOP_VERILATOR)
+
+TESTS                 += top_long_latch
+top_long_latch_TOP    := tb_model_selfcheck
+top_long_latch_FILES  := dv/tb/model/tb_model_selfcheck.sv
+top_long_latch_ARGS   := +seed=1
+top_long_latch_GEN    := $(TB_TOP_LONG) latch --ms 300
+
+TESTS                  += top_long_aiding
+top_long_aiding_TOP    := tb_model_selfcheck
+top_long_aiding_FILES  := dv/tb/model/tb_model_selfcheck.sv
+top_long_aiding_ARGS   := +seed=1
+top_long_aiding_GEN    := $(TB_TOP_LONG) aiding --ms 400

@@ -6,11 +6,11 @@ from dataclasses import dataclass, field
 import numpy as np
 
 from . import records
-from .composer import DONE_COMMIT, DONE_START, DONE_STOP, Composer
+from .composer import AID_OK, AID_WINDOW, DONE_COMMIT, DONE_START, DONE_STOP, Composer
 from .cond import Cond
 from .integ import Integ
-from .lane import COMMIT_ENABLE, COMMIT_RELOAD_FILTER, COMMIT_RELOAD_LOOP, FLAG_START, Lane, \
-    sample_rails
+from .lane import COMMIT_ENABLE, COMMIT_RELOAD_FILTER, COMMIT_RELOAD_LOOP, FLAG_FLIP, FLAG_START, \
+    Lane, SlotConfig, sample_rails
 from .loop import Loop
 
 MASK32 = 0xFFFFFFFF
@@ -33,6 +33,7 @@ EV_STOP_DONE = 0x04
 EV_LOCK = 0x05
 EV_ISOLATED = 0x06
 EV_CODE_LOADED = 0x08
+EV_HANDOVER = 0x09
 
 REJ_OPCODE = 0x01
 REJ_CHANNEL = 0x02
@@ -40,6 +41,14 @@ REJ_BUSY = 0x03
 REJ_PARAM = 0x04
 REJ_NOT_BUILT = 0x05
 REJ_RANGE = 0x06
+REJ_HO_ARMED = 0x09
+REJ_HO_SOURCE = 0x0A
+REJ_HO_TARGET = 0x0B
+
+# units behind AIDING, HANDOVER and LATCH that the RTL has; the others answer NOT_BUILT
+BUILT_UNITS = frozenset()
+ALL_UNITS = frozenset({"aiding", "handover", "latch"})
+UNIT_OF = {OP_AIDING: "aiding", OP_HANDOVER: "handover", OP_LATCH: "latch"}
 
 DONE_EVENT = {DONE_COMMIT: EV_COMMIT_DONE, DONE_START: EV_START_DONE, DONE_STOP: EV_STOP_DONE}
 
@@ -53,12 +62,46 @@ END_MARGIN = 4
 # 16 * 1,024 + 32 cycles (about 2,050 windows) in a build of at most 16 channels.
 RESTART_MARGIN = 4096
 
+# An aiding arrival stays this far from the cut-off P - 64 of every composition of its channel,
+# and a latch this far from the command that schedules it. Latches of one run stay LATCH_GAP
+# apart, so the array has drained the last one and none is skipped.
+AID_MARGIN = 32
+LATCH_MARGIN = 64
+LATCH_GAP = 64
+
+# trigger flags of a measurement record
+TRIGGER_COMMAND = 1 << 0
+TRIGGER_NOW = 1 << 1
+TRIGGER_PPS = 1 << 2
+TRIGGER_MARK = 1 << 3
+
+# register addresses the model follows
+REG_HO_RATIO = 0x4020
+REG_HO_IF_SOURCE = 0x4024
+REG_HO_IF_TARGET = 0x4028
+REG_HO_TRANSFERS = 0x4030
+REG_HO_DISARMS = 0x4034
+REG_PPS_CTRL = 0x1010
+REG_PPS_CMP_LO = 0x1014
+REG_PPS_CMP_HI = 0x1018
+REG_PPS_WIDTH = 0x101C
+REG_PPS_PERIOD = 0x1020
+REG_LATCH_CTRL = 0x1040
+REG_LATCH_COUNT = 0x1048
+REG_LATCH_OVERRUN = 0x104C
+REG_AID_TAKEN = 0x8010
+REG_AID_LATE = 0x8014
+REG_AID_RECOMPOSED = 0x8018
+REG_AID_ORDER = 0x801C
+REG_AID_FULL = 0x8020
+REG_AID_NOT_RUNNING = 0x8024
+
 # The receiver time counts the window in progress, so stream sample n is played in the window
 # of receiver time n + 1.
 FIRST_WINDOW_TIME = 1
 
 CODE_WORDS = 20480
-PARAM_WORDS = {0: 0x0D, 1: 0x05, 2: 0x10, 3: 0x09, 4: 0x16}  # listed words per parameter unit
+PARAM_WORDS = {0: 0x0D, 1: 0x05, 2: 0x10, 3: 0x0C, 4: 0x16}  # listed words per parameter unit
 
 FILTER_PROGRAM = pathlib.Path(__file__).resolve().parents[3] / "rtl" / "kf" / "filter.kasm"
 
@@ -90,6 +133,24 @@ def cfg_writes(channel, unit, bank_words):
 
 def restart(channel):
     return raw_command(OP_RESTART, channel)
+
+
+def aiding(channel, range_rate, range_accel, stamp):
+    """AIDING: range rate in 2^-10 m/s, acceleration in 2^-16 m/s^2, receiver-time stamp."""
+    return raw_command(OP_AIDING, channel, 0, [range_rate, range_accel, 0,
+                                              stamp & MASK32, stamp >> 32 & MASK32])
+
+
+def handover(source, target, not_before, offset, code_4ms=False):
+    """HANDOVER from source to target, offset in 2^-16 chip of the target code."""
+    return raw_command(OP_HANDOVER, source, 0, [target & 0x7F | int(code_4ms) << 8,
+                                                not_before & MASK32, not_before >> 32 & MASK32,
+                                                offset & 0xFFFF])
+
+
+def latch(enable, first, period):
+    return raw_command(OP_LATCH, 0, int(enable), [0, first & MASK32, first >> 32 & MASK32,
+                                                  period & MASK32])
 
 
 def commit(channel, enable=True, reload_nco=False, reload_loop=False, reload_filter=False,
@@ -176,6 +237,7 @@ class Scenario:
     cond_writes: dict = field(default_factory=lambda: {0: [], 1: []})  # band to (offset, data)
     loop_events: bool = True
     code_memory: dict = field(default_factory=dict)  # host byte address to 32-bit word
+    reg_writes: list = field(default_factory=list)  # (address, data) before the first window
 
 
 @dataclass
@@ -195,7 +257,8 @@ class Block:
     """Transaction-level model of the whole block: commands, conditioning, lanes, extended
     integration, loop unit, composer and records."""
 
-    def __init__(self, num_lanes=2, acc_width=24, max_m=5, command_slots=256):
+    def __init__(self, num_lanes=2, acc_width=24, max_m=5, command_slots=256, units=None):
+        self.units = BUILT_UNITS if units is None else frozenset(units)
         self.num_lanes = num_lanes
         self.command_slots = command_slots  # the testbench's command ring
         self.channels = 8 * num_lanes
@@ -219,6 +282,21 @@ class Block:
         self.epoch_windows = {}  # channel to epoch windows
         self.command_windows = []  # (channel, window) of commands that read the staging
         self.restart_windows = []  # (channel, window) of executed RESTART commands
+        self.aid_windows = []  # (channel, window) of accepted or rejected AIDING commands
+        self.compositions = {}  # channel to the predicted epoch time of each composition
+        self.registers = {REG_HO_RATIO: round(115 / 154 * 2 ** 32), REG_HO_IF_SOURCE: 0,
+                          REG_HO_IF_TARGET: 0, REG_PPS_CTRL: 0, REG_PPS_CMP_LO: 0,
+                          REG_PPS_CMP_HI: 0, REG_PPS_WIDTH: 7500000, REG_PPS_PERIOD: 75000000,
+                          REG_LATCH_CTRL: 0}
+        self.updates = []  # (channel, window, pending update) of every lane write
+        self.armed = None  # the armed hand-over
+        self.transfer_due = None
+        self.ho_transfers = self.ho_disarms = 0
+        self.latch_schedule = 0  # number of the command schedule in force
+        self.latch_due = {}  # latch time to trigger flags
+        self.latch_times = []  # (latch time, window of the command or 0)
+        self.latch_count = 0
+        self.measurements = []  # (latch time, channel, snapshot) of every measurement record
 
     # RECORDS
 
@@ -268,8 +346,14 @@ class Block:
             checked.append(words[1] & 0x7F)
         if any(value >= self.channels for value in checked):
             return self._reject(index, words, REJ_CHANNEL, window)
-        if opcode in (OP_HANDOVER, OP_AIDING, OP_ACQ_START, OP_LATCH):
+        if opcode == OP_ACQ_START or UNIT_OF.get(opcode, "built") not in self.units | {"built"}:
             return self._reject(index, words, REJ_NOT_BUILT, window)
+        if opcode == OP_AIDING:
+            return self._aiding(index, words, channel, window)
+        if opcode == OP_HANDOVER:
+            return self._handover(index, words, channel, window)
+        if opcode == OP_LATCH:
+            return self._latch(index, words, argument, window)
         if opcode == OP_CFG_WRITE:
             return self._cfg_write(index, words, channel, argument & 7, window)
         if opcode == OP_COMMIT:
@@ -325,6 +409,135 @@ class Block:
         self.lanes[lane].commit(slot, flags, not_before)
         return None
 
+    def _aiding(self, index, words, channel, window):
+        self.aid_windows.append((channel, window))
+        stamp = words[4] | words[5] << 32
+        answer, pending = self.composer.aiding(channel, words[1], words[2], stamp, window)
+        if answer != AID_OK:
+            return self._reject(index, words, answer, window)
+        if pending is not None:
+            lane, slot = divmod(channel, 8)
+            self.lanes[lane].update(slot, pending)
+            self.updates.append((channel, window, pending))
+        return None
+
+    def _handover(self, index, words, source, window):
+        target = words[1] & 0x7F
+        if self.armed is not None:
+            return self._reject(index, words, REJ_HO_ARMED, window)
+        if words[4] & 0x8000:
+            return self._reject(index, words, REJ_RANGE, window)
+        self.command_windows += [(source, window), (target, window)]
+        if not self.running[source] or self.busy[source]:
+            return self._reject(index, words, REJ_HO_SOURCE, window)
+        if self.running[target] or self.busy[target]:
+            return self._reject(index, words, REJ_HO_TARGET, window)
+        self.busy[target] = True
+        self.reload_loop[target] = self.reload_filter[target] = False
+        self.armed = dict(source=source, target=target, armed_at=window,
+                          not_before=words[2] | words[3] << 32, offset=words[4] & 0x7FFF,
+                          periods=4 if words[1] >> 8 & 1 else 1)
+        return None
+
+    def _handover_epoch(self, dump, channel, epoch, window):
+        """The armed hand-over at an epoch of its source: disarm, transfer or wait."""
+        armed = self.armed
+        if armed is None or armed["source"] != channel:
+            return
+        if dump.flags & FLAG_FLIP:
+            self.armed = None
+            self.ho_disarms += 1
+            self.busy[armed["target"]] = False
+            self.busy_windows.setdefault(armed["target"], []).append(epoch)
+            self._event(EV_HANDOVER, channel, 1, epoch, channel, armed["target"])
+        elif epoch >= armed["not_before"] and epoch >= armed["armed_at"] + 8:
+            self.armed = None
+            self.transfer_due = (armed, window, epoch)
+            self._push(window, "wake", None)
+
+    def _transfer(self):
+        """Target words from the source's values for its first sample after the epoch."""
+        armed, window, epoch = self.transfer_due
+        self.transfer_due = None
+        source, target = armed["source"], armed["target"]
+        slot = self.lanes[source // 8].slots[source % 8]
+        frac, rate, freq = slot.frac, slot.code_rate, slot.freq >> 32
+        period, block, blocks = slot.period, slot.block, slot.cfg.blk_len
+        target_slot = self.lanes[target // 8].slots[target % 8]
+        bank = SlotConfig.from_bank(target_slot.banks[target_slot.gen ^ 1])
+        offset = (freq - self.registers[REG_HO_IF_SOURCE]) & MASK32
+        offset = offset - (1 << 32) if offset >> 31 else offset
+        values = dict(
+            code_frac=(10 * (frac + 2 * rate) + (armed["offset"] << 16)) & MASK32,
+            code_rate=10 * rate & MASK32,
+            car_freq=(self.registers[REG_HO_IF_TARGET]
+                      + ((offset * self.registers[REG_HO_RATIO]) >> 32)) & MASK32,
+            sec0=(bank.sec0 + (block * blocks + period) * armed["periods"]) % bank.sec_len)
+        target_slot.start_handover(window + 2, values)
+        self.ho_transfers += 1
+        self._event(EV_HANDOVER, source, 0, epoch, source, target)
+
+    def _latch(self, index, words, argument, window):
+        if (words[0] >> 8) & 0xFF or argument >> 1:
+            return self._reject(index, words, REJ_PARAM, window)
+        self.latch_schedule += 1
+        if argument & 1:
+            first = words[2] | words[3] << 32
+            self._push_latch(first, words[4], self.latch_schedule, window)
+        return None
+
+    def _push_latch(self, time, period, schedule, window):
+        # the sample of window T is stream sample T - 1
+        self._push(time - FIRST_WINDOW_TIME, "latch", (time, period, schedule, window))
+
+    def _latch_event(self, time, period, schedule, window):
+        if schedule != self.latch_schedule:
+            return
+        self.latch_due[time] = self.latch_due.get(time, 0) | TRIGGER_COMMAND
+        self.latch_times.append((time, window))
+        if period:
+            self._push_latch(time + period, period, schedule, window)
+
+    def _pps_latches(self, total):
+        regs = self.registers
+        if not (regs[REG_LATCH_CTRL] & 1 and regs[REG_PPS_CTRL] & 1 and regs[REG_PPS_WIDTH]):
+            return
+        time = regs[REG_PPS_CMP_LO] | regs[REG_PPS_CMP_HI] << 32
+        while time <= total:
+            self._push(time - FIRST_WINDOW_TIME, "pps", time)
+            if not regs[REG_PPS_PERIOD]:
+                break
+            time += regs[REG_PPS_PERIOD]
+
+    def _take_latch(self, window):
+        """Measurement records of every slot that processes the sample of the latch window."""
+        time = window + FIRST_WINDOW_TIME
+        flags = self.latch_due.pop(time)
+        self.latch_count += 1
+        for lane_index, lane in enumerate(self.lanes):
+            for slot in lane.slots:
+                if not slot.running:
+                    continue
+                channel = 8 * lane_index + slot.index
+                state = slot.snapshot()
+                self.measurements.append((time, channel, state))
+                self._record(records.CLASS_MEASUREMENT, channel,
+                             records.measurement(channel, state, flags, time), time)
+
+    def register_values(self):
+        """Counters at the end of a run, for the registers of the units built."""
+        out = {}
+        counters = self.composer.counters
+        if "aiding" in self.units:
+            out.update({REG_AID_TAKEN: counters.taken, REG_AID_LATE: counters.late,
+                        REG_AID_RECOMPOSED: counters.recomposed, REG_AID_ORDER: counters.order,
+                        REG_AID_FULL: counters.full, REG_AID_NOT_RUNNING: counters.not_running})
+        if "handover" in self.units:
+            out.update({REG_HO_TRANSFERS: self.ho_transfers, REG_HO_DISARMS: self.ho_disarms})
+        if "latch" in self.units:
+            out.update({REG_LATCH_COUNT: self.latch_count, REG_LATCH_OVERRUN: 0})
+        return out
+
     def _code_load(self, index, words, window):
         first, count = words[1] & 0x7FFF, words[2]
         address = words[4] | words[5] << 32
@@ -360,6 +573,8 @@ class Block:
             if filtered.new_isolation:
                 self._event(EV_ISOLATED, channel, filtered.fail_run, epoch)
         composed = self.composer.item(item, result, filtered)
+        self.compositions.setdefault(channel, []).append(self.composer.state[channel].predicted)
+        self._handover_epoch(dump, channel, epoch, epoch - FIRST_WINDOW_TIME)
         if item.kind == 1:
             self._record(records.CLASS_TRACKING, channel,
                          records.tracking(item, result, composed.words, composed.sat, filtered),
@@ -394,6 +609,9 @@ class Block:
         """Run a scenario over its whole sample stream, and return the records."""
         self.loop_events = scenario.loop_events
         self.code_memory = dict(scenario.code_memory)
+        for address, data in scenario.reg_writes:
+            if address in self.registers:
+                self.registers[address] = data & MASK32
         total = len(scenario.l1)
         streams = []
         self.cond = []
@@ -417,6 +635,8 @@ class Block:
         for index, command in enumerate(scenario.commands):
             window = command.window + COMMAND_DELAY if command.window > 0 else 0
             self._push(window, "command", (index, command.words))
+        if "latch" in self.units:
+            self._pps_latches(total)
 
         now = 0
         while now < total:
@@ -427,8 +647,14 @@ class Block:
                 elif kind == "update":
                     lane_index, slot, update = payload
                     self.lanes[lane_index].update(slot, update)
-                else:
+                    self.updates.append((8 * lane_index + slot, now, update))
+                elif kind == "done":
                     self._done(*payload)
+                elif kind == "latch":
+                    self._latch_event(*payload)
+                elif kind == "pps":
+                    self.latch_due[payload] = self.latch_due.get(payload, 0) | TRIGGER_PPS
+                    self.latch_times.append((payload, 0))
             limit = total
             if self.events:
                 limit = min(limit, self.events[0][0])
@@ -436,6 +662,10 @@ class Block:
                 lane.now = now
                 for slot in lane.slots:
                     slot.begin(now)
+            if self.transfer_due is not None and self.transfer_due[1] == now:
+                self._transfer()
+            if now + FIRST_WINDOW_TIME in self.latch_due:
+                self._take_latch(now)
             stop = limit
             for lane in self.lanes:
                 for slot in lane.slots:
@@ -470,6 +700,21 @@ class Block:
             for epoch in self.epoch_windows.get(channel, []) + self.busy_windows.get(channel, []):
                 assert abs(epoch - window) > COMMAND_MARGIN, \
                     f"command to channel {channel} at {window} near its epoch {epoch}"
+        for channel, window in self.aid_windows:
+            for epoch in self.epoch_windows.get(channel, []):
+                assert abs(epoch - window) > COMMAND_MARGIN, \
+                    f"AIDING of channel {channel} at {window} near its epoch {epoch}"
+            for predicted in self.compositions.get(channel, []):
+                assert abs(predicted - AID_WINDOW - window) > AID_MARGIN, \
+                    f"AIDING of channel {channel} at {window} near the cut-off of {predicted}"
+        times = sorted(self.latch_times)
+        for time, window in times:
+            assert window == 0 or time - window > LATCH_MARGIN, \
+                f"latch at {time} scheduled at {window}, too close"
+            assert time < total, f"latch at {time} at the end of the stream"
+        for (first, _), (second, _) in zip(times, times[1:]):
+            assert second == first or second - first >= LATCH_GAP, \
+                f"latches at {first} and {second} too close for the array to drain"
         for channel, window in self.restart_windows:
             for epoch in self.epoch_windows.get(channel, []):
                 assert not -COMMAND_MARGIN <= window - epoch <= RESTART_MARGIN, \

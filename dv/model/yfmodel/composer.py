@@ -1,10 +1,19 @@
-from dataclasses import dataclass
+import copy
+from dataclasses import dataclass, field
 
 from .lane import FLAG_FINAL, FLAG_START, Update
 
 DONE_COMMIT = 0
 DONE_START = 1
 DONE_STOP = 2
+
+AID_WINDOW = 64  # prediction error of the epoch time, windows
+AID_DEPTH = 4
+
+AID_OK = 0
+AID_NOT_RUNNING = 0x0C
+AID_ORDER = 0x07
+AID_FULL = 0x08
 
 
 def signed32(value):
@@ -20,6 +29,28 @@ def fits(value, bits):
     return -(1 << (bits - 1)) <= value < 1 << (bits - 1)
 
 
+def clamp_signed(value, bits):
+    return max(-(1 << (bits - 1)), min((1 << (bits - 1)) - 1, value))
+
+
+@dataclass
+class AidEntry:
+    rate: int  # rr, signed, 2^-10 m/s
+    accel: int  # acc, signed, 2^-16 m/s^2
+    stamp: int
+    arrival: int
+
+
+@dataclass
+class AidCounters:
+    taken: int = 0
+    late: int = 0
+    recomposed: int = 0
+    order: int = 0
+    full: int = 0
+    not_running: int = 0
+
+
 @dataclass
 class ComposerState:
     base_car: int = 0  # Bc, 2^-48
@@ -32,6 +63,12 @@ class ComposerState:
     kalman: bool = False  # kal
     gen: int = 0
     active: bool = False
+    cn0: int = 0
+    queue: list = field(default_factory=list)  # Q, AidEntry in stamp order
+    ref: int = 0  # Dr, 2^-48
+    aided: bool = False
+    predicted: int = 0  # P
+    epoch: int = 0  # E
 
 
 @dataclass
@@ -40,19 +77,93 @@ class Composed:
     sat: bool
     done: int  # DONE_* or None
     words: tuple = (0, 0, 0, 0)  # set A as composed, also for a final item
+    set_b: tuple = None  # set B words when set B has an entry
 
 
 class Composer:
-    """NCO word composer of every channel, one item in, the pending update for its next epoch out."""
+    """NCO word composer of every channel, one item in, the pending update for its next epoch out.
+    Each channel keeps the state its latest item found, so that an aiding entry can recompose
+    that item."""
 
     def __init__(self, channels=128):
         self.banks = [[{}, {}] for _ in range(channels)]
         self.state = [ComposerState() for _ in range(channels)]
+        self.latest = [None] * channels  # (state found, item, result, filtered)
+        self.counters = AidCounters()
+        self.aid_log = []  # (channel, arrival, answer, late, recomposed) of every AIDING
 
     def write_param(self, channel, bank, addr, data):
         self.banks[channel][bank][addr & 0xFF] = data & 0xFFFFFFFF
 
     def item(self, item, result=None, filtered=None):
+        state = self.state[item.channel]
+        if bool(item.dflags & FLAG_START) or not state.active:
+            state.queue = []
+        self.latest[item.channel] = (copy.deepcopy(state), item, result, filtered)
+        return self._compose(state, item, result, filtered)
+
+    # AIDING
+
+    def aiding(self, channel, rate, accel, stamp, arrival):
+        """An AIDING command taken at receiver time arrival: the answer, and the pending update
+        of a recomposition or None."""
+        state = self.state[channel]
+        counters = self.counters
+        if not state.active:
+            counters.not_running += 1
+            self.aid_log.append((channel, arrival, AID_NOT_RUNNING, False, False))
+            return AID_NOT_RUNNING, None
+        if state.queue and stamp <= state.queue[-1].stamp + AID_WINDOW:
+            counters.order += 1
+            self.aid_log.append((channel, arrival, AID_ORDER, False, False))
+            return AID_ORDER, None
+        if len(state.queue) >= AID_DEPTH:
+            counters.full += 1
+            self.aid_log.append((channel, arrival, AID_FULL, False, False))
+            return AID_FULL, None
+        entry = AidEntry(rate, accel, stamp, arrival)
+        counters.taken += 1
+        visible = state.predicted - arrival > AID_WINDOW
+        late = stamp <= state.predicted and (not visible or stamp <= state.epoch)
+        counters.late += int(late)
+        found, item, result, filtered = self.latest[channel]
+        found.queue.append(entry)
+        pending = None
+        if visible:
+            # the recomposition replaces the item's own composition, record aside
+            counters.recomposed += 1
+            state = copy.deepcopy(found)
+            pending = self._compose(state, item, result, filtered).pending
+            self.state[channel] = state
+        else:
+            state.queue.append(entry)
+        self.aid_log.append((channel, arrival, AID_OK, late, visible))
+        return AID_OK, pending
+
+    @staticmethod
+    def _select(queue, predicted):
+        seen = [index for index, entry in enumerate(queue)
+                if predicted - entry.arrival > AID_WINDOW]
+        set_a = None
+        for index in seen:
+            if predicted - queue[index].stamp > AID_WINDOW:
+                set_a = index
+        if set_a is None:
+            return None, None
+        set_b = set_a + 1 if set_a + 1 in seen else None
+        return set_a, set_b
+
+    @staticmethod
+    def _doppler(entry, words, predicted):
+        aid_scale, acc_scale = words.get(0x09, 0), words.get(0x0A, 0)
+        start = (-signed32(entry.rate) * aid_scale) >> 17
+        rate = sat32((-signed32(entry.accel) * acc_scale) >> 26)
+        elapsed = clamp_signed(predicted - entry.stamp, 32)
+        return start + ((rate * elapsed) >> 16), rate
+
+    # COMPOSITION
+
+    def _compose(self, state, item, result, filtered):
         words = self.banks[item.channel][item.gen]
 
         def word(addr):
@@ -61,14 +172,13 @@ class Composer:
         ctrl = word(0x00)
         car_if, code_nom = signed32(word(0x01)), signed32(word(0x02))
         ratio = word(0x03)
-        state = self.state[item.channel]
 
         # completion
         start = bool(item.dflags & FLAG_START) or not state.active
         reconfigure = state.active and item.gen != state.gen
         capture = start or (reconfigure and bool(ctrl & 2))
 
-        # loop outputs and aiding
+        # loop outputs
         if capture:
             state.loop_car = state.loop_code = state.filter_car = 0
             state.kalman = False
@@ -81,35 +191,75 @@ class Composer:
             state.loop_car, state.loop_code = result.car_corr, result.code_corr
         if item.kind == 1:
             state.kalman = kalman
+            state.cn0 = result.cn0 & 0xFFFF
+        elif start:
+            state.cn0 = 0
         assert fits(state.filter_car, 50), f"channel {item.channel} Fk out of its 50 bits"
-        doppler = 0
+
+        # aiding
+        predicted = item.epoch_time + word(0x0B)
+        index_a, index_b = self._select(state.queue, predicted)
+        entry_a = state.queue[index_a] if index_a is not None else None
+        entry_b = state.queue[index_b] if index_b is not None else None
+        doppler_a = doppler_b = 0
+        rate_a = rate_b = 0
+        if entry_a is not None:
+            doppler_a, rate_a = self._doppler(entry_a, words, predicted)
+            if capture or not state.aided:
+                state.ref = doppler_a
+            doppler_a -= state.ref
+            state.queue = state.queue[index_a:]
+        if entry_b is not None:
+            doppler_b, rate_b = self._doppler(entry_b, words, predicted)
+            doppler_b -= state.ref
+        state.aided = entry_a is not None
 
         # code Doppler
-        carrier_aid = doppler + (state.loop_car << 16) + state.filter_car if ctrl & 1 else doppler
-        code_doppler = (sat32(carrier_aid >> 8) * ratio) >> 24
+        def code_doppler(aid):
+            total = aid + (state.loop_car << 16) + state.filter_car if ctrl & 1 else aid
+            return (sat32(total >> 8) * ratio) >> 24
+
+        code_a = code_doppler(doppler_a)
+        code_b = code_doppler(doppler_b)
 
         # capture
         if capture:
-            state.base_car = (signed32(item.car_freq) - car_if) * (1 << 16) - doppler
-            state.base_code = (signed32(item.code_rate) - code_nom) * (1 << 16) - code_doppler
+            state.base_car = (signed32(item.car_freq) - car_if) * (1 << 16) - doppler_a
+            state.base_code = (signed32(item.code_rate) - code_nom) * (1 << 16) - code_a
             state.residue_car = state.residue_code = 0
 
-        # sums
-        total_car = (car_if << 16) + doppler + state.base_car + (state.loop_car << 16) \
-            + state.filter_car + state.residue_car
-        total_code = (code_nom << 16) + code_doppler + state.base_code + (state.loop_code << 16) \
-            + state.residue_code
+        # sums, saturation and residue
+        def words_of(aid, code_aid):
+            total_car = (car_if << 16) + aid + state.base_car + (state.loop_car << 16) \
+                + state.filter_car + state.residue_car
+            total_code = (code_nom << 16) + code_aid + state.base_code \
+                + (state.loop_code << 16) + state.residue_code
+            car = self._word(total_car, signed32(word(0x04)), signed32(word(0x05)))
+            code = self._word(total_code, signed32(word(0x06)), signed32(word(0x07)))
+            return car, code
 
-        # saturation and residue
-        car_word, state.residue_car, car_sat = self._word(
-            total_car, signed32(word(0x04)), signed32(word(0x05)))
-        code_word, state.residue_code, code_sat = self._word(
-            total_code, signed32(word(0x06)), signed32(word(0x07)))
+        (car_word, residue_car, car_sat), (code_word, residue_code, code_sat) = \
+            words_of(doppler_a, code_a)
+        sat = car_sat or code_sat
+        phase_step = filtered.phase_step & 0xFFFFFFFF if kalman else 0
+        set_a = (car_word & 0xFFFFFFFF, rate_a & 0xFFFFFFFF if entry_a else word(0x08),
+                 code_word & 0xFFFFFFFF, phase_step)
+        set_b = None
+        if entry_b is not None:
+            (car_b, _, car_b_sat), (code_b_word, _, code_b_sat) = words_of(doppler_b, code_b)
+            sat = sat or car_b_sat or code_b_sat
+            set_b = (car_b & 0xFFFFFFFF, rate_b & 0xFFFFFFFF, code_b_word & 0xFFFFFFFF,
+                     phase_step)
+        state.residue_car, state.residue_code = residue_car, residue_code
 
         # write-back
         final = bool(item.dflags & FLAG_FINAL)
         state.gen = item.gen
         state.active = not final
+        state.predicted = predicted
+        state.epoch = item.epoch_time
+        if final:
+            state.queue = []
 
         done = None
         if final:
@@ -118,12 +268,12 @@ class Composer:
             done = DONE_START
         elif reconfigure:
             done = DONE_COMMIT
-        phase_step = filtered.phase_step & 0xFFFFFFFF if kalman else 0
-        set_a = (car_word & 0xFFFFFFFF, word(0x08), code_word & 0xFFFFFFFF, phase_step)
         pending = None
         if not final:
-            pending = Update(item.gen, (item.seq + 1) & 0xFFFF, set_a)
-        return Composed(pending, car_sat or code_sat, done, set_a)
+            pending = Update(item.gen, (item.seq + 1) & 0xFFFF, set_a,
+                             set_b or (0, 0, 0, 0), set_b is not None,
+                             entry_b.stamp if entry_b is not None else 0, state.cn0)
+        return Composed(pending, sat, done, set_a, set_b)
 
     @staticmethod
     def _word(total, low, high):

@@ -1,3 +1,4 @@
+import dataclasses
 import heapq
 import os
 from dataclasses import dataclass, field
@@ -153,6 +154,7 @@ class Update:
     set_b: tuple = (0, 0, 0, 0)
     b_valid: bool = False
     b_stamp: int = 0
+    cn0: int = 0  # for the measurement latch
 
 
 @dataclass
@@ -179,9 +181,13 @@ class Slot:
     start_at: int = None
     late_count: int = 0
     drop_count: int = 0
+    cn0: int = 0
 
     def __post_init__(self):
         self.late_log = []
+        self.nco_log = []  # (window, frequency word or None, rate, phase step) of each load
+        self.start_phases = {}  # start window to the phase fraction it loaded
+        self.handover = None  # target values of a hand-over start
         self.pending = None
         self.commit = None
         self.flip = None
@@ -224,13 +230,22 @@ class Slot:
 
     def begin(self, window):
         if self.start_at == window:
-            self._start()
+            self._start(window)
         if self.epoch_due == window:
             self._epoch(window)
             self.epoch_due = None
 
-    def _start(self):
+    def start_handover(self, window, values):
+        """A hand-over start at window, with the words that the hand-over unit derived."""
+        self.gen ^= 1
+        self.start_at = window
+        self.handover = values
+
+    def _start(self, window):
         cfg = SlotConfig.from_bank(self.banks[self.gen])
+        if self.handover is not None:
+            cfg = dataclasses.replace(cfg, **self.handover)
+            self.handover = None
         self.start_at = None
         self.running = True
         self.cfg = cfg
@@ -245,6 +260,9 @@ class Slot:
         self.noise = 0
         self.period, self.block, self.sec = cfg.period0, cfg.block0, cfg.sec0
         self.seq = 0
+        self.cn0 = 0
+        self.nco_log.append((window, cfg.car_freq, cfg.car_rate, None))
+        self.start_phases[window] = cfg.car_phase
         self.first_epoch = True
         self.next_flags = FLAG_START
         self.pending = None
@@ -289,9 +307,13 @@ class Slot:
             self.freq = new.car_freq << 32
             self.rate = new.car_rate
             self.code_rate = new.code_rate
+            self.nco_log.append((window, new.car_freq, new.car_rate, 0))
         elif match:
             use_b = pending.b_valid and epoch_time >= pending.b_stamp
-            self._load_words(pending.set_b if use_b else pending.set_a)
+            words = pending.set_b if use_b else pending.set_a
+            self._load_words(words)
+            self.cn0 = pending.cn0 & 0xFFFF
+            self.nco_log.append((window, words[0] & MASK32, words[1] & MASK32, words[3]))
             if use_b:
                 next_flags |= FLAG_SET_B
         elif not self.first_epoch:
@@ -330,6 +352,11 @@ class Slot:
 
         self.next_flags = next_flags
         self._clear_period()
+
+    def snapshot(self):
+        """Code and carrier state before the sample of the current window."""
+        return dict(chip=self.chip, frac=self.frac, phase=self.phase, freq=self.freq >> 32,
+                    cn0=self.cn0, gen=self.gen)
 
     # SAMPLES
 

@@ -81,6 +81,14 @@ def tracking(item, result, set_a, word_sat, filtered=None):
     return words
 
 
+def measurement(channel, state, triggers, time):
+    """Measurement record, 16 words, of a slot's state at a latch."""
+    return [header(CLASS_MEASUREMENT, channel, state["gen"], triggers & 0xF),
+            state["chip"] & 0x3FFF, time & MASK32, time >> 32 & MASK32, state["frac"] & MASK32,
+            state["phase"] & MASK32, state["phase"] >> 32 & MASK32, state["freq"] & MASK32,
+            state["cn0"] & 0xFFFF] + [0] * 7
+
+
 def event(code, channel, gen, argument, time, data0=0, data1=0):
     """Event record, 8 words."""
     return [header(CLASS_EVENT, channel, gen, code & 0xFF), argument & 0xFFFF,

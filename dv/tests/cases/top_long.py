@@ -5,6 +5,8 @@ import sys
 
 import numpy as np
 
+import top_aiding
+import top_latch
 import top_scenarios as scenarios
 
 FS = scenarios.FS
@@ -72,7 +74,33 @@ def dynamics(ms, check):
     check(spread[5.0] < spread[100.0], "dynamics: 5 Hz is quieter than 100 Hz")
 
 
-CHECKS = {"one_channel": one_channel, "pull_in": pull_in, "dynamics": dynamics}
+def generator_checks(plan, model, checks, check):
+    for function in checks:
+        try:
+            function(plan, model)
+            check(True, function.__name__)
+        except scenarios.CheckFailed as failure:
+            check(False, f"{function.__name__}: {failure}")
+
+
+def latch(ms, check):
+    """The phase invariant at a latch every 0.25 ms over the whole span, with aiding, Kalman
+    phase steps and a reload."""
+    plan = top_latch.latch_phase(int(ms * scenarios.MS), period=scenarios.MS // 4)
+    model = plan.model()
+    generator_checks(plan, model, plan.checks, check)
+
+
+def aiding(ms, check):
+    """Two entries per 4 ms code period and the residue carry under a ramp, over the span."""
+    for build in (top_aiding.aiding_periods, top_aiding.aiding_accel):
+        plan = build(int(ms * scenarios.MS))
+        model = plan.model()
+        generator_checks(plan, model, plan.checks, check)
+
+
+CHECKS = {"one_channel": one_channel, "pull_in": pull_in, "dynamics": dynamics, "latch": latch,
+          "aiding": aiding}
 
 
 def main():

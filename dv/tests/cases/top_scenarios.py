@@ -181,6 +181,8 @@ class Plan:
         self.commands = []
         self.config = {}
         self.cond_writes = {0: [], 1: []}
+        self.reg_writes = []  # (address, data) written before the first window
+        self.units = None  # units the model executes, None for those the RTL has
         for channel in channels:
             for words in channel.commands():
                 self.command(0, words)
@@ -204,8 +206,9 @@ class Plan:
         # streams), so the windows correlate the stream from the first beat after the enable.
         skip = getattr(self, "skip_samples", 0)
         l1, l5 = l1[skip:], l5[skip:]
-        model = block.Block(num_lanes=num_lanes)
-        model.run(block.Scenario(l1, l5, self.commands, cond_writes=self.cond_writes))
+        model = block.Block(num_lanes=num_lanes, units=getattr(self, "units", None))
+        model.run(block.Scenario(l1, l5, self.commands, cond_writes=self.cond_writes,
+                                 reg_writes=getattr(self, "reg_writes", [])))
         return model
 
 
@@ -623,6 +626,11 @@ def write_run(out_dir, run, plan, model, extra):
         for band, writes in getattr(plan, "cond_writes", {}).items():
             for offset, data in writes:
                 out.write(f"write {0x2000 + 0x1000 * band + offset} {data}\n")
+        for address, data in getattr(plan, "reg_writes", []):
+            out.write(f"write {address} {data}\n")
+        if getattr(plan, "check_registers", False):
+            for address, value in sorted(model.register_values().items()):
+                out.write(f"expect_reg {address} {value}\n")
         for key, value in list(plan.config.items()) + list(extra.items()):
             out.write(f"{key} {value}\n")
     for record_class in range(5):
@@ -650,6 +658,11 @@ TESTS = {
     "kalman_mixed": [("kalman_mixed", {})],
 }
 
+# checks across the runs of a test, on the models of its runs in order
+RUN_CHECKS = {
+    "kalman_isolation": [lambda models: check_same_channel(models[0], models[1], 1)],
+}
+
 
 def main():
     parser = argparse.ArgumentParser()
@@ -675,8 +688,8 @@ def main():
         for check in getattr(plan, "checks", []):
             check(plan, model)
         models.append(model)
-    if args.test == "kalman_isolation":
-        check_same_channel(models[0], models[1], 1)
+    for check in RUN_CHECKS.get(args.test, []):
+        check(models)
     with open(os.path.join(args.out, "runs.txt"), "w") as out:
         out.write(f"{len(runs)}\n")
 

@@ -1,0 +1,353 @@
+#!/usr/bin/env python3
+import math
+from fractions import Fraction
+
+import top_scenarios as scenarios
+from top_scenarios import FS, MS, START, Channel, Plan, block, records, require, signal
+from yfmodel.composer import AidEntry
+
+LIGHT = 299792458.0
+PERIOD_4MS = 4092  # C/A chips repeated four times, a 4 ms code period
+
+
+def wavelength(band):
+    return LIGHT / (signal.L1_CARRIER if band == 0 else signal.L5_CARRIER)
+
+
+def aid_words(band, period=MS):
+    """Composer words AID_SCALE, AID_ACC_SCALE and PERIOD of a band."""
+    lam = wavelength(band)
+    return {0x09: round(2 ** 55 / (lam * FS)), 0x0A: round(2 ** 74 / (lam * FS * FS)),
+            0x0B: period}
+
+
+def aided(channel, period=MS):
+    channel.composer.update(aid_words(channel.band, period))
+    return channel
+
+
+def doppler_at(channel, time):
+    """Carrier Doppler of the channel's signal in Hz at the sample of window time."""
+    source = channel.source
+    return FS * (source.carrier_freq + (time - 1) * source.carrier_rate)
+
+
+def entry(channel, stamp, error_hz=0.0):
+    """AIDING for the channel's true range rate and acceleration at the stamp."""
+    lam = wavelength(channel.band)
+    rate_hz = channel.source.carrier_rate * FS * FS
+    range_rate = round(-(doppler_at(channel, stamp) + error_hz) * lam * 1024)
+    range_accel = round(-rate_hz * lam * 65536)
+    return block.aiding(channel.number, range_rate, range_accel, stamp)
+
+
+def epochs(model, channel):
+    return model.epoch_windows.get(channel, [])
+
+
+def dump_flags(model, channel):
+    """Header dump flags of the channel's raw dump records, in epoch order."""
+    return [record.words[0] >> 16 for record in model.records
+            if record.record_class == records.CLASS_RAW_DUMP and record.channel == channel]
+
+
+SET_B = 1 << 6  # header bit 22
+
+
+def updates(model, channel):
+    return [(window, update) for number, window, update in model.updates if number == channel]
+
+
+def check_continuity(model, channel):
+    """At the first activation the recomposed set A carrier and code words equal the unaided
+    words of the same item, and only the rate word changes."""
+    written = updates(model, channel)
+    for index in range(1, len(written)):
+        first, second = written[index - 1][1], written[index][1]
+        if first.target == second.target and first.set_a[1] != second.set_a[1]:
+            require(first.set_a[0] == second.set_a[0] and first.set_a[2] == second.set_a[2],
+                    f"channel {channel}: words step at the first activation")
+            return
+    require(False, f"channel {channel}: no first activation seen")
+
+
+# SCENARIOS
+
+
+def aiding_epoch(windows):
+    """Entries stamped exactly at an epoch, one window after and one window before. The stamps
+    come from the epochs of a run without them, which they cannot move."""
+    channels = [aided(Channel(0, prn=1, doppler=510.0, doppler_rate=100.0, code_bias_samples=3.0,
+                              cn0=50.0, raw=True, loop="dll")),
+                aided(Channel(1, prn=7, doppler=-1200.0, doppler_rate=-300.0,
+                              code_bias_samples=1.0, cn0=50.0, raw=True, loop="dll",
+                              code_doppler=True))]
+    plan = Plan(windows, channels)
+    first = START + MS
+    for channel in channels:
+        plan.command(first + 10000 + 100 * channel.number, entry(channel, first + 20000))
+
+    def refine(stamp_of, channel, post):
+        model = plan.model()
+        stamp = stamp_of(epochs(model, channel.number))
+        plan.command(post, entry(channel, stamp))
+        return stamp
+
+    stamps = {}
+    stamps[0] = refine(lambda e: e[1], channels[0], first + 40000)
+    stamps[1] = refine(lambda e: e[1] + 1, channels[1], first + 40100)
+    stamps[2] = refine(lambda e: e[2] - 1, channels[1], first + MS + 40100)
+    plan.stamps = stamps
+    plan.checks = [check_epoch]
+    plan.check_registers = True
+    plan.units = block.ALL_UNITS
+    return plan
+
+
+def check_epoch(plan, model):
+    flags = {channel: dump_flags(model, channel) for channel in (0, 1)}
+    times = {channel: epochs(model, channel) for channel in (0, 1)}
+    require(times[0][1] == plan.stamps[0], "channel 0 entry not at epoch 2")
+    require(times[1][1] + 1 == plan.stamps[1] and times[1][2] - 1 == plan.stamps[2],
+            "channel 1 entries moved their epochs")
+    print("  set B per dump: " + ", ".join(
+        f"{channel} " + "".join("B" if value & SET_B else "-" for value in flags[channel])
+        for channel in (0, 1)))
+    # the load at epoch k shows on dump k + 1
+    require(flags[0][2] & SET_B, "channel 0: entry stamped at the epoch time not loaded as set B")
+    require(not flags[1][2] & SET_B, "channel 1: entry stamped after the epoch loaded as set B")
+    require(flags[1][3] & SET_B, "channel 1: entry stamped before the epoch not loaded as set B")
+    for channel in (0, 1):
+        check_continuity(model, channel)
+
+
+def ahead_channels():
+    channels = scenarios.all_channels(1).channels
+    for channel in channels:
+        aided(channel)
+    return channels
+
+
+def aiding_ahead(windows, loaded):
+    """Entries stamped 0.5 ms ahead of epochs 2 to 4 and posted 0.1 ms before their stamps, on
+    channel 0 alone or with every channel running and aided in the same windows."""
+    channels = ahead_channels()
+    plan = Plan(windows, channels)
+    if not loaded:
+        plan.commands = [command for command in plan.commands
+                         if (command.words[0] >> 8) & 0x7F == 0]
+    running = channels if loaded else channels[:1]
+    nominal = START + MS
+    for period in range(1, 4):
+        for channel in running:
+            stamp = nominal + period * MS - MS // 2
+            plan.command(stamp - MS // 10 + 8 * channel.number,
+                         entry(channel, stamp + 8 * channel.number))
+    plan.units = block.ALL_UNITS
+    plan.check_registers = True
+    return plan
+
+
+def aiding_periods(windows):
+    """A 4 ms code (C/A four times) with an entry every 2 ms, each posted 0.4 ms ahead. Every entry
+    must take effect at the first epoch at or after its stamp: its rate word is the one loaded."""
+    channel = Channel(0, prn=3, doppler=800.0, doppler_rate=200.0, code_bias_samples=2.0, cn0=50.0,
+                      raw=True, loop="dll", code_doppler=True)
+    channel.lane[0x00] = (channel.lane[0x00] & ~0x3FFF) | PERIOD_4MS
+    aided(channel, 4 * MS)
+    plan = Plan(windows, [channel])
+    first = START + 4 * MS
+    stamp = first + MS // 2
+    # the acceleration differs per entry, so the rate word tells which entry was loaded
+    plan.entries = []
+    while stamp + MS < windows:
+        words = entry(channel, stamp)
+        words[2] = (words[2] + 16 * len(plan.entries)) & 0xFFFFFFFF
+        plan.command(stamp - 30000, words)
+        plan.entries.append(stamp)
+        stamp += 2 * MS
+    plan.units = block.ALL_UNITS
+    plan.check_registers = True
+    plan.checks = [check_periods]
+    return plan
+
+
+def check_periods(plan, model):
+    counters = model.composer.counters
+    require(counters.order == counters.full == counters.not_running == 0, "an entry was rejected")
+    require(counters.taken == len(plan.entries), "entries taken")
+    rates = {}
+    for channel, arrival, answer, late, recomposed in model.composer.aid_log:
+        require(not late, f"entry taken at {arrival} counted late")
+    slot = model.lanes[0].slots[0]
+    loads = [(window + 1, rate) for window, freq, rate, step in slot.nco_log[1:]
+             if freq is not None]
+    entries = [words for command in plan.commands for words in [command.words]
+               if words[0] & 0xFF == block.OP_AIDING]
+    for words in entries:
+        stamp = words[4] | words[5] << 32
+        bank = model.composer.banks[0][model.gen[0]]
+        rates[stamp] = model.composer._doppler(AidEntry(words[1], words[2], stamp, 0), bank,
+                                               0)[1] & 0xFFFFFFFF
+    checked = 0
+    for time, rate in loads:
+        due = [stamp for stamp in plan.entries if stamp <= time]
+        if not due:
+            continue
+        require(rate == rates[due[-1]],
+                f"epoch {time} loaded rate {rate:#x}, expected the entry stamped {due[-1]}")
+        checked += 1
+    require(checked >= 2, "fewer than two aided epochs")
+    print(f"  {len(plan.entries)} entries, {checked} aided epochs, each loading its newest entry")
+
+
+def aiding_garbage(windows, garbage):
+    """All 16 channels, channel 5 aided normally in both runs. In the second run channel 2 gets
+    garbage: extreme rates, out-of-order and crowded stamps, a full queue, far-future stamps and
+    an entry before its first item."""
+    channels = scenarios.all_channels(1).channels
+    for channel in channels:
+        aided(channel)
+    target = channels[2]
+    target.composer[0x04] = scenarios.signed_word(-scenarios.carrier_word(20000.0))
+    target.composer[0x05] = scenarios.carrier_word(20000.0)
+    plan = Plan(windows, channels)
+    first = START + MS
+    for period in range(1, 4):
+        stamp = first + period * MS - 30000
+        plan.command(stamp - 8000, entry(channels[5], stamp))
+    if garbage:
+        most, least = 0x7FFFFFFF, 0x80000000
+        for offset, words in enumerate([
+                block.aiding(2, most, most, first + 10000),
+                block.aiding(2, least, least, first + 20000),
+                block.aiding(2, 0, 0, first + 20030),
+                block.aiding(2, 0, 0, first),
+                block.aiding(2, most, least, first + 10 ** 9),
+                block.aiding(2, least, most, first + 2 * 10 ** 9),
+                block.aiding(2, 12345, -777 & 0xFFFFFFFF, 1 << 40),
+                block.aiding(2, 1, 1, 1 << 41)]):
+            plan.command(first + 5000 + 1000 * offset, words)
+        plan.command(2000, block.aiding(2, 1, 1, 5000))
+    plan.units = block.ALL_UNITS
+    plan.check_registers = True
+    if garbage:
+        plan.checks = [check_garbage]
+    return plan
+
+
+def check_garbage(plan, model):
+    counters = model.composer.counters
+    print(f"  aiding counters: {counters}")
+    require(counters.order == 2 and counters.full == 1 and counters.not_running == 1,
+            "garbage rejects")
+    rows = [record.words for record in model.records
+            if record.record_class == records.CLASS_TRACKING and record.channel == 2]
+    require(any(words[0] >> 27 & 1 for words in rows), "garbage channel never saturates a word")
+
+
+def aiding_accel(windows):
+    """A 500 Hz/s Doppler ramp aided every millisecond with its acceleration, on L1 and L5.
+    The set A carrier words must follow the aiding Doppler with the residue carried: their sum,
+    times 2^16, stays within 2^16 of the exact sum of the 48-bit terms."""
+    channels = [aided(Channel(0, prn=9, doppler=1500.0, doppler_rate=500.0, cn0=50.0, raw=True,
+                              loop="dll", code_doppler=True)),
+                aided(Channel(8, prn=1, band=1, doppler=-900.0, doppler_rate=-380.0, cn0=50.0,
+                              raw=True, loop="dll", code_doppler=True))]
+    plan = Plan(windows, channels)
+    for channel in channels:
+        for period in range(1, int(windows / MS)):
+            stamp = START + period * MS + 25000
+            if stamp + MS // 2 < windows:
+                plan.command(stamp - 15000 + 16 * channel.number, entry(channel, stamp))
+    plan.units = block.ALL_UNITS
+    plan.check_registers = True
+    plan.checks = [check_accel]
+    return plan
+
+
+def ideal_doppler(words, bank, predicted):
+    """The aiding term of one entry at P, written here from the composer table on its own."""
+    range_rate = words[1] - (1 << 32) if words[1] >> 31 else words[1]
+    accel = words[2] - (1 << 32) if words[2] >> 31 else words[2]
+    stamp = words[4] | words[5] << 32
+    start = math.floor(Fraction(-range_rate * bank[0x09], 1 << 17))
+    rate = max(-(1 << 31), min((1 << 31) - 1, math.floor(Fraction(-accel * bank[0x0A], 1 << 26))))
+    elapsed = max(-(1 << 31), min((1 << 31) - 1, predicted - stamp))
+    return start + math.floor(Fraction(rate * elapsed, 1 << 16)), rate
+
+
+def check_accel(plan, model):
+    for channel in plan.channels:
+        bank = channel.composer
+        entries = sorted((words[4] | words[5] << 32, words) for command in plan.commands
+                         for words in [command.words]
+                         if words[0] & 0xFF == block.OP_AIDING
+                         and (words[0] >> 8) & 0x7F == channel.number)
+        rows = [record.words for record in model.records
+                if record.record_class == records.CLASS_TRACKING
+                and record.channel == channel.number]
+        written = {}
+        for window, update in updates(model, channel.number):
+            written[update.target] = update
+        reference = None
+        exact = words_sum = 0
+        steps = 0
+        for row in rows:
+            epoch = row[2] | row[3] << 32
+            predicted = epoch + bank[0x0B]
+            seq = row[1] & 0xFFFF
+            due = [words for stamp, words in entries if predicted - stamp > 64]
+            update = written.get((seq + 1) & 0xFFFF)
+            if not due or update is None:
+                continue
+            doppler, rate = ideal_doppler(due[-1], bank, predicted)
+            if reference is None:
+                reference = doppler
+                base = scenarios.signed(update.set_a[0]) << 16
+                words_sum = exact = 0
+                continue
+            require(update.set_a[1] == rate & 0xFFFFFFFF,
+                    f"channel {channel.number} epoch {epoch}: rate word")
+            exact += base + doppler - reference
+            words_sum += scenarios.signed(update.set_a[0]) << 16
+            require(abs(words_sum - exact) < 1 << 16,
+                    f"channel {channel.number} epoch {epoch}: carrier words drift from the "
+                    f"aiding Doppler by {(words_sum - exact) / 65536:.3f} units")
+            steps += 1
+        require(steps >= 3, f"channel {channel.number}: fewer than three aided items")
+        print(f"  channel {channel.number}: {steps} aided items, words within one unit of the "
+              f"exact aiding sum")
+
+
+SCENARIOS = {
+    "aiding_epoch": aiding_epoch,
+    "aiding_ahead_alone": lambda windows: aiding_ahead(windows, False),
+    "aiding_ahead_loaded": lambda windows: aiding_ahead(windows, True),
+    "aiding_periods": aiding_periods,
+    "aiding_garbage_base": lambda windows: aiding_garbage(windows, False),
+    "aiding_garbage": lambda windows: aiding_garbage(windows, True),
+    "aiding_accel": aiding_accel,
+}
+
+TESTS = {
+    "aiding_epoch": [("aiding_epoch", {})],
+    "aiding_ahead": [("aiding_ahead_alone", {}), ("aiding_ahead_loaded", {"compare": 1})],
+    "aiding_periods": [("aiding_periods", {})],
+    "aiding_garbage": [("aiding_garbage_base", {}),
+                       ("aiding_garbage", {"touched_mask": 1 << 2})],
+    "aiding_accel": [("aiding_accel", {})],
+}
+
+RUN_CHECKS = {
+    "aiding_ahead": [lambda models: scenarios.check_same_channel(models[0], models[1], 0)],
+    "aiding_garbage": [lambda models: [scenarios.check_same_channel(models[0], models[1], channel)
+                                       for channel in range(16) if channel != 2]],
+}
+
+
+if __name__ == "__main__":
+    scenarios.SCENARIOS.update(SCENARIOS)
+    scenarios.TESTS.update(TESTS)
+    scenarios.RUN_CHECKS.update(RUN_CHECKS)
+    scenarios.main()
