@@ -344,8 +344,9 @@ Command words are little-endian 32-bit words, word 0 at the lowest address.
        high).
    * - ``0x03``
      - HANDOVER
-     - channel is the source. Word 1 ``[6:0]`` target channel. Words 2 and 3 not-before time.
-       Word 4 inter-band code offset, chips, 2^-16.
+     - channel is the source. Word 1 ``[6:0]`` target channel, ``[8]`` 4 ms source code. Words 2
+       and 3 not-before time. Word 4 ``[15:0]`` inter-band code offset, chips, 2^-16 (see "L5
+       hand-over").
    * - ``0x04``
      - AIDING
      - Word 1 range rate, signed, 2^-10 m/s. Word 2 range acceleration, signed, 2^-16 m/s².
@@ -378,7 +379,7 @@ Command outcomes, checked in this order:
    * - channel not below ``8·NUM_LANES`` (for CFG_WRITE, COMMIT, HANDOVER source and target,
        AIDING, RESTART)
      - skipped, reason ``CHANNEL``
-   * - HANDOVER, AIDING, ACQ_START or LATCH, whose units are not built yet
+   * - AIDING or ACQ_START, whose units are not built yet
      - skipped, reason ``NOT_BUILT``
    * - CFG_WRITE with a count of 0 or above 6, or with any address outside the parameter tables
        below
@@ -591,6 +592,10 @@ drops a transfer because of backpressure.
      - correlator array
      - ``commit_req_t``
      - 
+   * - correlator array (hand-over unit)
+     - context store
+     - source and target channels
+     - hand-over reservation, answered in the next cycle, and release, no answer
    * - composer
      - context store
      - ``commit_done_t``
@@ -704,7 +709,7 @@ A tracking record is written for every update item, that is at every interval en
    * - Word
      - Content
    * - 0
-     - header
+     - header, trigger flags in ``[19:16]``
    * - 1
      - ``[13:0]`` chip index
    * - 2, 3
@@ -719,6 +724,9 @@ A tracking record is written for every update item, that is at every interval en
      - ``[15:0]`` C/N0, 0.01 dB-Hz
    * - 9 to 15
      - zero
+
+A measurement record is written for every running channel at every latch. Its rules are in
+"Measurement latch" below.
 
 .. list-table:: Acquisition record, 64 bytes
    :header-rows: 1
@@ -787,6 +795,9 @@ A tracking record is written for every update item, that is at every interval en
    * - ``0x08``
      - ``CODE_LOADED``
      - data 0 first word, data 1 count
+   * - ``0x09``
+     - ``HANDOVER``
+     - ``0`` transferred, ``1`` disarmed. Data 0 source, data 1 target (see "L5 hand-over").
    * - ``0x0A``
      - ``ERROR``
      - ``[7:0]`` source: 1 L1 sample overflow, 2 L5 sample overflow
@@ -795,7 +806,8 @@ Reject reasons: ``0x01`` OPCODE, ``0x02`` CHANNEL, ``0x03`` BUSY, ``0x04`` PARAM
 NOT_BUILT, ``0x06`` RANGE, ``0x07`` AID_ORDER, ``0x08`` AID_FULL, ``0x09`` HO_ARMED, ``0x0A``
 HO_SOURCE, ``0x0B`` HO_TARGET, ``0x0C`` NOT_RUNNING and ``0x0D`` ACQ_BUSY. The checks that give
 the last seven are made by the unit that executes the command, after the checks of the table
-above, and are listed with the command's unit.
+above, and are listed with the command's unit. The timebase also rejects a malformed LATCH with
+``PARAM`` (see "Measurement latch").
 
 Record rings
 ------------
@@ -816,7 +828,9 @@ A write response other than ``OKAY`` disables the ring: ``RING_CTRL.enable`` cle
 ``RING_CTRL`` bit 8 and ``IRQ_STATUS[8+k]`` are set, ``RING_WR`` does not advance past the record,
 and the records of that class still in flight or arriving later are dropped and counted. The record
 whose write failed is not counted. Records still in flight when the host disables a ring complete and
-advance ``RING_WR``. Writing enable to an enabled ring has no effect.
+advance ``RING_WR``. A write response that is taken once the ring has been enabled again,
+including in the cycle the enable takes effect, belongs to the old ring: its record is dropped and
+counted in ``RING_OVERFLOW``, and it neither advances ``RING_WR`` nor counts for coalescing. Writing enable to an enabled ring has no effect.
 
 Event records (class 4) are formed inside the host interface from the event streams of the units.
 Each class has a staging FIFO of at least two records. When it is full its producer waits. The
@@ -881,7 +895,8 @@ land.
 * *Aiding timing.* An aiding entry takes effect at the first code epoch at or after its stamp,
   whatever the load from other channels. The composer recomposes a channel's pending words when an
   aiding entry arrives, up to a cut-off of 64 windows before the predicted epoch time. An entry
-  that arrives later takes effect one epoch later and is counted as late aiding.
+  that arrives later takes effect one epoch later and is counted as late aiding. The exact
+  rules are under "Aiding" with the composer's parameters.
 * *Several entries in one code period.* For epoch ``k+1`` the composer offers, as set A, the newest
   entry stamped before the predicted epoch time by more than the prediction error (64 windows),
   and as set B its successor. Older entries are retired. Stamps of consecutive entries must be
@@ -889,9 +904,7 @@ land.
 * *E1 acquisition.* For a 4 ms code the search keeps four non-coherent sums, selected by block
   number modulo 4, finds the peak on their total and reports the four values at the peak's code
   phase, so the host can tell which millisecond of the code it found.
-* *Hand-over.* A hand-over whose source is not running is rejected (``HO_SOURCE``). If the source
-  stops or is reconfigured before the transfer, the hand-over is disarmed, the target is released
-  and an event is written.
+* *Hand-over.* The hand-over is built, and its rules are in "L5 hand-over" below.
 
 Unit tables
 -----------
@@ -905,6 +918,8 @@ Unit tables
 .. include:: interface/params_composer.rst
 
 .. include:: interface/params_filter.rst
+
+.. include:: interface/latch.rst
 
 .. include:: interface/regs_timebase.rst
 
@@ -921,3 +936,5 @@ Unit tables
 .. include:: interface/regs_composer.rst
 
 .. include:: interface/regs_context.rst
+
+.. include:: interface/handover.rst
