@@ -75,8 +75,9 @@ def check_continuity(model, channel):
 
 
 def aiding_epoch(windows):
-    """Entries stamped exactly at an epoch, one window after and one window before. The stamps
-    come from the epochs of a run without them, which they cannot move."""
+    """Entries stamped exactly at an epoch, one window after and one window before, and a late
+    entry stamped before the epoch of the latest item. The stamps come from the epochs of a run
+    without them, which they cannot move."""
     channels = [aided(Channel(0, prn=1, doppler=510.0, doppler_rate=100.0, code_bias_samples=3.0,
                               cn0=50.0, raw=True, loop="dll")),
                 aided(Channel(1, prn=7, doppler=-1200.0, doppler_rate=-300.0,
@@ -97,6 +98,11 @@ def aiding_epoch(windows):
     stamps[0] = refine(lambda e: e[1], channels[0], first + 40000)
     stamps[1] = refine(lambda e: e[1] + 1, channels[1], first + 40100)
     stamps[2] = refine(lambda e: e[2] - 1, channels[1], first + MS + 40100)
+
+    # stamped before the latest composed epoch, so it is late and loads one epoch on
+    third = epochs(plan.model(), 0)[2]
+    plan.command(third + 20000, entry(channels[0], third - 30000))
+    stamps[3] = third - 30000
     plan.stamps = stamps
     plan.checks = [check_epoch]
     plan.check_registers = True
@@ -119,6 +125,9 @@ def check_epoch(plan, model):
     require(flags[1][3] & SET_B, "channel 1: entry stamped before the epoch not loaded as set B")
     for channel in (0, 1):
         check_continuity(model, channel)
+    late = [row for row in model.composer.aid_log if row[3]]
+    require(len(late) == 1 and late[0][0] == 0 and model.composer.counters.late == 1,
+            "the entry stamped before its arrival's latest epoch is the one late entry")
 
 
 def ahead_channels():
