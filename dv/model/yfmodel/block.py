@@ -280,6 +280,7 @@ class Block:
         self.code_memory = {}
         self.busy_windows = {}  # channel to windows at which its staging changes
         self.epoch_windows = {}  # channel to epoch windows
+        self.dumps = {}  # channel to its lane dumps
         self.command_windows = []  # (channel, window) of commands that read the staging
         self.restart_windows = []  # (channel, window) of executed RESTART commands
         self.aid_windows = []  # (channel, window) of accepted or rejected AIDING commands
@@ -556,6 +557,7 @@ class Block:
         channel = 8 * lane_index + dump.slot
         epoch = dump.epoch_time
         self.epoch_windows.setdefault(channel, []).append(epoch)
+        self.dumps.setdefault(channel, []).append(dump)
         if self.integ.raw_enabled(channel, dump.gen):
             self._record(records.CLASS_RAW_DUMP, channel, records.raw_dump(channel, dump), epoch)
         item = self.integ.dump(channel, dump)

@@ -1,6 +1,6 @@
 #!/usr/bin/env python3
 import top_scenarios as scenarios
-from top_scenarios import MS, START, Channel, Plan, block, records, require, signal
+from top_scenarios import MS, START, Channel, Plan, block, codes, records, require, signal
 
 L5_RATIO = signal.L5_CARRIER / signal.L1_CARRIER  # 115/154
 OFFSET_CHIPS = 0.25  # L5 code ahead of ten times the L1 code, in L5 chips
@@ -42,10 +42,13 @@ def offset_word(chips=OFFSET_CHIPS):
 def handover(windows):
     """Channel 0 hands over to channel 9 on L5, then channel 1's hand-over is disarmed by its
     reconfiguration. Every reject of the hand-over unit is made around them."""
-    source = Channel(0, prn=2, doppler=1230.0, cn0=52.0, raw=True, loop="dll", code_doppler=True)
+    source = Channel(0, prn=2, doppler=1230.0, cn0=52.0, raw=True, loop="dll", code_doppler=True,
+                     periods=2)
     other = Channel(1, prn=8, doppler=-700.0, cn0=50.0, loop="dll", code_doppler=True)
     busy = Channel(4, prn=13, doppler=300.0, cn0=50.0, loop="dll", code_doppler=True)
     target = l5_twin(source, 9)
+    # the target's secondary index starts at 3 plus the source's period in its block
+    target.lane[0x07] = codes.frame_word(1, 1, sec_len=10, sec=3)
     spare = Channel(10, prn=4, band=1, doppler=-520.0, loop="dll", code_doppler=True,
                     present=False)
     spare.idle = True
@@ -54,33 +57,34 @@ def handover(windows):
     plan = two_band_plan(windows, [source, other, busy, target, spare, late])
     first = START + MS
     second = START + 2 * MS
-    fourth = START + 4 * MS
+    third = START + 3 * MS
+    fifth = START + 5 * MS
 
     # the transfer, at the first epoch of channel 0 at or after the not-before time
-    plan.command(first + 20000, block.handover(0, 9, first + 30000, offset_word()))
+    plan.command(first + 20000, block.handover(0, 9, second + 30000, offset_word()))
 
     # disarmed by a reconfiguration of the source
-    plan.command(second + 20000, block.handover(1, 10, fourth + 10 * MS, 0))
-    plan.command(second + 21000, block.handover(0, 10, second, 0))  # HO_ARMED
+    plan.command(third + 20000, block.handover(1, 10, fifth + 10 * MS, 0))
+    plan.command(third + 21000, block.handover(0, 10, third, 0))  # HO_ARMED
     for words in other.commands():
-        plan.command(second + 24000, words)
-    plan.command(second + 30000, block.commit(1, not_before=second + 30000))
+        plan.command(third + 24000, words)
+    plan.command(third + 30000, block.commit(1, not_before=third + 30000))
 
     # rejects with nothing armed
-    plan.command(fourth + 10000, block.handover(0, 10, 0, 0x8000))  # RANGE
-    plan.command(fourth + 10100, block.handover(3, 10, 0, 0))  # HO_SOURCE, stopped
-    plan.command(fourth + 10200, block.handover(0, 9, 0, 0))  # HO_TARGET, start pending
-    plan.command(fourth + 10300, block.handover(0, 0, 0, 0))  # HO_TARGET, the source
-    plan.command(fourth + 10400, block.handover(0, 40, 0, 0))  # CHANNEL
-    plan.command(fourth + 10500, block.commit(11, not_before=fourth + 60000))
-    plan.command(fourth + 10600, block.handover(0, 11, 0, 0))  # HO_TARGET, busy
-    plan.command(fourth + 10700, block.commit(4, not_before=fourth + 60000))
-    plan.command(fourth + 10800, block.handover(4, 10, 0, 0))  # HO_SOURCE, busy
+    plan.command(fifth + 5000, block.handover(0, 10, 0, 0x8000))  # RANGE
+    plan.command(fifth + 5100, block.handover(3, 10, 0, 0))  # HO_SOURCE, stopped
+    plan.command(fifth + 5200, block.handover(0, 9, 0, 0))  # HO_TARGET, running
+    plan.command(fifth + 5300, block.handover(0, 0, 0, 0))  # HO_TARGET, the source
+    plan.command(fifth + 5400, block.handover(0, 40, 0, 0))  # CHANNEL
+    plan.command(fifth + 5500, block.commit(11, not_before=fifth + 60000))
+    plan.command(fifth + 5600, block.handover(0, 11, 0, 0))  # HO_TARGET, busy
+    plan.command(fifth + 5700, block.commit(4, not_before=fifth + 60000))
+    plan.command(fifth + 5800, block.handover(4, 10, 0, 0))  # HO_SOURCE, busy
     plan.expected_rejects = {block.REJ_HO_ARMED: 1, block.REJ_RANGE: 1, block.REJ_HO_SOURCE: 2,
                              block.REJ_HO_TARGET: 3, block.REJ_CHANNEL: 1}
     plan.target = (0, 9)
     plan.outcomes = [0, 1]
-    plan.checks = [check_rejects, check_events, check_target]
+    plan.checks = [check_rejects, check_events, check_target, check_secondary]
     return plan
 
 
@@ -158,14 +162,30 @@ def check_target(plan, model):
     epoch = transfer - 1
     channel = next(channel for channel in plan.channels if channel.number == source)
     signal_chips = channel.source.code_phase + epoch * channel.source.code_rate
-    replica = next(record.words[8] for record in model.records
-                   if record.record_class == records.CLASS_TRACKING and record.channel == source
-                   and record.words[2] == transfer)
+    replica = next(dump.code_frac for dump in model.dumps[source] if dump.epoch_time == transfer)
     error = (replica / 2 ** 32 - signal_chips + 511.5) % 1023 - 511.5
     print(f"  source code error at the transfer {error:+.4f} chip, {10 * error:+.3f} L5 chip")
     require(abs(10 * error) < 0.5, "source code error too large for a hand-over")
     first = dumps[0][2] | dumps[0][3] << 32
     require(first > transfer + MS // 2, "target epoch too soon after the transfer")
+
+
+def check_secondary(plan, model):
+    """The target's first period has secondary index 3 plus the source's period at the transfer,
+    which the scenario puts at 1."""
+    source, target = plan.target
+    transfer = [record.words for record in model.records
+                if record.record_class == records.CLASS_EVENT
+                and record.words[0] >> 16 & 0xFF == block.EV_HANDOVER
+                and record.words[1] == 0][0][2]
+    dumps = [record.words for record in model.records
+             if record.record_class == records.CLASS_RAW_DUMP and record.channel == source]
+    period = next(words[1] >> 16 & 0x1F for words in dumps if words[2] > transfer)
+    first = [record.words for record in model.records
+             if record.record_class == records.CLASS_RAW_DUMP and record.channel == target][0]
+    print(f"  source period after the transfer {period}, target's first secondary index "
+          f"{first[1] >> 24 & 0x7F}")
+    require(period == 1 and first[1] >> 24 & 0x7F == 4, "target secondary index")
 
 
 SCENARIOS = {"handover": handover, "handover_stop": handover_stop}
