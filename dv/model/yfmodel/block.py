@@ -327,8 +327,6 @@ class Block:
             period, block, sec = (data >> 15) & 0x1F, (data >> 20) & 7, (data >> 23) & 0x7F
             return (1 <= n <= 20 and 1 <= m <= self.max_m and 1 <= sec_len <= 100
                     and period < n and block < m and sec < sec_len)
-        if unit == 1 and word == 0x00:
-            return 1 <= (data >> 8) & 0x7F <= 100
         return True
 
     def _reject(self, index, words, reason, window):
@@ -347,8 +345,10 @@ class Block:
             checked.append(words[1] & 0x7F)
         if any(value >= self.channels for value in checked):
             return self._reject(index, words, REJ_CHANNEL, window)
-        if opcode == OP_ACQ_START or UNIT_OF.get(opcode, "built") not in self.units | {"built"}:
+        if UNIT_OF.get(opcode, "built") not in self.units | {"built"}:
             return self._reject(index, words, REJ_NOT_BUILT, window)
+        if opcode == OP_ACQ_START:
+            return self._acq_start(index, words, window)
         if opcode == OP_AIDING:
             return self._aiding(index, words, channel, window)
         if opcode == OP_HANDOVER:
@@ -365,6 +365,15 @@ class Block:
             self.restart_windows.append((channel, window))
             self._filter_engine().restart[channel] = True
         return None
+
+    def _acq_start(self, index, words, window):
+        """The range checks of doc/acquisition.rst. The search itself is not modelled here."""
+        first = words[2] - (1 << 32) if words[2] & (1 << 31) else words[2]
+        step, bins, blocks = words[3], words[4], words[5]
+        if (not 1 <= bins <= 255 or not 1 <= blocks <= 10 or step > 0xFFFF or first < -2048000
+                or first + (bins - 1) * step > 2047999):
+            return self._reject(index, words, REJ_RANGE, window)
+        raise NotImplementedError("the block model has no acquisition search")
 
     def _cfg_write(self, index, words, channel, count, window):
         first = words[1] & 0xFFFF
