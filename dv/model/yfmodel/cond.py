@@ -126,6 +126,8 @@ class Cond:
         for notch, base in zip(self.notches, NOTCH_BASE):
             if offset == base:
                 notch.ctrl = data & NOTCH_CTRL_FIELDS
+                if not notch.enabled():
+                    notch.estimate = [0, 0]
             elif offset == base + 0x4:
                 notch.freq = data & MASK32
             elif offset == base + 0x8:

@@ -265,8 +265,11 @@ def case_reset(vectors):
         vectors.beats_from(stream(3000 + 517 * round_index, [(6.1e6, 4.0), (-3.3e6, 2.5)],
                                   seed=30 + round_index))
         read_notch(vectors, 0)
-        vectors.beats_from(stream(40 + 7 * round_index, [(6.1e6, 4.0)], seed=50 + round_index))
+        # back-to-back groups fill the input FIFO, so the reset meets several waiting samples
+        vectors.mode(95, 100)
+        vectors.beats_from(stream(43 + 7 * round_index, [(6.1e6, 4.0)], seed=50 + round_index))
         vectors.reset()
+        vectors.mode(90, 0)
         vectors.segment(f"after_reset_{round_index}")
         for notch in (0, 1):
             for offset in (NOTCH_CTRL[notch], NOTCH_FREQ[notch], NOTCH_THRESHOLD[notch],
