@@ -122,25 +122,39 @@ def case_search(count, bins, blocks):
 
 
 def case_e1_quarter():
-    """A 4 ms memory code with BOC(1,1), one quarter per search, over eight blocks."""
+    """A 4 ms memory code with BOC(1,1), searched for its second quarter over four blocks, with
+    the code starting in each of the four blocks. Each start puts the quarter in another block, so
+    another quarter sum must hold the peak. The start lies 100 to 600 samples into its block, so
+    most of the quarter falls in one block, and a draw whose runner-up cell comes within 3% of the
+    peak is drawn again, because these trials compare the quarter sums and not near ties."""
     code_num = 3
     chips = codes.e1_like_code(code_num)
     memory = {320 * code_num + index: word
               for index, word in enumerate(codes.chips_to_words(chips))}
     rng = np.random.default_rng(4092)
     trials = []
-    for index, quarter in enumerate((1, 3, 0)):
-        doppler = float(rng.uniform(-1800, 1800))
-        code_rate = signal.L1_CHIP_RATE * (1 + doppler / signal.L1_CARRIER) / FS
-        source = signal.Source(chips=chips, code_rate=code_rate,
-                               code_phase=float(rng.uniform(0, 4092)), carrier_freq=doppler / FS,
-                               carrier_phase=float(rng.uniform()), amplitude=amplitude(-19.0),
-                               boc=True)
-        command = acq.SearchCommand(code_num=code_num, memory=True, four_ms=True,
-                                    quarter=quarter, first_bin=-2000, bin_step=500, bins=9,
-                                    blocks=8)
-        trials.append(Trial(f"e1_quarter{quarter}", command, source, 700 + index,
-                            memory=memory, time=(index + 7) * 1000003))
+    for block in range(4):
+        while True:
+            doppler = float(rng.uniform(-1800, 1800))
+            code_rate = signal.L1_CHIP_RATE * (1 + doppler / signal.L1_CARRIER) / FS
+            first_window = (acq.FRAME * block + float(rng.uniform(100, 600))) \
+                * acq.DECIMATION_MODULUS / acq.DECIMATION_STEP
+            source = signal.Source(chips=chips, code_rate=code_rate,
+                                   code_phase=-first_window * code_rate % len(chips),
+                                   carrier_freq=doppler / FS, carrier_phase=float(rng.uniform()),
+                                   amplitude=amplitude(-19.0), boc=True)
+            command = acq.SearchCommand(code_num=code_num, memory=True, four_ms=True, quarter=1,
+                                        first_bin=-2000, bin_step=500, bins=9, blocks=4)
+            trial = Trial(f"e1_start_block{block}", command, source, 700 + block, memory=memory,
+                          time=(block + 7) * 1000003)
+            trial.run(block + 1)
+            if trial.result.runner_up() <= 0.97 * trial.result.peak:
+                break
+        sums = trial.result.quarter_sums
+        if sums.index(max(sums)) != (block + 1) % 4:
+            raise SystemExit(f"{trial.name}: the model puts the quarter in sum "
+                             f"{sums.index(max(sums))}, expected {(block + 1) % 4}")
+        trials.append(trial)
     return trials, memory, []
 
 
