@@ -158,6 +158,12 @@ def case_e1_quarter():
     return trials, memory, []
 
 
+def case_busy():
+    """Two short searches, each followed by the status read once its record has been taken."""
+    trials, _, checks = case_search(2, 3, 1)
+    return trials, {}, checks
+
+
 def range_checks():
     """Commands that the range check rejects, each with reason RANGE."""
     out = []
@@ -173,7 +179,7 @@ def range_checks():
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--out", required=True)
-    parser.add_argument("--case", required=True, choices=("search", "e1_quarter"))
+    parser.add_argument("--case", required=True, choices=("search", "e1_quarter", "busy"))
     parser.add_argument("--trials", type=int, default=40)
     parser.add_argument("--bins", type=int, default=21)
     parser.add_argument("--blocks", type=int, default=1)
@@ -181,6 +187,8 @@ def main():
     os.makedirs(args.out, exist_ok=True)
     if args.case == "search":
         trials, memory, checks = case_search(args.trials, args.bins, args.blocks)
+    elif args.case == "busy":
+        trials, memory, checks = case_busy()
     else:
         trials, memory, checks = case_e1_quarter()
     agree, worst = 0, 0.0
