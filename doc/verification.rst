@@ -213,6 +213,23 @@ The block model runs a channel in Kalman mode through the instruction-set simula
 filter program, so top-level records stay bit-exact in Kalman mode, and the generator also
 compares every filter state with the float64 model within 1e-3 cycle and 0.01 Hz.
 
+Acquisition FFT pipelines
+-------------------------
+
+The FFT testbench (``fft_*``) streams frames through ``yf_acq_fft_fwd``, ``yf_acq_fft_inv`` or
+both in a chain, and compares every output with numpy.fft within the per-output and per-frame
+bounds of ``doc/acquisition.rst``, section "Error bound". Every output must also equal the
+fixed-point model ``dv/tb/acq/fft_model.py`` bit for bit, and the generator stops if the model
+breaks the bounds. The testbench checks ``o_index``, the latency of every output in input beats
+and the number of outputs.
+
+The cases are random frames back to back and with 30% idle cycles, impulses, tones on and between
+bins, zero frames, full-scale corners and frames whose signs add up in one bin, at ``IN_W`` of 2,
+8 and 19 and at the engine's widths (10 forward, 16 inverse). A reset comes once in the first frame, before any output, and once in the second frame,
+also with ``i_valid`` high and random samples during the reset. The frames after it must come out
+exactly. The round trip runs the forward and the inverse
+pipeline in a chain and expects 4,096 times the input.
+
 Transition search
 -----------------
 
@@ -227,21 +244,21 @@ frequency error at a 20 ms interval and checks the false-lock multiple and the a
 3.92 dB against the formula of *Weak Signal Carrier Tracking Using Extended Coherent Integration
 with an Ultra-Tight GNSS/IMU Receiver*, section "Effect of False Frequency Lock".
 
-Acquisition FFT pipelines
--------------------------
+Acquisition engine
+------------------
 
-The FFT testbench (``fft_*``) streams frames through ``yf_acq_fft_fwd``, ``yf_acq_fft_inv`` or
-both in a chain, and compares every output with numpy.fft within the per-output and per-frame
-bounds of ``doc/acquisition.rst``, section "Error bound". Every output must also equal the
-fixed-point model ``dv/tb/acq/fft_model.py`` bit for bit, and the generator stops if the model
-breaks the bounds. The testbench checks ``o_index``, the latency of every output in input beats
-and the number of outputs.
-
-The cases are random frames back to back and with 30% idle cycles, impulses, tones on and between
-bins, zero frames, full-scale corners and frames whose signs add up in one bin, at ``IN_W`` of 2,
-8 and 19. A reset comes once in the first frame, before any output, and once in the second frame,
-after which clean frames must come out exactly. The round trip runs the forward and the inverse
-pipeline in a chain and expects 4,096 times the input.
+Each unit of the acquisition engine has its own testbench in ``dv/tb/acq``, with expected values
+written from ``doc/acquisition.rst``: the decimator and capture against a testbench model over
+random windows and three capture shifts (``acq_capture``), the replica of Gold and memory codes
+in all four quarters with BOC (``acq_replica``), the bin words against 64-bit arithmetic
+(``acq_freq``), the ACQ_START checks at and around every limit (``acq_cmd``), and the peak finder
+on planted grids with every wrapped exclusion and ties between bins (``acq_peak``,
+``acq_peak_gaps``). ``acq_engine_gold`` and ``acq_engine_e1`` run whole searches on a planted
+signal and compare the record with a float64 model of the chain in
+``dv/tb/acq/gen_acq_engine_case.py`` within 1%. The model uses numpy's FFT with the
+specification's requantizations, so the tests show the scaling and the arithmetic around the FFT
+pipelines, not bit-exact records. The block model rejects ACQ_START by its ranges only and has
+no search.
 
 Top-level testbench
 -------------------
