@@ -83,17 +83,26 @@ module yf_acq_accum
   assign o_rq_sat = valid_r[2] && (y_re_sat_2 || y_im_sat_2);
 
   // POWER
+  // The sum of the squares is split over two stages at bit 16, because the
+  // power is needed only at the update stage, two cycles after the read.
+  localparam int unsigned HALF_W = POWER_W / 2;
+
   logic [POWER_W-1:0] square_re_3_r;
   logic [POWER_W-1:0] square_im_3_r;
-  logic [POWER_W-1:0] power_4_r;
+  logic [ HALF_W:0]   power_low_4_r;
+  logic [HALF_W-1:0]  high_re_4_r;
+  logic [HALF_W-1:0]  high_im_4_r;
   logic [POWER_W-1:0] power_5_r;
   logic [POWER_W-1:0] power_6_r;
 
   always_ff @(posedge i_clk) begin
     square_re_3_r <= POWER_W'(32'(y_re_2) * 32'(y_re_2));
     square_im_3_r <= POWER_W'(32'(y_im_2) * 32'(y_im_2));
-    power_4_r     <= square_re_3_r + square_im_3_r;
-    power_5_r     <= power_4_r;
+    power_low_4_r <= {1'b0, square_re_3_r[HALF_W-1:0]} + {1'b0, square_im_3_r[HALF_W-1:0]};
+    high_re_4_r   <= square_re_3_r[POWER_W-1:HALF_W];
+    high_im_4_r   <= square_im_3_r[POWER_W-1:HALF_W];
+    power_5_r     <= {high_re_4_r + high_im_4_r + HALF_W'(power_low_4_r[HALF_W]),
+                      power_low_4_r[HALF_W-1:0]};
     power_6_r     <= power_5_r;
   end
 
