@@ -341,10 +341,10 @@ Each acquisition unit but the FFT pipelines was synthesized on its own with
 small margins are expected. The latest paths are the product stage's 16 x 16 multiply, the
 accumulator's pair sum and the carrier phase add.
 
-The whole engine with both FFT pipelines (``make synth SYNTH_TOP=yf_acq_engine``) has 135,879
-cells, 28,728 of them registers, and misses the clock by 46 ps (2.7%) on the 31-bit add of the
-two squares of the power stage. That is within the 3% by which the estimate and a layout differ,
-and we have not tried a higher synthesis effort or split the add.
+The whole engine with both FFT pipelines (``make synth SYNTH_TOP=yf_acq_engine``) has 135,323
+cells, 28,075 of them registers, and meets the clock with 40 ps to spare. Its latest path is in
+the inverse FFT's delay line. An earlier run missed by 46 ps on the power stage's sum of the two
+squares, so that sum is now split over two stages at bit 16.
 
 FFT pipelines
 -------------

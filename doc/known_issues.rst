@@ -119,11 +119,10 @@ Weaknesses
   stays busy until reset, and no command or register aborts it.
 - The acquisition engine stays busy for up to 4,019 cycles after its record, because its FFT
   pipelines are fed in whole frames. A search right after a record gets ``ACQ_BUSY``.
-- No top-level test of this branch runs ACQ_START through the command ring. The acquisition units
-  meet the clock one at a time by the synthesis estimate, with 0 to 118 ps to spare, but the
-  whole engine misses it by 46 ps on the power stage's 31-bit add
-  (``make synth SYNTH_TOP=yf_acq_engine``), and the block with the engine has not been
-  synthesized.
+- No top-level test of this branch runs ACQ_START through the command ring. The whole acquisition
+  engine meets the clock by the synthesis estimate with 40 ps to spare
+  (``make synth SYNTH_TOP=yf_acq_engine``), but the block with the engine has not been
+  synthesized, and nothing has been placed.
 - The acquisition second peak is searched in the peak's Doppler bin only, and the noise mean
   includes the peak and its neighbours (``doc/acquisition.rst``).
 - Top-level tests do not cover interrupt coalescing, ring credits, ring wrap, PPS, time marks, a

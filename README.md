@@ -85,7 +85,7 @@ Every figure below names the make target that produced it, run on this repositor
 | `make test-kf_filter_accuracy` | 1,000 filter updates at 1 ms: the engine's states stay within 2.1e-8 cycle of phase and 8.0e-6 Hz of frequency of the float64 model (the target is 1e-3 cycle and 0.01 Hz) |
 | `make test-kf_filter_load` | 128 filter updates offered at once, 30% of result cycles stalled: worst latency 128,672 cycles, against 600,000 cycles in 1 ms; one update costs 16,048 cycles |
 | `make test-acq_engine_gold` | an acquisition search of 7 bins and 2 blocks takes 69,709 cycles from the end of its capture to its record (`ACQ_SEARCH_CYCLES`), as the formula `4096·(N·B + 3) + 77` of `doc/acquisition.rst` gives; 41 bins of one block take 0.30 ms by that formula |
-| `make synth SYNTH_TOP=yf_acq_engine` | 135,879 cells, 28,728 of them registers; the estimate misses the 1,667 ps clock by 46 ps on the power stage's 31-bit add |
+| `make synth SYNTH_TOP=yf_acq_engine` | 135,323 cells, 28,075 of them registers; the estimate meets the 1,667 ps clock with 40 ps to spare |
 | `make synth SYNTH_PARAMS=NUM_LANES=2` | 339,908 cells, 91,065 of them registers; the synthesis estimate misses the 1,667 ps clock by 199 ps on the loop unit's divider |
 
 The default 16-lane build has not been synthesized, and nothing has been placed or routed. The
