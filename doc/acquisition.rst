@@ -337,9 +337,10 @@ Each acquisition unit but the FFT pipelines was synthesized on its own with
 ``make synth SYNTH_TOP=<unit>`` against the 1,667 ps clock and the port delays of
 ``syn/yf_top.sdc``. The estimates meet the clock with this much to spare: ``yf_acq_capture``
 118 ps, ``yf_acq_replica`` 69 ps, ``yf_acq_feed`` 8 ps, ``yf_acq_peak`` 6 ps, ``yf_acq_cmd``
-4 ps, ``yf_acq_accum`` 4 ps and ``yf_acq_xmul`` 0 ps. Synthesis trades spare time for area, so
-small margins are expected. The latest paths are the product stage's 16 x 16 multiply, the
-accumulator's pair sum and the carrier phase add.
+4 ps and ``yf_acq_xmul`` 0 ps. ``yf_acq_accum`` misses by 14 ps (0.8%) on the 33-bit sum of
+two of its sums, after it met with 4 ps before the power sum was split. Synthesis trades spare
+time for area, so small margins are expected. The latest paths are the product stage's
+16 x 16 multiply, the accumulator's pair sum and the carrier phase add.
 
 The whole engine with both FFT pipelines (``make synth SYNTH_TOP=yf_acq_engine``) has 135,323
 cells, 28,075 of them registers, and meets the clock with 40 ps to spare. Its latest path is in

@@ -121,8 +121,9 @@ Weaknesses
   pipelines are fed in whole frames. A search right after a record gets ``ACQ_BUSY``.
 - No top-level test of this branch runs ACQ_START through the command ring. The whole acquisition
   engine meets the clock by the synthesis estimate with 40 ps to spare
-  (``make synth SYNTH_TOP=yf_acq_engine``), but the block with the engine has not been
-  synthesized, and nothing has been placed.
+  (``make synth SYNTH_TOP=yf_acq_engine``), while ``yf_acq_accum`` alone misses by 14 ps on the
+  33-bit sum of two of its sums, within the estimate's spread. The block with the engine has not
+  been synthesized, and nothing has been placed.
 - The acquisition second peak is searched in the peak's Doppler bin only, and the noise mean
   includes the peak and its neighbours (``doc/acquisition.rst``).
 - Top-level tests do not cover interrupt coalescing, ring credits, ring wrap, PPS, time marks, a
