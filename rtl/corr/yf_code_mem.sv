@@ -41,77 +41,77 @@ module yf_code_mem #(
   // Lanes take turns, and inside a lane the slots take turns. A slot that
   // requests waits for at most eight turns of its lane, so for at most
   // 8 * NUM_LANES grants.
-  logic [NUM_LANES-1:0]       lane_any;
-  logic [   LANE_W-1:0]       lane_ptr_r;
-  logic [NUM_LANES-1:0][2:0]  slot_ptr_r;
-  logic [NUM_LANES-1:0][2:0]  slot_pick;
-  logic                       gnt_any;
-  logic [   LANE_W-1:0]       gnt_lane;
-  logic [          2:0]       gnt_slot;
-  logic [CM_ADDR_W-1:0]       gnt_addr;
+  // The pointers are kept as masks of the lanes and slots at or after them and
+  // the picks as one-hot vectors, so no index is encoded and decoded between
+  // the requests and the grant. A mask of none picks like a pointer at 0.
+  logic [NUM_LANES-1:0]                lane_any;
+  logic [NUM_LANES-1:0]                lane_after_r;
+  logic [NUM_LANES-1:0]                lane_pool;
+  logic [NUM_LANES-1:0]                lane_onehot;
+  logic [NUM_LANES-1:0][7:0]           slot_after_r;
+  logic [NUM_LANES-1:0][7:0]           slot_onehot;
+  logic [NUM_LANES-1:0][2:0]           slot_pick;
+  logic [NUM_LANES-1:0][CM_ADDR_W-1:0] lane_addr;
+  logic                                gnt_any;
+  logic [   LANE_W-1:0]                gnt_lane;
+  logic [          2:0]                gnt_slot;
+  logic [CM_ADDR_W-1:0]                gnt_addr;
 
   for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_slot_pick
-    logic [2:0] first_any;
-    logic [2:0] first_after;
-    logic       found_after;
+    logic [7:0] masked;
+    logic [7:0] pool;
+
+    assign masked            = i_cm_req[lane] & slot_after_r[lane];
+    assign pool              = (masked != '0) ? masked : i_cm_req[lane];
+    assign slot_onehot[lane] = pool & ~(pool - 8'd1);
+    assign lane_any[lane]    = |i_cm_req[lane];
 
     always_comb begin
-      first_any   = '0;
-      first_after = '0;
-      found_after = 1'b0;
-      for (int slot = 7; slot >= 0; slot--) begin
-        if (i_cm_req[lane][slot]) begin
-          first_any = 3'(slot);
-          if (3'(slot) >= slot_ptr_r[lane]) begin
-            first_after = 3'(slot);
-            found_after = 1'b1;
-          end
+      slot_pick[lane] = '0;
+      lane_addr[lane] = '0;
+      for (int slot = 0; slot < 8; slot++) begin
+        if (slot_onehot[lane][slot]) begin
+          slot_pick[lane] = slot_pick[lane] | 3'(slot);
+          lane_addr[lane] = lane_addr[lane] | i_cm_addr[lane][slot];
         end
       end
     end
-
-    assign lane_any[lane]  = |i_cm_req[lane];
-    assign slot_pick[lane] = found_after ? first_after : first_any;
   end
+
+  // LANE PICK
+  assign lane_pool   = ((lane_any & lane_after_r) != '0) ? lane_any & lane_after_r : lane_any;
+  assign lane_onehot = lane_pool & ~(lane_pool - NUM_LANES'(1));
+  assign gnt_any     = |lane_any;
 
   always_comb begin
-    logic [LANE_W-1:0] first_any;
-    logic [LANE_W-1:0] first_after;
-    logic              found_after;
-
-    first_any   = '0;
-    first_after = '0;
-    found_after = 1'b0;
-    for (int lane = NUM_LANES - 1; lane >= 0; lane--) begin
-      if (lane_any[lane]) begin
-        first_any = LANE_W'(lane);
-        if (LANE_W'(lane) >= lane_ptr_r) begin
-          first_after = LANE_W'(lane);
-          found_after = 1'b1;
-        end
+    gnt_lane = '0;
+    gnt_slot = '0;
+    gnt_addr = '0;
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      if (lane_onehot[lane]) begin
+        gnt_lane = gnt_lane | LANE_W'(lane);
+        gnt_slot = gnt_slot | slot_pick[lane];
+        gnt_addr = gnt_addr | lane_addr[lane];
       end
     end
-    gnt_any  = |lane_any;
-    gnt_lane = found_after ? first_after : first_any;
   end
-
-  assign gnt_slot = slot_pick[gnt_lane];
-  assign gnt_addr = i_cm_addr[gnt_lane][gnt_slot];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      lane_ptr_r <= '0;
-      slot_ptr_r <= '0;
+      lane_after_r <= '1;
+      slot_after_r <= '1;
     end else if (gnt_any) begin
-      lane_ptr_r <= (32'(gnt_lane) == NUM_LANES - 1) ? '0 : gnt_lane + 1'b1;
-      slot_ptr_r[gnt_lane] <= gnt_slot + 1'b1;
+      lane_after_r <= ~(lane_onehot | (lane_onehot - NUM_LANES'(1)));
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        if (lane_onehot[lane]) begin
+          slot_after_r[lane] <= ~(slot_onehot[lane] | (slot_onehot[lane] - 8'd1));
+        end
+      end
     end
   end
 
-  for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_grant
-    assign o_cm_gnt_valid[lane] = gnt_any && gnt_lane == LANE_W'(lane);
-  end
-  assign o_cm_gnt_slot = gnt_slot;
+  assign o_cm_gnt_valid = lane_onehot;
+  assign o_cm_gnt_slot  = gnt_slot;
 
   // READ STAGE
   logic              rd_valid_r;
