@@ -52,11 +52,15 @@ Weaknesses
   395.3 µm² in ``make synth SYNTH_TOP=yf_sample_cond``). A synthesis run of the earlier
   quarter-wave engine with its table replaced by a stub put the table at about half of the
   engine (663 of 1,338 µm²), and the eighth-wave table now in use saved 273 µm² per unit.
-- Timing at 600 MHz is not met. ``make synth SYNTH_PARAMS=NUM_LANES=2`` estimates a miss of
-  199 ps against the 1,667 ps clock, on a quotient step of the loop unit's divider (a 31-bit
-  subtract and select in one stage). No attempt at fixing timing has been made yet, the 16-lane
-  build has not been synthesized, and nothing has been placed or routed. The refill arbiter and the
-  dump collector's 16-to-1 mux are single combinational stages and may be next.
+- Timing at 600 MHz is not met. ``make synth`` of the default 16-lane build (commit 9379c53)
+  estimates a miss of 552 ps against the 1,667 ps clock, from the lane's ``p1`` to ``p2``, while
+  ``make synth SYNTH_TOP=yf_corr_lane`` meets the clock with 69 ps to spare. Because synthesis
+  relaxes the clock to the worst path, that run cannot show which other paths miss. In unit runs
+  ``make synth SYNTH_TOP=yf_acq_engine`` misses by 114 ps on commit 931e98e (``u_accum.o_total``
+  to ``u_peak.bin_carry_r``) and ``make synth SYNTH_TOP=yf_timebase`` by under 1 ps
+  (``pps_next_r``, a 32-bit add). Nothing has been placed or routed.
+- The lane's parameter banks (8 slots, 2 banks, 16 words of 32 bits in each lane) are held in
+  flip-flops, 8,192 bits a lane where the rule for arrays is 4,096 bits.
 - The memory-code source needs codes whose last word holds at least 16 chips and periods of about
   64 chips or more for a flip to a different memory code.
 - The filter accuracy bound is checked over 1,000 updates only at 1 ms with the VCTCXO and an IMU

@@ -85,10 +85,54 @@ Every figure below names the make target that produced it, run on this repositor
 | `make test-kf_filter_accuracy` | 1,000 filter updates at 1 ms: the engine's states stay within 2.1e-8 cycle of phase and 8.0e-6 Hz of frequency of the float64 model (the target is 1e-3 cycle and 0.01 Hz) |
 | `make test-kf_filter_load` | 128 filter updates offered at once, 30% of result cycles stalled: worst latency 128,672 cycles, against 600,000 cycles in 1 ms; one update costs 16,048 cycles |
 | `make test-acq_engine_gold` | an acquisition search of 7 bins and 2 blocks takes 69,709 cycles from the end of its capture to its record (`ACQ_SEARCH_CYCLES`), as the formula `4096·(N·B + 3) + 77` of `doc/acquisition.rst` gives; 41 bins of one block take 0.30 ms by that formula |
-| `make synth SYNTH_TOP=yf_acq_engine` | 135,879 cells, 28,728 of them registers; the estimate misses the 1,667 ps clock by 46 ps on the power stage's 31-bit add |
-| `make synth SYNTH_PARAMS=NUM_LANES=2` | 339,908 cells, 91,065 of them registers; the synthesis estimate misses the 1,667 ps clock by 199 ps on the loop unit's divider |
 
-The default 16-lane build has not been synthesized, and nothing has been placed or routed. The
-synthesis figures above predate the Kalman engine and the transition search. The full-load target
-is measured for the engine alone, and the acquisition target is not measured yet (see
-`doc/known_issues.rst`).
+The full-load target is measured for the engine alone, and the acquisition target is not measured
+yet (see `doc/known_issues.rst`).
+
+## Synthesis
+
+Synthesis maps to the ASAP7 RVT cells at the slow corner against the 1,667 ps clock of
+`syn/yf_top.sdc`, whose port delays leave a third of the cycle to the logic on each side of a
+unit's ports. The timing is the synthesis estimate of the layout (wires, clock tree and port
+buffers). Nothing has been placed or routed. `tools/README.rst` names the tools behind `make synth`.
+
+The whole block at its default build (`NUM_LANES` 16, `MAX_M` 5, `ACC_WIDTH` 24) was synthesized
+once, with `make synth` on commit 9379c53, before the acquisition engine was placed in the top.
+This is the only figure for the whole block:
+
+| Cells | Registers | RAM macros | Area (µm²) | Clock | Latest path |
+|---|---|---|---|---|---|
+| 1,228,159 | 324,653 | 80 `fakeram7_256x32`, 245 `fakeregfile_128x64`, 406 `fakeregfile_64x64` | 368,954 | missed by 552 ps | lane 14, `p1` to `p2` |
+
+Where one path misses by far, synthesis relaxes the whole clock to it, so the other paths of that
+run may miss by as much and cannot be judged from it. The netlist is flat, so the share of each
+unit comes from the unit runs below. Each row is `make synth SYNTH_TOP=<unit>` at the unit's
+default parameters, which are those of the default build. The host interface is run with the
+block's four event sources (`SYNTH_PARAMS=NUM_EVENT_SOURCES=4`). The runs are on commit 699ac9e,
+the code memory with the one-hot arbiter on 8c5c4ea and the acquisition engine on 931e98e. A
+negative margin is a miss.
+
+| Unit | Cells | Registers | RAM macros | Area (µm²) | Margin (ps) | Latest path |
+|---|---|---|---|---|---|---|
+| `yf_corr_lane` (one of 16) | 56,674 | 14,813 | 23 `fakeregfile_64x64` | 13,528.1 | 69 | `p4` to `p5` |
+| `yf_code_mem` | 4,235 | 123 | 80 `fakeram7_256x32` | 28,042.7 | -98 | `i_cm_req` to `o_cm_gnt_slot` |
+| `yf_code_mem`, one-hot arbiter | 4,809 | 215 | 80 `fakeram7_256x32` | 28,105.5 | 5 | `i_cm_req` to `o_cm_gnt_slot` |
+| `yf_dump_collect` | 9,816 | 1,384 | 11 `fakeregfile_64x64` | 3,941.0 | 4 | `i_lane_valid` to `o_lane_ready` |
+| `yf_ext_integ` | 60,347 | 15,649 | 45 `fakeregfile_128x64` | 21,435.4 | 50 | transition search, `prompt_q_r` to `pair_q_r` |
+| `yf_update_sched` | 60,862 | 16,380 | 15 `fakeregfile_128x64`, 17 `fakeregfile_64x64` | 16,746.5 | 5 | `i_item` to a queue's `count_r` |
+| `yf_loop_unit` | 69,237 | 15,498 | 36 `fakeregfile_128x64`, 14 `fakeregfile_64x64` | 23,350.9 | 13 | `post_ep_r` to the gain's `low_r` |
+| `yf_kf_engine` | 39,387 | 9,588 | 124 `fakeregfile_128x64` | 39,835.2 | 3 | multiply-add, `pp_cross_r` to `product_r` |
+| `yf_composer` | 40,140 | 12,102 | 22 `fakeregfile_128x64` | 12,497.5 | 43 | `pipe_r[5]` to `pipe_r[6]` |
+| `yf_context_store` | 9,646 | 2,019 | 3 `fakeregfile_128x64` | 2,119.6 | 3 | `i_done` to `cfg_writes_r` |
+| `yf_host_if` (`NUM_EVENT_SOURCES` 4) | 43,895 | 11,173 | none | 6,298.2 | 23 | `i_rst_n` to `o_m_bready` |
+| `yf_sample_cond` (one of 2) | 13,350 | 1,392 | none | 1,618.6 | 32 | notch, `phase_r` to `product_r` |
+| `yf_timebase` | 2,827 | 648 | none | 383.5 | 0 (a miss under 1 ps) | `pps_next_r[0]` to `pps_next_r[31]` |
+| `yf_acq_engine` | 133,829 | 28,060 | 5 `fakeram7_128x64`, 162 `fakeram7_256x32` | 76,984.4 | -114 | `u_accum.o_total` to `u_peak.bin_carry_r` |
+
+Synthesis trades spare time for area, so a small margin means that the clock is met, not that
+the path is about to fail. The lane alone meets the clock with 69 ps to spare, while the whole
+block misses by 552 ps in the lane's first stage. The loop unit's divider, whose quotient step
+missed by 199 ps in an earlier two-lane run of the whole block, meets the clock in the loop unit
+and alone (`make synth SYNTH_TOP=yf_loop_div`: 4,700 cells, met with 2 ps to spare). The dump
+collector's 16-to-1 select also meets the clock, and its latest path is the handshake from
+`i_lane_valid` to `o_lane_ready`.
