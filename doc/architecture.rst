@@ -65,7 +65,7 @@ Units
      - registers, command fetch and decode, code load, record rings, interrupts
      - FIFOs
 
-The aiding queue, acquisition engine, hand-over bus, measurement latch and notch filters are
+The aiding queue, acquisition engine, measurement latch and notch filters are
 planned and not built. Their rules are fixed in the
 interface specification so that the built units do not change when they arrive.
 

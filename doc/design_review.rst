@@ -68,7 +68,7 @@ Findings of the first review
    * - The host could not choose the hand-over epoch.
      - serious
      - Hand-over takes a not-before time and transfers the epoch counter.
-     - not built (hand-over bus)
+     - ``handover_transfer``, ``handover_now``
    * - Raw-dump records burst faster than the AXI master.
      - serious
      - A full staging FIFO holds its producer, and only a full ring drops.
@@ -76,7 +76,7 @@ Findings of the first review
    * - Two hand-over sources drove the bus in one window.
      - minor
      - One hand-over armed at a time.
-     - not built (hand-over bus)
+     - ``handover_reject``
    * - False late flags on 19 of every 20 epochs with N·M above 1.
      - minor
      - Words are composed for every epoch and tagged with the target epoch.
@@ -100,11 +100,11 @@ Findings of the first review
    * - E1 to E5a hand-over overflowed the chip index.
      - minor
      - Reduce modulo 1,023 chips first.
-     - not built (hand-over bus)
+     - ``handover_e1``
    * - Hand-over scaled the front-end IF.
      - minor
      - Scale only the Doppler part.
-     - not built (hand-over bus)
+     - ``handover_transfer``, ``handover_e1``
 
 Cases of the second review
 --------------------------
@@ -144,7 +144,7 @@ Cases of the second review
      - serious
      - Reject a hand-over whose source is not running, and disarm it with an event when the
        source stops or is reconfigured.
-     - not built (hand-over bus). Planned test: stop the source before the not-before time.
+     - ``handover_stop``, ``handover_reconfig``
    * - A correction subtracted before the prediction is counted twice: the frequency step, already
        taken off ``f``, is carried into the phase again by the transition, so the 100 ms channel of
        ``kf_filter_intervals`` lost lock in the model.

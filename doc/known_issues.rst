@@ -13,7 +13,7 @@ Features not built
   with ``NOT_BUILT``. The lane's second word set and stamp compare are built and tested.
 - Acquisition, so the acquisition target (peak code phase and Doppler bin matching numpy.fft in
   95% of trials at -21 dB) is not measured.
-- The L5 hand-over bus, the measurement latch and its records, and the two adaptive notch filters.
+- The measurement latch and its records, and the two adaptive notch filters.
 - The full-load target (128 channels at 1 ms, acquisition running, 30% of write responses stalled)
   is not measured on the whole block. Top-level tests use the two-lane build. At unit level,
   ``sched_burst`` shows the scheduler's bound of 2,049 cycles for 128 channels, and
@@ -35,6 +35,17 @@ Failing tests
 
 Weaknesses
 ----------
+
+- The block model has only the rejects of HANDOVER, and an accepted hand-over raises an error in
+  it, so no top-level test arms one yet. The hand-over is tested at unit level
+  (``handover_*``, two real lanes, the hand-over unit and the context store).
+- The hand-over's words reach the target with one cycle to spare when the source is slot 7, the
+  target slot 0 and the windows are back to back. The assertion ``a_ho_start_window`` checks the
+  start window in every run. Neither the hand-over unit nor the longer secondary-index reduction
+  of the lane (five and four conditional subtracts in stages 5 and 6, was four and three) has
+  been synthesized.
+- A hand-over whose source code rate is above 2^32/60 starts the target a chip late without any
+  report, and nothing checks that the source is on L1/E1 and the target on L5/E5a.
 
 - Timing at 600 MHz is not met. ``make synth SYNTH_PARAMS=NUM_LANES=2`` estimates a miss of
   199 ps against the 1,667 ps clock, on a quotient step of the loop unit's divider (a 31-bit

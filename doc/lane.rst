@@ -36,21 +36,23 @@ stage 3 are 64 bits wide and are made as two 32-bit compares side by side.
      - high halves with the carries, chip index step and epoch detect
    * - 3
      - accumulate with saturation, dump assembly and write into the slot's dump buffer, pending
-       update and commit sampled and matched, stamp and not-before compares, word set chosen
+       update and commit sampled and matched, stamp and not-before compares, word set chosen,
+       hand-over source and start compares
    * - 4
      - epoch steps (word load, late, flags, framing, flip, deciding epoch), start preparation
-       and start, code source step and window shift, noise sequence, low half of phase + step
+       and start, hand-over start, code source step and window shift, noise sequence, low half of
+       phase + step, hand-over bus registered
    * - 5
-     - high half of phase + step, secondary index reduction (first four steps), code source and
+     - high half of phase + step, secondary index reduction (first five steps), code source and
        window from ``yf_code_src``
    * - 6
-     - secondary index reduction (last three steps)
+     - secondary index reduction (last four steps)
    * - 7
      - ring RAM write
 
-After a flip the secondary index is ``(sec + 1) mod L`` for the new length ``L``. We compute it by
-restoring subtraction of ``L·2^b`` for ``b`` from 6 down to 0, spread over stages 5 and 6, so no
-divider is needed.
+After a flip the secondary index is ``(sec + 1) mod L`` for the new length ``L``, and after a
+hand-over start ``(s0 + m) mod L``, which is below 512. We compute both by restoring subtraction of
+``L·2^b`` for ``b`` from 8 down to 0, spread over stages 5 and 6, so no divider is needed.
 
 Code source and chip window
 ---------------------------
@@ -126,6 +128,21 @@ A window's receiver time counts the window itself, so a commit that arrives whil
 The pass of window ``W + 7`` starts the slot, so its write-back holds the loaded NCOs when window
 ``W + 8`` is read.
 
+Hand-over
+---------
+
+The hand-over unit (``yf_corr_handover``) sits in the array beside the lanes. It shows every lane
+the armed source and the earliest transfer time. The source's lane compares them in stage 3 and,
+at the transfer epoch or at a flip of the source, registers the words of stage 4 onto the bus. The
+unit derives the target's words in six cycles and holds them, with the target's start time
+``W + 2``, until the target's lane reports the start.
+
+The target's commit comes from the context store as a start timed for ``2^64 − 1``, so the lane
+prepares it like any start and never starts it on time. In its stage 3 the target's slot compares
+its epoch time with the start time, and stage 4 starts it with the words from the unit in place of
+the bank's frequency, code rate and fraction. A release clears the pending commit and marks the
+slot, and its next pass forgets the prepared code window, so a later start loads its source again.
+
 Choices where the specification is silent
 -----------------------------------------
 
@@ -195,3 +212,37 @@ case is not skipped silently.
      - updates and commits in the load cycle and one cycle earlier
    * - ``lane_drop``
      - dump buffers held full with ``i_dump_ready`` low
+
+The hand-over testbench ``dv/tb/corr/tb_corr_handover.sv`` runs two real lanes, the hand-over
+unit and the context store against the slot model, which it starts at ``W + 2`` with target words
+that the testbench derives from the model's source by the rules of "L5 hand-over". Every dump of
+every channel is compared, so the source and the other running channels are checked for isolation
+as well. The testbench plays the decoder and the composer, completes commits at the first dump of
+a new generation and holds the event stream at random.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Content
+   * - ``handover_transfer``, ``handover_transfer_gaps``
+     - source slot 7 to target slot 0 of the other lane, then slot 3 to slot 7 with the largest
+       offset and a target frame, the second with random gaps between windows
+   * - ``handover_reject``
+     - ``HO_SOURCE`` for a stopped source and a source with busy staging, ``HO_TARGET`` for a
+       running target, a busy target and a target equal to the source, ``RANGE``, and
+       ``HO_ARMED`` for a second hand-over while one is armed
+   * - ``handover_stop``, ``handover_reconfig``
+     - the source stops or is reconfigured before the transfer, the target is released, a new
+       hand-over of that target transfers, and a released target starts with COMMIT
+   * - ``handover_e1``
+     - bit 8 with a source frame of N 20 and M 5, a target secondary code of 37 and then of 1,
+       ``HO_RATIO`` and both IFs changed
+   * - ``handover_now``
+     - a not-before time in the past, so the ``A + 8`` bound decides
+
+The test ``handover_unit`` drives the hand-over unit alone with 400 random hand-overs, a quarter
+of them disarmed, edge values of the words and registers, and answers of the context store given
+by the testbench. It compares the target's words with a plain 64-bit computation of the rules,
+checks that they are out within six cycles of the bus, and requires both outcomes of the carry
+from the low half of the product at least 20 times.

@@ -325,6 +325,4 @@ each becomes a test when its unit lands.
   first epoch at or after its stamp, and no valid command may be rejected.
 * E1 acquisition: the same code starting in each of the four blocks of the 4 ms period. The
   reported quarter sums must tell the four alignments apart.
-* Hand-over: stop the source before the not-before time. The hand-over must be disarmed with an
-  event, the target released, and a second hand-over accepted.
 

@@ -75,11 +75,12 @@ module yf_top
     input  logic                    i_time_mark
 );
 
-  localparam int unsigned NUM_EVENT_SOURCES = 4;
+  localparam int unsigned NUM_EVENT_SOURCES = 5;
   localparam int unsigned EV_CONTEXT = 0;
   localparam int unsigned EV_TIMEBASE = 1;
   localparam int unsigned EV_LOOP = 2;
   localparam int unsigned EV_KALMAN = 3;
+  localparam int unsigned EV_HANDOVER_UNIT = 4;
   localparam int unsigned CM_ADDR_W = 15;
 
   // REGISTER BUS
@@ -121,15 +122,22 @@ module yf_top
   logic          [127:0] reload_filter;
   logic                 restart_valid;
   ch_t                  restart_channel;
-  // Unit commands have no executing unit until aiding, hand-over, latch and acquisition land, and
-  // the decoder rejects them as not built before they reach this port.
-  /* verilator lint_off UNUSEDSIGNAL */
   logic                 unit_valid;
   cmd_words_t           unit_words;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic                 unit_rsp_valid;
   logic                 unit_rsp_ok;
   logic          [ 7:0] unit_rsp_reason;
+  logic                 ho_unit_rsp_valid;
+  logic                 ho_unit_rsp_ok;
+  logic          [ 7:0] ho_unit_rsp_reason;
+  logic                 ho_reserve_valid;
+  ch_t                  ho_reserve_source;
+  ch_t                  ho_reserve_target;
+  logic                 ho_reserve_rsp_valid;
+  logic                 ho_reserve_rsp_ok;
+  logic          [ 7:0] ho_reserve_rsp_reason;
+  logic                 ho_release_valid;
+  ch_t                  ho_release_channel;
   // The running flags wait for the hand-over bus.
   /* verilator lint_off UNUSEDSIGNAL */
   logic          [127:0] running;
@@ -293,9 +301,9 @@ module yf_top
 
   // UNIT COMMAND RESPONSES
   // One unit command is outstanding at a time, so the responses are merged by OR.
-  assign unit_rsp_valid = 1'b0;
-  assign unit_rsp_ok = 1'b0;
-  assign unit_rsp_reason = '0;
+  assign unit_rsp_valid = ho_unit_rsp_valid;
+  assign unit_rsp_ok = ho_unit_rsp_ok;
+  assign unit_rsp_reason = ho_unit_rsp_reason;
 
   // Windows with no unit behind them read zero.
   assign reg_rdata[WIN_HOST] = '0;
@@ -385,7 +393,23 @@ module yf_top
       .o_acq_rvalid  (acq_rvalid),
       .o_acq_rdata   (acq_rdata),
       .i_reg         (reg_req[WIN_CORR]),
-      .o_reg_rdata   (reg_rdata[WIN_CORR])
+      .o_reg_rdata   (reg_rdata[WIN_CORR]),
+      .i_unit_valid           (unit_valid),
+      .i_unit_words           (unit_words),
+      .o_unit_rsp_valid       (ho_unit_rsp_valid),
+      .o_unit_rsp_ok          (ho_unit_rsp_ok),
+      .o_unit_rsp_reason      (ho_unit_rsp_reason),
+      .o_ho_reserve_valid     (ho_reserve_valid),
+      .o_ho_reserve_source    (ho_reserve_source),
+      .o_ho_reserve_target    (ho_reserve_target),
+      .i_ho_reserve_rsp_valid (ho_reserve_rsp_valid),
+      .i_ho_reserve_rsp_ok    (ho_reserve_rsp_ok),
+      .i_ho_reserve_rsp_reason(ho_reserve_rsp_reason),
+      .o_ho_release_valid     (ho_release_valid),
+      .o_ho_release_channel   (ho_release_channel),
+      .o_ev_valid             (ev_valid[EV_HANDOVER_UNIT]),
+      .o_ev                   (ev[EV_HANDOVER_UNIT]),
+      .i_ev_ready             (ev_ready[EV_HANDOVER_UNIT])
   );
 
   // CONTEXT STORE
@@ -407,6 +431,14 @@ module yf_top
       .o_rsp_ok        (ctx_rsp_ok),
       .o_rsp_reason    (ctx_rsp_reason),
       .o_rsp_bank      (ctx_rsp_bank),
+      .i_ho_req_valid      (ho_reserve_valid),
+      .i_ho_req_source     (ho_reserve_source),
+      .i_ho_req_target     (ho_reserve_target),
+      .o_ho_rsp_valid      (ho_reserve_rsp_valid),
+      .o_ho_rsp_ok         (ho_reserve_rsp_ok),
+      .o_ho_rsp_reason     (ho_reserve_rsp_reason),
+      .i_ho_release_valid  (ho_release_valid),
+      .i_ho_release_channel(ho_release_channel),
       .o_commit_valid  (commit_valid),
       .o_commit        (commit),
       .i_done_valid    (commit_done_valid),

@@ -140,7 +140,9 @@ is 0, the first epoch expects no update, the first dump is flagged ``start``, an
 chip 0 read as 0. The generation bit toggles at the start.
 
 GPS L1 C/A and L5, and Galileo E1 and E5a, have code epochs at every whole millisecond, so at the
-source's epoch the target code is also at chip 0. The target lags the source's epoch by the two
+source's epoch the target code is also at chip 0. No chip index is carried over, so a 4 ms E1 code
+cannot overflow the target's chip index. The epoch number starts at 0 as at any start, and the
+source's place in its frame reaches the target through the secondary index. The target lags the source's epoch by the two
 samples of windows ``W`` and ``W + 1``, which the fraction accounts for with ``f + 2·C``. After an
 epoch ``f`` is below ``C``, so the target's fraction stays within its first chip while
 ``30·C + o·2^16 < 2^32``. With the largest offset that means ``C`` below 2^32/60 (0.0167 chip per

@@ -57,7 +57,9 @@ per-channel counters are read through a channel select register.
      - ``HO_STATUS``
      - RO
      - 0
-     - ``[0]`` armed, ``[14:8]`` source, ``[22:16]`` target of the armed or latest hand-over
+     - ``[0]`` armed, ``[14:8]`` source, ``[22:16]`` target. Source and target are those of the
+       latest HANDOVER that reached the unit's checks, and a command rejected with ``HO_ARMED``
+       does not change them.
    * - ``0x030``
      - ``HO_TRANSFERS``
      - RC

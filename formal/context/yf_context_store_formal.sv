@@ -16,7 +16,12 @@ module yf_context_store_formal
     input rx_time_t      i_req_not_before,
     input logic          i_done_valid,
     input commit_done_t  i_done,
-    input logic          i_ev_ready
+    input logic          i_ev_ready,
+    input logic          i_ho_req_valid,
+    input ch_t           i_ho_req_source,
+    input ch_t           i_ho_req_target,
+    input logic          i_ho_release_valid,
+    input ch_t           i_ho_release_channel
 );
 
   localparam int unsigned NUM_CH = SLOTS_PER_LANE * NUM_LANES;
@@ -39,6 +44,14 @@ module yf_context_store_formal
       .o_rsp_ok(),
       .o_rsp_reason(),
       .o_rsp_bank(),
+      .i_ho_req_valid(i_ho_req_valid),
+      .i_ho_req_source(i_ho_req_source),
+      .i_ho_req_target(i_ho_req_target),
+      .o_ho_rsp_valid(),
+      .o_ho_rsp_ok(),
+      .o_ho_rsp_reason(),
+      .i_ho_release_valid(i_ho_release_valid),
+      .i_ho_release_channel(i_ho_release_channel),
       .o_commit_valid(),
       .o_commit(),
       .i_done_valid(i_done_valid),
@@ -64,6 +77,8 @@ module yf_context_store_formal
     if (first_r) assume (!i_rst_n);
     if (i_req_valid) assume (32'(i_req_channel) < NUM_CH);
     if (i_done_valid) assume (32'(i_done.channel) < NUM_CH);
+    if (i_ho_req_valid) assume (32'(i_ho_req_source) < NUM_CH && 32'(i_ho_req_target) < NUM_CH);
+    if (i_ho_release_valid) assume (32'(i_ho_release_channel) < NUM_CH);
   end
 
   // PROPERTY
@@ -76,7 +91,9 @@ module yf_context_store_formal
     for (int c = 0; c < NUM_CH; c++) begin
       touched[c] = (i_req_valid && i_req_channel == CH_W'(c)) ||
                    (i_done_valid && i_done.channel == CH_W'(c)) ||
-                   (i_prm_valid && i_prm.channel == CH_W'(c));
+                   (i_prm_valid && i_prm.channel == CH_W'(c)) ||
+                   (i_ho_req_valid && i_ho_req_target == CH_W'(c)) ||
+                   (i_ho_release_valid && i_ho_release_channel == CH_W'(c));
     end
   end
 

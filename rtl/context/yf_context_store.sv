@@ -20,6 +20,14 @@ module yf_context_store
     output logic                   o_rsp_ok,
     output logic          [   7:0] o_rsp_reason,
     output logic                   o_rsp_bank,
+    input  logic                   i_ho_req_valid,
+    input  ch_t                    i_ho_req_source,
+    input  ch_t                    i_ho_req_target,
+    output logic                   o_ho_rsp_valid,
+    output logic                   o_ho_rsp_ok,
+    output logic          [   7:0] o_ho_rsp_reason,
+    input  logic                   i_ho_release_valid,
+    input  ch_t                    i_ho_release_channel,
     output logic                   o_commit_valid,
     output commit_req_t            o_commit,
     input  logic                   i_done_valid,
@@ -43,6 +51,8 @@ module yf_context_store
   logic           done_hit         [NUM_CH];
   logic           req_hit          [NUM_CH];
   logic           prm_hit          [NUM_CH];
+  logic           ho_hit           [NUM_CH];
+  logic           release_hit      [NUM_CH];
 
   logic [INDEX_W-1:0] req_index;
   logic [INDEX_W-1:0] done_index;
@@ -68,19 +78,25 @@ module yf_context_store
   event_t                ev_push_data;
 
   // COMPLETION FIRST
-  // A completion and a request for one channel in one cycle: the completion is
-  // applied first, so the request sees released staging.
+  // A completion or hand-over release and a request for one channel in one cycle: the completion
+  // is applied first, so the request sees released staging.
   always_comb begin
     for (int c = 0; c < NUM_CH; c++) begin
       done_hit[c] = i_done_valid && i_done.channel == CH_W'(c);
       req_hit[c] = i_req_valid && i_req_channel == CH_W'(c);
       prm_hit[c] = i_prm_valid && i_prm.channel == CH_W'(c);
+      ho_hit[c] = i_ho_req_valid && i_ho_req_target == CH_W'(c);
+      release_hit[c] = i_ho_release_valid && i_ho_release_channel == CH_W'(c);
       after_done[c] = state_r[c];
       if (done_hit[c]) begin
         after_done[c].busy = 1'b0;
         after_done[c].pending = PEND_NONE;
         after_done[c].gen = !state_r[c].gen;
         after_done[c].running = i_done.kind != DONE_STOP;
+      end
+      if (release_hit[c]) begin
+        after_done[c].busy = 1'b0;
+        after_done[c].pending = PEND_NONE;
       end
     end
   end
@@ -111,7 +127,33 @@ module yf_context_store
     end
   end
 
-  assign to_lane = i_req_valid && i_req_commit && accept && !immediate_stop;
+  // HAND-OVER RESERVATION
+  // The target is reserved like a start and passed to the lane as a start timed for the end of
+  // time, so only the hand-over bus can start it.
+  logic [INDEX_W-1:0] ho_source_index;
+  logic [INDEX_W-1:0] ho_target_index;
+  logic               ho_accept;
+  logic [7:0]         ho_reason;
+
+  assign ho_source_index = i_ho_req_source[INDEX_W-1:0];
+  assign ho_target_index = i_ho_req_target[INDEX_W-1:0];
+
+  always_comb begin
+    ho_accept = 1'b0;
+    ho_reason = 8'h00;
+    if (!after_done[ho_source_index].running || after_done[ho_source_index].busy) begin
+      ho_reason = REJ_HO_SOURCE;
+    end else if (after_done[ho_target_index].running || after_done[ho_target_index].busy) begin
+      ho_reason = REJ_HO_TARGET;
+    end else if (events_full) begin
+      ho_reason = REJ_BUSY;
+    end else begin
+      ho_accept = 1'b1;
+    end
+  end
+
+  assign to_lane = (i_req_valid && i_req_commit && accept && !immediate_stop) ||
+      (i_ho_req_valid && ho_accept);
 
   // NEXT STATE
   assign frame_write = i_prm.addr == {PRM_UNIT_LANE, LANE_FRAME};
@@ -134,6 +176,13 @@ module yf_context_store
             state_nxt[c].pending = PEND_START;
           end
         end
+      end
+
+      if (ho_hit[c] && ho_accept) begin
+        state_nxt[c].busy = 1'b1;
+        state_nxt[c].pending = PEND_START;
+        state_nxt[c].reload_loop = 1'b0;
+        state_nxt[c].reload_filter = 1'b0;
       end
 
       if (prm_hit[c] && frame_write) begin
@@ -177,13 +226,23 @@ module yf_context_store
       o_rsp_bank     <= 1'b0;
       o_commit_valid <= 1'b0;
       o_commit       <= '0;
+      o_ho_rsp_valid <= 1'b0;
+      o_ho_rsp_ok    <= 1'b0;
+      o_ho_rsp_reason <= '0;
     end else begin
       o_rsp_valid    <= i_req_valid;
       o_rsp_ok       <= i_req_valid && accept;
       o_rsp_reason   <= i_req_valid ? reason : 8'h00;
       o_rsp_bank     <= i_req_valid && inactive_bank;
       o_commit_valid <= to_lane;
-      if (to_lane) begin
+      o_ho_rsp_valid  <= i_ho_req_valid;
+      o_ho_rsp_ok     <= i_ho_req_valid && ho_accept;
+      o_ho_rsp_reason <= i_ho_req_valid ? ho_reason : 8'h00;
+      if (i_ho_req_valid) begin
+        o_commit.channel    <= i_ho_req_target;
+        o_commit.flags      <= '{enable: 1'b1, timed: 1'b1, default: 1'b0};
+        o_commit.not_before <= '1;
+      end else if (to_lane) begin
         o_commit.channel    <= i_req_channel;
         o_commit.flags      <= i_req_flags;
         o_commit.not_before <= i_req_not_before;
@@ -196,7 +255,8 @@ module yf_context_store
     if (!i_rst_n) begin
       busy_count_r <= '0;
     end else begin
-      busy_count_r <= busy_count_r + EV_COUNT_W'(to_lane) - EV_COUNT_W'(i_done_valid);
+      busy_count_r <= busy_count_r + EV_COUNT_W'(to_lane) - EV_COUNT_W'(i_done_valid) -
+          EV_COUNT_W'(i_ho_release_valid);
     end
   end
 
@@ -345,7 +405,7 @@ module yf_context_store
   always_comb begin
     busy_total = '0;
     for (int c = 0; c < NUM_CH; c++) begin
-      touched[c] = done_hit[c] || req_hit[c] || prm_hit[c];
+      touched[c] = done_hit[c] || req_hit[c] || prm_hit[c] || ho_hit[c] || release_hit[c];
       busy_total = busy_total + EV_COUNT_W'(state_r[c].busy);
     end
   end
@@ -362,6 +422,19 @@ module yf_context_store
     a_only_touched :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) !touched[c] |-> next == current);
   end
+
+  a_ho_channel_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_ho_req_valid |-> 32'(i_ho_req_source) < NUM_CH && 32'(i_ho_req_target) < NUM_CH);
+
+  a_ho_req_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_ho_req_valid && i_req_valid));
+
+  a_release_pending_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_ho_release_valid |-> state_r[i_ho_release_channel[INDEX_W-1:0]].busy &&
+        state_r[i_ho_release_channel[INDEX_W-1:0]].pending == PEND_START &&
+        !(i_done_valid && i_done.channel == i_ho_release_channel));
 
   a_rsp_next_cycle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_req_valid |=> o_rsp_valid);

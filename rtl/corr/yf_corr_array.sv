@@ -1,6 +1,9 @@
 // Correlator array: lanes, configuration routing, code memory, dump queue and array registers.
 module yf_corr_array
   import yf_pkg::*;
+  import yf_corr_pkg::ho_watch_t;
+  import yf_corr_pkg::ho_bus_t;
+  import yf_corr_pkg::ho_start_t;
 #(
     parameter  int unsigned NUM_LANES   = 16,
     parameter  int unsigned ACC_WIDTH   = 24,
@@ -37,7 +40,24 @@ module yf_corr_array
     output logic [         31:0] o_acq_rdata,
     // registers
     input  reg_req_t             i_reg,
-    output logic [         31:0] o_reg_rdata
+    output logic [         31:0] o_reg_rdata,
+    // hand-over command, reservation and events
+    input  logic                 i_unit_valid,
+    input  cmd_words_t           i_unit_words,
+    output logic                 o_unit_rsp_valid,
+    output logic                 o_unit_rsp_ok,
+    output logic [          7:0] o_unit_rsp_reason,
+    output logic                 o_ho_reserve_valid,
+    output ch_t                  o_ho_reserve_source,
+    output ch_t                  o_ho_reserve_target,
+    input  logic                 i_ho_reserve_rsp_valid,
+    input  logic                 i_ho_reserve_rsp_ok,
+    input  logic [          7:0] i_ho_reserve_rsp_reason,
+    output logic                 o_ho_release_valid,
+    output ch_t                  o_ho_release_channel,
+    output logic                 o_ev_valid,
+    output event_t               o_ev,
+    input  logic                 i_ev_ready
 );
 
   localparam int unsigned COUNT_W = $clog2(QUEUE_DEPTH + 1);
@@ -69,6 +89,24 @@ module yf_corr_array
   logic          [NUM_LANES-1:0][           7:0] lane_gen;
   logic          [NUM_LANES-1:0][7:0][      15:0] lane_late;
   logic          [NUM_LANES-1:0][7:0][      15:0] lane_drop;
+  ho_watch_t     [NUM_LANES-1:0]                 lane_ho_watch;
+  logic          [NUM_LANES-1:0]                 lane_ho_bus_valid;
+  ho_bus_t       [NUM_LANES-1:0]                 lane_ho_bus;
+  logic          [NUM_LANES-1:0]                 lane_ho_start_valid;
+  logic          [NUM_LANES-1:0]                 lane_ho_started;
+  logic          [NUM_LANES-1:0]                 lane_ho_release;
+
+  // HAND-OVER SIGNALS
+  logic                 ho_watch_armed;
+  ch_t                  ho_watch_source;
+  rx_time_t             ho_watch_from;
+  logic                 ho_bus_valid;
+  ho_bus_t              ho_bus;
+  logic                 ho_start_valid;
+  ch_t                  ho_start_target;
+  ho_start_t            ho_start;
+  logic                 ho_started;
+  logic          [31:0] ho_reg_value;
 
   // LANES
   // Parameter writes of unit 0, commits and pending updates go to the lane
@@ -79,6 +117,15 @@ module yf_corr_array
     assign lane_commit_valid[lane] = i_commit_valid &&
         32'(i_commit.channel[CH_W-1:SLOT_W]) == lane;
     assign lane_pend_valid[lane] = i_pend_valid && 32'(i_pend.channel[CH_W-1:SLOT_W]) == lane;
+    assign lane_ho_watch[lane] = '{
+            armed: ho_watch_armed && 32'(ho_watch_source[CH_W-1:SLOT_W]) == lane,
+            slot: ho_watch_source[SLOT_W-1:0],
+            from: ho_watch_from
+        };
+    assign lane_ho_start_valid[lane] = ho_start_valid &&
+        32'(ho_start_target[CH_W-1:SLOT_W]) == lane;
+    assign lane_ho_release[lane] = o_ho_release_valid &&
+        32'(o_ho_release_channel[CH_W-1:SLOT_W]) == lane;
 
     yf_corr_lane #(
         .ACC_WIDTH(ACC_WIDTH)
@@ -108,9 +155,63 @@ module yf_corr_array
         .o_running     (lane_running[lane]),
         .o_gen         (lane_gen[lane]),
         .o_late_count  (lane_late[lane]),
-        .o_drop_count  (lane_drop[lane])
+        .o_drop_count  (lane_drop[lane]),
+        .i_ho_watch        (lane_ho_watch[lane]),
+        .o_ho_bus_valid    (lane_ho_bus_valid[lane]),
+        .o_ho_bus          (lane_ho_bus[lane]),
+        .i_ho_start_valid  (lane_ho_start_valid[lane]),
+        .i_ho_start        (ho_start),
+        .o_ho_started      (lane_ho_started[lane]),
+        .i_ho_release_valid(lane_ho_release[lane]),
+        .i_ho_release_slot (o_ho_release_channel[SLOT_W-1:0])
     );
   end
+
+  // HAND-OVER
+  // Only the source's lane is watching, so at most one lane drives the bus.
+  always_comb begin
+    ho_bus_valid = 1'b0;
+    ho_bus = '0;
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      ho_bus_valid = ho_bus_valid | lane_ho_bus_valid[lane];
+      ho_bus = ho_bus | (lane_ho_bus_valid[lane] ? lane_ho_bus[lane] : '0);
+    end
+  end
+
+  assign ho_started = |lane_ho_started;
+
+  yf_corr_handover u_handover (
+      .i_clk               (i_clk),
+      .i_rst_n             (i_rst_n),
+      .i_window_time       (i_window_time),
+      .i_unit_valid        (i_unit_valid),
+      .i_unit_words        (i_unit_words),
+      .o_unit_rsp_valid    (o_unit_rsp_valid),
+      .o_unit_rsp_ok       (o_unit_rsp_ok),
+      .o_unit_rsp_reason   (o_unit_rsp_reason),
+      .o_reserve_valid     (o_ho_reserve_valid),
+      .o_reserve_source    (o_ho_reserve_source),
+      .o_reserve_target    (o_ho_reserve_target),
+      .i_reserve_rsp_valid (i_ho_reserve_rsp_valid),
+      .i_reserve_rsp_ok    (i_ho_reserve_rsp_ok),
+      .i_reserve_rsp_reason(i_ho_reserve_rsp_reason),
+      .o_release_valid     (o_ho_release_valid),
+      .o_release_channel   (o_ho_release_channel),
+      .o_watch_armed       (ho_watch_armed),
+      .o_watch_source      (ho_watch_source),
+      .o_watch_from        (ho_watch_from),
+      .i_bus_valid         (ho_bus_valid),
+      .i_bus               (ho_bus),
+      .o_start_valid       (ho_start_valid),
+      .o_start_target      (ho_start_target),
+      .o_start             (ho_start),
+      .i_started           (ho_started),
+      .o_ev_valid          (o_ev_valid),
+      .o_ev                (o_ev),
+      .i_ev_ready          (i_ev_ready),
+      .i_reg               (i_reg),
+      .o_reg_value         (ho_reg_value)
+  );
 
   // CODE MEMORY
   yf_code_mem #(
@@ -200,7 +301,7 @@ module yf_corr_array
         REG_DROP_COUNT:       read_value = 32'(select_drop);
         REG_QUEUE_LEVEL:      read_value = 32'(queue_level);
         REG_QUEUE_HIGH_WATER: read_value = 32'(queue_high_water);
-        default:              read_value = '0;
+        default:              read_value = ho_reg_value;
       endcase
     end
   end
@@ -222,6 +323,13 @@ module yf_corr_array
 
   a_pend_one_lane :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(lane_pend_valid));
+
+  a_ho_bus_one_lane :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(lane_ho_bus_valid));
+
+  a_ho_start_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ho_start_valid |-> ho_start.slot == ho_start_target[SLOT_W-1:0]);
 
   a_commit_one_lane :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(lane_commit_valid));

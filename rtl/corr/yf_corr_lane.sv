@@ -30,7 +30,16 @@ module yf_corr_lane
     output logic [SLOTS_PER_LANE-1:0]             o_running,
     output logic [SLOTS_PER_LANE-1:0]             o_gen,
     output logic [SLOTS_PER_LANE-1:0][15:0]       o_late_count,
-    output logic [SLOTS_PER_LANE-1:0][15:0]       o_drop_count
+    output logic [SLOTS_PER_LANE-1:0][15:0]       o_drop_count,
+    // HAND-OVER
+    input  ho_watch_t                             i_ho_watch,
+    output logic                                  o_ho_bus_valid,
+    output ho_bus_t                               o_ho_bus,
+    input  logic                                  i_ho_start_valid,
+    input  ho_start_t                             i_ho_start,
+    output logic                                  o_ho_started,
+    input  logic                                  i_ho_release_valid,
+    input  logic [SLOT_W-1:0]                     i_ho_release_slot
 );
 
   localparam int unsigned NUM_ACC = NUM_CORR * 2;
@@ -92,10 +101,15 @@ module yf_corr_lane
     logic carry_step;
     logic [31:0] step;
     logic flip_sec;  // secondary index restarts modulo the new length
-    logic [7:0] sec_rem;
+    logic [HO_SEC_W-1:0] sec_rem;
     logic [6:0] sec_len;
     logic started;
     logic dropped;  // the dump of this pass did not fit
+    // hand-over, stage 3
+    logic ho_source;  // epoch of the armed source
+    logic ho_time_ok;
+    logic ho_due;  // the target starts in this pass
+    logic ho_reset;  // the target was released since its last pass
   } pass_t;
 
   // SLOT STORAGE
@@ -113,6 +127,7 @@ module yf_corr_lane
   commit_req_t [SLOTS_PER_LANE-1:0] commit_r;
   logic [SLOTS_PER_LANE-1:0][3:0] commit_take_r;  // low bits of the window time at the commit
   logic [SLOTS_PER_LANE-1:0] commit_early_r;  // the earliest start window has passed
+  logic [SLOTS_PER_LANE-1:0] ho_reset_r;  // released hand-over target
 
   // PIPELINE
   logic window_active_r;
@@ -394,6 +409,14 @@ module yf_corr_lane
     since_take = p3.wtime[3:0] - commit_take_r[p3.slot];
     s3.commit_early = commit_early_r[p3.slot] || since_take == 4'd7;
     s3.start_wait = !p3.ring.st.running && s3.commit_valid && commit3.flags.enable;
+
+    // hand-over
+    s3.ho_source = i_ho_watch.armed && i_ho_watch.slot == p3.slot && p3.epoch &&
+        p3.ring.st.running;
+    s3.ho_time_ok = p3.etime >= i_ho_watch.from;
+    s3.ho_due = i_ho_start_valid && i_ho_start.slot == p3.slot &&
+        p3.etime >= i_ho_start.start_time;
+    s3.ho_reset = ho_reset_r[p3.slot];
   end
 
   always_ff @(posedge i_clk) begin
@@ -418,6 +441,12 @@ module yf_corr_lane
   logic [WIN_CHIPS-1:0] win_r;
   logic [WIN_CHIPS-1:0] win_valid_r;
   logic src_shifted_r;
+  logic prefill_on4;
+  logic ho_start4;
+
+  // A released target forgets its prepared start, so that the next start loads its source again.
+  assign prefill_on4 = p4.ring.st.prefill_on && !p4.ho_reset;
+  assign ho_start4 = p4.valid && p4.start_wait && p4.ho_due;
 
   assign src_cfg = decode_cfg(prm_r[p4.slot][p4.ring.st.src.gen]);
   assign arm_cfg = decode_cfg(prm_r[p4.slot][!s4.ring.st.gen]);
@@ -429,6 +458,8 @@ module yf_corr_lane
 
     s4 = p4;
     st = p4.ring.st;
+    st.prefill_on = prefill_on4;
+    s4.ring.st.prefill_on = prefill_on4;
     cfg4 = decode_cfg(prm_r[p4.slot][st.gen]);
     cfg4_new = decode_cfg(prm_r[p4.slot][!st.gen]);
     late4 = 1'b0;
@@ -438,7 +469,7 @@ module yf_corr_lane
     src_arm = 1'b0;
     s4.step = '0;
     s4.flip_sec = 1'b0;
-    s4.sec_rem = 8'(st.frame.sec) + 8'd1;
+    s4.sec_rem = HO_SEC_W'(st.frame.sec) + HO_SEC_W'(1);
     s4.sec_len = cfg4_new.sec_len;
     s4.started = 1'b0;
 
@@ -502,7 +533,7 @@ module yf_corr_lane
         src_init = 1'b1;
       end
       commit_early4 = p4.commit_early;
-      if (p4.commit_early && p4.commit_time_ok) begin
+      if ((p4.commit_early && p4.commit_time_ok) || ho_start4) begin
         commit_take4 = 1'b1;
         s4.started = 1'b1;
         s4.ring.st.running = 1'b1;
@@ -532,6 +563,15 @@ module yf_corr_lane
       end
     end
 
+    // hand-over start
+    if (ho_start4) begin
+      s4.ring.st.freq = i_ho_start.car_freq;
+      s4.ring.st.code_rate = i_ho_start.code_rate;
+      s4.ring.st.code_frac = i_ho_start.code_frac;
+      s4.flip_sec = 1'b1;
+      s4.sec_rem = HO_SEC_W'(cfg4_new.frame0.sec) + i_ho_start.sec_step;
+    end
+
     // noise sequence steps with the chip index
     if (st.running && p4.advance) begin
       s4.ring.st.noise = {st.noise[13:0], st.noise[14] ^ st.noise[13]};
@@ -554,7 +594,7 @@ module yf_corr_lane
       .i_src_cfg     (src_cfg),
       .i_new_cfg     (cfg4_new),
       .i_advance     (p4.advance),
-      .i_prefill     (p4.start_wait && p4.ring.st.prefill_on &&
+      .i_prefill     (p4.start_wait && prefill_on4 &&
                       p4.ring.st.prefill_count != 3'(PREFILL_CHIPS)),
       .i_init        (src_init),
       .i_arm         (src_arm),
@@ -581,14 +621,16 @@ module yf_corr_lane
   end
 
   // STAGE 5, PHASE STEP HIGH HALF AND SECONDARY INDEX
-  // The index after a flip is reduced by restoring subtraction, four steps here and three next.
-  function automatic logic [7:0] reduce(input logic [7:0] rem, input logic [6:0] len,
-                                        input int first, input int last);
-    logic [13:0] part;
+  // The index after a flip or a hand-over start is reduced by restoring subtraction, five steps
+  // here and four next. A hand-over start brings values up to 495.
+  function automatic logic [HO_SEC_W-1:0] reduce(input logic [HO_SEC_W-1:0] rem,
+                                                 input logic [6:0] len, input int first,
+                                                 input int last);
+    logic [15:0] part;
     for (int b = first; b >= last; b--) begin
-      part = 14'(len) << b;
-      if (14'(rem) >= part) begin
-        rem = rem - 8'(part);
+      part = 16'(len) << b;
+      if (16'(rem) >= part) begin
+        rem = rem - HO_SEC_W'(part);
       end
     end
     return rem;
@@ -603,7 +645,7 @@ module yf_corr_lane
       s5.ring.st.prefill_count = p5.ring.st.prefill_count + 3'd1;
     end
     s5.ring.st.phase[63:32] = p5.ring.st.phase[63:32] + {32{p5.step[31]}} + 32'(p5.carry_step);
-    s5.sec_rem = reduce(p5.sec_rem, p5.sec_len, 6, 3);
+    s5.sec_rem = reduce(p5.sec_rem, p5.sec_len, 8, 4);
   end
 
   always_ff @(posedge i_clk) begin
@@ -618,7 +660,7 @@ module yf_corr_lane
   always_comb begin
     s6 = p6;
     if (p6.flip_sec) begin
-      s6.ring.st.frame.sec = (p6.sec_len == '0) ? '0 : 7'(reduce(p6.sec_rem, p6.sec_len, 2, 0));
+      s6.ring.st.frame.sec = (p6.sec_len == '0) ? '0 : 7'(reduce(p6.sec_rem, p6.sec_len, 3, 0));
     end
   end
 
@@ -643,6 +685,7 @@ module yf_corr_lane
       pend_valid_r <= '0;
       commit_valid_r <= '0;
       commit_early_r <= '0;
+      ho_reset_r <= '0;
     end else begin
       if (p7.valid) begin
         ring_init_r[p7.slot] <= 1'b1;
@@ -670,6 +713,13 @@ module yf_corr_lane
       end
       if (commit_take4) begin
         commit_valid_r[p4.slot] <= 1'b0;
+      end
+      if (p3.valid) begin
+        ho_reset_r[p3.slot] <= 1'b0;
+      end
+      if (i_ho_release_valid) begin
+        ho_reset_r[i_ho_release_slot] <= 1'b1;
+        commit_valid_r[i_ho_release_slot] <= 1'b0;
       end
       // A stop for a stopped slot completes at once and is not kept.
       if (i_commit_valid &&
@@ -702,6 +752,29 @@ module yf_corr_lane
       .o_dump      (o_dump),
       .i_dump_ready(i_dump_ready)
   );
+
+  // HAND-OVER BUS
+  // The source's words after the epoch's loads, registered once on the way to the array.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_ho_bus_valid <= 1'b0;
+      o_ho_started <= 1'b0;
+    end else begin
+      o_ho_bus_valid <= p4.valid && p4.ho_source && (p4.flip || p4.ho_time_ok);
+      o_ho_started <= ho_start4;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    o_ho_bus.disarm <= p4.flip;
+    o_ho_bus.epoch_time <= p4.etime;
+    o_ho_bus.code_frac <= p4.ring.st.code_frac;
+    o_ho_bus.code_rate <= s4.ring.st.code_rate;
+    o_ho_bus.car_freq <= s4.ring.st.freq;
+    o_ho_bus.period <= s4.ring.st.frame.period;
+    o_ho_bus.block <= s4.ring.st.frame.block;
+    o_ho_bus.blk_len <= cfg4.blk_len;
+  end
 
   assign o_running = running_r;
   assign o_gen = gen_r;
@@ -775,6 +848,14 @@ module yf_corr_lane
   a_start_phase :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     p7.valid && p7.started |-> p7.ring.st.phase[63:32] == '0);
+
+  a_ho_start_window :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ho_start4 |-> p4.etime == i_ho_start.start_time && p4.commit_early && prefill_on4);
+
+  a_ho_source_bus :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    p4.valid && p4.ho_source |-> !p4.start_wait);
 
   a_prefill_done :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -70,6 +70,36 @@ package yf_corr_pkg;
     seq_t seq;
   } slot_state_t;
 
+  // HAND-OVER
+  typedef struct packed {
+    logic armed;  // set only towards the source's lane
+    logic [SLOT_W-1:0] slot;
+    rx_time_t from;  // earliest epoch time of the transfer
+  } ho_watch_t;
+
+  // source words for its first sample after the epoch
+  typedef struct packed {
+    logic disarm;  // the source flips at this epoch
+    rx_time_t epoch_time;
+    logic [31:0] code_frac;
+    logic [31:0] code_rate;
+    logic [31:0] car_freq;
+    logic [4:0] period;
+    logic [2:0] block;
+    logic [4:0] blk_len;
+  } ho_bus_t;
+
+  localparam int unsigned HO_SEC_W = 9;  // (first index + m) stays below 512
+
+  typedef struct packed {
+    logic [SLOT_W-1:0] slot;
+    rx_time_t start_time;  // epoch time of the target's starting pass
+    logic [31:0] code_frac;
+    logic [31:0] code_rate;
+    logic [31:0] car_freq;
+    logic [HO_SEC_W-1:0] sec_step;  // m, added to the first secondary index
+  } ho_start_t;
+
   // PARAMETER WORD DECODE
   function automatic slot_cfg_t decode_cfg(input logic [LANE_WORDS-1:0][31:0] words);
     slot_cfg_t cfg;

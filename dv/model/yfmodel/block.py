@@ -40,6 +40,8 @@ REJ_BUSY = 0x03
 REJ_PARAM = 0x04
 REJ_NOT_BUILT = 0x05
 REJ_RANGE = 0x06
+REJ_HO_SOURCE = 0x0A
+REJ_HO_TARGET = 0x0B
 
 DONE_EVENT = {DONE_COMMIT: EV_COMMIT_DONE, DONE_START: EV_START_DONE, DONE_STOP: EV_STOP_DONE}
 
@@ -268,8 +270,10 @@ class Block:
             checked.append(words[1] & 0x7F)
         if any(value >= self.channels for value in checked):
             return self._reject(index, words, REJ_CHANNEL, window)
-        if opcode in (OP_HANDOVER, OP_AIDING, OP_ACQ_START, OP_LATCH):
+        if opcode in (OP_AIDING, OP_ACQ_START, OP_LATCH):
             return self._reject(index, words, REJ_NOT_BUILT, window)
+        if opcode == OP_HANDOVER:
+            return self._handover(index, words, channel, window)
         if opcode == OP_CFG_WRITE:
             return self._cfg_write(index, words, channel, argument & 7, window)
         if opcode == OP_COMMIT:
@@ -324,6 +328,18 @@ class Block:
         lane, slot = divmod(channel, 8)
         self.lanes[lane].commit(slot, flags, not_before)
         return None
+
+    def _handover(self, index, words, source, window):
+        # Only the rejects are modelled. No model of an armed hand-over exists yet, so HO_ARMED
+        # cannot arise here.
+        target = words[1] & 0x7F
+        if words[4] & 0x8000:
+            return self._reject(index, words, REJ_RANGE, window)
+        if not self.running[source] or self.busy[source]:
+            return self._reject(index, words, REJ_HO_SOURCE, window)
+        if self.running[target] or self.busy[target]:
+            return self._reject(index, words, REJ_HO_TARGET, window)
+        raise NotImplementedError("the block model has no accepted HANDOVER")
 
     def _code_load(self, index, words, window):
         first, count = words[1] & 0x7FFF, words[2]

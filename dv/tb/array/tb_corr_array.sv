@@ -76,7 +76,23 @@ module tb_corr_array
       .o_acq_rvalid  (acq_rvalid),
       .o_acq_rdata   (acq_rdata),
       .i_reg         (reg_req),
-      .o_reg_rdata   (reg_rdata)
+      .o_reg_rdata   (reg_rdata),
+      .i_unit_valid           (1'b0),
+      .i_unit_words           ('0),
+      .o_unit_rsp_valid       (),
+      .o_unit_rsp_ok          (),
+      .o_unit_rsp_reason      (),
+      .o_ho_reserve_valid     (),
+      .o_ho_reserve_source    (),
+      .o_ho_reserve_target    (),
+      .i_ho_reserve_rsp_valid (1'b0),
+      .i_ho_reserve_rsp_ok    (1'b0),
+      .i_ho_reserve_rsp_reason('0),
+      .o_ho_release_valid     (),
+      .o_ho_release_channel   (),
+      .o_ev_valid             (),
+      .o_ev                   (),
+      .i_ev_ready             (1'b1)
   );
 
   `YF_WATCHDOG(clk, 400000)

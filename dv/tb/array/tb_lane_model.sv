@@ -29,8 +29,23 @@ module yf_corr_lane
     output logic [           7:0] o_running,
     output logic [           7:0] o_gen,
     output logic [      7:0][15:0] o_late_count,
-    output logic [      7:0][15:0] o_drop_count
+    output logic [      7:0][15:0] o_drop_count,
+    // The model has no hand-over, so it never drives the bus and never starts a target.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  yf_corr_pkg::ho_watch_t i_ho_watch,
+    output logic                  o_ho_bus_valid,
+    output yf_corr_pkg::ho_bus_t  o_ho_bus,
+    input  logic                  i_ho_start_valid,
+    input  yf_corr_pkg::ho_start_t i_ho_start,
+    output logic                  o_ho_started,
+    input  logic                  i_ho_release_valid,
+    input  logic [           2:0] i_ho_release_slot
+    /* verilator lint_on UNUSEDSIGNAL */
 );
+
+  assign o_ho_bus_valid = 1'b0;
+  assign o_ho_bus = '0;
+  assign o_ho_started = 1'b0;
 
   // One copy of the model's code serves every lane, to keep the build short.
   /* verilator no_inline_module */

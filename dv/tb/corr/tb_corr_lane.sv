@@ -67,7 +67,15 @@ module tb_corr_lane #(
       .o_running     (running),
       .o_gen         (gen),
       .o_late_count  (late_count),
-      .o_drop_count  (drop_count)
+      .o_drop_count  (drop_count),
+      .i_ho_watch        ('0),
+      .o_ho_bus_valid    (),
+      .o_ho_bus          (),
+      .i_ho_start_valid  (1'b0),
+      .i_ho_start        ('0),
+      .o_ho_started      (),
+      .i_ho_release_valid(1'b0),
+      .i_ho_release_slot ('0)
   );
 
   // SCENARIO

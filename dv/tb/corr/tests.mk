@@ -51,3 +51,32 @@ $(foreach c,$(LANE_CASES),$(eval $(call lane_case,$(c),24)))
 $(foreach c,sat framing,$(eval $(call lane_case,$(c),20)))
 $(foreach c,framing,$(eval $(call lane_case,$(c),32)))
 lane_model_gaps_w24_ARGS := -GACC_WIDTH=24 +vectors +gaps=1 +seed=1
+
+# HAND-OVER, TWO REAL LANES, THE HAND-OVER UNIT AND THE CONTEXT STORE AGAINST THE SLOT MODEL
+HANDOVER_FILES := rtl/corr/corr_lane.f rtl/corr/yf_code_mem.sv rtl/corr/yf_dump_collect.sv \
+  rtl/corr/yf_corr_handover.sv rtl/corr/yf_corr_array.sv rtl/context/context.f rtl/sim_macros.f \
+  dv/tb/corr/tb_corr_model_pkg.sv dv/tb/corr/tb_corr_handover.sv
+
+define handover_test
+TESTS                := $(TESTS) handover_$(1)
+handover_$(1)_TOP    := tb_corr_handover
+handover_$(1)_FILES  := $(HANDOVER_FILES)
+handover_$(1)_ARGS   := +test=$(1) +seed=$(2)
+endef
+$(eval $(call handover_test,transfer,1))
+$(eval $(call handover_test,reject,2))
+$(eval $(call handover_test,stop,3))
+$(eval $(call handover_test,reconfig,4))
+$(eval $(call handover_test,e1,5))
+$(eval $(call handover_test,now,6))
+
+TESTS                     += handover_transfer_gaps
+handover_transfer_gaps_TOP   := tb_corr_handover
+handover_transfer_gaps_FILES := $(HANDOVER_FILES)
+handover_transfer_gaps_ARGS  := +test=transfer +gaps +seed=7
+
+TESTS                += handover_unit
+handover_unit_TOP    := tb_corr_handover_unit
+handover_unit_FILES  := rtl/pkg/yf_pkg.sv rtl/corr/yf_corr_pkg.sv rtl/corr/yf_corr_handover.sv \
+  rtl/sim_macros.f dv/tb/corr/tb_corr_handover_unit.sv
+handover_unit_ARGS   := +seed=8

@@ -129,6 +129,8 @@ module tb_host_if #(
   ch_t restart_channel;
   logic unit_valid;
   cmd_words_t unit_words;
+  logic [2:0] unit_delay_r;
+  int unit_commands = 0;
   logic cm_valid;
   logic [14:0] cm_addr;
   logic [31:0] cm_data;
@@ -223,9 +225,9 @@ module tb_host_if #(
       .o_restart_channel(restart_channel),
       .o_unit_valid(unit_valid),
       .o_unit_words(unit_words),
-      .i_unit_rsp_valid(1'b0),
+      .i_unit_rsp_valid(unit_delay_r[2]),
       .i_unit_rsp_ok(1'b0),
-      .i_unit_rsp_reason(8'd0),
+      .i_unit_rsp_reason(8'h0A),
       .o_cm_load_valid(cm_valid),
       .o_cm_load_addr(cm_addr),
       .o_cm_load_data(cm_data),
@@ -371,6 +373,17 @@ module tb_host_if #(
   logic [31:0] cm_mem[int];
   int cm_writes = 0;
   longint unsigned cm_last_cycle = 0;
+
+  // UNIT COMMANDS
+  // Answered three cycles later with HO_SOURCE, as the hand-over unit does for a stopped source.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      unit_delay_r <= '0;
+    end else begin
+      unit_delay_r <= {unit_delay_r[1:0], unit_valid};
+      if (unit_valid) unit_commands <= unit_commands + 1;
+    end
+  end
 
   // UNIT REGISTER MODELS
   logic [31:0] unit_regs[16][int];
@@ -966,7 +979,7 @@ module tb_host_if #(
     needs_channel = opcode inside {1, 2, 3, 4, 8};
     if (needs_channel && channel >= NUM_CHANNELS) return 2;
     if (opcode == 3 && int'(words[1][6:0]) >= NUM_CHANNELS) return 2;
-    if (opcode inside {3, 4, 5, 7}) return 5;
+    if (opcode inside {4, 5, 7}) return 5;
     if (opcode == 1) begin
       count = int'(words[0][18:16]);
       if (count < 1 || count > 6) return 4;
@@ -1266,6 +1279,8 @@ module tb_host_if #(
       if (reason == 0 && cases[index].words[0][7:0] == 8'h08) begin
         expected_restart_q.push_back(cases[index].words[0][14:8]);
       end
+      // the testbench's hand-over unit answers HO_SOURCE
+      if (reason == 0 && cases[index].words[0][7:0] == 8'h03) reason = 32'h0A;
       if (reason != 0) begin
         events.push_back('{code: 8'h01, channel: cases[index].words[0][14:8], arg: 16'(reason),
                            stamp: 0, data0: 32'(index), data1: 32'(cases[index].words[0][7:0])});
