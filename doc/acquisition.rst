@@ -344,8 +344,10 @@ time for area, so small margins are expected. The latest paths are the product s
 
 The whole engine with both FFT pipelines (``make synth SYNTH_TOP=yf_acq_engine``) has 135,323
 cells, 28,075 of them registers, and meets the clock with 40 ps to spare. Its latest path is in
-the inverse FFT's delay line. An earlier run missed by 46 ps on the power stage's sum of the two
-squares, so that sum is now split over two stages at bit 16.
+the inverse FFT's delay line. An earlier run of ours missed by 46 ps on the power stage's sum of
+the two squares, so that sum is now split over two stages at bit 16. A run on commit 931e98e,
+before the split, missed by 114 ps on the peak finder's noise sum (see the synthesis table of
+the README), a single 33-bit add that the split did not change.
 
 FFT pipelines
 -------------
