@@ -221,10 +221,10 @@ Search time
 
 The capture takes ``B`` milliseconds from the first captured window (75,000 windows per
 millisecond). The search then feeds the forward FFT without a gap: the replica frame, ``N·B``
-block frames and flush frames of zeros. The record's first beat is offered 77 cycles into the
+block frames and flush frames of zeros. The record's first beat is offered 78 cycles into the
 third flush frame, once the last block has passed both pipelines (4,121 beats each), the
 product stage, the sums and the peak finder. So the search time, from the end of the capture to
-the first beat of the record, is ``4096·(N·B + 3) + 77`` cycles.
+the first beat of the record, is ``4096·(N·B + 3) + 78`` cycles.
 
 .. list-table::
    :header-rows: 1
@@ -233,17 +233,17 @@ the first beat of the record, is ``4096·(N·B + 3) + 77`` cycles.
      - Search time
      - Source
    * - 7 x 2
-     - 69,709 cycles
+     - 69,710 cycles
      - measured, ``make test-acq_engine_gold`` (``ACQ_SEARCH_CYCLES``)
    * - 41 x 1
-     - 180,301 cycles, 0.30 ms
+     - 180,302 cycles, 0.30 ms
      - formula
    * - 41 x 10
-     - 1,691,725 cycles, 2.82 ms
+     - 1,691,726 cycles, 2.82 ms
      - formula
 
 The engine stays busy until the record has been taken and the third flush frame has been fed,
-which is 4,019 cycles after the first beat of the record unless the host interface holds the
+which is 4,018 cycles after the first beat of the record unless the host interface holds the
 record longer, because the pipelines must stop at a frame boundary. Flush frames still in
 the pipelines are discarded by their tags at the start of the next search.
 

@@ -128,7 +128,7 @@ Weaknesses
   behaviour is shown by the block model alone (``top_long_*``).
 - The acquisition engine waits for windows to capture, so a search started with no band enabled
   stays busy until reset, and no command or register aborts it.
-- The acquisition engine stays busy for up to 4,019 cycles after its record, because its FFT
+- The acquisition engine stays busy for up to 4,018 cycles after its record, because its FFT
   pipelines are fed in whole frames. A search right after a record gets ``ACQ_BUSY``.
 - No top-level test of this branch runs ACQ_START through the command ring. The whole acquisition
   engine meets the clock by the synthesis estimate with 40 ps to spare on 69e93dd

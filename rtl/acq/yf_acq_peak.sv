@@ -49,7 +49,6 @@ module yf_acq_peak
   assign eligible   = distance >= ACQ_LOG_N'(EXCLUSION) && distance <= ACQ_LOG_N'(ACQ_N - EXCLUSION);
   assign low_cell   = (i_phase >= ACQ_LOG_N'(ACQ_N - EXCLUSION + 1)) ?
                       3'(i_phase - ACQ_LOG_N'(ACQ_N - EXCLUSION)) : 3'd0;
-  assign noise_add  = first_cell ? {1'b0, i_total} : {1'b0, noise_lo_r} + {1'b0, i_total};
 
   always_comb begin
     prefix_low = '0;
@@ -82,9 +81,6 @@ module yf_acq_peak
       best_sums_r   <= best_sums_nxt;
       second_r      <= second_nxt;
       delay_r       <= {delay_r[2:0], i_total};
-      noise_lo_r    <= noise_add[31:0];
-      noise_carry_r <= noise_add[32];
-      noise_hi_r    <= first_cell ? '0 : noise_hi_r + NOISE_HI_W'(noise_carry_r);
       for (int index = 0; index < HEAD; index++) begin
         if (first_cell) begin
           prefix_r[index] <= '0;
@@ -95,8 +91,37 @@ module yf_acq_peak
     end
   end
 
+  // NOISE SUM
+  // The sum runs one cycle behind the peak search on its own copy of the total,
+  // so its 33-bit add does not start from the shared input.
+  logic                  noise_valid_r;
+  logic                  noise_first_r;
+  logic                  noise_last_r;
+  logic [          31:0] noise_total_r;
+
+  assign noise_add = noise_first_r ? {1'b0, noise_total_r} :
+                                     {1'b0, noise_lo_r} + {1'b0, noise_total_r};
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      noise_valid_r <= 1'b0;
+    end else begin
+      noise_valid_r <= i_valid;
+    end
+    noise_first_r <= first_cell;
+    noise_last_r  <= i_phase == LAST_PHASE;
+    noise_total_r <= i_total;
+    if (noise_valid_r) begin
+      noise_lo_r    <= noise_add[31:0];
+      noise_carry_r <= noise_add[32];
+      noise_hi_r    <= noise_first_r ? '0 : noise_hi_r + NOISE_HI_W'(noise_carry_r);
+    end
+  end
+
   // BIN END
   logic                  closing_r;
+  logic                  merging_r;
+  logic [31:NOISE_HI_W]  bin_noise_lo_r;
   acq_peak_t             bin_r;
   logic                  bin_carry_r;
   logic [NOISE_HI_W-1:0] bin_hi_r;
@@ -105,8 +130,10 @@ module yf_acq_peak
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       closing_r <= 1'b0;
+      merging_r <= 1'b0;
     end else begin
       closing_r <= i_valid && i_phase == LAST_PHASE;
+      merging_r <= closing_r;
     end
     if (i_valid && i_phase == LAST_PHASE) begin
       bin_r.value  <= best_nxt;
@@ -114,9 +141,12 @@ module yf_acq_peak
       bin_r.bin    <= i_bin;
       bin_r.second <= second_nxt;
       bin_r.sums   <= best_sums_nxt;
-      bin_r.noise  <= noise_add[31:0];  // low word of the sum for now
-      bin_carry_r  <= noise_add[32];
-      bin_hi_r     <= noise_hi_r + NOISE_HI_W'(noise_carry_r);
+      bin_r.noise  <= '0;  // formed at the merge
+    end
+    if (noise_valid_r && noise_last_r) begin
+      bin_noise_lo_r <= noise_add[31:NOISE_HI_W];
+      bin_carry_r    <= noise_add[32];
+      bin_hi_r       <= noise_hi_r + NOISE_HI_W'(noise_carry_r);
     end
   end
 
@@ -128,14 +158,14 @@ module yf_acq_peak
       o_bin_done    <= 1'b0;
       o_result      <= '0;
     end else begin
-      o_bin_done <= closing_r;
+      o_bin_done <= merging_r;
       if (i_search_start) begin
         have_result_r <= 1'b0;
         o_result      <= '0;
-      end else if (closing_r && (!have_result_r || bin_r.value > o_result.value)) begin
+      end else if (merging_r && (!have_result_r || bin_r.value > o_result.value)) begin
         have_result_r  <= 1'b1;
         o_result       <= bin_r;
-        o_result.noise <= {bin_hi_r + NOISE_HI_W'(bin_carry_r), bin_r.noise[31:NOISE_HI_W]};
+        o_result.noise <= {bin_hi_r + NOISE_HI_W'(bin_carry_r), bin_noise_lo_r};
       end
     end
   end
@@ -158,6 +188,7 @@ module yf_acq_peak
 `endif
 
   a_start_quiet :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_search_start |-> !i_valid && !closing_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_search_start |-> !i_valid && !closing_r && !merging_r);
 
 endmodule

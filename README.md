@@ -84,7 +84,7 @@ Every figure below names the make target that produced it, run on this repositor
 | `make formal` | context-store isolation proved unbounded; dump queue (depth 10), scheduler service bound (depth 16), the scheduler's filter path (depth 14) and record-ring pointers (depth 16) hold as bounded proofs |
 | `make test-kf_filter_accuracy` | 1,000 filter updates at 1 ms: the engine's states stay within 2.1e-8 cycle of phase and 8.0e-6 Hz of frequency of the float64 model (the target is 1e-3 cycle and 0.01 Hz) |
 | `make test-kf_filter_load` | 128 filter updates offered at once, 30% of result cycles stalled: worst latency 128,672 cycles, against 600,000 cycles in 1 ms; one update costs 16,048 cycles |
-| `make test-acq_engine_gold` | an acquisition search of 7 bins and 2 blocks takes 69,709 cycles from the end of its capture to its record (`ACQ_SEARCH_CYCLES`), as the formula `4096·(N·B + 3) + 77` of `doc/acquisition.rst` gives; 41 bins of one block take 0.30 ms by that formula |
+| `make test-acq_engine_gold` | an acquisition search of 7 bins and 2 blocks takes 69,710 cycles from the end of its capture to its record (`ACQ_SEARCH_CYCLES`), as the formula `4096·(N·B + 3) + 78` of `doc/acquisition.rst` gives; 41 bins of one block take 0.30 ms by that formula |
 
 The full-load target is measured for the engine alone, and the acquisition target is not measured
 yet (see `doc/known_issues.rst`).
