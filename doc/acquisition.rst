@@ -342,12 +342,14 @@ two of its sums, after it met with 4 ps before the power sum was split. Synthesi
 time for area, so small margins are expected. The latest paths are the product stage's
 16 x 16 multiply, the accumulator's pair sum and the carrier phase add.
 
-The whole engine with both FFT pipelines (``make synth SYNTH_TOP=yf_acq_engine``) has 135,323
-cells, 28,075 of them registers, and meets the clock with 40 ps to spare. Its latest path is in
-the inverse FFT's delay line. An earlier run of ours missed by 46 ps on the power stage's sum of
-the two squares, so that sum is now split over two stages at bit 16. A run on commit 931e98e,
-before the split, missed by 114 ps on the peak finder's noise sum (see the synthesis table of
-the README), a single 33-bit add that the split did not change.
+The whole engine with both FFT pipelines (``make synth SYNTH_TOP=yf_acq_engine``) was run three
+times. On 931e98e it missed the clock by 114 ps on the peak finder's noise sum. On 69e93dd, with
+the power stage's sum of squares split over two stages at bit 16, it met the clock with 40 ps to
+spare, with its latest path in the inverse FFT's delay line. On 78a64b4, with the noise sum run
+one cycle behind the peak search on its own copy of the total, it has 134,243 cells, 28,111 of
+them registers, and misses by 34 ps (2.0%) in a twiddle multiplier of the inverse FFT, within the
+3% by which the estimate and a layout differ. No acquisition unit outside the FFT pipelines is on
+the latest path of that run.
 
 FFT pipelines
 -------------

@@ -130,12 +130,11 @@ Weaknesses
   stays busy until reset, and no command or register aborts it.
 - The acquisition engine stays busy for up to 4,018 cycles after its record, because its FFT
   pipelines are fed in whole frames. A search right after a record gets ``ACQ_BUSY``.
-- No top-level test of this branch runs ACQ_START through the command ring. The whole acquisition
-  engine meets the clock by the synthesis estimate with 40 ps to spare on 69e93dd
-  (``make synth SYNTH_TOP=yf_acq_engine``), but a run on 931e98e missed by 114 ps on the peak
-  finder's 33-bit noise sum, which is unchanged, and ``yf_acq_accum`` alone misses by 14 ps on
-  the 33-bit sum of two of its sums. Both are single adds after a register. The block with the engine has not
-  been synthesized, and nothing has been placed.
+- No top-level test of this branch runs ACQ_START through the command ring. The synthesis estimate
+  of the whole acquisition engine (``make synth SYNTH_TOP=yf_acq_engine``) misses the clock by
+  34 ps on 78a64b4, in a twiddle multiplier of the inverse FFT, and met it with 40 ps to spare on
+  69e93dd. ``yf_acq_accum`` alone misses by 14 ps on the 33-bit sum of two of its sums. The block
+  with the engine has not been synthesized, and nothing has been placed.
 - The acquisition second peak is searched in the peak's Doppler bin only, and the noise mean
   includes the peak and its neighbours (``doc/acquisition.rst``).
 - Top-level tests do not cover interrupt coalescing, ring credits, ring wrap, PPS, time marks, a

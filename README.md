@@ -129,10 +129,10 @@ negative margin is a miss.
 | `yf_timebase` | 2,827 | 648 | none | 383.5 | 0 (a miss under 1 ps) | `pps_next_r[0]` to `pps_next_r[31]` |
 | `yf_acq_engine` | 133,829 | 28,060 | 5 `fakeram7_128x64`, 162 `fakeram7_256x32` | 76,984.4 | -114 | `u_accum.o_total` to `u_peak.bin_carry_r` |
 
-A later run of `yf_acq_engine` on 69e93dd, after the power stage's sum was split, met the clock
-with 40 ps to spare (135,323 cells, 28,075 registers), with its latest path in the inverse FFT's
-delay line. The earlier miss is on the peak finder's 33-bit noise sum, one add after a register,
-and no change was made to it between the two runs.
+Later runs of `yf_acq_engine`: on 69e93dd, with the power stage's sum split over two stages, it
+met the clock with 40 ps to spare; on 78a64b4, with the peak finder's noise sum one cycle behind
+the peak search, it has 134,243 cells and 28,111 registers and misses by 34 ps in a twiddle
+multiplier of the inverse FFT (`doc/acquisition.rst`, section "Synthesis").
 
 Synthesis trades spare time for area, so a small margin means that the clock is met, not that
 the path is about to fail. The lane alone meets the clock with 69 ps to spare, while the whole
