@@ -36,10 +36,11 @@ Units
        statistics
      - flops
    * - timebase
-     - sample windows, receiver time, PPS, time marks
+     - sample windows, receiver time, PPS, time marks, latch windows
      - flops
    * - correlator array
-     - ``NUM_LANES`` lanes, code memory and its refill arbiter, dump collector and queue
+     - ``NUM_LANES`` lanes, code memory and its refill arbiter, dump collector and queue,
+       measurement collector
      - slot state in flops, code memory in SRAM
    * - context store
      - generation bits, staging and the commit protocol
@@ -65,8 +66,7 @@ Units
      - registers, command fetch and decode, code load, record rings, interrupts
      - FIFOs
 
-The aiding queue, acquisition engine, hand-over bus, measurement latch and notch filters are
-planned and not built. Their rules are fixed in the
+The aiding queue, acquisition engine, hand-over bus and notch filters are planned and not built. Their rules are fixed in the
 interface specification so that the built units do not change when they arrive.
 
 Lane
@@ -83,6 +83,19 @@ We decide a configuration flip one code period ahead, at the epoch that opens th
 an interval. The architecture allowed the flip to be decided at the interval-end epoch itself, but
 then the code source, which runs ahead, would already have produced chips of the old code past the
 boundary. Deciding one period earlier lets the source switch to the new code exactly at chip 0.
+
+Measurement latch
+-----------------
+
+The timebase turns the four latch triggers (the LATCH command's schedule, a register write, the
+PPS and a time mark) into one latch flag that travels with a window's start strobe. Each lane
+copies its running slots' NCO state as it reads them for that window, so all channels are taken
+at the same sample without a pipeline of their own, and the collector in the correlator array
+writes one measurement record per copy. The collector is busy until its last record has left, and
+the timebase skips and counts a latch that comes earlier. We chose this over a stall of the lanes,
+which would disturb tracking, and over a deeper snapshot store, which would cost 20 kbit per
+extra latch at 128 channels. Draining 128 records takes 512 cycles when the ring writer keeps up,
+so latches about 1 µs apart are taken, far more often than any trigger needs.
 
 Update path
 -----------

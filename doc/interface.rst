@@ -537,6 +537,11 @@ drops a transfer because of backpressure.
      - correlator array
      - ``band_samples_t``
      - one pair per window, with a window-start strobe and the receiver time from the timebase
+   * - timebase
+     - correlator array
+     - latch flag and trigger bits
+     - no ready, with the window-start strobe of the latched window. The array answers with a
+       busy level (see "Measurement latch").
    * - correlator array
      - extended integration
      - ``dump_t``

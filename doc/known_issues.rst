@@ -13,7 +13,7 @@ Features not built
   with ``NOT_BUILT``. The lane's second word set and stamp compare are built and tested.
 - Acquisition, so the acquisition target (peak code phase and Doppler bin matching numpy.fft in
   95% of trials at -21 dB) is not measured.
-- The L5 hand-over bus, the measurement latch and its records, and the two adaptive notch filters.
+- The L5 hand-over bus and the two adaptive notch filters.
 - The full-load target (128 channels at 1 ms, acquisition running, 30% of write responses stalled)
   is not measured on the whole block. Top-level tests use the two-lane build. At unit level,
   ``sched_burst`` shows the scheduler's bound of 2,049 cycles for 128 channels, and
@@ -108,3 +108,11 @@ Weaknesses
   behaviour is shown by the block model alone (``top_long_*``).
 - Top-level tests do not cover interrupt coalescing, ring credits, ring wrap, PPS, time marks, a
   successful code load or sample overflow. Those are covered by unit tests only.
+- No top-level test writes measurement records, because the block model has no latch yet and
+  stops on a valid LATCH. The timebase, lanes and collector are tested on their own, and the
+  wiring between them and to the host interface in ``rtl/yf_top.sv`` is checked only by lint.
+- The measurement record's C/N0 is 0 until the composer fills the ``cn0`` field of its pending
+  updates. The lane's handling of the field is tested with a testbench composer.
+- The measurement collector picks the lowest lane with a snapshot and muxes its entry (8 to 1 in
+  the lane, 16 to 1 in the collector) into one register in one cycle. It has not been synthesized
+  and may join the paths that miss 600 MHz.

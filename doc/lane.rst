@@ -126,6 +126,24 @@ A window's receiver time counts the window itself, so a commit that arrives whil
 The pass of window ``W + 7`` starts the slot, so its write-back holds the loaded NCOs when window
 ``W + 8`` is read.
 
+Measurement latch
+-----------------
+
+The timebase marks a latched window with ``i_latch`` beside its strobe. In stage 1 of every pass
+of that window, the lane copies chip index, chip fraction, carrier phase, frequency word and
+generation of a running slot straight from the ring RAM's read data, before the stage adds the
+sample, together with the slot's ``cn0``. The copies go into eight snapshot entries, one per slot,
+that stand apart from the pipeline, so a latch changes no ring word and no dump.
+
+``cn0`` is a 16-bit register per slot outside the ring word. Stage 3 writes it with the pending
+update's ``cn0`` when the epoch loads set A or B, and stage 4 clears it at a start. Both writes land
+at least four cycles before the slot's next read.
+
+The lane offers its lowest full entry on ``o_snap_*`` and pulses ``o_snap_done`` nine cycles after
+the strobe, when slot 7 has been copied. The collector in the array (``yf_corr_latch``) waits for
+that pulse and then drains lane by lane. The timebase never latches while the collector is busy,
+and an assertion checks that no entry is written while it is still full.
+
 Choices where the specification is silent
 -----------------------------------------
 
@@ -195,3 +213,8 @@ case is not skipped silently.
      - updates and commits in the load cycle and one cycle earlier
    * - ``lane_drop``
      - dump buffers held full with ``i_dump_ready`` low
+   * - ``lane_latch_commit``, ``lane_latch_gaps``, ``lane_latch_gold``
+     - latches every few windows and at epoch times and start windows, on the ``commit``
+       scenario (the second with gaps) and on ``gold_ca``. Every snapshot is compared with the
+       slot model's state before the latched window's sample, and the dumps are checked as
+       before.

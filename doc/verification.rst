@@ -225,6 +225,38 @@ frequency error at a 20 ms interval and checks the false-lock multiple and the a
 3.92 dB against the formula of *Weak Signal Carrier Tracking Using Extended Coherent Integration
 with an Ultra-Tight GNSS/IMU Receiver*, section "Effect of False Frequency Lock".
 
+Measurement latch
+-----------------
+
+The latch is tested in its three parts, each against expectations written from "Measurement
+latch" in the interface specification.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Tests
+     - Content
+   * - ``timebase_latch_cmd``, ``timebase_latch_now_pps``, ``timebase_latch_mark``,
+       ``timebase_latch_overrun``
+     - The timebase testbench keeps a cycle model of every trigger (command schedule with first
+       times ahead, in the past and one window ahead, replacement, disable and malformed commands,
+       ``LATCH_NOW`` at every offset from a start, PPS with widths 0 and ``W ≥ P``, time marks with
+       a second edge around the first one's latch window, coincident triggers) and compares the
+       latch strobe, its window and its trigger bits every cycle, with the array busy at random in
+       the last test. ``LATCH_COUNT``, ``LATCH_OVERRUN`` and ``LATCH_TIME_*`` are read back.
+   * - ``lane_latch_commit``, ``lane_latch_gaps``, ``lane_latch_gold``
+     - The lane testbench's slot model gives the state before each latched window's sample. The
+       floors require snapshots at epoch times, at a start window, at the epoch time of a stop and
+       with a non-zero C/N0. The dumps are checked as in the other lane tests.
+   * - ``corr_latch_order_l2``, ``corr_latch_order_l16``, ``corr_latch_backpressure_l4``
+     - The collector with lane buffers in the testbench: records in channel order, every word
+       against the record table, the busy span and the first-record cycle, and record ready held
+       low at random and for 300 cycles.
+
+The host testbench answers unit commands as the timebase does (``host_cmd_exec``), and
+``top_errors`` sends two malformed LATCH commands. The block model does not model the latch yet
+and stops on a valid LATCH, so no top-level test writes measurement records.
+
 Top-level testbench
 -------------------
 

@@ -24,6 +24,7 @@ rtl/corr/yf_corr_dump_buf.sv
 rtl/corr/yf_corr_lane.sv
 rtl/corr/yf_code_mem.sv
 rtl/corr/yf_dump_collect.sv
+rtl/corr/yf_corr_latch.sv
 rtl/corr/yf_corr_array.sv
 rtl/integ/yf_integ_pkg.sv
 rtl/context/yf_context_pkg.sv

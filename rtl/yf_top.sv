@@ -121,15 +121,14 @@ module yf_top
   logic          [127:0] reload_filter;
   logic                 restart_valid;
   ch_t                  restart_channel;
-  // Unit commands have no executing unit until aiding, hand-over, latch and acquisition land, and
-  // the decoder rejects them as not built before they reach this port.
-  /* verilator lint_off UNUSEDSIGNAL */
   logic                 unit_valid;
   cmd_words_t           unit_words;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic                 unit_rsp_valid;
   logic                 unit_rsp_ok;
   logic          [ 7:0] unit_rsp_reason;
+  logic                 latch_rsp_valid;
+  logic                 latch_rsp_ok;
+  logic          [ 7:0] latch_rsp_reason;
   // The running flags wait for the hand-over bus.
   /* verilator lint_off UNUSEDSIGNAL */
   logic          [127:0] running;
@@ -183,9 +182,14 @@ module yf_top
   logic                 commit_done_valid;
   commit_done_t         commit_done;
 
+  // MEASUREMENT LATCH
+  logic                 latch;
+  logic          [ 3:0] latch_trigger;
+  logic                 latch_busy;
+
   // RECORDS AND EVENTS
   logic [NUM_CLASSES-1:0] rec_valid;
-  // Measurement and acquisition classes have no producer yet, and events are merged inside the host.
+  // The acquisition class has no producer yet, and events are merged inside the host.
   /* verilator lint_off UNUSEDSIGNAL */
   logic [NUM_CLASSES-1:0] rec_ready;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -293,9 +297,9 @@ module yf_top
 
   // UNIT COMMAND RESPONSES
   // One unit command is outstanding at a time, so the responses are merged by OR.
-  assign unit_rsp_valid = 1'b0;
-  assign unit_rsp_ok = 1'b0;
-  assign unit_rsp_reason = '0;
+  assign unit_rsp_valid = latch_rsp_valid;
+  assign unit_rsp_ok = latch_rsp_ok;
+  assign unit_rsp_reason = latch_rsp_reason;
 
   // Windows with no unit behind them read zero.
   assign reg_rdata[WIN_HOST] = '0;
@@ -334,26 +338,34 @@ module yf_top
 
   // TIMEBASE
   yf_timebase u_timebase (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_band_enable (band_enable),
-      .i_l1_valid    (l1_valid),
-      .o_l1_ready    (l1_ready),
-      .i_l1_sample   (l1_sample),
-      .i_l5_valid    (l5_valid),
-      .o_l5_ready    (l5_ready),
-      .i_l5_sample   (l5_sample),
-      .o_window_start(window_start),
-      .o_samples     (window_samples),
-      .o_window_time (window_time),
-      .o_cycle_phase (cycle_phase),
-      .o_pps         (o_pps),
-      .i_time_mark   (i_time_mark),
-      .o_event_valid (ev_valid[EV_TIMEBASE]),
-      .o_event       (ev[EV_TIMEBASE]),
-      .i_event_ready (ev_ready[EV_TIMEBASE]),
-      .i_reg         (reg_req[WIN_TIMEBASE]),
-      .o_reg_rdata   (reg_rdata[WIN_TIMEBASE])
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_band_enable    (band_enable),
+      .i_l1_valid       (l1_valid),
+      .o_l1_ready       (l1_ready),
+      .i_l1_sample      (l1_sample),
+      .i_l5_valid       (l5_valid),
+      .o_l5_ready       (l5_ready),
+      .i_l5_sample      (l5_sample),
+      .o_window_start   (window_start),
+      .o_samples        (window_samples),
+      .o_window_time    (window_time),
+      .o_cycle_phase    (cycle_phase),
+      .o_pps            (o_pps),
+      .i_time_mark      (i_time_mark),
+      .o_event_valid    (ev_valid[EV_TIMEBASE]),
+      .o_event          (ev[EV_TIMEBASE]),
+      .i_event_ready    (ev_ready[EV_TIMEBASE]),
+      .o_latch          (latch),
+      .o_latch_trigger  (latch_trigger),
+      .i_latch_busy     (latch_busy),
+      .i_unit_valid     (unit_valid),
+      .i_unit_words     (unit_words),
+      .o_unit_rsp_valid (latch_rsp_valid),
+      .o_unit_rsp_ok    (latch_rsp_ok),
+      .o_unit_rsp_reason(latch_rsp_reason),
+      .i_reg            (reg_req[WIN_TIMEBASE]),
+      .o_reg_rdata      (reg_rdata[WIN_TIMEBASE])
   );
 
   // CORRELATOR ARRAY
@@ -384,6 +396,12 @@ module yf_top
       .i_acq_addr    ('0),
       .o_acq_rvalid  (acq_rvalid),
       .o_acq_rdata   (acq_rdata),
+      .i_latch       (latch),
+      .i_latch_trigger(latch_trigger),
+      .o_latch_busy  (latch_busy),
+      .o_rec_valid   (rec_valid[CLASS_MEASUREMENT]),
+      .o_rec         (rec[CLASS_MEASUREMENT]),
+      .i_rec_ready   (rec_ready[CLASS_MEASUREMENT]),
       .i_reg         (reg_req[WIN_CORR]),
       .o_reg_rdata   (reg_rdata[WIN_CORR])
   );
@@ -557,9 +575,7 @@ module yf_top
       .i_rec_ready        (rec_ready[CLASS_TRACKING])
   );
 
-  // Measurement and acquisition records have no producer in this build.
-  assign rec_valid[CLASS_MEASUREMENT] = 1'b0;
-  assign rec[CLASS_MEASUREMENT] = '0;
+  // Acquisition records have no producer in this build.
   assign rec_valid[CLASS_ACQUISITION] = 1'b0;
   assign rec[CLASS_ACQUISITION] = '0;
   assign rec_valid[CLASS_EVENT] = 1'b0;

@@ -99,8 +99,9 @@ the current window count latches at the next window that starts from cycle ``c +
 ``P`` not zero, each later latch is ``P`` windows after the previous command latch, whether that
 latch was taken or skipped. With ``P`` of 0 there is one latch, after which the command is
 disarmed. A command with enable clear disarms the schedule, and a new command with enable set
-replaces it. The checks of the command table come first. Then a LATCH whose channel field or
-argument bits ``[15:1]`` are not zero is rejected with reason ``PARAM`` and changes nothing.
+replaces it. Either way the previous schedule latches no window that starts after cycle ``c``.
+The checks of the command table come first. Then a LATCH whose channel field or argument bits
+``[15:1]`` are not zero is rejected with reason ``PARAM`` and changes nothing.
 
 *PPS.* The latch window is the window in whose start cycle ``o_pps`` rises, and a pulse that starts
 while ``o_pps`` is still high (``W ≥ P``) latches too. A PPS with a width of 0 gives no pulse and
@@ -108,20 +109,21 @@ no latch.
 
 *Time mark.* A rising edge captured while ``MARK_CTRL.enable`` is set latches at window ``t + 2``,
 whether or not its ``TIME_MARK`` event was written or missed. Window ``t + 2`` always starts after
-the edge is seen. An edge that arrives while an earlier mark's latch is still waiting adds no
-latch.
+the edge is seen. A mark whose time is before the latch window of an earlier mark (``t' < t + 2``)
+adds no latch. Clearing ``LATCH_CTRL[1]`` drops a mark latch that is still waiting.
 
 Overrun and drain
 ^^^^^^^^^^^^^^^^^
 
 Each lane holds one snapshot per slot. The array drains the snapshots of a latch into records
-before it takes the next latch. It is busy from the cycle after the start of a latch window until
-the cycle after the last beat of that latch's last record is taken by the host interface, and, with
-no running channel, for ten cycles. A latch whose window starts in a cycle in which the array is
-busy is skipped: no record is written for it, ``LATCH_OVERRUN`` increments, and a command schedule
-moves on as if it had been taken. So a latch in the window that follows a latch is always
-skipped, and a latch ``P`` windows after one that drained ``n`` records is taken when the host
-interface keeps up and ``8·P`` is comfortably above ``4·n + 16`` cycles.
+before it takes the next latch. When a latch window starts in cycle ``s``, the array is busy from
+cycle ``s + 1`` up to the cycle in which the host interface takes the last beat of that latch's
+last record, and at least up to cycle ``s + 10``. The first record is offered in cycle ``s + 11``.
+A latch
+is skipped when the array is busy in the cycle before its window starts: no record is written for
+it, ``LATCH_OVERRUN`` increments, and a command schedule moves on as if it had been taken. So a
+latch in the window right after a latch is always skipped. A latch of ``n`` records is drained in
+``4·n`` cycles when the host interface takes a beat every cycle.
 
 Records of one latch are written in channel order (by lane, then slot). The array offers one beat
 per cycle, a record every four cycles, and waits while the measurement staging FIFO is full. A

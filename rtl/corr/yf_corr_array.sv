@@ -35,6 +35,13 @@ module yf_corr_array
     input  logic [CM_ADDR_W-1:0] i_acq_addr,
     output logic                 o_acq_rvalid,
     output logic [         31:0] o_acq_rdata,
+    // measurement latch and records
+    input  logic                 i_latch,
+    input  logic [          3:0] i_latch_trigger,
+    output logic                 o_latch_busy,
+    output logic                 o_rec_valid,
+    output rec_beat_t            o_rec,
+    input  logic                 i_rec_ready,
     // registers
     input  reg_req_t             i_reg,
     output logic [         31:0] o_reg_rdata
@@ -69,6 +76,10 @@ module yf_corr_array
   logic          [NUM_LANES-1:0][           7:0] lane_gen;
   logic          [NUM_LANES-1:0][7:0][      15:0] lane_late;
   logic          [NUM_LANES-1:0][7:0][      15:0] lane_drop;
+  logic          [NUM_LANES-1:0]                 snap_valid;
+  yf_corr_pkg::snapshot_t [NUM_LANES-1:0]        snap;
+  logic          [NUM_LANES-1:0]                 snap_ready;
+  logic          [NUM_LANES-1:0]                 snap_done;
 
   // LANES
   // Parameter writes of unit 0, commits and pending updates go to the lane
@@ -108,7 +119,12 @@ module yf_corr_array
         .o_running     (lane_running[lane]),
         .o_gen         (lane_gen[lane]),
         .o_late_count  (lane_late[lane]),
-        .o_drop_count  (lane_drop[lane])
+        .o_drop_count  (lane_drop[lane]),
+        .i_latch       (i_latch),
+        .o_snap_valid  (snap_valid[lane]),
+        .o_snap        (snap[lane]),
+        .i_snap_ready  (snap_ready[lane]),
+        .o_snap_done   (snap_done[lane])
     );
   end
 
@@ -156,6 +172,25 @@ module yf_corr_array
       .o_count           (queue_level),
       .o_high_water      (queue_high_water),
       .i_high_water_clear(high_water_clear)
+  );
+
+  // MEASUREMENT RECORDS
+  yf_corr_latch #(
+      .NUM_LANES(NUM_LANES)
+  ) u_latch (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_latch        (i_latch),
+      .i_latch_trigger(i_latch_trigger),
+      .i_window_time  (i_window_time),
+      .o_busy         (o_latch_busy),
+      .i_snap_valid   (snap_valid),
+      .i_snap         (snap),
+      .o_snap_ready   (snap_ready),
+      .i_snap_done    (snap_done),
+      .o_rec_valid    (o_rec_valid),
+      .o_rec          (o_rec),
+      .i_rec_ready    (i_rec_ready)
   );
 
   // REGISTERS

@@ -30,7 +30,13 @@ module yf_corr_lane
     output logic [SLOTS_PER_LANE-1:0]             o_running,
     output logic [SLOTS_PER_LANE-1:0]             o_gen,
     output logic [SLOTS_PER_LANE-1:0][15:0]       o_late_count,
-    output logic [SLOTS_PER_LANE-1:0][15:0]       o_drop_count
+    output logic [SLOTS_PER_LANE-1:0][15:0]       o_drop_count,
+    // measurement latch
+    input  logic                                  i_latch,  // with i_window_start
+    output logic                                  o_snap_valid,
+    output snapshot_t                             o_snap,
+    input  logic                                  i_snap_ready,
+    output logic                                  o_snap_done
 );
 
   localparam int unsigned NUM_ACC = NUM_CORR * 2;
@@ -703,6 +709,86 @@ module yf_corr_lane
       .i_dump_ready(i_dump_ready)
   );
 
+  // MEASUREMENT LATCH
+  // A latched window copies every running slot's ring word as it leaves the RAM, before stage 1
+  // adds the window's sample. The snapshots wait here, lowest slot first, until they are drained.
+  logic window_latch_r;
+  logic latch1_r;  // the pass in stage 1 belongs to a latched window
+  logic [SLOTS_PER_LANE-1:0][15:0] cn0_r;
+  logic [SLOTS_PER_LANE-1:0] snap_valid_r;
+  snapshot_t [SLOTS_PER_LANE-1:0] snap_r;
+  /* verilator lint_off UNUSEDSIGNAL */
+  slot_state_t latch_state;  // the snapshot reads a few fields
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic snap_take;
+  logic [SLOT_W-1:0] snap_head;
+
+  assign latch_state = slot_state_t'(ring_rd_data[RING_BITS-1-:$bits(slot_state_t)]);  // ring_word_t.st
+  assign snap_take = latch1_r && ring_init_r[p1.slot] && latch_state.running;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      window_latch_r <= 1'b0;
+      latch1_r <= 1'b0;
+    end else begin
+      if (i_window_start) begin
+        window_latch_r <= i_latch;
+      end
+      latch1_r <= s0_valid && (i_window_start ? i_latch : window_latch_r);
+    end
+  end
+
+  // C/N0 follows the loaded pending update and is cleared by a start.
+  always_ff @(posedge i_clk) begin
+    if (p3.valid && p3.epoch && s3.match && !s3.reload) begin
+      cn0_r[p3.slot] <= pend3.cn0;
+    end
+    if (p4.valid && s4.started) begin
+      cn0_r[p4.slot] <= '0;
+    end
+  end
+
+  always_comb begin
+    snap_head = '0;
+    for (int s = SLOTS_PER_LANE - 1; s >= 0; s--) begin
+      if (snap_valid_r[s]) begin
+        snap_head = SLOT_W'(s);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      snap_valid_r <= '0;
+      o_snap_done <= 1'b0;
+    end else begin
+      o_snap_done <= latch1_r && p1.slot == SLOT_W'(SLOTS_PER_LANE - 1);
+      if (o_snap_valid && i_snap_ready) begin
+        snap_valid_r[snap_head] <= 1'b0;
+      end
+      if (snap_take) begin
+        snap_valid_r[p1.slot] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (snap_take) begin
+      snap_r[p1.slot] <= '{
+          slot: p1.slot,
+          gen: latch_state.gen,
+          chip: latch_state.chip,
+          code_frac: latch_state.code_frac,
+          phase: latch_state.phase,
+          freq: latch_state.freq,
+          cn0: cn0_r[p1.slot]
+      };
+    end
+  end
+
+  assign o_snap_valid = |snap_valid_r;
+  assign o_snap = snap_r[snap_head];
+
   assign o_running = running_r;
   assign o_gen = gen_r;
   assign o_late_count = late_count_r;
@@ -775,6 +861,12 @@ module yf_corr_lane
   a_start_phase :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     p7.valid && p7.started |-> p7.ring.st.phase[63:32] == '0);
+
+  a_snap_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) snap_take |-> !snap_valid_r[p1.slot]);
+
+  a_latch_whole_window :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) latch1_r |-> p1.valid);
 
   a_prefill_done :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

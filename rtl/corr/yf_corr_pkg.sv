@@ -70,6 +70,17 @@ package yf_corr_pkg;
     seq_t seq;
   } slot_state_t;
 
+  // MEASUREMENT SNAPSHOT, one slot's state before the sample of a latched window
+  typedef struct packed {
+    logic [SLOT_W-1:0] slot;
+    logic gen;
+    logic [CHIP_W-1:0] chip;
+    logic [31:0] code_frac;
+    logic [63:0] phase;
+    logic [31:0] freq;
+    logic [15:0] cn0;
+  } snapshot_t;
+
   // PARAMETER WORD DECODE
   function automatic slot_cfg_t decode_cfg(input logic [LANE_WORDS-1:0][31:0] words);
     slot_cfg_t cfg;

@@ -1,4 +1,4 @@
-// Timebase: sample windows, receiver time, PPS and time-mark capture.
+// Timebase: sample windows, receiver time, PPS, time-mark capture and latch windows.
 module yf_timebase
   import yf_pkg::*;
 (
@@ -23,6 +23,17 @@ module yf_timebase
     output logic          o_event_valid,
     output event_t        o_event,
     input  logic          i_event_ready,
+    // measurement latch
+    output logic          o_latch,  // with o_window_start
+    output logic [   3:0] o_latch_trigger,  // command, LATCH_NOW, PPS, time mark
+    input  logic          i_latch_busy,
+    input  logic          i_unit_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  cmd_words_t    i_unit_words,  // LATCH uses words 0, 2, 3 and 4
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic          o_unit_rsp_valid,
+    output logic          o_unit_rsp_ok,
+    output logic [   7:0] o_unit_rsp_reason,
     // registers
     input  reg_req_t      i_reg,
     output logic [  31:0] o_reg_rdata
@@ -42,6 +53,12 @@ module yf_timebase
   localparam logic [REG_ADDR_W-1:0] REG_MARK_CTRL = 12'h030;
   localparam logic [REG_ADDR_W-1:0] REG_MARK_COUNT = 12'h034;
   localparam logic [REG_ADDR_W-1:0] REG_MARK_MISSED = 12'h038;
+  localparam logic [REG_ADDR_W-1:0] REG_LATCH_CTRL = 12'h040;
+  localparam logic [REG_ADDR_W-1:0] REG_LATCH_NOW = 12'h044;
+  localparam logic [REG_ADDR_W-1:0] REG_LATCH_COUNT = 12'h048;
+  localparam logic [REG_ADDR_W-1:0] REG_LATCH_OVERRUN = 12'h04C;
+  localparam logic [REG_ADDR_W-1:0] REG_LATCH_TIME_LO = 12'h050;
+  localparam logic [REG_ADDR_W-1:0] REG_LATCH_TIME_HI = 12'h054;
 
   localparam logic [31:0] PPS_WIDTH_RESET = 32'd7_500_000;  // 100 ms at 75 MS/s
   localparam logic [31:0] PPS_PERIOD_RESET = 32'd75_000_000;
@@ -263,6 +280,165 @@ module yf_timebase
     end
   end
 
+  // MEASUREMENT LATCH
+  // Every trigger is resolved to the window that starts with the next start strobe, and the
+  // triggers of one window make one latch. A latch that meets a busy array is skipped.
+  localparam int unsigned TRIG_CMD = 0;
+  localparam int unsigned TRIG_NOW = 1;
+  localparam int unsigned TRIG_PPS = 2;
+  localparam int unsigned TRIG_MARK = 3;
+
+  logic        latch_pps_enable_r;
+  logic        latch_mark_enable_r;
+  logic        cmd_take;
+  logic        cmd_ok;
+  logic        cmd_accept;
+  logic        cmd_armed_r;
+  rx_time_t    cmd_next_r;
+  logic [31:0] cmd_period_r;
+  logic        cmd_due_r;
+  logic        cmd_hi_gt;
+  logic        cmd_hi_eq;
+  logic        cmd_lo_ge;
+  logic [ 1:0] cmd_step_r;  // two-step advance by the period
+  logic        cmd_step_carry_r;
+  logic        now_pending_r;
+  logic [ 1:0] mark_wait_r;  // starts until the mark's latch window
+  logic        mark_fired_r;  // a mark latch window started with the last start
+  logic [ 3:0] trigger;
+  logic        latch_any;
+  logic        latch_taken;
+  logic [31:0] latch_count_r;
+  logic [31:0] latch_overrun_r;
+  rx_time_t    latch_time_r;
+
+  assign cmd_take = i_unit_valid && i_unit_words[0][7:0] == OP_LATCH;
+  assign cmd_ok = i_unit_words[0][15:8] == '0 && i_unit_words[0][31:17] == '0;
+  assign cmd_accept = cmd_take && cmd_ok;
+
+  // The due compare of the command schedule is registered. The window count is ready three
+  // cycles after a start and the next command time two cycles after a latch, both well before
+  // the next start.
+  assign cmd_hi_gt = time_next[63:32] > cmd_next_r[63:32];
+  assign cmd_hi_eq = time_next[63:32] == cmd_next_r[63:32];
+  assign cmd_lo_ge = time_next[31:0] >= cmd_next_r[31:0];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cmd_due_r <= 1'b0;
+    end else begin
+      cmd_due_r <= cmd_armed_r && !cmd_accept && (cmd_hi_gt || (cmd_hi_eq && cmd_lo_ge));
+    end
+  end
+
+  assign trigger[TRIG_CMD] = cmd_due_r && !cmd_accept;
+  assign trigger[TRIG_NOW] = now_pending_r;
+  assign trigger[TRIG_PPS] = pps_hit && pps_width_r != '0 && latch_pps_enable_r;
+  assign trigger[TRIG_MARK] = mark_wait_r == 2'd1;
+  assign latch_any = start && trigger != '0;
+  assign latch_taken = latch_any && !i_latch_busy;
+
+  // command schedule
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cmd_armed_r      <= 1'b0;
+      cmd_next_r       <= '0;
+      cmd_period_r     <= '0;
+      cmd_step_r       <= '0;
+      cmd_step_carry_r <= 1'b0;
+    end else if (cmd_accept) begin
+      cmd_armed_r  <= i_unit_words[0][16];
+      cmd_next_r   <= {i_unit_words[3], i_unit_words[2]};
+      cmd_period_r <= i_unit_words[4];
+      cmd_step_r   <= '0;
+    end else if (start && trigger[TRIG_CMD]) begin
+      {cmd_step_carry_r, cmd_next_r[31:0]} <= 33'(time_next[31:0]) + 33'(cmd_period_r);
+      cmd_armed_r <= cmd_period_r != '0;
+      cmd_step_r <= {cmd_period_r != '0, 1'b0};
+    end else if (cmd_step_r[1]) begin
+      cmd_next_r[63:32] <= time_next[63:32] + 32'(cmd_step_carry_r);
+      cmd_step_r <= '0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_unit_rsp_valid  <= 1'b0;
+      o_unit_rsp_ok     <= 1'b0;
+      o_unit_rsp_reason <= '0;
+    end else begin
+      o_unit_rsp_valid  <= cmd_take;
+      o_unit_rsp_ok     <= cmd_take && cmd_ok;
+      o_unit_rsp_reason <= (cmd_take && !cmd_ok) ? REJ_PARAM : '0;
+    end
+  end
+
+  // register, PPS and time-mark triggers
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      latch_pps_enable_r  <= 1'b0;
+      latch_mark_enable_r <= 1'b0;
+      now_pending_r       <= 1'b0;
+      mark_wait_r         <= '0;
+      mark_fired_r        <= 1'b0;
+    end else begin
+      mark_fired_r <= start && trigger[TRIG_MARK];
+
+      if (reg_write && i_reg.addr == REG_LATCH_CTRL) begin
+        latch_pps_enable_r  <= i_reg.wdata[0];
+        latch_mark_enable_r <= i_reg.wdata[1];
+      end
+
+      if (reg_write && i_reg.addr == REG_LATCH_NOW) begin
+        now_pending_r <= 1'b1;
+      end else if (start) begin
+        now_pending_r <= 1'b0;
+      end
+
+      // The mark's time t is the count one cycle back, so window t + 1 has started already
+      // when a start was in that cycle. A mark whose time is before the waiting latch window
+      // is dropped, and that window may have started in that cycle.
+      if (!latch_mark_enable_r) begin
+        mark_wait_r <= '0;
+      end else if (mark_wait_r != '0) begin
+        if (start) begin
+          mark_wait_r <= mark_wait_r - 2'd1;
+        end
+      end else if (mark_rise && !mark_fired_r) begin
+        mark_wait_r <= (start || o_window_start) ? 2'd1 : 2'd2;
+      end
+    end
+  end
+
+  // latch strobe and counters
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_latch         <= 1'b0;
+      o_latch_trigger <= '0;
+      latch_count_r   <= '0;
+      latch_overrun_r <= '0;
+      latch_time_r    <= '0;
+    end else begin
+      o_latch <= latch_taken;
+      if (latch_taken) begin
+        o_latch_trigger <= trigger;
+        latch_time_r    <= time_next;
+      end
+
+      if (reg_write && i_reg.addr == REG_LATCH_COUNT) begin
+        latch_count_r <= '0;
+      end else if (latch_taken && latch_count_r != '1) begin
+        latch_count_r <= latch_count_r + 1'b1;
+      end
+
+      if (reg_write && i_reg.addr == REG_LATCH_OVERRUN) begin
+        latch_overrun_r <= '0;
+      end else if (latch_any && i_latch_busy && latch_overrun_r != '1) begin
+        latch_overrun_r <= latch_overrun_r + 1'b1;
+      end
+    end
+  end
+
   // REGISTER READ
   // Reading TIME_LO latches the high word and the phase of the same cycle.
   logic [31:0] time_hi_latched_r;
@@ -292,6 +468,12 @@ module yf_timebase
       REG_MARK_CTRL:   read_value = 32'(mark_enable_r);
       REG_MARK_COUNT:  read_value = mark_count_r;
       REG_MARK_MISSED: read_value = mark_missed_r;
+      REG_LATCH_CTRL:
+      read_value = {22'd0, i_latch_busy, cmd_armed_r, 6'd0, latch_mark_enable_r, latch_pps_enable_r};
+      REG_LATCH_COUNT: read_value = latch_count_r;
+      REG_LATCH_OVERRUN: read_value = latch_overrun_r;
+      REG_LATCH_TIME_LO: read_value = latch_time_r[31:0];
+      REG_LATCH_TIME_HI: read_value = latch_time_r[63:32];
       default:         read_value = '0;
     endcase
   end
@@ -317,6 +499,12 @@ module yf_timebase
   a_event_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_event_valid && !i_event_ready |=> o_event_valid && $stable(o_event));
+
+  a_cmd_step_done :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) start |-> cmd_step_r == '0);
+
+  a_latch_with_window :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_latch |-> o_window_start);
 
   a_pps_low_in_reset :
   assert property (@(posedge i_clk) !i_rst_n |=> !o_pps);

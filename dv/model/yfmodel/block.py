@@ -268,8 +268,12 @@ class Block:
             checked.append(words[1] & 0x7F)
         if any(value >= self.channels for value in checked):
             return self._reject(index, words, REJ_CHANNEL, window)
-        if opcode in (OP_HANDOVER, OP_AIDING, OP_ACQ_START, OP_LATCH):
+        if opcode in (OP_HANDOVER, OP_AIDING, OP_ACQ_START):
             return self._reject(index, words, REJ_NOT_BUILT, window)
+        if opcode == OP_LATCH:
+            if (words[0] >> 8) & 0xFF or argument >> 1:
+                return self._reject(index, words, REJ_PARAM, window)
+            raise NotImplementedError("the block model has no measurement latch yet")
         if opcode == OP_CFG_WRITE:
             return self._cfg_write(index, words, channel, argument & 7, window)
         if opcode == OP_COMMIT:

@@ -13,6 +13,9 @@ module tb_corr_array
 
   logic          clk = 1'b0;
   logic          rst_n = 1'b0;
+  logic          latch_busy;
+  logic          meas_valid;
+  rec_beat_t     meas_rec;
   logic          window_start = 1'b0;
   band_samples_t samples = '0;
   rx_time_t      window_time = '0;
@@ -75,9 +78,20 @@ module tb_corr_array
       .i_acq_addr    (acq_addr),
       .o_acq_rvalid  (acq_rvalid),
       .o_acq_rdata   (acq_rdata),
+      .i_latch       (1'b0),
+      .i_latch_trigger(4'd0),
+      .o_latch_busy  (latch_busy),
+      .o_rec_valid   (meas_valid),
+      .o_rec         (meas_rec),
+      .i_rec_ready   (1'b1),
       .i_reg         (reg_req),
       .o_reg_rdata   (reg_rdata)
   );
+
+  // Nothing latches here, so no measurement record may appear.
+  always @(posedge clk) begin
+    if (rst_n) `YF_CHECK(!latch_busy && !meas_valid, "measurement activity without a latch");
+  end
 
   `YF_WATCHDOG(clk, 400000)
 

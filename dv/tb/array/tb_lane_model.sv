@@ -29,8 +29,18 @@ module yf_corr_lane
     output logic [           7:0] o_running,
     output logic [           7:0] o_gen,
     output logic [      7:0][15:0] o_late_count,
-    output logic [      7:0][15:0] o_drop_count
+    output logic [      7:0][15:0] o_drop_count,
+    input  logic                  i_latch,
+    output logic                  o_snap_valid,
+    output yf_corr_pkg::snapshot_t o_snap,
+    input  logic                  i_snap_ready,
+    output logic                  o_snap_done
 );
+
+  // The model lanes take no snapshots, and the array tests never latch.
+  assign o_snap_valid = 1'b0;
+  assign o_snap = '0;
+  assign o_snap_done = 1'b0;
 
   // One copy of the model's code serves every lane, to keep the build short.
   /* verilator no_inline_module */

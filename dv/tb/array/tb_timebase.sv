@@ -1,4 +1,4 @@
-// Timebase tests: window start rule, PPS timing, time-mark capture, registers and reset.
+// Timebase tests: window start rule, PPS timing, time-mark capture, latch windows, registers and reset.
 `include "yf_tb_pkg.svh"
 
 module tb_timebase;
@@ -25,6 +25,14 @@ module tb_timebase;
   logic          event_ready = 1'b1;
   reg_req_t      reg_req = '0;
   logic [  31:0] reg_rdata;
+  logic          latch;
+  logic [   3:0] latch_trigger;
+  logic          latch_busy = 1'b0;
+  logic          unit_valid = 1'b0;
+  cmd_words_t    unit_words = '0;
+  logic          unit_rsp_valid;
+  logic          unit_rsp_ok;
+  logic [   7:0] unit_rsp_reason;
 
   string         test_name = "tb_window";
 
@@ -49,6 +57,14 @@ module tb_timebase;
       .o_event_valid (event_valid),
       .o_event       (event_data),
       .i_event_ready (event_ready),
+      .o_latch          (latch),
+      .o_latch_trigger  (latch_trigger),
+      .i_latch_busy     (latch_busy),
+      .i_unit_valid     (unit_valid),
+      .i_unit_words     (unit_words),
+      .o_unit_rsp_valid (unit_rsp_valid),
+      .o_unit_rsp_ok    (unit_rsp_ok),
+      .o_unit_rsp_reason(unit_rsp_reason),
       .i_reg         (reg_req),
       .o_reg_rdata   (reg_rdata)
   );
@@ -113,6 +129,33 @@ module tb_timebase;
   longint      mark_time;
   int unsigned mark_phase;
 
+  // latch model, from the latch rules: trigger bits command, LATCH_NOW, PPS, time mark
+  longint      edge_count = 0;
+  bit          latch_pps_enabled = 1'b0;
+  bit          latch_mark_enabled = 1'b0;
+  bit          mark_capture_enabled = 1'b0;
+  bit          now_pending = 1'b0;
+  bit          cmd_armed = 1'b0;
+  longint      cmd_next;
+  longint      cmd_period;
+  longint      cmd_first_edge;  // the command counts for windows that start after this edge
+  bit          cmd_taking = 1'b0;  // an accepted command is at the unit port in this cycle
+  longint      mark_target = -1;
+  bit          model_latch = 1'b0;
+  logic [3:0]  model_trigger;
+  longint      model_latch_time = 0;
+  int unsigned model_latches = 0;
+  int unsigned model_overruns = 0;
+  int unsigned latch_seen[4] = '{0, 0, 0, 0};  // taken latches by trigger
+  int unsigned multi_trigger_latches = 0;
+  int unsigned marks_dropped = 0;  // marks before the waiting mark latch window
+
+  function automatic bit pps_rise(longint time_now);
+    if (!pps_enabled || pps_width == 0 || time_now < pps_compare) return 1'b0;
+    if (pps_period == 0) return time_now == pps_compare;
+    return ((time_now - pps_compare) % pps_period) == 0;
+  endfunction
+
   function automatic bit pps_high(longint time_now);
     longint since;
     if (!pps_enabled || time_now < pps_compare) return 1'b0;
@@ -136,7 +179,9 @@ module tb_timebase;
       model_phase = 7;
       model_start = 1'b0;
       model_pps   = 1'b0;
+      model_latch = 1'b0;
     end else begin
+      edge_count++;
       start = model_phase == 7 && band_enable != 2'b00 && (!band_enable[0] || l1_valid) &&
           (!band_enable[1] || l5_valid);
       model_start = start;
@@ -148,11 +193,47 @@ module tb_timebase;
         model_phase++;
       end
       model_pps = pps_high(model_time);
+
+      // latch of the window that starts now, whose count is model_time
+      model_latch = 1'b0;
+      if (start) begin
+        logic [3:0] trigger;
+        trigger = '0;
+        trigger[0] = cmd_armed && !cmd_taking && edge_count >= cmd_first_edge &&
+            model_time >= cmd_next;
+        trigger[1] = now_pending;
+        trigger[2] = latch_pps_enabled && pps_rise(model_time);
+        trigger[3] = model_time == mark_target;
+        now_pending = 1'b0;
+        if (trigger[3]) mark_target = -1;
+        if (trigger[0]) begin
+          cmd_next = model_time + cmd_period;
+          cmd_armed = cmd_period != 0;
+        end
+        if (trigger != '0) begin
+          if (latch_busy) begin
+            model_overruns++;
+          end else begin
+            model_latch = 1'b1;
+            model_trigger = trigger;
+            model_latch_time = model_time;
+            model_latches++;
+            for (int bit_index = 0; bit_index < 4; bit_index++) begin
+              latch_seen[bit_index] += trigger[bit_index];
+            end
+            if (!$onehot(trigger)) multi_trigger_latches++;
+          end
+        end
+      end
     end
     if (mark_wait && time_mark && !mark_seen) begin
       mark_seen  = 1'b1;
       mark_time  = model_time;
       mark_phase = model_phase;
+      if (latch_mark_enabled && mark_capture_enabled) begin
+        if (mark_target < 0) mark_target = model_time + 2;
+        else marks_dropped++;
+      end
     end
   end
 
@@ -182,6 +263,10 @@ module tb_timebase;
         pps_errors_reported++;
       end
       `YF_CHECK_EQ(pps, model_pps, $sformatf("pps at window %0d phase %0d", model_time, model_phase));
+      `YF_CHECK_EQ(latch, model_latch, $sformatf("latch at window %0d", model_time));
+      if (latch && model_latch) begin
+        `YF_CHECK_EQ(latch_trigger, model_trigger, $sformatf("latch triggers at window %0d", model_time));
+      end
     end
   end
 
@@ -354,6 +439,211 @@ module tb_timebase;
     event_ready = 1'b1;
   endtask
 
+  // LATCH TESTS
+  task automatic latch_ctrl(bit pps_enable, bit mark_enable);
+    reg_write(12'h040, {30'd0, mark_enable, pps_enable});
+    latch_pps_enabled = pps_enable;
+    latch_mark_enabled = mark_enable;
+    if (!mark_enable) mark_target = -1;
+  endtask
+
+  task automatic latch_now();
+    reg_write(12'h044, $urandom);
+    now_pending = 1'b1;
+  endtask
+
+  // One LATCH command through the unit port. The answer comes one cycle later.
+  task automatic latch_command(bit enable, longint first, int unsigned period,
+                               logic [7:0] channel = 0, logic [14:0] high_args = 0);
+    bit ok;
+    @(negedge clk);
+    unit_words = '0;
+    unit_words[0] = {high_args, enable, channel, OP_LATCH};
+    unit_words[1] = $urandom;
+    unit_words[2] = first[31:0];
+    unit_words[3] = first[63:32];
+    unit_words[4] = period;
+    unit_words[5] = $urandom;
+    unit_valid = 1'b1;
+    ok = channel == 0 && high_args == 0;
+    cmd_taking = ok;
+    @(negedge clk);
+    unit_valid = 1'b0;
+    cmd_taking = 1'b0;
+    `YF_CHECK(unit_rsp_valid, "LATCH answered one cycle later");
+    `YF_CHECK_EQ(unit_rsp_ok, ok, "LATCH ok");
+    `YF_CHECK_EQ(unit_rsp_reason, ok ? 8'd0 : REJ_PARAM, "LATCH reason");
+    if (ok) begin
+      cmd_armed = enable;
+      cmd_next = first;
+      cmd_period = longint'(period);
+      cmd_first_edge = edge_count + 2;
+    end
+    @(negedge clk);
+    `YF_CHECK(!unit_rsp_valid, "one answer per command");
+  endtask
+
+  task automatic latch_counts(string what);
+    logic [31:0] count;
+    logic [31:0] overruns;
+    reg_read(12'h048, count);
+    reg_read(12'h04C, overruns);
+    `YF_CHECK_EQ(count, 32'(model_latches), {what, ": LATCH_COUNT"});
+    `YF_CHECK_EQ(overruns, 32'(model_overruns), {what, ": LATCH_OVERRUN"});
+    reg_expect(12'h050, model_latch_time[31:0], {what, ": LATCH_TIME_LO"});
+    reg_expect(12'h054, model_latch_time[63:32], {what, ": LATCH_TIME_HI"});
+  endtask
+
+  task automatic test_latch_cmd();
+    logic [31:0] value;
+    offer_percent = '{70, 80};
+    repeat (40) @(negedge clk);
+    reg_expect(12'h040, 32'h0, "LATCH_CTRL reset");
+    // periodic from a time ahead
+    latch_command(1'b1, model_time + 15, 7);
+    reg_expect(12'h040, 32'h100, "LATCH_CTRL armed");
+    repeat (8 * 80) @(negedge clk);
+    // a new command replaces the schedule, with a first time in the past
+    latch_command(1'b1, model_time - 30, 5);
+    repeat (8 * 40) @(negedge clk);
+    // single latch, then nothing
+    latch_command(1'b1, model_time + 9, 0);
+    repeat (8 * 30) @(negedge clk);
+    reg_expect(12'h040, 32'h0, "single latch disarms");
+    // first time far ahead in the high word
+    latch_command(1'b1, 64'h1_0000_0003, 3);
+    repeat (8 * 10) @(negedge clk);
+    // disable, then malformed commands change nothing
+    latch_command(1'b1, model_time + 4, 2);
+    repeat (8 * 12) @(negedge clk);
+    latch_command(1'b0, model_time + 2, 2);
+    repeat (8 * 12) @(negedge clk);
+    latch_command(1'b1, model_time + 2, 2, 8'd3);
+    latch_command(1'b1, model_time + 2, 2, 8'd0, 15'h0001);
+    latch_command(1'b1, model_time + 2, 2, 8'h80);
+    repeat (8 * 12) @(negedge clk);
+    // commands just before a start, and the first time equal to the next window
+    for (int index = 0; index < 40; index++) begin
+      while (!(model_phase == 7 || model_phase == 6 || model_phase == 5)) @(negedge clk);
+      latch_command(1'b1, model_time + 1, (index % 3 == 0) ? 0 : 1 + index % 4);
+      repeat ($urandom_range(60)) @(negedge clk);
+    end
+    latch_command(1'b0, 0, 0);
+    repeat (40) @(negedge clk);
+    `YF_CHECK(latch_seen[0] > 60, $sformatf("command latches seen: %0d", latch_seen[0]));
+    latch_counts("command");
+    reg_write(12'h048, 32'd1);
+    reg_expect(12'h048, 32'd0, "LATCH_COUNT cleared");
+    model_latches = 0;
+  endtask
+
+  task automatic test_latch_now_pps();
+    offer_percent = '{60, 90};
+    repeat (30) @(negedge clk);
+    // LATCH_NOW at every offset from a window start
+    for (int index = 0; index < 60; index++) begin
+      repeat ($urandom_range(9)) @(negedge clk);
+      latch_now();
+      repeat (8 * 3) @(negedge clk);
+    end
+    // PPS latches only when enabled, and a pulse with width 0 gives none
+    pps_program(1'b1, model_time + 20, 2, 9);
+    repeat (8 * 60) @(negedge clk);
+    latch_ctrl(1'b1, 1'b0);
+    repeat (8 * 120) @(negedge clk);
+    pps_disable();
+    pps_program(1'b1, model_time + 10, 0, 5);
+    repeat (8 * 40) @(negedge clk);
+    pps_disable();
+    // width at least the period: every pulse start latches although o_pps stays high
+    pps_program(1'b1, model_time + 10, 6, 6);
+    repeat (8 * 50) @(negedge clk);
+    // LATCH_NOW and the command on PPS windows give one latch with both flags
+    pps_disable();
+    pps_program(1'b1, model_time + 30, 1, 4);
+    latch_command(1'b1, model_time + 14, 4);
+    repeat (8 * 40) @(negedge clk);
+    for (int index = 0; index < 20; index++) begin
+      latch_now();
+      repeat (8 * 2 + $urandom_range(7)) @(negedge clk);
+    end
+    latch_command(1'b0, 0, 0);
+    pps_disable();
+    latch_ctrl(1'b0, 1'b0);
+    repeat (40) @(negedge clk);
+    `YF_CHECK(latch_seen[1] >= 70 && latch_seen[2] >= 20, "LATCH_NOW and PPS latches seen");
+    `YF_CHECK(multi_trigger_latches >= 5, "latches with several triggers seen");
+    latch_counts("LATCH_NOW and PPS");
+  endtask
+
+  task automatic test_latch_mark();
+    offer_percent = '{60, 100};
+    reg_write(12'h030, 32'd1);
+    mark_capture_enabled = 1'b1;
+    repeat (20) @(negedge clk);
+    // capture on, latch off. The host side takes every event at once here.
+    one_mark(5, 2, 1'b0);
+    repeat (8 * 4) @(negedge clk);
+    latch_ctrl(1'b0, 1'b1);
+    for (int index = 0; index < 80; index++) begin
+      repeat ($urandom_range(13)) @(negedge clk);
+      one_mark(1 + 3 * (index % 7), 1 + index % 3, 1'b0);
+      // Every second mark has another edge behind it, around the first one's latch window. It
+      // adds a latch only when its time is at or after that window.
+      if (index % 2 == 1) begin
+        repeat ($urandom_range(10)) @(negedge clk);
+        one_mark(1 + index % 19, 1, 1'b0);
+      end
+      repeat (8 * 3) @(negedge clk);
+    end
+    // latch on, capture off
+    reg_write(12'h030, 32'd0);
+    mark_capture_enabled = 1'b0;
+    one_mark(3, 2, 1'b0);
+    repeat (8 * 4) @(negedge clk);
+    latch_ctrl(1'b0, 1'b0);
+    `YF_CHECK(latch_seen[3] >= 85 && marks_dropped >= 5,
+              $sformatf("time-mark latches %0d, marks dropped %0d", latch_seen[3], marks_dropped));
+    $display("time-mark latches %0d, marks dropped %0d", latch_seen[3], marks_dropped);
+    latch_counts("time mark");
+  endtask
+
+  // The array is busy for random spans, and the triggers keep coming.
+  task automatic test_latch_overrun();
+    offer_percent = '{80, 80};
+    repeat (30) @(negedge clk);
+    latch_ctrl(1'b1, 1'b0);
+    pps_program(1'b1, model_time + 5, 1, 3);
+    latch_command(1'b1, model_time + 3, 2);
+    fork
+      begin
+        repeat (8 * 400) @(negedge clk);
+      end
+      begin
+        repeat (8 * 400) begin
+          @(negedge clk);
+          if ($urandom_range(9) == 0) latch_busy = !latch_busy;
+        end
+      end
+      begin
+        repeat (60) begin
+          repeat ($urandom_range(8, 40)) @(negedge clk);
+          latch_now();
+        end
+      end
+    join
+    latch_busy = 1'b1;
+    reg_expect(12'h040, 32'h301, "LATCH_CTRL busy and armed");
+    latch_busy = 1'b0;
+    latch_command(1'b0, 0, 0);
+    pps_disable();
+    repeat (40) @(negedge clk);
+    `YF_CHECK(model_overruns >= 20 && model_latches >= 20, "latches taken and skipped");
+    latch_counts("overrun");
+    reg_write(12'h04C, 32'd0);
+    reg_expect(12'h04C, 32'd0, "LATCH_OVERRUN cleared");
+  endtask
+
   task automatic test_regs_reset();
     logic [31:0] low;
     logic [31:0] value;
@@ -371,7 +661,8 @@ module tb_timebase;
     end
     reg_expect(12'h01C, 32'd7_500_000, "PPS_WIDTH reset");
     reg_expect(12'h020, 32'd75_000_000, "PPS_PERIOD reset");
-    reg_expect(12'h044, 32'd0, "reserved offset");
+    reg_expect(12'h0FC, 32'd0, "reserved offset");
+    reg_expect(12'h044, 32'd0, "LATCH_NOW reads zero");
     reg_write(12'h020, 32'd1234);
     reg_expect(12'h020, 32'd1234, "PPS_PERIOD written");
 
@@ -407,6 +698,10 @@ module tb_timebase;
       "tb_pps":         test_pps();
       "tb_time_mark":   test_time_mark();
       "tb_regs_reset":  test_regs_reset();
+      "tb_latch_cmd":   test_latch_cmd();
+      "tb_latch_now_pps": test_latch_now_pps();
+      "tb_latch_mark":  test_latch_mark();
+      "tb_latch_overrun": test_latch_overrun();
       default:          `YF_CHECK(0, $sformatf("unknown test %s", test_name));
     endcase
     `YF_FINISH

@@ -125,3 +125,23 @@ TESTS += timebase_regs_reset
 timebase_regs_reset_TOP := tb_timebase
 timebase_regs_reset_FILES := $(ARRAY_TIMEBASE_FILES)
 timebase_regs_reset_ARGS := +test=tb_regs_reset +seed=24
+
+TESTS += timebase_latch_cmd
+timebase_latch_cmd_TOP := tb_timebase
+timebase_latch_cmd_FILES := $(ARRAY_TIMEBASE_FILES)
+timebase_latch_cmd_ARGS := +test=tb_latch_cmd +seed=26
+
+TESTS += timebase_latch_now_pps
+timebase_latch_now_pps_TOP := tb_timebase
+timebase_latch_now_pps_FILES := $(ARRAY_TIMEBASE_FILES)
+timebase_latch_now_pps_ARGS := +test=tb_latch_now_pps +seed=27
+
+TESTS += timebase_latch_mark
+timebase_latch_mark_TOP := tb_timebase
+timebase_latch_mark_FILES := $(ARRAY_TIMEBASE_FILES)
+timebase_latch_mark_ARGS := +test=tb_latch_mark +seed=28
+
+TESTS += timebase_latch_overrun
+timebase_latch_overrun_TOP := tb_timebase
+timebase_latch_overrun_FILES := $(ARRAY_TIMEBASE_FILES)
+timebase_latch_overrun_ARGS := +test=tb_latch_overrun +seed=29

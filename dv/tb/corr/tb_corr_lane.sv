@@ -36,6 +36,11 @@ module tb_corr_lane #(
   logic [7:0] gen;
   logic [7:0][15:0] late_count;
   logic [7:0][15:0] drop_count;
+  logic latch;
+  logic snap_valid;
+  yf_corr_pkg::snapshot_t snap;
+  logic snap_ready;
+  logic snap_done;
 
   always #1 clk = !clk;
 
@@ -67,7 +72,12 @@ module tb_corr_lane #(
       .o_running     (running),
       .o_gen         (gen),
       .o_late_count  (late_count),
-      .o_drop_count  (drop_count)
+      .o_drop_count  (drop_count),
+      .i_latch       (latch),
+      .o_snap_valid  (snap_valid),
+      .o_snap        (snap),
+      .i_snap_ready  (snap_ready),
+      .o_snap_done   (snap_done)
   );
 
   // SCENARIO
@@ -101,6 +111,97 @@ module tb_corr_lane #(
   int predicted_misses = 0;
 
   `YF_WATCHDOG(clk, 4000000)
+
+  // MEASUREMENT LATCH
+  // With +latch=N the testbench latches at least every N windows, and more often at windows that
+  // are an epoch time or a start window of some slot. The expected snapshots are the model's
+  // state before each latched window's sample.
+  int latch_every = 0;
+  bit latch_window[int];
+  int last_latch_window = -100;
+  yf_corr_pkg::snapshot_t expected_snap[$];
+  int latches = 0;
+  int snaps_checked = 0;
+  int snaps_at_epoch = 0;  // snapshots at one of the slot's epoch times
+  int snaps_at_start = 0;  // snapshots at the slot's start window
+  int stops_at_latch = 0;  // slots whose final epoch time was a latch time
+  int cn0_nonzero = 0;
+  bit latch_corners = 0;  // +latch_corners: a start and a stop must meet a latch
+
+  // The drain takes two snapshots in three cycles.
+  assign snap_ready = (cycle_count % 3) != 2;
+
+  function automatic string snap_diff(yf_corr_pkg::snapshot_t got, yf_corr_pkg::snapshot_t exp);
+    if (got.slot !== exp.slot) return $sformatf("slot %0d/%0d", got.slot, exp.slot);
+    if (got.gen !== exp.gen) return $sformatf("gen %0h/%0h", got.gen, exp.gen);
+    if (got.chip !== exp.chip) return $sformatf("chip %0d/%0d", got.chip, exp.chip);
+    if (got.code_frac !== exp.code_frac)
+      return $sformatf("code_frac %0h/%0h", got.code_frac, exp.code_frac);
+    if (got.phase !== exp.phase) return $sformatf("phase %0h/%0h", got.phase, exp.phase);
+    if (got.freq !== exp.freq) return $sformatf("freq %0h/%0h", got.freq, exp.freq);
+    if (got.cn0 !== exp.cn0) return $sformatf("cn0 %0h/%0h", got.cn0, exp.cn0);
+    return "";
+  endfunction
+
+  // The lane's copies of a window are complete nine cycles after its strobe.
+  int latch_strobe_cycle = -100;
+  int done_pulses = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && window_start && latch) latch_strobe_cycle = cycle_count;
+    if (rst_n && snap_done) begin
+      `YF_CHECK_EQ(cycle_count - latch_strobe_cycle, 9, "copies done nine cycles after the strobe");
+      done_pulses++;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && snap_valid && snap_ready) begin
+      if (expected_snap.size() == 0) begin
+        `YF_CHECK(0, $sformatf("extra snapshot slot %0d", snap.slot));
+      end else begin
+        automatic yf_corr_pkg::snapshot_t exp = expected_snap.pop_front();
+        automatic string diff = snap_diff(snap, exp);
+        `YF_CHECK(diff == "", $sformatf("snapshot %0d: %s", snaps_checked, diff));
+        snaps_checked++;
+      end
+    end
+  end
+
+  // Decides whether window w latches, after the window's items reached the model.
+  function automatic bit latch_decide(int w);
+    bit at_epoch;
+    bit at_start;
+    if (latch_every == 0 || w - last_latch_window < 4) return 0;
+    at_epoch = 0;
+    at_start = 0;
+    for (int s = 0; s < 8; s++) begin
+      if (model.slots[s].epoch_now) at_epoch = 1;
+      if (model.slots[s].start_due(time_base + 64'(w))) at_start = 1;
+    end
+    if (!(w - last_latch_window >= latch_every || at_start || (at_epoch && $urandom_range(1) == 0)))
+      return 0;
+    for (int s = 0; s < 8; s++) begin
+      if (model.slots[s].epoch_now && model.slots[s].running) snaps_at_epoch++;
+      if (model.slots[s].epoch_now && !model.slots[s].running) stops_at_latch++;
+    end
+    last_latch_window = w;
+    latches++;
+    return 1;
+  endfunction
+
+  function automatic void latch_expect(int w);
+    for (int s = 0; s < 8; s++) begin
+      slot_model m;
+      m = model.slots[s];
+      if (!m.pre_valid) continue;
+      if (m.started_now) snaps_at_start++;
+      if (m.pre_cn0 != 0) cn0_nonzero++;
+      expected_snap.push_back('{slot: 3'(s), gen: m.pre_gen, chip: CHIP_W'(m.pre_chip),
+                                code_frac: m.pre_code_frac, phase: m.pre_phase,
+                                freq: m.pre_freq, cn0: m.pre_cn0});
+    end
+  endfunction
 
   always_ff @(posedge clk) cycle_count <= cycle_count + 1;
 
@@ -336,6 +437,7 @@ module tb_corr_lane #(
     value.target = d.seq + 16'd1;
     value.set_a = track_words(d);
     value.set_b = track_words(d);
+    value.cn0 = 16'(d.car_freq ^ 32'(d.seq));
     window = int'(d.epoch_time - time_base) + 1 + (compose_count[slot] % 3);
     next_time = next_epoch_time(slot, d);
     if (predicted_time[slot] != 0) begin
@@ -433,12 +535,14 @@ module tb_corr_lane #(
     if (!window_ready_low[w]) begin
       for (int s = 0; s < 8; s++) model.slots[s].buffer_full = 1'b0;
     end
+    latch_window[w] = latch_decide(w);
     for (int s = 0; s < 8; s++) begin
       if (model.slots[s].window(time_base + 64'(w), window_samples[w], d)) begin
         expected[s].push_back(d);
         composer(s, d);
       end
     end
+    if (latch_window[w]) latch_expect(w);
     if (!window_ready_low[w]) begin
       for (int s = 0; s < 8; s++) model.slots[s].buffer_full = 1'b0;
     end
@@ -479,6 +583,7 @@ module tb_corr_lane #(
 
       // the window's eight cycles
       window_start = 1'b1;
+      latch = latch_window.exists(w) && latch_window[w];
       samples = window_samples[w];
       window_time = time_base + 64'(w);
       // Load cycles of slots 5 to 7 fall after the window, which then waits for them.
@@ -492,6 +597,7 @@ module tb_corr_lane #(
         end
         idle(1);
         window_start = 1'b0;
+        latch = 1'b0;
       end
       clear_items();
     end
@@ -620,6 +726,8 @@ module tb_corr_lane #(
     void'($value$plusargs("test=%s", test_name));
     gaps = $test$plusargs("gaps");
     void'($value$plusargs("cm_busy=%d", cm_busy_percent));
+    void'($value$plusargs("latch=%d", latch_every));
+    latch_corners = $test$plusargs("latch_corners");
     model = new(ACC_WIDTH);
     foreach (flag_count[b]) begin
       flag_count[b]  = 0;
@@ -634,6 +742,7 @@ module tb_corr_lane #(
 
     rst_n = 1'b0;
     window_start = 1'b0;
+    latch = 1'b0;
     samples = '0;
     window_time = time_base - 64'd1;
     prm_valid = 1'b0;
@@ -676,6 +785,17 @@ module tb_corr_lane #(
       `YF_CHECK_EQ(int'(drop_count[s]), expected_drop[s], $sformatf("slot %0d drop count", s));
     end
     `YF_CHECK(dumps_checked > 0, "no dump was checked");
+    if (latch_every > 0) begin
+      `YF_CHECK(expected_snap.size() == 0, $sformatf("%0d snapshots missing", expected_snap.size()));
+      `YF_CHECK_EQ(done_pulses, latches, "one done pulse per latch");
+      `YF_CHECK(snaps_checked >= 50 && snaps_at_epoch >= 5 && cn0_nonzero >= 5,
+                "too few snapshots, or none at an epoch time or with a C/N0");
+      if (latch_corners) begin
+        `YF_CHECK(snaps_at_start >= 1 && stops_at_latch >= 1, "no latch at a start or a stop");
+      end
+      $display("latch: %0d latches, %0d snapshots checked, %0d at epoch times, %0d at starts, %0d stops at a latch time",
+               latches, snaps_checked, snaps_at_epoch, snaps_at_start, stops_at_latch);
+    end
     for (int b = 0; b < 9; b++) begin
       `YF_CHECK(flag_count[b] >= flag_needed[b], $sformatf("flag bit %0d seen %0d times, needed %0d",
                                                           b, flag_count[b], flag_needed[b]));

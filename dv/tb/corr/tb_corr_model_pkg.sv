@@ -110,6 +110,18 @@ package tb_corr_model_pkg;
 
     bit buffer_full;
     int late_count;
+
+    // measurement latch: C/N0 and the state before the last window's sample
+    bit [15:0] cn0;
+    bit pre_valid;
+    bit pre_gen;
+    int pre_chip;
+    bit [31:0] pre_code_frac;
+    bit [63:0] pre_phase;
+    bit [31:0] pre_freq;
+    bit [15:0] pre_cn0;
+    bit started_now;  // the slot started at the last window
+    bit epoch_now;  // the last window's sample ended a period
     int drop_count;
 
     // chips of the previous, current and next period
@@ -197,9 +209,18 @@ package tb_corr_model_pkg;
       drop_pending = 0;
       flip_armed = 0;
       have_prev = 0;
+      cn0 = 0;
       make_code(bank[gen], cur_code);
       next_code = cur_code;
       commit_valid = 0;
+    endfunction
+
+    function bit start_due(bit [63:0] wtime);
+      bit [63:0] start_time;
+      if (running || !commit_valid || !commit_flags.enable) return 0;
+      start_time = commit_take + 8;
+      if (commit_flags.timed && commit_nb > start_time) start_time = commit_nb;
+      return wtime == start_time;
     endfunction
 
     // One window: start if due, then the sample. Returns 1 with a dump when one is delivered.
@@ -218,13 +239,26 @@ package tb_corr_model_pkg;
 
       delivered = 0;
       dump = '0;
+      pre_valid = 0;
+      started_now = 0;
+      epoch_now = 0;
       if (!running && commit_valid && commit_flags.enable) begin
         bit [63:0] start_time;
         start_time = commit_take + 8;
         if (commit_flags.timed && commit_nb > start_time) start_time = commit_nb;
-        if (wtime == start_time) start();
+        if (wtime == start_time) begin
+          start();
+          started_now = 1;
+        end
       end
       if (!running) return 0;
+      pre_valid = 1;
+      pre_gen = gen;
+      pre_chip = chip;
+      pre_code_frac = code_frac;
+      pre_phase = phase;
+      pre_freq = freq;
+      pre_cn0 = cn0;
 
       c = cfg(gen);
       x = (c.band == BAND_L5) ? samples_in.l5 : samples_in.l1;
@@ -289,6 +323,7 @@ package tb_corr_model_pkg;
         end
       end
       if (!epoch) return 0;
+      epoch_now = 1;
 
       // dump
       dump.channel = 7'(slot);
@@ -361,6 +396,7 @@ package tb_corr_model_pkg;
         rate = words.car_rate;
         code_rate = words.code_rate;
         phase = phase + {{32{words.phase_step[31]}}, words.phase_step};
+        cn0 = pend.cn0;
       end
       late = !match && !reload && !stop && !expect_none;
       if (late) late_count++;

@@ -51,3 +51,43 @@ $(foreach c,$(LANE_CASES),$(eval $(call lane_case,$(c),24)))
 $(foreach c,sat framing,$(eval $(call lane_case,$(c),20)))
 $(foreach c,framing,$(eval $(call lane_case,$(c),32)))
 lane_model_gaps_w24_ARGS := -GACC_WIDTH=24 +vectors +gaps=1 +seed=1
+
+# MEASUREMENT LATCH SNAPSHOTS, EXPECTED VALUES FROM THE TESTBENCH MODEL
+TESTS                  += lane_latch_commit
+lane_latch_commit_TOP   := tb_corr_lane
+lane_latch_commit_FILES := $(LANE_FILES)
+lane_latch_commit_ARGS  := +test=commit +latch=6 +latch_corners +seed=6
+
+TESTS                  += lane_latch_gaps
+lane_latch_gaps_TOP     := tb_corr_lane
+lane_latch_gaps_FILES   := $(LANE_FILES)
+lane_latch_gaps_ARGS    := +test=commit +gaps +latch=5 +latch_corners +seed=7
+
+TESTS                  += lane_latch_gold
+lane_latch_gold_TOP     := tb_corr_lane
+lane_latch_gold_FILES   := $(LANE_FILES)
+lane_latch_gold_ARGS    := +test=gold_ca +latch=50 +latch_corners +seed=8
+
+# MEASUREMENT COLLECTOR, EXPECTED RECORDS FROM THE RECORD TABLE
+LATCH_FILES := rtl/corr/corr_lane.f rtl/sim_macros.f rtl/corr/yf_corr_latch.sv dv/tb/corr/tb_corr_latch.sv
+# The C++ is compiled without optimization, because the 16-lane build otherwise runs past the
+# test time limit on a loaded machine, and the runs are short.
+LATCH_VERILATOR := -CFLAGS -O0
+
+TESTS                 += corr_latch_order_l2
+corr_latch_order_l2_TOP   := tb_corr_latch
+corr_latch_order_l2_FILES := $(LATCH_FILES)
+corr_latch_order_l2_ARGS  := -GNUM_LANES=2 +test=order +seed=1
+corr_latch_order_l2_VERILATOR := $(LATCH_VERILATOR)
+
+TESTS                 += corr_latch_order_l16
+corr_latch_order_l16_TOP   := tb_corr_latch
+corr_latch_order_l16_FILES := $(LATCH_FILES)
+corr_latch_order_l16_ARGS  := -GNUM_LANES=16 +test=order +seed=2
+corr_latch_order_l16_VERILATOR := $(LATCH_VERILATOR)
+
+TESTS                       += corr_latch_backpressure_l4
+corr_latch_backpressure_l4_TOP   := tb_corr_latch
+corr_latch_backpressure_l4_FILES := $(LATCH_FILES)
+corr_latch_backpressure_l4_ARGS  := -GNUM_LANES=4 +test=backpressure +seed=3
+corr_latch_backpressure_l4_VERILATOR := $(LATCH_VERILATOR)

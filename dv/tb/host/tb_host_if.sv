@@ -129,6 +129,9 @@ module tb_host_if #(
   ch_t restart_channel;
   logic unit_valid;
   cmd_words_t unit_words;
+  logic unit_rsp_valid = 1'b0;
+  logic unit_rsp_ok = 1'b0;
+  logic [7:0] unit_rsp_reason = '0;
   logic cm_valid;
   logic [14:0] cm_addr;
   logic [31:0] cm_data;
@@ -223,9 +226,9 @@ module tb_host_if #(
       .o_restart_channel(restart_channel),
       .o_unit_valid(unit_valid),
       .o_unit_words(unit_words),
-      .i_unit_rsp_valid(1'b0),
-      .i_unit_rsp_ok(1'b0),
-      .i_unit_rsp_reason(8'd0),
+      .i_unit_rsp_valid(unit_rsp_valid),
+      .i_unit_rsp_ok(unit_rsp_ok),
+      .i_unit_rsp_reason(unit_rsp_reason),
       .o_cm_load_valid(cm_valid),
       .o_cm_load_addr(cm_addr),
       .o_cm_load_data(cm_data),
@@ -354,6 +357,10 @@ module tb_host_if #(
   ctx_answer_t ctx_script[$];
   ctx_req_t ctx_log[$];
   bit ctx_pending = 1'b0;
+  // unit commands: the testbench answers LATCH as the timebase would, a few cycles later
+  cmd_words_t unit_log[$];
+  int unit_wait = -1;
+  logic [7:0] unit_reason_next;
   ctx_answer_t ctx_next;
 
   // COMMANDS WAITING TO BE COPIED INTO HOST MEMORY
@@ -443,6 +450,8 @@ module tb_host_if #(
       m_wready = 1'b0;
       m_bvalid = 1'b0;
       ctx_rsp_valid = 1'b0;
+      unit_rsp_valid = 1'b0;
+      unit_wait = -1;
       cm_ready = 1'b0;
       rec_valid = '0;
       ev_valid = '0;
@@ -459,6 +468,7 @@ module tb_host_if #(
       model_read();
       model_write();
       model_ctx();
+      model_unit_cmd();
       model_units();
       model_producers();
       if (prm_valid) prm_log.push_back(prm);
@@ -550,6 +560,27 @@ module tb_host_if #(
       void'(bq.pop_front());
       aw_outstanding--;
       last_b_cycle = cycle;
+    end
+  endtask
+
+  // The timebase's LATCH check: channel field and argument bits [15:1] must be zero.
+  function automatic int ref_latch_reason(logic [31:0] header_word);
+    return (header_word[15:8] != 0 || header_word[31:17] != 0) ? 4 : 0;
+  endfunction
+
+  task automatic model_unit_cmd();
+    unit_rsp_valid = 1'b0;
+    if (unit_wait == 0) begin
+      unit_rsp_valid = 1'b1;
+      unit_rsp_ok = unit_reason_next == 0;
+      unit_rsp_reason = unit_reason_next;
+    end
+    if (unit_wait >= 0) unit_wait--;
+    if (unit_valid) begin
+      `YF_CHECK(unit_wait < 0, "unit command while one is outstanding");
+      unit_log.push_back(unit_words);
+      unit_reason_next = 8'(ref_latch_reason(unit_words[0]));
+      unit_wait = int'($urandom % 4);
     end
   endtask
 
@@ -966,7 +997,7 @@ module tb_host_if #(
     needs_channel = opcode inside {1, 2, 3, 4, 8};
     if (needs_channel && channel >= NUM_CHANNELS) return 2;
     if (opcode == 3 && int'(words[1][6:0]) >= NUM_CHANNELS) return 2;
-    if (opcode inside {3, 4, 5, 7}) return 5;
+    if (opcode inside {3, 4, 5}) return 5;
     if (opcode == 1) begin
       count = int'(words[0][18:16]);
       if (count < 1 || count > 6) return 4;
@@ -1172,6 +1203,7 @@ module tb_host_if #(
     prm_write_t expected_prm_q[$];
     ctx_req_t expected_ctx_q[$];
     ch_t expected_restart_q[$];
+    logic [31:0] expected_unit_q[$][8];
     logic [31:0] frame_ok;
     frame_ok = 32'd5 | (32'd2 << 5) | (32'd10 << 8) | (32'd4 << 15) | (32'd1 << 20) | (32'd9 << 23);
 
@@ -1189,7 +1221,9 @@ module tb_host_if #(
     cases.push_back(make_case(header(8'h04, 8'd130, 16'd0), 0, 0, 0, 0, 0, 0, 0, 1, 0, 0));
     cases.push_back(make_case(header(8'h04, 8'd7, 16'd0), 0, 0, 0, 0, 0, 0, 0, 1, 0, 0));
     cases.push_back(make_case(header(8'h05, 8'd200, 16'd0), 0, 0, 0, 0, 0, 0, 0, 1, 0, 0));
-    cases.push_back(make_case(header(8'h07, 8'd0, 16'd1), 0, 0, 0, 0, 0, 0, 0, 1, 0, 0));
+    cases.push_back(make_case(header(8'h07, 8'd0, 16'd1), 0, 32'h55, 32'h1, 32'h1234, 0, 0, 0, 1, 0, 0));
+    cases.push_back(make_case(header(8'h07, 8'd0, 16'd3), 0, 0, 0, 0, 0, 0, 0, 1, 0, 0));
+    cases.push_back(make_case(header(8'h07, 8'd6, 16'd0), 0, 0, 0, 0, 0, 0, 0, 1, 0, 0));
     cases.push_back(make_case(header(8'h08, 8'd9, 16'd0), 0, 0, 0, 0, 0, 0, 0, 1, 0, 0));
     cases.push_back(make_case(header(8'h08, 8'd130, 16'd0), 0, 0, 0, 0, 0, 0, 0, 1, 0, 0));
     cases.push_back(make_case(header(8'h08, 8'd1, 16'hffff), 32'hffff_ffff, 0, 0, 0, 0, 0, 0, 1, 0, 0));
@@ -1263,6 +1297,10 @@ module tb_host_if #(
           end
         end
       end
+      if (reason == 0 && cases[index].words[0][7:0] == 8'h07) begin
+        expected_unit_q.push_back(cases[index].words);
+        reason = ref_latch_reason(cases[index].words[0]);
+      end
       if (reason == 0 && cases[index].words[0][7:0] == 8'h08) begin
         expected_restart_q.push_back(cases[index].words[0][14:8]);
       end
@@ -1313,6 +1351,14 @@ module tb_host_if #(
     foreach (restart_log[index]) begin
       if (index >= expected_restart_q.size()) break;
       `YF_CHECK_EQ(restart_log[index], expected_restart_q[index], $sformatf("restart %0d channel", index));
+    end
+    `YF_CHECK_EQ(unit_log.size(), expected_unit_q.size(), "unit commands");
+    foreach (unit_log[index]) begin
+      if (index >= expected_unit_q.size()) break;
+      for (int word = 0; word < 8; word++) begin
+        `YF_CHECK_EQ(unit_log[index][word], expected_unit_q[index][word],
+                     $sformatf("unit command %0d word %0d", index, word));
+      end
     end
     expect_reg(A_CMD_CTRL, 32'h1, "queue enabled, not halted");
 

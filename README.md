@@ -22,6 +22,8 @@ tracking, raw-dump and event records through rings written by the block's AXI4 m
 - Two sample streams of 4-bit I and Q with input FIFOs, pulse blanking, DC removal,
   requantization and power statistics per band.
 - Receiver time, PPS from an atomic compare value, and time marks through a synchronizer.
+- A measurement latch of every running channel's code and carrier state at one sample, on a
+  command schedule, a register write, the PPS or a time mark, written as measurement records.
 - Correlator lanes of eight channel slots: 32-bit carrier and code NCOs with a frequency-rate
   word, 3-bit carrier wipe-off, five taps at programmable spacing, BOC(1,1), a noise correlator,
   a programmable two-register Gold generator (GPS L1 C/A and L5) and a 64-code memory.
@@ -44,8 +46,8 @@ tracking, raw-dump and event records through rings written by the block's AXI4 m
 - The host interface: registers, command ring with every command decoded, code-memory load,
   five record rings with credit arbitration, overflow counters and interrupt coalescing.
 
-Not built yet: aiding, acquisition, the L5 hand-over, the measurement latch and the notch
-filters. Their commands are rejected with reason `NOT_BUILT`.
+Not built yet: aiding, acquisition, the L5 hand-over and the notch filters. Their commands are
+rejected with reason `NOT_BUILT`.
 
 ## Documents
 
