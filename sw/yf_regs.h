@@ -81,6 +81,20 @@
 #define YF_RING_COAL_COUNT_MASK 0xffffu
 #define YF_RING_CREDIT_MASK 0xfu
 
+/* CONDITIONING NOTCH FILTERS, offsets in YF_WIN_COND_L1 and YF_WIN_COND_L5, notch n of 1 and 2 */
+#define YF_NOTCH_CTRL(n) (0x040u + 0x10u * ((n) - 1u))
+#define YF_NOTCH_FREQ(n) (0x044u + 0x10u * ((n) - 1u))
+#define YF_NOTCH_THRESHOLD(n) (0x048u + 0x10u * ((n) - 1u))
+#define YF_NOTCH_POWER(n) (0x04cu + 0x10u * ((n) - 1u))
+#define YF_NOTCH_STATUS 0x060u
+
+#define YF_NOTCH_CTRL_ENABLE 0x1u
+#define YF_NOTCH_CTRL_RADIUS_SHIFT 8u /* pole radius 1 - 2^-p */
+#define YF_NOTCH_CTRL_RADIUS_MASK 0x00000f00u
+#define YF_NOTCH_CTRL_STEP_SHIFT 16u /* frequency step 2^u in 2^-32 cycle */
+#define YF_NOTCH_CTRL_STEP_MASK 0x001f0000u
+#define YF_NOTCH_STATUS_DETECT(n) (1u << ((n) - 1u))
+
 /* COMMANDS */
 #define YF_CMD_BYTES 32u
 #define YF_CMD_WORDS 8u
@@ -123,6 +137,22 @@
 
 /* HANDOVER: word 1 [6:0] target, words 2 and 3 not-before, word 4 code offset */
 #define YF_HANDOVER_TARGET_MASK 0x7fu
+#define YF_HANDOVER_4MS 0x100u /* word 1, E1 source, K = 4 */
+#define YF_HANDOVER_OFFSET_MASK 0x7fffu /* word 4, 2^-16 chip, bit 15 is rejected */
+#define YF_HANDOVER_TRANSFERRED 0u /* EV_HANDOVER argument */
+#define YF_HANDOVER_DISARMED 1u
+
+/* CORRELATOR ARRAY HAND-OVER REGISTERS (window 0x4000) */
+#define YF_CORR_HO_RATIO 0x020u
+#define YF_CORR_HO_IF_SOURCE 0x024u
+#define YF_CORR_HO_IF_TARGET 0x028u
+#define YF_CORR_HO_STATUS 0x02cu
+#define YF_CORR_HO_TRANSFERS 0x030u
+#define YF_CORR_HO_DISARMS 0x034u
+#define YF_CORR_HO_RATIO_RESET 0xbf2b3885u /* round(115/154 * 2^32) */
+#define YF_CORR_HO_STATUS_ARMED 0x1u
+#define YF_CORR_HO_STATUS_SOURCE_SHIFT 8u
+#define YF_CORR_HO_STATUS_TARGET_SHIFT 16u
 
 /* ACQ_START word 1 */
 #define YF_ACQ_CODE_NUM_MASK 0x03fu
@@ -199,6 +229,43 @@
 #define YF_KF_FP_DIV_ZERO 0x2u
 #define YF_KF_FP_OVERFLOW 0x4u
 #define YF_KF_FP_UNDERFLOW 0x8u
+
+/* ACQUISITION REGISTERS (window 0xb000) */
+#define YF_ACQ_STATUS 0x000u
+#define YF_ACQ_SEARCHES 0x004u
+#define YF_ACQ_SEARCH_CYCLES 0x008u
+#define YF_ACQ_TOTAL_CYCLES 0x00cu
+#define YF_ACQ_SCALE 0x010u
+#define YF_ACQ_G1_CTRL 0x020u
+#define YF_ACQ_G1_STATE 0x024u
+#define YF_ACQ_G2_CTRL 0x028u
+#define YF_ACQ_G2_STATE 0x02cu
+#define YF_ACQ_CAPTURE_INDEX 0x030u
+#define YF_ACQ_CAPTURE_DATA 0x034u
+
+#define YF_ACQ_STATUS_BUSY 0x1u
+#define YF_ACQ_STATUS_PHASE_SHIFT 1u
+#define YF_ACQ_STATUS_PHASE_MASK 0x6u
+#define YF_ACQ_SCALE_RESET 0x070b0002u
+#define YF_ACQ_SCALE_CAPTURE_MASK 0x00000007u
+#define YF_ACQ_SCALE_SPECTRUM_SHIFT 8u
+#define YF_ACQ_SCALE_SPECTRUM_MASK 0x00000f00u
+#define YF_ACQ_SCALE_PRODUCT_SHIFT 16u
+#define YF_ACQ_SCALE_PRODUCT_MASK 0x001f0000u
+#define YF_ACQ_SCALE_CORR_SHIFT 24u
+#define YF_ACQ_SCALE_CORR_MASK 0x0f000000u
+#define YF_ACQ_CAPTURE_WORDS 10240u
+
+/* ACQ_START words 2 to 5 limits, acquisition record flags */
+#define YF_ACQ_BIN_MIN_HZ (-2048000)
+#define YF_ACQ_BIN_MAX_HZ 2047999
+#define YF_ACQ_STEP_MAX_HZ 65535u
+#define YF_ACQ_BINS_MAX 255u
+#define YF_ACQ_BLOCKS_MAX 10u
+#define YF_ACQ_REC_4MS 0x00010000u
+#define YF_ACQ_REC_CAPTURE_SAT 0x00020000u
+#define YF_ACQ_REC_RQ_SAT 0x00040000u
+#define YF_ACQ_REC_SUM_SAT 0x00080000u
 
 /* LANE PARAMETERS (unit 0) */
 #define YF_LANE_CODE 0x00u
@@ -282,6 +349,7 @@
 #define YF_TRK_SUM_SAT (1u << 25)
 #define YF_TRK_SCHED_LATE (1u << 26)
 #define YF_TRK_WORD_SAT (1u << 27)
+#define YF_TRK_SCHED_MERGED (1u << 28)
 
 /* word 1 of dump records */
 #define YF_DUMP_SEQ_MASK 0x0000ffffu
@@ -343,6 +411,7 @@
 #define YF_EV_ISOLATED 0x06u /* argument is the failure count */
 #define YF_EV_TIME_MARK 0x07u
 #define YF_EV_CODE_LOADED 0x08u
+#define YF_EV_HANDOVER 0x09u /* data 0 source, data 1 target */
 #define YF_EV_ERROR 0x0au
 
 #define YF_EV_ERROR_L1_OVERFLOW 1u

@@ -59,7 +59,7 @@ def tracking(item, result, set_a, word_sat, filtered=None):
     """Tracking record, 32 words, of an update item, its loop and filter results and the
     composed set A."""
     flags = header_dump_flags(item.dflags) | int(item.sum_sat) << 9 | int(item.sched_late) << 10 \
-        | int(word_sat) << 11
+        | int(word_sat) << 11 | int(item.sched_dropped) << 12
     sums = [max(-(1 << 31), min((1 << 31) - 1, value)) & MASK32 for value in item.sums[2:8]]
     kalman = filtered is not None and filtered.kalman
     car_corr = filtered.freq_step if kalman else result.car_corr
@@ -79,6 +79,14 @@ def tracking(item, result, set_a, word_sat, filtered=None):
     words += [set_a[0] & MASK32, set_a[2] & MASK32, set_a[3] & MASK32]
     words += filter_words(filtered)
     return words
+
+
+def measurement(channel, state, triggers, time):
+    """Measurement record, 16 words, of a slot's state at a latch."""
+    return [header(CLASS_MEASUREMENT, channel, state["gen"], triggers & 0xF),
+            state["chip"] & 0x3FFF, time & MASK32, time >> 32 & MASK32, state["frac"] & MASK32,
+            state["phase"] & MASK32, state["phase"] >> 32 & MASK32, state["freq"] & MASK32,
+            state["cn0"] & 0xFFFF] + [0] * 7
 
 
 def event(code, channel, gen, argument, time, data0=0, data1=0):

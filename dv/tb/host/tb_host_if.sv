@@ -247,6 +247,8 @@ module tb_host_if #(
   int unsigned aw_stall = 20;
   int unsigned w_stall = 20;
   int unsigned b_stall = 20;
+  bit b_hold = 1'b0;  // keep write responses back
+  int b_start_ring = -1;  // release one held response in the cycle this ring starts
   int unsigned cm_stall = 30;
   int unsigned rec_stall = 0;
 
@@ -355,12 +357,14 @@ module tb_host_if #(
   } ctx_req_t;
 
   ctx_answer_t ctx_script[$];
+  ctx_answer_t unit_script[$];  // answers of the units that execute unit commands
+  cmd_words_t unit_log[$];
+  bit unit_pending = 1'b0;
+  ctx_answer_t unit_next;
+  // Unit commands that the decoder still rejects as not built.
+  int not_built_ops[$] = '{3, 4};
   ctx_req_t ctx_log[$];
   bit ctx_pending = 1'b0;
-  // unit commands: the testbench answers LATCH as the timebase would, a few cycles later
-  cmd_words_t unit_log[$];
-  int unit_wait = -1;
-  logic [7:0] unit_reason_next;
   ctx_answer_t ctx_next;
 
   // COMMANDS WAITING TO BE COPIED INTO HOST MEMORY
@@ -434,6 +438,7 @@ module tb_host_if #(
     wq.delete();
     bq.delete();
     ctx_pending = 1'b0;
+    unit_pending = 1'b0;
     for (int rec_class = 0; rec_class < 5; rec_class++) begin
       send_q[rec_class].delete();
       beat_index[rec_class] = 0;
@@ -451,7 +456,6 @@ module tb_host_if #(
       m_bvalid = 1'b0;
       ctx_rsp_valid = 1'b0;
       unit_rsp_valid = 1'b0;
-      unit_wait = -1;
       cm_ready = 1'b0;
       rec_valid = '0;
       ev_valid = '0;
@@ -553,34 +557,21 @@ module tb_host_if #(
       bq.push_back('{resp: error ? 2'b10 : 2'b00, ready_at: cycle + 64'(1 + int'($urandom % 6))});
     end
     m_bvalid = 1'b0;
-    if (bq.size() != 0 && bq[0].ready_at <= cycle && !chance(b_stall) && m_bready) begin
+    if (b_hold && b_start_ring >= 0 && bq.size() != 0 && u_dut.ring_start[b_start_ring]) begin
       m_bvalid = 1'b1;
       m_bresp = bq[0].resp;
       m_bid = '0;
       void'(bq.pop_front());
       aw_outstanding--;
       last_b_cycle = cycle;
-    end
-  endtask
-
-  // The timebase's LATCH check: channel field and argument bits [15:1] must be zero.
-  function automatic int ref_latch_reason(logic [31:0] header_word);
-    return (header_word[15:8] != 0 || header_word[31:17] != 0) ? 4 : 0;
-  endfunction
-
-  task automatic model_unit_cmd();
-    unit_rsp_valid = 1'b0;
-    if (unit_wait == 0) begin
-      unit_rsp_valid = 1'b1;
-      unit_rsp_ok = unit_reason_next == 0;
-      unit_rsp_reason = unit_reason_next;
-    end
-    if (unit_wait >= 0) unit_wait--;
-    if (unit_valid) begin
-      `YF_CHECK(unit_wait < 0, "unit command while one is outstanding");
-      unit_log.push_back(unit_words);
-      unit_reason_next = 8'(ref_latch_reason(unit_words[0]));
-      unit_wait = int'($urandom % 4);
+      b_start_ring = -1;
+    end else if (bq.size() != 0 && bq[0].ready_at <= cycle && !chance(b_stall) && m_bready && !b_hold) begin
+      m_bvalid = 1'b1;
+      m_bresp = bq[0].resp;
+      m_bid = '0;
+      void'(bq.pop_front());
+      aw_outstanding--;
+      last_b_cycle = cycle;
     end
   endtask
 
@@ -598,6 +589,22 @@ module tb_host_if #(
                           not_before: ctx_req_not_before});
       ctx_next = (ctx_script.size() != 0) ? ctx_script.pop_front() : '{ok: 1'b1, reason: 8'd0, bank: 1'b0};
       ctx_pending = 1'b1;
+    end
+  endtask
+
+  // A unit answers its command in the cycle after the request.
+  task automatic model_unit_cmd();
+    unit_rsp_valid = 1'b0;
+    if (unit_pending) begin
+      unit_rsp_valid = 1'b1;
+      unit_rsp_ok = unit_next.ok;
+      unit_rsp_reason = unit_next.reason;
+      unit_pending = 1'b0;
+    end
+    if (unit_valid) begin
+      unit_log.push_back(unit_words);
+      unit_next = (unit_script.size() != 0) ? unit_script.pop_front() : '{ok: 1'b1, reason: 8'd0, bank: 1'b0};
+      unit_pending = 1'b1;
     end
   endtask
 
@@ -965,13 +972,6 @@ module tb_host_if #(
     endcase
   endfunction
 
-  function automatic bit ref_integ_ok(int word, logic [31:0] data);
-    int sec;
-    sec = int'(data[14:8]);
-    if (word == 0) return sec >= 1 && sec <= 100;
-    return 1;
-  endfunction
-
   function automatic bit ref_addr_ok(int addr);
     int unit;
     int word;
@@ -997,7 +997,7 @@ module tb_host_if #(
     needs_channel = opcode inside {1, 2, 3, 4, 8};
     if (needs_channel && channel >= NUM_CHANNELS) return 2;
     if (opcode == 3 && int'(words[1][6:0]) >= NUM_CHANNELS) return 2;
-    if (opcode inside {3, 4, 5}) return 5;
+    foreach (not_built_ops[index]) if (opcode == not_built_ops[index]) return 5;
     if (opcode == 1) begin
       count = int'(words[0][18:16]);
       if (count < 1 || count > 6) return 4;
@@ -1006,7 +1006,6 @@ module tb_host_if #(
         addr = (int'(words[1][15:0]) + index) & 32'hffff;
         if (!ref_addr_ok(addr)) return 4;
         if ((addr >> 8) == 0 && !ref_lane_ok(addr & 255, words[2+index])) return 4;
-        if ((addr >> 8) == 1 && !ref_integ_ok(addr & 255, words[2+index])) return 4;
       end
     end
     if (opcode == 6) begin
@@ -1044,6 +1043,7 @@ module tb_host_if #(
       "reset": test_reset();
       "events": test_events();
       "restart": test_restart();
+      "ring_restart": test_ring_restart();
       default: `YF_CHECK(0, {"unknown test ", test_name});
     endcase
     `YF_FINISH
@@ -1203,7 +1203,7 @@ module tb_host_if #(
     prm_write_t expected_prm_q[$];
     ctx_req_t expected_ctx_q[$];
     ch_t expected_restart_q[$];
-    logic [31:0] expected_unit_q[$][8];
+    cmd_words_t expected_unit_q[$];
     logic [31:0] frame_ok;
     frame_ok = 32'd5 | (32'd2 << 5) | (32'd10 << 8) | (32'd4 << 15) | (32'd1 << 20) | (32'd9 << 23);
 
@@ -1222,8 +1222,9 @@ module tb_host_if #(
     cases.push_back(make_case(header(8'h04, 8'd7, 16'd0), 0, 0, 0, 0, 0, 0, 0, 1, 0, 0));
     cases.push_back(make_case(header(8'h05, 8'd200, 16'd0), 0, 0, 0, 0, 0, 0, 0, 1, 0, 0));
     cases.push_back(make_case(header(8'h07, 8'd0, 16'd1), 0, 32'h55, 32'h1, 32'h1234, 0, 0, 0, 1, 0, 0));
-    cases.push_back(make_case(header(8'h07, 8'd0, 16'd3), 0, 0, 0, 0, 0, 0, 0, 1, 0, 0));
-    cases.push_back(make_case(header(8'h07, 8'd6, 16'd0), 0, 0, 0, 0, 0, 0, 0, 1, 0, 0));
+    // malformed LATCH commands, rejected by the timebase
+    cases.push_back(make_case(header(8'h07, 8'd0, 16'd3), 0, 0, 0, 0, 0, 0, 0, 0, 8'h04, 0));
+    cases.push_back(make_case(header(8'h07, 8'd6, 16'd1), 0, 0, 0, 0, 0, 0, 0, 0, 8'h04, 0));
     cases.push_back(make_case(header(8'h08, 8'd9, 16'd0), 0, 0, 0, 0, 0, 0, 0, 1, 0, 0));
     cases.push_back(make_case(header(8'h08, 8'd130, 16'd0), 0, 0, 0, 0, 0, 0, 0, 1, 0, 0));
     cases.push_back(make_case(header(8'h08, 8'd1, 16'hffff), 32'hffff_ffff, 0, 0, 0, 0, 0, 0, 1, 0, 0));
@@ -1250,7 +1251,7 @@ module tb_host_if #(
     cases.push_back(make_case(header(8'h01, 8'd9, 16'd1), 32'h0007, (frame_ok & ~(32'h7 << 20)) | (32'd2 << 20), 0, 0, 0, 0, 0, 1, 0, 0));
     cases.push_back(make_case(header(8'h01, 8'd9, 16'd1), 32'h0007, (frame_ok & ~(32'h7f << 23)) | (32'd10 << 23), 0, 0, 0, 0, 0, 1, 0, 0));
     cases.push_back(make_case(header(8'h01, 8'd9, 16'd1), 32'h0001, 32'd15 << 14, 0, 0, 0, 0, 0, 1, 0, 0));
-    // INTEG_CTRL secondary length
+    // INTEG_CTRL, whose unused bits are not checked
     cases.push_back(make_case(header(8'h01, 8'd9, 16'd1), 32'h0100, 32'h0003, 0, 0, 0, 0, 0, 1, 0, 0));
     cases.push_back(make_case(header(8'h01, 8'd9, 16'd1), 32'h0100, (32'd101 << 8) | 32'h1, 0, 0, 0, 0, 0, 1, 0, 0));
     cases.push_back(make_case(header(8'h01, 8'd9, 16'd5), 32'h0100, 32'd127 << 8, 32'h1, 32'h2, 32'h3, 32'h4, 0, 1, 0, 0));
@@ -1266,6 +1267,10 @@ module tb_host_if #(
     // commits accepted and rejected by M above 1
     cases.push_back(make_case(header(8'h02, 8'd12, 16'h001f), 32'h0, 32'h1111_2222, 32'h3333, 0, 0, 0, 0, 1, 0, 0));
     cases.push_back(make_case(header(8'h02, 8'd13, 16'h0001), 32'h0, 32'h0, 32'h0, 0, 0, 0, 0, 0, 8'h04, 0));
+    // unit commands, answered ok or rejected by their unit
+    cases.push_back(make_case(header(8'h05, 8'd0, 16'd0), 32'h0000_0041, 32'hffff_d8f0, 32'd500, 32'd41, 32'd10, 0, 0, 1, 0, 0));
+    cases.push_back(make_case(header(8'h05, 8'd0, 16'd0), 32'h0000_0003, 32'd0, 32'd500, 32'd41, 32'd10, 0, 0, 0, 8'h0d, 0));
+    cases.push_back(make_case(header(8'h05, 8'd0, 16'd0), 32'h0000_0003, 32'd0, 32'd0, 32'd0, 32'd0, 0, 0, 0, 8'h06, 0));
     // CODE_LOAD ranges
     cases.push_back(make_case(header(8'h06, 8'd0, 16'd0), 32'd0, 32'd0, 0, 32'h1000, 0, 0, 0, 1, 0, 0));
     cases.push_back(make_case(header(8'h06, 8'd0, 16'd0), 32'd20000, 32'd481, 0, 32'h1000, 0, 0, 0, 1, 0, 0));
@@ -1297,9 +1302,12 @@ module tb_host_if #(
           end
         end
       end
-      if (reason == 0 && cases[index].words[0][7:0] == 8'h07) begin
-        expected_unit_q.push_back(cases[index].words);
-        reason = ref_latch_reason(cases[index].words[0]);
+      if (reason == 0 && cases[index].words[0][7:0] inside {8'h03, 8'h04, 8'h05, 8'h07}) begin
+        cmd_words_t words;
+        for (int word = 0; word < 8; word++) words[word] = cases[index].words[word];
+        unit_script.push_back(cases[index].answer);
+        expected_unit_q.push_back(words);
+        if (!cases[index].answer.ok) reason = int'(cases[index].answer.reason);
       end
       if (reason == 0 && cases[index].words[0][7:0] == 8'h08) begin
         expected_restart_q.push_back(cases[index].words[0][14:8]);
@@ -1355,10 +1363,7 @@ module tb_host_if #(
     `YF_CHECK_EQ(unit_log.size(), expected_unit_q.size(), "unit commands");
     foreach (unit_log[index]) begin
       if (index >= expected_unit_q.size()) break;
-      for (int word = 0; word < 8; word++) begin
-        `YF_CHECK_EQ(unit_log[index][word], expected_unit_q[index][word],
-                     $sformatf("unit command %0d word %0d", index, word));
-      end
+      `YF_CHECK_EQ(unit_log[index], expected_unit_q[index], $sformatf("unit command %0d words", index));
     end
     expect_reg(A_CMD_CTRL, 32'h1, "queue enabled, not halted");
 
@@ -1544,6 +1549,38 @@ module tb_host_if #(
     for (int id = 50; id < 55; id++) ids.push_back(id);
     check_ring_ids(2, ids, 0);
     expect_reg(ring_reg(2, R_WR), 32'(5 * 64), "RING_WR after restart");
+  endtask
+
+  // A response to a record of the old ring, taken in the cycle the ring starts again, belongs to
+  // the old ring: it is dropped and counted, and RING_WR and the coalescing count stay at zero.
+  task automatic test_ring_restart();
+    longint unsigned base;
+    base = 64'h0000_0006_0002_0000;
+    b_stall = 0;
+    ring_setup(2, base, 14, 1, 1, 0);
+    wr(A_IRQ_ENABLE, 32'h1 << 2);
+    b_hold = 1'b1;
+    send_records(2, 0, 1);
+    while (bq.size() == 0) @(negedge clk);
+    wr(ring_reg(2, R_CTRL), 32'd0);
+    expect_reg(ring_reg(2, R_WR), 32'd0, "RING_WR while the response is held");
+    b_start_ring = 2;
+    wr(ring_reg(2, R_RD), 32'd0);
+    wr(ring_reg(2, R_CTRL), 32'd1);
+    wait_cycles(20);
+    `YF_CHECK_EQ(b_start_ring, -1, "held response released in the start cycle");
+    b_hold = 1'b0;
+    expect_reg(ring_reg(2, R_WR), 32'd0, "RING_WR after restart");
+    expect_reg(ring_reg(2, R_OVERFLOW), 32'd1, "old record counted as dropped");
+    expect_bits(A_IRQ_STATUS, 32'h1f, 32'h0, "no coalescing event from the old record");
+    `YF_CHECK_EQ(irq, 1'b0, "irq stays low");
+
+    // the restarted ring then works from offset zero
+    written[2].delete();
+    send_records(2, 10, 3);
+    wait_sent(20000);
+    check_ring_ids(2, '{10, 11, 12}, 0);
+    expect_reg(ring_reg(2, R_WR), 32'(3 * 64), "RING_WR after new records");
   endtask
 
   // CREDIT FAIRNESS

@@ -144,7 +144,8 @@ def loop_bank(kind, bn_pll, bn_fll, bn_dll, costas, t):
     return words
 
 
-def band_stream(channels, band, windows, seed):
+def band_stream(channels, band, windows, seed, tones=()):
+    """Signals of the band's channels, CW tones (hertz, amplitude in steps) and noise."""
     sources = []
     for channel in channels:
         if channel.band != band or not channel.present:
@@ -164,6 +165,9 @@ def band_stream(channels, band, windows, seed):
         samples = signal.complex_samples(sources, first, count) if sources else \
             np.zeros(count, dtype=np.complex128)
         samples = samples + rng.normal(0.0, SIGMA, count) + 1j * rng.normal(0.0, SIGMA, count)
+        n = np.arange(first, first + count, dtype=np.float64)
+        for hertz, amplitude in tones:
+            samples = samples + amplitude * np.exp(2j * np.pi * hertz / FS * n)
         out[first:first + count] = signal.tdata(*signal.quantize(samples, 1.0))
     return out
 
@@ -181,6 +185,8 @@ class Plan:
         self.commands = []
         self.config = {}
         self.cond_writes = {0: [], 1: []}
+        self.reg_writes = []  # (address, data) written before the first window
+        self.units = None  # units the model executes, None for those the RTL has
         for channel in channels:
             for words in channel.commands():
                 self.command(0, words)
@@ -192,8 +198,9 @@ class Plan:
 
     def streams(self):
         if not hasattr(self, "_streams"):
-            self._streams = (band_stream(self.channels, 0, self.windows, self.seed),
-                             band_stream(self.channels, 1, self.windows, self.seed))
+            tones = getattr(self, "tones", {})
+            self._streams = tuple(band_stream(self.channels, band, self.windows, self.seed,
+                                              tones.get(band, ())) for band in (0, 1))
         return self._streams
 
     def model(self, num_lanes=2):
@@ -204,8 +211,9 @@ class Plan:
         # streams), so the windows correlate the stream from the first beat after the enable.
         skip = getattr(self, "skip_samples", 0)
         l1, l5 = l1[skip:], l5[skip:]
-        model = block.Block(num_lanes=num_lanes)
-        model.run(block.Scenario(l1, l5, self.commands, cond_writes=self.cond_writes))
+        model = block.Block(num_lanes=num_lanes, units=getattr(self, "units", None))
+        model.run(block.Scenario(l1, l5, self.commands, cond_writes=self.cond_writes,
+                                 reg_writes=getattr(self, "reg_writes", [])))
         return model
 
 
@@ -343,6 +351,49 @@ def trim_errors(plan, model):
     plan.config["expect_overflow 1"] = len(raw) - 1
     plan.config["expect_overflow 4"] = len(events) - kept
     return {1: raw[:1], 4: events[:kept]}
+
+
+# NOTCH FILTERS
+NOTCH_TONES = ((1.25e6, 6.0), (-3.7e6, 3.0))  # L1 tones, hertz and amplitude in steps
+
+
+def notch_word(hertz):
+    return round(hertz / FS * 2 ** 32) & 0xFFFFFFFF
+
+
+def notch_scenario(windows, enabled=True):
+    """Two L1 channels through a strong CW tone and a weaker one, with both notches on."""
+    plan = Plan(windows, [Channel(0, prn=1, doppler=510.0, code_bias_samples=3.0, cn0=50.0,
+                                  raw=True, loop="dll"),
+                          Channel(1, prn=9, doppler=-1210.0, code_bias_samples=1.0, cn0=47.0,
+                                  loop="dll", code_doppler=True)])
+    plan.tones = {0: NOTCH_TONES}
+    if enabled:
+        # each notch starts 300 kHz away from its tone
+        for index, (hertz, _) in enumerate(NOTCH_TONES):
+            base = 0x040 + 0x10 * index
+            plan.cond_writes[0] += [(base + 0x4, notch_word(hertz + 3e5)),
+                                    (base + 0x8, 1000), (base, 1 | 4 << 8 | 20 << 16)]
+        plan.checks = [check_notch]
+    return plan
+
+
+def check_notch(plan, model):
+    notches = model.cond[0].notches
+    for state, (hertz, _) in zip(notches, NOTCH_TONES):
+        reached = signed(state.freq) * FS / 2 ** 32
+        print(f"  notch at {reached / 1e6:+.4f} MHz, tone at {hertz / 1e6:+.4f} MHz")
+        require(abs(reached - hertz) < 2e5, "a notch is not on its tone at the end")
+    reference = notch_scenario(plan.windows, enabled=False).model()
+    for channel in plan.channels:
+        with_notch = [words[20] & 0xFFFF for words in tracking_words(model, channel.number)]
+        without = [words[20] & 0xFFFF for words in tracking_words(reference, channel.number)]
+        require(with_notch, f"channel {channel.number} has tracking records")
+        print(f"  channel {channel.number} C/N0 with the notches "
+              + " ".join(f"{value / 100:.1f}" for value in with_notch) + " dB-Hz, without "
+              + " ".join(f"{value / 100:.1f}" for value in without))
+        gain = (sum(with_notch) / len(with_notch) - sum(without) / len(without)) / 100
+        require(gain >= 1.0, f"channel {channel.number} gains {gain:.1f} dB from the notches")
 
 
 # KALMAN MODE
@@ -595,6 +646,7 @@ SCENARIOS = {
     "kalman_isolation_base": lambda windows: kalman_isolation(windows, False),
     "kalman_isolation": lambda windows: kalman_isolation(windows, True),
     "kalman_mixed": kalman_mixed,
+    "notch": notch_scenario,
 }
 
 
@@ -624,6 +676,11 @@ def write_run(out_dir, run, plan, model, extra):
         for band, writes in getattr(plan, "cond_writes", {}).items():
             for offset, data in writes:
                 out.write(f"write {0x2000 + 0x1000 * band + offset} {data}\n")
+        for address, data in getattr(plan, "reg_writes", []):
+            out.write(f"write {address} {data}\n")
+        if getattr(plan, "check_registers", False):
+            for address, value in sorted(model.register_values().items()):
+                out.write(f"expect_reg {address} {value}\n")
         for key, value in list(plan.config.items()) + list(extra.items()):
             out.write(f"{key} {value}\n")
     for record_class in range(5):
@@ -649,6 +706,12 @@ TESTS = {
     "kalman_isolation": [("kalman_isolation_base", {}),
                          ("kalman_isolation", {"touched_mask": 1 << 0})],
     "kalman_mixed": [("kalman_mixed", {})],
+    "notch": [("notch", {})],
+}
+
+# checks across the runs of a test, on the models of its runs in order
+RUN_CHECKS = {
+    "kalman_isolation": [lambda models: check_same_channel(models[0], models[1], 1)],
 }
 
 
@@ -676,8 +739,8 @@ def main():
         for check in getattr(plan, "checks", []):
             check(plan, model)
         models.append(model)
-    if args.test == "kalman_isolation":
-        check_same_channel(models[0], models[1], 1)
+    for check in RUN_CHECKS.get(args.test, []):
+        check(models)
     with open(os.path.join(args.out, "runs.txt"), "w") as out:
         out.write(f"{len(runs)}\n")
 

@@ -19,8 +19,8 @@ tracking, raw-dump and event records through rings written by the block's AXI4 m
 
 ## Features that work today
 
-- Two sample streams of 4-bit I and Q with input FIFOs, pulse blanking, DC removal,
-  requantization and power statistics per band.
+- Two sample streams of 4-bit I and Q with input FIFOs, pulse blanking, DC removal, two
+  adaptive notch filters, requantization and power statistics per band.
 - Receiver time, PPS from an atomic compare value, and time marks through a synchronizer.
 - A measurement latch of every running channel's code and carrier state at one sample, on a
   command schedule, a register write, the PPS or a time mark, written as measurement records.
@@ -45,14 +45,17 @@ tracking, raw-dump and event records through rings written by the block's AXI4 m
   residue carried, saturation.
 - The host interface: registers, command ring with every command decoded, code-memory load,
   five record rings with credit arbitration, overflow counters and interrupt coalescing.
+- The acquisition engine: a 4.096 MS/s capture of up to 10 ms beside tracking, a Gold or
+  code-memory replica with BOC(1,1) for E1, FFT correlation over up to 255 Doppler bins with
+  non-coherent sums of up to 10 blocks, and a peak, second peak and noise mean per search.
 
-Not built yet: aiding, acquisition, the L5 hand-over and the notch filters. Their commands are
-rejected with reason `NOT_BUILT`.
+Not built yet: aiding and the L5 hand-over. Their commands are rejected with reason
+`NOT_BUILT`.
 
 ## Documents
 
 - `doc/interface.rst`: ports, registers, commands, records and every rule a test needs.
-- `doc/architecture.rst`, `doc/lane.rst`, `doc/kalman.rst`: the design.
+- `doc/architecture.rst`, `doc/lane.rst`, `doc/kalman.rst`, `doc/acquisition.rst`: the design.
 - `doc/design_review.rst`: the review findings and the test that covers each.
 - `doc/verification.rst`: the reference model, the testbenches and how tests are run.
 - `doc/known_issues.rst`: the known-issues list.
@@ -83,9 +86,11 @@ Every figure below names the make target that produced it, run on this repositor
 | `make formal` | context-store isolation proved unbounded; dump queue (depth 10), scheduler service bound (depth 16), the scheduler's filter path (depth 14) and record-ring pointers (depth 16) hold as bounded proofs |
 | `make test-kf_filter_accuracy` | 1,000 filter updates at 1 ms: the engine's states stay within 2.1e-8 cycle of phase and 8.0e-6 Hz of frequency of the float64 model (the target is 1e-3 cycle and 0.01 Hz) |
 | `make test-kf_filter_load` | 128 filter updates offered at once, 30% of result cycles stalled: worst latency 128,672 cycles, against 600,000 cycles in 1 ms; one update costs 16,048 cycles |
+| `make test-acq_engine_gold` | an acquisition search of 7 bins and 2 blocks takes 69,709 cycles from the end of its capture to its record (`ACQ_SEARCH_CYCLES`), as the formula `4096·(N·B + 3) + 77` of `doc/acquisition.rst` gives; 41 bins of one block take 0.30 ms by that formula |
+| `make synth SYNTH_TOP=yf_acq_engine` | 135,879 cells, 28,728 of them registers; the estimate misses the 1,667 ps clock by 46 ps on the power stage's 31-bit add |
 | `make synth SYNTH_PARAMS=NUM_LANES=2` | 339,908 cells, 91,065 of them registers; the synthesis estimate misses the 1,667 ps clock by 199 ps on the loop unit's divider |
 
 The default 16-lane build has not been synthesized, and nothing has been placed or routed. The
 synthesis figures above predate the Kalman engine and the transition search. The full-load target
-is measured for the engine alone, and the acquisition target is not measured, because the
-acquisition engine is not built (see `doc/known_issues.rst`).
+is measured for the engine alone, and the acquisition target is not measured yet (see
+`doc/known_issues.rst`).
