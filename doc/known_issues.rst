@@ -16,7 +16,6 @@ Features not built
   single searches at -18 dB and -6 dB (``acq_engine_gold``, ``acq_engine_e1``,
   ``acq_engine_sat``). The block model rejects an accepted ACQ_START because it has no search
   yet.
-- The measurement latch and its records.
 - The full-load target (128 channels at 1 ms, acquisition running, 30% of write responses stalled)
   is not measured on the whole block. Top-level tests use the two-lane build. At unit level,
   ``sched_burst`` shows the scheduler's bound of 2,049 cycles for 128 channels, and
@@ -139,3 +138,14 @@ Weaknesses
   includes the peak and its neighbours (``doc/acquisition.rst``).
 - Top-level tests do not cover interrupt coalescing, ring credits, ring wrap, PPS, time marks, a
   successful code load or sample overflow. Those are covered by unit tests only.
+- No top-level test of the RTL writes measurement records yet. The block model's latch runs on
+  the model alone (``top_long_latch``). The timebase, lanes and collector are tested on their
+  own, and the wiring between them and to the host interface in ``rtl/yf_top.sv`` is checked only
+  by lint and by ``top_errors``, which sends malformed LATCH commands.
+- The measurement record's C/N0 is 0 until the composer fills the ``cn0`` field of its pending
+  updates. The lane's handling of the field is tested with a testbench composer. The block
+  model's composer fills it, so the block model's latch scenario ``latch_start_stop``, run
+  against this RTL from a copy of the tree, differs only in word 8 of its measurement records.
+- The measurement collector picks the lowest lane with a snapshot and muxes its entry (8 to 1 in
+  the lane, 16 to 1 in the collector) into one register in one cycle. It has not been synthesized
+  and may join the paths that miss 600 MHz.

@@ -3,7 +3,7 @@ module yf_host_axil
   import yf_pkg::*;
   import yf_host_pkg::*;
 #(
-    parameter logic [15:0] UNIT_WINDOWS = 16'h03ff  // windows that hold a unit
+    parameter logic [15:0] UNIT_WINDOWS = 16'h0fff  // windows that hold a unit
 ) (
     input  logic                    i_clk,
     input  logic                    i_rst_n,
