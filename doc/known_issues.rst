@@ -11,10 +11,6 @@ Features not built
 
 - Aiding: the aiding queue, recomposition on arrival and the aiding command. AIDING is rejected
   with ``NOT_BUILT``. The lane's second word set and stamp compare are built and tested.
-- The acquisition target (peak code phase and Doppler bin matching numpy.fft in 95% of trials at
-  -21 dB) is not measured. The engine is built and tested against a float model at -18 dB
-  (``acq_engine_gold``, ``acq_engine_e1``), and the block model rejects an accepted ACQ_START
-  because it has no search yet.
 - The L5 hand-over bus, the measurement latch and its records, and the two adaptive notch filters.
 - The full-load target (128 channels at 1 ms, acquisition running, 30% of write responses stalled)
   is not measured on the whole block. Top-level tests use the two-lane build. At unit level,
@@ -29,6 +25,11 @@ Failing tests
   up to about 160 and 40 units in the start transient, where the specification says "a few units
   of the last place". The engine's sin, cos and sinc approximations (errors up to 6.5e-7) account
   for it. The states stay within 3e-8 cycle and 6e-6 Hz of the model.
+
+- ``acq_busy``: ``ACQ_STATUS`` busy stays set for about 4,000 cycles after the last beat of the
+  record is taken, where the register table and the section "Record" of ``doc/acquisition.rst``
+  end it at that beat. The section "Search time" states the longer busy, so the specification
+  contradicts itself.
 
 - ``lane_mem_busy``: with the code-memory grant busy 60% of the time, a memory code's first words
   can arrive after the eight windows before a start, and codes whose last word holds only 1 or 4

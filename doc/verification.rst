@@ -260,6 +260,53 @@ specification's requantizations, so the tests show the scaling and the arithmeti
 pipelines, not bit-exact records. The block model rejects ACQ_START by its ranges only and has
 no search.
 
+Acquisition against the acquisition model
+-----------------------------------------
+
+``acq.py`` models the engine of ``doc/acquisition.rst``. The capture (integrate and dump,
+requantization, capture words) and the replica are bit-exact. The search follows the engine's
+steps and requantizations, with both transforms in float64 (numpy.fft) in place of the pipelines'
+integers, so its totals differ from the engine's by the pipelines' rounding. ``fft_fixed.py`` is
+an integer radix-4 FFT with the pipelines' twiddle table and rounding rule but not necessarily
+their order of operations. It gives the size of that rounding, and the generator prints, for
+every trial, whether the emulation finds the same peak cell as the float64 model.
+
+``dv/tb/acq_search/tb_acq_search.sv`` drives ``yf_acq_engine`` with a window every eight cycles,
+a code-memory port with a random grant and a record port with random ready. A trial writes the
+scale and generator registers and issues ACQ_START while no window runs, so that the capture
+starts at the first window played. The testbench then compares:
+
+* every capture word, read through ``ACQ_CAPTURE_DATA``, bit for bit,
+* the header (class, channel, 4 ms flag, capture saturation flag), the search number, the
+  capture time and the zero words, bit for bit,
+* the peak code phase and Doppler bin with the float64 model, counted over the trials,
+* for 4 ms codes, each quarter sum within 1% plus 32 times its square root plus 1,024 of the
+  model's, and which quarter holds the largest. The generator stops if the emulation's sums use
+  more than half of that bound.
+
+Header bits 18 and 19, the peak value, the second peak and the noise mean are printed but not
+compared, because the model has no bits for them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it shows
+   * - ``acq_search``
+     - 40 searches of GPS L1 C/A at −21 dB per sample, fixed seeds, 1 ms over 21 bins of 500 Hz
+       at random Doppler and code phase, and the range rejects and an ACQ_START while busy. It
+       prints the share of trials whose peak code phase and Doppler bin match the float64 model
+       and fails below 95%. The Doppler window is not reduced, because the 1 ms capture at one
+       window per eight cycles, not the search, sets the run time (about two minutes per
+       simulator).
+   * - ``acq_e1_quarter``
+     - a 4 ms memory code with BOC(1,1) searched for its second quarter over four blocks, with
+       the code starting in each of the four blocks, so that each start puts the peak in another
+       quarter sum
+   * - ``acq_busy``
+     - ``ACQ_STATUS`` busy clears once the record's last beat is taken (the other two tests wait
+       for it before reading the capture)
+
 Top-level testbench
 -------------------
 
