@@ -31,6 +31,11 @@ Failing tests
   end it at that beat. The section "Search time" states the longer busy, so the specification
   contradicts itself.
 
+- ``top_acquisition``: the host's writes to ``ACQ_G1_CTRL`` to ``ACQ_G2_STATE`` (``0xB020`` to
+  ``0xB02C``) are answered with an error and leave the generators at their reset value, so the
+  search correlates with a constant replica and its record is flat (peak, second peak and noise
+  mean all 131,072). The tracking records of the channel started from the model's record match.
+
 - ``lane_mem_busy``: with the code-memory grant busy 60% of the time, a memory code's first words
   can arrive after the eight windows before a start, and codes whose last word holds only 1 or 4
   chips (33 and 100 chips) can miss a chip at the period end, because the two-word buffer refills
@@ -107,10 +112,18 @@ Weaknesses
 - The acquisition engine stays busy for up to 4,019 cycles after its record, because its FFT
   pipelines are fed in whole frames. A search right after a record gets ``ACQ_BUSY``.
 - The acquisition tests compare the record with a float64 model within 1%, so they show the
-  arithmetic and the scaling but not bit-exactness. No top-level test runs ACQ_START through the
-  command ring yet, and the acquisition units have not been synthesized. Stages that may be long
-  at 600 MHz: the requantizer's variable shift and saturation, the peak finder's compare, select
+  arithmetic and the scaling but not bit-exactness. The acquisition units have not been
+  synthesized. Stages that may be long at 600 MHz: the requantizer's variable shift and saturation, the peak finder's compare, select
   and exclusion test per code phase, and the 33-bit saturating add of the sums.
+- The acquisition model computes the two transforms in float64, so the acquisition tests compare
+  the peak cell, the capture, the header and, for 4 ms codes, the quarter sums within a bound,
+  but not the peak value, the second peak, the noise mean or header bits 18 and 19 of a record.
+  The bound and the expected match rate rest on ``fft_fixed.py``, an emulation with the
+  pipelines' twiddles and rounding that was not compared with the pipelines bit for bit.
+- ``top_acquisition`` accepts the record of any first capture window within 400 windows of the
+  doorbell and any cell within 2% of the model's peak. Channel 10 is started from the model's
+  record for a capture 40 windows after the doorbell, written into the command file before the
+  run, not from the block's record at run time.
 - The acquisition second peak is searched in the peak's Doppler bin only, and the noise mean
   includes the peak and its neighbours (``doc/acquisition.rst``).
 - Top-level tests do not cover interrupt coalescing, ring credits, ring wrap, PPS, time marks, a

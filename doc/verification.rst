@@ -134,7 +134,8 @@ item is a pipeline matter that these cases do not test.
 
 The block model ``block.py`` chains these units and is described with the top-level testbench
 below. What is not modelled yet: the scheduler's timing, the ring writer's drop decisions,
-acquisition and the measurement latch. The lane model treats its dump buffer as always
+the pipelines' integers of the acquisition search (``acq.py`` computes the transforms in
+float64) and the measurement latch. The lane model treats its dump buffer as always
 drained, so the drop counter stays zero.
 
 The self-check ``dv/model/selfcheck.py`` runs as the test ``model_selfcheck``. It checks:
@@ -257,8 +258,7 @@ on planted grids with every wrapped exclusion and ties between bins (``acq_peak`
 signal and compare the record with a float64 model of the chain in
 ``dv/tb/acq/gen_acq_engine_case.py`` within 1%. The model uses numpy's FFT with the
 specification's requantizations, so the tests show the scaling and the arithmetic around the FFT
-pipelines, not bit-exact records. The block model rejects ACQ_START by its ranges only and has
-no search.
+pipelines, not bit-exact records.
 
 Acquisition against the acquisition model
 -----------------------------------------
@@ -306,6 +306,16 @@ compared, because the model has no bits for them.
    * - ``acq_busy``
      - ``ACQ_STATUS`` busy clears once the record's last beat is taken (the other two tests wait
        for it before reading the capture)
+
+``top_acquisition`` searches for a GPS L1 C/A satellite at 1510 Hz while channels 0 and 9 track,
+on the two-lane build. The capture's first window depends on the command fetch, which the
+specification leaves free, so the block model gives the record for each first window in a span of
+400 windows around the doorbell, with every cell within 2% of the peak as an alternative. The
+record must equal one of them, with the peak value, second peak, noise mean and header bits 18
+and 19 masked. The generator derives channel 10's carrier word and start window from the model's
+record for a capture 40 windows after the doorbell, as a host would, and channel 10's records are
+compared bit for bit. The generator checks on the model that channel 10 tracks, with its code
+discriminator below 0.5 chip and its C/N0 within 6 dB of channel 9's.
 
 Top-level testbench
 -------------------
@@ -386,6 +396,9 @@ scenario that breaks them.
        second channel bit-identical to a run without the first
    * - ``top_kalman_mixed``
      - scalar and Kalman channels together, and the reload rule across commits
+   * - ``top_acquisition``
+     - an L1 search while channels 0 and 9 track, then channel 10 started from the search's
+       record (see "Acquisition against the acquisition model")
 
 Pull-in, closure and convergence take longer than an RTL run can cover. The tests
 ``top_long_one_channel``, ``top_long_pull_in`` and ``top_long_dynamics`` run the block model alone

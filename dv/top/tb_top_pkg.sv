@@ -464,7 +464,23 @@ package tb_top_pkg;
         return;
       end
       found = -1;
-      if (k == 4) begin
+      if (k == 3) begin
+        // The model gives one acquisition record for each first window that the block may
+        // capture from, so the first that matches stands for its search and the rest go.
+        for (int i = 0; i < expected[k][channel].size(); i++) begin
+          if (first_difference(expected[k][channel][i], words) < 0) begin
+            found = i;
+            break;
+          end
+        end
+        if (found >= 0) begin
+          for (int i = expected[k][channel].size() - 1; i >= 0; i--) begin
+            if (expected[k][channel][i].words[1] == words[1]) expected[k][channel].delete(i);
+          end
+          `YF_CHECK(1, "record");
+          return;
+        end
+      end else if (k == 4) begin
         for (int i = 0; i < expected[k][channel].size(); i++) begin
           if (first_difference(expected[k][channel][i], words) < 0) begin
             found = i;

@@ -117,3 +117,14 @@ top_kalman_mixed_FILES     := $(TB_TOP_FILES)
 top_kalman_mixed_ARGS      := -GNUM_LANES=2 +seed=14 +gap=2 +watchdog=10000000
 top_kalman_mixed_GEN       := $(TB_TOP_GEN) kalman_mixed --ms 5.2
 top_kalman_mixed_VERILATOR := $(TB_TOP_VERILATOR)
+
+# ACQUISITION AND NOTCHES
+# top_acquisition searches for a satellite while channels track and then starts a
+# channel from the model's record. The model gives one record for each capture
+# window that the command latency allows, and the testbench takes any of them.
+TESTS                     += top_acquisition
+top_acquisition_TOP       := tb_top
+top_acquisition_FILES     := $(TB_TOP_FILES)
+top_acquisition_ARGS      := -GNUM_LANES=2 +seed=16 +watchdog=10000000
+top_acquisition_GEN       := $(TB_TOP_GEN) acquisition --ms 3.8
+top_acquisition_VERILATOR := $(TB_TOP_VERILATOR)

@@ -5,7 +5,7 @@ from dataclasses import dataclass, field
 
 import numpy as np
 
-from . import records
+from . import acq, records
 from .composer import DONE_COMMIT, DONE_START, DONE_STOP, Composer
 from .cond import Cond
 from .integ import Integ
@@ -40,6 +40,16 @@ REJ_BUSY = 0x03
 REJ_PARAM = 0x04
 REJ_NOT_BUILT = 0x05
 REJ_RANGE = 0x06
+REJ_ACQ_BUSY = 0x0D
+
+# The block leaves free how many windows pass between an ACQ_START's doorbell and the first
+# captured window, so the model gives the record for every first window in this span. It
+# starts a little before the doorbell, because the testbench rings it once the window's sample
+# is sent, which may still wait in the input FIFO.
+ACQ_SPAN = 400
+ACQ_EARLY = 16
+ACQ_TIE = 0.98  # cells this close to the peak may win in the engine's integers
+ACQ_REGS = 0xB000
 
 DONE_EVENT = {DONE_COMMIT: EV_COMMIT_DONE, DONE_START: EV_START_DONE, DONE_STOP: EV_STOP_DONE}
 
@@ -176,6 +186,7 @@ class Scenario:
     cond_writes: dict = field(default_factory=lambda: {0: [], 1: []})  # band to (offset, data)
     loop_events: bool = True
     code_memory: dict = field(default_factory=dict)  # host byte address to 32-bit word
+    acq_writes: list = field(default_factory=list)  # (offset, data) in the acquisition window
 
 
 @dataclass
@@ -218,6 +229,9 @@ class Block:
         self.busy_windows = {}  # channel to windows at which its staging changes
         self.epoch_windows = {}  # channel to epoch windows
         self.command_windows = []  # (channel, window) of commands that read the staging
+        self.acq_number = 0
+        self.acq_searches = []  # (search number, command, doorbell window, busy until)
+        self.acq_regs = {}
         self.restart_windows = []  # (channel, window) of executed RESTART commands
 
     # RECORDS
@@ -282,13 +296,49 @@ class Block:
         return None
 
     def _acq_start(self, index, words, window):
-        """The range checks of doc/acquisition.rst. The search itself is not modelled here."""
-        first = words[2] - (1 << 32) if words[2] & (1 << 31) else words[2]
-        step, bins, blocks = words[3], words[4], words[5]
-        if (not 1 <= bins <= 255 or not 1 <= blocks <= 10 or step > 0xFFFF or first < -2048000
-                or first + (bins - 1) * step > 2047999):
+        first_bin = words[2] - (1 << 32) if words[2] >> 31 else words[2]
+        command = acq.SearchCommand(words[1] & 0x3F, bool(words[1] >> 6 & 1),
+                                    bool(words[1] >> 7 & 1), words[1] >> 8 & 3, first_bin,
+                                    words[3], words[4], words[5])
+        if acq.check_command(command):
             return self._reject(index, words, REJ_RANGE, window)
-        raise NotImplementedError("the block model has no acquisition search")
+        if self.acq_searches and window <= self.acq_searches[-1][3]:
+            return self._reject(index, words, REJ_ACQ_BUSY, window)
+        # busy until the record, at most the span, the capture and the search later
+        capture = -(-acq.DECIMATION_MODULUS * acq.FRAME * command.blocks // acq.DECIMATION_STEP)
+        search = acq.FRAME * (command.bins * command.blocks + 4) // 8
+        self.acq_number = (self.acq_number + 1) & 0xFFFF
+        self.acq_searches.append((self.acq_number, command, window,
+                                  window + ACQ_SPAN + capture + search))
+        return None
+
+    def _acq_records(self, stream):
+        """Records of every search, one for each first captured window of the span and each
+        cell near enough to the peak to win."""
+        regs = dict(self.acq_regs)
+        scale = acq.Scale.from_word(regs.get(0x010, acq.SCALE_RESET))
+        generators = acq.Generators(regs.get(0x020, 0), regs.get(0x024, 0), regs.get(0x028, 0),
+                                    regs.get(0x02C, 0))
+        memory = dict(self.lanes[0].memory) if self.lanes else {}
+        rail_i, rail_q = sample_rails(stream)
+        mask = full_mask(16)
+        mask[0] = 0x0003FFFF  # flags 18 and 19 come from the pipelines' integers
+        mask[4] = mask[7] = mask[8] = 0
+        for number, command, window, _ in self.acq_searches:
+            doorbell = window - COMMAND_DELAY
+            for first in range(doorbell - ACQ_EARLY, doorbell - ACQ_EARLY + ACQ_SPAN):
+                start = first - FIRST_WINDOW_TIME
+                cap_i, cap_q, saturated, used = acq.capture(rail_i[start:], rail_q[start:],
+                                                            command.blocks, scale.capture)
+                result = acq.search(cap_i, cap_q, command, scale, generators, memory)
+                words = acq.record_words(result, number, first, saturated)
+                limit = ACQ_TIE * result.peak
+                cells = np.argwhere(result.totals >= limit)
+                for bin_index, code_phase in cells:
+                    variant = list(words)
+                    variant[5] = int(code_phase)
+                    variant[6] = command.bin_hertz(int(bin_index)) & MASK32
+                    self._record(records.CLASS_ACQUISITION, 0, variant, first, list(mask))
 
     def _cfg_write(self, index, words, channel, count, window):
         first = words[1] & 0xFFFF
@@ -403,6 +453,8 @@ class Block:
         """Run a scenario over its whole sample stream, and return the records."""
         self.loop_events = scenario.loop_events
         self.code_memory = dict(scenario.code_memory)
+        for offset, data in scenario.acq_writes:
+            self.acq_regs[offset] = data
         total = len(scenario.l1)
         streams = []
         self.cond = []
@@ -460,6 +512,8 @@ class Block:
             now = stop
         self.total = total
         self._check_margins(total)
+        if self.acq_searches:
+            self._acq_records(streams[0])
         return self.records
 
     def _check_margins(self, total):

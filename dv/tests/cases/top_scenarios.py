@@ -10,7 +10,7 @@ import numpy as np
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[2] / "model"))
 
-from yfmodel import block, codes, records, signal  # noqa: E402
+from yfmodel import acq, block, codes, records, signal  # noqa: E402
 
 FS = signal.SAMPLE_RATE
 MS = 75000  # windows per millisecond
@@ -210,7 +210,8 @@ class Plan:
         skip = getattr(self, "skip_samples", 0)
         l1, l5 = l1[skip:], l5[skip:]
         model = block.Block(num_lanes=num_lanes)
-        model.run(block.Scenario(l1, l5, self.commands, cond_writes=self.cond_writes))
+        model.run(block.Scenario(l1, l5, self.commands, cond_writes=self.cond_writes,
+                                 acq_writes=getattr(self, "acq_writes", [])))
         return model
 
 
@@ -390,6 +391,93 @@ def check_notch(plan, model):
               + " ".join(f"{value / 100:.1f}" for value in without))
         gain = (sum(with_notch) / len(with_notch) - sum(without) / len(without)) / 100
         require(gain >= 1.0, f"channel {channel.number} gains {gain:.1f} dB from the notches")
+
+
+# ACQUISITION
+# Channels 0 and 9 track from the start. An ACQ_START searches for the satellite of channel 10,
+# and channel 10 then starts from the model's record.
+ACQ_DOORBELL = MS // 4
+ACQ_PRN = 14
+ACQ_DOPPLER = 1510.0
+ACQ_CHIP0 = 41234.6  # windows after START at which a period of the satellite's code begins
+ACQ_SEARCH = acq.SearchCommand(first_bin=-2000, bin_step=500, bins=9, blocks=1)
+ACQ_NOMINAL_DELAY = 40  # windows from the doorbell to the first captured window, for the start
+
+
+def acq_start_command(search):
+    return block.raw_command(block.OP_ACQ_START, 0, 0, search.words())
+
+
+def acquisition_plan(windows, replica_doppler=1500.0, start=None):
+    channels = [Channel(0, prn=1, doppler=510.0, code_bias_samples=3.0, cn0=50.0, loop="dll"),
+                Channel(9, prn=20, doppler=-2300.0, code_bias_samples=1.0, cn0=48.0, loop="dll",
+                        code_doppler=True)]
+    plan = Plan(windows, channels)
+    satellite = Channel(10, prn=ACQ_PRN, doppler=ACQ_DOPPLER, replica_doppler=replica_doppler,
+                        code_bias_samples=ACQ_CHIP0, cn0=48.0, loop="dll", code_doppler=True,
+                        raw=True)
+    plan.channels.append(satellite)
+    g1, g2 = codes.ca_generators(ACQ_PRN)
+    generators = acq.Generators.from_lane(g1, g2)
+    plan.acq_writes = [(0x020, generators.g1_ctrl), (0x024, generators.g1_state),
+                       (0x028, generators.g2_ctrl), (0x02C, generators.g2_state)]
+    plan.generators = generators
+    plan.command(ACQ_DOORBELL, acq_start_command(ACQ_SEARCH))
+    if start is not None:
+        setup = start - 4000
+        for words in satellite.commands():
+            plan.command(setup, words)
+        plan.command(setup + 1000, block.commit(10, not_before=start))
+    return plan
+
+
+def acquisition(windows):
+    """The search's record for the nominal capture window gives channel 10's carrier word and
+    its start window, as a host would set them."""
+    probe = acquisition_plan(windows)
+    rail_i, rail_q = signal_rails(probe.streams()[0])
+    first = ACQ_DOORBELL + ACQ_NOMINAL_DELAY
+    cap_i, cap_q, _, used = acq.capture(rail_i[first - block.FIRST_WINDOW_TIME:],
+                                        rail_q[first - block.FIRST_WINDOW_TIME:],
+                                        ACQ_SEARCH.blocks, 2)
+    result = acq.search(cap_i, cap_q, ACQ_SEARCH, generators=probe.generators)
+    # the code period begins inside captured sample tau, so take the middle of its windows
+    offset = (2 * result.code_phase + 1) * acq.DECIMATION_MODULUS // (2 * acq.DECIMATION_STEP)
+    start = first - block.FIRST_WINDOW_TIME + offset
+    ready = first + used + acq.FRAME * (ACQ_SEARCH.bins * ACQ_SEARCH.blocks + 4) // 8 + 6000
+    while start < ready:
+        start += MS
+    print(f"  search: code phase {result.code_phase}, Doppler {result.doppler} Hz, start at "
+          f"window {start}, signal period begins at {START + ACQ_CHIP0:.1f} + k periods")
+    plan = acquisition_plan(windows, float(result.doppler), start)
+    plan.acq_start = start
+    plan.checks = [check_acquisition]
+    return plan
+
+
+def signal_rails(stream):
+    from yfmodel.lane import sample_rails
+    return sample_rails(stream)
+
+
+def check_acquisition(plan, model):
+    acq_records = [r for r in model.records if r.record_class == records.CLASS_ACQUISITION]
+    require(acq_records, "no acquisition record")
+    doppler = {signed(r.words[6]) for r in acq_records}
+    print(f"  {len(acq_records)} acquisition records expected (capture windows and near ties), "
+          f"Doppler {sorted(doppler)} Hz, code phases {min(r.words[5] for r in acq_records)} "
+          f"to {max(r.words[5] for r in acq_records)}")
+    require(doppler == {1500}, "the search finds the satellite's Doppler bin")
+    rows = tracking_words(model, 10)
+    require(len(rows) >= 2, "channel 10 has tracking records")
+    cn0 = [words[20] & 0xFFFF for words in rows]
+    codes_err = [signed(words[18]) / 2 ** 14 for words in rows]
+    print("  channel 10 C/N0 " + " ".join(f"{value / 100:.1f}" for value in cn0)
+          + " dB-Hz, code discriminator " + " ".join(f"{value:+.3f}" for value in codes_err)
+          + " chip")
+    reference = [words[20] & 0xFFFF for words in tracking_words(model, 9)]
+    require(min(cn0) > min(reference) - 600 and max(abs(value) for value in codes_err) < 0.5,
+            "channel 10 tracks the acquired satellite within 6 dB of channel 9's C/N0")
 
 
 # KALMAN MODE
@@ -643,6 +731,7 @@ SCENARIOS = {
     "kalman_isolation": lambda windows: kalman_isolation(windows, True),
     "kalman_mixed": kalman_mixed,
     "notch": notch_scenario,
+    "acquisition": acquisition,
 }
 
 
@@ -672,6 +761,8 @@ def write_run(out_dir, run, plan, model, extra):
         for band, writes in getattr(plan, "cond_writes", {}).items():
             for offset, data in writes:
                 out.write(f"write {0x2000 + 0x1000 * band + offset} {data}\n")
+        for offset, data in getattr(plan, "acq_writes", []):
+            out.write(f"write {block.ACQ_REGS + offset} {data}\n")
         for key, value in list(plan.config.items()) + list(extra.items()):
             out.write(f"{key} {value}\n")
     for record_class in range(5):
@@ -698,6 +789,7 @@ TESTS = {
                          ("kalman_isolation", {"touched_mask": 1 << 0})],
     "kalman_mixed": [("kalman_mixed", {})],
     "notch": [("notch", {})],
+    "acquisition": [("acquisition", {})],
 }
 
 
