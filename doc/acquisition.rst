@@ -126,9 +126,11 @@ and ``min(S_0 + S_1 + S_2 + S_3, 2^32 − 1)`` for a 4 ms code.
 The code phase has this meaning: a peak at ``τ`` means that the first sample of the replica's
 millisecond lines up with captured sample ``τ`` (and ``τ + 4096·k``).
 
-ACQ_SCALE defaults (capture 2, spectrum 0, product 11, correlation 7) suit conditioned samples
-with a standard deviation of 2 to 3 LSB per component. With them, the noise of ``Yq`` has a
-standard deviation of several hundred and ten blocks of a strong peak still fit in 32 bits.
+The ``ACQ_SCALE`` defaults are capture 2, spectrum 0, product 11 and correlation 7. With
+conditioned samples of 2 LSB standard deviation per rail, the noise of ``Yq`` has a standard
+deviation of about 800, and a signal at −18 dB per window sample adds about 5·10^8 per block at
+its peak, so that peak saturates after eight blocks (``acq_engine_gold``). A host that sums ten
+blocks of strong signals raises the correlation shift.
 
 Results
 -------
@@ -182,7 +184,7 @@ The engine answers three cycles after the request. The checks, in this order:
    * - ``N`` of 0 or above 255, ``B`` of 0 or above 10, ``Δf`` above 65,535, ``f_0`` below
        −2,048,000, or a last bin ``f_0 + (N−1)·Δf`` above +2,047,999
      - rejected, reason ``RANGE`` (``0x06``)
-   * - a search accepted earlier whose record has not yet been handed to the host interface
+   * - the engine is busy with an earlier search (``ACQ_STATUS[0]``, see "Search time")
      - rejected, reason ``ACQ_BUSY`` (``0x0D``)
    * - otherwise
      - accepted, the search number increments
@@ -212,8 +214,7 @@ class 3 and channel 0, and its class flags are:
 
 Word 1 ``[15:0]`` is the search number, the count of accepted ACQ_START commands since reset
 (the first search is 1, wrapping at 16 bits). Word 6 is ``f_0 + b_p·Δf`` of the peak's bin.
-The record is offered to the host interface as four beats, and the engine is busy until the last
-beat has been taken.
+The record is offered to the host interface as four beats.
 
 Search time
 -----------
@@ -241,8 +242,9 @@ the first beat of the record, is ``4096·(N·B + 3) + 77`` cycles.
      - 1,691,725 cycles, 2.82 ms
      - formula
 
-The engine stays busy until the third flush frame ends, at most 4,019 cycles after the first
-beat of the record, because the pipelines must stop at a frame boundary. Flush frames still in
+The engine stays busy until the record has been taken and the third flush frame has been fed,
+which is 4,019 cycles after the first beat of the record unless the host interface holds the
+record longer, because the pipelines must stop at a frame boundary. Flush frames still in
 the pipelines are discarded by their tags at the start of the next search.
 
 Engine ports
@@ -327,6 +329,22 @@ cycle and written three cycles later, and because consecutive code phases altern
 the latency is odd, each bank sees one read or one write per cycle. This relies on the inverse
 FFT's output being gap-free, which holds because the engine feeds the forward FFT in every cycle
 from the replica frame to the last flush frame.
+
+Synthesis
+---------
+
+Each acquisition unit but the FFT pipelines was synthesized on its own with
+``make synth SYNTH_TOP=<unit>`` against the 1,667 ps clock and the port delays of
+``syn/yf_top.sdc``. The estimates meet the clock with this much to spare: ``yf_acq_capture``
+118 ps, ``yf_acq_replica`` 69 ps, ``yf_acq_feed`` 8 ps, ``yf_acq_peak`` 6 ps, ``yf_acq_cmd``
+4 ps, ``yf_acq_accum`` 4 ps and ``yf_acq_xmul`` 0 ps. Synthesis trades spare time for area, so
+small margins are expected. The latest paths are the product stage's 16 x 16 multiply, the
+accumulator's pair sum and the carrier phase add.
+
+The whole engine with both FFT pipelines (``make synth SYNTH_TOP=yf_acq_engine``) has 135,879
+cells, 28,728 of them registers, and misses the clock by 46 ps (2.7%) on the 31-bit add of the
+two squares of the power stage. That is within the 3% by which the estimate and a layout differ,
+and we have not tried a higher synthesis effort or split the add.
 
 FFT pipelines
 -------------

@@ -11,7 +11,7 @@ Features not built
 
 - Aiding: the aiding queue, recomposition on arrival and the aiding command. AIDING is rejected
   with ``NOT_BUILT``. The lane's second word set and stamp compare are built and tested.
-- The L5 hand-over bus, the measurement latch and its records, and the two adaptive notch filters.
+- The L5 hand-over bus and the measurement latch and its records.
 - The full-load target (128 channels at 1 ms, acquisition running, 30% of write responses stalled)
   is not measured on the whole block. Top-level tests use the two-lane build. At unit level,
   ``sched_burst`` shows the scheduler's bound of 2,049 cycles for 128 channels, and
@@ -44,6 +44,19 @@ Failing tests
 Weaknesses
 ----------
 
+- A notch filter's sign-sign frequency update finds a tone slowly when the tone is far from the
+  notch's frequency. In runs of the model in ``dv/tb/cond/gen_notch_cases.py`` from ``w = 0``
+  with ``u`` of 20 and ``p`` of 2 or 3, a tone of 3 steps in noise of 1.5 steps per rail came
+  within 10^-3 cycle in 1,800 to 2,000 samples at 0.2 cycle per sample, and in 6,700 to 10,600
+  samples at 0.41 to 0.45 cycle (one noise seed each). The notch tests start the tones below
+  0.2 cycle away from their notches.
+- While a notch is enabled, the conditioning unit passes one sample per eight cycles, exactly the
+  stream's rate, so it has no spare throughput to empty its FIFO after a burst. Only the FIFO's
+  eight samples absorb jitter in the stream.
+- The notch filters make each conditioning unit about 4.1 times larger (1,618.6 against
+  395.3 µm² in ``make synth SYNTH_TOP=yf_sample_cond``). A synthesis run of the earlier
+  quarter-wave engine with its table replaced by a stub put the table at about half of the
+  engine (663 of 1,338 µm²), and the eighth-wave table now in use saved 273 µm² per unit.
 - Timing at 600 MHz is not met. ``make synth SYNTH_PARAMS=NUM_LANES=2`` estimates a miss of
   199 ps against the 1,667 ps clock, on a quotient step of the loop unit's divider (a 31-bit
   subtract and select in one stage). No attempt at fixing timing has been made yet, the 16-lane
@@ -111,11 +124,11 @@ Weaknesses
   stays busy until reset, and no command or register aborts it.
 - The acquisition engine stays busy for up to 4,019 cycles after its record, because its FFT
   pipelines are fed in whole frames. A search right after a record gets ``ACQ_BUSY``.
-- The acquisition tests compare the record with a float64 model within 1%, so they show the
-  arithmetic and the scaling but not bit-exactness. The acquisition units have not been
-  synthesized. Stages that may be long at 600 MHz: the requantizer's variable shift and saturation, the peak finder's compare, select
-  and exclusion test per code phase, and the 33-bit saturating add of the sums.
-- The acquisition model computes the two transforms in float64, so the acquisition tests compare
+- The acquisition units meet the clock one at a time by the synthesis estimate, with 0 to 118 ps
+  to spare, but the whole engine misses it by 46 ps on the power stage's 31-bit add
+  (``make synth SYNTH_TOP=yf_acq_engine``), and the block with the engine has not been
+  synthesized.
+- The acquisition model computes the two transforms in float64, so the tests against it compare
   the peak cell, the capture, the header and, for 4 ms codes, the quarter sums within a bound,
   but not the peak value, the second peak, the noise mean or header bits 18 and 19 of a record.
   The bound and the expected match rate rest on ``fft_fixed.py``, an emulation with the

@@ -133,10 +133,24 @@ item is a pipeline matter that these cases do not test.
   beats.
 
 The block model ``block.py`` chains these units and is described with the top-level testbench
-below. What is not modelled yet: the scheduler's timing, the ring writer's drop decisions,
-the pipelines' integers of the acquisition search (``acq.py`` computes the transforms in
-float64) and the measurement latch. The lane model treats its dump buffer as always
-drained, so the drop counter stays zero.
+below. It also holds the units behind AIDING, HANDOVER and LATCH, written from the interface
+specification, sections "Aiding" (composer parameters), "L5 hand-over" and "Measurement latch":
+
+* ``composer.py`` keeps each channel's aiding queue, selects sets A and B, extrapolates the
+  entries, keeps the reference Doppler and recomposes the latest item when an entry arrives
+  before the cut-off, with the six aiding counters.
+* The hand-over arms at the command, decides at each epoch of its source, derives the target's
+  words from the source's state after the epoch's loads and starts the target two windows later.
+* The latch takes the LATCH command schedule and PPS triggers, and copies every running slot's
+  state at the latch window into a measurement record. The lane keeps each slot's ``cn0`` from
+  the pending updates it loads.
+
+``BUILT_UNITS`` in ``block.py`` names the units the RTL has, and the model rejects the others'
+commands with ``NOT_BUILT``. What is not modelled yet: the scheduler's timing, the ring writer's
+drop decisions, the pipelines' integers of the acquisition search (``acq.py`` takes the two
+transforms in float64), the ``LATCH_NOW`` and time-mark triggers, a skipped latch
+(``LATCH_OVERRUN``) and the hand-over's ``BUSY`` reject. The lane model treats its dump buffer as
+always drained, so the drop counter stays zero.
 
 The self-check ``dv/model/selfcheck.py`` runs as the test ``model_selfcheck``. It checks:
 
@@ -231,20 +245,6 @@ also with ``i_valid`` high and random samples during the reset. The frames after
 exactly. The round trip runs the forward and the inverse
 pipeline in a chain and expects 4,096 times the input.
 
-Transition search
------------------
-
-``integ.py`` models the bit-transition search bit for bit, and the integration testbench compares
-every item with it (``integ_bts_*``). The cases cover M = 1 to 5 with transitions at every block
-boundary and in random patterns, a transition in the last millisecond of an M = 5 block, ties and
-the sign rule at zero and at the most negative sum, sums that differ by at most 4 near full scale,
-saturation at an ``ACC_WIDTH`` of 20, and builds with ``MAX_M`` of 1 to 5 and ``ACC_WIDTH`` of 20,
-24 and 32. The generator checks its own coverage (every hypothesis winning, ties, clamps) and
-stops when a case misses it. ``loop_false_lock_20ms`` drives the loop unit with 25 Hz of
-frequency error at a 20 ms interval and checks the false-lock multiple and the attenuation of
-3.92 dB against the formula of *Weak Signal Carrier Tracking Using Extended Coherent Integration
-with an Ultra-Tight GNSS/IMU Receiver*, section "Effect of False Frequency Lock".
-
 Acquisition engine
 ------------------
 
@@ -254,11 +254,15 @@ random windows and three capture shifts (``acq_capture``), the replica of Gold a
 in all four quarters with BOC (``acq_replica``), the bin words against 64-bit arithmetic
 (``acq_freq``), the ACQ_START checks at and around every limit (``acq_cmd``), and the peak finder
 on planted grids with every wrapped exclusion and ties between bins (``acq_peak``,
-``acq_peak_gaps``). ``acq_engine_gold`` and ``acq_engine_e1`` run whole searches on a planted
-signal and compare the record with a float64 model of the chain in
-``dv/tb/acq/gen_acq_engine_case.py`` within 1%. The model uses numpy's FFT with the
-specification's requantizations, so the tests show the scaling and the arithmetic around the FFT
-pipelines, not bit-exact records.
+``acq_peak_gaps``). ``acq_engine_gold``, ``acq_engine_e1`` and ``acq_engine_sat`` run whole
+searches on a planted signal and compare every word of the record, the capture read back through
+the registers and the code-memory reads with the model in ``dv/tb/acq/gen_acq_engine_case.py``.
+That model follows ``doc/acquisition.rst`` and takes the FFTs from the fixed-point model of the
+pipelines (``dv/tb/acq/fft_model.py``), so the records must match bit for bit. The cases are two
+searches of a 1 ms Gold code over 7 bins and 2 blocks, the second finding the first's flush
+frames in the pipelines, a 4 ms memory code with BOC in quarter 2 over 5 bins and
+4 blocks, and a strong signal with small shifts that sets all three saturation flags and ties
+saturated totals.
 
 Acquisition against the acquisition model
 -----------------------------------------
@@ -316,6 +320,62 @@ and 19 masked. The generator derives channel 10's carrier word and start window 
 record for a capture 40 windows after the doorbell, as a host would, and channel 10's records are
 compared bit for bit. The generator checks on the model that channel 10 tracks, with its code
 discriminator below 0.5 chip and its C/N0 within 6 dB of channel 9's.
+
+Transition search
+-----------------
+
+``integ.py`` models the bit-transition search bit for bit, and the integration testbench compares
+every item with it (``integ_bts_*``). The cases cover M = 1 to 5 with transitions at every block
+boundary and in random patterns, a transition in the last millisecond of an M = 5 block, ties and
+the sign rule at zero and at the most negative sum, sums that differ by at most 4 near full scale,
+saturation at an ``ACC_WIDTH`` of 20, and builds with ``MAX_M`` of 1 to 5 and ``ACC_WIDTH`` of 20,
+24 and 32. The generator checks its own coverage (every hypothesis winning, ties, clamps) and
+stops when a case misses it. ``loop_false_lock_20ms`` drives the loop unit with 25 Hz of
+frequency error at a 20 ms interval and checks the false-lock multiple and the attenuation of
+3.92 dB against the formula of *Weak Signal Carrier Tracking Using Extended Coherent Integration
+with an Ultra-Tight GNSS/IMU Receiver*, section "Effect of False Frequency Lock".
+
+Notch filters
+-------------
+
+The notch testbench ``dv/tb/cond/tb_cond_notch.sv`` replays a command file of register writes,
+beats with their expected outputs and register reads against ``yf_sample_cond``. The generator
+``dv/tb/cond/gen_notch_cases.py`` holds its own model of the conditioning arithmetic, written from
+"Sample conditioning registers" apart from ``cond.py`` and the RTL, and it checks each case's
+targets on the model's output, stopping when one is missed. The generator also checks that the
+committed rotation table matches ``rtl/cond/gen_cond_tables.py``. Beats come every eight cycles
+to a consumer that takes at most one sample per eight cycles, or every 9 to 13 cycles with a
+burst of four every 64 beats to a consumer that is ready three cycles out of four, or in bursts
+of six, 100 cycles apart, to a consumer that is ready two cycles out of five. A dropped beat
+fails the test.
+
+.. list-table:: Notch tests
+   :header-rows: 1
+
+   * - Test
+     - What it shows
+   * - ``notch_bypass``
+     - disabled notches with every field set pass 2,700 samples bit for bit, with blanking, DC
+       removal and requantization on, and a notch enabled and disabled again keeps its frequency
+   * - ``notch_tone``
+     - a tone of 3 steps at 0.13 cycle acquired from ``w = 0``, reduced by 25 dB or more, the
+       frequency read back within 2^-12 cycle, the removed power and the detection flag
+   * - ``notch_two_tones``
+     - tones at −0.2 and 0.3 cycle on notch 1 and notch 2, each reduced by 20 dB or more and
+       read back within 2^-12 cycle
+   * - ``notch_moving``
+     - a tone sweeping from 0.10 to 0.12 cycle over 12,288 samples, followed within 2^-10 cycle
+       and reduced by 15 dB or more
+   * - ``notch_blank_reset``
+     - pulses blanked while both notches coast, then a reset with the FIFO full and a sample in
+       the engine, the registers at their reset values and a fresh run after it
+   * - ``notch_toggle``
+     - 3,000 beats with about 300 register writes that switch the notches on and off while
+       samples are in flight, in all three pacings. With a radius shift of 15 the estimates stay
+       near zero and every sample must leave unchanged, in order and exactly once
+   * - ``notch_rotation``
+     - every index of the rotation pipeline, reached by rounding down and up, against
+       ``trunc(16384 cos)`` and ``trunc(16384 sin)`` computed by the testbench in real arithmetic
 
 Top-level testbench
 -------------------
@@ -405,7 +465,13 @@ Pull-in, closure and convergence take longer than an RTL run can cover. The test
 over 600 to 800 ms of the same scenarios, and check that the code error settles at the predicted
 steady-state error, that the closure sequence passes FLL, FLL-assisted PLL and PLL in that order
 and stays in PLL, and that both FLL bandwidths follow the 50 Hz/s ramp, the narrower one with
-less spread.
+less spread. ``top_long_latch`` latches an aided channel under a 500 Hz/s ramp, a Kalman channel
+and an L5 channel reconfigured with reload NCO every 0.25 ms for 300 ms, and checks that each
+record's phase and frequency word equal the sum of the NCO increments since the start, formed in
+closed form from the words each epoch loaded. ``top_long_aiding`` runs 100 periods of a 4 ms code
+with an entry every 2 ms, each loaded at the first epoch at or after its stamp with no reject,
+and 400 aided items under a ramp whose carrier words stay within one unit of the exact sum of the
+aiding terms.
 
 Test plan for the units still to come
 -------------------------------------
