@@ -5,7 +5,8 @@
 # match the float64 numpy.fft model, and fails below the 95% target. Each trial
 # captures 1 ms, and the Doppler window is 21 bins of 500 Hz, so the capture
 # rather than the search sets the run time.
-ACQ_SEARCH_FILES := rtl/acq/acq.f rtl/sim_macros.f dv/tb/acq_search/tb_acq_search.sv
+ACQ_SEARCH_FILES := rtl/pkg/yf_pkg.sv rtl/common/common.f rtl/acq/acq.f rtl/sim_macros.f \
+                    dv/tb/acq_search/tb_acq_search.sv
 ACQ_SEARCH_GEN   := $(PYTHON) dv/tests/cases/acq_cases.py --out $$TEST_DIR --case
 
 TESTS                  += acq_search
