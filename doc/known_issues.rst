@@ -137,6 +137,8 @@ Weaknesses
   doorbell and any cell within 2% of the model's peak. Channel 10 is started from the model's
   record for a capture 40 windows after the doorbell, written into the command file before the
   run, not from the block's record at run time.
+- The notch filters run at the top level on the L1 band only (``top_notch``). The L5 unit's
+  notches run in no top-level test.
 - The acquisition second peak is searched in the peak's Doppler bin only, and the noise mean
   includes the peak and its neighbours (``doc/acquisition.rst``).
 - Top-level tests do not cover interrupt coalescing, ring credits, ring wrap, PPS, time marks, a

@@ -377,6 +377,42 @@ fails the test.
      - every index of the rotation pipeline, reached by rounding down and up, against
        ``trunc(16384 cos)`` and ``trunc(16384 sin)`` computed by the testbench in real arithmetic
 
+Notch filters against the block model
+-------------------------------------
+
+``cond.py`` models both notch filters bit for bit from "Sample conditioning registers", so the
+block model runs them too. The tests ``notch_model_*`` drive ``yf_sample_cond`` from a vector file
+that ``dv/tests/cases/notch_cases.py`` writes from ``cond.py``: register writes, beats each with
+the model's output, register reads with their expected values (frequency estimates, removed
+powers, detection bits) and resets. Beats keep the band's rate of one per eight cycles, spread
+over each eight-cycle slot or in back-to-back groups of eight, and the sink may be idle for up to
+seven cycles of eight. Every output and every read is compared bit for bit. The generator stops
+when the model's notch does not reach its tone, so a case cannot pass with an idle notch.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it shows
+   * - ``notch_model_tones``
+     - one tone at nine offsets from −35.1 to +36.8 MHz with radius shifts 2 to 6 and step shifts
+       18 to 22, then pairs of tones on the two notches, with the estimates read four times per
+       case, the removed power and the detection bits
+   * - ``notch_model_moving``
+     - a tone sweeping 12 MHz in 0.4 ms, tones that jump so that the notches swap tones, a
+       frequency written while enabled, and a disable and enable in mid-stream
+   * - ``notch_model_signal``
+     - a tone on a GPS L1 C/A signal with noise and a DC offset, through blanking, DC removal,
+       both notches and requantization, with the DC averages, blank count and power read back
+   * - ``notch_model_reset``
+     - three resets with both notches running and the input FIFO filled by back-to-back beats,
+       every notch register at its reset value, and a notch started from reset
+
+``top_notch`` runs two L1 channels through a tone of 6 steps at +1.25 MHz and one of 3 steps at
+−3.7 MHz with both notches on, and compares every record with the block model. The generator
+also checks, on the model, that the notches end on their tones and that each channel's C/N0 is
+at least 1 dB higher than in the same run without notches (about 2 to 3 dB at 2.5 ms).
+
 Top-level testbench
 -------------------
 
@@ -459,6 +495,9 @@ scenario that breaks them.
    * - ``top_acquisition``
      - an L1 search while channels 0 and 9 track, then channel 10 started from the search's
        record (see "Acquisition against the acquisition model")
+   * - ``top_notch``
+     - two L1 channels through a strong CW tone and a weaker one with both notches on (see
+       "Notch filters against the block model")
 
 Pull-in, closure and convergence take longer than an RTL run can cover. The tests
 ``top_long_one_channel``, ``top_long_pull_in`` and ``top_long_dynamics`` run the block model alone

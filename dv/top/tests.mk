@@ -140,3 +140,12 @@ top_acquisition_FILES     := $(TB_TOP_FILES)
 top_acquisition_ARGS      := -GNUM_LANES=2 +seed=16 +watchdog=10000000
 top_acquisition_GEN       := $(TB_TOP_GEN) acquisition --ms 3.8
 top_acquisition_VERILATOR := $(TB_TOP_VERILATOR)
+
+# top_notch runs two L1 channels through a strong CW tone and a weaker one with
+# both notches on, so the records show the notches in the block model.
+TESTS                 += top_notch
+top_notch_TOP         := tb_top
+top_notch_FILES       := $(TB_TOP_FILES)
+top_notch_ARGS        := -GNUM_LANES=2 +seed=15 +watchdog=8000000
+top_notch_GEN         := $(TB_TOP_GEN) notch --ms 2.5
+top_notch_VERILATOR   := $(TB_TOP_VERILATOR)
