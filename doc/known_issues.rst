@@ -26,11 +26,6 @@ Failing tests
   of the last place". The engine's sin, cos and sinc approximations (errors up to 6.5e-7) account
   for it. The states stay within 3e-8 cycle and 6e-6 Hz of the model.
 
-- ``acq_busy``: ``ACQ_STATUS`` busy stays set for about 4,000 cycles after the last beat of the
-  record is taken, where the register table and the section "Record" of ``doc/acquisition.rst``
-  end it at that beat. The section "Search time" states the longer busy, so the specification
-  contradicts itself.
-
 - ``top_acquisition``: the host's writes to ``ACQ_G1_CTRL`` to ``ACQ_G2_STATE`` (``0xB020`` to
   ``0xB02C``) are answered with an error and leave the generators at their reset value, so the
   search correlates with a constant replica and its record is flat (peak, second peak and noise

@@ -308,8 +308,10 @@ compared, because the model has no bits for them.
        the code starting in each of the four blocks, so that each start puts the peak in another
        quarter sum
    * - ``acq_busy``
-     - ``ACQ_STATUS`` busy clears once the record's last beat is taken (the other two tests wait
-       for it before reading the capture)
+     - ``ACQ_STATUS`` busy ends once the record is taken and the last flush frame fed, no later
+       than 4,019 cycles after the record's first beat or at its last beat if that comes later,
+       plus four cycles for the register reads (the other two tests wait for idle before they
+       read the capture)
 
 ``top_acquisition`` searches for a GPS L1 C/A satellite at 1510 Hz while channels 0 and 9 track,
 on the two-lane build. The capture's first window depends on the command fetch, which the

@@ -40,7 +40,7 @@ module tb_acq_search;
 
   string       dir;
   int unsigned ready_percent = 70;
-  bit          idle_check = 1'b0;  // busy must clear once the record's last beat is taken
+  bit          idle_check = 1'b0;  // busy must clear by its bound after the record
 
   always #1 clk = !clk;
 
@@ -90,11 +90,19 @@ module tb_acq_search;
 
   always @(negedge clk) rec_ready <= $urandom_range(99) < ready_percent;
 
+  // cycle counts of the record's first offered beat and of its last taken beat
+  longint      cycle = 0;
+  longint      first_offered = -1;
+  longint      last_taken = -1;
+
   always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (rst_n && rec_valid && first_offered < 0) first_offered <= cycle;
     if (rst_n && rec_valid && rec_ready) begin
       for (int word = 0; word < 4; word++) record_words.push_back(rec.data[32*word+:32]);
       record_beats++;
       if (rec.last != (record_beats % REC_BEATS == 0)) record_last_ok = 1'b0;
+      if (rec.last) last_taken <= cycle;
     end
   end
 
@@ -251,6 +259,8 @@ module tb_acq_search;
     end
     next_time = {time_high, time_low};
     record_words.delete();
+    first_offered = -1;
+    last_taken = -1;
     windows_on = 1'b1;
 
     waited = 0;
@@ -261,15 +271,27 @@ module tb_acq_search;
     windows_on = 1'b0;
     `YF_CHECK_EQ(record_words.size(), 4 * REC_BEATS, $sformatf("%s: one record", name));
     if (record_words.size() != 4 * REC_BEATS) return;
-    repeat (4) @(negedge clk);
+    // Busy ends once the record has been taken and the last flush frame fed, 4,019 cycles after
+    // the record's first beat unless the record is held longer. A read sees the status of the
+    // cycle before it, and reads come every two cycles, so the bound allows four cycles more.
     reg_read(REG_STATUS, value);
-    if (idle_check) `YF_CHECK_EQ(value[0], 1'b0, "idle after the record");
     waited = 0;
     while (value[0] && waited < 100000) begin
       reg_read(REG_STATUS, value);
       waited++;
     end
-    if (waited != 0) $display("%s: ACQ_STATUS %0h, busy for %0d more reads", name, value, waited);
+    `YF_CHECK_EQ(value[0], 1'b0, $sformatf("%s: idle after the record", name));
+    begin
+      automatic longint limit = last_taken > first_offered + 4019 ? last_taken
+                                                                   : first_offered + 4019;
+      $display("%s: idle %0d cycles after the record's first beat, %0d after its last", name,
+               cycle - first_offered, cycle - last_taken);
+      if (idle_check) begin
+        `YF_CHECK(cycle <= limit + 4, $sformatf(
+                  "%s: busy until cycle %0d, the bound is %0d (first beat %0d, last %0d)", name,
+                  cycle, limit + 4, first_offered, last_taken));
+      end
+    end
     reg_read(REG_SEARCHES, value);
     `YF_CHECK_EQ(value, searches, "ACQ_SEARCHES");
 
