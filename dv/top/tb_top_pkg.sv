@@ -473,13 +473,30 @@ package tb_top_pkg;
             break;
           end
         end
-        if (found >= 0) begin
-          for (int i = expected[k][channel].size() - 1; i >= 0; i--) begin
-            if (expected[k][channel][i].words[1] == words[1]) expected[k][channel].delete(i);
+        if (found < 0) begin
+          // report against the search's record for the same capture window, if there is one
+          found = 0;
+          for (int i = 0; i < expected[k][channel].size(); i++) begin
+            if (expected[k][channel][i].words[1] == words[1]
+                && expected[k][channel][i].words[2] == words[2]
+                && expected[k][channel][i].words[3] == words[3]) begin
+              found = i;
+              break;
+            end
           end
+          index = first_difference(expected[k][channel][found], words);
+          mismatches++;
+          `YF_CHECK(0, $sformatf(
+                    "class 3 search %0d: word %0d is %08h, expected %08h (mask %08h) for capture window %0d",
+                    words[1], index, words[index], expected[k][channel][found].words[index],
+                    expected[k][channel][found].mask[index], words[2]));
+        end else begin
           `YF_CHECK(1, "record");
-          return;
         end
+        for (int i = expected[k][channel].size() - 1; i >= 0; i--) begin
+          if (expected[k][channel][i].words[1] == words[1]) expected[k][channel].delete(i);
+        end
+        return;
       end else if (k == 4) begin
         for (int i = 0; i < expected[k][channel].size(); i++) begin
           if (first_difference(expected[k][channel][i], words) < 0) begin
