@@ -11,11 +11,6 @@ Features not built
 
 - Aiding: the aiding queue, recomposition on arrival and the aiding command. AIDING is rejected
   with ``NOT_BUILT``. The lane's second word set and stamp compare are built and tested.
-- The acquisition target (peak code phase and Doppler bin matching numpy.fft in 95% of trials at
-  -21 dB) is not measured. The engine is built, and its records match a bit-exact model in
-  single searches at -18 dB and -6 dB (``acq_engine_gold``, ``acq_engine_e1``,
-  ``acq_engine_sat``). The block model rejects an accepted ACQ_START because it has no search
-  yet.
 - The full-load target (128 channels at 1 ms, acquisition running, 30% of write responses stalled)
   is not measured on the whole block. Top-level tests use the two-lane build. At unit level,
   ``sched_burst`` shows the scheduler's bound of 2,049 cycles for 128 channels, and
@@ -29,6 +24,11 @@ Failing tests
   up to about 160 and 40 units in the start transient, where the specification says "a few units
   of the last place". The engine's sin, cos and sinc approximations (errors up to 6.5e-7) account
   for it. The states stay within 3e-8 cycle and 6e-6 Hz of the model.
+
+- ``top_acquisition``: the host's writes to ``ACQ_G1_CTRL`` to ``ACQ_G2_STATE`` (``0xB020`` to
+  ``0xB02C``) are answered with an error and leave the generators at their reset value, so the
+  search correlates with a constant replica and its record is flat (peak, second peak and noise
+  mean all 131,072). The tracking records of the channel started from the model's record match.
 
 - ``lane_mem_busy``: with the code-memory grant busy 60% of the time, a memory code's first words
   can arrive after the eight windows before a start, and codes whose last word holds only 1 or 4
@@ -129,11 +129,21 @@ Weaknesses
   stays busy until reset, and no command or register aborts it.
 - The acquisition engine stays busy for up to 4,019 cycles after its record, because its FFT
   pipelines are fed in whole frames. A search right after a record gets ``ACQ_BUSY``.
-- No top-level test of this branch runs ACQ_START through the command ring. The acquisition units
-  meet the clock one at a time by the synthesis estimate, with 0 to 118 ps to spare, but the
-  whole engine misses it by 46 ps on the power stage's 31-bit add
+- The acquisition units meet the clock one at a time by the synthesis estimate, with 0 to 118 ps
+  to spare, but the whole engine misses it by 46 ps on the power stage's 31-bit add
   (``make synth SYNTH_TOP=yf_acq_engine``), and the block with the engine has not been
   synthesized.
+- The acquisition model computes the two transforms in float64, so the tests against it compare
+  the peak cell, the capture, the header and, for 4 ms codes, the quarter sums within a bound,
+  but not the peak value, the second peak, the noise mean or header bits 18 and 19 of a record.
+  The bound and the expected match rate rest on ``fft_fixed.py``, an emulation with the
+  pipelines' twiddles and rounding that was not compared with the pipelines bit for bit.
+- ``top_acquisition`` accepts the record of any first capture window within 400 windows of the
+  doorbell and any cell within 2% of the model's peak. Channel 10 is started from the model's
+  record for a capture 40 windows after the doorbell, written into the command file before the
+  run, not from the block's record at run time.
+- The notch filters run at the top level on the L1 band only (``top_notch``). The L5 unit's
+  notches run in no top-level test.
 - The acquisition second peak is searched in the peak's Doppler bin only, and the noise mean
   includes the peak and its neighbours (``doc/acquisition.rst``).
 - Top-level tests do not cover interrupt coalescing, ring credits, ring wrap, PPS, time marks, a

@@ -129,3 +129,23 @@ top_long_aiding_TOP    := tb_model_selfcheck
 top_long_aiding_FILES  := dv/tb/model/tb_model_selfcheck.sv
 top_long_aiding_ARGS   := +seed=1
 top_long_aiding_GEN    := $(TB_TOP_LONG) aiding --ms 400
+
+# ACQUISITION AND NOTCHES
+# top_acquisition searches for a satellite while channels track and then starts a
+# channel from the model's record. The model gives one record for each capture
+# window that the command latency allows, and the testbench takes any of them.
+TESTS                     += top_acquisition
+top_acquisition_TOP       := tb_top
+top_acquisition_FILES     := $(TB_TOP_FILES)
+top_acquisition_ARGS      := -GNUM_LANES=2 +seed=16 +watchdog=10000000
+top_acquisition_GEN       := $(TB_TOP_GEN) acquisition --ms 3.8
+top_acquisition_VERILATOR := $(TB_TOP_VERILATOR)
+
+# top_notch runs two L1 channels through a strong CW tone and a weaker one with
+# both notches on, so the records show the notches in the block model.
+TESTS                 += top_notch
+top_notch_TOP         := tb_top
+top_notch_FILES       := $(TB_TOP_FILES)
+top_notch_ARGS        := -GNUM_LANES=2 +seed=15 +watchdog=8000000
+top_notch_GEN         := $(TB_TOP_GEN) notch --ms 2.5
+top_notch_VERILATOR   := $(TB_TOP_VERILATOR)
