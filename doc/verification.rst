@@ -315,8 +315,17 @@ We compare the records as follows.
 
 Timing that the specification leaves free is kept out of the scenarios. Commits are timed,
 commands stay more than 64 windows away from their channel's epochs and completions, and no epoch
-falls within four windows of the end of the stream. The model checks these margins and refuses a
-scenario that breaks them.
+falls within four windows of the end of the stream. An AIDING command also stays 32 windows away
+from the cut-off ``P − 64`` of every composition of its channel, a LATCH command is executed more
+than 64 windows before its first latch, and latches are at least 64 windows apart, so none is
+skipped. The model checks these margins and refuses a scenario that breaks them.
+
+The aiding, hand-over and latch scenarios are in ``top_aiding.py``, ``top_handover.py`` and
+``top_latch.py`` next to ``top_scenarios.py``. Their tests also read the unit's counters
+(``AID_*``, ``HO_TRANSFERS``, ``HO_DISARMS``, ``LATCH_COUNT`` and ``LATCH_OVERRUN``) at the end
+of each run and compare them with the model's. The L5 signal of a hand-over is the source
+satellite's: its code phase is ten times the L1 code phase plus the offset that the command
+names, and its carrier is the L1 Doppler times 115/154.
 
 .. list-table:: Top-level tests
    :header-rows: 1
@@ -353,6 +362,39 @@ scenario that breaks them.
        second channel bit-identical to a run without the first
    * - ``top_kalman_mixed``
      - scalar and Kalman channels together, and the reload rule across commits
+   * - ``top_aiding_epoch``
+     - entries stamped exactly at an epoch (set B), one window after (set A) and one window before
+       (set B), a late entry, and the first activation of aiding with the words unchanged
+   * - ``top_aiding_ahead``
+     - entries stamped 0.5 ms ahead of three epochs and posted 0.1 ms before their stamps, on
+       channel 0 alone and with all 16 channels running and aided, with channel 0's records
+       identical between the runs
+   * - ``top_aiding_periods``
+     - a 4 ms code with an entry every 2 ms for three periods, each loaded at the first epoch at
+       or after its stamp, with no reject
+   * - ``top_aiding_garbage``
+     - extreme rates, out-of-order and crowded stamps, a full queue, far-future stamps and an entry
+       before the first item on channel 2, with every other channel's records identical to a run
+       without them
+   * - ``top_aiding_accel``
+     - L1 and L5 channels under 500 and 380 Hz/s ramps aided every millisecond, the rate word from
+       the acceleration and the carrier words within one unit of the exact sum of the aiding terms
+   * - ``top_handover``
+     - an L1 channel handed over to L5 of the same satellite, the target's records, a hand-over
+       disarmed by its source's reconfiguration and every reject of the hand-over unit except
+       ``BUSY``
+   * - ``top_handover_stop``
+     - a hand-over disarmed by the stop of its source, a HANDOVER from the stopped source, and a
+       second hand-over that transfers
+   * - ``top_latch_epoch``
+     - latches exactly at epochs, one of them a flip with reload NCO, a 0.25 ms schedule that PPS
+       joins at every other latch, and a disable
+   * - ``top_latch_start_stop``
+     - latches at a start window, at the last sample before a final epoch and at a final epoch,
+       with PPS latches every 0.1 ms
+   * - ``top_latch_phase``
+     - a latch every 2,000 windows for 8 ms on an aided ramp, a Kalman channel and a reload, each record's
+       phase equal to the sum of the NCO increments since the start
 
 Pull-in, closure and convergence take longer than an RTL run can cover. The tests
 ``top_long_one_channel``, ``top_long_pull_in`` and ``top_long_dynamics`` run the block model alone
@@ -373,13 +415,6 @@ Test plan for the units still to come
 These cases come from the design review. Their rules are fixed in the interface specification, and
 each becomes a test when its unit lands.
 
-* Aiding timing: aiding stamped 0.5 ms ahead of an epoch, posted 0.1 ms ahead, once with one
-  running channel and once with 127 others busy. The entry must take effect at the same epoch, and
-  the channel's records must be bit-identical between the two runs.
-* Two aiding entries in one 4 ms E1 code period, every 2 ms: each entry must take effect at the
-  first epoch at or after its stamp, and no valid command may be rejected.
 * E1 acquisition: the same code starting in each of the four blocks of the 4 ms period. The
   reported quarter sums must tell the four alignments apart.
-* Hand-over: stop the source before the not-before time. The hand-over must be disarmed with an
-  event, the target released, and a second hand-over accepted.
 

@@ -129,3 +129,89 @@ top_long_aiding_TOP    := tb_model_selfcheck
 top_long_aiding_FILES  := dv/tb/model/tb_model_selfcheck.sv
 top_long_aiding_ARGS   := +seed=1
 top_long_aiding_GEN    := $(TB_TOP_LONG) aiding --ms 400
+
+# AIDING
+# Each generator also checks what its test is about in the model (set B at a stamp equal to
+# the epoch time, each entry loaded at the first epoch at or after its stamp, the garbage
+# rejects, the carrier words against the exact aiding sum), so a failed check fails it.
+TB_TOP_AIDING := $(PYTHON) dv/tests/cases/top_aiding.py --num-lanes 2 --out $$TEST_DIR --test
+
+TESTS                      += top_aiding_epoch
+top_aiding_epoch_TOP       := tb_top
+top_aiding_epoch_FILES     := $(TB_TOP_FILES)
+top_aiding_epoch_ARGS      := -GNUM_LANES=2 +seed=21 +watchdog=10000000
+top_aiding_epoch_GEN       := $(TB_TOP_AIDING) aiding_epoch --ms 5.2
+top_aiding_epoch_VERILATOR := $(TB_TOP_VERILATOR)
+
+TESTS                      += top_aiding_ahead
+top_aiding_ahead_TOP       := tb_top
+top_aiding_ahead_FILES     := $(TB_TOP_FILES)
+top_aiding_ahead_ARGS      := -GNUM_LANES=2 +seed=22 +gap=2 +watchdog=20000000
+top_aiding_ahead_GEN       := $(TB_TOP_AIDING) aiding_ahead --ms 4.2
+top_aiding_ahead_VERILATOR := $(TB_TOP_VERILATOR)
+
+TESTS                        += top_aiding_periods
+top_aiding_periods_TOP       := tb_top
+top_aiding_periods_FILES     := $(TB_TOP_FILES)
+top_aiding_periods_ARGS      := -GNUM_LANES=2 +seed=23 +watchdog=24000000
+top_aiding_periods_GEN       := $(TB_TOP_AIDING) aiding_periods --ms 12.3
+top_aiding_periods_VERILATOR := $(TB_TOP_VERILATOR)
+
+TESTS                        += top_aiding_garbage
+top_aiding_garbage_TOP       := tb_top
+top_aiding_garbage_FILES     := $(TB_TOP_FILES)
+top_aiding_garbage_ARGS      := -GNUM_LANES=2 +seed=24 +watchdog=20000000
+top_aiding_garbage_GEN       := $(TB_TOP_AIDING) aiding_garbage --ms 4.2
+top_aiding_garbage_VERILATOR := $(TB_TOP_VERILATOR)
+
+TESTS                      += top_aiding_accel
+top_aiding_accel_TOP       := tb_top
+top_aiding_accel_FILES     := $(TB_TOP_FILES)
+top_aiding_accel_ARGS      := -GNUM_LANES=2 +seed=25 +watchdog=12000000
+top_aiding_accel_GEN       := $(TB_TOP_AIDING) aiding_accel --ms 5.2
+top_aiding_accel_VERILATOR := $(TB_TOP_VERILATOR)
+
+# L5 HAND-OVER
+# The generator checks the outcomes of the hand-overs and the rejects in the model, and that
+# the target's prompt stands out at the code phase it was handed.
+TB_TOP_HANDOVER := $(PYTHON) dv/tests/cases/top_handover.py --num-lanes 2 --out $$TEST_DIR --test
+
+TESTS                  += top_handover
+top_handover_TOP       := tb_top
+top_handover_FILES     := $(TB_TOP_FILES)
+top_handover_ARGS      := -GNUM_LANES=2 +seed=31 +watchdog=12000000
+top_handover_GEN       := $(TB_TOP_HANDOVER) handover --ms 5.3
+top_handover_VERILATOR := $(TB_TOP_VERILATOR)
+
+TESTS                       += top_handover_stop
+top_handover_stop_TOP       := tb_top
+top_handover_stop_FILES     := $(TB_TOP_FILES)
+top_handover_stop_ARGS      := -GNUM_LANES=2 +seed=32 +watchdog=12000000
+top_handover_stop_GEN       := $(TB_TOP_HANDOVER) handover_stop --ms 6.1
+top_handover_stop_VERILATOR := $(TB_TOP_VERILATOR)
+
+# MEASUREMENT LATCH
+# The generator checks every measurement record's phase and frequency word against the sum of
+# the NCO's increments since its start, and the outcome at an epoch, a start and a stop.
+TB_TOP_LATCH := $(PYTHON) dv/tests/cases/top_latch.py --num-lanes 2 --out $$TEST_DIR --test
+
+TESTS                     += top_latch_epoch
+top_latch_epoch_TOP       := tb_top
+top_latch_epoch_FILES     := $(TB_TOP_FILES)
+top_latch_epoch_ARGS      := -GNUM_LANES=2 +seed=41 +watchdog=12000000
+top_latch_epoch_GEN       := $(TB_TOP_LATCH) latch_epoch --ms 5.2
+top_latch_epoch_VERILATOR := $(TB_TOP_VERILATOR)
+
+TESTS                          += top_latch_start_stop
+top_latch_start_stop_TOP       := tb_top
+top_latch_start_stop_FILES     := $(TB_TOP_FILES)
+top_latch_start_stop_ARGS      := -GNUM_LANES=2 +seed=42 +watchdog=12000000
+top_latch_start_stop_GEN       := $(TB_TOP_LATCH) latch_start_stop --ms 4.8
+top_latch_start_stop_VERILATOR := $(TB_TOP_VERILATOR)
+
+TESTS                     += top_latch_phase
+top_latch_phase_TOP       := tb_top
+top_latch_phase_FILES     := $(TB_TOP_FILES)
+top_latch_phase_ARGS      := -GNUM_LANES=2 +seed=43 +gap=2 +watchdog=20000000
+top_latch_phase_GEN       := $(TB_TOP_LATCH) latch_phase --ms 8.2
+top_latch_phase_VERILATOR := $(TB_TOP_VERILATOR)
