@@ -14,6 +14,9 @@ rtl/host/yf_host_ev_merge.sv
 rtl/host/yf_host_rec_arb.sv
 rtl/host/yf_host_rec_wr.sv
 rtl/host/yf_host_if.sv
+rtl/cond/yf_cond_trig_pkg.sv
+rtl/cond/yf_cond_rotation.sv
+rtl/cond/yf_cond_notch.sv
 rtl/cond/yf_sample_cond.sv
 rtl/timebase/yf_timebase.sv
 rtl/corr/yf_corr_pkg.sv
@@ -24,6 +27,7 @@ rtl/corr/yf_corr_dump_buf.sv
 rtl/corr/yf_corr_lane.sv
 rtl/corr/yf_code_mem.sv
 rtl/corr/yf_dump_collect.sv
+rtl/corr/yf_corr_handover.sv
 rtl/corr/yf_corr_array.sv
 rtl/integ/yf_integ_pkg.sv
 rtl/context/yf_context_pkg.sv
