@@ -11,7 +11,7 @@ module yf_host_ev_merge
     input  logic     [NUM_SOURCES-1:0] i_ev_valid,
     output logic     [NUM_SOURCES-1:0] o_ev_ready,
     input  event_t                     i_ev        [NUM_SOURCES],
-    input  logic     [            1:0] i_sample_overflow,
+    input  logic     [            1:0] i_sample_overflow,  // first drop of an episode
     output logic                       o_rec_valid,
     input  logic                       i_rec_ready,
     output rec_beat_t                  o_rec
@@ -21,7 +21,8 @@ module yf_host_ev_merge
   localparam int unsigned SEL_W = $clog2(NUM_INPUTS);
 
   // SAMPLE OVERFLOW EVENTS
-  // A band with an overflow event still waiting folds later overflows into it.
+  // One event per overflow episode, held until the merge takes it. An episode that opens while
+  // the band's event still waits is folded into it, which keeps the time of the first drop.
   logic     [1:0] overflow_pending_r;
   rx_time_t       overflow_time_r   [2];
   logic     [1:0] overflow_taken;

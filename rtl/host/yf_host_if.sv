@@ -177,6 +177,7 @@ module yf_host_if
   logic [      NUM_CLASSES-1:0] ring_write_error;
   logic [      NUM_CLASSES-1:0] ring_advance;
   logic [                  1:0] ring_drops         [NUM_CLASSES];
+  logic [                  1:0] overflow_episode;
 
   yf_host_regs #(
       .NUM_LANES(NUM_LANES),
@@ -189,6 +190,7 @@ module yf_host_if
       .o_rdata(host_rdata),
       .o_band_enable(o_band_enable),
       .i_sample_overflow(i_irq_sample_overflow),
+      .o_overflow_episode(overflow_episode),
       .o_irq(o_irq),
       .o_cmd_base(cmd_base),
       .o_cmd_size(cmd_size),
@@ -355,7 +357,7 @@ module yf_host_if
       .i_ev_valid(merge_valid),
       .o_ev_ready(merge_ready),
       .i_ev(merge_ev),
-      .i_sample_overflow(i_irq_sample_overflow),
+      .i_sample_overflow(overflow_episode),
       .o_rec_valid(ev_rec_valid),
       .i_rec_ready(ev_rec_ready),
       .o_rec(ev_rec)

@@ -15,6 +15,7 @@ module yf_host_regs
     // GLOBAL
     output logic     [                1:0] o_band_enable,
     input  logic     [                1:0] i_sample_overflow,
+    output logic     [                1:0] o_overflow_episode,
     output logic                           o_irq,
     // COMMAND QUEUE
     output logic     [               63:0] o_cmd_base,
@@ -97,6 +98,11 @@ module yf_host_regs
 
   assign o_band_enable = band_enable_r;
   assign o_irq = i_rst_n && irq_r;
+
+  // An overflow episode opens when a band's status bit goes from 0 to 1. A drop in the cycle of
+  // a clearing write keeps the bit set, so it continues the episode.
+  assign o_overflow_episode = i_sample_overflow &
+      ~{irq_status_r[IRQ_L5_OVERFLOW], irq_status_r[IRQ_L1_OVERFLOW]};
 
   // COMMAND QUEUE REGISTERS
   logic [63:0] cmd_base_r;

@@ -1044,6 +1044,7 @@ module tb_host_if #(
       "events": test_events();
       "restart": test_restart();
       "ring_restart": test_ring_restart();
+      "overflow_episode": test_overflow_episode();
       default: `YF_CHECK(0, {"unknown test ", test_name});
     endcase
     `YF_FINISH
@@ -1749,6 +1750,74 @@ module tb_host_if #(
     `YF_CHECK_EQ(seen[NEV], 1, "one L1 overflow event");
     `YF_CHECK_EQ(seen[NEV+1], 1, "one L5 overflow event");
     expect_bits(A_IRQ_STATUS, 32'h6_0000, 32'h6_0000, "overflow status bits");
+  endtask
+
+  // SAMPLE OVERFLOW EPISODES
+  // A band that drops a beat every window gives one ERROR event per episode, an episode opening
+  // when IRQ_STATUS[17] or [18] goes from 0 to 1. An event that cannot be written yet waits.
+  task automatic pulse_overflow(int band, int pulses, output longint unsigned first_cycle);
+    for (int pulse = 0; pulse < pulses; pulse++) begin
+      if (pulse == 0) first_cycle = cycle;
+      sample_overflow[band] = 1'b1;
+      @(negedge clk);
+      sample_overflow[band] = 1'b0;
+      wait_cycles(7);
+    end
+  endtask
+
+  function automatic int count_errors(int band, ref longint unsigned stamps[$]);
+    int found = 0;
+    stamps.delete();
+    for (int index = 0; index < written[4].size(); index++) begin
+      ev_rec_t got;
+      got = decode_event(written[4][index]);
+      if (got.code == 8'h0a && int'(got.arg) == band + 1) begin
+        found++;
+        stamps.push_back(got.stamp);
+        `YF_CHECK_EQ(got.channel, 7'd0, "ERROR channel");
+        `YF_CHECK_EQ(written[4][index].words[0][15], 1'b0, "ERROR generation bit");
+        `YF_CHECK_EQ(got.data0, 32'd0, "ERROR data 0");
+        `YF_CHECK_EQ(got.data1, 32'd0, "ERROR data 1");
+        check_event_format(written[4][index]);
+      end
+    end
+    return found;
+  endfunction
+
+  task automatic test_overflow_episode();
+    longint unsigned first_l1;
+    longint unsigned first_l5;
+    longint unsigned stamps[$];
+    ring_setup(4, 64'h0000_000b_0000_0000, 12, 1, 0, 0);
+
+    // one episode of 250 dropped beats
+    pulse_overflow(0, 250, first_l1);
+    wait_sent(20000);
+    `YF_CHECK_EQ(count_errors(0, stamps), 1, "one L1 ERROR for one episode");
+    if (stamps.size() == 1) `YF_CHECK_EQ(stamps[0], first_l1, "ERROR time is the first drop");
+    expect_bits(A_IRQ_STATUS, 32'h6_0000, 32'h2_0000, "L1 overflow status");
+
+    // a new episode while the event path is full waits for it
+    written[4].delete();
+    b_hold = 1'b1;
+    for (int index = 0; index < 24; index++) begin
+      ev_q[1].push_back('{code: 8'h07, channel: '0, arg: 16'(index), time_stamp: 64'(index),
+                          data0: '0, data1: '0});
+    end
+    wait_cycles(200);
+    `YF_CHECK(ev_q[1].size() != 0, "event path held by write responses");
+    wr(A_IRQ_STATUS, 32'h2_0000);
+    pulse_overflow(0, 40, first_l1);
+    pulse_overflow(1, 40, first_l5);
+    wait_cycles(100);
+    b_hold = 1'b0;
+    wait_sent(20000);
+    `YF_CHECK_EQ(count_errors(0, stamps), 1, "one L1 ERROR for the second episode");
+    if (stamps.size() == 1) `YF_CHECK_EQ(stamps[0], first_l1, "held L1 ERROR keeps its time");
+    `YF_CHECK_EQ(count_errors(1, stamps), 1, "one L5 ERROR");
+    if (stamps.size() == 1) `YF_CHECK_EQ(stamps[0], first_l5, "held L5 ERROR keeps its time");
+    `YF_CHECK_EQ(written[4].size(), 26, "every event written");
+    expect_reg(ring_reg(4, R_OVERFLOW), 32'd0, "no event dropped");
   endtask
 
   // FILTER RESTART
