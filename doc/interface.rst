@@ -125,7 +125,9 @@ Register access
 
 The AXI4-Lite slave decodes a 16-bit byte address. Address bits ``[15:12]`` select a unit window,
 and bits ``[11:0]`` are the offset in it. Only aligned 32-bit accesses with ``wstrb`` equal to
-``4'hF`` are supported. A write with any other strobe has no effect and gets ``SLVERR``. An access
+``4'hF`` are supported. A write with any other strobe has no effect and gets ``SLVERR``. Address
+bits ``[1:0]`` are not decoded, so an access to an unaligned address acts on the word that holds it
+and gets ``OKAY`` (a write to ``0x2011`` with ``wstrb`` ``4'hF`` writes the word at ``0x2010``). An access
 to a window that holds no unit gets ``SLVERR`` (reads return zero). A reserved offset inside a
 unit window reads zero, ignores writes and gets ``OKAY``.
 
@@ -173,6 +175,11 @@ returns zero. The register bus never stalls. Address bits ``[1:0]`` are ignored.
 
 Register access types used below: RW (read and write), RO (read only, writes ignored), W1C (write 1
 to clear a bit), WO (reads zero), RC (counter, any write clears it).
+
+A hardware set or count in the cycle of a clearing write wins in every unit. A W1C bit that is set
+by the hardware in that cycle stays set, and an RC counter that counts in that cycle reads the
+count of that cycle afterwards (1 for a single event). A maximum register of type RC takes the
+value offered in the clearing cycle, or 0 without one.
 
 Host interface registers
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -225,7 +232,8 @@ Host interface registers
      - ``CMD_SIZE``
      - RW
      - 4
-     - ``[4:0]`` log2 of the ring size in 32-byte commands, 1 to 16
+     - ``[4:0]`` log2 of the ring size in 32-byte commands, 1 to 16. The queue uses 0 as 1 and
+       values above 16 as 16, and the register reads back what was written.
    * - ``0x04C``
      - ``CMD_CTRL``
      - RW
@@ -255,7 +263,8 @@ Host interface registers
      - ``RING_SIZE``
      - RW
      - 12
-     - ``[4:0]`` log2 of the ring size in bytes, 12 to 24
+     - ``[4:0]`` log2 of the ring size in bytes, 12 to 24. The ring uses values below 12 as 12
+       and above 24 as 24, and the register reads back what was written.
    * - ``0x10C + 0x40·k``
      - ``RING_CTRL``
      - RW
@@ -341,7 +350,8 @@ Command words are little-endian 32-bit words, word 0 at the lowest address.
      - COMMIT
      - argument ``[0]`` enable (0 stops the channel), ``[1]`` reload NCO, ``[2]`` reload loop
        state, ``[3]`` reload filter state, ``[4]`` timed. Words 2 and 3 not-before time (low,
-       high).
+       high). For a running channel the not-before time applies to the deciding epoch, one code
+       period before the flip (see "Channel commit protocol").
    * - ``0x03``
      - HANDOVER
      - channel is the source. Word 1 ``[6:0]`` target channel, ``[8]`` 4 ms source code. Words 2
@@ -417,7 +427,8 @@ time if the commit is timed, and otherwise window ``W + 8``, where ``W`` is the 
 The lane decides the flip at the epoch that opens the last code period of an interval (with
 ``N·M = 1``, at every epoch). If a commit was taken before that epoch and is timed, the epoch time
 must also be at or after the not-before time. The flip then happens at the epoch that ends that
-period. The dump of that epoch belongs to the old generation and is flagged ``flip``. From the
+period. For a running channel the not-before time is therefore compared with the deciding epoch,
+one code period before the flip, and not with the flip epoch. The dump of that epoch belongs to the old generation and is flagged ``flip``. From the
 flip on, the lane uses the new bank: the code (source, number, length, generators, subcarrier and
 tap offsets) starts at chip 0 of the new code, and the framing restarts with the new ``N`` and
 ``M``. The secondary index continues, modulo the new secondary length. With reload NCO, the lane
@@ -425,9 +436,22 @@ loads carrier frequency, frequency rate and code rate from the bank at the flip,
 pending update. Carrier phase and code fraction always continue. Reload loop and reload filter
 tell the loop unit and filter to start their state from the bank instead of carrying it over.
 
+To flip at a chosen interval end ``F``, the host places the not-before time after the time of the
+previous deciding epoch and at or before the time of ``F``'s deciding epoch, and commits before that
+epoch. For example, a data channel at ``N·M = 1`` whose bit edge is at epoch ``Eb`` is moved to
+``N = 20`` with a not-before time in (``time(Eb − 2)``, ``time(Eb − 1)``], where ``time(Ek)`` is the
+epoch time of epoch ``k``. The deciding epoch is then ``Eb − 1``, the flip is at ``Eb``, and every
+20 ms block starts at a bit edge because the framing restarts at period 0. A not-before time of
+``time(Eb)`` would flip at ``Eb + 1`` and leave every block 1 ms past a bit edge. With ``N = 20``
+and ``M = 1`` at 75,000 windows per period, an interval end at 1,500,000 has its deciding epoch at
+1,425,000, so a not-before time of 1,450,000 flips at 3,000,000.
+
 *Stop.* A COMMIT with enable clear to a running channel flips in the same way, and the flip dump
 is also flagged ``final``. No dump follows it. A COMMIT with enable clear to a stopped channel
-completes at once.
+completes at once. It changes neither the generation bit nor the running state, and the staging
+does not become busy. The context store writes a ``STOP_DONE`` event with time 0 and keeps the
+commit's reload flags, as for every accepted commit. The store refuses it with ``BUSY`` while an earlier
+immediate stop still waits for a cycle without a completion to write its event.
 
 *Completion.* The composer completes a start or reconfiguration when it finishes the channel's
 first item of the new generation, and a stop when it finishes the final item. Completion
@@ -472,6 +496,18 @@ word ``C`` (chips per sample, 2^-32). For tap ``t`` with signed offset ``o_t`` i
 and the half-chip bit is 1. A chip position before the first chip after a start holds no chip,
 and a tap that reads it gives 0. The noise tap is the prompt tap value times the noise sequence,
 +1 for bit 0 and −1 for bit 1.
+
+The chip stream is continuous across a period end. Chip positions at or past the code length read
+the next period's code from its chip 0, and positions before chip 0 read the previous period's last
+chips. In the period that ends at a flip, the next period's code is the new bank's code, so early
+taps near the flip epoch read the new code's first chips, and late taps just after it read the old
+code's last chips. A stop keeps the old code, so early taps at the end of the final period read its
+chips 0 and 1. Offsets reach at most two chips.
+
+A flip switches the code only when the old code is at least eight chips long, and a flip to another
+memory code number needs periods of about 64 chips or more. CFG_WRITE accepts shorter codes, and
+nothing rejects a commit that flips from one. The lane's source assertion then fails, and the
+chips around the flip are not defined.
 
 *Accumulation.* Each of the six accumulators adds ``v_t·wi`` and ``v_t·wq`` and saturates to the
 signed ``ACC_WIDTH``-bit range. Any saturation in a period sets the dump's ``sat`` flag.
@@ -771,37 +807,84 @@ A measurement record is written for every running channel at every latch. Its ru
    * - 6, 7
      - zero
 
+Event records are formed in the host interface. Header bit 15 is always 0 in an event record, and
+header bits ``[31:24]``, word 1 bits ``[31:16]`` and words 6 and 7 are zero. Every field that the
+table below does not give is zero.
+
 .. list-table:: Events
    :header-rows: 1
 
    * - Code
      - Event
-     - Argument and data
+     - Channel
+     - Argument
+     - Time
+     - Data 0
+     - Data 1
    * - ``0x01``
      - ``CMD_REJECT``
-     - reason (below). Data 0 ring index of the command, data 1 its opcode. Time is the time
-       of execution.
+     - command header bits ``[14:8]`` as written, for every opcode and reason (the source field
+       for a hand-over)
+     - reason (below)
+     - receiver time when the decoder, the context store or the executing unit gives the reject
+     - ring index of the command
+     - opcode
    * - ``0x02``, ``0x03``, ``0x04``
      - ``COMMIT_DONE``, ``START_DONE``, ``STOP_DONE``
-     - time is the epoch time of the completing item
+     - channel
+     - 0
+     - epoch time of the completing item, 0 for a stop to a stopped channel
+     - 0
+     - 0
    * - ``0x05``
      - ``LOCK``
-     - ``[1:0]`` new closure state, ``[2]`` PLL lock, ``[3]`` FLL lock, epoch time
+     - channel
+     - ``[1:0]`` new closure state, ``[2]`` PLL lock, ``[3]`` FLL lock
+     - epoch time of the item
+     - ``[15:0]`` C/N0, ``[31:16]`` lock metric, as tracking word 20
+     - frequency discriminator, as tracking word 17
    * - ``0x06``
      - ``ISOLATED``
-     - failure count. Time is the epoch time of the item whose update isolated the channel.
+     - channel
+     - failure count
+     - epoch time of the item whose update isolated the channel
+     - 0
+     - 0
    * - ``0x07``
      - ``TIME_MARK``
-     - ``[2:0]`` cycle phase. Time is the window of the rising edge at the input pin.
+     - 0
+     - ``[2:0]`` cycle phase
+     - window of the rising edge at the input pin
+     - 0
+     - 0
    * - ``0x08``
      - ``CODE_LOADED``
-     - data 0 first word, data 1 count
+     - 0
+     - 0
+     - receiver time when the last word has been written
+     - first word
+     - count
    * - ``0x09``
      - ``HANDOVER``
-     - ``0`` transferred, ``1`` disarmed. Data 0 source, data 1 target (see "L5 hand-over").
+     - source
+     - ``0`` transferred, ``1`` disarmed
+     - see "L5 hand-over"
+     - source
+     - target
    * - ``0x0A``
      - ``ERROR``
+     - 0
      - ``[7:0]`` source: 1 L1 sample overflow, 2 L5 sample overflow
+     - receiver time one cycle after the first dropped beat of the episode
+     - 0
+     - 0
+
+An ``ERROR`` event is written once per overflow episode. An episode opens when the band's bit in
+``IRQ_STATUS`` (17 or 18) goes from 0 to 1, so a band that keeps dropping beats gives one event
+until the host clears that bit. The event waits in the host interface until the event path takes
+it, and is never dropped for lack of room there. An episode that opens while the band's event
+still waits is folded into it. The number of dropped beats is in the band's ``OVERFLOW_COUNT``.
+The decoder still rejects HANDOVER with ``NOT_BUILT``, so no ``HANDOVER`` event is written yet.
 
 Reject reasons: ``0x01`` OPCODE, ``0x02`` CHANNEL, ``0x03`` BUSY, ``0x04`` PARAM, ``0x05``
 NOT_BUILT, ``0x06`` RANGE, ``0x07`` AID_ORDER, ``0x08`` AID_FULL, ``0x09`` HO_ARMED, ``0x0A``
@@ -813,13 +896,16 @@ above, and are listed with the command's unit. The timebase also rejects a malfo
 Record rings
 ------------
 
-Each class ``k`` has a ring of ``2^RING_SIZE`` bytes at ``RING_BASE`` in host memory. The block
-writes a record at ``RING_BASE + RING_WR`` and advances ``RING_WR`` by the record size, modulo the
-ring size, once every beat of the record has been answered with ``OKAY``. ``RING_WR`` advances in
+Each class ``k`` has a ring of ``2^RING_SIZE`` bytes at ``RING_BASE`` in host memory. The ring
+writer keeps an issue offset per ring, which, like ``RING_WR``, is set to zero when the ring is
+enabled. Base and size are taken at that moment, and the base is used with its bits below the ring
+size cleared. A record is written at base plus issue offset, and the issue offset then advances by
+the record size, modulo the ring size. ``RING_WR`` advances in the same way once every beat of the
+record has been answered with ``OKAY``, so it trails the issue offset by the records in flight, in
 record order. The host reads records up to ``RING_WR`` and then writes ``RING_RD``. The ring is
-empty when the two are equal. A record that would make ``RING_WR`` equal to ``RING_RD`` does not
-fit: it is dropped and ``RING_OVERFLOW`` increments. A full ring never stalls the producer. A
-disabled ring drops and counts every record of its class.
+empty when the two are equal. A record does not fit when the issue offset plus its size, modulo the
+ring size, equals ``RING_RD``. It is then dropped and ``RING_OVERFLOW`` increments. A full ring
+never stalls the producer. A disabled ring drops and counts every record of its class.
 
 Each record is one burst of 2, 4 or 8 beats (``awsize`` 16 bytes, ``INCR``, all strobes set), so a
 record never crosses a 4 KB boundary. Up to eight bursts may be outstanding, and write responses
@@ -831,9 +917,16 @@ and the records of that class still in flight or arriving later are dropped and 
 whose write failed is not counted. Records still in flight when the host disables a ring complete and
 advance ``RING_WR``. A write response that is taken once the ring has been enabled again,
 including in the cycle the enable takes effect, belongs to the old ring: its record is dropped and
-counted in ``RING_OVERFLOW``, and it neither advances ``RING_WR`` nor counts for coalescing. Writing enable to an enabled ring has no effect.
+counted in ``RING_OVERFLOW``, and it neither advances ``RING_WR`` nor counts for coalescing. Such a
+response is only counted, whatever its ``bresp``. An error response of the old ring does not
+disable the new ring and sets neither ``RING_CTRL`` bit 8 nor ``IRQ_STATUS[8+k]``. Writing enable to an enabled ring has no effect.
 
 Event records (class 4) are formed inside the host interface from the event streams of the units.
+The event merge takes one event at a time, round robin over its inputs: the command decoder, the
+context store, the timebase, the loop unit, the Kalman engine and the two bands' overflow events.
+After it takes an input, the search starts at the next one, so an input with an event waiting is
+taken within seven records. Each source's events keep their order, and the order between sources
+is not defined.
 Each class has a staging FIFO of at least two records. When it is full its producer waits. The
 ring writer takes whole records from the classes by credit: the classes are visited in order 0 to
 4, and a class that has a whole record staged may send up to ``RING_CREDIT`` records in its turn,
@@ -844,8 +937,9 @@ Interrupt coalescing
 --------------------
 
 Each ring counts the records whose ``RING_WR`` advance has happened since its last interrupt.
-``IRQ_STATUS[k]`` is set, and the count cleared, when the count reaches ``RING_COAL_COUNT``
-(if not zero), or when the count is not zero and ``RING_COAL_TIMER`` cycles (if not zero) have
+``IRQ_STATUS[k]`` is set, and the count cleared, when a record advances ``RING_WR`` and the
+count with that record is at or above ``RING_COAL_COUNT`` (if not zero), so a threshold lowered
+below the count fires at the next record, or when the count is not zero and ``RING_COAL_TIMER`` cycles (if not zero) have
 passed since the first counted record (the status bit is set within two cycles of that). With both
 rules off, the ring raises no coalescing
 interrupt. ``o_irq`` is high while ``IRQ_STATUS & IRQ_ENABLE`` is not zero.
@@ -861,7 +955,8 @@ Errors
      - Where the host sees it
    * - sample FIFO overflow
      - drops the sample
-     - band overflow counter, sticky status, ``IRQ_STATUS[17]`` or ``[18]``, ``ERROR`` event
+     - band overflow counter, sticky status, ``IRQ_STATUS[17]`` or ``[18]``, one ``ERROR`` event
+       per episode
    * - dump buffer full at an epoch
      - drops the new dump
      - per-channel drop counter, ``dropped`` flag on the next dump

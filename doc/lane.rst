@@ -72,8 +72,9 @@ with every chip step, which is at most one per sample.
   next six shift chips 0 to 5 in. Positions ``k−2`` and ``k−1`` stay invalid and give 0.
 * At a flip the new code starts at chip 0 of the period after the flip epoch. The flip is decided
   one period earlier, so the source switches to the new bank when its own lookahead crosses the
-  period end. Early taps just after the flip therefore read the old code's last chips, and late taps
-  just before it read the new code's first chips. A stop does not switch the source.
+  period end. Early taps (positive offsets) just before the flip therefore read the new code's first
+  chips, and late taps just after it read the old code's last chips. A stop does not switch the
+  source.
 * A switch from the Gold source to a memory code requests the new code's first two words at the
   deciding epoch.
 
@@ -137,8 +138,8 @@ Choices where the specification is silent
   fields of the new bank are used only at a start.
 * An update is stale when its target is before the epoch in 16-bit modular order.
 * The late and drop counters saturate at 65,535 and are not cleared by a start.
-* A stop leaves the source on the old code, so the late taps of the final period read the old
-  code's next chips.
+* A stop leaves the source on the old code, so the early taps at the end of the final period read
+  the old code's chips 0 and 1.
 
 Limits
 ------

@@ -230,7 +230,10 @@ carrier correction, and word 25 holds the phase step of set A.
      - ``DIAG_A`` to ``DIAG_RATE``
      - RO
      - 0
-     - covariance diagonal after the latest completed update of ``DIAG_CHANNEL``, binary32
+     - covariance diagonal after the latest completed update of ``DIAG_CHANNEL``, binary32.
+       A write of ``DIAG_CHANNEL`` leaves them unchanged, so they keep the diagonal of the channel
+       captured before (zero after reset) until an update of the new channel completes. A capture
+       in the cycle of the write still compares with the old channel.
    * - ``0x024``
      - ``FP_FLAGS``
      - W1C

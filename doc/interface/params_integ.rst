@@ -38,7 +38,8 @@ of 0 leaves it. A channel without a secondary code has a length of 1 and chip 0 
 Dump arithmetic
 ^^^^^^^^^^^^^^^
 
-``A`` is ``ACC_WIDTH`` and ``W = A + 7`` is the width of the block and interval sums. Dump sums
+``A`` is ``ACC_WIDTH`` and ``W = A + 7`` is the width of the block and interval sums. The FLL sums
+are ``BSUM_W = 40`` bits wide, which holds 100 pairs of products up to 2^31. Dump sums
 are within the signed ``A``-bit range, as the lane saturates them. Every saturating addition
 below clamps its exact result to the signed ``W``-bit range (or the signed ``BSUM_W``-bit range
 for the FLL sums) and reports whether it clamped. Let ``s`` be the dump's secondary index and

@@ -18,7 +18,10 @@ The unit computes, for every item:
 
 The unit holds at most eight requests, counting those whose results wait at its output, and
 it takes a new request only when the event buffer has room for an event from every request in
-flight, so a stalled event stream also holds back requests.
+flight, so a stalled event stream also holds back requests. The spacing of 16 cycles holds while
+``LOCK`` events are off or taken at least once per 16 cycles. Otherwise requests are taken at the
+rate at which the event merge takes the unit's events, and the scheduler's bound grows with it
+(see "Update scheduler").
 
 All arithmetic is in two's complement integers. ``a >>> n`` is an arithmetic right shift (floor
 division by ``2^n``), ``sat32`` and ``sat16`` clamp to the signed 32-bit and 16-bit ranges, and

@@ -34,9 +34,16 @@ ahead of a queued item, where ``N`` is the number of channels, and an item is tr
 most ``N − 1`` transfers of other items of its class.
 
 Let ``A`` be the most cycles that a destination takes between two transfers while it is offered
-items (16 for the loop unit, at least 3, which is the scheduler's own fastest spacing). An item is
-then transferred at most ``A·N + 1`` cycles after it is queued. With no channel in Kalman mode,
-an update item waits at most 2,049 cycles at 128 channels. A late item waits in addition until
+items (at least 3, which is the scheduler's own fastest spacing). An item is then transferred at
+most ``A·N + 1`` cycles after it is queued. The loop unit's ``A`` is 16 while its event output is
+taken as fast as it fills. It takes a request only when its eight-entry event buffer has room for
+an event from every request in flight, so when ``LOCK`` events back up, ``A`` becomes the larger of
+16 and the cycles between two events taken from the loop unit by the event merge. With no channel
+in Kalman mode, an update item waits at most 2,049 cycles at 128 channels when ``LOCK`` events are
+off (``LOOP_EVENTS[0]`` clear) or the event path takes one from the loop unit at least every 16
+cycles. With a slow event path the bound is ``128·A + 1``. For example, an event class that the ring
+writer serves once per 74 cycles, while every channel of a round changes lock, gives
+``128·74 + 1 = 9,473`` cycles. A late item waits in addition until
 its channel's previous item is done. The proved property is the count of transfers, which does
 not depend on ``A``.
 
