@@ -460,6 +460,12 @@ module yf_sample_cond
 
   assign count_blank = pop && blank;
 
+  // A count in the cycle of a clearing write is kept.
+  function automatic logic [31:0] count_step(logic [31:0] count, logic clear, logic step);
+    if (clear) return {31'b0, step};
+    return (step && count != '1) ? count + 1'b1 : count;
+  endfunction
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       overflow_count_r  <= '0;
@@ -469,17 +475,10 @@ module yf_sample_cond
     end else begin
       o_overflow_irq <= overflow;
 
-      if (reg_write && i_reg.addr == REG_OVERFLOW_COUNT) begin
-        overflow_count_r <= '0;
-      end else if (overflow && overflow_count_r != '1) begin
-        overflow_count_r <= overflow_count_r + 1'b1;
-      end
-
-      if (reg_write && i_reg.addr == REG_BLANK_COUNT) begin
-        blank_count_r <= '0;
-      end else if (count_blank && blank_count_r != '1) begin
-        blank_count_r <= blank_count_r + 1'b1;
-      end
+      overflow_count_r <= count_step(overflow_count_r,
+                                     reg_write && i_reg.addr == REG_OVERFLOW_COUNT, overflow);
+      blank_count_r <= count_step(blank_count_r, reg_write && i_reg.addr == REG_BLANK_COUNT,
+                                  count_blank);
 
       if (overflow) begin
         overflow_status_r <= 1'b1;

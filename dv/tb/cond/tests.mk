@@ -49,3 +49,9 @@ notch_toggle_TOP := tb_cond_notch
 notch_toggle_FILES := $(NOTCH_FILES)
 notch_toggle_ARGS := +seed=47
 notch_toggle_GEN := $(NOTCH_GEN) --case toggle --seed 47
+
+# clearing writes of STATUS and OVERFLOW_COUNT while every beat is dropped
+TESTS += cond_counters
+cond_counters_TOP := tb_cond_counters
+cond_counters_FILES := rtl/cond/cond.f rtl/sim_macros.f dv/tb/cond/tb_cond_counters.sv
+cond_counters_ARGS := +seed=1
