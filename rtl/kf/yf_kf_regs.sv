@@ -108,7 +108,7 @@ module yf_kf_regs
       end
 
       if (reg_write && addr == REG_MAX_LATENCY) begin
-        max_latency_r <= '0;
+        max_latency_r <= done_r ? done_latency_r : '0;
       end else if (done_r && done_latency_r > max_latency_r) begin
         max_latency_r <= done_latency_r;
       end
