@@ -431,7 +431,7 @@ module yf_update_sched
       late_count_r <= counter_next(late_count_r, reg_write && i_reg.addr == REG_LATE, in_park);
       merge_count_r <= counter_next(merge_count_r, reg_write && i_reg.addr == REG_MERGED, in_merge);
       if (reg_write && i_reg.addr == REG_MAX_LATENCY) begin
-        max_latency_r <= '0;
+        max_latency_r <= latency_valid_r ? 32'(latency_r) : '0;
       end else if (latency_valid_r && latency_r > max_latency_r) begin
         max_latency_r <= latency_r;
       end

@@ -118,6 +118,7 @@ module tb_yf_update_sched #(
   int unsigned     late_count = 0;
   int unsigned     drop_count = 0;
   longint unsigned max_latency = 0;
+  longint unsigned done_latency[longint unsigned];  // latency of each report, by cycle
   bit              release_last = 1'b0;
   longint unsigned worst_wait[2] = '{0, 0};
   int unsigned     worst_overtaken = 0;
@@ -239,6 +240,7 @@ module tb_yf_update_sched #(
         automatic int unsigned c = int'(done_channel);
         flight[c] = 1'b0;
         if (cycle - flight_arrival[c] > max_latency) max_latency = cycle - flight_arrival[c];
+        done_latency[cycle] = cycle - flight_arrival[c];
         if (held[c].valid && held[c].parked) begin
           held[c].parked = 1'b0;
           held[c].queued = cycle + 1;
@@ -485,6 +487,34 @@ module tb_yf_update_sched #(
     random_test(500);
   endtask
 
+  // A report's latency reaches MAX_LATENCY two cycles after the report. The write is placed in
+  // that cycle, and the value read after it must be that report's latency.
+  task automatic clear_test();
+    int hits = 0;
+    longint unsigned limit;
+    done_min = 20;
+    done_max = 300;
+    for (int round = 0; round < 4; round++) begin
+      for (int c = 0; c < N; c++) send(c, (c + round) % 3 != 0);
+    end
+    limit = cycle + 40000;
+    while (hits < 10 && cycle < limit) begin
+      longint unsigned expected;
+      @(negedge clk);
+      if (!u_dut.latency_valid_r || !done_latency.exists(cycle - 2)) continue;
+      expected = done_latency[cycle - 2];
+      reg_req = '{req: 1'b1, wr: 1'b1, addr: REG_MAX_LATENCY, wdata: '0};
+      @(negedge clk);
+      reg_req = '{req: 1'b1, wr: 1'b0, addr: REG_MAX_LATENCY, wdata: '0};
+      @(negedge clk);
+      reg_req = '0;
+      `YF_CHECK_EQ(reg_rdata, 32'(expected), "latency reported in the clearing cycle is kept");
+      hits++;
+      repeat (17) @(negedge clk);
+    end
+    `YF_CHECK_EQ(hits, 10, "clears placed on a report");
+  endtask
+
   initial begin
     automatic string test = "burst";
     automatic int unsigned seed;
@@ -498,6 +528,7 @@ module tb_yf_update_sched #(
       "late_drop": late_drop_test();
       "stall":     stall_test();
       "random":    random_test(6000);
+      "clear":     clear_test();
       "reset": begin
         send(3, 1'b1);
         repeat (1) @(posedge clk);

@@ -56,3 +56,8 @@ TESTS                    += sched_filter_small
 sched_filter_small_TOP   := tb_yf_sched_filter
 sched_filter_small_FILES := $(FILTER_FILES)
 sched_filter_small_ARGS  := -GNUM_LANES=2 +test=mix +seed=15
+
+TESTS             += sched_clear
+sched_clear_TOP   := tb_yf_update_sched
+sched_clear_FILES := $(SCHED_FILES)
+sched_clear_ARGS  := +test=clear +seed=6
