@@ -690,8 +690,9 @@ module yf_ext_integ
   logic [31:0] record_waits_r;
   logic [31:0] rdata;
 
+  // A count in the cycle of a clearing write is kept.
   function automatic logic [31:0] count_step(logic [31:0] count, logic clear, logic step);
-    if (clear) return '0;
+    if (clear) return {31'b0, step};
     return (step && count != '1) ? count + 1'b1 : count;
   endfunction
 

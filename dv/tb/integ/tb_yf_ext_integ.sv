@@ -694,6 +694,26 @@ module tb_yf_ext_integ #(
 
   phase_t phases[$];
 
+  // A clearing write of INTEG_DUMPS placed on a cycle that takes a dump must leave a count of 1.
+  task automatic clear_probe(output int unsigned hits);
+    int unsigned waited = 0;
+    hits = 0;
+    while (hits < 10 && waited < 30000) begin
+      @(negedge clk);
+      #1;
+      waited++;
+      if (!u_dut.dump_take) continue;
+      reg_req = '{req: 1'b1, wr: 1'b1, addr: 12'h000, wdata: '0};
+      @(negedge clk);
+      reg_req = '{req: 1'b1, wr: 1'b0, addr: 12'h000, wdata: '0};
+      @(negedge clk);
+      reg_req = '0;
+      `YF_CHECK_EQ(reg_rdata, 32'd1, "dump taken in the clearing cycle counts");
+      hits++;
+      repeat (13) @(negedge clk);
+    end
+  endtask
+
   initial begin
     string name;
     int unsigned start_cycle;
@@ -714,6 +734,20 @@ module tb_yf_ext_integ #(
     rec_ready = 1'b0;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
+
+    if (name == "clear") begin
+      int unsigned hits;
+      setup(NUM_CH);
+      item_ready_percent = 80;
+      rec_ready_percent = 80;
+      fork
+        run(4000, NUM_CH, 0);
+        clear_probe(hits);
+      join
+      drain();
+      `YF_CHECK_EQ(hits, 10, "clears placed on a dump");
+      `YF_FINISH
+    end
 
     if (name == "saturation") begin
       saturation_percent = 60;

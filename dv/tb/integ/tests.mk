@@ -157,3 +157,10 @@ integ_fll_edges_FILES := $(INTEG_FILES)
 integ_fll_edges_ARGS := -GACC_WIDTH=24 +scenario=vectors +seed=31
 integ_fll_edges_GEN := $(INTEG_MODEL_GEN) --scenario fll_edges --seed 31 --acc-width 24 --dumps 3000
 integ_fll_edges_VERILATOR := $(INTEG_VERILATOR)
+
+# a clearing write of INTEG_DUMPS in the cycle a dump is taken
+TESTS += integ_clear
+integ_clear_TOP := tb_yf_ext_integ
+integ_clear_FILES := $(INTEG_FILES)
+integ_clear_ARGS := -GACC_WIDTH=24 +scenario=clear +seed=9
+integ_clear_VERILATOR := $(INTEG_VERILATOR)
