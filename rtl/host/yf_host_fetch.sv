@@ -128,7 +128,8 @@ module yf_host_fetch
 
   assign index_mask = 16'((17'd1 << i_cmd_size) - 17'd1);
   assign ring_mask = 21'((22'd1 << (i_cmd_size + 5'd5)) - 22'd1);
-  assign cmd_ar_req = cmd_state_r == CF_IDLE && i_cmd_enable && !halted_r &&
+  // No fetch in the start cycle, because head_r still holds the old queue's head then.
+  assign cmd_ar_req = cmd_state_r == CF_IDLE && i_cmd_enable && !i_cmd_start && !halted_r &&
       head_r != (i_cmd_tail & index_mask);
   assign cmd_ar_addr = {i_cmd_base[63:21], (i_cmd_base[20:0] & ~ring_mask) | {head_r, 5'd0}};
   assign cmd_r_beat = i_m_rvalid && o_m_rready && i_m_rid == ID_CMD;

@@ -1045,6 +1045,7 @@ module tb_host_if #(
       "restart": test_restart();
       "ring_restart": test_ring_restart();
       "overflow_episode": test_overflow_episode();
+      "sizes": test_sizes();
       default: `YF_CHECK(0, {"unknown test ", test_name});
     endcase
     `YF_FINISH
@@ -1750,6 +1751,102 @@ module tb_host_if #(
     `YF_CHECK_EQ(seen[NEV], 1, "one L1 overflow event");
     `YF_CHECK_EQ(seen[NEV+1], 1, "one L5 overflow event");
     expect_bits(A_IRQ_STATUS, 32'h6_0000, 32'h6_0000, "overflow status bits");
+  endtask
+
+  // UNALIGNED ADDRESSES AND OUT-OF-RANGE SIZES
+  // Address bits [1:0] are not decoded. Ring and command sizes outside their ranges act as the
+  // nearest legal size and read back as written.
+  task automatic ring_enable_raw(int ring, longint unsigned base, int size_field);
+    wr(ring_reg(ring, R_CTRL), 32'd0);
+    wr(ring_reg(ring, R_BASE_LO), base[31:0]);
+    wr(ring_reg(ring, R_BASE_HI), base[63:32]);
+    wr(ring_reg(ring, R_SIZE), 32'(size_field));
+    wr(ring_reg(ring, R_COAL_COUNT), 32'd0);
+    wr(ring_reg(ring, R_RD), 32'd0);
+    wr(ring_reg(ring, R_CTRL), 32'd1);
+  endtask
+
+  task automatic test_sizes();
+    logic [31:0] data;
+    logic [1:0] resp;
+    int ids[$];
+    longint unsigned base;
+    logic [31:0] nop[8];
+
+    // unaligned accesses act on the word that holds the address
+    axil_write(A_CTRL | 16'h1, 32'h3, 4'hf, resp);
+    `YF_CHECK_EQ(resp, 2'b00, "unaligned write OKAY");
+    expect_reg(A_CTRL, 32'h3, "unaligned write reaches CTRL");
+    axil_read(A_CTRL | 16'h3, data, resp);
+    `YF_CHECK_EQ(resp, 2'b00, "unaligned read OKAY");
+    `YF_CHECK_EQ(data, 32'h3, "unaligned read of CTRL");
+    unit_req_log.delete();
+    axil_write(16'h5027, 32'h0bad_cafe, 4'hf, resp);
+    `YF_CHECK_EQ(resp, 2'b00, "unaligned unit write OKAY");
+    `YF_CHECK_EQ(unit_req_log.size(), 1, "one unit request");
+    if (unit_req_log.size() == 1) `YF_CHECK_EQ(unit_req_log[0].addr, 12'h024, "unit request at the word");
+    expect_reg(16'h5024, 32'h0bad_cafe, "unit word written");
+
+    // a ring size below 12 acts as 12: 63 of 70 records fit
+    base = 64'h0000_000c_0000_0000;
+    ring_base_tb[3] = base;
+    ring_bytes_tb[3] = 64'd1 << 12;
+    ring_enable_raw(3, base, 5);
+    expect_reg(ring_reg(3, R_SIZE), 32'd5, "RING_SIZE reads back");
+    send_records(3, 0, 70);
+    wait_sent(20000);
+    for (int id = 0; id < 63; id++) ids.push_back(id);
+    check_ring_ids(3, ids, 0);
+    expect_reg(ring_reg(3, R_OVERFLOW), 32'd7, "4 KB ring drops seven");
+
+    // a ring size above 24 acts as 24, with the base aligned down to 16 MB
+    written[3].delete();
+    wr(ring_reg(3, R_OVERFLOW), 32'd0);
+    ring_base_tb[3] = 64'h0000_000c_0100_0000;
+    ring_bytes_tb[3] = 64'd1 << 24;
+    ring_enable_raw(3, 64'h0000_000c_0123_4000, 30);
+    expect_reg(ring_reg(3, R_SIZE), 32'd30, "RING_SIZE reads back");
+    send_records(3, 100, 70);
+    wait_sent(20000);
+    ids.delete();
+    for (int id = 100; id < 170; id++) ids.push_back(id);
+    check_ring_ids(3, ids, 0);
+    expect_reg(ring_reg(3, R_OVERFLOW), 32'd0, "16 MB ring drops none");
+
+    // a command size of 0 acts as 1: two slots
+    ring_setup(4, 64'h0000_000c_2000_0000, 12, 1, 0, 0);
+    cmd_size_log2 = 1;
+    cmd_queue_setup();
+    wr(A_CMD_SIZE, 32'd0);
+    expect_reg(A_CMD_SIZE, 32'd0, "CMD_SIZE reads back");
+    nop = '{header(8'h00, 8'd0, 16'd0), 0, 0, 0, 0, 0, 0, 0};
+    ar_log.delete();
+    for (int index = 0; index < 3; index++) begin
+      push_command(nop);
+      ring_doorbell();
+      wait_head(cmd_tail, 500);
+    end
+    `YF_CHECK_EQ(ar_log.size(), 3, "three command reads");
+    if (ar_log.size() == 3) begin
+      `YF_CHECK_EQ(ar_log[1], cmd_base + 64'd32, "second slot");
+      `YF_CHECK_EQ(ar_log[2], cmd_base, "wrap after two slots");
+    end
+
+    // a command size above 16 acts as 16, with the base aligned down to 2 MB. The queue is
+    // enabled again with its old head at 1 and CMD_TAIL at 0, so the first read must be slot 0.
+    wr(A_CMD_CTRL, 32'd0);
+    cmd_base = 64'h0000_0001_2020_0000;
+    cmd_size_log2 = 16;
+    cmd_queue_setup();
+    wr(A_CMD_BASE_LO, 32'h2034_0000);
+    wr(A_CMD_SIZE, 32'd20);
+    ar_log.delete();
+    push_command(nop);
+    ring_doorbell();
+    wait_head(1, 500);
+    `YF_CHECK_EQ(ar_log.size(), 1, "one command read");
+    if (ar_log.size() == 1) `YF_CHECK_EQ(ar_log[0], 64'h0000_0001_2020_0000, "base aligned to 2 MB");
+    `YF_CHECK_EQ(written[4].size(), 0, "NOP writes no event");
   endtask
 
   // SAMPLE OVERFLOW EPISODES
