@@ -198,3 +198,140 @@ RTL, to a reviewer who had no part in it.
      - The rule does not apply at ``m = 1``.
      - ``integ_bts_m1``
 
+
+Review of the architecture changes
+----------------------------------
+
+The requirements and the specification of four architecture changes were given, without the RTL,
+to a reviewer: the configuration flip decided at the epoch that opens an interval's last code
+period, FLL prompt pairs across interval ends with the fold on Costas channels, the register bus
+at one request per unit window, and event records formed in the host interface. Each rule that the
+specification lacked is now stated as the RTL follows it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 34 28
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A stop whose final dump is dropped, because the slot's dump buffer is still full at the
+       flip epoch, never completes. The channel stays running and busy, and every later
+       CFG_WRITE, COMMIT or HANDOVER to it gets ``BUSY`` until reset.
+     - serious
+     - Not fixed yet. The fix belongs in the correlator lane (keep a final dump until the buffer
+       frees, or carry ``final`` and ``flip`` to the next delivered dump). Listed in the known
+       issues.
+     - no test yet
+   * - A sample-overflow ``ERROR`` event for every dropped beat fills a 4 KB event ring in about
+       1,000 cycles, after which every other event is dropped. The event's time and count were
+       not defined.
+     - serious
+     - One ``ERROR`` per overflow episode, which opens when the band's ``IRQ_STATUS`` bit goes
+       from 0 to 1. The event waits per band in the event merge until it is taken, with the time
+       of the first drop and data zero (specification, "Records"). The merge already held the
+       event, so a full staging FIFO never lost it.
+     - ``host_overflow_episode`` (127 ``ERROR`` records before the fix), ``host_regs_same_cycle``
+       for a drop in the cycle of the clear
+   * - An immediate stop to a stopped channel could be read as toggling the context store's
+       generation bit, so that a later start runs on a bank that was never written.
+     - minor
+     - The specification states what the context store does: neither the generation bit nor the
+       running state changes, the staging does not become busy, and ``STOP_DONE`` is written with
+       time 0. The store already behaved so.
+     - ``ctx_random``, whose model expects this and checks the bank of every later CFG_WRITE
+   * - A host clear in the cycle of a hardware set or count was undefined, and a clear that wins
+       loses an interrupt. A coalescing threshold lowered below the count never fired under an
+       equality reading.
+     - minor
+     - One rule in "Register access": the hardware set or count wins, and a maximum register
+       takes the value of that cycle. Coalescing fires when a record brings the count to or above
+       ``RING_COAL_COUNT``. The host registers already followed the rule. The extended
+       integration counters, the conditioning ``OVERFLOW_COUNT`` and ``BLANK_COUNT`` and the
+       ``MAX_LATENCY`` registers of the scheduler and the Kalman engine were changed to follow
+       it. The context store and timebase counters do not follow it yet (known issues).
+     - ``host_regs_same_cycle``, ``cond_counters``, ``integ_clear``, ``sched_clear``,
+       ``kf_regs_clear``, each failing before its fix where the RTL changed. ``BLANK_COUNT`` shares
+       the counting function of ``OVERFLOW_COUNT`` and has no test of its own.
+   * - A timed reconfiguration whose not-before falls between the deciding epoch and the interval
+       end flips one interval late, and a not-before at a bit edge leaves every data block 1 ms
+       past the edge.
+     - minor
+     - The COMMIT row and "Reconfiguration" state that for a running channel the not-before
+       applies to the deciding epoch, with the placement that flips at a chosen epoch. The lane's
+       rule is kept.
+     - The lane model applies the rule, and ``lane_model_commit_mid_w24`` compares one timed
+       commit with it. No case places a not-before between a deciding epoch and its flip yet.
+   * - The loop unit's spacing of 16 cycles, and with it the scheduler's 2,049-cycle bound, do not
+       hold when ``LOCK`` events back up.
+     - minor
+     - The bound is stated with its condition in the scheduler and loop-unit sections: 2,049
+       cycles while ``LOCK`` events are off or taken at least every 16 cycles, ``128·A + 1``
+       otherwise. Listed in the known issues.
+     - ``sched_burst`` for the 2,049 cycles with a free event path. No test with a backed-up
+       event path yet.
+   * - Event sources had no stated order or fairness, and a fixed priority could starve a source.
+     - minor
+     - The event merge is already round robin over its seven inputs, so a waiting source is taken
+       within seven records. The specification states this, and that the order between sources
+       is not defined.
+     - ``host_events`` checks every source's order and count, not the seven-record bound
+   * - Event record fields were undefined: header bit 15, header bits ``[31:24]``, the channel of
+       several events, the time of ``ERROR`` and ``CODE_LOADED``, and several data words.
+     - minor
+     - One row per event in "Records", as the RTL forms it, with zero where unused.
+     - ``host_events`` and ``host_overflow_episode`` for the common fields and ``ERROR``,
+       ``host_cmd_exec`` for ``CMD_REJECT``. The fields of the other events as their units form
+       them have no test yet.
+   * - The ring writer's address and fit rule, read literally, write two records in flight to one
+       address. Whether an old ring's error response disables the new ring, and what sizes out of
+       range do, were not stated.
+     - minor
+     - "Record rings" states the issue offset, the address as the aligned base plus that offset,
+       and the fit test against ``RING_RD``. An old ring's response is only counted, whatever its
+       ``bresp``. ``RING_SIZE`` and ``CMD_SIZE`` out of range act as the nearest legal size and
+       read back as written. Writing the test showed that enabling the command queue again fetched
+       the old head's slot in the enable cycle, so the fetch now waits a cycle.
+     - ``host_ring_full`` and ``host_backpressure`` (records in flight), ``host_ring_restart``
+       (an old ring's OKAY response), ``host_sizes`` (sizes, aligned bases and the re-enabled
+       queue, failing before the fetch fix). An old ring's error response has no test yet.
+   * - An interval with no FLL pair counts as meeting the FLL lock condition, so with
+       ``FLL_LOCK_COUNT`` of 1 the first update after a start sets FLL lock.
+     - minor
+     - Not fixed yet, because the fix changes the loop unit, both loop models and the expected
+       records of every top-level scenario. Listed in the known issues.
+     - no test yet
+   * - In Kalman mode at ``N·M = 1`` every FLL pair across an interval end contains the filter's
+       phase step, which puts tracking word 17 and the FLL lock 50 Hz off at 0.05 cycle and 1 ms.
+     - minor
+     - Not fixed yet. Listed in the known issues.
+     - no test yet
+   * - What the taps read across a flip and after a stop was not specified, and ``doc/lane.rst``
+       had early and late taps reversed.
+     - minor
+     - "Correlator lane arithmetic" states that the chip stream is continuous across a period
+       end, with the new bank's code after a flip and the old code after a stop. ``doc/lane.rst``
+       is corrected.
+     - ``lane_model_commit_mid_w24`` and ``lane_model_stop_restart_w24`` compare dumps bit for bit
+       with the lane model, which reads chips this way
+   * - Codes shorter than eight chips cannot switch code at a flip, and nothing rejects them.
+     - minor
+     - The limit is stated in "Correlator lane arithmetic" and listed in the known issues. The
+       lane is unchanged.
+     - no test yet
+   * - ``DIAG_*`` read after a ``DIAG_CHANNEL`` write returns another channel's data.
+     - minor
+     - The Kalman engine's register table states it: the registers keep the earlier capture until
+       an update of the new channel completes.
+     - ``kf_regs_clear``
+   * - ``BSUM_W``, the width of the FLL sums, was not defined.
+     - minor
+     - ``BSUM_W = 40`` is stated in "Dump arithmetic".
+     - The integration testbench clamps its model's FLL sums at ``BSUM_W`` from ``yf_pkg``, so no
+       test checks the value 40 itself.
+   * - An unaligned AXI4-Lite address had no stated outcome.
+     - minor
+     - "Register access" states that address bits ``[1:0]`` are not decoded: the access acts on
+       the word that holds the address and gets ``OKAY``.
+     - ``host_sizes``

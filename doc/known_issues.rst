@@ -127,3 +127,30 @@ Weaknesses
   includes the peak and its neighbours (``doc/acquisition.rst``).
 - Top-level tests do not cover interrupt coalescing, ring credits, ring wrap, PPS, time marks, a
   successful code load or sample overflow. Those are covered by unit tests only.
+- A stop whose final dump is dropped never completes. When the slot's dump buffer is still full at
+  the flip epoch (for example while write responses are held back and the dump queue is full), the
+  flip and final dump is dropped like any other, and no dump follows it. The composer never sees a
+  final item, so there is no ``STOP_DONE``, the channel stays running and busy, and every later
+  CFG_WRITE and COMMIT to it is rejected with ``BUSY`` until reset. The fix belongs in the
+  correlator lane, which must keep a final dump until its buffer frees or carry ``final`` and
+  ``flip`` to the next delivered dump. Found by the review of the architecture changes, not tested.
+- An interval without an FLL pair (both FLL sums zero, as after a start, a flip or a dropped dump)
+  gives ``theta`` of 0 and so meets the FLL lock condition. With ``FLL_LOCK_COUNT`` of 1 the first
+  update after a start sets FLL lock, and the closure sequence can leave FLL before any frequency
+  was measured. Leaving the FLL lock bit and counter unchanged on such an interval changes the loop
+  unit, both loop models and the expected records of every top-level scenario, and is not done.
+- In Kalman mode at ``N·M = 1`` every FLL pair across an interval end spans the epoch that loaded
+  the filter's phase step (the step of item ``k`` loads at epoch ``k + 1``, and the pair of epochs
+  ``k + 1`` and ``k + 2`` spans it). A step of 0.05 cycle with a 1 ms code puts tracking word 17
+  and the FLL lock detector 50 Hz off. Nothing subtracts the step or drops such a pair.
+- Codes shorter than eight chips cannot switch code at a flip, because the source's lookahead has
+  already crossed the period end at the deciding epoch. CFG_WRITE accepts code lengths from 1, and
+  nothing rejects a commit that flips from such a code. The lane's source assertion then fails.
+- The clearing rule of "Register access" (a hardware count in the cycle of a clearing write wins)
+  is not followed by the context store's counters (``CTX_COMMITS`` to ``CTX_EVENTS``) or by the
+  timebase's ``MARK_COUNT`` and ``MARK_MISSED``. There a clearing write wins, and a count in its
+  cycle is lost. No test covers them.
+- ``LOCK`` events that back up slow the loop unit, because it takes a request only when its event
+  buffer has room for an event from every request in flight. The scheduler's bound is then
+  ``128·A + 1`` cycles with ``A`` the event class's service interval, against 2,049 cycles with
+  a free event path (``doc/interface/regs_sched.rst``). No test runs a backed-up event path.
