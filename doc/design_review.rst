@@ -299,9 +299,9 @@ specification lacked is now stated as the RTL follows it.
    * - An interval with no FLL pair counts as meeting the FLL lock condition, so with
        ``FLL_LOCK_COUNT`` of 1 the first update after a start sets FLL lock.
      - minor
-     - Not fixed yet, because the fix changes the loop unit, both loop models and the expected
-       records of every top-level scenario. Listed in the known issues.
-     - no test yet
+     - An update whose FLL sums are both zero leaves the FLL lock bit and counter unchanged
+       (specification, "FLL lock detector"), in the loop unit and in both loop models.
+     - ``loop_no_pair``, failing before the fix
    * - In Kalman mode at ``N·M = 1`` every FLL pair across an interval end contains the filter's
        phase step, which puts tracking word 17 and the FLL lock 50 Hz off at 0.05 cycle and 1 ms.
      - minor

@@ -134,11 +134,6 @@ Weaknesses
   CFG_WRITE and COMMIT to it is rejected with ``BUSY`` until reset. The fix belongs in the
   correlator lane, which must keep a final dump until its buffer frees or carry ``final`` and
   ``flip`` to the next delivered dump. Found by the review of the architecture changes, not tested.
-- An interval without an FLL pair (both FLL sums zero, as after a start, a flip or a dropped dump)
-  gives ``theta`` of 0 and so meets the FLL lock condition. With ``FLL_LOCK_COUNT`` of 1 the first
-  update after a start sets FLL lock, and the closure sequence can leave FLL before any frequency
-  was measured. Leaving the FLL lock bit and counter unchanged on such an interval changes the loop
-  unit, both loop models and the expected records of every top-level scenario, and is not done.
 - In Kalman mode at ``N·M = 1`` every FLL pair across an interval end spans the epoch that loaded
   the filter's phase step (the step of item ``k`` loads at epoch ``k + 1``, and the pair of epochs
   ``k + 1`` and ``k + 2`` spans it). A step of 0.05 cycle with a 1 ms code puts tracking word 17

@@ -243,7 +243,9 @@ The PLL is in lock while ``LMF`` > ``PLL_THR`` (signed compare), with the counte
 FLL lock detector
 ^^^^^^^^^^^^^^^^^
 
-The FLL condition is \|``ef``\| ≤ ``FLL_THR``, with the counter rule below.
+The FLL condition is \|``ef``\| ≤ ``FLL_THR``, with the counter rule below. An update whose
+``fll_cross`` and ``fll_dot`` are both zero (an interval with no prompt pair, as after a start, a
+flip or a dropped dump) leaves the FLL lock bit and its counter unchanged.
 
 Lock counters
 ^^^^^^^^^^^^^

@@ -9,6 +9,7 @@ module yf_loop_lock
     input  logic signed [15:0] i_quotient,   // |cos 2phi|, Q1.14
     input  logic               i_negative,
     input  logic signed [15:0] i_ef,         // 2^-6 Hz
+    input  logic               i_no_pairs,   // both FLL sums zero
     /* verilator lint_off UNUSEDSIGNAL */
     input  loop_ctrl_t         i_ctrl,       // the closure and filter fields
     input  lock_cfg_t          i_pll_cfg,
@@ -76,13 +77,18 @@ module yf_loop_lock
           i_pll_cfg.lock_count,
           i_pll_cfg.loss_count
       );
-      {o_fll_lock, o_fll_count} <= lock_step(
-          i_state.fll_lock,
-          i_state.fll_count,
-          fll_good_r,
-          i_fll_cfg.lock_count,
-          i_fll_cfg.loss_count
-      );
+      // An interval without an FLL pair measured no frequency, so it leaves the detector alone.
+      if (i_no_pairs) begin
+        {o_fll_lock, o_fll_count} <= {i_state.fll_lock, i_state.fll_count};
+      end else begin
+        {o_fll_lock, o_fll_count} <= lock_step(
+            i_state.fll_lock,
+            i_state.fll_count,
+            fll_good_r,
+            i_fll_cfg.lock_count,
+            i_fll_cfg.loss_count
+        );
+      end
     end
     if (stage_r[4]) begin
       o_closure <= i_state.closure;

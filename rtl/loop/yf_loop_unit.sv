@@ -594,6 +594,7 @@ module yf_loop_unit
   logic               post_false_r;
   logic signed [ 7:0] post_false_k_r;
   logic        [15:0] post_atten_r;
+  logic               post_no_pairs_r;
   loop_state_t        stored;
   loop_state_t        start_state;
   logic               reload;
@@ -627,6 +628,7 @@ module yf_loop_unit
       post_false_r <= false_flag_r;
       post_false_k_r <= false_flag_r ? false_k_r : '0;
       post_atten_r <= false_atten_r;
+      post_no_pairs_r <= ctx2_r.no_pairs;
     end
   end
 
@@ -711,6 +713,7 @@ module yf_loop_unit
       .i_quotient(post_lm_r),
       .i_negative(lock_negative),
       .i_ef(ef_r),
+      .i_no_pairs(post_no_pairs_r),
       .i_ctrl(post_ctrl_r),
       .i_pll_cfg(pll_cfg),
       .i_fll_cfg(fll_cfg),

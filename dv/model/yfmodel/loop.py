@@ -188,9 +188,10 @@ class Loop:
         state.pll_lock, state.pll_count = lock_step(
             state.pll_lock, state.pll_count, state.lmf > pll_thr, (pll_cfg >> 16) & 0xFF,
             pll_cfg >> 24)
-        state.fll_lock, state.fll_count = lock_step(
-            state.fll_lock, state.fll_count, abs(ef) <= (fll_cfg & 0xFFFF), (fll_cfg >> 16) & 0xFF,
-            fll_cfg >> 24)
+        if item.fll_cross != 0 or item.fll_dot != 0:
+            state.fll_lock, state.fll_count = lock_step(
+                state.fll_lock, state.fll_count, abs(ef) <= (fll_cfg & 0xFFFF),
+                (fll_cfg >> 16) & 0xFF, fll_cfg >> 24)
 
         # C/N0
         pi, pq, ni, nq = (value >> 13 for value in prompt_noise)

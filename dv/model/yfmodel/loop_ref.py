@@ -335,8 +335,10 @@ class LoopUnit:
         lmf = st.lmf + ((lm - st.lmf) >> prm.lm_shift)
         pll_lock, pll_count = lock_step(st.pll_lock, st.pll_count, lmf > prm.pll_thr,
                                         prm.pll_lock_count, prm.pll_loss_count)
-        fll_lock, fll_count = lock_step(st.fll_lock, st.fll_count, abs(ef) <= prm.fll_thr,
-                                        prm.fll_lock_count, prm.fll_loss_count)
+        fll_lock, fll_count = st.fll_lock, st.fll_count
+        if item.cross != 0 or item.dot != 0:
+            fll_lock, fll_count = lock_step(st.fll_lock, st.fll_count, abs(ef) <= prm.fll_thr,
+                                            prm.fll_lock_count, prm.fll_loss_count)
         closure = st.closure
         if not prm.sequence_en:
             closure = prm.init_closure

@@ -526,7 +526,34 @@ def scenario_first_item(v, rng):
     first_sight([127, 0, 64, 3], old_states)
 
 
-SCENARIOS = dict(registers=scenario_registers, disc=scenario_disc, filter=scenario_filter, closure=scenario_closure,
+def scenario_no_pair(v, rng):
+    ctrl = ref.make_ctrl(pll=1, fll=1, dll=1, sequence=1, init_closure=0)
+    gains = ref.pll2_fll1_gains(15.0, 10.0, 1e-3)
+    gains.update(ref.dll_gains(2.0, 1e-3, 1))
+    v.params(40, 0, words(ctrl, gains=gains, fll_lock=(128, 1, 1)))
+    v.params(41, 0, words(ctrl, gains=gains, fll_lock=(128, 2, 2)))
+
+    def item(ch, start=0, pair=True):
+        return make_item(ch, start=start, phase=rng.uniform(-0.05, 0.05), freq=0.5, rng=rng,
+                         fll_scale=2**34 if pair else 0)
+
+    # a lock count of 1: intervals without a pair, from the start on, leave the FLL out of lock
+    for k in range(4):
+        _, res, _ = v.request(item(40, start=int(k == 0), pair=False))
+        assert not res.fll_lock and res.closure == 0, k
+    _, res, _ = v.request(item(40))
+    assert res.fll_lock and res.closure == 1
+
+    # a lock count of 2: an interval without a pair neither counts nor clears
+    _, res, _ = v.request(item(41, start=1))
+    assert not res.fll_lock
+    _, res, _ = v.request(item(41, pair=False))
+    assert not res.fll_lock
+    _, res, _ = v.request(item(41))
+    assert res.fll_lock
+
+
+SCENARIOS = dict(registers=scenario_registers, no_pair=scenario_no_pair, disc=scenario_disc, filter=scenario_filter, closure=scenario_closure,
                  cn0=scenario_cn0, false_lock=scenario_false_lock, throughput=scenario_throughput,
                  first_item=scenario_first_item, false_lock_20ms=scenario_false_lock_20ms)
 

@@ -76,3 +76,10 @@ loop_false_lock_20ms_TOP   := tb_yf_loop_unit
 loop_false_lock_20ms_FILES := $(LOOP_FILES)
 loop_false_lock_20ms_ARGS  := +seed=11
 loop_false_lock_20ms_GEN   := $(LOOP_GEN) false_lock_20ms --seed 11
+
+# intervals without an FLL pair leave the FLL lock detector alone
+TESTS             += loop_no_pair
+loop_no_pair_TOP   := tb_yf_loop_unit
+loop_no_pair_FILES := $(LOOP_FILES)
+loop_no_pair_ARGS  := +seed=9
+loop_no_pair_GEN   := $(LOOP_GEN) no_pair --seed 9
