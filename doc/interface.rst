@@ -127,9 +127,9 @@ The AXI4-Lite slave decodes a 16-bit byte address. Address bits ``[15:12]`` sele
 and bits ``[11:0]`` are the offset in it. Only aligned 32-bit accesses with ``wstrb`` equal to
 ``4'hF`` are supported. A write with any other strobe has no effect and gets ``SLVERR``. Address
 bits ``[1:0]`` are not decoded, so an access to an unaligned address acts on the word that holds it
-and gets ``OKAY`` (a write to ``0x2011`` with ``wstrb`` ``4'hF`` writes the word at ``0x2010``). An access
-to a window that holds no unit gets ``SLVERR`` (reads return zero). A reserved offset inside a
-unit window reads zero, ignores writes and gets ``OKAY``.
+and gets ``OKAY`` (a write to ``0x2011`` with ``wstrb`` ``4'hF`` writes the word at ``0x2010``).
+An access to a window that holds no unit gets ``SLVERR`` (reads return zero). A reserved offset
+inside a unit window reads zero, ignores writes and gets ``OKAY``.
 
 The slave handles one access at a time. Write address and write data may arrive in either order or
 together. A write whose address and data have both arrived takes priority over a read offered in the
@@ -428,21 +428,22 @@ The lane decides the flip at the epoch that opens the last code period of an int
 ``N·M = 1``, at every epoch). If a commit was taken before that epoch and is timed, the epoch time
 must also be at or after the not-before time. The flip then happens at the epoch that ends that
 period. For a running channel the not-before time is therefore compared with the deciding epoch,
-one code period before the flip, and not with the flip epoch. The dump of that epoch belongs to the old generation and is flagged ``flip``. From the
-flip on, the lane uses the new bank: the code (source, number, length, generators, subcarrier and
-tap offsets) starts at chip 0 of the new code, and the framing restarts with the new ``N`` and
-``M``. The secondary index continues, modulo the new secondary length. With reload NCO, the lane
-loads carrier frequency, frequency rate and code rate from the bank at the flip, in place of a
-pending update. Carrier phase and code fraction always continue. Reload loop and reload filter
-tell the loop unit and filter to start their state from the bank instead of carrying it over.
+one code period before the flip, and not with the flip epoch. The dump of the flip epoch belongs
+to the old generation and is flagged ``flip``. From the flip on, the lane uses the new bank: the
+code (source, number, length, generators, subcarrier and tap offsets) starts at chip 0 of the new
+code, and the framing restarts with the new ``N`` and ``M``. The secondary index continues, modulo
+the new secondary length. With reload NCO, the lane loads carrier frequency, frequency rate and
+code rate from the bank at the flip, in place of a pending update. Carrier phase and code fraction
+always continue. Reload loop and reload filter tell the loop unit and filter to start their state
+from the bank instead of carrying it over.
 
 To flip at a chosen interval end ``F``, the host places the not-before time after the time of the
 previous deciding epoch and at or before the time of ``F``'s deciding epoch, and commits before that
 epoch. For example, a data channel at ``N·M = 1`` whose bit edge is at epoch ``Eb`` is moved to
-``N = 20`` with a not-before time in (``time(Eb − 2)``, ``time(Eb − 1)``], where ``time(Ek)`` is the
-epoch time of epoch ``k``. The deciding epoch is then ``Eb − 1``, the flip is at ``Eb``, and every
-20 ms block starts at a bit edge because the framing restarts at period 0. A not-before time of
-``time(Eb)`` would flip at ``Eb + 1`` and leave every block 1 ms past a bit edge. With ``N = 20``
+``N = 20`` with a not-before time in (``time(Eb − 2)``, ``time(Eb − 1)``], where ``time(Ek)`` is
+the epoch time of epoch ``k``. The deciding epoch is then ``Eb − 1``, the flip is at ``Eb``, and
+every 20 ms block starts at a bit edge because the framing restarts at period 0. A not-before time
+of ``time(Eb)`` would flip at ``Eb + 1`` and leave every block 1 ms past a bit edge. With ``N = 20``
 and ``M = 1`` at 75,000 windows per period, an interval end at 1,500,000 has its deciding epoch at
 1,425,000, so a not-before time of 1,450,000 flips at 3,000,000.
 
@@ -450,8 +451,8 @@ and ``M = 1`` at 75,000 windows per period, an interval end at 1,500,000 has its
 is also flagged ``final``. No dump follows it. A COMMIT with enable clear to a stopped channel
 completes at once. It changes neither the generation bit nor the running state, and the staging
 does not become busy. The context store writes a ``STOP_DONE`` event with time 0 and keeps the
-commit's reload flags, as for every accepted commit. The store refuses it with ``BUSY`` while an earlier
-immediate stop still waits for a cycle without a completion to write its event.
+commit's reload flags, as for every accepted commit. The store refuses it with ``BUSY`` while an
+earlier immediate stop still waits for a cycle without a completion to write its event.
 
 *Completion.* The composer completes a start or reconfiguration when it finishes the channel's
 first item of the new generation, and a stop when it finishes the final item. Completion
@@ -919,7 +920,8 @@ advance ``RING_WR``. A write response that is taken once the ring has been enabl
 including in the cycle the enable takes effect, belongs to the old ring: its record is dropped and
 counted in ``RING_OVERFLOW``, and it neither advances ``RING_WR`` nor counts for coalescing. Such a
 response is only counted, whatever its ``bresp``. An error response of the old ring does not
-disable the new ring and sets neither ``RING_CTRL`` bit 8 nor ``IRQ_STATUS[8+k]``. Writing enable to an enabled ring has no effect.
+disable the new ring and sets neither ``RING_CTRL`` bit 8 nor ``IRQ_STATUS[8+k]``. Writing enable
+to an enabled ring has no effect.
 
 Event records (class 4) are formed inside the host interface from the event streams of the units.
 The event merge takes one event at a time, round robin over its inputs: the command decoder, the
@@ -939,10 +941,10 @@ Interrupt coalescing
 Each ring counts the records whose ``RING_WR`` advance has happened since its last interrupt.
 ``IRQ_STATUS[k]`` is set, and the count cleared, when a record advances ``RING_WR`` and the
 count with that record is at or above ``RING_COAL_COUNT`` (if not zero), so a threshold lowered
-below the count fires at the next record, or when the count is not zero and ``RING_COAL_TIMER`` cycles (if not zero) have
-passed since the first counted record (the status bit is set within two cycles of that). With both
-rules off, the ring raises no coalescing
-interrupt. ``o_irq`` is high while ``IRQ_STATUS & IRQ_ENABLE`` is not zero.
+below the count fires at the next record, or when the count is not zero and ``RING_COAL_TIMER``
+cycles (if not zero) have passed since the first counted record (the status bit is set within two
+cycles of that). With both rules off, the ring raises no coalescing interrupt. ``o_irq`` is high
+while ``IRQ_STATUS & IRQ_ENABLE`` is not zero.
 
 Errors
 ------

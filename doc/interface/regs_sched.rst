@@ -41,8 +41,8 @@ an event from every request in flight, so when ``LOCK`` events back up, ``A`` be
 16 and the cycles between two events taken from the loop unit by the event merge. With no channel
 in Kalman mode, an update item waits at most 2,049 cycles at 128 channels when ``LOCK`` events are
 off (``LOOP_EVENTS[0]`` clear) or the event path takes one from the loop unit at least every 16
-cycles. With a slow event path the bound is ``128·A + 1``. For example, an event class that the ring
-writer serves once per 74 cycles, while every channel of a round changes lock, gives
+cycles. With a slow event path the bound is ``128·A + 1``. For example, an event class that the
+ring writer serves once per 74 cycles, while every channel of a round changes lock, gives
 ``128·74 + 1 = 9,473`` cycles. A late item waits in addition until
 its channel's previous item is done. The proved property is the count of transfers, which does
 not depend on ``A``.
