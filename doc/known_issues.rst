@@ -12,10 +12,11 @@ Features not built
 - Aiding: the aiding queue, recomposition on arrival and the aiding command. AIDING is rejected
   with ``NOT_BUILT``. The lane's second word set and stamp compare are built and tested.
 - The acquisition target (peak code phase and Doppler bin matching numpy.fft in 95% of trials at
-  -21 dB) is not measured. The engine is built and tested against a float model at -18 dB
-  (``acq_engine_gold``, ``acq_engine_e1``), and the block model rejects an accepted ACQ_START
-  because it has no search yet.
-- The L5 hand-over bus and the measurement latch and its records.
+  -21 dB) is not measured. The engine is built, and its records match a bit-exact model in
+  single searches at -18 dB and -6 dB (``acq_engine_gold``, ``acq_engine_e1``,
+  ``acq_engine_sat``). The block model rejects an accepted ACQ_START because it has no search
+  yet.
+- The measurement latch and its records.
 - The full-load target (128 channels at 1 ms, acquisition running, 30% of write responses stalled)
   is not measured on the whole block. Top-level tests use the two-lane build. At unit level,
   ``sched_burst`` shows the scheduler's bound of 2,049 cycles for 128 channels, and
@@ -51,11 +52,22 @@ Weaknesses
   395.3 µm² in ``make synth SYNTH_TOP=yf_sample_cond``). A synthesis run of the earlier
   quarter-wave engine with its table replaced by a stub put the table at about half of the
   engine (663 of 1,338 µm²), and the eighth-wave table now in use saved 273 µm² per unit.
-- Timing at 600 MHz is not met. ``make synth SYNTH_PARAMS=NUM_LANES=2`` estimates a miss of
-  199 ps against the 1,667 ps clock, on a quotient step of the loop unit's divider (a 31-bit
-  subtract and select in one stage). No attempt at fixing timing has been made yet, the 16-lane
-  build has not been synthesized, and nothing has been placed or routed. The refill arbiter and the
-  dump collector's 16-to-1 mux are single combinational stages and may be next.
+- Timing at 600 MHz is not met. ``make synth`` of the default 16-lane build (commit 9379c53)
+  estimates a miss of 552 ps against the 1,667 ps clock, from the lane's ``p1`` to ``p2``, while
+  ``make synth SYNTH_TOP=yf_corr_lane`` meets the clock with 69 ps to spare. Because synthesis
+  relaxes the clock to the worst path, that run cannot show which other paths miss. In unit runs
+  ``make synth SYNTH_TOP=yf_acq_engine`` misses by 114 ps on commit 931e98e (``u_accum.o_total``
+  to ``u_peak.bin_carry_r``) and ``make synth SYNTH_TOP=yf_timebase`` by under 1 ps
+  (``pps_next_r``, a 32-bit add). Nothing has been placed or routed.
+- The lane's parameter banks (8 slots, 2 banks, 16 words of 32 bits in each lane) are held in
+  flip-flops, 8,192 bits a lane where the rule for arrays is 4,096 bits.
+- The hand-over's words reach the target with one cycle to spare when the source is slot 7, the
+  target slot 0 and the windows are back to back. The assertion ``a_ho_start_window`` checks the
+  start window in every run. Neither the hand-over unit nor the longer secondary-index reduction
+  of the lane (five and four conditional subtracts in stages 5 and 6, was four and three) has
+  been synthesized.
+- A hand-over whose source code rate is above 2^32/60 starts the target a chip late without any
+  report, and nothing checks that the source is on L1/E1 and the target on L5/E5a.
 - The memory-code source needs codes whose last word holds at least 16 chips and periods of about
   64 chips or more for a flip to a different memory code.
 - The filter accuracy bound is checked over 1,000 updates only at 1 ms with the VCTCXO and an IMU
@@ -118,11 +130,11 @@ Weaknesses
   stays busy until reset, and no command or register aborts it.
 - The acquisition engine stays busy for up to 4,019 cycles after its record, because its FFT
   pipelines are fed in whole frames. A search right after a record gets ``ACQ_BUSY``.
-- The acquisition tests compare the record with a float64 model within 1%, so they show the
-  arithmetic and the scaling but not bit-exactness. No top-level test runs ACQ_START through the
-  command ring yet, and the acquisition units have not been synthesized. Stages that may be long
-  at 600 MHz: the requantizer's variable shift and saturation, the peak finder's compare, select
-  and exclusion test per code phase, and the 33-bit saturating add of the sums.
+- No top-level test of this branch runs ACQ_START through the command ring. The acquisition units
+  meet the clock one at a time by the synthesis estimate, with 0 to 118 ps to spare, but the
+  whole engine misses it by 46 ps on the power stage's 31-bit add
+  (``make synth SYNTH_TOP=yf_acq_engine``), and the block with the engine has not been
+  synthesized.
 - The acquisition second peak is searched in the peak's Doppler bin only, and the noise mean
   includes the peak and its neighbours (``doc/acquisition.rst``).
 - Top-level tests do not cover interrupt coalescing, ring credits, ring wrap, PPS, time marks, a

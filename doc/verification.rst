@@ -133,9 +133,23 @@ item is a pipeline matter that these cases do not test.
   beats.
 
 The block model ``block.py`` chains these units and is described with the top-level testbench
-below. What is not modelled yet: the scheduler's timing, the ring writer's drop decisions,
-acquisition and the measurement latch. The lane model treats its dump buffer as always
-drained, so the drop counter stays zero.
+below. It also holds the units behind AIDING, HANDOVER and LATCH, written from the interface
+specification, sections "Aiding" (composer parameters), "L5 hand-over" and "Measurement latch":
+
+* ``composer.py`` keeps each channel's aiding queue, selects sets A and B, extrapolates the
+  entries, keeps the reference Doppler and recomposes the latest item when an entry arrives
+  before the cut-off, with the six aiding counters.
+* The hand-over arms at the command, decides at each epoch of its source, derives the target's
+  words from the source's state after the epoch's loads and starts the target two windows later.
+* The latch takes the LATCH command schedule and PPS triggers, and copies every running slot's
+  state at the latch window into a measurement record. The lane keeps each slot's ``cn0`` from
+  the pending updates it loads.
+
+``BUILT_UNITS`` in ``block.py`` names the units the RTL has, and the model rejects the others'
+commands with ``NOT_BUILT``. What is not modelled yet: the scheduler's timing, the ring writer's
+drop decisions, acquisition, the ``LATCH_NOW`` and time-mark triggers, a skipped latch
+(``LATCH_OVERRUN``) and the hand-over's ``BUSY`` reject. The lane model treats its dump buffer as
+always drained, so the drop counter stays zero.
 
 The self-check ``dv/model/selfcheck.py`` runs as the test ``model_selfcheck``. It checks:
 
@@ -230,6 +244,25 @@ also with ``i_valid`` high and random samples during the reset. The frames after
 exactly. The round trip runs the forward and the inverse
 pipeline in a chain and expects 4,096 times the input.
 
+Acquisition engine
+------------------
+
+Each unit of the acquisition engine has its own testbench in ``dv/tb/acq``, with expected values
+written from ``doc/acquisition.rst``: the decimator and capture against a testbench model over
+random windows and three capture shifts (``acq_capture``), the replica of Gold and memory codes
+in all four quarters with BOC (``acq_replica``), the bin words against 64-bit arithmetic
+(``acq_freq``), the ACQ_START checks at and around every limit (``acq_cmd``), and the peak finder
+on planted grids with every wrapped exclusion and ties between bins (``acq_peak``,
+``acq_peak_gaps``). ``acq_engine_gold``, ``acq_engine_e1`` and ``acq_engine_sat`` run whole
+searches on a planted signal and compare every word of the record, the capture read back through
+the registers and the code-memory reads with the model in ``dv/tb/acq/gen_acq_engine_case.py``.
+That model follows ``doc/acquisition.rst`` and takes the FFTs from the fixed-point model of the
+pipelines (``dv/tb/acq/fft_model.py``), so the records must match bit for bit. The cases are two
+searches of a 1 ms Gold code over 7 bins and 2 blocks, the second finding the first's flush
+frames in the pipelines, a 4 ms memory code with BOC in quarter 2 over 5 bins and
+4 blocks, and a strong signal with small shifts that sets all three saturation flags and ties
+saturated totals. The block model rejects ACQ_START by its ranges only and has no search.
+
 Transition search
 -----------------
 
@@ -285,22 +318,6 @@ fails the test.
    * - ``notch_rotation``
      - every index of the rotation pipeline, reached by rounding down and up, against
        ``trunc(16384 cos)`` and ``trunc(16384 sin)`` computed by the testbench in real arithmetic
-
-Acquisition engine
-------------------
-
-Each unit of the acquisition engine has its own testbench in ``dv/tb/acq``, with expected values
-written from ``doc/acquisition.rst``: the decimator and capture against a testbench model over
-random windows and three capture shifts (``acq_capture``), the replica of Gold and memory codes
-in all four quarters with BOC (``acq_replica``), the bin words against 64-bit arithmetic
-(``acq_freq``), the ACQ_START checks at and around every limit (``acq_cmd``), and the peak finder
-on planted grids with every wrapped exclusion and ties between bins (``acq_peak``,
-``acq_peak_gaps``). ``acq_engine_gold`` and ``acq_engine_e1`` run whole searches on a planted
-signal and compare the record with a float64 model of the chain in
-``dv/tb/acq/gen_acq_engine_case.py`` within 1%. The model uses numpy's FFT with the
-specification's requantizations, so the tests show the scaling and the arithmetic around the FFT
-pipelines, not bit-exact records. The block model rejects ACQ_START by its ranges only and has
-no search.
 
 Top-level testbench
 -------------------
@@ -387,7 +404,13 @@ Pull-in, closure and convergence take longer than an RTL run can cover. The test
 over 600 to 800 ms of the same scenarios, and check that the code error settles at the predicted
 steady-state error, that the closure sequence passes FLL, FLL-assisted PLL and PLL in that order
 and stays in PLL, and that both FLL bandwidths follow the 50 Hz/s ramp, the narrower one with
-less spread.
+less spread. ``top_long_latch`` latches an aided channel under a 500 Hz/s ramp, a Kalman channel
+and an L5 channel reconfigured with reload NCO every 0.25 ms for 300 ms, and checks that each
+record's phase and frequency word equal the sum of the NCO increments since the start, formed in
+closed form from the words each epoch loaded. ``top_long_aiding`` runs 100 periods of a 4 ms code
+with an entry every 2 ms, each loaded at the first epoch at or after its stamp with no reject,
+and 400 aided items under a ramp whose carrier words stay within one unit of the exact sum of the
+aiding terms.
 
 Test plan for the units still to come
 -------------------------------------
@@ -402,6 +425,4 @@ each becomes a test when its unit lands.
   first epoch at or after its stamp, and no valid command may be rejected.
 * E1 acquisition: the same code starting in each of the four blocks of the 4 ms period. The
   reported quarter sums must tell the four alignments apart.
-* Hand-over: stop the source before the not-before time. The hand-over must be disarmed with an
-  event, the target released, and a second hand-over accepted.
 

@@ -1,11 +1,17 @@
 #!/usr/bin/env python3
-"""Writes window samples with one planted signal, and the search results that a float model of the
-acquisition chain expects, for the engine test."""
+"""Writes window samples with one planted signal, and the record that a model of the acquisition
+chain expects, for the engine test. The model follows doc/acquisition.rst, with the fixed-point
+FFT model of the pipelines in fft_model.py."""
 import argparse
 import math
+import sys
 from pathlib import Path
 
 import numpy as np
+
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+
+import fft_model  # noqa: E402
 
 N = 4096
 WINDOW_RATE = 75e6
@@ -14,17 +20,18 @@ CHIP_RATE = 1.023e6
 K = 68719477
 
 
-def rq(value, shift, width=16):
+SATURATED = {"capture": False, "rq": False, "sum": False}
+
+
+def rq(value, shift, width=16, flag="rq"):
     value = np.asarray(value, dtype=np.int64)
     if shift:
         value = value + (1 << (shift - 1))
     value = value >> shift
     limit = (1 << (width - 1)) - 1
+    if np.any(np.abs(value) > limit):
+        SATURATED[flag] = True
     return np.clip(value, -limit, limit)
-
-
-def round_half_up(value):
-    return np.floor(np.asarray(value) + 0.5).astype(np.int64)
 
 
 def lfsr_chips(mask, length, init, count):
@@ -51,7 +58,7 @@ def capture(window_i, window_q, blocks, shift):
         theta += 512
         if theta >= 9375:
             theta -= 9375
-            out.append((int(rq(sum_i, shift, 4)), int(rq(sum_q, shift, 4))))
+            out.append((int(rq(sum_i, shift, 4, "capture")), int(rq(sum_q, shift, 4, "capture"))))
             sum_i = sum_q = 0
             if len(out) == N * blocks:
                 break
@@ -76,11 +83,12 @@ def replica(chips, first_chip, boc):
 
 
 def search(captured, rep, first_hz, step_hz, bins, blocks, scale, four_ms):
+    """Spectra stay in the forward pipeline's stream order, which the inverse takes as it is."""
     cos_table, sin_table = table()
-    spectrum = np.fft.fft(rep)
-    r_re = rq(round_half_up(spectrum.real), 4)
-    r_im = rq(round_half_up(spectrum.imag), 4)
-    conj = r_re - 1j * r_im
+    zeros = np.zeros(N, dtype=np.int64)
+    spectrum_re, spectrum_im = fft_model.forward(rep, zeros)
+    r_re = rq(spectrum_re, 4)
+    r_im = -rq(spectrum_im, 4)
     grid = np.zeros((bins, N), dtype=np.int64)
     lanes = np.zeros((bins, N, 4), dtype=np.int64)
     n = np.arange(N * blocks, dtype=np.int64)
@@ -95,20 +103,30 @@ def search(captured, rep, first_hz, step_hz, bins, blocks, scale, four_ms):
         wq = captured[:, 1] * c - captured[:, 0] * s
         sums = np.zeros((N, 4), dtype=np.int64)
         for k in range(blocks):
-            x = np.fft.fft(wi[k * N:(k + 1) * N] + 1j * wq[k * N:(k + 1) * N])
-            x_re = rq(round_half_up(x.real), scale["spectrum"])
-            x_im = rq(round_half_up(x.imag), scale["spectrum"])
-            product = (x_re + 1j * x_im) * conj
-            p_re = rq(product.real.astype(np.int64), scale["product"])
-            p_im = rq(product.imag.astype(np.int64), scale["product"])
-            y = np.fft.ifft(p_re + 1j * p_im) * N
-            y_re = rq(round_half_up(y.real), scale["correlation"])
-            y_im = rq(round_half_up(y.imag), scale["correlation"])
+            x_re, x_im = fft_model.forward(wi[k * N:(k + 1) * N], wq[k * N:(k + 1) * N])
+            x_re = rq(x_re, scale["spectrum"])
+            x_im = rq(x_im, scale["spectrum"])
+            p_re = rq(x_re * r_re - x_im * r_im, scale["product"])
+            p_im = rq(x_re * r_im + x_im * r_re, scale["product"])
+            y_re, y_im = fft_model.inverse(p_re, p_im)
+            y_re = rq(y_re, scale["correlation"])
+            y_im = rq(y_im, scale["correlation"])
             power = y_re * y_re + y_im * y_im
             lane = k % 4 if four_ms else 0
-            sums[:, lane] = np.minimum(sums[:, lane] + power, 2**32 - 1)
+            if k == 0:
+                sums[:] = 0
+            if k == 0 or (four_ms and k < 4):
+                sums[:, lane] = power
+            else:
+                total = sums[:, lane] + power
+                if np.any(total > 2**32 - 1):
+                    SATURATED["sum"] = True
+                sums[:, lane] = np.minimum(total, 2**32 - 1)
         lanes[b] = sums
-        grid[b] = np.minimum(sums.sum(axis=1), 2**32 - 1)
+        total = sums.sum(axis=1)
+        if np.any(total > 2**32 - 1):
+            SATURATED["sum"] = True
+        grid[b] = np.minimum(total, 2**32 - 1)
     flat = int(np.argmax(grid))
     peak_bin, peak_phase = divmod(flat, N)
     row = grid[peak_bin]
@@ -142,6 +160,10 @@ def main():
     parser.add_argument("--four-ms", action="store_true", help="random 4 ms memory code with BOC")
     parser.add_argument("--quarter", type=int, default=0)
     parser.add_argument("--code-num", type=int, default=5)
+    parser.add_argument("--second-lead", type=int, default=0,
+                        help="window at which a second search of the same kind starts, 0 for none")
+    parser.add_argument("--scale", type=lambda text: int(text, 0), default=0x070B0002,
+                        help="ACQ_SCALE of the search")
     args = parser.parse_args()
 
     rng = np.random.default_rng(args.seed)
@@ -152,7 +174,7 @@ def main():
         code = rng.integers(0, 2, length)
     else:
         code = gold_code(g1, g2, length)
-    windows = int(N * args.blocks * WINDOW_RATE / SAMPLE_RATE) + 200 + args.lead
+    windows = int(N * args.blocks * WINDOW_RATE / SAMPLE_RATE) + 200 + max(args.lead, args.second_lead)
     t = (np.arange(windows) - args.lead) / WINDOW_RATE
     chip_phase = (np.arange(windows) - args.lead - args.code_start) * CHIP_RATE / WINDOW_RATE
     chip_index = np.floor(chip_phase).astype(np.int64)
@@ -167,12 +189,25 @@ def main():
     window_i = np.clip(np.round(total.real), -8, 7).astype(np.int64)
     window_q = np.clip(np.round(total.imag), -8, 7).astype(np.int64)
 
-    scale = {"capture": 2, "spectrum": 0, "product": 11, "correlation": 7}
+    scale = {"capture": args.scale & 7, "spectrum": (args.scale >> 8) & 15,
+             "product": (args.scale >> 16) & 31, "correlation": (args.scale >> 24) & 15}
     captured = capture(window_i[args.lead:], window_q[args.lead:], args.blocks, scale["capture"])
     rep = replica(code, 1023 * args.quarter if args.four_ms else 0, args.four_ms)
     result = search(captured, rep, args.first, args.step, args.bins, args.blocks, scale,
                     args.four_ms)
     expected_phase = round(args.code_start * SAMPLE_RATE / WINDOW_RATE) % N
+    flags = [int(SATURATED["capture"]), int(SATURATED["rq"]), int(SATURATED["sum"])]
+    second = {"peak_bin": 0, "peak_phase": 0, "peak": 0, "second": 0, "noise": 0}
+    second_flags = [0, 0, 0]
+    if args.second_lead:
+        for key in SATURATED:
+            SATURATED[key] = False
+        captured_2 = capture(window_i[args.second_lead:], window_q[args.second_lead:], args.blocks,
+                             scale["capture"])
+        second = search(captured_2, rep, args.first, args.step, args.bins, args.blocks, scale,
+                        args.four_ms)
+        second_flags = [int(SATURATED["capture"]), int(SATURATED["rq"]), int(SATURATED["sum"])]
+        print("second search", second)
 
     out = Path(args.out)
     out.mkdir(parents=True, exist_ok=True)
@@ -200,6 +235,9 @@ def main():
                   result["noise"], expected_phase,
                   int(np.abs(np.round(args.doppler - args.first) / args.step)),
                   int(args.four_ms), int(args.four_ms), args.quarter, args.code_num] + result["sums"]
+        fields += flags + [args.scale, args.second_lead]
+        fields += [second[key] for key in ("peak_bin", "peak_phase", "peak", "second", "noise")]
+        fields += second_flags
         handle.write(" ".join(str(value) for value in fields) + "\n")
     print("model", result, "expected phase", expected_phase)
 

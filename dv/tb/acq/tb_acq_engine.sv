@@ -1,4 +1,4 @@
-// One search of yf_acq_engine on a planted signal against a float model of the chain.
+// One search of yf_acq_engine on a planted signal against a bit-exact model of the chain.
 `include "yf_tb_pkg.svh"
 
 module tb_acq_engine;
@@ -7,7 +7,6 @@ module tb_acq_engine;
   import yf_acq_pkg::*;
 
   localparam int unsigned MAX_WINDOWS = 800_000;
-  localparam real TOLERANCE = 0.01;  // float FFTs of the model against the pipelines
 
   logic        clk = 1'b0;
   logic        rst_n;
@@ -80,6 +79,11 @@ module tb_acq_engine;
   int          quarter;
   int          code_num;
   longint      model_sums[SUMS];
+  int          model_flags[3];  // capture, requantization and sum saturation
+  int          scale;
+  int          second_lead;  // window of a second search, 0 for none
+  longint      second_model[5];  // bin, phase, peak, second peak, noise
+  int          second_flags[3];
   logic [31:0] code_mem[20480];
 
   task automatic read_case();
@@ -98,7 +102,12 @@ module tb_acq_engine;
                     model_second, model_noise, planted_phase, planted_bin);
     count += $fscanf(fd, "%d %d %d %d %d %d %d %d", mem_src, four_ms, quarter, code_num,
                      model_sums[0], model_sums[1], model_sums[2], model_sums[3]);
-    if (count != 27) $fatal(1, "case.txt has %0d fields", count);
+    count += $fscanf(fd, "%d %d %d %d %d", model_flags[0], model_flags[1], model_flags[2], scale,
+                     second_lead);
+    count += $fscanf(fd, "%d %d %d %d %d %d %d %d", second_model[0], second_model[1],
+                     second_model[2], second_model[3], second_model[4], second_flags[0],
+                     second_flags[1], second_flags[2]);
+    if (count != 40) $fatal(1, "case.txt has %0d fields", count);
     $fclose(fd);
   endtask
 
@@ -181,11 +190,6 @@ module tb_acq_engine;
     end
   end
 
-  function automatic bit close(longint actual, longint expected, real tolerance);
-    real difference = (actual > expected) ? actual - expected : expected - actual;
-    return difference <= tolerance * expected;
-  endfunction
-
   initial begin
     int unsigned seed;
     logic ok;
@@ -206,6 +210,7 @@ module tb_acq_engine;
 
     reg_read(REG_SCALE, value);
     `YF_CHECK_EQ(value, SCALE_RESET, "ACQ_SCALE reset");
+    reg_write(REG_SCALE, 32'(scale));
     reg_write(REG_G1_CTRL, 32'(g1_mask) | (32'(g1_length) << 14));
     reg_write(REG_G1_STATE, 32'(g1_init));
     reg_write(REG_G2_CTRL, 32'(g2_mask) | (32'(g2_length) << 14));
@@ -225,6 +230,11 @@ module tb_acq_engine;
     `YF_CHECK_EQ(reason, REJ_ACQ_BUSY, "second search while busy");
     reg_read(REG_STATUS, value);
     `YF_CHECK_EQ(value, 32'h3, "busy in the capture phase");
+    reg_write(REG_CAPTURE_INDEX, 32'd0);
+    reg_read(REG_CAPTURE_DATA, value);
+    `YF_CHECK_EQ(value, 32'd0, "capture data reads zero while busy");
+    do reg_read(REG_STATUS, value); while (value == 32'h3);
+    `YF_CHECK_EQ(value, 32'h5, "busy in the search phase");
 
     while (beats < 4) @(posedge clk);
     $display("record: peak %0d bin %0d Hz phase %0d second %0d noise %0d", words[4], $signed(
@@ -233,22 +243,26 @@ module tb_acq_engine;
              first_hz + model_bin * step_hz, model_phase, model_second, model_noise);
     `YF_CHECK_EQ(words[0][15:0], 16'h0003, "header class and channel");
     `YF_CHECK_EQ(words[0][16], 1'(four_ms), "4 ms code flag");
+    `YF_CHECK_EQ(words[0][17], 1'(model_flags[0]), "capture saturation flag");
+    `YF_CHECK_EQ(words[0][18], 1'(model_flags[1]), "requantization saturation flag");
+    `YF_CHECK_EQ(words[0][19], 1'(model_flags[2]), "sum saturation flag");
+    `YF_CHECK_EQ(words[0][31:20], 12'd0, "unused flags");
     `YF_CHECK_EQ(code_reads, mem_src ? (four_ms && quarter != 0 ? 33 : 32) : 0,
                  "code memory reads");
     `YF_CHECK_EQ(words[1], 32'd1, "search number");
     `YF_CHECK_EQ({words[3], words[2]}, 64'(lead + 1), "time of the first captured sample");
     `YF_CHECK_EQ(words[5], 32'(model_phase), "code phase");
     `YF_CHECK_EQ($signed(words[6]), first_hz + model_bin * step_hz, "Doppler bin");
-    `YF_CHECK(close(words[4], model_peak, TOLERANCE), "peak value");
-    `YF_CHECK(close(words[7], model_second, TOLERANCE), "second peak");
-    `YF_CHECK(close(words[8], model_noise, TOLERANCE), "noise mean");
+    `YF_CHECK_EQ(longint'(words[4]), model_peak, "peak value");
+    `YF_CHECK_EQ(longint'(words[7]), model_second, "second peak");
+    `YF_CHECK_EQ(longint'(words[8]), model_noise, "noise mean");
     `YF_CHECK(model_bin == planted_bin, "model finds the planted bin");
     `YF_CHECK(model_phase >= planted_phase - 1 && model_phase <= planted_phase + 1,
               "model finds the planted code phase");
     for (int index = 0; index < SUMS; index++) begin
       if (four_ms) begin
-        `YF_CHECK(close(words[9+index], model_sums[index], TOLERANCE),
-                  $sformatf("sum %0d at the peak", index));
+        `YF_CHECK_EQ(longint'(words[9+index]), model_sums[index],
+                     $sformatf("sum %0d at the peak", index));
         $display("sum %0d: record %0d model %0d", index, words[9+index], model_sums[index]);
       end else begin
         `YF_CHECK_EQ(words[9+index], 32'd0, "sums of a 1 ms code");
@@ -273,6 +287,33 @@ module tb_acq_engine;
       reg_write(REG_CAPTURE_INDEX, 32'(word));
       reg_read(REG_CAPTURE_DATA, value);
       `YF_CHECK_EQ(value, captured[word], $sformatf("capture word %0d", word));
+    end
+
+    // A second search finds the flush frames of the first still in the pipelines.
+    if (second_lead != 0) begin
+      `YF_CHECK(window_index < second_lead - 1, "second search window not yet passed");
+      while (window_index != second_lead - 1 || !window_start) @(posedge clk);
+      beats = 0;
+      command(bin_count, block_count, ok, reason);
+      `YF_CHECK(ok, "second search accepted");
+      while (beats < 4) @(posedge clk);
+      $display("second record: peak %0d bin %0d Hz phase %0d second %0d noise %0d", words[4],
+               $signed(words[6]), words[5], words[7], words[8]);
+      `YF_CHECK_EQ(words[1], 32'd2, "second search number");
+      `YF_CHECK_EQ({words[3], words[2]}, 64'(second_lead + 1), "second capture time");
+      `YF_CHECK_EQ(words[0][19:17], {1'(second_flags[2]), 1'(second_flags[1]),
+                                     1'(second_flags[0])}, "second search flags");
+      `YF_CHECK_EQ($signed(words[6]), first_hz + int'(second_model[0]) * step_hz,
+                   "second Doppler bin");
+      `YF_CHECK_EQ(longint'(words[5]), second_model[1], "second code phase");
+      `YF_CHECK_EQ(longint'(words[4]), second_model[2], "second peak value");
+      `YF_CHECK_EQ(longint'(words[7]), second_model[3], "second search's second peak");
+      `YF_CHECK_EQ(longint'(words[8]), second_model[4], "second noise mean");
+      do reg_read(REG_STATUS, value); while (value[0]);
+      reg_read(REG_SEARCHES, value);
+      `YF_CHECK_EQ(value, 32'd2, "ACQ_SEARCHES after two");
+      reg_read(REG_SEARCH_CYCLES, value);
+      `YF_CHECK_EQ(int'(value), search_cycles, "search cycles of the same search again");
     end
     `YF_FINISH
   end

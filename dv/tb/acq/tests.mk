@@ -1,5 +1,5 @@
 # ACQUISITION ENGINE
-ACQ_FILES := rtl/acq/acq.f rtl/sim_macros.f
+ACQ_FILES := rtl/pkg/yf_pkg.sv rtl/common/common.f rtl/acq/acq.f rtl/sim_macros.f
 # The testbench models use int arithmetic on narrow fields.
 ACQ_VERILATOR := -Wno-WIDTHEXPAND -Wno-WIDTHTRUNC
 
@@ -39,13 +39,13 @@ acq_freq_FILES := $(ACQ_FILES) dv/tb/acq/tb_acq_freq.sv
 acq_freq_ARGS := +seed=1
 acq_freq_VERILATOR := $(ACQ_VERILATOR)
 
-# one search of 7 bins and 2 blocks on a planted Gold code, against a float model
+# two searches of 7 bins and 2 blocks on a planted Gold code, against a bit-exact model
 TESTS += acq_engine_gold
 acq_engine_gold_TOP := tb_acq_engine
 acq_engine_gold_FILES := $(ACQ_FILES) dv/tb/acq/tb_acq_engine.sv
 acq_engine_gold_ARGS := +seed=1
 acq_engine_gold_GEN := $(PYTHON) rtl/acq/gen_acq_tables.py --check && \
-  $(PYTHON) dv/tb/acq/gen_acq_engine_case.py --out $$TEST_DIR --seed 1
+  $(PYTHON) dv/tb/acq/gen_acq_engine_case.py --out $$TEST_DIR --seed 1 --second-lead 180000
 acq_engine_gold_VERILATOR := $(ACQ_VERILATOR)
 
 # a 4 ms memory code with BOC in quarter 2, four blocks, the four sums at the peak
@@ -56,6 +56,15 @@ acq_engine_e1_ARGS := +seed=2
 acq_engine_e1_GEN := $(PYTHON) dv/tb/acq/gen_acq_engine_case.py --out $$TEST_DIR --seed 2 \
   --four-ms --quarter 2 --blocks 4 --bins 5 --first -1000 --doppler 500 --code-start 12345
 acq_engine_e1_VERILATOR := $(ACQ_VERILATOR)
+
+# a strong signal with small shifts, so requantizations and sums saturate
+TESTS += acq_engine_sat
+acq_engine_sat_TOP := tb_acq_engine
+acq_engine_sat_FILES := $(ACQ_FILES) dv/tb/acq/tb_acq_engine.sv
+acq_engine_sat_ARGS := +seed=3
+acq_engine_sat_GEN := $(PYTHON) dv/tb/acq/gen_acq_engine_case.py --out $$TEST_DIR --seed 3 \
+  --snr-db -6 --blocks 3 --bins 3 --first -500 --doppler 0 --code-start 777 --scale 0x05080301
+acq_engine_sat_VERILATOR := $(ACQ_VERILATOR)
 
 # FFT PIPELINES
 # Expected values come from numpy.fft, and every output must lie within the error bound of
