@@ -11,12 +11,6 @@ Features not built
 
 - Aiding: the aiding queue, recomposition on arrival and the aiding command. AIDING is rejected
   with ``NOT_BUILT``. The lane's second word set and stamp compare are built and tested.
-- The acquisition target (peak code phase and Doppler bin matching numpy.fft in 95% of trials at
-  -21 dB) is not measured. The engine is built, and its records match a bit-exact model in
-  single searches at -18 dB and -6 dB (``acq_engine_gold``, ``acq_engine_e1``,
-  ``acq_engine_sat``). The block model rejects an accepted ACQ_START because it has no search
-  yet.
-- The measurement latch and its records.
 - The full-load target (128 channels at 1 ms, acquisition running, 30% of write responses stalled)
   is not measured on the whole block. Top-level tests use the two-lane build. At unit level,
   ``sched_burst`` shows the scheduler's bound of 2,049 cycles for 128 channels, and
@@ -31,10 +25,28 @@ Failing tests
   of the last place". The engine's sin, cos and sinc approximations (errors up to 6.5e-7) account
   for it. The states stay within 3e-8 cycle and 6e-6 Hz of the model.
 
+- ``top_acquisition``: the host's writes to ``ACQ_G1_CTRL`` to ``ACQ_G2_STATE`` (``0xB020`` to
+  ``0xB02C``) are answered with an error and leave the generators at their reset value, so the
+  search correlates with a constant replica and its record is flat (peak, second peak and noise
+  mean all 131,072). The tracking records of the channel started from the model's record match.
+
 - ``lane_mem_busy``: with the code-memory grant busy 60% of the time, a memory code's first words
   can arrive after the eight windows before a start, and codes whose last word holds only 1 or 4
   chips (33 and 100 chips) can miss a chip at the period end, because the two-word buffer refills
   one word ahead only.
+
+- ``top_aiding_epoch``: AIDING is rejected with ``NOT_BUILT`` until the aiding unit is merged.
+- ``top_aiding_ahead``: AIDING is rejected with ``NOT_BUILT`` until the aiding unit is merged.
+- ``top_aiding_periods``: AIDING is rejected with ``NOT_BUILT`` until the aiding unit is merged.
+- ``top_aiding_garbage``: AIDING is rejected with ``NOT_BUILT`` until the aiding unit is merged.
+- ``top_aiding_accel``: AIDING is rejected with ``NOT_BUILT`` until the aiding unit is merged.
+- ``top_handover``: HANDOVER is rejected with ``NOT_BUILT`` until the hand-over unit is merged.
+- ``top_handover_stop``: HANDOVER is rejected with ``NOT_BUILT`` until the hand-over unit is
+  merged.
+- ``top_latch_epoch``: LATCH is rejected with ``NOT_BUILT`` until the measurement latch is merged.
+- ``top_latch_start_stop``: LATCH is rejected with ``NOT_BUILT`` until the measurement latch is
+  merged.
+- ``top_latch_phase``: LATCH is rejected with ``NOT_BUILT`` until the measurement latch is merged.
 
 Weaknesses
 ----------
@@ -130,12 +142,55 @@ Weaknesses
   stays busy until reset, and no command or register aborts it.
 - The acquisition engine stays busy for up to 4,018 cycles after its record, because its FFT
   pipelines are fed in whole frames. A search right after a record gets ``ACQ_BUSY``.
-- No top-level test of this branch runs ACQ_START through the command ring. The synthesis estimate
-  of the whole acquisition engine (``make synth SYNTH_TOP=yf_acq_engine``) misses the clock by
-  34 ps on 78a64b4, in a twiddle multiplier of the inverse FFT, and met it with 40 ps to spare on
-  69e93dd. ``yf_acq_accum`` alone misses by 14 ps on the 33-bit sum of two of its sums. The block
-  with the engine has not been synthesized, and nothing has been placed.
+- The synthesis estimate of the whole acquisition engine (``make synth SYNTH_TOP=yf_acq_engine``)
+  misses the clock by 34 ps on 78a64b4, in a twiddle multiplier of the inverse FFT, and met it
+  with 40 ps to spare on 69e93dd. ``yf_acq_accum`` alone misses by 14 ps on the 33-bit sum of two
+  of its sums. The block with the engine has not been synthesized, and nothing has been placed.
+- The acquisition model computes the two transforms in float64, so the tests against it compare
+  the peak cell, the capture, the header and, for 4 ms codes, the quarter sums within a bound,
+  but not the peak value, the second peak, the noise mean or header bits 18 and 19 of a record.
+  The bound and the expected match rate rest on ``fft_fixed.py``, an emulation with the
+  pipelines' twiddles and rounding that was not compared with the pipelines bit for bit.
+- ``top_acquisition`` accepts the record of any first capture window within 400 windows of the
+  doorbell and any cell within 2% of the model's peak. Channel 10 is started from the model's
+  record for a capture 40 windows after the doorbell, written into the command file before the
+  run, not from the block's record at run time.
+- The notch filters run at the top level on the L1 band only (``top_notch``). The L5 unit's
+  notches run in no top-level test.
 - The acquisition second peak is searched in the peak's Doppler bin only, and the noise mean
   includes the peak and its neighbours (``doc/acquisition.rst``).
 - Top-level tests do not cover interrupt coalescing, ring credits, ring wrap, PPS, time marks, a
   successful code load or sample overflow. Those are covered by unit tests only.
+- No top-level test of the RTL writes measurement records yet. The block model's latch runs on
+  the model alone (``top_long_latch``). The timebase, lanes and collector are tested on their
+  own, and the wiring between them and to the host interface in ``rtl/yf_top.sv`` is checked only
+  by lint and by ``top_errors``, which sends malformed LATCH commands.
+- The measurement record's C/N0 is 0 until the composer fills the ``cn0`` field of its pending
+  updates. The lane's handling of the field is tested with a testbench composer. The block
+  model's composer fills it, so the block model's latch scenario ``latch_start_stop``, run
+  against this RTL from a copy of the tree, differs only in word 8 of its measurement records.
+- The measurement collector picks the lowest lane with a snapshot and muxes its entry (8 to 1 in
+  the lane, 16 to 1 in the collector) into one register in one cycle. It has not been synthesized
+  and may join the paths that miss 600 MHz.
+- A stop whose final dump is dropped never completes. When the slot's dump buffer is still full at
+  the flip epoch (for example while write responses are held back and the dump queue is full), the
+  flip and final dump is dropped like any other, and no dump follows it. The composer never sees a
+  final item, so there is no ``STOP_DONE``, the channel stays running and busy, and every later
+  CFG_WRITE and COMMIT to it is rejected with ``BUSY`` until reset. The fix belongs in the
+  correlator lane, which must keep a final dump until its buffer frees or carry ``final`` and
+  ``flip`` to the next delivered dump. Found by the review of the architecture changes, not tested.
+- In Kalman mode at ``N·M = 1`` every FLL pair across an interval end spans the epoch that loaded
+  the filter's phase step (the step of item ``k`` loads at epoch ``k + 1``, and the pair of epochs
+  ``k + 1`` and ``k + 2`` spans it). A step of 0.05 cycle with a 1 ms code puts tracking word 17
+  and the FLL lock detector 50 Hz off. Nothing subtracts the step or drops such a pair.
+- Codes shorter than eight chips cannot switch code at a flip, because the source's lookahead has
+  already crossed the period end at the deciding epoch. CFG_WRITE accepts code lengths from 1, and
+  nothing rejects a commit that flips from such a code. The lane's source assertion then fails.
+- The clearing rule of "Register access" (a hardware count in the cycle of a clearing write wins)
+  is not followed by the context store's counters (``CTX_COMMITS`` to ``CTX_EVENTS``) or by the
+  timebase's ``MARK_COUNT`` and ``MARK_MISSED``. There a clearing write wins, and a count in its
+  cycle is lost. No test covers them.
+- ``LOCK`` events that back up slow the loop unit, because it takes a request only when its event
+  buffer has room for an event from every request in flight. The scheduler's bound is then
+  ``128·A + 1`` cycles with ``A`` the event class's service interval, against 2,049 cycles with
+  a free event path (``doc/interface/regs_sched.rst``). No test runs a backed-up event path.

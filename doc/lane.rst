@@ -74,8 +74,9 @@ with every chip step, which is at most one per sample.
   next six shift chips 0 to 5 in. Positions ``k−2`` and ``k−1`` stay invalid and give 0.
 * At a flip the new code starts at chip 0 of the period after the flip epoch. The flip is decided
   one period earlier, so the source switches to the new bank when its own lookahead crosses the
-  period end. Early taps just after the flip therefore read the old code's last chips, and late taps
-  just before it read the new code's first chips. A stop does not switch the source.
+  period end. Early taps (positive offsets) just before the flip therefore read the new code's first
+  chips, and late taps just after it read the old code's last chips. A stop does not switch the
+  source.
 * A switch from the Gold source to a memory code requests the new code's first two words at the
   deciding epoch.
 
@@ -143,6 +144,24 @@ its epoch time with the start time, and stage 4 starts it with the words from th
 the bank's frequency, code rate and fraction. A release clears the pending commit and marks the
 slot, and its next pass forgets the prepared code window, so a later start loads its source again.
 
+Measurement latch
+-----------------
+
+The timebase marks a latched window with ``i_latch`` beside its strobe. In stage 1 of every pass
+of that window, the lane copies chip index, chip fraction, carrier phase, frequency word and
+generation of a running slot straight from the ring RAM's read data, before the stage adds the
+sample, together with the slot's ``cn0``. The copies go into eight snapshot entries, one per slot,
+that stand apart from the pipeline, so a latch changes no ring word and no dump.
+
+``cn0`` is a 16-bit register per slot outside the ring word. Stage 3 writes it with the pending
+update's ``cn0`` when the epoch loads set A or B, and stage 4 clears it at a start. Both writes land
+at least four cycles before the slot's next read.
+
+The lane offers its lowest full entry on ``o_snap_*`` and pulses ``o_snap_done`` nine cycles after
+the strobe, when slot 7 has been copied. The collector in the array (``yf_corr_latch``) waits for
+that pulse and then drains lane by lane. The timebase never latches while the collector is busy,
+and an assertion checks that no entry is written while it is still full.
+
 Choices where the specification is silent
 -----------------------------------------
 
@@ -154,8 +173,8 @@ Choices where the specification is silent
   fields of the new bank are used only at a start.
 * An update is stale when its target is before the epoch in 16-bit modular order.
 * The late and drop counters saturate at 65,535 and are not cleared by a start.
-* A stop leaves the source on the old code, so the late taps of the final period read the old
-  code's next chips.
+* A stop leaves the source on the old code, so the early taps at the end of the final period read
+  the old code's chips 0 and 1.
 
 Limits
 ------
@@ -212,6 +231,11 @@ case is not skipped silently.
      - updates and commits in the load cycle and one cycle earlier
    * - ``lane_drop``
      - dump buffers held full with ``i_dump_ready`` low
+   * - ``lane_latch_commit``, ``lane_latch_gaps``, ``lane_latch_gold``
+     - latches every few windows and at epoch times and start windows, on the ``commit``
+       scenario (the second with gaps) and on ``gold_ca``. Every snapshot is compared with the
+       slot model's state before the latched window's sample, and the dumps are checked as
+       before.
 
 The hand-over testbench ``dv/tb/corr/tb_corr_handover.sv`` runs two real lanes, the hand-over
 unit and the context store against the slot model, which it starts at ``W + 2`` with target words
