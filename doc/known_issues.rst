@@ -25,11 +25,6 @@ Failing tests
   of the last place". The engine's sin, cos and sinc approximations (errors up to 6.5e-7) account
   for it. The states stay within 3e-8 cycle and 6e-6 Hz of the model.
 
-- ``top_acquisition``: the host's writes to ``ACQ_G1_CTRL`` to ``ACQ_G2_STATE`` (``0xB020`` to
-  ``0xB02C``) are answered with an error and leave the generators at their reset value, so the
-  search correlates with a constant replica and its record is flat (peak, second peak and noise
-  mean all 131,072). The tracking records of the channel started from the model's record match.
-
 - ``lane_mem_busy``: with the code-memory grant busy 60% of the time, a memory code's first words
   can arrive after the eight windows before a start, and codes whose last word holds only 1 or 4
   chips (33 and 100 chips) can miss a chip at the period end, because the two-word buffer refills
