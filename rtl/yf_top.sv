@@ -118,8 +118,8 @@ module yf_top
   logic                 ctx_rsp_bank;
   logic                 commit_valid;
   commit_req_t          commit;
-  logic          [127:0] reload_loop;
-  logic          [127:0] reload_filter;
+  logic [8*NUM_LANES-1:0] reload_loop;
+  logic [8*NUM_LANES-1:0] reload_filter;
   logic                 restart_valid;
   ch_t                  restart_channel;
   logic                 unit_valid;
@@ -143,7 +143,7 @@ module yf_top
   logic          [ 7:0] latch_rsp_reason;
   // The running flags wait for the hand-over bus.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic          [127:0] running;
+  logic [8*NUM_LANES-1:0] running;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // CODE MEMORY LOAD
@@ -539,7 +539,8 @@ module yf_top
 
   // LOOP UNIT
   yf_loop_unit #(
-      .ACC_WIDTH(ACC_WIDTH)
+      .ACC_WIDTH(ACC_WIDTH),
+      .NUM_LANES(NUM_LANES)
   ) u_loop (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),

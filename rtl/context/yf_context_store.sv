@@ -35,9 +35,9 @@ module yf_context_store
     output logic                   o_ev_valid,
     output event_t                 o_ev,
     input  logic                   i_ev_ready,
-    output logic          [ 127:0] o_reload_loop,
-    output logic          [ 127:0] o_reload_filter,
-    output logic          [ 127:0] o_running
+    output logic [8*NUM_LANES-1:0] o_reload_loop,
+    output logic [8*NUM_LANES-1:0] o_reload_filter,
+    output logic [8*NUM_LANES-1:0] o_running
 );
 
   localparam int unsigned NUM_CH = SLOTS_PER_LANE * NUM_LANES;

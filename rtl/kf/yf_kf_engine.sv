@@ -13,7 +13,7 @@ module yf_kf_engine
     output logic           [ 31:0] o_reg_rdata,
     input  logic                   i_prm_valid,
     input  prm_write_t             i_prm,
-    input  logic           [127:0] i_reload_filter,
+    input  logic [NUM_CHANNELS-1:0] i_reload_filter,
     input  logic                   i_restart_valid,
     input  ch_t                    i_restart_channel,
     input  logic                   i_item_valid,
@@ -252,7 +252,7 @@ module yf_kf_engine
   assign item_fire    = i_item_valid && o_item_ready;
   assign item_channel = CHAN_W'(i_item.channel);
   assign item_reload  = i_item.dflags.start || !seen_r[item_channel] || restart_r[item_channel] ||
-                        (i_reload_filter[i_item.channel] && i_item.gen != chan_gen_r[item_channel]);
+                        (i_reload_filter[item_channel] && i_item.gen != chan_gen_r[item_channel]);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

@@ -4,7 +4,8 @@ module yf_loop_unit
   import yf_loop_pkg::*;
   import yf_loop_tables_pkg::*;
 #(
-    parameter int unsigned ACC_WIDTH = 24
+    parameter int unsigned ACC_WIDTH = 24,
+    parameter int unsigned NUM_LANES = 16
 ) (
     input  logic                 i_clk,
     input  logic                 i_rst_n,
@@ -19,11 +20,14 @@ module yf_loop_unit
     output item_t                o_res_item,
     output loop_result_t         o_res,
     input  logic                 i_res_ready,
-    input  logic         [127:0] i_reload_loop,
+    input  logic [8*NUM_LANES-1:0] i_reload_loop,
     output logic                 o_ev_valid,
     output event_t               o_ev,
     input  logic                 i_ev_ready
 );
+
+  localparam int unsigned NUM_CHANNELS = SLOTS_PER_LANE * NUM_LANES;
+  localparam int unsigned CHAN_W = $clog2(NUM_CHANNELS);
 
   // SCHEDULE
   // live[k] is set k + 1 cycles after a request is taken. Requests are at
@@ -197,7 +201,7 @@ module yf_loop_unit
       ctx0_r.channel     <= i_req.channel;
       ctx0_r.gen         <= i_req.gen;
       ctx0_r.start       <= i_req.dflags.start;
-      ctx0_r.reload_loop <= i_reload_loop[i_req.channel];
+      ctx0_r.reload_loop <= i_reload_loop[CHAN_W'(i_req.channel)];
       ctx0_r.no_pairs    <= (i_req.fll_cross == '0) && (i_req.fll_dot == '0);
       ctx0_r.epoch_time  <= i_req.epoch_time;
       sums_el_r[0]       <= i_req.sums[CORR_E].i;
@@ -564,7 +568,7 @@ module yf_loop_unit
   logic        [STATE_W-1:0] state_rd_data;
   logic                      state_wr_en;
   loop_state_t               state_wr_data;
-  logic        [      127:0] seen_r;  // channel has had an item since reset
+  logic [NUM_CHANNELS-1:0] seen_r;  // channel has had an item since reset
 
   yf_ram_1r1w #(
       .DEPTH(MAX_CHANNELS),
@@ -600,7 +604,7 @@ module yf_loop_unit
   logic               reload;
 
   assign stored = loop_state_t'(state_rd_data);
-  assign reload = ctx2_r.start || !seen_r[ctx2_r.channel] ||
+  assign reload = ctx2_r.start || !seen_r[CHAN_W'(ctx2_r.channel)] ||
                   (ctx2_r.reload_loop && ctx2_r.gen != stored.gen);
 
   always_comb begin
@@ -773,7 +777,7 @@ module yf_loop_unit
     if (!i_rst_n) begin
       seen_r <= '0;
     end else if (state_wr_en) begin
-      seen_r[ctx3_r.channel] <= 1'b1;
+      seen_r[CHAN_W'(ctx3_r.channel)] <= 1'b1;
     end
   end
 
