@@ -59,14 +59,15 @@ Units
        hardware threads, fixed microprogram
      - register file and state SRAM
    * - composer
-     - NCO word composition, residue carry, saturation, tracking records, commit completion
+     - NCO word composition, aiding queue and recomposition, residue carry, saturation, tracking
+       records, commit completion
      - SRAM
    * - host interface
      - registers, command fetch and decode, code load, record rings, interrupts
      - FIFOs
 
-The aiding queue, acquisition engine, hand-over bus, measurement latch and notch filters are
-planned and not built. Their rules are fixed in the
+The acquisition engine, hand-over bus, measurement latch and notch filters are planned and not
+built. Their rules are fixed in the
 interface specification so that the built units do not change when they arrive.
 
 Lane

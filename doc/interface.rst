@@ -378,7 +378,7 @@ Command outcomes, checked in this order:
    * - channel not below ``8·NUM_LANES`` (for CFG_WRITE, COMMIT, HANDOVER source and target,
        AIDING, RESTART)
      - skipped, reason ``CHANNEL``
-   * - HANDOVER, AIDING, ACQ_START or LATCH, whose units are not built yet
+   * - HANDOVER, ACQ_START or LATCH, whose units are not built yet
      - skipped, reason ``NOT_BUILT``
    * - CFG_WRITE with a count of 0 or above 6, or with any address outside the parameter tables
        below

@@ -9,8 +9,6 @@ section "Failing tests", so a test listed there runs and is reported without fai
 Features not built
 ------------------
 
-- Aiding: the aiding queue, recomposition on arrival and the aiding command. AIDING is rejected
-  with ``NOT_BUILT``. The lane's second word set and stamp compare are built and tested.
 - Acquisition, so the acquisition target (peak code phase and Doppler bin matching numpy.fft in
   95% of trials at -21 dB) is not measured.
 - The L5 hand-over bus, the measurement latch and its records, and the two adaptive notch filters.
@@ -52,7 +50,7 @@ Weaknesses
   update spreads it into ``x`` and ``P``, where the specification says that a failing update
   changes neither. Zeroing ``p`` needs about 30 issue slots, and the program uses 1,001 of 1,024.
 - In Kalman mode nothing closes the code loop (found by the review of the filter's
-  specification). The code follows the host's aiding, which is not built, and any loop code
+  specification). The code follows the host's aiding, and any loop code
   correction frozen in the composer at the switch stays in the code rate. A 5-unit correction
   drifts the code by 0.087 chip/s. A start in Kalman mode forms the code base with the first
   frequency step in it, and the DLL runs open while the channel is in Kalman mode and steps the
@@ -108,3 +106,16 @@ Weaknesses
   behaviour is shown by the block model alone (``top_long_*``).
 - Top-level tests do not cover interrupt coalescing, ring credits, ring wrap, PPS, time marks, a
   successful code load or sample overflow. Those are covered by unit tests only.
+- The composer's aiding path has not been synthesized. Its selection stage compares four 65-bit
+  time differences with a constant and muxes the chosen entries in one stage, which may be long.
+- When the lane loads set B, the composer has carried set A's rounding residue, so the carrier phase
+  over that one code period can differ from the 48-bit value by up to one word LSB per sample
+  (about 1.7e-5 cycle over a 1 ms period). Found by reasoning.
+- An aiding entry extrapolates its Doppler for at most 2^31 − 1 windows (28.6 s) past its stamp.
+- An AIDING command holds the composer's input until the items in flight and the recomposition
+  have left, a few tens of cycles per command. The effect on other channels at full load is not
+  measured.
+- The block model (``dv/model``) still answers AIDING with ``NOT_BUILT``, so no top-level test
+  sends aiding yet. The composer's aiding is tested at unit level only (``composer_aid_*``).
+- The composer testbench is built by Verilator without C++ optimization, because its optimized
+  build passed the 10-minute limit of a test on a loaded machine (``dv/tb/composer/tests.mk``).

@@ -45,6 +45,10 @@ rtl/loop/yf_loop_regs.sv
 rtl/loop/yf_loop_unit.sv
 rtl/composer/yf_composer_pkg.sv
 rtl/composer/yf_composer_record.sv
+rtl/composer/yf_composer_mul.sv
+rtl/composer/yf_composer_aid.sv
+rtl/composer/yf_composer_cmd.sv
+rtl/composer/yf_composer_words.sv
 rtl/composer/yf_composer.sv
 rtl/kf/yf_kf_pkg.sv
 rtl/kf/yf_kf_program_pkg.sv

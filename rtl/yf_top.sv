@@ -293,9 +293,13 @@ module yf_top
 
   // UNIT COMMAND RESPONSES
   // One unit command is outstanding at a time, so the responses are merged by OR.
-  assign unit_rsp_valid = 1'b0;
-  assign unit_rsp_ok = 1'b0;
-  assign unit_rsp_reason = '0;
+  logic                 aid_rsp_valid;
+  logic                 aid_rsp_ok;
+  logic          [ 7:0] aid_rsp_reason;
+
+  assign unit_rsp_valid = aid_rsp_valid;
+  assign unit_rsp_ok = aid_rsp_ok;
+  assign unit_rsp_reason = aid_rsp_reason;
 
   // Windows with no unit behind them read zero.
   assign reg_rdata[WIN_HOST] = '0;
@@ -536,8 +540,14 @@ module yf_top
       .i_rst_n            (i_rst_n),
       .i_reg              (reg_req[WIN_COMPOSER]),
       .o_reg_rdata        (reg_rdata[WIN_COMPOSER]),
+      .i_window_time      (window_time),
       .i_prm_valid        (prm_valid),
       .i_prm              (prm),
+      .i_unit_valid       (unit_valid),
+      .i_unit_words       (unit_words),
+      .o_unit_rsp_valid   (aid_rsp_valid),
+      .o_unit_rsp_ok      (aid_rsp_ok),
+      .o_unit_rsp_reason  (aid_rsp_reason),
       .i_upd_valid        (upd_valid),
       .i_upd_item         (upd_item),
       .i_upd_res          (upd_res),

@@ -131,6 +131,10 @@
 #define YF_ACQ_QUARTER_SHIFT 8u
 #define YF_ACQ_QUARTER_MASK 0x300u
 
+/* AIDING: word 1 range rate (2^-10 m/s), word 2 range acceleration (2^-16 m/s^2), words 4 and 5 stamp */
+#define YF_AID_ENTRIES 4u
+#define YF_AID_LEAD 64u
+
 /* CODE_LOAD: word 1 first word, word 2 count, words 4 and 5 host address */
 #define YF_CODE_FIRST_MASK 0x7fffu
 #define YF_CODE_WORDS 20480u
@@ -168,6 +172,35 @@
 #define YF_FILTER_SHAPE_BPSK 0u
 #define YF_FILTER_SHAPE_BOC11 1u
 #define YF_FILTER_ISO_COUNT_MAX 255u
+
+/* COMPOSER PARAMETERS (unit 3) */
+#define YF_COMP_CTRL 0x00u
+#define YF_COMP_CAR_IF 0x01u
+#define YF_COMP_CODE_NOM 0x02u
+#define YF_COMP_RATIO 0x03u
+#define YF_COMP_CAR_MIN 0x04u
+#define YF_COMP_CAR_MAX 0x05u
+#define YF_COMP_CODE_MIN 0x06u
+#define YF_COMP_CODE_MAX 0x07u
+#define YF_COMP_CAR_RATE 0x08u
+#define YF_COMP_AID_SCALE 0x09u
+#define YF_COMP_AID_ACC_SCALE 0x0au
+#define YF_COMP_PERIOD 0x0bu
+
+#define YF_COMP_CTRL_CARRIER_AIDED 0x1u
+#define YF_COMP_CTRL_RECAPTURE 0x2u
+
+/* COMPOSER REGISTERS (window 0x8000) */
+#define YF_COMP_ITEMS 0x000u
+#define YF_COMP_RECORDS 0x004u
+#define YF_COMP_SATURATED 0x008u
+#define YF_COMP_REC_WAIT 0x00cu
+#define YF_COMP_AID_TAKEN 0x010u
+#define YF_COMP_AID_LATE 0x014u
+#define YF_COMP_AID_RECOMPOSED 0x018u
+#define YF_COMP_AID_ORDER 0x01cu
+#define YF_COMP_AID_FULL 0x020u
+#define YF_COMP_AID_NOT_RUNNING 0x024u
 
 /* KALMAN ENGINE REGISTERS (window 0xa000) */
 #define YF_KF_UPDATES 0x000u

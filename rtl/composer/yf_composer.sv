@@ -10,8 +10,14 @@ module yf_composer
     input  logic                i_rst_n,
     input  reg_req_t            i_reg,
     output logic         [31:0] o_reg_rdata,
+    input  rx_time_t            i_window_time,
     input  logic                i_prm_valid,
     input  prm_write_t          i_prm,
+    input  logic                i_unit_valid,
+    input  cmd_words_t          i_unit_words,
+    output logic                o_unit_rsp_valid,
+    output logic                o_unit_rsp_ok,
+    output logic         [ 7:0] o_unit_rsp_reason,
     input  logic                i_upd_valid,
     input  item_t               i_upd_item,
     input  loop_result_t        i_upd_res,
@@ -32,46 +38,118 @@ module yf_composer
 );
 
   localparam int unsigned CHAN_W = (NUM_CHANNELS > 1) ? $clog2(NUM_CHANNELS) : 1;
-  localparam int unsigned CREDITS = 3;  // items between acceptance and the output stage
+  localparam int unsigned CREDITS = 5;  // items between acceptance and the output stage
   localparam int unsigned CREDIT_W = $clog2(CREDITS + 1);
-  localparam int unsigned STAGES = 13;
   localparam int unsigned REC_BEATS = 8;
 
   localparam logic [11:0] REG_ITEMS = 12'h000;
   localparam logic [11:0] REG_RECORDS = 12'h004;
   localparam logic [11:0] REG_SATURATED = 12'h008;
   localparam logic [11:0] REG_REC_WAIT = 12'h00C;
+  localparam logic [11:0] REG_AID_TAKEN = 12'h010;
+  localparam logic [11:0] REG_AID_LATE = 12'h014;
+  localparam logic [11:0] REG_AID_RECOMPOSED = 12'h018;
+  localparam logic [11:0] REG_AID_ORDER = 12'h01C;
+  localparam logic [11:0] REG_AID_FULL = 12'h020;
+  localparam logic [11:0] REG_AID_NOT_RUNNING = 12'h024;
 
   typedef struct packed {
     item_t          item;
     loop_result_t   res;
     filter_result_t filter;
     logic           update;
+    logic           recompose;  // repeat the channel's latest composition
   } work_t;
 
-  // Aiding Doppler, 2^-48 cycle per sample. There is no aiding store yet.
-  localparam logic signed [BASE_W-1:0] AID_DOPPLER = '0;
+
+
+  // AIDING COMMANDS
+  logic                           cmd_hold;
+  logic                           cmd_read;
+  logic [CHAN_W-1:0]              cmd_channel;
+  logic                           cmd_insert;
+  aid_entry_t                     cmd_entry;
+  logic                           cmd_recompose;
+  logic                           cmd_taken;
+  logic                           cmd_late;
+  logic                           cmd_recomposed;
+  logic                           cmd_reject_order;
+  logic                           cmd_reject_full;
+  logic                           cmd_reject_not_running;
+  logic                           drained;
+  logic                           credit_ok;
+  logic [NUM_CHANNELS-1:0]        active_r;
+  logic [NUM_CHANNELS-1:0]        gen_r;
+  logic [AID_SLOT_W-1:0]          aid_head_r [NUM_CHANNELS];
+  logic [AID_COUNT_W-1:0]         aid_count_r[NUM_CHANNELS];
+  aid_entry_t [AID_ENTRIES-1:0]   slot_rd;
+  aid_state_t                     aid_state_rd;
+  aid_state_t                     aid_state_new;
+
+  yf_composer_cmd #(
+      .NUM_CHANNELS(NUM_CHANNELS)
+  ) u_cmd (
+      .i_clk               (i_clk),
+      .i_rst_n             (i_rst_n),
+      .i_unit_valid        (i_unit_valid),
+      .i_unit_words        (i_unit_words),
+      .o_unit_rsp_valid    (o_unit_rsp_valid),
+      .o_unit_rsp_ok       (o_unit_rsp_ok),
+      .o_unit_rsp_reason   (o_unit_rsp_reason),
+      .i_time              (i_window_time),
+      .i_drained           (drained),
+      .o_hold              (cmd_hold),
+      .o_read              (cmd_read),
+      .o_channel           (cmd_channel),
+      .i_active            (active_r[cmd_channel]),
+      .i_head              (aid_head_r[cmd_channel]),
+      .i_count             (aid_count_r[cmd_channel]),
+      .i_slots             (slot_rd),
+      .i_state             (aid_state_rd),
+      .o_insert            (cmd_insert),
+      .o_entry             (cmd_entry),
+      .o_recompose         (cmd_recompose),
+      .i_recompose_taken   (cmd_recompose && credit_ok),
+      .o_taken             (cmd_taken),
+      .o_late              (cmd_late),
+      .o_recomposed        (cmd_recomposed),
+      .o_reject_order      (cmd_reject_order),
+      .o_reject_full       (cmd_reject_full),
+      .o_reject_not_running(cmd_reject_not_running)
+  );
 
   // INPUT ARBITER
-  logic              credit_ok;
+  // A command holds the items back until it has finished, its recomposition
+  // included, so that no two jobs of one channel are in flight.
+  logic              items_ok;
   logic              pick_update;
   logic              last_update_r;  // the previous accepted item was an update
   logic              in_fire;
   work_t             in_work;
   logic [CREDIT_W-1:0] credit_r;
   logic              out_load;
+  logic              out_valid_r;
 
   assign credit_ok = i_rst_n && (credit_r < CREDIT_W'(CREDITS));
+  assign items_ok = credit_ok && !cmd_hold;
   assign pick_update = i_upd_valid && (!i_epoch_valid || !last_update_r);
-  assign o_upd_ready = credit_ok && pick_update;
-  assign o_epoch_ready = credit_ok && !pick_update;
-  assign in_fire = credit_ok && (i_upd_valid || i_epoch_valid);
+  assign o_upd_ready = items_ok && pick_update;
+  assign o_epoch_ready = items_ok && !pick_update;
+  assign in_fire = (items_ok && (i_upd_valid || i_epoch_valid)) || (credit_ok && cmd_recompose);
+  assign drained = credit_r == '0 && !out_valid_r;
 
   always_comb begin
-    in_work.update = pick_update;
-    in_work.item   = pick_update ? i_upd_item : i_epoch_item;
-    in_work.res    = pick_update ? i_upd_res : '0;
-    in_work.filter = pick_update ? i_upd_filter : '0;
+    in_work           = '0;
+    in_work.update    = pick_update;
+    in_work.item      = pick_update ? i_upd_item : i_epoch_item;
+    in_work.res       = pick_update ? i_upd_res : '0;
+    in_work.filter    = pick_update ? i_upd_filter : '0;
+    if (cmd_recompose) begin
+      in_work              = '0;
+      in_work.recompose    = 1'b1;
+      in_work.item.channel = ch_t'(cmd_channel);
+      in_work.item.gen     = gen_r[cmd_channel];
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -80,7 +158,7 @@ module yf_composer
       last_update_r <= 1'b0;
     end else begin
       credit_r <= credit_r + CREDIT_W'(in_fire) - CREDIT_W'(out_load);
-      if (in_fire) begin
+      if (in_fire && !cmd_recompose) begin
         last_update_r <= pick_update;
       end
     end
@@ -109,24 +187,32 @@ module yf_composer
   );
 
   // PARAMETER BANKS
-  logic                     prm_write;
-  logic [CHAN_W:0]          prm_wr_addr;
-  logic [CHAN_W:0]          prm_rd_addr;
+  // CTRL and the aiding words are read when the job is taken, the others when
+  // it leaves the aiding front.
+  logic                       prm_write;
+  logic [CHAN_W:0]            prm_wr_addr;
+  logic [CHAN_W:0]            prm_front_addr;
+  logic [CHAN_W:0]            prm_main_addr;
+  logic                       main_fire;
+  job_t                       main_job;
   logic [PRM_WORDS-1:0][31:0] prm;
 
   assign prm_write = i_prm_valid && i_prm.addr[15:8] == PRM_UNIT_COMPOSER;
   assign prm_wr_addr = {CHAN_W'(i_prm.channel), i_prm.bank};
-  assign prm_rd_addr = {CHAN_W'(in_work.item.channel), in_work.item.gen};
+  assign prm_front_addr = {CHAN_W'(in_work.item.channel), in_work.item.gen};
+  assign prm_main_addr = {CHAN_W'(main_job.channel), main_job.gen};
 
   for (genvar w = 0; w < PRM_WORDS; w++) begin : g_prm
+    localparam bit FRONT = w == PRM_CTRL || w >= PRM_AID_SCALE;
+
     yf_ram_1r1w #(
         .DEPTH(2 * NUM_CHANNELS),
         .WIDTH(32)
     ) u_bank (
         .i_clk(i_clk),
         .i_rst_n(i_rst_n),
-        .i_rd_en(in_fire),
-        .i_rd_addr(prm_rd_addr),
+        .i_rd_en(FRONT ? in_fire : main_fire),
+        .i_rd_addr(FRONT ? prm_front_addr : prm_main_addr),
         .o_rd_data(prm[w]),
         .i_wr_en(prm_write && i_prm.addr[7:0] == 8'(w)),
         .i_wr_addr(prm_wr_addr),
@@ -134,13 +220,166 @@ module yf_composer
     );
   end
 
+  // AIDING QUEUE AND STATE
+  logic              aid_rd_en;
+  logic [CHAN_W-1:0] aid_rd_addr;
+  logic              state_write;
+  logic [CHAN_W-1:0] state_wr_addr;
+  composed_t         out_result_r;
+
+  assign aid_rd_en   = in_fire || cmd_read;
+  assign aid_rd_addr = cmd_read ? cmd_channel : CHAN_W'(in_work.item.channel);
+
+  for (genvar slot = 0; slot < AID_ENTRIES; slot++) begin : g_slot
+    yf_ram_1r1w #(
+        .DEPTH(NUM_CHANNELS),
+        .WIDTH($bits(aid_entry_t))
+    ) u_slot (
+        .i_clk(i_clk),
+        .i_rst_n(i_rst_n),
+        .i_rd_en(aid_rd_en),
+        .i_rd_addr(aid_rd_addr),
+        .o_rd_data(slot_rd[slot]),
+        .i_wr_en(cmd_insert && aid_head_r[cmd_channel] + AID_SLOT_W'(aid_count_r[cmd_channel]) == AID_SLOT_W'(slot)),
+        .i_wr_addr(cmd_channel),
+        .i_wr_data(cmd_entry)
+    );
+  end
+
+  // The aiding state is final when the job leaves the front, and no other job
+  // of the channel reads it before this one is reported, so it is written then.
+  yf_ram_1r1w #(
+      .DEPTH(NUM_CHANNELS),
+      .WIDTH($bits(aid_state_t))
+  ) u_aid_state (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_rd_en(aid_rd_en),
+      .i_rd_addr(aid_rd_addr),
+      .o_rd_data(aid_state_rd),
+      .i_wr_en(main_fire),
+      .i_wr_addr(CHAN_W'(main_job.channel)),
+      .i_wr_data(aid_state_new)
+  );
+
+  // FRONT INPUTS
+  typedef struct packed {
+    logic                   recompose;
+    logic                   start;
+    logic                   active;
+    logic                   gen_before;
+    logic [AID_SLOT_W-1:0]  head;
+    logic [AID_COUNT_W-1:0] count;
+    rx_time_t               epoch_time;
+    job_t                   job;
+  } take_t;
+
+  take_t                        take_r;
+  logic                         take_valid_r;
+  job_t                         front_job;
+  logic                         front_starts;
+  aid_entry_t [AID_ENTRIES-1:0] front_entries;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      take_valid_r <= 1'b0;
+    end else begin
+      take_valid_r <= in_fire;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (in_fire) begin
+      take_r.recompose      <= in_work.recompose;
+      take_r.start          <= in_work.item.dflags.start;
+      take_r.active         <= active_r[CHAN_W'(in_work.item.channel)];
+      take_r.gen_before     <= gen_r[CHAN_W'(in_work.item.channel)];
+      take_r.head           <= aid_head_r[CHAN_W'(in_work.item.channel)];
+      take_r.count          <= aid_count_r[CHAN_W'(in_work.item.channel)];
+      take_r.epoch_time     <= in_work.item.epoch_time;
+      take_r.job            <= '0;
+      take_r.job.channel    <= in_work.item.channel;
+      take_r.job.gen        <= in_work.item.gen;
+      take_r.job.update     <= in_work.update;
+      take_r.job.recompose  <= in_work.recompose;
+      take_r.job.kalman     <= in_work.update && in_work.filter.kalman;
+      take_r.job.car_freq   <= in_work.item.car_freq;
+      take_r.job.code_rate  <= in_work.item.code_rate;
+      take_r.job.car_corr   <= in_work.res.car_corr;
+      take_r.job.code_corr  <= in_work.res.code_corr;
+      take_r.job.freq_step  <= in_work.filter.freq_step;
+      take_r.job.phase_step <= in_work.filter.phase_step;
+      take_r.job.cn0        <= in_work.res.cn0;
+      take_r.job.seq        <= in_work.item.seq;
+    end
+  end
+
+  // A recomposition finds its channel active and of its own generation, so it
+  // never starts, reconfigures or captures.
+  assign front_starts = take_r.start || !take_r.active;
+
+  always_comb begin
+    front_job              = take_r.job;
+    front_job.starts       = front_starts;
+    front_job.reconfigures = !front_starts && take_r.job.gen != take_r.gen_before;
+    front_job.capture      = front_starts || (front_job.reconfigures && prm[PRM_CTRL][CTRL_RECAPTURE]);
+    front_job.aided_code   = prm[PRM_CTRL][CTRL_CARRIER_AIDED];
+    for (int index = 0; index < AID_ENTRIES; index++) begin
+      front_entries[index] = slot_rd[take_r.head + AID_SLOT_W'(index)];
+    end
+  end
+
+  // AIDING FRONT
+  logic                  aid_valid;
+  logic                  aid_a_valid;
+  logic                  aid_b_valid;
+  logic signed [BASE_W-1:0] aid_term_a;
+  logic signed [BASE_W-1:0] aid_term_b;
+  logic [31:0]           aid_rate_a;
+  logic [31:0]           aid_rate_b;
+  rx_time_t              aid_b_stamp;
+  logic [AID_SLOT_W-1:0] aid_retire;
+
+  yf_composer_aid u_aid (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_valid     (take_valid_r),
+      .i_recompose (take_r.recompose),
+      .i_capture   (front_job.capture),
+      .i_count     (front_starts ? '0 : take_r.count),
+      .i_entries   (front_entries),
+      .i_state     (aid_state_rd),
+      .i_epoch_time(take_r.epoch_time),
+      .i_period    (prm[PRM_PERIOD]),
+      .i_scale     (prm[PRM_AID_SCALE]),
+      .i_acc_scale (prm[PRM_AID_ACC_SCALE]),
+      .o_valid     (aid_valid),
+      .o_a_valid   (aid_a_valid),
+      .o_b_valid   (aid_b_valid),
+      .o_term_a    (aid_term_a),
+      .o_term_b    (aid_term_b),
+      .o_rate_a    (aid_rate_a),
+      .o_rate_b    (aid_rate_b),
+      .o_b_stamp   (aid_b_stamp),
+      .o_retire    (aid_retire),
+      .o_state     (aid_state_new)
+  );
+
+  job_t job_line_r[1:AID_STAGES];
+
+  always_ff @(posedge i_clk) begin
+    job_line_r[1] <= front_job;
+    for (int k = 2; k <= AID_STAGES; k++) begin
+      job_line_r[k] <= job_line_r[k-1];
+    end
+  end
+
+  assign main_fire = aid_valid;
+  assign main_job  = job_line_r[AID_STAGES];
+
   // CHANNEL STATE
-  logic [NUM_CHANNELS-1:0] active_r;
   chan_state_t             state_rd;
-  logic                    state_write;
-  logic [CHAN_W-1:0]       state_wr_addr;
   chan_state_t             state_wr_data;
-  logic [STAGES-1:0]       valid_r;
 
   yf_ram_1r1w #(
       .DEPTH(NUM_CHANNELS),
@@ -148,321 +387,41 @@ module yf_composer
   ) u_state (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
-      .i_rd_en(in_fire),
-      .i_rd_addr(CHAN_W'(in_work.item.channel)),
+      .i_rd_en(main_fire),
+      .i_rd_addr(CHAN_W'(main_job.channel)),
       .o_rd_data(state_rd),
       .i_wr_en(state_write),
       .i_wr_addr(state_wr_addr),
       .i_wr_data(state_wr_data)
   );
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      valid_r <= '0;
-    end else begin
-      valid_r <= {valid_r[STAGES-2:0], in_fire};
-    end
-  end
-
-  // STAGE 0: INPUT FIELDS
-  logic [CHAN_W-1:0]  s0_channel;
-  logic               s0_gen;
-  logic               s0_start;
-  logic               s0_update;
-  logic               s0_kalman;
-  logic signed [31:0] s0_car_freq;
-  logic signed [31:0] s0_code_rate;
-  logic signed [31:0] s0_car_corr;
-  logic signed [31:0] s0_code_corr;
-  logic signed [31:0] s0_freq_step;
-
-  always_ff @(posedge i_clk) begin
-    if (in_fire) begin
-      s0_channel   <= CHAN_W'(in_work.item.channel);
-      s0_gen       <= in_work.item.gen;
-      s0_start     <= in_work.item.dflags.start;
-      s0_update    <= in_work.update;
-      s0_kalman    <= in_work.update && in_work.filter.kalman;
-      s0_car_freq  <= in_work.item.car_freq;
-      s0_code_rate <= in_work.item.code_rate;
-      s0_car_corr  <= in_work.res.car_corr;
-      s0_code_corr <= in_work.res.code_corr;
-      s0_freq_step <= in_work.filter.freq_step;
-    end
-  end
-
-  // ARITHMETIC PIPELINE
-  // Every stage passes the whole record on, so items can overlap. Fields that
-  // no later stage reads are removed by synthesis.
-  typedef struct packed {
-    logic                        capture;
-    logic                        starts;
-    logic                        reconfigures;
-    logic                        gen;
-    logic                        aided;
-    logic                        kalman;
-    logic signed [31:0]          car_loop;
-    logic signed [31:0]          code_loop;
-    logic [RES_W-1:0]            car_residue_in;
-    logic [RES_W-1:0]            code_residue_in;
-    logic signed [BASE_W-1:0]    filter_in;  // Fk before this item
-    logic signed [BASE_W-1:0]    filter_step;  // added to Fk by this item
-    logic [32:0]                 filter_low;  // low 32 bits of Fk with their carry
-    logic signed [BASE_W-1:0]    filter_freq;  // Fk after this item
-    logic signed [32:0]          car_sum;  // CAR_IF + car loop
-    logic signed [32:0]          code_sum;  // CODE_NOM + code loop
-    logic signed [32:0]          car_delta;  // car_freq - CAR_IF
-    logic signed [32:0]          code_delta;  // code_rate - CODE_NOM
-    logic signed [SCALED_W-1:0]  scaled;  // S / 2^8
-    logic signed [31:0]          doppler_in;  // S / 2^8, saturated
-    logic [31:0]                 ratio;
-    logic signed [BASE_W-1:0]    car_base;
-    logic signed [BASE_W-1:0]    code_base;
-    logic signed [31:0]          car_min;
-    logic signed [31:0]          car_max;
-    logic signed [31:0]          code_min;
-    logic signed [31:0]          code_max;
-    logic [31:0]                 car_rate;
-    logic [31:0]                 pp_ll;
-    logic [31:0]                 pp_lh;
-    logic signed [32:0]          pp_hl;
-    logic signed [32:0]          pp_hh;
-    logic signed [33:0]          mid;
-    logic [17:0]                 car_low;
-    logic signed [35:0]          car_high;
-    logic [32:0]                 low;
-    logic signed [17:0]          mid_high;
-    logic signed [35:0]          car_total;  // Tc / 2^16
-    logic [15:0]                 car_fraction;
-    logic signed [DOPPLER_W-1:0] doppler;  // K
-    logic [31:0]                 car_word;
-    logic [RES_W-1:0]            car_residue;
-    logic                        car_sat;
-    logic [17:0]                 code_low;
-    logic signed [35:0]          code_high;
-    logic signed [35:0]          code_total;  // Tk / 2^16
-    logic [15:0]                 code_fraction;
-  } pipe_t;
-
-  pipe_t pipe_r  [1:STAGES-1];
-  pipe_t pipe_nxt[1:STAGES-1];
-
-  for (genvar k = 1; k < STAGES; k++) begin : g_pipe
-    always_ff @(posedge i_clk) begin
-      if (valid_r[k-1]) begin
-        pipe_r[k] <= pipe_nxt[k];
-      end
-    end
-  end
-
-  function automatic logic signed [31:0] sat32(logic signed [SCALED_W-1:0] value);
-    if (value > SCALED_W'(64'sd2147483647)) begin
-      return 32'sh7fffffff;
-    end else if (value < SCALED_W'(-64'sd2147483648)) begin
-      return 32'sh80000000;
-    end
-    return value[31:0];
-  endfunction
-
-  // STAGE 1: CAPTURE DECISION AND LOOP OUTPUTS
-  logic               p0_active;
-  logic               p0_starts;
-  logic               p0_reconfigures;
-  logic               p0_capture;
-  logic               p0_scalar;
-  logic               p0_kalman_before;
-  logic signed [31:0] p0_car_before;
-  logic signed [31:0] p0_code_before;
-  logic signed [32:0] p0_rebase;
-
-  assign p0_active        = active_r[s0_channel];
-  assign p0_starts        = s0_start || !p0_active;
-  assign p0_reconfigures  = p0_active && !s0_start && state_rd.gen != s0_gen;
-  assign p0_capture       = p0_starts || (p0_reconfigures && prm[PRM_CTRL][CTRL_RECAPTURE]);
-  assign p0_scalar        = s0_update && !s0_kalman;
-  assign p0_kalman_before = p0_capture ? 1'b0 : state_rd.kalman;
-  assign p0_car_before    = p0_capture ? '0 : state_rd.car_loop;
-  assign p0_code_before   = p0_capture ? '0 : state_rd.code_loop;
-  assign p0_rebase        = 33'(p0_car_before) - 33'(s0_car_corr);
+  // WORD ARITHMETIC
+  aid_result_t aid_result;
+  logic        words_valid;
+  composed_t   last_result;
 
   always_comb begin
-    pipe_nxt[1]                 = '0;
-    pipe_nxt[1].starts          = p0_starts;
-    pipe_nxt[1].reconfigures    = p0_reconfigures;
-    pipe_nxt[1].capture         = p0_capture;
-    pipe_nxt[1].gen             = s0_gen;
-    pipe_nxt[1].aided           = prm[PRM_CTRL][CTRL_CARRIER_AIDED];
-    pipe_nxt[1].kalman          = s0_update ? s0_kalman : p0_kalman_before;
-    pipe_nxt[1].car_loop        = p0_scalar ? s0_car_corr : p0_car_before;
-    pipe_nxt[1].code_loop       = p0_scalar ? s0_code_corr : p0_code_before;
-    pipe_nxt[1].car_residue_in  = p0_capture ? '0 : state_rd.car_residue;
-    pipe_nxt[1].code_residue_in = p0_capture ? '0 : state_rd.code_residue;
-    pipe_nxt[1].filter_in       = p0_capture ? '0 : state_rd.filter_freq;
-    pipe_nxt[1].car_sum         = 33'(signed'(prm[PRM_CAR_IF])) + 33'(pipe_nxt[1].car_loop);
-    pipe_nxt[1].code_sum        = 33'(signed'(prm[PRM_CODE_NOM])) + 33'(pipe_nxt[1].code_loop);
-    pipe_nxt[1].car_delta       = 33'(s0_car_freq) - 33'(signed'(prm[PRM_CAR_IF]));
-    pipe_nxt[1].code_delta      = 33'(s0_code_rate) - 33'(signed'(prm[PRM_CODE_NOM]));
-    pipe_nxt[1].ratio           = prm[PRM_RATIO];
-    pipe_nxt[1].car_base        = state_rd.car_base;
-    pipe_nxt[1].code_base       = state_rd.code_base;
-    pipe_nxt[1].car_min         = prm[PRM_CAR_MIN];
-    pipe_nxt[1].car_max         = prm[PRM_CAR_MAX];
-    pipe_nxt[1].code_min        = prm[PRM_CODE_MIN];
-    pipe_nxt[1].code_max        = prm[PRM_CODE_MAX];
-    pipe_nxt[1].car_rate        = prm[PRM_CAR_RATE];
-
-    // A scalar item after a Kalman item moves the old carrier loop output into Fk.
-    if (s0_kalman) begin
-      pipe_nxt[1].filter_step = BASE_W'(s0_freq_step);
-    end else if (p0_scalar && p0_kalman_before) begin
-      pipe_nxt[1].filter_step = BASE_W'(p0_rebase) <<< 16;
-    end
+    aid_result.a_valid = aid_a_valid;
+    aid_result.b_valid = aid_b_valid;
+    aid_result.term[0] = aid_term_a;
+    aid_result.term[1] = aid_term_b;
+    aid_result.rate_a  = aid_rate_a;
+    aid_result.rate_b  = aid_rate_b;
+    aid_result.b_stamp = aid_b_stamp;
+    aid_result.retire  = aid_retire;
   end
 
-  // STAGE 2: FILTER SUM LOW HALF AND CARRIER BASE
-  always_comb begin
-    pipe_nxt[2]            = pipe_r[1];
-    pipe_nxt[2].filter_low = 33'(pipe_r[1].filter_in[31:0]) + 33'(pipe_r[1].filter_step[31:0]);
-    if (pipe_r[1].capture) begin
-      pipe_nxt[2].car_base = (BASE_W'(pipe_r[1].car_delta) <<< 16) - AID_DOPPLER;
-    end
-  end
-
-  // STAGE 3: FILTER SUM HIGH HALF AND CARRIER HIGH SUM
-  always_comb begin
-    pipe_nxt[3]                          = pipe_r[2];
-    pipe_nxt[3].filter_freq[31:0]        = pipe_r[2].filter_low[31:0];
-    pipe_nxt[3].filter_freq[BASE_W-1:32] = pipe_r[2].filter_in[BASE_W-1:32] +
-                                           pipe_r[2].filter_step[BASE_W-1:32] +
-                                           (BASE_W - 32)'(pipe_r[2].filter_low[32]);
-    pipe_nxt[3].car_high                 = 36'(pipe_r[2].car_base >>> 16) + 36'(AID_DOPPLER >>> 16) +
-                                           36'(pipe_r[2].car_sum);
-  end
-
-  // STAGE 4: CODE DOPPLER SUM AND CARRIER LOW SUM
-  always_comb begin
-    pipe_nxt[4]          = pipe_r[3];
-    pipe_nxt[4].scaled   = SCALED_W'(AID_DOPPLER >>> 8);
-    if (pipe_r[3].aided) begin
-      pipe_nxt[4].scaled = SCALED_W'(AID_DOPPLER >>> 8) + (SCALED_W'(pipe_r[3].car_loop) <<< 8) +
-                           SCALED_W'(pipe_r[3].filter_freq >>> 8);
-    end
-    pipe_nxt[4].car_low  = 18'(pipe_r[3].car_base[15:0]) + 18'(pipe_r[3].filter_freq[15:0]) +
-                           18'(AID_DOPPLER[15:0]) + 18'(pipe_r[3].car_residue_in);
-    pipe_nxt[4].car_high = pipe_r[3].car_high + 36'(pipe_r[3].filter_freq >>> 16);
-  end
-
-  // STAGE 5: CODE DOPPLER SATURATION AND CARRIER TOTAL
-  always_comb begin
-    pipe_nxt[5]              = pipe_r[4];
-    pipe_nxt[5].doppler_in   = sat32(pipe_r[4].scaled);
-    pipe_nxt[5].car_total    = pipe_r[4].car_high + 36'(pipe_r[4].car_low[17:16]);
-    pipe_nxt[5].car_fraction = pipe_r[4].car_low[15:0];
-  end
-
-  // STAGE 6: PARTIAL PRODUCTS AND CARRIER SATURATION
-  always_comb begin
-    pipe_nxt[6]       = pipe_r[5];
-    pipe_nxt[6].pp_ll = 32'(pipe_r[5].doppler_in[15:0]) * 32'(pipe_r[5].ratio[15:0]);
-    pipe_nxt[6].pp_lh = 32'(pipe_r[5].doppler_in[15:0]) * 32'(pipe_r[5].ratio[31:16]);
-    pipe_nxt[6].pp_hl = 33'(signed'(pipe_r[5].doppler_in[31:16])) * 33'(signed'({1'b0, pipe_r[5].ratio[15:0]}));
-    pipe_nxt[6].pp_hh = 33'(signed'(pipe_r[5].doppler_in[31:16])) * 33'(signed'({1'b0, pipe_r[5].ratio[31:16]}));
-    if (pipe_r[5].car_total < 36'(pipe_r[5].car_min)) begin
-      pipe_nxt[6].car_word    = pipe_r[5].car_min;
-      pipe_nxt[6].car_residue = '0;
-      pipe_nxt[6].car_sat     = 1'b1;
-    end else if (pipe_r[5].car_total > 36'(pipe_r[5].car_max)) begin
-      pipe_nxt[6].car_word    = pipe_r[5].car_max;
-      pipe_nxt[6].car_residue = '0;
-      pipe_nxt[6].car_sat     = 1'b1;
-    end else begin
-      pipe_nxt[6].car_word    = pipe_r[5].car_total[31:0];
-      pipe_nxt[6].car_residue = pipe_r[5].car_fraction;
-      pipe_nxt[6].car_sat     = 1'b0;
-    end
-  end
-
-  // STAGE 7: MIDDLE PRODUCTS
-  always_comb begin
-    pipe_nxt[7]     = pipe_r[6];
-    pipe_nxt[7].mid = 34'(signed'({1'b0, pipe_r[6].pp_lh})) + 34'(pipe_r[6].pp_hl);
-  end
-
-  // STAGE 8: PRODUCT LOW HALF
-  always_comb begin
-    pipe_nxt[8]          = pipe_r[7];
-    pipe_nxt[8].low      = 33'(pipe_r[7].pp_ll) + {1'b0, pipe_r[7].mid[15:0], 16'd0};
-    pipe_nxt[8].mid_high = 18'(pipe_r[7].mid >>> 16);
-  end
-
-  // STAGE 9: PRODUCT HIGH HALF
-  logic signed [33:0] p8_high;
-
-  assign p8_high = 34'(pipe_r[8].pp_hh) + 34'(pipe_r[8].mid_high) + 34'(pipe_r[8].low[32]);
-
-  always_comb begin
-    pipe_nxt[9]         = pipe_r[8];
-    pipe_nxt[9].doppler = {p8_high[DOPPLER_W-9:0], pipe_r[8].low[31:24]};
-  end
-
-  // STAGE 10: CODE BASE
-  always_comb begin
-    pipe_nxt[10] = pipe_r[9];
-    if (pipe_r[9].capture) begin
-      pipe_nxt[10].code_base = (BASE_W'(pipe_r[9].code_delta) <<< 16) - BASE_W'(pipe_r[9].doppler);
-    end
-  end
-
-  // STAGE 11: CODE SUMS
-  always_comb begin
-    pipe_nxt[11]           = pipe_r[10];
-    pipe_nxt[11].code_low  = 18'(pipe_r[10].code_base[15:0]) + 18'(pipe_r[10].doppler[15:0]) +
-                             18'(pipe_r[10].code_residue_in);
-    pipe_nxt[11].code_high = 36'(pipe_r[10].code_base >>> 16) + 36'(pipe_r[10].doppler >>> 16);
-  end
-
-  // STAGE 12: CODE TOTAL
-  always_comb begin
-    pipe_nxt[12]               = pipe_r[11];
-    pipe_nxt[12].code_total    = pipe_r[11].code_high + 36'(pipe_r[11].code_sum) +
-                                 36'(pipe_r[11].code_low[17:16]);
-    pipe_nxt[12].code_fraction = pipe_r[11].code_low[15:0];
-  end
-
-  // CODE SATURATION
-  composed_t last_result;
-  pipe_t     last;
-
-  assign last = pipe_r[STAGES-1];
-
-  always_comb begin
-    last_result.state.car_base    = last.car_base;
-    last_result.state.code_base   = last.code_base;
-    last_result.state.car_loop    = last.car_loop;
-    last_result.state.code_loop   = last.code_loop;
-    last_result.state.car_residue = last.car_residue;
-    last_result.state.filter_freq = last.filter_freq;
-    last_result.state.kalman      = last.kalman;
-    last_result.state.gen         = last.gen;
-    last_result.car_word          = last.car_word;
-    last_result.car_rate          = last.car_rate;
-    last_result.car_sat           = last.car_sat;
-    last_result.starts            = last.starts;
-    last_result.reconfigures      = last.reconfigures;
-    if (last.code_total < 36'(last.code_min)) begin
-      last_result.code_word          = last.code_min;
-      last_result.state.code_residue = '0;
-      last_result.code_sat           = 1'b1;
-    end else if (last.code_total > 36'(last.code_max)) begin
-      last_result.code_word          = last.code_max;
-      last_result.state.code_residue = '0;
-      last_result.code_sat           = 1'b1;
-    end else begin
-      last_result.code_word          = last.code_total[31:0];
-      last_result.state.code_residue = last.code_fraction;
-      last_result.code_sat           = 1'b0;
-    end
-  end
+  yf_composer_words u_words (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_fire  (main_fire),
+      .i_job   (main_job),
+      .i_aid   (aid_result),
+      .i_state (state_rd),
+      .i_prm   (prm),
+      .o_valid (words_valid),
+      .o_result(last_result)
+  );
 
   // RESULT QUEUE
   composed_t           result_head;
@@ -476,7 +435,7 @@ module yf_composer
   ) u_result (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
-      .i_in_valid(valid_r[STAGES-1]),
+      .i_in_valid(words_valid),
       .o_in_ready(result_in_ready),
       .i_in_data(last_result),
       .o_out_valid(result_valid),
@@ -486,19 +445,19 @@ module yf_composer
   );
 
   // OUTPUT STAGE
-  // The first cycle of an item writes its state and reports it. An update
-  // item then stays until its last record beat is taken.
-  logic              out_valid_r;
+  // The first cycle of a job writes its state and reports it. An update item
+  // then stays until its last record beat is taken.
   logic              out_first_r;
   work_t             out_work_r;
-  composed_t         out_result_r;
   logic [2:0]        beat_r;
   logic              out_final;
+  logic              out_item;
   logic              rec_fire;
   logic              out_leave;
   logic [CHAN_W-1:0] out_channel;
 
   assign out_final   = out_work_r.item.dflags.final_dump;
+  assign out_item    = !out_work_r.recompose;
   assign out_channel = CHAN_W'(out_work_r.item.channel);
   assign rec_fire    = o_rec_valid && i_rec_ready;
   assign out_leave   = out_valid_r && (out_work_r.update ? rec_fire && beat_r == 3'(REC_BEATS - 1) : out_first_r);
@@ -510,6 +469,11 @@ module yf_composer
       out_first_r <= 1'b0;
       beat_r      <= '0;
       active_r    <= '0;
+      gen_r       <= '0;
+      for (int c = 0; c < NUM_CHANNELS; c++) begin
+        aid_head_r[c]  <= '0;
+        aid_count_r[c] <= '0;
+      end
     end else begin
       out_first_r <= out_load;
       if (out_load) begin
@@ -520,8 +484,20 @@ module yf_composer
       end else if (rec_fire) begin
         beat_r <= beat_r + 1'b1;
       end
-      if (out_valid_r && out_first_r) begin
+      // A start or stop empties the queue, and a composition retires the
+      // entries older than set A.
+      if (state_write) begin
         active_r[out_channel] <= !out_final;
+        gen_r[out_channel]    <= out_work_r.item.gen;
+        if (out_final || out_result_r.starts) begin
+          aid_count_r[out_channel] <= '0;
+        end else begin
+          aid_head_r[out_channel]  <= aid_head_r[out_channel] + out_result_r.retire;
+          aid_count_r[out_channel] <= aid_count_r[out_channel] - AID_COUNT_W'(out_result_r.retire);
+        end
+      end
+      if (cmd_insert) begin
+        aid_count_r[cmd_channel] <= aid_count_r[cmd_channel] + 1'b1;
       end
     end
   end
@@ -539,21 +515,32 @@ module yf_composer
 
   // REPORTS
   always_comb begin
-    o_pend_valid              = state_write && !out_final;
-    o_pend                    = '0;
-    o_pend.channel            = out_work_r.item.channel;
-    o_pend.gen                = out_work_r.item.gen;
-    o_pend.target             = out_work_r.item.seq + 1'b1;
-    o_pend.set_a.car_freq     = out_result_r.car_word;
-    o_pend.set_a.car_rate     = out_result_r.car_rate;
-    o_pend.set_a.code_rate    = out_result_r.code_word;
-    o_pend.set_a.phase_step   = out_work_r.filter.kalman ? out_work_r.filter.phase_step : '0;
-    o_pend.sat                = out_result_r.car_sat || out_result_r.code_sat;
+    o_pend_valid            = state_write && !out_final;
+    o_pend                  = '0;
+    o_pend.channel          = out_work_r.item.channel;
+    o_pend.gen              = out_work_r.item.gen;
+    o_pend.target           = out_result_r.state.target;
+    o_pend.set_a.car_freq   = out_result_r.car_word;
+    o_pend.set_a.car_rate   = out_result_r.car_rate;
+    o_pend.set_a.code_rate  = out_result_r.code_word;
+    o_pend.set_a.phase_step = out_result_r.state.phase_step;
+    o_pend.cn0              = out_result_r.state.cn0;
+    o_pend.sat              = out_result_r.car_sat || out_result_r.code_sat;
+    if (out_result_r.b_valid) begin
+      o_pend.b_valid          = 1'b1;
+      o_pend.b_stamp          = out_result_r.b_stamp;
+      o_pend.set_b.car_freq   = out_result_r.car_word_b;
+      o_pend.set_b.car_rate   = out_result_r.car_rate_b;
+      o_pend.set_b.code_rate  = out_result_r.code_word_b;
+      o_pend.set_b.phase_step = out_result_r.state.phase_step;
+      o_pend.sat              = o_pend.sat || out_result_r.car_sat_b || out_result_r.code_sat_b;
+    end
 
-    o_done_valid              = state_write;
+    o_done_valid              = state_write && out_item;
     o_done_channel            = out_work_r.item.channel;
 
-    o_commit_done_valid       = state_write && (out_final || out_result_r.starts || out_result_r.reconfigures);
+    o_commit_done_valid       = state_write && out_item &&
+                                (out_final || out_result_r.starts || out_result_r.reconfigures);
     o_commit_done.channel     = out_work_r.item.channel;
     o_commit_done.epoch_time  = out_work_r.item.epoch_time;
     if (out_final) begin
@@ -593,6 +580,12 @@ module yf_composer
   logic [31:0] records_r;
   logic [31:0] saturated_r;
   logic [31:0] rec_wait_r;
+  logic [31:0] aid_taken_r;
+  logic [31:0] aid_late_r;
+  logic [31:0] aid_recomposed_r;
+  logic [31:0] aid_order_r;
+  logic [31:0] aid_full_r;
+  logic [31:0] aid_not_running_r;
 
   assign reg_write = i_reg.req && i_reg.wr;
 
@@ -608,14 +601,28 @@ module yf_composer
       records_r   <= '0;
       saturated_r <= '0;
       rec_wait_r  <= '0;
+      aid_taken_r       <= '0;
+      aid_late_r        <= '0;
+      aid_recomposed_r  <= '0;
+      aid_order_r       <= '0;
+      aid_full_r        <= '0;
+      aid_not_running_r <= '0;
       o_reg_rdata <= '0;
     end else begin
-      items_r     <= counter_next(items_r, reg_write && i_reg.addr == REG_ITEMS, state_write);
+      items_r     <= counter_next(items_r, reg_write && i_reg.addr == REG_ITEMS, state_write && out_item);
       records_r   <= counter_next(records_r, reg_write && i_reg.addr == REG_RECORDS, rec_fire && o_rec.last);
       saturated_r <= counter_next(saturated_r, reg_write && i_reg.addr == REG_SATURATED,
-                                  state_write && o_pend.sat);
+                                  state_write && out_item && o_pend.sat);
       rec_wait_r  <= counter_next(rec_wait_r, reg_write && i_reg.addr == REG_REC_WAIT,
                                   o_rec_valid && !i_rec_ready);
+      aid_taken_r       <= counter_next(aid_taken_r, reg_write && i_reg.addr == REG_AID_TAKEN, cmd_taken);
+      aid_late_r        <= counter_next(aid_late_r, reg_write && i_reg.addr == REG_AID_LATE, cmd_late);
+      aid_recomposed_r  <= counter_next(aid_recomposed_r, reg_write && i_reg.addr == REG_AID_RECOMPOSED,
+                                        cmd_recomposed);
+      aid_order_r       <= counter_next(aid_order_r, reg_write && i_reg.addr == REG_AID_ORDER, cmd_reject_order);
+      aid_full_r        <= counter_next(aid_full_r, reg_write && i_reg.addr == REG_AID_FULL, cmd_reject_full);
+      aid_not_running_r <= counter_next(aid_not_running_r, reg_write && i_reg.addr == REG_AID_NOT_RUNNING,
+                                        cmd_reject_not_running);
       o_reg_rdata <= i_reg.req ? reg_value : '0;
     end
   end
@@ -626,20 +633,34 @@ module yf_composer
       REG_RECORDS:   reg_value = records_r;
       REG_SATURATED: reg_value = saturated_r;
       REG_REC_WAIT:  reg_value = rec_wait_r;
+      REG_AID_TAKEN:       reg_value = aid_taken_r;
+      REG_AID_LATE:        reg_value = aid_late_r;
+      REG_AID_RECOMPOSED:  reg_value = aid_recomposed_r;
+      REG_AID_ORDER:       reg_value = aid_order_r;
+      REG_AID_FULL:        reg_value = aid_full_r;
+      REG_AID_NOT_RUNNING: reg_value = aid_not_running_r;
       default:       reg_value = '0;
     endcase
   end
 
   logic unused;
-  assign unused = ^{i_reg.wdata, work_in_ready, result_in_ready, work_count, result_count, last};
+  assign unused = ^{i_reg.wdata, work_in_ready, result_in_ready, work_count, result_count};
 
   // ASSERTIONS
 `ifndef FORMAL
+  a_recompose_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cmd_recompose |-> drained);
+
+  a_queue_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    state_write && !out_final && !out_result_r.starts |-> AID_COUNT_W'(out_result_r.retire) < aid_count_r[out_channel] ||
+                                                          out_result_r.retire == '0);
+
   a_work_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) in_fire |-> work_in_ready);
 
   a_result_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_r[STAGES-1] |-> result_in_ready);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) words_valid |-> result_in_ready);
 
   a_credit_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) credit_r == work_count);

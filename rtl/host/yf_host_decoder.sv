@@ -141,7 +141,7 @@ module yf_host_decoder
 
   assign needs_channel = opcode inside {OP_CFG_WRITE, OP_COMMIT, OP_HANDOVER, OP_AIDING, OP_RESTART};
   assign unit_command = opcode inside {OP_HANDOVER, OP_AIDING, OP_ACQ_START, OP_LATCH};
-  assign not_built = opcode inside {OP_HANDOVER, OP_AIDING, OP_ACQ_START, OP_LATCH};
+  assign not_built = opcode inside {OP_HANDOVER, OP_ACQ_START, OP_LATCH};
 
   always_comb begin
     static_reject = 1'b1;

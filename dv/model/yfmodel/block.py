@@ -40,6 +40,7 @@ REJ_BUSY = 0x03
 REJ_PARAM = 0x04
 REJ_NOT_BUILT = 0x05
 REJ_RANGE = 0x06
+REJ_NOT_RUNNING = 0x0C
 
 DONE_EVENT = {DONE_COMMIT: EV_COMMIT_DONE, DONE_START: EV_START_DONE, DONE_STOP: EV_STOP_DONE}
 
@@ -268,8 +269,12 @@ class Block:
             checked.append(words[1] & 0x7F)
         if any(value >= self.channels for value in checked):
             return self._reject(index, words, REJ_CHANNEL, window)
-        if opcode in (OP_HANDOVER, OP_AIDING, OP_ACQ_START, OP_LATCH):
+        if opcode in (OP_HANDOVER, OP_ACQ_START, OP_LATCH):
             return self._reject(index, words, REJ_NOT_BUILT, window)
+        if opcode == OP_AIDING:
+            if not self.running[channel]:
+                return self._reject(index, words, REJ_NOT_RUNNING, window)
+            raise NotImplementedError("the block model has no aiding queue yet")
         if opcode == OP_CFG_WRITE:
             return self._cfg_write(index, words, channel, argument & 7, window)
         if opcode == OP_COMMIT:

@@ -8,12 +8,20 @@ module tb_yf_composer #(
   import yf_pkg::*;
 
   localparam int unsigned N = SLOTS_PER_LANE * NUM_LANES;
-  localparam int unsigned PRM_WORDS = 9;
+  localparam int unsigned PRM_WORDS = 12;
+  localparam int unsigned LEAD = 64;  // windows between the cut-off and the predicted epoch
+  localparam int unsigned QUEUE = 4;
 
   localparam logic [11:0] REG_ITEMS = 12'h000;
   localparam logic [11:0] REG_RECORDS = 12'h004;
   localparam logic [11:0] REG_SATURATED = 12'h008;
   localparam logic [11:0] REG_REC_WAIT = 12'h00C;
+  localparam logic [11:0] REG_AID_TAKEN = 12'h010;
+  localparam logic [11:0] REG_AID_LATE = 12'h014;
+  localparam logic [11:0] REG_AID_RECOMPOSED = 12'h018;
+  localparam logic [11:0] REG_AID_ORDER = 12'h01C;
+  localparam logic [11:0] REG_AID_FULL = 12'h020;
+  localparam logic [11:0] REG_AID_NOT_RUNNING = 12'h024;
 
   typedef logic signed [127:0] wide_t;
 
@@ -40,6 +48,12 @@ module tb_yf_composer #(
   logic         rec_valid;
   rec_beat_t    rec;
   logic         rec_ready = 1'b1;
+  rx_time_t     window_time = '0;
+  logic         unit_valid = 1'b0;
+  cmd_words_t   unit_words = '0;
+  logic         unit_rsp_valid;
+  logic         unit_rsp_ok;
+  logic [7:0]   unit_rsp_reason;
 
   always #1 clk = !clk;
 
@@ -50,8 +64,14 @@ module tb_yf_composer #(
       .i_rst_n(rst_n),
       .i_reg(reg_req),
       .o_reg_rdata(reg_rdata),
+      .i_window_time(window_time),
       .i_prm_valid(prm_valid),
       .i_prm(prm),
+      .i_unit_valid(unit_valid),
+      .i_unit_words(unit_words),
+      .o_unit_rsp_valid(unit_rsp_valid),
+      .o_unit_rsp_ok(unit_rsp_ok),
+      .o_unit_rsp_reason(unit_rsp_reason),
       .i_upd_valid(upd_valid),
       .i_upd_item(upd_item),
       .i_upd_res(upd_res),
@@ -84,6 +104,9 @@ module tb_yf_composer #(
     logic [31:0] code_min;
     logic [31:0] code_max;
     logic [31:0] car_rate;
+    logic [31:0] aid_scale;
+    logic [31:0] aid_acc_scale;
+    logic [31:0] period;
   } params_t;
 
   typedef struct {
@@ -97,7 +120,31 @@ module tb_yf_composer #(
     bit          kalman;
     bit          gen;
     bit          active;
+    logic [15:0] cn0;
+    wide_t       aid_ref;  // Dr
+    bit          aided;
+    wide_t       predicted;  // P and E of the latest composition
+    wide_t       epoch;
   } chan_t;
+
+  // AIDING QUEUE OF THE REFERENCE
+  typedef struct {
+    logic [63:0] stamp;
+    logic [63:0] arrival;
+    logic [31:0] range_rate;
+    logic [31:0] range_acc;
+  } entry_t;
+
+  // The latest item of a channel and what it found, kept to repeat it.
+  typedef struct {
+    chan_t          state;
+    entry_t         queue[2*QUEUE];
+    int             count;
+    item_t          it;
+    loop_result_t   res;
+    filter_result_t filt;
+    bit             update;
+  } latest_t;
 
   typedef struct {
     int unsigned  channel;
@@ -111,10 +158,28 @@ module tb_yf_composer #(
     wide_t        code_value;
     wide_t        car_total;  // with the residue, as compared with the limits
     wide_t        code_total;
+    bit           a_aided;  // set A has an aiding entry
   } expect_t;
 
   params_t params[N][2];
   chan_t   chans[N];
+  entry_t  queue[N][QUEUE];
+  int      queue_count[N];
+  latest_t latest[N];
+  int unsigned aid_taken = 0;
+  int unsigned aid_late = 0;
+  int unsigned aid_recomposed = 0;
+  int unsigned aid_order = 0;
+  int unsigned aid_full = 0;
+  int unsigned aid_not_running = 0;
+  int unsigned b_sets = 0;  // pending updates with a valid set B
+  int unsigned a_sets = 0;  // pending updates with an aided set A
+  bit          rsp_expected = 1'b0;
+  int          repeat_channel;  // channel whose latest item is composed again
+  bit          last_rsp_ok;
+  logic [7:0]  last_rsp_reason;
+  bit          rsp_ok;
+  logic [7:0]  rsp_reason;
   expect_t expected[$];
   expect_t expected_rec[$];
   expect_t expected_pend[$];
@@ -211,25 +276,100 @@ module tb_yf_composer #(
     return flat;
   endfunction
 
-  // The reference for one item. It reads and updates the channel state.
-  function automatic expect_t compose(item_t it, loop_result_t res, filter_result_t filt, bit update);
+  // AIDING ARITHMETIC
+  function automatic wide_t time_of(logic [63:0] value);
+    return wide_t'({64'd0, value});
+  endfunction
+
+  // Doppler of an entry at P, 2^-48, and its rate word.
+  function automatic void entry_doppler(entry_t en, params_t p, wide_t predicted, output wide_t doppler,
+                                        output logic [31:0] rate);
+    wide_t d0 = (-sx32(en.range_rate) * wide_t'(p.aid_scale)) >>> 17;
+    wide_t r = clamp32((-sx32(en.range_acc) * wide_t'(p.aid_acc_scale)) >>> 26);
+    wide_t dt = clamp32(predicted - time_of(en.stamp));
+    rate = 32'(r);
+    doppler = d0 + ((r * dt) >>> 16);
+  endfunction
+
+  function automatic void code_words(params_t p, chan_t s, wide_t term, output wide_t code_doppler,
+                                     output wide_t car_value, output wide_t code_value);
+    wide_t scaled = term + (p.ctrl[0] ? s.car_loop * 65536 + s.filter_freq : 0);
+    code_doppler = (clamp32(scaled >>> 8) * wide_t'(p.ratio)) >>> 24;
+    car_value = sx32(p.car_if) * 65536 + term + s.car_base + s.car_loop * 65536 + s.filter_freq;
+    code_value = sx32(p.code_nom) * 65536 + code_doppler + s.code_base + s.code_loop * 65536;
+  endfunction
+
+  // The reference for one item. It reads and updates the channel state. A
+  // repeat composes the channel's latest item again from what that item found,
+  // with the entries that arrived since.
+  function automatic expect_t compose(item_t it, loop_result_t res, filter_result_t filt, bit update,
+                                      bit repeat_latest = 1'b0);
     expect_t e;
     int unsigned c = int'(it.channel);
-    params_t p = params[c][it.gen];
-    chan_t s = chans[c];
-    bit starts = it.dflags.start || !s.active;
-    bit reconfigures = s.active && !starts && it.gen != s.gen;
-    bit capture = starts || (reconfigures && p.ctrl[1]);
-    bit kalman = update && filt.kalman;
-    wide_t doppler = 0;  // no aiding store
-    wide_t scaled;
+    params_t p;
+    chan_t s;
+    bit starts;
+    bit reconfigures;
+    bit capture;
+    bit kalman;
+    wide_t predicted;
+    int a_index = -1;
+    bit b_valid = 1'b0;
+    bit first;
+    wide_t term_a = 0;
+    wide_t term_b = 0;
+    wide_t doppler_a;
+    wide_t doppler_b;
+    logic [31:0] rate_a;
+    logic [31:0] rate_b;
     wide_t code_doppler;
+    wide_t code_doppler_b;
+    wide_t car_value_b;
+    wide_t code_value_b;
+    wide_t car_residue_b;
+    wide_t code_residue_b;
     wide_t car_total;
     wide_t code_total;
     bit car_sat;
     bit code_sat;
+    bit car_sat_b = 1'b0;
+    bit code_sat_b = 1'b0;
     logic [31:0] car_word;
     logic [31:0] code_word;
+    logic [31:0] car_word_b = '0;
+    logic [31:0] code_word_b = '0;
+    entry_t work[2*QUEUE];
+    int count;
+
+    if (repeat_latest) begin
+      it = latest[c].it;
+      res = latest[c].res;
+      filt = latest[c].filt;
+      update = latest[c].update;
+      chans[c] = latest[c].state;
+      work = latest[c].queue;
+      count = latest[c].count;
+    end else begin
+      latest[c].state = chans[c];
+      latest[c].it = it;
+      latest[c].res = res;
+      latest[c].filt = filt;
+      latest[c].update = update;
+      for (int i = 0; i < QUEUE; i++) work[i] = queue[c][i];
+      count = queue_count[c];
+    end
+
+    p = params[c][it.gen];
+    s = chans[c];
+    starts = it.dflags.start || !s.active;
+    reconfigures = s.active && !starts && it.gen != s.gen;
+    capture = starts || (reconfigures && p.ctrl[1]);
+    kalman = update && filt.kalman;
+    if (starts && !repeat_latest) count = 0;
+    if (!repeat_latest) begin
+      for (int i = 0; i < 2 * QUEUE; i++) latest[c].queue[i] = work[i];
+      latest[c].count = count;
+    end
 
     if (capture) begin
       s.car_loop = 0;
@@ -246,20 +386,53 @@ module tb_yf_composer #(
       s.car_loop = sx32(res.car_corr);
       s.code_loop = sx32(res.code_corr);
     end
-    if (update) s.kalman = kalman;
+    if (update) begin
+      s.kalman = kalman;
+      s.cn0 = res.cn0;
+    end else if (starts) begin
+      s.cn0 = '0;
+    end
     `YF_CHECK(s.filter_freq < (wide_t'(1) <<< 49) && s.filter_freq >= -(wide_t'(1) <<< 49),
               "stimulus keeps Fk inside 50 bits");
 
-    scaled = doppler + (p.ctrl[0] ? s.car_loop * 65536 + s.filter_freq : 0);
-    code_doppler = (clamp32(scaled >>> 8) * wide_t'(p.ratio)) >>> 24;
+    // aiding sets
+    predicted = time_of(it.epoch_time) + wide_t'(p.period);
+    for (int i = 0; i < count; i++) begin
+      if (predicted - time_of(work[i].arrival) > wide_t'(LEAD) && predicted - time_of(work[i].stamp) > wide_t'(LEAD)) a_index = i;
+    end
+    first = capture || !s.aided;
+    if (a_index >= 0) begin
+      entry_doppler(work[a_index], p, predicted, doppler_a, rate_a);
+      if (first) s.aid_ref = doppler_a;
+      term_a = doppler_a - s.aid_ref;
+      if (a_index + 1 < count && predicted - time_of(work[a_index+1].arrival) > wide_t'(LEAD)) begin
+        b_valid = 1'b1;
+        entry_doppler(work[a_index+1], p, predicted, doppler_b, rate_b);
+        term_b = doppler_b - s.aid_ref;
+      end
+      s.aided = 1'b1;
+      count -= a_index;
+      for (int i = 0; i < count; i++) work[i] = work[i+a_index];
+    end else begin
+      s.aided = 1'b0;
+    end
+    `YF_CHECK(count <= QUEUE, "reference queue within four entries");
+    for (int i = 0; i < QUEUE; i++) queue[c][i] = work[i];
+    queue_count[c] = count;
 
+    code_words(p, s, term_a, code_doppler, e.car_value, e.code_value);
     if (capture) begin
-      s.car_base = (sx32(it.car_freq) - sx32(p.car_if)) * 65536 - doppler;
+      `YF_CHECK(term_a == 0, "set A term is 0 at a capture");
+      s.car_base = (sx32(it.car_freq) - sx32(p.car_if)) * 65536 - term_a;
       s.code_base = (sx32(it.code_rate) - sx32(p.code_nom)) * 65536 - code_doppler;
+      code_words(p, s, term_a, code_doppler, e.car_value, e.code_value);
+    end
+    if (b_valid) begin
+      code_words(p, s, term_b, code_doppler_b, car_value_b, code_value_b);
+      saturate(car_value_b + s.car_residue, p.car_min, p.car_max, car_word_b, car_residue_b, car_sat_b);
+      saturate(code_value_b + s.code_residue, p.code_min, p.code_max, code_word_b, code_residue_b, code_sat_b);
     end
 
-    e.car_value = sx32(p.car_if) * 65536 + doppler + s.car_base + s.car_loop * 65536 + s.filter_freq;
-    e.code_value = sx32(p.code_nom) * 65536 + code_doppler + s.code_base + s.code_loop * 65536;
     car_total = e.car_value + s.car_residue;
     code_total = e.code_value + s.code_residue;
     e.car_total = car_total;
@@ -268,34 +441,106 @@ module tb_yf_composer #(
     saturate(code_total, p.code_min, p.code_max, code_word, s.code_residue, code_sat);
 
     e.channel = c;
+    e.a_aided = a_index >= 0;
     e.pend_valid = !it.dflags.final_dump;
     e.pend = '0;
     e.pend.channel = it.channel;
     e.pend.gen = it.gen;
     e.pend.target = it.seq + 1'b1;
     e.pend.set_a.car_freq = car_word;
-    e.pend.set_a.car_rate = p.car_rate;
+    e.pend.set_a.car_rate = a_index >= 0 ? rate_a : p.car_rate;
     e.pend.set_a.code_rate = code_word;
     e.pend.set_a.phase_step = kalman ? filt.phase_step : '0;
-    e.pend.sat = car_sat || code_sat;
-    e.commit_valid = it.dflags.final_dump || starts || reconfigures;
+    e.pend.sat = car_sat || code_sat || car_sat_b || code_sat_b;
+    e.pend.cn0 = s.cn0;
+    if (b_valid) begin
+      e.pend.b_valid = 1'b1;
+      e.pend.b_stamp = work[1].stamp;
+      e.pend.set_b.car_freq = car_word_b;
+      e.pend.set_b.car_rate = rate_b;
+      e.pend.set_b.code_rate = code_word_b;
+      e.pend.set_b.phase_step = e.pend.set_a.phase_step;
+    end
+    e.commit_valid = !repeat_latest && (it.dflags.final_dump || starts || reconfigures);
     e.commit.channel = it.channel;
     e.commit.epoch_time = it.epoch_time;
     e.commit.kind = it.dflags.final_dump ? DONE_STOP : starts ? DONE_START : DONE_COMMIT;
-    e.record = update;
+    e.record = update && !repeat_latest;
     e.words = record_words(it, res, kalman ? filt : '0, e.pend);
 
     s.gen = it.gen;
     s.active = !it.dflags.final_dump;
+    s.predicted = predicted;
+    s.epoch = time_of(it.epoch_time);
+    if (it.dflags.final_dump) queue_count[c] = 0;
     chans[c] = s;
     return e;
+  endfunction
+
+  // The reference for one AIDING command, taken after any item accepted in the
+  // same cycle.
+  function automatic void command(cmd_words_t w, logic [63:0] now);
+    int unsigned c = int'(w[0][14:8]);
+    entry_t en;
+    bit visible;
+    en.stamp = {w[5], w[4]};
+    en.arrival = now;
+    en.range_rate = w[1];
+    en.range_acc = w[2];
+    rsp_expected = 1'b1;
+    rsp_ok = 1'b0;
+    if (!chans[c].active) begin
+      rsp_reason = REJ_NOT_RUNNING;
+      aid_not_running++;
+    end else if (queue_count[c] > 0 && time_of(en.stamp) <= time_of(queue[c][queue_count[c]-1].stamp) + wide_t'(LEAD)) begin
+      rsp_reason = REJ_AID_ORDER;
+      aid_order++;
+    end else if (queue_count[c] == QUEUE) begin
+      rsp_reason = REJ_AID_FULL;
+      aid_full++;
+    end else begin
+      rsp_ok = 1'b1;
+      rsp_reason = '0;
+      aid_taken++;
+      queue[c][queue_count[c]] = en;
+      queue_count[c]++;
+      latest[c].queue[latest[c].count] = en;
+      latest[c].count++;
+      visible = chans[c].predicted - time_of(now) > wide_t'(LEAD);
+      if (time_of(en.stamp) <= chans[c].predicted && (!visible || time_of(en.stamp) <= chans[c].epoch)) aid_late++;
+      if (visible) begin
+        aid_recomposed++;
+        repeat_channel = int'(c);
+      end
+    end
   endfunction
 
   // SCOREBOARD
   always @(posedge clk) begin
     if (rst_n) begin
-      if (upd_valid && upd_ready) accept(upd_item, upd_res, upd_filter, 1'b1);
-      if (epoch_valid && epoch_ready) accept(epoch_item, '0, '0, 1'b0);
+      // An item taken in the cycle of a command is composed before it. One
+      // call of the reference keeps the simulation build small.
+      repeat_channel = -1;
+      if (unit_valid) command(unit_words, window_time);
+      for (int job = 0; job < 2; job++) begin
+        automatic bit upd_take = upd_valid && upd_ready;
+        automatic bit take = job == 0 ? upd_take || (epoch_valid && epoch_ready) : repeat_channel >= 0;
+        if (take) begin
+          automatic item_t it = '0;
+          if (job == 1) it.channel = ch_t'(repeat_channel);
+          else it = upd_take ? upd_item : epoch_item;
+          accept(it, (job == 0 && upd_take) ? upd_res : '0, (job == 0 && upd_take) ? upd_filter : '0,
+                 job == 0 && upd_take, job == 1);
+        end
+      end
+      if (unit_rsp_valid) begin
+        `YF_CHECK(rsp_expected, "answer with no command");
+        `YF_CHECK_EQ(unit_rsp_ok, rsp_ok, "command answer");
+        `YF_CHECK_EQ(unit_rsp_reason, rsp_reason, "reject reason");
+        rsp_expected = 1'b0;
+        last_rsp_ok = unit_rsp_ok;
+        last_rsp_reason = unit_rsp_reason;
+      end
       `YF_CHECK(!(upd_valid && upd_ready && epoch_valid && epoch_ready), "one item per cycle");
 
       if (done_valid) begin
@@ -315,6 +560,8 @@ module tb_yf_composer #(
         end else begin
           automatic expect_t e = expected_pend.pop_front();
           `YF_CHECK_EQ(pend, e.pend, $sformatf("pending update of channel %0d", e.channel));
+          if (pend.b_valid) b_sets++;
+          if (e.a_aided) a_sets++;
           sum_car_words += sx32(pend.set_a.car_freq) * 65536;
           sum_code_words += sx32(pend.set_a.code_rate) * 65536;
           sum_car_values += e.car_value;
@@ -350,11 +597,16 @@ module tb_yf_composer #(
     end
   end
 
-  function automatic void accept(item_t it, loop_result_t res, filter_result_t filt, bit update);
+  function automatic void accept(item_t it, loop_result_t res, filter_result_t filt, bit update,
+                                 bit repeat_latest);
     expect_t e;
+    e = compose(it, res, filt, update, repeat_latest);
+    if (repeat_latest) begin
+      expected_pend.push_back(e);
+      return;
+    end
     `YF_CHECK(!busy[int'(it.channel)], "one item per channel in the composer");
     busy[int'(it.channel)] = 1'b1;
-    e = compose(it, res, filt, update);
     expected.push_back(e);
     if (e.pend_valid) expected_pend.push_back(e);
     if (e.commit_valid) expected_commit.push_back(e);
@@ -396,16 +648,10 @@ module tb_yf_composer #(
   endtask
 
   task automatic set_params(int unsigned channel, bit bank, params_t p);
+    logic [31:0] words[PRM_WORDS] = '{p.ctrl, p.car_if, p.code_nom, p.ratio, p.car_min, p.car_max, p.code_min,
+                                      p.code_max, p.car_rate, p.aid_scale, p.aid_acc_scale, p.period};
     params[channel][bank] = p;
-    write_param(channel, bank, 0, p.ctrl);
-    write_param(channel, bank, 1, p.car_if);
-    write_param(channel, bank, 2, p.code_nom);
-    write_param(channel, bank, 3, p.ratio);
-    write_param(channel, bank, 4, p.car_min);
-    write_param(channel, bank, 5, p.car_max);
-    write_param(channel, bank, 6, p.code_min);
-    write_param(channel, bank, 7, p.code_max);
-    write_param(channel, bank, 8, p.car_rate);
+    for (int word = 0; word < PRM_WORDS; word++) write_param(channel, bank, word, words[word]);
   endtask
 
   function automatic params_t gps_params(bit aided, bit recapture);
@@ -419,6 +665,9 @@ module tb_yf_composer #(
     p.code_min = 32'h0000_0000;
     p.code_max = 32'h7FFF_FFFF;
     p.car_rate = 32'h0000_1234;
+    p.aid_scale = 32'd2524430000;
+    p.aid_acc_scale = 32'd17647000;
+    p.period = 32'd75000;
     return p;
   endfunction
 
@@ -440,6 +689,9 @@ module tb_yf_composer #(
       p.code_max = p.code_nom + $urandom_range(32'h0010_0000);
     end
     p.car_rate = $urandom;
+    p.aid_scale = $urandom;
+    p.aid_acc_scale = $urandom;
+    p.period = $urandom_range(1000, 200);
     return p;
   endfunction
 
@@ -501,7 +753,9 @@ module tb_yf_composer #(
   endtask
 
   task automatic drain();
-    while (expected.size() != 0 || expected_rec.size() != 0) @(posedge clk);
+    while (expected.size() != 0 || expected_rec.size() != 0 || expected_pend.size() != 0 || rsp_expected) begin
+      @(posedge clk);
+    end
     repeat (4) @(posedge clk);
   endtask
 
@@ -523,6 +777,18 @@ module tb_yf_composer #(
     `YF_CHECK_EQ(value, sat_items, "SATURATED");
     read_reg(REG_REC_WAIT, value);
     `YF_CHECK_EQ(value, rec_wait, "REC_WAIT");
+    read_reg(REG_AID_TAKEN, value);
+    `YF_CHECK_EQ(value, aid_taken, "AID_TAKEN");
+    read_reg(REG_AID_LATE, value);
+    `YF_CHECK_EQ(value, aid_late, "AID_LATE");
+    read_reg(REG_AID_RECOMPOSED, value);
+    `YF_CHECK_EQ(value, aid_recomposed, "AID_RECOMPOSED");
+    read_reg(REG_AID_ORDER, value);
+    `YF_CHECK_EQ(value, aid_order, "AID_ORDER");
+    read_reg(REG_AID_FULL, value);
+    `YF_CHECK_EQ(value, aid_full, "AID_FULL");
+    read_reg(REG_AID_NOT_RUNNING, value);
+    `YF_CHECK_EQ(value, aid_not_running, "AID_NOT_RUNNING");
   endtask
 
   // SCENARIOS
@@ -1053,6 +1319,473 @@ module tb_yf_composer #(
     `YF_CHECK_EQ(last_pend.set_a.code_rate, code_rate, "start keeps the code word");
   endtask
 
+  // AIDING
+  // Scales that make the hand checks simple: D0 = -rr * 2^14 and R = -acc.
+  localparam logic [31:0] UNIT_SCALE = 32'h8000_0000;
+  localparam logic [31:0] UNIT_ACC_SCALE = 32'h0400_0000;
+  localparam logic [31:0] CAR_START = 32'h1000_0000;
+  localparam logic [31:0] CODE_START = 32'h0380_0000;
+
+  function automatic params_t aid_params(logic [31:0] period);
+    params_t p = gps_params(1'b1, 1'b0);
+    p.aid_scale = UNIT_SCALE;
+    p.aid_acc_scale = UNIT_ACC_SCALE;
+    p.period = period;
+    return p;
+  endfunction
+
+  // The directed aiding tests are lists of steps, each an item or a command
+  // with the checks that follow it, run by one loop after the test has built
+  // them. One loop keeps the simulation build small.
+  localparam int CHECK_ANSWER = 1;
+  localparam int CHECK_A = 2;  // set A carrier and rate words
+  localparam int CHECK_CODE = 4;  // set A code word
+  localparam int CHECK_B = 8;  // b_valid, and the stamp when valid
+  localparam int CHECK_B_WORDS = 16;  // set B carrier and code words
+  localparam int CHECK_B_RATE = 32;
+  localparam int CHECK_TARGET = 64;
+  localparam int CHECK_COUNTS = 128;  // recompositions and late entries so far
+
+  typedef struct {
+    bit          command;
+    int unsigned channel;
+    logic [63:0] time_stamp;  // epoch time of an item, receiver time of a command
+    int          seq;
+    bit          update;
+    bit          start;
+    bit          final_dump;
+    int          car_corr;
+    int          range_rate;
+    int          range_acc;
+    logic [63:0] stamp;
+    int          check;
+    bit          ok;
+    logic [7:0]  reason;
+    logic [31:0] car;
+    logic [31:0] code;
+    logic [31:0] rate;
+    bit          b_valid;
+    logic [63:0] b_stamp;
+    logic [31:0] b_car;
+    logic [31:0] b_code;
+    logic [31:0] b_rate;
+    logic [15:0] target;
+    int          recomposed;
+    int          late;
+    string       what;
+  } step_t;
+
+  step_t steps[$];
+  step_t step;
+  bit    step_open = 1'b0;
+
+  function automatic void close_step();
+    if (step_open) steps.push_back(step);
+    step_open = 1'b0;
+  endfunction
+
+  function automatic void item(int unsigned channel, logic [63:0] epoch_time, int seq, bit update = 1'b0,
+                               bit start = 1'b0, bit final_dump = 1'b0, int car_corr = 0);
+    close_step();
+    step = '{default: 0, what: ""};
+    step.channel = channel;
+    step.time_stamp = epoch_time;
+    step.seq = seq;
+    step.update = update;
+    step.start = start;
+    step.final_dump = final_dump;
+    step.car_corr = car_corr;
+    step_open = 1'b1;
+  endfunction
+
+  function automatic void command_step(int unsigned channel, int range_rate, int range_acc, logic [63:0] stamp,
+                                       logic [63:0] now);
+    close_step();
+    step = '{default: 0, what: ""};
+    step.command = 1'b1;
+    step.channel = channel;
+    step.time_stamp = now;
+    step.range_rate = range_rate;
+    step.range_acc = range_acc;
+    step.stamp = stamp;
+    step_open = 1'b1;
+  endfunction
+
+  function automatic void want_answer(bit ok, logic [7:0] reason, string what);
+    step.check |= CHECK_ANSWER;
+    step.ok = ok;
+    step.reason = reason;
+    step.what = what;
+  endfunction
+
+  function automatic void want_a(logic [31:0] car, logic [31:0] rate, string what);
+    step.check |= CHECK_A;
+    step.car = car;
+    step.rate = rate;
+    step.what = what;
+  endfunction
+
+  function automatic void want_code(logic [31:0] code);
+    step.check |= CHECK_CODE;
+    step.code = code;
+  endfunction
+
+  function automatic void want_b(bit b_valid, logic [63:0] b_stamp = '0);
+    step.check |= CHECK_B;
+    step.b_valid = b_valid;
+    step.b_stamp = b_stamp;
+  endfunction
+
+  function automatic void want_b_words(logic [31:0] car, logic [31:0] code);
+    step.check |= CHECK_B_WORDS;
+    step.b_car = car;
+    step.b_code = code;
+  endfunction
+
+  function automatic void want_b_rate(logic [31:0] rate);
+    step.check |= CHECK_B_RATE;
+    step.b_rate = rate;
+  endfunction
+
+  function automatic void want_target(logic [15:0] target);
+    step.check |= CHECK_TARGET;
+    step.target = target;
+  endfunction
+
+  function automatic void want_counts(int recomposed, int late, string what);
+    step.check |= CHECK_COUNTS;
+    step.recomposed = recomposed;
+    step.late = late;
+    step.what = what;
+  endfunction
+
+  function automatic void check_step(step_t st);
+    string what = st.what;
+    if ((st.check & CHECK_ANSWER) != 0) begin
+      `YF_CHECK_EQ(last_rsp_ok, st.ok, {what, ": accepted"});
+      if (!st.ok) `YF_CHECK_EQ(last_rsp_reason, st.reason, {what, ": reason"});
+    end
+    if ((st.check & CHECK_A) != 0) begin
+      `YF_CHECK_EQ(last_pend.set_a.car_freq, st.car, {what, ": set A carrier word"});
+      `YF_CHECK_EQ(last_pend.set_a.car_rate, st.rate, {what, ": set A rate word"});
+    end
+    if ((st.check & CHECK_CODE) != 0) `YF_CHECK_EQ(last_pend.set_a.code_rate, st.code, {what, ": set A code word"});
+    if ((st.check & CHECK_B) != 0) begin
+      `YF_CHECK_EQ(last_pend.b_valid, st.b_valid, {what, ": b_valid"});
+      if (st.b_valid) `YF_CHECK_EQ(last_pend.b_stamp, st.b_stamp, {what, ": b_stamp"});
+    end
+    if ((st.check & CHECK_B_WORDS) != 0) begin
+      `YF_CHECK_EQ(last_pend.set_b.car_freq, st.b_car, {what, ": set B carrier word"});
+      `YF_CHECK_EQ(last_pend.set_b.code_rate, st.b_code, {what, ": set B code word"});
+    end
+    if ((st.check & CHECK_B_RATE) != 0) `YF_CHECK_EQ(last_pend.set_b.car_rate, st.b_rate, {what, ": set B rate word"});
+    if ((st.check & CHECK_TARGET) != 0) `YF_CHECK_EQ(last_pend.target, st.target, {what, ": target"});
+    if ((st.check & CHECK_COUNTS) != 0) begin
+      `YF_CHECK_EQ(aid_recomposed, st.recomposed, {what, ": recompositions"});
+      `YF_CHECK_EQ(aid_late, st.late, {what, ": late entries"});
+    end
+  endfunction
+
+  task automatic run_steps();
+    close_step();
+    foreach (steps[index]) begin
+      automatic step_t st = steps[index];
+      if (st.command) begin
+        @(negedge clk);
+        window_time = st.time_stamp;
+        unit_words = '0;
+        unit_words[0] = {16'd0, 8'(st.channel), OP_AIDING};
+        unit_words[1] = st.range_rate;
+        unit_words[2] = st.range_acc;
+        unit_words[4] = st.stamp[31:0];
+        unit_words[5] = st.stamp[63:32];
+        unit_valid = 1'b1;
+        @(negedge clk);
+        unit_valid = 1'b0;
+        while (rsp_expected) @(negedge clk);
+      end else begin
+        automatic item_t it = random_item(st.channel, st.update);
+        automatic loop_result_t res = random_result(0);
+        it.gen = 1'b0;
+        it.epoch_time = st.time_stamp;
+        it.seq = 16'(st.seq);
+        it.dflags.start = st.start;
+        it.dflags.final_dump = st.final_dump;
+        it.car_freq = CAR_START;
+        it.code_rate = CODE_START;
+        res.car_corr = st.car_corr;
+        res.code_corr = 0;
+        window_time = st.time_stamp;
+        offer(it, res, st.update);
+      end
+      drain();
+      check_step(st);
+    end
+    steps.delete();
+  endtask
+
+  // With RATIO 2,788,953 and CTRL[0] set, a carrier step of -100 words is a
+  // code Doppler of floor(-100 * 2^8 * RATIO / 2^24) = -4,256 (2^-48 chip
+  // per sample), -200 words give -8,512, -300 give -12,767 and -400 give
+  // -17,023.
+  task automatic exact_test();
+    set_params(30, 0, aid_params(1000));
+    item(30, 10_000, 0, 1'b0, 1'b1);
+    want_a(CAR_START, 32'h1234, "unaided start");
+    want_code(CODE_START);
+    // the first entry, recomposed, keeps the words and brings its rate word
+    command_step(30, 400, 0, 10_500, 10_100);
+    want_answer(1'b1, 0, "first entry");
+    want_a(CAR_START, 32'd0, "first activation keeps the words");
+    want_code(CODE_START);
+    want_b(1'b0);
+    // stamped exactly at the predicted epoch: set B with that stamp
+    command_step(30, 800, 0, 11_000, 10_200);
+    want_answer(1'b1, 0, "entry at the epoch");
+    want_a(CAR_START, 32'd0, "set A keeps the first entry");
+    want_b(1'b1, 11_000);
+    want_b_words(CAR_START - 32'd100, CODE_START - 32'd1);
+    want_target(16'd1);
+    // the next epoch takes it as set A and retires the first entry
+    item(30, 11_000, 1);
+    want_a(CAR_START - 32'd100, 32'd0, "entry at the epoch as set A");
+    want_code(CODE_START - 32'd1);
+    want_b(1'b0);
+    item(30, 12_000, 2);
+    want_a(CAR_START - 32'd100, 32'd0, "code residue carried");
+    want_code(CODE_START);
+  endtask
+
+  task automatic ahead_test();
+    set_params(31, 0, aid_params(1000));
+    item(31, 5_000, 0, 1'b0, 1'b1);
+    command_step(31, 400, 0, 5_100, 5_200);
+    command_step(31, 1200, 0, 9_500, 5_300);
+    want_a(CAR_START, 32'd0, "first entry");
+    want_b(1'b1, 9_500);
+    want_b_words(CAR_START - 32'd200, CODE_START - 32'd1);
+    for (int k = 1; k < 4; k++) begin
+      item(31, 64'(5_000 + 1_000 * k), k);
+      want_a(CAR_START, 32'd0, "before the far stamp");
+      want_code(CODE_START);
+      want_b(1'b1, 9_500);
+    end
+    item(31, 9_000, 4);
+    want_a(CAR_START - 32'd200, 32'd0, "far entry as set A");
+    want_code(CODE_START - 32'd1);
+    want_b(1'b0);
+  endtask
+
+  // Entries every half period. Two entries stamped before the same predicted
+  // epoch leave the newer as set A.
+  task automatic two_test();
+    set_params(32, 0, aid_params(1000));
+    item(32, 20_000, 0, 1'b0, 1'b1);
+    command_step(32, 0, 0, 20_100, 20_050);
+    command_step(32, 400, 0, 20_600, 20_060);
+    command_step(32, 800, 0, 20_970, 20_070);
+    // the start's first activation takes the newest entry before P - 64 as
+    // its reference, so the words stay
+    want_a(CAR_START, 32'd0, "newest entry before P - 64 is set A");
+    want_code(CODE_START);
+    want_b(1'b1, 20_970);
+    want_b_words(CAR_START - 32'd100, CODE_START - 32'd1);
+    item(32, 21_000, 1);
+    want_a(CAR_START - 32'd100, 32'd0, "set B entry as set A");
+    want_code(CODE_START - 32'd1);
+    command_step(32, 1200, 0, 21_250, 21_100);
+    command_step(32, 1600, 0, 21_750, 21_200);
+    command_step(32, 2000, 0, 22_250, 21_300);
+    want_a(CAR_START - 32'd300, 32'd0, "second entry of the period as set A");
+    want_code(CODE_START - 32'd1);
+    want_b(1'b1, 22_250);
+    item(32, 22_000, 2);
+    want_a(CAR_START - 32'd400, 32'd0, "third period");
+    want_code(CODE_START);
+  endtask
+
+  task automatic reject_test();
+    set_params(33, 0, aid_params(1000));
+    command_step(33, 0, 0, 1_000, 10);
+    want_answer(1'b0, REJ_NOT_RUNNING, "never started");
+    item(33, 50_000, 0, 1'b0, 1'b1);
+    command_step(33, 0, 0, 100_000, 50_010);
+    want_answer(1'b1, 0, "first entry");
+    command_step(33, 0, 0, 100_064, 50_020);
+    want_answer(1'b0, REJ_AID_ORDER, "64 windows after the newest");
+    command_step(33, 0, 0, 99_000, 50_030);
+    want_answer(1'b0, REJ_AID_ORDER, "before the newest");
+    command_step(33, 0, 0, 100_065, 50_040);
+    want_answer(1'b1, 0, "65 windows after the newest");
+    command_step(33, 0, 0, 100_200, 50_050);
+    want_answer(1'b1, 0, "third entry");
+    command_step(33, 0, 0, 100_300, 50_060);
+    want_answer(1'b1, 0, "fourth entry");
+    command_step(33, 0, 0, 100_400, 50_070);
+    want_answer(1'b0, REJ_AID_FULL, "fifth entry");
+    command_step(33, 0, 0, 100_310, 50_080);
+    want_answer(1'b0, REJ_AID_ORDER, "order is checked before room");
+    item(33, 51_000, 1, 1'b0, 1'b0, 1'b1);
+    command_step(33, 0, 0, 100_500, 51_010);
+    want_answer(1'b0, REJ_NOT_RUNNING, "stopped");
+  endtask
+
+  // The cut-off is P - a > 64: 65 windows recomposes, 64 does not.
+  task automatic recompose_test();
+    set_params(34, 0, aid_params(1000));
+    item(34, 40_000, 0, 1'b0, 1'b1);
+    command_step(34, 400, -65536, 40_100, 40_935);
+    want_counts(1, 0, "recomposed 65 windows before P");
+    want_a(CAR_START, 32'd65536, "recomposed first entry");
+    // D at P grows by R * 1,000 / 2^16 = 1,000 from the reference
+    item(34, 41_000, 1);
+    want_a(CAR_START, 32'd65536, "ramp below one word");
+    command_step(34, 800, 0, 41_500, 41_935);
+    want_counts(2, 0, "recomposed again");
+    want_target(16'd2);
+    want_a(CAR_START - 32'd101, 32'd0, "recomposed word, -100 words and -900 below");
+    item(34, 42_000, 2);
+    want_a(CAR_START - 32'd100, 32'd0, "residue carried");
+    command_step(34, 1200, 0, 42_500, 42_936);
+    want_counts(2, 1, "not recomposed 64 windows before P, late");
+    want_target(16'd3);
+    item(34, 43_000, 3);
+    want_a(CAR_START - 32'd200, 32'd0, "late entry one epoch later");
+    // stamped before the latest epoch and sent early: recomposed and late
+    command_step(34, 1600, 0, 42_900, 43_100);
+    want_counts(3, 2, "late, stamped before the latest epoch");
+  endtask
+
+  // The first activation keeps the words of a channel whose loop has moved
+  // them, and the rate word extrapolates D from the stamp to P.
+  task automatic first_test();
+    set_params(35, 0, aid_params(1000));
+    item(35, 60_000, 0, 1'b1, 1'b1, 1'b0, 777);
+    item(35, 61_000, 1, 1'b1, 1'b0, 1'b0, 900);
+    want_a(CAR_START + 32'd900, 32'h1234, "loop moved the word");
+    want_code(CODE_START);
+    // D0 = 0 and R = 3 * 2^16, so D grows by 3 per window in 2^-48
+    command_step(35, 0, -3 * 65536, 61_500, 61_100);
+    want_a(CAR_START + 32'd900, 32'd196608, "first activation keeps the loop's word");
+    want_code(CODE_START);
+    // item k has the term 3,000 * (k - 1), and the residues carry
+    item(35, 62_000, 2, 1'b1, 1'b0, 1'b0, 900);
+    item(35, 63_000, 3, 1'b1, 1'b0, 1'b0, 900);
+    want_a(CAR_START + 32'd900, 32'd196608, "ramp below one word");
+    for (int k = 4; k < 28; k++) item(35, 64'(60_000 + 1_000 * k), k, 1'b1, 1'b0, 1'b0, 900);
+    want_a(CAR_START + 32'd902, 32'd196608, "term 78,000 with the carried residue");
+    item(35, 88_000, 28, 1'b1, 1'b0, 1'b0, 900);
+    item(35, 89_000, 29, 1'b1, 1'b0, 1'b0, 900);
+    want_a(CAR_START + 32'd901, 32'd196608, "term 84,000 with the carried residue");
+    // a rate word of 2^31 clamped
+    command_step(35, 0, 32'h8000_0000, 95_000, 89_100);
+    want_b(1'b1, 95_000);
+    want_b_rate(32'h7FFF_FFFF);
+  endtask
+
+  // Stop completion and a start empty the queue, so a smaller stamp is taken.
+  task automatic clear_test();
+    set_params(36, 0, aid_params(1000));
+    item(36, 70_000, 0, 1'b0, 1'b1);
+    command_step(36, 0, 0, 1_000_000, 70_010);
+    command_step(36, 0, 0, 2_000_000, 70_020);
+    command_step(36, 0, 0, 500, 70_030);
+    want_answer(1'b0, REJ_AID_ORDER, "older stamp while queued");
+    item(36, 71_000, 1, 1'b0, 1'b0, 1'b1);
+    item(36, 80_000, 0, 1'b0, 1'b1);
+    command_step(36, 0, 0, 500, 80_010);
+    want_answer(1'b1, 0, "queue emptied by the stop");
+    command_step(36, 0, 0, 3_000_000, 80_020);
+    item(36, 90_000, 0, 1'b0, 1'b1);
+    command_step(36, 0, 0, 600, 90_010);
+    want_answer(1'b1, 0, "queue emptied by a start");
+  endtask
+
+  // Random entries, items and commands over eight channels. Receiver time
+  // only moves forward: each step either offers the item of the channel with
+  // the earliest epoch or sends a command before that epoch, often while
+  // items are still in flight.
+  task automatic aid_random_test();
+    logic [63:0] epoch[8];
+    int          seq[8];
+    bit          running[8];
+    logic [63:0] now = 64'd1_000_000;
+    for (int c = 0; c < 8; c++) begin
+      params_t p = random_params();
+      p.period = $urandom_range(2000, 300);
+      p.aid_scale = $urandom_range(32'hA000_0000, 32'h6000_0000);
+      p.aid_acc_scale = $urandom_range(32'h0200_0000, 32'h0080_0000);
+      set_params(40 + c, 0, p);
+      set_params(40 + c, 1, p);
+      epoch[c] = now + 64'($urandom_range(2000));
+      seq[c] = $urandom_range(65535);
+      running[c] = 1'b0;
+    end
+    for (int i = 0; i < 3000; i++) begin
+      automatic int unsigned next = 0;
+      for (int c = 1; c < 8; c++) begin
+        if (epoch[c] < epoch[next]) next = c;
+      end
+      if ($urandom_range(99) < 55) begin
+        automatic int unsigned c = next;
+        automatic int unsigned ch = 40 + c;
+        automatic bit update = $urandom_range(2) == 0;
+        automatic item_t it = random_item(ch, update);
+        automatic filter_result_t f = '0;
+        now = epoch[c];
+        window_time = now;
+        it.gen = chans[ch].gen;
+        it.epoch_time = epoch[c];
+        it.seq = 16'(seq[c]);
+        if (!running[c] || $urandom_range(99) < 2) begin
+          it.dflags.start = 1'b1;
+          running[c] = 1'b1;
+        end else if ($urandom_range(99) < 3) begin
+          it.gen = !chans[ch].gen;
+        end else if ($urandom_range(99) < 2) begin
+          it.dflags.final_dump = 1'b1;
+          running[c] = 1'b0;
+        end
+        if (update && $urandom_range(3) == 0) f = random_filter(32'h0004_0000);
+        offer(it, random_result(32'h0010_0000), update, f);
+        epoch[c] += 64'(params[ch][0].period) + 64'($urandom_range(6)) - 64'd3;
+        seq[c]++;
+      end else begin
+        automatic int unsigned c = $urandom_range(7);
+        automatic int unsigned ch = 40 + c;
+        automatic int period = int'(params[ch][0].period);
+        automatic logic [63:0] stamp;
+        automatic int rate = int'($urandom_range(2_000_000)) - 1_000_000;
+        automatic int acc = int'($urandom_range(2_000_000)) - 1_000_000;
+        now += 64'($urandom_range(int'(epoch[next] - now)));
+        stamp = now + 64'($urandom_range(3 * period)) - 64'(period / 2);
+        // closely spaced entries fill the queue
+        if ($urandom_range(4) == 0 && queue_count[ch] > 0) begin
+          stamp = queue[ch][queue_count[ch]-1].stamp + 64'($urandom_range(400, 60));
+        end
+        @(negedge clk);
+        window_time = now;
+        unit_words = '0;
+        unit_words[0] = {16'd0, 8'(ch), OP_AIDING};
+        unit_words[1] = rate;
+        unit_words[2] = acc;
+        unit_words[4] = stamp[31:0];
+        unit_words[5] = stamp[63:32];
+        unit_valid = 1'b1;
+        @(negedge clk);
+        unit_valid = 1'b0;
+        while (rsp_expected) @(negedge clk);
+      end
+    end
+    drain();
+    $display("aiding: %0d taken, %0d late, %0d recomposed, %0d order, %0d full, %0d not running",
+             aid_taken, aid_late, aid_recomposed, aid_order, aid_full, aid_not_running);
+    $display("pending updates: %0d with an aided set A, %0d with set B", a_sets, b_sets);
+    `YF_CHECK(aid_recomposed > 20 && aid_late > 5 && aid_order > 5 && aid_full > 5 && aid_not_running > 0,
+              "every aiding case seen");
+    `YF_CHECK(b_sets > 20 && a_sets > 100, "sets A and B seen");
+  endtask
+
   initial begin
     automatic string test = "formula";
     automatic int unsigned seed;
@@ -1076,8 +1809,17 @@ module tb_yf_composer #(
       "kalman_switch": kalman_switch_test();
       "kalman_code": kalman_code_test();
       "kalman_isolated": kalman_isolated_test();
+      "aid_exact": exact_test();
+      "aid_ahead": ahead_test();
+      "aid_two": two_test();
+      "aid_reject": reject_test();
+      "aid_recompose": recompose_test();
+      "aid_first": first_test();
+      "aid_clear": clear_test();
+      "aid_random": aid_random_test();
       default:   `YF_CHECK(0, {"unknown test ", test});
     endcase
+    run_steps();
 
     drain();
     check_registers();

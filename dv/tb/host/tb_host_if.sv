@@ -129,6 +129,8 @@ module tb_host_if #(
   ch_t restart_channel;
   logic unit_valid;
   cmd_words_t unit_words;
+  logic unit_rsp_valid = 1'b0;
+  logic unit_pending = 1'b0;
   logic cm_valid;
   logic [14:0] cm_addr;
   logic [31:0] cm_data;
@@ -223,9 +225,9 @@ module tb_host_if #(
       .o_restart_channel(restart_channel),
       .o_unit_valid(unit_valid),
       .o_unit_words(unit_words),
-      .i_unit_rsp_valid(1'b0),
+      .i_unit_rsp_valid(unit_rsp_valid),
       .i_unit_rsp_ok(1'b0),
-      .i_unit_rsp_reason(8'd0),
+      .i_unit_rsp_reason(unit_rsp_valid ? 8'h08 : 8'd0),
       .o_cm_load_valid(cm_valid),
       .o_cm_load_addr(cm_addr),
       .o_cm_load_data(cm_data),
@@ -443,6 +445,8 @@ module tb_host_if #(
       m_wready = 1'b0;
       m_bvalid = 1'b0;
       ctx_rsp_valid = 1'b0;
+      unit_rsp_valid = 1'b0;
+      unit_pending = 1'b0;
       cm_ready = 1'b0;
       rec_valid = '0;
       ev_valid = '0;
@@ -459,6 +463,7 @@ module tb_host_if #(
       model_read();
       model_write();
       model_ctx();
+      model_unit();
       model_units();
       model_producers();
       if (prm_valid) prm_log.push_back(prm);
@@ -551,6 +556,12 @@ module tb_host_if #(
       aw_outstanding--;
       last_b_cycle = cycle;
     end
+  endtask
+
+  // The unit behind a unit command answers AID_FULL in the next cycle.
+  task automatic model_unit();
+    unit_rsp_valid = unit_pending;
+    unit_pending = unit_valid;
   endtask
 
   task automatic model_ctx();
@@ -966,7 +977,8 @@ module tb_host_if #(
     needs_channel = opcode inside {1, 2, 3, 4, 8};
     if (needs_channel && channel >= NUM_CHANNELS) return 2;
     if (opcode == 3 && int'(words[1][6:0]) >= NUM_CHANNELS) return 2;
-    if (opcode inside {3, 4, 5, 7}) return 5;
+    if (opcode inside {3, 5, 7}) return 5;
+    if (opcode == 4) return 8;
     if (opcode == 1) begin
       count = int'(words[0][18:16]);
       if (count < 1 || count > 6) return 4;

@@ -1,0 +1,224 @@
+// AIDING command checks, queue insertion and the recomposition request.
+module yf_composer_cmd
+  import yf_pkg::*;
+  import yf_composer_pkg::*;
+#(
+    parameter  int unsigned NUM_CHANNELS = 128,
+    localparam int unsigned CHAN_W       = (NUM_CHANNELS > 1) ? $clog2(NUM_CHANNELS) : 1
+) (
+    input  logic                                  i_clk,
+    input  logic                                  i_rst_n,
+    input  logic                                  i_unit_valid,
+    input  cmd_words_t                            i_unit_words,
+    output logic                                  o_unit_rsp_valid,
+    output logic                                  o_unit_rsp_ok,
+    output logic       [                     7:0] o_unit_rsp_reason,
+    input  rx_time_t                              i_time,
+    input  logic                                  i_drained,          // no item between acceptance and report
+    output logic                                  o_hold,             // the composer takes no item
+    output logic                                  o_read,             // read the channel's aiding RAMs
+    output logic       [CHAN_W-1:0]               o_channel,
+    input  logic                                  i_active,
+    input  logic       [AID_SLOT_W-1:0]           i_head,
+    input  logic       [AID_COUNT_W-1:0]          i_count,
+    input  aid_entry_t [AID_ENTRIES-1:0]          i_slots,            // the cycle after o_read
+    input  aid_state_t                            i_state,
+    output logic                                  o_insert,
+    output aid_entry_t                            o_entry,
+    output logic                                  o_recompose,
+    input  logic                                  i_recompose_taken,
+    output logic                                  o_taken,
+    output logic                                  o_late,
+    output logic                                  o_recomposed,
+    output logic                                  o_reject_order,
+    output logic                                  o_reject_full,
+    output logic                                  o_reject_not_running
+);
+
+  typedef enum logic [3:0] {
+    C_IDLE,
+    C_DRAIN,
+    C_READ,
+    C_LATCH,
+    C_LOW,
+    C_HIGH,
+    C_DECIDE,
+    C_INJECT,
+    C_WAIT,
+    C_ANSWER
+  } cmd_state_e;
+
+  typedef logic signed [64:0] diff_t;
+
+  cmd_state_e  state_r;
+  cmd_words_t  words_r;
+  rx_time_t    arrival_r;
+  rx_time_t    last_stamp_r;
+  rx_time_t    predicted_r;
+  rx_time_t    epoch_r;
+  logic [32:0] order_low_r;  // s - s_last
+  logic [32:0] visible_low_r;  // P - a
+  logic [32:0] due_low_r;  // P - s
+  logic [32:0] past_low_r;  // E - s
+  diff_t       order_r;
+  diff_t       visible_r;
+  diff_t       due_r;
+  diff_t       past_r;
+
+  rx_time_t    stamp;
+  logic        accept;
+  logic [7:0]  reason;
+  logic        above_order;
+  logic        visible;
+  logic        late;
+
+  assign stamp = {words_r[5], words_r[4]};
+
+  function automatic logic above_lead(diff_t value);
+    return !value[64] && (|value[63:7] || value[6:0] > 7'(AID_LEAD));
+  endfunction
+
+  function automatic diff_t high_half(logic [31:0] left, logic [31:0] right, logic [32:0] low);
+    return {33'(left) - 33'(right) - 33'(low[32]), low[31:0]};
+  endfunction
+
+  assign above_order = above_lead(order_r);
+  assign visible     = above_lead(visible_r);
+  assign late        = !due_r[64] && (!visible || !past_r[64]);
+
+  // SEQUENCE
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r <= C_IDLE;
+    end else begin
+      case (state_r)
+        C_IDLE: begin
+          if (i_unit_valid && i_unit_words[0][7:0] == OP_AIDING) begin
+            state_r <= C_DRAIN;
+          end
+        end
+        C_DRAIN: begin
+          if (i_drained) begin
+            state_r <= C_READ;
+          end
+        end
+        C_READ:  state_r <= C_LATCH;
+        C_LATCH: state_r <= C_LOW;
+        C_LOW:   state_r <= C_HIGH;
+        C_HIGH:  state_r <= C_DECIDE;
+        C_DECIDE: begin
+          if (!accept) begin
+            state_r <= C_ANSWER;
+          end else if (visible) begin
+            state_r <= C_INJECT;
+          end else begin
+            state_r <= C_ANSWER;
+          end
+        end
+        C_INJECT: begin
+          if (i_recompose_taken) begin
+            state_r <= C_WAIT;
+          end
+        end
+        C_WAIT: begin
+          if (i_drained) begin
+            state_r <= C_ANSWER;
+          end
+        end
+        C_ANSWER: state_r <= C_IDLE;
+        default:  state_r <= C_IDLE;
+      endcase
+    end
+  end
+
+  // CHECKS
+  logic [AID_SLOT_W-1:0] last_slot;
+
+  assign last_slot = i_head + AID_SLOT_W'(i_count) - 1'b1;
+
+  always_ff @(posedge i_clk) begin
+    if (state_r == C_IDLE && i_unit_valid) begin
+      words_r   <= i_unit_words;
+      arrival_r <= i_time;
+    end
+    if (state_r == C_LATCH) begin
+      last_stamp_r <= i_slots[last_slot].stamp;
+      predicted_r  <= i_state.predicted;
+      epoch_r      <= i_state.epoch;
+    end
+    if (state_r == C_LOW) begin
+      order_low_r   <= 33'(stamp[31:0]) - 33'(last_stamp_r[31:0]);
+      visible_low_r <= 33'(predicted_r[31:0]) - 33'(arrival_r[31:0]);
+      due_low_r     <= 33'(predicted_r[31:0]) - 33'(stamp[31:0]);
+      past_low_r    <= 33'(epoch_r[31:0]) - 33'(stamp[31:0]);
+    end
+    if (state_r == C_HIGH) begin
+      order_r   <= high_half(stamp[63:32], last_stamp_r[63:32], order_low_r);
+      visible_r <= high_half(predicted_r[63:32], arrival_r[63:32], visible_low_r);
+      due_r     <= high_half(predicted_r[63:32], stamp[63:32], due_low_r);
+      past_r    <= high_half(epoch_r[63:32], stamp[63:32], past_low_r);
+    end
+  end
+
+  // The activity and the queue count are flops that no item changes while
+  // the command holds the composer.
+  always_comb begin
+    accept = 1'b0;
+    reason = '0;
+    if (!i_active) begin
+      reason = REJ_NOT_RUNNING;
+    end else if (i_count != '0 && !above_order) begin
+      reason = REJ_AID_ORDER;
+    end else if (i_count == AID_COUNT_W'(AID_ENTRIES)) begin
+      reason = REJ_AID_FULL;
+    end else begin
+      accept = 1'b1;
+    end
+  end
+
+  logic       answer_ok_r;
+  logic [7:0] answer_reason_r;
+
+  always_ff @(posedge i_clk) begin
+    if (state_r == C_DECIDE) begin
+      answer_ok_r     <= accept;
+      answer_reason_r <= reason;
+    end
+  end
+
+  // OUTPUTS
+  assign o_hold            = state_r != C_IDLE;
+  assign o_read            = state_r == C_READ;
+  assign o_channel         = CHAN_W'(words_r[0][15:8]);
+  assign o_insert          = state_r == C_DECIDE && accept;
+  assign o_entry.stamp      = stamp;
+  assign o_entry.arrival    = arrival_r;
+  assign o_entry.range_rate = signed'(words_r[1]);
+  assign o_entry.range_acc  = signed'(words_r[2]);
+  assign o_recompose       = state_r == C_INJECT;
+
+  // The answer is zero outside its cycle, so that the answers of the units can be ORed.
+  assign o_unit_rsp_valid  = state_r == C_ANSWER;
+  assign o_unit_rsp_ok     = o_unit_rsp_valid && answer_ok_r;
+  assign o_unit_rsp_reason = (o_unit_rsp_valid && !answer_ok_r) ? answer_reason_r : 8'd0;
+
+  assign o_taken              = o_insert;
+  assign o_late               = o_insert && late;
+  assign o_recomposed         = o_insert && visible;
+  assign o_reject_order       = state_r == C_DECIDE && reason == REJ_AID_ORDER;
+  assign o_reject_full        = state_r == C_DECIDE && reason == REJ_AID_FULL;
+  assign o_reject_not_running = state_r == C_DECIDE && reason == REJ_NOT_RUNNING;
+
+  logic unused;
+  assign unused = ^{words_r[3], words_r[6], words_r[7], words_r[0][31:16], i_state, due_r, past_r};
+
+  // ASSERTIONS
+`ifndef FORMAL
+  a_drained_insert :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_insert |-> i_drained);
+
+  a_one_command :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_unit_valid |-> state_r == C_IDLE);
+`endif
+
+endmodule

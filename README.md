@@ -44,8 +44,8 @@ tracking, raw-dump and event records through rings written by the block's AXI4 m
 - The host interface: registers, command ring with every command decoded, code-memory load,
   five record rings with credit arbitration, overflow counters and interrupt coalescing.
 
-Not built yet: aiding, acquisition, the L5 hand-over, the measurement latch and the notch
-filters. Their commands are rejected with reason `NOT_BUILT`.
+Not built yet: acquisition, the L5 hand-over, the measurement latch and the notch filters. Their
+commands are rejected with reason `NOT_BUILT`.
 
 ## Documents
 
