@@ -115,7 +115,9 @@ Weaknesses
 - An AIDING command holds the composer's input until the items in flight and the recomposition
   have left, a few tens of cycles per command. The effect on other channels at full load is not
   measured.
-- The block model (``dv/model``) still answers AIDING with ``NOT_BUILT``, so no top-level test
-  sends aiding yet. The composer's aiding is tested at unit level only (``composer_aid_*``).
+- The block model (``dv/model``) answers AIDING to a stopped channel with ``NOT_RUNNING`` and
+  stops with an error on AIDING to a running channel, because it has no aiding queue yet. So no
+  top-level test sends aiding to a running channel, and the composer's aiding is tested at unit
+  level only (``composer_aid_*``).
 - The composer testbench is built by Verilator without C++ optimization, because its optimized
   build passed the 10-minute limit of a test on a loaded machine (``dv/tb/composer/tests.mk``).
