@@ -196,8 +196,9 @@ Each reject increments its counter. An accepted entry is *visible* to the channe
 composition when ``P − a > 64``. If it is, the composer recomposes (below). It counts the entry as
 late when ``s ≤ P`` and either it is not visible or ``s ≤ E``, because such an entry takes effect
 one or more epochs after the first epoch at or after its stamp. The composer executes one command
-at a time and takes no item while it does, and it answers after any recomposition has written its
-pending update.
+at a time and takes no item while it does. It first finishes the items it took before the command
+(an item taken in the cycle of the command counts as earlier), so the checks and ``P`` see them,
+and it answers after any recomposition has written its pending update.
 
 *Selection.* A composition with predicted epoch time ``P`` sees the entries of ``Q`` with
 ``P − a > 64``. Set A is the newest seen entry with ``P − s > 64``. Set B is the entry after set
