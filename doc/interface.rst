@@ -389,8 +389,6 @@ Command outcomes, checked in this order:
    * - channel not below ``8·NUM_LANES`` (for CFG_WRITE, COMMIT, HANDOVER source and target,
        AIDING, RESTART)
      - skipped, reason ``CHANNEL``
-   * - AIDING, whose unit is not built yet
-     - skipped, reason ``NOT_BUILT``
    * - CFG_WRITE with a count of 0 or above 6, or with any address outside the parameter tables
        below
      - skipped, reason ``PARAM``, nothing written
@@ -890,10 +888,9 @@ An ``ERROR`` event is written once per overflow episode. An episode opens when t
 until the host clears that bit. The event waits in the host interface until the event path takes
 it, and is never dropped for lack of room there. An episode that opens while the band's event
 still waits is folded into it. The number of dropped beats is in the band's ``OVERFLOW_COUNT``.
-The decoder still rejects HANDOVER with ``NOT_BUILT``, so no ``HANDOVER`` event is written yet.
 
 Reject reasons: ``0x01`` OPCODE, ``0x02`` CHANNEL, ``0x03`` BUSY, ``0x04`` PARAM, ``0x05``
-NOT_BUILT, ``0x06`` RANGE, ``0x07`` AID_ORDER, ``0x08`` AID_FULL, ``0x09`` HO_ARMED, ``0x0A``
+NOT_BUILT (not given by this build), ``0x06`` RANGE, ``0x07`` AID_ORDER, ``0x08`` AID_FULL, ``0x09`` HO_ARMED, ``0x0A``
 HO_SOURCE, ``0x0B`` HO_TARGET, ``0x0C`` NOT_RUNNING and ``0x0D`` ACQ_BUSY. The checks that give
 the last seven are made by the unit that executes the command, after the checks of the table
 above, and are listed with the command's unit. The timebase also rejects a malformed LATCH with

@@ -6,11 +6,9 @@ measured, tests that fail, and weaknesses found by probes or by reasoning. The t
 section "Failing tests", so a test listed there runs and is reported without failing
 ``make test``.
 
-Features not built
-------------------
+Targets not measured
+--------------------
 
-- Aiding: the aiding queue, recomposition on arrival and the aiding command. AIDING is rejected
-  with ``NOT_BUILT``. The lane's second word set and stamp compare are built and tested.
 - The full-load target (128 channels at 1 ms, acquisition running, 30% of write responses stalled)
   is not measured on the whole block. Top-level tests use the two-lane build. At unit level,
   ``sched_burst`` shows the scheduler's bound of 2,049 cycles for 128 channels, and
@@ -86,7 +84,7 @@ Weaknesses
   update spreads it into ``x`` and ``P``, where the specification says that a failing update
   changes neither. Zeroing ``p`` needs about 30 issue slots, and the program uses 1,001 of 1,024.
 - In Kalman mode nothing closes the code loop (found by the review of the filter's
-  specification). The code follows the host's aiding, which is not built, and any loop code
+  specification). The code follows the host's aiding, and any loop code
   correction frozen in the composer at the switch stays in the code rate. A 5-unit correction
   drifts the code by 0.087 chip/s. A start in Kalman mode forms the code base with the first
   frequency step in it, and the DLL runs open while the channel is in Kalman mode and steps the
@@ -156,14 +154,6 @@ Weaknesses
   includes the peak and its neighbours (``doc/acquisition.rst``).
 - Top-level tests do not cover interrupt coalescing, ring credits, ring wrap, PPS, time marks, a
   successful code load or sample overflow. Those are covered by unit tests only.
-- No top-level test of the RTL writes measurement records yet. The block model's latch runs on
-  the model alone (``top_long_latch``). The timebase, lanes and collector are tested on their
-  own, and the wiring between them and to the host interface in ``rtl/yf_top.sv`` is checked only
-  by lint and by ``top_errors``, which sends malformed LATCH commands.
-- The measurement record's C/N0 is 0 until the composer fills the ``cn0`` field of its pending
-  updates. The lane's handling of the field is tested with a testbench composer. The block
-  model's composer fills it, so the block model's latch scenario ``latch_start_stop``, run
-  against this RTL from a copy of the tree, differs only in word 8 of its measurement records.
 - The measurement collector picks the lowest lane with a snapshot and muxes its entry (8 to 1 in
   the lane, 16 to 1 in the collector) into one register in one cycle. It has not been synthesized
   and may join the paths that miss 600 MHz.
@@ -189,3 +179,14 @@ Weaknesses
   buffer has room for an event from every request in flight. The scheduler's bound is then
   ``128·A + 1`` cycles with ``A`` the event class's service interval, against 2,049 cycles with
   a free event path (``doc/interface/regs_sched.rst``). No test runs a backed-up event path.
+- The composer's aiding path has not been synthesized. Its selection stage compares four 65-bit
+  time differences with a constant and muxes the chosen entries in one stage, which may be long.
+- When the lane loads set B, the composer has carried set A's rounding residue, so the carrier phase
+  over that one code period can differ from the 48-bit value by up to one word LSB per sample
+  (about 1.7e-5 cycle over a 1 ms period). Found by reasoning.
+- An aiding entry extrapolates its Doppler for at most 2^31 − 1 windows (28.6 s) past its stamp.
+- An AIDING command holds the composer's input until the items in flight and the recomposition
+  have left, a few tens of cycles per command. The effect on other channels at full load is not
+  measured.
+- The composer testbench is built by Verilator without C++ optimization, because its optimized
+  build passed the 10-minute limit of a test on a loaded machine (``dv/tb/composer/tests.mk``).

@@ -311,10 +311,13 @@ module yf_top
   logic       acq_rsp_valid;
   logic       acq_rsp_ok;
   logic [7:0] acq_rsp_reason;
+  logic       aid_rsp_valid;
+  logic       aid_rsp_ok;
+  logic [7:0] aid_rsp_reason;
 
-  assign unit_rsp_valid = acq_rsp_valid | ho_unit_rsp_valid | latch_rsp_valid;
-  assign unit_rsp_ok = acq_rsp_ok | ho_unit_rsp_ok | latch_rsp_ok;
-  assign unit_rsp_reason = acq_rsp_reason | ho_unit_rsp_reason | latch_rsp_reason;
+  assign unit_rsp_valid = acq_rsp_valid | ho_unit_rsp_valid | latch_rsp_valid | aid_rsp_valid;
+  assign unit_rsp_ok = acq_rsp_ok | ho_unit_rsp_ok | latch_rsp_ok | aid_rsp_ok;
+  assign unit_rsp_reason = acq_rsp_reason | ho_unit_rsp_reason | latch_rsp_reason | aid_rsp_reason;
 
   // Windows with no unit behind them read zero.
   assign reg_rdata[WIN_HOST] = '0;
@@ -594,8 +597,14 @@ module yf_top
       .i_rst_n            (i_rst_n),
       .i_reg              (reg_req[WIN_COMPOSER]),
       .o_reg_rdata        (reg_rdata[WIN_COMPOSER]),
+      .i_window_time      (window_time),
       .i_prm_valid        (prm_valid),
       .i_prm              (prm),
+      .i_unit_valid       (unit_valid),
+      .i_unit_words       (unit_words),
+      .o_unit_rsp_valid   (aid_rsp_valid),
+      .o_unit_rsp_ok      (aid_rsp_ok),
+      .o_unit_rsp_reason  (aid_rsp_reason),
       .i_upd_valid        (upd_valid),
       .i_upd_item         (upd_item),
       .i_upd_res          (upd_res),

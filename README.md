@@ -49,9 +49,6 @@ tracking, raw-dump and event records through rings written by the block's AXI4 m
   code-memory replica with BOC(1,1) for E1, FFT correlation over up to 255 Doppler bins with
   non-coherent sums of up to 10 blocks, and a peak, second peak and noise mean per search.
 
-Not built yet: aiding and the L5 hand-over. Their commands are rejected with reason
-`NOT_BUILT`.
-
 ## Documents
 
 - `doc/interface.rst`: ports, registers, commands, records and every rule a test needs.
