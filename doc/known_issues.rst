@@ -41,9 +41,6 @@ Failing tests
 - ``top_aiding_periods``: AIDING is rejected with ``NOT_BUILT`` until the aiding unit is merged.
 - ``top_aiding_garbage``: AIDING is rejected with ``NOT_BUILT`` until the aiding unit is merged.
 - ``top_aiding_accel``: AIDING is rejected with ``NOT_BUILT`` until the aiding unit is merged.
-- ``top_handover``: HANDOVER is rejected with ``NOT_BUILT`` until the hand-over unit is merged.
-- ``top_handover_stop``: HANDOVER is rejected with ``NOT_BUILT`` until the hand-over unit is
-  merged.
 - ``top_latch_epoch``: LATCH is rejected with ``NOT_BUILT`` until the measurement latch is merged.
 - ``top_latch_start_stop``: LATCH is rejected with ``NOT_BUILT`` until the measurement latch is
   merged.
