@@ -147,7 +147,8 @@ specification, sections "Aiding" (composer parameters), "L5 hand-over" and "Meas
 
 ``BUILT_UNITS`` in ``block.py`` names the units the RTL has, and the model rejects the others'
 commands with ``NOT_BUILT``. What is not modelled yet: the scheduler's timing, the ring writer's
-drop decisions, acquisition, the ``LATCH_NOW`` and time-mark triggers, a skipped latch
+drop decisions, the pipelines' integers of the acquisition search (``acq.py`` takes the two
+transforms in float64), the ``LATCH_NOW`` and time-mark triggers, a skipped latch
 (``LATCH_OVERRUN``) and the hand-over's ``BUSY`` reject. The lane model treats its dump buffer as
 always drained, so the drop counter stays zero.
 
@@ -261,7 +262,66 @@ pipelines (``dv/tb/acq/fft_model.py``), so the records must match bit for bit. T
 searches of a 1 ms Gold code over 7 bins and 2 blocks, the second finding the first's flush
 frames in the pipelines, a 4 ms memory code with BOC in quarter 2 over 5 bins and
 4 blocks, and a strong signal with small shifts that sets all three saturation flags and ties
-saturated totals. The block model rejects ACQ_START by its ranges only and has no search.
+saturated totals.
+
+Acquisition against the acquisition model
+-----------------------------------------
+
+``acq.py`` models the engine of ``doc/acquisition.rst``. The capture (integrate and dump,
+requantization, capture words) and the replica are bit-exact. The search follows the engine's
+steps and requantizations, with both transforms in float64 (numpy.fft) in place of the pipelines'
+integers, so its totals differ from the engine's by the pipelines' rounding. ``fft_fixed.py`` is
+an integer radix-4 FFT with the pipelines' twiddle table and rounding rule but not necessarily
+their order of operations. It gives the size of that rounding, and the generator prints, for
+every trial, whether the emulation finds the same peak cell as the float64 model.
+
+``dv/tb/acq_search/tb_acq_search.sv`` drives ``yf_acq_engine`` with a window every eight cycles,
+a code-memory port with a random grant and a record port with random ready. A trial writes the
+scale and generator registers and issues ACQ_START while no window runs, so that the capture
+starts at the first window played. The testbench then compares:
+
+* every capture word, read through ``ACQ_CAPTURE_DATA``, bit for bit,
+* the header (class, channel, 4 ms flag, capture saturation flag), the search number, the
+  capture time and the zero words, bit for bit,
+* the peak code phase and Doppler bin with the float64 model, counted over the trials,
+* for 4 ms codes, each quarter sum within 1% plus 32 times its square root plus 1,024 of the
+  model's, and which quarter holds the largest. The generator stops if the emulation's sums use
+  more than half of that bound.
+
+Header bits 18 and 19, the peak value, the second peak and the noise mean are printed but not
+compared, because the model has no bits for them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it shows
+   * - ``acq_search``
+     - 40 searches of GPS L1 C/A at −21 dB per sample, fixed seeds, 1 ms over 21 bins of 500 Hz
+       at random Doppler and code phase, and the range rejects and an ACQ_START while busy. It
+       prints the share of trials whose peak code phase and Doppler bin match the float64 model
+       and fails below 95%. The Doppler window is not reduced, because the 1 ms capture at one
+       window per eight cycles, not the search, sets the run time (about two minutes per
+       simulator).
+   * - ``acq_e1_quarter``
+     - a 4 ms memory code with BOC(1,1) searched for its second quarter over four blocks, with
+       the code starting in each of the four blocks, so that each start puts the peak in another
+       quarter sum
+   * - ``acq_busy``
+     - ``ACQ_STATUS`` busy ends once the record is taken and the last flush frame fed, no later
+       than 4,019 cycles after the record's first beat or at its last beat if that comes later,
+       plus four cycles for the register reads (the other two tests wait for idle before they
+       read the capture)
+
+``top_acquisition`` searches for a GPS L1 C/A satellite at 1510 Hz while channels 0 and 9 track,
+on the two-lane build. The capture's first window depends on the command fetch, which the
+specification leaves free, so the block model gives the record for each first window in a span of
+400 windows around the doorbell, with every cell within 2% of the peak as an alternative. The
+record must equal one of them, with the peak value, second peak, noise mean and header bits 18
+and 19 masked. The generator derives channel 10's carrier word and start window from the model's
+record for a capture 40 windows after the doorbell, as a host would, and channel 10's records are
+compared bit for bit. The generator checks on the model that channel 10 tracks, with its code
+discriminator below 0.5 chip and its C/N0 within 6 dB of channel 9's.
 
 Transition search
 -----------------
@@ -276,6 +336,38 @@ stops when a case misses it. ``loop_false_lock_20ms`` drives the loop unit with 
 frequency error at a 20 ms interval and checks the false-lock multiple and the attenuation of
 3.92 dB against the formula of *Weak Signal Carrier Tracking Using Extended Coherent Integration
 with an Ultra-Tight GNSS/IMU Receiver*, section "Effect of False Frequency Lock".
+
+Measurement latch
+-----------------
+
+The latch is tested in its three parts, each against expectations written from "Measurement
+latch" in the interface specification.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Tests
+     - Content
+   * - ``timebase_latch_cmd``, ``timebase_latch_now_pps``, ``timebase_latch_mark``,
+       ``timebase_latch_overrun``
+     - The timebase testbench keeps a cycle model of every trigger (command schedule with first
+       times ahead, in the past and one window ahead, replacement, disable and malformed commands,
+       ``LATCH_NOW`` at every offset from a start, PPS with widths 0 and ``W ≥ P``, time marks with
+       a second edge around the first one's latch window, coincident triggers) and compares the
+       latch strobe, its window and its trigger bits every cycle, with the array busy at random in
+       the last test. ``LATCH_COUNT``, ``LATCH_OVERRUN`` and ``LATCH_TIME_*`` are read back.
+   * - ``lane_latch_commit``, ``lane_latch_gaps``, ``lane_latch_gold``
+     - The lane testbench's slot model gives the state before each latched window's sample. The
+       floors require snapshots at epoch times, at a start window, at the epoch time of a stop and
+       with a non-zero C/N0. The dumps are checked as in the other lane tests.
+   * - ``corr_latch_order_l2``, ``corr_latch_order_l16``, ``corr_latch_backpressure_l4``
+     - The collector with lane buffers in the testbench: records in channel order, every word
+       against the record table, the busy span and the first-record cycle, and record ready held
+       low at random and for 300 cycles.
+
+The host testbench answers unit commands with scripted answers, among them two PARAM rejects of
+malformed LATCH commands (``host_cmd_exec``), and ``top_errors`` sends those two commands to the
+block.
 
 Notch filters
 -------------
@@ -318,6 +410,42 @@ fails the test.
    * - ``notch_rotation``
      - every index of the rotation pipeline, reached by rounding down and up, against
        ``trunc(16384 cos)`` and ``trunc(16384 sin)`` computed by the testbench in real arithmetic
+
+Notch filters against the block model
+-------------------------------------
+
+``cond.py`` models both notch filters bit for bit from "Sample conditioning registers", so the
+block model runs them too. The tests ``notch_model_*`` drive ``yf_sample_cond`` from a vector file
+that ``dv/tests/cases/notch_cases.py`` writes from ``cond.py``: register writes, beats each with
+the model's output, register reads with their expected values (frequency estimates, removed
+powers, detection bits) and resets. Beats keep the band's rate of one per eight cycles, spread
+over each eight-cycle slot or in back-to-back groups of eight, and the sink may be idle for up to
+seven cycles of eight. Every output and every read is compared bit for bit. The generator stops
+when the model's notch does not reach its tone, so a case cannot pass with an idle notch.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it shows
+   * - ``notch_model_tones``
+     - one tone at nine offsets from −35.1 to +36.8 MHz with radius shifts 2 to 6 and step shifts
+       18 to 22, then pairs of tones on the two notches, with the estimates read four times per
+       case, the removed power and the detection bits
+   * - ``notch_model_moving``
+     - a tone sweeping 12 MHz in 0.4 ms, tones that jump so that the notches swap tones, a
+       frequency written while enabled, and a disable and enable in mid-stream
+   * - ``notch_model_signal``
+     - a tone on a GPS L1 C/A signal with noise and a DC offset, through blanking, DC removal,
+       both notches and requantization, with the DC averages, blank count and power read back
+   * - ``notch_model_reset``
+     - three resets with both notches running and the input FIFO filled by back-to-back beats,
+       every notch register at its reset value, and a notch started from reset
+
+``top_notch`` runs two L1 channels through a tone of 6 steps at +1.25 MHz and one of 3 steps at
+−3.7 MHz with both notches on, and compares every record with the block model. The generator
+also checks, on the model, that the notches end on their tones and that each channel's C/N0 is
+at least 1 dB higher than in the same run without notches (about 2 to 3 dB at 2.5 ms).
 
 Top-level testbench
 -------------------
@@ -407,6 +535,12 @@ names, and its carrier is the L1 Doppler times 115/154.
        second channel bit-identical to a run without the first
    * - ``top_kalman_mixed``
      - scalar and Kalman channels together, and the reload rule across commits
+   * - ``top_acquisition``
+     - an L1 search while channels 0 and 9 track, then channel 10 started from the search's
+       record (see "Acquisition against the acquisition model")
+   * - ``top_notch``
+     - two L1 channels through a strong CW tone and a weaker one with both notches on (see
+       "Notch filters against the block model")
    * - ``top_aiding_epoch``
      - entries stamped exactly at an epoch (set B), one window after (set A) and one window before
        (set B), a late entry, and the first activation of aiding with the words unchanged

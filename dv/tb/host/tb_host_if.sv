@@ -362,7 +362,7 @@ module tb_host_if #(
   bit unit_pending = 1'b0;
   ctx_answer_t unit_next;
   // Unit commands that the decoder still rejects as not built.
-  int not_built_ops[$] = '{4, 7};
+  int not_built_ops[$] = '{4};
   ctx_req_t ctx_log[$];
   bit ctx_pending = 1'b0;
   ctx_answer_t ctx_next;
@@ -1044,6 +1044,8 @@ module tb_host_if #(
       "events": test_events();
       "restart": test_restart();
       "ring_restart": test_ring_restart();
+      "overflow_episode": test_overflow_episode();
+      "sizes": test_sizes();
       default: `YF_CHECK(0, {"unknown test ", test_name});
     endcase
     `YF_FINISH
@@ -1080,7 +1082,7 @@ module tb_host_if #(
     `YF_CHECK_EQ(unit_req_log.size(), 0, "bad strobe sends no request");
 
     // unmapped windows
-    for (int window = 11; window < 16; window++) begin
+    for (int window = 12; window < 16; window++) begin
       axil_read(16'(window << 12), data, resp);
       `YF_CHECK_EQ(resp, 2'b10, "unmapped read SLVERR");
       `YF_CHECK_EQ(data, 32'h0, "unmapped read zero");
@@ -1090,7 +1092,7 @@ module tb_host_if #(
     `YF_CHECK_EQ(unit_req_log.size(), 0, "unmapped windows send no request");
 
     // unit windows
-    for (int window = 1; window < 11; window++) begin
+    for (int window = 1; window < 12; window++) begin
       unit_req_log.delete();
       unit_req_window_log.delete();
       wr(16'(window << 12) | 16'h024, 32'hc0de_0000 | 32'(window));
@@ -1221,7 +1223,10 @@ module tb_host_if #(
     cases.push_back(make_case(header(8'h04, 8'd130, 16'd0), 0, 0, 0, 0, 0, 0, 0, 1, 0, 0));
     cases.push_back(make_case(header(8'h04, 8'd7, 16'd0), 0, 0, 0, 0, 0, 0, 0, 1, 0, 0));
     cases.push_back(make_case(header(8'h05, 8'd200, 16'd0), 0, 0, 0, 0, 0, 0, 0, 1, 0, 0));
-    cases.push_back(make_case(header(8'h07, 8'd0, 16'd1), 0, 0, 0, 0, 0, 0, 0, 1, 0, 0));
+    cases.push_back(make_case(header(8'h07, 8'd0, 16'd1), 0, 32'h55, 32'h1, 32'h1234, 0, 0, 0, 1, 0, 0));
+    // malformed LATCH commands, rejected by the timebase
+    cases.push_back(make_case(header(8'h07, 8'd0, 16'd3), 0, 0, 0, 0, 0, 0, 0, 0, 8'h04, 0));
+    cases.push_back(make_case(header(8'h07, 8'd6, 16'd1), 0, 0, 0, 0, 0, 0, 0, 0, 8'h04, 0));
     cases.push_back(make_case(header(8'h08, 8'd9, 16'd0), 0, 0, 0, 0, 0, 0, 0, 1, 0, 0));
     cases.push_back(make_case(header(8'h08, 8'd130, 16'd0), 0, 0, 0, 0, 0, 0, 0, 1, 0, 0));
     cases.push_back(make_case(header(8'h08, 8'd1, 16'hffff), 32'hffff_ffff, 0, 0, 0, 0, 0, 0, 1, 0, 0));
@@ -1749,6 +1754,170 @@ module tb_host_if #(
     `YF_CHECK_EQ(seen[NEV], 1, "one L1 overflow event");
     `YF_CHECK_EQ(seen[NEV+1], 1, "one L5 overflow event");
     expect_bits(A_IRQ_STATUS, 32'h6_0000, 32'h6_0000, "overflow status bits");
+  endtask
+
+  // UNALIGNED ADDRESSES AND OUT-OF-RANGE SIZES
+  // Address bits [1:0] are not decoded. Ring and command sizes outside their ranges act as the
+  // nearest legal size and read back as written.
+  task automatic ring_enable_raw(int ring, longint unsigned base, int size_field);
+    wr(ring_reg(ring, R_CTRL), 32'd0);
+    wr(ring_reg(ring, R_BASE_LO), base[31:0]);
+    wr(ring_reg(ring, R_BASE_HI), base[63:32]);
+    wr(ring_reg(ring, R_SIZE), 32'(size_field));
+    wr(ring_reg(ring, R_COAL_COUNT), 32'd0);
+    wr(ring_reg(ring, R_RD), 32'd0);
+    wr(ring_reg(ring, R_CTRL), 32'd1);
+  endtask
+
+  task automatic test_sizes();
+    logic [31:0] data;
+    logic [1:0] resp;
+    int ids[$];
+    longint unsigned base;
+    logic [31:0] nop[8];
+
+    // unaligned accesses act on the word that holds the address
+    axil_write(A_CTRL | 16'h1, 32'h3, 4'hf, resp);
+    `YF_CHECK_EQ(resp, 2'b00, "unaligned write OKAY");
+    expect_reg(A_CTRL, 32'h3, "unaligned write reaches CTRL");
+    axil_read(A_CTRL | 16'h3, data, resp);
+    `YF_CHECK_EQ(resp, 2'b00, "unaligned read OKAY");
+    `YF_CHECK_EQ(data, 32'h3, "unaligned read of CTRL");
+    unit_req_log.delete();
+    axil_write(16'h5027, 32'h0bad_cafe, 4'hf, resp);
+    `YF_CHECK_EQ(resp, 2'b00, "unaligned unit write OKAY");
+    `YF_CHECK_EQ(unit_req_log.size(), 1, "one unit request");
+    if (unit_req_log.size() == 1) `YF_CHECK_EQ(unit_req_log[0].addr, 12'h024, "unit request at the word");
+    expect_reg(16'h5024, 32'h0bad_cafe, "unit word written");
+
+    // a ring size below 12 acts as 12: 63 of 70 records fit
+    base = 64'h0000_000c_0000_0000;
+    ring_base_tb[3] = base;
+    ring_bytes_tb[3] = 64'd1 << 12;
+    ring_enable_raw(3, base, 5);
+    expect_reg(ring_reg(3, R_SIZE), 32'd5, "RING_SIZE reads back");
+    send_records(3, 0, 70);
+    wait_sent(20000);
+    for (int id = 0; id < 63; id++) ids.push_back(id);
+    check_ring_ids(3, ids, 0);
+    expect_reg(ring_reg(3, R_OVERFLOW), 32'd7, "4 KB ring drops seven");
+
+    // a ring size above 24 acts as 24, with the base aligned down to 16 MB
+    written[3].delete();
+    wr(ring_reg(3, R_OVERFLOW), 32'd0);
+    ring_base_tb[3] = 64'h0000_000c_0100_0000;
+    ring_bytes_tb[3] = 64'd1 << 24;
+    ring_enable_raw(3, 64'h0000_000c_0123_4000, 30);
+    expect_reg(ring_reg(3, R_SIZE), 32'd30, "RING_SIZE reads back");
+    send_records(3, 100, 70);
+    wait_sent(20000);
+    ids.delete();
+    for (int id = 100; id < 170; id++) ids.push_back(id);
+    check_ring_ids(3, ids, 0);
+    expect_reg(ring_reg(3, R_OVERFLOW), 32'd0, "16 MB ring drops none");
+
+    // a command size of 0 acts as 1: two slots
+    ring_setup(4, 64'h0000_000c_2000_0000, 12, 1, 0, 0);
+    cmd_size_log2 = 1;
+    cmd_queue_setup();
+    wr(A_CMD_SIZE, 32'd0);
+    expect_reg(A_CMD_SIZE, 32'd0, "CMD_SIZE reads back");
+    nop = '{header(8'h00, 8'd0, 16'd0), 0, 0, 0, 0, 0, 0, 0};
+    ar_log.delete();
+    for (int index = 0; index < 3; index++) begin
+      push_command(nop);
+      ring_doorbell();
+      wait_head(cmd_tail, 500);
+    end
+    `YF_CHECK_EQ(ar_log.size(), 3, "three command reads");
+    if (ar_log.size() == 3) begin
+      `YF_CHECK_EQ(ar_log[1], cmd_base + 64'd32, "second slot");
+      `YF_CHECK_EQ(ar_log[2], cmd_base, "wrap after two slots");
+    end
+
+    // a command size above 16 acts as 16, with the base aligned down to 2 MB. The queue is
+    // enabled again with its old head at 1 and CMD_TAIL at 0, so the first read must be slot 0.
+    wr(A_CMD_CTRL, 32'd0);
+    cmd_base = 64'h0000_0001_2020_0000;
+    cmd_size_log2 = 16;
+    cmd_queue_setup();
+    wr(A_CMD_BASE_LO, 32'h2034_0000);
+    wr(A_CMD_SIZE, 32'd20);
+    ar_log.delete();
+    push_command(nop);
+    ring_doorbell();
+    wait_head(1, 500);
+    `YF_CHECK_EQ(ar_log.size(), 1, "one command read");
+    if (ar_log.size() == 1) `YF_CHECK_EQ(ar_log[0], 64'h0000_0001_2020_0000, "base aligned to 2 MB");
+    `YF_CHECK_EQ(written[4].size(), 0, "NOP writes no event");
+  endtask
+
+  // SAMPLE OVERFLOW EPISODES
+  // A band that drops a beat every window gives one ERROR event per episode, an episode opening
+  // when IRQ_STATUS[17] or [18] goes from 0 to 1. An event that cannot be written yet waits.
+  task automatic pulse_overflow(int band, int pulses, output longint unsigned first_cycle);
+    for (int pulse = 0; pulse < pulses; pulse++) begin
+      if (pulse == 0) first_cycle = cycle;
+      sample_overflow[band] = 1'b1;
+      @(negedge clk);
+      sample_overflow[band] = 1'b0;
+      wait_cycles(7);
+    end
+  endtask
+
+  function automatic int count_errors(int band, ref longint unsigned stamps[$]);
+    int found = 0;
+    stamps.delete();
+    for (int index = 0; index < written[4].size(); index++) begin
+      ev_rec_t got;
+      got = decode_event(written[4][index]);
+      if (got.code == 8'h0a && int'(got.arg) == band + 1) begin
+        found++;
+        stamps.push_back(got.stamp);
+        `YF_CHECK_EQ(got.channel, 7'd0, "ERROR channel");
+        `YF_CHECK_EQ(written[4][index].words[0][15], 1'b0, "ERROR generation bit");
+        `YF_CHECK_EQ(got.data0, 32'd0, "ERROR data 0");
+        `YF_CHECK_EQ(got.data1, 32'd0, "ERROR data 1");
+        check_event_format(written[4][index]);
+      end
+    end
+    return found;
+  endfunction
+
+  task automatic test_overflow_episode();
+    longint unsigned first_l1;
+    longint unsigned first_l5;
+    longint unsigned stamps[$];
+    ring_setup(4, 64'h0000_000b_0000_0000, 12, 1, 0, 0);
+
+    // one episode of 250 dropped beats
+    pulse_overflow(0, 250, first_l1);
+    wait_sent(20000);
+    `YF_CHECK_EQ(count_errors(0, stamps), 1, "one L1 ERROR for one episode");
+    if (stamps.size() == 1) `YF_CHECK_EQ(stamps[0], first_l1, "ERROR time is the first drop");
+    expect_bits(A_IRQ_STATUS, 32'h6_0000, 32'h2_0000, "L1 overflow status");
+
+    // a new episode while the event path is full waits for it
+    written[4].delete();
+    b_hold = 1'b1;
+    for (int index = 0; index < 24; index++) begin
+      ev_q[1].push_back('{code: 8'h07, channel: '0, arg: 16'(index), time_stamp: 64'(index),
+                          data0: '0, data1: '0});
+    end
+    wait_cycles(200);
+    `YF_CHECK(ev_q[1].size() != 0, "event path held by write responses");
+    wr(A_IRQ_STATUS, 32'h2_0000);
+    pulse_overflow(0, 40, first_l1);
+    pulse_overflow(1, 40, first_l5);
+    wait_cycles(100);
+    b_hold = 1'b0;
+    wait_sent(20000);
+    `YF_CHECK_EQ(count_errors(0, stamps), 1, "one L1 ERROR for the second episode");
+    if (stamps.size() == 1) `YF_CHECK_EQ(stamps[0], first_l1, "held L1 ERROR keeps its time");
+    `YF_CHECK_EQ(count_errors(1, stamps), 1, "one L5 ERROR");
+    if (stamps.size() == 1) `YF_CHECK_EQ(stamps[0], first_l5, "held L5 ERROR keeps its time");
+    `YF_CHECK_EQ(written[4].size(), 26, "every event written");
+    expect_reg(ring_reg(4, R_OVERFLOW), 32'd0, "no event dropped");
   endtask
 
   // FILTER RESTART
