@@ -40,10 +40,13 @@ Failing tests
 - ``top_aiding_periods``: AIDING is rejected with ``NOT_BUILT`` until the aiding unit is merged.
 - ``top_aiding_garbage``: AIDING is rejected with ``NOT_BUILT`` until the aiding unit is merged.
 - ``top_aiding_accel``: AIDING is rejected with ``NOT_BUILT`` until the aiding unit is merged.
-- ``top_latch_epoch``: LATCH is rejected with ``NOT_BUILT`` until the measurement latch is merged.
-- ``top_latch_start_stop``: LATCH is rejected with ``NOT_BUILT`` until the measurement latch is
-  merged.
-- ``top_latch_phase``: LATCH is rejected with ``NOT_BUILT`` until the measurement latch is merged.
+- ``top_latch_epoch``: word 8 (C/N0) of the measurement records reads 0, because the composer does
+  not yet write the ``cn0`` field of its pending updates (it comes with the aiding unit). Every
+  other word matches the model.
+- ``top_latch_start_stop``: word 8 (C/N0) of the measurement records reads 0, as in
+  ``top_latch_epoch``.
+- ``top_latch_phase``: AIDING is rejected with ``NOT_BUILT`` until the aiding unit is merged, and
+  word 8 of the measurement records reads 0 as in ``top_latch_epoch``.
 
 Weaknesses
 ----------
