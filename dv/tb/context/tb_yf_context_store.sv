@@ -34,9 +34,9 @@ module tb_yf_context_store #(
   logic          ev_valid;
   event_t        ev;
   logic          ev_ready;
-  logic [127:0]  reload_loop;
-  logic [127:0]  reload_filter;
-  logic [127:0]  running;
+  logic [NUM_CH-1:0] reload_loop;
+  logic [NUM_CH-1:0] reload_filter;
+  logic [NUM_CH-1:0] running;
 
   always #1 clk = !clk;
 

@@ -16,7 +16,7 @@ module tb_yf_kf_engine;
   logic           [ 31:0] reg_rdata;
   logic                   prm_valid;
   prm_write_t             prm;
-  logic           [127:0] reload_filter;
+  logic [8*NUM_LANES-1:0] reload_filter;
   logic                   restart_valid;
   ch_t                    restart_channel;
   logic                   item_valid;
