@@ -250,7 +250,8 @@ specification lacked is now stated as the RTL follows it.
        ``RING_COAL_COUNT``. The host registers already followed the rule. The extended
        integration counters, the conditioning ``OVERFLOW_COUNT`` and ``BLANK_COUNT`` and the
        ``MAX_LATENCY`` registers of the scheduler and the Kalman engine were changed to follow
-       it. The context store and timebase counters do not follow it yet (known issues).
+       it. The counters of the context store, the timebase and the hand-over unit do not follow it
+       yet (known issues).
      - ``host_regs_same_cycle``, ``cond_counters``, ``integ_clear``, ``sched_clear``,
        ``kf_regs_clear``, each failing before its fix where the RTL changed. ``BLANK_COUNT`` shares
        the counting function of ``OVERFLOW_COUNT`` and has no test of its own.
@@ -273,17 +274,17 @@ specification lacked is now stated as the RTL follows it.
        event path yet.
    * - Event sources had no stated order or fairness, and a fixed priority could starve a source.
      - minor
-     - The event merge is already round robin over its seven inputs, so a waiting source is taken
-       within seven records. The specification states this, and that the order between sources
+     - The event merge is already round robin over its eight inputs, so a waiting source is taken
+       within eight records. The specification states this, and that the order between sources
        is not defined.
-     - ``host_events`` checks every source's order and count, not the seven-record bound
+     - ``host_events`` checks every source's order and count, not the eight-record bound
    * - Event record fields were undefined: header bit 15, header bits ``[31:24]``, the channel of
        several events, the time of ``ERROR`` and ``CODE_LOADED``, and several data words.
      - minor
      - One row per event in "Records", as the RTL forms it, with zero where unused.
      - ``host_events`` and ``host_overflow_episode`` for the common fields and ``ERROR``,
-       ``host_cmd_exec`` for ``CMD_REJECT``. The fields of the other events as their units form
-       them have no test yet.
+       ``host_cmd_exec`` for ``CMD_REJECT``, ``handover_unit`` for ``HANDOVER``. The fields of
+       the other events as their units form them have no test yet.
    * - The ring writer's address and fit rule, read literally, write two records in flight to one
        address. Whether an old ring's error response disables the new ring, and what sizes out of
        range do, were not stated.

@@ -869,7 +869,7 @@ table below does not give is zero.
      - ``HANDOVER``
      - source
      - ``0`` transferred, ``1`` disarmed
-     - see "L5 hand-over"
+     - epoch time of the transfer epoch or of the source's flip epoch (see "L5 hand-over")
      - source
      - target
    * - ``0x0A``
@@ -885,7 +885,6 @@ An ``ERROR`` event is written once per overflow episode. An episode opens when t
 until the host clears that bit. The event waits in the host interface until the event path takes
 it, and is never dropped for lack of room there. An episode that opens while the band's event
 still waits is folded into it. The number of dropped beats is in the band's ``OVERFLOW_COUNT``.
-The decoder still rejects HANDOVER with ``NOT_BUILT``, so no ``HANDOVER`` event is written yet.
 
 Reject reasons: ``0x01`` OPCODE, ``0x02`` CHANNEL, ``0x03`` BUSY, ``0x04`` PARAM, ``0x05``
 NOT_BUILT, ``0x06`` RANGE, ``0x07`` AID_ORDER, ``0x08`` AID_FULL, ``0x09`` HO_ARMED, ``0x0A``
@@ -925,9 +924,9 @@ to an enabled ring has no effect.
 
 Event records (class 4) are formed inside the host interface from the event streams of the units.
 The event merge takes one event at a time, round robin over its inputs: the command decoder, the
-context store, the timebase, the loop unit, the Kalman engine and the two bands' overflow events.
-After it takes an input, the search starts at the next one, so an input with an event waiting is
-taken within seven records. Each source's events keep their order, and the order between sources
+context store, the timebase, the loop unit, the Kalman engine, the hand-over unit and the two
+bands' overflow events. After it takes an input, the search starts at the next one, so an input
+with an event waiting is taken within eight records. Each source's events keep their order, and the order between sources
 is not defined.
 Each class has a staging FIFO of at least two records. When it is full its producer waits. The
 ring writer takes whole records from the classes by credit: the classes are visited in order 0 to
