@@ -221,10 +221,10 @@ Search time
 
 The capture takes ``B`` milliseconds from the first captured window (75,000 windows per
 millisecond). The search then feeds the forward FFT without a gap: the replica frame, ``N·B``
-block frames and flush frames of zeros. The record's first beat is offered 77 cycles into the
+block frames and flush frames of zeros. The record's first beat is offered 78 cycles into the
 third flush frame, once the last block has passed both pipelines (4,121 beats each), the
 product stage, the sums and the peak finder. So the search time, from the end of the capture to
-the first beat of the record, is ``4096·(N·B + 3) + 77`` cycles.
+the first beat of the record, is ``4096·(N·B + 3) + 78`` cycles.
 
 .. list-table::
    :header-rows: 1
@@ -233,17 +233,17 @@ the first beat of the record, is ``4096·(N·B + 3) + 77`` cycles.
      - Search time
      - Source
    * - 7 x 2
-     - 69,709 cycles
+     - 69,710 cycles
      - measured, ``make test-acq_engine_gold`` (``ACQ_SEARCH_CYCLES``)
    * - 41 x 1
-     - 180,301 cycles, 0.30 ms
+     - 180,302 cycles, 0.30 ms
      - formula
    * - 41 x 10
-     - 1,691,725 cycles, 2.82 ms
+     - 1,691,726 cycles, 2.82 ms
      - formula
 
 The engine stays busy until the record has been taken and the third flush frame has been fed,
-which is 4,019 cycles after the first beat of the record unless the host interface holds the
+which is 4,018 cycles after the first beat of the record unless the host interface holds the
 record longer, because the pipelines must stop at a frame boundary. Flush frames still in
 the pipelines are discarded by their tags at the start of the next search.
 
@@ -337,14 +337,19 @@ Each acquisition unit but the FFT pipelines was synthesized on its own with
 ``make synth SYNTH_TOP=<unit>`` against the 1,667 ps clock and the port delays of
 ``syn/yf_top.sdc``. The estimates meet the clock with this much to spare: ``yf_acq_capture``
 118 ps, ``yf_acq_replica`` 69 ps, ``yf_acq_feed`` 8 ps, ``yf_acq_peak`` 6 ps, ``yf_acq_cmd``
-4 ps, ``yf_acq_accum`` 4 ps and ``yf_acq_xmul`` 0 ps. Synthesis trades spare time for area, so
-small margins are expected. The latest paths are the product stage's 16 x 16 multiply, the
-accumulator's pair sum and the carrier phase add.
+4 ps and ``yf_acq_xmul`` 0 ps. ``yf_acq_accum`` misses by 14 ps (0.8%) on the 33-bit sum of
+two of its sums, after it met with 4 ps before the power sum was split. Synthesis trades spare
+time for area, so small margins are expected. The latest paths are the product stage's
+16 x 16 multiply, the accumulator's pair sum and the carrier phase add.
 
-The whole engine with both FFT pipelines (``make synth SYNTH_TOP=yf_acq_engine``) has 135,879
-cells, 28,728 of them registers, and misses the clock by 46 ps (2.7%) on the 31-bit add of the
-two squares of the power stage. That is within the 3% by which the estimate and a layout differ,
-and we have not tried a higher synthesis effort or split the add.
+The whole engine with both FFT pipelines (``make synth SYNTH_TOP=yf_acq_engine``) was run three
+times. On 931e98e it missed the clock by 114 ps on the peak finder's noise sum. On 69e93dd, with
+the power stage's sum of squares split over two stages at bit 16, it met the clock with 40 ps to
+spare, with its latest path in the inverse FFT's delay line. On 78a64b4, with the noise sum run
+one cycle behind the peak search on its own copy of the total, it has 134,243 cells, 28,111 of
+them registers, and misses by 34 ps (2.0%) in a twiddle multiplier of the inverse FFT, within the
+3% by which the estimate and a layout differ. No acquisition unit outside the FFT pipelines is on
+the latest path of that run.
 
 FFT pipelines
 -------------

@@ -28,6 +28,7 @@ rtl/corr/yf_corr_lane.sv
 rtl/corr/yf_code_mem.sv
 rtl/corr/yf_dump_collect.sv
 rtl/corr/yf_corr_handover.sv
+rtl/corr/yf_corr_latch.sv
 rtl/corr/yf_corr_array.sv
 rtl/integ/yf_integ_pkg.sv
 rtl/context/yf_context_pkg.sv
@@ -49,6 +50,10 @@ rtl/loop/yf_loop_regs.sv
 rtl/loop/yf_loop_unit.sv
 rtl/composer/yf_composer_pkg.sv
 rtl/composer/yf_composer_record.sv
+rtl/composer/yf_composer_mul.sv
+rtl/composer/yf_composer_aid.sv
+rtl/composer/yf_composer_cmd.sv
+rtl/composer/yf_composer_words.sv
 rtl/composer/yf_composer.sv
 rtl/kf/yf_kf_pkg.sv
 rtl/kf/yf_kf_program_pkg.sv

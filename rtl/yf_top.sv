@@ -99,7 +99,7 @@ module yf_top
   logic                 window_start;
   band_samples_t        window_samples;
   rx_time_t             window_time;
-  // The cycle phase is for the measurement latch, which is not built yet.
+  // The cycle phase has no user in the block.
   /* verilator lint_off UNUSEDSIGNAL */
   logic          [ 2:0] cycle_phase;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -118,8 +118,8 @@ module yf_top
   logic                 ctx_rsp_bank;
   logic                 commit_valid;
   commit_req_t          commit;
-  logic          [127:0] reload_loop;
-  logic          [127:0] reload_filter;
+  logic [8*NUM_LANES-1:0] reload_loop;
+  logic [8*NUM_LANES-1:0] reload_filter;
   logic                 restart_valid;
   ch_t                  restart_channel;
   logic                 unit_valid;
@@ -138,9 +138,12 @@ module yf_top
   logic          [ 7:0] ho_reserve_rsp_reason;
   logic                 ho_release_valid;
   ch_t                  ho_release_channel;
+  logic                 latch_rsp_valid;
+  logic                 latch_rsp_ok;
+  logic          [ 7:0] latch_rsp_reason;
   // The running flags wait for the hand-over bus.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic          [127:0] running;
+  logic [8*NUM_LANES-1:0] running;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // CODE MEMORY LOAD
@@ -190,9 +193,14 @@ module yf_top
   logic                 commit_done_valid;
   commit_done_t         commit_done;
 
+  // MEASUREMENT LATCH
+  logic                 latch;
+  logic          [ 3:0] latch_trigger;
+  logic                 latch_busy;
+
   // RECORDS AND EVENTS
   logic [NUM_CLASSES-1:0] rec_valid;
-  // The measurement class has no producer yet, and events are merged inside the host.
+  // Events are merged inside the host, so their ready is not used.
   /* verilator lint_off UNUSEDSIGNAL */
   logic [NUM_CLASSES-1:0] rec_ready;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -303,10 +311,13 @@ module yf_top
   logic       acq_rsp_valid;
   logic       acq_rsp_ok;
   logic [7:0] acq_rsp_reason;
+  logic       aid_rsp_valid;
+  logic       aid_rsp_ok;
+  logic [7:0] aid_rsp_reason;
 
-  assign unit_rsp_valid = acq_rsp_valid | ho_unit_rsp_valid;
-  assign unit_rsp_ok = acq_rsp_ok | ho_unit_rsp_ok;
-  assign unit_rsp_reason = acq_rsp_reason | ho_unit_rsp_reason;
+  assign unit_rsp_valid = acq_rsp_valid | ho_unit_rsp_valid | latch_rsp_valid | aid_rsp_valid;
+  assign unit_rsp_ok = acq_rsp_ok | ho_unit_rsp_ok | latch_rsp_ok | aid_rsp_ok;
+  assign unit_rsp_reason = acq_rsp_reason | ho_unit_rsp_reason | latch_rsp_reason | aid_rsp_reason;
 
   // Windows with no unit behind them read zero.
   assign reg_rdata[WIN_HOST] = '0;
@@ -345,26 +356,34 @@ module yf_top
 
   // TIMEBASE
   yf_timebase u_timebase (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_band_enable (band_enable),
-      .i_l1_valid    (l1_valid),
-      .o_l1_ready    (l1_ready),
-      .i_l1_sample   (l1_sample),
-      .i_l5_valid    (l5_valid),
-      .o_l5_ready    (l5_ready),
-      .i_l5_sample   (l5_sample),
-      .o_window_start(window_start),
-      .o_samples     (window_samples),
-      .o_window_time (window_time),
-      .o_cycle_phase (cycle_phase),
-      .o_pps         (o_pps),
-      .i_time_mark   (i_time_mark),
-      .o_event_valid (ev_valid[EV_TIMEBASE]),
-      .o_event       (ev[EV_TIMEBASE]),
-      .i_event_ready (ev_ready[EV_TIMEBASE]),
-      .i_reg         (reg_req[WIN_TIMEBASE]),
-      .o_reg_rdata   (reg_rdata[WIN_TIMEBASE])
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_band_enable    (band_enable),
+      .i_l1_valid       (l1_valid),
+      .o_l1_ready       (l1_ready),
+      .i_l1_sample      (l1_sample),
+      .i_l5_valid       (l5_valid),
+      .o_l5_ready       (l5_ready),
+      .i_l5_sample      (l5_sample),
+      .o_window_start   (window_start),
+      .o_samples        (window_samples),
+      .o_window_time    (window_time),
+      .o_cycle_phase    (cycle_phase),
+      .o_pps            (o_pps),
+      .i_time_mark      (i_time_mark),
+      .o_event_valid    (ev_valid[EV_TIMEBASE]),
+      .o_event          (ev[EV_TIMEBASE]),
+      .i_event_ready    (ev_ready[EV_TIMEBASE]),
+      .o_latch          (latch),
+      .o_latch_trigger  (latch_trigger),
+      .i_latch_busy     (latch_busy),
+      .i_unit_valid     (unit_valid),
+      .i_unit_words     (unit_words),
+      .o_unit_rsp_valid (latch_rsp_valid),
+      .o_unit_rsp_ok    (latch_rsp_ok),
+      .o_unit_rsp_reason(latch_rsp_reason),
+      .i_reg            (reg_req[WIN_TIMEBASE]),
+      .o_reg_rdata      (reg_rdata[WIN_TIMEBASE])
   );
 
   // CORRELATOR ARRAY
@@ -395,6 +414,12 @@ module yf_top
       .i_acq_addr    (acq_code_addr),
       .o_acq_rvalid  (acq_rvalid),
       .o_acq_rdata   (acq_rdata),
+      .i_latch       (latch),
+      .i_latch_trigger(latch_trigger),
+      .o_latch_busy  (latch_busy),
+      .o_rec_valid   (rec_valid[CLASS_MEASUREMENT]),
+      .o_rec         (rec[CLASS_MEASUREMENT]),
+      .i_rec_ready   (rec_ready[CLASS_MEASUREMENT]),
       .i_reg         (reg_req[WIN_CORR]),
       .o_reg_rdata   (reg_rdata[WIN_CORR]),
       .i_unit_valid           (unit_valid),
@@ -517,7 +542,8 @@ module yf_top
 
   // LOOP UNIT
   yf_loop_unit #(
-      .ACC_WIDTH(ACC_WIDTH)
+      .ACC_WIDTH(ACC_WIDTH),
+      .NUM_LANES(NUM_LANES)
   ) u_loop (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
@@ -571,8 +597,14 @@ module yf_top
       .i_rst_n            (i_rst_n),
       .i_reg              (reg_req[WIN_COMPOSER]),
       .o_reg_rdata        (reg_rdata[WIN_COMPOSER]),
+      .i_window_time      (window_time),
       .i_prm_valid        (prm_valid),
       .i_prm              (prm),
+      .i_unit_valid       (unit_valid),
+      .i_unit_words       (unit_words),
+      .o_unit_rsp_valid   (aid_rsp_valid),
+      .o_unit_rsp_ok      (aid_rsp_ok),
+      .o_unit_rsp_reason  (aid_rsp_reason),
       .i_upd_valid        (upd_valid),
       .i_upd_item         (upd_item),
       .i_upd_res          (upd_res),
@@ -615,10 +647,6 @@ module yf_top
       .i_reg           (reg_req[WIN_ACQ]),
       .o_reg_rdata     (reg_rdata[WIN_ACQ])
   );
-
-  // Measurement records have no producer in this build.
-  assign rec_valid[CLASS_MEASUREMENT] = 1'b0;
-  assign rec[CLASS_MEASUREMENT] = '0;
   assign rec_valid[CLASS_EVENT] = 1'b0;
   assign rec[CLASS_EVENT] = '0;
 

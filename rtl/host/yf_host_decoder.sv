@@ -134,13 +134,11 @@ module yf_host_decoder
   // DECISION
   logic       needs_channel;
   logic       unit_command;
-  logic       not_built;
   logic       static_reject;
   logic [7:0] static_reason;
 
   assign needs_channel = opcode inside {OP_CFG_WRITE, OP_COMMIT, OP_HANDOVER, OP_AIDING, OP_RESTART};
   assign unit_command = opcode inside {OP_HANDOVER, OP_AIDING, OP_ACQ_START, OP_LATCH};
-  assign not_built = opcode inside {OP_AIDING, OP_LATCH};
 
   always_comb begin
     static_reject = 1'b1;
@@ -149,8 +147,6 @@ module yf_host_decoder
       static_reason = REJ_OPCODE;
     end else if (needs_channel && (!channel_ok_r || (opcode == OP_HANDOVER && !target_ok_r))) begin
       static_reason = REJ_CHANNEL;
-    end else if (not_built) begin
-      static_reason = REJ_NOT_BUILT;
     end else if (opcode == OP_CFG_WRITE && !(count_ok_r && &(word_ok_r | ~word_used_r))) begin
       static_reason = REJ_PARAM;
     end else if (opcode == OP_CODE_LOAD && !load_ok_r) begin

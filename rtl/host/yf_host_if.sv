@@ -11,7 +11,7 @@ module yf_host_if
     parameter int unsigned LOOP_WORDS        = 16,
     parameter int unsigned COMPOSER_WORDS    = 16,
     parameter int unsigned FILTER_WORDS      = 22,
-    parameter logic [15:0] UNIT_WINDOWS      = 16'h07ff
+    parameter logic [15:0] UNIT_WINDOWS      = 16'h0fff
 ) (
     input  logic                               i_clk,
     input  logic                               i_rst_n,

@@ -362,7 +362,7 @@ module tb_host_if #(
   bit unit_pending = 1'b0;
   ctx_answer_t unit_next;
   // Unit commands that the decoder still rejects as not built.
-  int not_built_ops[$] = '{4, 7};
+  int not_built_ops[$];
   ctx_req_t ctx_log[$];
   bit ctx_pending = 1'b0;
   ctx_answer_t ctx_next;
@@ -573,6 +573,12 @@ module tb_host_if #(
       aw_outstanding--;
       last_b_cycle = cycle;
     end
+  endtask
+
+  // The unit behind a unit command answers AID_FULL in the next cycle.
+  task automatic model_unit();
+    unit_rsp_valid = unit_pending;
+    unit_pending = unit_valid;
   endtask
 
   task automatic model_ctx();
@@ -1082,7 +1088,7 @@ module tb_host_if #(
     `YF_CHECK_EQ(unit_req_log.size(), 0, "bad strobe sends no request");
 
     // unmapped windows
-    for (int window = 11; window < 16; window++) begin
+    for (int window = 12; window < 16; window++) begin
       axil_read(16'(window << 12), data, resp);
       `YF_CHECK_EQ(resp, 2'b10, "unmapped read SLVERR");
       `YF_CHECK_EQ(data, 32'h0, "unmapped read zero");
@@ -1092,7 +1098,7 @@ module tb_host_if #(
     `YF_CHECK_EQ(unit_req_log.size(), 0, "unmapped windows send no request");
 
     // unit windows
-    for (int window = 1; window < 11; window++) begin
+    for (int window = 1; window < 12; window++) begin
       unit_req_log.delete();
       unit_req_window_log.delete();
       wr(16'(window << 12) | 16'h024, 32'hc0de_0000 | 32'(window));
@@ -1223,7 +1229,10 @@ module tb_host_if #(
     cases.push_back(make_case(header(8'h04, 8'd130, 16'd0), 0, 0, 0, 0, 0, 0, 0, 1, 0, 0));
     cases.push_back(make_case(header(8'h04, 8'd7, 16'd0), 0, 0, 0, 0, 0, 0, 0, 1, 0, 0));
     cases.push_back(make_case(header(8'h05, 8'd200, 16'd0), 0, 0, 0, 0, 0, 0, 0, 1, 0, 0));
-    cases.push_back(make_case(header(8'h07, 8'd0, 16'd1), 0, 0, 0, 0, 0, 0, 0, 1, 0, 0));
+    cases.push_back(make_case(header(8'h07, 8'd0, 16'd1), 0, 32'h55, 32'h1, 32'h1234, 0, 0, 0, 1, 0, 0));
+    // malformed LATCH commands, rejected by the timebase
+    cases.push_back(make_case(header(8'h07, 8'd0, 16'd3), 0, 0, 0, 0, 0, 0, 0, 0, 8'h04, 0));
+    cases.push_back(make_case(header(8'h07, 8'd6, 16'd1), 0, 0, 0, 0, 0, 0, 0, 0, 8'h04, 0));
     cases.push_back(make_case(header(8'h08, 8'd9, 16'd0), 0, 0, 0, 0, 0, 0, 0, 1, 0, 0));
     cases.push_back(make_case(header(8'h08, 8'd130, 16'd0), 0, 0, 0, 0, 0, 0, 0, 1, 0, 0));
     cases.push_back(make_case(header(8'h08, 8'd1, 16'hffff), 32'hffff_ffff, 0, 0, 0, 0, 0, 0, 1, 0, 0));
