@@ -929,8 +929,8 @@ Event records (class 4) are formed inside the host interface from the event stre
 The event merge takes one event at a time, round robin over its inputs: the command decoder, the
 context store, the timebase, the loop unit, the Kalman engine, the hand-over unit and the two
 bands' overflow events. After it takes an input, the search starts at the next one, so an input
-with an event waiting is taken within eight records. Each source's events keep their order, and the order between sources
-is not defined.
+with an event waiting is taken within eight records. Each source's events keep their order, and
+the order between sources is not defined.
 Each class has a staging FIFO of at least two records. When it is full its producer waits. The
 ring writer takes whole records from the classes by credit: the classes are visited in order 0 to
 4, and a class that has a whole record staged may send up to ``RING_CREDIT`` records in its turn,
