@@ -315,7 +315,7 @@ module yf_corr_handover
   // REGISTERS
   function automatic logic [31:0] count_step(logic [31:0] count, logic clear, logic step);
     if (clear) begin
-      return '0;
+      return {31'b0, step};
     end
     return (step && count != '1) ? count + 32'd1 : count;
   endfunction

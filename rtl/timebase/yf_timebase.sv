@@ -266,14 +266,15 @@ module yf_timebase
         mark_enable_r <= i_reg.wdata[0];
       end
 
+      // A count in the cycle of a clearing write is kept.
       if (reg_write && i_reg.addr == REG_MARK_COUNT) begin
-        mark_count_r <= '0;
+        mark_count_r <= 32'(mark_rise);
       end else if (mark_rise && mark_count_r != '1) begin
         mark_count_r <= mark_count_r + 1'b1;
       end
 
       if (reg_write && i_reg.addr == REG_MARK_MISSED) begin
-        mark_missed_r <= '0;
+        mark_missed_r <= 32'(mark_rise && !event_free);
       end else if (mark_rise && !event_free && mark_missed_r != '1) begin
         mark_missed_r <= mark_missed_r + 1'b1;
       end
@@ -426,13 +427,13 @@ module yf_timebase
       end
 
       if (reg_write && i_reg.addr == REG_LATCH_COUNT) begin
-        latch_count_r <= '0;
+        latch_count_r <= 32'(latch_taken);
       end else if (latch_taken && latch_count_r != '1) begin
         latch_count_r <= latch_count_r + 1'b1;
       end
 
       if (reg_write && i_reg.addr == REG_LATCH_OVERRUN) begin
-        latch_overrun_r <= '0;
+        latch_overrun_r <= 32'(latch_any && i_latch_busy);
       end else if (latch_any && i_latch_busy && latch_overrun_r != '1) begin
         latch_overrun_r <= latch_overrun_r + 1'b1;
       end
