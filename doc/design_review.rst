@@ -250,8 +250,8 @@ specification lacked is now stated as the RTL follows it.
        ``RING_COAL_COUNT``. The host registers already followed the rule. The extended
        integration counters, the conditioning ``OVERFLOW_COUNT`` and ``BLANK_COUNT`` and the
        ``MAX_LATENCY`` registers of the scheduler and the Kalman engine were changed to follow
-       it. The counters of the context store, the timebase and the hand-over unit do not follow it
-       yet (known issues).
+       it, and so were the counters of the context store, the timebase and the hand-over unit,
+       which have no same-cycle test yet (known issues).
      - ``host_regs_same_cycle``, ``cond_counters``, ``integ_clear``, ``sched_clear``,
        ``kf_regs_clear``, each failing before its fix where the RTL changed. ``BLANK_COUNT`` shares
        the counting function of ``OVERFLOW_COUNT`` and has no test of its own.

@@ -171,11 +171,10 @@ Weaknesses
 - Codes shorter than eight chips cannot switch code at a flip, because the source's lookahead has
   already crossed the period end at the deciding epoch. CFG_WRITE accepts code lengths from 1, and
   nothing rejects a commit that flips from such a code. The lane's source assertion then fails.
-- The clearing rule of "Register access" (a hardware count in the cycle of a clearing write wins)
-  is not followed by the context store's counters (``CTX_COMMITS`` to ``CTX_EVENTS``), the
-  timebase's ``MARK_COUNT``, ``MARK_MISSED``, ``LATCH_COUNT`` and ``LATCH_OVERRUN``, or the
-  hand-over unit's ``HO_TRANSFERS`` and ``HO_DISARMS``. There a clearing write wins, and a count in
-  its cycle is lost. No test covers them.
+- The context store's counters (``CTX_COMMITS`` to ``CTX_EVENTS``), the timebase's
+  ``MARK_COUNT``, ``MARK_MISSED``, ``LATCH_COUNT`` and ``LATCH_OVERRUN``, and the hand-over unit's
+  ``HO_TRANSFERS`` and ``HO_DISARMS`` keep a count that comes in the cycle of a clearing write, as
+  "Register access" states, but no directed test makes the two meet in one cycle.
 - ``LOCK`` events that back up slow the loop unit, because it takes a request only when its event
   buffer has room for an event from every request in flight. The scheduler's bound is then
   ``128·A + 1`` cycles with ``A`` the event class's service interval, against 2,049 cycles with
