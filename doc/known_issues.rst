@@ -130,5 +130,6 @@ Weaknesses
   synthesized.
 - The acquisition second peak is searched in the peak's Doppler bin only, and the noise mean
   includes the peak and its neighbours (``doc/acquisition.rst``).
-- Top-level tests do not cover interrupt coalescing, ring credits, ring wrap, PPS, time marks, a
-  successful code load or sample overflow. Those are covered by unit tests only.
+- Top-level tests do not cover ring credits, a successful code load or sample overflow. Those are
+  covered by unit tests only. In ``top_pps_marks`` every second edge of a close pair was reported,
+  so ``MARK_MISSED`` is checked at zero there and a missed mark is not reached at top level.

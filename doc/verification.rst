@@ -341,7 +341,14 @@ The testbench contains:
   a check of the record burst rules,
 * a host model, which sets up the command ring and the record rings, posts each command when the
   players have played its window, drains the rings and writes ``RING_RD``,
+* a rules monitor (``dv/top/tb_top_rules.svh``), which counts ring wraps from the burst
+  addresses, keeps a reference of the coalescing status bits from the write responses and serves
+  the interrupt, times ``o_pps`` and drives ``i_time_mark``,
 * a record checker and the common cycle watchdog.
+
+The specification gives no latency from a write response to the ``RING_WR`` advance, so the rules
+monitor lets a coalescing status bit follow its due cycle by up to 16 cycles. Its ``o_irq`` check
+is therefore exact only outside those 16 cycles and the span of the handler's clearing write.
 
 A scenario is built by ``dv/tests/cases/top_scenarios.py`` at test time. It generates the band
 streams with ``signal.py`` (4-bit samples with noise), writes the channel setup as ``CFG_WRITE``
@@ -398,6 +405,15 @@ scenario that breaks them.
        second channel bit-identical to a run without the first
    * - ``top_kalman_mixed``
      - scalar and Kalman channels together, and the reload rule across commits
+   * - ``top_ring_wrap``
+     - 16 channels with quarter-period codes into 4 KB rings, which wrap four times (tracking)
+       and twice (raw dump) while the host drains them
+   * - ``top_coalescing``
+     - the count rule on the tracking ring, the timer rule on the raw dump ring and both on the
+       event ring, with ``o_irq`` and ``IRQ_STATUS`` checked every cycle against the write responses
+   * - ``top_pps_marks``
+     - ``o_pps`` width and period in cycles, and a time mark after each rise whose ``TIME_MARK``
+       event must carry the window and phase of the rise plus the mark's delay
 
 Pull-in, closure and convergence take longer than an RTL run can cover. The tests
 ``top_long_one_channel``, ``top_long_pull_in`` and ``top_long_dynamics`` run the block model alone

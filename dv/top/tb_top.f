@@ -1,3 +1,4 @@
++incdir+dv/top
 dv/top/tb_top_if.sv
 dv/top/tb_top_pkg.sv
 dv/top/tb_top.sv

@@ -168,6 +168,8 @@ module tb_top #(
   logic [31:0] commands[$][CMD_WORDS];
   int unsigned command_windows[$];
 
+  `include "tb_top_rules.svh"
+
   function automatic void read_config(int unsigned run);
     int fd;
     string key;
@@ -187,6 +189,7 @@ module tb_top #(
     setup_addr.delete();
     setup_data.delete();
     foreach (expect_overflow[i]) expect_overflow[i] = '1;
+    rules_defaults();
     fd = $fopen($sformatf("%s/config_%0d.txt", dir, run), "r");
     `YF_CHECK(fd != 0, $sformatf("config_%0d.txt missing", run));
     if (fd == 0) return;
@@ -215,7 +218,7 @@ module tb_top #(
           setup_addr.push_back(value);
           setup_data.push_back(k);
         end
-        default: `YF_CHECK(0, {"unknown config key ", key});
+        default: if (!rules_config(key, value, fd)) `YF_CHECK(0, {"unknown config key ", key});
       endcase
     end
     $fclose(fd);
@@ -328,6 +331,7 @@ module tb_top #(
     end
     host.write_reg(REG_IRQ_ENABLE, 32'h0001_1F00);
     foreach (setup_addr[i]) host.write_reg(16'(setup_addr[i]), setup_data[i]);
+    rules_setup();
 
     // setup commands run before any window starts
     next = 0;
@@ -344,6 +348,7 @@ module tb_top #(
     fork
       l1_player.play();
       l5_player.play();
+      rules_traffic(done);
       begin
         while (next < commands.size()) begin
           while (windows_played() < command_windows[next]) @(posedge clk);
@@ -413,6 +418,7 @@ module tb_top #(
         `YF_CHECK_EQ(data, expect_overflow[k], $sformatf("RING_OVERFLOW[%0d]", k));
       end
     end
+    rules_checks();
   endtask
 
   task automatic do_run(int unsigned run);

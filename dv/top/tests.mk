@@ -129,3 +129,31 @@ top_long_aiding_TOP    := tb_model_selfcheck
 top_long_aiding_FILES  := dv/tb/model/tb_model_selfcheck.sv
 top_long_aiding_ARGS   := +seed=1
 top_long_aiding_GEN    := $(TB_TOP_LONG) aiding --ms 400
+
+# RINGS, INTERRUPTS AND TIMEBASE
+# The scenarios of dv/tests/cases/top_records.py reuse the generator above, and the testbench
+# checks their ring, interrupt and timebase rules cycle by cycle beside the records.
+TB_TOP_RECORDS := $(PYTHON) dv/tests/cases/top_records.py --num-lanes 2 --out $$TEST_DIR --test
+
+TESTS                   += top_ring_wrap
+top_ring_wrap_TOP       := tb_top
+top_ring_wrap_FILES     := $(TB_TOP_FILES)
+top_ring_wrap_ARGS      := -GNUM_LANES=2 +seed=21 +watchdog=8000000
+top_ring_wrap_GEN       := $(TB_TOP_RECORDS) ring_wrap --ms 2.5
+top_ring_wrap_VERILATOR := $(TB_TOP_VERILATOR)
+
+TESTS                    += top_coalescing
+top_coalescing_TOP       := tb_top
+top_coalescing_FILES     := $(TB_TOP_FILES)
+top_coalescing_ARGS      := -GNUM_LANES=2 +seed=22 +watchdog=8000000
+top_coalescing_GEN       := $(TB_TOP_RECORDS) coalescing --ms 2.5
+top_coalescing_VERILATOR := $(TB_TOP_VERILATOR)
+
+# The streams play without gaps, so every window is eight cycles long and o_pps can be timed
+# in cycles.
+TESTS                   += top_pps_marks
+top_pps_marks_TOP       := tb_top
+top_pps_marks_FILES     := $(TB_TOP_FILES)
+top_pps_marks_ARGS      := -GNUM_LANES=2 +seed=23 +gap=0 +watchdog=8000000
+top_pps_marks_GEN       := $(TB_TOP_RECORDS) pps_marks --ms 2.5
+top_pps_marks_VERILATOR := $(TB_TOP_VERILATOR)
