@@ -68,7 +68,7 @@ Units
      - capture at 4.096 MS/s, replica, FFT search over Doppler bins, peak (``doc/acquisition.rst``)
      - SRAM
 
-The aiding queue, hand-over bus and measurement latch are
+The aiding queue and measurement latch are
 planned and not built. Their rules are fixed in the
 interface specification so that the built units do not change when they arrive.
 

@@ -16,7 +16,7 @@ Features not built
   single searches at -18 dB and -6 dB (``acq_engine_gold``, ``acq_engine_e1``,
   ``acq_engine_sat``). The block model rejects an accepted ACQ_START because it has no search
   yet.
-- The L5 hand-over bus and the measurement latch and its records.
+- The measurement latch and its records.
 - The full-load target (128 channels at 1 ms, acquisition running, 30% of write responses stalled)
   is not measured on the whole block. Top-level tests use the two-lane build. At unit level,
   ``sched_burst`` shows the scheduler's bound of 2,049 cycles for 128 channels, and
@@ -61,6 +61,13 @@ Weaknesses
   (``pps_next_r``, a 32-bit add). Nothing has been placed or routed.
 - The lane's parameter banks (8 slots, 2 banks, 16 words of 32 bits in each lane) are held in
   flip-flops, 8,192 bits a lane where the rule for arrays is 4,096 bits.
+- The hand-over's words reach the target with one cycle to spare when the source is slot 7, the
+  target slot 0 and the windows are back to back. The assertion ``a_ho_start_window`` checks the
+  start window in every run. Neither the hand-over unit nor the longer secondary-index reduction
+  of the lane (five and four conditional subtracts in stages 5 and 6, was four and three) has
+  been synthesized.
+- A hand-over whose source code rate is above 2^32/60 starts the target a chip late without any
+  report, and nothing checks that the source is on L1/E1 and the target on L5/E5a.
 - The memory-code source needs codes whose last word holds at least 16 chips and periods of about
   64 chips or more for a flip to a different memory code.
 - The filter accuracy bound is checked over 1,000 updates only at 1 ms with the VCTCXO and an IMU

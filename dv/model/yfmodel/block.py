@@ -46,7 +46,7 @@ REJ_HO_SOURCE = 0x0A
 REJ_HO_TARGET = 0x0B
 
 # units behind AIDING, HANDOVER and LATCH that the RTL has; the others answer NOT_BUILT
-BUILT_UNITS = frozenset()
+BUILT_UNITS = frozenset({"handover"})
 ALL_UNITS = frozenset({"aiding", "handover", "latch"})
 UNIT_OF = {OP_AIDING: "aiding", OP_HANDOVER: "handover", OP_LATCH: "latch"}
 

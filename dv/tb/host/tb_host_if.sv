@@ -362,7 +362,7 @@ module tb_host_if #(
   bit unit_pending = 1'b0;
   ctx_answer_t unit_next;
   // Unit commands that the decoder still rejects as not built.
-  int not_built_ops[$] = '{3, 4, 7};
+  int not_built_ops[$] = '{4, 7};
   ctx_req_t ctx_log[$];
   bit ctx_pending = 1'b0;
   ctx_answer_t ctx_next;
