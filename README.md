@@ -22,6 +22,8 @@ tracking, raw-dump and event records through rings written by the block's AXI4 m
 - Two sample streams of 4-bit I and Q with input FIFOs, pulse blanking, DC removal, two
   adaptive notch filters, requantization and power statistics per band.
 - Receiver time, PPS from an atomic compare value, and time marks through a synchronizer.
+- A measurement latch of every running channel's code and carrier state at one sample, on a
+  command schedule, a register write, the PPS or a time mark, written as measurement records.
 - Correlator lanes of eight channel slots: 32-bit carrier and code NCOs with a frequency-rate
   word, 3-bit carrier wipe-off, five taps at programmable spacing, BOC(1,1), a noise correlator,
   a programmable two-register Gold generator (GPS L1 C/A and L5) and a 64-code memory.
@@ -47,8 +49,8 @@ tracking, raw-dump and event records through rings written by the block's AXI4 m
   code-memory replica with BOC(1,1) for E1, FFT correlation over up to 255 Doppler bins with
   non-coherent sums of up to 10 blocks, and a peak, second peak and noise mean per search.
 
-Not built yet: aiding, the L5 hand-over and the measurement latch. Their commands are rejected
-with reason `NOT_BUILT`.
+Not built yet: aiding and the L5 hand-over. Their commands are rejected with reason
+`NOT_BUILT`.
 
 ## Documents
 
@@ -84,10 +86,10 @@ Every figure below names the make target that produced it, run on this repositor
 | `make formal` | context-store isolation proved unbounded; dump queue (depth 10), scheduler service bound (depth 16), the scheduler's filter path (depth 14) and record-ring pointers (depth 16) hold as bounded proofs |
 | `make test-kf_filter_accuracy` | 1,000 filter updates at 1 ms: the engine's states stay within 2.1e-8 cycle of phase and 8.0e-6 Hz of frequency of the float64 model (the target is 1e-3 cycle and 0.01 Hz) |
 | `make test-kf_filter_load` | 128 filter updates offered at once, 30% of result cycles stalled: worst latency 128,672 cycles, against 600,000 cycles in 1 ms; one update costs 16,048 cycles |
+| `make test-acq_search` | 40 searches of GPS L1 C/A at -21 dB per sample, 1 ms over 21 bins of 500 Hz: the peak code phase and Doppler bin match the float64 numpy.fft model in 40 of 40 trials (the target is 95%) |
 | `make test-acq_engine_gold` | an acquisition search of 7 bins and 2 blocks takes 69,709 cycles from the end of its capture to its record (`ACQ_SEARCH_CYCLES`), as the formula `4096·(N·B + 3) + 77` of `doc/acquisition.rst` gives; 41 bins of one block take 0.30 ms by that formula |
 
-The full-load target is measured for the engine alone, and the acquisition target is not measured
-yet (see `doc/known_issues.rst`).
+The full-load target is measured for the engine alone (see `doc/known_issues.rst`).
 
 ## Synthesis
 
