@@ -159,9 +159,13 @@ Weaknesses
   notches run in no top-level test.
 - The acquisition second peak is searched in the peak's Doppler bin only, and the noise mean
   includes the peak and its neighbours (``doc/acquisition.rst``).
-- Top-level tests do not cover ring credits, a successful code load or sample overflow. Those are
-  covered by unit tests only. In ``top_pps_marks`` every second edge of a close pair was reported,
-  so ``MARK_MISSED`` is checked at zero there and a missed mark is not reached at top level.
+- In ``top_pps_marks`` every second edge of a close pair was reported, so ``MARK_MISSED`` is
+  checked at zero there and a missed time mark is not reached at top level.
+- ``top_credits`` checks the credit rule only in the spans where a reject's event is certainly
+  staged (18 record bursts of other classes in its run), because the staging FIFOs cannot be seen
+  at the ports. The rules monitor's 16-cycle allowance for the coalescing status bit, and the
+  64-cycle margin for forming an event record, are the testbench's own assumptions, since the
+  specification gives neither latency.
 - No top-level test of the RTL writes measurement records yet. The block model's latch runs on
   the model alone (``top_long_latch``). The timebase, lanes and collector are tested on their
   own, and the wiring between them and to the host interface in ``rtl/yf_top.sv`` is checked only

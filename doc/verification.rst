@@ -478,6 +478,21 @@ The specification gives no latency from a write response to the ``RING_WR`` adva
 monitor lets a coalescing status bit follow its due cycle by up to 16 cycles. Its ``o_irq`` check
 is therefore exact only outside those 16 cycles and the span of the handler's clearing write.
 
+The memory code of ``top_code_load`` is the pseudo-random stand-in of ``codes.e1_like_code``,
+because ``codes.py`` holds no Galileo code tables. The generator also checks that the model's
+prompt sum stands at least 1.5 times above the early and late sums, so the records show the
+loaded code being tracked.
+
+In ``top_overflow`` no channel uses L5, so the burst beats reach no record. After the run the
+testbench plays single L1 beats until windows stop, which takes every L5 sample still held in the
+FIFO or the conditioning, so ``OVERFLOW_COUNT`` must equal the L5 beats offered less the windows
+started.
+
+``top_credits`` can only see the order of the record bursts, not the staging FIFOs. The credit
+rule is checked while a ``CMD_REJECT`` event is certainly staged, that is from 64 cycles after
+``CMD_HEAD`` was seen past its command (the decoder waits while the event staging is full) until
+its own burst. In that span no other class may send more than its credit between two event bursts.
+
 A scenario is built by ``dv/tests/cases/top_scenarios.py`` at test time. It generates the band
 streams with ``signal.py`` (4-bit samples with noise), writes the channel setup as ``CFG_WRITE``
 commands followed by timed ``COMMIT`` commands, runs the block model over the whole stream and
@@ -590,6 +605,15 @@ names, and its carrier is the L1 Doppler times 115/154.
    * - ``top_pps_marks``
      - ``o_pps`` width and period in cycles, and a time mark after each rise whose ``TIME_MARK``
        event must carry the window and phase of the rise plus the mark's delay
+   * - ``top_code_load``
+     - CODE_LOAD of a 4,092-chip code from host memory, its ``CODE_LOADED`` event, and a channel
+       tracking that memory code with BOC(1,1) and the CS25 secondary code
+   * - ``top_overflow``
+     - two bursts of L5 beats at one a cycle, the overflow count against a ledger of every L5 beat,
+       the sticky status, ``IRQ_STATUS[18]`` and one ``ERROR`` event per episode
+   * - ``top_credits``
+     - raw dumps of 16 channels flooding ring 1 with 97% of B cycles stalled and twelve rejects
+       waiting beside them, with no class sending more than its credit while a reject waits
 
 Pull-in, closure and convergence take longer than an RTL run can cover. The tests
 ``top_long_one_channel``, ``top_long_pull_in`` and ``top_long_dynamics`` run the block model alone

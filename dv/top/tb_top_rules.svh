@@ -1,6 +1,7 @@
   // RING, INTERRUPT AND TIMEBASE RULES
   // Cycle-level checks of the rules the host sees beside the records: ring wraps, interrupt
-  // coalescing, PPS and time marks. Expected values follow the interface specification.
+  // coalescing, PPS and time marks, sample overflow and ring credits. Expected values follow the
+  // interface specification.
 
   // The status bit may follow the write response that completes its record by up to this many
   // cycles, because the specification gives no latency from the response to the RING_WR advance.
@@ -36,6 +37,23 @@
   longint unsigned pps_falls[$];
   int unsigned mark_edges;
   record_t optional_marks[$];
+  int unsigned credits[NUM_CLASSES];
+  int unsigned reject_first;  // ring index of the first watched command
+  int unsigned reject_count;
+  int unsigned reject_event;  // class 4 records written before the first watched reject
+  longint unsigned reject_seen[$];  // cycle by which each watched command had been executed
+  int aw_classes[$];  // class and cycle of every record burst
+  longint unsigned aw_cycles[$];
+  int unsigned burst_window[$];  // L5 overflow bursts: windows played before each, beats, held slots
+  int unsigned burst_beats[$];
+  int unsigned burst_drain[$];
+  int unsigned burst_first[$];
+  int unsigned burst_last[$];
+  int unsigned burst_total;
+  int unsigned burst_skip;
+  record_t optional_errors[$];
+  int unsigned host_addr[$];  // words the host writes into its memory before the commands
+  int unsigned host_data[$];
 
   function automatic void rules_defaults();
     ring_log = 16;
@@ -44,6 +62,21 @@
     marks_on = 0;
     mark_edges = 0;
     optional_marks.delete();
+    host_addr.delete();
+    host_data.delete();
+    burst_window.delete();
+    burst_beats.delete();
+    burst_drain.delete();
+    burst_first.delete();
+    burst_last.delete();
+    burst_total = 0;
+    burst_skip = 0;
+    reject_count = 0;
+    reject_seen.delete();
+    aw_classes.delete();
+    aw_cycles.delete();
+    foreach (credits[k]) credits[k] = 0;
+    optional_errors.delete();
     pps_rises.delete();
     pps_falls.delete();
     for (int k = 0; k < NUM_CLASSES; k++) begin
@@ -90,18 +123,44 @@
         pps_period = b;
       end
       "marks": marks_on = value != 0;
+      "burst": begin
+        void'($fscanf(fd, "%d %d", a, b));
+        burst_window.push_back(value);
+        burst_beats.push_back(a);
+        burst_drain.push_back(b);
+      end
+      "credit": begin
+        void'($fscanf(fd, "%d", a));
+        credits[value] = a;
+      end
+      "watch_rejects": begin
+        void'($fscanf(fd, "%d %d", a, b));
+        reject_first = value;
+        reject_count = a;
+        reject_event = b;
+      end
+      "host_word": begin
+        void'($fscanf(fd, "%h", a));
+        host_addr.push_back(value);
+        host_data.push_back(a);
+      end
       default: return 0;
     endcase
     return 1;
   endfunction
 
   task automatic rules_setup();
+    foreach (host_addr[i]) memory.write_word(64'(host_addr[i]), host_data[i]);
     for (int k = 0; k < NUM_CLASSES; k++) begin
       if (!coal_mask[k]) continue;
       host.write_reg(ring_reg(k, RING_COAL_COUNT), coal_count[k]);
       host.write_reg(ring_reg(k, RING_COAL_COUNT) + 16'h4, coal_timer[k]);
     end
     if (coal_mask != 0) host.write_reg(REG_IRQ_ENABLE, coal_mask);
+    if (burst_beats.size() != 0) host.write_reg(REG_IRQ_ENABLE, 32'h0004_0000);
+    for (int k = 0; k < NUM_CLASSES; k++) begin
+      if (credits[k] != 0) host.write_reg(ring_reg(k, RING_CREDIT), credits[k]);
+    end
     if (pps_on) begin
       host.write_reg(16'h1010, 1);
       host.write_reg(16'h101C, pps_width);
@@ -291,10 +350,134 @@
     end
   endtask
 
+  // SAMPLE OVERFLOW
+  // The L5 player is held, a burst of beats goes out one per cycle, and the player stays held
+  // for some more windows so that its FIFO drains below full. It then skips as many samples as
+  // it was held for, less two, so that the band ends a few samples ahead of L1 and the FIFO
+  // never fills again. No channel uses L5, so its samples reach no record. The handler clears
+  // IRQ_STATUS[18] after each burst but the last, which closes the episode.
+  task automatic l5_burst(int unsigned index);
+    record_t record;
+    longint unsigned start;
+    int unsigned skip;
+    while (windows_played() < burst_window[index]) @(posedge clk);
+    l5_player.hold = 1;
+    start = cycle;
+    repeat (16) @(posedge clk);
+    burst_first.push_back(l1_player.sent);
+
+    // an event is expected for every beat until the end of the run, when their count is known
+    for (int i = 0; i < burst_beats[index]; i++) begin
+      record = new(8);
+      foreach (record.words[j]) begin
+        record.words[j] = '0;
+        record.mask[j] = '1;
+      end
+      record.words[0] = 32'h000A_0004;  // ERROR, channel 0
+      record.words[1] = 2;  // L5 sample overflow
+      record.mask[0] = 32'hFFFF_7FFF;
+      record.mask[2] = '0;  // time checked after the run
+      record.mask[3] = '0;
+      expect_mark(record);
+      optional_errors.push_back(record);
+    end
+    for (int i = 0; i < burst_beats[index]; i++) begin
+      l5_if.tvalid <= 1'b1;
+      l5_if.tdata <= 8'(i * 37);
+      @(posedge clk);
+    end
+    l5_if.tvalid <= 1'b0;
+    burst_last.push_back(l1_player.sent);
+    burst_total += burst_beats[index];
+    repeat (8 * burst_drain[index]) @(posedge clk);
+    skip = (cycle - start) / 8 - 2;
+    burst_skip += skip;
+    l5_player.sent += skip;
+    l5_player.hold = 0;
+  endtask
+
+  task automatic l5_bursts();
+    logic [31:0] status;
+    foreach (burst_beats[i]) begin
+      l5_burst(i);
+      if (i + 1 == burst_beats.size()) break;
+      host.read_reg(REG_IRQ_STATUS, status);
+      `YF_CHECK_EQ(status[18:17], 2'b10, $sformatf("IRQ_STATUS[18:17] after L5 burst %0d", i));
+      `YF_CHECK_EQ(irq, 1'b1, "o_irq with IRQ_ENABLE[18] after a burst");
+      host.write_reg(REG_IRQ_STATUS, 32'h0004_0000);
+    end
+  endtask
+
+  // RING CREDITS
+  // CMD_HEAD is polled, so the cycle at which it is seen past a reject bounds that command's
+  // execution from above. The decoder waits while the event staging is full, so from then on,
+  // with a margin for forming the record, the reject's event is staged or held by its producer
+  // until its burst goes out.
+  localparam int unsigned EVENT_MARGIN = 64;
+
+  task automatic reject_watch(ref bit done);
+    logic [31:0] head;
+    while (!done && reject_seen.size() < reject_count) begin
+      repeat (8) @(posedge clk);
+      host.read_reg(REG_CMD_HEAD, head);
+      while (reject_seen.size() < reject_count
+             && head[15:0] > reject_first + reject_seen.size()) begin
+        reject_seen.push_back(cycle);
+      end
+    end
+  endtask
+
+  // Between two event bursts, and from the staging of an event to its own burst, every other
+  // class may send at most one turn of records.
+  task automatic credit_checks();
+    int unsigned event_index;
+    int unsigned first_aw;
+    int unsigned runs;
+    int unsigned since[NUM_CLASSES];
+    int unsigned limit;
+    longint unsigned staged;
+    runs = 0;
+    `YF_CHECK_EQ(reject_seen.size(), reject_count, "watched rejects executed");
+    for (int i = 0; i < reject_seen.size(); i++) begin
+      staged = reject_seen[i] + EVENT_MARGIN;
+      event_index = 0;
+      first_aw = aw_classes.size();
+      for (int j = 0; j < aw_classes.size(); j++) begin
+        if (aw_classes[j] != 4) continue;
+        if (event_index == reject_event + i) begin
+          first_aw = j;
+          break;
+        end
+        event_index++;
+      end
+      `YF_CHECK(first_aw < aw_classes.size(), $sformatf("burst of watched reject %0d", i));
+      foreach (since[k]) since[k] = 0;
+      for (int j = 0; j < first_aw; j++) begin
+        if (aw_cycles[j] < staged) continue;
+        if (aw_classes[j] == 4) begin
+          foreach (since[k]) since[k] = 0;
+          continue;
+        end
+        since[aw_classes[j]]++;
+        runs++;
+        limit = credits[aw_classes[j]] == 0 ? 1 : credits[aw_classes[j]];
+        if (since[aw_classes[j]] > limit) begin
+          `YF_CHECK(0, $sformatf(
+                    "class %0d sent %0d records in one turn, credit %0d, while reject %0d waited",
+                    aw_classes[j], since[aw_classes[j]], limit, i));
+        end
+      end
+    end
+    `YF_CHECK(runs > 0, "records of other classes while a reject waited");
+    $display("credits: %0d records of other classes checked while rejects waited", runs);
+  endtask
+
   task automatic rules_traffic(ref bit done);
     fork
+      if (reject_count != 0) reject_watch(done);
       if (coal_mask != 0) irq_service(done);
       if (pps_on) mark_driver(done);
+      if (burst_beats.size() != 0) l5_bursts();
     join
   endtask
 
@@ -309,6 +492,10 @@
       if (m_if.awvalid && m_if.awready) begin
         k = ring_of(m_if.awaddr);
         burst_class.push_back(k);
+        if (k >= 0) begin
+          aw_classes.push_back(k);
+          aw_cycles.push_back(cycle);
+        end
         if (k >= 0) begin
           offset = m_if.awaddr - host.ring_base[k];
           if (offset < last_offset[k]) wraps[k]++;
@@ -327,6 +514,107 @@
       if (pps_on && pps === 1'b0 && pps_last === 1'b1) pps_falls.push_back(cycle);
     end
   end
+
+  function automatic longint unsigned time_of(record_t record);
+    return {record.words[3], record.words[2]};
+  endfunction
+
+  task automatic read_window(output longint unsigned window);
+    logic [31:0] low;
+    logic [31:0] high;
+    host.read_reg(16'h1000, low);
+    host.read_reg(16'h1004, high);
+    window = {high, low};
+  endtask
+
+  // The overflow count must close the ledger of L5 beats. Extra L1 beats after the run start
+  // one window each while L5 samples are left in its FIFO or conditioning, so the windows then
+  // count every L5 beat that was not dropped.
+  task automatic overflow_checks();
+    logic [31:0] data;
+    logic [31:0] count;
+    longint unsigned windows_seen;
+    longint unsigned windows_after;
+    longint unsigned offered;
+    int unsigned errors_seen;
+    int unsigned index;
+    longint unsigned when;
+    record_queue_t queue;
+    record_queue_t got;
+
+    read_window(windows_seen);
+    `YF_CHECK_EQ(windows_seen, longint'(windows), "windows started, every L1 sample taken");
+    windows_after = windows_seen;
+    for (int i = 0; i < 32; i++) begin
+      l1_if.tvalid <= 1'b1;
+      l1_if.tdata <= '0;
+      @(posedge clk);
+      l1_if.tvalid <= 1'b0;
+      repeat (63) @(posedge clk);
+      read_window(windows_after);
+      if (windows_after != windows_seen + i + 1) break;
+    end
+    offered = longint'(windows) + burst_total - burst_skip;
+    host.read_reg(16'h3014, count);
+    $display("L5 overflow: %0d beats offered, %0d taken by windows, %0d of them after the run, %0d dropped",
+             offered, windows_after, windows_after - windows_seen, count);
+    `YF_CHECK(count >= burst_beats.size() && windows_after - windows_seen < 31,
+              "L5 beats dropped in every burst, and a few left");
+    `YF_CHECK_EQ(longint'(count), offered - windows_after, "OVERFLOW_COUNT of L5");
+    host.write_reg(16'h3014, 0);
+    host.read_reg(16'h3014, data);
+    `YF_CHECK_EQ(data, 0, "OVERFLOW_COUNT cleared by a write");
+    host.read_reg(16'h2014, data);
+    `YF_CHECK_EQ(data, 0, "L1 OVERFLOW_COUNT");
+
+    host.read_reg(16'h3010, data);
+    `YF_CHECK_EQ(data[0], 1'b1, "L5 sticky overflow status");
+    host.read_reg(16'h2010, data);
+    `YF_CHECK_EQ(data[0], 1'b0, "L1 sticky overflow status");
+    host.read_reg(REG_IRQ_STATUS, data);
+    `YF_CHECK_EQ(data[18:17], 2'b10, "IRQ_STATUS[18:17] after an L5 overflow");
+    `YF_CHECK_EQ(irq, 1'b1, "o_irq with IRQ_ENABLE[18]");
+    host.write_reg(16'h3010, 1);
+    host.read_reg(16'h3010, data);
+    `YF_CHECK_EQ(data[0], 1'b0, "L5 sticky overflow status after its clear");
+    host.write_reg(REG_IRQ_STATUS, 32'h0004_0000);
+    host.read_reg(REG_IRQ_STATUS, data);
+    `YF_CHECK_EQ(data[18], 1'b0, "IRQ_STATUS[18] after its clear");
+    repeat (2) @(posedge clk);
+    `YF_CHECK_EQ(irq, 1'b0, "o_irq after the clear");
+
+    // ERROR events: count against the rule, time within the burst
+    queue = host.records.expected[4][0];
+    errors_seen = 0;
+    foreach (optional_errors[i]) begin
+      errors_seen++;
+      for (int j = 0; j < queue.size(); j++) begin
+        if (queue[j] == optional_errors[i]) begin
+          queue.delete(j);
+          host.records.expected_count[4]--;
+          errors_seen--;
+          break;
+        end
+      end
+    end
+    host.records.expected[4][0] = queue;
+    `YF_CHECK_EQ(errors_seen, burst_beats.size(), "ERROR events, one per overflow episode");
+
+    // The window of the first drop lags the L1 beats played by the conditioning latency, so an
+    // event may name a window up to eight before the burst's first.
+    got = host.records.received[4][0];
+    index = 0;
+    foreach (got[i]) begin
+      if (got[i].words[0][23:16] != 8'h0A) continue;
+      when = time_of(got[i]);
+      if (index < burst_first.size()) begin
+        `YF_CHECK(when + 8 >= burst_first[index] && when <= burst_last[index], $sformatf(
+                  "ERROR event at window %0d, burst %0d from %0d to %0d L1 beats played", when,
+                  index, burst_first[index], burst_last[index]));
+      end
+      index++;
+    end
+  endtask
 
   // END OF RUN
   task automatic rules_checks();
@@ -368,6 +656,9 @@
       $display("o_pps: %0d rises, %0d falls", pps_rises.size(), pps_falls.size());
     end
 
+    if (burst_beats.size() != 0) overflow_checks();
+    if (reject_count != 0) credit_checks();
+
     if (marks_on) begin
       missed = 0;
       queue = host.records.expected[4][0];
@@ -375,6 +666,7 @@
         for (int j = 0; j < queue.size(); j++) begin
           if (queue[j] == optional_marks[i]) begin
             queue.delete(j);
+            host.records.expected_count[4]--;
             missed++;
             break;
           end

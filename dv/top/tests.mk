@@ -263,3 +263,25 @@ top_pps_marks_FILES     := $(TB_TOP_FILES)
 top_pps_marks_ARGS      := -GNUM_LANES=2 +seed=23 +gap=0 +watchdog=8000000
 top_pps_marks_GEN       := $(TB_TOP_RECORDS) pps_marks --ms 2.5
 top_pps_marks_VERILATOR := $(TB_TOP_VERILATOR)
+
+TESTS                   += top_code_load
+top_code_load_TOP       := tb_top
+top_code_load_FILES     := $(TB_TOP_FILES)
+top_code_load_ARGS      := -GNUM_LANES=2 +seed=24 +watchdog=14000000
+top_code_load_GEN       := $(TB_TOP_RECORDS) code_load --ms 8.5
+top_code_load_VERILATOR := $(TB_TOP_VERILATOR)
+
+TESTS                  += top_overflow
+top_overflow_TOP       := tb_top
+top_overflow_FILES     := $(TB_TOP_FILES)
+top_overflow_ARGS      := -GNUM_LANES=2 +seed=25 +gap=0 +watchdog=8000000
+top_overflow_GEN       := $(TB_TOP_RECORDS) overflow --ms 2.5
+top_overflow_VERILATOR := $(TB_TOP_VERILATOR)
+
+# Write responses are stalled in 97% of cycles, so the record classes queue up behind the writer.
+TESTS                 += top_credits
+top_credits_TOP       := tb_top
+top_credits_FILES     := $(TB_TOP_FILES)
+top_credits_ARGS      := -GNUM_LANES=2 +seed=26 +b_stall=97 +watchdog=8000000
+top_credits_GEN       := $(TB_TOP_RECORDS) credits --ms 2.5
+top_credits_VERILATOR := $(TB_TOP_VERILATOR)

@@ -214,7 +214,8 @@ class Plan:
         model = block.Block(num_lanes=num_lanes, units=getattr(self, "units", None))
         model.run(block.Scenario(l1, l5, self.commands, cond_writes=self.cond_writes,
                                  reg_writes=getattr(self, "reg_writes", []),
-                                 acq_writes=getattr(self, "acq_writes", [])))
+                                 acq_writes=getattr(self, "acq_writes", []),
+                                 code_memory=getattr(self, "code_memory", {})))
         return model
 
 
