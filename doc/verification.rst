@@ -607,7 +607,8 @@ names, and its carrier is the L1 Doppler times 115/154.
        event must carry the window and phase of the rise plus the mark's delay
    * - ``top_code_load``
      - CODE_LOAD of a 4,092-chip code from host memory, its ``CODE_LOADED`` event, and a channel
-       tracking that memory code with BOC(1,1) and the CS25 secondary code
+       tracking that memory code with BOC(1,1) and the CS25 secondary code from index 2, whose
+       chip of 1 wipes off the first epoch
    * - ``top_overflow``
      - two bursts of L5 beats at one a cycle, the overflow count against a ledger of every L5 beat,
        the sticky status, ``IRQ_STATUS[18]`` and one ``ERROR`` event per episode

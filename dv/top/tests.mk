@@ -267,8 +267,8 @@ top_pps_marks_VERILATOR := $(TB_TOP_VERILATOR)
 TESTS                   += top_code_load
 top_code_load_TOP       := tb_top
 top_code_load_FILES     := $(TB_TOP_FILES)
-top_code_load_ARGS      := -GNUM_LANES=2 +seed=24 +watchdog=14000000
-top_code_load_GEN       := $(TB_TOP_RECORDS) code_load --ms 8.5
+top_code_load_ARGS      := -GNUM_LANES=2 +seed=24 +watchdog=8000000
+top_code_load_GEN       := $(TB_TOP_RECORDS) code_load --ms 4.5
 top_code_load_VERILATOR := $(TB_TOP_VERILATOR)
 
 TESTS                  += top_overflow

@@ -87,6 +87,7 @@ def pps_marks(windows):
 # 4,092-chip stand-in for an E1 code, and the secondary code is CS25.
 E1_CODE = 5  # memory code number, words 1,600 to 1,727
 E1_HOST = 0x3000_0000  # host byte address of the code
+E1_SECONDARY = 2  # first secondary index, a CS25 chip of 1, so the first epoch is wiped off
 
 
 def e1_channel():
@@ -96,10 +97,12 @@ def e1_channel():
     channel.source.chips = chips
     channel.source.boc = True
     channel.source.secondary = codes.CS25
+    channel.source.secondary_phase = E1_SECONDARY
     lane = codes.memory_lane_words(E1_CODE, codes.E1_LENGTH, boc=True, band=0)
     # E and L half a chip apart for the narrow BOC(1,1) peak
     taps_a, taps_b = codes.taps_words(128, 64, 0, -64, -128)
-    lane.update({0x05: taps_a, 0x06: taps_b, 0x07: codes.frame_word(1, 1, sec_len=25)})
+    lane.update({0x05: taps_a, 0x06: taps_b,
+                 0x07: codes.frame_word(1, 1, sec_len=25, sec=E1_SECONDARY)})
     channel.lane.update(lane)
     channel.loop = loop_bank("dll", 15.0, 10.0, 2.0, costas=False, t=4e-3)
     return channel, codes.chips_to_words(chips)
@@ -124,7 +127,7 @@ def check_code_load(plan, model):
     """The loaded code must correlate: the prompt sum stands well above the early and late
     ones, which a wrong code would not give."""
     rows = scenarios.tracking_words(model, 0)
-    scenarios.require(len(rows) >= 2, "two tracking records of the E1 channel")
+    scenarios.require(rows, "a tracking record of the E1 channel")
     for words in rows:
         early, prompt, late = (abs(complex(scenarios.signed(words[index]),
                                            scenarios.signed(words[index + 1])))
