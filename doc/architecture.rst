@@ -60,7 +60,8 @@ Units
        hardware threads, fixed microprogram
      - register file and state SRAM
    * - composer
-     - NCO word composition, residue carry, saturation, tracking records, commit completion
+     - NCO word composition, aiding queue and recomposition, residue carry, saturation, tracking
+       records, commit completion
      - SRAM
    * - host interface
      - registers, command fetch and decode, code load, record rings, interrupts
@@ -68,9 +69,6 @@ Units
    * - acquisition engine
      - capture at 4.096 MS/s, replica, FFT search over Doppler bins, peak (``doc/acquisition.rst``)
      - SRAM
-
-The aiding queue is planned and not built. Its rules are fixed in the
-interface specification so that the built units do not change when they arrive.
 
 Sample conditioning
 -------------------

@@ -6,11 +6,9 @@ measured, tests that fail, and weaknesses found by probes or by reasoning. The t
 section "Failing tests", so a test listed there runs and is reported without failing
 ``make test``.
 
-Features not built
-------------------
+Targets not measured
+--------------------
 
-- Aiding: the aiding queue, recomposition on arrival and the aiding command. AIDING is rejected
-  with ``NOT_BUILT``. The lane's second word set and stamp compare are built and tested.
 - The full-load target (128 channels at 1 ms, acquisition running, 30% of write responses stalled)
   is not measured on the whole block. Top-level tests use the two-lane build. At unit level,
   ``sched_burst`` shows the scheduler's bound of 2,049 cycles for 128 channels, and
@@ -25,11 +23,6 @@ Failing tests
   of the last place". The engine's sin, cos and sinc approximations (errors up to 6.5e-7) account
   for it. The states stay within 3e-8 cycle and 6e-6 Hz of the model.
 
-- ``top_acquisition``: the host's writes to ``ACQ_G1_CTRL`` to ``ACQ_G2_STATE`` (``0xB020`` to
-  ``0xB02C``) are answered with an error and leave the generators at their reset value, so the
-  search correlates with a constant replica and its record is flat (peak, second peak and noise
-  mean all 131,072). The tracking records of the channel started from the model's record match.
-
 - ``lane_mem_busy``: with the code-memory grant busy 60% of the time, a memory code's first words
   can arrive after the eight windows before a start, and codes whose last word holds only 1 or 4
   chips (33 and 100 chips) can miss a chip at the period end, because the two-word buffer refills
@@ -40,13 +33,13 @@ Failing tests
 - ``top_aiding_periods``: AIDING is rejected with ``NOT_BUILT`` until the aiding unit is merged.
 - ``top_aiding_garbage``: AIDING is rejected with ``NOT_BUILT`` until the aiding unit is merged.
 - ``top_aiding_accel``: AIDING is rejected with ``NOT_BUILT`` until the aiding unit is merged.
-- ``top_handover``: HANDOVER is rejected with ``NOT_BUILT`` until the hand-over unit is merged.
-- ``top_handover_stop``: HANDOVER is rejected with ``NOT_BUILT`` until the hand-over unit is
-  merged.
-- ``top_latch_epoch``: LATCH is rejected with ``NOT_BUILT`` until the measurement latch is merged.
-- ``top_latch_start_stop``: LATCH is rejected with ``NOT_BUILT`` until the measurement latch is
-  merged.
-- ``top_latch_phase``: LATCH is rejected with ``NOT_BUILT`` until the measurement latch is merged.
+- ``top_latch_epoch``: word 8 (C/N0) of the measurement records reads 0, because the composer does
+  not yet write the ``cn0`` field of its pending updates (it comes with the aiding unit). Every
+  other word matches the model.
+- ``top_latch_start_stop``: word 8 (C/N0) of the measurement records reads 0, as in
+  ``top_latch_epoch``.
+- ``top_latch_phase``: AIDING is rejected with ``NOT_BUILT`` until the aiding unit is merged, and
+  word 8 of the measurement records reads 0 as in ``top_latch_epoch``.
 
 Weaknesses
 ----------
@@ -91,7 +84,7 @@ Weaknesses
   update spreads it into ``x`` and ``P``, where the specification says that a failing update
   changes neither. Zeroing ``p`` needs about 30 issue slots, and the program uses 1,001 of 1,024.
 - In Kalman mode nothing closes the code loop (found by the review of the filter's
-  specification). The code follows the host's aiding, which is not built, and any loop code
+  specification). The code follows the host's aiding, and any loop code
   correction frozen in the composer at the switch stays in the code rate. A 5-unit correction
   drifts the code by 0.087 chip/s. A start in Kalman mode forms the code base with the first
   frequency step in it, and the DLL runs open while the channel is in Kalman mode and steps the
@@ -140,12 +133,12 @@ Weaknesses
   behaviour is shown by the block model alone (``top_long_*``).
 - The acquisition engine waits for windows to capture, so a search started with no band enabled
   stays busy until reset, and no command or register aborts it.
-- The acquisition engine stays busy for up to 4,019 cycles after its record, because its FFT
+- The acquisition engine stays busy for up to 4,018 cycles after its record, because its FFT
   pipelines are fed in whole frames. A search right after a record gets ``ACQ_BUSY``.
-- The acquisition units meet the clock one at a time by the synthesis estimate, with 0 to 118 ps
-  to spare, but the whole engine misses it by 46 ps on the power stage's 31-bit add
-  (``make synth SYNTH_TOP=yf_acq_engine``), and the block with the engine has not been
-  synthesized.
+- The synthesis estimate of the whole acquisition engine (``make synth SYNTH_TOP=yf_acq_engine``)
+  misses the clock by 34 ps on 78a64b4, in a twiddle multiplier of the inverse FFT, and met it
+  with 40 ps to spare on 69e93dd. ``yf_acq_accum`` alone misses by 14 ps on the 33-bit sum of two
+  of its sums. The block with the engine has not been synthesized, and nothing has been placed.
 - The acquisition model computes the two transforms in float64, so the tests against it compare
   the peak cell, the capture, the header and, for 4 ms codes, the quarter sums within a bound,
   but not the peak value, the second peak, the noise mean or header bits 18 and 19 of a record.
@@ -166,14 +159,6 @@ Weaknesses
   at the ports. The rules monitor's 16-cycle allowance for the coalescing status bit, and the
   64-cycle margin for forming an event record, are the testbench's own assumptions, since the
   specification gives neither latency.
-- No top-level test of the RTL writes measurement records yet. The block model's latch runs on
-  the model alone (``top_long_latch``). The timebase, lanes and collector are tested on their
-  own, and the wiring between them and to the host interface in ``rtl/yf_top.sv`` is checked only
-  by lint and by ``top_errors``, which sends malformed LATCH commands.
-- The measurement record's C/N0 is 0 until the composer fills the ``cn0`` field of its pending
-  updates. The lane's handling of the field is tested with a testbench composer. The block
-  model's composer fills it, so the block model's latch scenario ``latch_start_stop``, run
-  against this RTL from a copy of the tree, differs only in word 8 of its measurement records.
 - The measurement collector picks the lowest lane with a snapshot and muxes its entry (8 to 1 in
   the lane, 16 to 1 in the collector) into one register in one cycle. It has not been synthesized
   and may join the paths that miss 600 MHz.
@@ -199,3 +184,14 @@ Weaknesses
   buffer has room for an event from every request in flight. The scheduler's bound is then
   ``128·A + 1`` cycles with ``A`` the event class's service interval, against 2,049 cycles with
   a free event path (``doc/interface/regs_sched.rst``). No test runs a backed-up event path.
+- The composer's aiding path has not been synthesized. Its selection stage compares four 65-bit
+  time differences with a constant and muxes the chosen entries in one stage, which may be long.
+- When the lane loads set B, the composer has carried set A's rounding residue, so the carrier phase
+  over that one code period can differ from the 48-bit value by up to one word LSB per sample
+  (about 1.7e-5 cycle over a 1 ms period). Found by reasoning.
+- An aiding entry extrapolates its Doppler for at most 2^31 − 1 windows (28.6 s) past its stamp.
+- An AIDING command holds the composer's input until the items in flight and the recomposition
+  have left, a few tens of cycles per command. The effect on other channels at full load is not
+  measured.
+- The composer testbench is built by Verilator without C++ optimization, because its optimized
+  build passed the 10-minute limit of a test on a loaded machine (``dv/tb/composer/tests.mk``).

@@ -47,8 +47,8 @@ REJ_HO_TARGET = 0x0B
 REJ_ACQ_BUSY = 0x0D
 
 # units behind AIDING, HANDOVER and LATCH that the RTL has; the others answer NOT_BUILT
-BUILT_UNITS = frozenset({"handover", "latch"})
 ALL_UNITS = frozenset({"aiding", "handover", "latch"})
+BUILT_UNITS = ALL_UNITS
 UNIT_OF = {OP_AIDING: "aiding", OP_HANDOVER: "handover", OP_LATCH: "latch"}
 
 # The block leaves free how many windows pass between an ACQ_START's doorbell and the first

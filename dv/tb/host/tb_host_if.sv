@@ -362,7 +362,7 @@ module tb_host_if #(
   bit unit_pending = 1'b0;
   ctx_answer_t unit_next;
   // Unit commands that the decoder still rejects as not built.
-  int not_built_ops[$] = '{4};
+  int not_built_ops[$];
   ctx_req_t ctx_log[$];
   bit ctx_pending = 1'b0;
   ctx_answer_t ctx_next;
@@ -573,6 +573,12 @@ module tb_host_if #(
       aw_outstanding--;
       last_b_cycle = cycle;
     end
+  endtask
+
+  // The unit behind a unit command answers AID_FULL in the next cycle.
+  task automatic model_unit();
+    unit_rsp_valid = unit_pending;
+    unit_pending = unit_valid;
   endtask
 
   task automatic model_ctx();

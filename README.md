@@ -49,9 +49,6 @@ tracking, raw-dump and event records through rings written by the block's AXI4 m
   code-memory replica with BOC(1,1) for E1, FFT correlation over up to 255 Doppler bins with
   non-coherent sums of up to 10 blocks, and a peak, second peak and noise mean per search.
 
-Not built yet: aiding and the L5 hand-over. Their commands are rejected with reason
-`NOT_BUILT`.
-
 ## Documents
 
 - `doc/interface.rst`: ports, registers, commands, records and every rule a test needs.
@@ -87,7 +84,7 @@ Every figure below names the make target that produced it, run on this repositor
 | `make test-kf_filter_accuracy` | 1,000 filter updates at 1 ms: the engine's states stay within 2.1e-8 cycle of phase and 8.0e-6 Hz of frequency of the float64 model (the target is 1e-3 cycle and 0.01 Hz) |
 | `make test-kf_filter_load` | 128 filter updates offered at once, 30% of result cycles stalled: worst latency 128,672 cycles, against 600,000 cycles in 1 ms; one update costs 16,048 cycles |
 | `make test-acq_search` | 40 searches of GPS L1 C/A at -21 dB per sample, 1 ms over 21 bins of 500 Hz: the peak code phase and Doppler bin match the float64 numpy.fft model in 40 of 40 trials (the target is 95%) |
-| `make test-acq_engine_gold` | an acquisition search of 7 bins and 2 blocks takes 69,709 cycles from the end of its capture to its record (`ACQ_SEARCH_CYCLES`), as the formula `4096·(N·B + 3) + 77` of `doc/acquisition.rst` gives; 41 bins of one block take 0.30 ms by that formula |
+| `make test-acq_engine_gold` | an acquisition search of 7 bins and 2 blocks takes 69,710 cycles from the end of its capture to its record (`ACQ_SEARCH_CYCLES`), as the formula `4096·(N·B + 3) + 78` of `doc/acquisition.rst` gives; 41 bins of one block take 0.30 ms by that formula |
 
 The full-load target is measured for the engine alone (see `doc/known_issues.rst`).
 
@@ -130,6 +127,11 @@ negative margin is a miss.
 | `yf_sample_cond` (one of 2) | 13,350 | 1,392 | none | 1,618.6 | 32 | notch, `phase_r` to `product_r` |
 | `yf_timebase` | 2,827 | 648 | none | 383.5 | 0 (a miss under 1 ps) | `pps_next_r[0]` to `pps_next_r[31]` |
 | `yf_acq_engine` | 133,829 | 28,060 | 5 `fakeram7_128x64`, 162 `fakeram7_256x32` | 76,984.4 | -114 | `u_accum.o_total` to `u_peak.bin_carry_r` |
+
+Later runs of `yf_acq_engine`: on 69e93dd, with the power stage's sum split over two stages, it
+met the clock with 40 ps to spare; on 78a64b4, with the peak finder's noise sum one cycle behind
+the peak search, it has 134,243 cells and 28,111 registers and misses by 34 ps in a twiddle
+multiplier of the inverse FFT (`doc/acquisition.rst`, section "Synthesis").
 
 Synthesis trades spare time for area, so a small margin means that the clock is met, not that
 the path is about to fail. The lane alone meets the clock with 69 ps to spare, while the whole
