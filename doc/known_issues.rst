@@ -152,8 +152,13 @@ Weaknesses
   notches run in no top-level test.
 - The acquisition second peak is searched in the peak's Doppler bin only, and the noise mean
   includes the peak and its neighbours (``doc/acquisition.rst``).
-- Top-level tests do not cover interrupt coalescing, ring credits, ring wrap, PPS, time marks, a
-  successful code load or sample overflow. Those are covered by unit tests only.
+- In ``top_pps_marks`` every second edge of a close pair was reported, so ``MARK_MISSED`` is
+  checked at zero there and a missed time mark is not reached at top level.
+- ``top_credits`` checks the credit rule only in the spans where a reject's event is certainly
+  staged (18 record bursts of other classes in its run), because the staging FIFOs cannot be seen
+  at the ports. The rules monitor's 16-cycle allowance for the coalescing status bit, and the
+  64-cycle margin for forming an event record, are the testbench's own assumptions, since the
+  specification gives neither latency.
 - The measurement collector picks the lowest lane with a snapshot and muxes its entry (8 to 1 in
   the lane, 16 to 1 in the collector) into one register in one cycle. It has not been synthesized
   and may join the paths that miss 600 MHz.

@@ -235,3 +235,53 @@ top_latch_phase_FILES     := $(TB_TOP_FILES)
 top_latch_phase_ARGS      := -GNUM_LANES=2 +seed=43 +gap=2 +watchdog=20000000
 top_latch_phase_GEN       := $(TB_TOP_LATCH) latch_phase --ms 8.2
 top_latch_phase_VERILATOR := $(TB_TOP_VERILATOR)
+
+# RINGS, INTERRUPTS AND TIMEBASE
+# The scenarios of dv/tests/cases/top_records.py reuse the generator above, and the testbench
+# checks their ring, interrupt and timebase rules cycle by cycle beside the records.
+TB_TOP_RECORDS := $(PYTHON) dv/tests/cases/top_records.py --num-lanes 2 --out $$TEST_DIR --test
+
+TESTS                   += top_ring_wrap
+top_ring_wrap_TOP       := tb_top
+top_ring_wrap_FILES     := $(TB_TOP_FILES)
+top_ring_wrap_ARGS      := -GNUM_LANES=2 +seed=21 +watchdog=8000000
+top_ring_wrap_GEN       := $(TB_TOP_RECORDS) ring_wrap --ms 2.5
+top_ring_wrap_VERILATOR := $(TB_TOP_VERILATOR)
+
+TESTS                    += top_coalescing
+top_coalescing_TOP       := tb_top
+top_coalescing_FILES     := $(TB_TOP_FILES)
+top_coalescing_ARGS      := -GNUM_LANES=2 +seed=22 +watchdog=8000000
+top_coalescing_GEN       := $(TB_TOP_RECORDS) coalescing --ms 2.5
+top_coalescing_VERILATOR := $(TB_TOP_VERILATOR)
+
+# The streams play without gaps, so every window is eight cycles long and o_pps can be timed
+# in cycles.
+TESTS                   += top_pps_marks
+top_pps_marks_TOP       := tb_top
+top_pps_marks_FILES     := $(TB_TOP_FILES)
+top_pps_marks_ARGS      := -GNUM_LANES=2 +seed=23 +gap=0 +watchdog=8000000
+top_pps_marks_GEN       := $(TB_TOP_RECORDS) pps_marks --ms 2.5
+top_pps_marks_VERILATOR := $(TB_TOP_VERILATOR)
+
+TESTS                   += top_code_load
+top_code_load_TOP       := tb_top
+top_code_load_FILES     := $(TB_TOP_FILES)
+top_code_load_ARGS      := -GNUM_LANES=2 +seed=24 +watchdog=8000000
+top_code_load_GEN       := $(TB_TOP_RECORDS) code_load --ms 4.5
+top_code_load_VERILATOR := $(TB_TOP_VERILATOR)
+
+TESTS                  += top_overflow
+top_overflow_TOP       := tb_top
+top_overflow_FILES     := $(TB_TOP_FILES)
+top_overflow_ARGS      := -GNUM_LANES=2 +seed=25 +gap=0 +watchdog=8000000
+top_overflow_GEN       := $(TB_TOP_RECORDS) overflow --ms 2.5
+top_overflow_VERILATOR := $(TB_TOP_VERILATOR)
+
+# Write responses are stalled in 97% of cycles, so the record classes queue up behind the writer.
+TESTS                 += top_credits
+top_credits_TOP       := tb_top
+top_credits_FILES     := $(TB_TOP_FILES)
+top_credits_ARGS      := -GNUM_LANES=2 +seed=26 +b_stall=97 +watchdog=8000000
+top_credits_GEN       := $(TB_TOP_RECORDS) credits --ms 2.5
+top_credits_VERILATOR := $(TB_TOP_VERILATOR)
