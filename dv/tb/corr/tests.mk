@@ -54,7 +54,8 @@ lane_model_gaps_w24_ARGS := -GACC_WIDTH=24 +vectors +gaps=1 +seed=1
 
 # HAND-OVER, TWO REAL LANES, THE HAND-OVER UNIT AND THE CONTEXT STORE AGAINST THE SLOT MODEL
 HANDOVER_FILES := rtl/corr/corr_lane.f rtl/corr/yf_code_mem.sv rtl/corr/yf_dump_collect.sv \
-  rtl/corr/yf_corr_handover.sv rtl/corr/yf_corr_array.sv rtl/context/context.f rtl/sim_macros.f \
+  rtl/corr/yf_corr_handover.sv rtl/corr/yf_corr_latch.sv rtl/corr/yf_corr_array.sv rtl/context/context.f \
+  rtl/sim_macros.f \
   dv/tb/corr/tb_corr_model_pkg.sv dv/tb/corr/tb_corr_handover.sv
 
 define handover_test
