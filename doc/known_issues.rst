@@ -120,9 +120,6 @@ Weaknesses
   that range, and no test does.
 - The transition search is tested at unit level only. No top-level test runs a data channel with
   M above 1, and there is no proof of the search.
-- The composer does not see a commit's reload flags. The host sets ``CTRL[1]`` of the composer
-  bank to recapture the words at a reconfiguration.
-- The carrier rate word must be written to both the lane and the composer bank.
 - A data channel with blocks of one code period (``N = 1``) keeps the FLL pair across every block
   edge, because the framing does not show where its bit edges are. With ``M`` above 1 such an
   interval can hold one flipped and one normal pair, which cancel, and a data channel with ``N = 1``

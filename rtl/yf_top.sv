@@ -120,6 +120,7 @@ module yf_top
   commit_req_t          commit;
   logic [8*NUM_LANES-1:0] reload_loop;
   logic [8*NUM_LANES-1:0] reload_filter;
+  logic [8*NUM_LANES-1:0] reload_nco;
   logic                 restart_valid;
   ch_t                  restart_channel;
   logic                 unit_valid;
@@ -476,6 +477,7 @@ module yf_top
       .i_ev_ready      (ev_ready[EV_CONTEXT]),
       .o_reload_loop   (reload_loop),
       .o_reload_filter (reload_filter),
+      .o_reload_nco    (reload_nco),
       .o_running       (running)
   );
 
@@ -600,6 +602,7 @@ module yf_top
       .i_window_time      (window_time),
       .i_prm_valid        (prm_valid),
       .i_prm              (prm),
+      .i_recapture        (reload_nco | reload_loop),
       .i_unit_valid       (unit_valid),
       .i_unit_words       (unit_words),
       .o_unit_rsp_valid   (aid_rsp_valid),

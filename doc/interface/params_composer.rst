@@ -6,7 +6,7 @@
      - Fields
    * - ``0x00``
      - ``CTRL``
-     - ``[0]`` carrier-aided code, ``[1]`` recapture at a reconfiguration
+     - ``[0]`` carrier-aided code
    * - ``0x01``
      - ``CAR_IF``
      - band IF word, signed, 2^-32 cycle per sample
@@ -32,7 +32,8 @@
    * - ``0x08``
      - ``CAR_RATE``
      - carrier frequency rate written into every pending update, 2^-64 cycle per sample per
-       sample
+       sample. A write of the lane's ``CAR_RATE`` (lane word ``0x09``) to a channel and bank
+       writes this word too, so the host writes the rate once, in the lane's bank.
    * - ``0x09``
      - ``AID_SCALE``
      - range rate to carrier Doppler, unsigned, 2^55/(λ·fs) cycle per sample per m/s (about
@@ -44,9 +45,7 @@
      - ``PERIOD``
      - nominal windows per code period, unsigned (75,000 for a 1 ms code)
 
-The composer reads the bank that the item's generation bit selects. The host must write
-``CAR_RATE`` with the lane's ``CAR_RATE``, because the composer's word replaces the lane's at the
-first update. A limit pair with ``MIN`` above ``MAX`` is not checked, and its words are then
+The composer reads the bank that the item's generation bit selects. A limit pair with ``MIN`` above ``MAX`` is not checked, and its words are then
 undefined.
 
 Composer arithmetic
@@ -113,9 +112,10 @@ For each item the composer takes these steps in order:
 #. *Completion.* The item starts the channel when its dump flags say ``start`` or the channel is
    inactive. It is a reconfiguration when it does not start the channel and its generation bit
    differs from ``gen``. It captures when it starts the channel, or when it is a reconfiguration
-   and ``CTRL[1]`` of the item's bank is set. The host sets that bit when the commit reloads the
-   NCO or the loop state, and clears it when both carry over. An item that starts the channel
-   empties ``Q``.
+   whose commit reloads the NCO or the loop state (COMMIT argument ``[1]`` or ``[2]``). The
+   context store keeps the flags of each channel's latest commit, and no other commit to the
+   channel can be taken before the reconfiguration completes, so the flags that the composer
+   reads belong to the commit that flipped. An item that starts the channel empties ``Q``.
 #. *Loop outputs.* A scalar update item sets ``Lc = car_corr`` and ``Lk = code_corr`` from its
    loop result. When ``kal`` is set, it first adds ``(Lc − car_corr)·2^16`` to ``Fk``, with the
    old ``Lc``, so that the correction does not step when a channel leaves Kalman mode. A Kalman

@@ -13,6 +13,7 @@ module yf_composer
     input  rx_time_t            i_window_time,
     input  logic                i_prm_valid,
     input  prm_write_t          i_prm,
+    input  logic [NUM_CHANNELS-1:0] i_recapture,  // the channel's latest commit reloads NCO or loop
     input  logic                i_unit_valid,
     input  cmd_words_t          i_unit_words,
     output logic                o_unit_rsp_valid,
@@ -198,6 +199,10 @@ module yf_composer
   logic [PRM_WORDS-1:0][31:0] prm;
 
   assign prm_write = i_prm_valid && i_prm.addr[15:8] == PRM_UNIT_COMPOSER;
+
+  // The lane's carrier rate is the composer's too, so the host writes it once.
+  logic lane_rate_write;
+  assign lane_rate_write = i_prm_valid && i_prm.addr == {PRM_UNIT_LANE, LANE_CAR_RATE};
   assign prm_wr_addr = {CHAN_W'(i_prm.channel), i_prm.bank};
   assign prm_front_addr = {CHAN_W'(in_work.item.channel), in_work.item.gen};
   assign prm_main_addr = {CHAN_W'(main_job.channel), main_job.gen};
@@ -214,7 +219,7 @@ module yf_composer
         .i_rd_en(FRONT ? in_fire : main_fire),
         .i_rd_addr(FRONT ? prm_front_addr : prm_main_addr),
         .o_rd_data(prm[w]),
-        .i_wr_en(prm_write && i_prm.addr[7:0] == 8'(w)),
+        .i_wr_en(prm_write && i_prm.addr[7:0] == 8'(w) || w == PRM_CAR_RATE && lane_rate_write),
         .i_wr_addr(prm_wr_addr),
         .i_wr_data(i_prm.data)
     );
@@ -268,6 +273,7 @@ module yf_composer
     logic                   start;
     logic                   active;
     logic                   gen_before;
+    logic                   recapture;
     logic [AID_SLOT_W-1:0]  head;
     logic [AID_COUNT_W-1:0] count;
     rx_time_t               epoch_time;
@@ -294,6 +300,7 @@ module yf_composer
       take_r.start          <= in_work.item.dflags.start;
       take_r.active         <= active_r[CHAN_W'(in_work.item.channel)];
       take_r.gen_before     <= gen_r[CHAN_W'(in_work.item.channel)];
+      take_r.recapture      <= i_recapture[CHAN_W'(in_work.item.channel)];
       take_r.head           <= aid_head_r[CHAN_W'(in_work.item.channel)];
       take_r.count          <= aid_count_r[CHAN_W'(in_work.item.channel)];
       take_r.epoch_time     <= in_work.item.epoch_time;
@@ -322,7 +329,7 @@ module yf_composer
     front_job              = take_r.job;
     front_job.starts       = front_starts;
     front_job.reconfigures = !front_starts && take_r.job.gen != take_r.gen_before;
-    front_job.capture      = front_starts || (front_job.reconfigures && prm[PRM_CTRL][CTRL_RECAPTURE]);
+    front_job.capture      = front_starts || (front_job.reconfigures && take_r.recapture);
     front_job.aided_code   = prm[PRM_CTRL][CTRL_CARRIER_AIDED];
     for (int index = 0; index < AID_ENTRIES; index++) begin
       front_entries[index] = slot_rd[take_r.head + AID_SLOT_W'(index)];

@@ -19,7 +19,6 @@ package yf_composer_pkg;
   localparam int unsigned PRM_PERIOD = 11;
 
   localparam int unsigned CTRL_CARRIER_AIDED = 0;
-  localparam int unsigned CTRL_RECAPTURE = 1;
 
   // WIDTHS
   localparam int unsigned BASE_W = 50;  // base terms, 2^-48

@@ -37,6 +37,7 @@ module yf_context_store
     input  logic                   i_ev_ready,
     output logic [8*NUM_LANES-1:0] o_reload_loop,
     output logic [8*NUM_LANES-1:0] o_reload_filter,
+    output logic [8*NUM_LANES-1:0] o_reload_nco,
     output logic [8*NUM_LANES-1:0] o_running
 );
 
@@ -166,6 +167,7 @@ module yf_context_store
       if (req_hit[c] && i_req_commit && accept) begin
         state_nxt[c].reload_loop = i_req_flags.reload_loop;
         state_nxt[c].reload_filter = i_req_flags.reload_filter;
+        state_nxt[c].reload_nco = i_req_flags.reload_nco;
         if (!immediate_stop) begin
           state_nxt[c].busy = 1'b1;
           if (!i_req_flags.enable) begin
@@ -183,6 +185,7 @@ module yf_context_store
         state_nxt[c].pending = PEND_START;
         state_nxt[c].reload_loop = 1'b0;
         state_nxt[c].reload_filter = 1'b0;
+        state_nxt[c].reload_nco = 1'b0;
       end
 
       if (prm_hit[c] && frame_write) begin
@@ -210,10 +213,12 @@ module yf_context_store
     o_running       = '0;
     o_reload_loop   = '0;
     o_reload_filter = '0;
+    o_reload_nco    = '0;
     for (int c = 0; c < NUM_CH; c++) begin
       o_running[c]       = state_r[c].running;
       o_reload_loop[c]   = state_r[c].reload_loop;
       o_reload_filter[c] = state_r[c].reload_filter;
+      o_reload_nco[c]    = state_r[c].reload_nco;
     end
   end
 

@@ -9,8 +9,8 @@ from . import acq, records
 from .composer import AID_OK, AID_WINDOW, DONE_COMMIT, DONE_START, DONE_STOP, Composer
 from .cond import Cond
 from .integ import Integ
-from .lane import COMMIT_ENABLE, COMMIT_RELOAD_FILTER, COMMIT_RELOAD_LOOP, FLAG_FLIP, FLAG_START, \
-    Lane, SlotConfig, sample_rails
+from .lane import COMMIT_ENABLE, COMMIT_RELOAD_FILTER, COMMIT_RELOAD_LOOP, COMMIT_RELOAD_NCO, \
+    FLAG_FLIP, FLAG_START, Lane, SlotConfig, sample_rails
 from .loop import Loop
 
 MASK32 = 0xFFFFFFFF
@@ -442,6 +442,9 @@ class Block:
             unit, word = addr >> 8, addr & 0xFF
             if unit == 0:
                 self.lanes[lane].write_param(slot, bank, word, value)
+                if word == 0x09:
+                    # the lane's carrier rate is the composer's CAR_RATE too
+                    self.composer.write_param(channel, bank, 0x08, value)
             elif unit == 1:
                 self.integ.write_param(channel, bank, word, value)
             elif unit == 2:
@@ -464,6 +467,7 @@ class Block:
         self.busy[channel] = True
         self.reload_loop[channel] = bool(flags & COMMIT_RELOAD_LOOP)
         self.reload_filter[channel] = bool(flags & COMMIT_RELOAD_FILTER)
+        self.composer.recapture[channel] = bool(flags & (COMMIT_RELOAD_NCO | COMMIT_RELOAD_LOOP))
         not_before = words[2] | words[3] << 32
         lane, slot = divmod(channel, 8)
         self.lanes[lane].commit(slot, flags, not_before)
@@ -494,6 +498,7 @@ class Block:
             return self._reject(index, words, REJ_HO_TARGET, window)
         self.busy[target] = True
         self.reload_loop[target] = self.reload_filter[target] = False
+        self.composer.recapture[target] = False
         self.armed = dict(source=source, target=target, armed_at=window,
                           not_before=words[2] | words[3] << 32, offset=words[4] & 0x7FFF,
                           periods=4 if words[1] >> 8 & 1 else 1)

@@ -91,6 +91,7 @@ class Composer:
         self.latest = [None] * channels  # (state found, item, result, filtered)
         self.counters = AidCounters()
         self.aid_log = []  # (channel, arrival, answer, late, recomposed) of every AIDING
+        self.recapture = [False] * channels  # the latest commit reloads the NCO or the loop
 
     def write_param(self, channel, bank, addr, data):
         self.banks[channel][bank][addr & 0xFF] = data & 0xFFFFFFFF
@@ -176,7 +177,7 @@ class Composer:
         # completion
         start = bool(item.dflags & FLAG_START) or not state.active
         reconfigure = state.active and item.gen != state.gen
-        capture = start or (reconfigure and bool(ctrl & 2))
+        capture = start or (reconfigure and self.recapture[item.channel])
 
         # loop outputs
         if capture:

@@ -31,6 +31,7 @@ module tb_yf_composer #(
   logic [31:0]  reg_rdata;
   logic         prm_valid = 1'b0;
   prm_write_t   prm = '0;
+  logic [8*NUM_LANES-1:0] recapture = '0;  // the latest commit of each channel reloads
   logic         upd_valid = 1'b0;
   item_t        upd_item = '0;
   loop_result_t upd_res = '0;
@@ -67,6 +68,7 @@ module tb_yf_composer #(
       .i_window_time(window_time),
       .i_prm_valid(prm_valid),
       .i_prm(prm),
+      .i_recapture(recapture),
       .i_unit_valid(unit_valid),
       .i_unit_words(unit_words),
       .o_unit_rsp_valid(unit_rsp_valid),
@@ -363,7 +365,7 @@ module tb_yf_composer #(
     s = chans[c];
     starts = it.dflags.start || !s.active;
     reconfigures = s.active && !starts && it.gen != s.gen;
-    capture = starts || (reconfigures && p.ctrl[1]);
+    capture = starts || (reconfigures && recapture[c]);
     kalman = update && filt.kalman;
     if (starts && !repeat_latest) count = 0;
     if (!repeat_latest) begin
@@ -647,10 +649,22 @@ module tb_yf_composer #(
     prm_valid = 1'b0;
   endtask
 
+  // A write of the lane's CAR_RATE sets the composer's too.
+  task automatic write_lane_rate(int unsigned channel, bit bank, logic [31:0] value);
+    @(negedge clk);
+    prm_valid = 1'b1;
+    prm = '{channel: ch_t'(channel), bank: bank, addr: {8'h00, 8'h09}, data: value};
+    params[channel][bank].car_rate = value;
+    @(negedge clk);
+    prm_valid = 1'b0;
+  endtask
+
   task automatic set_params(int unsigned channel, bit bank, params_t p);
     logic [31:0] words[PRM_WORDS] = '{p.ctrl, p.car_if, p.code_nom, p.ratio, p.car_min, p.car_max, p.code_min,
                                       p.code_max, p.car_rate, p.aid_scale, p.aid_acc_scale, p.period};
     params[channel][bank] = p;
+    // The next commit flips to the bank that is not active, so its flags are this bank's.
+    if (!chans[channel].active || bank != chans[channel].gen) recapture[channel] = p.ctrl[1];
     for (int word = 0; word < PRM_WORDS; word++) write_param(channel, bank, word, words[word]);
   endtask
 
@@ -968,6 +982,7 @@ module tb_yf_composer #(
     int unsigned count = 0;
     for (int c = 0; c < N; c++) begin
       set_params(c, 0, gps_params(1'b1, 1'b0));
+      write_lane_rate(c, 0, 32'h0001_0000 + 32'(c));
     end
     start_cycle = cycle;
     fork
