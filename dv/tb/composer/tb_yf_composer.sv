@@ -241,7 +241,7 @@ module tb_yf_composer #(
     logic [31:0] w[32];
     logic [1023:0] flat;
     foreach (w[i]) w[i] = '0;
-    w[0] = {4'd0, p.sat, it.iflags.sched_late, it.iflags.sum_sat,
+    w[0] = {3'd0, it.iflags.sched_dropped, p.sat, it.iflags.sched_late, it.iflags.sum_sat,
             it.dflags.interval_end, it.dflags.block_end, it.dflags.set_b, it.dflags.sat,
             it.dflags.dropped, it.dflags.late, it.dflags.final_dump, it.dflags.flip, it.dflags.start,
             it.gen, it.channel, 5'd0, 3'd0};
