@@ -61,6 +61,7 @@ module yf_context_store_formal
       .i_ev_ready(i_ev_ready),
       .o_reload_loop(),
       .o_reload_filter(),
+      .o_reload_nco(),
       .o_running()
   );
 

@@ -75,6 +75,7 @@ module tb_yf_context_store #(
       .i_ev_ready(ev_ready),
       .o_reload_loop(reload_loop),
       .o_reload_filter(reload_filter),
+      .o_reload_nco(),
       .o_running(running)
   );
 
