@@ -76,9 +76,9 @@ module tb_corr_handover;
   logic acq_ready;
   logic acq_rvalid;
   logic [31:0] acq_rdata;
-  logic [127:0] reload_loop;
-  logic [127:0] reload_filter;
-  logic [127:0] running;
+  logic [CHANNELS-1:0] reload_loop;
+  logic [CHANNELS-1:0] reload_filter;
+  logic [CHANNELS-1:0] running;
   /* verilator lint_on UNUSEDSIGNAL */
 
   always #1 clk = !clk;
@@ -110,6 +110,12 @@ module tb_corr_handover;
       .i_acq_addr             ('0),
       .o_acq_rvalid           (acq_rvalid),
       .o_acq_rdata            (acq_rdata),
+      .i_latch                (1'b0),
+      .i_latch_trigger        ('0),
+      .o_latch_busy           (),
+      .o_rec_valid            (),
+      .o_rec                  (),
+      .i_rec_ready            (1'b1),
       .i_reg                  (array_reg),
       .o_reg_rdata            (array_rdata),
       .i_unit_valid           (unit_valid),
@@ -165,6 +171,7 @@ module tb_corr_handover;
       .i_ev_ready          (1'b1),
       .o_reload_loop       (reload_loop),
       .o_reload_filter     (reload_filter),
+      .o_reload_nco        (),
       .o_running           (running)
   );
 
