@@ -81,7 +81,11 @@ are proved equivalent by ``make formal-equiv``, which was run again after the co
 changed. eqy's ``sat`` strategy was seen to prove a register fed by ``a`` equal to one fed by
 ``!a``, so the proofs use its ``sby`` strategy. Four rows (m031 to m034) were drawn for the
 Kalman engine after its tests first ran, from its hand-written files, with the generated program
-table left out.
+table left out. Four more (m035 to m038) were drawn for the notch filters, and eight (m039 to m046) for
+the acquisition engine and its FFT pipelines, the composer's aiding path, the hand-over unit and
+the measurement collector, one draw per file with its own seed and test. All twelve were killed
+when run by ``dv/mutants/run.py`` before they joined CI, and m012 and m014 were proved equivalent
+again by ``make formal-equiv`` after the timebase and the context store changed.
 
 The test column was first filled with one test per unit at the draw. Where the first run showed that
 another existing test catches a row, the row names that test, and rows m008, m017 and m029 name the
