@@ -3,7 +3,8 @@
 Yaffle-GNSS is a dual-band (L1/E1 and L5/E5a) GNSS baseband tracking block in SystemVerilog for
 ASAP7 at 600 MHz. The default build tracks 128 channels on 16 time-multiplexed correlator lanes.
 The host programs it through AXI4-Lite registers and a command ring in its memory, and receives
-tracking, raw-dump and event records through rings written by the block's AXI4 master.
+tracking, raw-dump, measurement, acquisition and event records through rings written by the
+block's AXI4 master.
 
 ```
  L1 stream -> [conditioning L1] --+--> [correlator array: lanes x 8 slots] --dumps--> [dump queue]
@@ -42,7 +43,11 @@ tracking, raw-dump and event records through rings written by the block's AXI4 m
   bilinear-transform loop filters, the closure sequence FLL, FLL-assisted PLL, PLL, lock detectors,
   C/N0 and the false-lock detector.
 - The composer: one word formula for scalar and Kalman mode, 48-bit precision with the rounding
-  residue carried, saturation.
+  residue carried, saturation, and aiding from the host (range rate and acceleration with a
+  receiver-time stamp, a four-entry queue per channel, recomposition on arrival and two word sets
+  that the lane picks by the stamp).
+- The L5 hand-over: a running L1/E1 channel hands its code phase and Doppler, scaled to L5/E5a, to
+  an armed target channel at a chosen epoch.
 - The host interface: registers, command ring with every command decoded, code-memory load,
   five record rings with credit arbitration, overflow counters and interrupt coalescing.
 - The acquisition engine: a 4.096 MS/s capture of up to 10 ms beside tracking, a Gold or
