@@ -220,10 +220,10 @@ specification lacked is now stated as the RTL follows it.
        flip epoch, never completes. The channel stays running and busy, and every later
        CFG_WRITE, COMMIT or HANDOVER to it gets ``BUSY`` until reset.
      - serious
-     - Not fixed yet. The fix belongs in the correlator lane (keep a final dump until the buffer
-       frees, or carry ``final`` and ``flip`` to the next delivered dump). Listed in the known
-       issues.
-     - no test yet
+     - A final dump is never dropped. Each slot's dump buffer has a second entry that takes a
+       final dump when the first is full, and it is read after the first (specification, "Dump
+       buffer").
+     - ``lane_stop_held`` (six final dumps missing before the fix)
    * - A sample-overflow ``ERROR`` event for every dropped beat fills a 4 KB event ring in about
        1,000 cycles, after which every other event is dropped. The event's time and count were
        not defined.

@@ -547,7 +547,8 @@ target epoch ``k + 1``.
 
 *Dump buffer.* Each slot has one dump buffer. If it is still full at an epoch, the new dump is
 dropped, the slot's drop counter increments and the next dump that is delivered is flagged
-``dropped``.
+``dropped``. A final dump is never dropped. If it finds the buffer full, the lane keeps it behind
+the buffered dump and delivers it after that dump, and the drop counter does not count it.
 
 Corner cases:
 

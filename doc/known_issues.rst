@@ -172,13 +172,6 @@ Weaknesses
 - The measurement collector picks the lowest lane with a snapshot and muxes its entry (8 to 1 in
   the lane, 16 to 1 in the collector) into one register in one cycle. It has not been synthesized
   and may join the paths that miss 600 MHz.
-- A stop whose final dump is dropped never completes. When the slot's dump buffer is still full at
-  the flip epoch (for example while write responses are held back and the dump queue is full), the
-  flip and final dump is dropped like any other, and no dump follows it. The composer never sees a
-  final item, so there is no ``STOP_DONE``, the channel stays running and busy, and every later
-  CFG_WRITE and COMMIT to it is rejected with ``BUSY`` until reset. The fix belongs in the
-  correlator lane, which must keep a final dump until its buffer frees or carry ``final`` and
-  ``flip`` to the next delivered dump. Found by the review of the architecture changes, not tested.
 - In Kalman mode at ``N·M = 1`` every FLL pair across an interval end spans the epoch that loaded
   the filter's phase step (the step of item ``k`` loads at epoch ``k + 1``, and the pair of epochs
   ``k + 1`` and ``k + 2`` spans it). A step of 0.05 cycle with a 1 ms code puts tracking word 17

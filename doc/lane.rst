@@ -8,6 +8,11 @@ word in an eight-word one-read one-write RAM behind the RAM wrapper. Stage 0 iss
 1 to 6 work on the word as it moves down the pipeline, and stage 7 writes it back. The next read of
 the same slot comes eight or more cycles later, so no bypass is needed.
 
+The dump buffer RAM holds two entries per slot (16 words). The second entry takes only a final
+dump that finds the first one full, and the round-robin output reads it after the first. A slot
+writes no dump after its final dump until the stop has completed and the channel is started again,
+so the second entry is always free when a final dump needs it.
+
 A handful of per-slot items live outside the ring word because they are written by inputs at any
 time: the two parameter banks, the pending update, the pending commit, the two code-memory words
 and the dump buffer. The pipeline samples them at fixed stages, which sets the timing in the table
@@ -231,6 +236,9 @@ case is not skipped silently.
      - updates and commits in the load cycle and one cycle earlier
    * - ``lane_drop``
      - dump buffers held full with ``i_dump_ready`` low
+   * - ``lane_stop_held``
+     - six stops whose flip epochs fall while ``i_dump_ready`` is low, then three restarts. Every
+       final dump must arrive after the buffered dump.
    * - ``lane_latch_commit``, ``lane_latch_gaps``, ``lane_latch_gold``
      - latches every few windows and at epoch times and start windows, on the ``commit``
        scenario (the second with gaps) and on ``gold_ca``. Every snapshot is compared with the

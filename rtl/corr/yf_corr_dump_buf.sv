@@ -15,30 +15,50 @@ module yf_corr_dump_buf
 
   localparam int unsigned DUMP_BITS = $bits(dump_t);
 
+  // Each slot has a main entry and a reserve entry. The reserve takes only a final dump that
+  // finds the main entry full, and it is read after the main entry. A slot writes nothing after
+  // its final dump until the stop has completed, so the reserve is always free for it.
   logic [SLOTS_PER_LANE-1:0] full_r;
+  logic [SLOTS_PER_LANE-1:0] reserve_r;
   logic                      out_valid_r;
   logic [        SLOT_W-1:0] out_slot_r;
+  logic                      out_reserve_r;  // the output entry is a reserve entry
   logic [        SLOT_W-1:0] next_slot_r;  // round-robin start
   logic                      pop;
+  logic                      main_free;
+  logic                      wr_main;
+  logic                      wr_reserve;
+  logic [SLOTS_PER_LANE-1:0] main_left;
+  logic [SLOTS_PER_LANE-1:0] reserve_left;
   logic [SLOTS_PER_LANE-1:0] candidates;
   logic                      pick_valid;
   logic [        SLOT_W-1:0] pick_slot;
+  logic                      pick_reserve;
   logic                      take_pick;
-  logic [        SLOT_W-1:0] rd_slot;
+  logic [          SLOT_W:0] rd_addr;
   logic [     DUMP_BITS-1:0] rd_data;
 
   assign pop = out_valid_r && i_dump_ready;
 
   // WRITE
-  // A buffer that is read out in the write cycle takes the new dump.
-  assign o_wr_accept = i_wr_valid && (!full_r[i_wr_slot] || (pop && out_slot_r == i_wr_slot));
+  // A main entry that is read out in the write cycle takes the new dump.
+  assign main_free = !full_r[i_wr_slot] || (pop && !out_reserve_r && out_slot_r == i_wr_slot);
+  assign wr_main = i_wr_valid && main_free;
+  assign wr_reserve = i_wr_valid && !main_free && i_wr_dump.flags.final_dump;
+  assign o_wr_accept = wr_main || wr_reserve;
 
   // ROUND ROBIN PICK
   always_comb begin
-    candidates = full_r;
+    main_left = full_r;
+    reserve_left = reserve_r;
     if (pop) begin
-      candidates[out_slot_r] = 1'b0;
+      if (out_reserve_r) begin
+        reserve_left[out_slot_r] = 1'b0;
+      end else begin
+        main_left[out_slot_r] = 1'b0;
+      end
     end
+    candidates = main_left | reserve_left;
     pick_valid = 1'b0;
     pick_slot  = next_slot_r;
     for (int unsigned offset = 0; offset < SLOTS_PER_LANE; offset++) begin
@@ -47,45 +67,56 @@ module yf_corr_dump_buf
         pick_slot  = SLOT_W'(next_slot_r + SLOT_W'(offset));
       end
     end
+    pick_reserve = !main_left[pick_slot];
   end
 
-  // The output holds its slot until the transfer, so valid and data stay stable.
+  // The output holds its entry until the transfer, so valid and data stay stable.
   assign take_pick = !out_valid_r || pop;
-  assign rd_slot   = take_pick ? pick_slot : out_slot_r;
+  assign rd_addr   = take_pick ? {pick_reserve, pick_slot} : {out_reserve_r, out_slot_r};
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       full_r <= '0;
+      reserve_r <= '0;
       out_valid_r <= 1'b0;
       out_slot_r <= '0;
+      out_reserve_r <= 1'b0;
       next_slot_r <= '0;
     end else begin
       if (pop) begin
-        full_r[out_slot_r] <= 1'b0;
+        if (out_reserve_r) begin
+          reserve_r[out_slot_r] <= 1'b0;
+        end else begin
+          full_r[out_slot_r] <= 1'b0;
+        end
         next_slot_r <= out_slot_r + SLOT_W'(1);
       end
-      if (o_wr_accept) begin
+      if (wr_main) begin
         full_r[i_wr_slot] <= 1'b1;
+      end
+      if (wr_reserve) begin
+        reserve_r[i_wr_slot] <= 1'b1;
       end
       if (take_pick) begin
         out_valid_r <= pick_valid;
         out_slot_r  <= pick_slot;
+        out_reserve_r <= pick_reserve;
       end
     end
   end
 
   // STORAGE
   yf_ram_1r1w #(
-      .DEPTH(SLOTS_PER_LANE),
+      .DEPTH(2 * SLOTS_PER_LANE),
       .WIDTH(DUMP_BITS)
   ) u_ram (
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
       .i_rd_en  (1'b1),
-      .i_rd_addr(rd_slot),
+      .i_rd_addr(rd_addr),
       .o_rd_data(rd_data),
       .i_wr_en  (o_wr_accept),
-      .i_wr_addr(i_wr_slot),
+      .i_wr_addr({wr_reserve, i_wr_slot}),
       .i_wr_data(i_wr_dump)
   );
 
@@ -96,7 +127,15 @@ module yf_corr_dump_buf
 `ifndef SYNTHESIS
   a_no_overwrite :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_wr_accept |-> !full_r[i_wr_slot] || (pop && out_slot_r == i_wr_slot));
+    wr_main |-> !full_r[i_wr_slot] || (pop && !out_reserve_r && out_slot_r == i_wr_slot));
+
+  a_final_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_wr_valid && i_wr_dump.flags.final_dump |-> o_wr_accept);
+
+  a_reserve_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_wr_valid |-> !reserve_r[i_wr_slot]);
 
   a_output_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -104,7 +143,11 @@ module yf_corr_dump_buf
 
   a_output_full :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_dump_valid |-> full_r[out_slot_r]);
+    o_dump_valid |-> (out_reserve_r ? reserve_r[out_slot_r] : full_r[out_slot_r]));
+
+  a_main_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_dump_valid && out_reserve_r |-> !full_r[out_slot_r]);
 `endif
 
 endmodule

@@ -440,6 +440,9 @@ class Slot:
         self.noise = (self.noise + advanced) % NOISE_PERIOD
         self.samples += count
 
+    # The model drains its dump buffer at once, so no dump is dropped. With a full buffer the lane
+    # drops an ordinary dump and counts it, but it keeps a final dump and delivers it after the
+    # buffered one, so the model's final dump is right in both cases.
     def _dump(self, stop):
         self.chip = 0
         self.seq = (self.seq + 1) & 0xFFFF

@@ -349,7 +349,8 @@ package tb_corr_model_pkg;
         dump.sums[t].i = 32'(acc[t][0]);
         dump.sums[t].q = 32'(acc[t][1]);
       end
-      if (buffer_full) begin
+      // A final dump is kept behind a full buffer and is never dropped.
+      if (buffer_full && !dump.flags.final_dump) begin
         drop_count++;
         drop_pending = 1;
       end else begin

@@ -255,6 +255,25 @@
         end
       end
 
+      // stops whose flip epoch meets a full dump buffer, then restarts
+      "stop_held": begin
+        flag_needed[8] = 11;
+        flag_needed[6] = 6;
+        flag_needed[4] = 6;
+        random_samples(2500);
+        for (int win = 300; win < 900; win++) window_ready_low[win] = 1'b1;
+        for (int s = 0; s < 8; s++) begin
+          short_gold(w, 30 + 9 * s, s + 7);
+          start_slot(1, s, w);
+          compose[s] = COMPOSE_TRACK;
+        end
+        for (int s = 0; s < 6; s++) stop_slot(350 + 20 * s, s);
+        for (int s = 0; s < 3; s++) begin
+          short_gold(w, 40 + 5 * s, s + 20);
+          start_slot(1200 + 10 * s, s, w);
+        end
+      end
+
       default: `YF_CHECK(0, {"unknown test ", name});
     endcase
   endfunction
