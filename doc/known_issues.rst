@@ -30,11 +30,6 @@ Failing tests
   search correlates with a constant replica and its record is flat (peak, second peak and noise
   mean all 131,072). The tracking records of the channel started from the model's record match.
 
-- ``lane_mem_busy``: with the code-memory grant busy 60% of the time, a memory code's first words
-  can arrive after the eight windows before a start, and codes whose last word holds only 1 or 4
-  chips (33 and 100 chips) can miss a chip at the period end, because the two-word buffer refills
-  one word ahead only.
-
 - ``top_aiding_epoch``: AIDING is rejected with ``NOT_BUILT`` until the aiding unit is merged.
 - ``top_aiding_ahead``: AIDING is rejected with ``NOT_BUILT`` until the aiding unit is merged.
 - ``top_aiding_periods``: AIDING is rejected with ``NOT_BUILT`` until the aiding unit is merged.
@@ -80,8 +75,12 @@ Weaknesses
   been synthesized.
 - A hand-over whose source code rate is above 2^32/60 starts the target a chip late without any
   report, and nothing checks that the source is on L1/E1 and the target on L5/E5a.
-- The memory-code source needs codes whose last word holds at least 16 chips and periods of about
-  64 chips or more for a flip to a different memory code.
+- A start needs the first word of a memory code within six windows (48 cycles) of the pass that
+  takes the commit, and the code memory's worst-case arbitration is 128 cycles. Many memory-code
+  starts in the same windows can miss it, and the lane's prefill assertion then fails. The lane
+  tests grant the code memory at random with 60 % of cycles busy, and no test runs the worst case.
+- A flip to a different memory code number needs periods of about 64 chips or more, as the
+  specification states. Shorter periods have not been tried with the three-word buffer.
 - The filter accuracy bound is checked over 1,000 updates only at 1 ms with the VCTCXO and an IMU
   of 5 cm/s²/√Hz (``kf_filter_accuracy``). The 20 to 100 ms intervals run with the OCXO and an IMU
   of 20 cm/s²/√Hz for 60 updates each (``kf_filter_intervals``), and the other pairings of clock,

@@ -70,20 +70,26 @@ with every chip step, which is at most one per sample.
   5.
 * The Gold source (``yf_gold_gen``) keeps both generator states and reload counts in the ring word.
   It reloads both generators when its own chip index reaches the end of a period.
-* The memory source keeps a pointer (entry, bit, word of the period) in the ring word and two
-  32-chip words per slot in ``yf_mem_code_src``. When the pointer moves onto the second word, the
-  first is freed and the word after the second is requested. The word after the last word of a
-  period is word 0 of the next period's code.
+* The memory source keeps a pointer (entry, bit, word of the period) in the ring word and three
+  32-chip words per slot in ``yf_mem_code_src``. When the pointer moves onto the next entry, the
+  entry it leaves is refilled with the word two ahead. The words after the last word of a period
+  are words 0 and 1 of the next period's code. A code of one word (32 chips or fewer) stays on its
+  entry and is not refilled.
+* Any two words in a row hold at least 33 chips, so a refill has at least 33 windows before its
+  word is needed, also when the last word of a period holds a single chip.
 * At a start, the seven windows between taking the commit and the start time fill the window. The
-  first pass loads the source from the new bank (and requests both words of a memory code), and the
-  next six shift chips 0 to 5 in. Positions ``k−2`` and ``k−1`` stay invalid and give 0.
+  first pass loads the source from the new bank (and requests the first three words of a memory
+  code). A Gold code shifts chips 0 to 5 in over the next six passes, and a memory code shifts all
+  six from its first word in the first pass that finds the word present. Positions ``k−2`` and
+  ``k−1`` stay invalid and give 0.
 * At a flip the new code starts at chip 0 of the period after the flip epoch. The flip is decided
   one period earlier, so the source switches to the new bank when its own lookahead crosses the
   period end. Early taps (positive offsets) just before the flip therefore read the new code's first
   chips, and late taps just after it read the old code's last chips. A stop does not switch the
   source.
-* A switch from the Gold source to a memory code requests the new code's first two words at the
-  deciding epoch.
+* A switch from the Gold source to a memory code requests the new code's first three words at the
+  deciding epoch. A flip between memory codes requests again, from the new code, the buffered
+  words that lie past the end of the final period.
 
 Load and commit timing
 ----------------------
@@ -186,16 +192,14 @@ Limits
 
 * Codes shorter than eight chips cannot switch code at a flip, because the lookahead has already
   crossed the period end when the flip is decided. An assertion checks the source generation.
-* A memory code whose last word in a period holds few chips leaves little time for the refill. With
-  ``CM_LATENCY`` of 2 and the worst-case arbitration of 128 cycles, the last word must hold at least
-  16 chips at a rate near one chip per sample. The codes of the parameter table (1,023, 4,092 and
-  10,230 chips) hold 31, 28 and 22.
-* A start needs the first words of a memory code within the eight windows before it.
-* ``lane_mem_busy`` runs memory codes, among them codes of 33 and 100 chips, against a grant that is
-  busy 60 % of the time. Its prefill or chip-present assertion fails, so it is listed in
-  ``doc/known_issues.rst``.
-* A memory code flip to another code number needs the flip decided before the source starts on the
-  period's last word, which holds for periods of 64 chips or more.
+* A refill of a running memory code has at least 33 windows (264 cycles), more than ``CM_LATENCY``
+  of 2 plus the worst-case arbitration of 128 cycles.
+* A start needs the first word of a memory code within six windows (48 cycles) of the pass that
+  takes the commit. The worst-case arbitration of 128 cycles is longer, so many memory-code starts
+  in the same windows can miss it. ``lane_mem_busy`` starts eight memory codes in one window
+  against a lane grant that is busy 60 % of the time.
+* A memory code flip to another code number needs the flip decided before the source needs the new
+  code's first word. The specification asks for periods of about 64 chips or more.
 
 Verification
 ------------
@@ -220,7 +224,9 @@ case is not skipped silently.
    * - ``lane_l5``
      - L5 codes (13-stage generators, XA reload at 8,190) on the L5 band beside C/A on L1
    * - ``lane_mem``, ``lane_mem_busy``
-     - memory codes of 31 to 10,230 chips and one with BOC, the second with a busy arbiter
+     - memory codes of 31 to 10,230 chips and one with BOC, and on four slots seven rounds of
+       codes of 1 to 111 chips with start and stop, among them every last-word fill of 1 to 15
+       chips. The second runs with a grant busy 60 % of the time.
    * - ``lane_taps_boc``
      - tap offsets from −512 to +511, BOC on half the slots
    * - ``lane_sat``

@@ -446,7 +446,7 @@ module yf_corr_lane
   code_src_t src_r;
   logic [WIN_CHIPS-1:0] win_r;
   logic [WIN_CHIPS-1:0] win_valid_r;
-  logic src_shifted_r;
+  logic [2:0] src_shift_chips_r;
   logic prefill_on4;
   logic ho_start4;
 
@@ -615,7 +615,7 @@ module yf_corr_lane
       .o_src_r       (src_r),
       .o_win_r       (win_r),
       .o_win_valid_r (win_valid_r),
-      .o_shifted_r   (src_shifted_r)
+      .o_shift_chips_r(src_shift_chips_r)
   );
 
   always_ff @(posedge i_clk) begin
@@ -647,8 +647,8 @@ module yf_corr_lane
     s5.ring.st.src = src_r;
     s5.ring.st.win = win_r;
     s5.ring.st.win_valid = win_valid_r;
-    if (src_shifted_r && p5.ring.st.prefill_on) begin
-      s5.ring.st.prefill_count = p5.ring.st.prefill_count + 3'd1;
+    if (p5.ring.st.prefill_on) begin
+      s5.ring.st.prefill_count = p5.ring.st.prefill_count + src_shift_chips_r;
     end
     s5.ring.st.phase[63:32] = p5.ring.st.phase[63:32] + {32{p5.step[31]}} + 32'(p5.carry_step);
     s5.sec_rem = reduce(p5.sec_rem, p5.sec_len, 8, 4);

@@ -9,6 +9,7 @@ package yf_corr_pkg;
   localparam int unsigned NUM_TAPS = 5;
   localparam int unsigned CM_ADDR_W = 15;
   localparam int unsigned WORD_IDX_W = 9;
+  localparam int unsigned MEM_ENTRIES = 3;  // code-memory words buffered per slot
 
   // GOLD GENERATOR STATE
   typedef struct packed {
@@ -20,7 +21,7 @@ package yf_corr_pkg;
 
   // MEMORY SOURCE POINTER
   typedef struct packed {
-    logic entry;  // buffer entry that holds the next chip
+    logic [1:0] entry;  // buffer entry that holds the next chip
     logic [4:0] bit_index;
     logic [WORD_IDX_W-1:0] word;  // word of the period that entry holds
   } mem_ptr_t;
@@ -156,6 +157,21 @@ package yf_corr_pkg;
     logic [CHIP_W-1:0] last_chip;
     last_chip = len - CHIP_W'(1);
     return WORD_IDX_W'(last_chip >> 5);
+  endfunction
+
+  function automatic logic [1:0] next_entry(input logic [1:0] entry);
+    return (entry == 2'(MEM_ENTRIES - 1)) ? 2'd0 : entry + 2'd1;
+  endfunction
+
+  // Word of the period at a count of words from chip 0, for counts up to the period's length + 1.
+  function automatic logic [WORD_IDX_W-1:0] word_at(input logic [WORD_IDX_W:0] count,
+                                                    input logic [WORD_IDX_W-1:0] last);
+    if (count <= (WORD_IDX_W + 1)'(last)) begin
+      return WORD_IDX_W'(count);
+    end else if (count == (WORD_IDX_W + 1)'(last) + 1 || last == '0) begin
+      return '0;
+    end
+    return WORD_IDX_W'(1);
   endfunction
 
 endpackage

@@ -92,11 +92,16 @@
         end
       end
 
-      // memory codes of several lengths, one with BOC
+      // memory codes of several lengths, one with BOC, and on slots 3 to 6 seven more rounds of
+      // short codes, each stopped before the next starts
       "mem": begin
         int nums[8] = '{0, 5, 63, 7, 9, 10, 11, 40};
         int lengths[8] = '{1023, 4092, 10230, 100, 31, 64, 33, 700};
-        flag_needed[8] = 8;
+        int short_lengths[7][4] = '{'{1, 2, 3, 4}, '{5, 6, 7, 8}, '{15, 16, 32, 34},
+                                    '{35, 36, 37, 38}, '{39, 40, 41, 42}, '{43, 44, 45, 46},
+                                    '{47, 65, 79, 111}};
+        flag_needed[8] = 36;
+        flag_needed[6] = 28;
         flag_needed[2] = 50;
         random_samples(12000);
         for (int s = 0; s < 8; s++) begin
@@ -105,6 +110,14 @@
           if (s == 2) w[int'(LANE_CODE_RATE)] = 32'hfc000000;
           start_slot(1, s, w);
           compose[s] = COMPOSE_TRACK;
+        end
+        for (int round = 1; round < 8; round++) begin
+          for (int s = 3; s < 7; s++) begin
+            stop_slot(1500 * round - 300, s);
+            mem_words(w, 12 + 4 * round + s, short_lengths[round-1][s-3], (round + s) % 3 == 0);
+            random_nco(w);
+            start_slot(1500 * round, s, w);
+          end
         end
       end
 
