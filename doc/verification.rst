@@ -89,7 +89,8 @@ tests written to catch them. Row m027 falls in the integration unit's assertion 
 the first draw did not yet treat as simulation-only.
 
 CI runs the rows of the units whose own tests all pass. The correlator unit's rows (m001 to m008)
-are all killed when run by hand, and join CI when ``lane_mem_busy`` passes. The Kalman engine's
+run in CI since ``lane_mem_busy`` passes. Rows m001, m003 and m004 point at the lines where their
+statements moved when the dump buffer and the code source changed. The Kalman engine's
 rows are all killed when run by hand (``dv/mutants/run.py`` with a units file naming ``kf``), and
 join CI when ``kf_filter_steps`` passes.
 
