@@ -36,26 +36,55 @@ module yf_mem_code_src
   logic [SLOTS_PER_LANE-1:0] stale_r;  // the entry of the read in flight was refilled since
   logic [SLOTS_PER_LANE-1:0][1:0] req_entry;
 
+  // Entry indices are two bits wide for three entries, so reads select by compare, and the unused
+  // index 3 reads nothing.
+  function automatic logic [MEM_ENTRIES-1:0] entry_mask(input logic [1:0] entry);
+    logic [MEM_ENTRIES-1:0] mask;
+    mask = '0;
+    for (int k = 0; k < MEM_ENTRIES; k++) begin
+      if (entry == 2'(k)) begin
+        mask[k] = 1'b1;
+      end
+    end
+    return mask;
+  endfunction
+
   // READ PORT
-  assign o_rd_word  = word_r[i_rd_slot][i_rd_entry];
-  assign o_rd_valid = word_valid_r[i_rd_slot][i_rd_entry];
+  always_comb begin
+    o_rd_word  = '0;
+    o_rd_valid = 1'b0;
+    for (int k = 0; k < MEM_ENTRIES; k++) begin
+      if (i_rd_entry == 2'(k)) begin
+        o_rd_word  = word_r[i_rd_slot][k];
+        o_rd_valid = word_valid_r[i_rd_slot][k];
+      end
+    end
+  end
 
   // REQUESTS
   // Waiting entries are read in their order of use, starting at the first one.
   for (genvar s = 0; s < SLOTS_PER_LANE; s++) begin : g_req
     always_comb begin
       logic [1:0] entry;
+      logic found;
       req_entry[s] = first_r[s];
       entry = first_r[s];
+      found = 1'b0;
       for (int k = 0; k < MEM_ENTRIES; k++) begin
-        if (need_r[s][entry] && !need_r[s][req_entry[s]]) begin
+        if (!found && (need_r[s] & entry_mask(entry)) != '0) begin
           req_entry[s] = entry;
+          found = 1'b1;
         end
         entry = next_entry(entry);
       end
+      o_cm_addr[s] = need_addr_r[s][0];
+      for (int k = 1; k < MEM_ENTRIES; k++) begin
+        if (req_entry[s] == 2'(k)) begin
+          o_cm_addr[s] = need_addr_r[s][k];
+        end
+      end
     end
-    assign o_cm_req[s]  = (need_r[s] != '0) && !inflight_r[s];
-    assign o_cm_addr[s] = need_addr_r[s][req_entry[s]];
+    assign o_cm_req[s] = (need_r[s] != '0) && !inflight_r[s];
   end
 
   // BUFFER UPDATE
@@ -93,11 +122,12 @@ module yf_mem_code_src
             need_addr_r[i_ctl_slot][k] <= i_ctl_addr[k];
           end
         end
-        if (inflight_r[i_ctl_slot] && i_ctl_mask[inflight_entry_r[i_ctl_slot]] &&
+        if (inflight_r[i_ctl_slot] && (i_ctl_mask & entry_mask(inflight_entry_r[i_ctl_slot])) != '0 &&
             !(i_cm_rsp_valid && i_cm_rsp_slot == i_ctl_slot)) begin
           stale_r[i_ctl_slot] <= 1'b1;
         end
-        if (i_cm_gnt_valid && i_cm_gnt_slot == i_ctl_slot && i_ctl_mask[req_entry[i_ctl_slot]]) begin
+        if (i_cm_gnt_valid && i_cm_gnt_slot == i_ctl_slot &&
+            (i_ctl_mask & entry_mask(req_entry[i_ctl_slot])) != '0) begin
           stale_r[i_ctl_slot] <= 1'b1;
         end
       end
