@@ -66,6 +66,17 @@ Weaknesses
   ``make synth SYNTH_TOP=yf_acq_engine`` misses by 114 ps on commit 931e98e (``u_accum.o_total``
   to ``u_peak.bin_carry_r``) and ``make synth SYNTH_TOP=yf_timebase`` by under 1 ps
   (``pps_next_r``, a 32-bit add). Nothing has been placed or routed.
+- The lane's stage 1 now takes its bank words from a register loaded in stage 0. Whether that
+  removes the 552 ps miss is not shown, because the 16-lane build was not synthesized again. In
+  ``make synth SYNTH_TOP=yf_corr_array SYNTH_PARAMS=NUM_LANES=2`` the two lanes missed the clock
+  by 96 ps before the change (latest path ``p6`` to ``p7``) and by 88 ps after it (``p3`` to
+  ``p4``), and ``p1`` to ``p2`` was the latest path in neither run. ``make synth
+  SYNTH_TOP=yf_corr_lane`` met the clock with 44 ps before and 16 ps after, both times on the path
+  from ``p3`` into the dump buffer RAM.
+- ``make synth SYNTH_PARAMS=NUM_LANES=2`` of the whole block stops with an error, because the
+  lane's ``cn0_r`` has no reset and is constant in that build (the composer does not fill
+  ``cn0`` yet). Its timing estimate missed the clock by 1,558 ps in the conditioning unit's notch
+  rotation (``index_r`` to ``cosine_r``).
 - The lane's parameter banks (8 slots, 2 banks, 16 words of 32 bits in each lane) are held in
   flip-flops, 8,192 bits a lane where the rule for arrays is 4,096 bits.
 - The hand-over's words reach the target with one cycle to spare when the source is slot 7, the

@@ -32,9 +32,10 @@ stage 3 are 64 bits wide and are made as two 32-bit compares side by side.
    * - Stage
      - Work
    * - 0
-     - ring RAM read, capture of both band samples and the window time
+     - ring RAM read, capture of both band samples and the window time, active bank select and
+       decode for stage 1 (the generation comes from the per-slot register ``gen_r``)
    * - 1
-     - active bank select, band select, carrier table and wipe-off, the five tap phases and their
+     - band select, carrier table and wipe-off, the five tap phases and their
        chips from the window, BOC and noise signs, low halves of phase + F, fraction + R,
        chip fraction + C and window time + 1
    * - 2

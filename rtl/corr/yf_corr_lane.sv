@@ -196,6 +196,17 @@ module yf_corr_lane
     end
   end
 
+  // Stage 1's bank is selected and decoded here, a cycle early, to keep the bank multiplexer off
+  // the ring read path. The generation register and the ring word are written by the same
+  // write-back, and writes go to the inactive bank, so the words are those of stage 1.
+  /* verilator lint_off UNUSEDSIGNAL */
+  slot_cfg_t cfg1_r;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_ff @(posedge i_clk) begin
+    cfg1_r <= decode_cfg(prm_r[s0_slot][gen_r[s0_slot]]);
+  end
+
   // STAGE 1, WIPE, TAPS AND LOW HALVES
   // Stages decode a bank and use a few of its fields.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -223,7 +234,7 @@ module yf_corr_lane
 
     s1 = p1;
     s1.ring = ring_init_r[p1.slot] ? ring_word_t'(ring_rd_data) : '0;
-    cfg1 = decode_cfg(prm_r[p1.slot][s1.ring.st.gen]);
+    cfg1 = cfg1_r;
     x = (cfg1.band == BAND_L5) ? p1.samples.l5 : p1.samples.l1;
 
     // carrier table
@@ -948,6 +959,10 @@ module yf_corr_lane
 
   a_latch_whole_window :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) latch1_r |-> p1.valid);
+
+  a_stage1_bank :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    p1.valid && s1.ring.st.running |-> cfg1_r == decode_cfg(prm_r[p1.slot][s1.ring.st.gen]));
 
   a_prefill_done :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
