@@ -73,10 +73,10 @@ Weaknesses
   ``p4``), and ``p1`` to ``p2`` was the latest path in neither run. ``make synth
   SYNTH_TOP=yf_corr_lane`` met the clock with 44 ps before and 16 ps after, both times on the path
   from ``p3`` into the dump buffer RAM.
-- ``make synth SYNTH_PARAMS=NUM_LANES=2`` of the whole block stops with an error, because the
-  lane's ``cn0_r`` has no reset and is constant in that build (the composer does not fill
-  ``cn0`` yet). Its timing estimate missed the clock by 1,558 ps in the conditioning unit's notch
-  rotation (``index_r`` to ``cosine_r``).
+- ``make synth SYNTH_PARAMS=NUM_LANES=2`` of the whole block misses the clock by 1,558 ps in the
+  conditioning unit's notch rotation (``u_cond_l1.u_notch.u_rotation``, ``index_r`` to
+  ``cosine_r``), so that run cannot show the lanes' paths. Before the lane's ``cn0_r`` was given a
+  reset, the run stopped with an error, because the register is constant in that build.
 - The lane's parameter banks (8 slots, 2 banks, 16 words of 32 bits in each lane) are held in
   flip-flops, 8,192 bits a lane where the rule for arrays is 4,096 bits.
 - The hand-over's words reach the target with one cycle to spare when the source is slot 7, the

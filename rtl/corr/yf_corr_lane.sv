@@ -823,12 +823,17 @@ module yf_corr_lane
   end
 
   // C/N0 follows the loaded pending update and is cleared by a start.
+  // The reset keeps synthesis from guessing a power-up value in builds where the field is always 0.
   always_ff @(posedge i_clk) begin
-    if (p3.valid && p3.epoch && s3.match && !s3.reload) begin
-      cn0_r[p3.slot] <= pend3.cn0;
-    end
-    if (p4.valid && s4.started) begin
-      cn0_r[p4.slot] <= '0;
+    if (!i_rst_n) begin
+      cn0_r <= '0;
+    end else begin
+      if (p3.valid && p3.epoch && s3.match && !s3.reload) begin
+        cn0_r[p3.slot] <= pend3.cn0;
+      end
+      if (p4.valid && s4.started) begin
+        cn0_r[p4.slot] <= '0;
+      end
     end
   end
 
