@@ -23,10 +23,6 @@ Failing tests
   of the last place". The engine's sin, cos and sinc approximations (errors up to 6.5e-7) account
   for it. The states stay within 3e-8 cycle and 6e-6 Hz of the model.
 
-- ``lane_mem_busy``: with the code-memory grant busy 60% of the time, a memory code's first words
-  can arrive after the eight windows before a start, and codes whose last word holds only 1 or 4
-  chips (33 and 100 chips) can miss a chip at the period end, because the two-word buffer refills
-  one word ahead only.
 
 - ``top_aiding_epoch``: AIDING is rejected with ``NOT_BUILT`` until the aiding unit is merged.
 - ``top_aiding_ahead``: AIDING is rejected with ``NOT_BUILT`` until the aiding unit is merged.
@@ -64,6 +60,17 @@ Weaknesses
   ``make synth SYNTH_TOP=yf_acq_engine`` misses by 114 ps on commit 931e98e (``u_accum.o_total``
   to ``u_peak.bin_carry_r``) and ``make synth SYNTH_TOP=yf_timebase`` by under 1 ps
   (``pps_next_r``, a 32-bit add). Nothing has been placed or routed.
+- The lane's stage 1 now takes its bank words from a register loaded in stage 0. Whether that
+  removes the 552 ps miss is not shown, because the 16-lane build was not synthesized again. In
+  ``make synth SYNTH_TOP=yf_corr_array SYNTH_PARAMS=NUM_LANES=2`` the two lanes missed the clock
+  by 96 ps before the change (latest path ``p6`` to ``p7``) and by 88 ps after it (``p3`` to
+  ``p4``), and ``p1`` to ``p2`` was the latest path in neither run. ``make synth
+  SYNTH_TOP=yf_corr_lane`` met the clock with 44 ps before and 16 ps after, both times on the path
+  from ``p3`` into the dump buffer RAM.
+- ``make synth SYNTH_PARAMS=NUM_LANES=2`` of the whole block misses the clock by 1,558 ps in the
+  conditioning unit's notch rotation (``u_cond_l1.u_notch.u_rotation``, ``index_r`` to
+  ``cosine_r``), so that run cannot show the lanes' paths. Before the lane's ``cn0_r`` was given a
+  reset, the run stopped with an error, because the register is constant in that build.
 - The lane's parameter banks (8 slots, 2 banks, 16 words of 32 bits in each lane) are held in
   flip-flops, 8,192 bits a lane where the rule for arrays is 4,096 bits.
 - The hand-over's words reach the target with one cycle to spare when the source is slot 7, the
@@ -73,8 +80,12 @@ Weaknesses
   been synthesized.
 - A hand-over whose source code rate is above 2^32/60 starts the target a chip late without any
   report, and nothing checks that the source is on L1/E1 and the target on L5/E5a.
-- The memory-code source needs codes whose last word holds at least 16 chips and periods of about
-  64 chips or more for a flip to a different memory code.
+- A start needs the first word of a memory code within six windows (48 cycles) of the pass that
+  takes the commit, and the code memory's worst-case arbitration is 128 cycles. Many memory-code
+  starts in the same windows can miss it, and the lane's prefill assertion then fails. The lane
+  tests grant the code memory at random with 60 % of cycles busy, and no test runs the worst case.
+- A flip to a different memory code number needs periods of about 64 chips or more, as the
+  specification states. Shorter periods have not been tried with the three-word buffer.
 - The filter accuracy bound is checked over 1,000 updates only at 1 ms with the VCTCXO and an IMU
   of 5 cm/s²/√Hz (``kf_filter_accuracy``). The 20 to 100 ms intervals run with the OCXO and an IMU
   of 20 cm/s²/√Hz for 60 updates each (``kf_filter_intervals``), and the other pairings of clock,
@@ -159,13 +170,6 @@ Weaknesses
 - The measurement collector picks the lowest lane with a snapshot and muxes its entry (8 to 1 in
   the lane, 16 to 1 in the collector) into one register in one cycle. It has not been synthesized
   and may join the paths that miss 600 MHz.
-- A stop whose final dump is dropped never completes. When the slot's dump buffer is still full at
-  the flip epoch (for example while write responses are held back and the dump queue is full), the
-  flip and final dump is dropped like any other, and no dump follows it. The composer never sees a
-  final item, so there is no ``STOP_DONE``, the channel stays running and busy, and every later
-  CFG_WRITE and COMMIT to it is rejected with ``BUSY`` until reset. The fix belongs in the
-  correlator lane, which must keep a final dump until its buffer frees or carry ``final`` and
-  ``flip`` to the next delivered dump. Found by the review of the architecture changes, not tested.
 - In Kalman mode at ``N·M = 1`` every FLL pair across an interval end spans the epoch that loaded
   the filter's phase step (the step of item ``k`` loads at epoch ``k + 1``, and the pair of epochs
   ``k + 1`` and ``k + 2`` spans it). A step of 0.05 cycle with a 1 ms code puts tracking word 17

@@ -196,6 +196,17 @@ module yf_corr_lane
     end
   end
 
+  // Stage 1's bank is selected and decoded here, a cycle early, to keep the bank multiplexer off
+  // the ring read path. The generation register and the ring word are written by the same
+  // write-back, and writes go to the inactive bank, so the words are those of stage 1.
+  /* verilator lint_off UNUSEDSIGNAL */
+  slot_cfg_t cfg1_r;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_ff @(posedge i_clk) begin
+    cfg1_r <= decode_cfg(prm_r[s0_slot][gen_r[s0_slot]]);
+  end
+
   // STAGE 1, WIPE, TAPS AND LOW HALVES
   // Stages decode a bank and use a few of its fields.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -223,7 +234,7 @@ module yf_corr_lane
 
     s1 = p1;
     s1.ring = ring_init_r[p1.slot] ? ring_word_t'(ring_rd_data) : '0;
-    cfg1 = decode_cfg(prm_r[p1.slot][s1.ring.st.gen]);
+    cfg1 = cfg1_r;
     x = (cfg1.band == BAND_L5) ? p1.samples.l5 : p1.samples.l1;
 
     // carrier table
@@ -446,7 +457,7 @@ module yf_corr_lane
   code_src_t src_r;
   logic [WIN_CHIPS-1:0] win_r;
   logic [WIN_CHIPS-1:0] win_valid_r;
-  logic src_shifted_r;
+  logic [2:0] src_shift_chips_r;
   logic prefill_on4;
   logic ho_start4;
 
@@ -615,7 +626,7 @@ module yf_corr_lane
       .o_src_r       (src_r),
       .o_win_r       (win_r),
       .o_win_valid_r (win_valid_r),
-      .o_shifted_r   (src_shifted_r)
+      .o_shift_chips_r(src_shift_chips_r)
   );
 
   always_ff @(posedge i_clk) begin
@@ -647,8 +658,8 @@ module yf_corr_lane
     s5.ring.st.src = src_r;
     s5.ring.st.win = win_r;
     s5.ring.st.win_valid = win_valid_r;
-    if (src_shifted_r && p5.ring.st.prefill_on) begin
-      s5.ring.st.prefill_count = p5.ring.st.prefill_count + 3'd1;
+    if (p5.ring.st.prefill_on) begin
+      s5.ring.st.prefill_count = p5.ring.st.prefill_count + src_shift_chips_r;
     end
     s5.ring.st.phase[63:32] = p5.ring.st.phase[63:32] + {32{p5.step[31]}} + 32'(p5.carry_step);
     s5.sec_rem = reduce(p5.sec_rem, p5.sec_len, 8, 4);
@@ -812,12 +823,17 @@ module yf_corr_lane
   end
 
   // C/N0 follows the loaded pending update and is cleared by a start.
+  // The reset keeps synthesis from guessing a power-up value in builds where the field is always 0.
   always_ff @(posedge i_clk) begin
-    if (p3.valid && p3.epoch && s3.match && !s3.reload) begin
-      cn0_r[p3.slot] <= pend3.cn0;
-    end
-    if (p4.valid && s4.started) begin
-      cn0_r[p4.slot] <= '0;
+    if (!i_rst_n) begin
+      cn0_r <= '0;
+    end else begin
+      if (p3.valid && p3.epoch && s3.match && !s3.reload) begin
+        cn0_r[p3.slot] <= pend3.cn0;
+      end
+      if (p4.valid && s4.started) begin
+        cn0_r[p4.slot] <= '0;
+      end
     end
   end
 
@@ -948,6 +964,10 @@ module yf_corr_lane
 
   a_latch_whole_window :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) latch1_r |-> p1.valid);
+
+  a_stage1_bank :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    p1.valid && s1.ring.st.running |-> cfg1_r == decode_cfg(prm_r[p1.slot][s1.ring.st.gen]));
 
   a_prefill_done :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
