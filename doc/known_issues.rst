@@ -99,7 +99,8 @@ Weaknesses
   correction frozen in the composer at the switch stays in the code rate. A 5-unit correction
   drifts the code by 0.087 chip/s. A start in Kalman mode forms the code base with the first
   frequency step in it, and the DLL runs open while the channel is in Kalman mode and steps the
-  code rate when it leaves. So Kalman mode holds the code for a few seconds at most today.
+  code rate when it leaves. So without aiding, Kalman mode holds the code for a few seconds at
+  most.
 - A reconfiguration of a Kalman channel that keeps the filter loses the flip item's phase step,
   because the lane discards the pending update of the old generation, while the filter subtracts
   the step at its next update (found by the same review).
@@ -126,7 +127,7 @@ Weaknesses
   once the data-channel reject was gone, and the scenario no longer commits that channel. The
   specification does not define such a start, and nothing rejects it.
 - CFG_WRITE accepts extended-integration and composer words up to 15, while their tables list 5
-  and 9 words. The block model rejects the others.
+  and 12 words. The block model rejects the others.
 - The composer's sum of filter frequency steps ``Fk`` wraps at 50 bits. Only extreme steps reach
   that range, and no test does.
 - The transition search is tested at unit level only. No top-level test runs a data channel with
@@ -137,7 +138,7 @@ Weaknesses
   and Costas clear takes a flipped pair unfolded. Nothing rejects these settings.
 - The dump-queue and scheduler proofs are bounded (depth 10 and 16). The context-store proof is
   unbounded.
-- Top-level spans are 2.5 to 5.2 ms, so each channel gives one to three tracking records. Long
+- Top-level spans are 2.5 to 12.3 ms, so each channel gives a few tracking records. Long
   behaviour is shown by the block model alone (``top_long_*``).
 - The acquisition engine waits for windows to capture, so a search started with no band enabled
   stays busy until reset, and no command or register aborts it.

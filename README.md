@@ -140,7 +140,9 @@ multiplier of the inverse FFT (`doc/acquisition.rst`, section "Synthesis").
 
 Synthesis trades spare time for area, so a small margin means that the clock is met, not that
 the path is about to fail. The lane alone meets the clock with 69 ps to spare, while the whole
-block misses by 552 ps in the lane's first stage. The loop unit's divider, whose quotient step
+block misses by 552 ps in the lane's first stage. A later run of the acquisition engine alone, after its
+noise sum moved one cycle back (commit 78a64b4), misses by 34 ps in a twiddle multiplier of the
+inverse FFT. The loop unit's divider, whose quotient step
 missed by 199 ps in an earlier two-lane run of the whole block, meets the clock in the loop unit
 and alone (`make synth SYNTH_TOP=yf_loop_div`: 4,700 cells, met with 2 ps to spare). The dump
 collector's 16-to-1 select also meets the clock, and its latest path is the handshake from
