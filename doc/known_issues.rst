@@ -23,19 +23,11 @@ Failing tests
   of the last place". The engine's sin, cos and sinc approximations (errors up to 6.5e-7) account
   for it. The states stay within 3e-8 cycle and 6e-6 Hz of the model.
 
-
-- ``top_aiding_epoch``: AIDING is rejected with ``NOT_BUILT`` until the aiding unit is merged.
-- ``top_aiding_ahead``: AIDING is rejected with ``NOT_BUILT`` until the aiding unit is merged.
-- ``top_aiding_periods``: AIDING is rejected with ``NOT_BUILT`` until the aiding unit is merged.
-- ``top_aiding_garbage``: AIDING is rejected with ``NOT_BUILT`` until the aiding unit is merged.
-- ``top_aiding_accel``: AIDING is rejected with ``NOT_BUILT`` until the aiding unit is merged.
-- ``top_latch_epoch``: word 8 (C/N0) of the measurement records reads 0, because the composer does
-  not yet write the ``cn0`` field of its pending updates (it comes with the aiding unit). Every
-  other word matches the model.
-- ``top_latch_start_stop``: word 8 (C/N0) of the measurement records reads 0, as in
-  ``top_latch_epoch``.
-- ``top_latch_phase``: AIDING is rejected with ``NOT_BUILT`` until the aiding unit is merged, and
-  word 8 of the measurement records reads 0 as in ``top_latch_epoch``.
+- ``top_kalman_isolation``: passes in the team simulator, but its Verilator run passed the
+  600-second wall-clock limit of a test in the last ``.ci/run`` (eight tests and the mutants at
+  once on eight cores). The same run took 576 seconds on a loaded machine earlier in the day.
+- ``top_aiding_periods``: passes in the team simulator, and its Verilator run of 12.3 ms of
+  signal passed the 600-second limit in the same ``.ci/run``.
 
 Weaknesses
 ----------
