@@ -32,7 +32,7 @@ Units
      - Job
      - Storage
    * - sample conditioning (one per band)
-     - input FIFO, pulse blanking, DC removal, notch filters (later), requantization, power
+     - input FIFO, pulse blanking, DC removal, notch filters, requantization, power
        statistics
      - flops
    * - timebase
@@ -64,10 +64,78 @@ Units
    * - host interface
      - registers, command fetch and decode, code load, record rings, interrupts
      - FIFOs
+   * - acquisition engine
+     - capture at 4.096 MS/s, replica, FFT search over Doppler bins, peak (``doc/acquisition.rst``)
+     - SRAM
 
-The aiding queue, acquisition engine, measurement latch and notch filters are
+The aiding queue and measurement latch are
 planned and not built. Their rules are fixed in the
 interface specification so that the built units do not change when they arrive.
+
+Sample conditioning
+-------------------
+
+A conditioning unit is a short pipeline whose stages advance together when the output register
+is free. The two notch filters (``yf_cond_notch``) sit between DC removal and requantization and
+share one engine with one complex multiplier, four 16x16 products per cycle. Because each notch
+is recursive, the engine takes one sample and finishes both filters before it takes the next, so
+it runs at one sample per eight cycles, the stream's rate. When both notches are off and the
+engine is empty, the DC stage feeds requantization directly, with the old timing.
+
+.. list-table:: Notch schedule, phase 0 being the cycle after the sample is taken
+   :header-rows: 1
+
+   * - Phase
+     - Notch 1
+     - Notch 2
+     - Multiplier
+   * - taken
+     - output (subtract the estimate)
+     -
+     -
+   * - 0
+     - frequency update, leakage
+     - output
+     - squares of both estimates
+   * - 1
+     - rotation index
+     - frequency update, leakage
+     -
+   * - 2
+     - table read
+     - rotation index
+     -
+   * - 3
+     - quadrant
+     - table read
+     -
+   * - 4
+     - rotation products
+     - quadrant
+     - notch 1
+   * - 5
+     - product sums
+     - rotation products
+     - notch 2
+   * - 6
+     - rounding, new estimate
+     - product sums
+     -
+   * - 7
+     -
+     - rounding, new estimate
+     -
+
+The sample leaves the engine after phase 1 with both notch outputs and both removed powers.
+Notch 2's new estimate is written at the edge that takes the next sample, which needs it only
+in its phase 0. The rotation (``yf_cond_rotation``) is a free-running pipeline of three
+stages: index rounding, table read and quadrant. Its table holds an eighth wave of sine and one of
+cosine, 513 entries of 15 bits each, as constants in logic. Past the eighth wave, it reads the
+table at the mirrored index and swaps sine and cosine.
+
+``make synth SYNTH_TOP=yf_sample_cond`` estimates one conditioning unit at 13,350 cells and an
+area of 1,618.6 µm², and meets the 1,667 ps clock with 32 ps to spare. The same run on the unit
+without notches gave 2,871 cells and 395.3 µm².
 
 Lane
 ----

@@ -11,9 +11,12 @@ Features not built
 
 - Aiding: the aiding queue, recomposition on arrival and the aiding command. AIDING is rejected
   with ``NOT_BUILT``. The lane's second word set and stamp compare are built and tested.
-- Acquisition, so the acquisition target (peak code phase and Doppler bin matching numpy.fft in
-  95% of trials at -21 dB) is not measured.
-- The measurement latch and its records, and the two adaptive notch filters.
+- The acquisition target (peak code phase and Doppler bin matching numpy.fft in 95% of trials at
+  -21 dB) is not measured. The engine is built, and its records match a bit-exact model in
+  single searches at -18 dB and -6 dB (``acq_engine_gold``, ``acq_engine_e1``,
+  ``acq_engine_sat``). The block model rejects an accepted ACQ_START because it has no search
+  yet.
+- The measurement latch and its records.
 - The full-load target (128 channels at 1 ms, acquisition running, 30% of write responses stalled)
   is not measured on the whole block. Top-level tests use the two-lane build. At unit level,
   ``sched_burst`` shows the scheduler's bound of 2,049 cycles for 128 channels, and
@@ -36,9 +39,9 @@ Failing tests
 Weaknesses
 ----------
 
-- The block model has only the rejects of HANDOVER, and an accepted hand-over raises an error in
-  it, so no top-level test arms one yet. The hand-over is tested at unit level
-  (``handover_*``, two real lanes, the hand-over unit and the context store).
+- No top-level test arms a hand-over yet. The block model's hand-over is switched on for the RTL
+  (``BUILT_UNITS`` in ``block.py``), and the hand-over is tested at unit level (``handover_*``,
+  two real lanes, the hand-over unit and the context store against the slot model).
 - The hand-over's words reach the target with one cycle to spare when the source is slot 7, the
   target slot 0 and the windows are back to back. The assertion ``a_ho_start_window`` checks the
   start window in every run. Neither the hand-over unit nor the longer secondary-index reduction
@@ -46,12 +49,28 @@ Weaknesses
   been synthesized.
 - A hand-over whose source code rate is above 2^32/60 starts the target a chip late without any
   report, and nothing checks that the source is on L1/E1 and the target on L5/E5a.
-
-- Timing at 600 MHz is not met. ``make synth SYNTH_PARAMS=NUM_LANES=2`` estimates a miss of
-  199 ps against the 1,667 ps clock, on a quotient step of the loop unit's divider (a 31-bit
-  subtract and select in one stage). No attempt at fixing timing has been made yet, the 16-lane
-  build has not been synthesized, and nothing has been placed or routed. The refill arbiter and the
-  dump collector's 16-to-1 mux are single combinational stages and may be next.
+- A notch filter's sign-sign frequency update finds a tone slowly when the tone is far from the
+  notch's frequency. In runs of the model in ``dv/tb/cond/gen_notch_cases.py`` from ``w = 0``
+  with ``u`` of 20 and ``p`` of 2 or 3, a tone of 3 steps in noise of 1.5 steps per rail came
+  within 10^-3 cycle in 1,800 to 2,000 samples at 0.2 cycle per sample, and in 6,700 to 10,600
+  samples at 0.41 to 0.45 cycle (one noise seed each). The notch tests start the tones below
+  0.2 cycle away from their notches.
+- While a notch is enabled, the conditioning unit passes one sample per eight cycles, exactly the
+  stream's rate, so it has no spare throughput to empty its FIFO after a burst. Only the FIFO's
+  eight samples absorb jitter in the stream.
+- The notch filters make each conditioning unit about 4.1 times larger (1,618.6 against
+  395.3 µm² in ``make synth SYNTH_TOP=yf_sample_cond``). A synthesis run of the earlier
+  quarter-wave engine with its table replaced by a stub put the table at about half of the
+  engine (663 of 1,338 µm²), and the eighth-wave table now in use saved 273 µm² per unit.
+- Timing at 600 MHz is not met. ``make synth`` of the default 16-lane build (commit 9379c53)
+  estimates a miss of 552 ps against the 1,667 ps clock, from the lane's ``p1`` to ``p2``, while
+  ``make synth SYNTH_TOP=yf_corr_lane`` meets the clock with 69 ps to spare. Because synthesis
+  relaxes the clock to the worst path, that run cannot show which other paths miss. In unit runs
+  ``make synth SYNTH_TOP=yf_acq_engine`` misses by 114 ps on commit 931e98e (``u_accum.o_total``
+  to ``u_peak.bin_carry_r``) and ``make synth SYNTH_TOP=yf_timebase`` by under 1 ps
+  (``pps_next_r``, a 32-bit add). Nothing has been placed or routed.
+- The lane's parameter banks (8 slots, 2 banks, 16 words of 32 bits in each lane) are held in
+  flip-flops, 8,192 bits a lane where the rule for arrays is 4,096 bits.
 - The memory-code source needs codes whose last word holds at least 16 chips and periods of about
   64 chips or more for a flip to a different memory code.
 - The filter accuracy bound is checked over 1,000 updates only at 1 ms with the VCTCXO and an IMU
@@ -101,21 +120,25 @@ Weaknesses
   M above 1, and there is no proof of the search.
 - The composer does not see a commit's reload flags. The host sets ``CTRL[1]`` of the composer
   bank to recapture the words at a reconfiguration.
-- The scheduler drops a third item of a channel that already has one in flight and one waiting.
-  Should that item carry the ``start`` or ``final`` flag, the commit would never complete.
 - The carrier rate word must be written to both the lane and the composer bank.
-- FLL pairs across a data-bit edge are kept, and the Costas fold corrects only the sign of the
-  total. With two code periods per interval on a data channel, an interval that starts at a bit
-  edge holds one flipped and one normal pair, which cancel, so its frequency error is noise. This
-  was found by reasoning and is not tested. A data channel run with Costas clear takes the flipped
-  pairs unfolded, and nothing rejects that setting.
-- The secondary code length is held twice (lane ``FRAME`` and integration ``INTEG_CTRL``), and no
-  check makes them agree.
-- A write response for a record issued before a ring was disabled, arriving in the exact cycle the
-  ring is enabled again, is credited to the restarted ring (found by reading the ring writer).
+- A data channel with blocks of one code period (``N = 1``) keeps the FLL pair across every block
+  edge, because the framing does not show where its bit edges are. With ``M`` above 1 such an
+  interval can hold one flipped and one normal pair, which cancel, and a data channel with ``N = 1``
+  and Costas clear takes a flipped pair unfolded. Nothing rejects these settings.
 - The dump-queue and scheduler proofs are bounded (depth 10 and 16). The context-store proof is
   unbounded.
 - Top-level spans are 2.5 to 5.2 ms, so each channel gives one to three tracking records. Long
   behaviour is shown by the block model alone (``top_long_*``).
+- The acquisition engine waits for windows to capture, so a search started with no band enabled
+  stays busy until reset, and no command or register aborts it.
+- The acquisition engine stays busy for up to 4,019 cycles after its record, because its FFT
+  pipelines are fed in whole frames. A search right after a record gets ``ACQ_BUSY``.
+- No top-level test of this branch runs ACQ_START through the command ring. The acquisition units
+  meet the clock one at a time by the synthesis estimate, with 0 to 118 ps to spare, but the
+  whole engine misses it by 46 ps on the power stage's 31-bit add
+  (``make synth SYNTH_TOP=yf_acq_engine``), and the block with the engine has not been
+  synthesized.
+- The acquisition second peak is searched in the peak's Doppler bin only, and the noise mean
+  includes the peak and its neighbours (``doc/acquisition.rst``).
 - Top-level tests do not cover interrupt coalescing, ring credits, ring wrap, PPS, time marks, a
   successful code load or sample overflow. Those are covered by unit tests only.

@@ -81,6 +81,20 @@
 #define YF_RING_COAL_COUNT_MASK 0xffffu
 #define YF_RING_CREDIT_MASK 0xfu
 
+/* CONDITIONING NOTCH FILTERS, offsets in YF_WIN_COND_L1 and YF_WIN_COND_L5, notch n of 1 and 2 */
+#define YF_NOTCH_CTRL(n) (0x040u + 0x10u * ((n) - 1u))
+#define YF_NOTCH_FREQ(n) (0x044u + 0x10u * ((n) - 1u))
+#define YF_NOTCH_THRESHOLD(n) (0x048u + 0x10u * ((n) - 1u))
+#define YF_NOTCH_POWER(n) (0x04cu + 0x10u * ((n) - 1u))
+#define YF_NOTCH_STATUS 0x060u
+
+#define YF_NOTCH_CTRL_ENABLE 0x1u
+#define YF_NOTCH_CTRL_RADIUS_SHIFT 8u /* pole radius 1 - 2^-p */
+#define YF_NOTCH_CTRL_RADIUS_MASK 0x00000f00u
+#define YF_NOTCH_CTRL_STEP_SHIFT 16u /* frequency step 2^u in 2^-32 cycle */
+#define YF_NOTCH_CTRL_STEP_MASK 0x001f0000u
+#define YF_NOTCH_STATUS_DETECT(n) (1u << ((n) - 1u))
+
 /* COMMANDS */
 #define YF_CMD_BYTES 32u
 #define YF_CMD_WORDS 8u
@@ -155,6 +169,18 @@
 /* LATCH: argument [0] enable, words 2 and 3 first time, word 4 period */
 #define YF_LATCH_ENABLE 0x1u
 
+/* TIMEBASE LATCH REGISTERS (window 0x1000) */
+#define YF_TB_LATCH_CTRL 0x040u
+#define YF_TB_LATCH_NOW 0x044u
+#define YF_TB_LATCH_COUNT 0x048u
+#define YF_TB_LATCH_OVERRUN 0x04cu
+#define YF_TB_LATCH_TIME_LO 0x050u
+#define YF_TB_LATCH_TIME_HI 0x054u
+#define YF_LATCH_CTRL_PPS 0x001u
+#define YF_LATCH_CTRL_MARK 0x002u
+#define YF_LATCH_CTRL_ARMED 0x100u
+#define YF_LATCH_CTRL_BUSY 0x200u
+
 /* FILTER PARAMETERS (unit 4), binary32 from TS on */
 #define YF_FILTER_CTRL 0x00u
 #define YF_FILTER_SHAPE 0x01u
@@ -203,6 +229,43 @@
 #define YF_KF_FP_DIV_ZERO 0x2u
 #define YF_KF_FP_OVERFLOW 0x4u
 #define YF_KF_FP_UNDERFLOW 0x8u
+
+/* ACQUISITION REGISTERS (window 0xb000) */
+#define YF_ACQ_STATUS 0x000u
+#define YF_ACQ_SEARCHES 0x004u
+#define YF_ACQ_SEARCH_CYCLES 0x008u
+#define YF_ACQ_TOTAL_CYCLES 0x00cu
+#define YF_ACQ_SCALE 0x010u
+#define YF_ACQ_G1_CTRL 0x020u
+#define YF_ACQ_G1_STATE 0x024u
+#define YF_ACQ_G2_CTRL 0x028u
+#define YF_ACQ_G2_STATE 0x02cu
+#define YF_ACQ_CAPTURE_INDEX 0x030u
+#define YF_ACQ_CAPTURE_DATA 0x034u
+
+#define YF_ACQ_STATUS_BUSY 0x1u
+#define YF_ACQ_STATUS_PHASE_SHIFT 1u
+#define YF_ACQ_STATUS_PHASE_MASK 0x6u
+#define YF_ACQ_SCALE_RESET 0x070b0002u
+#define YF_ACQ_SCALE_CAPTURE_MASK 0x00000007u
+#define YF_ACQ_SCALE_SPECTRUM_SHIFT 8u
+#define YF_ACQ_SCALE_SPECTRUM_MASK 0x00000f00u
+#define YF_ACQ_SCALE_PRODUCT_SHIFT 16u
+#define YF_ACQ_SCALE_PRODUCT_MASK 0x001f0000u
+#define YF_ACQ_SCALE_CORR_SHIFT 24u
+#define YF_ACQ_SCALE_CORR_MASK 0x0f000000u
+#define YF_ACQ_CAPTURE_WORDS 10240u
+
+/* ACQ_START words 2 to 5 limits, acquisition record flags */
+#define YF_ACQ_BIN_MIN_HZ (-2048000)
+#define YF_ACQ_BIN_MAX_HZ 2047999
+#define YF_ACQ_STEP_MAX_HZ 65535u
+#define YF_ACQ_BINS_MAX 255u
+#define YF_ACQ_BLOCKS_MAX 10u
+#define YF_ACQ_REC_4MS 0x00010000u
+#define YF_ACQ_REC_CAPTURE_SAT 0x00020000u
+#define YF_ACQ_REC_RQ_SAT 0x00040000u
+#define YF_ACQ_REC_SUM_SAT 0x00080000u
 
 /* LANE PARAMETERS (unit 0) */
 #define YF_LANE_CODE 0x00u
@@ -286,6 +349,7 @@
 #define YF_TRK_SUM_SAT (1u << 25)
 #define YF_TRK_SCHED_LATE (1u << 26)
 #define YF_TRK_WORD_SAT (1u << 27)
+#define YF_TRK_SCHED_MERGED (1u << 28)
 
 /* word 1 of dump records */
 #define YF_DUMP_SEQ_MASK 0x0000ffffu
@@ -317,6 +381,20 @@
 /* receiver time words of every record */
 #define YF_REC_TIME_LO_WORD 2u
 #define YF_REC_TIME_HI_WORD 3u
+
+/* measurement record */
+#define YF_MEAS_CMD (1u << 16) /* trigger flags in the header */
+#define YF_MEAS_NOW (1u << 17)
+#define YF_MEAS_PPS (1u << 18)
+#define YF_MEAS_MARK (1u << 19)
+#define YF_MEAS_CHIP_WORD 1u
+#define YF_MEAS_CHIP_MASK 0x00003fffu
+#define YF_MEAS_CHIP_FRAC_WORD 4u
+#define YF_MEAS_PHASE_LO_WORD 5u
+#define YF_MEAS_PHASE_HI_WORD 6u
+#define YF_MEAS_FREQ_WORD 7u
+#define YF_MEAS_CN0_WORD 8u
+#define YF_MEAS_CN0_MASK 0x0000ffffu
 
 /* EVENT RECORDS */
 #define YF_EV_CODE_SHIFT 16u
