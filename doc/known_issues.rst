@@ -44,9 +44,11 @@ Weaknesses
   two real lanes, the hand-over unit and the context store against the slot model).
 - The hand-over's words reach the target with one cycle to spare when the source is slot 7, the
   target slot 0 and the windows are back to back. The assertion ``a_ho_start_window`` checks the
-  start window in every run. Neither the hand-over unit nor the longer secondary-index reduction
-  of the lane (five and four conditional subtracts in stages 5 and 6, was four and three) has
-  been synthesized.
+  start window in every run. In unit synthesis the hand-over unit meets the 1,667 ps clock with
+  4 ps to spare at 837.3 µm² (``make synth SYNTH_TOP=yf_corr_handover``), so its product and sum
+  stages have no margin. The lane with the longer secondary-index reduction (five and four
+  conditional subtracts in stages 5 and 6, was four and three) meets it with 68 ps, its latest
+  path running from ``p2`` to ``p3`` (``make synth SYNTH_TOP=yf_corr_lane``).
 - A hand-over whose source code rate is above 2^32/60 starts the target a chip late without any
   report, and nothing checks that the source is on L1/E1 and the target on L5/E5a.
 - A notch filter's sign-sign frequency update finds a tone slowly when the tone is far from the
