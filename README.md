@@ -85,7 +85,7 @@ Every figure below names the make target that produced it, run on this repositor
 | `make test` | 277 tests, each in the simulator and in Verilator. In the last `.ci/run` (commit 0a572c5, about 41 minutes with `-j8`), 274 passed, `kf_filter_steps` failed as a listed known issue, and the Verilator runs of `top_kalman_isolation` and `top_aiding_periods` passed the 600-second limit of a test; both pass in the simulator, and both are now in the known-issues list. |
 | `make elab` | the full design passes the synthesis lint with no latch, combinational loop, undriven or multiply driven net |
 | `make mutants` | the 40 rows of the twelve units in `dv/mutants/units.txt`: 38 killed, 2 proved equivalent (`make formal-equiv`, run again after the timebase and context store changed) |
-| `make formal` | context-store isolation proved unbounded; dump queue (depth 10), scheduler service bound with every accepted item transferred once in order or merged (depth 16), the scheduler's filter path (depth 14) and record-ring pointers (depth 16) hold as bounded proofs. `formal-sched`, `formal-equiv` and `formal-rings` were run after the last changes to their units; `formal-dump-queue` was not. |
+| `make formal` | context-store isolation proved unbounded; dump queue (depth 10), scheduler service bound with every accepted item transferred once in order or merged (depth 16), the scheduler's filter path (depth 14) and record-ring pointers (depth 16) hold as bounded proofs. `formal-context`, `formal-sched`, `formal-equiv` and `formal-rings` were run after the last changes to their units; `formal-dump-queue` was not. |
 | `make test-kf_filter_accuracy` | 1,000 filter updates at 1 ms: the engine's states stay within 2.1e-8 cycle of phase and 8.0e-6 Hz of frequency of the float64 model (the target is 1e-3 cycle and 0.01 Hz) |
 | `make test-kf_filter_load` | 128 filter updates offered at once, 30% of result cycles stalled: worst latency 128,672 cycles, against 600,000 cycles in 1 ms; one update costs 16,048 cycles |
 | `make test-acq_search` | 40 searches of GPS L1 C/A at -21 dB per sample, 1 ms over 21 bins of 500 Hz: the peak code phase and Doppler bin match the float64 numpy.fft model in 40 of 40 trials (the target is 95%) |
