@@ -23,11 +23,12 @@ Failing tests
   of the last place". The engine's sin, cos and sinc approximations (errors up to 6.5e-7) account
   for it. The states stay within 3e-8 cycle and 6e-6 Hz of the model.
 
-- ``top_kalman_isolation``: passes in the team simulator, but its Verilator run passed the
-  600-second wall-clock limit of a test in the last ``.ci/run`` (eight tests and the mutants at
-  once on eight cores). The same run took 576 seconds on a loaded machine earlier in the day.
+- ``top_kalman_isolation``: passes in the team simulator, but its Verilator run takes longer than
+  the 600-second wall-clock limit of a test, both in the last ``.ci/run`` and when run again with
+  one other test on an otherwise idle machine. It passed in Verilator before the acquisition
+  engine, the notch filters, the hand-over and the latch were added to the top level.
 - ``top_aiding_periods``: passes in the team simulator, and its Verilator run of 12.3 ms of
-  signal passed the 600-second limit in the same ``.ci/run``.
+  signal takes longer than the 600-second limit in the same two runs.
 
 Weaknesses
 ----------

@@ -82,7 +82,7 @@ Every figure below names the make target that produced it, run on this repositor
 | Target | Result |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang clean on five builds: `NUM_LANES` 2, 4 and 16, and two builds with `MAX_M` 1 and 3 and `ACC_WIDTH` 20 and 32 |
-| `make test` | 277 tests, each in the simulator and in Verilator. In the last `.ci/run` (commit 0a572c5, about 41 minutes with `-j8`), 274 passed, `kf_filter_steps` failed as a listed known issue, and the Verilator runs of `top_kalman_isolation` and `top_aiding_periods` passed the 600-second limit of a test; both pass in the simulator, and both are now in the known-issues list. |
+| `make test` | 277 tests, each in the simulator and in Verilator. In the last `.ci/run` (commit 0a572c5, about 41 minutes with `-j8`), 274 passed, `kf_filter_steps` failed as a listed known issue, and the Verilator runs of `top_kalman_isolation` and `top_aiding_periods` took longer than the 600-second limit of a test, as they also did when run again on an idle machine; both pass in the simulator, and both are now in the known-issues list. |
 | `make elab` | the full design passes the synthesis lint with no latch, combinational loop, undriven or multiply driven net |
 | `make mutants` | the 40 rows of the twelve units in `dv/mutants/units.txt`: 38 killed, 2 proved equivalent (`make formal-equiv`, run again after the timebase and context store changed) |
 | `make formal` | context-store isolation proved unbounded; dump queue (depth 10), scheduler service bound with every accepted item transferred once in order or merged (depth 16), the scheduler's filter path (depth 14) and record-ring pointers (depth 16) hold as bounded proofs. `formal-context`, `formal-sched`, `formal-equiv` and `formal-rings` were run after the last changes to their units; `formal-dump-queue` was not. |
