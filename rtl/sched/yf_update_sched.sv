@@ -91,7 +91,6 @@ module yf_update_sched
   logic              in_fire;
   logic [CHAN_W-1:0] in_channel;
   logic              in_done_now;
-  logic              in_sent_now;
   logic              in_held;
   logic              in_busy;
   logic              in_merge;
@@ -175,10 +174,9 @@ module yf_update_sched
   assign in_channel   = CHAN_W'(i_item.channel);
   assign done_channel = CHAN_W'(i_done_channel);
   assign in_done_now  = i_done_valid && done_channel == in_channel;
-  assign in_sent_now  = (out_fire[CLASS_UPDATE] && out_channel[CLASS_UPDATE] == in_channel) ||
-                        (out_fire[CLASS_EPOCH] && out_channel[CLASS_EPOCH] == in_channel);
   assign in_held      = held_r[in_channel];
-  assign in_busy      = (flight_r[in_channel] || sending_r[in_channel] || in_sent_now) && !in_done_now;
+  // An item offered in the arrival cycle is still sending, so its transfer needs no term here.
+  assign in_busy      = (flight_r[in_channel] || sending_r[in_channel]) && !in_done_now;
   assign in_merge     = in_fire && in_held;
   assign merge_load   = in_merge && |read_pending_r && read_channel_r == in_channel;
   assign in_park      = in_fire && !in_held && in_busy;
