@@ -650,6 +650,13 @@ drops a transfer because of backpressure.
      - ``rec_beat_t``
      - one stream per class, a record is 2 to 8 beats
 
+The item flag ``step_loaded`` tells the channel filter whether the lane applied the corrections
+that it subtracts. An update item's set is loaded at its load epoch, the epoch that closes the
+first code period of the next interval. The lane reports with the dump that ends at that epoch
+whether it loaded a set of the channel's generation there, and extended integration copies that
+report from the first dump of an interval into the interval's update item. The flag is clear when
+the set was late, or was discarded because the channel flipped to a new generation.
+
 Records
 -------
 
@@ -892,9 +899,19 @@ still waits is folded into it. The number of dropped beats is in the band's ``OV
 
 Reject reasons: ``0x01`` OPCODE, ``0x02`` CHANNEL, ``0x03`` BUSY, ``0x04`` PARAM, ``0x05``
 NOT_BUILT (not given by this build), ``0x06`` RANGE, ``0x07`` AID_ORDER, ``0x08`` AID_FULL, ``0x09`` HO_ARMED, ``0x0A``
-HO_SOURCE, ``0x0B`` HO_TARGET, ``0x0C`` NOT_RUNNING and ``0x0D`` ACQ_BUSY. The checks that give
-the last seven are made by the unit that executes the command, after the checks of the table
-above, and are listed with the command's unit. The timebase also rejects a malformed LATCH with
+HO_SOURCE, ``0x0B`` HO_TARGET, ``0x0C`` NOT_RUNNING, ``0x0D`` ACQ_BUSY, ``0x0E`` INCOMPLETE,
+``0x0F`` SHORT_CODE and ``0x10`` MODE. The checks that give ``AID_ORDER`` to ``ACQ_BUSY`` are made
+by the unit that executes the command, after the checks of the table above, and are listed with
+the command's unit. The last three are COMMIT checks of the context store:
+
+* ``INCOMPLETE``: the inactive bank holds a code length of 0, or a word that the channel's mode
+  needs has not been written since reset.
+* ``SHORT_CODE``: the commit flips a running channel to or from a code shorter than the flip
+  needs.
+* ``MODE``: the bank asks for a combination of modes that the block does not support, such as
+  Kalman mode without carrier-aided code.
+
+The exact conditions and their counters are given with the context store's registers. The timebase also rejects a malformed LATCH with
 ``PARAM`` (see "Measurement latch").
 
 Record rings

@@ -139,6 +139,9 @@ Thread inputs and results
      - code periods, binary32
    * - 8
      - 1.0 when the filter starts from its bank (start, first item, reload filter, restart)
+   * - 9
+     - 1.0 when the set of the channel's previous update item was loaded at its load epoch
+       (item flag ``step_loaded``), else +0.0
 
 .. list-table::
    :header-rows: 1

@@ -463,5 +463,8 @@
 #define YF_REJ_HO_TARGET 0x0bu
 #define YF_REJ_NOT_RUNNING 0x0cu
 #define YF_REJ_ACQ_BUSY 0x0du
+#define YF_REJ_INCOMPLETE 0x0eu
+#define YF_REJ_SHORT_CODE 0x0fu
+#define YF_REJ_MODE 0x10u
 
 #endif

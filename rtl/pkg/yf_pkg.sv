@@ -114,6 +114,7 @@ package yf_pkg;
   } item_kind_e;
 
   typedef struct packed {
+    logic step_loaded;  // the previous update's set was loaded at its load epoch
     logic sum_sat;  // block or interval sum saturated
     logic sched_late;  // waited behind the channel's previous item
     logic sched_dropped;  // later items of this channel were merged into this one
@@ -314,6 +315,9 @@ package yf_pkg;
   localparam logic [7:0] REJ_HO_TARGET = 8'h0b;
   localparam logic [7:0] REJ_NOT_RUNNING = 8'h0c;
   localparam logic [7:0] REJ_ACQ_BUSY = 8'h0d;
+  localparam logic [7:0] REJ_INCOMPLETE = 8'h0e;
+  localparam logic [7:0] REJ_SHORT_CODE = 8'h0f;
+  localparam logic [7:0] REJ_MODE = 8'h10;
 
   typedef struct packed {
     logic [7:0] code;
