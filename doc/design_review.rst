@@ -4,8 +4,6 @@ Design review
 The plan was reviewed before design work by reviewers who had only the requirements and the
 plan. Each finding below has the case that broke the plan, its fix, and the test or run that
 covers it now. A second set of cases, found later by reading the plan, is in the second table.
-"Not built" means the unit is not in this build, and the rule is fixed in the interface
-specification so that the unit can be tested against it when it lands.
 
 Findings of the first review
 ----------------------------
@@ -36,16 +34,17 @@ Findings of the first review
    * - One pending aiding entry loses aiding that was due.
      - serious
      - A four-entry aiding queue in stamp order, rejects for order and full.
-     - not built (aiding queue). The lane's two word sets and stamp compare are built:
-       ``lane_stamp``, ``lane_model_aid_stamp_w24``
+     - ``composer_aid_exact``, ``composer_aid_two``, ``composer_aid_reject``,
+       ``top_aiding_periods``, ``lane_stamp``, ``lane_model_aid_stamp_w24``
    * - Aiding reached the NCO only once per interval and the carrier could not ramp.
      - serious
      - The composer runs at every epoch, and the lane has a frequency-rate word and two word sets.
-     - ``lane_model_rate_w24``, ``composer_rate``. Aiding input not built.
+     - ``lane_model_rate_w24``, ``composer_rate``, ``top_aiding_accel``
    * - A mode change or the first aiding stepped the carrier.
      - serious
      - One word formula for both modes, with the base captured so that the word is continuous.
-     - ``composer_start``, ``composer_kalman_switch``, ``top_kalman_switch``. Aiding not built.
+     - ``composer_start``, ``composer_kalman_switch``, ``top_kalman_switch``,
+       ``composer_aid_first``
    * - Normalization by code periods broke R20/M.
      - serious
      - Normalize by the interval's sample count, which every update item carries.
@@ -83,8 +82,9 @@ Findings of the first review
      - ``lane_model_framing_w24``, ``top_one_channel``
    * - Acquisition on single-port RAMs ran at half rate.
      - minor
-     - Parity banks or double-width words.
-     - not built (acquisition)
+     - Parity banks or double-width words. The sum RAM holds even and odd code phases in two
+       banks (``doc/acquisition.rst``).
+     - ``acq_engine_gold``, ``acq_search`` (one search per 4096·(N·B + 3) + 78 cycles)
    * - A second commit toggled the generation back.
      - minor
      - A commit is rejected while staging is busy.
@@ -128,18 +128,18 @@ Cases of the second review
        isolation.
      - serious
      - Recompose on aiding arrival up to a fixed cut-off of 64 windows before the epoch.
-     - not built (aiding queue). Planned test: aiding stamped 0.5 ms ahead with 1 and 127 busy
-       channels, records bit-identical.
+     - ``composer_aid_recompose``, ``top_aiding_ahead`` (one channel alone and all 16 loaded,
+       records bit-identical)
    * - An E1 search cannot tell which millisecond of the 4 ms code it found.
      - serious
      - Four non-coherent sums by block modulo 4, all four reported at the peak.
-     - not built (acquisition). Planned test: E1 code starting in each of the four blocks.
+     - ``acq_e1_quarter``
    * - Two aiding entries in one 4 ms code period make aiding lag and then get rejected.
      - serious
      - Offer the newest entry before the predicted epoch and its successor, retire older ones,
        require stamps 64 windows apart.
-     - not built (aiding queue). The lane side, set B chosen by the stamp, is covered by
-       ``lane_stamp``.
+     - ``composer_aid_two``, ``top_aiding_periods`` (two entries per E1 period), and on the lane
+       side ``lane_stamp``
    * - A hand-over whose source stops blocks every later hand-over.
      - serious
      - Reject a hand-over whose source is not running, and disarm it with an event when the
