@@ -104,9 +104,9 @@ State and units
 The state is ``x = [A, τ, φ, f, a]``: amplitude in normalized-sum units, code error in chips,
 carrier phase error in cycles, frequency error in Hz and frequency-rate error in Hz/s. Every error
 is the true value minus the NCO's. The covariance ``P`` is symmetric and only its upper triangle
-is kept. Each channel also keeps the corrections applied at its last load epoch (``Δφq`` in
-cycles and ``Δfq`` in Hz), the time ``t1`` from its last interval end to that epoch, the count of
-consecutive failed scalar updates and an isolation bit.
+is kept. Each channel also keeps the corrections that its last update sent to the NCO (``Δφq``
+in cycles and ``Δfq`` in Hz), the time ``t1`` from its last interval end to their load epoch, the
+count of consecutive failed scalar updates and an isolation bit.
 
 The filter starts from its bank (``x = [A_INIT, 0, 0, 0, 0]``, ``P`` diagonal from ``P0_*``,
 ``Δφq = Δfq = t1 = 0``, count 0, not isolated) at an item that starts the channel, at the first
@@ -131,13 +131,52 @@ periods. ``T = n·TS`` and ``R = R20·0.02/T``.
    ``Qff = qd·T + qa·T³/3``, ``Qfa = qa·T²/2``, ``Qaa = qa·T``, ``Qττ = β²·Qφφ + qτ·T``,
    ``Qτφ = β·Qφφ``, ``Qτf = β·Qφf``, ``Qτa = β·Qφa``, ``QAA = qA·T`` and zero elsewhere.
 #. *Corrections of the last load epoch.* The predicted state then loses the corrections that the
-   NCO applied at the load epoch ``t1`` after the last interval end:
-   ``φ ← φ − Δφq − Δfq·(T − t1)``, ``f ← f − Δfq`` and ``τ ← τ − β·Δfq·(T − t1)``. The code
-   term assumes that the code NCO follows the carrier correction (composer ``CTRL[0]`` set), which
-   the host sets in Kalman mode. The result is the predicted state ``x⁻``.
+   NCO applied in this interval, a phase correction ``Δφs`` at ``t1`` after the last interval end
+   and a frequency correction ``Δfs`` at ``tf`` after it:
+   ``φ ← φ − Δφs − Δfs·(T − tf)``, ``f ← f − Δfs`` and ``τ ← τ − β·Δfs·(T − tf)``. The item flag
+   ``step_loaded`` (thread input word 9) says whether the last update's set was loaded at its load
+   epoch, and the corrections follow from it and from ``K``:
+
+   .. list-table::
+      :header-rows: 1
+
+      * - ``step_loaded``
+        - ``K``
+        - ``Δφs``
+        - ``Δfs``
+        - ``tf``
+        - ``Δfc``
+      * - 1
+        - any
+        - ``Δφq``
+        - ``Δfq``
+        - ``t1``
+        - 0
+      * - 0
+        - above 1
+        - 0
+        - ``Δfq``
+        - ``2·t1``
+        - 0
+      * - 0
+        - 1
+        - 0
+        - 0
+        - ``t1``
+        - ``Δfq``
+
+   A phase step that was not loaded is lost. The frequency step is not, because every set carries
+   the composer's whole sum of filter frequency steps, so it reaches the NCO with the next set
+   that is loaded. Above ``K = 1`` that is the set of the epoch item of the missed load epoch,
+   which is assumed to be loaded one code period later. At ``K = 1`` it is the set of this update,
+   and ``Δfc`` carries the step into step 7. The first item of a new generation that keeps the
+   filter has the flag clear, because the lane discards the old generation's set. After a start
+   all three corrections are 0, whatever the flag. The code term assumes that the code NCO
+   follows the carrier correction (composer ``CTRL[0]`` set), which the host sets in Kalman mode.
+   The result is the predicted state ``x⁻``.
 #. *Measurement model at* ``x⁻``. The average phase and frequency errors over the interval include
    the corrections made inside it:
-   ``φ̄ = φ − f·T/2 + a·T²/6 + (Δφq·t1 − Δfq·t1²/2)/T`` and ``f̄ = f − a·T/2 + Δfq·t1/T``.
+   ``φ̄ = φ − f·T/2 + a·T²/6 + (Δφs·t1 − Δfs·tf²/2)/T`` and ``f̄ = f − a·T/2 + Δfs·tf/T``.
    With ``y = π·f̄·T``, ``s = sin(y)/y`` (1 at ``y = 0``), ``c = cos 2πφ̄`` and ``d = sin 2πφ̄``,
    the predicted sums of tap ``k`` (offset ``Δk`` of 0 for P, ``E_OFFSET`` or ``L_OFFSET``) are
    ``hI = A·r·s·c`` and ``hQ = A·r·s·d`` with ``r = R(τ − Δk)``. ``R`` is ``max(0, 1 − |u|)``
@@ -165,11 +204,12 @@ periods. ``T = n·TS`` and ``R = R20·0.02/T``.
 #. *Correction.* With ``t1 = T/K``, the phase error predicted at the load epoch is
    ``Δφ = φ + f·t1 + a·t1²/2`` and the frequency error ``Δf = f + a·t1``. The phase step is the
    binary32 product ``Δφ·2^32`` rounded to the nearest integer (ties to even) and saturated to
-   32 bits. The frequency step is ``Δf·TS·2^48`` rounded and saturated in the same way, in units
-   of 2^-48 cycle per sample. Both products are binary32, so each step has at most 24 significant
-   bits. ``Δφq`` and ``Δfq`` are the steps converted back, ``phase_step·2^-32`` and
-   ``freq_step·2^-48/TS``. They are kept with ``t1`` for the next update. An isolated channel's
-   steps, ``Δφq`` and ``Δfq`` are 0.
+   32 bits. The frequency step is ``(Δf − Δfc)·TS·2^48`` rounded and saturated in the same way, in
+   units of 2^-48 cycle per sample, so that the carried step and this one together move the NCO by
+   ``Δf``. Both products are binary32, so each step has at most 24 significant bits. ``Δφq`` and
+   ``Δfq`` are the corrections that the next load epoch applies, ``phase_step·2^-32`` and
+   ``freq_step·2^-48/TS + Δfc``. They are kept with ``t1`` for the next update. An isolated
+   channel's steps, ``Δφq`` and ``Δfq`` are 0.
 
 The float64 reference model forms its own steps by the same rule, with float64 products. Its steps
 and the engine's differ by a few units of the last place, far below the accuracy bound.
