@@ -44,6 +44,7 @@ package yf_kf_pkg;
   localparam int unsigned IN_SAMPLES = 6;
   localparam int unsigned IN_PERIODS = 7;
   localparam int unsigned IN_RELOAD = 8;  // 1.0 when the filter starts from its bank
+  localparam int unsigned IN_LOADED = 9;  // 1.0 when the last update's set was loaded at its load epoch
 
   // RESULT WORDS
   localparam int unsigned OUT_PHASE_STEP = 0;  // int32, 2^-32 cycle

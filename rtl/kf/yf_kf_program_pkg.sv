@@ -3,7 +3,7 @@ package yf_kf_program_pkg;
 
   import yf_kf_pkg::*;
 
-  localparam int unsigned PROGRAM_LENGTH = 981;
+  localparam int unsigned PROGRAM_LENGTH = 999;
 
   localparam logic [63:0] PROGRAM[PROGRAM_LENGTH] = '{
     64'h900000003f800000,  //    0 ldi ONE, 1.0
@@ -63,930 +63,948 @@ package yf_kf_program_pkg;
     64'h5d3f0bb000000000,  //   54 sel T1S, START, ZERO, TA
     64'haec0000000000217,  //   55 ld TA, state[S_COUNT]
     64'h5abf0bb000000000,  //   56 sel COUNT, START, ZERO, TA
-    64'haec0000000000103,  //   57 ld TA, prm[DATA]
-    64'h7efb000000000000,  //   58 i2f TA, TA
-    64'haf00000000000002,  //   59 ld TB, in[IN_PI]
-    64'h4f3c080000000000,  //   60 clt TB, TB, ZERO
-    64'h5efbf02000000000,  //   61 sel TA, TA, TB, ZERO
-    64'h9f000000bf800000,  //   62 ldi TB, -1.0
-    64'h5efbf00000000000,  //   63 sel TA, TA, TB, ONE
-    64'had80000000000006,  //   64 ld NS, in[IN_SAMPLES]
-    64'h2a3bd80000000000,  //   65 div WN, TA, NS
-    64'haec0000000000104,  //   66 ld TA, prm[TS]
-    64'h1b76ec2000000000,  //   67 fma T, NS, TA, ZERO
-    64'h2b80b40000000000,  //   68 div INVT, ONE, T
-    64'haec000000000010c,  //   69 ld TA, prm[R20]
-    64'h9f0000003ca3d70a,  //   70 ldi TB, 0.02
-    64'h1efbf02000000000,  //   71 fma TA, TA, TB, ZERO
-    64'h19bbb82000000000,  //   72 fma RV, TA, INVT, ZERO
-    64'ha9c000000000010d,  //   73 ld GAMMA, prm[GATE]
-    64'had40000000000106,  //   74 ld BETAR, prm[BETA]
-    64'h1e34002800000000,  //   75 fma LAG, -T1S, ONE, ZERO
-    64'h12b200a800000000,  //   76 fma XP, -DPQ, ONE, XP
-    64'h12b3e0a800000000,  //   77 fma XP, -DFQ, LAG, XP
-    64'h12f300b800000000,  //   78 fma XF, -DFQ, ONE, XF
-    64'h1ef5cc2000000000,  //   79 fma TA, BETAR, DFQ, ZERO
-    64'h127be09800000000,  //   80 fma XT, -TA, LAG, XT
-    64'h9b0000003f000000,  //   81 ldi HALF, 0.5
-    64'h1bedb02000000000,  //   82 fma TH, T, HALF, ZERO
-    64'h1c2db42000000000,  //   83 fma TT, T, T, ZERO
-    64'h1c6fb42000000000,  //   84 fma HT, TH, T, ZERO
-    64'h1735b42000000000,  //   85 fma BT, BETAR, T, ZERO
-    64'h1775c42000000000,  //   86 fma BH, BETAR, HT, ZERO
-    64'h124b709000000000,  //   87 fma XT, XF, BT, XT
-    64'h124c749000000000,  //   88 fma XT, XR, BH, XT
-    64'h128bb4a000000000,  //   89 fma XP, XF, T, XP
-    64'h128cc4a000000000,  //   90 fma XP, XR, HT, XP
-    64'h12ccb4b000000000,  //   91 fma XF, XR, T, XF
-    64'h1eed5d6000000000,  //   92 fma TA, T, P23, P22
-    64'h13ed40f000000000,  //   93 fma P02, T, P03, P02
-    64'h14ed513000000000,  //   94 fma P12, T, P13, P12
-    64'h15ed657000000000,  //   95 fma P23, T, P33, P23
-    64'h162d698000000000,  //   96 fma P24, T, P34, P24
-    64'h15ad5fb000000000,  //   97 fma P22, T, P23, TA
-    64'h1ef1616000000000,  //   98 fma TA, HT, P24, P22
-    64'h13f144f000000000,  //   99 fma P02, HT, P04, P02
-    64'h14f1553000000000,  //  100 fma P12, HT, P14, P12
-    64'h15f1697000000000,  //  101 fma P23, HT, P34, P23
-    64'h16316d8000000000,  //  102 fma P24, HT, P44, P24
-    64'h15b163b000000000,  //  103 fma P22, HT, P24, TA
-    64'h1edc512000000000,  //  104 fma TA, BT, P13, P11
-    64'h139c40e000000000,  //  105 fma P01, BT, P03, P01
-    64'h14dc5d3000000000,  //  106 fma P12, BT, P23, P12
-    64'h151c654000000000,  //  107 fma P13, BT, P33, P13
-    64'h155c695000000000,  //  108 fma P14, BT, P34, P14
-    64'h149c53b000000000,  //  109 fma P11, BT, P13, TA
-    64'h1edd552000000000,  //  110 fma TA, BH, P14, P11
-    64'h139d44e000000000,  //  111 fma P01, BH, P04, P01
-    64'h14dd613000000000,  //  112 fma P12, BH, P24, P12
-    64'h151d694000000000,  //  113 fma P13, BH, P34, P13
-    64'h155d6d5000000000,  //  114 fma P14, BH, P44, P14
-    64'h149d57b000000000,  //  115 fma P11, BH, P14, TA
-    64'h1eed699000000000,  //  116 fma TA, T, P34, P33
-    64'h142d450000000000,  //  117 fma P03, T, P04, P03
-    64'h152d554000000000,  //  118 fma P13, T, P14, P13
-    64'h15ed617000000000,  //  119 fma P23, T, P24, P23
-    64'h16ad6da000000000,  //  120 fma P34, T, P44, P34
-    64'h166d6bb000000000,  //  121 fma P33, T, P34, TA
-    64'h9e4000003eaaaaab,  //  122 ldi C3, THIRD
-    64'h9ac000003e2aaaab,  //  123 ldi SIXTHR, SIXTH
-    64'ha780000000000109,  //  124 ld QAR, prm[Q_RATE]
-    64'h17f0b42000000000,  //  125 fma T3, TT, T, ZERO
-    64'h16deb5b000000000,  //  126 fma P44, QAR, T, P44
-    64'h169ec5a000000000,  //  127 fma P34, QAR, HT, P34
-    64'h1f1e7c2000000000,  //  128 fma TB, QAR, T3, ZERO
-    64'h1efcac2000000000,  //  129 fma TA, TB, SIXTHR, ZERO
-    64'h163b018000000000,  //  130 fma P24, TA, ONE, P24
-    64'h1575ed5000000000,  //  131 fma P14, BETAR, TA, P14
-    64'haec0000000000105,  //  132 ld TA, prm[CAR_FREQ]
-    64'h18bbec2000000000,  //  133 fma FC2, TA, TA, ZERO
-    64'haec0000000000108,  //  134 ld TA, prm[HM2]
-    64'h18e2ec2000000000,  //  135 fma QD, FC2, TA, ZERO
-    64'h9ec00000419de9e6,  //  136 ldi TA, TWO_PI_SQUARED
-    64'h18e3ec2000000000,  //  137 fma QD, QD, TA, ZERO
-    64'h1663b59000000000,  //  138 fma P33, QD, T, P33
-    64'h167ce59000000000,  //  139 fma P33, TB, C3, P33
-    64'h1963c42000000000,  //  140 fma QPF, QD, HT, ZERO
-    64'h1f3cb42000000000,  //  141 fma TB, TB, T, ZERO
-    64'h9ec000003e000000,  //  142 ldi TA, 0.125
-    64'h197cee5000000000,  //  143 fma QPF, TB, TA, QPF
-    64'h15e5017000000000,  //  144 fma P23, QPF, ONE, P23
-    64'h1535954000000000,  //  145 fma P13, BETAR, QPF, P13
-    64'haec0000000000107,  //  146 ld TA, prm[H0]
-    64'h1922ec2000000000,  //  147 fma QPP, FC2, TA, ZERO
-    64'h1924bc2000000000,  //  148 fma QPP, QPP, TH, ZERO
-    64'h1ee37c2000000000,  //  149 fma TA, QD, T3, ZERO
-    64'h193be64000000000,  //  150 fma QPP, TA, C3, QPP
-    64'h1f3cb42000000000,  //  151 fma TB, TB, T, ZERO
-    64'h9ec000003d4ccccd,  //  152 ldi TA, 0.05
-    64'h193cee4000000000,  //  153 fma QPP, TB, TA, QPP
-    64'h15a4016000000000,  //  154 fma P22, QPP, ONE, P22
-    64'h14f5913000000000,  //  155 fma P12, BETAR, QPP, P12
-    64'h1ef5902000000000,  //  156 fma TA, BETAR, QPP, ZERO
-    64'h14b5ed2000000000,  //  157 fma P11, BETAR, TA, P11
-    64'haec000000000010b,  //  158 ld TA, prm[Q_CODE]
-    64'h14bbb52000000000,  //  159 fma P11, TA, T, P11
-    64'haec000000000010a,  //  160 ld TA, prm[Q_AMP]
-    64'h137bb4d000000000,  //  161 fma P00, TA, T, P00
-    64'h178bbca800000000,  //  162 fma PB, -XF, TH, XP
-    64'h1ef0ac2000000000,  //  163 fma TA, TT, SIXTHR, ZERO
-    64'h178cede000000000,  //  164 fma PB, XR, TA, PB
-    64'h1f34b02000000000,  //  165 fma TB, T1S, HALF, ZERO
-    64'h1f33f02000000000,  //  166 fma TB, DFQ, TB, ZERO
-    64'h1ef2d02000000000,  //  167 fma TA, DPQ, T1S, ZERO
-    64'h1efcd3b800000000,  //  168 fma TA, -TB, T1S, TA
-    64'h17bbb9e000000000,  //  169 fma PB, TA, INVT, PB
-    64'h17ccbcb800000000,  //  170 fma FB, -XR, TH, XF
-    64'h1ef3d02000000000,  //  171 fma TA, DFQ, T1S, ZERO
-    64'h17fbb9f000000000,  //  172 fma FB, TA, INVT, FB
-    64'h9ec0000040490fdb,  //  173 ldi TA, PI
-    64'h183bb42000000000,  //  174 fma PIT, TA, T, ZERO
-    64'h189f802000000000,  //  175 fma Y, FB, PIT, ZERO
-    64'h4f3b880000000000,  //  176 clt TB, TA, Y
-    64'h58bcee2000000000,  //  177 sel Y, TB, TA, Y
-    64'h9ec00000c0490fdb,  //  178 ldi TA, MINUS_PI
-    64'h4f22ec0000000000,  //  179 clt TB, Y, TA
-    64'h58bcee2000000000,  //  180 sel Y, TB, TA, Y
-    64'h18e2882000000000,  //  181 fma Y2, Y, Y, ZERO
-    64'h99000000b2b26f9d,  //  182 ldi SS, -2.07726831e-08
-    64'h9ec000003635ebb0,  //  183 ldi TA, 2.71082899e-06
-    64'h19248fb000000000,  //  184 fma SS, SS, Y2, TA
-    64'h9ec00000b94fd2c0,  //  185 ldi TA, -0.000198195688
-    64'h19248fb000000000,  //  186 fma SS, SS, Y2, TA
-    64'h9ec000003c08869a,  //  187 ldi TA, 0.00833287276
-    64'h19248fb000000000,  //  188 fma SS, SS, Y2, TA
-    64'h9ec00000be2aaa95,  //  189 ldi TA, -0.166666344
-    64'h19248fb000000000,  //  190 fma SS, SS, Y2, TA
-    64'h19248c0000000000,  //  191 fma SS, SS, Y2, ONE
-    64'h99400000b45a094d,  //  192 ldi DS, -2.03062157e-07
-    64'h9ec0000037b52387,  //  193 ldi TA, 2.15934251e-05
-    64'h19658fb000000000,  //  194 fma DS, DS, Y2, TA
-    64'h9ec00000ba9bc96b,  //  195 ldi TA, -0.00118855888
-    64'h19658fb000000000,  //  196 fma DS, DS, Y2, TA
-    64'h9ec000003d088509,  //  197 ldi TA, 0.0333299972
-    64'h19658fb000000000,  //  198 fma DS, DS, Y2, TA
-    64'h9ec00000beaaaa74,  //  199 ldi TA, -0.333331704
-    64'h19658fb000000000,  //  200 fma DS, DS, Y2, TA
-    64'h1965882000000000,  //  201 fma DS, DS, Y, ZERO
-    64'h8ede000000000000,  //  202 f2i TA, PB
-    64'h7efb000000000000,  //  203 i2f TA, TA
-    64'h1ebb01e800000000,  //  204 fma FR, -TA, ONE, PB
-    64'h1dfae82000000000,  //  205 fma FR2, FR, FR, ZERO
-    64'h9d400000c1445716,  //  206 ldi SNR, -12.2712612
-    64'h9ec000004224d253,  //  207 ldi TA, 41.2053947
-    64'h1d75dfb000000000,  //  208 fma SNR, SNR, FR2, TA
-    64'h9ec00000c2992903,  //  209 ldi TA, -76.580101
-    64'h1d75dfb000000000,  //  210 fma SNR, SNR, FR2, TA
-    64'h9ec0000042a3313f,  //  211 ldi TA, 81.5961838
-    64'h1d75dfb000000000,  //  212 fma SNR, SNR, FR2, TA
-    64'h9ec00000c2255d9e,  //  213 ldi TA, -41.341423
-    64'h1d75dfb000000000,  //  214 fma SNR, SNR, FR2, TA
-    64'h9ec0000040c90fd5,  //  215 ldi TA, 6.28318262
-    64'h1d75dfb000000000,  //  216 fma SNR, SNR, FR2, TA
-    64'h1d75e82000000000,  //  217 fma SNR, SNR, FR, ZERO
-    64'h9c40000040d177ef,  //  218 ldi CSR, 6.54589033
-    64'h9ec00000c1cfda07,  //  219 ldi TA, -25.9814587
-    64'h1c71dfb000000000,  //  220 fma CSR, CSR, FR2, TA
-    64'h9ec000004270b008,  //  221 ldi TA, 60.1719055
-    64'h1c71dfb000000000,  //  222 fma CSR, CSR, FR2, TA
-    64'h9ec00000c2aae6cb,  //  223 ldi TA, -85.4507675
-    64'h1c71dfb000000000,  //  224 fma CSR, CSR, FR2, TA
-    64'h9ec000004281e0da,  //  225 ldi TA, 64.9391632
-    64'h1c71dfb000000000,  //  226 fma CSR, CSR, FR2, TA
-    64'h9ec00000c19de9e5,  //  227 ldi TA, -19.7392063
-    64'h1c71dfb000000000,  //  228 fma CSR, CSR, FR2, TA
-    64'h1c71dc0000000000,  //  229 fma CSR, CSR, FR2, ONE
-    64'h1724c42000000000,  //  230 fma BI0, SS, CSR, ZERO
-    64'h1864d42000000000,  //  231 fma BQ0, SS, SNR, ZERO
-    64'h1f65c42000000000,  //  232 fma DC, DS, CSR, ZERO
-    64'h1fa5d42000000000,  //  233 fma DN, DS, SNR, ZERO
-    64'h9ec0000040c90fdb,  //  234 ldi TA, TWO_PI
-    64'h1ebb202000000000,  //  235 fma TWOPIA, TA, XA, ZERO
-    64'h1da0202000000000,  //  236 fma PITA, PIT, XA, ZERO
-    64'h1df6b42000000000,  //  237 fma PIT2A, PITA, T, ZERO
-    64'h1748702000000000,  //  238 fma BI1, XA, BI0, ZERO
-    64'h1888842000000000,  //  239 fma BQ1, XA, BQ0, ZERO
-    64'h17ba842800000000,  //  240 fma BI2, -TWOPIA, BQ0, ZERO
-    64'h18fa702000000000,  //  241 fma BQ2, TWOPIA, BI0, ZERO
-    64'h1efd021000000000,  //  242 fma TA, DC, ONE, BQ0
-    64'h17f6ec2000000000,  //  243 fma BI3, PITA, TA, ZERO
-    64'h1edc03e800000000,  //  244 fma TA, -BI0, ONE, DN
-    64'h1936ec2000000000,  //  245 fma BQ3, PITA, TA, ZERO
-    64'h1efdb02000000000,  //  246 fma TA, DC, HALF, ZERO
-    64'h1ee1e7b000000000,  //  247 fma TA, BQ0, C3, TA
-    64'h1837ec2800000000,  //  248 fma BI4, -PIT2A, TA, ZERO
-    64'h1efeb02000000000,  //  249 fma TA, DN, HALF, ZERO
-    64'h1edce7b400000000,  //  250 fma TA, BI0, C3, -TA
-    64'h1977ec2000000000,  //  251 fma BQ4, PIT2A, TA, ZERO
-    64'haec0000000000102,  //  252 ld TA, prm[ISO_COUNT]
-    64'h7efb000000000000,  //  253 i2f TA, TA
-    64'h107b002800000000,  //  254 fma NISO, -TA, ONE, ZERO
-    64'h1aaa001000000000,  //  255 fma COUNT, COUNT, ONE, NISO
-    64'h9ec00000437f0000,  //  256 ldi TA, 255.0
-    64'h1fbb001000000000,  //  257 fma SATC, TA, ONE, NISO
-    64'h9a400000427c0000,  //  258 ldi MASK, 63.0
-    64'haec000000000010e,  //  259 ld TA, prm[E_OFFSET]
-    64'h1efb009800000000,  //  260 fma TA, -TA, ONE, XT
-    64'h4f02ec0000000000,  //  261 clt TB, ZERO, TA
-    64'h4f7b080000000000,  //  262 clt TC, TA, ZERO
-    64'h6efb000000000000,  //  263 abs TA, TA
-    64'h9c800000bf800000,  //  264 ldi PH0, -1.0
-    64'h5cfccbd000000000,  //  265 sel PH1, TB, PH0, TC
-    64'h4d3b000000000000,  //  266 clt PH2, TA, ONE
-    64'h9f0000003f000000,  //  267 ldi TB, 0.5
-    64'h3d7bf00000000000,  //  268 cle PH3, TA, TB
-    64'had80000000000101,  //  269 ld PH4, prm[SHAPE]
-    64'h7db6000000000000,  //  270 i2f PH4, PH4
-    64'h9f000000c0400000,  //  271 ldi TB, -3.0
-    64'h5f35f00000000000,  //  272 sel TB, PH3, TB, ONE
-    64'h5f75032000000000,  //  273 sel TC, PH3, ONE, PH0
-    64'h5f36f32000000000,  //  274 sel TB, PH4, TB, PH0
-    64'h5f76f40000000000,  //  275 sel TC, PH4, TC, ONE
-    64'h5f34f02000000000,  //  276 sel TB, PH2, TB, ZERO
-    64'h5f74f42000000000,  //  277 sel TC, PH2, TC, ZERO
-    64'h1afcefd000000000,  //  278 fma RT, TB, TA, TC
-    64'h1b3ccc2800000000,  //  279 fma RD, -TB, PH1, ZERO
-    64'haec0000000000000,  //  280 ld TA, in[0]
-    64'h1efba02000000000,  //  281 fma TA, TA, WN, ZERO
-    64'h1bac742000000000,  //  282 fma H1R, RD, BI1, ZERO
-    64'h1deb77b800000000,  //  283 fma NU, -RT, BI1, TA
-    64'h1b6b702000000000,  //  284 fma H0R, RT, BI0, ZERO
-    64'h1beb782000000000,  //  285 fma H2R, RT, BI2, ZERO
-    64'h1c2b7c2000000000,  //  286 fma H3R, RT, BI3, ZERO
-    64'h1c6b802000000000,  //  287 fma H4R, RT, BI4, ZERO
-    64'h1c8db42000000000,  //  288 fma PH0, P00, H0R, ZERO
-    64'h1c8ebb2000000000,  //  289 fma PH0, P01, H1R, PH0
-    64'h1c8fbf2000000000,  //  290 fma PH0, P02, H2R, PH0
-    64'h1c90c32000000000,  //  291 fma PH0, P03, H3R, PH0
-    64'h1c91c72000000000,  //  292 fma PH0, P04, H4R, PH0
-    64'h1cceb42000000000,  //  293 fma PH1, P01, H0R, ZERO
-    64'h1cd2bb3000000000,  //  294 fma PH1, P11, H1R, PH1
-    64'h1cd3bf3000000000,  //  295 fma PH1, P12, H2R, PH1
-    64'h1cd4c33000000000,  //  296 fma PH1, P13, H3R, PH1
-    64'h1cd5c73000000000,  //  297 fma PH1, P14, H4R, PH1
-    64'h1d0fb42000000000,  //  298 fma PH2, P02, H0R, ZERO
-    64'h1d13bb4000000000,  //  299 fma PH2, P12, H1R, PH2
-    64'h1d16bf4000000000,  //  300 fma PH2, P22, H2R, PH2
-    64'h1d17c34000000000,  //  301 fma PH2, P23, H3R, PH2
-    64'h1d18c74000000000,  //  302 fma PH2, P24, H4R, PH2
-    64'h1d50b42000000000,  //  303 fma PH3, P03, H0R, ZERO
-    64'h1d54bb5000000000,  //  304 fma PH3, P13, H1R, PH3
-    64'h1d57bf5000000000,  //  305 fma PH3, P23, H2R, PH3
-    64'h1d59c35000000000,  //  306 fma PH3, P33, H3R, PH3
-    64'h1d5ac75000000000,  //  307 fma PH3, P34, H4R, PH3
-    64'h1d91b42000000000,  //  308 fma PH4, P04, H0R, ZERO
-    64'h1d95bb6000000000,  //  309 fma PH4, P14, H1R, PH4
-    64'h1d98bf6000000000,  //  310 fma PH4, P24, H2R, PH4
-    64'h1d9ac36000000000,  //  311 fma PH4, P34, H3R, PH4
-    64'h1d9bc76000000000,  //  312 fma PH4, P44, H4R, PH4
-    64'h1e2dca6000000000,  //  313 fma SV, H0R, PH0, RV
-    64'h1e2ecf8000000000,  //  314 fma SV, H1R, PH1, SV
-    64'h1e2fd38000000000,  //  315 fma SV, H2R, PH2, SV
-    64'h1e30d78000000000,  //  316 fma SV, H3R, PH3, SV
-    64'h1e31db8000000000,  //  317 fma SV, H4R, PH4, SV
-    64'h1ef7dc2000000000,  //  318 fma TA, NU, NU, ZERO
-    64'h1f27e02000000000,  //  319 fma TB, GAMMA, SV, ZERO
-    64'h3e7bf00000000000,  //  320 cle PASS, TA, TB
-    64'h2e80e00000000000,  //  321 div INVS, ONE, SV
-    64'h5eb9e82000000000,  //  322 sel INVS, PASS, INVS, ZERO
-    64'h5df9dc2000000000,  //  323 sel NU, PASS, NU, ZERO
-    64'h1b72e82000000000,  //  324 fma H0R, PH0, INVS, ZERO
-    64'h1bb3e82000000000,  //  325 fma H1R, PH1, INVS, ZERO
-    64'h1bf4e82000000000,  //  326 fma H2R, PH2, INVS, ZERO
-    64'h1c35e82000000000,  //  327 fma H3R, PH3, INVS, ZERO
-    64'h1c76e82000000000,  //  328 fma H4R, PH4, INVS, ZERO
-    64'h10eddc2000000000,  //  329 fma DA, H0R, NU, ZERO
-    64'h112edc2000000000,  //  330 fma DT, H1R, NU, ZERO
-    64'h116fdc2000000000,  //  331 fma DP, H2R, NU, ZERO
-    64'h11b0dc2000000000,  //  332 fma DF, H3R, NU, ZERO
-    64'h11f1dc2000000000,  //  333 fma DR, H4R, NU, ZERO
-    64'h136dc8d800000000,  //  334 fma P00, -H0R, PH0, P00
-    64'h13adcce800000000,  //  335 fma P01, -H0R, PH1, P01
-    64'h13edd0f800000000,  //  336 fma P02, -H0R, PH2, P02
-    64'h142dd50800000000,  //  337 fma P03, -H0R, PH3, P03
-    64'h146dd91800000000,  //  338 fma P04, -H0R, PH4, P04
-    64'h14aecd2800000000,  //  339 fma P11, -H1R, PH1, P11
-    64'h14eed13800000000,  //  340 fma P12, -H1R, PH2, P12
-    64'h152ed54800000000,  //  341 fma P13, -H1R, PH3, P13
-    64'h156ed95800000000,  //  342 fma P14, -H1R, PH4, P14
-    64'h15afd16800000000,  //  343 fma P22, -H2R, PH2, P22
-    64'h15efd57800000000,  //  344 fma P23, -H2R, PH3, P23
-    64'h162fd98800000000,  //  345 fma P24, -H2R, PH4, P24
-    64'h1670d59800000000,  //  346 fma P33, -H3R, PH3, P33
-    64'h16b0d9a800000000,  //  347 fma P34, -H3R, PH4, P34
-    64'h16f1d9b800000000,  //  348 fma P44, -H4R, PH4, P44
-    64'h9ec0000000800000,  //  349 ldi TA, MIN_DIAG
-    64'h9f000000ff800000,  //  350 ldi TB, NEG_INF
-    64'h5ef9efc000000000,  //  351 sel TA, PASS, TA, TB
-    64'h4f0dec0000000000,  //  352 clt TB, P00, TA
-    64'h537cecd000000000,  //  353 sel P00, TB, TA, P00
-    64'h4f12ec0000000000,  //  354 clt TB, P11, TA
-    64'h54bced2000000000,  //  355 sel P11, TB, TA, P11
-    64'h4f16ec0000000000,  //  356 clt TB, P22, TA
-    64'h55bced6000000000,  //  357 sel P22, TB, TA, P22
-    64'h4f19ec0000000000,  //  358 clt TB, P33, TA
-    64'h567ced9000000000,  //  359 sel P33, TB, TA, P33
-    64'h4f1bec0000000000,  //  360 clt TB, P44, TA
-    64'h56fcedb000000000,  //  361 sel P44, TB, TA, P44
-    64'h1a79029800000000,  //  362 fma MASK, -PASS, ONE, MASK
-    64'haec0000000000001,  //  363 ld TA, in[1]
-    64'h1efba02000000000,  //  364 fma TA, TA, WN, ZERO
-    64'h1bac882000000000,  //  365 fma H1R, RD, BQ1, ZERO
-    64'h1deb8bb800000000,  //  366 fma NU, -RT, BQ1, TA
-    64'h1b6b842000000000,  //  367 fma H0R, RT, BQ0, ZERO
-    64'h1beb8c2000000000,  //  368 fma H2R, RT, BQ2, ZERO
-    64'h1c2b902000000000,  //  369 fma H3R, RT, BQ3, ZERO
-    64'h1c6b942000000000,  //  370 fma H4R, RT, BQ4, ZERO
-    64'h1ded0f7800000000,  //  371 fma NU, -H0R, DA, NU
-    64'h1dee137800000000,  //  372 fma NU, -H1R, DT, NU
-    64'h1def177800000000,  //  373 fma NU, -H2R, DP, NU
-    64'h1df01b7800000000,  //  374 fma NU, -H3R, DF, NU
-    64'h1df11f7800000000,  //  375 fma NU, -H4R, DR, NU
-    64'h1c8db42000000000,  //  376 fma PH0, P00, H0R, ZERO
-    64'h1c8ebb2000000000,  //  377 fma PH0, P01, H1R, PH0
-    64'h1c8fbf2000000000,  //  378 fma PH0, P02, H2R, PH0
-    64'h1c90c32000000000,  //  379 fma PH0, P03, H3R, PH0
-    64'h1c91c72000000000,  //  380 fma PH0, P04, H4R, PH0
-    64'h1cceb42000000000,  //  381 fma PH1, P01, H0R, ZERO
-    64'h1cd2bb3000000000,  //  382 fma PH1, P11, H1R, PH1
-    64'h1cd3bf3000000000,  //  383 fma PH1, P12, H2R, PH1
-    64'h1cd4c33000000000,  //  384 fma PH1, P13, H3R, PH1
-    64'h1cd5c73000000000,  //  385 fma PH1, P14, H4R, PH1
-    64'h1d0fb42000000000,  //  386 fma PH2, P02, H0R, ZERO
-    64'h1d13bb4000000000,  //  387 fma PH2, P12, H1R, PH2
-    64'h1d16bf4000000000,  //  388 fma PH2, P22, H2R, PH2
-    64'h1d17c34000000000,  //  389 fma PH2, P23, H3R, PH2
-    64'h1d18c74000000000,  //  390 fma PH2, P24, H4R, PH2
-    64'h1d50b42000000000,  //  391 fma PH3, P03, H0R, ZERO
-    64'h1d54bb5000000000,  //  392 fma PH3, P13, H1R, PH3
-    64'h1d57bf5000000000,  //  393 fma PH3, P23, H2R, PH3
-    64'h1d59c35000000000,  //  394 fma PH3, P33, H3R, PH3
-    64'h1d5ac75000000000,  //  395 fma PH3, P34, H4R, PH3
-    64'h1d91b42000000000,  //  396 fma PH4, P04, H0R, ZERO
-    64'h1d95bb6000000000,  //  397 fma PH4, P14, H1R, PH4
-    64'h1d98bf6000000000,  //  398 fma PH4, P24, H2R, PH4
-    64'h1d9ac36000000000,  //  399 fma PH4, P34, H3R, PH4
-    64'h1d9bc76000000000,  //  400 fma PH4, P44, H4R, PH4
-    64'h1e2dca6000000000,  //  401 fma SV, H0R, PH0, RV
-    64'h1e2ecf8000000000,  //  402 fma SV, H1R, PH1, SV
-    64'h1e2fd38000000000,  //  403 fma SV, H2R, PH2, SV
-    64'h1e30d78000000000,  //  404 fma SV, H3R, PH3, SV
-    64'h1e31db8000000000,  //  405 fma SV, H4R, PH4, SV
-    64'h1ef7dc2000000000,  //  406 fma TA, NU, NU, ZERO
-    64'h1f27e02000000000,  //  407 fma TB, GAMMA, SV, ZERO
-    64'h3e7bf00000000000,  //  408 cle PASS, TA, TB
-    64'h2e80e00000000000,  //  409 div INVS, ONE, SV
-    64'h5eb9e82000000000,  //  410 sel INVS, PASS, INVS, ZERO
-    64'h5df9dc2000000000,  //  411 sel NU, PASS, NU, ZERO
-    64'h1b72e82000000000,  //  412 fma H0R, PH0, INVS, ZERO
-    64'h1bb3e82000000000,  //  413 fma H1R, PH1, INVS, ZERO
-    64'h1bf4e82000000000,  //  414 fma H2R, PH2, INVS, ZERO
-    64'h1c35e82000000000,  //  415 fma H3R, PH3, INVS, ZERO
-    64'h1c76e82000000000,  //  416 fma H4R, PH4, INVS, ZERO
-    64'h10eddc3000000000,  //  417 fma DA, H0R, NU, DA
-    64'h112edc4000000000,  //  418 fma DT, H1R, NU, DT
-    64'h116fdc5000000000,  //  419 fma DP, H2R, NU, DP
-    64'h11b0dc6000000000,  //  420 fma DF, H3R, NU, DF
-    64'h11f1dc7000000000,  //  421 fma DR, H4R, NU, DR
-    64'h136dc8d800000000,  //  422 fma P00, -H0R, PH0, P00
-    64'h13adcce800000000,  //  423 fma P01, -H0R, PH1, P01
-    64'h13edd0f800000000,  //  424 fma P02, -H0R, PH2, P02
-    64'h142dd50800000000,  //  425 fma P03, -H0R, PH3, P03
-    64'h146dd91800000000,  //  426 fma P04, -H0R, PH4, P04
-    64'h14aecd2800000000,  //  427 fma P11, -H1R, PH1, P11
-    64'h14eed13800000000,  //  428 fma P12, -H1R, PH2, P12
-    64'h152ed54800000000,  //  429 fma P13, -H1R, PH3, P13
-    64'h156ed95800000000,  //  430 fma P14, -H1R, PH4, P14
-    64'h15afd16800000000,  //  431 fma P22, -H2R, PH2, P22
-    64'h15efd57800000000,  //  432 fma P23, -H2R, PH3, P23
-    64'h162fd98800000000,  //  433 fma P24, -H2R, PH4, P24
-    64'h1670d59800000000,  //  434 fma P33, -H3R, PH3, P33
-    64'h16b0d9a800000000,  //  435 fma P34, -H3R, PH4, P34
-    64'h16f1d9b800000000,  //  436 fma P44, -H4R, PH4, P44
-    64'h9ec0000000800000,  //  437 ldi TA, MIN_DIAG
-    64'h9f000000ff800000,  //  438 ldi TB, NEG_INF
-    64'h5ef9efc000000000,  //  439 sel TA, PASS, TA, TB
-    64'h4f0dec0000000000,  //  440 clt TB, P00, TA
-    64'h537cecd000000000,  //  441 sel P00, TB, TA, P00
-    64'h4f12ec0000000000,  //  442 clt TB, P11, TA
-    64'h54bced2000000000,  //  443 sel P11, TB, TA, P11
-    64'h4f16ec0000000000,  //  444 clt TB, P22, TA
-    64'h55bced6000000000,  //  445 sel P22, TB, TA, P22
-    64'h4f19ec0000000000,  //  446 clt TB, P33, TA
-    64'h567ced9000000000,  //  447 sel P33, TB, TA, P33
-    64'h4f1bec0000000000,  //  448 clt TB, P44, TA
-    64'h56fcedb000000000,  //  449 sel P44, TB, TA, P44
-    64'h9ec0000040000000,  //  450 ldi TA, 2.0
-    64'h1a79ee9800000000,  //  451 fma MASK, -PASS, TA, MASK
-    64'h4f02240000000000,  //  452 clt TB, ZERO, XT
-    64'h4f49080000000000,  //  453 clt TC, XT, ZERO
-    64'h6ec9000000000000,  //  454 abs TA, XT
-    64'h9c800000bf800000,  //  455 ldi PH0, -1.0
-    64'h5cfccbd000000000,  //  456 sel PH1, TB, PH0, TC
-    64'h4d3b000000000000,  //  457 clt PH2, TA, ONE
-    64'h9f0000003f000000,  //  458 ldi TB, 0.5
-    64'h3d7bf00000000000,  //  459 cle PH3, TA, TB
-    64'had80000000000101,  //  460 ld PH4, prm[SHAPE]
-    64'h7db6000000000000,  //  461 i2f PH4, PH4
-    64'h9f000000c0400000,  //  462 ldi TB, -3.0
-    64'h5f35f00000000000,  //  463 sel TB, PH3, TB, ONE
-    64'h5f75032000000000,  //  464 sel TC, PH3, ONE, PH0
-    64'h5f36f32000000000,  //  465 sel TB, PH4, TB, PH0
-    64'h5f76f40000000000,  //  466 sel TC, PH4, TC, ONE
-    64'h5f34f02000000000,  //  467 sel TB, PH2, TB, ZERO
-    64'h5f74f42000000000,  //  468 sel TC, PH2, TC, ZERO
-    64'h1afcefd000000000,  //  469 fma RT, TB, TA, TC
-    64'h1b3ccc2800000000,  //  470 fma RD, -TB, PH1, ZERO
-    64'haec0000000000002,  //  471 ld TA, in[2]
-    64'h1efba02000000000,  //  472 fma TA, TA, WN, ZERO
-    64'h1bac742000000000,  //  473 fma H1R, RD, BI1, ZERO
-    64'h1deb77b800000000,  //  474 fma NU, -RT, BI1, TA
-    64'h1b6b702000000000,  //  475 fma H0R, RT, BI0, ZERO
-    64'h1beb782000000000,  //  476 fma H2R, RT, BI2, ZERO
-    64'h1c2b7c2000000000,  //  477 fma H3R, RT, BI3, ZERO
-    64'h1c6b802000000000,  //  478 fma H4R, RT, BI4, ZERO
-    64'h1ded0f7800000000,  //  479 fma NU, -H0R, DA, NU
-    64'h1dee137800000000,  //  480 fma NU, -H1R, DT, NU
-    64'h1def177800000000,  //  481 fma NU, -H2R, DP, NU
-    64'h1df01b7800000000,  //  482 fma NU, -H3R, DF, NU
-    64'h1df11f7800000000,  //  483 fma NU, -H4R, DR, NU
-    64'h1c8db42000000000,  //  484 fma PH0, P00, H0R, ZERO
-    64'h1c8ebb2000000000,  //  485 fma PH0, P01, H1R, PH0
-    64'h1c8fbf2000000000,  //  486 fma PH0, P02, H2R, PH0
-    64'h1c90c32000000000,  //  487 fma PH0, P03, H3R, PH0
-    64'h1c91c72000000000,  //  488 fma PH0, P04, H4R, PH0
-    64'h1cceb42000000000,  //  489 fma PH1, P01, H0R, ZERO
-    64'h1cd2bb3000000000,  //  490 fma PH1, P11, H1R, PH1
-    64'h1cd3bf3000000000,  //  491 fma PH1, P12, H2R, PH1
-    64'h1cd4c33000000000,  //  492 fma PH1, P13, H3R, PH1
-    64'h1cd5c73000000000,  //  493 fma PH1, P14, H4R, PH1
-    64'h1d0fb42000000000,  //  494 fma PH2, P02, H0R, ZERO
-    64'h1d13bb4000000000,  //  495 fma PH2, P12, H1R, PH2
-    64'h1d16bf4000000000,  //  496 fma PH2, P22, H2R, PH2
-    64'h1d17c34000000000,  //  497 fma PH2, P23, H3R, PH2
-    64'h1d18c74000000000,  //  498 fma PH2, P24, H4R, PH2
-    64'h1d50b42000000000,  //  499 fma PH3, P03, H0R, ZERO
-    64'h1d54bb5000000000,  //  500 fma PH3, P13, H1R, PH3
-    64'h1d57bf5000000000,  //  501 fma PH3, P23, H2R, PH3
-    64'h1d59c35000000000,  //  502 fma PH3, P33, H3R, PH3
-    64'h1d5ac75000000000,  //  503 fma PH3, P34, H4R, PH3
-    64'h1d91b42000000000,  //  504 fma PH4, P04, H0R, ZERO
-    64'h1d95bb6000000000,  //  505 fma PH4, P14, H1R, PH4
-    64'h1d98bf6000000000,  //  506 fma PH4, P24, H2R, PH4
-    64'h1d9ac36000000000,  //  507 fma PH4, P34, H3R, PH4
-    64'h1d9bc76000000000,  //  508 fma PH4, P44, H4R, PH4
-    64'h1e2dca6000000000,  //  509 fma SV, H0R, PH0, RV
-    64'h1e2ecf8000000000,  //  510 fma SV, H1R, PH1, SV
-    64'h1e2fd38000000000,  //  511 fma SV, H2R, PH2, SV
-    64'h1e30d78000000000,  //  512 fma SV, H3R, PH3, SV
-    64'h1e31db8000000000,  //  513 fma SV, H4R, PH4, SV
-    64'h1ef7dc2000000000,  //  514 fma TA, NU, NU, ZERO
-    64'h1f27e02000000000,  //  515 fma TB, GAMMA, SV, ZERO
-    64'h3e7bf00000000000,  //  516 cle PASS, TA, TB
-    64'h2e80e00000000000,  //  517 div INVS, ONE, SV
-    64'h5eb9e82000000000,  //  518 sel INVS, PASS, INVS, ZERO
-    64'h5df9dc2000000000,  //  519 sel NU, PASS, NU, ZERO
-    64'h1b72e82000000000,  //  520 fma H0R, PH0, INVS, ZERO
-    64'h1bb3e82000000000,  //  521 fma H1R, PH1, INVS, ZERO
-    64'h1bf4e82000000000,  //  522 fma H2R, PH2, INVS, ZERO
-    64'h1c35e82000000000,  //  523 fma H3R, PH3, INVS, ZERO
-    64'h1c76e82000000000,  //  524 fma H4R, PH4, INVS, ZERO
-    64'h10eddc3000000000,  //  525 fma DA, H0R, NU, DA
-    64'h112edc4000000000,  //  526 fma DT, H1R, NU, DT
-    64'h116fdc5000000000,  //  527 fma DP, H2R, NU, DP
-    64'h11b0dc6000000000,  //  528 fma DF, H3R, NU, DF
-    64'h11f1dc7000000000,  //  529 fma DR, H4R, NU, DR
-    64'h136dc8d800000000,  //  530 fma P00, -H0R, PH0, P00
-    64'h13adcce800000000,  //  531 fma P01, -H0R, PH1, P01
-    64'h13edd0f800000000,  //  532 fma P02, -H0R, PH2, P02
-    64'h142dd50800000000,  //  533 fma P03, -H0R, PH3, P03
-    64'h146dd91800000000,  //  534 fma P04, -H0R, PH4, P04
-    64'h14aecd2800000000,  //  535 fma P11, -H1R, PH1, P11
-    64'h14eed13800000000,  //  536 fma P12, -H1R, PH2, P12
-    64'h152ed54800000000,  //  537 fma P13, -H1R, PH3, P13
-    64'h156ed95800000000,  //  538 fma P14, -H1R, PH4, P14
-    64'h15afd16800000000,  //  539 fma P22, -H2R, PH2, P22
-    64'h15efd57800000000,  //  540 fma P23, -H2R, PH3, P23
-    64'h162fd98800000000,  //  541 fma P24, -H2R, PH4, P24
-    64'h1670d59800000000,  //  542 fma P33, -H3R, PH3, P33
-    64'h16b0d9a800000000,  //  543 fma P34, -H3R, PH4, P34
-    64'h16f1d9b800000000,  //  544 fma P44, -H4R, PH4, P44
-    64'h9ec0000000800000,  //  545 ldi TA, MIN_DIAG
-    64'h9f000000ff800000,  //  546 ldi TB, NEG_INF
-    64'h5ef9efc000000000,  //  547 sel TA, PASS, TA, TB
-    64'h4f0dec0000000000,  //  548 clt TB, P00, TA
-    64'h537cecd000000000,  //  549 sel P00, TB, TA, P00
-    64'h4f12ec0000000000,  //  550 clt TB, P11, TA
-    64'h54bced2000000000,  //  551 sel P11, TB, TA, P11
-    64'h4f16ec0000000000,  //  552 clt TB, P22, TA
-    64'h55bced6000000000,  //  553 sel P22, TB, TA, P22
-    64'h4f19ec0000000000,  //  554 clt TB, P33, TA
-    64'h567ced9000000000,  //  555 sel P33, TB, TA, P33
-    64'h4f1bec0000000000,  //  556 clt TB, P44, TA
-    64'h56fcedb000000000,  //  557 sel P44, TB, TA, P44
-    64'h9ec0000040800000,  //  558 ldi TA, 4.0
-    64'h1a79ee9800000000,  //  559 fma MASK, -PASS, TA, MASK
-    64'haec0000000000003,  //  560 ld TA, in[3]
-    64'h1efba02000000000,  //  561 fma TA, TA, WN, ZERO
-    64'h1bac882000000000,  //  562 fma H1R, RD, BQ1, ZERO
-    64'h1deb8bb800000000,  //  563 fma NU, -RT, BQ1, TA
-    64'h1b6b842000000000,  //  564 fma H0R, RT, BQ0, ZERO
-    64'h1beb8c2000000000,  //  565 fma H2R, RT, BQ2, ZERO
-    64'h1c2b902000000000,  //  566 fma H3R, RT, BQ3, ZERO
-    64'h1c6b942000000000,  //  567 fma H4R, RT, BQ4, ZERO
-    64'h1ded0f7800000000,  //  568 fma NU, -H0R, DA, NU
-    64'h1dee137800000000,  //  569 fma NU, -H1R, DT, NU
-    64'h1def177800000000,  //  570 fma NU, -H2R, DP, NU
-    64'h1df01b7800000000,  //  571 fma NU, -H3R, DF, NU
-    64'h1df11f7800000000,  //  572 fma NU, -H4R, DR, NU
-    64'h1c8db42000000000,  //  573 fma PH0, P00, H0R, ZERO
-    64'h1c8ebb2000000000,  //  574 fma PH0, P01, H1R, PH0
-    64'h1c8fbf2000000000,  //  575 fma PH0, P02, H2R, PH0
-    64'h1c90c32000000000,  //  576 fma PH0, P03, H3R, PH0
-    64'h1c91c72000000000,  //  577 fma PH0, P04, H4R, PH0
-    64'h1cceb42000000000,  //  578 fma PH1, P01, H0R, ZERO
-    64'h1cd2bb3000000000,  //  579 fma PH1, P11, H1R, PH1
-    64'h1cd3bf3000000000,  //  580 fma PH1, P12, H2R, PH1
-    64'h1cd4c33000000000,  //  581 fma PH1, P13, H3R, PH1
-    64'h1cd5c73000000000,  //  582 fma PH1, P14, H4R, PH1
-    64'h1d0fb42000000000,  //  583 fma PH2, P02, H0R, ZERO
-    64'h1d13bb4000000000,  //  584 fma PH2, P12, H1R, PH2
-    64'h1d16bf4000000000,  //  585 fma PH2, P22, H2R, PH2
-    64'h1d17c34000000000,  //  586 fma PH2, P23, H3R, PH2
-    64'h1d18c74000000000,  //  587 fma PH2, P24, H4R, PH2
-    64'h1d50b42000000000,  //  588 fma PH3, P03, H0R, ZERO
-    64'h1d54bb5000000000,  //  589 fma PH3, P13, H1R, PH3
-    64'h1d57bf5000000000,  //  590 fma PH3, P23, H2R, PH3
-    64'h1d59c35000000000,  //  591 fma PH3, P33, H3R, PH3
-    64'h1d5ac75000000000,  //  592 fma PH3, P34, H4R, PH3
-    64'h1d91b42000000000,  //  593 fma PH4, P04, H0R, ZERO
-    64'h1d95bb6000000000,  //  594 fma PH4, P14, H1R, PH4
-    64'h1d98bf6000000000,  //  595 fma PH4, P24, H2R, PH4
-    64'h1d9ac36000000000,  //  596 fma PH4, P34, H3R, PH4
-    64'h1d9bc76000000000,  //  597 fma PH4, P44, H4R, PH4
-    64'h1e2dca6000000000,  //  598 fma SV, H0R, PH0, RV
-    64'h1e2ecf8000000000,  //  599 fma SV, H1R, PH1, SV
-    64'h1e2fd38000000000,  //  600 fma SV, H2R, PH2, SV
-    64'h1e30d78000000000,  //  601 fma SV, H3R, PH3, SV
-    64'h1e31db8000000000,  //  602 fma SV, H4R, PH4, SV
-    64'h1ef7dc2000000000,  //  603 fma TA, NU, NU, ZERO
-    64'h1f27e02000000000,  //  604 fma TB, GAMMA, SV, ZERO
-    64'h3e7bf00000000000,  //  605 cle PASS, TA, TB
-    64'h2e80e00000000000,  //  606 div INVS, ONE, SV
-    64'h5eb9e82000000000,  //  607 sel INVS, PASS, INVS, ZERO
-    64'h5df9dc2000000000,  //  608 sel NU, PASS, NU, ZERO
-    64'h1b72e82000000000,  //  609 fma H0R, PH0, INVS, ZERO
-    64'h1bb3e82000000000,  //  610 fma H1R, PH1, INVS, ZERO
-    64'h1bf4e82000000000,  //  611 fma H2R, PH2, INVS, ZERO
-    64'h1c35e82000000000,  //  612 fma H3R, PH3, INVS, ZERO
-    64'h1c76e82000000000,  //  613 fma H4R, PH4, INVS, ZERO
-    64'h10eddc3000000000,  //  614 fma DA, H0R, NU, DA
-    64'h112edc4000000000,  //  615 fma DT, H1R, NU, DT
-    64'h116fdc5000000000,  //  616 fma DP, H2R, NU, DP
-    64'h11b0dc6000000000,  //  617 fma DF, H3R, NU, DF
-    64'h11f1dc7000000000,  //  618 fma DR, H4R, NU, DR
-    64'h136dc8d800000000,  //  619 fma P00, -H0R, PH0, P00
-    64'h13adcce800000000,  //  620 fma P01, -H0R, PH1, P01
-    64'h13edd0f800000000,  //  621 fma P02, -H0R, PH2, P02
-    64'h142dd50800000000,  //  622 fma P03, -H0R, PH3, P03
-    64'h146dd91800000000,  //  623 fma P04, -H0R, PH4, P04
-    64'h14aecd2800000000,  //  624 fma P11, -H1R, PH1, P11
-    64'h14eed13800000000,  //  625 fma P12, -H1R, PH2, P12
-    64'h152ed54800000000,  //  626 fma P13, -H1R, PH3, P13
-    64'h156ed95800000000,  //  627 fma P14, -H1R, PH4, P14
-    64'h15afd16800000000,  //  628 fma P22, -H2R, PH2, P22
-    64'h15efd57800000000,  //  629 fma P23, -H2R, PH3, P23
-    64'h162fd98800000000,  //  630 fma P24, -H2R, PH4, P24
-    64'h1670d59800000000,  //  631 fma P33, -H3R, PH3, P33
-    64'h16b0d9a800000000,  //  632 fma P34, -H3R, PH4, P34
-    64'h16f1d9b800000000,  //  633 fma P44, -H4R, PH4, P44
-    64'h9ec0000000800000,  //  634 ldi TA, MIN_DIAG
-    64'h9f000000ff800000,  //  635 ldi TB, NEG_INF
-    64'h5ef9efc000000000,  //  636 sel TA, PASS, TA, TB
-    64'h4f0dec0000000000,  //  637 clt TB, P00, TA
-    64'h537cecd000000000,  //  638 sel P00, TB, TA, P00
-    64'h4f12ec0000000000,  //  639 clt TB, P11, TA
-    64'h54bced2000000000,  //  640 sel P11, TB, TA, P11
-    64'h4f16ec0000000000,  //  641 clt TB, P22, TA
-    64'h55bced6000000000,  //  642 sel P22, TB, TA, P22
-    64'h4f19ec0000000000,  //  643 clt TB, P33, TA
-    64'h567ced9000000000,  //  644 sel P33, TB, TA, P33
-    64'h4f1bec0000000000,  //  645 clt TB, P44, TA
-    64'h56fcedb000000000,  //  646 sel P44, TB, TA, P44
-    64'h9ec0000041000000,  //  647 ldi TA, 8.0
-    64'h1a79ee9800000000,  //  648 fma MASK, -PASS, TA, MASK
-    64'haec000000000010f,  //  649 ld TA, prm[L_OFFSET]
-    64'h1efb009800000000,  //  650 fma TA, -TA, ONE, XT
-    64'h4f02ec0000000000,  //  651 clt TB, ZERO, TA
-    64'h4f7b080000000000,  //  652 clt TC, TA, ZERO
-    64'h6efb000000000000,  //  653 abs TA, TA
-    64'h9c800000bf800000,  //  654 ldi PH0, -1.0
-    64'h5cfccbd000000000,  //  655 sel PH1, TB, PH0, TC
-    64'h4d3b000000000000,  //  656 clt PH2, TA, ONE
-    64'h9f0000003f000000,  //  657 ldi TB, 0.5
-    64'h3d7bf00000000000,  //  658 cle PH3, TA, TB
-    64'had80000000000101,  //  659 ld PH4, prm[SHAPE]
-    64'h7db6000000000000,  //  660 i2f PH4, PH4
-    64'h9f000000c0400000,  //  661 ldi TB, -3.0
-    64'h5f35f00000000000,  //  662 sel TB, PH3, TB, ONE
-    64'h5f75032000000000,  //  663 sel TC, PH3, ONE, PH0
-    64'h5f36f32000000000,  //  664 sel TB, PH4, TB, PH0
-    64'h5f76f40000000000,  //  665 sel TC, PH4, TC, ONE
-    64'h5f34f02000000000,  //  666 sel TB, PH2, TB, ZERO
-    64'h5f74f42000000000,  //  667 sel TC, PH2, TC, ZERO
-    64'h1afcefd000000000,  //  668 fma RT, TB, TA, TC
-    64'h1b3ccc2800000000,  //  669 fma RD, -TB, PH1, ZERO
-    64'haec0000000000004,  //  670 ld TA, in[4]
-    64'h1efba02000000000,  //  671 fma TA, TA, WN, ZERO
-    64'h1bac742000000000,  //  672 fma H1R, RD, BI1, ZERO
-    64'h1deb77b800000000,  //  673 fma NU, -RT, BI1, TA
-    64'h1b6b702000000000,  //  674 fma H0R, RT, BI0, ZERO
-    64'h1beb782000000000,  //  675 fma H2R, RT, BI2, ZERO
-    64'h1c2b7c2000000000,  //  676 fma H3R, RT, BI3, ZERO
-    64'h1c6b802000000000,  //  677 fma H4R, RT, BI4, ZERO
-    64'h1ded0f7800000000,  //  678 fma NU, -H0R, DA, NU
-    64'h1dee137800000000,  //  679 fma NU, -H1R, DT, NU
-    64'h1def177800000000,  //  680 fma NU, -H2R, DP, NU
-    64'h1df01b7800000000,  //  681 fma NU, -H3R, DF, NU
-    64'h1df11f7800000000,  //  682 fma NU, -H4R, DR, NU
-    64'h1c8db42000000000,  //  683 fma PH0, P00, H0R, ZERO
-    64'h1c8ebb2000000000,  //  684 fma PH0, P01, H1R, PH0
-    64'h1c8fbf2000000000,  //  685 fma PH0, P02, H2R, PH0
-    64'h1c90c32000000000,  //  686 fma PH0, P03, H3R, PH0
-    64'h1c91c72000000000,  //  687 fma PH0, P04, H4R, PH0
-    64'h1cceb42000000000,  //  688 fma PH1, P01, H0R, ZERO
-    64'h1cd2bb3000000000,  //  689 fma PH1, P11, H1R, PH1
-    64'h1cd3bf3000000000,  //  690 fma PH1, P12, H2R, PH1
-    64'h1cd4c33000000000,  //  691 fma PH1, P13, H3R, PH1
-    64'h1cd5c73000000000,  //  692 fma PH1, P14, H4R, PH1
-    64'h1d0fb42000000000,  //  693 fma PH2, P02, H0R, ZERO
-    64'h1d13bb4000000000,  //  694 fma PH2, P12, H1R, PH2
-    64'h1d16bf4000000000,  //  695 fma PH2, P22, H2R, PH2
-    64'h1d17c34000000000,  //  696 fma PH2, P23, H3R, PH2
-    64'h1d18c74000000000,  //  697 fma PH2, P24, H4R, PH2
-    64'h1d50b42000000000,  //  698 fma PH3, P03, H0R, ZERO
-    64'h1d54bb5000000000,  //  699 fma PH3, P13, H1R, PH3
-    64'h1d57bf5000000000,  //  700 fma PH3, P23, H2R, PH3
-    64'h1d59c35000000000,  //  701 fma PH3, P33, H3R, PH3
-    64'h1d5ac75000000000,  //  702 fma PH3, P34, H4R, PH3
-    64'h1d91b42000000000,  //  703 fma PH4, P04, H0R, ZERO
-    64'h1d95bb6000000000,  //  704 fma PH4, P14, H1R, PH4
-    64'h1d98bf6000000000,  //  705 fma PH4, P24, H2R, PH4
-    64'h1d9ac36000000000,  //  706 fma PH4, P34, H3R, PH4
-    64'h1d9bc76000000000,  //  707 fma PH4, P44, H4R, PH4
-    64'h1e2dca6000000000,  //  708 fma SV, H0R, PH0, RV
-    64'h1e2ecf8000000000,  //  709 fma SV, H1R, PH1, SV
-    64'h1e2fd38000000000,  //  710 fma SV, H2R, PH2, SV
-    64'h1e30d78000000000,  //  711 fma SV, H3R, PH3, SV
-    64'h1e31db8000000000,  //  712 fma SV, H4R, PH4, SV
-    64'h1ef7dc2000000000,  //  713 fma TA, NU, NU, ZERO
-    64'h1f27e02000000000,  //  714 fma TB, GAMMA, SV, ZERO
-    64'h3e7bf00000000000,  //  715 cle PASS, TA, TB
-    64'h2e80e00000000000,  //  716 div INVS, ONE, SV
-    64'h5eb9e82000000000,  //  717 sel INVS, PASS, INVS, ZERO
-    64'h5df9dc2000000000,  //  718 sel NU, PASS, NU, ZERO
-    64'h1b72e82000000000,  //  719 fma H0R, PH0, INVS, ZERO
-    64'h1bb3e82000000000,  //  720 fma H1R, PH1, INVS, ZERO
-    64'h1bf4e82000000000,  //  721 fma H2R, PH2, INVS, ZERO
-    64'h1c35e82000000000,  //  722 fma H3R, PH3, INVS, ZERO
-    64'h1c76e82000000000,  //  723 fma H4R, PH4, INVS, ZERO
-    64'h10eddc3000000000,  //  724 fma DA, H0R, NU, DA
-    64'h112edc4000000000,  //  725 fma DT, H1R, NU, DT
-    64'h116fdc5000000000,  //  726 fma DP, H2R, NU, DP
-    64'h11b0dc6000000000,  //  727 fma DF, H3R, NU, DF
-    64'h11f1dc7000000000,  //  728 fma DR, H4R, NU, DR
-    64'h136dc8d800000000,  //  729 fma P00, -H0R, PH0, P00
-    64'h13adcce800000000,  //  730 fma P01, -H0R, PH1, P01
-    64'h13edd0f800000000,  //  731 fma P02, -H0R, PH2, P02
-    64'h142dd50800000000,  //  732 fma P03, -H0R, PH3, P03
-    64'h146dd91800000000,  //  733 fma P04, -H0R, PH4, P04
-    64'h14aecd2800000000,  //  734 fma P11, -H1R, PH1, P11
-    64'h14eed13800000000,  //  735 fma P12, -H1R, PH2, P12
-    64'h152ed54800000000,  //  736 fma P13, -H1R, PH3, P13
-    64'h156ed95800000000,  //  737 fma P14, -H1R, PH4, P14
-    64'h15afd16800000000,  //  738 fma P22, -H2R, PH2, P22
-    64'h15efd57800000000,  //  739 fma P23, -H2R, PH3, P23
-    64'h162fd98800000000,  //  740 fma P24, -H2R, PH4, P24
-    64'h1670d59800000000,  //  741 fma P33, -H3R, PH3, P33
-    64'h16b0d9a800000000,  //  742 fma P34, -H3R, PH4, P34
-    64'h16f1d9b800000000,  //  743 fma P44, -H4R, PH4, P44
-    64'h9ec0000000800000,  //  744 ldi TA, MIN_DIAG
-    64'h9f000000ff800000,  //  745 ldi TB, NEG_INF
-    64'h5ef9efc000000000,  //  746 sel TA, PASS, TA, TB
-    64'h4f0dec0000000000,  //  747 clt TB, P00, TA
-    64'h537cecd000000000,  //  748 sel P00, TB, TA, P00
-    64'h4f12ec0000000000,  //  749 clt TB, P11, TA
-    64'h54bced2000000000,  //  750 sel P11, TB, TA, P11
-    64'h4f16ec0000000000,  //  751 clt TB, P22, TA
-    64'h55bced6000000000,  //  752 sel P22, TB, TA, P22
-    64'h4f19ec0000000000,  //  753 clt TB, P33, TA
-    64'h567ced9000000000,  //  754 sel P33, TB, TA, P33
-    64'h4f1bec0000000000,  //  755 clt TB, P44, TA
-    64'h56fcedb000000000,  //  756 sel P44, TB, TA, P44
-    64'h9ec0000041800000,  //  757 ldi TA, 16.0
-    64'h1a79ee9800000000,  //  758 fma MASK, -PASS, TA, MASK
-    64'haec0000000000005,  //  759 ld TA, in[5]
-    64'h1efba02000000000,  //  760 fma TA, TA, WN, ZERO
-    64'h1bac882000000000,  //  761 fma H1R, RD, BQ1, ZERO
-    64'h1deb8bb800000000,  //  762 fma NU, -RT, BQ1, TA
-    64'h1b6b842000000000,  //  763 fma H0R, RT, BQ0, ZERO
-    64'h1beb8c2000000000,  //  764 fma H2R, RT, BQ2, ZERO
-    64'h1c2b902000000000,  //  765 fma H3R, RT, BQ3, ZERO
-    64'h1c6b942000000000,  //  766 fma H4R, RT, BQ4, ZERO
-    64'h1ded0f7800000000,  //  767 fma NU, -H0R, DA, NU
-    64'h1dee137800000000,  //  768 fma NU, -H1R, DT, NU
-    64'h1def177800000000,  //  769 fma NU, -H2R, DP, NU
-    64'h1df01b7800000000,  //  770 fma NU, -H3R, DF, NU
-    64'h1df11f7800000000,  //  771 fma NU, -H4R, DR, NU
-    64'h1c8db42000000000,  //  772 fma PH0, P00, H0R, ZERO
-    64'h1c8ebb2000000000,  //  773 fma PH0, P01, H1R, PH0
-    64'h1c8fbf2000000000,  //  774 fma PH0, P02, H2R, PH0
-    64'h1c90c32000000000,  //  775 fma PH0, P03, H3R, PH0
-    64'h1c91c72000000000,  //  776 fma PH0, P04, H4R, PH0
-    64'h1cceb42000000000,  //  777 fma PH1, P01, H0R, ZERO
-    64'h1cd2bb3000000000,  //  778 fma PH1, P11, H1R, PH1
-    64'h1cd3bf3000000000,  //  779 fma PH1, P12, H2R, PH1
-    64'h1cd4c33000000000,  //  780 fma PH1, P13, H3R, PH1
-    64'h1cd5c73000000000,  //  781 fma PH1, P14, H4R, PH1
-    64'h1d0fb42000000000,  //  782 fma PH2, P02, H0R, ZERO
-    64'h1d13bb4000000000,  //  783 fma PH2, P12, H1R, PH2
-    64'h1d16bf4000000000,  //  784 fma PH2, P22, H2R, PH2
-    64'h1d17c34000000000,  //  785 fma PH2, P23, H3R, PH2
-    64'h1d18c74000000000,  //  786 fma PH2, P24, H4R, PH2
-    64'h1d50b42000000000,  //  787 fma PH3, P03, H0R, ZERO
-    64'h1d54bb5000000000,  //  788 fma PH3, P13, H1R, PH3
-    64'h1d57bf5000000000,  //  789 fma PH3, P23, H2R, PH3
-    64'h1d59c35000000000,  //  790 fma PH3, P33, H3R, PH3
-    64'h1d5ac75000000000,  //  791 fma PH3, P34, H4R, PH3
-    64'h1d91b42000000000,  //  792 fma PH4, P04, H0R, ZERO
-    64'h1d95bb6000000000,  //  793 fma PH4, P14, H1R, PH4
-    64'h1d98bf6000000000,  //  794 fma PH4, P24, H2R, PH4
-    64'h1d9ac36000000000,  //  795 fma PH4, P34, H3R, PH4
-    64'h1d9bc76000000000,  //  796 fma PH4, P44, H4R, PH4
-    64'h1e2dca6000000000,  //  797 fma SV, H0R, PH0, RV
-    64'h1e2ecf8000000000,  //  798 fma SV, H1R, PH1, SV
-    64'h1e2fd38000000000,  //  799 fma SV, H2R, PH2, SV
-    64'h1e30d78000000000,  //  800 fma SV, H3R, PH3, SV
-    64'h1e31db8000000000,  //  801 fma SV, H4R, PH4, SV
-    64'h1ef7dc2000000000,  //  802 fma TA, NU, NU, ZERO
-    64'h1f27e02000000000,  //  803 fma TB, GAMMA, SV, ZERO
-    64'h3e7bf00000000000,  //  804 cle PASS, TA, TB
-    64'h2e80e00000000000,  //  805 div INVS, ONE, SV
-    64'h5eb9e82000000000,  //  806 sel INVS, PASS, INVS, ZERO
-    64'h5df9dc2000000000,  //  807 sel NU, PASS, NU, ZERO
-    64'h1b72e82000000000,  //  808 fma H0R, PH0, INVS, ZERO
-    64'h1bb3e82000000000,  //  809 fma H1R, PH1, INVS, ZERO
-    64'h1bf4e82000000000,  //  810 fma H2R, PH2, INVS, ZERO
-    64'h1c35e82000000000,  //  811 fma H3R, PH3, INVS, ZERO
-    64'h1c76e82000000000,  //  812 fma H4R, PH4, INVS, ZERO
-    64'h10eddc3000000000,  //  813 fma DA, H0R, NU, DA
-    64'h112edc4000000000,  //  814 fma DT, H1R, NU, DT
-    64'h116fdc5000000000,  //  815 fma DP, H2R, NU, DP
-    64'h11b0dc6000000000,  //  816 fma DF, H3R, NU, DF
-    64'h11f1dc7000000000,  //  817 fma DR, H4R, NU, DR
-    64'h136dc8d800000000,  //  818 fma P00, -H0R, PH0, P00
-    64'h13adcce800000000,  //  819 fma P01, -H0R, PH1, P01
-    64'h13edd0f800000000,  //  820 fma P02, -H0R, PH2, P02
-    64'h142dd50800000000,  //  821 fma P03, -H0R, PH3, P03
-    64'h146dd91800000000,  //  822 fma P04, -H0R, PH4, P04
-    64'h14aecd2800000000,  //  823 fma P11, -H1R, PH1, P11
-    64'h14eed13800000000,  //  824 fma P12, -H1R, PH2, P12
-    64'h152ed54800000000,  //  825 fma P13, -H1R, PH3, P13
-    64'h156ed95800000000,  //  826 fma P14, -H1R, PH4, P14
-    64'h15afd16800000000,  //  827 fma P22, -H2R, PH2, P22
-    64'h15efd57800000000,  //  828 fma P23, -H2R, PH3, P23
-    64'h162fd98800000000,  //  829 fma P24, -H2R, PH4, P24
-    64'h1670d59800000000,  //  830 fma P33, -H3R, PH3, P33
-    64'h16b0d9a800000000,  //  831 fma P34, -H3R, PH4, P34
-    64'h16f1d9b800000000,  //  832 fma P44, -H4R, PH4, P44
-    64'h9ec0000000800000,  //  833 ldi TA, MIN_DIAG
-    64'h9f000000ff800000,  //  834 ldi TB, NEG_INF
-    64'h5ef9efc000000000,  //  835 sel TA, PASS, TA, TB
-    64'h4f0dec0000000000,  //  836 clt TB, P00, TA
-    64'h537cecd000000000,  //  837 sel P00, TB, TA, P00
-    64'h4f12ec0000000000,  //  838 clt TB, P11, TA
-    64'h54bced2000000000,  //  839 sel P11, TB, TA, P11
-    64'h4f16ec0000000000,  //  840 clt TB, P22, TA
-    64'h55bced6000000000,  //  841 sel P22, TB, TA, P22
-    64'h4f19ec0000000000,  //  842 clt TB, P33, TA
-    64'h567ced9000000000,  //  843 sel P33, TB, TA, P33
-    64'h4f1bec0000000000,  //  844 clt TB, P44, TA
-    64'h56fcedb000000000,  //  845 sel P44, TB, TA, P44
-    64'h9ec0000042000000,  //  846 ldi TA, 32.0
-    64'h1a79ee9800000000,  //  847 fma MASK, -PASS, TA, MASK
-    64'h4f02a40000000000,  //  848 clt TB, ZERO, MASK
-    64'h4eeaf80000000000,  //  849 clt TA, COUNT, SATC
-    64'h1eea03b000000000,  //  850 fma TA, COUNT, ONE, TA
-    64'h5abcec1000000000,  //  851 sel COUNT, TB, TA, NISO
-    64'h1208003000000000,  //  852 fma XA, XA, ONE, DA
-    64'h1249004000000000,  //  853 fma XT, XT, ONE, DT
-    64'h128a005000000000,  //  854 fma XP, XP, ONE, DP
-    64'h12cb006000000000,  //  855 fma XF, XF, ONE, DF
-    64'h130c007000000000,  //  856 fma XR, XR, ONE, DR
-    64'haec0000000000008,  //  857 ld TA, in[IN_RELOAD]
-    64'haf00000000000218,  //  858 ld TB, state[S_ISOLATED]
-    64'h59bb0bc000000000,  //  859 sel FROZEN, TA, ZERO, TB
-    64'h3ec2a80000000000,  //  860 cle TA, ZERO, COUNT
-    64'h4f01080000000000,  //  861 clt TB, NISO, ZERO
-    64'h5efcec2000000000,  //  862 sel TA, TB, TA, ZERO
-    64'h59e60bb000000000,  //  863 sel NEWISO, FROZEN, ZERO, TA
-    64'h5a26027000000000,  //  864 sel ISO, FROZEN, ONE, NEWISO
-    64'haec0000000000006,  //  865 ld TA, in[IN_SAMPLES]
-    64'habc0000000000104,  //  866 ld TSR, prm[TS]
-    64'h1b7bbc2000000000,  //  867 fma T, TA, TSR, ZERO
-    64'haec0000000000007,  //  868 ld TA, in[IN_PERIODS]
-    64'h2badec0000000000,  //  869 div T1N, T, TA
-    64'h9f0000003f000000,  //  870 ldi TB, 0.5
-    64'h1f2ef02000000000,  //  871 fma TB, T1N, TB, ZERO
-    64'h1eccf0b000000000,  //  872 fma TA, XR, TB, XF
-    64'h1efbb8a000000000,  //  873 fma TA, TA, T1N, XP
-    64'h9f0000004f800000,  //  874 ldi TB, TWO_POW_32
-    64'h1efbf02000000000,  //  875 fma TA, TA, TB, ZERO
-    64'h8c3b000000000000,  //  876 f2i PSTEP, TA
-    64'h5c280b0000000000,  //  877 sel PSTEP, ISO, ZERO, PSTEP
-    64'h1eccb8b000000000,  //  878 fma TA, XR, T1N, XF
-    64'h1efbbc2000000000,  //  879 fma TA, TA, TSR, ZERO
-    64'h9f00000057800000,  //  880 ldi TB, TWO_POW_48
-    64'h1efbf02000000000,  //  881 fma TA, TA, TB, ZERO
-    64'h8c7b000000000000,  //  882 f2i FSTEP, TA
-    64'h5c680b1000000000,  //  883 sel FSTEP, ISO, ZERO, FSTEP
-    64'hc030000000000000,  //  884 out 0, PSTEP
-    64'hc031000000000001,  //  885 out 1, FSTEP
-    64'h7ef0000000000000,  //  886 i2f TA, PSTEP
-    64'h9f0000002f800000,  //  887 ldi TB, TWO_POW_M32
-    64'h1efbf02000000000,  //  888 fma TA, TA, TB, ZERO
-    64'hb03b000000000214,  //  889 st state[S_DPHASE], TA
-    64'h7ef1000000000000,  //  890 i2f TA, FSTEP
-    64'h9f00000027800000,  //  891 ldi TB, TWO_POW_M48
-    64'h1efbf02000000000,  //  892 fma TA, TA, TB, ZERO
-    64'h2efbbc0000000000,  //  893 div TA, TA, TSR
-    64'hb03b000000000215,  //  894 st state[S_DFREQ], TA
-    64'haec0000000000216,  //  895 ld TA, state[S_T1]
-    64'h5ee6eee000000000,  //  896 sel TA, FROZEN, TA, T1N
-    64'hb03b000000000216,  //  897 st state[S_T1], TA
-    64'haec0000000000200,  //  898 ld TA, state[S_A]
-    64'h5ee6ec8000000000,  //  899 sel TA, FROZEN, TA, XA
-    64'hb03b000000000200,  //  900 st state[S_A], TA
-    64'hc03b000000000002,  //  901 out 2, TA
-    64'haec0000000000201,  //  902 ld TA, state[S_CODE]
-    64'h5ee6ec9000000000,  //  903 sel TA, FROZEN, TA, XT
-    64'hb03b000000000201,  //  904 st state[S_CODE], TA
-    64'hc03b000000000003,  //  905 out 3, TA
-    64'haec0000000000202,  //  906 ld TA, state[S_PHASE]
-    64'h5ee6eca000000000,  //  907 sel TA, FROZEN, TA, XP
-    64'hb03b000000000202,  //  908 st state[S_PHASE], TA
-    64'hc03b000000000004,  //  909 out 4, TA
-    64'haec0000000000203,  //  910 ld TA, state[S_FREQ]
-    64'h5ee6ecb000000000,  //  911 sel TA, FROZEN, TA, XF
-    64'hb03b000000000203,  //  912 st state[S_FREQ], TA
-    64'hc03b000000000005,  //  913 out 5, TA
-    64'haec0000000000204,  //  914 ld TA, state[S_RATE]
-    64'h5ee6ecc000000000,  //  915 sel TA, FROZEN, TA, XR
-    64'hb03b000000000204,  //  916 st state[S_RATE], TA
-    64'hc03b000000000006,  //  917 out 6, TA
-    64'haec0000000000205,  //  918 ld TA, state[S_P00]
-    64'h5ee6ecd000000000,  //  919 sel TA, FROZEN, TA, P00
-    64'hb03b000000000205,  //  920 st state[S_P00], TA
-    64'hc03b00000000000a,  //  921 out 10, TA
-    64'haec000000000020a,  //  922 ld TA, state[S_P11]
-    64'h5ee6ed2000000000,  //  923 sel TA, FROZEN, TA, P11
-    64'hb03b00000000020a,  //  924 st state[S_P11], TA
-    64'hc03b00000000000b,  //  925 out 11, TA
-    64'haec000000000020e,  //  926 ld TA, state[S_P22]
-    64'h5ee6ed6000000000,  //  927 sel TA, FROZEN, TA, P22
-    64'hb03b00000000020e,  //  928 st state[S_P22], TA
-    64'hc03b00000000000c,  //  929 out 12, TA
-    64'haec0000000000211,  //  930 ld TA, state[S_P33]
-    64'h5ee6ed9000000000,  //  931 sel TA, FROZEN, TA, P33
-    64'hb03b000000000211,  //  932 st state[S_P33], TA
-    64'hc03b00000000000d,  //  933 out 13, TA
-    64'haec0000000000213,  //  934 ld TA, state[S_P44]
-    64'h5ee6edb000000000,  //  935 sel TA, FROZEN, TA, P44
-    64'hb03b000000000213,  //  936 st state[S_P44], TA
-    64'hc03b00000000000e,  //  937 out 14, TA
-    64'haec0000000000206,  //  938 ld TA, state[S_P01]
-    64'h5ee6ece000000000,  //  939 sel TA, FROZEN, TA, P01
-    64'hb03b000000000206,  //  940 st state[S_P01], TA
-    64'haec0000000000207,  //  941 ld TA, state[S_P02]
-    64'h5ee6ecf000000000,  //  942 sel TA, FROZEN, TA, P02
-    64'hb03b000000000207,  //  943 st state[S_P02], TA
-    64'haec0000000000208,  //  944 ld TA, state[S_P03]
-    64'h5ee6ed0000000000,  //  945 sel TA, FROZEN, TA, P03
-    64'hb03b000000000208,  //  946 st state[S_P03], TA
-    64'haec0000000000209,  //  947 ld TA, state[S_P04]
-    64'h5ee6ed1000000000,  //  948 sel TA, FROZEN, TA, P04
-    64'hb03b000000000209,  //  949 st state[S_P04], TA
-    64'haec000000000020b,  //  950 ld TA, state[S_P12]
-    64'h5ee6ed3000000000,  //  951 sel TA, FROZEN, TA, P12
-    64'hb03b00000000020b,  //  952 st state[S_P12], TA
-    64'haec000000000020c,  //  953 ld TA, state[S_P13]
-    64'h5ee6ed4000000000,  //  954 sel TA, FROZEN, TA, P13
-    64'hb03b00000000020c,  //  955 st state[S_P13], TA
-    64'haec000000000020d,  //  956 ld TA, state[S_P14]
-    64'h5ee6ed5000000000,  //  957 sel TA, FROZEN, TA, P14
-    64'hb03b00000000020d,  //  958 st state[S_P14], TA
-    64'haec000000000020f,  //  959 ld TA, state[S_P23]
-    64'h5ee6ed7000000000,  //  960 sel TA, FROZEN, TA, P23
-    64'hb03b00000000020f,  //  961 st state[S_P23], TA
-    64'haec0000000000210,  //  962 ld TA, state[S_P24]
-    64'h5ee6ed8000000000,  //  963 sel TA, FROZEN, TA, P24
-    64'hb03b000000000210,  //  964 st state[S_P24], TA
-    64'haec0000000000212,  //  965 ld TA, state[S_P34]
-    64'h5ee6eda000000000,  //  966 sel TA, FROZEN, TA, P34
-    64'hb03b000000000212,  //  967 st state[S_P34], TA
-    64'h1f2a001400000000,  //  968 fma TB, COUNT, ONE, -NISO
-    64'haec0000000000217,  //  969 ld TA, state[S_COUNT]
-    64'h5ee6efc000000000,  //  970 sel TA, FROZEN, TA, TB
-    64'hb03b000000000217,  //  971 st state[S_COUNT], TA
-    64'h8efb000000000000,  //  972 f2i TA, TA
-    64'hc03b000000000008,  //  973 out 8, TA
-    64'hb028000000000218,  //  974 st state[S_ISOLATED], ISO
-    64'h8ee8000000000000,  //  975 f2i TA, ISO
-    64'hc03b000000000009,  //  976 out 9, TA
-    64'h8ee7000000000000,  //  977 f2i TA, NEWISO
-    64'hc03b00000000000f,  //  978 out 15, TA
-    64'h8ee9000000000000,  //  979 f2i TA, MASK
-    64'hc03b000000000007  //  980 out 7, TA
+    64'haec0000000000009,  //   57 ld TA, in[IN_LOADED]
+    64'haf00000000000007,  //   58 ld TB, in[IN_PERIODS]
+    64'h4f00f00000000000,  //   59 clt TB, ONE, TB
+    64'h5cbbc82000000000,  //   60 sel DPQ, TA, DPQ, ZERO
+    64'h5f7ccc2000000000,  //   61 sel TC, TB, DFQ, ZERO
+    64'h5cfbcfd000000000,  //   62 sel DFQ, TA, DFQ, TC
+    64'h1f74034000000000,  //   63 fma TC, T1S, ONE, T1S
+    64'h5f7cf74000000000,  //   64 sel TC, TB, TC, T1S
+    64'h5d3bd3d000000000,  //   65 sel T1S, TA, T1S, TC
+    64'haec0000000000103,  //   66 ld TA, prm[DATA]
+    64'h7efb000000000000,  //   67 i2f TA, TA
+    64'haf00000000000002,  //   68 ld TB, in[IN_PI]
+    64'h4f3c080000000000,  //   69 clt TB, TB, ZERO
+    64'h5efbf02000000000,  //   70 sel TA, TA, TB, ZERO
+    64'h9f000000bf800000,  //   71 ldi TB, -1.0
+    64'h5efbf00000000000,  //   72 sel TA, TA, TB, ONE
+    64'had80000000000006,  //   73 ld NS, in[IN_SAMPLES]
+    64'h2a3bd80000000000,  //   74 div WN, TA, NS
+    64'haec0000000000104,  //   75 ld TA, prm[TS]
+    64'h1b76ec2000000000,  //   76 fma T, NS, TA, ZERO
+    64'h2b80b40000000000,  //   77 div INVT, ONE, T
+    64'haec000000000010c,  //   78 ld TA, prm[R20]
+    64'h9f0000003ca3d70a,  //   79 ldi TB, 0.02
+    64'h1efbf02000000000,  //   80 fma TA, TA, TB, ZERO
+    64'h19bbb82000000000,  //   81 fma RV, TA, INVT, ZERO
+    64'ha9c000000000010d,  //   82 ld GAMMA, prm[GATE]
+    64'had40000000000106,  //   83 ld BETAR, prm[BETA]
+    64'h1e34002800000000,  //   84 fma LAG, -T1S, ONE, ZERO
+    64'h12b200a800000000,  //   85 fma XP, -DPQ, ONE, XP
+    64'h12b3e0a800000000,  //   86 fma XP, -DFQ, LAG, XP
+    64'h12f300b800000000,  //   87 fma XF, -DFQ, ONE, XF
+    64'h1ef5cc2000000000,  //   88 fma TA, BETAR, DFQ, ZERO
+    64'h127be09800000000,  //   89 fma XT, -TA, LAG, XT
+    64'h9b0000003f000000,  //   90 ldi HALF, 0.5
+    64'h1bedb02000000000,  //   91 fma TH, T, HALF, ZERO
+    64'h1c2db42000000000,  //   92 fma TT, T, T, ZERO
+    64'h1c6fb42000000000,  //   93 fma HT, TH, T, ZERO
+    64'h1735b42000000000,  //   94 fma BT, BETAR, T, ZERO
+    64'h1775c42000000000,  //   95 fma BH, BETAR, HT, ZERO
+    64'h124b709000000000,  //   96 fma XT, XF, BT, XT
+    64'h124c749000000000,  //   97 fma XT, XR, BH, XT
+    64'h128bb4a000000000,  //   98 fma XP, XF, T, XP
+    64'h128cc4a000000000,  //   99 fma XP, XR, HT, XP
+    64'h12ccb4b000000000,  //  100 fma XF, XR, T, XF
+    64'h1eed5d6000000000,  //  101 fma TA, T, P23, P22
+    64'h13ed40f000000000,  //  102 fma P02, T, P03, P02
+    64'h14ed513000000000,  //  103 fma P12, T, P13, P12
+    64'h15ed657000000000,  //  104 fma P23, T, P33, P23
+    64'h162d698000000000,  //  105 fma P24, T, P34, P24
+    64'h15ad5fb000000000,  //  106 fma P22, T, P23, TA
+    64'h1ef1616000000000,  //  107 fma TA, HT, P24, P22
+    64'h13f144f000000000,  //  108 fma P02, HT, P04, P02
+    64'h14f1553000000000,  //  109 fma P12, HT, P14, P12
+    64'h15f1697000000000,  //  110 fma P23, HT, P34, P23
+    64'h16316d8000000000,  //  111 fma P24, HT, P44, P24
+    64'h15b163b000000000,  //  112 fma P22, HT, P24, TA
+    64'h1edc512000000000,  //  113 fma TA, BT, P13, P11
+    64'h139c40e000000000,  //  114 fma P01, BT, P03, P01
+    64'h14dc5d3000000000,  //  115 fma P12, BT, P23, P12
+    64'h151c654000000000,  //  116 fma P13, BT, P33, P13
+    64'h155c695000000000,  //  117 fma P14, BT, P34, P14
+    64'h149c53b000000000,  //  118 fma P11, BT, P13, TA
+    64'h1edd552000000000,  //  119 fma TA, BH, P14, P11
+    64'h139d44e000000000,  //  120 fma P01, BH, P04, P01
+    64'h14dd613000000000,  //  121 fma P12, BH, P24, P12
+    64'h151d694000000000,  //  122 fma P13, BH, P34, P13
+    64'h155d6d5000000000,  //  123 fma P14, BH, P44, P14
+    64'h149d57b000000000,  //  124 fma P11, BH, P14, TA
+    64'h1eed699000000000,  //  125 fma TA, T, P34, P33
+    64'h142d450000000000,  //  126 fma P03, T, P04, P03
+    64'h152d554000000000,  //  127 fma P13, T, P14, P13
+    64'h15ed617000000000,  //  128 fma P23, T, P24, P23
+    64'h16ad6da000000000,  //  129 fma P34, T, P44, P34
+    64'h166d6bb000000000,  //  130 fma P33, T, P34, TA
+    64'h9e4000003eaaaaab,  //  131 ldi C3, THIRD
+    64'h9ac000003e2aaaab,  //  132 ldi SIXTHR, SIXTH
+    64'ha780000000000109,  //  133 ld QAR, prm[Q_RATE]
+    64'h17f0b42000000000,  //  134 fma T3, TT, T, ZERO
+    64'h16deb5b000000000,  //  135 fma P44, QAR, T, P44
+    64'h169ec5a000000000,  //  136 fma P34, QAR, HT, P34
+    64'h1f1e7c2000000000,  //  137 fma TB, QAR, T3, ZERO
+    64'h1efcac2000000000,  //  138 fma TA, TB, SIXTHR, ZERO
+    64'h163b018000000000,  //  139 fma P24, TA, ONE, P24
+    64'h1575ed5000000000,  //  140 fma P14, BETAR, TA, P14
+    64'haec0000000000105,  //  141 ld TA, prm[CAR_FREQ]
+    64'h18bbec2000000000,  //  142 fma FC2, TA, TA, ZERO
+    64'haec0000000000108,  //  143 ld TA, prm[HM2]
+    64'h18e2ec2000000000,  //  144 fma QD, FC2, TA, ZERO
+    64'h9ec00000419de9e6,  //  145 ldi TA, TWO_PI_SQUARED
+    64'h18e3ec2000000000,  //  146 fma QD, QD, TA, ZERO
+    64'h1663b59000000000,  //  147 fma P33, QD, T, P33
+    64'h167ce59000000000,  //  148 fma P33, TB, C3, P33
+    64'h1963c42000000000,  //  149 fma QPF, QD, HT, ZERO
+    64'h1f3cb42000000000,  //  150 fma TB, TB, T, ZERO
+    64'h9ec000003e000000,  //  151 ldi TA, 0.125
+    64'h197cee5000000000,  //  152 fma QPF, TB, TA, QPF
+    64'h15e5017000000000,  //  153 fma P23, QPF, ONE, P23
+    64'h1535954000000000,  //  154 fma P13, BETAR, QPF, P13
+    64'haec0000000000107,  //  155 ld TA, prm[H0]
+    64'h1922ec2000000000,  //  156 fma QPP, FC2, TA, ZERO
+    64'h1924bc2000000000,  //  157 fma QPP, QPP, TH, ZERO
+    64'h1ee37c2000000000,  //  158 fma TA, QD, T3, ZERO
+    64'h193be64000000000,  //  159 fma QPP, TA, C3, QPP
+    64'h1f3cb42000000000,  //  160 fma TB, TB, T, ZERO
+    64'h9ec000003d4ccccd,  //  161 ldi TA, 0.05
+    64'h193cee4000000000,  //  162 fma QPP, TB, TA, QPP
+    64'h15a4016000000000,  //  163 fma P22, QPP, ONE, P22
+    64'h14f5913000000000,  //  164 fma P12, BETAR, QPP, P12
+    64'h1ef5902000000000,  //  165 fma TA, BETAR, QPP, ZERO
+    64'h14b5ed2000000000,  //  166 fma P11, BETAR, TA, P11
+    64'haec000000000010b,  //  167 ld TA, prm[Q_CODE]
+    64'h14bbb52000000000,  //  168 fma P11, TA, T, P11
+    64'haec000000000010a,  //  169 ld TA, prm[Q_AMP]
+    64'h137bb4d000000000,  //  170 fma P00, TA, T, P00
+    64'h178bbca800000000,  //  171 fma PB, -XF, TH, XP
+    64'h1ef0ac2000000000,  //  172 fma TA, TT, SIXTHR, ZERO
+    64'h178cede000000000,  //  173 fma PB, XR, TA, PB
+    64'h1f34b02000000000,  //  174 fma TB, T1S, HALF, ZERO
+    64'h1f33f02000000000,  //  175 fma TB, DFQ, TB, ZERO
+    64'h1ef2d02000000000,  //  176 fma TA, DPQ, T1S, ZERO
+    64'h1efcd3b800000000,  //  177 fma TA, -TB, T1S, TA
+    64'h17bbb9e000000000,  //  178 fma PB, TA, INVT, PB
+    64'h17ccbcb800000000,  //  179 fma FB, -XR, TH, XF
+    64'h1ef3d02000000000,  //  180 fma TA, DFQ, T1S, ZERO
+    64'h17fbb9f000000000,  //  181 fma FB, TA, INVT, FB
+    64'h9ec0000040490fdb,  //  182 ldi TA, PI
+    64'h183bb42000000000,  //  183 fma PIT, TA, T, ZERO
+    64'h189f802000000000,  //  184 fma Y, FB, PIT, ZERO
+    64'h4f3b880000000000,  //  185 clt TB, TA, Y
+    64'h58bcee2000000000,  //  186 sel Y, TB, TA, Y
+    64'h9ec00000c0490fdb,  //  187 ldi TA, MINUS_PI
+    64'h4f22ec0000000000,  //  188 clt TB, Y, TA
+    64'h58bcee2000000000,  //  189 sel Y, TB, TA, Y
+    64'h18e2882000000000,  //  190 fma Y2, Y, Y, ZERO
+    64'h99000000b2b26f9d,  //  191 ldi SS, -2.07726831e-08
+    64'h9ec000003635ebb0,  //  192 ldi TA, 2.71082899e-06
+    64'h19248fb000000000,  //  193 fma SS, SS, Y2, TA
+    64'h9ec00000b94fd2c0,  //  194 ldi TA, -0.000198195688
+    64'h19248fb000000000,  //  195 fma SS, SS, Y2, TA
+    64'h9ec000003c08869a,  //  196 ldi TA, 0.00833287276
+    64'h19248fb000000000,  //  197 fma SS, SS, Y2, TA
+    64'h9ec00000be2aaa95,  //  198 ldi TA, -0.166666344
+    64'h19248fb000000000,  //  199 fma SS, SS, Y2, TA
+    64'h19248c0000000000,  //  200 fma SS, SS, Y2, ONE
+    64'h99400000b45a094d,  //  201 ldi DS, -2.03062157e-07
+    64'h9ec0000037b52387,  //  202 ldi TA, 2.15934251e-05
+    64'h19658fb000000000,  //  203 fma DS, DS, Y2, TA
+    64'h9ec00000ba9bc96b,  //  204 ldi TA, -0.00118855888
+    64'h19658fb000000000,  //  205 fma DS, DS, Y2, TA
+    64'h9ec000003d088509,  //  206 ldi TA, 0.0333299972
+    64'h19658fb000000000,  //  207 fma DS, DS, Y2, TA
+    64'h9ec00000beaaaa74,  //  208 ldi TA, -0.333331704
+    64'h19658fb000000000,  //  209 fma DS, DS, Y2, TA
+    64'h1965882000000000,  //  210 fma DS, DS, Y, ZERO
+    64'h8ede000000000000,  //  211 f2i TA, PB
+    64'h7efb000000000000,  //  212 i2f TA, TA
+    64'h1ebb01e800000000,  //  213 fma FR, -TA, ONE, PB
+    64'h1dfae82000000000,  //  214 fma FR2, FR, FR, ZERO
+    64'h9d400000c1445716,  //  215 ldi SNR, -12.2712612
+    64'h9ec000004224d253,  //  216 ldi TA, 41.2053947
+    64'h1d75dfb000000000,  //  217 fma SNR, SNR, FR2, TA
+    64'h9ec00000c2992903,  //  218 ldi TA, -76.580101
+    64'h1d75dfb000000000,  //  219 fma SNR, SNR, FR2, TA
+    64'h9ec0000042a3313f,  //  220 ldi TA, 81.5961838
+    64'h1d75dfb000000000,  //  221 fma SNR, SNR, FR2, TA
+    64'h9ec00000c2255d9e,  //  222 ldi TA, -41.341423
+    64'h1d75dfb000000000,  //  223 fma SNR, SNR, FR2, TA
+    64'h9ec0000040c90fd5,  //  224 ldi TA, 6.28318262
+    64'h1d75dfb000000000,  //  225 fma SNR, SNR, FR2, TA
+    64'h1d75e82000000000,  //  226 fma SNR, SNR, FR, ZERO
+    64'h9c40000040d177ef,  //  227 ldi CSR, 6.54589033
+    64'h9ec00000c1cfda07,  //  228 ldi TA, -25.9814587
+    64'h1c71dfb000000000,  //  229 fma CSR, CSR, FR2, TA
+    64'h9ec000004270b008,  //  230 ldi TA, 60.1719055
+    64'h1c71dfb000000000,  //  231 fma CSR, CSR, FR2, TA
+    64'h9ec00000c2aae6cb,  //  232 ldi TA, -85.4507675
+    64'h1c71dfb000000000,  //  233 fma CSR, CSR, FR2, TA
+    64'h9ec000004281e0da,  //  234 ldi TA, 64.9391632
+    64'h1c71dfb000000000,  //  235 fma CSR, CSR, FR2, TA
+    64'h9ec00000c19de9e5,  //  236 ldi TA, -19.7392063
+    64'h1c71dfb000000000,  //  237 fma CSR, CSR, FR2, TA
+    64'h1c71dc0000000000,  //  238 fma CSR, CSR, FR2, ONE
+    64'h1724c42000000000,  //  239 fma BI0, SS, CSR, ZERO
+    64'h1864d42000000000,  //  240 fma BQ0, SS, SNR, ZERO
+    64'h1f65c42000000000,  //  241 fma DC, DS, CSR, ZERO
+    64'h1fa5d42000000000,  //  242 fma DN, DS, SNR, ZERO
+    64'h9ec0000040c90fdb,  //  243 ldi TA, TWO_PI
+    64'h1ebb202000000000,  //  244 fma TWOPIA, TA, XA, ZERO
+    64'h1da0202000000000,  //  245 fma PITA, PIT, XA, ZERO
+    64'h1df6b42000000000,  //  246 fma PIT2A, PITA, T, ZERO
+    64'h1748702000000000,  //  247 fma BI1, XA, BI0, ZERO
+    64'h1888842000000000,  //  248 fma BQ1, XA, BQ0, ZERO
+    64'h17ba842800000000,  //  249 fma BI2, -TWOPIA, BQ0, ZERO
+    64'h18fa702000000000,  //  250 fma BQ2, TWOPIA, BI0, ZERO
+    64'h1efd021000000000,  //  251 fma TA, DC, ONE, BQ0
+    64'h17f6ec2000000000,  //  252 fma BI3, PITA, TA, ZERO
+    64'h1edc03e800000000,  //  253 fma TA, -BI0, ONE, DN
+    64'h1936ec2000000000,  //  254 fma BQ3, PITA, TA, ZERO
+    64'h1efdb02000000000,  //  255 fma TA, DC, HALF, ZERO
+    64'h1ee1e7b000000000,  //  256 fma TA, BQ0, C3, TA
+    64'h1837ec2800000000,  //  257 fma BI4, -PIT2A, TA, ZERO
+    64'h1efeb02000000000,  //  258 fma TA, DN, HALF, ZERO
+    64'h1edce7b400000000,  //  259 fma TA, BI0, C3, -TA
+    64'h1977ec2000000000,  //  260 fma BQ4, PIT2A, TA, ZERO
+    64'haec0000000000102,  //  261 ld TA, prm[ISO_COUNT]
+    64'h7efb000000000000,  //  262 i2f TA, TA
+    64'h107b002800000000,  //  263 fma NISO, -TA, ONE, ZERO
+    64'h1aaa001000000000,  //  264 fma COUNT, COUNT, ONE, NISO
+    64'h9ec00000437f0000,  //  265 ldi TA, 255.0
+    64'h1fbb001000000000,  //  266 fma SATC, TA, ONE, NISO
+    64'h9a400000427c0000,  //  267 ldi MASK, 63.0
+    64'haec000000000010e,  //  268 ld TA, prm[E_OFFSET]
+    64'h1efb009800000000,  //  269 fma TA, -TA, ONE, XT
+    64'h4f02ec0000000000,  //  270 clt TB, ZERO, TA
+    64'h4f7b080000000000,  //  271 clt TC, TA, ZERO
+    64'h6efb000000000000,  //  272 abs TA, TA
+    64'h9c800000bf800000,  //  273 ldi PH0, -1.0
+    64'h5cfccbd000000000,  //  274 sel PH1, TB, PH0, TC
+    64'h4d3b000000000000,  //  275 clt PH2, TA, ONE
+    64'h9f0000003f000000,  //  276 ldi TB, 0.5
+    64'h3d7bf00000000000,  //  277 cle PH3, TA, TB
+    64'had80000000000101,  //  278 ld PH4, prm[SHAPE]
+    64'h7db6000000000000,  //  279 i2f PH4, PH4
+    64'h9f000000c0400000,  //  280 ldi TB, -3.0
+    64'h5f35f00000000000,  //  281 sel TB, PH3, TB, ONE
+    64'h5f75032000000000,  //  282 sel TC, PH3, ONE, PH0
+    64'h5f36f32000000000,  //  283 sel TB, PH4, TB, PH0
+    64'h5f76f40000000000,  //  284 sel TC, PH4, TC, ONE
+    64'h5f34f02000000000,  //  285 sel TB, PH2, TB, ZERO
+    64'h5f74f42000000000,  //  286 sel TC, PH2, TC, ZERO
+    64'h1afcefd000000000,  //  287 fma RT, TB, TA, TC
+    64'h1b3ccc2800000000,  //  288 fma RD, -TB, PH1, ZERO
+    64'haec0000000000000,  //  289 ld TA, in[0]
+    64'h1efba02000000000,  //  290 fma TA, TA, WN, ZERO
+    64'h1bac742000000000,  //  291 fma H1R, RD, BI1, ZERO
+    64'h1deb77b800000000,  //  292 fma NU, -RT, BI1, TA
+    64'h1b6b702000000000,  //  293 fma H0R, RT, BI0, ZERO
+    64'h1beb782000000000,  //  294 fma H2R, RT, BI2, ZERO
+    64'h1c2b7c2000000000,  //  295 fma H3R, RT, BI3, ZERO
+    64'h1c6b802000000000,  //  296 fma H4R, RT, BI4, ZERO
+    64'h1c8db42000000000,  //  297 fma PH0, P00, H0R, ZERO
+    64'h1c8ebb2000000000,  //  298 fma PH0, P01, H1R, PH0
+    64'h1c8fbf2000000000,  //  299 fma PH0, P02, H2R, PH0
+    64'h1c90c32000000000,  //  300 fma PH0, P03, H3R, PH0
+    64'h1c91c72000000000,  //  301 fma PH0, P04, H4R, PH0
+    64'h1cceb42000000000,  //  302 fma PH1, P01, H0R, ZERO
+    64'h1cd2bb3000000000,  //  303 fma PH1, P11, H1R, PH1
+    64'h1cd3bf3000000000,  //  304 fma PH1, P12, H2R, PH1
+    64'h1cd4c33000000000,  //  305 fma PH1, P13, H3R, PH1
+    64'h1cd5c73000000000,  //  306 fma PH1, P14, H4R, PH1
+    64'h1d0fb42000000000,  //  307 fma PH2, P02, H0R, ZERO
+    64'h1d13bb4000000000,  //  308 fma PH2, P12, H1R, PH2
+    64'h1d16bf4000000000,  //  309 fma PH2, P22, H2R, PH2
+    64'h1d17c34000000000,  //  310 fma PH2, P23, H3R, PH2
+    64'h1d18c74000000000,  //  311 fma PH2, P24, H4R, PH2
+    64'h1d50b42000000000,  //  312 fma PH3, P03, H0R, ZERO
+    64'h1d54bb5000000000,  //  313 fma PH3, P13, H1R, PH3
+    64'h1d57bf5000000000,  //  314 fma PH3, P23, H2R, PH3
+    64'h1d59c35000000000,  //  315 fma PH3, P33, H3R, PH3
+    64'h1d5ac75000000000,  //  316 fma PH3, P34, H4R, PH3
+    64'h1d91b42000000000,  //  317 fma PH4, P04, H0R, ZERO
+    64'h1d95bb6000000000,  //  318 fma PH4, P14, H1R, PH4
+    64'h1d98bf6000000000,  //  319 fma PH4, P24, H2R, PH4
+    64'h1d9ac36000000000,  //  320 fma PH4, P34, H3R, PH4
+    64'h1d9bc76000000000,  //  321 fma PH4, P44, H4R, PH4
+    64'h1e2dca6000000000,  //  322 fma SV, H0R, PH0, RV
+    64'h1e2ecf8000000000,  //  323 fma SV, H1R, PH1, SV
+    64'h1e2fd38000000000,  //  324 fma SV, H2R, PH2, SV
+    64'h1e30d78000000000,  //  325 fma SV, H3R, PH3, SV
+    64'h1e31db8000000000,  //  326 fma SV, H4R, PH4, SV
+    64'h1ef7dc2000000000,  //  327 fma TA, NU, NU, ZERO
+    64'h1f27e02000000000,  //  328 fma TB, GAMMA, SV, ZERO
+    64'h3e7bf00000000000,  //  329 cle PASS, TA, TB
+    64'h2e80e00000000000,  //  330 div INVS, ONE, SV
+    64'h5eb9e82000000000,  //  331 sel INVS, PASS, INVS, ZERO
+    64'h5df9dc2000000000,  //  332 sel NU, PASS, NU, ZERO
+    64'h1b72e82000000000,  //  333 fma H0R, PH0, INVS, ZERO
+    64'h1bb3e82000000000,  //  334 fma H1R, PH1, INVS, ZERO
+    64'h1bf4e82000000000,  //  335 fma H2R, PH2, INVS, ZERO
+    64'h1c35e82000000000,  //  336 fma H3R, PH3, INVS, ZERO
+    64'h1c76e82000000000,  //  337 fma H4R, PH4, INVS, ZERO
+    64'h10eddc2000000000,  //  338 fma DA, H0R, NU, ZERO
+    64'h112edc2000000000,  //  339 fma DT, H1R, NU, ZERO
+    64'h116fdc2000000000,  //  340 fma DP, H2R, NU, ZERO
+    64'h11b0dc2000000000,  //  341 fma DF, H3R, NU, ZERO
+    64'h11f1dc2000000000,  //  342 fma DR, H4R, NU, ZERO
+    64'h136dc8d800000000,  //  343 fma P00, -H0R, PH0, P00
+    64'h13adcce800000000,  //  344 fma P01, -H0R, PH1, P01
+    64'h13edd0f800000000,  //  345 fma P02, -H0R, PH2, P02
+    64'h142dd50800000000,  //  346 fma P03, -H0R, PH3, P03
+    64'h146dd91800000000,  //  347 fma P04, -H0R, PH4, P04
+    64'h14aecd2800000000,  //  348 fma P11, -H1R, PH1, P11
+    64'h14eed13800000000,  //  349 fma P12, -H1R, PH2, P12
+    64'h152ed54800000000,  //  350 fma P13, -H1R, PH3, P13
+    64'h156ed95800000000,  //  351 fma P14, -H1R, PH4, P14
+    64'h15afd16800000000,  //  352 fma P22, -H2R, PH2, P22
+    64'h15efd57800000000,  //  353 fma P23, -H2R, PH3, P23
+    64'h162fd98800000000,  //  354 fma P24, -H2R, PH4, P24
+    64'h1670d59800000000,  //  355 fma P33, -H3R, PH3, P33
+    64'h16b0d9a800000000,  //  356 fma P34, -H3R, PH4, P34
+    64'h16f1d9b800000000,  //  357 fma P44, -H4R, PH4, P44
+    64'h9ec0000000800000,  //  358 ldi TA, MIN_DIAG
+    64'h9f000000ff800000,  //  359 ldi TB, NEG_INF
+    64'h5ef9efc000000000,  //  360 sel TA, PASS, TA, TB
+    64'h4f0dec0000000000,  //  361 clt TB, P00, TA
+    64'h537cecd000000000,  //  362 sel P00, TB, TA, P00
+    64'h4f12ec0000000000,  //  363 clt TB, P11, TA
+    64'h54bced2000000000,  //  364 sel P11, TB, TA, P11
+    64'h4f16ec0000000000,  //  365 clt TB, P22, TA
+    64'h55bced6000000000,  //  366 sel P22, TB, TA, P22
+    64'h4f19ec0000000000,  //  367 clt TB, P33, TA
+    64'h567ced9000000000,  //  368 sel P33, TB, TA, P33
+    64'h4f1bec0000000000,  //  369 clt TB, P44, TA
+    64'h56fcedb000000000,  //  370 sel P44, TB, TA, P44
+    64'h1a79029800000000,  //  371 fma MASK, -PASS, ONE, MASK
+    64'haec0000000000001,  //  372 ld TA, in[1]
+    64'h1efba02000000000,  //  373 fma TA, TA, WN, ZERO
+    64'h1bac882000000000,  //  374 fma H1R, RD, BQ1, ZERO
+    64'h1deb8bb800000000,  //  375 fma NU, -RT, BQ1, TA
+    64'h1b6b842000000000,  //  376 fma H0R, RT, BQ0, ZERO
+    64'h1beb8c2000000000,  //  377 fma H2R, RT, BQ2, ZERO
+    64'h1c2b902000000000,  //  378 fma H3R, RT, BQ3, ZERO
+    64'h1c6b942000000000,  //  379 fma H4R, RT, BQ4, ZERO
+    64'h1ded0f7800000000,  //  380 fma NU, -H0R, DA, NU
+    64'h1dee137800000000,  //  381 fma NU, -H1R, DT, NU
+    64'h1def177800000000,  //  382 fma NU, -H2R, DP, NU
+    64'h1df01b7800000000,  //  383 fma NU, -H3R, DF, NU
+    64'h1df11f7800000000,  //  384 fma NU, -H4R, DR, NU
+    64'h1c8db42000000000,  //  385 fma PH0, P00, H0R, ZERO
+    64'h1c8ebb2000000000,  //  386 fma PH0, P01, H1R, PH0
+    64'h1c8fbf2000000000,  //  387 fma PH0, P02, H2R, PH0
+    64'h1c90c32000000000,  //  388 fma PH0, P03, H3R, PH0
+    64'h1c91c72000000000,  //  389 fma PH0, P04, H4R, PH0
+    64'h1cceb42000000000,  //  390 fma PH1, P01, H0R, ZERO
+    64'h1cd2bb3000000000,  //  391 fma PH1, P11, H1R, PH1
+    64'h1cd3bf3000000000,  //  392 fma PH1, P12, H2R, PH1
+    64'h1cd4c33000000000,  //  393 fma PH1, P13, H3R, PH1
+    64'h1cd5c73000000000,  //  394 fma PH1, P14, H4R, PH1
+    64'h1d0fb42000000000,  //  395 fma PH2, P02, H0R, ZERO
+    64'h1d13bb4000000000,  //  396 fma PH2, P12, H1R, PH2
+    64'h1d16bf4000000000,  //  397 fma PH2, P22, H2R, PH2
+    64'h1d17c34000000000,  //  398 fma PH2, P23, H3R, PH2
+    64'h1d18c74000000000,  //  399 fma PH2, P24, H4R, PH2
+    64'h1d50b42000000000,  //  400 fma PH3, P03, H0R, ZERO
+    64'h1d54bb5000000000,  //  401 fma PH3, P13, H1R, PH3
+    64'h1d57bf5000000000,  //  402 fma PH3, P23, H2R, PH3
+    64'h1d59c35000000000,  //  403 fma PH3, P33, H3R, PH3
+    64'h1d5ac75000000000,  //  404 fma PH3, P34, H4R, PH3
+    64'h1d91b42000000000,  //  405 fma PH4, P04, H0R, ZERO
+    64'h1d95bb6000000000,  //  406 fma PH4, P14, H1R, PH4
+    64'h1d98bf6000000000,  //  407 fma PH4, P24, H2R, PH4
+    64'h1d9ac36000000000,  //  408 fma PH4, P34, H3R, PH4
+    64'h1d9bc76000000000,  //  409 fma PH4, P44, H4R, PH4
+    64'h1e2dca6000000000,  //  410 fma SV, H0R, PH0, RV
+    64'h1e2ecf8000000000,  //  411 fma SV, H1R, PH1, SV
+    64'h1e2fd38000000000,  //  412 fma SV, H2R, PH2, SV
+    64'h1e30d78000000000,  //  413 fma SV, H3R, PH3, SV
+    64'h1e31db8000000000,  //  414 fma SV, H4R, PH4, SV
+    64'h1ef7dc2000000000,  //  415 fma TA, NU, NU, ZERO
+    64'h1f27e02000000000,  //  416 fma TB, GAMMA, SV, ZERO
+    64'h3e7bf00000000000,  //  417 cle PASS, TA, TB
+    64'h2e80e00000000000,  //  418 div INVS, ONE, SV
+    64'h5eb9e82000000000,  //  419 sel INVS, PASS, INVS, ZERO
+    64'h5df9dc2000000000,  //  420 sel NU, PASS, NU, ZERO
+    64'h1b72e82000000000,  //  421 fma H0R, PH0, INVS, ZERO
+    64'h1bb3e82000000000,  //  422 fma H1R, PH1, INVS, ZERO
+    64'h1bf4e82000000000,  //  423 fma H2R, PH2, INVS, ZERO
+    64'h1c35e82000000000,  //  424 fma H3R, PH3, INVS, ZERO
+    64'h1c76e82000000000,  //  425 fma H4R, PH4, INVS, ZERO
+    64'h10eddc3000000000,  //  426 fma DA, H0R, NU, DA
+    64'h112edc4000000000,  //  427 fma DT, H1R, NU, DT
+    64'h116fdc5000000000,  //  428 fma DP, H2R, NU, DP
+    64'h11b0dc6000000000,  //  429 fma DF, H3R, NU, DF
+    64'h11f1dc7000000000,  //  430 fma DR, H4R, NU, DR
+    64'h136dc8d800000000,  //  431 fma P00, -H0R, PH0, P00
+    64'h13adcce800000000,  //  432 fma P01, -H0R, PH1, P01
+    64'h13edd0f800000000,  //  433 fma P02, -H0R, PH2, P02
+    64'h142dd50800000000,  //  434 fma P03, -H0R, PH3, P03
+    64'h146dd91800000000,  //  435 fma P04, -H0R, PH4, P04
+    64'h14aecd2800000000,  //  436 fma P11, -H1R, PH1, P11
+    64'h14eed13800000000,  //  437 fma P12, -H1R, PH2, P12
+    64'h152ed54800000000,  //  438 fma P13, -H1R, PH3, P13
+    64'h156ed95800000000,  //  439 fma P14, -H1R, PH4, P14
+    64'h15afd16800000000,  //  440 fma P22, -H2R, PH2, P22
+    64'h15efd57800000000,  //  441 fma P23, -H2R, PH3, P23
+    64'h162fd98800000000,  //  442 fma P24, -H2R, PH4, P24
+    64'h1670d59800000000,  //  443 fma P33, -H3R, PH3, P33
+    64'h16b0d9a800000000,  //  444 fma P34, -H3R, PH4, P34
+    64'h16f1d9b800000000,  //  445 fma P44, -H4R, PH4, P44
+    64'h9ec0000000800000,  //  446 ldi TA, MIN_DIAG
+    64'h9f000000ff800000,  //  447 ldi TB, NEG_INF
+    64'h5ef9efc000000000,  //  448 sel TA, PASS, TA, TB
+    64'h4f0dec0000000000,  //  449 clt TB, P00, TA
+    64'h537cecd000000000,  //  450 sel P00, TB, TA, P00
+    64'h4f12ec0000000000,  //  451 clt TB, P11, TA
+    64'h54bced2000000000,  //  452 sel P11, TB, TA, P11
+    64'h4f16ec0000000000,  //  453 clt TB, P22, TA
+    64'h55bced6000000000,  //  454 sel P22, TB, TA, P22
+    64'h4f19ec0000000000,  //  455 clt TB, P33, TA
+    64'h567ced9000000000,  //  456 sel P33, TB, TA, P33
+    64'h4f1bec0000000000,  //  457 clt TB, P44, TA
+    64'h56fcedb000000000,  //  458 sel P44, TB, TA, P44
+    64'h9ec0000040000000,  //  459 ldi TA, 2.0
+    64'h1a79ee9800000000,  //  460 fma MASK, -PASS, TA, MASK
+    64'h4f02240000000000,  //  461 clt TB, ZERO, XT
+    64'h4f49080000000000,  //  462 clt TC, XT, ZERO
+    64'h6ec9000000000000,  //  463 abs TA, XT
+    64'h9c800000bf800000,  //  464 ldi PH0, -1.0
+    64'h5cfccbd000000000,  //  465 sel PH1, TB, PH0, TC
+    64'h4d3b000000000000,  //  466 clt PH2, TA, ONE
+    64'h9f0000003f000000,  //  467 ldi TB, 0.5
+    64'h3d7bf00000000000,  //  468 cle PH3, TA, TB
+    64'had80000000000101,  //  469 ld PH4, prm[SHAPE]
+    64'h7db6000000000000,  //  470 i2f PH4, PH4
+    64'h9f000000c0400000,  //  471 ldi TB, -3.0
+    64'h5f35f00000000000,  //  472 sel TB, PH3, TB, ONE
+    64'h5f75032000000000,  //  473 sel TC, PH3, ONE, PH0
+    64'h5f36f32000000000,  //  474 sel TB, PH4, TB, PH0
+    64'h5f76f40000000000,  //  475 sel TC, PH4, TC, ONE
+    64'h5f34f02000000000,  //  476 sel TB, PH2, TB, ZERO
+    64'h5f74f42000000000,  //  477 sel TC, PH2, TC, ZERO
+    64'h1afcefd000000000,  //  478 fma RT, TB, TA, TC
+    64'h1b3ccc2800000000,  //  479 fma RD, -TB, PH1, ZERO
+    64'haec0000000000002,  //  480 ld TA, in[2]
+    64'h1efba02000000000,  //  481 fma TA, TA, WN, ZERO
+    64'h1bac742000000000,  //  482 fma H1R, RD, BI1, ZERO
+    64'h1deb77b800000000,  //  483 fma NU, -RT, BI1, TA
+    64'h1b6b702000000000,  //  484 fma H0R, RT, BI0, ZERO
+    64'h1beb782000000000,  //  485 fma H2R, RT, BI2, ZERO
+    64'h1c2b7c2000000000,  //  486 fma H3R, RT, BI3, ZERO
+    64'h1c6b802000000000,  //  487 fma H4R, RT, BI4, ZERO
+    64'h1ded0f7800000000,  //  488 fma NU, -H0R, DA, NU
+    64'h1dee137800000000,  //  489 fma NU, -H1R, DT, NU
+    64'h1def177800000000,  //  490 fma NU, -H2R, DP, NU
+    64'h1df01b7800000000,  //  491 fma NU, -H3R, DF, NU
+    64'h1df11f7800000000,  //  492 fma NU, -H4R, DR, NU
+    64'h1c8db42000000000,  //  493 fma PH0, P00, H0R, ZERO
+    64'h1c8ebb2000000000,  //  494 fma PH0, P01, H1R, PH0
+    64'h1c8fbf2000000000,  //  495 fma PH0, P02, H2R, PH0
+    64'h1c90c32000000000,  //  496 fma PH0, P03, H3R, PH0
+    64'h1c91c72000000000,  //  497 fma PH0, P04, H4R, PH0
+    64'h1cceb42000000000,  //  498 fma PH1, P01, H0R, ZERO
+    64'h1cd2bb3000000000,  //  499 fma PH1, P11, H1R, PH1
+    64'h1cd3bf3000000000,  //  500 fma PH1, P12, H2R, PH1
+    64'h1cd4c33000000000,  //  501 fma PH1, P13, H3R, PH1
+    64'h1cd5c73000000000,  //  502 fma PH1, P14, H4R, PH1
+    64'h1d0fb42000000000,  //  503 fma PH2, P02, H0R, ZERO
+    64'h1d13bb4000000000,  //  504 fma PH2, P12, H1R, PH2
+    64'h1d16bf4000000000,  //  505 fma PH2, P22, H2R, PH2
+    64'h1d17c34000000000,  //  506 fma PH2, P23, H3R, PH2
+    64'h1d18c74000000000,  //  507 fma PH2, P24, H4R, PH2
+    64'h1d50b42000000000,  //  508 fma PH3, P03, H0R, ZERO
+    64'h1d54bb5000000000,  //  509 fma PH3, P13, H1R, PH3
+    64'h1d57bf5000000000,  //  510 fma PH3, P23, H2R, PH3
+    64'h1d59c35000000000,  //  511 fma PH3, P33, H3R, PH3
+    64'h1d5ac75000000000,  //  512 fma PH3, P34, H4R, PH3
+    64'h1d91b42000000000,  //  513 fma PH4, P04, H0R, ZERO
+    64'h1d95bb6000000000,  //  514 fma PH4, P14, H1R, PH4
+    64'h1d98bf6000000000,  //  515 fma PH4, P24, H2R, PH4
+    64'h1d9ac36000000000,  //  516 fma PH4, P34, H3R, PH4
+    64'h1d9bc76000000000,  //  517 fma PH4, P44, H4R, PH4
+    64'h1e2dca6000000000,  //  518 fma SV, H0R, PH0, RV
+    64'h1e2ecf8000000000,  //  519 fma SV, H1R, PH1, SV
+    64'h1e2fd38000000000,  //  520 fma SV, H2R, PH2, SV
+    64'h1e30d78000000000,  //  521 fma SV, H3R, PH3, SV
+    64'h1e31db8000000000,  //  522 fma SV, H4R, PH4, SV
+    64'h1ef7dc2000000000,  //  523 fma TA, NU, NU, ZERO
+    64'h1f27e02000000000,  //  524 fma TB, GAMMA, SV, ZERO
+    64'h3e7bf00000000000,  //  525 cle PASS, TA, TB
+    64'h2e80e00000000000,  //  526 div INVS, ONE, SV
+    64'h5eb9e82000000000,  //  527 sel INVS, PASS, INVS, ZERO
+    64'h5df9dc2000000000,  //  528 sel NU, PASS, NU, ZERO
+    64'h1b72e82000000000,  //  529 fma H0R, PH0, INVS, ZERO
+    64'h1bb3e82000000000,  //  530 fma H1R, PH1, INVS, ZERO
+    64'h1bf4e82000000000,  //  531 fma H2R, PH2, INVS, ZERO
+    64'h1c35e82000000000,  //  532 fma H3R, PH3, INVS, ZERO
+    64'h1c76e82000000000,  //  533 fma H4R, PH4, INVS, ZERO
+    64'h10eddc3000000000,  //  534 fma DA, H0R, NU, DA
+    64'h112edc4000000000,  //  535 fma DT, H1R, NU, DT
+    64'h116fdc5000000000,  //  536 fma DP, H2R, NU, DP
+    64'h11b0dc6000000000,  //  537 fma DF, H3R, NU, DF
+    64'h11f1dc7000000000,  //  538 fma DR, H4R, NU, DR
+    64'h136dc8d800000000,  //  539 fma P00, -H0R, PH0, P00
+    64'h13adcce800000000,  //  540 fma P01, -H0R, PH1, P01
+    64'h13edd0f800000000,  //  541 fma P02, -H0R, PH2, P02
+    64'h142dd50800000000,  //  542 fma P03, -H0R, PH3, P03
+    64'h146dd91800000000,  //  543 fma P04, -H0R, PH4, P04
+    64'h14aecd2800000000,  //  544 fma P11, -H1R, PH1, P11
+    64'h14eed13800000000,  //  545 fma P12, -H1R, PH2, P12
+    64'h152ed54800000000,  //  546 fma P13, -H1R, PH3, P13
+    64'h156ed95800000000,  //  547 fma P14, -H1R, PH4, P14
+    64'h15afd16800000000,  //  548 fma P22, -H2R, PH2, P22
+    64'h15efd57800000000,  //  549 fma P23, -H2R, PH3, P23
+    64'h162fd98800000000,  //  550 fma P24, -H2R, PH4, P24
+    64'h1670d59800000000,  //  551 fma P33, -H3R, PH3, P33
+    64'h16b0d9a800000000,  //  552 fma P34, -H3R, PH4, P34
+    64'h16f1d9b800000000,  //  553 fma P44, -H4R, PH4, P44
+    64'h9ec0000000800000,  //  554 ldi TA, MIN_DIAG
+    64'h9f000000ff800000,  //  555 ldi TB, NEG_INF
+    64'h5ef9efc000000000,  //  556 sel TA, PASS, TA, TB
+    64'h4f0dec0000000000,  //  557 clt TB, P00, TA
+    64'h537cecd000000000,  //  558 sel P00, TB, TA, P00
+    64'h4f12ec0000000000,  //  559 clt TB, P11, TA
+    64'h54bced2000000000,  //  560 sel P11, TB, TA, P11
+    64'h4f16ec0000000000,  //  561 clt TB, P22, TA
+    64'h55bced6000000000,  //  562 sel P22, TB, TA, P22
+    64'h4f19ec0000000000,  //  563 clt TB, P33, TA
+    64'h567ced9000000000,  //  564 sel P33, TB, TA, P33
+    64'h4f1bec0000000000,  //  565 clt TB, P44, TA
+    64'h56fcedb000000000,  //  566 sel P44, TB, TA, P44
+    64'h9ec0000040800000,  //  567 ldi TA, 4.0
+    64'h1a79ee9800000000,  //  568 fma MASK, -PASS, TA, MASK
+    64'haec0000000000003,  //  569 ld TA, in[3]
+    64'h1efba02000000000,  //  570 fma TA, TA, WN, ZERO
+    64'h1bac882000000000,  //  571 fma H1R, RD, BQ1, ZERO
+    64'h1deb8bb800000000,  //  572 fma NU, -RT, BQ1, TA
+    64'h1b6b842000000000,  //  573 fma H0R, RT, BQ0, ZERO
+    64'h1beb8c2000000000,  //  574 fma H2R, RT, BQ2, ZERO
+    64'h1c2b902000000000,  //  575 fma H3R, RT, BQ3, ZERO
+    64'h1c6b942000000000,  //  576 fma H4R, RT, BQ4, ZERO
+    64'h1ded0f7800000000,  //  577 fma NU, -H0R, DA, NU
+    64'h1dee137800000000,  //  578 fma NU, -H1R, DT, NU
+    64'h1def177800000000,  //  579 fma NU, -H2R, DP, NU
+    64'h1df01b7800000000,  //  580 fma NU, -H3R, DF, NU
+    64'h1df11f7800000000,  //  581 fma NU, -H4R, DR, NU
+    64'h1c8db42000000000,  //  582 fma PH0, P00, H0R, ZERO
+    64'h1c8ebb2000000000,  //  583 fma PH0, P01, H1R, PH0
+    64'h1c8fbf2000000000,  //  584 fma PH0, P02, H2R, PH0
+    64'h1c90c32000000000,  //  585 fma PH0, P03, H3R, PH0
+    64'h1c91c72000000000,  //  586 fma PH0, P04, H4R, PH0
+    64'h1cceb42000000000,  //  587 fma PH1, P01, H0R, ZERO
+    64'h1cd2bb3000000000,  //  588 fma PH1, P11, H1R, PH1
+    64'h1cd3bf3000000000,  //  589 fma PH1, P12, H2R, PH1
+    64'h1cd4c33000000000,  //  590 fma PH1, P13, H3R, PH1
+    64'h1cd5c73000000000,  //  591 fma PH1, P14, H4R, PH1
+    64'h1d0fb42000000000,  //  592 fma PH2, P02, H0R, ZERO
+    64'h1d13bb4000000000,  //  593 fma PH2, P12, H1R, PH2
+    64'h1d16bf4000000000,  //  594 fma PH2, P22, H2R, PH2
+    64'h1d17c34000000000,  //  595 fma PH2, P23, H3R, PH2
+    64'h1d18c74000000000,  //  596 fma PH2, P24, H4R, PH2
+    64'h1d50b42000000000,  //  597 fma PH3, P03, H0R, ZERO
+    64'h1d54bb5000000000,  //  598 fma PH3, P13, H1R, PH3
+    64'h1d57bf5000000000,  //  599 fma PH3, P23, H2R, PH3
+    64'h1d59c35000000000,  //  600 fma PH3, P33, H3R, PH3
+    64'h1d5ac75000000000,  //  601 fma PH3, P34, H4R, PH3
+    64'h1d91b42000000000,  //  602 fma PH4, P04, H0R, ZERO
+    64'h1d95bb6000000000,  //  603 fma PH4, P14, H1R, PH4
+    64'h1d98bf6000000000,  //  604 fma PH4, P24, H2R, PH4
+    64'h1d9ac36000000000,  //  605 fma PH4, P34, H3R, PH4
+    64'h1d9bc76000000000,  //  606 fma PH4, P44, H4R, PH4
+    64'h1e2dca6000000000,  //  607 fma SV, H0R, PH0, RV
+    64'h1e2ecf8000000000,  //  608 fma SV, H1R, PH1, SV
+    64'h1e2fd38000000000,  //  609 fma SV, H2R, PH2, SV
+    64'h1e30d78000000000,  //  610 fma SV, H3R, PH3, SV
+    64'h1e31db8000000000,  //  611 fma SV, H4R, PH4, SV
+    64'h1ef7dc2000000000,  //  612 fma TA, NU, NU, ZERO
+    64'h1f27e02000000000,  //  613 fma TB, GAMMA, SV, ZERO
+    64'h3e7bf00000000000,  //  614 cle PASS, TA, TB
+    64'h2e80e00000000000,  //  615 div INVS, ONE, SV
+    64'h5eb9e82000000000,  //  616 sel INVS, PASS, INVS, ZERO
+    64'h5df9dc2000000000,  //  617 sel NU, PASS, NU, ZERO
+    64'h1b72e82000000000,  //  618 fma H0R, PH0, INVS, ZERO
+    64'h1bb3e82000000000,  //  619 fma H1R, PH1, INVS, ZERO
+    64'h1bf4e82000000000,  //  620 fma H2R, PH2, INVS, ZERO
+    64'h1c35e82000000000,  //  621 fma H3R, PH3, INVS, ZERO
+    64'h1c76e82000000000,  //  622 fma H4R, PH4, INVS, ZERO
+    64'h10eddc3000000000,  //  623 fma DA, H0R, NU, DA
+    64'h112edc4000000000,  //  624 fma DT, H1R, NU, DT
+    64'h116fdc5000000000,  //  625 fma DP, H2R, NU, DP
+    64'h11b0dc6000000000,  //  626 fma DF, H3R, NU, DF
+    64'h11f1dc7000000000,  //  627 fma DR, H4R, NU, DR
+    64'h136dc8d800000000,  //  628 fma P00, -H0R, PH0, P00
+    64'h13adcce800000000,  //  629 fma P01, -H0R, PH1, P01
+    64'h13edd0f800000000,  //  630 fma P02, -H0R, PH2, P02
+    64'h142dd50800000000,  //  631 fma P03, -H0R, PH3, P03
+    64'h146dd91800000000,  //  632 fma P04, -H0R, PH4, P04
+    64'h14aecd2800000000,  //  633 fma P11, -H1R, PH1, P11
+    64'h14eed13800000000,  //  634 fma P12, -H1R, PH2, P12
+    64'h152ed54800000000,  //  635 fma P13, -H1R, PH3, P13
+    64'h156ed95800000000,  //  636 fma P14, -H1R, PH4, P14
+    64'h15afd16800000000,  //  637 fma P22, -H2R, PH2, P22
+    64'h15efd57800000000,  //  638 fma P23, -H2R, PH3, P23
+    64'h162fd98800000000,  //  639 fma P24, -H2R, PH4, P24
+    64'h1670d59800000000,  //  640 fma P33, -H3R, PH3, P33
+    64'h16b0d9a800000000,  //  641 fma P34, -H3R, PH4, P34
+    64'h16f1d9b800000000,  //  642 fma P44, -H4R, PH4, P44
+    64'h9ec0000000800000,  //  643 ldi TA, MIN_DIAG
+    64'h9f000000ff800000,  //  644 ldi TB, NEG_INF
+    64'h5ef9efc000000000,  //  645 sel TA, PASS, TA, TB
+    64'h4f0dec0000000000,  //  646 clt TB, P00, TA
+    64'h537cecd000000000,  //  647 sel P00, TB, TA, P00
+    64'h4f12ec0000000000,  //  648 clt TB, P11, TA
+    64'h54bced2000000000,  //  649 sel P11, TB, TA, P11
+    64'h4f16ec0000000000,  //  650 clt TB, P22, TA
+    64'h55bced6000000000,  //  651 sel P22, TB, TA, P22
+    64'h4f19ec0000000000,  //  652 clt TB, P33, TA
+    64'h567ced9000000000,  //  653 sel P33, TB, TA, P33
+    64'h4f1bec0000000000,  //  654 clt TB, P44, TA
+    64'h56fcedb000000000,  //  655 sel P44, TB, TA, P44
+    64'h9ec0000041000000,  //  656 ldi TA, 8.0
+    64'h1a79ee9800000000,  //  657 fma MASK, -PASS, TA, MASK
+    64'haec000000000010f,  //  658 ld TA, prm[L_OFFSET]
+    64'h1efb009800000000,  //  659 fma TA, -TA, ONE, XT
+    64'h4f02ec0000000000,  //  660 clt TB, ZERO, TA
+    64'h4f7b080000000000,  //  661 clt TC, TA, ZERO
+    64'h6efb000000000000,  //  662 abs TA, TA
+    64'h9c800000bf800000,  //  663 ldi PH0, -1.0
+    64'h5cfccbd000000000,  //  664 sel PH1, TB, PH0, TC
+    64'h4d3b000000000000,  //  665 clt PH2, TA, ONE
+    64'h9f0000003f000000,  //  666 ldi TB, 0.5
+    64'h3d7bf00000000000,  //  667 cle PH3, TA, TB
+    64'had80000000000101,  //  668 ld PH4, prm[SHAPE]
+    64'h7db6000000000000,  //  669 i2f PH4, PH4
+    64'h9f000000c0400000,  //  670 ldi TB, -3.0
+    64'h5f35f00000000000,  //  671 sel TB, PH3, TB, ONE
+    64'h5f75032000000000,  //  672 sel TC, PH3, ONE, PH0
+    64'h5f36f32000000000,  //  673 sel TB, PH4, TB, PH0
+    64'h5f76f40000000000,  //  674 sel TC, PH4, TC, ONE
+    64'h5f34f02000000000,  //  675 sel TB, PH2, TB, ZERO
+    64'h5f74f42000000000,  //  676 sel TC, PH2, TC, ZERO
+    64'h1afcefd000000000,  //  677 fma RT, TB, TA, TC
+    64'h1b3ccc2800000000,  //  678 fma RD, -TB, PH1, ZERO
+    64'haec0000000000004,  //  679 ld TA, in[4]
+    64'h1efba02000000000,  //  680 fma TA, TA, WN, ZERO
+    64'h1bac742000000000,  //  681 fma H1R, RD, BI1, ZERO
+    64'h1deb77b800000000,  //  682 fma NU, -RT, BI1, TA
+    64'h1b6b702000000000,  //  683 fma H0R, RT, BI0, ZERO
+    64'h1beb782000000000,  //  684 fma H2R, RT, BI2, ZERO
+    64'h1c2b7c2000000000,  //  685 fma H3R, RT, BI3, ZERO
+    64'h1c6b802000000000,  //  686 fma H4R, RT, BI4, ZERO
+    64'h1ded0f7800000000,  //  687 fma NU, -H0R, DA, NU
+    64'h1dee137800000000,  //  688 fma NU, -H1R, DT, NU
+    64'h1def177800000000,  //  689 fma NU, -H2R, DP, NU
+    64'h1df01b7800000000,  //  690 fma NU, -H3R, DF, NU
+    64'h1df11f7800000000,  //  691 fma NU, -H4R, DR, NU
+    64'h1c8db42000000000,  //  692 fma PH0, P00, H0R, ZERO
+    64'h1c8ebb2000000000,  //  693 fma PH0, P01, H1R, PH0
+    64'h1c8fbf2000000000,  //  694 fma PH0, P02, H2R, PH0
+    64'h1c90c32000000000,  //  695 fma PH0, P03, H3R, PH0
+    64'h1c91c72000000000,  //  696 fma PH0, P04, H4R, PH0
+    64'h1cceb42000000000,  //  697 fma PH1, P01, H0R, ZERO
+    64'h1cd2bb3000000000,  //  698 fma PH1, P11, H1R, PH1
+    64'h1cd3bf3000000000,  //  699 fma PH1, P12, H2R, PH1
+    64'h1cd4c33000000000,  //  700 fma PH1, P13, H3R, PH1
+    64'h1cd5c73000000000,  //  701 fma PH1, P14, H4R, PH1
+    64'h1d0fb42000000000,  //  702 fma PH2, P02, H0R, ZERO
+    64'h1d13bb4000000000,  //  703 fma PH2, P12, H1R, PH2
+    64'h1d16bf4000000000,  //  704 fma PH2, P22, H2R, PH2
+    64'h1d17c34000000000,  //  705 fma PH2, P23, H3R, PH2
+    64'h1d18c74000000000,  //  706 fma PH2, P24, H4R, PH2
+    64'h1d50b42000000000,  //  707 fma PH3, P03, H0R, ZERO
+    64'h1d54bb5000000000,  //  708 fma PH3, P13, H1R, PH3
+    64'h1d57bf5000000000,  //  709 fma PH3, P23, H2R, PH3
+    64'h1d59c35000000000,  //  710 fma PH3, P33, H3R, PH3
+    64'h1d5ac75000000000,  //  711 fma PH3, P34, H4R, PH3
+    64'h1d91b42000000000,  //  712 fma PH4, P04, H0R, ZERO
+    64'h1d95bb6000000000,  //  713 fma PH4, P14, H1R, PH4
+    64'h1d98bf6000000000,  //  714 fma PH4, P24, H2R, PH4
+    64'h1d9ac36000000000,  //  715 fma PH4, P34, H3R, PH4
+    64'h1d9bc76000000000,  //  716 fma PH4, P44, H4R, PH4
+    64'h1e2dca6000000000,  //  717 fma SV, H0R, PH0, RV
+    64'h1e2ecf8000000000,  //  718 fma SV, H1R, PH1, SV
+    64'h1e2fd38000000000,  //  719 fma SV, H2R, PH2, SV
+    64'h1e30d78000000000,  //  720 fma SV, H3R, PH3, SV
+    64'h1e31db8000000000,  //  721 fma SV, H4R, PH4, SV
+    64'h1ef7dc2000000000,  //  722 fma TA, NU, NU, ZERO
+    64'h1f27e02000000000,  //  723 fma TB, GAMMA, SV, ZERO
+    64'h3e7bf00000000000,  //  724 cle PASS, TA, TB
+    64'h2e80e00000000000,  //  725 div INVS, ONE, SV
+    64'h5eb9e82000000000,  //  726 sel INVS, PASS, INVS, ZERO
+    64'h5df9dc2000000000,  //  727 sel NU, PASS, NU, ZERO
+    64'h1b72e82000000000,  //  728 fma H0R, PH0, INVS, ZERO
+    64'h1bb3e82000000000,  //  729 fma H1R, PH1, INVS, ZERO
+    64'h1bf4e82000000000,  //  730 fma H2R, PH2, INVS, ZERO
+    64'h1c35e82000000000,  //  731 fma H3R, PH3, INVS, ZERO
+    64'h1c76e82000000000,  //  732 fma H4R, PH4, INVS, ZERO
+    64'h10eddc3000000000,  //  733 fma DA, H0R, NU, DA
+    64'h112edc4000000000,  //  734 fma DT, H1R, NU, DT
+    64'h116fdc5000000000,  //  735 fma DP, H2R, NU, DP
+    64'h11b0dc6000000000,  //  736 fma DF, H3R, NU, DF
+    64'h11f1dc7000000000,  //  737 fma DR, H4R, NU, DR
+    64'h136dc8d800000000,  //  738 fma P00, -H0R, PH0, P00
+    64'h13adcce800000000,  //  739 fma P01, -H0R, PH1, P01
+    64'h13edd0f800000000,  //  740 fma P02, -H0R, PH2, P02
+    64'h142dd50800000000,  //  741 fma P03, -H0R, PH3, P03
+    64'h146dd91800000000,  //  742 fma P04, -H0R, PH4, P04
+    64'h14aecd2800000000,  //  743 fma P11, -H1R, PH1, P11
+    64'h14eed13800000000,  //  744 fma P12, -H1R, PH2, P12
+    64'h152ed54800000000,  //  745 fma P13, -H1R, PH3, P13
+    64'h156ed95800000000,  //  746 fma P14, -H1R, PH4, P14
+    64'h15afd16800000000,  //  747 fma P22, -H2R, PH2, P22
+    64'h15efd57800000000,  //  748 fma P23, -H2R, PH3, P23
+    64'h162fd98800000000,  //  749 fma P24, -H2R, PH4, P24
+    64'h1670d59800000000,  //  750 fma P33, -H3R, PH3, P33
+    64'h16b0d9a800000000,  //  751 fma P34, -H3R, PH4, P34
+    64'h16f1d9b800000000,  //  752 fma P44, -H4R, PH4, P44
+    64'h9ec0000000800000,  //  753 ldi TA, MIN_DIAG
+    64'h9f000000ff800000,  //  754 ldi TB, NEG_INF
+    64'h5ef9efc000000000,  //  755 sel TA, PASS, TA, TB
+    64'h4f0dec0000000000,  //  756 clt TB, P00, TA
+    64'h537cecd000000000,  //  757 sel P00, TB, TA, P00
+    64'h4f12ec0000000000,  //  758 clt TB, P11, TA
+    64'h54bced2000000000,  //  759 sel P11, TB, TA, P11
+    64'h4f16ec0000000000,  //  760 clt TB, P22, TA
+    64'h55bced6000000000,  //  761 sel P22, TB, TA, P22
+    64'h4f19ec0000000000,  //  762 clt TB, P33, TA
+    64'h567ced9000000000,  //  763 sel P33, TB, TA, P33
+    64'h4f1bec0000000000,  //  764 clt TB, P44, TA
+    64'h56fcedb000000000,  //  765 sel P44, TB, TA, P44
+    64'h9ec0000041800000,  //  766 ldi TA, 16.0
+    64'h1a79ee9800000000,  //  767 fma MASK, -PASS, TA, MASK
+    64'haec0000000000005,  //  768 ld TA, in[5]
+    64'h1efba02000000000,  //  769 fma TA, TA, WN, ZERO
+    64'h1bac882000000000,  //  770 fma H1R, RD, BQ1, ZERO
+    64'h1deb8bb800000000,  //  771 fma NU, -RT, BQ1, TA
+    64'h1b6b842000000000,  //  772 fma H0R, RT, BQ0, ZERO
+    64'h1beb8c2000000000,  //  773 fma H2R, RT, BQ2, ZERO
+    64'h1c2b902000000000,  //  774 fma H3R, RT, BQ3, ZERO
+    64'h1c6b942000000000,  //  775 fma H4R, RT, BQ4, ZERO
+    64'h1ded0f7800000000,  //  776 fma NU, -H0R, DA, NU
+    64'h1dee137800000000,  //  777 fma NU, -H1R, DT, NU
+    64'h1def177800000000,  //  778 fma NU, -H2R, DP, NU
+    64'h1df01b7800000000,  //  779 fma NU, -H3R, DF, NU
+    64'h1df11f7800000000,  //  780 fma NU, -H4R, DR, NU
+    64'h1c8db42000000000,  //  781 fma PH0, P00, H0R, ZERO
+    64'h1c8ebb2000000000,  //  782 fma PH0, P01, H1R, PH0
+    64'h1c8fbf2000000000,  //  783 fma PH0, P02, H2R, PH0
+    64'h1c90c32000000000,  //  784 fma PH0, P03, H3R, PH0
+    64'h1c91c72000000000,  //  785 fma PH0, P04, H4R, PH0
+    64'h1cceb42000000000,  //  786 fma PH1, P01, H0R, ZERO
+    64'h1cd2bb3000000000,  //  787 fma PH1, P11, H1R, PH1
+    64'h1cd3bf3000000000,  //  788 fma PH1, P12, H2R, PH1
+    64'h1cd4c33000000000,  //  789 fma PH1, P13, H3R, PH1
+    64'h1cd5c73000000000,  //  790 fma PH1, P14, H4R, PH1
+    64'h1d0fb42000000000,  //  791 fma PH2, P02, H0R, ZERO
+    64'h1d13bb4000000000,  //  792 fma PH2, P12, H1R, PH2
+    64'h1d16bf4000000000,  //  793 fma PH2, P22, H2R, PH2
+    64'h1d17c34000000000,  //  794 fma PH2, P23, H3R, PH2
+    64'h1d18c74000000000,  //  795 fma PH2, P24, H4R, PH2
+    64'h1d50b42000000000,  //  796 fma PH3, P03, H0R, ZERO
+    64'h1d54bb5000000000,  //  797 fma PH3, P13, H1R, PH3
+    64'h1d57bf5000000000,  //  798 fma PH3, P23, H2R, PH3
+    64'h1d59c35000000000,  //  799 fma PH3, P33, H3R, PH3
+    64'h1d5ac75000000000,  //  800 fma PH3, P34, H4R, PH3
+    64'h1d91b42000000000,  //  801 fma PH4, P04, H0R, ZERO
+    64'h1d95bb6000000000,  //  802 fma PH4, P14, H1R, PH4
+    64'h1d98bf6000000000,  //  803 fma PH4, P24, H2R, PH4
+    64'h1d9ac36000000000,  //  804 fma PH4, P34, H3R, PH4
+    64'h1d9bc76000000000,  //  805 fma PH4, P44, H4R, PH4
+    64'h1e2dca6000000000,  //  806 fma SV, H0R, PH0, RV
+    64'h1e2ecf8000000000,  //  807 fma SV, H1R, PH1, SV
+    64'h1e2fd38000000000,  //  808 fma SV, H2R, PH2, SV
+    64'h1e30d78000000000,  //  809 fma SV, H3R, PH3, SV
+    64'h1e31db8000000000,  //  810 fma SV, H4R, PH4, SV
+    64'h1ef7dc2000000000,  //  811 fma TA, NU, NU, ZERO
+    64'h1f27e02000000000,  //  812 fma TB, GAMMA, SV, ZERO
+    64'h3e7bf00000000000,  //  813 cle PASS, TA, TB
+    64'h2e80e00000000000,  //  814 div INVS, ONE, SV
+    64'h5eb9e82000000000,  //  815 sel INVS, PASS, INVS, ZERO
+    64'h5df9dc2000000000,  //  816 sel NU, PASS, NU, ZERO
+    64'h1b72e82000000000,  //  817 fma H0R, PH0, INVS, ZERO
+    64'h1bb3e82000000000,  //  818 fma H1R, PH1, INVS, ZERO
+    64'h1bf4e82000000000,  //  819 fma H2R, PH2, INVS, ZERO
+    64'h1c35e82000000000,  //  820 fma H3R, PH3, INVS, ZERO
+    64'h1c76e82000000000,  //  821 fma H4R, PH4, INVS, ZERO
+    64'h10eddc3000000000,  //  822 fma DA, H0R, NU, DA
+    64'h112edc4000000000,  //  823 fma DT, H1R, NU, DT
+    64'h116fdc5000000000,  //  824 fma DP, H2R, NU, DP
+    64'h11b0dc6000000000,  //  825 fma DF, H3R, NU, DF
+    64'h11f1dc7000000000,  //  826 fma DR, H4R, NU, DR
+    64'h136dc8d800000000,  //  827 fma P00, -H0R, PH0, P00
+    64'h13adcce800000000,  //  828 fma P01, -H0R, PH1, P01
+    64'h13edd0f800000000,  //  829 fma P02, -H0R, PH2, P02
+    64'h142dd50800000000,  //  830 fma P03, -H0R, PH3, P03
+    64'h146dd91800000000,  //  831 fma P04, -H0R, PH4, P04
+    64'h14aecd2800000000,  //  832 fma P11, -H1R, PH1, P11
+    64'h14eed13800000000,  //  833 fma P12, -H1R, PH2, P12
+    64'h152ed54800000000,  //  834 fma P13, -H1R, PH3, P13
+    64'h156ed95800000000,  //  835 fma P14, -H1R, PH4, P14
+    64'h15afd16800000000,  //  836 fma P22, -H2R, PH2, P22
+    64'h15efd57800000000,  //  837 fma P23, -H2R, PH3, P23
+    64'h162fd98800000000,  //  838 fma P24, -H2R, PH4, P24
+    64'h1670d59800000000,  //  839 fma P33, -H3R, PH3, P33
+    64'h16b0d9a800000000,  //  840 fma P34, -H3R, PH4, P34
+    64'h16f1d9b800000000,  //  841 fma P44, -H4R, PH4, P44
+    64'h9ec0000000800000,  //  842 ldi TA, MIN_DIAG
+    64'h9f000000ff800000,  //  843 ldi TB, NEG_INF
+    64'h5ef9efc000000000,  //  844 sel TA, PASS, TA, TB
+    64'h4f0dec0000000000,  //  845 clt TB, P00, TA
+    64'h537cecd000000000,  //  846 sel P00, TB, TA, P00
+    64'h4f12ec0000000000,  //  847 clt TB, P11, TA
+    64'h54bced2000000000,  //  848 sel P11, TB, TA, P11
+    64'h4f16ec0000000000,  //  849 clt TB, P22, TA
+    64'h55bced6000000000,  //  850 sel P22, TB, TA, P22
+    64'h4f19ec0000000000,  //  851 clt TB, P33, TA
+    64'h567ced9000000000,  //  852 sel P33, TB, TA, P33
+    64'h4f1bec0000000000,  //  853 clt TB, P44, TA
+    64'h56fcedb000000000,  //  854 sel P44, TB, TA, P44
+    64'h9ec0000042000000,  //  855 ldi TA, 32.0
+    64'h1a79ee9800000000,  //  856 fma MASK, -PASS, TA, MASK
+    64'h4f02a40000000000,  //  857 clt TB, ZERO, MASK
+    64'h4eeaf80000000000,  //  858 clt TA, COUNT, SATC
+    64'h1eea03b000000000,  //  859 fma TA, COUNT, ONE, TA
+    64'h5abcec1000000000,  //  860 sel COUNT, TB, TA, NISO
+    64'h1208003000000000,  //  861 fma XA, XA, ONE, DA
+    64'h1249004000000000,  //  862 fma XT, XT, ONE, DT
+    64'h128a005000000000,  //  863 fma XP, XP, ONE, DP
+    64'h12cb006000000000,  //  864 fma XF, XF, ONE, DF
+    64'h130c007000000000,  //  865 fma XR, XR, ONE, DR
+    64'haec0000000000008,  //  866 ld TA, in[IN_RELOAD]
+    64'haf00000000000218,  //  867 ld TB, state[S_ISOLATED]
+    64'h59bb0bc000000000,  //  868 sel FROZEN, TA, ZERO, TB
+    64'h3ec2a80000000000,  //  869 cle TA, ZERO, COUNT
+    64'h4f01080000000000,  //  870 clt TB, NISO, ZERO
+    64'h5efcec2000000000,  //  871 sel TA, TB, TA, ZERO
+    64'h59e60bb000000000,  //  872 sel NEWISO, FROZEN, ZERO, TA
+    64'h5a26027000000000,  //  873 sel ISO, FROZEN, ONE, NEWISO
+    64'haec0000000000006,  //  874 ld TA, in[IN_SAMPLES]
+    64'habc0000000000104,  //  875 ld TSR, prm[TS]
+    64'h1b7bbc2000000000,  //  876 fma T, TA, TSR, ZERO
+    64'haf00000000000007,  //  877 ld TB, in[IN_PERIODS]
+    64'h2badf00000000000,  //  878 div T1N, T, TB
+    64'haec0000000000009,  //  879 ld TA, in[IN_LOADED]
+    64'h4f00f00000000000,  //  880 clt TB, ONE, TB
+    64'h5efb03c000000000,  //  881 sel TA, TA, ONE, TB
+    64'h5eff03b000000000,  //  882 sel TA, START, ONE, TA
+    64'haf40000000000215,  //  883 ld TC, state[S_DFREQ]
+    64'h5cbb0bd000000000,  //  884 sel CARRY, TA, ZERO, TC
+    64'h9f0000003f000000,  //  885 ldi TB, 0.5
+    64'h1f2ef02000000000,  //  886 fma TB, T1N, TB, ZERO
+    64'h1eccf0b000000000,  //  887 fma TA, XR, TB, XF
+    64'h1efbb8a000000000,  //  888 fma TA, TA, T1N, XP
+    64'h9f0000004f800000,  //  889 ldi TB, TWO_POW_32
+    64'h1efbf02000000000,  //  890 fma TA, TA, TB, ZERO
+    64'h8c3b000000000000,  //  891 f2i PSTEP, TA
+    64'h5c280b0000000000,  //  892 sel PSTEP, ISO, ZERO, PSTEP
+    64'h1eccb8b000000000,  //  893 fma TA, XR, T1N, XF
+    64'h1ef203b800000000,  //  894 fma TA, -CARRY, ONE, TA
+    64'h1efbbc2000000000,  //  895 fma TA, TA, TSR, ZERO
+    64'h9f00000057800000,  //  896 ldi TB, TWO_POW_48
+    64'h1efbf02000000000,  //  897 fma TA, TA, TB, ZERO
+    64'h8c7b000000000000,  //  898 f2i FSTEP, TA
+    64'h5c680b1000000000,  //  899 sel FSTEP, ISO, ZERO, FSTEP
+    64'hc030000000000000,  //  900 out 0, PSTEP
+    64'hc031000000000001,  //  901 out 1, FSTEP
+    64'h7ef0000000000000,  //  902 i2f TA, PSTEP
+    64'h9f0000002f800000,  //  903 ldi TB, TWO_POW_M32
+    64'h1efbf02000000000,  //  904 fma TA, TA, TB, ZERO
+    64'hb03b000000000214,  //  905 st state[S_DPHASE], TA
+    64'h7ef1000000000000,  //  906 i2f TA, FSTEP
+    64'h9f00000027800000,  //  907 ldi TB, TWO_POW_M48
+    64'h1efbf02000000000,  //  908 fma TA, TA, TB, ZERO
+    64'h2efbbc0000000000,  //  909 div TA, TA, TSR
+    64'h1efb032000000000,  //  910 fma TA, TA, ONE, CARRY
+    64'h5ee80bb000000000,  //  911 sel TA, ISO, ZERO, TA
+    64'hb03b000000000215,  //  912 st state[S_DFREQ], TA
+    64'haec0000000000216,  //  913 ld TA, state[S_T1]
+    64'h5ee6eee000000000,  //  914 sel TA, FROZEN, TA, T1N
+    64'hb03b000000000216,  //  915 st state[S_T1], TA
+    64'haec0000000000200,  //  916 ld TA, state[S_A]
+    64'h5ee6ec8000000000,  //  917 sel TA, FROZEN, TA, XA
+    64'hb03b000000000200,  //  918 st state[S_A], TA
+    64'hc03b000000000002,  //  919 out 2, TA
+    64'haec0000000000201,  //  920 ld TA, state[S_CODE]
+    64'h5ee6ec9000000000,  //  921 sel TA, FROZEN, TA, XT
+    64'hb03b000000000201,  //  922 st state[S_CODE], TA
+    64'hc03b000000000003,  //  923 out 3, TA
+    64'haec0000000000202,  //  924 ld TA, state[S_PHASE]
+    64'h5ee6eca000000000,  //  925 sel TA, FROZEN, TA, XP
+    64'hb03b000000000202,  //  926 st state[S_PHASE], TA
+    64'hc03b000000000004,  //  927 out 4, TA
+    64'haec0000000000203,  //  928 ld TA, state[S_FREQ]
+    64'h5ee6ecb000000000,  //  929 sel TA, FROZEN, TA, XF
+    64'hb03b000000000203,  //  930 st state[S_FREQ], TA
+    64'hc03b000000000005,  //  931 out 5, TA
+    64'haec0000000000204,  //  932 ld TA, state[S_RATE]
+    64'h5ee6ecc000000000,  //  933 sel TA, FROZEN, TA, XR
+    64'hb03b000000000204,  //  934 st state[S_RATE], TA
+    64'hc03b000000000006,  //  935 out 6, TA
+    64'haec0000000000205,  //  936 ld TA, state[S_P00]
+    64'h5ee6ecd000000000,  //  937 sel TA, FROZEN, TA, P00
+    64'hb03b000000000205,  //  938 st state[S_P00], TA
+    64'hc03b00000000000a,  //  939 out 10, TA
+    64'haec000000000020a,  //  940 ld TA, state[S_P11]
+    64'h5ee6ed2000000000,  //  941 sel TA, FROZEN, TA, P11
+    64'hb03b00000000020a,  //  942 st state[S_P11], TA
+    64'hc03b00000000000b,  //  943 out 11, TA
+    64'haec000000000020e,  //  944 ld TA, state[S_P22]
+    64'h5ee6ed6000000000,  //  945 sel TA, FROZEN, TA, P22
+    64'hb03b00000000020e,  //  946 st state[S_P22], TA
+    64'hc03b00000000000c,  //  947 out 12, TA
+    64'haec0000000000211,  //  948 ld TA, state[S_P33]
+    64'h5ee6ed9000000000,  //  949 sel TA, FROZEN, TA, P33
+    64'hb03b000000000211,  //  950 st state[S_P33], TA
+    64'hc03b00000000000d,  //  951 out 13, TA
+    64'haec0000000000213,  //  952 ld TA, state[S_P44]
+    64'h5ee6edb000000000,  //  953 sel TA, FROZEN, TA, P44
+    64'hb03b000000000213,  //  954 st state[S_P44], TA
+    64'hc03b00000000000e,  //  955 out 14, TA
+    64'haec0000000000206,  //  956 ld TA, state[S_P01]
+    64'h5ee6ece000000000,  //  957 sel TA, FROZEN, TA, P01
+    64'hb03b000000000206,  //  958 st state[S_P01], TA
+    64'haec0000000000207,  //  959 ld TA, state[S_P02]
+    64'h5ee6ecf000000000,  //  960 sel TA, FROZEN, TA, P02
+    64'hb03b000000000207,  //  961 st state[S_P02], TA
+    64'haec0000000000208,  //  962 ld TA, state[S_P03]
+    64'h5ee6ed0000000000,  //  963 sel TA, FROZEN, TA, P03
+    64'hb03b000000000208,  //  964 st state[S_P03], TA
+    64'haec0000000000209,  //  965 ld TA, state[S_P04]
+    64'h5ee6ed1000000000,  //  966 sel TA, FROZEN, TA, P04
+    64'hb03b000000000209,  //  967 st state[S_P04], TA
+    64'haec000000000020b,  //  968 ld TA, state[S_P12]
+    64'h5ee6ed3000000000,  //  969 sel TA, FROZEN, TA, P12
+    64'hb03b00000000020b,  //  970 st state[S_P12], TA
+    64'haec000000000020c,  //  971 ld TA, state[S_P13]
+    64'h5ee6ed4000000000,  //  972 sel TA, FROZEN, TA, P13
+    64'hb03b00000000020c,  //  973 st state[S_P13], TA
+    64'haec000000000020d,  //  974 ld TA, state[S_P14]
+    64'h5ee6ed5000000000,  //  975 sel TA, FROZEN, TA, P14
+    64'hb03b00000000020d,  //  976 st state[S_P14], TA
+    64'haec000000000020f,  //  977 ld TA, state[S_P23]
+    64'h5ee6ed7000000000,  //  978 sel TA, FROZEN, TA, P23
+    64'hb03b00000000020f,  //  979 st state[S_P23], TA
+    64'haec0000000000210,  //  980 ld TA, state[S_P24]
+    64'h5ee6ed8000000000,  //  981 sel TA, FROZEN, TA, P24
+    64'hb03b000000000210,  //  982 st state[S_P24], TA
+    64'haec0000000000212,  //  983 ld TA, state[S_P34]
+    64'h5ee6eda000000000,  //  984 sel TA, FROZEN, TA, P34
+    64'hb03b000000000212,  //  985 st state[S_P34], TA
+    64'h1f2a001400000000,  //  986 fma TB, COUNT, ONE, -NISO
+    64'haec0000000000217,  //  987 ld TA, state[S_COUNT]
+    64'h5ee6efc000000000,  //  988 sel TA, FROZEN, TA, TB
+    64'hb03b000000000217,  //  989 st state[S_COUNT], TA
+    64'h8efb000000000000,  //  990 f2i TA, TA
+    64'hc03b000000000008,  //  991 out 8, TA
+    64'hb028000000000218,  //  992 st state[S_ISOLATED], ISO
+    64'h8ee8000000000000,  //  993 f2i TA, ISO
+    64'hc03b000000000009,  //  994 out 9, TA
+    64'h8ee7000000000000,  //  995 f2i TA, NEWISO
+    64'hc03b00000000000f,  //  996 out 15, TA
+    64'h8ee9000000000000,  //  997 f2i TA, MASK
+    64'hc03b000000000007  //  998 out 7, TA
   };
 
 endpackage

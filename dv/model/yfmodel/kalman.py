@@ -134,11 +134,20 @@ class ChannelFilter:
         self.isolated = 0
         self.valid = True
 
-    def update(self, prm, sums, samples, periods, start):
-        """One update item. sums are the six integer interval sums E I, E Q, P I, P Q, L I, L Q."""
+    def update(self, prm, sums, samples, periods, start, step_loaded=False):
+        """One update item. sums are the six integer interval sums E I, E Q, P I, P Q, L I, L Q.
+        step_loaded is the item flag, clear by default as in an item that does not set it."""
         started = int(bool(start) or not self.valid)
         if started:
             self.start(prm)
+
+        # CORRECTIONS THE NCO APPLIED IN THIS INTERVAL
+        if step_loaded:
+            dphase, dfreq, t_freq, carry = self.dphase, self.dfreq, self.t1, 0.0
+        elif periods > 1:
+            dphase, dfreq, t_freq, carry = 0.0, self.dfreq, 2.0 * self.t1, 0.0
+        else:
+            dphase, dfreq, t_freq, carry = 0.0, 0.0, self.t1, self.dfreq
         n = float(samples)
         ts = prm[TS]
         beta = prm[BETA]
@@ -162,10 +171,10 @@ class ChannelFilter:
         x_pred = phi @ x
 
         # CORRECTIONS OF THE LAST LOAD EPOCH
-        lag = t - self.t1
-        x_pred[PHASE] = x_pred[PHASE] - self.dphase - self.dfreq * lag
-        x_pred[FREQ] = x_pred[FREQ] - self.dfreq
-        x_pred[CODE] = x_pred[CODE] - beta * self.dfreq * lag
+        lag = t - t_freq
+        x_pred[PHASE] = x_pred[PHASE] - dphase - dfreq * lag
+        x_pred[FREQ] = x_pred[FREQ] - dfreq
+        x_pred[CODE] = x_pred[CODE] - beta * dfreq * lag
         qa = prm[Q_RATE]
         qb = fc * fc * prm[H0] / 2.0
         qd = 2.0 * math.pi ** 2 * fc * fc * prm[HM2]
@@ -187,8 +196,9 @@ class ChannelFilter:
         # MEASUREMENT MODEL
         amp, tau, ph, fr, ra = x_pred
         t1 = self.t1
-        mean_phase = ph - fr * t / 2.0 + ra * t * t / 6.0 + (self.dphase * t1 - self.dfreq * t1 * t1 / 2.0) / t
-        mean_freq = fr - ra * t / 2.0 + self.dfreq * t1 / t
+        mean_phase = (ph - fr * t / 2.0 + ra * t * t / 6.0
+                      + (dphase * t1 - dfreq * t_freq * t_freq / 2.0) / t)
+        mean_freq = fr - ra * t / 2.0 + dfreq * t_freq / t
         y = math.pi * mean_freq * t
         s, ds = sinc_and_slope(y)
         c = math.cos(2.0 * math.pi * mean_phase)
@@ -250,13 +260,13 @@ class ChannelFilter:
             dphi = x_upd[PHASE] + x_upd[FREQ] * t1 + x_upd[RATE] * t1 * t1 / 2.0
             dfr = x_upd[FREQ] + x_upd[RATE] * t1
             phase_step = round_step(dphi * 2.0 ** 32)
-            freq_step = round_step(dfr * ts * 2.0 ** 48)
+            freq_step = round_step((dfr - carry) * ts * 2.0 ** 48)
         self.x = x_upd
         self.p = p
         self.count = count
         self.isolated = int(isolate)
         self.t1 = t1
         self.dphase = phase_step * 2.0 ** -32
-        self.dfreq = freq_step * 2.0 ** -48 / ts
+        self.dfreq = 0.0 if isolate else freq_step * 2.0 ** -48 / ts + carry
         return Result(list(x_upd), list(np.diag(p)), fail, count, int(isolate), int(isolate),
                       phase_step, freq_step, started, margin)

@@ -67,6 +67,8 @@ module tb_kf_filter;
   real            tolerance           [MAX_ITEMS][TOLERANCES];
   real            load_time           [MAX_ITEMS];  // t1 of the update, s
   real            sample_period       [MAX_ITEMS];
+  int unsigned    carry_from          [MAX_ITEMS];  // previous item whose frequency step is carried
+  real            carried             [MAX_ITEMS];  // frequency steps carried into this item
   int unsigned    same_first          [$];
   int unsigned    same_second         [$];
   bit             same_full           [$];
@@ -114,7 +116,7 @@ module tb_kf_filter;
   task automatic load_expected();
     int fd;
     string tag;
-    int unsigned index, channel, phase_step, freq_step, fail, fail_run, isolated, new_iso;
+    int unsigned index, channel, phase_step, freq_step, fail, fail_run, isolated, new_iso, from;
     int unsigned first, second, arg;
     longint unsigned t1_bits, ts_bits, epoch;
     longint unsigned state_bits[FIELDS];
@@ -128,7 +130,7 @@ module tb_kf_filter;
       if (tag == "X") begin
         void'($fscanf(
             fd,
-            "%h %h %h %h %h %h %h %h %h %h",
+            "%h %h %h %h %h %h %h %h %h %h %h",
             index,
             channel,
             phase_step,
@@ -138,7 +140,8 @@ module tb_kf_filter;
             isolated,
             new_iso,
             t1_bits,
-            ts_bits
+            ts_bits,
+            from
         ));
         for (int k = 0; k < FIELDS; k++) void'($fscanf(fd, "%h", state_bits[k]));
         for (int k = 0; k < FIELDS; k++) void'($fscanf(fd, "%h", diag_bits[k]));
@@ -157,6 +160,7 @@ module tb_kf_filter;
         expected[index].freq_step             = 32'(freq_step);
         load_time[index]                      = $bitstoreal(t1_bits);
         sample_period[index]                  = $bitstoreal(ts_bits);
+        carry_from[index]                     = from;
         for (int k = 0; k < FIELDS; k++) expected_state[index][k] = $bitstoreal(state_bits[k]);
         for (int k = 0; k < TOLERANCES; k++) tolerance[index][k] = $bitstoreal(tol_bits[k]);
         expected_count++;
@@ -213,7 +217,7 @@ module tb_kf_filter;
   task automatic run_stimulus();
     int fd;
     string tag;
-    int unsigned index, channel, bank, word, gen, start, reload, samples, periods;
+    int unsigned index, channel, bank, word, gen, start, reload, samples, periods, loaded;
     longint unsigned data, epoch, expected_bits, tolerance_bits;
     logic [BSUM_W-1:0] sums[6];
     logic [31:0] value;
@@ -236,6 +240,7 @@ module tb_kf_filter;
             fd, "%h %h %h %h %h %h %h %h", index, channel, gen, start, reload, samples, periods, epoch
         ));
         for (int k = 0; k < 6; k++) void'($fscanf(fd, "%h", sums[k]));
+        void'($fscanf(fd, "%h", loaded));
         @(negedge clk);
         prm_valid  = 1'b0;
         item_valid = 1'b0;
@@ -248,6 +253,7 @@ module tb_kf_filter;
         item.kind                = ITEM_UPDATE;
         item.dflags.start        = start[0];
         item.dflags.interval_end = 1'b1;
+        item.iflags.step_loaded  = loaded[0];
         item.seq                 = seq_t'(index);
         item.epoch_time          = epoch;
         item.car_freq            = $urandom;
@@ -366,6 +372,10 @@ module tb_kf_filter;
     for (int k = 0; k < FIELDS; k++) state[k] = float32_value(actual[index].state[k]);
     seen[0] = real'(actual[index].phase_step);
     seen[1] = real'(actual[index].freq_step);
+    carried[index] = 0.0;
+    if (carry_from[index] < MAX_ITEMS && !actual[carry_from[index]].isolated) begin
+      carried[index] = real'(actual[carry_from[index]].freq_step) + carried[carry_from[index]];
+    end
 
     // against the model
     for (int k = 0; k < 2; k++) begin
@@ -402,8 +412,10 @@ module tb_kf_filter;
     end
     terms[0] = state[3] * ts * 2.0 ** 48;
     terms[1] = state[4] * t1 * ts * 2.0 ** 48;
-    largest  = magnitude(terms[0]) > magnitude(terms[1]) ? magnitude(terms[0]) : magnitude(terms[1]);
-    rule     = terms[0] + terms[1];
+    terms[2] = -carried[index];
+    largest  = 0.0;
+    for (int k = 0; k < 3; k++) if (magnitude(terms[k]) > largest) largest = magnitude(terms[k]);
+    rule     = terms[0] + terms[1] + terms[2];
     limit    = 4.0 * ulp32(largest) + 1.0;
     if (magnitude(rule) < 2.0 ** 31) begin
       if (magnitude(seen[1] - rule) / limit > worst_rule[1]) worst_rule[1] = magnitude(seen[1] - rule) / limit;

@@ -40,6 +40,31 @@ kf_filter_reload_FILES     := $(KF_FILTER_FILES)
 kf_filter_reload_ARGS      := +seed=5
 kf_filter_reload_GEN       := $(KF_FILTER_GEN) reload --seed 5
 
+# SETS THAT MISS THEIR LOAD EPOCH
+TESTS                           += kf_filter_miss_one_period
+kf_filter_miss_one_period_TOP   := tb_kf_filter
+kf_filter_miss_one_period_FILES := $(KF_FILTER_FILES)
+kf_filter_miss_one_period_ARGS  := +seed=7
+kf_filter_miss_one_period_GEN   := $(KF_FILTER_GEN) miss_one_period --seed 7
+
+TESTS                           += kf_filter_miss_periods
+kf_filter_miss_periods_TOP      := tb_kf_filter
+kf_filter_miss_periods_FILES    := $(KF_FILTER_FILES)
+kf_filter_miss_periods_ARGS     := +seed=8
+kf_filter_miss_periods_GEN      := $(KF_FILTER_GEN) miss_periods --seed 8
+
+TESTS                           += kf_filter_miss_flip
+kf_filter_miss_flip_TOP         := tb_kf_filter
+kf_filter_miss_flip_FILES       := $(KF_FILTER_FILES)
+kf_filter_miss_flip_ARGS        := +seed=9
+kf_filter_miss_flip_GEN         := $(KF_FILTER_GEN) miss_flip --seed 9
+
+TESTS                           += kf_filter_miss_twice
+kf_filter_miss_twice_TOP        := tb_kf_filter
+kf_filter_miss_twice_FILES      := $(KF_FILTER_FILES)
+kf_filter_miss_twice_ARGS       := +seed=10
+kf_filter_miss_twice_GEN        := $(KF_FILTER_GEN) miss_twice --seed 10
+
 # FULL LOAD WITH A STALLED COMPOSER
 TESTS                      += kf_filter_load
 kf_filter_load_TOP         := tb_kf_filter

@@ -22,6 +22,7 @@ LIGHT = 299792458.0
 L1_WAVELENGTH = LIGHT / L1_FREQ
 SAMPLE_SIGMA = 2.0  # noise of one sample per component, sample units
 SUB_STEPS = 10  # truth steps per code period
+NO_ITEM = 0xFFFFFFFF
 
 # Clock and IMU figures of the reference, section "Simulation Tests"
 VCTCXO = (1e-21, 1e-20)
@@ -101,6 +102,8 @@ class Truth:
         self.state = np.array([sc.code0, sc.phase0, sc.freq0, sc.rate0])  # tau, phi, f, a
         self.nco = np.zeros(3)  # code, phase, frequency
         self.pending = None
+        self.missed = False  # the pending set misses its load epoch in the next interval
+        self.carry = 0.0  # frequency of missed sets that the next loaded set brings
         self.period = 0
         self.bit = 1.0
         qa = imu_rate_density(sc.accel)
@@ -147,20 +150,39 @@ class Truth:
     def load(self):
         dphase, dfreq = self.pending
         self.nco[1] += dphase
-        self.nco[2] += dfreq
+        self.nco[2] += dfreq + self.carry
         self.pending = None
+        self.carry = 0.0
+
+    def load_period(self, periods):
+        """Code period at whose end the pending set reaches the NCO, 0 for none in this interval.
+
+        A missed set loses its phase step. Its frequency step comes with the next epoch's set
+        when the interval has more than one period, and with the next update's set otherwise."""
+        if self.pending is None:
+            return 0
+        if not self.missed:
+            return 1
+        self.missed = False
+        if periods == 1:
+            self.carry += self.pending[1]
+            self.pending = None
+            return 0
+        self.pending = (0.0, self.pending[1])
+        return 2
 
     def interval(self, samples, periods):
         """Integer sums E I, E Q, P I, P Q, L I, L Q of one interval."""
         dt = samples * TS / (periods * SUB_STEPS)
         sc = self.sc
         acc = np.zeros(6)
+        load_at = self.load_period(periods) * SUB_STEPS
         for k in range(periods * SUB_STEPS):
             if k % SUB_STEPS == 0:
                 if sc.data and self.period % 20 == 0:
                     self.bit = 1.0 if self.rng.random() < 0.5 else -1.0
                 self.period += 1
-            if k == SUB_STEPS and self.pending is not None:
+            if k == load_at and self.pending is not None:
                 self.load()
             tau0, phi0, f0 = self.errors()
             self.step(dt)
@@ -187,6 +209,7 @@ class Vectors:
         self.filters = {}
         self.banks = {}
         self.last_gen = {}
+        self.last_index = {}
         self.restart = set()
         self.fails = 0
         self.updates = 0
@@ -218,7 +241,7 @@ class Vectors:
         self.stim.append(f"S {channel:x}")
         self.restart.add(channel)
 
-    def item(self, channel, gen, sums, samples, periods, start=0, reload=0):
+    def item(self, channel, gen, sums, samples, periods, start=0, reload=0, loaded=1):
         prm = kf.param_values(self.banks[(channel, gen)])
         first = channel not in self.filters
         new_gen = not first and reload and gen != self.last_gen[channel]
@@ -226,10 +249,13 @@ class Vectors:
         self.restart.discard(channel)
         self.last_gen[channel] = gen
         model = self.filters.setdefault(channel, kf.ChannelFilter())
-        result = model.update(prm, sums, samples, periods, begin)
+        # the previous item of the channel, when its frequency step is carried into this one
+        carry_from = self.last_index[channel] if not (begin or loaded or periods > 1) else NO_ITEM
+        result = model.update(prm, sums, samples, periods, begin, step_loaded=bool(loaded))
         self.epoch += samples
         index = self.items
         self.items += 1
+        self.last_index[channel] = index
         self.updates += 1
         self.fails += bin(result.fail).count("1")
         self.worst_margin = min(self.worst_margin, result.margin)
@@ -238,7 +264,7 @@ class Vectors:
             self.events.append(f"V {channel:x} {result.fail_run:x} {self.epoch:x}")
         text = " ".join(f"{s & ((1 << 40) - 1):x}" for s in sums)
         self.stim.append(f"I {index:x} {channel:x} {gen:x} {start:x} {reload:x} {samples:x} "
-                         f"{periods:x} {self.epoch:x} {text}")
+                         f"{periods:x} {self.epoch:x} {text} {loaded:x}")
         t = samples * prm[kf.TS]
         tol = tolerances(prm, t, result, self.step_units)
         state = " ".join(f"{double_bits(v):x}" for v in result.state)
@@ -248,7 +274,7 @@ class Vectors:
             f"X {index:x} {channel:x} {result.phase_step & 0xFFFFFFFF:x} "
             f"{result.freq_step & 0xFFFFFFFF:x} {result.fail:x} {result.fail_run:x} "
             f"{result.isolated:x} {result.new_isolation:x} {double_bits(t / periods):x} "
-            f"{double_bits(prm[kf.TS]):x} {state} {diag} {tols}")
+            f"{double_bits(prm[kf.TS]):x} {carry_from:x} {state} {diag} {tols}")
         return index, result
 
     def same(self, first, second):
@@ -310,14 +336,16 @@ class Channel:
         error = self.truth.errors()[1] - result.state[kf.PHASE]
         self.phase_errors.append(error)
 
-    def update(self, start=None, reload=0, sums=None, corrupt=None):
-        """One item. sums replaces the true sums, corrupt replaces some of them by tap index."""
+    def update(self, start=None, reload=0, sums=None, corrupt=None, loaded=1):
+        """One item. sums replaces the true sums, corrupt replaces some of them by tap index.
+        loaded clear makes the last set miss its load epoch in this item's interval."""
         start = int(self.count == 0) if start is None else start
+        self.truth.missed = not loaded
         clean, samples, periods = self.next_sums()
         if corrupt:
             sums = [corrupt.get(k, value) for k, value in enumerate(clean)]
         index, result = self.v.item(self.channel, self.gen, sums or clean, samples, periods,
-                                    start=start, reload=reload)
+                                    start=start, reload=reload, loaded=loaded)
         self.close(result)
         self.count += 1
         return index, result
@@ -405,7 +433,7 @@ def replay(v, channels, indices, sent, alone):
             sums = [int(w, 16) for w in words[9:15]]
             sums = [s - (1 << 40) if s >> 39 else s for s in sums]
             index, _ = v.item(channel, int(words[3], 16), sums, int(words[6], 16), int(words[7], 16),
-                              start=int(words[4], 16))
+                              start=int(words[4], 16), loaded=int(words[15], 16))
             v.same(indices[channel][position[channel]], index)
             position[channel] += 1
         v.barrier()
@@ -499,8 +527,9 @@ def scenario_reload(v, rng):
             + [(1, 1, 0)] * 10 + [(1, 0, 1)] + [(1, 0, 0)] * 9 + [(0, 1, 0)] * 10)
     for gen, reload, start in plan:
         for ch in channels:
+            loaded = int(gen == ch.gen)
             ch.gen = gen
-            ch.update(start=start or int(ch.count == 0), reload=reload)
+            ch.update(start=start or int(ch.count == 0), reload=reload, loaded=loaded)
     summary(v, channels)
 
 
@@ -536,6 +565,41 @@ def scenario_load(v, rng):
     summary(v, channels[:4])
 
 
+def missed_run(v, rng, periods, misses, flip=False):
+    """One channel whose sets miss their load epochs at the given items, during its pull-in, and
+    a second channel that loads every set. With flip, the first missed item is also the first of
+    a new generation that keeps the filter."""
+    sc = Scenario(periods=periods, freq0=10.0 / periods, clock=OCXO if periods > 1 else VCTCXO)
+    channels = []
+    for channel in range(2):
+        v.params(channel, 0, bank_values(sc))
+        v.params(channel, 1, bank_values(sc, {kf.GATE: 16.0}))
+        channels.append(Channel(v, channel, sc, rng))
+    for step in range(30):
+        for ch in channels:
+            missed = ch.channel == 0 and step in misses
+            if missed and flip and step == misses[0]:
+                ch.gen = 1
+            ch.update(loaded=int(not missed))
+    summary(v, channels)
+
+
+def scenario_miss_one_period(v, rng):
+    missed_run(v, rng, 1, [4])
+
+
+def scenario_miss_periods(v, rng):
+    missed_run(v, rng, 4, [3])
+
+
+def scenario_miss_flip(v, rng):
+    missed_run(v, rng, 1, [5], flip=True)
+
+
+def scenario_miss_twice(v, rng):
+    missed_run(v, rng, 1, [4, 5])
+
+
 SCENARIOS = {
     "accuracy": scenario_accuracy,
     "intervals": scenario_intervals,
@@ -543,6 +607,10 @@ SCENARIOS = {
     "isolation": scenario_isolation,
     "reload": scenario_reload,
     "load": scenario_load,
+    "miss_one_period": scenario_miss_one_period,
+    "miss_periods": scenario_miss_periods,
+    "miss_flip": scenario_miss_flip,
+    "miss_twice": scenario_miss_twice,
 }
 LATENCY_LIMITS = {"load": 600000}
 
