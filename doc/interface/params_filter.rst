@@ -293,7 +293,9 @@ Engine timing
 
 The engine runs 16 updates at once, one per hardware thread, and takes an item whenever a thread
 is free. Every update costs the same number of cycles, ``16·L + 32``, where ``L`` is the length of
-the microprogram in issue slots (at most 1,024), so results leave in the order the items came in.
+the microprogram in issue slots (at most 2,048), so results leave in the order the items came in.
 With at most ``N`` channels in Kalman mode, an item accepted by the engine gives its result after
-at most ``⌈N/16⌉·(16·L + 32)`` cycles while the composer takes results without delay. The
-microprogram's length is stated in ``doc/kalman.rst``.
+at most ``⌈N/16⌉·(16·L + 32)`` cycles while the composer takes results without delay. The filter
+program takes ``L`` = 1,049 slots, so an update costs 16,816 cycles, and with 128 channels in
+Kalman mode a result comes at most 134,528 cycles after its item. The microprogram is described
+in ``doc/kalman.rst``.

@@ -8,8 +8,8 @@ package yf_kf_pkg;
   localparam int unsigned REG_W = 6;
   localparam int unsigned WB_LATENCY = 15;  // issue to register write, every unit but the divider
   localparam int unsigned DIV_TURNS = 2;  // turns a thread skips after a divide
-  localparam int unsigned MAX_PROGRAM = 1024;
-  localparam int unsigned PC_W = 10;
+  localparam int unsigned MAX_PROGRAM = 2048;
+  localparam int unsigned PC_W = 11;
 
   // ARITHMETIC UNITS
   // Cycles from the operand register to the result register, exactly.
