@@ -14,7 +14,7 @@ OPCODES = {
     "i2f": 7, "f2i": 8, "ldi": 9, "ld": 10, "st": 11, "out": 12,
 }
 REGS = 64
-MAX_PROGRAM = 1024
+MAX_PROGRAM = 2048
 DIV_TURNS = 2
 SPACES = {"in": (0, 16), "prm": (1, 32), "state": (2, 32)}
 OUT_WORDS = 16

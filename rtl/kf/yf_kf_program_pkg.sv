@@ -3,7 +3,7 @@ package yf_kf_program_pkg;
 
   import yf_kf_pkg::*;
 
-  localparam int unsigned PROGRAM_LENGTH = 999;
+  localparam int unsigned PROGRAM_LENGTH = 1029;
 
   localparam logic [63:0] PROGRAM[PROGRAM_LENGTH] = '{
     64'h900000003f800000,  //    0 ldi ONE, 1.0
@@ -336,675 +336,705 @@ package yf_kf_program_pkg;
     64'h1ef7dc2000000000,  //  327 fma TA, NU, NU, ZERO
     64'h1f27e02000000000,  //  328 fma TB, GAMMA, SV, ZERO
     64'h3e7bf00000000000,  //  329 cle PASS, TA, TB
-    64'h2e80e00000000000,  //  330 div INVS, ONE, SV
-    64'h5eb9e82000000000,  //  331 sel INVS, PASS, INVS, ZERO
-    64'h5df9dc2000000000,  //  332 sel NU, PASS, NU, ZERO
-    64'h1b72e82000000000,  //  333 fma H0R, PH0, INVS, ZERO
-    64'h1bb3e82000000000,  //  334 fma H1R, PH1, INVS, ZERO
-    64'h1bf4e82000000000,  //  335 fma H2R, PH2, INVS, ZERO
-    64'h1c35e82000000000,  //  336 fma H3R, PH3, INVS, ZERO
-    64'h1c76e82000000000,  //  337 fma H4R, PH4, INVS, ZERO
-    64'h10eddc2000000000,  //  338 fma DA, H0R, NU, ZERO
-    64'h112edc2000000000,  //  339 fma DT, H1R, NU, ZERO
-    64'h116fdc2000000000,  //  340 fma DP, H2R, NU, ZERO
-    64'h11b0dc2000000000,  //  341 fma DF, H3R, NU, ZERO
-    64'h11f1dc2000000000,  //  342 fma DR, H4R, NU, ZERO
-    64'h136dc8d800000000,  //  343 fma P00, -H0R, PH0, P00
-    64'h13adcce800000000,  //  344 fma P01, -H0R, PH1, P01
-    64'h13edd0f800000000,  //  345 fma P02, -H0R, PH2, P02
-    64'h142dd50800000000,  //  346 fma P03, -H0R, PH3, P03
-    64'h146dd91800000000,  //  347 fma P04, -H0R, PH4, P04
-    64'h14aecd2800000000,  //  348 fma P11, -H1R, PH1, P11
-    64'h14eed13800000000,  //  349 fma P12, -H1R, PH2, P12
-    64'h152ed54800000000,  //  350 fma P13, -H1R, PH3, P13
-    64'h156ed95800000000,  //  351 fma P14, -H1R, PH4, P14
-    64'h15afd16800000000,  //  352 fma P22, -H2R, PH2, P22
-    64'h15efd57800000000,  //  353 fma P23, -H2R, PH3, P23
-    64'h162fd98800000000,  //  354 fma P24, -H2R, PH4, P24
-    64'h1670d59800000000,  //  355 fma P33, -H3R, PH3, P33
-    64'h16b0d9a800000000,  //  356 fma P34, -H3R, PH4, P34
-    64'h16f1d9b800000000,  //  357 fma P44, -H4R, PH4, P44
-    64'h9ec0000000800000,  //  358 ldi TA, MIN_DIAG
-    64'h9f000000ff800000,  //  359 ldi TB, NEG_INF
-    64'h5ef9efc000000000,  //  360 sel TA, PASS, TA, TB
-    64'h4f0dec0000000000,  //  361 clt TB, P00, TA
-    64'h537cecd000000000,  //  362 sel P00, TB, TA, P00
-    64'h4f12ec0000000000,  //  363 clt TB, P11, TA
-    64'h54bced2000000000,  //  364 sel P11, TB, TA, P11
-    64'h4f16ec0000000000,  //  365 clt TB, P22, TA
-    64'h55bced6000000000,  //  366 sel P22, TB, TA, P22
-    64'h4f19ec0000000000,  //  367 clt TB, P33, TA
-    64'h567ced9000000000,  //  368 sel P33, TB, TA, P33
-    64'h4f1bec0000000000,  //  369 clt TB, P44, TA
-    64'h56fcedb000000000,  //  370 sel P44, TB, TA, P44
-    64'h1a79029800000000,  //  371 fma MASK, -PASS, ONE, MASK
-    64'haec0000000000001,  //  372 ld TA, in[1]
-    64'h1efba02000000000,  //  373 fma TA, TA, WN, ZERO
-    64'h1bac882000000000,  //  374 fma H1R, RD, BQ1, ZERO
-    64'h1deb8bb800000000,  //  375 fma NU, -RT, BQ1, TA
-    64'h1b6b842000000000,  //  376 fma H0R, RT, BQ0, ZERO
-    64'h1beb8c2000000000,  //  377 fma H2R, RT, BQ2, ZERO
-    64'h1c2b902000000000,  //  378 fma H3R, RT, BQ3, ZERO
-    64'h1c6b942000000000,  //  379 fma H4R, RT, BQ4, ZERO
-    64'h1ded0f7800000000,  //  380 fma NU, -H0R, DA, NU
-    64'h1dee137800000000,  //  381 fma NU, -H1R, DT, NU
-    64'h1def177800000000,  //  382 fma NU, -H2R, DP, NU
-    64'h1df01b7800000000,  //  383 fma NU, -H3R, DF, NU
-    64'h1df11f7800000000,  //  384 fma NU, -H4R, DR, NU
-    64'h1c8db42000000000,  //  385 fma PH0, P00, H0R, ZERO
-    64'h1c8ebb2000000000,  //  386 fma PH0, P01, H1R, PH0
-    64'h1c8fbf2000000000,  //  387 fma PH0, P02, H2R, PH0
-    64'h1c90c32000000000,  //  388 fma PH0, P03, H3R, PH0
-    64'h1c91c72000000000,  //  389 fma PH0, P04, H4R, PH0
-    64'h1cceb42000000000,  //  390 fma PH1, P01, H0R, ZERO
-    64'h1cd2bb3000000000,  //  391 fma PH1, P11, H1R, PH1
-    64'h1cd3bf3000000000,  //  392 fma PH1, P12, H2R, PH1
-    64'h1cd4c33000000000,  //  393 fma PH1, P13, H3R, PH1
-    64'h1cd5c73000000000,  //  394 fma PH1, P14, H4R, PH1
-    64'h1d0fb42000000000,  //  395 fma PH2, P02, H0R, ZERO
-    64'h1d13bb4000000000,  //  396 fma PH2, P12, H1R, PH2
-    64'h1d16bf4000000000,  //  397 fma PH2, P22, H2R, PH2
-    64'h1d17c34000000000,  //  398 fma PH2, P23, H3R, PH2
-    64'h1d18c74000000000,  //  399 fma PH2, P24, H4R, PH2
-    64'h1d50b42000000000,  //  400 fma PH3, P03, H0R, ZERO
-    64'h1d54bb5000000000,  //  401 fma PH3, P13, H1R, PH3
-    64'h1d57bf5000000000,  //  402 fma PH3, P23, H2R, PH3
-    64'h1d59c35000000000,  //  403 fma PH3, P33, H3R, PH3
-    64'h1d5ac75000000000,  //  404 fma PH3, P34, H4R, PH3
-    64'h1d91b42000000000,  //  405 fma PH4, P04, H0R, ZERO
-    64'h1d95bb6000000000,  //  406 fma PH4, P14, H1R, PH4
-    64'h1d98bf6000000000,  //  407 fma PH4, P24, H2R, PH4
-    64'h1d9ac36000000000,  //  408 fma PH4, P34, H3R, PH4
-    64'h1d9bc76000000000,  //  409 fma PH4, P44, H4R, PH4
-    64'h1e2dca6000000000,  //  410 fma SV, H0R, PH0, RV
-    64'h1e2ecf8000000000,  //  411 fma SV, H1R, PH1, SV
-    64'h1e2fd38000000000,  //  412 fma SV, H2R, PH2, SV
-    64'h1e30d78000000000,  //  413 fma SV, H3R, PH3, SV
-    64'h1e31db8000000000,  //  414 fma SV, H4R, PH4, SV
-    64'h1ef7dc2000000000,  //  415 fma TA, NU, NU, ZERO
-    64'h1f27e02000000000,  //  416 fma TB, GAMMA, SV, ZERO
-    64'h3e7bf00000000000,  //  417 cle PASS, TA, TB
-    64'h2e80e00000000000,  //  418 div INVS, ONE, SV
-    64'h5eb9e82000000000,  //  419 sel INVS, PASS, INVS, ZERO
-    64'h5df9dc2000000000,  //  420 sel NU, PASS, NU, ZERO
-    64'h1b72e82000000000,  //  421 fma H0R, PH0, INVS, ZERO
-    64'h1bb3e82000000000,  //  422 fma H1R, PH1, INVS, ZERO
-    64'h1bf4e82000000000,  //  423 fma H2R, PH2, INVS, ZERO
-    64'h1c35e82000000000,  //  424 fma H3R, PH3, INVS, ZERO
-    64'h1c76e82000000000,  //  425 fma H4R, PH4, INVS, ZERO
-    64'h10eddc3000000000,  //  426 fma DA, H0R, NU, DA
-    64'h112edc4000000000,  //  427 fma DT, H1R, NU, DT
-    64'h116fdc5000000000,  //  428 fma DP, H2R, NU, DP
-    64'h11b0dc6000000000,  //  429 fma DF, H3R, NU, DF
-    64'h11f1dc7000000000,  //  430 fma DR, H4R, NU, DR
-    64'h136dc8d800000000,  //  431 fma P00, -H0R, PH0, P00
-    64'h13adcce800000000,  //  432 fma P01, -H0R, PH1, P01
-    64'h13edd0f800000000,  //  433 fma P02, -H0R, PH2, P02
-    64'h142dd50800000000,  //  434 fma P03, -H0R, PH3, P03
-    64'h146dd91800000000,  //  435 fma P04, -H0R, PH4, P04
-    64'h14aecd2800000000,  //  436 fma P11, -H1R, PH1, P11
-    64'h14eed13800000000,  //  437 fma P12, -H1R, PH2, P12
-    64'h152ed54800000000,  //  438 fma P13, -H1R, PH3, P13
-    64'h156ed95800000000,  //  439 fma P14, -H1R, PH4, P14
-    64'h15afd16800000000,  //  440 fma P22, -H2R, PH2, P22
-    64'h15efd57800000000,  //  441 fma P23, -H2R, PH3, P23
-    64'h162fd98800000000,  //  442 fma P24, -H2R, PH4, P24
-    64'h1670d59800000000,  //  443 fma P33, -H3R, PH3, P33
-    64'h16b0d9a800000000,  //  444 fma P34, -H3R, PH4, P34
-    64'h16f1d9b800000000,  //  445 fma P44, -H4R, PH4, P44
-    64'h9ec0000000800000,  //  446 ldi TA, MIN_DIAG
-    64'h9f000000ff800000,  //  447 ldi TB, NEG_INF
-    64'h5ef9efc000000000,  //  448 sel TA, PASS, TA, TB
-    64'h4f0dec0000000000,  //  449 clt TB, P00, TA
-    64'h537cecd000000000,  //  450 sel P00, TB, TA, P00
-    64'h4f12ec0000000000,  //  451 clt TB, P11, TA
-    64'h54bced2000000000,  //  452 sel P11, TB, TA, P11
-    64'h4f16ec0000000000,  //  453 clt TB, P22, TA
-    64'h55bced6000000000,  //  454 sel P22, TB, TA, P22
-    64'h4f19ec0000000000,  //  455 clt TB, P33, TA
-    64'h567ced9000000000,  //  456 sel P33, TB, TA, P33
-    64'h4f1bec0000000000,  //  457 clt TB, P44, TA
-    64'h56fcedb000000000,  //  458 sel P44, TB, TA, P44
-    64'h9ec0000040000000,  //  459 ldi TA, 2.0
-    64'h1a79ee9800000000,  //  460 fma MASK, -PASS, TA, MASK
-    64'h4f02240000000000,  //  461 clt TB, ZERO, XT
-    64'h4f49080000000000,  //  462 clt TC, XT, ZERO
-    64'h6ec9000000000000,  //  463 abs TA, XT
-    64'h9c800000bf800000,  //  464 ldi PH0, -1.0
-    64'h5cfccbd000000000,  //  465 sel PH1, TB, PH0, TC
-    64'h4d3b000000000000,  //  466 clt PH2, TA, ONE
-    64'h9f0000003f000000,  //  467 ldi TB, 0.5
-    64'h3d7bf00000000000,  //  468 cle PH3, TA, TB
-    64'had80000000000101,  //  469 ld PH4, prm[SHAPE]
-    64'h7db6000000000000,  //  470 i2f PH4, PH4
-    64'h9f000000c0400000,  //  471 ldi TB, -3.0
-    64'h5f35f00000000000,  //  472 sel TB, PH3, TB, ONE
-    64'h5f75032000000000,  //  473 sel TC, PH3, ONE, PH0
-    64'h5f36f32000000000,  //  474 sel TB, PH4, TB, PH0
-    64'h5f76f40000000000,  //  475 sel TC, PH4, TC, ONE
-    64'h5f34f02000000000,  //  476 sel TB, PH2, TB, ZERO
-    64'h5f74f42000000000,  //  477 sel TC, PH2, TC, ZERO
-    64'h1afcefd000000000,  //  478 fma RT, TB, TA, TC
-    64'h1b3ccc2800000000,  //  479 fma RD, -TB, PH1, ZERO
-    64'haec0000000000002,  //  480 ld TA, in[2]
-    64'h1efba02000000000,  //  481 fma TA, TA, WN, ZERO
-    64'h1bac742000000000,  //  482 fma H1R, RD, BI1, ZERO
-    64'h1deb77b800000000,  //  483 fma NU, -RT, BI1, TA
-    64'h1b6b702000000000,  //  484 fma H0R, RT, BI0, ZERO
-    64'h1beb782000000000,  //  485 fma H2R, RT, BI2, ZERO
-    64'h1c2b7c2000000000,  //  486 fma H3R, RT, BI3, ZERO
-    64'h1c6b802000000000,  //  487 fma H4R, RT, BI4, ZERO
-    64'h1ded0f7800000000,  //  488 fma NU, -H0R, DA, NU
-    64'h1dee137800000000,  //  489 fma NU, -H1R, DT, NU
-    64'h1def177800000000,  //  490 fma NU, -H2R, DP, NU
-    64'h1df01b7800000000,  //  491 fma NU, -H3R, DF, NU
-    64'h1df11f7800000000,  //  492 fma NU, -H4R, DR, NU
-    64'h1c8db42000000000,  //  493 fma PH0, P00, H0R, ZERO
-    64'h1c8ebb2000000000,  //  494 fma PH0, P01, H1R, PH0
-    64'h1c8fbf2000000000,  //  495 fma PH0, P02, H2R, PH0
-    64'h1c90c32000000000,  //  496 fma PH0, P03, H3R, PH0
-    64'h1c91c72000000000,  //  497 fma PH0, P04, H4R, PH0
-    64'h1cceb42000000000,  //  498 fma PH1, P01, H0R, ZERO
-    64'h1cd2bb3000000000,  //  499 fma PH1, P11, H1R, PH1
-    64'h1cd3bf3000000000,  //  500 fma PH1, P12, H2R, PH1
-    64'h1cd4c33000000000,  //  501 fma PH1, P13, H3R, PH1
-    64'h1cd5c73000000000,  //  502 fma PH1, P14, H4R, PH1
-    64'h1d0fb42000000000,  //  503 fma PH2, P02, H0R, ZERO
-    64'h1d13bb4000000000,  //  504 fma PH2, P12, H1R, PH2
-    64'h1d16bf4000000000,  //  505 fma PH2, P22, H2R, PH2
-    64'h1d17c34000000000,  //  506 fma PH2, P23, H3R, PH2
-    64'h1d18c74000000000,  //  507 fma PH2, P24, H4R, PH2
-    64'h1d50b42000000000,  //  508 fma PH3, P03, H0R, ZERO
-    64'h1d54bb5000000000,  //  509 fma PH3, P13, H1R, PH3
-    64'h1d57bf5000000000,  //  510 fma PH3, P23, H2R, PH3
-    64'h1d59c35000000000,  //  511 fma PH3, P33, H3R, PH3
-    64'h1d5ac75000000000,  //  512 fma PH3, P34, H4R, PH3
-    64'h1d91b42000000000,  //  513 fma PH4, P04, H0R, ZERO
-    64'h1d95bb6000000000,  //  514 fma PH4, P14, H1R, PH4
-    64'h1d98bf6000000000,  //  515 fma PH4, P24, H2R, PH4
-    64'h1d9ac36000000000,  //  516 fma PH4, P34, H3R, PH4
-    64'h1d9bc76000000000,  //  517 fma PH4, P44, H4R, PH4
-    64'h1e2dca6000000000,  //  518 fma SV, H0R, PH0, RV
-    64'h1e2ecf8000000000,  //  519 fma SV, H1R, PH1, SV
-    64'h1e2fd38000000000,  //  520 fma SV, H2R, PH2, SV
-    64'h1e30d78000000000,  //  521 fma SV, H3R, PH3, SV
-    64'h1e31db8000000000,  //  522 fma SV, H4R, PH4, SV
-    64'h1ef7dc2000000000,  //  523 fma TA, NU, NU, ZERO
-    64'h1f27e02000000000,  //  524 fma TB, GAMMA, SV, ZERO
-    64'h3e7bf00000000000,  //  525 cle PASS, TA, TB
-    64'h2e80e00000000000,  //  526 div INVS, ONE, SV
-    64'h5eb9e82000000000,  //  527 sel INVS, PASS, INVS, ZERO
-    64'h5df9dc2000000000,  //  528 sel NU, PASS, NU, ZERO
-    64'h1b72e82000000000,  //  529 fma H0R, PH0, INVS, ZERO
-    64'h1bb3e82000000000,  //  530 fma H1R, PH1, INVS, ZERO
-    64'h1bf4e82000000000,  //  531 fma H2R, PH2, INVS, ZERO
-    64'h1c35e82000000000,  //  532 fma H3R, PH3, INVS, ZERO
-    64'h1c76e82000000000,  //  533 fma H4R, PH4, INVS, ZERO
-    64'h10eddc3000000000,  //  534 fma DA, H0R, NU, DA
-    64'h112edc4000000000,  //  535 fma DT, H1R, NU, DT
-    64'h116fdc5000000000,  //  536 fma DP, H2R, NU, DP
-    64'h11b0dc6000000000,  //  537 fma DF, H3R, NU, DF
-    64'h11f1dc7000000000,  //  538 fma DR, H4R, NU, DR
-    64'h136dc8d800000000,  //  539 fma P00, -H0R, PH0, P00
-    64'h13adcce800000000,  //  540 fma P01, -H0R, PH1, P01
-    64'h13edd0f800000000,  //  541 fma P02, -H0R, PH2, P02
-    64'h142dd50800000000,  //  542 fma P03, -H0R, PH3, P03
-    64'h146dd91800000000,  //  543 fma P04, -H0R, PH4, P04
-    64'h14aecd2800000000,  //  544 fma P11, -H1R, PH1, P11
-    64'h14eed13800000000,  //  545 fma P12, -H1R, PH2, P12
-    64'h152ed54800000000,  //  546 fma P13, -H1R, PH3, P13
-    64'h156ed95800000000,  //  547 fma P14, -H1R, PH4, P14
-    64'h15afd16800000000,  //  548 fma P22, -H2R, PH2, P22
-    64'h15efd57800000000,  //  549 fma P23, -H2R, PH3, P23
-    64'h162fd98800000000,  //  550 fma P24, -H2R, PH4, P24
-    64'h1670d59800000000,  //  551 fma P33, -H3R, PH3, P33
-    64'h16b0d9a800000000,  //  552 fma P34, -H3R, PH4, P34
-    64'h16f1d9b800000000,  //  553 fma P44, -H4R, PH4, P44
-    64'h9ec0000000800000,  //  554 ldi TA, MIN_DIAG
-    64'h9f000000ff800000,  //  555 ldi TB, NEG_INF
-    64'h5ef9efc000000000,  //  556 sel TA, PASS, TA, TB
-    64'h4f0dec0000000000,  //  557 clt TB, P00, TA
-    64'h537cecd000000000,  //  558 sel P00, TB, TA, P00
-    64'h4f12ec0000000000,  //  559 clt TB, P11, TA
-    64'h54bced2000000000,  //  560 sel P11, TB, TA, P11
-    64'h4f16ec0000000000,  //  561 clt TB, P22, TA
-    64'h55bced6000000000,  //  562 sel P22, TB, TA, P22
-    64'h4f19ec0000000000,  //  563 clt TB, P33, TA
-    64'h567ced9000000000,  //  564 sel P33, TB, TA, P33
-    64'h4f1bec0000000000,  //  565 clt TB, P44, TA
-    64'h56fcedb000000000,  //  566 sel P44, TB, TA, P44
-    64'h9ec0000040800000,  //  567 ldi TA, 4.0
-    64'h1a79ee9800000000,  //  568 fma MASK, -PASS, TA, MASK
-    64'haec0000000000003,  //  569 ld TA, in[3]
-    64'h1efba02000000000,  //  570 fma TA, TA, WN, ZERO
-    64'h1bac882000000000,  //  571 fma H1R, RD, BQ1, ZERO
-    64'h1deb8bb800000000,  //  572 fma NU, -RT, BQ1, TA
-    64'h1b6b842000000000,  //  573 fma H0R, RT, BQ0, ZERO
-    64'h1beb8c2000000000,  //  574 fma H2R, RT, BQ2, ZERO
-    64'h1c2b902000000000,  //  575 fma H3R, RT, BQ3, ZERO
-    64'h1c6b942000000000,  //  576 fma H4R, RT, BQ4, ZERO
-    64'h1ded0f7800000000,  //  577 fma NU, -H0R, DA, NU
-    64'h1dee137800000000,  //  578 fma NU, -H1R, DT, NU
-    64'h1def177800000000,  //  579 fma NU, -H2R, DP, NU
-    64'h1df01b7800000000,  //  580 fma NU, -H3R, DF, NU
-    64'h1df11f7800000000,  //  581 fma NU, -H4R, DR, NU
-    64'h1c8db42000000000,  //  582 fma PH0, P00, H0R, ZERO
-    64'h1c8ebb2000000000,  //  583 fma PH0, P01, H1R, PH0
-    64'h1c8fbf2000000000,  //  584 fma PH0, P02, H2R, PH0
-    64'h1c90c32000000000,  //  585 fma PH0, P03, H3R, PH0
-    64'h1c91c72000000000,  //  586 fma PH0, P04, H4R, PH0
-    64'h1cceb42000000000,  //  587 fma PH1, P01, H0R, ZERO
-    64'h1cd2bb3000000000,  //  588 fma PH1, P11, H1R, PH1
-    64'h1cd3bf3000000000,  //  589 fma PH1, P12, H2R, PH1
-    64'h1cd4c33000000000,  //  590 fma PH1, P13, H3R, PH1
-    64'h1cd5c73000000000,  //  591 fma PH1, P14, H4R, PH1
-    64'h1d0fb42000000000,  //  592 fma PH2, P02, H0R, ZERO
-    64'h1d13bb4000000000,  //  593 fma PH2, P12, H1R, PH2
-    64'h1d16bf4000000000,  //  594 fma PH2, P22, H2R, PH2
-    64'h1d17c34000000000,  //  595 fma PH2, P23, H3R, PH2
-    64'h1d18c74000000000,  //  596 fma PH2, P24, H4R, PH2
-    64'h1d50b42000000000,  //  597 fma PH3, P03, H0R, ZERO
-    64'h1d54bb5000000000,  //  598 fma PH3, P13, H1R, PH3
-    64'h1d57bf5000000000,  //  599 fma PH3, P23, H2R, PH3
-    64'h1d59c35000000000,  //  600 fma PH3, P33, H3R, PH3
-    64'h1d5ac75000000000,  //  601 fma PH3, P34, H4R, PH3
-    64'h1d91b42000000000,  //  602 fma PH4, P04, H0R, ZERO
-    64'h1d95bb6000000000,  //  603 fma PH4, P14, H1R, PH4
-    64'h1d98bf6000000000,  //  604 fma PH4, P24, H2R, PH4
-    64'h1d9ac36000000000,  //  605 fma PH4, P34, H3R, PH4
-    64'h1d9bc76000000000,  //  606 fma PH4, P44, H4R, PH4
-    64'h1e2dca6000000000,  //  607 fma SV, H0R, PH0, RV
-    64'h1e2ecf8000000000,  //  608 fma SV, H1R, PH1, SV
-    64'h1e2fd38000000000,  //  609 fma SV, H2R, PH2, SV
-    64'h1e30d78000000000,  //  610 fma SV, H3R, PH3, SV
-    64'h1e31db8000000000,  //  611 fma SV, H4R, PH4, SV
-    64'h1ef7dc2000000000,  //  612 fma TA, NU, NU, ZERO
-    64'h1f27e02000000000,  //  613 fma TB, GAMMA, SV, ZERO
-    64'h3e7bf00000000000,  //  614 cle PASS, TA, TB
-    64'h2e80e00000000000,  //  615 div INVS, ONE, SV
-    64'h5eb9e82000000000,  //  616 sel INVS, PASS, INVS, ZERO
-    64'h5df9dc2000000000,  //  617 sel NU, PASS, NU, ZERO
-    64'h1b72e82000000000,  //  618 fma H0R, PH0, INVS, ZERO
-    64'h1bb3e82000000000,  //  619 fma H1R, PH1, INVS, ZERO
-    64'h1bf4e82000000000,  //  620 fma H2R, PH2, INVS, ZERO
-    64'h1c35e82000000000,  //  621 fma H3R, PH3, INVS, ZERO
-    64'h1c76e82000000000,  //  622 fma H4R, PH4, INVS, ZERO
-    64'h10eddc3000000000,  //  623 fma DA, H0R, NU, DA
-    64'h112edc4000000000,  //  624 fma DT, H1R, NU, DT
-    64'h116fdc5000000000,  //  625 fma DP, H2R, NU, DP
-    64'h11b0dc6000000000,  //  626 fma DF, H3R, NU, DF
-    64'h11f1dc7000000000,  //  627 fma DR, H4R, NU, DR
-    64'h136dc8d800000000,  //  628 fma P00, -H0R, PH0, P00
-    64'h13adcce800000000,  //  629 fma P01, -H0R, PH1, P01
-    64'h13edd0f800000000,  //  630 fma P02, -H0R, PH2, P02
-    64'h142dd50800000000,  //  631 fma P03, -H0R, PH3, P03
-    64'h146dd91800000000,  //  632 fma P04, -H0R, PH4, P04
-    64'h14aecd2800000000,  //  633 fma P11, -H1R, PH1, P11
-    64'h14eed13800000000,  //  634 fma P12, -H1R, PH2, P12
-    64'h152ed54800000000,  //  635 fma P13, -H1R, PH3, P13
-    64'h156ed95800000000,  //  636 fma P14, -H1R, PH4, P14
-    64'h15afd16800000000,  //  637 fma P22, -H2R, PH2, P22
-    64'h15efd57800000000,  //  638 fma P23, -H2R, PH3, P23
-    64'h162fd98800000000,  //  639 fma P24, -H2R, PH4, P24
-    64'h1670d59800000000,  //  640 fma P33, -H3R, PH3, P33
-    64'h16b0d9a800000000,  //  641 fma P34, -H3R, PH4, P34
-    64'h16f1d9b800000000,  //  642 fma P44, -H4R, PH4, P44
-    64'h9ec0000000800000,  //  643 ldi TA, MIN_DIAG
-    64'h9f000000ff800000,  //  644 ldi TB, NEG_INF
-    64'h5ef9efc000000000,  //  645 sel TA, PASS, TA, TB
-    64'h4f0dec0000000000,  //  646 clt TB, P00, TA
-    64'h537cecd000000000,  //  647 sel P00, TB, TA, P00
-    64'h4f12ec0000000000,  //  648 clt TB, P11, TA
-    64'h54bced2000000000,  //  649 sel P11, TB, TA, P11
-    64'h4f16ec0000000000,  //  650 clt TB, P22, TA
-    64'h55bced6000000000,  //  651 sel P22, TB, TA, P22
-    64'h4f19ec0000000000,  //  652 clt TB, P33, TA
-    64'h567ced9000000000,  //  653 sel P33, TB, TA, P33
-    64'h4f1bec0000000000,  //  654 clt TB, P44, TA
-    64'h56fcedb000000000,  //  655 sel P44, TB, TA, P44
-    64'h9ec0000041000000,  //  656 ldi TA, 8.0
-    64'h1a79ee9800000000,  //  657 fma MASK, -PASS, TA, MASK
-    64'haec000000000010f,  //  658 ld TA, prm[L_OFFSET]
-    64'h1efb009800000000,  //  659 fma TA, -TA, ONE, XT
-    64'h4f02ec0000000000,  //  660 clt TB, ZERO, TA
-    64'h4f7b080000000000,  //  661 clt TC, TA, ZERO
-    64'h6efb000000000000,  //  662 abs TA, TA
-    64'h9c800000bf800000,  //  663 ldi PH0, -1.0
-    64'h5cfccbd000000000,  //  664 sel PH1, TB, PH0, TC
-    64'h4d3b000000000000,  //  665 clt PH2, TA, ONE
-    64'h9f0000003f000000,  //  666 ldi TB, 0.5
-    64'h3d7bf00000000000,  //  667 cle PH3, TA, TB
-    64'had80000000000101,  //  668 ld PH4, prm[SHAPE]
-    64'h7db6000000000000,  //  669 i2f PH4, PH4
-    64'h9f000000c0400000,  //  670 ldi TB, -3.0
-    64'h5f35f00000000000,  //  671 sel TB, PH3, TB, ONE
-    64'h5f75032000000000,  //  672 sel TC, PH3, ONE, PH0
-    64'h5f36f32000000000,  //  673 sel TB, PH4, TB, PH0
-    64'h5f76f40000000000,  //  674 sel TC, PH4, TC, ONE
-    64'h5f34f02000000000,  //  675 sel TB, PH2, TB, ZERO
-    64'h5f74f42000000000,  //  676 sel TC, PH2, TC, ZERO
-    64'h1afcefd000000000,  //  677 fma RT, TB, TA, TC
-    64'h1b3ccc2800000000,  //  678 fma RD, -TB, PH1, ZERO
-    64'haec0000000000004,  //  679 ld TA, in[4]
-    64'h1efba02000000000,  //  680 fma TA, TA, WN, ZERO
-    64'h1bac742000000000,  //  681 fma H1R, RD, BI1, ZERO
-    64'h1deb77b800000000,  //  682 fma NU, -RT, BI1, TA
-    64'h1b6b702000000000,  //  683 fma H0R, RT, BI0, ZERO
-    64'h1beb782000000000,  //  684 fma H2R, RT, BI2, ZERO
-    64'h1c2b7c2000000000,  //  685 fma H3R, RT, BI3, ZERO
-    64'h1c6b802000000000,  //  686 fma H4R, RT, BI4, ZERO
-    64'h1ded0f7800000000,  //  687 fma NU, -H0R, DA, NU
-    64'h1dee137800000000,  //  688 fma NU, -H1R, DT, NU
-    64'h1def177800000000,  //  689 fma NU, -H2R, DP, NU
-    64'h1df01b7800000000,  //  690 fma NU, -H3R, DF, NU
-    64'h1df11f7800000000,  //  691 fma NU, -H4R, DR, NU
-    64'h1c8db42000000000,  //  692 fma PH0, P00, H0R, ZERO
-    64'h1c8ebb2000000000,  //  693 fma PH0, P01, H1R, PH0
-    64'h1c8fbf2000000000,  //  694 fma PH0, P02, H2R, PH0
-    64'h1c90c32000000000,  //  695 fma PH0, P03, H3R, PH0
-    64'h1c91c72000000000,  //  696 fma PH0, P04, H4R, PH0
-    64'h1cceb42000000000,  //  697 fma PH1, P01, H0R, ZERO
-    64'h1cd2bb3000000000,  //  698 fma PH1, P11, H1R, PH1
-    64'h1cd3bf3000000000,  //  699 fma PH1, P12, H2R, PH1
-    64'h1cd4c33000000000,  //  700 fma PH1, P13, H3R, PH1
-    64'h1cd5c73000000000,  //  701 fma PH1, P14, H4R, PH1
-    64'h1d0fb42000000000,  //  702 fma PH2, P02, H0R, ZERO
-    64'h1d13bb4000000000,  //  703 fma PH2, P12, H1R, PH2
-    64'h1d16bf4000000000,  //  704 fma PH2, P22, H2R, PH2
-    64'h1d17c34000000000,  //  705 fma PH2, P23, H3R, PH2
-    64'h1d18c74000000000,  //  706 fma PH2, P24, H4R, PH2
-    64'h1d50b42000000000,  //  707 fma PH3, P03, H0R, ZERO
-    64'h1d54bb5000000000,  //  708 fma PH3, P13, H1R, PH3
-    64'h1d57bf5000000000,  //  709 fma PH3, P23, H2R, PH3
-    64'h1d59c35000000000,  //  710 fma PH3, P33, H3R, PH3
-    64'h1d5ac75000000000,  //  711 fma PH3, P34, H4R, PH3
-    64'h1d91b42000000000,  //  712 fma PH4, P04, H0R, ZERO
-    64'h1d95bb6000000000,  //  713 fma PH4, P14, H1R, PH4
-    64'h1d98bf6000000000,  //  714 fma PH4, P24, H2R, PH4
-    64'h1d9ac36000000000,  //  715 fma PH4, P34, H3R, PH4
-    64'h1d9bc76000000000,  //  716 fma PH4, P44, H4R, PH4
-    64'h1e2dca6000000000,  //  717 fma SV, H0R, PH0, RV
-    64'h1e2ecf8000000000,  //  718 fma SV, H1R, PH1, SV
-    64'h1e2fd38000000000,  //  719 fma SV, H2R, PH2, SV
-    64'h1e30d78000000000,  //  720 fma SV, H3R, PH3, SV
-    64'h1e31db8000000000,  //  721 fma SV, H4R, PH4, SV
-    64'h1ef7dc2000000000,  //  722 fma TA, NU, NU, ZERO
-    64'h1f27e02000000000,  //  723 fma TB, GAMMA, SV, ZERO
-    64'h3e7bf00000000000,  //  724 cle PASS, TA, TB
-    64'h2e80e00000000000,  //  725 div INVS, ONE, SV
-    64'h5eb9e82000000000,  //  726 sel INVS, PASS, INVS, ZERO
-    64'h5df9dc2000000000,  //  727 sel NU, PASS, NU, ZERO
-    64'h1b72e82000000000,  //  728 fma H0R, PH0, INVS, ZERO
-    64'h1bb3e82000000000,  //  729 fma H1R, PH1, INVS, ZERO
-    64'h1bf4e82000000000,  //  730 fma H2R, PH2, INVS, ZERO
-    64'h1c35e82000000000,  //  731 fma H3R, PH3, INVS, ZERO
-    64'h1c76e82000000000,  //  732 fma H4R, PH4, INVS, ZERO
-    64'h10eddc3000000000,  //  733 fma DA, H0R, NU, DA
-    64'h112edc4000000000,  //  734 fma DT, H1R, NU, DT
-    64'h116fdc5000000000,  //  735 fma DP, H2R, NU, DP
-    64'h11b0dc6000000000,  //  736 fma DF, H3R, NU, DF
-    64'h11f1dc7000000000,  //  737 fma DR, H4R, NU, DR
-    64'h136dc8d800000000,  //  738 fma P00, -H0R, PH0, P00
-    64'h13adcce800000000,  //  739 fma P01, -H0R, PH1, P01
-    64'h13edd0f800000000,  //  740 fma P02, -H0R, PH2, P02
-    64'h142dd50800000000,  //  741 fma P03, -H0R, PH3, P03
-    64'h146dd91800000000,  //  742 fma P04, -H0R, PH4, P04
-    64'h14aecd2800000000,  //  743 fma P11, -H1R, PH1, P11
-    64'h14eed13800000000,  //  744 fma P12, -H1R, PH2, P12
-    64'h152ed54800000000,  //  745 fma P13, -H1R, PH3, P13
-    64'h156ed95800000000,  //  746 fma P14, -H1R, PH4, P14
-    64'h15afd16800000000,  //  747 fma P22, -H2R, PH2, P22
-    64'h15efd57800000000,  //  748 fma P23, -H2R, PH3, P23
-    64'h162fd98800000000,  //  749 fma P24, -H2R, PH4, P24
-    64'h1670d59800000000,  //  750 fma P33, -H3R, PH3, P33
-    64'h16b0d9a800000000,  //  751 fma P34, -H3R, PH4, P34
-    64'h16f1d9b800000000,  //  752 fma P44, -H4R, PH4, P44
-    64'h9ec0000000800000,  //  753 ldi TA, MIN_DIAG
-    64'h9f000000ff800000,  //  754 ldi TB, NEG_INF
-    64'h5ef9efc000000000,  //  755 sel TA, PASS, TA, TB
-    64'h4f0dec0000000000,  //  756 clt TB, P00, TA
-    64'h537cecd000000000,  //  757 sel P00, TB, TA, P00
-    64'h4f12ec0000000000,  //  758 clt TB, P11, TA
-    64'h54bced2000000000,  //  759 sel P11, TB, TA, P11
-    64'h4f16ec0000000000,  //  760 clt TB, P22, TA
-    64'h55bced6000000000,  //  761 sel P22, TB, TA, P22
-    64'h4f19ec0000000000,  //  762 clt TB, P33, TA
-    64'h567ced9000000000,  //  763 sel P33, TB, TA, P33
-    64'h4f1bec0000000000,  //  764 clt TB, P44, TA
-    64'h56fcedb000000000,  //  765 sel P44, TB, TA, P44
-    64'h9ec0000041800000,  //  766 ldi TA, 16.0
-    64'h1a79ee9800000000,  //  767 fma MASK, -PASS, TA, MASK
-    64'haec0000000000005,  //  768 ld TA, in[5]
-    64'h1efba02000000000,  //  769 fma TA, TA, WN, ZERO
-    64'h1bac882000000000,  //  770 fma H1R, RD, BQ1, ZERO
-    64'h1deb8bb800000000,  //  771 fma NU, -RT, BQ1, TA
-    64'h1b6b842000000000,  //  772 fma H0R, RT, BQ0, ZERO
-    64'h1beb8c2000000000,  //  773 fma H2R, RT, BQ2, ZERO
-    64'h1c2b902000000000,  //  774 fma H3R, RT, BQ3, ZERO
-    64'h1c6b942000000000,  //  775 fma H4R, RT, BQ4, ZERO
-    64'h1ded0f7800000000,  //  776 fma NU, -H0R, DA, NU
-    64'h1dee137800000000,  //  777 fma NU, -H1R, DT, NU
-    64'h1def177800000000,  //  778 fma NU, -H2R, DP, NU
-    64'h1df01b7800000000,  //  779 fma NU, -H3R, DF, NU
-    64'h1df11f7800000000,  //  780 fma NU, -H4R, DR, NU
-    64'h1c8db42000000000,  //  781 fma PH0, P00, H0R, ZERO
-    64'h1c8ebb2000000000,  //  782 fma PH0, P01, H1R, PH0
-    64'h1c8fbf2000000000,  //  783 fma PH0, P02, H2R, PH0
-    64'h1c90c32000000000,  //  784 fma PH0, P03, H3R, PH0
-    64'h1c91c72000000000,  //  785 fma PH0, P04, H4R, PH0
-    64'h1cceb42000000000,  //  786 fma PH1, P01, H0R, ZERO
-    64'h1cd2bb3000000000,  //  787 fma PH1, P11, H1R, PH1
-    64'h1cd3bf3000000000,  //  788 fma PH1, P12, H2R, PH1
-    64'h1cd4c33000000000,  //  789 fma PH1, P13, H3R, PH1
-    64'h1cd5c73000000000,  //  790 fma PH1, P14, H4R, PH1
-    64'h1d0fb42000000000,  //  791 fma PH2, P02, H0R, ZERO
-    64'h1d13bb4000000000,  //  792 fma PH2, P12, H1R, PH2
-    64'h1d16bf4000000000,  //  793 fma PH2, P22, H2R, PH2
-    64'h1d17c34000000000,  //  794 fma PH2, P23, H3R, PH2
-    64'h1d18c74000000000,  //  795 fma PH2, P24, H4R, PH2
-    64'h1d50b42000000000,  //  796 fma PH3, P03, H0R, ZERO
-    64'h1d54bb5000000000,  //  797 fma PH3, P13, H1R, PH3
-    64'h1d57bf5000000000,  //  798 fma PH3, P23, H2R, PH3
-    64'h1d59c35000000000,  //  799 fma PH3, P33, H3R, PH3
-    64'h1d5ac75000000000,  //  800 fma PH3, P34, H4R, PH3
-    64'h1d91b42000000000,  //  801 fma PH4, P04, H0R, ZERO
-    64'h1d95bb6000000000,  //  802 fma PH4, P14, H1R, PH4
-    64'h1d98bf6000000000,  //  803 fma PH4, P24, H2R, PH4
-    64'h1d9ac36000000000,  //  804 fma PH4, P34, H3R, PH4
-    64'h1d9bc76000000000,  //  805 fma PH4, P44, H4R, PH4
-    64'h1e2dca6000000000,  //  806 fma SV, H0R, PH0, RV
-    64'h1e2ecf8000000000,  //  807 fma SV, H1R, PH1, SV
-    64'h1e2fd38000000000,  //  808 fma SV, H2R, PH2, SV
-    64'h1e30d78000000000,  //  809 fma SV, H3R, PH3, SV
-    64'h1e31db8000000000,  //  810 fma SV, H4R, PH4, SV
-    64'h1ef7dc2000000000,  //  811 fma TA, NU, NU, ZERO
-    64'h1f27e02000000000,  //  812 fma TB, GAMMA, SV, ZERO
-    64'h3e7bf00000000000,  //  813 cle PASS, TA, TB
-    64'h2e80e00000000000,  //  814 div INVS, ONE, SV
-    64'h5eb9e82000000000,  //  815 sel INVS, PASS, INVS, ZERO
-    64'h5df9dc2000000000,  //  816 sel NU, PASS, NU, ZERO
-    64'h1b72e82000000000,  //  817 fma H0R, PH0, INVS, ZERO
-    64'h1bb3e82000000000,  //  818 fma H1R, PH1, INVS, ZERO
-    64'h1bf4e82000000000,  //  819 fma H2R, PH2, INVS, ZERO
-    64'h1c35e82000000000,  //  820 fma H3R, PH3, INVS, ZERO
-    64'h1c76e82000000000,  //  821 fma H4R, PH4, INVS, ZERO
-    64'h10eddc3000000000,  //  822 fma DA, H0R, NU, DA
-    64'h112edc4000000000,  //  823 fma DT, H1R, NU, DT
-    64'h116fdc5000000000,  //  824 fma DP, H2R, NU, DP
-    64'h11b0dc6000000000,  //  825 fma DF, H3R, NU, DF
-    64'h11f1dc7000000000,  //  826 fma DR, H4R, NU, DR
-    64'h136dc8d800000000,  //  827 fma P00, -H0R, PH0, P00
-    64'h13adcce800000000,  //  828 fma P01, -H0R, PH1, P01
-    64'h13edd0f800000000,  //  829 fma P02, -H0R, PH2, P02
-    64'h142dd50800000000,  //  830 fma P03, -H0R, PH3, P03
-    64'h146dd91800000000,  //  831 fma P04, -H0R, PH4, P04
-    64'h14aecd2800000000,  //  832 fma P11, -H1R, PH1, P11
-    64'h14eed13800000000,  //  833 fma P12, -H1R, PH2, P12
-    64'h152ed54800000000,  //  834 fma P13, -H1R, PH3, P13
-    64'h156ed95800000000,  //  835 fma P14, -H1R, PH4, P14
-    64'h15afd16800000000,  //  836 fma P22, -H2R, PH2, P22
-    64'h15efd57800000000,  //  837 fma P23, -H2R, PH3, P23
-    64'h162fd98800000000,  //  838 fma P24, -H2R, PH4, P24
-    64'h1670d59800000000,  //  839 fma P33, -H3R, PH3, P33
-    64'h16b0d9a800000000,  //  840 fma P34, -H3R, PH4, P34
-    64'h16f1d9b800000000,  //  841 fma P44, -H4R, PH4, P44
-    64'h9ec0000000800000,  //  842 ldi TA, MIN_DIAG
-    64'h9f000000ff800000,  //  843 ldi TB, NEG_INF
-    64'h5ef9efc000000000,  //  844 sel TA, PASS, TA, TB
-    64'h4f0dec0000000000,  //  845 clt TB, P00, TA
-    64'h537cecd000000000,  //  846 sel P00, TB, TA, P00
-    64'h4f12ec0000000000,  //  847 clt TB, P11, TA
-    64'h54bced2000000000,  //  848 sel P11, TB, TA, P11
-    64'h4f16ec0000000000,  //  849 clt TB, P22, TA
-    64'h55bced6000000000,  //  850 sel P22, TB, TA, P22
-    64'h4f19ec0000000000,  //  851 clt TB, P33, TA
-    64'h567ced9000000000,  //  852 sel P33, TB, TA, P33
-    64'h4f1bec0000000000,  //  853 clt TB, P44, TA
-    64'h56fcedb000000000,  //  854 sel P44, TB, TA, P44
-    64'h9ec0000042000000,  //  855 ldi TA, 32.0
-    64'h1a79ee9800000000,  //  856 fma MASK, -PASS, TA, MASK
-    64'h4f02a40000000000,  //  857 clt TB, ZERO, MASK
-    64'h4eeaf80000000000,  //  858 clt TA, COUNT, SATC
-    64'h1eea03b000000000,  //  859 fma TA, COUNT, ONE, TA
-    64'h5abcec1000000000,  //  860 sel COUNT, TB, TA, NISO
-    64'h1208003000000000,  //  861 fma XA, XA, ONE, DA
-    64'h1249004000000000,  //  862 fma XT, XT, ONE, DT
-    64'h128a005000000000,  //  863 fma XP, XP, ONE, DP
-    64'h12cb006000000000,  //  864 fma XF, XF, ONE, DF
-    64'h130c007000000000,  //  865 fma XR, XR, ONE, DR
-    64'haec0000000000008,  //  866 ld TA, in[IN_RELOAD]
-    64'haf00000000000218,  //  867 ld TB, state[S_ISOLATED]
-    64'h59bb0bc000000000,  //  868 sel FROZEN, TA, ZERO, TB
-    64'h3ec2a80000000000,  //  869 cle TA, ZERO, COUNT
-    64'h4f01080000000000,  //  870 clt TB, NISO, ZERO
-    64'h5efcec2000000000,  //  871 sel TA, TB, TA, ZERO
-    64'h59e60bb000000000,  //  872 sel NEWISO, FROZEN, ZERO, TA
-    64'h5a26027000000000,  //  873 sel ISO, FROZEN, ONE, NEWISO
-    64'haec0000000000006,  //  874 ld TA, in[IN_SAMPLES]
-    64'habc0000000000104,  //  875 ld TSR, prm[TS]
-    64'h1b7bbc2000000000,  //  876 fma T, TA, TSR, ZERO
-    64'haf00000000000007,  //  877 ld TB, in[IN_PERIODS]
-    64'h2badf00000000000,  //  878 div T1N, T, TB
-    64'haec0000000000009,  //  879 ld TA, in[IN_LOADED]
-    64'h4f00f00000000000,  //  880 clt TB, ONE, TB
-    64'h5efb03c000000000,  //  881 sel TA, TA, ONE, TB
-    64'h5eff03b000000000,  //  882 sel TA, START, ONE, TA
-    64'haf40000000000215,  //  883 ld TC, state[S_DFREQ]
-    64'h5cbb0bd000000000,  //  884 sel CARRY, TA, ZERO, TC
-    64'h9f0000003f000000,  //  885 ldi TB, 0.5
-    64'h1f2ef02000000000,  //  886 fma TB, T1N, TB, ZERO
-    64'h1eccf0b000000000,  //  887 fma TA, XR, TB, XF
-    64'h1efbb8a000000000,  //  888 fma TA, TA, T1N, XP
-    64'h9f0000004f800000,  //  889 ldi TB, TWO_POW_32
-    64'h1efbf02000000000,  //  890 fma TA, TA, TB, ZERO
-    64'h8c3b000000000000,  //  891 f2i PSTEP, TA
-    64'h5c280b0000000000,  //  892 sel PSTEP, ISO, ZERO, PSTEP
-    64'h1eccb8b000000000,  //  893 fma TA, XR, T1N, XF
-    64'h1ef203b800000000,  //  894 fma TA, -CARRY, ONE, TA
-    64'h1efbbc2000000000,  //  895 fma TA, TA, TSR, ZERO
-    64'h9f00000057800000,  //  896 ldi TB, TWO_POW_48
-    64'h1efbf02000000000,  //  897 fma TA, TA, TB, ZERO
-    64'h8c7b000000000000,  //  898 f2i FSTEP, TA
-    64'h5c680b1000000000,  //  899 sel FSTEP, ISO, ZERO, FSTEP
-    64'hc030000000000000,  //  900 out 0, PSTEP
-    64'hc031000000000001,  //  901 out 1, FSTEP
-    64'h7ef0000000000000,  //  902 i2f TA, PSTEP
-    64'h9f0000002f800000,  //  903 ldi TB, TWO_POW_M32
-    64'h1efbf02000000000,  //  904 fma TA, TA, TB, ZERO
-    64'hb03b000000000214,  //  905 st state[S_DPHASE], TA
-    64'h7ef1000000000000,  //  906 i2f TA, FSTEP
-    64'h9f00000027800000,  //  907 ldi TB, TWO_POW_M48
-    64'h1efbf02000000000,  //  908 fma TA, TA, TB, ZERO
-    64'h2efbbc0000000000,  //  909 div TA, TA, TSR
-    64'h1efb032000000000,  //  910 fma TA, TA, ONE, CARRY
-    64'h5ee80bb000000000,  //  911 sel TA, ISO, ZERO, TA
-    64'hb03b000000000215,  //  912 st state[S_DFREQ], TA
-    64'haec0000000000216,  //  913 ld TA, state[S_T1]
-    64'h5ee6eee000000000,  //  914 sel TA, FROZEN, TA, T1N
-    64'hb03b000000000216,  //  915 st state[S_T1], TA
-    64'haec0000000000200,  //  916 ld TA, state[S_A]
-    64'h5ee6ec8000000000,  //  917 sel TA, FROZEN, TA, XA
-    64'hb03b000000000200,  //  918 st state[S_A], TA
-    64'hc03b000000000002,  //  919 out 2, TA
-    64'haec0000000000201,  //  920 ld TA, state[S_CODE]
-    64'h5ee6ec9000000000,  //  921 sel TA, FROZEN, TA, XT
-    64'hb03b000000000201,  //  922 st state[S_CODE], TA
-    64'hc03b000000000003,  //  923 out 3, TA
-    64'haec0000000000202,  //  924 ld TA, state[S_PHASE]
-    64'h5ee6eca000000000,  //  925 sel TA, FROZEN, TA, XP
-    64'hb03b000000000202,  //  926 st state[S_PHASE], TA
-    64'hc03b000000000004,  //  927 out 4, TA
-    64'haec0000000000203,  //  928 ld TA, state[S_FREQ]
-    64'h5ee6ecb000000000,  //  929 sel TA, FROZEN, TA, XF
-    64'hb03b000000000203,  //  930 st state[S_FREQ], TA
-    64'hc03b000000000005,  //  931 out 5, TA
-    64'haec0000000000204,  //  932 ld TA, state[S_RATE]
-    64'h5ee6ecc000000000,  //  933 sel TA, FROZEN, TA, XR
-    64'hb03b000000000204,  //  934 st state[S_RATE], TA
-    64'hc03b000000000006,  //  935 out 6, TA
-    64'haec0000000000205,  //  936 ld TA, state[S_P00]
-    64'h5ee6ecd000000000,  //  937 sel TA, FROZEN, TA, P00
-    64'hb03b000000000205,  //  938 st state[S_P00], TA
-    64'hc03b00000000000a,  //  939 out 10, TA
-    64'haec000000000020a,  //  940 ld TA, state[S_P11]
-    64'h5ee6ed2000000000,  //  941 sel TA, FROZEN, TA, P11
-    64'hb03b00000000020a,  //  942 st state[S_P11], TA
-    64'hc03b00000000000b,  //  943 out 11, TA
-    64'haec000000000020e,  //  944 ld TA, state[S_P22]
-    64'h5ee6ed6000000000,  //  945 sel TA, FROZEN, TA, P22
-    64'hb03b00000000020e,  //  946 st state[S_P22], TA
-    64'hc03b00000000000c,  //  947 out 12, TA
-    64'haec0000000000211,  //  948 ld TA, state[S_P33]
-    64'h5ee6ed9000000000,  //  949 sel TA, FROZEN, TA, P33
-    64'hb03b000000000211,  //  950 st state[S_P33], TA
-    64'hc03b00000000000d,  //  951 out 13, TA
-    64'haec0000000000213,  //  952 ld TA, state[S_P44]
-    64'h5ee6edb000000000,  //  953 sel TA, FROZEN, TA, P44
-    64'hb03b000000000213,  //  954 st state[S_P44], TA
-    64'hc03b00000000000e,  //  955 out 14, TA
-    64'haec0000000000206,  //  956 ld TA, state[S_P01]
-    64'h5ee6ece000000000,  //  957 sel TA, FROZEN, TA, P01
-    64'hb03b000000000206,  //  958 st state[S_P01], TA
-    64'haec0000000000207,  //  959 ld TA, state[S_P02]
-    64'h5ee6ecf000000000,  //  960 sel TA, FROZEN, TA, P02
-    64'hb03b000000000207,  //  961 st state[S_P02], TA
-    64'haec0000000000208,  //  962 ld TA, state[S_P03]
-    64'h5ee6ed0000000000,  //  963 sel TA, FROZEN, TA, P03
-    64'hb03b000000000208,  //  964 st state[S_P03], TA
-    64'haec0000000000209,  //  965 ld TA, state[S_P04]
-    64'h5ee6ed1000000000,  //  966 sel TA, FROZEN, TA, P04
-    64'hb03b000000000209,  //  967 st state[S_P04], TA
-    64'haec000000000020b,  //  968 ld TA, state[S_P12]
-    64'h5ee6ed3000000000,  //  969 sel TA, FROZEN, TA, P12
-    64'hb03b00000000020b,  //  970 st state[S_P12], TA
-    64'haec000000000020c,  //  971 ld TA, state[S_P13]
-    64'h5ee6ed4000000000,  //  972 sel TA, FROZEN, TA, P13
-    64'hb03b00000000020c,  //  973 st state[S_P13], TA
-    64'haec000000000020d,  //  974 ld TA, state[S_P14]
-    64'h5ee6ed5000000000,  //  975 sel TA, FROZEN, TA, P14
-    64'hb03b00000000020d,  //  976 st state[S_P14], TA
-    64'haec000000000020f,  //  977 ld TA, state[S_P23]
-    64'h5ee6ed7000000000,  //  978 sel TA, FROZEN, TA, P23
-    64'hb03b00000000020f,  //  979 st state[S_P23], TA
-    64'haec0000000000210,  //  980 ld TA, state[S_P24]
-    64'h5ee6ed8000000000,  //  981 sel TA, FROZEN, TA, P24
-    64'hb03b000000000210,  //  982 st state[S_P24], TA
-    64'haec0000000000212,  //  983 ld TA, state[S_P34]
-    64'h5ee6eda000000000,  //  984 sel TA, FROZEN, TA, P34
-    64'hb03b000000000212,  //  985 st state[S_P34], TA
-    64'h1f2a001400000000,  //  986 fma TB, COUNT, ONE, -NISO
-    64'haec0000000000217,  //  987 ld TA, state[S_COUNT]
-    64'h5ee6efc000000000,  //  988 sel TA, FROZEN, TA, TB
-    64'hb03b000000000217,  //  989 st state[S_COUNT], TA
-    64'h8efb000000000000,  //  990 f2i TA, TA
-    64'hc03b000000000008,  //  991 out 8, TA
-    64'hb028000000000218,  //  992 st state[S_ISOLATED], ISO
-    64'h8ee8000000000000,  //  993 f2i TA, ISO
-    64'hc03b000000000009,  //  994 out 9, TA
-    64'h8ee7000000000000,  //  995 f2i TA, NEWISO
-    64'hc03b00000000000f,  //  996 out 15, TA
-    64'h8ee9000000000000,  //  997 f2i TA, MASK
-    64'hc03b000000000007  //  998 out 7, TA
+    64'h5cb9c82000000000,  //  330 sel PH0, PASS, PH0, ZERO
+    64'h5cf9cc2000000000,  //  331 sel PH1, PASS, PH1, ZERO
+    64'h5d39d02000000000,  //  332 sel PH2, PASS, PH2, ZERO
+    64'h5d79d42000000000,  //  333 sel PH3, PASS, PH3, ZERO
+    64'h5db9d82000000000,  //  334 sel PH4, PASS, PH4, ZERO
+    64'h2e80e00000000000,  //  335 div INVS, ONE, SV
+    64'h5eb9e82000000000,  //  336 sel INVS, PASS, INVS, ZERO
+    64'h5df9dc2000000000,  //  337 sel NU, PASS, NU, ZERO
+    64'h1b72e82000000000,  //  338 fma H0R, PH0, INVS, ZERO
+    64'h1bb3e82000000000,  //  339 fma H1R, PH1, INVS, ZERO
+    64'h1bf4e82000000000,  //  340 fma H2R, PH2, INVS, ZERO
+    64'h1c35e82000000000,  //  341 fma H3R, PH3, INVS, ZERO
+    64'h1c76e82000000000,  //  342 fma H4R, PH4, INVS, ZERO
+    64'h10eddc2000000000,  //  343 fma DA, H0R, NU, ZERO
+    64'h112edc2000000000,  //  344 fma DT, H1R, NU, ZERO
+    64'h116fdc2000000000,  //  345 fma DP, H2R, NU, ZERO
+    64'h11b0dc2000000000,  //  346 fma DF, H3R, NU, ZERO
+    64'h11f1dc2000000000,  //  347 fma DR, H4R, NU, ZERO
+    64'h136dc8d800000000,  //  348 fma P00, -H0R, PH0, P00
+    64'h13adcce800000000,  //  349 fma P01, -H0R, PH1, P01
+    64'h13edd0f800000000,  //  350 fma P02, -H0R, PH2, P02
+    64'h142dd50800000000,  //  351 fma P03, -H0R, PH3, P03
+    64'h146dd91800000000,  //  352 fma P04, -H0R, PH4, P04
+    64'h14aecd2800000000,  //  353 fma P11, -H1R, PH1, P11
+    64'h14eed13800000000,  //  354 fma P12, -H1R, PH2, P12
+    64'h152ed54800000000,  //  355 fma P13, -H1R, PH3, P13
+    64'h156ed95800000000,  //  356 fma P14, -H1R, PH4, P14
+    64'h15afd16800000000,  //  357 fma P22, -H2R, PH2, P22
+    64'h15efd57800000000,  //  358 fma P23, -H2R, PH3, P23
+    64'h162fd98800000000,  //  359 fma P24, -H2R, PH4, P24
+    64'h1670d59800000000,  //  360 fma P33, -H3R, PH3, P33
+    64'h16b0d9a800000000,  //  361 fma P34, -H3R, PH4, P34
+    64'h16f1d9b800000000,  //  362 fma P44, -H4R, PH4, P44
+    64'h9ec0000000800000,  //  363 ldi TA, MIN_DIAG
+    64'h9f000000ff800000,  //  364 ldi TB, NEG_INF
+    64'h5ef9efc000000000,  //  365 sel TA, PASS, TA, TB
+    64'h4f0dec0000000000,  //  366 clt TB, P00, TA
+    64'h537cecd000000000,  //  367 sel P00, TB, TA, P00
+    64'h4f12ec0000000000,  //  368 clt TB, P11, TA
+    64'h54bced2000000000,  //  369 sel P11, TB, TA, P11
+    64'h4f16ec0000000000,  //  370 clt TB, P22, TA
+    64'h55bced6000000000,  //  371 sel P22, TB, TA, P22
+    64'h4f19ec0000000000,  //  372 clt TB, P33, TA
+    64'h567ced9000000000,  //  373 sel P33, TB, TA, P33
+    64'h4f1bec0000000000,  //  374 clt TB, P44, TA
+    64'h56fcedb000000000,  //  375 sel P44, TB, TA, P44
+    64'h1a79029800000000,  //  376 fma MASK, -PASS, ONE, MASK
+    64'haec0000000000001,  //  377 ld TA, in[1]
+    64'h1efba02000000000,  //  378 fma TA, TA, WN, ZERO
+    64'h1bac882000000000,  //  379 fma H1R, RD, BQ1, ZERO
+    64'h1deb8bb800000000,  //  380 fma NU, -RT, BQ1, TA
+    64'h1b6b842000000000,  //  381 fma H0R, RT, BQ0, ZERO
+    64'h1beb8c2000000000,  //  382 fma H2R, RT, BQ2, ZERO
+    64'h1c2b902000000000,  //  383 fma H3R, RT, BQ3, ZERO
+    64'h1c6b942000000000,  //  384 fma H4R, RT, BQ4, ZERO
+    64'h1ded0f7800000000,  //  385 fma NU, -H0R, DA, NU
+    64'h1dee137800000000,  //  386 fma NU, -H1R, DT, NU
+    64'h1def177800000000,  //  387 fma NU, -H2R, DP, NU
+    64'h1df01b7800000000,  //  388 fma NU, -H3R, DF, NU
+    64'h1df11f7800000000,  //  389 fma NU, -H4R, DR, NU
+    64'h1c8db42000000000,  //  390 fma PH0, P00, H0R, ZERO
+    64'h1c8ebb2000000000,  //  391 fma PH0, P01, H1R, PH0
+    64'h1c8fbf2000000000,  //  392 fma PH0, P02, H2R, PH0
+    64'h1c90c32000000000,  //  393 fma PH0, P03, H3R, PH0
+    64'h1c91c72000000000,  //  394 fma PH0, P04, H4R, PH0
+    64'h1cceb42000000000,  //  395 fma PH1, P01, H0R, ZERO
+    64'h1cd2bb3000000000,  //  396 fma PH1, P11, H1R, PH1
+    64'h1cd3bf3000000000,  //  397 fma PH1, P12, H2R, PH1
+    64'h1cd4c33000000000,  //  398 fma PH1, P13, H3R, PH1
+    64'h1cd5c73000000000,  //  399 fma PH1, P14, H4R, PH1
+    64'h1d0fb42000000000,  //  400 fma PH2, P02, H0R, ZERO
+    64'h1d13bb4000000000,  //  401 fma PH2, P12, H1R, PH2
+    64'h1d16bf4000000000,  //  402 fma PH2, P22, H2R, PH2
+    64'h1d17c34000000000,  //  403 fma PH2, P23, H3R, PH2
+    64'h1d18c74000000000,  //  404 fma PH2, P24, H4R, PH2
+    64'h1d50b42000000000,  //  405 fma PH3, P03, H0R, ZERO
+    64'h1d54bb5000000000,  //  406 fma PH3, P13, H1R, PH3
+    64'h1d57bf5000000000,  //  407 fma PH3, P23, H2R, PH3
+    64'h1d59c35000000000,  //  408 fma PH3, P33, H3R, PH3
+    64'h1d5ac75000000000,  //  409 fma PH3, P34, H4R, PH3
+    64'h1d91b42000000000,  //  410 fma PH4, P04, H0R, ZERO
+    64'h1d95bb6000000000,  //  411 fma PH4, P14, H1R, PH4
+    64'h1d98bf6000000000,  //  412 fma PH4, P24, H2R, PH4
+    64'h1d9ac36000000000,  //  413 fma PH4, P34, H3R, PH4
+    64'h1d9bc76000000000,  //  414 fma PH4, P44, H4R, PH4
+    64'h1e2dca6000000000,  //  415 fma SV, H0R, PH0, RV
+    64'h1e2ecf8000000000,  //  416 fma SV, H1R, PH1, SV
+    64'h1e2fd38000000000,  //  417 fma SV, H2R, PH2, SV
+    64'h1e30d78000000000,  //  418 fma SV, H3R, PH3, SV
+    64'h1e31db8000000000,  //  419 fma SV, H4R, PH4, SV
+    64'h1ef7dc2000000000,  //  420 fma TA, NU, NU, ZERO
+    64'h1f27e02000000000,  //  421 fma TB, GAMMA, SV, ZERO
+    64'h3e7bf00000000000,  //  422 cle PASS, TA, TB
+    64'h5cb9c82000000000,  //  423 sel PH0, PASS, PH0, ZERO
+    64'h5cf9cc2000000000,  //  424 sel PH1, PASS, PH1, ZERO
+    64'h5d39d02000000000,  //  425 sel PH2, PASS, PH2, ZERO
+    64'h5d79d42000000000,  //  426 sel PH3, PASS, PH3, ZERO
+    64'h5db9d82000000000,  //  427 sel PH4, PASS, PH4, ZERO
+    64'h2e80e00000000000,  //  428 div INVS, ONE, SV
+    64'h5eb9e82000000000,  //  429 sel INVS, PASS, INVS, ZERO
+    64'h5df9dc2000000000,  //  430 sel NU, PASS, NU, ZERO
+    64'h1b72e82000000000,  //  431 fma H0R, PH0, INVS, ZERO
+    64'h1bb3e82000000000,  //  432 fma H1R, PH1, INVS, ZERO
+    64'h1bf4e82000000000,  //  433 fma H2R, PH2, INVS, ZERO
+    64'h1c35e82000000000,  //  434 fma H3R, PH3, INVS, ZERO
+    64'h1c76e82000000000,  //  435 fma H4R, PH4, INVS, ZERO
+    64'h10eddc3000000000,  //  436 fma DA, H0R, NU, DA
+    64'h112edc4000000000,  //  437 fma DT, H1R, NU, DT
+    64'h116fdc5000000000,  //  438 fma DP, H2R, NU, DP
+    64'h11b0dc6000000000,  //  439 fma DF, H3R, NU, DF
+    64'h11f1dc7000000000,  //  440 fma DR, H4R, NU, DR
+    64'h136dc8d800000000,  //  441 fma P00, -H0R, PH0, P00
+    64'h13adcce800000000,  //  442 fma P01, -H0R, PH1, P01
+    64'h13edd0f800000000,  //  443 fma P02, -H0R, PH2, P02
+    64'h142dd50800000000,  //  444 fma P03, -H0R, PH3, P03
+    64'h146dd91800000000,  //  445 fma P04, -H0R, PH4, P04
+    64'h14aecd2800000000,  //  446 fma P11, -H1R, PH1, P11
+    64'h14eed13800000000,  //  447 fma P12, -H1R, PH2, P12
+    64'h152ed54800000000,  //  448 fma P13, -H1R, PH3, P13
+    64'h156ed95800000000,  //  449 fma P14, -H1R, PH4, P14
+    64'h15afd16800000000,  //  450 fma P22, -H2R, PH2, P22
+    64'h15efd57800000000,  //  451 fma P23, -H2R, PH3, P23
+    64'h162fd98800000000,  //  452 fma P24, -H2R, PH4, P24
+    64'h1670d59800000000,  //  453 fma P33, -H3R, PH3, P33
+    64'h16b0d9a800000000,  //  454 fma P34, -H3R, PH4, P34
+    64'h16f1d9b800000000,  //  455 fma P44, -H4R, PH4, P44
+    64'h9ec0000000800000,  //  456 ldi TA, MIN_DIAG
+    64'h9f000000ff800000,  //  457 ldi TB, NEG_INF
+    64'h5ef9efc000000000,  //  458 sel TA, PASS, TA, TB
+    64'h4f0dec0000000000,  //  459 clt TB, P00, TA
+    64'h537cecd000000000,  //  460 sel P00, TB, TA, P00
+    64'h4f12ec0000000000,  //  461 clt TB, P11, TA
+    64'h54bced2000000000,  //  462 sel P11, TB, TA, P11
+    64'h4f16ec0000000000,  //  463 clt TB, P22, TA
+    64'h55bced6000000000,  //  464 sel P22, TB, TA, P22
+    64'h4f19ec0000000000,  //  465 clt TB, P33, TA
+    64'h567ced9000000000,  //  466 sel P33, TB, TA, P33
+    64'h4f1bec0000000000,  //  467 clt TB, P44, TA
+    64'h56fcedb000000000,  //  468 sel P44, TB, TA, P44
+    64'h9ec0000040000000,  //  469 ldi TA, 2.0
+    64'h1a79ee9800000000,  //  470 fma MASK, -PASS, TA, MASK
+    64'h4f02240000000000,  //  471 clt TB, ZERO, XT
+    64'h4f49080000000000,  //  472 clt TC, XT, ZERO
+    64'h6ec9000000000000,  //  473 abs TA, XT
+    64'h9c800000bf800000,  //  474 ldi PH0, -1.0
+    64'h5cfccbd000000000,  //  475 sel PH1, TB, PH0, TC
+    64'h4d3b000000000000,  //  476 clt PH2, TA, ONE
+    64'h9f0000003f000000,  //  477 ldi TB, 0.5
+    64'h3d7bf00000000000,  //  478 cle PH3, TA, TB
+    64'had80000000000101,  //  479 ld PH4, prm[SHAPE]
+    64'h7db6000000000000,  //  480 i2f PH4, PH4
+    64'h9f000000c0400000,  //  481 ldi TB, -3.0
+    64'h5f35f00000000000,  //  482 sel TB, PH3, TB, ONE
+    64'h5f75032000000000,  //  483 sel TC, PH3, ONE, PH0
+    64'h5f36f32000000000,  //  484 sel TB, PH4, TB, PH0
+    64'h5f76f40000000000,  //  485 sel TC, PH4, TC, ONE
+    64'h5f34f02000000000,  //  486 sel TB, PH2, TB, ZERO
+    64'h5f74f42000000000,  //  487 sel TC, PH2, TC, ZERO
+    64'h1afcefd000000000,  //  488 fma RT, TB, TA, TC
+    64'h1b3ccc2800000000,  //  489 fma RD, -TB, PH1, ZERO
+    64'haec0000000000002,  //  490 ld TA, in[2]
+    64'h1efba02000000000,  //  491 fma TA, TA, WN, ZERO
+    64'h1bac742000000000,  //  492 fma H1R, RD, BI1, ZERO
+    64'h1deb77b800000000,  //  493 fma NU, -RT, BI1, TA
+    64'h1b6b702000000000,  //  494 fma H0R, RT, BI0, ZERO
+    64'h1beb782000000000,  //  495 fma H2R, RT, BI2, ZERO
+    64'h1c2b7c2000000000,  //  496 fma H3R, RT, BI3, ZERO
+    64'h1c6b802000000000,  //  497 fma H4R, RT, BI4, ZERO
+    64'h1ded0f7800000000,  //  498 fma NU, -H0R, DA, NU
+    64'h1dee137800000000,  //  499 fma NU, -H1R, DT, NU
+    64'h1def177800000000,  //  500 fma NU, -H2R, DP, NU
+    64'h1df01b7800000000,  //  501 fma NU, -H3R, DF, NU
+    64'h1df11f7800000000,  //  502 fma NU, -H4R, DR, NU
+    64'h1c8db42000000000,  //  503 fma PH0, P00, H0R, ZERO
+    64'h1c8ebb2000000000,  //  504 fma PH0, P01, H1R, PH0
+    64'h1c8fbf2000000000,  //  505 fma PH0, P02, H2R, PH0
+    64'h1c90c32000000000,  //  506 fma PH0, P03, H3R, PH0
+    64'h1c91c72000000000,  //  507 fma PH0, P04, H4R, PH0
+    64'h1cceb42000000000,  //  508 fma PH1, P01, H0R, ZERO
+    64'h1cd2bb3000000000,  //  509 fma PH1, P11, H1R, PH1
+    64'h1cd3bf3000000000,  //  510 fma PH1, P12, H2R, PH1
+    64'h1cd4c33000000000,  //  511 fma PH1, P13, H3R, PH1
+    64'h1cd5c73000000000,  //  512 fma PH1, P14, H4R, PH1
+    64'h1d0fb42000000000,  //  513 fma PH2, P02, H0R, ZERO
+    64'h1d13bb4000000000,  //  514 fma PH2, P12, H1R, PH2
+    64'h1d16bf4000000000,  //  515 fma PH2, P22, H2R, PH2
+    64'h1d17c34000000000,  //  516 fma PH2, P23, H3R, PH2
+    64'h1d18c74000000000,  //  517 fma PH2, P24, H4R, PH2
+    64'h1d50b42000000000,  //  518 fma PH3, P03, H0R, ZERO
+    64'h1d54bb5000000000,  //  519 fma PH3, P13, H1R, PH3
+    64'h1d57bf5000000000,  //  520 fma PH3, P23, H2R, PH3
+    64'h1d59c35000000000,  //  521 fma PH3, P33, H3R, PH3
+    64'h1d5ac75000000000,  //  522 fma PH3, P34, H4R, PH3
+    64'h1d91b42000000000,  //  523 fma PH4, P04, H0R, ZERO
+    64'h1d95bb6000000000,  //  524 fma PH4, P14, H1R, PH4
+    64'h1d98bf6000000000,  //  525 fma PH4, P24, H2R, PH4
+    64'h1d9ac36000000000,  //  526 fma PH4, P34, H3R, PH4
+    64'h1d9bc76000000000,  //  527 fma PH4, P44, H4R, PH4
+    64'h1e2dca6000000000,  //  528 fma SV, H0R, PH0, RV
+    64'h1e2ecf8000000000,  //  529 fma SV, H1R, PH1, SV
+    64'h1e2fd38000000000,  //  530 fma SV, H2R, PH2, SV
+    64'h1e30d78000000000,  //  531 fma SV, H3R, PH3, SV
+    64'h1e31db8000000000,  //  532 fma SV, H4R, PH4, SV
+    64'h1ef7dc2000000000,  //  533 fma TA, NU, NU, ZERO
+    64'h1f27e02000000000,  //  534 fma TB, GAMMA, SV, ZERO
+    64'h3e7bf00000000000,  //  535 cle PASS, TA, TB
+    64'h5cb9c82000000000,  //  536 sel PH0, PASS, PH0, ZERO
+    64'h5cf9cc2000000000,  //  537 sel PH1, PASS, PH1, ZERO
+    64'h5d39d02000000000,  //  538 sel PH2, PASS, PH2, ZERO
+    64'h5d79d42000000000,  //  539 sel PH3, PASS, PH3, ZERO
+    64'h5db9d82000000000,  //  540 sel PH4, PASS, PH4, ZERO
+    64'h2e80e00000000000,  //  541 div INVS, ONE, SV
+    64'h5eb9e82000000000,  //  542 sel INVS, PASS, INVS, ZERO
+    64'h5df9dc2000000000,  //  543 sel NU, PASS, NU, ZERO
+    64'h1b72e82000000000,  //  544 fma H0R, PH0, INVS, ZERO
+    64'h1bb3e82000000000,  //  545 fma H1R, PH1, INVS, ZERO
+    64'h1bf4e82000000000,  //  546 fma H2R, PH2, INVS, ZERO
+    64'h1c35e82000000000,  //  547 fma H3R, PH3, INVS, ZERO
+    64'h1c76e82000000000,  //  548 fma H4R, PH4, INVS, ZERO
+    64'h10eddc3000000000,  //  549 fma DA, H0R, NU, DA
+    64'h112edc4000000000,  //  550 fma DT, H1R, NU, DT
+    64'h116fdc5000000000,  //  551 fma DP, H2R, NU, DP
+    64'h11b0dc6000000000,  //  552 fma DF, H3R, NU, DF
+    64'h11f1dc7000000000,  //  553 fma DR, H4R, NU, DR
+    64'h136dc8d800000000,  //  554 fma P00, -H0R, PH0, P00
+    64'h13adcce800000000,  //  555 fma P01, -H0R, PH1, P01
+    64'h13edd0f800000000,  //  556 fma P02, -H0R, PH2, P02
+    64'h142dd50800000000,  //  557 fma P03, -H0R, PH3, P03
+    64'h146dd91800000000,  //  558 fma P04, -H0R, PH4, P04
+    64'h14aecd2800000000,  //  559 fma P11, -H1R, PH1, P11
+    64'h14eed13800000000,  //  560 fma P12, -H1R, PH2, P12
+    64'h152ed54800000000,  //  561 fma P13, -H1R, PH3, P13
+    64'h156ed95800000000,  //  562 fma P14, -H1R, PH4, P14
+    64'h15afd16800000000,  //  563 fma P22, -H2R, PH2, P22
+    64'h15efd57800000000,  //  564 fma P23, -H2R, PH3, P23
+    64'h162fd98800000000,  //  565 fma P24, -H2R, PH4, P24
+    64'h1670d59800000000,  //  566 fma P33, -H3R, PH3, P33
+    64'h16b0d9a800000000,  //  567 fma P34, -H3R, PH4, P34
+    64'h16f1d9b800000000,  //  568 fma P44, -H4R, PH4, P44
+    64'h9ec0000000800000,  //  569 ldi TA, MIN_DIAG
+    64'h9f000000ff800000,  //  570 ldi TB, NEG_INF
+    64'h5ef9efc000000000,  //  571 sel TA, PASS, TA, TB
+    64'h4f0dec0000000000,  //  572 clt TB, P00, TA
+    64'h537cecd000000000,  //  573 sel P00, TB, TA, P00
+    64'h4f12ec0000000000,  //  574 clt TB, P11, TA
+    64'h54bced2000000000,  //  575 sel P11, TB, TA, P11
+    64'h4f16ec0000000000,  //  576 clt TB, P22, TA
+    64'h55bced6000000000,  //  577 sel P22, TB, TA, P22
+    64'h4f19ec0000000000,  //  578 clt TB, P33, TA
+    64'h567ced9000000000,  //  579 sel P33, TB, TA, P33
+    64'h4f1bec0000000000,  //  580 clt TB, P44, TA
+    64'h56fcedb000000000,  //  581 sel P44, TB, TA, P44
+    64'h9ec0000040800000,  //  582 ldi TA, 4.0
+    64'h1a79ee9800000000,  //  583 fma MASK, -PASS, TA, MASK
+    64'haec0000000000003,  //  584 ld TA, in[3]
+    64'h1efba02000000000,  //  585 fma TA, TA, WN, ZERO
+    64'h1bac882000000000,  //  586 fma H1R, RD, BQ1, ZERO
+    64'h1deb8bb800000000,  //  587 fma NU, -RT, BQ1, TA
+    64'h1b6b842000000000,  //  588 fma H0R, RT, BQ0, ZERO
+    64'h1beb8c2000000000,  //  589 fma H2R, RT, BQ2, ZERO
+    64'h1c2b902000000000,  //  590 fma H3R, RT, BQ3, ZERO
+    64'h1c6b942000000000,  //  591 fma H4R, RT, BQ4, ZERO
+    64'h1ded0f7800000000,  //  592 fma NU, -H0R, DA, NU
+    64'h1dee137800000000,  //  593 fma NU, -H1R, DT, NU
+    64'h1def177800000000,  //  594 fma NU, -H2R, DP, NU
+    64'h1df01b7800000000,  //  595 fma NU, -H3R, DF, NU
+    64'h1df11f7800000000,  //  596 fma NU, -H4R, DR, NU
+    64'h1c8db42000000000,  //  597 fma PH0, P00, H0R, ZERO
+    64'h1c8ebb2000000000,  //  598 fma PH0, P01, H1R, PH0
+    64'h1c8fbf2000000000,  //  599 fma PH0, P02, H2R, PH0
+    64'h1c90c32000000000,  //  600 fma PH0, P03, H3R, PH0
+    64'h1c91c72000000000,  //  601 fma PH0, P04, H4R, PH0
+    64'h1cceb42000000000,  //  602 fma PH1, P01, H0R, ZERO
+    64'h1cd2bb3000000000,  //  603 fma PH1, P11, H1R, PH1
+    64'h1cd3bf3000000000,  //  604 fma PH1, P12, H2R, PH1
+    64'h1cd4c33000000000,  //  605 fma PH1, P13, H3R, PH1
+    64'h1cd5c73000000000,  //  606 fma PH1, P14, H4R, PH1
+    64'h1d0fb42000000000,  //  607 fma PH2, P02, H0R, ZERO
+    64'h1d13bb4000000000,  //  608 fma PH2, P12, H1R, PH2
+    64'h1d16bf4000000000,  //  609 fma PH2, P22, H2R, PH2
+    64'h1d17c34000000000,  //  610 fma PH2, P23, H3R, PH2
+    64'h1d18c74000000000,  //  611 fma PH2, P24, H4R, PH2
+    64'h1d50b42000000000,  //  612 fma PH3, P03, H0R, ZERO
+    64'h1d54bb5000000000,  //  613 fma PH3, P13, H1R, PH3
+    64'h1d57bf5000000000,  //  614 fma PH3, P23, H2R, PH3
+    64'h1d59c35000000000,  //  615 fma PH3, P33, H3R, PH3
+    64'h1d5ac75000000000,  //  616 fma PH3, P34, H4R, PH3
+    64'h1d91b42000000000,  //  617 fma PH4, P04, H0R, ZERO
+    64'h1d95bb6000000000,  //  618 fma PH4, P14, H1R, PH4
+    64'h1d98bf6000000000,  //  619 fma PH4, P24, H2R, PH4
+    64'h1d9ac36000000000,  //  620 fma PH4, P34, H3R, PH4
+    64'h1d9bc76000000000,  //  621 fma PH4, P44, H4R, PH4
+    64'h1e2dca6000000000,  //  622 fma SV, H0R, PH0, RV
+    64'h1e2ecf8000000000,  //  623 fma SV, H1R, PH1, SV
+    64'h1e2fd38000000000,  //  624 fma SV, H2R, PH2, SV
+    64'h1e30d78000000000,  //  625 fma SV, H3R, PH3, SV
+    64'h1e31db8000000000,  //  626 fma SV, H4R, PH4, SV
+    64'h1ef7dc2000000000,  //  627 fma TA, NU, NU, ZERO
+    64'h1f27e02000000000,  //  628 fma TB, GAMMA, SV, ZERO
+    64'h3e7bf00000000000,  //  629 cle PASS, TA, TB
+    64'h5cb9c82000000000,  //  630 sel PH0, PASS, PH0, ZERO
+    64'h5cf9cc2000000000,  //  631 sel PH1, PASS, PH1, ZERO
+    64'h5d39d02000000000,  //  632 sel PH2, PASS, PH2, ZERO
+    64'h5d79d42000000000,  //  633 sel PH3, PASS, PH3, ZERO
+    64'h5db9d82000000000,  //  634 sel PH4, PASS, PH4, ZERO
+    64'h2e80e00000000000,  //  635 div INVS, ONE, SV
+    64'h5eb9e82000000000,  //  636 sel INVS, PASS, INVS, ZERO
+    64'h5df9dc2000000000,  //  637 sel NU, PASS, NU, ZERO
+    64'h1b72e82000000000,  //  638 fma H0R, PH0, INVS, ZERO
+    64'h1bb3e82000000000,  //  639 fma H1R, PH1, INVS, ZERO
+    64'h1bf4e82000000000,  //  640 fma H2R, PH2, INVS, ZERO
+    64'h1c35e82000000000,  //  641 fma H3R, PH3, INVS, ZERO
+    64'h1c76e82000000000,  //  642 fma H4R, PH4, INVS, ZERO
+    64'h10eddc3000000000,  //  643 fma DA, H0R, NU, DA
+    64'h112edc4000000000,  //  644 fma DT, H1R, NU, DT
+    64'h116fdc5000000000,  //  645 fma DP, H2R, NU, DP
+    64'h11b0dc6000000000,  //  646 fma DF, H3R, NU, DF
+    64'h11f1dc7000000000,  //  647 fma DR, H4R, NU, DR
+    64'h136dc8d800000000,  //  648 fma P00, -H0R, PH0, P00
+    64'h13adcce800000000,  //  649 fma P01, -H0R, PH1, P01
+    64'h13edd0f800000000,  //  650 fma P02, -H0R, PH2, P02
+    64'h142dd50800000000,  //  651 fma P03, -H0R, PH3, P03
+    64'h146dd91800000000,  //  652 fma P04, -H0R, PH4, P04
+    64'h14aecd2800000000,  //  653 fma P11, -H1R, PH1, P11
+    64'h14eed13800000000,  //  654 fma P12, -H1R, PH2, P12
+    64'h152ed54800000000,  //  655 fma P13, -H1R, PH3, P13
+    64'h156ed95800000000,  //  656 fma P14, -H1R, PH4, P14
+    64'h15afd16800000000,  //  657 fma P22, -H2R, PH2, P22
+    64'h15efd57800000000,  //  658 fma P23, -H2R, PH3, P23
+    64'h162fd98800000000,  //  659 fma P24, -H2R, PH4, P24
+    64'h1670d59800000000,  //  660 fma P33, -H3R, PH3, P33
+    64'h16b0d9a800000000,  //  661 fma P34, -H3R, PH4, P34
+    64'h16f1d9b800000000,  //  662 fma P44, -H4R, PH4, P44
+    64'h9ec0000000800000,  //  663 ldi TA, MIN_DIAG
+    64'h9f000000ff800000,  //  664 ldi TB, NEG_INF
+    64'h5ef9efc000000000,  //  665 sel TA, PASS, TA, TB
+    64'h4f0dec0000000000,  //  666 clt TB, P00, TA
+    64'h537cecd000000000,  //  667 sel P00, TB, TA, P00
+    64'h4f12ec0000000000,  //  668 clt TB, P11, TA
+    64'h54bced2000000000,  //  669 sel P11, TB, TA, P11
+    64'h4f16ec0000000000,  //  670 clt TB, P22, TA
+    64'h55bced6000000000,  //  671 sel P22, TB, TA, P22
+    64'h4f19ec0000000000,  //  672 clt TB, P33, TA
+    64'h567ced9000000000,  //  673 sel P33, TB, TA, P33
+    64'h4f1bec0000000000,  //  674 clt TB, P44, TA
+    64'h56fcedb000000000,  //  675 sel P44, TB, TA, P44
+    64'h9ec0000041000000,  //  676 ldi TA, 8.0
+    64'h1a79ee9800000000,  //  677 fma MASK, -PASS, TA, MASK
+    64'haec000000000010f,  //  678 ld TA, prm[L_OFFSET]
+    64'h1efb009800000000,  //  679 fma TA, -TA, ONE, XT
+    64'h4f02ec0000000000,  //  680 clt TB, ZERO, TA
+    64'h4f7b080000000000,  //  681 clt TC, TA, ZERO
+    64'h6efb000000000000,  //  682 abs TA, TA
+    64'h9c800000bf800000,  //  683 ldi PH0, -1.0
+    64'h5cfccbd000000000,  //  684 sel PH1, TB, PH0, TC
+    64'h4d3b000000000000,  //  685 clt PH2, TA, ONE
+    64'h9f0000003f000000,  //  686 ldi TB, 0.5
+    64'h3d7bf00000000000,  //  687 cle PH3, TA, TB
+    64'had80000000000101,  //  688 ld PH4, prm[SHAPE]
+    64'h7db6000000000000,  //  689 i2f PH4, PH4
+    64'h9f000000c0400000,  //  690 ldi TB, -3.0
+    64'h5f35f00000000000,  //  691 sel TB, PH3, TB, ONE
+    64'h5f75032000000000,  //  692 sel TC, PH3, ONE, PH0
+    64'h5f36f32000000000,  //  693 sel TB, PH4, TB, PH0
+    64'h5f76f40000000000,  //  694 sel TC, PH4, TC, ONE
+    64'h5f34f02000000000,  //  695 sel TB, PH2, TB, ZERO
+    64'h5f74f42000000000,  //  696 sel TC, PH2, TC, ZERO
+    64'h1afcefd000000000,  //  697 fma RT, TB, TA, TC
+    64'h1b3ccc2800000000,  //  698 fma RD, -TB, PH1, ZERO
+    64'haec0000000000004,  //  699 ld TA, in[4]
+    64'h1efba02000000000,  //  700 fma TA, TA, WN, ZERO
+    64'h1bac742000000000,  //  701 fma H1R, RD, BI1, ZERO
+    64'h1deb77b800000000,  //  702 fma NU, -RT, BI1, TA
+    64'h1b6b702000000000,  //  703 fma H0R, RT, BI0, ZERO
+    64'h1beb782000000000,  //  704 fma H2R, RT, BI2, ZERO
+    64'h1c2b7c2000000000,  //  705 fma H3R, RT, BI3, ZERO
+    64'h1c6b802000000000,  //  706 fma H4R, RT, BI4, ZERO
+    64'h1ded0f7800000000,  //  707 fma NU, -H0R, DA, NU
+    64'h1dee137800000000,  //  708 fma NU, -H1R, DT, NU
+    64'h1def177800000000,  //  709 fma NU, -H2R, DP, NU
+    64'h1df01b7800000000,  //  710 fma NU, -H3R, DF, NU
+    64'h1df11f7800000000,  //  711 fma NU, -H4R, DR, NU
+    64'h1c8db42000000000,  //  712 fma PH0, P00, H0R, ZERO
+    64'h1c8ebb2000000000,  //  713 fma PH0, P01, H1R, PH0
+    64'h1c8fbf2000000000,  //  714 fma PH0, P02, H2R, PH0
+    64'h1c90c32000000000,  //  715 fma PH0, P03, H3R, PH0
+    64'h1c91c72000000000,  //  716 fma PH0, P04, H4R, PH0
+    64'h1cceb42000000000,  //  717 fma PH1, P01, H0R, ZERO
+    64'h1cd2bb3000000000,  //  718 fma PH1, P11, H1R, PH1
+    64'h1cd3bf3000000000,  //  719 fma PH1, P12, H2R, PH1
+    64'h1cd4c33000000000,  //  720 fma PH1, P13, H3R, PH1
+    64'h1cd5c73000000000,  //  721 fma PH1, P14, H4R, PH1
+    64'h1d0fb42000000000,  //  722 fma PH2, P02, H0R, ZERO
+    64'h1d13bb4000000000,  //  723 fma PH2, P12, H1R, PH2
+    64'h1d16bf4000000000,  //  724 fma PH2, P22, H2R, PH2
+    64'h1d17c34000000000,  //  725 fma PH2, P23, H3R, PH2
+    64'h1d18c74000000000,  //  726 fma PH2, P24, H4R, PH2
+    64'h1d50b42000000000,  //  727 fma PH3, P03, H0R, ZERO
+    64'h1d54bb5000000000,  //  728 fma PH3, P13, H1R, PH3
+    64'h1d57bf5000000000,  //  729 fma PH3, P23, H2R, PH3
+    64'h1d59c35000000000,  //  730 fma PH3, P33, H3R, PH3
+    64'h1d5ac75000000000,  //  731 fma PH3, P34, H4R, PH3
+    64'h1d91b42000000000,  //  732 fma PH4, P04, H0R, ZERO
+    64'h1d95bb6000000000,  //  733 fma PH4, P14, H1R, PH4
+    64'h1d98bf6000000000,  //  734 fma PH4, P24, H2R, PH4
+    64'h1d9ac36000000000,  //  735 fma PH4, P34, H3R, PH4
+    64'h1d9bc76000000000,  //  736 fma PH4, P44, H4R, PH4
+    64'h1e2dca6000000000,  //  737 fma SV, H0R, PH0, RV
+    64'h1e2ecf8000000000,  //  738 fma SV, H1R, PH1, SV
+    64'h1e2fd38000000000,  //  739 fma SV, H2R, PH2, SV
+    64'h1e30d78000000000,  //  740 fma SV, H3R, PH3, SV
+    64'h1e31db8000000000,  //  741 fma SV, H4R, PH4, SV
+    64'h1ef7dc2000000000,  //  742 fma TA, NU, NU, ZERO
+    64'h1f27e02000000000,  //  743 fma TB, GAMMA, SV, ZERO
+    64'h3e7bf00000000000,  //  744 cle PASS, TA, TB
+    64'h5cb9c82000000000,  //  745 sel PH0, PASS, PH0, ZERO
+    64'h5cf9cc2000000000,  //  746 sel PH1, PASS, PH1, ZERO
+    64'h5d39d02000000000,  //  747 sel PH2, PASS, PH2, ZERO
+    64'h5d79d42000000000,  //  748 sel PH3, PASS, PH3, ZERO
+    64'h5db9d82000000000,  //  749 sel PH4, PASS, PH4, ZERO
+    64'h2e80e00000000000,  //  750 div INVS, ONE, SV
+    64'h5eb9e82000000000,  //  751 sel INVS, PASS, INVS, ZERO
+    64'h5df9dc2000000000,  //  752 sel NU, PASS, NU, ZERO
+    64'h1b72e82000000000,  //  753 fma H0R, PH0, INVS, ZERO
+    64'h1bb3e82000000000,  //  754 fma H1R, PH1, INVS, ZERO
+    64'h1bf4e82000000000,  //  755 fma H2R, PH2, INVS, ZERO
+    64'h1c35e82000000000,  //  756 fma H3R, PH3, INVS, ZERO
+    64'h1c76e82000000000,  //  757 fma H4R, PH4, INVS, ZERO
+    64'h10eddc3000000000,  //  758 fma DA, H0R, NU, DA
+    64'h112edc4000000000,  //  759 fma DT, H1R, NU, DT
+    64'h116fdc5000000000,  //  760 fma DP, H2R, NU, DP
+    64'h11b0dc6000000000,  //  761 fma DF, H3R, NU, DF
+    64'h11f1dc7000000000,  //  762 fma DR, H4R, NU, DR
+    64'h136dc8d800000000,  //  763 fma P00, -H0R, PH0, P00
+    64'h13adcce800000000,  //  764 fma P01, -H0R, PH1, P01
+    64'h13edd0f800000000,  //  765 fma P02, -H0R, PH2, P02
+    64'h142dd50800000000,  //  766 fma P03, -H0R, PH3, P03
+    64'h146dd91800000000,  //  767 fma P04, -H0R, PH4, P04
+    64'h14aecd2800000000,  //  768 fma P11, -H1R, PH1, P11
+    64'h14eed13800000000,  //  769 fma P12, -H1R, PH2, P12
+    64'h152ed54800000000,  //  770 fma P13, -H1R, PH3, P13
+    64'h156ed95800000000,  //  771 fma P14, -H1R, PH4, P14
+    64'h15afd16800000000,  //  772 fma P22, -H2R, PH2, P22
+    64'h15efd57800000000,  //  773 fma P23, -H2R, PH3, P23
+    64'h162fd98800000000,  //  774 fma P24, -H2R, PH4, P24
+    64'h1670d59800000000,  //  775 fma P33, -H3R, PH3, P33
+    64'h16b0d9a800000000,  //  776 fma P34, -H3R, PH4, P34
+    64'h16f1d9b800000000,  //  777 fma P44, -H4R, PH4, P44
+    64'h9ec0000000800000,  //  778 ldi TA, MIN_DIAG
+    64'h9f000000ff800000,  //  779 ldi TB, NEG_INF
+    64'h5ef9efc000000000,  //  780 sel TA, PASS, TA, TB
+    64'h4f0dec0000000000,  //  781 clt TB, P00, TA
+    64'h537cecd000000000,  //  782 sel P00, TB, TA, P00
+    64'h4f12ec0000000000,  //  783 clt TB, P11, TA
+    64'h54bced2000000000,  //  784 sel P11, TB, TA, P11
+    64'h4f16ec0000000000,  //  785 clt TB, P22, TA
+    64'h55bced6000000000,  //  786 sel P22, TB, TA, P22
+    64'h4f19ec0000000000,  //  787 clt TB, P33, TA
+    64'h567ced9000000000,  //  788 sel P33, TB, TA, P33
+    64'h4f1bec0000000000,  //  789 clt TB, P44, TA
+    64'h56fcedb000000000,  //  790 sel P44, TB, TA, P44
+    64'h9ec0000041800000,  //  791 ldi TA, 16.0
+    64'h1a79ee9800000000,  //  792 fma MASK, -PASS, TA, MASK
+    64'haec0000000000005,  //  793 ld TA, in[5]
+    64'h1efba02000000000,  //  794 fma TA, TA, WN, ZERO
+    64'h1bac882000000000,  //  795 fma H1R, RD, BQ1, ZERO
+    64'h1deb8bb800000000,  //  796 fma NU, -RT, BQ1, TA
+    64'h1b6b842000000000,  //  797 fma H0R, RT, BQ0, ZERO
+    64'h1beb8c2000000000,  //  798 fma H2R, RT, BQ2, ZERO
+    64'h1c2b902000000000,  //  799 fma H3R, RT, BQ3, ZERO
+    64'h1c6b942000000000,  //  800 fma H4R, RT, BQ4, ZERO
+    64'h1ded0f7800000000,  //  801 fma NU, -H0R, DA, NU
+    64'h1dee137800000000,  //  802 fma NU, -H1R, DT, NU
+    64'h1def177800000000,  //  803 fma NU, -H2R, DP, NU
+    64'h1df01b7800000000,  //  804 fma NU, -H3R, DF, NU
+    64'h1df11f7800000000,  //  805 fma NU, -H4R, DR, NU
+    64'h1c8db42000000000,  //  806 fma PH0, P00, H0R, ZERO
+    64'h1c8ebb2000000000,  //  807 fma PH0, P01, H1R, PH0
+    64'h1c8fbf2000000000,  //  808 fma PH0, P02, H2R, PH0
+    64'h1c90c32000000000,  //  809 fma PH0, P03, H3R, PH0
+    64'h1c91c72000000000,  //  810 fma PH0, P04, H4R, PH0
+    64'h1cceb42000000000,  //  811 fma PH1, P01, H0R, ZERO
+    64'h1cd2bb3000000000,  //  812 fma PH1, P11, H1R, PH1
+    64'h1cd3bf3000000000,  //  813 fma PH1, P12, H2R, PH1
+    64'h1cd4c33000000000,  //  814 fma PH1, P13, H3R, PH1
+    64'h1cd5c73000000000,  //  815 fma PH1, P14, H4R, PH1
+    64'h1d0fb42000000000,  //  816 fma PH2, P02, H0R, ZERO
+    64'h1d13bb4000000000,  //  817 fma PH2, P12, H1R, PH2
+    64'h1d16bf4000000000,  //  818 fma PH2, P22, H2R, PH2
+    64'h1d17c34000000000,  //  819 fma PH2, P23, H3R, PH2
+    64'h1d18c74000000000,  //  820 fma PH2, P24, H4R, PH2
+    64'h1d50b42000000000,  //  821 fma PH3, P03, H0R, ZERO
+    64'h1d54bb5000000000,  //  822 fma PH3, P13, H1R, PH3
+    64'h1d57bf5000000000,  //  823 fma PH3, P23, H2R, PH3
+    64'h1d59c35000000000,  //  824 fma PH3, P33, H3R, PH3
+    64'h1d5ac75000000000,  //  825 fma PH3, P34, H4R, PH3
+    64'h1d91b42000000000,  //  826 fma PH4, P04, H0R, ZERO
+    64'h1d95bb6000000000,  //  827 fma PH4, P14, H1R, PH4
+    64'h1d98bf6000000000,  //  828 fma PH4, P24, H2R, PH4
+    64'h1d9ac36000000000,  //  829 fma PH4, P34, H3R, PH4
+    64'h1d9bc76000000000,  //  830 fma PH4, P44, H4R, PH4
+    64'h1e2dca6000000000,  //  831 fma SV, H0R, PH0, RV
+    64'h1e2ecf8000000000,  //  832 fma SV, H1R, PH1, SV
+    64'h1e2fd38000000000,  //  833 fma SV, H2R, PH2, SV
+    64'h1e30d78000000000,  //  834 fma SV, H3R, PH3, SV
+    64'h1e31db8000000000,  //  835 fma SV, H4R, PH4, SV
+    64'h1ef7dc2000000000,  //  836 fma TA, NU, NU, ZERO
+    64'h1f27e02000000000,  //  837 fma TB, GAMMA, SV, ZERO
+    64'h3e7bf00000000000,  //  838 cle PASS, TA, TB
+    64'h5cb9c82000000000,  //  839 sel PH0, PASS, PH0, ZERO
+    64'h5cf9cc2000000000,  //  840 sel PH1, PASS, PH1, ZERO
+    64'h5d39d02000000000,  //  841 sel PH2, PASS, PH2, ZERO
+    64'h5d79d42000000000,  //  842 sel PH3, PASS, PH3, ZERO
+    64'h5db9d82000000000,  //  843 sel PH4, PASS, PH4, ZERO
+    64'h2e80e00000000000,  //  844 div INVS, ONE, SV
+    64'h5eb9e82000000000,  //  845 sel INVS, PASS, INVS, ZERO
+    64'h5df9dc2000000000,  //  846 sel NU, PASS, NU, ZERO
+    64'h1b72e82000000000,  //  847 fma H0R, PH0, INVS, ZERO
+    64'h1bb3e82000000000,  //  848 fma H1R, PH1, INVS, ZERO
+    64'h1bf4e82000000000,  //  849 fma H2R, PH2, INVS, ZERO
+    64'h1c35e82000000000,  //  850 fma H3R, PH3, INVS, ZERO
+    64'h1c76e82000000000,  //  851 fma H4R, PH4, INVS, ZERO
+    64'h10eddc3000000000,  //  852 fma DA, H0R, NU, DA
+    64'h112edc4000000000,  //  853 fma DT, H1R, NU, DT
+    64'h116fdc5000000000,  //  854 fma DP, H2R, NU, DP
+    64'h11b0dc6000000000,  //  855 fma DF, H3R, NU, DF
+    64'h11f1dc7000000000,  //  856 fma DR, H4R, NU, DR
+    64'h136dc8d800000000,  //  857 fma P00, -H0R, PH0, P00
+    64'h13adcce800000000,  //  858 fma P01, -H0R, PH1, P01
+    64'h13edd0f800000000,  //  859 fma P02, -H0R, PH2, P02
+    64'h142dd50800000000,  //  860 fma P03, -H0R, PH3, P03
+    64'h146dd91800000000,  //  861 fma P04, -H0R, PH4, P04
+    64'h14aecd2800000000,  //  862 fma P11, -H1R, PH1, P11
+    64'h14eed13800000000,  //  863 fma P12, -H1R, PH2, P12
+    64'h152ed54800000000,  //  864 fma P13, -H1R, PH3, P13
+    64'h156ed95800000000,  //  865 fma P14, -H1R, PH4, P14
+    64'h15afd16800000000,  //  866 fma P22, -H2R, PH2, P22
+    64'h15efd57800000000,  //  867 fma P23, -H2R, PH3, P23
+    64'h162fd98800000000,  //  868 fma P24, -H2R, PH4, P24
+    64'h1670d59800000000,  //  869 fma P33, -H3R, PH3, P33
+    64'h16b0d9a800000000,  //  870 fma P34, -H3R, PH4, P34
+    64'h16f1d9b800000000,  //  871 fma P44, -H4R, PH4, P44
+    64'h9ec0000000800000,  //  872 ldi TA, MIN_DIAG
+    64'h9f000000ff800000,  //  873 ldi TB, NEG_INF
+    64'h5ef9efc000000000,  //  874 sel TA, PASS, TA, TB
+    64'h4f0dec0000000000,  //  875 clt TB, P00, TA
+    64'h537cecd000000000,  //  876 sel P00, TB, TA, P00
+    64'h4f12ec0000000000,  //  877 clt TB, P11, TA
+    64'h54bced2000000000,  //  878 sel P11, TB, TA, P11
+    64'h4f16ec0000000000,  //  879 clt TB, P22, TA
+    64'h55bced6000000000,  //  880 sel P22, TB, TA, P22
+    64'h4f19ec0000000000,  //  881 clt TB, P33, TA
+    64'h567ced9000000000,  //  882 sel P33, TB, TA, P33
+    64'h4f1bec0000000000,  //  883 clt TB, P44, TA
+    64'h56fcedb000000000,  //  884 sel P44, TB, TA, P44
+    64'h9ec0000042000000,  //  885 ldi TA, 32.0
+    64'h1a79ee9800000000,  //  886 fma MASK, -PASS, TA, MASK
+    64'h4f02a40000000000,  //  887 clt TB, ZERO, MASK
+    64'h4eeaf80000000000,  //  888 clt TA, COUNT, SATC
+    64'h1eea03b000000000,  //  889 fma TA, COUNT, ONE, TA
+    64'h5abcec1000000000,  //  890 sel COUNT, TB, TA, NISO
+    64'h1208003000000000,  //  891 fma XA, XA, ONE, DA
+    64'h1249004000000000,  //  892 fma XT, XT, ONE, DT
+    64'h128a005000000000,  //  893 fma XP, XP, ONE, DP
+    64'h12cb006000000000,  //  894 fma XF, XF, ONE, DF
+    64'h130c007000000000,  //  895 fma XR, XR, ONE, DR
+    64'haec0000000000008,  //  896 ld TA, in[IN_RELOAD]
+    64'haf00000000000218,  //  897 ld TB, state[S_ISOLATED]
+    64'h59bb0bc000000000,  //  898 sel FROZEN, TA, ZERO, TB
+    64'h3ec2a80000000000,  //  899 cle TA, ZERO, COUNT
+    64'h4f01080000000000,  //  900 clt TB, NISO, ZERO
+    64'h5efcec2000000000,  //  901 sel TA, TB, TA, ZERO
+    64'h59e60bb000000000,  //  902 sel NEWISO, FROZEN, ZERO, TA
+    64'h5a26027000000000,  //  903 sel ISO, FROZEN, ONE, NEWISO
+    64'haec0000000000006,  //  904 ld TA, in[IN_SAMPLES]
+    64'habc0000000000104,  //  905 ld TSR, prm[TS]
+    64'h1b7bbc2000000000,  //  906 fma T, TA, TSR, ZERO
+    64'haf00000000000007,  //  907 ld TB, in[IN_PERIODS]
+    64'h2badf00000000000,  //  908 div T1N, T, TB
+    64'haec0000000000009,  //  909 ld TA, in[IN_LOADED]
+    64'h4f00f00000000000,  //  910 clt TB, ONE, TB
+    64'h5efb03c000000000,  //  911 sel TA, TA, ONE, TB
+    64'h5eff03b000000000,  //  912 sel TA, START, ONE, TA
+    64'haf40000000000215,  //  913 ld TC, state[S_DFREQ]
+    64'h5cbb0bd000000000,  //  914 sel CARRY, TA, ZERO, TC
+    64'h9f0000003f000000,  //  915 ldi TB, 0.5
+    64'h1f2ef02000000000,  //  916 fma TB, T1N, TB, ZERO
+    64'h1eccf0b000000000,  //  917 fma TA, XR, TB, XF
+    64'h1efbb8a000000000,  //  918 fma TA, TA, T1N, XP
+    64'h9f0000004f800000,  //  919 ldi TB, TWO_POW_32
+    64'h1efbf02000000000,  //  920 fma TA, TA, TB, ZERO
+    64'h8c3b000000000000,  //  921 f2i PSTEP, TA
+    64'h5c280b0000000000,  //  922 sel PSTEP, ISO, ZERO, PSTEP
+    64'h1eccb8b000000000,  //  923 fma TA, XR, T1N, XF
+    64'h1ef203b800000000,  //  924 fma TA, -CARRY, ONE, TA
+    64'h1efbbc2000000000,  //  925 fma TA, TA, TSR, ZERO
+    64'h9f00000057800000,  //  926 ldi TB, TWO_POW_48
+    64'h1efbf02000000000,  //  927 fma TA, TA, TB, ZERO
+    64'h8c7b000000000000,  //  928 f2i FSTEP, TA
+    64'h5c680b1000000000,  //  929 sel FSTEP, ISO, ZERO, FSTEP
+    64'hc030000000000000,  //  930 out 0, PSTEP
+    64'hc031000000000001,  //  931 out 1, FSTEP
+    64'h7ef0000000000000,  //  932 i2f TA, PSTEP
+    64'h9f0000002f800000,  //  933 ldi TB, TWO_POW_M32
+    64'h1efbf02000000000,  //  934 fma TA, TA, TB, ZERO
+    64'hb03b000000000214,  //  935 st state[S_DPHASE], TA
+    64'h7ef1000000000000,  //  936 i2f TA, FSTEP
+    64'h9f00000027800000,  //  937 ldi TB, TWO_POW_M48
+    64'h1efbf02000000000,  //  938 fma TA, TA, TB, ZERO
+    64'h2efbbc0000000000,  //  939 div TA, TA, TSR
+    64'h1efb032000000000,  //  940 fma TA, TA, ONE, CARRY
+    64'h5ee80bb000000000,  //  941 sel TA, ISO, ZERO, TA
+    64'hb03b000000000215,  //  942 st state[S_DFREQ], TA
+    64'haec0000000000216,  //  943 ld TA, state[S_T1]
+    64'h5ee6eee000000000,  //  944 sel TA, FROZEN, TA, T1N
+    64'hb03b000000000216,  //  945 st state[S_T1], TA
+    64'haec0000000000200,  //  946 ld TA, state[S_A]
+    64'h5ee6ec8000000000,  //  947 sel TA, FROZEN, TA, XA
+    64'hb03b000000000200,  //  948 st state[S_A], TA
+    64'hc03b000000000002,  //  949 out 2, TA
+    64'haec0000000000201,  //  950 ld TA, state[S_CODE]
+    64'h5ee6ec9000000000,  //  951 sel TA, FROZEN, TA, XT
+    64'hb03b000000000201,  //  952 st state[S_CODE], TA
+    64'hc03b000000000003,  //  953 out 3, TA
+    64'haec0000000000202,  //  954 ld TA, state[S_PHASE]
+    64'h5ee6eca000000000,  //  955 sel TA, FROZEN, TA, XP
+    64'hb03b000000000202,  //  956 st state[S_PHASE], TA
+    64'hc03b000000000004,  //  957 out 4, TA
+    64'haec0000000000203,  //  958 ld TA, state[S_FREQ]
+    64'h5ee6ecb000000000,  //  959 sel TA, FROZEN, TA, XF
+    64'hb03b000000000203,  //  960 st state[S_FREQ], TA
+    64'hc03b000000000005,  //  961 out 5, TA
+    64'haec0000000000204,  //  962 ld TA, state[S_RATE]
+    64'h5ee6ecc000000000,  //  963 sel TA, FROZEN, TA, XR
+    64'hb03b000000000204,  //  964 st state[S_RATE], TA
+    64'hc03b000000000006,  //  965 out 6, TA
+    64'haec0000000000205,  //  966 ld TA, state[S_P00]
+    64'h5ee6ecd000000000,  //  967 sel TA, FROZEN, TA, P00
+    64'hb03b000000000205,  //  968 st state[S_P00], TA
+    64'hc03b00000000000a,  //  969 out 10, TA
+    64'haec000000000020a,  //  970 ld TA, state[S_P11]
+    64'h5ee6ed2000000000,  //  971 sel TA, FROZEN, TA, P11
+    64'hb03b00000000020a,  //  972 st state[S_P11], TA
+    64'hc03b00000000000b,  //  973 out 11, TA
+    64'haec000000000020e,  //  974 ld TA, state[S_P22]
+    64'h5ee6ed6000000000,  //  975 sel TA, FROZEN, TA, P22
+    64'hb03b00000000020e,  //  976 st state[S_P22], TA
+    64'hc03b00000000000c,  //  977 out 12, TA
+    64'haec0000000000211,  //  978 ld TA, state[S_P33]
+    64'h5ee6ed9000000000,  //  979 sel TA, FROZEN, TA, P33
+    64'hb03b000000000211,  //  980 st state[S_P33], TA
+    64'hc03b00000000000d,  //  981 out 13, TA
+    64'haec0000000000213,  //  982 ld TA, state[S_P44]
+    64'h5ee6edb000000000,  //  983 sel TA, FROZEN, TA, P44
+    64'hb03b000000000213,  //  984 st state[S_P44], TA
+    64'hc03b00000000000e,  //  985 out 14, TA
+    64'haec0000000000206,  //  986 ld TA, state[S_P01]
+    64'h5ee6ece000000000,  //  987 sel TA, FROZEN, TA, P01
+    64'hb03b000000000206,  //  988 st state[S_P01], TA
+    64'haec0000000000207,  //  989 ld TA, state[S_P02]
+    64'h5ee6ecf000000000,  //  990 sel TA, FROZEN, TA, P02
+    64'hb03b000000000207,  //  991 st state[S_P02], TA
+    64'haec0000000000208,  //  992 ld TA, state[S_P03]
+    64'h5ee6ed0000000000,  //  993 sel TA, FROZEN, TA, P03
+    64'hb03b000000000208,  //  994 st state[S_P03], TA
+    64'haec0000000000209,  //  995 ld TA, state[S_P04]
+    64'h5ee6ed1000000000,  //  996 sel TA, FROZEN, TA, P04
+    64'hb03b000000000209,  //  997 st state[S_P04], TA
+    64'haec000000000020b,  //  998 ld TA, state[S_P12]
+    64'h5ee6ed3000000000,  //  999 sel TA, FROZEN, TA, P12
+    64'hb03b00000000020b,  // 1000 st state[S_P12], TA
+    64'haec000000000020c,  // 1001 ld TA, state[S_P13]
+    64'h5ee6ed4000000000,  // 1002 sel TA, FROZEN, TA, P13
+    64'hb03b00000000020c,  // 1003 st state[S_P13], TA
+    64'haec000000000020d,  // 1004 ld TA, state[S_P14]
+    64'h5ee6ed5000000000,  // 1005 sel TA, FROZEN, TA, P14
+    64'hb03b00000000020d,  // 1006 st state[S_P14], TA
+    64'haec000000000020f,  // 1007 ld TA, state[S_P23]
+    64'h5ee6ed7000000000,  // 1008 sel TA, FROZEN, TA, P23
+    64'hb03b00000000020f,  // 1009 st state[S_P23], TA
+    64'haec0000000000210,  // 1010 ld TA, state[S_P24]
+    64'h5ee6ed8000000000,  // 1011 sel TA, FROZEN, TA, P24
+    64'hb03b000000000210,  // 1012 st state[S_P24], TA
+    64'haec0000000000212,  // 1013 ld TA, state[S_P34]
+    64'h5ee6eda000000000,  // 1014 sel TA, FROZEN, TA, P34
+    64'hb03b000000000212,  // 1015 st state[S_P34], TA
+    64'h1f2a001400000000,  // 1016 fma TB, COUNT, ONE, -NISO
+    64'haec0000000000217,  // 1017 ld TA, state[S_COUNT]
+    64'h5ee6efc000000000,  // 1018 sel TA, FROZEN, TA, TB
+    64'hb03b000000000217,  // 1019 st state[S_COUNT], TA
+    64'h8efb000000000000,  // 1020 f2i TA, TA
+    64'hc03b000000000008,  // 1021 out 8, TA
+    64'hb028000000000218,  // 1022 st state[S_ISOLATED], ISO
+    64'h8ee8000000000000,  // 1023 f2i TA, ISO
+    64'hc03b000000000009,  // 1024 out 9, TA
+    64'h8ee7000000000000,  // 1025 f2i TA, NEWISO
+    64'hc03b00000000000f,  // 1026 out 15, TA
+    64'h8ee9000000000000,  // 1027 f2i TA, MASK
+    64'hc03b000000000007  // 1028 out 7, TA
   };
 
 endpackage

@@ -168,7 +168,11 @@ class ChannelFilter:
         phi[PHASE, FREQ] = t
         phi[PHASE, RATE] = t * t / 2.0
         phi[FREQ, RATE] = t
-        x_pred = phi @ x
+        # element by element as specified, so that a NaN or infinity stays in its own element
+        x_pred = x.copy()
+        x_pred[CODE] = x[CODE] + beta * x[FREQ] * t + beta * x[RATE] * t * t / 2.0
+        x_pred[PHASE] = x[PHASE] + x[FREQ] * t + x[RATE] * t * t / 2.0
+        x_pred[FREQ] = x[FREQ] + x[RATE] * t
 
         # CORRECTIONS OF THE LAST LOAD EPOCH
         lag = t - t_freq

@@ -109,6 +109,13 @@ module tb_kf_filter;
     return $bitstoreal({bits[31], exponent, bits[22:0], 29'd0});
   endfunction
 
+  // By the bits, because a compiler may fold value != value to false.
+  function automatic bit is_nan(real value);
+    logic [63:0] bits;
+    bits = $realtobits(value);
+    return bits[62:52] == '1 && bits[51:0] != '0;
+  endfunction
+
   function automatic real magnitude(real value);
     return value < 0.0 ? -value : value;
   endfunction
@@ -448,12 +455,24 @@ module tb_kf_filter;
       `YF_CHECK_EQ(actual[index].new_isolation, expected[index].new_isolation, $sformatf(
                    "item %0d new isolation", index));
       for (int k = 0; k < FIELDS; k++) begin
-        real seen, diff;
-        seen = float32_value(actual[index].state[k]);
-        diff = magnitude(seen - expected_state[index][k]);
+        real seen, diff, reference;
+        seen      = float32_value(actual[index].state[k]);
+        reference = expected_state[index][k];
+
+        // a NaN or an infinity of the model must be matched exactly
+        if (is_nan(reference)) begin
+          `YF_CHECK(is_nan(seen), $sformatf("item %0d %s %g, model NaN", index, names[k], seen));
+          continue;
+        end
+        if (magnitude(reference) > 1.0e308) begin
+          `YF_CHECK(seen == reference, $sformatf(
+                    "item %0d %s %g, model %g", index, names[k], seen, reference));
+          continue;
+        end
+        diff = magnitude(seen - reference);
         `YF_CHECK(diff <= tolerance[index][k], $sformatf(
                   "item %0d %s %g, model %g within %g", index, names[k], seen,
-                  expected_state[index][k], tolerance[index][k]));
+                  reference, tolerance[index][k]));
         if (diff > worst_diff[k]) worst_diff[k] = diff;
         if (diff / tolerance[index][k] > worst_ratio[k]) worst_ratio[k] = diff / tolerance[index][k];
       end

@@ -65,6 +65,13 @@ kf_filter_miss_twice_FILES      := $(KF_FILTER_FILES)
 kf_filter_miss_twice_ARGS       := +seed=10
 kf_filter_miss_twice_GEN        := $(KF_FILTER_GEN) miss_twice --seed 10
 
+# NaN and infinity planted in P, x and the bank, next to clean channels that are replayed alone
+TESTS                           += kf_filter_planted
+kf_filter_planted_TOP           := tb_kf_filter
+kf_filter_planted_FILES         := $(KF_FILTER_FILES)
+kf_filter_planted_ARGS          := +seed=11
+kf_filter_planted_GEN           := $(KF_FILTER_GEN) planted --seed 11
+
 # FULL LOAD WITH A STALLED COMPOSER
 TESTS                      += kf_filter_load
 kf_filter_load_TOP         := tb_kf_filter

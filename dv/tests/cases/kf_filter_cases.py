@@ -306,7 +306,8 @@ def step_unit(step):
 
 def tolerances(prm, t, result, step_units):
     """Amplitude, code, phase, frequency, rate, then the two steps in their own units."""
-    states = [1e-3 * abs(prm[kf.A_INIT]), 1e-3, 1e-3, 0.01, 1e-3 / t]
+    amplitude = abs(prm[kf.A_INIT]) if math.isfinite(prm[kf.A_INIT]) else 1.0
+    states = [1e-3 * amplitude, 1e-3, 1e-3, 0.01, 1e-3 / t]
     if step_units:
         return states + [step_units * step_unit(result.phase_step),
                          step_units * step_unit(result.freq_step)]
@@ -600,6 +601,48 @@ def scenario_miss_twice(v, rng):
     missed_run(v, rng, 1, [4, 5])
 
 
+# A NaN or an infinity planted in the covariance, the state or the bank, where the float64 model's
+# matrix products and the engine's element-wise prediction agree on which elements hold it. An
+# infinity in P is planted as -inf, because +inf in P gives NaN from zero terms of the model's
+# product where the engine keeps the infinity.
+PLANTS = {
+    "P0_PHASE NaN": {kf.P0_A + 2: float("nan")},
+    "P0_FREQ -inf": {kf.P0_A + 3: float("-inf")},
+    "A_INIT NaN": {kf.A_INIT: float("nan")},
+    "A_INIT +inf": {kf.A_INIT: float("inf")},
+    "H0 NaN": {kf.H0: float("nan")},
+    "Q_AMP -inf": {kf.Q_AMP: float("-inf")},
+}
+
+
+def scenario_planted(v, rng):
+    clean = []
+    for channel in range(3):
+        sc = mixed_scenario(channel, rng)
+        sc.periods = 1
+        v.params(channel, 0, bank_values(sc))
+        clean.append(Channel(v, channel, sc, rng))
+    planted = []
+    for channel, (name, change) in enumerate(PLANTS.items(), start=3):
+        sc = Scenario(freq0=3.0)
+        v.params(channel, 0, bank_values(sc, change))
+        planted.append(Channel(v, channel, sc, rng))
+    indices = {ch.channel: [] for ch in clean}
+    sent = []
+    for _ in range(8):
+        for ch in clean + planted:
+            with np.errstate(invalid="ignore", over="ignore"):
+                index, result = ch.update()
+            if ch in clean:
+                indices[ch.channel].append(index)
+                sent.append((ch.channel, v.stim[-1]))
+            elif result.fail != 0x3F:
+                sys.exit(f"planted: channel {ch.channel} passed a scalar update in the model")
+    v.barrier()
+    replay(v, clean, indices, sent, alone=True)
+    summary(v, clean)
+
+
 SCENARIOS = {
     "accuracy": scenario_accuracy,
     "intervals": scenario_intervals,
@@ -611,6 +654,7 @@ SCENARIOS = {
     "miss_periods": scenario_miss_periods,
     "miss_flip": scenario_miss_flip,
     "miss_twice": scenario_miss_twice,
+    "planted": scenario_planted,
 }
 LATENCY_LIMITS = {"load": 600000}
 
