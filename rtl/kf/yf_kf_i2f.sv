@@ -1,8 +1,8 @@
-// Signed integer to binary32 conversion, round to nearest even, in five stages.
+// Signed integer to binary32 conversion, round to nearest even, in six stages.
 module yf_kf_i2f #(
     parameter  int unsigned WIDTH  = 32,
     parameter  int unsigned TAG_W  = 1,
-    localparam int unsigned LATENCY = 5
+    localparam int unsigned LATENCY = 6
 ) (
     input  logic                    i_clk,
     input  logic                    i_rst_n,
@@ -102,27 +102,43 @@ module yf_kf_i2f #(
     zero_4_r     <= zero_3_r;
   end
 
-  // ROUND AND PACK
+  // ROUND
   logic [MANT_W-1:0] mant;
   logic              guard;
   logic              sticky;
-  logic [  MANT_W:0] rounded;
-  logic [       7:0] exponent;
+  logic              neg_5_r;
+  logic [  MANT_W:0] rounded_5_r;
+  logic [       7:0] exponent_5_r;
+  logic              zero_5_r;
+  logic              inexact_5_r;
 
-  assign mant     = norm_4_r[WIDTH-1-:MANT_W];
-  assign guard    = norm_4_r[ROUND_W-1];
-  assign sticky   = (ROUND_W > 1) ? |norm_4_r[ROUND_W-2:0] : 1'b0;
-  assign rounded  = {1'b0, mant} + (MANT_W + 1)'(guard && (sticky || mant[0]));
-  assign exponent = exponent_4_r + 8'(rounded[MANT_W]);
+  assign mant   = norm_4_r[WIDTH-1-:MANT_W];
+  assign guard  = norm_4_r[ROUND_W-1];
+  assign sticky = (ROUND_W > 1) ? |norm_4_r[ROUND_W-2:0] : 1'b0;
 
   always_ff @(posedge i_clk) begin
-    if (zero_4_r) begin
+    neg_5_r      <= neg_4_r;
+    rounded_5_r  <= {1'b0, mant} + (MANT_W + 1)'(guard && (sticky || mant[0]));
+    exponent_5_r <= exponent_4_r;
+    zero_5_r     <= zero_4_r;
+    inexact_5_r  <= guard || sticky;
+  end
+
+  // PACK
+  // The exponent takes the mantissa's carry a stage after the rounding add, to keep the two
+  // carry chains in separate cycles.
+  logic [7:0] exponent;
+
+  assign exponent = exponent_5_r + 8'(rounded_5_r[MANT_W]);
+
+  always_ff @(posedge i_clk) begin
+    if (zero_5_r) begin
       o_result <= '0;
     end else begin
       // A carry out of the mantissa leaves it all zero below the hidden bit.
-      o_result <= {neg_4_r, exponent, rounded[MANT_W-2:0]};
+      o_result <= {neg_5_r, exponent, rounded_5_r[MANT_W-2:0]};
     end
-    o_inexact <= guard || sticky;
+    o_inexact <= inexact_5_r;
   end
 
   assign o_valid = valid_r[LATENCY-1];

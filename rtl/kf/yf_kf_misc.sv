@@ -16,7 +16,7 @@ module yf_kf_misc
     output fp_flags_t   o_flags
 );
 
-  localparam int unsigned I2F_LATENCY = 5;
+  localparam int unsigned I2F_LATENCY = 6;
   localparam int unsigned F2I_LATENCY = 4;
   localparam int unsigned JOIN = I2F_LATENCY;  // stage where the paths meet
   localparam int unsigned TAIL = FMA_LATENCY - JOIN - 1;
