@@ -178,6 +178,12 @@ NaN is a NaN. ``x`` and ``P`` then keep their bits, even when ``P``, the state o
 already hold a NaN or an infinity.
 When the last set missed its load epoch at one code period per interval, step 7 reads the stored
 frequency correction again, before it is overwritten, to carry it into the new one.
-sin and cos are polynomials after reduction to the nearest integer cycle, and sinc and its slope
-are polynomials in ``y²``. Their largest errors over 100,000 random points were 6.5e-7 for sin,
-3.1e-7 for cos, 1.6e-7 for sinc and 5.3e-7 for its slope.
+sin and cos are polynomials after reduction to the nearest integer cycle, which is exact, and
+sinc and its slope are polynomials in ``y²``. The test ``kf_approx`` runs the program's own
+instructions of these two steps on arrays in binary32, checked bit for bit against the
+instruction-set simulator on random inputs, over every eighth binary32 input of ``0 ≤ φ̄ ≤ 1/2``
+and ``0 ≤ y ≤ π`` from 2^-16 up and every 4,096th below (the functions are exactly odd or even).
+It measured largest errors of 6.71e-7 for sin, 3.22e-7 for cos, 1.70e-7 for sinc and 5.37e-7 for
+its slope. The stated errors of the interface specification add 5e-8 to each, about one unit in
+the last place of a result near 1, because the polynomial error is smooth and an input between
+two swept ones can add little more than the rounding of its last operation.

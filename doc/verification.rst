@@ -211,6 +211,9 @@ The engine is checked at three levels, each against a model written apart from t
        positive and within 1e-3 of the model's after every update
    * - ``kf_filter_steps``
      - the same items, with each step within four units of the model's step
+   * - ``kf_approx``
+     - the program's sin, cos, sinc and sinc slope in binary32 against float64 over their input
+       ranges, within the stated errors
    * - ``kf_filter_intervals``
      - 20 to 100 ms intervals (N = 20, M = 1 to 5) with the OCXO and IMU 20 cm/s²/√Hz, 60
        updates each, and the 100 ms channel's covariance diagonal after every update
@@ -221,7 +224,19 @@ The engine is checked at three levels, each against a model written apart from t
        results freeze, RESTART restarts them, and the other channels are bit-identical to a run
        without them
    * - ``kf_filter_reload``
-     - start, reload filter with a generation change, both banks
+     - start, reload filter with a generation change, both banks, and a generation change that
+       keeps the filter with the old generation's set lost
+   * - ``kf_filter_miss_one_period``, ``kf_filter_miss_periods``
+     - one set that misses its load epoch during the pull-in, at one and at four code periods
+       per interval, with the true NCO losing the phase step and taking the frequency step with
+       the next set
+   * - ``kf_filter_miss_flip``, ``kf_filter_miss_twice``
+     - a reconfiguration that keeps the filter, whose first item has ``step_loaded`` clear, and
+       two missed sets in a row at one period per interval
+   * - ``kf_filter_planted``
+     - NaN and infinity planted in ``P`` (``P0_*``), in ``x`` (``A_INIT``) and in the bank
+       (``H0``, ``Q_AMP``) fail every scalar update and leave ``x`` as the model's, and three
+       clean channels are bit-identical to their runs alone
    * - ``kf_filter_load``
      - 128 items at once with 30% of result cycles stalled, each result within 600,000 cycles,
        counters and the covariance diagonal registers

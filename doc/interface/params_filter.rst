@@ -10,9 +10,31 @@ never enter the engine.
 The filter is the channel filter of *Weak Signal Carrier Tracking Using Extended Coherent
 Integration with an Ultra-Tight GNSS/IMU Receiver*, section "Channel Filter Model", with the
 state in cycles rather than radians. The engine computes in IEEE 754 binary32. The float64
-reference model follows the steps below with exact ``sin``, ``cos`` and ``sinc``, and the engine
-approximates those three to better than 1e-6 absolute error. The requirements bound the difference
-between the two over 1,000 updates at 1e-3 cycle of phase and 0.01 Hz of frequency.
+reference model follows the steps below with exact ``sin``, ``cos`` and ``sinc``. The engine
+approximates them, each computed in binary32, with at most these absolute errors over their input
+ranges:
+
+.. list-table:: Approximations of the engine
+   :header-rows: 1
+
+   * - Function
+     - Input range
+     - Largest error
+   * - ``sin 2πφ̄``
+     - ``|φ̄| < 2^23``
+     - 7.2e-7
+   * - ``cos 2πφ̄``
+     - ``|φ̄| < 2^23``
+     - 3.8e-7
+   * - ``s = sin(y)/y``
+     - ``|y| ≤ π``, a larger ``|y|`` is clamped to π
+     - 2.2e-7
+   * - ``ds/dy``
+     - ``|y| ≤ π``
+     - 6.0e-7
+
+The requirements bound the difference between the model and the engine over 1,000 updates at
+1e-3 cycle of phase and 0.01 Hz of frequency.
 
 .. list-table:: Filter parameters (unit 4)
    :header-rows: 1

@@ -91,6 +91,7 @@ class Assembler:
         self.words = []
         self.sources = []
         self.sections = []
+        self.marks = []  # heading, first instruction and register names of every section
 
     def register(self, text, line):
         text = self.aliases.get(text.strip(), text.strip())
@@ -206,6 +207,7 @@ class Assembler:
             heading = comment.strip()
             if not code.strip() and heading and heading == heading.upper() and re.search(r"[A-Z]", heading):
                 self.sections.append([heading, 0, 0])
+                self.marks.append((heading, len(self.words), dict(self.aliases)))
             code = code.strip()
             if not code:
                 continue
