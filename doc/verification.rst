@@ -210,7 +210,8 @@ The engine is checked at three levels, each against a model written apart from t
        error) within 1e-3 cycle and 0.01 Hz of the model, and the covariance diagonal registers
        positive and within 1e-3 of the model's after every update
    * - ``kf_filter_steps``
-     - the same items, with each step within four units of the model's step
+     - the same items, with each step within the bound that follows from the stated errors of
+       the approximations (interface specification, section "Channel filter", step 7)
    * - ``kf_approx``
      - the program's sin, cos, sinc and sinc slope in binary32 against float64 over their input
        ranges, within the stated errors

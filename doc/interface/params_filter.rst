@@ -233,8 +233,12 @@ periods. ``T = n·TS`` and ``R = R20·0.02/T``.
    ``freq_step·2^-48/TS + Δfc``. They are kept with ``t1`` for the next update. An isolated
    channel's steps, ``Δφq`` and ``Δfq`` are 0.
 
-The float64 reference model forms its own steps by the same rule, with float64 products. Its steps
-and the engine's differ by a few units of the last place, far below the accuracy bound.
+The float64 reference model forms its own steps by the same rule, with float64 products. The
+engine's steps may differ from the model's by what the approximation errors above cause, plus four
+units in the last place of the binary32 product and one unit of rounding. The test
+``kf_filter_steps`` takes the first part from twins of the model, each with one approximation
+biased by its stated error one way or the other, and adds the largest change of a step over the
+two twins of each approximation.
 
 Result and records
 ^^^^^^^^^^^^^^^^^^

@@ -123,6 +123,7 @@ class ChannelFilter:
     count: int = 0
     isolated: int = 0
     valid: bool = False
+    bias: tuple = (0.0, 0.0, 0.0, 0.0)  # added to sin, cos, sinc and its slope, for error studies
 
     def start(self, prm):
         self.x = np.array([prm[A_INIT], 0.0, 0.0, 0.0, 0.0])
@@ -205,8 +206,9 @@ class ChannelFilter:
         mean_freq = fr - ra * t / 2.0 + dfreq * t_freq / t
         y = math.pi * mean_freq * t
         s, ds = sinc_and_slope(y)
-        c = math.cos(2.0 * math.pi * mean_phase)
-        sn = math.sin(2.0 * math.pi * mean_phase)
+        s, ds = s + self.bias[2], ds + self.bias[3]
+        c = math.cos(2.0 * math.pi * mean_phase) + self.bias[1]
+        sn = math.sin(2.0 * math.pi * mean_phase) + self.bias[0]
         offsets = {"E": prm[E_OFFSET], "P": 0.0, "L": prm[L_OFFSET]}
         rows = []
         for index, tap in enumerate(TAPS):

@@ -8,12 +8,12 @@ kf_filter_accuracy_FILES   := $(KF_FILTER_FILES)
 kf_filter_accuracy_ARGS    := +seed=1
 kf_filter_accuracy_GEN     := $(KF_FILTER_GEN) accuracy --seed 1
 
-# Same items, with the steps bounded by four units in the last place of the model's
+# Same items, with each step bounded by what the stated approximation errors allow
 TESTS                      += kf_filter_steps
 kf_filter_steps_TOP        := tb_kf_filter
 kf_filter_steps_FILES      := $(KF_FILTER_FILES)
 kf_filter_steps_ARGS       := +seed=1
-kf_filter_steps_GEN        := $(KF_FILTER_GEN) accuracy --seed 1 --step-units 4
+kf_filter_steps_GEN        := $(KF_FILTER_GEN) accuracy --seed 1 --step-bound
 
 TESTS                      += kf_filter_intervals
 kf_filter_intervals_TOP    := tb_kf_filter

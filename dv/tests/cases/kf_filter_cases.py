@@ -198,10 +198,16 @@ class Truth:
         return [int(round(v * samples)) for v in z]
 
 
+# Largest errors of the engine's approximations, interface specification, section "Channel filter"
+APPROX_ERRORS = {"sin": 7.2e-7, "cos": 3.8e-7, "sinc": 2.2e-7, "slope": 6.0e-7}
+
+
 class Vectors:
-    def __init__(self, name, step_units=0):
+    def __init__(self, name, step_units=0, step_bound=False):
         self.name = name
         self.step_units = step_units
+        self.step_bound = step_bound
+        self.twins = {}  # channel to models with one approximation biased by its stated error
         self.stim = []
         self.expect = []
         self.events = []
@@ -252,6 +258,7 @@ class Vectors:
         # the previous item of the channel, when its frequency step is carried into this one
         carry_from = self.last_index[channel] if not (begin or loaded or periods > 1) else NO_ITEM
         result = model.update(prm, sums, samples, periods, begin, step_loaded=bool(loaded))
+        bounds = self.twin_bounds(channel, result, prm, sums, samples, periods, begin, loaded)
         self.epoch += samples
         index = self.items
         self.items += 1
@@ -266,7 +273,7 @@ class Vectors:
         self.stim.append(f"I {index:x} {channel:x} {gen:x} {start:x} {reload:x} {samples:x} "
                          f"{periods:x} {self.epoch:x} {text} {loaded:x}")
         t = samples * prm[kf.TS]
-        tol = tolerances(prm, t, result, self.step_units)
+        tol = tolerances(prm, t, result, self.step_units, bounds)
         state = " ".join(f"{double_bits(v):x}" for v in result.state)
         diag = " ".join(f"{double_bits(v):x}" for v in result.diag)
         tols = " ".join(f"{double_bits(v):x}" for v in tol)
@@ -276,6 +283,32 @@ class Vectors:
             f"{result.isolated:x} {result.new_isolation:x} {double_bits(t / periods):x} "
             f"{double_bits(prm[kf.TS]):x} {carry_from:x} {state} {diag} {tols}")
         return index, result
+
+    def twin_bounds(self, channel, result, prm, sums, samples, periods, begin, loaded):
+        """Step bounds that follow from the stated approximation errors.
+
+        Each twin is the model with one approximation biased by its stated error, one way or the
+        other, fed the same items. A step's bound is the sum over the four approximations of the
+        larger change of that step in the two twins, plus four units in the last place of the
+        binary32 product and one for its rounding to an integer."""
+        if not self.step_bound:
+            return None
+        if channel not in self.twins:
+            self.twins[channel] = []
+            for position, error in enumerate(APPROX_ERRORS.values()):
+                for sign in (1.0, -1.0):
+                    bias = [0.0] * 4
+                    bias[position] = sign * error
+                    self.twins[channel].append(kf.ChannelFilter(bias=tuple(bias)))
+        deviation = np.zeros((len(APPROX_ERRORS), 2))
+        for number, twin in enumerate(self.twins[channel]):
+            with np.errstate(invalid="ignore", over="ignore"):
+                other = twin.update(prm, sums, samples, periods, begin, step_loaded=bool(loaded))
+            position = number // 2
+            deviation[position, 0] = max(deviation[position, 0], abs(other.phase_step - result.phase_step))
+            deviation[position, 1] = max(deviation[position, 1], abs(other.freq_step - result.freq_step))
+        return [float(deviation[:, k].sum()) + 4.0 * step_unit(step) + 1.0
+                for k, step in enumerate((result.phase_step, result.freq_step))]
 
     def same(self, first, second):
         """Results first and second must be bit-identical."""
@@ -304,10 +337,12 @@ def step_unit(step):
     return 2.0 ** max(0, abs(step).bit_length() - 24)
 
 
-def tolerances(prm, t, result, step_units):
+def tolerances(prm, t, result, step_units, step_bounds=None):
     """Amplitude, code, phase, frequency, rate, then the two steps in their own units."""
     amplitude = abs(prm[kf.A_INIT]) if math.isfinite(prm[kf.A_INIT]) else 1.0
     states = [1e-3 * amplitude, 1e-3, 1e-3, 0.01, 1e-3 / t]
+    if step_bounds:
+        return states + step_bounds
     if step_units:
         return states + [step_units * step_unit(result.phase_step),
                          step_units * step_unit(result.freq_step)]
@@ -666,9 +701,11 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--step-units", type=int, default=0,
                         help="bound the steps by this many units in the last place of the model's")
+    parser.add_argument("--step-bound", action="store_true",
+                        help="bound the steps by the stated errors of the approximations")
     args = parser.parse_args()
     rng = np.random.default_rng(args.seed)
-    v = Vectors(args.scenario, args.step_units)
+    v = Vectors(args.scenario, args.step_units, args.step_bound)
     SCENARIOS[args.scenario](v, rng)
     v.write(args.out, LATENCY_LIMITS.get(args.scenario, 0))
 
