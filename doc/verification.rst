@@ -94,9 +94,9 @@ the first draw did not yet treat as simulation-only.
 
 CI runs the rows of the units whose own tests all pass. The correlator unit's rows (m001 to m008)
 run in CI since ``lane_mem_busy`` passes. Rows m001, m003 and m004 point at the lines where their
-statements moved when the dump buffer and the code source changed. The Kalman engine's
-rows are all killed when run by hand (``dv/mutants/run.py`` with a units file naming ``kf``), and
-join CI when ``kf_filter_steps`` passes.
+statements moved when the dump buffer and the code source changed. The Kalman engine's rows
+(m031 to m034) run in CI since ``kf_filter_steps`` passes, and row m034 points at the line where
+its statement moved when the input stage took the ``step_loaded`` word.
 
 Reference model
 ---------------
