@@ -98,20 +98,21 @@ class Model:
         self.restart.add(channel)
         self.cmds.append(f"restart {channel:x}")
 
-    def item(self, channel, gen=0, start=False, sums=None, samples=None, periods=None):
+    def item(self, channel, gen=0, start=False, sums=None, samples=None, periods=None, loaded=None):
         rng = self.rng
         if sums is None:
             sums = [rng.randrange(-(1 << 39), 1 << 39) >> rng.randrange(0, 39) for _ in range(6)]
         samples = rng.randrange(1, 1 << 24) if samples is None else samples
         periods = rng.randrange(1, 128) if periods is None else periods
         time = rng.getrandbits(64)
+        loaded = rng.getrandbits(1) if loaded is None else int(loaded)
         reload = (start or channel not in self.seen or channel in self.restart
                   or (channel in self.reload_filter and gen != self.gen.get(channel)))
         self.seen.add(channel)
         self.gen[channel] = gen
         self.restart.discard(channel)
 
-        in_words = kf_isa.input_words(sums, samples, periods, reload)
+        in_words = kf_isa.input_words(sums, samples, periods, reload, step_loaded=loaded)
         bank = self.banks.get((gen, channel), [0] * 32)
         state = self.state.get(channel, [0] * 32)
         run = kf_isa.run_detail(self.prog, in_words, bank, state)
@@ -127,7 +128,7 @@ class Model:
 
         sums_text = " ".join(f"{value & MASK40:010x}" for value in sums)
         self.cmds.append(f"item {channel:x} {gen:x} {int(start)} {time:016x} {sums_text} "
-                         f"{samples:x} {periods:x}")
+                         f"{samples:x} {periods:x} {loaded:x}")
         state_text = " ".join(f"{word:08x}" for word in res["state"])
         self.expected.append(
             f"res {channel:x} {res['phase_step'] & MASK32:08x} {res['freq_step'] & MASK32:08x} "

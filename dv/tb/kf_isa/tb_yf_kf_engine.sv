@@ -223,7 +223,8 @@ module tb_yf_kf_engine;
   // takes two nonblocking writes in one time step.
   task automatic send_item(input logic [31:0] channel, input logic [31:0] gen, input logic [31:0] start,
                            input logic [63:0] epoch_time, input logic [39:0] sums[6],
-                           input logic [31:0] samples, input logic [31:0] periods);
+                           input logic [31:0] samples, input logic [31:0] periods,
+                           input logic [31:0] loaded);
     item_t value;
     value = '0;
     value.channel = ch_t'(channel);
@@ -231,6 +232,7 @@ module tb_yf_kf_engine;
     value.kind = ITEM_UPDATE;
     value.dflags.start = start[0];
     value.dflags.interval_end = 1'b1;
+    value.iflags.step_loaded = loaded[0];
     value.epoch_time = epoch_time;
     value.samples = samples[ISAMP_W-1:0];
     value.periods = periods[6:0];
@@ -284,7 +286,7 @@ module tb_yf_kf_engine;
   initial begin
     int fd;
     string tag;
-    logic [31:0] a, b, c, d, e;
+    logic [31:0] a, b, c, d, e, f;
     logic [63:0] epoch_time;
     logic [39:0] sums[6];
     logic [31:0] data;
@@ -326,8 +328,8 @@ module tb_yf_kf_engine;
       end else if (tag == "item") begin
         void'($fscanf(fd, "%h %h %h %h", a, b, c, epoch_time));
         for (int k = 0; k < 6; k++) void'($fscanf(fd, "%h", sums[k]));
-        void'($fscanf(fd, "%h %h", d, e));
-        send_item(a, b, c, epoch_time, sums, d, e);
+        void'($fscanf(fd, "%h %h %h", d, e, f));
+        send_item(a, b, c, epoch_time, sums, d, e, f);
       end else if (tag == "reloadf") begin
         void'($fscanf(fd, "%h %h", a, b));
         reload_filter[a[6:0]] <= b[0];
@@ -378,11 +380,11 @@ module tb_yf_kf_engine;
         if (tag != "item") $fatal(1, "cmds.txt: reset must be followed by an item");
         void'($fscanf(fd, "%h %h %h %h", a, b, c, epoch_time));
         for (int k = 0; k < 6; k++) void'($fscanf(fd, "%h", sums[k]));
-        void'($fscanf(fd, "%h %h", d, e));
+        void'($fscanf(fd, "%h %h %h", d, e, f));
         @(negedge clk);
         `YF_CHECK(item_ready, "ready in the first cycle after reset");
         data = cycle;
-        send_item(a, b, c, epoch_time, sums, d, e);
+        send_item(a, b, c, epoch_time, sums, d, e, f);
         `YF_CHECK_EQ(accept_cycles[$], data, "item taken in the first cycle after reset");
       end else if (tag == "cost") begin
         void'($fscanf(fd, "%h", a));
