@@ -169,15 +169,17 @@ the 2,048 issue slots, so one update costs 16·1,049 + 32 = 16,816 cycles. The p
 the program's own length, and the program counters are 12 bits wide, one more than the slot
 count needs, to mark the end.
 
-The program keeps the state and its 15 covariance words, the two corrections sent to the NCO, ``t1``, the
-failure count and the isolation bit in words 0 to 24 of the channel state, laid out in the header
-of ``filter.kasm``. Between scalar updates it holds the prediction and the change from it apart,
-so the term ``H·(x − x⁻)`` needs no subtraction. A failing scalar update selects zero for
-``p``, ``1/S`` and its innovation rather than multiplying by the pass flag, because zero times a
-NaN is a NaN. ``x`` and ``P`` then keep their bits, even when ``P``, the state or the bank
+The program keeps the state and its 15 covariance words, the two corrections sent to the NCO,
+``t1``, the failure count and the isolation bit in words 0 to 24 of the channel state, laid out in
+the header of ``filter.kasm``. Between scalar updates it holds the prediction and the change from
+it apart, so the term ``H·(x − x⁻)`` needs no subtraction. A failing scalar update selects zero
+for ``p``, ``1/S`` and its innovation rather than multiplying by the pass flag, because zero times
+a NaN is a NaN. ``x`` and ``P`` then keep their bits, even when ``P``, the state or the bank
 already hold a NaN or an infinity.
+
 When the last set missed its load epoch at one code period per interval, step 7 reads the stored
 frequency correction again, before it is overwritten, to carry it into the new one.
+
 sin and cos are polynomials after reduction to the nearest integer cycle, which is exact, and
 sinc and its slope are polynomials in ``y²``. The test ``kf_approx`` runs the program's own
 instructions of these two steps on arrays in binary32, checked bit for bit against the
