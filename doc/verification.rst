@@ -94,9 +94,9 @@ the first draw did not yet treat as simulation-only.
 
 CI runs the rows of the units whose own tests all pass. The correlator unit's rows (m001 to m008)
 run in CI since ``lane_mem_busy`` passes. Rows m001, m003 and m004 point at the lines where their
-statements moved when the dump buffer and the code source changed. The Kalman engine's
-rows are all killed when run by hand (``dv/mutants/run.py`` with a units file naming ``kf``), and
-join CI when ``kf_filter_steps`` passes.
+statements moved when the dump buffer and the code source changed. The Kalman engine's rows
+(m031 to m034) run in CI since ``kf_filter_steps`` passes, and row m034 points at the line where
+its statement moved when the input stage took the ``step_loaded`` word.
 
 Reference model
 ---------------
@@ -210,7 +210,11 @@ The engine is checked at three levels, each against a model written apart from t
        error) within 1e-3 cycle and 0.01 Hz of the model, and the covariance diagonal registers
        positive and within 1e-3 of the model's after every update
    * - ``kf_filter_steps``
-     - the same items, with each step within four units of the model's step
+     - the same items, with each step within the bound that follows from the stated errors of
+       the approximations (interface specification, section "Channel filter", step 7)
+   * - ``kf_approx``
+     - the program's sin, cos, sinc and sinc slope in binary32 against float64 over their input
+       ranges, within the stated errors
    * - ``kf_filter_intervals``
      - 20 to 100 ms intervals (N = 20, M = 1 to 5) with the OCXO and IMU 20 cm/s²/√Hz, 60
        updates each, and the 100 ms channel's covariance diagonal after every update
@@ -221,7 +225,19 @@ The engine is checked at three levels, each against a model written apart from t
        results freeze, RESTART restarts them, and the other channels are bit-identical to a run
        without them
    * - ``kf_filter_reload``
-     - start, reload filter with a generation change, both banks
+     - start, reload filter with a generation change, both banks, and a generation change that
+       keeps the filter with the old generation's set lost
+   * - ``kf_filter_miss_one_period``, ``kf_filter_miss_periods``
+     - one set that misses its load epoch during the pull-in, at one and at four code periods
+       per interval, with the true NCO losing the phase step and taking the frequency step with
+       the next set
+   * - ``kf_filter_miss_flip``, ``kf_filter_miss_twice``
+     - a reconfiguration that keeps the filter, whose first item has ``step_loaded`` clear, and
+       two missed sets in a row at one period per interval
+   * - ``kf_filter_planted``
+     - NaN and infinity planted in ``P`` (``P0_*``), in ``x`` (``A_INIT``) and in the bank
+       (``H0``, ``Q_AMP``) fail every scalar update and leave ``x`` as the model's, and three
+       clean channels are bit-identical to their runs alone
    * - ``kf_filter_load``
      - 128 items at once with 30% of result cycles stalled, each result within 600,000 cycles,
        counters and the covariance diagonal registers

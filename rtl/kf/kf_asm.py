@@ -14,7 +14,7 @@ OPCODES = {
     "i2f": 7, "f2i": 8, "ldi": 9, "ld": 10, "st": 11, "out": 12,
 }
 REGS = 64
-MAX_PROGRAM = 1024
+MAX_PROGRAM = 2048
 DIV_TURNS = 2
 SPACES = {"in": (0, 16), "prm": (1, 32), "state": (2, 32)}
 OUT_WORDS = 16
@@ -91,6 +91,7 @@ class Assembler:
         self.words = []
         self.sources = []
         self.sections = []
+        self.marks = []  # heading, first instruction and register names of every section
 
     def register(self, text, line):
         text = self.aliases.get(text.strip(), text.strip())
@@ -206,6 +207,7 @@ class Assembler:
             heading = comment.strip()
             if not code.strip() and heading and heading == heading.upper() and re.search(r"[A-Z]", heading):
                 self.sections.append([heading, 0, 0])
+                self.marks.append((heading, len(self.words), dict(self.aliases)))
             code = code.strip()
             if not code:
                 continue

@@ -8,12 +8,12 @@ kf_filter_accuracy_FILES   := $(KF_FILTER_FILES)
 kf_filter_accuracy_ARGS    := +seed=1
 kf_filter_accuracy_GEN     := $(KF_FILTER_GEN) accuracy --seed 1
 
-# Same items, with the steps bounded by four units in the last place of the model's
+# Same items, with each step bounded by what the stated approximation errors allow
 TESTS                      += kf_filter_steps
 kf_filter_steps_TOP        := tb_kf_filter
 kf_filter_steps_FILES      := $(KF_FILTER_FILES)
 kf_filter_steps_ARGS       := +seed=1
-kf_filter_steps_GEN        := $(KF_FILTER_GEN) accuracy --seed 1 --step-units 4
+kf_filter_steps_GEN        := $(KF_FILTER_GEN) accuracy --seed 1 --step-bound
 
 TESTS                      += kf_filter_intervals
 kf_filter_intervals_TOP    := tb_kf_filter
@@ -39,6 +39,38 @@ kf_filter_reload_TOP       := tb_kf_filter
 kf_filter_reload_FILES     := $(KF_FILTER_FILES)
 kf_filter_reload_ARGS      := +seed=5
 kf_filter_reload_GEN       := $(KF_FILTER_GEN) reload --seed 5
+
+# SETS THAT MISS THEIR LOAD EPOCH
+TESTS                           += kf_filter_miss_one_period
+kf_filter_miss_one_period_TOP   := tb_kf_filter
+kf_filter_miss_one_period_FILES := $(KF_FILTER_FILES)
+kf_filter_miss_one_period_ARGS  := +seed=7
+kf_filter_miss_one_period_GEN   := $(KF_FILTER_GEN) miss_one_period --seed 7
+
+TESTS                           += kf_filter_miss_periods
+kf_filter_miss_periods_TOP      := tb_kf_filter
+kf_filter_miss_periods_FILES    := $(KF_FILTER_FILES)
+kf_filter_miss_periods_ARGS     := +seed=8
+kf_filter_miss_periods_GEN      := $(KF_FILTER_GEN) miss_periods --seed 8
+
+TESTS                           += kf_filter_miss_flip
+kf_filter_miss_flip_TOP         := tb_kf_filter
+kf_filter_miss_flip_FILES       := $(KF_FILTER_FILES)
+kf_filter_miss_flip_ARGS        := +seed=9
+kf_filter_miss_flip_GEN         := $(KF_FILTER_GEN) miss_flip --seed 9
+
+TESTS                           += kf_filter_miss_twice
+kf_filter_miss_twice_TOP        := tb_kf_filter
+kf_filter_miss_twice_FILES      := $(KF_FILTER_FILES)
+kf_filter_miss_twice_ARGS       := +seed=10
+kf_filter_miss_twice_GEN        := $(KF_FILTER_GEN) miss_twice --seed 10
+
+# NaN and infinity planted in P, x and the bank, next to clean channels that are replayed alone
+TESTS                           += kf_filter_planted
+kf_filter_planted_TOP           := tb_kf_filter
+kf_filter_planted_FILES         := $(KF_FILTER_FILES)
+kf_filter_planted_ARGS          := +seed=11
+kf_filter_planted_GEN           := $(KF_FILTER_GEN) planted --seed 11
 
 # FULL LOAD WITH A STALLED COMPOSER
 TESTS                      += kf_filter_load
