@@ -13,15 +13,10 @@ Targets not measured
   is not measured on the whole block. Top-level tests use the two-lane build. At unit level,
   ``sched_burst`` shows the scheduler's bound of 2,049 cycles for 128 channels, and
   ``kf_filter_load`` gives 128 filter updates offered at once, with 30% of result cycles stalled,
-  a worst latency of 128,672 cycles against the 600,000 cycles of a 1 ms code period.
+  a worst latency of 134,832 cycles against the 600,000 cycles of a 1 ms code period.
 
 Failing tests
 -------------
-
-- ``kf_filter_steps``: the engine's phase and frequency steps differ from the float64 model's by
-  up to about 160 and 40 units in the start transient, where the specification says "a few units
-  of the last place". The engine's sin, cos and sinc approximations (errors up to 6.5e-7) account
-  for it. The states stay within 3e-8 cycle and 6e-6 Hz of the model.
 
 - ``top_kalman_isolation``: passes in the team simulator, but its Verilator run takes longer than
   the 600-second wall-clock limit of a test, both in the last ``.ci/run`` and when run again with
@@ -85,10 +80,6 @@ Weaknesses
   of 5 cm/s²/√Hz (``kf_filter_accuracy``). The 20 to 100 ms intervals run with the OCXO and an IMU
   of 20 cm/s²/√Hz for 60 updates each (``kf_filter_intervals``), and the other pairings of clock,
   IMU and interval are not run.
-- A failing scalar update of the filter program zeroes its gain and innovation but not the vector
-  ``p = P·Hᵀ``. When ``P``, the state or the bank already holds a NaN or an infinity, the failing
-  update spreads it into ``x`` and ``P``, where the specification says that a failing update
-  changes neither. Zeroing ``p`` needs about 30 issue slots, and the program uses 1,001 of 1,024.
 - In Kalman mode nothing closes the code loop (found by the review of the filter's
   specification). The code follows the host's aiding, and any loop code
   correction frozen in the composer at the switch stays in the code rate. A 5-unit correction
@@ -96,15 +87,27 @@ Weaknesses
   frequency step in it, and the DLL runs open while the channel is in Kalman mode and steps the
   code rate when it leaves. So without aiding, Kalman mode holds the code for a few seconds at
   most.
-- A reconfiguration of a Kalman channel that keeps the filter loses the flip item's phase step,
-  because the lane discards the pending update of the old generation, while the filter subtracts
-  the step at its next update (found by the same review).
-- The filter program leaves 23 free issue slots.
 - In Kalman mode the filter's code model assumes that the code NCO follows the carrier correction
   (composer ``CTRL[0]`` set). Nothing checks that the host sets it.
-- A Kalman update that misses its load epoch (a late pending update) loses its phase step in the
-  lane, while the filter still subtracts it at its next update. Found by reasoning; at full load
-  the updates finish in time, so it is not tested.
+- Above one code period per interval, a missed set's frequency step is assumed to be loaded with
+  the next epoch's set. When that set is late too, the filter subtracts a step that the NCO did
+  not apply in that interval. Found by reasoning, not tested.
+- A reconfiguration that keeps the filter but reloads the NCO sets the composer's ``Fk`` to 0, so
+  the old generation's discarded frequency step never reaches the NCO, while the filter subtracts
+  or carries it. Found by reasoning, not tested.
+- With +inf in ``P`` the float64 model's product ``Φ·P·Φᵀ`` gives NaN from its zero terms where
+  the engine's element-wise prediction keeps the infinity, so their gate decisions differ.
+  ``kf_filter_planted`` plants only NaN and -inf in ``P``. The specification does not say which
+  is meant.
+- The engine forms the correlation shape as ``b·|u| + c`` with ``b`` of 0 beyond ``|u| = 1``,
+  which gives NaN for an infinite ``E_OFFSET`` or ``L_OFFSET`` where the specification gives 0.
+  Found by reasoning, not tested.
+- The bound of ``kf_filter_steps`` comes from model twins with each approximation biased by a
+  constant, its stated error. That is not a proven worst case, because an error that changes sign
+  between updates could exceed it. The engine's worst step differences were 0.44 and 0.43 of the
+  bound.
+- The stated approximation errors come from ``kf_approx``'s sweep of every eighth binary32 input
+  (every 4,096th below 2^-16) plus 5e-8 for the inputs between, not from every binary32 input.
 - Pull-in in Kalman mode depends on the initial variances. With ``P0`` of 0.01, 0.01, 0.04, 400
   and 100, a channel started at 0.19 cycle of phase error drifted to 0.47 cycle over 15 ms in the
   block model, because the first update blames the weak in-phase sums on the amplitude. The tests
