@@ -532,7 +532,10 @@ and steps counters in this order:
 #. If a pending update with the slot's generation targets this epoch, load set B when it is valid
    and the epoch time is at or after its stamp, and set A otherwise. Loading sets ``F``, clears the
    frequency fraction, sets ``R`` and ``C`` and adds the sign-extended phase step to ``φ``. The
-   next dump's ``set_b`` flag tells which set was loaded.
+   next dump's ``set_b`` flag tells which set was loaded. The dump of this epoch, which is taken
+   before the load, reports it too: ``loaded`` is set when a set was loaded here, and ``stepped``
+   when that set's phase step is not 0. A reload at a flip and the epoch of a stop load no set, so
+   both flags are then clear.
 #. If no such update is present, the words stay, the late counter increments and the next dump is
    flagged ``late``. The first epoch after a start or a flip expects no update and is not late. A
    pending update with another generation or an earlier target is discarded.
@@ -653,9 +656,11 @@ drops a transfer because of backpressure.
 The item flag ``step_loaded`` tells the channel filter whether the lane applied the corrections
 that it subtracts. An update item's set is loaded at its load epoch, the epoch that closes the
 first code period of the next interval. The lane reports with the dump that ends at that epoch
-whether it loaded a set of the channel's generation there, and extended integration copies that
-report from the first dump of an interval into the interval's update item. The flag is clear when
-the set was late, or was discarded because the channel flipped to a new generation.
+whether it loaded a set of the channel's generation there (dump flag ``loaded``), and extended
+integration copies that report from the first dump of an interval into the interval's update item.
+The flag is clear when the set was late, or was discarded because the channel flipped to a new
+generation. It is also clear when the first dump of the interval was dropped, because the report
+is then lost.
 
 Records
 -------
@@ -680,8 +685,9 @@ Every record is a power-of-two number of bytes, written as 128-bit beats, word 0
      - class flags
 
 Dump flags in header bits ``[24:16]``: ``start``, ``flip``, ``final``, ``late``, ``dropped``,
-``sat``, ``set_b``, ``block_end``, ``interval_end`` from bit 16 up. Words 2 and 3 hold the 64-bit
-receiver time of the epoch (or of the event), low word first.
+``sat``, ``set_b``, ``block_end``, ``interval_end`` from bit 16 up. The dump flags ``loaded`` and
+``stepped`` are not recorded. Words 2 and 3 hold the 64-bit receiver time of the epoch (or of the
+event), low word first.
 
 .. list-table:: Raw dump record, 64 bytes
    :header-rows: 1

@@ -52,8 +52,9 @@ for the FLL sums) and reports whether it clamped. Let ``s`` be the dump's second
    and ``frame.block`` are both 0. Both open when the dump has the ``start`` flag, or when its
    ``gen`` differs from the ``gen`` of the channel's previous dump. An opening block sum is zero.
    An opening interval clears the interval sums, the FLL sums, the sample and period counts and
-   the saturation flag. A channel's first dump after reset opens both, because the stored state
-   is not valid until it is written.
+   the saturation flag, and stores the dump's ``loaded`` flag as the interval's step report. A
+   channel's first dump after reset opens both, because the stored state is not valid until it
+   is written.
 #. *Block sum.* ``b ← sat(b + w)`` for each of the twelve sums.
 #. *Block close.* When the dump has ``block_end`` or ``interval_end``, ``i ← sat(i + b)`` for each
    of the twelve sums, with the ``b`` of step 3, and the stored block sum becomes zero. On a data
@@ -68,9 +69,9 @@ for the FLL sums) and reports whether it clamped. Let ``s`` be the dump's second
    32,767.
 #. *FLL pair.* A pair is formed with the stored previous prompt ``q`` when all of these hold: the
    previous prompt is valid, its ``gen`` equals the dump's, its epoch number is the dump's ``seq``
-   minus 1 (modulo 2^16), the dump has no ``start`` flag, and, on a data channel, the previous
-   dump did not close a block of more than one code period (it had ``block_end`` or
-   ``interval_end`` and a ``frame.period`` other than 0). Then
+   minus 1 (modulo 2^16), the dump has no ``start`` flag, the previous dump has no ``stepped``
+   flag, and, on a data channel, the previous dump did not close a block of more than one code
+   period (it had ``block_end`` or ``interval_end`` and a ``frame.period`` other than 0). Then
    ``cross ← sat(cross + (q_I·p_Q − q_Q·p_I))`` and ``dot ← sat(dot + (q_I·p_I + q_Q·p_Q))``,
    both ``BSUM_W`` bits, where the bracketed terms are exact.
    A pair whose later dump opens an interval is added after the opening clears the sums, so it
@@ -80,10 +81,19 @@ for the FLL sums) and reports whether it clamped. Let ``s`` be the dump's second
    whatever the loop unit's Costas setting. With ``N = 1`` the block edges say nothing about the
    bit edges, so the pair across each is kept, and only the Costas fold of the loop unit corrects
    a flipped pair (see "Known issues").
-#. *Previous prompt.* ``p``, the dump's ``gen`` and ``seq``, and whether the dump closed a block of
-   more than one code period, are stored as the previous prompt, which becomes valid. It is invalid after reset until the channel's first dump.
+
+   A pair whose later period opened with a nonzero phase step would measure the step as
+   frequency (0.05 cycle is 50 Hz at 1 ms), so it is dropped. Only Kalman mode gives phase steps.
+   There the step of the update item at an interval end loads at the next epoch, and at
+   ``N·M = 1`` every pair spans such a load, so such a channel forms no FLL pair while its filter
+   steps the phase. We drop the pair rather than remove the step from it, because a rotation of the
+   16-bit prompts by the step is not exact.
+#. *Previous prompt.* ``p``, the dump's ``gen``, ``seq`` and ``stepped`` flag, and whether the dump
+   closed a block of more than one code period, are stored as the previous prompt, which becomes
+   valid. It is invalid after reset until the channel's first dump.
 #. *Saturation flag.* It is set when any addition of steps 3, 4 or 7 clamps, and it stays set to
-   the end of the interval.
+   the end of the interval. A clamp of the transition search in step 10, in the signed additions
+   or in the sign rule, also sets it for the item.
 #. *Transition search.* On a data channel at ``interval_end``, with ``m`` blocks stored
    (``b_0`` to ``b_(m−1)``), each hypothesis ``h`` from 0 to ``2^(m−1) − 1`` gives the signs
    ``s_0 = +1`` and ``s_k = −1`` when bit ``k − 1`` of ``h`` is set, and ``+1`` otherwise. Its
@@ -94,18 +104,18 @@ for the FLL sums) and reports whether it clamped. Let ``s`` be the dump's second
    are negated (and clamped, so ``−2^(W−1)`` becomes ``2^(W−1) − 1`` with ``sat``), and the
    item's ``negated`` flag is set. The item's ``hypothesis`` is the winner. With ``m = 1`` the
    single block is the interval sum, the hypothesis is 0, the sign rule does not apply and
-   ``negated`` is 0. The clamps of
-   this step do not set the saturation flag of step 9. The block count starts again from 0 after
+   ``negated`` is 0. The block count starts again from 0 after
    every interval end. The search
    evaluates one hypothesis per cycle, so an interval end of a data channel holds the dump input
    for at most about 30 cycles, far less than the code period of slack in the dump buffers.
 #. *Interval end.* When the dump has ``interval_end``, the item is an update item with the
-   interval sums (sign-extended to ``BSUM_W``), the FLL sums, the counts and the saturation flag.
-   The stored interval sums, FLL sums, counts and flag then become zero.
+   interval sums (sign-extended to ``BSUM_W``), the FLL sums, the counts, the saturation flag and
+   the step report as ``step_loaded``. The stored interval sums, FLL sums, counts, flag and report
+   then become zero, so an interval whose first dump was dropped reports no load.
 
 Every dump that is not an interval end gives an epoch item. Its ``sums``, ``fll_cross``,
-``fll_dot``, ``samples`` and ``periods`` are zero and its ``sum_sat`` is 0. Both kinds copy
-``channel``, ``gen``, ``flags`` (as ``dflags``), ``seq``, ``epoch_time``, ``frame``, ``car_freq``,
+``fll_dot``, ``samples`` and ``periods`` are zero and its ``sum_sat`` and ``step_loaded`` are 0.
+Both kinds copy ``channel``, ``gen``, ``flags`` (as ``dflags``), ``seq``, ``epoch_time``, ``frame``, ``car_freq``,
 ``code_rate``, ``car_phase`` and ``code_frac`` from the dump. ``sched_late`` and ``sched_dropped``
 are 0, and ``hypothesis`` and ``negated`` are 0 except on data-channel update items. Items leave in
 dump order.

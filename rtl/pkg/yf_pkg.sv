@@ -71,7 +71,10 @@ package yf_pkg;
   } frame_t;
 
   // DUMP FLAGS
+  // loaded and stepped sit above the others, so the lower nine bits keep their places
   typedef struct packed {
+    logic loaded;  // a set was loaded at the epoch that ends this period
+    logic stepped;  // that set's phase step is not 0
     logic start;  // first dump after a start
     logic flip;  // the config bank flips after this dump
     logic final_dump;  // last dump before a stop
