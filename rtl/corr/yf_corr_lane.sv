@@ -418,6 +418,8 @@ module yf_corr_lane
       {s3.words.freq, s3.words.rate, s3.words.code_rate, s3.words.step} =
           s3.use_b ? pend3.set_b : pend3.set_a;
     end
+    dump3.flags.loaded = s3.match && !s3.reload && !s3.stop;
+    dump3.flags.stepped = dump3.flags.loaded && s3.words.step != '0;
 
     // commit
     s3.commit_valid = commit_valid_r[p3.slot];

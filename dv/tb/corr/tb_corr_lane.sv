@@ -101,8 +101,9 @@ module tb_corr_lane #(
   string test_name = "gold_ca";
   lane_model model;
   int dumps_checked = 0;
-  int flag_count[9];  // checked dumps with each flag, by bit
-  int flag_needed[9];  // a scenario's floor, so that its corner cases are seen
+  int flag_count[11];  // checked dumps with each flag, by bit
+  int loads_without_step;
+  int flag_needed[11];  // a scenario's floor, so that its corner cases are seen
   int cycle_count = 0;
 
   // composer in the testbench: words for the next epoch from each model dump
@@ -255,6 +256,10 @@ module tb_corr_lane #(
   function automatic string dump_diff(dump_t got, dump_t exp);
     if (got.channel !== exp.channel) return $sformatf("channel %0h/%0h", got.channel, exp.channel);
     if (got.gen !== exp.gen) return $sformatf("gen %0h/%0h", got.gen, exp.gen);
+    // The reference model's vectors do not carry loaded and stepped, so only the testbench model
+    // checks them.
+    if (!use_model) exp.flags.loaded = got.flags.loaded;
+    if (!use_model) exp.flags.stepped = got.flags.stepped;
     if (got.flags !== exp.flags) return $sformatf("flags %03h/%03h", got.flags, exp.flags);
     if (got.seq !== exp.seq) return $sformatf("seq %0h/%0h", got.seq, exp.seq);
     if (got.epoch_time !== exp.epoch_time)
@@ -295,7 +300,8 @@ module tb_corr_lane #(
         diff = dump_diff(dump, exp);
         `YF_CHECK(diff == "", $sformatf("slot %0d seq %0d: %s", slot, exp.seq, diff));
         dumps_checked++;
-        for (int b = 0; b < 9; b++) flag_count[b] += int'(dump.flags[b]);
+        for (int b = 0; b < 11; b++) flag_count[b] += int'(dump.flags[b]);
+        loads_without_step += int'(dump.flags.loaded && !dump.flags.stepped);
       end
     end
   end
@@ -430,6 +436,7 @@ module tb_corr_lane #(
     words.car_rate = $urandom_range(32'h0000ffff) - 32'h8000;
     words.code_rate = d.code_rate;
     words.phase_step = $urandom();
+    if (d.seq[1:0] == 2'd0) words.phase_step = '0;
     return words;
   endfunction
 
@@ -696,7 +703,7 @@ module tb_corr_lane #(
         `YF_CHECK(code == 25, {"bad line ", line});
         d = '0;
         d.gen = gen_v[0];
-        d.flags = flags[8:0];
+        d.flags = dump_flags_t'(flags[8:0]);
         d.seq = seq[15:0];
         d.epoch_time = etime;
         d.samples = samples_v[NSAMP_W-1:0];
@@ -737,6 +744,7 @@ module tb_corr_lane #(
     void'($value$plusargs("latch=%d", latch_every));
     latch_corners = $test$plusargs("latch_corners");
     model = new(ACC_WIDTH);
+    loads_without_step = 0;
     foreach (flag_count[b]) begin
       flag_count[b]  = 0;
       flag_needed[b] = 0;
@@ -804,7 +812,11 @@ module tb_corr_lane #(
       $display("latch: %0d latches, %0d snapshots checked, %0d at epoch times, %0d at starts, %0d stops at a latch time",
                latches, snaps_checked, snaps_at_epoch, snaps_at_start, stops_at_latch);
     end
-    for (int b = 0; b < 9; b++) begin
+    if (use_model && flag_needed[10] > 0) begin
+      `YF_CHECK(loads_without_step >= 4, $sformatf("%0d loads without a phase step",
+                                                   loads_without_step));
+    end
+    for (int b = 0; b < 11; b++) begin
       `YF_CHECK(flag_count[b] >= flag_needed[b], $sformatf("flag bit %0d seen %0d times, needed %0d",
                                                           b, flag_count[b], flag_needed[b]));
     end
@@ -815,8 +827,8 @@ module tb_corr_lane #(
                           predicted_misses));
     end
     $display("epoch predictions: %0d right, %0d wrong", predicted_hits, predicted_misses);
-    $display("flags seen: start %0d flip %0d final %0d late %0d dropped %0d sat %0d set_b %0d block_end %0d interval_end %0d",
-             flag_count[8], flag_count[7], flag_count[6], flag_count[5], flag_count[4],
+    $display("flags seen: loaded %0d stepped %0d start %0d flip %0d final %0d late %0d dropped %0d sat %0d set_b %0d block_end %0d interval_end %0d",
+             flag_count[10], flag_count[9], flag_count[8], flag_count[7], flag_count[6], flag_count[5], flag_count[4],
              flag_count[3], flag_count[2], flag_count[1], flag_count[0]);
     $display("%0d dumps checked, %0d windows, %0d cycles", dumps_checked, window_samples.size(),
              cycle_count);

@@ -98,6 +98,7 @@ package tb_corr_model_pkg;
     frame_t frame;
     bit [15:0] seq;
     bit first_dump, expect_none, late, set_b, drop_pending;
+    bit loaded, stepped;  // the epoch's own load, reported in its dump
     bit flip_armed, flip_stop, flip_reload;
 
     bit commit_valid;
@@ -359,6 +360,8 @@ package tb_corr_model_pkg;
         drop_pending = 0;
       end
       epoch_steps(wtime + 1);
+      dump.flags.loaded = loaded;
+      dump.flags.stepped = stepped;
       return delivered;
     endfunction
 
@@ -402,6 +405,8 @@ package tb_corr_model_pkg;
       late = !match && !reload && !stop && !expect_none;
       if (late) late_count++;
       set_b = use_b;
+      loaded = match && !reload && !stop;
+      stepped = loaded && words.phase_step != 0;
       first_dump = 0;
       expect_none = flip;
       sat = 0;

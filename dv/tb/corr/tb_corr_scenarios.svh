@@ -177,6 +177,8 @@
 
       // commits in mid-interval, code changes, reload, stop and restart
       "commit": begin
+        flag_needed[10] = 40;
+        flag_needed[9] = 20;
         flag_needed[8] = 10;
         flag_needed[7] = 8;
         flag_needed[6] = 2;
@@ -243,6 +245,8 @@
 
       // updates and commits in the slot's load cycle and one cycle before it
       "load_cycle": begin
+        flag_needed[10] = 50;
+        flag_needed[9] = 30;
         flag_needed[7] = 8;
         flag_needed[5] = 50;
         random_samples(3000);
