@@ -50,11 +50,13 @@ module yf_ext_integ
     logic [COUNT_PERIODS_W-1:0]  periods;
     logic [CLOSED_W-1:0]         closed;  // data-channel blocks kept apart, at most MAX_M - 1
     logic                        sat;
+    logic                        loaded;  // the interval's first dump saw its epoch load a set
     prompt_t                     prev_i;
     prompt_t                     prev_q;
     logic                        prev_gen;
     seq_t                        prev_seq;
     logic                        prev_edge;  // the previous dump closed a block of several periods
+    logic                        prev_stepped;  // the previous dump's epoch loaded a phase step
   } state_t;
 
   localparam int unsigned STATE_W = $bits(state_t);
@@ -220,9 +222,11 @@ module yf_ext_integ
     open_interval = s1_dump_r.flags.start || !s1_known_r || state_rd.prev_gen != s1_dump_r.gen ||
                     (s1_dump_r.frame.period == '0 && s1_dump_r.frame.block == '0);
     open_block = open_interval || s1_dump_r.frame.period == '0;
-    // A pair across a block edge of a data channel may straddle a bit edge, so it is not formed.
+    // A pair across a block edge of a data channel may straddle a bit edge, and a pair across a
+    // phase step measures the step, so neither is formed.
     pair_ok = s1_known_r && state_rd.prev_gen == s1_dump_r.gen && !s1_dump_r.flags.start &&
-              s1_dump_r.seq == state_rd.prev_seq + 1'b1 && !(prm.data && state_rd.prev_edge);
+              s1_dump_r.seq == state_rd.prev_seq + 1'b1 && !(prm.data && state_rd.prev_edge) &&
+              !state_rd.prev_stepped;
 
     s1_state = state_rd;
     if (open_block) begin
@@ -236,6 +240,7 @@ module yf_ext_integ
       s1_state.samples  = '0;
       s1_state.periods  = '0;
       s1_state.sat      = 1'b0;
+      s1_state.loaded   = s1_dump_r.flags.loaded;
     end
 
     for (int k = 0; k < NUM_SUMS; k++) begin
@@ -444,6 +449,7 @@ module yf_ext_integ
     s5_state_r.prev_seq <= s4_dump_r.seq;
     s5_state_r.prev_edge <= (s4_dump_r.flags.block_end || s4_dump_r.flags.interval_end) &&
         s4_dump_r.frame.period != '0;
+    s5_state_r.prev_stepped <= s4_dump_r.flags.stepped;
     s5_sat_r   <= s4_sat_r;
     s5_cross_r <= cross_term;
     s5_dot_r   <= dot_term;
@@ -513,6 +519,7 @@ module yf_ext_integ
       state_wr.periods  = '0;
       state_wr.closed   = '0;
       state_wr.sat      = 1'b0;
+      state_wr.loaded   = 1'b0;
     end
 
     item            = '0;
@@ -529,6 +536,7 @@ module yf_ext_integ
     item.code_frac  = s6_dump_r.code_frac;
     if (interval_end) begin
       item.iflags.sum_sat = s6_sat_r;
+      item.iflags.step_loaded = s6_state_r.loaded;
       item.samples        = s6_state_r.samples;
       item.periods        = s6_state_r.periods;
       item.fll_cross      = s6_state_r.fll_cross;
@@ -717,7 +725,8 @@ module yf_ext_integ
       updates_r <= count_step(updates_r, reg_write(REG_UPDATES), s6_valid_r && interval_end);
       records_r <= count_step(records_r, reg_write(REG_RAW_RECORDS), rec_pop);
       sum_sat_r <= count_step(sum_sat_r, reg_write(REG_SUM_SAT),
-                              s6_valid_r && interval_end && s6_sat_r);
+                              item_push && item_in_ready && item_in.kind == ITEM_UPDATE &&
+                              item_in.iflags.sum_sat);
       dump_waits_r <= count_step(dump_waits_r, reg_write(REG_DUMP_WAITS),
                                  i_dump_valid && !o_dump_ready);
       record_waits_r <= count_step(record_waits_r, reg_write(REG_RECORD_WAITS),

@@ -68,6 +68,10 @@ module yf_integ_search
     return value[SUM_WIDTH] ? {1'b1, {(SUM_WIDTH - 1) {1'b0}}} : {1'b0, {(SUM_WIDTH - 1) {1'b1}}};
   endfunction
 
+  function automatic logic clamps(logic signed [SUM_WIDTH:0] value);
+    return value[SUM_WIDTH] != value[SUM_WIDTH-1];
+  endfunction
+
   // No sum of five blocks reaches 2^(W+2), so the magnitude drops the sign bit.
   function automatic mag_t magnitude(signed_t value);
     logic [MAG_W-1:0] positive;
@@ -412,9 +416,12 @@ module yf_integ_search
   logic [CLOSED_W-1:0] combine_block_r;  // block of this step, from 1
   logic                combine_last;
   logic                done_r;
+  logic                clamped_r;  // a signed addition of the combine clamped
   sum_t                acc_r      [NUM_SUMS];
   sum_t                block_sums [NUM_SUMS];
   logic                block_sign;
+  logic signed [SUM_WIDTH:0] combine_sums [NUM_SUMS];
+  logic [NUM_SUMS-1:0] combine_clamps;
 
   assign combine_first = e_valid_r && e_last_r;
   assign combine_last  = combine_block_r + 1'b1 == blocks_r;
@@ -441,13 +448,24 @@ module yf_integ_search
       end
     end
     block_sign = best_hyp_r[2'(combine_block_r-1'b1)];
+    for (int s = 0; s < NUM_SUMS; s++) begin
+      combine_sums[s] = block_sign ? (SUM_WIDTH + 1)'(acc_r[s]) - (SUM_WIDTH + 1)'(block_sums[s]) :
+                                     (SUM_WIDTH + 1)'(acc_r[s]) + (SUM_WIDTH + 1)'(block_sums[s]);
+      combine_clamps[s] = clamps(combine_sums[s]);
+    end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       combine_valid_r <= 1'b0;
       done_r          <= 1'b0;
+      clamped_r       <= 1'b0;
     end else begin
+      if (combine_first) begin
+        clamped_r <= 1'b0;
+      end else if (combine_valid_r && |combine_clamps) begin
+        clamped_r <= 1'b1;
+      end
       if (combine_first) begin
         combine_valid_r <= 1'b1;
       end else if (combine_valid_r && combine_last) begin
@@ -467,16 +485,16 @@ module yf_integ_search
     for (int s = 0; s < NUM_SUMS; s++) begin
       if (combine_first) begin
         acc_r[s] <= record_sum(record_rd[0], s);
-      end else if (combine_valid_r && block_sign) begin
-        acc_r[s] <= sat_sum((SUM_WIDTH + 1)'(acc_r[s]) - (SUM_WIDTH + 1)'(block_sums[s]));
       end else if (combine_valid_r) begin
-        acc_r[s] <= sat_sum((SUM_WIDTH + 1)'(acc_r[s]) + (SUM_WIDTH + 1)'(block_sums[s]));
+        acc_r[s] <= sat_sum(combine_sums[s]);
       end
     end
   end
 
   // SIGN RULE AND ITEM
+  // Clamps of the combine and of the negation join the dump steps' saturation flag.
   logic negated;
+  logic negate_clamped;
 
   assign negated = acc_r[P_I][SUM_WIDTH-1];
 
@@ -484,15 +502,18 @@ module yf_integ_search
     o_item = head_r;
     o_item.iflags.hypothesis = best_hyp_r;
     o_item.iflags.negated = negated;
+    negate_clamped = 1'b0;
     for (int s = 0; s < NUM_SUMS; s++) begin
       sum_t value;
       value = negated ? sat_sum(-(SUM_WIDTH + 1)'(acc_r[s])) : acc_r[s];
+      negate_clamped |= negated && clamps(-(SUM_WIDTH + 1)'(acc_r[s]));
       if (s % 2 == 0) begin
         o_item.sums[s/2].i = BSUM_W'(value);
       end else begin
         o_item.sums[s/2].q = BSUM_W'(value);
       end
     end
+    o_item.iflags.sum_sat = head_r.iflags.sum_sat || clamped_r || negate_clamped;
   end
 
   assign o_item_valid = done_r;

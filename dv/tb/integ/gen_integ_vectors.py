@@ -135,6 +135,10 @@ class Vectors:
 
     def send(self, dump):
         item = self.model.dump(dump.slot, dump)
+        if item.kind == 1 and self.model.bank(dump.slot, dump.gen)[0]:
+            blocks = self.model.state[dump.slot].searched
+            signs = hypothesis_signs(item.hypothesis, len(blocks))
+            item.sum_sat |= search_flag(blocks, signs, self.model.width)
         self.items.append(item)
         mask = (1 << BSUM_W) - 1
         sums = " ".join(f"{value & mask:x}" for value in item.sums)
@@ -166,6 +170,23 @@ def powers(blocks):
         prompt_q = sum(sign * block[5] for sign, block in zip(signs, blocks))
         result.append(prompt_i * prompt_i + prompt_q * prompt_q)
     return result
+
+
+def search_flag(blocks, signs, width):
+    """Whether the search's signed additions or its sign rule clamp, which sets sum_sat.
+
+    The model in dv/model leaves the flag to the dump steps, so the vectors add this rule.
+    """
+    low = -(1 << (width - 1))
+    sums = [0] * 12
+    hit = False
+    for sign, block in zip(signs, blocks):
+        for index in range(12):
+            sums[index], clamped = clamp(sums[index] + sign * block[index], width)
+            hit |= clamped
+    if len(blocks) > 1 and sums[4] < 0:
+        hit |= low in sums
+    return hit
 
 
 def search_clamps(blocks, signs, width):
@@ -758,7 +779,7 @@ def scenario_saturation(args, rng, vectors, flagged):
 
     With `flagged`, the first block of every interval clamps in its block sum and intervals
     may close more than MAX_M blocks, so the flag is set whatever the search does. Without
-    it, nothing clamps before the search and the flag must stay clear.
+    it, nothing clamps before the search and the flag follows the search's own clamps.
     """
     half = 1 << (args.acc_width - 2)
     extra = []
@@ -788,7 +809,9 @@ def scenario_saturation(args, rng, vectors, flagged):
         clamped += hit
         reordered += order
         negated += item.negated
-        require(item.sum_sat == flagged, f"saturation flag {item.sum_sat} on seq {item.seq}")
+        expected = flagged or search_flag(blocks, hypothesis_signs(item.hypothesis, len(blocks)),
+                                          args.acc_width + 7)
+        require(item.sum_sat == expected, f"saturation flag {item.sum_sat} on seq {item.seq}")
     if flagged:
         require(sum(extra) >= 5, f"only {sum(extra)} intervals with more than MAX_M blocks")
     require(clamped >= 10 and reordered >= 3, f"search clamped {clamped}, order {reordered}")

@@ -74,6 +74,8 @@ module tb_yf_ext_integ #(
     int              sec;
     int unsigned     seq;
     bit              dropped;  // the next dump carries the dropped flag
+    bit              missed;  // the last epoch loaded nothing, so the next dump is late
+    bit              fresh;  // next dump is the first of a generation
     bit              open_run;  // saturation run: frame counters never close
     int              open_left;
     longint          big;  // magnitude of the saturation run's sums
@@ -95,6 +97,8 @@ module tb_yf_ext_integ #(
     bit     prev_gen;
     int unsigned prev_seq;
     bit          prev_edge;  // the previous dump closed a block of several periods
+    bit          prev_stepped;
+    bit          loaded;  // step report of the open interval
   } model_t;
 
   lane_t       lanes[NUM_CH];
@@ -119,6 +123,10 @@ module tb_yf_ext_integ #(
   int unsigned opening_pairs = 0;  // pairs on a dump that opens an interval
   int unsigned negated = 0;
   int unsigned clamps = 0;
+  int unsigned step_drops = 0;  // pairs dropped for a phase step alone
+  int unsigned reports_loaded = 0;  // update items with step_loaded, and without
+  int unsigned reports_missed = 0;
+  int unsigned reports_flip = 0;  // without, on the first interval of a generation
   int          beat = 0;
   int          last_channel = 0;
   int unsigned longest_wait = 0;  // cycles a vector dump was offered, for the log
@@ -177,8 +185,13 @@ module tb_yf_ext_integ #(
       model[c].periods = 0;
       model[c].sat = 0;
     end
+    if (open_interval) model[c].loaded = d.flags.loaded;
     pair = model[c].known && model[c].prev_gen == d.gen && !d.flags.start &&
            d.seq == 16'(model[c].prev_seq + 1) && !(bank.data && model[c].prev_edge);
+    if (pair && model[c].prev_stepped) begin
+      step_drops++;
+      pair = 0;
+    end
 
     for (int k = 0; k < 12; k++) begin
       model[c].block[k] = clamp(model[c].block[k] + wiped[k], SUM_WIDTH, block_flag);
@@ -209,6 +222,7 @@ module tb_yf_ext_integ #(
     model[c].prev_gen = d.gen;
     model[c].prev_seq = d.seq;
     model[c].prev_edge = (d.flags.block_end || d.flags.interval_end) && d.frame.period != 0;
+    model[c].prev_stepped = d.flags.stepped;
     model[c].known = 1;
     if (block_flag || fll_flag) begin
       model[c].sat = 1;
@@ -231,6 +245,10 @@ module tb_yf_ext_integ #(
       updates_expected++;
       if (model[c].sat) sum_sat_expected++;
       expect_item.iflags.sum_sat = model[c].sat;
+      expect_item.iflags.step_loaded = model[c].loaded;
+      if (model[c].loaded) reports_loaded++;
+      else if (first) reports_flip++;
+      else reports_missed++;
       expect_item.samples = ISAMP_W'(model[c].samples);
       expect_item.periods = 7'(model[c].periods);
       expect_item.fll_cross = BSUM_W'(model[c].fll_cross);
@@ -245,6 +263,7 @@ module tb_yf_ext_integ #(
       model[c].samples = 0;
       model[c].periods = 0;
       model[c].sat = 0;
+      model[c].loaded = 0;
     end
     expected_items.push_back(expect_item);
 
@@ -377,8 +396,15 @@ module tb_yf_ext_integ #(
     d.seq = 16'(lanes[c].seq);
     d.flags.start = lanes[c].started;
     d.flags.dropped = lanes[c].dropped;
-    d.flags.late = $urandom_range(9) == 0;
+    d.flags.late = lanes[c].missed;
     d.flags.set_b = $urandom_range(1);
+    // The epoch that ends this period loads the next set, except after a start or a flip, where
+    // nothing is composed for it, and in one dump of eight, where the set comes late.
+    if (lanes[c].started) lanes[c].fresh = 1;
+    d.flags.loaded = !lanes[c].fresh && $urandom_range(7) != 0;
+    d.flags.stepped = d.flags.loaded && $urandom_range(3) != 0;
+    lanes[c].missed = !d.flags.loaded && !lanes[c].fresh;
+    lanes[c].fresh = 0;
     d.frame.sec = 7'(lanes[c].sec);
 
     saturating = lanes[c].open_run;
@@ -439,7 +465,9 @@ module tb_yf_ext_integ #(
     lanes[c].dropped = 0;
 
     if (flip) begin
-      // The old bank gets a new configuration once the flip dump is taken.
+      // The old bank gets a new configuration once the flip dump is taken. The set composed
+      // from the flip dump has the old generation and is discarded.
+      lanes[c].fresh = 1;
       lanes[c].gen = !lanes[c].gen;
       lanes[c].period = 0;
       lanes[c].block = 0;
@@ -821,6 +849,12 @@ module tb_yf_ext_integ #(
       $display("pairs %0d (%0d opening) negated %0d clamped %0d", pairs, opening_pairs, negated,
                clamps);
       `YF_CHECK(pairs > 0 && opening_pairs > 0 && negated > 0, "pairs and wipe-offs exercised");
+      $display("pairs dropped for a step %0d, step reports: loaded %0d late %0d new generation %0d",
+               step_drops, reports_loaded, reports_missed, reports_flip);
+    end
+    if (name == "random") begin
+      `YF_CHECK(step_drops >= 20 && reports_loaded >= 20 && reports_missed >= 5 &&
+                reports_flip >= 5, "step reports and dropped pairs exercised");
     end
     `YF_FINISH
   end

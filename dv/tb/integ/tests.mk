@@ -127,7 +127,7 @@ integ_bts_sat_acc20_m3_ARGS := -GACC_WIDTH=20 -GMAX_M=3 +scenario=vectors +seed=
 integ_bts_sat_acc20_m3_GEN := $(INTEG_MODEL_GEN) --scenario saturation --seed 29 --acc-width 20 --max-m 3
 integ_bts_sat_acc20_m3_VERILATOR := $(INTEG_VERILATOR)
 
-# combined sums clamping in the search alone, which leaves the saturation flag clear
+# combined sums clamping in the search alone, which sets the saturation flag
 TESTS += integ_bts_search_clamp_acc20
 integ_bts_search_clamp_acc20_TOP := tb_yf_ext_integ
 integ_bts_search_clamp_acc20_FILES := $(INTEG_FILES)
