@@ -83,7 +83,7 @@ Each channel holds this state:
      - rounding residues of the carrier and code words, 2^-48
    * - ``Fk``
      - 50, signed
-     - sum of the channel filter's frequency steps, 2^-48
+     - sum of the channel filter's frequency steps, 2^-48, saturated
    * - ``kal``
      - 1
      - the channel's latest update item was in Kalman mode
@@ -122,7 +122,9 @@ For each item the composer takes these steps in order:
    update item keeps ``Lc`` and ``Lk`` and adds its frequency step, sign-extended, to ``Fk``. An
    item that captures sets ``Lc``, ``Lk``, ``Fk`` and ``kal`` to 0 before this step. Any other
    epoch item keeps them. Every update item then sets ``kal`` to its mode and ``cn0`` to its loop
-   result's ``cn0``. An epoch item that starts the channel sets ``cn0`` to 0.
+   result's ``cn0``. An epoch item that starts the channel sets ``cn0`` to 0. A sum that leaves
+   the signed 50-bit range makes ``Fk`` its nearest limit, and the item's ``Fk`` is then
+   saturated.
 #. *Aiding.* The predicted epoch time is ``P = epoch_time + PERIOD``. The composer selects the
    sets A and B from ``Q`` as described under "Aiding" and forms the aiding terms ``G_A`` and
    ``G_B`` (48-bit), with ``G_A = 0`` when set A has no entry.
@@ -157,8 +159,8 @@ filter's phase step for a Kalman update item and 0 otherwise. The rate word is t
 (below) when set A has an entry, and ``CAR_RATE`` otherwise. When set B has an entry,
 ``b_valid`` is 1, ``b_stamp`` is the entry's stamp and set B holds its own carrier and code
 words, its entry's ``R`` and the same phase step. Otherwise ``b_valid`` is 0 and set B and
-``b_stamp`` are 0. ``sat`` is set when any word of set A, or of a valid set B, was saturated. A
-final item writes no pending update.
+``b_stamp`` are 0. ``sat`` is set when any word of set A, or of a valid set B, was saturated, or
+when the item's ``Fk`` was saturated. A final item writes no pending update.
 
 The composer reports the item to the scheduler in the cycle that it writes the channel's state,
 and in the same cycle it reports to the context store: ``DONE_START`` for an item that starts the

@@ -20,7 +20,7 @@
      - ``SATURATED``
      - RC
      - 0
-     - items with a saturated carrier or code word (saturates)
+     - items with a saturated carrier or code word or a saturated ``Fk`` (saturates)
    * - ``0x00C``
      - ``REC_WAIT``
      - RC
