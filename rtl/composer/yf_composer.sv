@@ -532,7 +532,7 @@ module yf_composer
     o_pend.set_a.code_rate  = out_result_r.code_word;
     o_pend.set_a.phase_step = out_result_r.state.phase_step;
     o_pend.cn0              = out_result_r.state.cn0;
-    o_pend.sat              = out_result_r.car_sat || out_result_r.code_sat;
+    o_pend.sat              = out_result_r.car_sat || out_result_r.code_sat || out_result_r.filter_sat;
     if (out_result_r.b_valid) begin
       o_pend.b_valid          = 1'b1;
       o_pend.b_stamp          = out_result_r.b_stamp;

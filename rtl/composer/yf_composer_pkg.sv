@@ -42,6 +42,7 @@ package yf_composer_pkg;
     logic [RES_W-1:0]         car_residue;
     logic [RES_W-1:0]         code_residue;
     logic signed [BASE_W-1:0] filter_freq;  // Fk, sum of the filter's frequency steps, 2^-48
+    logic                     filter_sat;  // the latest item clamped Fk
     logic                     kalman;  // the latest update item was in Kalman mode
     logic                     gen;
     logic [RES_W-1:0]         car_residue_prev;  // residues the latest item found
@@ -117,6 +118,7 @@ package yf_composer_pkg;
     logic [31:0]           car_rate_b;
     logic                  car_sat_b;
     logic                  code_sat_b;
+    logic                  filter_sat;  // Fk clamped
     logic                  starts;
     logic                  reconfigures;
   } composed_t;

@@ -80,6 +80,7 @@ module yf_composer_words
     logic signed [BASE_W-1:0]    filter_step;  // added to Fk by this item
     logic [32:0]                 filter_low;  // low 32 bits of Fk with their carry
     logic signed [BASE_W-1:0]    filter_freq;  // Fk after this item
+    logic                        filter_sat;  // Fk was clamped
     logic signed [32:0]          car_sum;  // CAR_IF + car loop
     logic signed [32:0]          code_sum;  // CODE_NOM + code loop
     logic signed [32:0]          car_delta;  // car_freq - CAR_IF
@@ -185,6 +186,7 @@ module yf_composer_words
     pipe_nxt[1].car_residue_in  = s0_job.capture ? '0 : i_state.car_residue;
     pipe_nxt[1].code_residue_in = s0_job.capture ? '0 : i_state.code_residue;
     pipe_nxt[1].filter_in       = s0_job.capture ? '0 : i_state.filter_freq;
+    pipe_nxt[1].filter_sat      = 1'b0;
     pipe_nxt[1].car_sum         = 33'(signed'(i_prm[PRM_CAR_IF])) + 33'(pipe_nxt[1].car_loop);
     pipe_nxt[1].code_sum        = 33'(signed'(i_prm[PRM_CODE_NOM])) + 33'(pipe_nxt[1].code_loop);
     pipe_nxt[1].car_delta       = 33'(signed'(s0_job.car_freq)) - 33'(signed'(i_prm[PRM_CAR_IF]));
@@ -210,6 +212,7 @@ module yf_composer_words
       pipe_nxt[1].phase_step      = i_state.phase_step;
       pipe_nxt[1].target          = i_state.target;
       pipe_nxt[1].cn0             = i_state.cn0;
+      pipe_nxt[1].filter_sat      = i_state.filter_sat;
     end
 
     // A scalar item after a Kalman item moves the old carrier loop output into Fk.
@@ -231,12 +234,20 @@ module yf_composer_words
   end
 
   // STAGE 3: FILTER SUM HIGH HALF AND CARRIER HIGH SUMS
+  // Fk saturates at 50 bits, and the clamp marks the pending update.
+  logic signed [BASE_W-32:0] p2_filter_high;
+
   always_comb begin
     pipe_nxt[3]                          = pipe_r[2];
+    p2_filter_high = (BASE_W - 31)'(signed'(pipe_r[2].filter_in[BASE_W-1:32])) +
+                     (BASE_W - 31)'(signed'(pipe_r[2].filter_step[BASE_W-1:32])) +
+                     (BASE_W - 31)'(pipe_r[2].filter_low[32]);
     pipe_nxt[3].filter_freq[31:0]        = pipe_r[2].filter_low[31:0];
-    pipe_nxt[3].filter_freq[BASE_W-1:32] = pipe_r[2].filter_in[BASE_W-1:32] +
-                                           pipe_r[2].filter_step[BASE_W-1:32] +
-                                           (BASE_W - 32)'(pipe_r[2].filter_low[32]);
+    pipe_nxt[3].filter_freq[BASE_W-1:32] = p2_filter_high[BASE_W-33:0];
+    if (p2_filter_high[BASE_W-32] != p2_filter_high[BASE_W-33]) begin
+      pipe_nxt[3].filter_freq = {p2_filter_high[BASE_W-32], {(BASE_W - 1) {!p2_filter_high[BASE_W-32]}}};
+      pipe_nxt[3].filter_sat  = 1'b1;
+    end
     for (int set = 0; set < SETS; set++) begin
       pipe_nxt[3].car_high[set] = 36'(pipe_r[2].car_base >>> 16) + 36'(pipe_r[2].term[set] >>> 16) +
                                   36'(pipe_r[2].car_sum);
@@ -387,6 +398,8 @@ module yf_composer_words
     o_result.state.car_residue       = last.car_residue[0];
     o_result.state.code_residue      = code_residue[0];
     o_result.state.filter_freq       = last.filter_freq;
+    o_result.state.filter_sat        = last.filter_sat;
+    o_result.filter_sat              = last.filter_sat;
     o_result.state.kalman            = last.kalman;
     o_result.state.gen               = last.gen;
     o_result.state.car_residue_prev  = last.car_residue_in;

@@ -192,6 +192,7 @@ module tb_yf_composer #(
   int unsigned items_out = 0;
   int unsigned records_out = 0;
   int unsigned sat_items = 0;
+  int unsigned fk_clamps = 0;  // compositions that clamped Fk
   int unsigned rec_wait = 0;
   int unsigned beat = 0;
 
@@ -336,6 +337,7 @@ module tb_yf_composer #(
     bit code_sat;
     bit car_sat_b = 1'b0;
     bit code_sat_b = 1'b0;
+    bit filter_sat;
     logic [31:0] car_word;
     logic [31:0] code_word;
     logic [31:0] car_word_b = '0;
@@ -394,8 +396,16 @@ module tb_yf_composer #(
     end else if (starts) begin
       s.cn0 = '0;
     end
-    `YF_CHECK(s.filter_freq < (wide_t'(1) <<< 49) && s.filter_freq >= -(wide_t'(1) <<< 49),
-              "stimulus keeps Fk inside 50 bits");
+    // Fk saturates at 50 bits and marks the pending update.
+    filter_sat = 1'b0;
+    if (s.filter_freq >= (wide_t'(1) <<< 49)) begin
+      s.filter_freq = (wide_t'(1) <<< 49) - 1;
+      filter_sat = 1'b1;
+    end else if (s.filter_freq < -(wide_t'(1) <<< 49)) begin
+      s.filter_freq = -(wide_t'(1) <<< 49);
+      filter_sat = 1'b1;
+    end
+    if (filter_sat) fk_clamps++;
 
     // aiding sets
     predicted = time_of(it.epoch_time) + wide_t'(p.period);
@@ -453,7 +463,7 @@ module tb_yf_composer #(
     e.pend.set_a.car_rate = a_index >= 0 ? rate_a : p.car_rate;
     e.pend.set_a.code_rate = code_word;
     e.pend.set_a.phase_step = kalman ? filt.phase_step : '0;
-    e.pend.sat = car_sat || code_sat || car_sat_b || code_sat_b;
+    e.pend.sat = car_sat || code_sat || car_sat_b || code_sat_b || filter_sat;
     e.pend.cn0 = s.cn0;
     if (b_valid) begin
       e.pend.b_valid = 1'b1;
@@ -714,7 +724,7 @@ module tb_yf_composer #(
     it = '0;
     it.channel = ch_t'(channel);
     it.kind = update ? ITEM_UPDATE : ITEM_EPOCH;
-    it.dflags = 9'($urandom);
+    it.dflags = dump_flags_t'($urandom);
     it.dflags.start = 1'b0;
     it.dflags.final_dump = 1'b0;
     it.iflags = item_flags_t'($urandom);
@@ -1283,6 +1293,43 @@ module tb_yf_composer #(
     check_words(32'h1000_0000 + 32'd5009, 32'h0380_0000, 32'd0, "epoch item");
   endtask
 
+  // Fk driven past 2^49 and back. Each scalar item after a Kalman item moves almost 2^48 into
+  // Fk, and a scalar item after a scalar one moves Lc back without touching Fk.
+  task automatic kalman_limit_test();
+    params_t p = gps_params(1'b0, 1'b0);
+    set_params(23, 0, p);
+    start_channel(23, 32'h1000_0000, 32'h0380_0000);
+    for (int round = 0; round < 2; round++) begin
+      scalar_item(23, 1'b0, 32'h7FFF_FFFF, 0);
+      kalman_item(23, 1'b0, step_filter(0, 0));
+      scalar_item(23, 1'b0, -32'sh8000_0000, 0);
+    end
+    kalman_item(23, 1'b0, step_filter(32'h7FFF_FFFF, 0));
+    `YF_CHECK(last_pend.sat, "clamped Fk marks the pending update");
+    `YF_CHECK(rec_word(0)[27], "clamped Fk marks the record");
+    kalman_item(23, 1'b0, step_filter(32'h7FFF_FFFF, 0));
+    `YF_CHECK(last_pend.sat, "Fk stays clamped");
+    // back down by almost 2^48 twice, so the word leaves its limit again
+    for (int round = 0; round < 2; round++) begin
+      kalman_item(23, 1'b0, step_filter(0, 0));
+      scalar_item(23, 1'b0, 32'h7FFF_FFFF, 0);
+      scalar_item(23, 1'b0, -32'sh8000_0000, 0);
+    end
+    `YF_CHECK(!last_pend.sat, "Fk back inside the word's range");
+    `YF_CHECK(fk_clamps == 2, $sformatf("%0d clamps of Fk", fk_clamps));
+
+    // the negative limit
+    start_channel(23, 32'h1000_0000, 32'h0380_0000);
+    for (int round = 0; round < 2; round++) begin
+      scalar_item(23, 1'b0, -32'sh8000_0000, 0);
+      kalman_item(23, 1'b0, step_filter(0, 0));
+      scalar_item(23, 1'b0, 32'h7FFF_FFFF, 0);
+    end
+    kalman_item(23, 1'b0, step_filter(-32'sh8000_0000, 0));
+    `YF_CHECK(last_pend.sat, "clamped negative Fk marks the pending update");
+    `YF_CHECK(fk_clamps == 3, $sformatf("%0d clamps of Fk", fk_clamps));
+  endtask
+
   // Carrier-aided code with RATIO 1/2: the code Doppler follows Lc and Fk.
   task automatic kalman_code_test();
     params_t p = gps_params(1'b1, 1'b0);
@@ -1822,6 +1869,7 @@ module tb_yf_composer #(
       "kalman_formula": kalman_formula_test();
       "kalman_start": kalman_start_test();
       "kalman_switch": kalman_switch_test();
+      "kalman_limit": kalman_limit_test();
       "kalman_code": kalman_code_test();
       "kalman_isolated": kalman_isolated_test();
       "aid_exact": exact_test();

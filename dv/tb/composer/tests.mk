@@ -71,6 +71,12 @@ composer_kalman_switch_FILES := $(COMPOSER_FILES)
 composer_kalman_switch_VERILATOR := $(COMPOSER_VERILATOR)
 composer_kalman_switch_ARGS  := +test=kalman_switch +seed=11
 
+TESTS                       += composer_kalman_limit
+composer_kalman_limit_TOP   := tb_yf_composer
+composer_kalman_limit_FILES := $(COMPOSER_FILES)
+composer_kalman_limit_VERILATOR := $(COMPOSER_VERILATOR)
+composer_kalman_limit_ARGS  := +test=kalman_limit +seed=14
+
 TESTS                      += composer_kalman_code
 composer_kalman_code_TOP   := tb_yf_composer
 composer_kalman_code_FILES := $(COMPOSER_FILES)
