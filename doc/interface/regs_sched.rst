@@ -78,13 +78,21 @@ reports it.
    * - update register
      - 1
      - item, loop result and filter result offered to the composer
+   * - skid register
+     - 1
+     - the next item, loop result and filter result, taken while the update register waits for
+       the composer
 
 A Kalman result leaves the input register for the filter queue and the waiting FIFO in the same
 cycle, so the waiting FIFO is sized for the engine's 16 threads and the filter queue. It waits while
 either of them is full, and the loop unit waits behind it. A scalar result waits only for the
 update register, and scalar results are taken every second cycle, well above the loop unit's rate.
 The loop unit's ready comes from registers alone, so neither the offered result nor the composer's
-ready reaches it in the same cycle.
+ready reaches it in the same cycle. The same holds for the engine's result ready. A path takes the
+output whenever the skid register is empty, and a result that finds the update register still
+offered waits in the skid register, which refills the update register when the composer takes it.
+While the composer takes every result at once the skid register stays empty, so the bounds below
+are unchanged.
 
 The mode of a loop result is read in the cycle in which the scheduler takes it, so a ``CTRL`` write
 in that cycle applies from the next result on. Reset clears every Kalman-mode bit, and a channel
