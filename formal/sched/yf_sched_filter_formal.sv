@@ -262,7 +262,8 @@ module yf_sched_filter_formal
       end
 
       // nothing leaves the scheduler except through the composer's port
-      assert (32'(inside_r) == 32'(u_dut.in_valid_r) + 32'(u_dut.wait_count) + 32'(upd_valid));
+      assert (32'(inside_r) == 32'(u_dut.in_valid_r) + 32'(u_dut.wait_count) + 32'(upd_valid) +
+              32'(u_dut.skid_valid_r));
       assert (32'(u_dut.wait_count) == 32'(u_dut.filter_queue_count) + 32'(engine_count_r));
     end
   end

@@ -166,6 +166,13 @@ module yf_update_sched
   logic                      upd_valid_r;
   update_t                   upd_r;
   filter_result_t            upd_filter_r;
+  logic                      skid_valid_r;  // a later update waits behind the output register
+  update_t                   skid_r;
+  filter_result_t            skid_filter_r;
+  logic                      grant_any_path;
+  update_t                   grant_update;
+  filter_result_t            grant_filter;
+  logic                      to_skid;
 
   // ARRIVAL
   // A transfer or a done in the cycle of the arrival comes first.
@@ -521,33 +528,60 @@ module yf_update_sched
   );
 
   // UPDATE OUTPUT
-  // The two paths take the output register in turn when both offer. The
-  // engine's result ready does not depend on its valid.
-  assign upd_free       = !upd_valid_r || i_upd_ready;
+  // The two paths take the output in turn when both offer. A grant needs only an
+  // empty skid register, so neither the composer's ready nor the engine's valid
+  // reaches the engine's result ready. A grant that finds the output register
+  // held goes to the skid register, which refills the output register next.
+  assign upd_free       = !skid_valid_r;
   assign o_kf_res_ready = i_rst_n && upd_free && wait_valid && (!scalar_valid || !last_kalman_r);
   assign kalman_grant   = i_kf_res_valid && o_kf_res_ready;
   assign scalar_grant   = i_rst_n && upd_free && scalar_valid && !kalman_grant;
+  assign grant_any_path = kalman_grant || scalar_grant;
+  assign to_skid        = grant_any_path && upd_valid_r && !i_upd_ready;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      upd_valid_r   <= 1'b0;
-      last_kalman_r <= 1'b0;
-    end else if (kalman_grant || scalar_grant) begin
-      upd_valid_r   <= 1'b1;
-      last_kalman_r <= kalman_grant;
-    end else if (i_upd_ready) begin
-      upd_valid_r <= 1'b0;
+  always_comb begin
+    grant_update = in_r;
+    grant_filter = '0;
+    if (kalman_grant) begin
+      grant_update        = wait_head;
+      grant_filter        = i_kf_res;
+      grant_filter.kalman = 1'b1;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (kalman_grant) begin
-      upd_r               <= wait_head;
-      upd_filter_r        <= i_kf_res;
-      upd_filter_r.kalman <= 1'b1;
-    end else if (scalar_grant) begin
-      upd_r        <= in_r;
-      upd_filter_r <= '0;
+    if (!i_rst_n) begin
+      upd_valid_r   <= 1'b0;
+      skid_valid_r  <= 1'b0;
+      last_kalman_r <= 1'b0;
+    end else begin
+      if (grant_any_path) begin
+        last_kalman_r <= kalman_grant;
+      end
+      if (!upd_valid_r || i_upd_ready) begin
+        upd_valid_r <= skid_valid_r || grant_any_path;
+      end
+      if (to_skid) begin
+        skid_valid_r <= 1'b1;
+      end else if (i_upd_ready) begin
+        skid_valid_r <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!upd_valid_r || i_upd_ready) begin
+      if (skid_valid_r) begin
+        upd_r        <= skid_r;
+        upd_filter_r <= skid_filter_r;
+      end else if (grant_any_path) begin
+        upd_r        <= grant_update;
+        upd_filter_r <= grant_filter;
+      end
+    end
+    if (to_skid) begin
+      skid_r        <= grant_update;
+      skid_filter_r <= grant_filter;
     end
   end
 
@@ -646,6 +680,12 @@ module yf_update_sched
 
   a_one_grant :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(kalman_grant && scalar_grant));
+
+  a_skid_behind_output :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) skid_valid_r |-> upd_valid_r);
+
+  a_skid_scalar_zero :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) skid_valid_r && !skid_filter_r.kalman |-> skid_filter_r == '0);
 
   a_filter_ready_in_reset :
   assert property (@(posedge i_clk) !i_rst_n |-> !o_lres_ready && !o_kf_res_ready);
