@@ -402,7 +402,8 @@ module tb_yf_ext_integ #(
     // nothing is composed for it, and in one dump of eight, where the set comes late.
     if (lanes[c].started) lanes[c].fresh = 1;
     d.flags.loaded = !lanes[c].fresh && $urandom_range(7) != 0;
-    d.flags.stepped = d.flags.loaded && $urandom_range(3) != 0;
+    // A saturation run needs its FLL pairs, so its channel takes no phase steps.
+    d.flags.stepped = d.flags.loaded && !lanes[c].open_run && $urandom_range(3) != 0;
     lanes[c].missed = !d.flags.loaded && !lanes[c].fresh;
     lanes[c].fresh = 0;
     d.frame.sec = 7'(lanes[c].sec);
