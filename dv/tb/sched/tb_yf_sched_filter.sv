@@ -162,6 +162,8 @@ module tb_yf_sched_filter #(
   filter_result_t  upd_filter_last;
   bit              last_kalman_delivery = 1'b0;
   bit              loaded = 1'b0;  // a result entered the output register since the reset
+  int unsigned     output_held = 0;  // results taken by the output and skid registers, not yet sent
+  int unsigned     skid_used = 0;  // cycles that began with both registers full
   bit              last_load_kalman = 1'b0;
 
   // SOURCE
@@ -324,20 +326,28 @@ module tb_yf_sched_filter #(
       kf_stall_last = 1'b0;
       upd_stall_last = 1'b0;
       loaded = 1'b0;
+      output_held = 0;
     end else begin
-      // the two paths take turns when both offer to a free output
+      // The two paths take turns when both offer to a free output. The output is free while its
+      // skid register is empty, whatever the composer's ready.
       begin
-        automatic bit out_free = !upd_valid || upd_ready;
+        automatic bit out_free = output_held < 2;
+        `YF_CHECK_EQ(upd_valid, output_held != 0, "update offered while a result is held");
+        if (!out_free) skid_used++;
         if (loaded && out_free && u_dut.scalar_valid && u_dut.wait_valid && kf_res_valid) begin
           `YF_CHECK_EQ(kf_res_ready, !last_load_kalman, "paths in turn");
         end
         if (kf_res_valid && kf_res_ready) begin
+          `YF_CHECK(out_free, "engine result taken only into a free output");
           loaded = 1'b1;
           last_load_kalman = 1'b1;
+          output_held++;
         end else if (out_free && u_dut.scalar_valid) begin
           loaded = 1'b1;
           last_load_kalman = 1'b0;
+          output_held++;
         end
+        if (upd_valid && upd_ready) output_held--;
       end
 
       // outputs hold until taken
@@ -564,6 +574,7 @@ module tb_yf_sched_filter #(
     `YF_CHECK(stalled_lres > 0 && stalled_kf > 0 && stalled_kf_res > 0 && stalled_upd > 0,
               "backpressure on every filter port");
     `YF_CHECK(both_offered > 0, "both paths offered at once");
+    `YF_CHECK(skid_used > 0, $sformatf("skid register full in %0d cycles", skid_used));
   endtask
 
   // Channel 9 is scalar in bank 0 and Kalman in bank 1, and channel 10 the
