@@ -30,15 +30,22 @@ module yf_composer_aid
   localparam int unsigned STAGES = AID_STAGES;
   localparam int unsigned SETS = 2;  // A in 0, B in 1
 
-  typedef logic signed [64:0] diff_t;  // difference of two times
   typedef logic signed [AID_W-1:0] doppler_t;
   typedef logic signed [BASE_W-1:0] term_t;
   typedef logic signed [31:0] word_t;
   typedef logic signed [32:0] operand_t;
   typedef logic signed [65:0] product_t;
 
-  function automatic logic above_lead(diff_t value);
-    return !value[64] && (|value[63:7] || value[6:0] > 7'(AID_LEAD));
+  // A time difference comes as its low word and its high part (sign and bits 63 to 32).
+  function automatic logic above_lead(logic [32:0] high, logic [31:0] low);
+    return !high[32] && (|high[31:0] || |low[31:7] || low[6:0] > 7'(AID_LEAD));
+  endfunction
+
+  function automatic logic [31:0] clamp_diff(logic [32:0] high, logic [31:0] low);
+    if (high == {33{low[31]}}) begin
+      return low;
+    end
+    return high[32] ? 32'h80000000 : 32'h7fffffff;
   endfunction
 
   function automatic logic [31:0] clamp32(logic signed [65:0] value);
@@ -77,8 +84,13 @@ module yf_composer_aid
     rx_time_t                     epoch;
     logic [AID_ENTRIES-1:0][32:0] stamp_low;  // P - stamp, low half with borrow
     logic [AID_ENTRIES-1:0][32:0] arrival_low;
-    diff_t [AID_ENTRIES-1:0]      stamp_diff;
-    diff_t [AID_ENTRIES-1:0]      arrival_diff;
+    logic [AID_ENTRIES-1:0][32:0] stamp_high;  // high half without the borrow
+    logic [AID_ENTRIES-1:0][32:0] stamp_high_borrow;  // and with it
+    logic [AID_ENTRIES-1:0][32:0] arrival_high;
+    logic [AID_ENTRIES-1:0][32:0] arrival_high_borrow;
+    logic [AID_ENTRIES-1:0]       stamp_lead;  // P - stamp > AID_LEAD
+    logic [AID_ENTRIES-1:0]       arrival_lead;
+    word_t [AID_ENTRIES-1:0]      stamp_dt;  // P - stamp, clamped to 32 bits
   } select_t;
 
   select_t select_r[1:4];
@@ -122,31 +134,39 @@ module yf_composer_aid
     end
   end
 
-  // STAGE 3: TIME DIFFERENCES LOW HALF
+  // STAGE 3: TIME DIFFERENCES
+  // Both high halves are formed beside the low half, and the borrow picks one in stage 4.
   always_comb begin
     select_nxt[3] = select_r[2];
     for (int index = 0; index < AID_ENTRIES; index++) begin
-      select_nxt[3].stamp_low[index]   = 33'(select_r[2].predicted[31:0]) -
-                                         33'(select_r[2].entries[index].stamp[31:0]);
-      select_nxt[3].arrival_low[index] = 33'(select_r[2].predicted[31:0]) -
-                                         33'(select_r[2].entries[index].arrival[31:0]);
+      select_nxt[3].stamp_low[index]           = 33'(select_r[2].predicted[31:0]) -
+                                                 33'(select_r[2].entries[index].stamp[31:0]);
+      select_nxt[3].arrival_low[index]         = 33'(select_r[2].predicted[31:0]) -
+                                                 33'(select_r[2].entries[index].arrival[31:0]);
+      select_nxt[3].stamp_high[index]          = 33'(select_r[2].predicted[63:32]) -
+                                                 33'(select_r[2].entries[index].stamp[63:32]);
+      select_nxt[3].stamp_high_borrow[index]   = 33'(select_r[2].predicted[63:32]) +
+                                                 ~33'(select_r[2].entries[index].stamp[63:32]);
+      select_nxt[3].arrival_high[index]        = 33'(select_r[2].predicted[63:32]) -
+                                                 33'(select_r[2].entries[index].arrival[63:32]);
+      select_nxt[3].arrival_high_borrow[index] = 33'(select_r[2].predicted[63:32]) +
+                                                 ~33'(select_r[2].entries[index].arrival[63:32]);
     end
   end
 
-  // STAGE 4: TIME DIFFERENCES HIGH HALF
+  // STAGE 4: LEAD AND CLAMP OF EACH ENTRY
   always_comb begin
     select_nxt[4] = select_r[3];
     for (int index = 0; index < AID_ENTRIES; index++) begin
-      select_nxt[4].stamp_diff[index] = {
-        33'(select_r[3].predicted[63:32]) - 33'(select_r[3].entries[index].stamp[63:32]) -
-        33'(select_r[3].stamp_low[index][32]),
-        select_r[3].stamp_low[index][31:0]
-      };
-      select_nxt[4].arrival_diff[index] = {
-        33'(select_r[3].predicted[63:32]) - 33'(select_r[3].entries[index].arrival[63:32]) -
-        33'(select_r[3].arrival_low[index][32]),
-        select_r[3].arrival_low[index][31:0]
-      };
+      logic [32:0] stamp_high;
+      logic [32:0] arrival_high;
+      stamp_high = select_r[3].stamp_low[index][32] ? select_r[3].stamp_high_borrow[index] :
+                                                      select_r[3].stamp_high[index];
+      arrival_high = select_r[3].arrival_low[index][32] ? select_r[3].arrival_high_borrow[index] :
+                                                          select_r[3].arrival_high[index];
+      select_nxt[4].stamp_lead[index]   = above_lead(stamp_high, select_r[3].stamp_low[index][31:0]);
+      select_nxt[4].arrival_lead[index] = above_lead(arrival_high, select_r[3].arrival_low[index][31:0]);
+      select_nxt[4].stamp_dt[index]     = clamp_diff(stamp_high, select_r[3].stamp_low[index][31:0]);
     end
   end
 
@@ -196,8 +216,8 @@ module yf_composer_aid
 
   always_comb begin
     for (int index = 0; index < AID_ENTRIES; index++) begin
-      seen[index]     = AID_COUNT_W'(index) < select_r[4].count && above_lead(select_r[4].arrival_diff[index]);
-      eligible[index] = seen[index] && above_lead(select_r[4].stamp_diff[index]);
+      seen[index]     = AID_COUNT_W'(index) < select_r[4].count && select_r[4].arrival_lead[index];
+      eligible[index] = seen[index] && select_r[4].stamp_lead[index];
     end
     a_index = '0;
     for (int index = 0; index < AID_ENTRIES; index++) begin
@@ -222,8 +242,8 @@ module yf_composer_aid
     side_nxt[5].range_rate[1] = select_r[4].entries[b_index].range_rate;
     side_nxt[5].range_acc[0]  = select_r[4].entries[a_index].range_acc;
     side_nxt[5].range_acc[1]  = select_r[4].entries[b_index].range_acc;
-    side_nxt[5].dt[0]         = clamp32(66'(select_r[4].stamp_diff[a_index]));
-    side_nxt[5].dt[1]         = clamp32(66'(select_r[4].stamp_diff[b_index]));
+    side_nxt[5].dt[0]         = select_r[4].stamp_dt[a_index];
+    side_nxt[5].dt[1]         = select_r[4].stamp_dt[b_index];
   end
 
   // STAGE 6: NEGATED RATE AND ACCELERATION
