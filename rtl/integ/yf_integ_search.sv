@@ -34,6 +34,8 @@ module yf_integ_search
   localparam int unsigned PAIRS = 2;  // record prompt sums are added in two pairs
   localparam int unsigned SIGNED_W = SUM_WIDTH + 3;  // a signed sum of up to five blocks
   localparam int unsigned MAG_W = SUM_WIDTH + 2;
+  localparam int unsigned LOW_W = SIGNED_W / 2;  // the signed sums are added in two halves
+  localparam int unsigned HIGH_W = SIGNED_W - LOW_W;
   localparam int unsigned LIMB_W = 16;
   localparam int unsigned LIMBS = 3;
   localparam int unsigned CHUNK_W = 32;
@@ -72,11 +74,54 @@ module yf_integ_search
     return value[SUM_WIDTH] != value[SUM_WIDTH-1];
   endfunction
 
-  // No sum of five blocks reaches 2^(W+2), so the magnitude drops the sign bit.
-  function automatic mag_t magnitude(signed_t value);
-    logic [MAG_W-1:0] positive;
-    positive = value[SIGNED_W-1] ? MAG_W'(-value) : MAG_W'(value);
-    return mag_t'(positive);
+  // SPLIT SUMS
+  // A signed sum is held as (high + carry) * 2^LOW_W + low, so that no add is wider than a
+  // half. The carry of the low half goes into the next high add.
+  typedef struct packed {
+    logic signed [HIGH_W-1:0] high;
+    logic                     carry;
+    logic [LOW_W-1:0]         low;
+  } split_t;
+
+  function automatic split_t split_of(signed_t value);
+    return '{high: value[SIGNED_W-1:LOW_W], carry: 1'b0, low: value[LOW_W-1:0]};
+  endfunction
+
+  function automatic split_t split_add(split_t left, split_t right);
+    logic [LOW_W:0] low;
+    low = {1'b0, left.low} + {1'b0, right.low};
+    return '{high: left.high + right.high + HIGH_W'(left.carry) + HIGH_W'(right.carry),
+             carry: low[LOW_W], low: low[LOW_W-1:0]};
+  endfunction
+
+  // Adds or subtracts, subtracting as the complement plus one.
+  function automatic split_t split_step(split_t left, signed_t step, logic add);
+    signed_t operand;
+    logic [LOW_W:0] low;
+    operand = add ? step : ~step;
+    low = {1'b0, left.low} + {1'b0, operand[LOW_W-1:0]} + (LOW_W + 1)'(!add);
+    return '{high: left.high + operand[SIGNED_W-1:LOW_W] + HIGH_W'(left.carry),
+             carry: low[LOW_W], low: low[LOW_W-1:0]};
+  endfunction
+
+  function automatic signed_t split_value(split_t value);
+    return {value.high + HIGH_W'(value.carry), value.low};
+  endfunction
+
+  // The magnitude is the ones' complement plus the sign, added in halves. No sum of five
+  // blocks reaches 2^(W+2), so the magnitude drops the sign bit.
+  function automatic split_t magnitude_low(signed_t value);
+    logic sign;
+    logic [LOW_W:0] low;
+    sign = value[SIGNED_W-1];
+    low = {1'b0, value[LOW_W-1:0] ^ {LOW_W{sign}}} + (LOW_W + 1)'(sign);
+    return '{high: value[SIGNED_W-1:LOW_W] ^ {HIGH_W{sign}}, carry: low[LOW_W], low: low[LOW_W-1:0]};
+  endfunction
+
+  function automatic mag_t magnitude(split_t value);
+    signed_t positive;
+    positive = split_value(value);
+    return mag_t'(positive[MAG_W-1:0]);
   endfunction
 
   function automatic product_t limb_product(mag_t value, int unsigned a, int unsigned b);
@@ -166,12 +211,12 @@ module yf_integ_search
   // Slots from m - 1 on read as zero, and slot m - 1 takes the block in hand at stage 4.
   sum_t    prompt_i_r [MAX_M];
   sum_t    prompt_q_r [MAX_M];
-  signed_t pair_i_r   [PAIRS];
-  signed_t pair_q_r   [PAIRS];
-  signed_t records_i_r;
-  signed_t records_q_r;
-  signed_t pair_i     [PAIRS];
-  signed_t pair_q     [PAIRS];
+  split_t  pair_i_r   [PAIRS];
+  split_t  pair_q_r   [PAIRS];
+  split_t  records_i_r;
+  split_t  records_q_r;
+  split_t  pair_i     [PAIRS];
+  split_t  pair_q     [PAIRS];
 
   // Hypothesis 0 adds every block, the record slots in stages 2 and 3.
   always_comb begin
@@ -180,8 +225,8 @@ module yf_integ_search
       pair_q[p] = '0;
       for (int k = 2 * p; k < 2 * p + 2; k++) begin
         if (k < RECORDS) begin
-          pair_i[p] = pair_i[p] + SIGNED_W'(prompt_i_r[k]);
-          pair_q[p] = pair_q[p] + SIGNED_W'(prompt_q_r[k]);
+          pair_i[p] = split_add(pair_i[p], split_of(SIGNED_W'(prompt_i_r[k])));
+          pair_q[p] = split_add(pair_q[p], split_of(SIGNED_W'(prompt_q_r[k])));
         end
       end
     end
@@ -206,8 +251,8 @@ module yf_integ_search
     end
     pair_i_r    <= pair_i;
     pair_q_r    <= pair_q;
-    records_i_r <= pair_i_r[0] + pair_i_r[1];
-    records_q_r <= pair_q_r[0] + pair_q_r[1];
+    records_i_r <= split_add(pair_i_r[0], pair_i_r[1]);
+    records_q_r <= split_add(pair_q_r[0], pair_q_r[1]);
   end
 
   // HYPOTHESIS WALK
@@ -216,8 +261,8 @@ module yf_integ_search
   logic             walk_valid_r;
   logic [HYP_W-1:0] walk_index_r;
   logic [HYP_W-1:0] walk_hyp_r;
-  signed_t          walk_i_r;
-  signed_t          walk_q_r;
+  split_t           walk_i_r;
+  split_t           walk_q_r;
   logic             walk_last;
   logic [HYP_W-1:0] next_index;
   logic [1:0]       flip_bit;
@@ -252,37 +297,73 @@ module yf_integ_search
     if (i_hand_valid) begin
       walk_index_r <= '0;
       walk_hyp_r   <= '0;
-      walk_i_r     <= records_i_r + SIGNED_W'(i_hand_i);
-      walk_q_r     <= records_q_r + SIGNED_W'(i_hand_q);
+      walk_i_r     <= split_add(records_i_r, split_of(SIGNED_W'(i_hand_i)));
+      walk_q_r     <= split_add(records_q_r, split_of(SIGNED_W'(i_hand_q)));
     end else if (walk_valid_r && !walk_last) begin
       walk_index_r         <= next_index;
       walk_hyp_r[flip_bit] <= !walk_hyp_r[flip_bit];
-      walk_i_r             <= walk_hyp_r[flip_bit] ? walk_i_r + step_i : walk_i_r - step_i;
-      walk_q_r             <= walk_hyp_r[flip_bit] ? walk_q_r + step_q : walk_q_r - step_q;
+      walk_i_r             <= split_step(walk_i_r, step_i, walk_hyp_r[flip_bit]);
+      walk_q_r             <= split_step(walk_q_r, step_q, walk_hyp_r[flip_bit]);
     end
   end
 
   // POWER PIPELINE
-  // Stage A takes magnitudes, B forms the 16x16 partial products, C reduces
+  // Stage R resolves the walk's carries, A and M take magnitudes in halves, B forms the 16x16 partial products, C reduces
   // the six rows of the two squares in 32-bit chunks (six slices each, less
   // than one 16x16 reduction), and D and E pass the chunk carries up, so no
   // carry chain in these stages is longer than 36 bits.
+  logic             r_valid_r;
+  logic             r_last_r;
+  logic [HYP_W-1:0] r_hyp_r;
+  signed_t          r_i_r;
+  signed_t          r_q_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      r_valid_r <= 1'b0;
+    end else begin
+      r_valid_r <= walk_valid_r;
+    end
+    r_last_r <= walk_last;
+    r_hyp_r  <= walk_hyp_r;
+    r_i_r    <= split_value(walk_i_r);
+    r_q_r    <= split_value(walk_q_r);
+  end
+
   logic             a_valid_r;
   logic             a_last_r;
   logic [HYP_W-1:0] a_hyp_r;
-  mag_t             a_mag_i_r;
-  mag_t             a_mag_q_r;
+  split_t           a_half_i_r;
+  split_t           a_half_q_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       a_valid_r <= 1'b0;
     end else begin
-      a_valid_r <= walk_valid_r;
+      a_valid_r <= r_valid_r;
     end
-    a_last_r  <= walk_last;
-    a_hyp_r   <= walk_hyp_r;
-    a_mag_i_r <= magnitude(walk_i_r);
-    a_mag_q_r <= magnitude(walk_q_r);
+    a_last_r   <= r_last_r;
+    a_hyp_r    <= r_hyp_r;
+    a_half_i_r <= magnitude_low(r_i_r);
+    a_half_q_r <= magnitude_low(r_q_r);
+  end
+
+  logic             m_valid_r;
+  logic             m_last_r;
+  logic [HYP_W-1:0] m_hyp_r;
+  mag_t             m_mag_i_r;
+  mag_t             m_mag_q_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      m_valid_r <= 1'b0;
+    end else begin
+      m_valid_r <= a_valid_r;
+    end
+    m_last_r  <= a_last_r;
+    m_hyp_r   <= a_hyp_r;
+    m_mag_i_r <= magnitude(a_half_i_r);
+    m_mag_q_r <= magnitude(a_half_q_r);
   end
 
   logic             b_valid_r;
@@ -295,12 +376,12 @@ module yf_integ_search
     if (!i_rst_n) begin
       b_valid_r <= 1'b0;
     end else begin
-      b_valid_r <= a_valid_r;
+      b_valid_r <= m_valid_r;
     end
-    b_last_r <= a_last_r;
-    b_hyp_r  <= a_hyp_r;
-    b_pp_i_r <= square_products(a_mag_i_r);
-    b_pp_q_r <= square_products(a_mag_q_r);
+    b_last_r <= m_last_r;
+    b_hyp_r  <= m_hyp_r;
+    b_pp_i_r <= square_products(m_mag_i_r);
+    b_pp_q_r <= square_products(m_mag_q_r);
   end
 
   logic [6*ROW_W-1:0] rows;
@@ -548,7 +629,7 @@ module yf_integ_search
 
   a_walk_only_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    walk_valid_r || a_valid_r || combine_valid_r || done_r |-> busy_r);
+    walk_valid_r || r_valid_r || a_valid_r || m_valid_r || combine_valid_r || done_r |-> busy_r);
 
   a_item_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
