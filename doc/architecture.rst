@@ -194,7 +194,7 @@ Transition search
 
 On data channels, extended integration keeps the blocks of an interval apart and, at the
 interval end, searches the sign hypotheses one per cycle for the largest prompt power, then adds
-the blocks with the winning signs. The dump input waits during the search, at most 30 cycles at
+the blocks with the winning signs. The dump input waits during the search, at most 32 cycles at
 M = 5, which the dump buffers absorb.
 
 Budgets

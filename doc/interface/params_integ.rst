@@ -104,10 +104,10 @@ for the FLL sums) and reports whether it clamped. Let ``s`` be the dump's second
    are negated (and clamped, so ``−2^(W−1)`` becomes ``2^(W−1) − 1`` with ``sat``), and the
    item's ``negated`` flag is set. The item's ``hypothesis`` is the winner. With ``m = 1`` the
    single block is the interval sum, the hypothesis is 0, the sign rule does not apply and
-   ``negated`` is 0. The block count starts again from 0 after
-   every interval end. The search
+   ``negated`` is 0. The block count starts again from 0 after every interval end. The search
    evaluates one hypothesis per cycle, so an interval end of a data channel holds the dump input
-   for at most about 30 cycles, far less than the code period of slack in the dump buffers.
+   for at most about 32 cycles (the longest offer in ``integ_bts_m5``, at ``M = 5``), far less
+   than the code period of slack in the dump buffers.
 #. *Interval end.* When the dump has ``interval_end``, the item is an update item with the
    interval sums (sign-extended to ``BSUM_W``), the FLL sums, the counts, the saturation flag and
    the step report as ``step_loaded``. The stored interval sums, FLL sums, counts, flag and report
