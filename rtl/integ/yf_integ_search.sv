@@ -119,9 +119,9 @@ module yf_integ_search
   endfunction
 
   function automatic mag_t magnitude(split_t value);
-    signed_t positive;
-    positive = split_value(value);
-    return mag_t'(positive[MAG_W-1:0]);
+    logic [MAG_W-1:0] positive;
+    positive = MAG_W'(split_value(value));
+    return mag_t'(positive);
   endfunction
 
   function automatic product_t limb_product(mag_t value, int unsigned a, int unsigned b);
