@@ -416,10 +416,17 @@ A channel's staging is busy from an accepted COMMIT until the commit completes. 
 CFG_WRITE and COMMIT to that channel are rejected (reason ``BUSY``).
 
 *Start.* A COMMIT with enable set to a stopped channel starts it. The lane activates the new bank,
-toggles the generation bit and starts accumulating at window ``T``, where ``T`` is the not-before
-time if the commit is timed, and otherwise window ``W + 8``, where ``W`` is the receiver time
-(the last window started) when the lane takes the commit. A timed start whose time is before
-``W + 8`` starts at ``W + 8`` instead. The start always loads the NCOs from the bank.
+toggles the generation bit and starts accumulating at window ``T``. ``W`` is the receiver time
+(the last window started) when the lane takes the commit, and the earliest start window ``E`` is
+``W + 8`` for the Gold source and ``W + 64`` for a memory code (the source bit of the new bank's
+``CODE`` word). ``T`` is ``E`` for an untimed commit, and the later of ``E`` and the not-before
+time for a timed one. The start always loads the NCOs from the bank.
+
+A memory code waits longer because the lane reads the code's first three words from the code
+memory before the start, and every slot of every lane may be asking at the same time. The code
+memory grants a waiting request within ``8·NUM_LANES`` cycles (128 in the default build), so the
+three reads take at most 393 cycles, which is less than the 62 windows between the commit's first
+pass and the start pass. The start therefore never depends on how many other channels start.
 
 *Reconfiguration.* A COMMIT with enable set to a running channel flips its bank at an interval end.
 The lane decides the flip at the epoch that opens the last code period of an interval (with
@@ -503,10 +510,12 @@ taps near the flip epoch read the new code's first chips, and late taps just aft
 code's last chips. A stop keeps the old code, so early taps at the end of the final period read its
 chips 0 and 1. Offsets reach at most two chips.
 
-A flip switches the code only when the old code is at least eight chips long, and a flip to another
-memory code number needs periods of about 64 chips or more. CFG_WRITE accepts shorter codes, and
-nothing rejects a commit that flips from one. The lane's source assertion then fails, and the
-chips around the flip are not defined.
+A flip switches the code only when the old code is at least eight chips long. A flip whose new bank
+has a memory code, from the Gold source or from any memory code, needs an old code of at least 22
+chips, because the lane asks for the new code's first word at the deciding epoch and the code
+memory may take ``8·NUM_LANES`` cycles to grant it. CFG_WRITE accepts shorter codes, and nothing
+rejects a commit that flips from one. The lane's source assertion then fails, and the chips around
+the flip are not defined.
 
 *Accumulation.* Each of the six accumulators adds ``v_t·wi`` and ``v_t·wq`` and saturates to the
 signed ``ACC_WIDTH``-bit range. Any saturation in a period sets the dump's ``sat`` flag.

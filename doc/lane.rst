@@ -78,7 +78,7 @@ with every chip step, which is at most one per sample.
   entry and is not refilled.
 * Any two words in a row hold at least 33 chips, so a refill has at least 33 windows before its
   word is needed, also when the last word of a period holds a single chip.
-* At a start, the seven windows between taking the commit and the start time fill the window. The
+* At a start, the windows between taking the commit and the start time fill the window. The
   first pass loads the source from the new bank (and requests the first three words of a memory
   code). A Gold code shifts chips 0 to 5 in over the next six passes, and a memory code shifts all
   six from its first word in the first pass that finds the word present. Positions ``k−2`` and
@@ -127,10 +127,10 @@ window in which the slot reaches its epoch.
      - ``t0 + s + 7``
      - stage 7
    * - start window, untimed commit
-     - window ``W + 8``
+     - window ``W + 8``, or ``W + 64`` for a memory code
      - ``W`` is ``i_window_time`` in the cycle the lane takes the commit
    * - start window, timed commit
-     - the larger of ``W + 8`` and the not-before time
+     - the larger of the untimed start window and the not-before time
      - the first sample processed is that window's
 
 Slots 5 to 7 have their load cycles after the window's eight cycles. With back-to-back windows they
@@ -138,8 +138,9 @@ fall in the first cycles of the next window.
 
 A window's receiver time counts the window itself, so a commit that arrives while
 ``i_window_time`` shows ``W``, during that window or while the next one waits, is taken at ``W``.
-The pass of window ``W + 7`` starts the slot, so its write-back holds the loaded NCOs when window
-``W + 8`` is read.
+The pass of window ``W + 7`` (``W + 63`` for a memory code) starts the slot, so its write-back
+holds the loaded NCOs when the start window is read. The lane keeps the low six bits of ``W`` per
+slot and compares them with each pass's window time, so the count needs no counter of its own.
 
 Hand-over
 ---------
@@ -195,12 +196,15 @@ Limits
   crossed the period end when the flip is decided. An assertion checks the source generation.
 * A refill of a running memory code has at least 33 windows (264 cycles), more than ``CM_LATENCY``
   of 2 plus the worst-case arbitration of 128 cycles.
-* A start needs the first word of a memory code within six windows (48 cycles) of the pass that
-  takes the commit. The worst-case arbitration of 128 cycles is longer, so many memory-code starts
-  in the same windows can miss it. ``lane_mem_busy`` starts eight memory codes in one window
-  against a lane grant that is busy 60 % of the time.
-* A memory code flip to another code number needs the flip decided before the source needs the new
-  code's first word. The specification asks for periods of about 64 chips or more.
+* A memory-code start reads its three words one after the other. Each read waits at most
+  ``8·NUM_LANES`` cycles for its grant, and the request, the response latency of 2 and the buffer
+  write add 3, so all three are present 393 cycles after the first pass at 16 lanes. The start
+  pass comes at least 62 windows (496 cycles) after the first pass, whatever the other slots do.
+* A flip to a memory code asks for the new code's first word at the deciding epoch. The source
+  shifts in the new chip 0 when the chip index reaches ``L − 5`` of the old code's ``L`` chips, at
+  least ``8·(L − 5)`` cycles later, and the word needs 3 cycles for an in-flight read that it
+  replaces plus 131 cycles. So the old code must be at least 22 chips long. The new code's next two
+  words are needed 32 chips later or more.
 
 Verification
 ------------
