@@ -131,7 +131,7 @@ module yf_corr_lane
 
   logic [SLOTS_PER_LANE-1:0] commit_valid_r;
   commit_req_t [SLOTS_PER_LANE-1:0] commit_r;
-  logic [SLOTS_PER_LANE-1:0][3:0] commit_take_r;  // low bits of the window time at the commit
+  logic [SLOTS_PER_LANE-1:0][TAKE_W-1:0] commit_take_r;  // low bits of the window time at the commit
   logic [SLOTS_PER_LANE-1:0] commit_early_r;  // the earliest start window has passed
   logic [SLOTS_PER_LANE-1:0] ho_reset_r;  // released hand-over target
 
@@ -322,7 +322,7 @@ module yf_corr_lane
   // STAGE 3, ACCUMULATE, DUMP AND LOAD
   // The pending update and the commit are sampled here, so a write in this cycle is not seen.
   // A commit that arrives while i_window_time shows W is taken at W, and an untimed start is due
-  // at W + 8. The pass of window W + 7 starts the slot.
+  // at W + 8, or W + 64 for a memory code. The pass of the window before starts the slot.
   logic pend_clear3;
   logic dump_wr3;
   logic dump_accept;
@@ -335,7 +335,8 @@ module yf_corr_lane
     seq_t seq_next;
     logic b_time_ok;
     logic discard;
-    logic [3:0] since_take;
+    logic [TAKE_W-1:0] since_take;
+    logic [TAKE_W-1:0] start_pass;
 
     s3 = p3;
     cfg3 = decode_cfg(prm_r[p3.slot][p3.ring.st.gen]);
@@ -423,8 +424,9 @@ module yf_corr_lane
     s3.commit_valid = commit_valid_r[p3.slot];
     s3.commit_flags = commit3.flags;
     s3.commit_time_ok = !commit3.flags.timed || p3.etime >= commit3.not_before;
-    since_take = p3.wtime[3:0] - commit_take_r[p3.slot];
-    s3.commit_early = commit_early_r[p3.slot] || since_take == 4'd7;
+    since_take = p3.wtime[TAKE_W-1:0] - commit_take_r[p3.slot];
+    start_pass = cfg3_new.mem_src ? TAKE_W'(START_DELAY_MEM - 1) : TAKE_W'(START_DELAY - 1);
+    s3.commit_early = commit_early_r[p3.slot] || since_take == start_pass;
     s3.start_wait = !p3.ring.st.running && s3.commit_valid && commit3.flags.enable;
 
     // hand-over
@@ -753,7 +755,7 @@ module yf_corr_lane
     end
     if (i_commit_valid) begin
       commit_r[i_commit.channel[SLOT_W-1:0]] <= i_commit;
-      commit_take_r[i_commit.channel[SLOT_W-1:0]] <= i_window_time[3:0];
+      commit_take_r[i_commit.channel[SLOT_W-1:0]] <= i_window_time[TAKE_W-1:0];
     end
   end
 

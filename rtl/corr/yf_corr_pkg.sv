@@ -10,6 +10,9 @@ package yf_corr_pkg;
   localparam int unsigned CM_ADDR_W = 15;
   localparam int unsigned WORD_IDX_W = 9;
   localparam int unsigned MEM_ENTRIES = 3;  // code-memory words buffered per slot
+  localparam int unsigned START_DELAY = 8;  // windows from taking a start to the start window
+  localparam int unsigned START_DELAY_MEM = 64;  // the same for a memory code
+  localparam int unsigned TAKE_W = 6;  // window time bits kept at a commit
 
   // GOLD GENERATOR STATE
   typedef struct packed {

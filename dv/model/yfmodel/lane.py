@@ -37,6 +37,7 @@ COMMIT_RELOAD_FILTER = 1 << 3
 COMMIT_TIMED = 1 << 4
 
 START_DELAY = 8  # windows from taking a start to the earliest start window
+START_DELAY_MEM = 64  # the same for a memory code, which reads three code-memory words first
 
 
 def _noise_table():
@@ -204,7 +205,8 @@ class Slot:
         elif commit.enable and self.start_at is None:
             self.gen ^= 1
             # The lane takes the commit while the receiver time still shows the window before.
-            earliest = commit.taken - 1 + START_DELAY
+            delay = START_DELAY_MEM if (self.banks[self.gen].get(0, 0) >> 20) & 1 else START_DELAY
+            earliest = commit.taken - 1 + delay
             start = earliest
             if commit.flags & COMMIT_TIMED:
                 start = max(earliest, commit.not_before - self.lane.time_base)

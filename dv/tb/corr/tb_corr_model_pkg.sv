@@ -215,10 +215,15 @@ package tb_corr_model_pkg;
       commit_valid = 0;
     endfunction
 
+    // A memory code waits for its first three code-memory words.
+    function bit [63:0] earliest_start();
+      return commit_take + (cfg(!gen).mem_src ? 64 : 8);
+    endfunction
+
     function bit start_due(bit [63:0] wtime);
       bit [63:0] start_time;
       if (running || !commit_valid || !commit_flags.enable) return 0;
-      start_time = commit_take + 8;
+      start_time = earliest_start();
       if (commit_flags.timed && commit_nb > start_time) start_time = commit_nb;
       return wtime == start_time;
     endfunction
@@ -244,7 +249,7 @@ package tb_corr_model_pkg;
       epoch_now = 0;
       if (!running && commit_valid && commit_flags.enable) begin
         bit [63:0] start_time;
-        start_time = commit_take + 8;
+        start_time = earliest_start();
         if (commit_flags.timed && commit_nb > start_time) start_time = commit_nb;
         if (wtime == start_time) begin
           start();
