@@ -44,6 +44,7 @@ module tb_corr_array
   logic [31:0]   shadow[CM_WORDS];
   bit            windows_on = 1'b0;
   int unsigned   window_gap = 0;  // extra idle cycles between windows
+  bit            samples_fixed = 1'b0;  // every window carries I 1, Q 0 on both bands
   int unsigned   ready_percent = 100;
   longint        cycle = 0;
 
@@ -119,7 +120,7 @@ module tb_corr_array
       if (windows_on && rst_n) begin
         window_start = 1'b1;
         window_time  = window_time + 1;
-        samples      = band_samples_t'($urandom);
+        samples      = samples_fixed ? band_samples_t'(16'h1010) : band_samples_t'($urandom);
         @(negedge clk);
         window_start = 1'b0;
         repeat (6 + window_gap) @(negedge clk);
@@ -171,6 +172,11 @@ module tb_corr_array
   // The real lanes hand their dumps to the collector at the array's lane
   // boundary, where the scoreboard takes them.
   dump_t out_dumps[CHANNELS][$];
+  rx_time_t commit_window[CHANNELS];  // receiver time when the lanes took each commit
+
+  always @(posedge clk) begin
+    if (commit_valid) commit_window[commit.channel] <= window_time;
+  end
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -634,7 +640,7 @@ module tb_corr_array
     preload_all();
     windows_on = 1'b1;
     repeat (40) @(negedge clk);
-    start = window_time + 80;  // past the last commit by more than eight windows
+    start = window_time + 120;  // past the last commit by more than 64 windows
     for (int channel = 0; channel < CHANNELS; channel++) begin
       automatic int unsigned code_number = (channel % 2 == 0) ? 0 : 40;
       words = '{default: '0};
@@ -659,7 +665,7 @@ module tb_corr_array
       commit_valid = 1'b0;
     end
     // 128 samples per epoch
-    repeat (8 * 128 * 8 + 8 * 60) @(negedge clk);
+    repeat (8 * 128 * 8 + 8 * 100) @(negedge clk);
     windows_on = 1'b0;
     repeat (300) @(negedge clk);
     check_drained();
@@ -681,6 +687,108 @@ module tb_corr_array
               "the two codes give different sums");
     `YF_CHECK(epochs == 0 || out_dumps[0][epochs-1].epoch_time - out_dumps[0][epochs-2].epoch_time == 128,
               "one epoch every 128 windows");
+  endtask
+
+  // Every slot of every lane starts on a memory code in the same sixteen windows, one untimed
+  // commit per cycle, so all prefills meet in the code memory's arbiter. Each channel runs its own
+  // 70-chip code at 0.5 chip per sample on a constant sample with no carrier, and its sums are
+  // computed here from the code memory's contents.
+  localparam int unsigned ALL_CHIPS = 70;
+  localparam int unsigned ALL_SAMPLES = 2 * ALL_CHIPS;
+
+  function automatic int code_chip(int unsigned code_number, int position);
+    int unsigned chip;
+    logic [31:0] word;
+    if (position < 0) return 0;
+    chip = position % ALL_CHIPS;
+    word = shadow[320*code_number+chip/32];
+    return word[chip%32] ? -1 : 1;
+  endfunction
+
+  function automatic dump_t expected_dump(int unsigned channel, rx_time_t start, int unsigned period);
+    automatic int unsigned code_number = channel % 64;
+    automatic int tap_sum[NUM_CORR] = '{default: 0};
+    automatic logic [14:0] noise = '1;
+    automatic int offsets[5] = '{256, 128, 0, -128, -256};
+    dump_t dump;
+    for (int sample = 0; sample < int'(ALL_SAMPLES * (period + 1)); sample++) begin
+      automatic int chip = sample / 2;
+      automatic int tap_value[NUM_CORR];
+      for (int tap = 0; tap < 5; tap++) begin
+        automatic int offset = ((sample % 2) ? 128 : 0) + offsets[tap];
+        tap_value[tap] = code_chip(code_number, chip + (offset >>> 8));
+      end
+      tap_value[CORR_N] = noise[14] ? -tap_value[CORR_P] : tap_value[CORR_P];
+      if (sample >= int'(ALL_SAMPLES * period)) begin
+        for (int tap = 0; tap < NUM_CORR; tap++) tap_sum[tap] += tap_value[tap];
+      end
+      if (sample % 2 == 1) noise = {noise[13:0], noise[14] ^ noise[13]};
+    end
+    dump = '0;
+    dump.channel = ch_t'(channel);
+    dump.gen = 1'b1;
+    dump.flags.start = (period == 0);
+    dump.flags.late = (period >= 2);  // no pending updates, and the first epoch expects none
+    dump.flags.block_end = 1'b1;
+    dump.flags.interval_end = 1'b1;
+    dump.seq = seq_t'(period + 1);
+    dump.epoch_time = start + rx_time_t'(ALL_SAMPLES * (period + 1));
+    dump.samples = $bits(dump.samples)'(ALL_SAMPLES);
+    dump.code_rate = 32'h8000_0000;
+    for (int tap = 0; tap < NUM_CORR; tap++) begin
+      dump.sums[tap].i = $bits(dump.sums[tap].i)'(3 * tap_sum[tap]);
+      dump.sums[tap].q = $bits(dump.sums[tap].q)'(-tap_sum[tap]);
+    end
+    return dump;
+  endfunction
+
+  task automatic test_start_all_mem();
+    localparam int unsigned EPOCHS = 3;
+    logic [31:0] words[13];
+    rx_time_t start[CHANNELS];
+    preload_all();
+    samples_fixed = 1'b1;
+    windows_on = 1'b1;
+    repeat (40) @(negedge clk);
+    for (int channel = 0; channel < CHANNELS; channel++) begin
+      words = '{default: '0};
+      words[0] = ALL_CHIPS | ((channel % 64) << 14) | (1 << 20);
+      words[5] = {2'b00, 10'd0, 10'h080, 10'h100};  // VE +256, E +128, P 0
+      words[6] = {12'd0, 10'h300, 10'h380};  // L -128, VL -256
+      words[7] = 1 | (1 << 5) | (1 << 8);
+      words[10] = 32'h8000_0000;
+      for (int word = 0; word < 13; word++) begin
+        @(negedge clk);
+        prm_valid = 1'b1;
+        prm = '{channel: ch_t'(channel), bank: 1'b1, addr: 16'(word), data: words[word]};
+      end
+    end
+    @(negedge clk);
+    prm_valid = 1'b0;
+    for (int channel = 0; channel < CHANNELS; channel++) begin
+      commit_valid = 1'b1;
+      commit = '{channel: ch_t'(channel), flags: '{enable: 1'b1, reload_nco: 1'b0, reload_loop: 1'b0,
+                                                   reload_filter: 1'b0, timed: 1'b0},
+                 not_before: '0};
+      @(negedge clk);
+    end
+    commit_valid = 1'b0;
+    for (int channel = 0; channel < CHANNELS; channel++) start[channel] = commit_window[channel] + 64;
+    `YF_CHECK(start[CHANNELS-1] - start[0] <= 17, "all commits within seventeen windows");
+    repeat (8 * (64 + 17 + ALL_SAMPLES * EPOCHS) + 200) @(negedge clk);
+    windows_on = 1'b0;
+    repeat (300) @(negedge clk);
+    check_drained();
+    for (int channel = 0; channel < CHANNELS; channel++) begin
+      `YF_CHECK(out_dumps[channel].size() >= EPOCHS,
+                $sformatf("channel %0d gave %0d dumps", channel, out_dumps[channel].size()));
+      for (int period = 0; period < EPOCHS && period < out_dumps[channel].size(); period++) begin
+        automatic dump_t expected = expected_dump(channel, start[channel], period);
+        `YF_CHECK(out_dumps[channel][period] == expected,
+                  $sformatf("channel %0d dump %0d: got %p, expected %p", channel, period,
+                            out_dumps[channel][period], expected));
+      end
+    end
   endtask
 `endif
 
@@ -715,6 +823,7 @@ module tb_corr_array
         "round_robin":       test_round_robin();
 `ifdef REAL_LANES
         "real_lanes":        test_real_lanes();
+        "start_all_mem":     test_start_all_mem();
 `endif
         default:             `YF_CHECK(0, $sformatf("unknown test %s", name));
       endcase

@@ -80,6 +80,13 @@ array_real_lanes_l2_FILES := dv/tb/array/corr_array_real.f dv/tb/array/tb_corr_a
 array_real_lanes_l2_ARGS := -GNUM_LANES=2 -DREAL_LANES +test=real_lanes +seed=11
 array_real_lanes_l2_VERILATOR := $(ARRAY_VERILATOR)
 
+# Every slot of all 16 real lanes starts on a memory code in the same windows.
+TESTS += array_start_mem_l16
+array_start_mem_l16_TOP := tb_corr_array
+array_start_mem_l16_FILES := dv/tb/array/corr_array_real.f dv/tb/array/tb_corr_array.sv
+array_start_mem_l16_ARGS := -GNUM_LANES=16 -DREAL_LANES +test=start_all_mem +seed=30
+array_start_mem_l16_VERILATOR := $(ARRAY_VERILATOR)
+
 # SAMPLE CONDITIONING
 ARRAY_COND_FILES := rtl/cond/cond.f dv/tb/array/tb_sample_cond.sv
 

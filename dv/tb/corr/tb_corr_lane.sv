@@ -218,19 +218,47 @@ module tb_corr_lane #(
   logic [CM_LATENCY-1:0][2:0] rsp_pipe_slot;
   logic [CM_LATENCY-1:0][14:0] rsp_pipe_addr;
   int cm_busy_percent = 0;
+  int cm_worst_wait = 0;  // when set, every request waits this many cycles for its grant
   logic [2:0] cm_next;
   logic cm_busy_r;  // the arbiter serves other lanes this cycle
+  int cm_wait[8];
 
   always_comb begin
     cm_gnt_valid = 1'b0;
     cm_gnt_slot  = '0;
-    for (int o = 0; o < 8; o++) begin
-      if (!cm_gnt_valid && cm_req[3'(cm_next+3'(o))]) begin
-        cm_gnt_valid = 1'b1;
-        cm_gnt_slot  = 3'(cm_next + 3'(o));
+    if (cm_worst_wait > 0) begin
+      // the longest waiting request once it has waited its full time
+      for (int slot = 0; slot < 8; slot++) begin
+        if (cm_req[slot] && cm_wait[slot] >= cm_worst_wait &&
+            (!cm_gnt_valid || cm_wait[slot] > cm_wait[cm_gnt_slot])) begin
+          cm_gnt_valid = 1'b1;
+          cm_gnt_slot  = 3'(slot);
+        end
       end
+    end else begin
+      for (int o = 0; o < 8; o++) begin
+        if (!cm_gnt_valid && cm_req[3'(cm_next+3'(o))]) begin
+          cm_gnt_valid = 1'b1;
+          cm_gnt_slot  = 3'(cm_next + 3'(o));
+        end
+      end
+      if (cm_busy_r) cm_gnt_valid = 1'b0;
     end
-    if (cm_busy_r) cm_gnt_valid = 1'b0;
+  end
+
+  always_ff @(posedge clk) begin
+    for (int slot = 0; slot < 8; slot++) begin
+      if (!rst_n || !cm_req[slot] || (cm_gnt_valid && cm_gnt_slot == 3'(slot))) cm_wait[slot] <= 0;
+      else cm_wait[slot] <= cm_wait[slot] + 1;
+    end
+  end
+
+  // Count the grants that came later than the worst case, which the test may not need.
+  int cm_late_grants = 0;
+  always_ff @(posedge clk) begin
+    if (rst_n && cm_worst_wait > 0 && cm_gnt_valid && cm_wait[cm_gnt_slot] > cm_worst_wait) begin
+      cm_late_grants <= cm_late_grants + 1;
+    end
   end
 
   always_ff @(posedge clk) begin
@@ -734,6 +762,7 @@ module tb_corr_lane #(
     void'($value$plusargs("test=%s", test_name));
     gaps = $test$plusargs("gaps");
     void'($value$plusargs("cm_busy=%d", cm_busy_percent));
+    void'($value$plusargs("cm_worst=%d", cm_worst_wait));
     void'($value$plusargs("latch=%d", latch_every));
     latch_corners = $test$plusargs("latch_corners");
     model = new(ACC_WIDTH);
@@ -813,6 +842,10 @@ module tb_corr_lane #(
       `YF_CHECK(predicted_hits >= 100 && (test_name != "stamp" || predicted_misses == 0),
                 $sformatf("epoch prediction: %0d right, %0d wrong", predicted_hits,
                           predicted_misses));
+    end
+    if (cm_worst_wait > 0) begin
+      $display("code memory: every grant after %0d cycles, %0d grants later", cm_worst_wait,
+               cm_late_grants);
     end
     $display("epoch predictions: %0d right, %0d wrong", predicted_hits, predicted_misses);
     $display("flags seen: start %0d flip %0d final %0d late %0d dropped %0d sat %0d set_b %0d block_end %0d interval_end %0d",

@@ -121,6 +121,35 @@
         end
       end
 
+      // Flips to memory codes from the shortest codes the specification allows (22 chips), at
+      // nearly one chip per sample, run with every code-memory grant at its worst-case wait.
+      // Slot 7 flips from the Gold source. A second round flips back to short codes.
+      "mem_flip": begin
+        int lengths[8] = '{22, 23, 24, 26, 30, 33, 40, 22};
+        flag_needed[8] = 8;
+        flag_needed[7] = 16;
+        random_samples(2600);
+        for (int s = 0; s < 8; s++) begin
+          if (s == 7) short_gold(w, lengths[s], 3);
+          else mem_words(w, 2 * s, lengths[s], s == 2);
+          w[int'(LANE_CODE_RATE)] = 32'hfff00000 + $urandom_range(32'h000fffff);
+          start_slot(1 + s, s, w);
+          compose[s] = COMPOSE_TRACK;
+        end
+        for (int s = 0; s < 8; s++) begin
+          mem_words(w, 20 + s, 70 + 13 * s, s == 5);
+          random_nco(w);
+          w[int'(LANE_CODE_RATE)] = 32'hfff00000 + $urandom_range(32'h000fffff);
+          reconfigure(300 + 37 * s, s, w, 1'b1);
+        end
+        for (int s = 0; s < 8; s++) begin
+          mem_words(w, 40 + s, lengths[7-s], 1'b0);
+          random_nco(w);
+          w[int'(LANE_CODE_RATE)] = 32'hfff00000 + $urandom_range(32'h000fffff);
+          reconfigure(1200 + 41 * s, s, w, 1'b1);
+        end
+      end
+
       // tap spacings and BOC on short Gold codes
       "taps_boc": begin
         int taps[8][5] = '{'{-512, -256, 0, 256, 511}, '{-128, -64, 0, 64, 128},

@@ -30,6 +30,11 @@ lane_commit_gaps_TOP   := tb_corr_lane
 lane_commit_gaps_FILES := $(LANE_FILES)
 lane_commit_gaps_ARGS  := +test=commit +gaps +seed=4
 
+TESTS                += lane_mem_flip
+lane_mem_flip_TOP    := tb_corr_lane
+lane_mem_flip_FILES  := $(LANE_FILES)
+lane_mem_flip_ARGS   := +test=mem_flip +cm_worst=127 +seed=6
+
 TESTS               += lane_mem_busy
 lane_mem_busy_TOP   := tb_corr_lane
 lane_mem_busy_FILES := $(LANE_FILES)
