@@ -41,13 +41,18 @@ module yf_corr_latch
   snapshot_t               rec_snap_r;
   logic      [ LANE_W-1:0] rec_lane_r;
   logic      [ LANE_W-1:0] pick;
+  logic      [ LANE_W-1:0] pick_r;
   logic                    any_snap;
+  logic                    any_snap_r;
   logic                    last_taken;
   logic                    take;
+  logic      [NUM_LANES-1:0] pick_onehot_r;
+  snapshot_t               picked;
 
   // LANE PICK
   // Records leave by lane and then by slot. Every lane has finished its copies before the drain
-  // starts, so the lowest lane with a snapshot is always next.
+  // starts, so the lowest lane with a snapshot is always next. The pick is registered, which is
+  // safe because a record takes four cycles and a lane's valid follows a take in one.
   always_comb begin
     pick = '0;
     for (int lane = NUM_LANES - 1; lane >= 0; lane--) begin
@@ -58,11 +63,36 @@ module yf_corr_latch
   end
 
   assign any_snap = |i_snap_valid;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      any_snap_r <= 1'b0;
+    end else begin
+      any_snap_r <= any_snap;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    pick_r <= pick;
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      pick_onehot_r[lane] <= pick == LANE_W'(lane);
+    end
+  end
+
+  always_comb begin
+    picked = '0;
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      if (pick_onehot_r[lane]) begin
+        picked = picked | i_snap[lane];
+      end
+    end
+  end
+
   assign last_taken = rec_valid_r && i_rec_ready && beat_r == LAST_BEAT;
-  assign take = state_r == L_DRAIN && any_snap && (!rec_valid_r || last_taken);
+  assign take = state_r == L_DRAIN && any_snap_r && (!rec_valid_r || last_taken);
 
   for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_ready
-    assign o_snap_ready[lane] = take && pick == LANE_W'(lane);
+    assign o_snap_ready[lane] = take && pick_onehot_r[lane];
   end
 
   // SEQUENCE
@@ -82,7 +112,7 @@ module yf_corr_latch
           end
         end
         L_DRAIN: begin
-          if (!any_snap && (!rec_valid_r || last_taken)) begin
+          if (!any_snap_r && (!rec_valid_r || last_taken)) begin
             state_r <= L_IDLE;
           end
         end
@@ -117,8 +147,8 @@ module yf_corr_latch
 
   always_ff @(posedge i_clk) begin
     if (take) begin
-      rec_snap_r <= i_snap[pick];
-      rec_lane_r <= pick;
+      rec_snap_r <= picked;
+      rec_lane_r <= pick_r;
     end
   end
 
@@ -148,6 +178,10 @@ module yf_corr_latch
 
   a_latch_when_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_latch |-> state_r == L_IDLE);
+
+  a_pick_offered :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    take |-> (i_snap_valid & pick_onehot_r) != '0);
 
   a_no_snapshot_outside_latch :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r == L_IDLE |-> !any_snap);
