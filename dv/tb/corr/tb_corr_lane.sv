@@ -180,14 +180,18 @@ module tb_corr_lane #(
   function automatic bit latch_decide(int w);
     bit at_epoch;
     bit at_start;
+    bit at_stop;
     if (latch_every == 0 || w - last_latch_window < 4) return 0;
     at_epoch = 0;
     at_start = 0;
+    at_stop = 0;
     for (int s = 0; s < 8; s++) begin
       if (model.slots[s].epoch_now) at_epoch = 1;
+      if (model.slots[s].epoch_now && !model.slots[s].running) at_stop = 1;
       if (model.slots[s].start_due(time_base + 64'(w))) at_start = 1;
     end
-    if (!(w - last_latch_window >= latch_every || at_start || (at_epoch && $urandom_range(1) == 0)))
+    if (!(w - last_latch_window >= latch_every || at_start || at_stop ||
+          (at_epoch && $urandom_range(1) == 0)))
       return 0;
     for (int s = 0; s < 8; s++) begin
       if (model.slots[s].epoch_now && model.slots[s].running) snaps_at_epoch++;
