@@ -33,13 +33,15 @@ stage 3 are 64 bits wide and are made as two 32-bit compares side by side.
      - Work
    * - 0
      - ring RAM read, capture of both band samples and the window time, active bank select and
-       decode for stage 1 (the generation comes from the per-slot register ``gen_r``)
+       decode for stage 1 (the generation comes from the per-slot register ``gen_r``), the slot's
+       ring-written bit for stage 1
    * - 1
      - band select, carrier table and wipe-off, the five tap phases and their
        chips from the window, BOC and noise signs, low halves of phase + F, fraction + R,
        chip fraction + C and window time + 1
    * - 2
-     - high halves with the carries, chip index step and epoch detect
+     - high halves with the carries, chip index step and epoch detect, inactive bank select and
+       decode for stage 3, the slot's pending update and commit registers for stage 3
    * - 3
      - accumulate with saturation, dump assembly and write into the slot's dump buffer, pending
        update and commit sampled and matched, stamp and not-before compares, word set chosen,
@@ -55,6 +57,22 @@ stage 3 are 64 bits wide and are made as two 32-bit compares side by side.
      - secondary index reduction (last four steps)
    * - 7
      - ring RAM write
+
+Stages 1 to 4 never index a per-slot register by the slot of their own pass, because those
+multiplexers, with the slot's fan-out, were the longest paths in synthesis. Each stage takes such
+values from a register loaded one stage earlier:
+
+* The active bank decoded in stage 0 moves down with the pass, since the active bank is never
+  written.
+* The inactive bank is selected in stage 2 and moves on to stage 4. It is written only before the
+  COMMIT that makes the lane use it, and never while the staging is busy, so a pass that sees the
+  commit in stage 3 read it after the last write. Assertions compare both banks with the bank
+  words wherever a pass uses them.
+* The pending update, the commit and their flags are registered in stage 2 as they stand after
+  that cycle, with a write of that cycle included. Stage 3 therefore sees exactly what it saw when
+  it read the slot registers itself, and the load cycle rules below hold unchanged.
+* Stage 4 adds the loaded phase step to the phase as it leaves stage 3 and picks the start value
+  or the sum afterwards, so the start and load selects stay off the carry chain.
 
 After a flip the secondary index is ``(sec + 1) mod L`` for the new length ``L``, and after a
 hand-over start ``(s0 + m) mod L``, which is below 512. We compute both by restoring subtraction of
@@ -174,6 +192,12 @@ The lane offers its lowest full entry on ``o_snap_*`` and pulses ``o_snap_done``
 the strobe, when slot 7 has been copied. The collector in the array (``yf_corr_latch``) waits for
 that pulse and then drains lane by lane. The timebase never latches while the collector is busy,
 and an assertion checks that no entry is written while it is still full.
+
+The collector registers its pick of the lowest lane with a snapshot, and takes the picked lane's
+entry one cycle later. The registered pick is never stale when it is used, because a record takes
+four beats, and a lane shows its next entry in the cycle after a take. The first pick is made in
+the cycle of the done pulse, when every lane shows its first entry. So the select costs no cycle,
+and the first record is still offered 11 cycles after the latched window's strobe.
 
 Choices where the specification is silent
 -----------------------------------------

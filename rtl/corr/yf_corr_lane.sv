@@ -134,6 +134,19 @@ module yf_corr_lane
   logic [SLOTS_PER_LANE-1:0][TAKE_W-1:0] commit_take_r;  // low bits of the window time at the commit
   logic [SLOTS_PER_LANE-1:0] commit_early_r;  // the earliest start window has passed
   logic [SLOTS_PER_LANE-1:0] ho_reset_r;  // released hand-over target
+  logic [SLOTS_PER_LANE-1:0] pend_valid_nxt;
+  logic [SLOTS_PER_LANE-1:0] commit_valid_nxt;
+  logic [SLOTS_PER_LANE-1:0] commit_early_nxt;
+  logic [SLOTS_PER_LANE-1:0] ho_reset_nxt;
+
+  // slot registers for the pass in stage 3
+  logic pend_valid3_r;
+  pending_t pend3_r;
+  logic commit_valid3_r;
+  commit_req_t commit3_r;
+  logic [TAKE_W-1:0] commit_take3_r;
+  logic commit_early3_r;
+  logic ho_reset3_r;
 
   // PIPELINE
   logic window_active_r;
@@ -203,8 +216,31 @@ module yf_corr_lane
   slot_cfg_t cfg1_r;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  logic ring_init1_r;  // the slot in stage 1 has a ring word
+
   always_ff @(posedge i_clk) begin
     cfg1_r <= decode_cfg(prm_r[s0_slot][gen_r[s0_slot]]);
+    ring_init1_r <= ring_init_r[s0_slot];
+  end
+
+  // Stages 2 to 4 take their banks from registers loaded a stage early, to keep the slot's bank
+  // multiplexers off their paths. The active bank is never written. The inactive one is written
+  // only before the commit that makes it count, so a pass that sees the commit in stage 3 read
+  // it after the last write.
+  /* verilator lint_off UNUSEDSIGNAL */
+  slot_cfg_t cfg2_r;
+  slot_cfg_t cfg3_r;
+  slot_cfg_t cfg3_new_r;
+  slot_cfg_t cfg4_r;
+  slot_cfg_t cfg4_new_r;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_ff @(posedge i_clk) begin
+    cfg2_r <= cfg1_r;
+    cfg3_r <= cfg2_r;
+    cfg3_new_r <= decode_cfg(prm_r[p2.slot][!p2.ring.st.gen]);
+    cfg4_r <= cfg3_r;
+    cfg4_new_r <= cfg3_new_r;
   end
 
   // STAGE 1, WIPE, TAPS AND LOW HALVES
@@ -233,7 +269,7 @@ module yf_corr_lane
     logic [31:0] code_frac;
 
     s1 = p1;
-    s1.ring = ring_init_r[p1.slot] ? ring_word_t'(ring_rd_data) : '0;
+    s1.ring = ring_word_t'(ring_rd_data);
     cfg1 = cfg1_r;
     x = (cfg1.band == BAND_L5) ? p1.samples.l5 : p1.samples.l1;
 
@@ -278,6 +314,12 @@ module yf_corr_lane
       s1.ring.st.freq_frac = freq_frac;
       s1.ring.st.code_frac = code_frac;
     end
+
+    // A slot whose ring word was never written is cleared after the stage's arithmetic, which
+    // keeps the gate off those paths. Its results are unused, because it is not running.
+    if (!ring_init1_r) begin
+      s1.ring = '0;
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -294,7 +336,7 @@ module yf_corr_lane
     logic [CHIP_W-1:0] next_chip;
 
     s2 = p2;
-    cfg2 = decode_cfg(prm_r[p2.slot][p2.ring.st.gen]);
+    cfg2 = cfg2_r;
     s2.etime[63:32] = p2.wtime[63:32] + 32'(p2.carry_time);
     next_chip = p2.ring.st.chip + CHIP_W'(1);
     s2.advance = p2.ring.st.running && p2.carry_code;
@@ -339,10 +381,10 @@ module yf_corr_lane
     logic [TAKE_W-1:0] start_pass;
 
     s3 = p3;
-    cfg3 = decode_cfg(prm_r[p3.slot][p3.ring.st.gen]);
-    cfg3_new = decode_cfg(prm_r[p3.slot][!p3.ring.st.gen]);
-    pend3 = pend_r[p3.slot];
-    commit3 = commit_r[p3.slot];
+    cfg3 = cfg3_r;
+    cfg3_new = cfg3_new_r;
+    pend3 = pend3_r;
+    commit3 = commit3_r;
 
     // accumulators
     sat3 = 1'b0;
@@ -398,8 +440,8 @@ module yf_corr_lane
 
     // pending update for this epoch
     seq_next = p3.ring.st.seq + SEQ_W'(1);
-    s3.match = pend_valid_r[p3.slot] && pend3.gen == p3.ring.st.gen && pend3.target == seq_next;
-    discard = pend_valid_r[p3.slot] && !s3.match &&
+    s3.match = pend_valid3_r && pend3.gen == p3.ring.st.gen && pend3.target == seq_next;
+    discard = pend_valid3_r && !s3.match &&
         (pend3.gen != p3.ring.st.gen || $signed(pend3.target - seq_next) < 0);
     pend_clear3 = p3.valid && p3.epoch && (s3.match || discard || p3.ring.st.flip_armed);
     b_time_ok = p3.etime >= pend3.b_stamp;
@@ -421,12 +463,12 @@ module yf_corr_lane
     end
 
     // commit
-    s3.commit_valid = commit_valid_r[p3.slot];
+    s3.commit_valid = commit_valid3_r;
     s3.commit_flags = commit3.flags;
     s3.commit_time_ok = !commit3.flags.timed || p3.etime >= commit3.not_before;
-    since_take = p3.wtime[TAKE_W-1:0] - commit_take_r[p3.slot];
+    since_take = p3.wtime[TAKE_W-1:0] - commit_take3_r;
     start_pass = cfg3_new.mem_src ? TAKE_W'(START_DELAY_MEM - 1) : TAKE_W'(START_DELAY - 1);
-    s3.commit_early = commit_early_r[p3.slot] || since_take == start_pass;
+    s3.commit_early = commit_early3_r || since_take == start_pass;
     s3.start_wait = !p3.ring.st.running && s3.commit_valid && commit3.flags.enable;
 
     // hand-over
@@ -435,7 +477,7 @@ module yf_corr_lane
     s3.ho_time_ok = p3.etime >= i_ho_watch.from;
     s3.ho_due = i_ho_start_valid && i_ho_start.slot == p3.slot &&
         p3.etime >= i_ho_start.start_time;
-    s3.ho_reset = ho_reset_r[p3.slot];
+    s3.ho_reset = ho_reset3_r;
   end
 
   always_ff @(posedge i_clk) begin
@@ -467,20 +509,27 @@ module yf_corr_lane
   assign prefill_on4 = p4.ring.st.prefill_on && !p4.ho_reset;
   assign ho_start4 = p4.valid && p4.start_wait && p4.ho_due;
 
-  assign src_cfg = decode_cfg(prm_r[p4.slot][p4.ring.st.src.gen]);
-  assign arm_cfg = decode_cfg(prm_r[p4.slot][!s4.ring.st.gen]);
+  assign src_cfg = (p4.ring.st.src.gen == p4.ring.st.gen) ? cfg4_r : cfg4_new_r;
+  assign arm_cfg = (s4.ring.st.gen == p4.ring.st.gen) ? cfg4_new_r : cfg4_r;
 
   always_comb begin
     /* verilator lint_off UNUSEDSIGNAL */
     slot_state_t st;
     /* verilator lint_on UNUSEDSIGNAL */
+    logic step_load;
+    logic [32:0] step_sum;
+
+    // The step is added to the phase as it comes from stage 3, and the choice is made after the
+    // sum, so the start and load selects stay off the carry chain.
+    step_sum = 33'(p4.ring.st.phase[31:0]) + 33'(p4.words.step);
+    step_load = 1'b0;
 
     s4 = p4;
     st = p4.ring.st;
     st.prefill_on = prefill_on4;
     s4.ring.st.prefill_on = prefill_on4;
-    cfg4 = decode_cfg(prm_r[p4.slot][st.gen]);
-    cfg4_new = decode_cfg(prm_r[p4.slot][!st.gen]);
+    cfg4 = cfg4_r;
+    cfg4_new = cfg4_new_r;
     late4 = 1'b0;
     commit_take4 = 1'b0;
     commit_early4 = 1'b0;
@@ -502,6 +551,7 @@ module yf_corr_lane
         s4.ring.st.rate = p4.words.rate;
         s4.ring.st.code_rate = p4.words.code_rate;
         s4.step = p4.words.step;
+        step_load = 1'b1;
       end
       s4.ring.st.late = late4;
       s4.ring.st.set_b = p4.use_b;
@@ -596,7 +646,11 @@ module yf_corr_lane
       s4.ring.st.noise = {st.noise[13:0], st.noise[14] ^ st.noise[13]};
     end
 
-    {s4.carry_step, s4.ring.st.phase[31:0]} = 33'(s4.ring.st.phase[31:0]) + 33'(s4.step);
+    // A start never meets a load, because only a running slot loads words.
+    s4.carry_step = 1'b0;
+    if (step_load) begin
+      {s4.carry_step, s4.ring.st.phase[31:0]} = step_sum;
+    end
     if (!p4.valid) begin
       late4 = 1'b0;
       commit_take4 = 1'b0;
@@ -719,33 +773,45 @@ module yf_corr_lane
         late_count_r[p4.slot] <= late_count_r[p4.slot] + 16'd1;
       end
 
-      // A write in the load cycle wins over the clear of the word it replaces.
-      if (pend_clear3) begin
-        pend_valid_r[p3.slot] <= 1'b0;
-      end
-      if (i_pend_valid) begin
-        pend_valid_r[i_pend.channel[SLOT_W-1:0]] <= 1'b1;
-      end
+      pend_valid_r <= pend_valid_nxt;
+      commit_valid_r <= commit_valid_nxt;
+      commit_early_r <= commit_early_nxt;
+      ho_reset_r <= ho_reset_nxt;
+    end
+  end
 
-      if (commit_early4) begin
-        commit_early_r[p4.slot] <= 1'b1;
-      end
-      if (commit_take4) begin
-        commit_valid_r[p4.slot] <= 1'b0;
-      end
-      if (p3.valid) begin
-        ho_reset_r[p3.slot] <= 1'b0;
-      end
-      if (i_ho_release_valid) begin
-        ho_reset_r[i_ho_release_slot] <= 1'b1;
-        commit_valid_r[i_ho_release_slot] <= 1'b0;
-      end
-      // A stop for a stopped slot completes at once and is not kept.
-      if (i_commit_valid &&
-          (i_commit.flags.enable || running_r[i_commit.channel[SLOT_W-1:0]])) begin
-        commit_valid_r[i_commit.channel[SLOT_W-1:0]] <= 1'b1;
-        commit_early_r[i_commit.channel[SLOT_W-1:0]] <= 1'b0;
-      end
+  always_comb begin
+    pend_valid_nxt = pend_valid_r;
+    commit_valid_nxt = commit_valid_r;
+    commit_early_nxt = commit_early_r;
+    ho_reset_nxt = ho_reset_r;
+
+    // A write in the load cycle wins over the clear of the word it replaces.
+    if (pend_clear3) begin
+      pend_valid_nxt[p3.slot] = 1'b0;
+    end
+    if (i_pend_valid) begin
+      pend_valid_nxt[i_pend.channel[SLOT_W-1:0]] = 1'b1;
+    end
+
+    if (commit_early4) begin
+      commit_early_nxt[p4.slot] = 1'b1;
+    end
+    if (commit_take4) begin
+      commit_valid_nxt[p4.slot] = 1'b0;
+    end
+    if (p3.valid) begin
+      ho_reset_nxt[p3.slot] = 1'b0;
+    end
+    if (i_ho_release_valid) begin
+      ho_reset_nxt[i_ho_release_slot] = 1'b1;
+      commit_valid_nxt[i_ho_release_slot] = 1'b0;
+    end
+    // A stop for a stopped slot completes at once and is not kept.
+    if (i_commit_valid &&
+        (i_commit.flags.enable || running_r[i_commit.channel[SLOT_W-1:0]])) begin
+      commit_valid_nxt[i_commit.channel[SLOT_W-1:0]] = 1'b1;
+      commit_early_nxt[i_commit.channel[SLOT_W-1:0]] = 1'b0;
     end
   end
 
@@ -756,6 +822,38 @@ module yf_corr_lane
     if (i_commit_valid) begin
       commit_r[i_commit.channel[SLOT_W-1:0]] <= i_commit;
       commit_take_r[i_commit.channel[SLOT_W-1:0]] <= i_window_time[TAKE_W-1:0];
+    end
+  end
+
+  // STAGE 3 COPIES
+  // Stage 3 sees each slot register as it stands after the stage 2 cycle, so the next values are
+  // registered for the slot in stage 2, with the words written in that cycle.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pend_valid3_r <= 1'b0;
+      commit_valid3_r <= 1'b0;
+      commit_early3_r <= 1'b0;
+      ho_reset3_r <= 1'b0;
+    end else begin
+      pend_valid3_r <= pend_valid_nxt[p2.slot];
+      commit_valid3_r <= commit_valid_nxt[p2.slot];
+      commit_early3_r <= commit_early_nxt[p2.slot];
+      ho_reset3_r <= ho_reset_nxt[p2.slot];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_pend_valid && i_pend.channel[SLOT_W-1:0] == p2.slot) begin
+      pend3_r <= i_pend;
+    end else begin
+      pend3_r <= pend_r[p2.slot];
+    end
+    if (i_commit_valid && i_commit.channel[SLOT_W-1:0] == p2.slot) begin
+      commit3_r <= i_commit;
+      commit_take3_r <= i_window_time[TAKE_W-1:0];
+    end else begin
+      commit3_r <= commit_r[p2.slot];
+      commit_take3_r <= commit_take_r[p2.slot];
     end
   end
 
@@ -810,7 +908,7 @@ module yf_corr_lane
   logic [SLOT_W-1:0] snap_head;
 
   assign latch_state = slot_state_t'(ring_rd_data[RING_BITS-1-:$bits(slot_state_t)]);  // ring_word_t.st
-  assign snap_take = latch1_r && ring_init_r[p1.slot] && latch_state.running;
+  assign snap_take = latch1_r && ring_init1_r && latch_state.running;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -970,6 +1068,22 @@ module yf_corr_lane
   a_stage1_bank :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     p1.valid && s1.ring.st.running |-> cfg1_r == decode_cfg(prm_r[p1.slot][s1.ring.st.gen]));
+
+  // The banks read a stage early are those of the stage itself wherever a pass uses them. Words
+  // never written compare as equal.
+  a_stage3_new_bank :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    p3.valid && (commit_valid3_r || p3.ring.st.flip_armed)
+        |-> cfg3_new_r === decode_cfg(prm_r[p3.slot][!p3.ring.st.gen]));
+
+  a_stage4_active_bank :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    p4.valid && p4.ring.st.running |-> cfg4_r === decode_cfg(prm_r[p4.slot][p4.ring.st.gen]));
+
+  a_stage4_new_bank :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    p4.valid && (p4.commit_valid || p4.ring.st.flip_armed)
+        |-> cfg4_new_r === decode_cfg(prm_r[p4.slot][!p4.ring.st.gen]));
 
   a_prefill_done :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
