@@ -256,6 +256,10 @@ case is not skipped silently.
      - memory codes of 31 to 10,230 chips and one with BOC, and on four slots seven rounds of
        codes of 1 to 111 chips with start and stop, among them every last-word fill of 1 to 15
        chips. The second runs with a grant busy 60 % of the time.
+   * - ``lane_mem_flip``
+     - flips to memory codes from memory codes of 22 to 40 chips and from a Gold code of 22 chips,
+       and back, at nearly one chip per sample, with every code-memory request granted after
+       exactly 127 cycles, the worst case at 16 lanes
    * - ``lane_taps_boc``
      - tap offsets from −512 to +511, BOC on half the slots
    * - ``lane_sat``

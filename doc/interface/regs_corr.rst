@@ -99,6 +99,14 @@ and inside a lane the slots take turns, so a request waits at most ``8·NUM_LANE
 lanes). The read data reaches the lane exactly two cycles after the grant. A simulation assertion
 checks that every request is granted within 256 cycles, the deadline of 32 samples.
 
+This bound holds whatever the other slots ask for, and it sets two rules of the specification. A
+memory-code start waits 64 windows for its first three words ("Channel commit protocol"), and a
+flip to a memory code needs an old code of at least 22 chips ("Correlator lane arithmetic").
+``doc/lane.rst`` gives the cycle counts. The test ``array_start_mem_l16`` starts all 128 slots of
+the 16-lane array on memory codes with one untimed commit per cycle and checks every dump against
+sums computed from the code memory's words, and ``lane_mem_flip`` grants every request of one
+lane after exactly 127 cycles while its slots flip from codes of 22 to 40 chips.
+
 The host load port and the acquisition read port use a bank only in a cycle in which no lane read
 uses that bank, so a lane read is never delayed by them. The acquisition port returns its word one
 cycle after the cycle it was taken (``o_acq_ready`` and ``i_acq_valid`` high). When a load and an
