@@ -43,13 +43,13 @@ stage 3 are 64 bits wide and are made as two 32-bit compares side by side.
      - high halves with the carries, chip index step and epoch detect, inactive bank select and
        decode for stage 3, the slot's pending update and commit registers for stage 3
    * - 3
-     - accumulate with saturation, dump assembly and write into the slot's dump buffer, pending
+     - accumulate with saturation, dump assembly and choice of the dump buffer entry, pending
        update and commit sampled and matched, stamp and not-before compares, word set chosen,
        hand-over source and start compares
    * - 4
      - epoch steps (word load, late, flags, framing, flip, deciding epoch), start preparation
        and start, hand-over start, code source step and window shift, noise sequence, low half of
-       phase + step, hand-over bus registered
+       phase + step, hand-over bus registered, dump buffer write
    * - 5
      - high half of phase + step, secondary index reduction (first five steps), code source and
        window from ``yf_code_src``
@@ -71,6 +71,9 @@ values from a register loaded one stage earlier:
 * The pending update, the commit and their flags are registered in stage 2 as they stand after
   that cycle, with a write of that cycle included. Stage 3 therefore sees exactly what it saw when
   it read the slot registers itself, and the load cycle rules below hold unchanged.
+* The dump is written into its buffer in stage 4, with the sums from stage 4's register, so the
+  saturating adds of stage 3 do not run into the buffer RAM's input. Stage 3 still chooses the
+  entry, so drops are decided and counted as before.
 * Stage 4 adds the loaded phase step to the phase as it leaves stage 3 and picks the start value
   or the sum afterwards, so the start and load selects stay off the carry chain.
 
@@ -135,11 +138,14 @@ window in which the slot reaches its epoch.
    * - commit counts for a deciding epoch
      - at or before ``t0 + s + 2``
      - a commit taken in the load cycle moves the flip to the next interval end
-   * - dump written into the buffer
+   * - dump buffer entry chosen
      - ``t0 + s + 3``
      - a buffer that is read out in that cycle takes the dump
+   * - dump written into the buffer
+     - ``t0 + s + 4``
+     - the sums come from stage 4's register
    * - earliest ``o_dump_valid``
-     - ``t0 + s + 5``
+     - ``t0 + s + 6``
      - one cycle for the round-robin pick and one for the buffer RAM read
    * - ring write-back
      - ``t0 + s + 7``

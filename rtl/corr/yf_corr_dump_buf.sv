@@ -6,8 +6,9 @@ module yf_corr_dump_buf
     input  logic                      i_rst_n,
     input  logic                      i_wr_valid,
     input  logic [SLOT_W-1:0]         i_wr_slot,
-    input  dump_t                     i_wr_dump,
+    input  logic                      i_wr_final,
     output logic                      o_wr_accept,  // the slot's buffer takes the write
+    input  dump_t                     i_wr_dump,  // the cycle after i_wr_valid
     output logic                      o_dump_valid,
     output dump_t                     o_dump,
     input  logic                      i_dump_ready
@@ -37,15 +38,34 @@ module yf_corr_dump_buf
   logic                      take_pick;
   logic [          SLOT_W:0] rd_addr;
   logic [     DUMP_BITS-1:0] rd_data;
+  logic                      wr_main_r;
+  logic                      wr_reserve_r;
+  logic [        SLOT_W-1:0] wr_slot_r;
 
   assign pop = out_valid_r && i_dump_ready;
 
   // WRITE
-  // A main entry that is read out in the write cycle takes the new dump.
+  // A main entry that is read out in the write cycle takes the new dump. The entry is chosen in
+  // the write cycle and filled in the next, together with its flag, so the data can come from a
+  // register. No slot writes twice within two cycles.
   assign main_free = !full_r[i_wr_slot] || (pop && !out_reserve_r && out_slot_r == i_wr_slot);
   assign wr_main = i_wr_valid && main_free;
-  assign wr_reserve = i_wr_valid && !main_free && i_wr_dump.flags.final_dump;
+  assign wr_reserve = i_wr_valid && !main_free && i_wr_final;
   assign o_wr_accept = wr_main || wr_reserve;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wr_main_r <= 1'b0;
+      wr_reserve_r <= 1'b0;
+    end else begin
+      wr_main_r <= wr_main;
+      wr_reserve_r <= wr_reserve;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    wr_slot_r <= i_wr_slot;
+  end
 
   // ROUND ROBIN PICK
   always_comb begin
@@ -91,11 +111,11 @@ module yf_corr_dump_buf
         end
         next_slot_r <= out_slot_r + SLOT_W'(1);
       end
-      if (wr_main) begin
-        full_r[i_wr_slot] <= 1'b1;
+      if (wr_main_r) begin
+        full_r[wr_slot_r] <= 1'b1;
       end
-      if (wr_reserve) begin
-        reserve_r[i_wr_slot] <= 1'b1;
+      if (wr_reserve_r) begin
+        reserve_r[wr_slot_r] <= 1'b1;
       end
       if (take_pick) begin
         out_valid_r <= pick_valid;
@@ -115,8 +135,8 @@ module yf_corr_dump_buf
       .i_rd_en  (1'b1),
       .i_rd_addr(rd_addr),
       .o_rd_data(rd_data),
-      .i_wr_en  (o_wr_accept),
-      .i_wr_addr({wr_reserve, i_wr_slot}),
+      .i_wr_en  (wr_main_r || wr_reserve_r),
+      .i_wr_addr({wr_reserve_r, wr_slot_r}),
       .i_wr_data(i_wr_dump)
   );
 
@@ -131,11 +151,19 @@ module yf_corr_dump_buf
 
   a_final_kept :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_wr_valid && i_wr_dump.flags.final_dump |-> o_wr_accept);
+    i_wr_valid && i_wr_final |-> o_wr_accept);
+
+  a_final_data :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_wr_valid |=> i_wr_dump.flags.final_dump == $past(i_wr_final));
 
   a_reserve_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_wr_valid |-> !reserve_r[i_wr_slot]);
+    i_wr_valid |-> !reserve_r[i_wr_slot] && !(wr_reserve_r && wr_slot_r == i_wr_slot));
+
+  a_one_write_in_flight :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_wr_valid && (wr_main_r || wr_reserve_r) |-> wr_slot_r != i_wr_slot);
 
   a_output_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -432,10 +432,7 @@ module yf_corr_lane
     dump3.code_rate = p3.ring.st.code_rate;
     dump3.car_phase = p3.ring.st.phase;
     dump3.code_frac = p3.ring.st.code_frac;
-    for (int t = 0; t < NUM_CORR; t++) begin
-      dump3.sums[t].i = SUM_W'(s3.ring.acc[2*t]);
-      dump3.sums[t].q = SUM_W'(s3.ring.acc[2*t+1]);
-    end
+    dump3.sums = '0;  // taken from stage 4
     dump_wr3 = p3.valid && p3.epoch;
 
     // pending update for this epoch
@@ -858,13 +855,33 @@ module yf_corr_lane
   end
 
   // DUMP BUFFERS
+  // Stage 3 chooses the dump's entry, and the dump is written in the next cycle with the sums from
+  // stage 4's register, so the saturating adds do not run into the buffer RAM's input.
+  /* verilator lint_off UNUSEDSIGNAL */
+  dump_t dump4_r;  // the sums are not read
+  /* verilator lint_on UNUSEDSIGNAL */
+  dump_t dump4;
+
+  always_ff @(posedge i_clk) begin
+    dump4_r <= dump3;
+  end
+
+  always_comb begin
+    dump4 = dump4_r;
+    for (int t = 0; t < NUM_CORR; t++) begin
+      dump4.sums[t].i = SUM_W'(p4.ring.acc[2*t]);
+      dump4.sums[t].q = SUM_W'(p4.ring.acc[2*t+1]);
+    end
+  end
+
   yf_corr_dump_buf u_dump_buf (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_wr_valid  (dump_wr3),
       .i_wr_slot   (p3.slot),
-      .i_wr_dump   (dump3),
+      .i_wr_final  (dump3.flags.final_dump),
       .o_wr_accept (dump_accept),
+      .i_wr_dump   (dump4),
       .o_dump_valid(o_dump_valid),
       .o_dump      (o_dump),
       .i_dump_ready(i_dump_ready)
