@@ -33,21 +33,23 @@ stage 3 are 64 bits wide and are made as two 32-bit compares side by side.
      - Work
    * - 0
      - ring RAM read, capture of both band samples and the window time, active bank select and
-       decode for stage 1 (the generation comes from the per-slot register ``gen_r``)
+       decode for stage 1 (the generation comes from the per-slot register ``gen_r``), the slot's
+       ring-written bit for stage 1
    * - 1
      - band select, carrier table and wipe-off, the five tap phases and their
        chips from the window, BOC and noise signs, low halves of phase + F, fraction + R,
        chip fraction + C and window time + 1
    * - 2
-     - high halves with the carries, chip index step and epoch detect
+     - high halves with the carries, chip index step and epoch detect, inactive bank select and
+       decode for stage 3, the slot's pending update and commit registers for stage 3
    * - 3
-     - accumulate with saturation, dump assembly and write into the slot's dump buffer, pending
+     - accumulate with saturation, dump assembly and choice of the dump buffer entry, pending
        update and commit sampled and matched, stamp and not-before compares, word set chosen,
        hand-over source and start compares
    * - 4
      - epoch steps (word load, late, flags, framing, flip, deciding epoch), start preparation
        and start, hand-over start, code source step and window shift, noise sequence, low half of
-       phase + step, hand-over bus registered
+       phase + step, hand-over bus registered, dump buffer write
    * - 5
      - high half of phase + step, secondary index reduction (first five steps), code source and
        window from ``yf_code_src``
@@ -55,6 +57,25 @@ stage 3 are 64 bits wide and are made as two 32-bit compares side by side.
      - secondary index reduction (last four steps)
    * - 7
      - ring RAM write
+
+Stages 1 to 4 never index a per-slot register by the slot of their own pass, because those
+multiplexers, with the slot's fan-out, were the longest paths in synthesis. Each stage takes such
+values from a register loaded one stage earlier:
+
+* The active bank decoded in stage 0 moves down with the pass, since the active bank is never
+  written.
+* The inactive bank is selected in stage 2 and moves on to stage 4. It is written only before the
+  COMMIT that makes the lane use it, and never while the staging is busy, so a pass that sees the
+  commit in stage 3 read it after the last write. Assertions compare both banks with the bank
+  words wherever a pass uses them.
+* The pending update, the commit and their flags are registered in stage 2 as they stand after
+  that cycle, with a write of that cycle included. Stage 3 therefore sees exactly what it saw when
+  it read the slot registers itself, and the load cycle rules below hold unchanged.
+* The dump is written into its buffer in stage 4, with the sums from stage 4's register, so the
+  saturating adds of stage 3 do not run into the buffer RAM's input. Stage 3 still chooses the
+  entry, so drops are decided and counted as before.
+* Stage 4 adds the loaded phase step to the phase as it leaves stage 3 and picks the start value
+  or the sum afterwards, so the start and load selects stay off the carry chain.
 
 After a flip the secondary index is ``(sec + 1) mod L`` for the new length ``L``, and after a
 hand-over start ``(s0 + m) mod L``, which is below 512. We compute both by restoring subtraction of
@@ -78,7 +99,7 @@ with every chip step, which is at most one per sample.
   entry and is not refilled.
 * Any two words in a row hold at least 33 chips, so a refill has at least 33 windows before its
   word is needed, also when the last word of a period holds a single chip.
-* At a start, the seven windows between taking the commit and the start time fill the window. The
+* At a start, the windows between taking the commit and the start time fill the window. The
   first pass loads the source from the new bank (and requests the first three words of a memory
   code). A Gold code shifts chips 0 to 5 in over the next six passes, and a memory code shifts all
   six from its first word in the first pass that finds the word present. Positions ``k−2`` and
@@ -117,20 +138,23 @@ window in which the slot reaches its epoch.
    * - commit counts for a deciding epoch
      - at or before ``t0 + s + 2``
      - a commit taken in the load cycle moves the flip to the next interval end
-   * - dump written into the buffer
+   * - dump buffer entry chosen
      - ``t0 + s + 3``
      - a buffer that is read out in that cycle takes the dump
+   * - dump written into the buffer
+     - ``t0 + s + 4``
+     - the sums come from stage 4's register
    * - earliest ``o_dump_valid``
-     - ``t0 + s + 5``
+     - ``t0 + s + 6``
      - one cycle for the round-robin pick and one for the buffer RAM read
    * - ring write-back
      - ``t0 + s + 7``
      - stage 7
    * - start window, untimed commit
-     - window ``W + 8``
+     - window ``W + 8``, or ``W + 64`` for a memory code
      - ``W`` is ``i_window_time`` in the cycle the lane takes the commit
    * - start window, timed commit
-     - the larger of ``W + 8`` and the not-before time
+     - the larger of the untimed start window and the not-before time
      - the first sample processed is that window's
 
 Slots 5 to 7 have their load cycles after the window's eight cycles. With back-to-back windows they
@@ -138,8 +162,9 @@ fall in the first cycles of the next window.
 
 A window's receiver time counts the window itself, so a commit that arrives while
 ``i_window_time`` shows ``W``, during that window or while the next one waits, is taken at ``W``.
-The pass of window ``W + 7`` starts the slot, so its write-back holds the loaded NCOs when window
-``W + 8`` is read.
+The pass of window ``W + 7`` (``W + 63`` for a memory code) starts the slot, so its write-back
+holds the loaded NCOs when the start window is read. The lane keeps the low six bits of ``W`` per
+slot and compares them with each pass's window time, so the count needs no counter of its own.
 
 Hand-over
 ---------
@@ -174,6 +199,12 @@ the strobe, when slot 7 has been copied. The collector in the array (``yf_corr_l
 that pulse and then drains lane by lane. The timebase never latches while the collector is busy,
 and an assertion checks that no entry is written while it is still full.
 
+The collector registers its pick of the lowest lane with a snapshot, and takes the picked lane's
+entry one cycle later. The registered pick is never stale when it is used, because a record takes
+four beats, and a lane shows its next entry in the cycle after a take. The first pick is made in
+the cycle of the done pulse, when every lane shows its first entry. So the select costs no cycle,
+and the first record is still offered 11 cycles after the latched window's strobe.
+
 Choices where the specification is silent
 -----------------------------------------
 
@@ -195,12 +226,15 @@ Limits
   crossed the period end when the flip is decided. An assertion checks the source generation.
 * A refill of a running memory code has at least 33 windows (264 cycles), more than ``CM_LATENCY``
   of 2 plus the worst-case arbitration of 128 cycles.
-* A start needs the first word of a memory code within six windows (48 cycles) of the pass that
-  takes the commit. The worst-case arbitration of 128 cycles is longer, so many memory-code starts
-  in the same windows can miss it. ``lane_mem_busy`` starts eight memory codes in one window
-  against a lane grant that is busy 60 % of the time.
-* A memory code flip to another code number needs the flip decided before the source needs the new
-  code's first word. The specification asks for periods of about 64 chips or more.
+* A memory-code start reads its three words one after the other. Each read waits at most
+  ``8·NUM_LANES`` cycles for its grant, and the request, the response latency of 2 and the buffer
+  write add 3, so all three are present 393 cycles after the first pass at 16 lanes. The start
+  pass comes at least 62 windows (496 cycles) after the first pass, whatever the other slots do.
+* A flip to a memory code asks for the new code's first word at the deciding epoch. The source
+  shifts in the new chip 0 when the chip index reaches ``L − 5`` of the old code's ``L`` chips, at
+  least ``8·(L − 5)`` cycles later, and the word needs 3 cycles for an in-flight read that it
+  replaces plus 131 cycles. So the old code must be at least 22 chips long. The new code's next two
+  words are needed 32 chips later or more.
 
 Verification
 ------------
@@ -228,6 +262,10 @@ case is not skipped silently.
      - memory codes of 31 to 10,230 chips and one with BOC, and on four slots seven rounds of
        codes of 1 to 111 chips with start and stop, among them every last-word fill of 1 to 15
        chips. The second runs with a grant busy 60 % of the time.
+   * - ``lane_mem_flip``
+     - flips to memory codes from memory codes of 22 to 40 chips and from a Gold code of 22 chips,
+       and back, at nearly one chip per sample, with every code-memory request granted after
+       exactly 127 cycles, the worst case at 16 lanes
    * - ``lane_taps_boc``
      - tap offsets from −512 to +511, BOC on half the slots
    * - ``lane_sat``
