@@ -14,34 +14,40 @@ module yf_cond_rotation
 
   typedef logic signed [15:0] operand_t;
 
-  // INDEX
+  // OCTANT
   // The index rounds bits [31:20] by bit 19. The mirror 1024 - j of the index
-  // j within its quadrant is ~top + 1 - round, formed beside it.
-  logic [11:0] index_r;
-  logic [ 9:0] mirror_r;
+  // j within its quadrant is ~top + 1 - round, formed beside it. The octant is
+  // chosen here, a cycle ahead of the table, because the table read and the
+  // compare that steers it did not fit one cycle together in the whole block.
+  logic [11:0] index;
+  logic [ 9:0] mirror;
+  logic        past_eighth;
+  logic [ 9:0] octant_r;
+  logic [ 1:0] quadrant_1_r;
+  logic        swap_1_r;
+
+  assign index       = i_freq_top[12:1] + 12'(i_freq_top[0]);
+  assign mirror      = ~i_freq_top[10:1] + 10'(!i_freq_top[0]);
+  assign past_eighth = 32'(index[9:0]) > EIGHTH;
 
   always_ff @(posedge i_clk) begin
-    index_r  <= i_freq_top[12:1] + 12'(i_freq_top[0]);
-    mirror_r <= ~i_freq_top[10:1] + 10'(!i_freq_top[0]);
+    octant_r     <= past_eighth ? mirror : index[9:0];
+    quadrant_1_r <= index[11:10];
+    swap_1_r     <= past_eighth;
   end
 
   // TABLE READ
   // Past the eighth wave, sin and cos swap and the table is read at the mirror.
-  logic       past_eighth;
-  logic [9:0] octant;
-  logic [1:0] quadrant_r;
-  logic       swap_r;
+  logic [       1:0] quadrant_r;
+  logic              swap_r;
   logic [TRIG_W-1:0] sine_r;
   logic [TRIG_W-1:0] cosine_r;
 
-  assign past_eighth = 32'(index_r[9:0]) > EIGHTH;
-  assign octant      = past_eighth ? mirror_r : index_r[9:0];
-
   always_ff @(posedge i_clk) begin
-    quadrant_r <= index_r[11:10];
-    swap_r     <= past_eighth;
-    sine_r     <= octant_sine(octant);
-    cosine_r   <= octant_cosine(octant);
+    quadrant_r <= quadrant_1_r;
+    swap_r     <= swap_1_r;
+    sine_r     <= octant_sine(octant_r);
+    cosine_r   <= octant_cosine(octant_r);
   end
 
   // QUADRANT
@@ -74,7 +80,7 @@ module yf_cond_rotation
 
   // ASSERTIONS
   a_octant_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(octant) <= EIGHTH);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(octant_r) <= EIGHTH);
 
   a_unit_magnitude :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
