@@ -170,20 +170,39 @@ module yf_acq_accum
   end
 
   // TOTAL
-  logic [        32:0] pair_low_8_r;
-  logic [        32:0] pair_high_8_r;
-  logic [WORD_W-1:0]   sums_8_r;
+  // The four sums are added in 16-bit halves, and the halves are joined in the
+  // output stage, because a 33-bit pair sum followed by a 34-bit total missed
+  // the clock.
+  localparam int unsigned HALF_SUM_W = 16;
+  localparam int unsigned HALVES_W = HALF_SUM_W + 2;  // four halves
+
+  logic [HALVES_W-1:0] low_halves;
+  logic [HALVES_W-1:0] high_halves;
+  logic [HALVES_W-1:0] low_halves_8_r;
+  logic [HALVES_W-1:0] high_halves_8_r;
+  logic [  WORD_W-1:0] sums_8_r;
   logic                sat_8_r;
+  logic [HALVES_W-1:0] total_high;
   logic [        33:0] total;
 
-  always_ff @(posedge i_clk) begin
-    pair_low_8_r  <= {1'b0, new_7_r[31:0]} + {1'b0, new_7_r[63:32]};
-    pair_high_8_r <= {1'b0, new_7_r[95:64]} + {1'b0, new_7_r[127:96]};
-    sums_8_r      <= new_7_r;
-    sat_8_r       <= lane_sat_7_r;
+  always_comb begin
+    low_halves  = '0;
+    high_halves = '0;
+    for (int sum = 0; sum < SUMS; sum++) begin
+      low_halves  += HALVES_W'(new_7_r[32*sum+:HALF_SUM_W]);
+      high_halves += HALVES_W'(new_7_r[32*sum+HALF_SUM_W+:HALF_SUM_W]);
+    end
   end
 
-  assign total = {1'b0, pair_low_8_r} + {1'b0, pair_high_8_r};
+  always_ff @(posedge i_clk) begin
+    low_halves_8_r  <= low_halves;
+    high_halves_8_r <= high_halves;
+    sums_8_r        <= new_7_r;
+    sat_8_r         <= lane_sat_7_r;
+  end
+
+  assign total_high = high_halves_8_r + HALVES_W'(low_halves_8_r[HALVES_W-1:HALF_SUM_W]);
+  assign total = {total_high, low_halves_8_r[HALF_SUM_W-1:0]};
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
