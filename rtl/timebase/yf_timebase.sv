@@ -133,7 +133,7 @@ module yf_timebase
   logic [31:0] pps_left_r;  // windows still high after the current one
   logic        pps_hit;
   logic        pps_commit;
-  logic [ 1:0] pps_step_r;  // two-step advance by the period
+  logic [ 2:0] pps_step_r;  // three-step advance by the period
   logic        pps_step_carry_r;
 
   assign pps_commit = reg_write && i_reg.addr == REG_PPS_CMP_HI;
@@ -170,11 +170,15 @@ module yf_timebase
       pps_step_r  <= '0;
     end else if (pps_hit) begin
       pps_armed_r <= pps_period_r != '0;
-      pps_step_r  <= {1'b0, pps_period_r != '0};
+      pps_step_r  <= {2'b00, pps_period_r != '0};
     end else if (pps_step_r[0]) begin
-      {pps_step_carry_r, pps_next_r[31:0]} <= 33'(pps_next_r[31:0]) + 33'(pps_period_r);
-      pps_step_r <= 2'b10;
+      {pps_step_carry_r, pps_next_r[15:0]} <= 17'(pps_next_r[15:0]) + 17'(pps_period_r[15:0]);
+      pps_step_r <= 3'b010;
     end else if (pps_step_r[1]) begin
+      {pps_step_carry_r, pps_next_r[31:16]} <= 17'(pps_next_r[31:16]) + 17'(pps_period_r[31:16])
+          + 17'(pps_step_carry_r);
+      pps_step_r <= 3'b100;
+    end else if (pps_step_r[2]) begin
       pps_next_r[63:32] <= pps_next_r[63:32] + 32'(pps_step_carry_r);
       pps_step_r <= '0;
     end
