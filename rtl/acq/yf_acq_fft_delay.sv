@@ -50,7 +50,7 @@ module yf_acq_fft_delay
     logic               fetch_r;
     logic [2*WIDTH-1:0] fetched_r;
     logic [  WIDTH-1:0] even_r;  // first sample of the pair being written
-    logic [  WIDTH-1:0] held_r;  // second sample of the pair being read
+    logic [  WIDTH-1:0] out_r;
 
     assign pair = slot_r[SLOT_W-1:1];
     assign odd = slot_r[0];
@@ -74,7 +74,20 @@ module yf_acq_fft_delay
       end
       if (i_beat && !odd) begin
         even_r <= i_data;
-        held_r <= fetched_r[2*WIDTH-1:WIDTH];
+      end
+    end
+
+    // OUTPUT REGISTER
+    // The sample of the next beat is chosen at this beat, so the butterfly's adders start from a
+    // register and not from a select on the beat parity, whose flip-flop synthesis shares among
+    // all the stages. An odd beat right after the fetch takes its sample from the RAM itself.
+    always_ff @(posedge i_clk) begin
+      if (i_beat) begin
+        if (odd) begin
+          out_r <= fetch_r ? read_word[WIDTH-1:0] : fetched_r[WIDTH-1:0];
+        end else begin
+          out_r <= fetched_r[2*WIDTH-1:WIDTH];
+        end
       end
     end
 
@@ -91,7 +104,7 @@ module yf_acq_fft_delay
         .o_rdata(read_word)
     );
 
-    assign o_data = odd ? held_r : fetched_r[WIDTH-1:0];
+    assign o_data = out_r;
 
   end
 
