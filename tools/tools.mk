@@ -45,3 +45,17 @@ tools-check:
 	exit $$status
 
 .PHONY: tools-check
+
+# LAYOUT
+# The router runs the OpenROAD flow scripts in place of openroad. The flow's own synthesis
+# step only copies the netlist that SYNTH_NETLIST_FILES names.
+PNR         := laypnr
+PNR_THREADS ?= 3
+
+# $(1) run folder, $(2) top, $(3) netlist
+pnr_flow = env -u MAKEFLAGS -u MAKELEVEL -u MFLAGS $(MAKE) -C $(1) -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(abspath syn/pnr/config.mk) PNR_HOME=$(CURDIR) PNR_TOP=$(2) \
+  SYNTH_NETLIST_FILES=$(abspath $(3)) OPENROAD_EXE=$$(command -v $(PNR)) NUM_CORES=$(PNR_THREADS)
+
+# $(1) run folder, $(2) top: judges the flow's reports
+pnr_check = $(PYTHON) tools/check_pnr.py $(1) $(2)
