@@ -14,6 +14,8 @@ ELAB_TOP       ?= yf_top
 ELAB_PARAMS    ?=
 SYNTH_TOP      ?= yf_top
 SYNTH_PARAMS   ?=
+PNR_TOP        ?= yf_timebase
+PNR_PARAMS     ?=
 TEST_TIMEOUT   ?= 600
 MUTANT_TIMEOUT ?= 300
 VERILATOR_JOBS ?= 2
@@ -23,7 +25,7 @@ include tools/tools.mk
 include dv/tests.mk
 include formal/formal.mk
 
-.PHONY: all lint test elab synth mutants clean FORCE
+.PHONY: all lint test elab synth pnr mutants clean FORCE
 .SECONDARY:
 .DEFAULT_GOAL := all
 
@@ -74,6 +76,20 @@ synth:
 	@$(call syn_synth,$(SYNTH_TOP),$(addprefix -G ,$(SYNTH_PARAMS)),$(BUILD)/synth) \
 	  > $(BUILD)/synth/run.log 2>&1; echo $$? > $(BUILD)/synth/rc
 	@$(call syn_check,$(BUILD)/synth)
+
+# LAYOUT
+# Synthesis of one unit, then placement and routing at both corners. The run is outside
+# make test because it takes minutes for a small unit.
+PNR_DIR = $(BUILD)/pnr/$(PNR_TOP)
+
+pnr:
+	@rm -rf $(PNR_DIR); mkdir -p $(PNR_DIR)/synth $(PNR_DIR)/flow
+	@$(call syn_synth,$(PNR_TOP),$(addprefix -G ,$(PNR_PARAMS)),$(PNR_DIR)/synth) \
+	  > $(PNR_DIR)/synth/run.log 2>&1; echo $$? > $(PNR_DIR)/synth/rc
+	@$(call syn_check,$(PNR_DIR)/synth)
+	@$(call pnr_flow,$(PNR_DIR)/flow,$(PNR_TOP),$(PNR_DIR)/synth/$(PNR_TOP).v) \
+	  > $(PNR_DIR)/flow/run.log 2>&1; echo $$? > $(PNR_DIR)/flow/rc
+	@$(call pnr_check,$(PNR_DIR)/flow,$(PNR_TOP))
 
 # TESTS
 # Each test runs in the simulator and in Verilator, from its own folder.
