@@ -337,10 +337,12 @@ Each acquisition unit but the FFT pipelines was synthesized on its own with
 ``make synth SYNTH_TOP=<unit>`` against the 1,667 ps clock and the port delays of
 ``syn/yf_top.sdc``. The estimates meet the clock with this much to spare: ``yf_acq_capture``
 118 ps, ``yf_acq_replica`` 69 ps, ``yf_acq_feed`` 8 ps, ``yf_acq_peak`` 6 ps, ``yf_acq_cmd``
-4 ps and ``yf_acq_xmul`` 0 ps. ``yf_acq_accum`` misses by 14 ps (0.8%) on the 33-bit sum of
-two of its sums, after it met with 4 ps before the power sum was split. Synthesis trades spare
-time for area, so small margins are expected. The latest paths are the product stage's
-16 x 16 multiply, the accumulator's pair sum and the carrier phase add.
+4 ps and ``yf_acq_xmul`` 0 ps. ``yf_acq_accum`` missed by 14 ps on the 33-bit sum of two of
+its sums. Its four sums are now added in 16-bit halves, which are joined in the output stage,
+and on 052d5ad it meets the clock with 4 ps to spare, with its latest path in a square of the
+power stage. Synthesis trades spare time for area, so small margins are expected. The latest
+paths are the product stage's 16 x 16 multiply, the accumulator's squares and the carrier phase
+add.
 
 The whole engine with both FFT pipelines (``make synth SYNTH_TOP=yf_acq_engine``) was run three
 times. On 931e98e it missed the clock by 114 ps on the peak finder's noise sum. On 69e93dd, with
@@ -350,6 +352,15 @@ one cycle behind the peak search on its own copy of the total, it has 134,243 ce
 them registers, and misses by 34 ps (2.0%) in a twiddle multiplier of the inverse FFT, within the
 3% by which the estimate and a layout differ. No acquisition unit outside the FFT pipelines is on
 the latest path of that run.
+
+Two later runs on the same target: on 052d5ad, with the accumulator's total in halves, the
+engine missed by 39 ps from the beat parity through a delay line's output select into an adder
+of the inverse FFT's stage 7. Synthesis keeps one flip-flop for the parity of every counter
+that moves on beats, so that select had a large load. The delay lines on RAM now load their
+output register at each beat, and on 3a10685 the engine has 134,360 cells, 28,081 of them
+registers, 5 ``fakeram7_128x64`` and 162 ``fakeram7_256x32``, and meets the clock with 22 ps to
+spare. Its latest path is the low partial product of the twiddle multiplier ahead of the inverse
+FFT's stage 7.
 
 FFT pipelines
 -------------
@@ -427,7 +438,8 @@ between two pairs.
 Delay lines of up to 512 bits are shift registers. A longer line is a single-port RAM behind
 ``yf_ram_sp`` whose words hold two samples, so the line reads a word on even beats and writes one
 on odd beats. A read returns its word in the cycle after the beat, and a register holds it until
-the beats that need it. ``yf_ram_sp`` keeps lines of up to 4,096 bits in flops and tiles larger
+the beats that need it. The line's output is a register too, loaded at each beat with the
+sample of the next beat. ``yf_ram_sp`` keeps lines of up to 4,096 bits in flops and tiles larger
 ones with macros.
 
 Every register moves on input beats only. Each stage and multiplier counts the stream position of
