@@ -52,10 +52,19 @@ tools-check:
 PNR         := laypnr
 PNR_THREADS ?= 3
 
-# $(1) run folder, $(2) top, $(3) netlist
+# $(1) run folder, $(2) top, $(3) netlist, $(4) flow variables of this run
 pnr_flow = env -u MAKEFLAGS -u MAKELEVEL -u MFLAGS $(MAKE) -C $(1) -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(abspath syn/pnr/config.mk) PNR_HOME=$(CURDIR) PNR_TOP=$(2) \
-  SYNTH_NETLIST_FILES=$(abspath $(3)) OPENROAD_EXE=$$(command -v $(PNR)) NUM_CORES=$(PNR_THREADS)
+  SYNTH_NETLIST_FILES=$(abspath $(3)) OPENROAD_EXE=$$(command -v $(PNR)) NUM_CORES=$(PNR_THREADS) $(4)
 
 # $(1) run folder, $(2) top: judges the flow's reports
 pnr_check = $(PYTHON) tools/check_pnr.py $(1) $(2)
+
+# GATE-LEVEL SIMULATION
+# The platform's cell models without their timing blocks, and the project's macro models.
+GATE_MODEL_DIR := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GATE_MODELS    := $(wildcard $(GATE_MODEL_DIR)/asap7sc7p5t_*_RVT_TT_*.v) $(GATE_MODEL_DIR)/empty.v
+
+# $(1) netlist, $(2) testbench, $(3) top of the testbench
+gate_sim = $(SIM) sim --timescale $(TEST_TIMESCALE) -nospecify $(GATE_MODELS) -f $(SIM_MACROS) \
+  $(1) $(2) --top $(3)
