@@ -16,6 +16,8 @@ SYNTH_TOP      ?= yf_top
 SYNTH_PARAMS   ?=
 PNR_TOP        ?= yf_timebase
 PNR_PARAMS     ?=
+PNR_SETTINGS   ?=
+GATE_TOP       ?= yf_timebase
 TEST_TIMEOUT   ?= 600
 MUTANT_TIMEOUT ?= 300
 VERILATOR_JOBS ?= 2
@@ -25,7 +27,7 @@ include tools/tools.mk
 include dv/tests.mk
 include formal/formal.mk
 
-.PHONY: all lint test elab synth pnr mutants clean FORCE
+.PHONY: all lint test elab synth pnr gate-reset mutants clean FORCE
 .SECONDARY:
 .DEFAULT_GOAL := all
 
@@ -79,7 +81,8 @@ synth:
 
 # LAYOUT
 # Synthesis of one unit, then placement and routing at both corners. The run is outside
-# make test because it takes minutes for a small unit.
+# make test because it takes minutes for a small unit. PNR_SETTINGS holds flow variables
+# for one run, such as CORE_UTILIZATION=30.
 PNR_DIR = $(BUILD)/pnr/$(PNR_TOP)
 
 pnr:
@@ -87,9 +90,27 @@ pnr:
 	@$(call syn_synth,$(PNR_TOP),$(addprefix -G ,$(PNR_PARAMS)),$(PNR_DIR)/synth) \
 	  > $(PNR_DIR)/synth/run.log 2>&1; echo $$? > $(PNR_DIR)/synth/rc
 	@$(call syn_check,$(PNR_DIR)/synth)
-	@$(call pnr_flow,$(PNR_DIR)/flow,$(PNR_TOP),$(PNR_DIR)/synth/$(PNR_TOP).v) \
+	@$(call pnr_flow,$(PNR_DIR)/flow,$(PNR_TOP),$(PNR_DIR)/synth/$(PNR_TOP).v,$(PNR_SETTINGS)) \
 	  > $(PNR_DIR)/flow/run.log 2>&1; echo $$? > $(PNR_DIR)/flow/rc
 	@$(call pnr_check,$(PNR_DIR)/flow,$(PNR_TOP))
+
+# GATE-LEVEL RESET
+# The netlist of the last make pnr of GATE_TOP starts from unknown values, and every
+# single-bit output must be known after reset.
+GATE_DIR     = $(BUILD)/gate/$(GATE_TOP)
+GATE_NETLIST = $(BUILD)/pnr/$(GATE_TOP)/synth/$(GATE_TOP).v
+
+gate-reset:
+	@rm -rf $(GATE_DIR); mkdir -p $(GATE_DIR)
+	@if [ ! -f $(GATE_NETLIST) ]; then echo "FAIL no netlist, run make pnr PNR_TOP=$(GATE_TOP)"; exit 1; fi
+	@$(PYTHON) dv/gate/gen_reset_tb.py $(GATE_NETLIST) $(GATE_TOP) $(GATE_DIR)/tb_reset_x.sv
+	@$(call gate_sim,$(GATE_NETLIST),$(GATE_DIR)/tb_reset_x.sv,tb_reset_x) > $(GATE_DIR)/run.log 2>&1; \
+	rc=$$?; \
+	if [ $$rc != 0 ]; then echo "FAIL exit $$rc"; \
+	elif grep -q '^YF_TB PASS' $(GATE_DIR)/run.log; then echo "PASS"; \
+	else echo "FAIL checks"; fi > $(GATE_DIR)/status
+	@grep -h "^data outputs" $(GATE_DIR)/run.log || true
+	@echo "gate-reset $(GATE_TOP): $$(cat $(GATE_DIR)/status)"; [ "$$(cat $(GATE_DIR)/status)" = PASS ]
 
 # TESTS
 # Each test runs in the simulator and in Verilator, from its own folder.

@@ -1,0 +1,87 @@
+#!/usr/bin/env python3
+"""Writes a testbench that runs a synthesized netlist from unknown register values through reset.
+
+Every input but the clock is held at zero. Reset is asserted for RESET_CYCLES and released, and
+every single-bit output must be known from SETTLE_CYCLES after the release to the end. Wider
+outputs are data words, which need no reset, and their unknown bits are only counted.
+Usage: gen_reset_tb.py NETLIST TOP OUT.sv
+"""
+
+import re
+import sys
+from pathlib import Path
+
+RESET_CYCLES = 16
+SETTLE_CYCLES = 2
+RUN_CYCLES = 64
+
+
+def ports(netlist, top):
+    text = Path(netlist).read_text()
+    start = re.search(rf"^module {re.escape(top)}\(", text, flags=re.M)
+    if not start:
+        sys.exit(f"no module {top} in {netlist}")
+    body = text[start.end():text.index("endmodule", start.end())]
+    found = []
+    for direction, width, name in re.findall(r"^\s*(input|output)\s+(\[\d+:\d+\]\s+)?(\w+);", body,
+                                             flags=re.M):
+        bits = 1
+        if width:
+            high, low = map(int, re.findall(r"\d+", width))
+            bits = high - low + 1
+        found.append((direction, bits, name))
+    if not found:
+        sys.exit(f"no ports found for {top}")
+    return found
+
+
+def testbench(top, port_list):
+    lines = ["module tb_reset_x;", "  logic i_clk = 1'b0;", "  logic i_rst_n;"]
+    inputs = [(bits, name) for direction, bits, name in port_list
+              if direction == "input" and name not in ("i_clk", "i_rst_n")]
+    outputs = [(bits, name) for direction, bits, name in port_list if direction == "output"]
+    for bits, name in inputs + outputs:
+        lines.append(f"  logic [{bits - 1}:0] {name};")
+    lines += ["", "  always #5 i_clk = ~i_clk;", ""]
+    lines.append(f"  {top} u_dut (")
+    connections = [f"      .{name}({name})" for _, _, name in port_list]
+    lines.append(",\n".join(connections))
+    lines += ["  );", ""]
+    lines += ["  int errors = 0;", "  int data_unknown = 0;", "", "  initial begin"]
+    for bits, name in inputs:
+        lines.append(f"    {name} = '0;")
+    lines += [
+        "    i_rst_n = 1'b0;",
+        f"    repeat ({RESET_CYCLES}) @(posedge i_clk);",
+        "    #1 i_rst_n = 1'b1;",
+        f"    repeat ({SETTLE_CYCLES}) @(posedge i_clk);",
+        f"    repeat ({RUN_CYCLES}) begin",
+        "      @(negedge i_clk);",
+    ]
+    for bits, name in outputs:
+        if bits == 1:
+            lines += [f"      if ($isunknown({name})) begin",
+                      f"        $display(\"unknown control output {name} at %0t\", $time);",
+                      "        errors++;", "      end"]
+        else:
+            lines.append(f"      if ($isunknown({name})) data_unknown++;")
+    lines += [
+        "    end",
+        "    $display(\"data outputs unknown in %0d checks\", data_unknown);",
+        "    if (errors == 0) $display(\"YF_TB PASS\");",
+        "    else $display(\"YF_TB FAIL %0d unknown control outputs\", errors);",
+        "    $finish;",
+        "  end",
+        "endmodule",
+        "",
+    ]
+    return "\n".join(lines)
+
+
+def main():
+    netlist, top, out = sys.argv[1:4]
+    Path(out).write_text(testbench(top, ports(netlist, top)))
+
+
+if __name__ == "__main__":
+    main()
