@@ -68,3 +68,16 @@ GATE_MODELS    := $(wildcard $(GATE_MODEL_DIR)/asap7sc7p5t_*_RVT_TT_*.v) $(GATE_
 # $(1) netlist, $(2) testbench, $(3) top of the testbench
 gate_sim = $(SIM) sim --timescale $(TEST_TIMESCALE) -nospecify $(GATE_MODELS) -f $(SIM_MACROS) \
   $(1) $(2) --top $(3)
+
+# EQUIVALENCE
+# eqcheck refuses inputs in its working folder and paths through links, so it runs in the
+# real folder with the reference and the netlist one folder below.
+EQ := eqcheck
+
+# $(1) folder, $(2) top, $(3) routed netlist
+pnr_eq = rm -rf $(1) && mkdir -p $(1)/in && \
+  $(SYN) $(SYN_GUESS) ref --top $(2) $(foreach lib,$(SYN_LIBS),--lib $(lib)) -o $(1)/in/ref.v \
+    --findings $(1)/in/findings.txt -f $(TOP_FILES) > $(1)/ref.log 2>&1 && \
+  cp $(3) $(1)/in/net.v && \
+  $(PYTHON) tools/eq_job.py $(1) $(2) $(SYN_LIBS) && \
+  cd $$(realpath $(1)) && $(EQ) --config job.yaml > eq.log 2>&1
