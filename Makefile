@@ -27,7 +27,7 @@ include tools/tools.mk
 include dv/tests.mk
 include formal/formal.mk
 
-.PHONY: all lint test elab synth pnr gate-reset mutants clean FORCE
+.PHONY: all lint test elab synth pnr pnr-eq gate-reset mutants clean FORCE
 .SECONDARY:
 .DEFAULT_GOAL := all
 
@@ -93,6 +93,16 @@ pnr:
 	@$(call pnr_flow,$(PNR_DIR)/flow,$(PNR_TOP),$(PNR_DIR)/synth/$(PNR_TOP).v,$(PNR_SETTINGS)) \
 	  > $(PNR_DIR)/flow/run.log 2>&1; echo $$? > $(PNR_DIR)/flow/rc
 	@$(call pnr_check,$(PNR_DIR)/flow,$(PNR_TOP))
+
+# EQUIVALENCE OF THE ROUTED NETLIST
+# The routed netlist of the last make pnr of PNR_TOP against the RTL.
+EQ_DIR = $(BUILD)/eq/$(PNR_TOP)
+
+pnr-eq:
+	@if [ ! -f $(PNR_DIR)/flow/results/asap7/$(PNR_TOP)/base/6_final.v ]; then \
+	  echo "FAIL no routed netlist, run make pnr PNR_TOP=$(PNR_TOP)"; exit 1; fi
+	@$(call pnr_eq,$(EQ_DIR),$(PNR_TOP),$(PNR_DIR)/flow/results/asap7/$(PNR_TOP)/base/6_final.v); \
+	rc=$$?; echo "pnr-eq $(PNR_TOP): $$([ $$rc = 0 ] && echo PASS || echo FAIL exit $$rc)"; exit $$rc
 
 # GATE-LEVEL RESET
 # The netlist of the last make pnr of GATE_TOP starts from unknown values, and every
