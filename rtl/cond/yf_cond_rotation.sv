@@ -17,8 +17,8 @@ module yf_cond_rotation
   // OCTANT
   // The index rounds bits [31:20] by bit 19. The mirror 1024 - j of the index
   // j within its quadrant is ~top + 1 - round, formed beside it. The octant is
-  // chosen here, a cycle ahead of the table, because the table read and the
-  // compare that steers it did not fit one cycle together in the whole block.
+  // chosen here, a cycle ahead of the table, so that the table read has a
+  // cycle of its own.
   logic [11:0] index;
   logic [ 9:0] mirror;
   logic        past_eighth;
