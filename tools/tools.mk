@@ -45,3 +45,39 @@ tools-check:
 	exit $$status
 
 .PHONY: tools-check
+
+# LAYOUT
+# The router runs the OpenROAD flow scripts in place of openroad. The flow's own synthesis
+# step only copies the netlist that SYNTH_NETLIST_FILES names.
+PNR         := laypnr
+PNR_THREADS ?= 3
+
+# $(1) run folder, $(2) top, $(3) netlist, $(4) flow variables of this run
+pnr_flow = env -u MAKEFLAGS -u MAKELEVEL -u MFLAGS $(MAKE) -C $(1) -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(abspath syn/pnr/config.mk) PNR_HOME=$(CURDIR) PNR_TOP=$(2) \
+  SYNTH_NETLIST_FILES=$(abspath $(3)) OPENROAD_EXE=$$(command -v $(PNR)) NUM_CORES=$(PNR_THREADS) $(4)
+
+# $(1) run folder, $(2) top: judges the flow's reports
+pnr_check = $(PYTHON) tools/check_pnr.py $(1) $(2)
+
+# GATE-LEVEL SIMULATION
+# The platform's cell models without their timing blocks, and the project's macro models.
+GATE_MODEL_DIR := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GATE_MODELS    := $(wildcard $(GATE_MODEL_DIR)/asap7sc7p5t_*_RVT_TT_*.v) $(GATE_MODEL_DIR)/empty.v
+
+# $(1) netlist, $(2) testbench, $(3) top of the testbench
+gate_sim = $(SIM) sim --timescale $(TEST_TIMESCALE) -nospecify $(GATE_MODELS) -f $(SIM_MACROS) \
+  $(1) $(2) --top $(3)
+
+# EQUIVALENCE
+# eqcheck refuses inputs in its working folder and paths through links, so it runs in the
+# real folder with the reference and the netlist one folder below.
+EQ := eqcheck
+
+# $(1) folder, $(2) top, $(3) routed netlist
+pnr_eq = rm -rf $(1) && mkdir -p $(1)/in && \
+  $(SYN) $(SYN_GUESS) ref --top $(2) $(foreach lib,$(SYN_LIBS),--lib $(lib)) -o $(1)/in/ref.v \
+    --findings $(1)/in/findings.txt -f $(TOP_FILES) > $(1)/ref.log 2>&1 && \
+  cp $(3) $(1)/in/net.v && \
+  $(PYTHON) tools/eq_job.py $(1) $(2) $(SYN_LIBS) && \
+  cd $$(realpath $(1)) && $(EQ) --config job.yaml > eq.log 2>&1
