@@ -17,6 +17,7 @@ SYNTH_PARAMS   ?=
 TEST_TIMEOUT   ?= 600
 MUTANT_TIMEOUT ?= 300
 VERILATOR_JOBS ?= 2
+VERILATOR_OPT  ?= -O3 -MAKEFLAGS "OPT_FAST=-O2 OPT_GLOBAL=-O2"
 TEST_TIMESCALE := 1ns/1ps
 
 include tools/tools.mk
@@ -129,7 +130,8 @@ $(BUILD)/vbuild/%/status: FORCE
 	@if ! $(PYTHON) dv/flist.py +incdir+dv/tb/common $($(VTEST)_FILES) > $(VBUILD)/files.f 2> $(VBUILD)/build.log; then \
 	  echo "FAIL file list" > $@; exit 0; fi; \
 	timeout -k 10 $(TEST_TIMEOUT) $(VERILATOR) --binary --timing --assert -j $(VERILATOR_JOBS) \
-	  --x-assign unique --x-initial unique --timescale $(TEST_TIMESCALE) $($(VTEST)_VERILATOR) \
+	  $(VERILATOR_OPT) --x-assign unique --x-initial unique --timescale $(TEST_TIMESCALE) \
+	  $($(VTEST)_VERILATOR) \
 	  --Mdir $(abspath $(VBUILD))/obj -o sim --top-module $($(VTEST)_TOP) \
 	  $(filter-out +%,$($(VTEST)_ARGS)) -f $(abspath $(VBUILD))/files.f >> $(VBUILD)/build.log 2>&1; rc=$$?; \
 	if [ $$rc != 0 ]; then $(judge_build); exit 0; fi; \
