@@ -151,7 +151,11 @@ $(BUILD)/test/%/verilator/status: $(BUILD)/test/%/prep.status $$(BUILD)/vbuild/$
 
 SUMMARY = $(PYTHON) dv/test_summary.py --build $(BUILD)/test --known doc/known_issues.rst
 
-test: $(foreach test,$(TESTS),$(foreach sim,$(TEST_SIMS),$(BUILD)/test/$(test)/$(sim)/status))
+# The top-level tests are the longest, so they start first and the unit tests fill the cores
+# at the end of a parallel run.
+TEST_ORDER := $(filter top_full_load%,$(TESTS)) $(filter-out top_full_load%,$(filter top_%,$(TESTS))) \
+              $(filter-out top_%,$(TESTS))
+test: $(foreach test,$(TEST_ORDER),$(foreach sim,$(TEST_SIMS),$(BUILD)/test/$(test)/$(sim)/status))
 	@$(SUMMARY) --sims "$(TEST_SIMS)" $(TESTS)
 
 test-%: $(foreach sim,$(TEST_SIMS),$(BUILD)/test/%/$(sim)/status)
