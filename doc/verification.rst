@@ -557,9 +557,13 @@ names, and its carrier is the L1 Doppler times 115/154.
    * - ``top_kalman_switch``
      - a scalar channel reconfigured to Kalman mode and back, with the carrier word continuous at
        both switches
+   * - ``top_kalman_isolation_base``
+     - channel 1 in Kalman mode alone, the reference run of ``top_kalman_isolation``
    * - ``top_kalman_isolation``
      - a Kalman channel isolated by its innovation test, its frozen records and its RESTART, with a
-       second channel bit-identical to a run without the first
+       second channel bit-identical to the run of ``top_kalman_isolation_base`` (the generator
+       checks the model's records of channel 1 in both runs, and each test checks the block's
+       records against the model)
    * - ``top_kalman_mixed``
      - scalar and Kalman channels together, and the reload rule across commits
    * - ``top_acquisition``

@@ -104,10 +104,20 @@ top_kalman_switch_ARGS      := -GNUM_LANES=2 +seed=12 +watchdog=14000000
 top_kalman_switch_GEN       := $(TB_TOP_GEN) kalman_switch --ms 7.5
 top_kalman_switch_VERILATOR := $(TB_TOP_VERILATOR)
 
+# The isolation scenario and the run without channel 0 are separate tests, each one run, so
+# that each fits the time limit. The generator of top_kalman_isolation checks that the model
+# gives channel 1 the same records in both, and each test compares every record with the model.
+TESTS                               += top_kalman_isolation_base
+top_kalman_isolation_base_TOP       := tb_top
+top_kalman_isolation_base_FILES     := $(TB_TOP_FILES)
+top_kalman_isolation_base_ARGS      := -GNUM_LANES=2 +seed=13 +watchdog=14000000
+top_kalman_isolation_base_GEN       := $(TB_TOP_GEN) kalman_isolation_base --ms 7.5
+top_kalman_isolation_base_VERILATOR := $(TB_TOP_VERILATOR)
+
 TESTS                          += top_kalman_isolation
 top_kalman_isolation_TOP       := tb_top
 top_kalman_isolation_FILES     := $(TB_TOP_FILES)
-top_kalman_isolation_ARGS      := -GNUM_LANES=2 +seed=13 +watchdog=28000000
+top_kalman_isolation_ARGS      := -GNUM_LANES=2 +seed=13 +watchdog=14000000
 top_kalman_isolation_GEN       := $(TB_TOP_GEN) kalman_isolation --ms 7.5
 top_kalman_isolation_VERILATOR := $(TB_TOP_VERILATOR)
 

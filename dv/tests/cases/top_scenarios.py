@@ -795,8 +795,8 @@ TESTS = {
     "errors": [("errors", {})],
     "kalman_pull_in": [("kalman_pull_in", {})],
     "kalman_switch": [("kalman_switch", {})],
-    "kalman_isolation": [("kalman_isolation_base", {}),
-                         ("kalman_isolation", {"touched_mask": 1 << 0})],
+    "kalman_isolation_base": [("kalman_isolation_base", {})],
+    "kalman_isolation": [("kalman_isolation", {})],
     "kalman_mixed": [("kalman_mixed", {})],
     "notch": [("notch", {})],
     "acquisition": [("acquisition", {})],
@@ -804,7 +804,8 @@ TESTS = {
 
 # checks across the runs of a test, on the models of its runs in order
 RUN_CHECKS = {
-    "kalman_isolation": [lambda models: check_same_channel(models[0], models[1], 1)],
+    "kalman_isolation": [lambda models: check_same_channel(
+        SCENARIOS["kalman_isolation_base"](models[0].total).model(), models[0], 1)],
 }
 
 
