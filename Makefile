@@ -120,7 +120,7 @@ $(BUILD)/test/%/$(SIM_TAG)/status: $(BUILD)/test/%/prep.status FORCE
 # Tests with the same top, build options and files share one Verilator build,
 # named by a hash of those, and each test runs the shared binary in its own folder.
 vkey = $(firstword $(shell printf '%s' '$($(1)_TOP)|$(filter-out +%,$($(1)_ARGS))|$($(1)_VERILATOR)|$($(1)_FILES)' | md5sum))
-$(foreach test,$(TESTS),$(eval $(test)_VKEY := $(call vkey,$(test)))$(eval $($(test)_VKEY)_VTEST ?= $(test)))
+$(foreach test,$(TESTS) $(LONG_TESTS),$(eval $(test)_VKEY := $(call vkey,$(test)))$(eval $($(test)_VKEY)_VTEST ?= $(test)))
 
 VBUILD = $(BUILD)/vbuild/$*
 VTEST  = $($*_VTEST)

@@ -16,6 +16,14 @@ top, build options and files share one Verilator build. ``make test-NAME`` runs 
 and ``make sim-NAME`` or ``make verilator-NAME`` in one. A unit registers its tests in
 ``dv/tb/UNIT/tests.mk`` in the format described at the top of ``dv/tests.mk``.
 
+Verilator builds run with ``-O3`` and compile the C++ of the per-cycle code at ``-O2`` in place
+of Verilator's default ``-Os`` (``VERILATOR_OPT`` in the Makefile). On the shared machine the run
+of ``top_one_channel`` took 59.4 s of CPU time with the default and 48.8 s with ``-O2``, and a
+profile of that run (``perf``) puts under 5% of the time in the testbench's tasks and classes and
+the rest in the evaluation of the design and its assertions, so the testbench was left as it was. ``make test`` starts the top-level tests first, because they
+are the longest, and a Verilator build splits its C++ into as many parts as it has jobs
+(``VERILATOR_JOBS``).
+
 A test passes only when it exits with 0 and prints ``YF_TB PASS``. A build error, a failed check or
 assertion, the cycle watchdog or the wall-clock limit is a failure. The summary ends with the line
 ``N passed, N failed``. Tests listed under "Failing tests" in ``doc/known_issues.rst`` still run,
@@ -624,6 +632,8 @@ names, and its carrier is the L1 Doppler times 115/154.
    * - ``top_credits``
      - raw dumps of 16 channels flooding ring 1 with 97% of B cycles stalled and twelve rejects
        waiting beside them, with no class sending more than its credit while a reject waits
+   * - ``top_full_load``
+     - the 16-lane build with all 128 channels in Kalman mode and aided (see "Full load")
 
 Pull-in, closure and convergence take longer than an RTL run can cover. The tests
 ``top_long_one_channel``, ``top_long_pull_in`` and ``top_long_dynamics`` run the block model alone
@@ -637,6 +647,55 @@ closed form from the words each epoch loaded. ``top_long_aiding`` runs 100 perio
 with an entry every 2 ms, each loaded at the first epoch at or after its stamp with no reject,
 and 400 aided items under a ramp whose carrier words stay within one unit of the exact sum of the
 aiding terms.
+
+Full load
+---------
+
+``top_full_load`` runs the default build (16 lanes) with every one of its 128 channels in Kalman
+mode, aided and tracking. In every lane, slots 0 to 4 track GPS L1 C/A from the Gold generator,
+slot 5 an E1 pilot from code memory (one of four stand-in codes loaded by ``CODE_LOAD``, with
+BOC(1,1) and CS25) and slots 6 and 7 L5 I or Q. Every channel starts at the same window, so the
+epochs of the 112 channels with 1 ms codes fall within a few windows of each other every
+millisecond, and every fourth millisecond the 16 E1 channels join them, which is the worst case
+for the update path. Each channel gets an aiding entry every code period from its first item on.
+An acquisition search for channel 0's satellite starts before the first epoch and a second one
+1,000 windows after the model's end of the first. A LATCH command and a PPS pulse each latch every
+channel, a quarter of the channels write raw dumps, 30% of write responses are stalled and the
+other AXI4 channels are stalled in 20% of cycles. The block model runs all 128 channels (about 30
+seconds in the generator), so every record of every channel is compared, not a sample.
+
+The ports do not show the cycle at which a lane loads a pending update, so the testbench times
+the tracking record instead, which the composer writes after the update. A record is complete at
+the write response of the burst with its last beat. Its latency is counted from the acceptance of
+the stream beat of the period's last sample (stream sample ``E − 2`` for epoch time ``E``), which
+the dump cannot precede, and the record must be complete before the beat of the last sample of
+the channel's next period is accepted. The testbench also requires every tracking record's
+``late``, ``dropped``, ``sched_late`` and ``sched_dropped`` flags clear, every channel's
+``LATE_COUNT`` and ``DROP_COUNT`` zero, the scheduler's ``LATE`` and ``MERGED`` zero and every
+``RING_OVERFLOW`` zero, and it prints the scheduler's ``MAX_LATENCY`` and the dump queue's high
+water mark.
+
+.. list-table:: Full-load figures
+   :header-rows: 1
+
+   * - Target
+     - Span
+     - Worst latency
+     - Share of the 1 ms code period
+     - ``MAX_LATENCY``
+   * - ``make test-top_full_load``
+     - 4.5 ms
+     - 128,789 cycles
+     - 0.215
+     - 128,430 cycles
+
+Both simulators give the same figures. The worst record belongs to the epoch at which all 128
+channels dump together (epoch time 300,257), and the dump queue reaches its 16 entries there. The
+E1 channels run 4 ms intervals, the shortest that their code period allows, so only the L1 and
+L5 channels run at 1 ms.
+
+``make test-top_full_load_long`` runs the same scenario over 9.5 ms, two cycles of the E1 period,
+and is not in the CI list.
 
 Test plan for the units still to come
 -------------------------------------

@@ -169,6 +169,7 @@ module tb_top #(
   int unsigned command_windows[$];
 
   `include "tb_top_rules.svh"
+  `include "tb_top_load.svh"
 
   function automatic void read_config(int unsigned run);
     int fd;
@@ -190,6 +191,7 @@ module tb_top #(
     setup_data.delete();
     foreach (expect_overflow[i]) expect_overflow[i] = '1;
     rules_defaults();
+    load_defaults();
     fd = $fopen($sformatf("%s/config_%0d.txt", dir, run), "r");
     `YF_CHECK(fd != 0, $sformatf("config_%0d.txt missing", run));
     if (fd == 0) return;
@@ -218,7 +220,11 @@ module tb_top #(
           setup_addr.push_back(value);
           setup_data.push_back(k);
         end
-        default: if (!rules_config(key, value, fd)) `YF_CHECK(0, {"unknown config key ", key});
+        default: begin
+          if (!rules_config(key, value, fd) && !load_config(key, value)) begin
+            `YF_CHECK(0, {"unknown config key ", key});
+          end
+        end
       endcase
     end
     $fclose(fd);
@@ -419,6 +425,7 @@ module tb_top #(
       end
     end
     rules_checks();
+    load_checks();
   endtask
 
   task automatic do_run(int unsigned run);

@@ -295,3 +295,27 @@ top_credits_FILES     := $(TB_TOP_FILES)
 top_credits_ARGS      := -GNUM_LANES=2 +seed=26 +b_stall=97 +watchdog=8000000
 top_credits_GEN       := $(TB_TOP_RECORDS) credits --ms 2.5
 top_credits_VERILATOR := $(TB_TOP_VERILATOR)
+
+# FULL LOAD
+# Every channel of the default build in Kalman mode and aided, on L1 C/A, E1 from code memory and
+# L5, with two searches, a latch, a PPS latch and 30% of write responses stalled. The testbench
+# times every tracking record against its channel's next dump, and top_full_load_long is the
+# same test over a longer span, outside the CI list.
+TB_TOP_FULL := $(PYTHON) dv/tests/cases/top_full_load.py --num-lanes 16 --out $$TEST_DIR --test
+
+TESTS                    += top_full_load
+top_full_load_TOP        := tb_top
+top_full_load_FILES      := $(TB_TOP_FILES)
+top_full_load_ARGS       := -GNUM_LANES=16 +seed=51 +b_stall=30 +watchdog=6000000
+top_full_load_GEN        := $(TB_TOP_FULL) full_load --ms 4.5
+top_full_load_VERILATOR  := $(TB_TOP_VERILATOR)
+
+# The same test over 9.5 ms, two cycles of the E1 period, outside the CI list:
+# make test-top_full_load_long.
+LONG_TESTS                    += top_full_load_long
+top_full_load_long_TOP        := tb_top
+top_full_load_long_FILES      := $(TB_TOP_FILES)
+top_full_load_long_ARGS       := -GNUM_LANES=16 +seed=51 +b_stall=30 +watchdog=12000000
+top_full_load_long_GEN        := $(TB_TOP_FULL) full_load --ms 9.5
+top_full_load_long_VERILATOR  := $(TB_TOP_VERILATOR)
+$(BUILD)/test/top_full_load_long/%: TEST_TIMEOUT := 3600
