@@ -16,6 +16,7 @@ ACQ_SEARCH = acq.SearchCommand(first_bin=-2000, bin_step=500, bins=9, blocks=1)
 ACQ_GAP = 1000  # windows from the model's end of a search to the next ACQ_START
 LATCH_AT = START + 2 * MS + 30000
 PPS_AT = START + 3 * MS + 40000
+PPS_PERIOD = 4 * MS
 
 
 def band_of(number):
@@ -122,7 +123,7 @@ def full_load(windows, num_lanes):
 
     # a measurement latch by command and one at a PPS pulse
     plan.command(LATCH_AT - 20000, block.latch(True, LATCH_AT, 0))
-    plan.reg_writes = [(block.REG_PPS_WIDTH, 10), (block.REG_PPS_PERIOD, 4 * MS),
+    plan.reg_writes = [(block.REG_PPS_WIDTH, 10), (block.REG_PPS_PERIOD, PPS_PERIOD),
                        (block.REG_PPS_CMP_LO, PPS_AT), (block.REG_PPS_CMP_HI, 0),
                        (block.REG_PPS_CTRL, 1), (block.REG_LATCH_CTRL, 1)]
 
@@ -144,7 +145,8 @@ def check_full_load(plan, model):
     require(len(searches) == 2, f"records of both searches, got {sorted(searches)}")
     latches = {record_time(r.words) for r in model.records
                if r.record_class == records.CLASS_MEASUREMENT}
-    require(latches == {LATCH_AT, PPS_AT}, f"latches at {sorted(latches)}")
+    pulses = set(range(PPS_AT, plan.windows, PPS_PERIOD))
+    require(latches == {LATCH_AT} | pulses, f"latches at {sorted(latches)}")
     for channel in plan.channels:
         rows = scenarios.tracking_words(model, channel.number)
         require(len(rows) >= 1, f"channel {channel.number} has tracking records")
