@@ -19,11 +19,6 @@ PPS_AT = START + 3 * MS + 40000
 PPS_PERIOD = 4 * MS
 
 
-def band_of(number):
-    slot = number % 8
-    return 1 if slot >= 6 else 0
-
-
 def doppler_of(number):
     return -3800.0 + 61.0 * number
 
@@ -35,9 +30,9 @@ def e1_code_host(code):
 def full_channel(number):
     slot, lane = number % 8, number // 8
     doppler = doppler_of(number)
-    options = dict(doppler=doppler, replica_doppler=doppler - 8.0, code_bias_samples=(7 * number)
-                   % 5, cn0=50.0, raw=number % 4 == 0, code_doppler=True, code_aided=True,
-                   seed=number)
+    options = dict(doppler=doppler, replica_doppler=doppler - 8.0,
+                   code_bias_samples=(7 * number) % 5, cn0=50.0, raw=number % 4 == 0,
+                   code_doppler=True, code_aided=True, seed=number)
     if slot == E1_SLOT:
         code = 1 + lane % E1_CODES
         chips = codes.e1_like_code(code)
