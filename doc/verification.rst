@@ -688,6 +688,11 @@ water mark.
      - 128,789 cycles
      - 0.215
      - 128,430 cycles
+   * - ``make sim-top_full_load_long``
+     - 9.5 ms
+     - 128,789 cycles
+     - 0.215
+     - 128,463 cycles
 
 Both simulators give the same figures. The worst record belongs to the epoch at which all 128
 channels dump together (epoch time 300,257), and the dump queue reaches its 16 entries there. The
@@ -695,7 +700,8 @@ E1 channels run 4 ms intervals, the shortest that their code period allows, so o
 L5 channels run at 1 ms.
 
 ``make test-top_full_load_long`` runs the same scenario over 9.5 ms, two cycles of the E1 period,
-and is not in the CI list.
+and is not in the CI list. Its figures above come from the simulator alone, because its Verilator
+run was not completed.
 
 Test plan for the units still to come
 -------------------------------------
