@@ -21,6 +21,7 @@ GATE_TOP       ?= yf_timebase
 TEST_TIMEOUT   ?= 600
 MUTANT_TIMEOUT ?= 300
 VERILATOR_JOBS ?= 2
+VERILATOR_OPT  ?= -O3 -MAKEFLAGS "OPT_FAST=-O2 OPT_GLOBAL=-O2"
 TEST_TIMESCALE := 1ns/1ps
 
 include tools/tools.mk
@@ -166,7 +167,7 @@ $(BUILD)/test/%/$(SIM_TAG)/status: $(BUILD)/test/%/prep.status FORCE
 # Tests with the same top, build options and files share one Verilator build,
 # named by a hash of those, and each test runs the shared binary in its own folder.
 vkey = $(firstword $(shell printf '%s' '$($(1)_TOP)|$(filter-out +%,$($(1)_ARGS))|$($(1)_VERILATOR)|$($(1)_FILES)' | md5sum))
-$(foreach test,$(TESTS),$(eval $(test)_VKEY := $(call vkey,$(test)))$(eval $($(test)_VKEY)_VTEST ?= $(test)))
+$(foreach test,$(TESTS) $(LONG_TESTS),$(eval $(test)_VKEY := $(call vkey,$(test)))$(eval $($(test)_VKEY)_VTEST ?= $(test)))
 
 VBUILD = $(BUILD)/vbuild/$*
 VTEST  = $($*_VTEST)
@@ -176,7 +177,8 @@ $(BUILD)/vbuild/%/status: FORCE
 	@if ! $(PYTHON) dv/flist.py +incdir+dv/tb/common $($(VTEST)_FILES) > $(VBUILD)/files.f 2> $(VBUILD)/build.log; then \
 	  echo "FAIL file list" > $@; exit 0; fi; \
 	timeout -k 10 $(TEST_TIMEOUT) $(VERILATOR) --binary --timing --assert -j $(VERILATOR_JOBS) \
-	  --x-assign unique --x-initial unique --timescale $(TEST_TIMESCALE) $($(VTEST)_VERILATOR) \
+	  $(VERILATOR_OPT) --x-assign unique --x-initial unique --timescale $(TEST_TIMESCALE) \
+	  $($(VTEST)_VERILATOR) \
 	  --Mdir $(abspath $(VBUILD))/obj -o sim --top-module $($(VTEST)_TOP) \
 	  $(filter-out +%,$($(VTEST)_ARGS)) -f $(abspath $(VBUILD))/files.f >> $(VBUILD)/build.log 2>&1; rc=$$?; \
 	if [ $$rc != 0 ]; then $(judge_build); exit 0; fi; \
@@ -196,7 +198,11 @@ $(BUILD)/test/%/verilator/status: $(BUILD)/test/%/prep.status $$(BUILD)/vbuild/$
 
 SUMMARY = $(PYTHON) dv/test_summary.py --build $(BUILD)/test --known doc/known_issues.rst
 
-test: $(foreach test,$(TESTS),$(foreach sim,$(TEST_SIMS),$(BUILD)/test/$(test)/$(sim)/status))
+# The top-level tests are the longest, so they start first and the unit tests fill the cores
+# at the end of a parallel run.
+TEST_ORDER := $(filter top_full_load%,$(TESTS)) $(filter-out top_full_load%,$(filter top_%,$(TESTS))) \
+              $(filter-out top_%,$(TESTS))
+test: $(foreach test,$(TEST_ORDER),$(foreach sim,$(TEST_SIMS),$(BUILD)/test/$(test)/$(sim)/status))
 	@$(SUMMARY) --sims "$(TEST_SIMS)" $(TESTS)
 
 test-%: $(foreach sim,$(TEST_SIMS),$(BUILD)/test/%/$(sim)/status)
