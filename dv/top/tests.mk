@@ -285,3 +285,26 @@ top_credits_FILES     := $(TB_TOP_FILES)
 top_credits_ARGS      := -GNUM_LANES=2 +seed=26 +b_stall=97 +watchdog=8000000
 top_credits_GEN       := $(TB_TOP_RECORDS) credits --ms 2.5
 top_credits_VERILATOR := $(TB_TOP_VERILATOR)
+
+# REMAINING TOP-LEVEL CASES
+# The generator of dv/tests/cases/top_cases.py checks in the model what each case is about, so
+# a failed check fails it.
+TB_TOP_CASES := $(PYTHON) dv/tests/cases/top_cases.py --num-lanes 2 --out $$TEST_DIR --test
+
+# A data channel at N = 2 and M = 5 on a 128-chip code, whose bits give the search a transition
+# into the last block, an interval of negated bits with none, and three transitions.
+TESTS                     += top_data_search
+top_data_search_TOP       := tb_top
+top_data_search_FILES     := $(TB_TOP_FILES)
+top_data_search_ARGS      := -GNUM_LANES=2 +seed=51 +watchdog=10000000
+top_data_search_GEN       := $(TB_TOP_CASES) data_search --ms 4.0
+top_data_search_VERILATOR := $(TB_TOP_VERILATOR)
+
+# Two L5 channels, one on each lane, through two CW tones with both L5 notches on. The testbench
+# reads the L5 notch registers at the end and compares them with the model's.
+TESTS                  += top_notch_l5
+top_notch_l5_TOP       := tb_top
+top_notch_l5_FILES     := $(TB_TOP_FILES)
+top_notch_l5_ARGS      := -GNUM_LANES=2 +seed=52 +watchdog=8000000
+top_notch_l5_GEN       := $(TB_TOP_CASES) notch_l5 --ms 2.5
+top_notch_l5_VERILATOR := $(TB_TOP_VERILATOR)
