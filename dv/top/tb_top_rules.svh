@@ -37,6 +37,9 @@
   longint unsigned pps_falls[$];
   int unsigned mark_edges;
   record_t optional_marks[$];
+  int unsigned train_pulse;  // PPS pulse that starts a train of marks with the writer held
+  int unsigned train_edges;
+  record_t train_marks[$];
   int unsigned credits[NUM_CLASSES];
   int unsigned reject_first;  // ring index of the first watched command
   int unsigned reject_count;
@@ -62,6 +65,9 @@
     marks_on = 0;
     mark_edges = 0;
     optional_marks.delete();
+    train_pulse = '1;
+    train_edges = 0;
+    train_marks.delete();
     host_addr.delete();
     host_data.delete();
     burst_window.delete();
@@ -123,6 +129,11 @@
         pps_period = b;
       end
       "marks": marks_on = value != 0;
+      "mark_train": begin
+        void'($fscanf(fd, "%d", a));
+        train_pulse = value;
+        train_edges = a;
+      end
       "burst": begin
         void'($fscanf(fd, "%d %d", a, b));
         burst_window.push_back(value);
@@ -334,6 +345,38 @@
     time_mark <= 1'b0;
   endtask
 
+  // A train of edges one window apart, with every write channel of the memory stalled, so the
+  // event staging fills and the timebase holds its event. The first edge is always reported, and
+  // each later one may be missed.
+  task automatic drive_train(longint unsigned window);
+    record_t record;
+    int unsigned saved[3];
+    int unsigned delay;
+    saved = '{memory.aw_stall.percent, memory.w_stall.percent, memory.b_stall.percent};
+    memory.aw_stall.percent = 100;
+    memory.w_stall.percent = 100;
+    memory.b_stall.percent = 100;
+    delay = 4;
+    repeat (delay) @(posedge clk);
+    for (int i = 0; i < train_edges; i++) begin
+      time_mark <= 1'b1;
+      record = mark_record(window + (2 + delay) / 8, (2 + delay) % 8);
+      expect_mark(record);
+      if (i != 0) begin
+        optional_marks.push_back(record);
+        train_marks.push_back(record);
+      end
+      mark_edges++;
+      repeat (2) @(posedge clk);
+      time_mark <= 1'b0;
+      repeat (6) @(posedge clk);
+      delay += 8;
+    end
+    memory.aw_stall.percent = saved[0];
+    memory.w_stall.percent = saved[1];
+    memory.b_stall.percent = saved[2];
+  endtask
+
   task automatic mark_driver(ref bit done);
     int unsigned pulse;
     pulse = 0;
@@ -343,7 +386,8 @@
       if (marks_on) begin
         fork
           automatic int unsigned index = pulse;
-          drive_mark(pps_compare + index * pps_period, (9 * index) % MAX_MARK_DELAY, index % 2);
+          if (index == train_pulse) drive_train(pps_compare + index * pps_period);
+          else drive_mark(pps_compare + index * pps_period, (9 * index) % MAX_MARK_DELAY, index % 2);
         join_none
       end
       pulse++;
@@ -620,6 +664,7 @@
   task automatic rules_checks();
     logic [31:0] data;
     int unsigned missed;
+    int unsigned train_missed;
     int unsigned sets;
     record_queue_t queue;
     for (int k = 0; k < NUM_CLASSES; k++) begin
@@ -661,6 +706,7 @@
 
     if (marks_on) begin
       missed = 0;
+      train_missed = 0;
       queue = host.records.expected[4][0];
       foreach (optional_marks[i]) begin
         for (int j = 0; j < queue.size(); j++) begin
@@ -668,9 +714,14 @@
             queue.delete(j);
             host.records.expected_count[4]--;
             missed++;
+            foreach (train_marks[t]) if (train_marks[t] == optional_marks[i]) train_missed++;
             break;
           end
         end
+      end
+      if (train_edges != 0) begin
+        `YF_CHECK(train_missed > 0, "a mark of the train missed while the writer was held");
+        $display("time mark train: %0d edges, %0d missed", train_edges, train_missed);
       end
       host.records.expected[4][0] = queue;
       host.read_reg(16'h1038, data);

@@ -308,3 +308,11 @@ top_notch_l5_FILES     := $(TB_TOP_FILES)
 top_notch_l5_ARGS      := -GNUM_LANES=2 +seed=52 +watchdog=8000000
 top_notch_l5_GEN       := $(TB_TOP_CASES) notch_l5 --ms 2.5
 top_notch_l5_VERILATOR := $(TB_TOP_VERILATOR)
+
+# Streams without gaps, as in top_pps_marks, so the marks' windows follow from their cycles.
+TESTS                     += top_mark_missed
+top_mark_missed_TOP       := tb_top
+top_mark_missed_FILES     := $(TB_TOP_FILES)
+top_mark_missed_ARGS      := -GNUM_LANES=2 +seed=53 +gap=0 +watchdog=8000000
+top_mark_missed_GEN       := $(TB_TOP_CASES) mark_missed --ms 2.5
+top_mark_missed_VERILATOR := $(TB_TOP_VERILATOR)

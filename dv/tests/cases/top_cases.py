@@ -97,7 +97,18 @@ def check_notch_l5(plan, model):
         require(gain >= 1.0, f"channel {channel.number} gains {gain:.1f} dB from the notches")
 
 
-SCENARIOS = {"data_search": data_search, "notch_l5": notch_l5}
+# MISSED TIME MARK
+def mark_missed(windows):
+    """PPS pulses as in top_pps_marks. At the second pulse a train of 24 edges, one a window,
+    comes while every write channel of the host memory is stalled, so the event staging fills
+    and later edges find the timebase's event still waiting."""
+    plan = scenarios.one_channel(windows)
+    plan.config.update({"pps 20000": "3000 25000", "marks": 1, "mark_train 1": 24})
+    return plan
+
+
+SCENARIOS = {"data_search": data_search, "notch_l5": notch_l5,
+             "mark_missed": mark_missed}
 
 TESTS = {name: [(name, {})] for name in SCENARIOS}
 
