@@ -12,6 +12,7 @@ module tb_top #(
   localparam int unsigned MAX_RUNS = 2;
   localparam int unsigned DRAIN_INTERVAL = 4096;
   localparam int unsigned SETTLE_CYCLES = 20000;
+  localparam int unsigned VARIANT_CLASSES[3] = '{0, 1, 4};
 
   logic clk = 1'b0;
   logic rst_n;
@@ -153,6 +154,9 @@ module tb_top #(
   // RUN CONFIGURATION
   int unsigned windows;
   int unsigned reset_at;
+  int unsigned reset_on;
+  int unsigned hold_from;
+  int unsigned hold_to;
   int unsigned first_cycle_access;
   int unsigned read_error_command;
   int unsigned write_error_record;
@@ -165,6 +169,20 @@ module tb_top #(
   int unsigned check_data[$];
   int unsigned setup_addr[$];
   int unsigned setup_data[$];
+  int unsigned acq_channel;  // channel started from the search's record, '1 for none
+  int unsigned acq_modulus;
+  int unsigned acq_step;
+  int unsigned acq_period;
+  int unsigned acq_lead;
+  int unsigned acq_bin_hertz[$];
+  int unsigned acq_bin_car[$];
+  int unsigned acq_bin_code[$];
+  logic [31:0] acq_setup[$][CMD_WORDS];
+  bit acq_posting;
+  int unsigned acq_posted_window;
+  int unsigned timed_window[$];  // register writes made once a window has been played
+  int unsigned timed_addr[$];
+  int unsigned timed_data[$];
   logic [31:0] commands[$][CMD_WORDS];
   int unsigned command_windows[$];
 
@@ -175,8 +193,12 @@ module tb_top #(
     string key;
     int unsigned value;
     int unsigned k;
+    int unsigned window;
     windows = 0;
     reset_at = 0;
+    reset_on = RESET_ANY;
+    hold_from = 0;
+    hold_to = 0;
     first_cycle_access = 0;
     read_error_command = '1;
     write_error_record = '1;
@@ -188,6 +210,15 @@ module tb_top #(
     check_data.delete();
     setup_addr.delete();
     setup_data.delete();
+    timed_window.delete();
+    acq_channel = '1;
+    acq_bin_hertz.delete();
+    acq_bin_car.delete();
+    acq_bin_code.delete();
+    acq_posting = 0;
+    acq_posted_window = 0;
+    timed_addr.delete();
+    timed_data.delete();
     foreach (expect_overflow[i]) expect_overflow[i] = '1;
     rules_defaults();
     fd = $fopen($sformatf("%s/config_%0d.txt", dir, run), "r");
@@ -197,6 +228,12 @@ module tb_top #(
       case (key)
         "windows": windows = value;
         "reset_at": reset_at = value;
+        "reset_on": reset_on = value;
+        "hold_update": begin
+          void'($fscanf(fd, "%d", k));
+          hold_from = value;
+          hold_to = k;
+        end
         "first_cycle_access": first_cycle_access = value;
         "read_error_command": read_error_command = value;
         "write_error_record": write_error_record = value;
@@ -213,6 +250,23 @@ module tb_top #(
           void'($fscanf(fd, "%d", k));
           expect_overflow[value] = k;
         end
+        "acq_channel": acq_channel = value;
+        "acq_rule": begin
+          acq_modulus = value;
+          void'($fscanf(fd, "%d %d %d", acq_step, acq_period, acq_lead));
+        end
+        "acq_bin": begin
+          void'($fscanf(fd, "%d %d", k, window));
+          acq_bin_hertz.push_back(value);
+          acq_bin_car.push_back(k);
+          acq_bin_code.push_back(window);
+        end
+        "write_at": begin
+          void'($fscanf(fd, "%d %d", k, window));
+          timed_window.push_back(value);
+          timed_addr.push_back(k);
+          timed_data.push_back(window);
+        end
         "write": begin
           void'($fscanf(fd, "%d", k));
           setup_addr.push_back(value);
@@ -220,6 +274,21 @@ module tb_top #(
         end
         default: if (!rules_config(key, value, fd)) `YF_CHECK(0, {"unknown config key ", key});
       endcase
+    end
+    $fclose(fd);
+  endfunction
+
+  function automatic void read_acq_setup(int unsigned run);
+    int fd;
+    logic [31:0] words[CMD_WORDS];
+    acq_setup.delete();
+    if (acq_channel == '1) return;
+    fd = $fopen($sformatf("%s/acq_cmds_%0d.txt", dir, run), "r");
+    `YF_CHECK(fd != 0, $sformatf("acq_cmds_%0d.txt missing", run));
+    if (fd == 0) return;
+    while ($fscanf(fd, "%h", words[0]) == 1) begin
+      for (int i = 1; i < CMD_WORDS; i++) void'($fscanf(fd, "%h", words[i]));
+      acq_setup.push_back(words);
     end
     $fclose(fd);
   endfunction
@@ -244,6 +313,34 @@ module tb_top #(
   function automatic int unsigned windows_played();
     return l1_player.sent < l5_player.sent ? l1_player.sent : l5_player.sent;
   endfunction
+
+  // RESET UNDER TRAFFIC
+  // From reset_at on, the reset waits for the transfer it is meant to cut: a record burst after
+  // its first data beat, a command read after its first data beat, or a Kalman update a few
+  // cycles after the engine took its item.
+  localparam int unsigned RESET_ANY = 0;
+  localparam int unsigned RESET_BURST = 1;
+  localparam int unsigned RESET_FETCH = 2;
+  localparam int unsigned RESET_FILTER = 3;
+
+  task automatic wait_reset_point();
+    while (windows_played() < reset_at) @(posedge clk);
+    case (reset_on)
+      RESET_BURST: begin
+        do @(posedge clk); while (!(m_if.wvalid === 1'b1 && m_if.wready === 1'b1
+                                    && m_if.wlast === 1'b0));
+      end
+      RESET_FETCH: begin
+        do @(posedge clk); while (!(m_if.rvalid === 1'b1 && m_if.rready === 1'b1
+                                    && m_if.rlast === 1'b0));
+      end
+      RESET_FILTER: begin
+        do @(posedge clk); while (!(dut.kf_valid === 1'b1 && dut.kf_ready === 1'b1));
+        repeat (12) @(posedge clk);
+      end
+      default: repeat ($urandom_range(7)) @(posedge clk);
+    endcase
+  endtask
 
   // RUN STEPS
   task automatic apply_reset();
@@ -280,11 +377,21 @@ module tb_top #(
     `YF_CHECK_EQ(data, 32'h5946_0001, "ID after reset");
   endtask
 
+  // The composer's ready to the scheduler is held low over a span of windows, so the update
+  // items that reach the composer in it are composed at its end.
+  task automatic hold_updates();
+    while (windows_played() < hold_from) @(posedge clk);
+    force dut.upd_ready = 1'b0;
+    while (windows_played() < hold_to) @(posedge clk);
+    release dut.upd_ready;
+  endtask
+
   task automatic post_command(int unsigned index);
     logic [31:0] data;
     logic [63:0] slot;
     int unsigned polls;
     slot = host.command_address(host.posted);
+    if (commands[index][0][7:0] == 8'h05) acq_posted_window = windows_played();
     if (index == read_error_command) begin
       memory.read_error_low = slot;
       memory.read_error_high = slot + 31;
@@ -312,6 +419,80 @@ module tb_top #(
     host.wait_commands_done(2000);
     host.read_reg(REG_CMD_CTRL, data);
     `YF_CHECK(!data[8], "command queue runs again after the resume");
+  endtask
+
+  // ACQUISITION AT RUN TIME
+  // The first acquisition record that the host drains starts the channel: the setup words, the
+  // carrier and code rate words of the record's Doppler bin, and a timed start at the next period
+  // of the satellite's code that begins acq_lead windows or more after the capture. The model's
+  // records of the channel for that start are then loaded into the checker.
+  function automatic void load_variant(int unsigned run, int unsigned k, string path);
+    int fd;
+    int channel;
+    int count;
+    record_t record;
+    record_queue_t queue;
+    fd = $fopen(path, "r");
+    `YF_CHECK(fd != 0, {"model records of the start missing: ", path});
+    if (fd == 0) return;
+    while ($fscanf(fd, "%d %d", channel, count) == 2) begin
+      record = new(count);
+      for (int i = 0; i < count; i++) void'($fscanf(fd, "%h", record.words[i]));
+      for (int i = 0; i < count; i++) void'($fscanf(fd, "%h", record.mask[i]));
+      queue.push_back(record);
+    end
+    $fclose(fd);
+    checkers[run].expected[k][acq_channel] = queue;
+    checkers[run].expected_count[k] += queue.size();
+  endfunction
+
+  task automatic acq_runtime(int unsigned run);
+    logic [31:0] words[CMD_WORDS];
+    logic [31:0] record[];
+    longint unsigned capture;
+    longint unsigned start;
+    int unsigned offset;
+    int found;
+    acq_posting = 1;
+    while (!checkers[run].received[3].exists(0)) @(posedge clk);
+    record = checkers[run].received[3][0][0].words;
+    capture = {record[3], record[2]};
+    `YF_CHECK(acq_posted_window != 0 && capture >= acq_posted_window, $sformatf(
+              "capture window %0d at or after the ACQ_START was posted (window %0d)", capture,
+              acq_posted_window));
+    offset = ((2 * record[5] + 1) * acq_modulus) / (2 * acq_step);
+    start = capture - 1 + offset;
+    while (start < capture + acq_lead) start += acq_period;
+    found = -1;
+    foreach (acq_bin_hertz[i]) if (acq_bin_hertz[i] == record[6]) found = i;
+    `YF_CHECK(found >= 0, $sformatf("Doppler %0d of the record is a bin of the search",
+                                    $signed(record[6])));
+    if (found < 0) begin
+      acq_posting = 0;
+      return;
+    end
+    $display("acquisition: capture %0d, code phase %0d, Doppler %0d Hz, channel %0d starts at %0d",
+             capture, record[5], $signed(record[6]), acq_channel, start);
+    foreach (acq_setup[i]) host.post(acq_setup[i]);
+    words = '{default: '0};
+    words[0] = 32'h0001_0001 | (acq_channel << 8);
+    words[1] = 32'h0000_0008;
+    words[2] = acq_bin_car[found];
+    host.post(words);
+    words[1] = 32'h0000_000A;
+    words[2] = acq_bin_code[found];
+    host.post(words);
+    words = '{default: '0};
+    words[0] = 32'h0011_0002 | (acq_channel << 8);
+    words[2] = start[31:0];
+    words[3] = start[63:32];
+    host.post(words);
+    foreach (VARIANT_CLASSES[i]) begin
+      load_variant(run, VARIANT_CLASSES[i], $sformatf(
+                   "%s/expect_%0d_%0d_%0d_%0d.txt", dir, run, VARIANT_CLASSES[i], start,
+                   $signed(record[6])));
+    end
+    acq_posting = 0;
   endtask
 
   task automatic traffic(int unsigned run);
@@ -349,6 +530,12 @@ module tb_top #(
       l1_player.play();
       l5_player.play();
       rules_traffic(done);
+      if (hold_to != 0) hold_updates();
+      if (acq_channel != '1) acq_runtime(run);
+      foreach (timed_window[i]) begin
+        while (windows_played() < timed_window[i]) @(posedge clk);
+        host.write_reg(16'(timed_addr[i]), timed_data[i]);
+      end
       begin
         while (next < commands.size()) begin
           while (windows_played() < command_windows[next]) @(posedge clk);
@@ -364,7 +551,8 @@ module tb_top #(
       end
       begin
         while (l1_player.sent != l1_player.samples.size()
-               || l5_player.sent != l5_player.samples.size() || next != commands.size()) begin
+               || l5_player.sent != l5_player.samples.size() || next != commands.size()
+               || acq_posting) begin
           @(posedge clk);
         end
         repeat (SETTLE_CYCLES) @(posedge clk);
@@ -424,6 +612,7 @@ module tb_top #(
   task automatic do_run(int unsigned run);
     read_config(run);
     read_commands(run);
+    read_acq_setup(run);
     checkers[run] = new();
     `YF_CHECK(checkers[run].load(dir, run), $sformatf("expected records of run %0d", run));
     checkers[run].open_logs(dir);
@@ -441,16 +630,13 @@ module tb_top #(
         begin
           fork
             traffic(run);
-            begin
-              while (windows_played() < reset_at) @(posedge clk);
-              repeat ($urandom_range(7)) @(posedge clk);
-            end
+            wait_reset_point();
           join_any
           disable fork;
         end
       join
-      $display("run %0d: reset after %0d windows, %0d commands posted", run, windows_played(),
-               host.posted);
+      $display("run %0d: reset after %0d windows, %0d commands posted, at cycle %0d", run,
+               windows_played(), host.posted, cycle);
       checkers[run].close_logs();
       return;
     end

@@ -316,3 +316,66 @@ top_mark_missed_FILES     := $(TB_TOP_FILES)
 top_mark_missed_ARGS      := -GNUM_LANES=2 +seed=53 +gap=0 +watchdog=8000000
 top_mark_missed_GEN       := $(TB_TOP_CASES) mark_missed --ms 2.5
 top_mark_missed_VERILATOR := $(TB_TOP_VERILATOR)
+
+# Command rejects beside a running channel, in tests of their own so that top_errors keeps
+# passing while the rules they need reach the block and the model. Each generator checks the
+# model's reject events.
+TESTS                      += top_errors_param
+top_errors_param_TOP       := tb_top
+top_errors_param_FILES     := $(TB_TOP_FILES)
+top_errors_param_ARGS      := -GNUM_LANES=2 +seed=54 +watchdog=8000000
+top_errors_param_GEN       := $(TB_TOP_CASES) errors_param --ms 2.5
+top_errors_param_VERILATOR := $(TB_TOP_VERILATOR)
+
+TESTS                       += top_errors_commit
+top_errors_commit_TOP       := tb_top
+top_errors_commit_FILES     := $(TB_TOP_FILES)
+top_errors_commit_ARGS      := -GNUM_LANES=2 +seed=55 +watchdog=8000000
+top_errors_commit_GEN       := $(TB_TOP_CASES) errors_commit --ms 2.5
+top_errors_commit_VERILATOR := $(TB_TOP_VERILATOR)
+
+TESTS                    += top_errors_acq
+top_errors_acq_TOP       := tb_top
+top_errors_acq_FILES     := $(TB_TOP_FILES)
+top_errors_acq_ARGS      := -GNUM_LANES=2 +seed=56 +watchdog=8000000
+top_errors_acq_GEN       := $(TB_TOP_CASES) errors_acq --ms 2.6
+top_errors_acq_VERILATOR := $(TB_TOP_VERILATOR)
+
+TESTS                         += top_errors_handover
+top_errors_handover_TOP       := tb_top
+top_errors_handover_FILES     := $(TB_TOP_FILES)
+top_errors_handover_ARGS      := -GNUM_LANES=2 +seed=63 +watchdog=8000000
+top_errors_handover_GEN       := $(TB_TOP_CASES) errors_handover --ms 2.6
+top_errors_handover_VERILATOR := $(TB_TOP_VERILATOR)
+
+# Reset under traffic. The first run is cut by a reset in a record burst, a command read, an
+# acquisition search or a Kalman update, and the second runs from that reset, with a register
+# write and a stream beat in its first cycle, against the model's run from reset.
+TESTS                     += top_reset_burst
+top_reset_burst_TOP       := tb_top
+top_reset_burst_FILES     := $(TB_TOP_FILES)
+top_reset_burst_ARGS      := -GNUM_LANES=2 +seed=57 +watchdog=8000000
+top_reset_burst_GEN       := $(TB_TOP_CASES) reset_burst --ms 2.6
+top_reset_burst_VERILATOR := $(TB_TOP_VERILATOR)
+
+TESTS                     += top_reset_fetch
+top_reset_fetch_TOP       := tb_top
+top_reset_fetch_FILES     := $(TB_TOP_FILES)
+top_reset_fetch_ARGS      := -GNUM_LANES=2 +seed=58 +watchdog=8000000
+top_reset_fetch_GEN       := $(TB_TOP_CASES) reset_fetch --ms 2.6
+top_reset_fetch_VERILATOR := $(TB_TOP_VERILATOR)
+
+TESTS                   += top_reset_acq
+top_reset_acq_TOP       := tb_top
+top_reset_acq_FILES     := $(TB_TOP_FILES)
+top_reset_acq_ARGS      := -GNUM_LANES=2 +seed=59 +watchdog=8000000
+top_reset_acq_GEN       := $(TB_TOP_CASES) reset_acq --ms 2.6
+top_reset_acq_VERILATOR := $(TB_TOP_VERILATOR)
+
+TESTS                      += top_reset_filter
+top_reset_filter_TOP       := tb_top
+top_reset_filter_FILES     := $(TB_TOP_FILES)
+top_reset_filter_ARGS      := -GNUM_LANES=2 +seed=60 +watchdog=8000000
+top_reset_filter_GEN       := $(TB_TOP_CASES) reset_filter --ms 2.6
+top_reset_filter_VERILATOR := $(TB_TOP_VERILATOR)
+

@@ -107,13 +107,427 @@ def mark_missed(windows):
     return plan
 
 
+# COMMAND REJECTS
+# Channel 0 tracks while the rejected commands are executed, and its records are compared as in
+# every test. Reasons as in the interface specification, "Records".
+REJ_PARAM = 0x04
+REJ_NOT_RUNNING = 0x0C
+REJ_INCOMPLETE = 0x0E
+REJ_SHORT_CODE = 0x0F
+REJ_MODE = 0x10
+
+
+def reject_events(model):
+    """Channel and reason of every CMD_REJECT event, in command order."""
+    events = [record for record in model.records if record.record_class == records.CLASS_EVENT
+              and record.words[0] >> 16 & 0xFF == block.EV_CMD_REJECT]
+    events.sort(key=lambda record: record.words[4])
+    return [(record.words[0] >> 8 & 0x7F, record.words[1] & 0xFFFF) for record in events]
+
+
+def check_rejects(expected):
+    def check(plan, model):
+        found = reject_events(model)
+        print("  rejects (channel, reason): " + ", ".join(f"({c}, 0x{r:02x})" for c, r in found))
+        require(found == expected, f"rejects {found}, expected {expected}")
+    return check
+
+
+def errors_param(windows):
+    """CFG_WRITE of extended-integration words 5 and 15, of composer words 12 and 15, and of a run
+    of three words that ends past the integration table."""
+    plan = scenarios.one_channel(windows)
+    checks = [block.cfg_write(1, 0x0105, [0]), block.cfg_write(1, 0x010F, [0]),
+              block.cfg_write(1, 0x030C, [0]), block.cfg_write(1, 0x030F, [0]),
+              block.cfg_write(1, 0x0103, [0, 0, 0])]
+    for offset, words in enumerate(checks):
+        plan.command(MS // 2 + 8 * offset, words)
+    plan.checks = [check_rejects([(1, REJ_PARAM)] * len(checks))]
+    return plan
+
+
+def bank_commands(channel, skip=()):
+    out = []
+    for unit, words in ((0, channel.lane), (1, channel.integ), (2, channel.loop),
+                        (3, channel.composer), (4, channel.filter)):
+        if words is not None and unit not in skip:
+            out += block.cfg_writes(channel.number, unit, words)
+    return out
+
+
+def errors_commit(windows):
+    """COMMIT rejects of the context store beside a running channel: a start of a bank never
+    written, a start whose loop bank was never written, a data channel with N = 1 and M = 2, a
+    Kalman channel without carrier-aided code, and a reconfiguration of channel 0 to a code of
+    four chips."""
+    plan = scenarios.one_channel(windows)
+    first = MS // 2
+    plan.command(first, block.commit(2, not_before=0))
+
+    no_loop = Channel(3, prn=11, doppler=200.0, cn0=45.0, loop="dll")
+    for words in bank_commands(no_loop, skip=(2,)):
+        plan.command(first + 100, words)
+    plan.command(first + 200, block.commit(3, not_before=0))
+
+    data = Channel(4, prn=12, doppler=200.0, cn0=45.0, loop="dll", bits=True)
+    data.lane[0x07] = codes.frame_word(1, 2)
+    for words in bank_commands(data):
+        plan.command(first + 300, words)
+    plan.command(first + 400, block.commit(4, not_before=0))
+
+    kalman = scenarios.kalman_channel(12, present=False)
+    kalman.composer[0x00] = 0
+    for words in bank_commands(kalman):
+        plan.command(first + 500, words)
+    plan.command(first + 600, block.commit(12, not_before=0))
+
+    short = Channel(0, prn=1, doppler=510.0, cn0=50.0, raw=True, loop="dll")
+    short.lane[0x00] = codes.code_word(4)
+    for words in bank_commands(short):
+        plan.command(MS + 10000, words)
+    plan.command(MS + 11000, block.commit(0, reload_nco=True, not_before=0))
+
+    plan.checks = [check_rejects([(2, REJ_INCOMPLETE), (3, REJ_INCOMPLETE), (4, REJ_MODE),
+                                  (12, REJ_MODE), (0, REJ_SHORT_CODE)])]
+    return plan
+
+
+ACQ_CTRL = 0x014
+EV_ACQ_ABORTED = 0x0B
+REJ_HO_SOURCE = 0x0A
+REJ_HO_TARGET = 0x0B
+HO_REFUSED = 2  # EV_HANDOVER argument of a hand-over refused for the source's code rate
+HO_RATE_LIMIT = 71582788  # largest source code rate word of a transfer, 2^32/60
+
+
+def errors_handover(windows):
+    """HANDOVER rejects for the bands: a source on L5, a target whose inactive bank is on L1 and a
+    target whose bank was never written. Then a hand-over from a source whose code rate word is
+    one above the limit, which is armed and refused at the transfer epoch."""
+    fast = Channel(1, prn=7, doppler=900.0, cn0=45.0, loop="dll", present=False)
+    fast.lane[0x0A] = HO_RATE_LIMIT + 1
+    l5_source = Channel(6, prn=1, band=1, doppler=300.0, code_bias_samples=4.0, cn0=50.0,
+                        loop="dll", code_doppler=True)
+    l5_target = Channel(7, prn=2, band=1, doppler=0.0, cn0=50.0, loop="dll", present=False)
+    l1_target = Channel(5, prn=9, doppler=0.0, cn0=45.0, loop="dll", present=False)
+    base = scenarios.one_channel(windows)
+    plan = Plan(windows, base.channels + [fast, l5_source])
+    plan.units = block.ALL_UNITS
+    window = MS + MS // 3
+    for channel in (l5_target, l1_target):
+        for words in bank_commands(channel):
+            plan.command(window - 2000, words)
+    checks = [block.handover(6, 7, 0, 0), block.handover(0, 5, 0, 0), block.handover(0, 2, 0, 0),
+              block.handover(1, 7, 0, 0)]
+    for offset, words in enumerate(checks):
+        plan.command(window + 8 * offset, words)
+    plan.checks = [check_rejects([(6, REJ_HO_SOURCE), (0, REJ_HO_TARGET), (0, REJ_HO_TARGET)]),
+                   check_refused]
+    return plan
+
+
+def check_refused(plan, model):
+    events = [record.words for record in model.records
+              if record.record_class == records.CLASS_EVENT
+              and record.words[0] >> 16 & 0xFF == block.EV_HANDOVER]
+    print("  hand-over events (source, argument, target): "
+          + ", ".join(f"({w[0] >> 8 & 0x7F}, {w[1] & 0xFFFF}, {w[5]})" for w in events))
+    require([(w[0] >> 8 & 0x7F, w[1] & 0xFFFF, w[5]) for w in events] == [(1, HO_REFUSED, 7)],
+            "the hand-over from the fast source is refused for its code rate")
+
+
+def errors_acq(windows):
+    """ACQ_START executed before the testbench enables the bands, then a search aborted in its
+    capture by a write of ACQ_CTRL, and a search after the abort that runs to its record."""
+    plan = scenarios.acquisition_plan(windows)
+    plan.commands = [command for command in plan.commands
+                     if command.words[0] & 0xFF != block.OP_ACQ_START]
+    search = scenarios.acq_start_command(scenarios.ACQ_SEARCH)
+    plan.command(0, search)
+    plan.command(scenarios.ACQ_DOORBELL, search)
+    abort = scenarios.ACQ_DOORBELL + 20000
+    plan.timed_writes = [(abort, block.ACQ_REGS + ACQ_CTRL, 1)]
+    plan.config[f"write_at {abort}"] = f"{block.ACQ_REGS + ACQ_CTRL} 1"
+    plan.command(abort + 20000, search)
+    plan.checks = [check_rejects([(0, REJ_NOT_RUNNING)]), check_aborted]
+    plan.trim = mask_abort_time
+    return plan
+
+
+def aborted_events(model):
+    return [record for record in model.records if record.record_class == records.CLASS_EVENT
+            and record.words[0] >> 16 & 0xFF == EV_ACQ_ABORTED]
+
+
+def mask_abort_time(plan, model):
+    """The abort's time is that of the register write, which the testbench makes once a window
+    has been played, so only its window is known and the time words are not compared."""
+    for record in aborted_events(model):
+        record.mask[2] = record.mask[3] = 0
+    return {}
+
+
+def check_aborted(plan, model):
+    events = aborted_events(model)
+    searches = [record.words for record in model.records
+                if record.record_class == records.CLASS_ACQUISITION]
+    print(f"  ACQ_ABORTED events {[(w.words[1] & 0xFFFF, w.words[4]) for w in events]}, "
+          f"records of searches {sorted({w[1] & 0xFFFF for w in searches})}")
+    require([(w.words[1] & 0xFFFF, w.words[4]) for w in events] == [(1, 1)],
+            "one ACQ_ABORTED event for search 1 in its capture")
+    require({w[1] & 0xFFFF for w in searches} == {2}, "search 2 runs to its record")
+
+# RESET UNDER TRAFFIC
+# The first run of each test is cut by a reset at the transfer named by reset_on (1 a record
+# burst, 2 a command read, 3 a Kalman update, 0 a window), and nothing of it is checked. The
+# second run starts from that reset with a register write and a stream beat in its first cycle,
+# and every record of it is compared with the model's run from reset.
+RESET_ANY, RESET_BURST, RESET_FETCH, RESET_FILTER = range(4)
+
+
+def nop_train(windows):
+    plan = scenarios.one_channel(windows)
+    for index in range(24):
+        plan.command(MS // 2 + 4 * index, block.nop())
+    return plan
+
+
+def acq_search(windows):
+    return scenarios.acquisition_plan(windows)
+
+
+def acq_reset_window():
+    """A window in the middle of the search, after the capture."""
+    used = -(-scenarios.acq.DECIMATION_MODULUS * scenarios.acq.FRAME * scenarios.ACQ_SEARCH.blocks
+             // scenarios.acq.DECIMATION_STEP)
+    first = scenarios.ACQ_DOORBELL + scenarios.ACQ_NOMINAL_DELAY
+    search = scenarios.acq.FRAME * (scenarios.ACQ_SEARCH.bins * scenarios.ACQ_SEARCH.blocks + 4) // 8
+    return first + used + search // 16
+
+
+def kalman_one(windows):
+    return Plan(windows, [scenarios.kalman_channel(0)])
+
+
+RESET_TESTS = {
+    "reset_burst": [("one_channel", {"reset_at": MS + 100, "reset_on": RESET_BURST}),
+                    ("one_channel", {"first_cycle_access": 1})],
+    "reset_fetch": [("nop_train", {"reset_at": MS // 2, "reset_on": RESET_FETCH}),
+                    ("nop_train", {"first_cycle_access": 1})],
+    "reset_acq": [("acq_search", {"reset_at": acq_reset_window(), "reset_on": RESET_ANY}),
+                  ("acq_search", {"first_cycle_access": 1})],
+    "reset_filter": [("kalman_one", {"reset_at": MS + 100, "reset_on": RESET_FILTER}),
+                     ("kalman_one", {"first_cycle_access": 1})],
+}
+
+
+# KALMAN PHASE STEPS
+# Channel 0 is a Kalman channel at 1 ms codes. The testbench can hold the composer's ready to the
+# scheduler (hold_update, windows from and to), and the model then delays the channel's sets to the
+# end of the hold, in their order.
+
+
+class HeldPlan(Plan):
+    """A plan whose model delays the sets of one channel that fall in a hold of the composer."""
+
+    hold = None  # (channel, first window, last window)
+
+    def model(self, num_lanes=2):
+        if self.hold is None:
+            return super().model(num_lanes)
+        channel, first, last = self.hold
+
+        class HeldBlock(block.Block):
+            def _push(self, window, kind, payload):
+                lane_index, slot = (payload[0], payload[1]) if kind == "update" else (None, None)
+                held = (kind == "update" and 8 * lane_index + slot == channel) or \
+                       (kind == "done" and payload[0] == channel)
+                if held and first <= window <= last:
+                    window = last + 1
+                super()._push(window, kind, payload)
+
+        original = block.Block
+        block.Block = HeldBlock
+        try:
+            return super().model(num_lanes)
+        finally:
+            block.Block = original
+
+
+def kalman_keep(windows):
+    """Channel 0 is reconfigured with reload NCO and without reload filter, so the filter carries
+    over the flip while the lane loads the bank's words. The bank's carrier word is the one of the
+    last record before the commit, as a host would write it."""
+    probe = Plan(windows, [scenarios.kalman_channel(0)])
+    rows = scenarios.tracking_words(probe.model(), 0)
+    channel = scenarios.kalman_channel(0)
+    channel.lane[0x08] = rows[0][4]
+    channel.lane[0x0A] = rows[0][5]
+    plan = Plan(windows, [scenarios.kalman_channel(0)])
+    for words in bank_commands(channel):
+        plan.command(MS + 17000, words)
+    plan.command(MS + 18000, block.commit(0, reload_nco=True, not_before=MS + 19000))
+    plan.checks = [check_kalman_keep]
+    return plan
+
+
+def filter_starts(model, channel):
+    return [(item.gen, filtered.reload) for number, item, filtered, _ in model.filter_trace
+            if number == channel]
+
+
+def check_kalman_keep(plan, model):
+    starts = filter_starts(model, 0)
+    print("  generation and filter start per update: "
+          + " ".join(f"{gen}{'R' if reload else '-'}" for gen, reload in starts))
+    gens = [gen for gen, _ in starts]
+    require(len(set(gens)) == 2 and gens[-1] != gens[0], "channel 0 flipped")
+    require([reload for _, reload in starts] == [True] + [False] * (len(starts) - 1),
+            "the filter starts once and carries over the flip")
+    errors = [abs(scenarios.prompt_phase(words)) for words in scenarios.tracking_words(model, 0)]
+    print("  prompt phase error, cycles: " + " ".join(f"{value:.3f}" for value in errors))
+    require(max(errors[-2:]) < 0.1, "the carrier stays locked after the flip")
+
+
+def kalman_late(windows):
+    """Channel 0 at N = 2 has its first update held at the composer past its load epoch, so the
+    set is loaded late and the next update finds step_loaded clear."""
+    channel = scenarios.kalman_channel(0)
+    channel.lane[0x07] = codes.frame_word(2, 1)
+    channel.loop = loop_bank("pull_in", 10.0, 10.0, 2.0, costas=False, t=2e-3)
+    plan = HeldPlan(windows, [channel])
+    first, last = START + 2 * MS - 60, START + 3 * MS + 10000
+    plan.hold = (0, first, last)
+    plan.config["hold_update"] = f"{first} {last}"
+    plan.checks = [check_kalman_late]
+    return plan
+
+
+def check_kalman_late(plan, model):
+    late = model.lanes[0].slots[0].late_count
+    starts = filter_starts(model, 0)
+    print(f"  late loads of channel 0: {late}, updates: {len(starts)}")
+    require(late == 1, "one set of channel 0 is loaded late")
+    require(len(starts) >= 3, "updates after the late one")
+    flags = [words[0] >> 16 for words in scenarios.tracking_words(model, 0)]
+    print("  tracking record flags: " + " ".join(f"{value:04x}" for value in flags))
+
+
+# ACQUISITION AT RUN TIME
+# The testbench takes the search's record from the ring, checks it against the model's record for
+# the capture window it names, and starts channel 10 from it: carrier and code rate words of the
+# record's Doppler bin, and a timed start at the next period of the satellite's code that begins
+# at least ACQ_LEAD windows after the capture. The model runs channel 10 once for each start that a
+# capture window of the span can give, and the testbench loads the records of the start it takes.
+ACQ_CHANNEL = 10
+ACQ_LEAD = 87656  # capture, search and 6,000 windows for the commands
+
+
+def acq_start_window(capture, code_phase):
+    """The host's start rule: the middle of the windows of the captured sample in which a code
+    period begins, moved on by whole periods."""
+    offset = (2 * code_phase + 1) * scenarios.acq.DECIMATION_MODULUS \
+        // (2 * scenarios.acq.DECIMATION_STEP)
+    start = capture - block.FIRST_WINDOW_TIME + offset
+    while start < capture + ACQ_LEAD:
+        start += MS
+    return start
+
+
+def channel_only(plan, number):
+    """The plan's streams with only the commands of one channel."""
+    plan.commands = [command for command in plan.commands
+                     if command.words[0] & 0xFF in (block.OP_CFG_WRITE, block.OP_COMMIT)
+                     and command.words[0] >> 8 & 0x7F == number]
+    return plan
+
+
+def acquisition_runtime(windows):
+    plan = scenarios.acquisition_plan(windows)
+    search = scenarios.ACQ_SEARCH
+    satellite = plan.channels[-1]
+    setup = Channel(ACQ_CHANNEL, prn=scenarios.ACQ_PRN, doppler=scenarios.ACQ_DOPPLER,
+                    replica_doppler=0.0, cn0=48.0, loop="dll", code_doppler=True, raw=True)
+    plan.acq_setup = bank_commands(setup)
+    plan.acq_bins = []
+    for index in range(search.bins):
+        hertz = search.first_bin + index * search.bin_step
+        probe = Channel(ACQ_CHANNEL, prn=scenarios.ACQ_PRN, doppler=scenarios.ACQ_DOPPLER,
+                        replica_doppler=float(hertz), loop="dll", code_doppler=True)
+        plan.acq_bins.append((hertz, probe.lane[0x08], probe.lane[0x0A]))
+    plan.config.update({"acq_channel": ACQ_CHANNEL,
+                        "acq_rule": f"{scenarios.acq.DECIMATION_MODULUS} "
+                                    f"{scenarios.acq.DECIMATION_STEP} {MS} {ACQ_LEAD}"})
+    for hertz, car, code in plan.acq_bins:
+        plan.config[f"acq_bin {scenarios.signed_word(hertz)}"] = f"{car} {code}"
+    plan.trim = write_acq_variants
+    plan.checks = [check_acq_variants]
+    assert satellite.number == ACQ_CHANNEL
+    return plan
+
+
+def write_acq_variants(plan, model):
+    """The setup commands, and channel 10's records for every start the span's records give."""
+    out = plan.out_dir
+    with open(f"{out}/acq_cmds_{plan.run}.txt", "w") as handle:
+        for words in plan.acq_setup:
+            handle.write(" ".join(f"{word & 0xFFFFFFFF:08x}" for word in words) + "\n")
+    starts = {}
+    for record in model.records:
+        if record.record_class != records.CLASS_ACQUISITION:
+            continue
+        hertz = scenarios.signed(record.words[6])
+        starts.setdefault((acq_start_window(record.words[2], record.words[5]), hertz), 0)
+    plan.variants = {}
+    for start, hertz in sorted(starts):
+        variant = channel_only(scenarios.acquisition_plan(plan.windows, float(hertz), start),
+                               ACQ_CHANNEL)
+        result = variant.model()
+        plan.variants[start, hertz] = result
+        for record_class in (records.CLASS_TRACKING, records.CLASS_RAW_DUMP, records.CLASS_EVENT):
+            recs = sorted((r for r in result.records if r.record_class == record_class
+                           and r.channel == ACQ_CHANNEL), key=lambda r: r.time)
+            block.write_expected(f"{out}/expect_{plan.run}_{record_class}_{start}_{hertz}.txt",
+                                 recs)
+    print(f"  {len(starts)} starts of channel {ACQ_CHANNEL} from the span's records: "
+          f"{min(starts)[0]} to {max(starts)[0]}")
+    return {}
+
+
+def check_acq_variants(plan, model):
+    reference = [words[20] & 0xFFFF for words in scenarios.tracking_words(model, 9)]
+    require(reference, "channel 9 has tracking records")
+    for (start, hertz), result in sorted(plan.variants.items()):
+        rows = scenarios.tracking_words(result, ACQ_CHANNEL)
+        require(len(rows) >= 2, f"channel {ACQ_CHANNEL} tracks from start {start}")
+        cn0 = [words[20] & 0xFFFF for words in rows]
+        code = [scenarios.signed(words[18]) / 2 ** 14 for words in rows]
+        require(min(cn0) > min(reference) - 600 and max(abs(value) for value in code) < 0.5,
+                f"channel {ACQ_CHANNEL} from start {start} tracks within 6 dB of channel 9")
+
+
 SCENARIOS = {"data_search": data_search, "notch_l5": notch_l5,
-             "mark_missed": mark_missed}
+             "mark_missed": mark_missed,
+             "errors_param": errors_param, "errors_commit": errors_commit,
+             "errors_acq": errors_acq, "errors_handover": errors_handover, "nop_train": nop_train, "acq_search": acq_search,
+             "kalman_one": kalman_one, "kalman_keep": kalman_keep,
+             "kalman_late": kalman_late,
+             "acquisition_runtime": acquisition_runtime}
 
 TESTS = {name: [(name, {})] for name in SCENARIOS}
+TESTS.update(RESET_TESTS)
 
+
+def write_run(out_dir, run, plan, model, extra):
+    """Tell the plan where its run goes, for the variants of the acquisition run."""
+    plan.out_dir, plan.run = out_dir, run
+    return WRITE_RUN(out_dir, run, plan, model, extra)
+
+
+WRITE_RUN = scenarios.write_run
 
 if __name__ == "__main__":
+    scenarios.write_run = write_run
     scenarios.SCENARIOS.update(SCENARIOS)
     scenarios.TESTS.update(TESTS)
     scenarios.main()
