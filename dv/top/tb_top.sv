@@ -377,13 +377,21 @@ module tb_top #(
     `YF_CHECK_EQ(data, 32'h5946_0001, "ID after reset");
   endtask
 
-  // The composer's ready to the scheduler is held low over a span of windows, so the update
-  // items that reach the composer in it are composed at its end.
+  // The update handshake from the scheduler to the composer is gated over a span of windows, on
+  // both sides so that neither sees a transfer, and the update items that reach it in the span
+  // are composed at its end. The gate stays in place after the span, open, because a released
+  // port may keep its forced value until its driver changes.
+  bit updates_held;
+
   task automatic hold_updates();
+    updates_held = 0;
+    force dut.u_sched.i_upd_ready = dut.u_composer.o_upd_ready && !updates_held;
+    force dut.u_composer.i_upd_valid = dut.u_sched.o_upd_valid && !updates_held;
     while (windows_played() < hold_from) @(posedge clk);
-    force dut.upd_ready = 1'b0;
+    `YF_CHECK(dut.upd_valid !== 1'b1, "no update offered when the hold starts");
+    updates_held <= 1'b1;
     while (windows_played() < hold_to) @(posedge clk);
-    release dut.upd_ready;
+    updates_held <= 1'b0;
   endtask
 
   task automatic post_command(int unsigned index);

@@ -379,3 +379,27 @@ top_reset_filter_ARGS      := -GNUM_LANES=2 +seed=60 +watchdog=8000000
 top_reset_filter_GEN       := $(TB_TOP_CASES) reset_filter --ms 2.6
 top_reset_filter_VERILATOR := $(TB_TOP_VERILATOR)
 
+# Kalman phase steps: a reconfiguration with reload NCO that keeps the filter, and an update held
+# at the composer's ready past its load epoch (N = 2), which the model sees as a set loaded late.
+TESTS                     += top_kalman_keep
+top_kalman_keep_TOP       := tb_top
+top_kalman_keep_FILES     := $(TB_TOP_FILES)
+top_kalman_keep_ARGS      := -GNUM_LANES=2 +seed=61 +watchdog=12000000
+top_kalman_keep_GEN       := $(TB_TOP_CASES) kalman_keep --ms 5.2
+top_kalman_keep_VERILATOR := $(TB_TOP_VERILATOR)
+
+TESTS                     += top_kalman_late
+top_kalman_late_TOP       := tb_top
+top_kalman_late_FILES     := $(TB_TOP_FILES)
+top_kalman_late_ARGS      := -GNUM_LANES=2 +seed=62 +watchdog=12000000
+top_kalman_late_GEN       := $(TB_TOP_CASES) kalman_late --ms 6.2
+top_kalman_late_VERILATOR := $(TB_TOP_VERILATOR)
+
+# The host starts channel 10 from the search's record as the block writes it, and the testbench
+# loads the model's records of channel 10 for the start that record gives.
+TESTS                             += top_acquisition_runtime
+top_acquisition_runtime_TOP       := tb_top
+top_acquisition_runtime_FILES     := $(TB_TOP_FILES)
+top_acquisition_runtime_ARGS      := -GNUM_LANES=2 +seed=64 +watchdog=10000000
+top_acquisition_runtime_GEN       := $(TB_TOP_CASES) acquisition_runtime --ms 3.8
+top_acquisition_runtime_VERILATOR := $(TB_TOP_VERILATOR)

@@ -371,6 +371,16 @@ def kalman_keep(windows):
     return plan
 
 
+def step_loaded(model, channel):
+    """The step_loaded flag of each update item of the channel that reached the filter."""
+    items = [item for number, item, _, _ in model.filter_trace if number == channel]
+    require(all(hasattr(item, "step_loaded") for item in items),
+            "the model's update items carry step_loaded")
+    flags = [item.step_loaded for item in items]
+    print("  step_loaded per update: " + "".join("1" if flag else "0" for flag in flags))
+    return flags
+
+
 def filter_starts(model, channel):
     return [(item.gen, filtered.reload) for number, item, filtered, _ in model.filter_trace
             if number == channel]
@@ -384,6 +394,10 @@ def check_kalman_keep(plan, model):
     require(len(set(gens)) == 2 and gens[-1] != gens[0], "channel 0 flipped")
     require([reload for _, reload in starts] == [True] + [False] * (len(starts) - 1),
             "the filter starts once and carries over the flip")
+    loaded = step_loaded(model, 0)
+    first_new = gens.index(gens[-1])
+    require(not loaded[first_new] and loaded[first_new + 1],
+            "step_loaded is clear at the first update of the new generation and set after it")
     errors = [abs(scenarios.prompt_phase(words)) for words in scenarios.tracking_words(model, 0)]
     print("  prompt phase error, cycles: " + " ".join(f"{value:.3f}" for value in errors))
     require(max(errors[-2:]) < 0.1, "the carrier stays locked after the flip")
@@ -409,6 +423,8 @@ def check_kalman_late(plan, model):
     print(f"  late loads of channel 0: {late}, updates: {len(starts)}")
     require(late == 1, "one set of channel 0 is loaded late")
     require(len(starts) >= 3, "updates after the late one")
+    require(step_loaded(model, 0)[1:3] == [False, True],
+            "step_loaded is clear after the late set and set after the next one")
     flags = [words[0] >> 16 for words in scenarios.tracking_words(model, 0)]
     print("  tracking record flags: " + " ".join(f"{value:04x}" for value in flags))
 
