@@ -4,6 +4,7 @@
 # is 2 in every run, and the spans are a few milliseconds of signal.
 TB_TOP_FILES     := rtl/yf_top.f rtl/sim_macros.f dv/top/tb_top.f
 TB_TOP_GEN       := $(PYTHON) dv/tests/cases/top_scenarios.py --num-lanes 2 --out $$TEST_DIR --test
+TB_TOP_CASES     := $(PYTHON) dv/tests/cases/top_cases.py --num-lanes 2 --out $$TEST_DIR --test
 # The testbench's bookkeeping mixes int counters with narrow fields.
 TB_TOP_VERILATOR := -Wno-WIDTHEXPAND -Wno-WIDTHTRUNC
 
@@ -131,14 +132,15 @@ top_long_aiding_ARGS   := +seed=1
 top_long_aiding_GEN    := $(TB_TOP_LONG) aiding --ms 400
 
 # ACQUISITION AND NOTCHES
-# top_acquisition searches for a satellite while channels track and then starts a
-# channel from the model's record. The model gives one record for each capture
-# window that the command latency allows, and the testbench takes any of them.
+# top_acquisition searches for a satellite while channels track. The model gives one record for
+# each capture window that the command latency allows, and the block's record must match the one
+# of the window it names. The host then starts channel 10 from that record at run time, and the
+# testbench loads the model's records of channel 10 for the start the record gives.
 TESTS                     += top_acquisition
 top_acquisition_TOP       := tb_top
 top_acquisition_FILES     := $(TB_TOP_FILES)
 top_acquisition_ARGS      := -GNUM_LANES=2 +seed=16 +watchdog=10000000
-top_acquisition_GEN       := $(TB_TOP_GEN) acquisition --ms 3.8
+top_acquisition_GEN       := $(TB_TOP_CASES) acquisition_runtime --ms 3.8
 top_acquisition_VERILATOR := $(TB_TOP_VERILATOR)
 
 # top_notch runs two L1 channels through a strong CW tone and a weaker one with
@@ -289,7 +291,6 @@ top_credits_VERILATOR := $(TB_TOP_VERILATOR)
 # REMAINING TOP-LEVEL CASES
 # The generator of dv/tests/cases/top_cases.py checks in the model what each case is about, so
 # a failed check fails it.
-TB_TOP_CASES := $(PYTHON) dv/tests/cases/top_cases.py --num-lanes 2 --out $$TEST_DIR --test
 
 # A data channel at N = 2 and M = 5 on a 128-chip code, whose bits give the search a transition
 # into the last block, an interval of negated bits with none, and three transitions.
@@ -394,12 +395,3 @@ top_kalman_late_FILES     := $(TB_TOP_FILES)
 top_kalman_late_ARGS      := -GNUM_LANES=2 +seed=62 +watchdog=12000000
 top_kalman_late_GEN       := $(TB_TOP_CASES) kalman_late --ms 6.2
 top_kalman_late_VERILATOR := $(TB_TOP_VERILATOR)
-
-# The host starts channel 10 from the search's record as the block writes it, and the testbench
-# loads the model's records of channel 10 for the start that record gives.
-TESTS                             += top_acquisition_runtime
-top_acquisition_runtime_TOP       := tb_top
-top_acquisition_runtime_FILES     := $(TB_TOP_FILES)
-top_acquisition_runtime_ARGS      := -GNUM_LANES=2 +seed=64 +watchdog=10000000
-top_acquisition_runtime_GEN       := $(TB_TOP_CASES) acquisition_runtime --ms 3.8
-top_acquisition_runtime_VERILATOR := $(TB_TOP_VERILATOR)

@@ -203,9 +203,12 @@ HO_RATE_LIMIT = 71582788  # largest source code rate word of a transfer, 2^32/60
 def errors_handover(windows):
     """HANDOVER rejects for the bands: a source on L5, a target whose inactive bank is on L1 and a
     target whose bank was never written. Then a hand-over from a source whose code rate word is
-    one above the limit, which is armed and refused at the transfer epoch."""
+    above the limit, which is armed and refused at the transfer epoch."""
     fast = Channel(1, prn=7, doppler=900.0, cn0=45.0, loop="dll", present=False)
-    fast.lane[0x0A] = HO_RATE_LIMIT + 1
+    # the composer's base rate is the NCO's word after each update, so both are set well above
+    # the limit, where no DLL correction brings them back
+    fast.lane[0x0A] = HO_RATE_LIMIT + (1 << 20)
+    fast.composer[0x02] = HO_RATE_LIMIT + (1 << 20)
     l5_source = Channel(6, prn=1, band=1, doppler=300.0, code_bias_samples=4.0, cn0=50.0,
                         loop="dll", code_doppler=True)
     l5_target = Channel(7, prn=2, band=1, doppler=0.0, cn0=50.0, loop="dll", present=False)
