@@ -3,9 +3,9 @@
   // coalescing, PPS and time marks, sample overflow and ring credits. Expected values follow the
   // interface specification.
 
-  // The status bit may follow the write response that completes its record by up to this many
-  // cycles, because the specification gives no latency from the response to the RING_WR advance.
-  localparam int unsigned COAL_SLACK = 16;
+  // o_irq rises exactly two cycles after the write response that meets a coalescing rule, or
+  // after the cycle in which the timer runs out (interface specification, "Interrupt coalescing").
+  localparam int unsigned IRQ_DELAY = 2;
   localparam int unsigned MAX_MARK_DELAY = 24;
 
   longint unsigned cycle;
@@ -216,7 +216,7 @@
   function automatic bit surely_set(int k, longint unsigned now);
     if (clearing[k]) return 0;
     for (int i = 0; i < coal_sets[k].size(); i++) begin
-      if (coal_sets[k][i] > clear_end[k] && coal_sets[k][i] + COAL_SLACK <= now) return 1;
+      if (coal_sets[k][i] > clear_end[k] && coal_sets[k][i] + IRQ_DELAY <= now) return 1;
     end
     return 0;
   endfunction
@@ -224,8 +224,8 @@
   // A set that may have landed after the clear, or any set while the clear is still in flight.
   function automatic bit maybe_set(int k, longint unsigned now);
     for (int i = 0; i < coal_sets[k].size(); i++) begin
-      if (coal_sets[k][i] <= now
-          && (coal_sets[k][i] + COAL_SLACK > clear_start[k] || clearing[k]
+      if (coal_sets[k][i] + IRQ_DELAY <= now
+          && (coal_sets[k][i] + IRQ_DELAY > clear_start[k] || clearing[k]
               || now <= clear_end[k] + 2)) begin
         return 1;
       end
@@ -546,14 +546,13 @@
           last_offset[k] = offset;
         end
       end
+      // a record answered in the cycle the timer runs out counts for the next interrupt
+      if (coal_mask != 0) coal_timers();
       if (m_if.bvalid && m_if.bready && burst_class.size() != 0) begin
         k = burst_class.pop_front();
         if (k >= 0 && m_if.bresp == 2'b00) record_done(k);
       end
-      if (coal_mask != 0) begin
-        coal_timers();
-        irq_check();
-      end
+      if (coal_mask != 0) irq_check();
       if (pps_on && pps === 1'b1 && pps_last !== 1'b1) pps_rises.push_back(cycle);
       if (pps_on && pps === 1'b0 && pps_last === 1'b1) pps_falls.push_back(cycle);
     end
