@@ -481,7 +481,7 @@ def acquisition_runtime(windows):
         plan.config[f"acq_bin {scenarios.signed_word(hertz)}"] = f"{car} {code}"
     plan.trim = write_acq_variants
     plan.checks = [check_acq_variants]
-    assert satellite.number == ACQ_CHANNEL
+    require(satellite.number == ACQ_CHANNEL, "the acquired satellite is channel 10")
     return plan
 
 
