@@ -4,6 +4,7 @@
 # is 2 in every run, and the spans are a few milliseconds of signal.
 TB_TOP_FILES     := rtl/yf_top.f rtl/sim_macros.f dv/top/tb_top.f
 TB_TOP_GEN       := $(PYTHON) dv/tests/cases/top_scenarios.py --num-lanes 2 --out $$TEST_DIR --test
+TB_TOP_CASES     := $(PYTHON) dv/tests/cases/top_cases.py --num-lanes 2 --out $$TEST_DIR --test
 # The testbench's bookkeeping mixes int counters with narrow fields.
 TB_TOP_VERILATOR := -Wno-WIDTHEXPAND -Wno-WIDTHTRUNC
 
@@ -141,14 +142,15 @@ top_long_aiding_ARGS   := +seed=1
 top_long_aiding_GEN    := $(TB_TOP_LONG) aiding --ms 400
 
 # ACQUISITION AND NOTCHES
-# top_acquisition searches for a satellite while channels track and then starts a
-# channel from the model's record. The model gives one record for each capture
-# window that the command latency allows, and the testbench takes any of them.
+# top_acquisition searches for a satellite while channels track. The model gives one record for
+# each capture window that the command latency allows, and the block's record must match the one
+# of the window it names. The host then starts channel 10 from that record at run time, and the
+# testbench loads the model's records of channel 10 for the start the record gives.
 TESTS                     += top_acquisition
 top_acquisition_TOP       := tb_top
 top_acquisition_FILES     := $(TB_TOP_FILES)
 top_acquisition_ARGS      := -GNUM_LANES=2 +seed=16 +watchdog=10000000
-top_acquisition_GEN       := $(TB_TOP_GEN) acquisition --ms 3.8
+top_acquisition_GEN       := $(TB_TOP_CASES) acquisition_runtime --ms 3.8
 top_acquisition_VERILATOR := $(TB_TOP_VERILATOR)
 
 # top_notch runs two L1 channels through a strong CW tone and a weaker one with
@@ -319,3 +321,111 @@ top_full_load_long_ARGS       := -GNUM_LANES=16 +seed=51 +b_stall=30 +watchdog=1
 top_full_load_long_GEN        := $(TB_TOP_FULL) full_load --ms 9.5
 top_full_load_long_VERILATOR  := $(TB_TOP_VERILATOR)
 $(BUILD)/test/top_full_load_long/%: TEST_TIMEOUT := 3600
+
+# REMAINING TOP-LEVEL CASES
+# The generator of dv/tests/cases/top_cases.py checks in the model what each case is about, so
+# a failed check fails it.
+
+# A data channel at N = 2 and M = 5 on a 128-chip code, whose bits give the search a transition
+# into the last block, an interval of negated bits with none, and three transitions.
+TESTS                     += top_data_search
+top_data_search_TOP       := tb_top
+top_data_search_FILES     := $(TB_TOP_FILES)
+top_data_search_ARGS      := -GNUM_LANES=2 +seed=51 +watchdog=10000000
+top_data_search_GEN       := $(TB_TOP_CASES) data_search --ms 4.0
+top_data_search_VERILATOR := $(TB_TOP_VERILATOR)
+
+# Two L5 channels, one on each lane, through two CW tones with both L5 notches on. The testbench
+# reads the L5 notch registers at the end and compares them with the model's.
+TESTS                  += top_notch_l5
+top_notch_l5_TOP       := tb_top
+top_notch_l5_FILES     := $(TB_TOP_FILES)
+top_notch_l5_ARGS      := -GNUM_LANES=2 +seed=52 +watchdog=8000000
+top_notch_l5_GEN       := $(TB_TOP_CASES) notch_l5 --ms 2.5
+top_notch_l5_VERILATOR := $(TB_TOP_VERILATOR)
+
+# Streams without gaps, as in top_pps_marks, so the marks' windows follow from their cycles.
+TESTS                     += top_mark_missed
+top_mark_missed_TOP       := tb_top
+top_mark_missed_FILES     := $(TB_TOP_FILES)
+top_mark_missed_ARGS      := -GNUM_LANES=2 +seed=53 +gap=0 +watchdog=8000000
+top_mark_missed_GEN       := $(TB_TOP_CASES) mark_missed --ms 2.5
+top_mark_missed_VERILATOR := $(TB_TOP_VERILATOR)
+
+# Command rejects beside a running channel, in tests of their own so that top_errors keeps
+# passing while the rules they need reach the block and the model. Each generator checks the
+# model's reject events.
+TESTS                      += top_errors_param
+top_errors_param_TOP       := tb_top
+top_errors_param_FILES     := $(TB_TOP_FILES)
+top_errors_param_ARGS      := -GNUM_LANES=2 +seed=54 +watchdog=8000000
+top_errors_param_GEN       := $(TB_TOP_CASES) errors_param --ms 2.5
+top_errors_param_VERILATOR := $(TB_TOP_VERILATOR)
+
+TESTS                       += top_errors_commit
+top_errors_commit_TOP       := tb_top
+top_errors_commit_FILES     := $(TB_TOP_FILES)
+top_errors_commit_ARGS      := -GNUM_LANES=2 +seed=55 +watchdog=8000000
+top_errors_commit_GEN       := $(TB_TOP_CASES) errors_commit --ms 2.5
+top_errors_commit_VERILATOR := $(TB_TOP_VERILATOR)
+
+TESTS                    += top_errors_acq
+top_errors_acq_TOP       := tb_top
+top_errors_acq_FILES     := $(TB_TOP_FILES)
+top_errors_acq_ARGS      := -GNUM_LANES=2 +seed=56 +watchdog=8000000
+top_errors_acq_GEN       := $(TB_TOP_CASES) errors_acq --ms 2.6
+top_errors_acq_VERILATOR := $(TB_TOP_VERILATOR)
+
+TESTS                         += top_errors_handover
+top_errors_handover_TOP       := tb_top
+top_errors_handover_FILES     := $(TB_TOP_FILES)
+top_errors_handover_ARGS      := -GNUM_LANES=2 +seed=63 +watchdog=8000000
+top_errors_handover_GEN       := $(TB_TOP_CASES) errors_handover --ms 2.6
+top_errors_handover_VERILATOR := $(TB_TOP_VERILATOR)
+
+# Reset under traffic. The first run is cut by a reset in a record burst, a command read, an
+# acquisition search or a Kalman update, and the second runs from that reset, with a register
+# write and a stream beat in its first cycle, against the model's run from reset.
+TESTS                     += top_reset_burst
+top_reset_burst_TOP       := tb_top
+top_reset_burst_FILES     := $(TB_TOP_FILES)
+top_reset_burst_ARGS      := -GNUM_LANES=2 +seed=57 +watchdog=8000000
+top_reset_burst_GEN       := $(TB_TOP_CASES) reset_burst --ms 2.6
+top_reset_burst_VERILATOR := $(TB_TOP_VERILATOR)
+
+TESTS                     += top_reset_fetch
+top_reset_fetch_TOP       := tb_top
+top_reset_fetch_FILES     := $(TB_TOP_FILES)
+top_reset_fetch_ARGS      := -GNUM_LANES=2 +seed=58 +watchdog=8000000
+top_reset_fetch_GEN       := $(TB_TOP_CASES) reset_fetch --ms 2.6
+top_reset_fetch_VERILATOR := $(TB_TOP_VERILATOR)
+
+TESTS                   += top_reset_acq
+top_reset_acq_TOP       := tb_top
+top_reset_acq_FILES     := $(TB_TOP_FILES)
+top_reset_acq_ARGS      := -GNUM_LANES=2 +seed=59 +watchdog=8000000
+top_reset_acq_GEN       := $(TB_TOP_CASES) reset_acq --ms 2.6
+top_reset_acq_VERILATOR := $(TB_TOP_VERILATOR)
+
+TESTS                      += top_reset_filter
+top_reset_filter_TOP       := tb_top
+top_reset_filter_FILES     := $(TB_TOP_FILES)
+top_reset_filter_ARGS      := -GNUM_LANES=2 +seed=60 +watchdog=8000000
+top_reset_filter_GEN       := $(TB_TOP_CASES) reset_filter --ms 2.6
+top_reset_filter_VERILATOR := $(TB_TOP_VERILATOR)
+
+# Kalman phase steps: a reconfiguration with reload NCO that keeps the filter, and an update held
+# at the composer's ready past its load epoch (N = 2), which the model sees as a set loaded late.
+TESTS                     += top_kalman_keep
+top_kalman_keep_TOP       := tb_top
+top_kalman_keep_FILES     := $(TB_TOP_FILES)
+top_kalman_keep_ARGS      := -GNUM_LANES=2 +seed=61 +watchdog=12000000
+top_kalman_keep_GEN       := $(TB_TOP_CASES) kalman_keep --ms 5.2
+top_kalman_keep_VERILATOR := $(TB_TOP_VERILATOR)
+
+TESTS                     += top_kalman_late
+top_kalman_late_TOP       := tb_top
+top_kalman_late_FILES     := $(TB_TOP_FILES)
+top_kalman_late_ARGS      := -GNUM_LANES=2 +seed=62 +watchdog=12000000
+top_kalman_late_GEN       := $(TB_TOP_CASES) kalman_late --ms 6.2
+top_kalman_late_VERILATOR := $(TB_TOP_VERILATOR)
