@@ -184,13 +184,37 @@ The engine answers three cycles after the request. The checks, in this order:
    * - ``N`` of 0 or above 255, ``B`` of 0 or above 10, ``Δf`` above 65,535, ``f_0`` below
        −2,048,000, or a last bin ``f_0 + (N−1)·Δf`` above +2,047,999
      - rejected, reason ``RANGE`` (``0x06``)
+   * - the L1/E1 band is disabled (host ``CTRL[0]`` clear in the cycle the engine answers),
+       which includes a block with no band enabled
+     - rejected, reason ``NOT_RUNNING`` (``0x0C``)
    * - the engine is busy with an earlier search (``ACQ_STATUS[0]``, see "Search time")
      - rejected, reason ``ACQ_BUSY`` (``0x0D``)
    * - otherwise
      - accepted, the search number increments
 
-Unused bits of the command words are ignored. A host enables the L1 band before it starts a
-search, because the capture waits for windows.
+Unused bits of the command words are ignored. The capture waits for windows, and with no band
+enabled no window starts, so a search that loses its band during the capture waits until the host
+aborts it.
+
+Abort
+-----
+
+Writing 1 to ``ACQ_CTRL[0]`` aborts the search in flight. The search ends without a record, and
+the engine writes one ``ACQ_ABORTED`` event (code ``0x0B``) with the search number, the receiver
+time of the abort and the phase in which it came (1 capture, 2 search). The engine then drains and
+becomes idle:
+
+* In the capture phase the capture stops at once. The engine is idle as soon as the replica has
+  been loaded, which it is within a few hundred cycles of the accepted command.
+* In the search phase the feed ends the frame it is sending and then sends flush frames, until
+  that frame has left the inverse FFT. The engine is idle at the end of the flush frame in which
+  that happens, at most about 3·4,096 cycles after the abort. The aborted frames pass the sums and
+  the peak finder, and the next search starts them afresh, as after a record.
+
+While the engine drains, ``ACQ_STATUS`` shows busy and phase 3. The event is offered to the host
+interface when the engine becomes idle. An abort in the record phase, or while the engine is
+idle, does nothing and writes no event, so a search that has reached its record always completes
+it. The capture words hold what the aborted capture wrote.
 
 Record
 ------

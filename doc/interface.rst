@@ -390,7 +390,8 @@ Command outcomes, checked in this order:
        AIDING, RESTART)
      - skipped, reason ``CHANNEL``
    * - CFG_WRITE with a count of 0 or above 6, or with any address outside the parameter tables
-       below
+       below (lane words ``0x00`` to ``0x0C``, extended integration ``0x00`` to ``0x04``, loop
+       ``0x00`` to ``0x0F``, composer ``0x00`` to ``0x0B``, filter ``0x00`` to ``0x15``)
      - skipped, reason ``PARAM``, nothing written
    * - CFG_WRITE or COMMIT to a channel whose staging is busy
      - skipped, reason ``BUSY``
@@ -504,9 +505,9 @@ code's last chips. A stop keeps the old code, so early taps at the end of the fi
 chips 0 and 1. Offsets reach at most two chips.
 
 A flip switches the code only when the old code is at least eight chips long, and a flip to another
-memory code number needs periods of about 64 chips or more. CFG_WRITE accepts shorter codes, and
-nothing rejects a commit that flips from one. The lane's source assertion then fails, and the
-chips around the flip are not defined.
+memory code needs periods of 64 chips or more. CFG_WRITE accepts shorter codes, and the context
+store rejects a commit that would flip from or to one with ``SHORT_CODE`` (see "Channel context
+store").
 
 *Accumulation.* Each of the six accumulators adds ``v_t·wi`` and ``v_t·wq`` and saturates to the
 signed ``ACC_WIDTH``-bit range. Any saturation in a period sets the dump's ``sat`` flag.
@@ -890,6 +891,13 @@ table below does not give is zero.
      - receiver time one cycle after the first dropped beat of the episode
      - 0
      - 0
+   * - ``0x0B``
+     - ``ACQ_ABORTED``
+     - 0
+     - ``[15:0]`` search number of the aborted search
+     - receiver time in the cycle the abort write takes effect
+     - phase at the abort, 1 capture or 2 search
+     - 0
 
 An ``ERROR`` event is written once per overflow episode. An episode opens when the band's bit in
 ``IRQ_STATUS`` (17 or 18) goes from 0 to 1, so a band that keeps dropping beats gives one event
@@ -911,7 +919,8 @@ the command's unit. The last three are COMMIT checks of the context store:
 * ``MODE``: the bank asks for a combination of modes that the block does not support, such as
   Kalman mode without carrier-aided code.
 
-The exact conditions and their counters are given with the context store's registers. The timebase also rejects a malformed LATCH with
+The exact conditions and their counters are given with the context store's registers under "Bank
+checks". The timebase also rejects a malformed LATCH with
 ``PARAM`` (see "Measurement latch").
 
 Record rings
@@ -945,9 +954,9 @@ to an enabled ring has no effect.
 
 Event records (class 4) are formed inside the host interface from the event streams of the units.
 The event merge takes one event at a time, round robin over its inputs: the command decoder, the
-context store, the timebase, the loop unit, the Kalman engine, the hand-over unit and the two
-bands' overflow events. After it takes an input, the search starts at the next one, so an input
-with an event waiting is taken within eight records. Each source's events keep their order, and
+context store, the timebase, the loop unit, the Kalman engine, the hand-over unit, the acquisition
+engine and the two bands' overflow events. After it takes an input, the search starts at the next
+one, so an input with an event waiting is taken within nine records. Each source's events keep their order, and
 the order between sources is not defined.
 Each class has a staging FIFO of at least two records. When it is full its producer waits. The
 ring writer takes whole records from the classes by credit: the classes are visited in order 0 to
@@ -991,6 +1000,19 @@ Errors
    * - bad command or busy staging
      - skips the command
      - ``CMD_REJECT`` event
+   * - COMMIT to a bank that is incomplete, too short to flip, or in an unsupported mode
+     - skips the command
+     - ``CMD_REJECT`` event (``INCOMPLETE``, ``SHORT_CODE``, ``MODE``), context store counters
+   * - hand-over source too fast, or on the wrong band
+     - refuses at the transfer epoch, or skips the command
+     - ``EV_HANDOVER`` argument 2, or ``CMD_REJECT`` (``HO_SOURCE``, ``HO_TARGET``), hand-over
+       counters
+   * - ACQ_START with the L1/E1 band disabled
+     - skips the command
+     - ``CMD_REJECT`` event (``NOT_RUNNING``)
+   * - acquisition search aborted by the host
+     - ends the search without a record
+     - ``ACQ_ABORTED`` event
    * - NCO word out of the band's range
      - saturates the word
      - flag in the tracking record

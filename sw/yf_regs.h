@@ -141,6 +141,8 @@
 #define YF_HANDOVER_OFFSET_MASK 0x7fffu /* word 4, 2^-16 chip, bit 15 is rejected */
 #define YF_HANDOVER_TRANSFERRED 0u /* EV_HANDOVER argument */
 #define YF_HANDOVER_DISARMED 1u
+#define YF_HANDOVER_REFUSED_RANGE 2u /* source code rate above 2^32/60 */
+#define YF_HANDOVER_RATE_MAX 71582788u
 
 /* CORRELATOR ARRAY HAND-OVER REGISTERS (window 0x4000) */
 #define YF_CORR_HO_RATIO 0x020u
@@ -149,6 +151,9 @@
 #define YF_CORR_HO_STATUS 0x02cu
 #define YF_CORR_HO_TRANSFERS 0x030u
 #define YF_CORR_HO_DISARMS 0x034u
+#define YF_CORR_HO_REJECT_RANGE 0x038u
+#define YF_CORR_HO_REJECT_SOURCE 0x03cu
+#define YF_CORR_HO_REJECT_TARGET 0x040u
 #define YF_CORR_HO_RATIO_RESET 0xbf2b3885u /* round(115/154 * 2^32) */
 #define YF_CORR_HO_STATUS_ARMED 0x1u
 #define YF_CORR_HO_STATUS_SOURCE_SHIFT 8u
@@ -243,6 +248,19 @@
 #define YF_COMP_AID_FULL 0x020u
 #define YF_COMP_AID_NOT_RUNNING 0x024u
 
+/* CONTEXT STORE REGISTERS (window 0x9000) */
+#define YF_CTX_COMMITS 0x000u
+#define YF_CTX_CFG_WRITES 0x004u
+#define YF_CTX_REJECT_BUSY 0x008u
+#define YF_CTX_REJECT_PARAM 0x00cu
+#define YF_CTX_EVENTS 0x010u
+#define YF_CTX_REJECT_INCOMPLETE 0x014u
+#define YF_CTX_REJECT_SHORT_CODE 0x018u
+#define YF_CTX_REJECT_MODE 0x01cu
+#define YF_CTX_STATUS(c) (0x400u + 4u * (c))
+#define YF_CTX_SHORT_CODE_MIN 8u /* chips, either bank of a running channel */
+#define YF_CTX_MEMORY_FLIP_MIN 64u /* chips, active bank before a flip to another memory code */
+
 /* KALMAN ENGINE REGISTERS (window 0xa000) */
 #define YF_KF_UPDATES 0x000u
 #define YF_KF_FAILS 0x004u
@@ -268,6 +286,8 @@
 #define YF_ACQ_SEARCH_CYCLES 0x008u
 #define YF_ACQ_TOTAL_CYCLES 0x00cu
 #define YF_ACQ_SCALE 0x010u
+#define YF_ACQ_CTRL 0x014u
+#define YF_ACQ_CTRL_ABORT 0x1u
 #define YF_ACQ_G1_CTRL 0x020u
 #define YF_ACQ_G1_STATE 0x024u
 #define YF_ACQ_G2_CTRL 0x028u
@@ -445,6 +465,7 @@
 #define YF_EV_CODE_LOADED 0x08u
 #define YF_EV_HANDOVER 0x09u /* data 0 source, data 1 target */
 #define YF_EV_ERROR 0x0au
+#define YF_EV_ACQ_ABORTED 0x0bu /* argument search number, data 0 phase */
 
 #define YF_EV_ERROR_L1_OVERFLOW 1u
 #define YF_EV_ERROR_L5_OVERFLOW 2u

@@ -51,9 +51,10 @@ Other bits are written as zero and ignored. The decoder rejects a source or targ
    * - word 4 bit 15 set (an offset of half a chip or more)
      - ``RANGE``
    * - the source is not running, or its staging is busy (``CTX_STATUS`` bit 0 clear or bit 2
-       set)
+       set), or its active bank is on L5/E5a (lane ``CODE[22]`` set)
      - ``HO_SOURCE``
-   * - the target is running or its staging is busy (this includes a target equal to the source)
+   * - the target is running or its staging is busy (this includes a target equal to the source),
+       or its inactive bank is not on L5/E5a (lane ``CODE[22]`` clear or never written)
      - ``HO_TARGET``
    * - the context store has no free place for the target's completion event, as for a COMMIT
      - ``BUSY``
@@ -82,7 +83,9 @@ decides in this order:
 #. If the dump is flagged ``flip`` (the source stops or is reconfigured), the hand-over is
    disarmed.
 #. Otherwise, if ``W`` is at or after the not-before time and ``W ≥ A + 8``, this is the transfer
-   epoch.
+   epoch. When the source's code rate ``C`` on the bus, read as an unsigned word, is above
+   71,582,788 (2^32/60 rounded down), the hand-over is refused for ``RANGE`` instead of
+   transferred.
 #. Otherwise the hand-over stays armed.
 
 The bound ``A + 8`` gives the target's lane the eight windows that every start needs to prepare.
@@ -145,10 +148,9 @@ cannot overflow the target's chip index. The epoch number starts at 0 as at any 
 source's place in its frame reaches the target through the secondary index. The target lags the source's epoch by the two
 samples of windows ``W`` and ``W + 1``, which the fraction accounts for with ``f + 2·C``. After an
 epoch ``f`` is below ``C``, so the target's fraction stays within its first chip while
-``30·C + o·2^16 < 2^32``. With the largest offset that means ``C`` below 2^32/60 (0.0167 chip per
-sample, 1.25 Mchip/s at 75 MS/s), which covers 1.023 Mchip/s with any Doppler. No check is made
-above that rate, and the target then starts a chip late. No check is made either that the source
-is on L1/E1 and the target's bank on L5/E5a.
+``30·C + o·2^16 < 2^32``. With the largest offset that means ``C`` at or below 2^32/60 (0.0167 chip per
+sample, 1.25 Mchip/s at 75 MS/s), which covers 1.023 Mchip/s with any Doppler. The rate is known
+only at the transfer epoch, so a faster source is refused there rather than at the command.
 
 We start the target one window later than the source's next sample because the bus is driven up
 to eleven cycles after the strobe of the source's last window, while the target's slot can be read
@@ -161,7 +163,7 @@ Completion and disarming
 After a transfer the target runs as a channel started by COMMIT. Its staging is released by the
 composer with ``START_DONE`` at the target's first item, with that item's epoch time.
 
-A disarm releases the target's staging at once: staging busy and the pending start clear, and the
+A disarm or a refusal releases the target's staging at once: staging busy and the pending start clear, and the
 generation bit and the running state of the target do not change. There is no ``START_DONE`` or
 ``STOP_DONE`` for it. The target's lane drops the prepared start, so a later COMMIT or hand-over of
 the target starts from scratch.
@@ -176,7 +178,7 @@ Every hand-over ends with one event:
    * - channel
      - source
    * - argument
-     - 0 transferred, 1 disarmed
+     - 0 transferred, 1 disarmed, 2 refused for ``RANGE`` (the source's code rate)
    * - time
      - ``W``, the epoch time of the transfer epoch or of the source's flip epoch
    * - data 0
@@ -185,7 +187,7 @@ Every hand-over ends with one event:
      - target channel
 
 The event of a transfer is offered to the host interface after the target's start, and the event
-of a disarm after the release. The order of ``EV_HANDOVER`` against events of other sources, for
+of a disarm or a refusal after the release. The order of ``EV_HANDOVER`` against events of other sources, for
 example the target's ``START_DONE``, is not fixed.
 
 Isolation
@@ -197,6 +199,9 @@ items and records as without it.
 Registers
 ^^^^^^^^^
 
-``HO_RATIO``, ``HO_IF_SOURCE`` (``IF_S``) and ``HO_IF_TARGET`` (``IF_T``), the status and the two
-counters are in the correlator array registers. The unit reads the first three in the window of the
+``HO_RATIO``, ``HO_IF_SOURCE`` (``IF_S``) and ``HO_IF_TARGET`` (``IF_T``), the status and the
+counters are in the correlator array registers. ``HO_TRANSFERS`` and ``HO_DISARMS`` count the
+transfers and disarms. ``HO_REJECT_RANGE`` counts the commands rejected with ``RANGE`` (word 4 bit
+15) and the hand-overs refused for the rate, and ``HO_REJECT_SOURCE`` and ``HO_REJECT_TARGET``
+count the commands rejected with ``HO_SOURCE`` and ``HO_TARGET``, for any of their conditions. The unit reads the first three in the window of the
 transfer, so the host writes them while no hand-over is armed.

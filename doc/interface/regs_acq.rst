@@ -18,7 +18,8 @@ a search affects only later searches.
      - RO
      - 0
      - ``[0]`` busy, from an accepted ACQ_START until its record is taken and its last flush
-       frame is fed, ``[2:1]`` phase (0 idle, 1 capture, 2 search, 3 record and flush)
+       frame is fed, ``[2:1]`` phase (0 idle, 1 capture, 2 search, 3 record and flush, or the drain after an
+       abort)
    * - ``0x004``
      - ``ACQ_SEARCHES``
      - RO
@@ -40,6 +41,11 @@ a search affects only later searches.
      - ``0x070B0002``
      - ``[2:0]`` capture shift ``c``, ``[11:8]`` spectrum shift ``x``, ``[20:16]`` product shift
        ``p``, ``[27:24]`` correlation shift ``y``
+   * - ``0x014``
+     - ``ACQ_CTRL``
+     - WO
+     - 0
+     - ``[0]`` abort the search in flight (see "Abort" in ``doc/acquisition.rst``)
    * - ``0x020``
      - ``ACQ_G1_CTRL``
      - RW

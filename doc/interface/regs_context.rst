@@ -12,6 +12,8 @@ Requests are handled as follows:
 * A CFG_WRITE is accepted when the staging is free. The response names the inactive bank, which
   the decoder then writes.
 * A COMMIT to busy staging is rejected with ``BUSY``.
+* A COMMIT with enable set is then checked against its banks, as described under "Bank checks"
+  below, and rejected with ``INCOMPLETE``, ``SHORT_CODE`` or ``MODE``.
 * A COMMIT with enable clear to a stopped channel is accepted and completes at once. Its
   ``STOP_DONE`` event carries time 0, because the store has no receiver time.
 * Every other COMMIT is accepted, makes the staging busy and is passed to the array in the next
@@ -19,7 +21,7 @@ Requests are handled as follows:
 
 The hand-over unit makes two more requests. A reservation names a source and a target and is
 answered in the next cycle with the checks ``HO_SOURCE``, ``HO_TARGET`` and ``BUSY`` of "L5
-hand-over". An accepted reservation makes the target's staging busy with a pending start and
+hand-over", including the band checks, which use the band bits ``CODE[22]`` of the bank shadow. An accepted reservation makes the target's staging busy with a pending start and
 passes a start to the array, as a COMMIT does, and it is not counted in ``CTX_COMMITS``. A release
 clears the target's staging and pending start and leaves its generation bit and running state
 alone. It writes no event.
@@ -30,6 +32,57 @@ A stop therefore toggles the generation bit like every flip, and the next start 
 
 When a request and a completion or release for the same channel arrive in one cycle, the
 completion or release takes effect first. A CFG_WRITE or COMMIT in the cycle its channel completes is therefore accepted.
+
+Bank checks
+^^^^^^^^^^^
+
+The store keeps a shadow of each channel's two banks, built from the parameter writes it sees. An
+entry holds the words written since reset and a few fields: code length, source, memory code
+number and band from lane ``CODE``, ``N`` and ``M`` from lane ``FRAME``, the data flag
+``INTEG_CTRL[0]``, Costas ``LOOP_CTRL[0]``, carrier-aided code composer ``CTRL[0]`` and Kalman
+mode filter ``CTRL[0]``. A field whose word was never written reads as 0. The shadow is cleared
+by reset only, so a word written once counts as written for every later commit of that bank.
+
+A COMMIT with enable set (a start or a reconfiguration) is checked against the inactive bank,
+which it is about to activate, and for a running channel also against the active bank. The
+checks are made in this order, after the staging check and before the event-room check:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Reason
+     - Condition
+   * - ``INCOMPLETE``
+     - a required word of the inactive bank was never written since reset. Every mode requires
+       lane words ``0x00`` to ``0x0C``, extended-integration words ``0x00`` to ``0x04``, loop words
+       ``0x00`` to ``0x0F`` and composer words ``0x00`` to ``0x08``. Kalman mode (filter
+       ``CTRL[0]`` written as 1) also requires filter words ``0x00`` to ``0x15``. Because
+       CFG_WRITE refuses a code length of 0, a bank whose code length is 0 is a bank whose
+       ``CODE`` word was never written.
+   * - ``SHORT_CODE``
+     - the channel is running, and either the active or the inactive bank has a code length below
+       8 chips, or the inactive bank holds a memory code that differs from the active bank's
+       code (a Gold code, or another memory code number) while the active bank's code length is
+       below 64 chips
+   * - ``MODE``
+     - in the inactive bank, the data flag is set with ``N`` = 1 and ``M`` above 1, or the data
+       flag is set with ``N`` = 1 and Costas clear, or Kalman mode is set with carrier-aided code
+       clear
+
+Composer words ``0x09`` to ``0x0B`` are used only by aiding and are not required. A COMMIT with
+enable clear is not checked against its banks, because a stop keeps the old code and a stopped
+channel reads no bank.
+
+The limits of ``SHORT_CODE`` come from the code source. A flip switches the code only when the
+old code is at least eight chips long, because the lookahead has already crossed the period end
+at the deciding epoch. A flip to another memory code needs the new code's first word fetched in
+the period between the deciding epoch and the flip, which the three-word buffer does in 64 chips
+(see "Limits" in ``doc/lane.rst``).
+
+The shadow holds more than 4,096 bits and is kept in a RAM with one entry per channel. The store
+reads the entry of the channel that the decoder holds (``i_peek_channel``) in every cycle, so the
+entry is ready when the request arrives one cycle later. The decoder writes no parameter in the
+cycle before a request.
 
 Events wait in one FIFO with one entry per channel, so the events of a channel leave in the order
 they happened. Each busy channel holds a place in it for its completion, so no completion is lost.
@@ -72,6 +125,21 @@ waits behind a completion is rejected with ``BUSY``.
      - RC
      - 0
      - completion events written
+   * - ``0x014``
+     - ``CTX_REJECT_INCOMPLETE``
+     - RC
+     - 0
+     - COMMIT requests rejected with ``INCOMPLETE``
+   * - ``0x018``
+     - ``CTX_REJECT_SHORT_CODE``
+     - RC
+     - 0
+     - COMMIT requests rejected with ``SHORT_CODE``
+   * - ``0x01C``
+     - ``CTX_REJECT_MODE``
+     - RC
+     - 0
+     - COMMIT requests rejected with ``MODE``
    * - ``0x400 + 4·c``
      - ``CTX_STATUS``
      - RO

@@ -70,6 +70,21 @@ per-channel counters are read through a channel select register.
      - RC
      - 0
      - disarms, saturating 32-bit count
+   * - ``0x038``
+     - ``HO_REJECT_RANGE``
+     - RC
+     - 0
+     - hand-overs rejected or refused for ``RANGE``, saturating 32-bit count
+   * - ``0x03C``
+     - ``HO_REJECT_SOURCE``
+     - RC
+     - 0
+     - hand-overs rejected with ``HO_SOURCE``, saturating 32-bit count
+   * - ``0x040``
+     - ``HO_REJECT_TARGET``
+     - RC
+     - 0
+     - hand-overs rejected with ``HO_TARGET``, saturating 32-bit count
    * - ``0x100 + 4·n``
      - ``LANE_STATUS``
      - RO

@@ -301,6 +301,7 @@ package yf_pkg;
   localparam logic [7:0] EV_CODE_LOADED = 8'h08;
   localparam logic [7:0] EV_HANDOVER = 8'h09;
   localparam logic [7:0] EV_ERROR = 8'h0a;
+  localparam logic [7:0] EV_ACQ_ABORTED = 8'h0b;
 
   localparam logic [7:0] REJ_OPCODE = 8'h01;
   localparam logic [7:0] REJ_CHANNEL = 8'h02;
