@@ -220,6 +220,12 @@ package yf_pkg;
   localparam logic [7:0] LANE_CAR_PHASE = 8'h0c;
   localparam int unsigned LANE_WORDS = 13;
 
+  // words in each unit's parameter table
+  localparam int unsigned PRM_INTEG_WORDS = 5;
+  localparam int unsigned PRM_LOOP_WORDS = 16;
+  localparam int unsigned PRM_COMPOSER_WORDS = 12;
+  localparam int unsigned PRM_FILTER_WORDS = 22;
+
   typedef struct packed {
     logic [13:0] mask;  // feedback taps, bit i is stage i+1
     logic [3:0] length;  // stages, 1 to 14
