@@ -3,12 +3,8 @@ module yf_host_decoder
   import yf_pkg::*;
   import yf_host_pkg::*;
 #(
-    parameter int unsigned NUM_LANES      = 16,
-    parameter int unsigned MAX_M          = 5,
-    parameter int unsigned INTEG_WORDS    = 16,
-    parameter int unsigned LOOP_WORDS     = 16,
-    parameter int unsigned COMPOSER_WORDS = 16,
-    parameter int unsigned FILTER_WORDS   = 22
+    parameter int unsigned NUM_LANES = 16,
+    parameter int unsigned MAX_M     = 5
 ) (
     input  logic                          i_clk,
     input  logic                          i_rst_n,
@@ -103,10 +99,10 @@ module yf_host_decoder
     word = addr[7:0];
     case (unit)
       PRM_UNIT_LANE: return 32'(word) < LANE_WORDS;
-      PRM_UNIT_INTEG: return 32'(word) < INTEG_WORDS;
-      PRM_UNIT_LOOP: return 32'(word) < LOOP_WORDS;
-      PRM_UNIT_COMPOSER: return 32'(word) < COMPOSER_WORDS;
-      PRM_UNIT_FILTER: return 32'(word) < FILTER_WORDS;
+      PRM_UNIT_INTEG: return 32'(word) < PRM_INTEG_WORDS;
+      PRM_UNIT_LOOP: return 32'(word) < PRM_LOOP_WORDS;
+      PRM_UNIT_COMPOSER: return 32'(word) < PRM_COMPOSER_WORDS;
+      PRM_UNIT_FILTER: return 32'(word) < PRM_FILTER_WORDS;
       default: return 1'b0;
     endcase
   endfunction

@@ -7,10 +7,6 @@ module yf_host_if
     parameter int unsigned MAX_M             = 5,
     parameter int unsigned ACC_WIDTH         = 24,
     parameter int unsigned NUM_EVENT_SOURCES = 3,
-    parameter int unsigned INTEG_WORDS       = 16,
-    parameter int unsigned LOOP_WORDS        = 16,
-    parameter int unsigned COMPOSER_WORDS    = 16,
-    parameter int unsigned FILTER_WORDS      = 22,
     parameter logic [15:0] UNIT_WINDOWS      = 16'h0fff
 ) (
     input  logic                               i_clk,
@@ -281,11 +277,7 @@ module yf_host_if
 
   yf_host_decoder #(
       .NUM_LANES(NUM_LANES),
-      .MAX_M(MAX_M),
-      .INTEG_WORDS(INTEG_WORDS),
-      .LOOP_WORDS(LOOP_WORDS),
-      .COMPOSER_WORDS(COMPOSER_WORDS),
-      .FILTER_WORDS(FILTER_WORDS)
+      .MAX_M(MAX_M)
   ) u_decoder (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),

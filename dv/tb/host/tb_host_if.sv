@@ -985,7 +985,9 @@ module tb_host_if #(
     word = addr & 255;
     case (unit)
       0: return word < 13;
-      1, 2, 3: return word < 16;
+      1: return word < 5;
+      2: return word < 16;
+      3: return word < 12;
       4: return word < 22;
       default: return 0;
     endcase
@@ -1216,7 +1218,7 @@ module tb_host_if #(
     frame_ok = 32'd5 | (32'd2 << 5) | (32'd10 << 8) | (32'd4 << 15) | (32'd1 << 20) | (32'd9 << 23);
 
     ring_setup(4, 64'h0000_0002_0000_0000, 16, 1, 1, 0);
-    cmd_size_log2 = 6;
+    cmd_size_log2 = 7;
     cmd_queue_setup();
 
     cases.push_back(make_case(header(8'h00, 8'd3, 16'd0), 0, 0, 0, 0, 0, 0, 0, 1, 0, 0));
@@ -1247,6 +1249,16 @@ module tb_host_if #(
     cases.push_back(make_case(header(8'h01, 8'd9, 16'd1), 32'h0500, 32'd1, 0, 0, 0, 0, 0, 1, 0, 0));
     cases.push_back(make_case(header(8'h01, 8'd10, 16'd2), 32'h0414, 32'h3f80_0000, 32'h4000_0000, 0, 0, 0, 0, 1, 0, 0));
     cases.push_back(make_case(header(8'h01, 8'd10, 16'd2), 32'h0415, 32'h3f80_0000, 32'h4000_0000, 0, 0, 0, 0, 1, 0, 0));
+    // ends of the extended-integration and composer tables
+    cases.push_back(make_case(header(8'h01, 8'd9, 16'd1), 32'h0104, 32'h5, 0, 0, 0, 0, 0, 1, 0, 0));
+    cases.push_back(make_case(header(8'h01, 8'd9, 16'd1), 32'h0105, 32'h5, 0, 0, 0, 0, 0, 1, 0, 0));
+    cases.push_back(make_case(header(8'h01, 8'd9, 16'd2), 32'h0104, 32'h5, 32'h6, 0, 0, 0, 0, 1, 0, 0));
+    cases.push_back(make_case(header(8'h01, 8'd9, 16'd1), 32'h010f, 32'h5, 0, 0, 0, 0, 0, 1, 0, 0));
+    cases.push_back(make_case(header(8'h01, 8'd9, 16'd1), 32'h030b, 32'd75000, 0, 0, 0, 0, 0, 1, 0, 0));
+    cases.push_back(make_case(header(8'h01, 8'd9, 16'd1), 32'h030c, 32'd75000, 0, 0, 0, 0, 0, 1, 0, 0));
+    cases.push_back(make_case(header(8'h01, 8'd9, 16'd6), 32'h0307, 32'h1, 32'h2, 32'h3, 32'h4, 32'h5, 32'h6, 1, 0, 0));
+    cases.push_back(make_case(header(8'h01, 8'd9, 16'd6), 32'h0306, 32'h1, 32'h2, 32'h3, 32'h4, 32'h5, 32'h6, 1, 0, 0));
+    cases.push_back(make_case(header(8'h01, 8'd9, 16'd1), 32'h030f, 32'h1, 0, 0, 0, 0, 0, 1, 0, 0));
     // lane field ranges
     cases.push_back(make_case(header(8'h01, 8'd9, 16'd1), 32'h0000, 32'd0, 0, 0, 0, 0, 0, 1, 0, 0));
     cases.push_back(make_case(header(8'h01, 8'd9, 16'd1), 32'h0000, 32'd10231, 0, 0, 0, 0, 0, 1, 0, 0));
