@@ -184,7 +184,7 @@ The engine answers three cycles after the request. The checks, in this order:
    * - ``N`` of 0 or above 255, ``B`` of 0 or above 10, ``Δf`` above 65,535, ``f_0`` below
        −2,048,000, or a last bin ``f_0 + (N−1)·Δf`` above +2,047,999
      - rejected, reason ``RANGE`` (``0x06``)
-   * - the L1/E1 band is disabled (host ``CTRL[0]`` clear in the cycle the engine answers),
+   * - the L1/E1 band is disabled (host ``CTRL[0]`` clear two cycles after the request),
        which includes a block with no band enabled
      - rejected, reason ``NOT_RUNNING`` (``0x0C``)
    * - the engine is busy with an earlier search (``ACQ_STATUS[0]``, see "Search time")
@@ -212,7 +212,8 @@ becomes idle:
   the peak finder, and the next search starts them afresh, as after a record.
 
 While the engine drains, ``ACQ_STATUS`` shows busy and phase 3. The event is offered to the host
-interface when the engine becomes idle. An abort in the record phase, or while the engine is
+interface once the engine has drained, and ``ACQ_STATUS[0]`` stays set until the host interface
+has taken it, so an ACQ_START before then is rejected with ``ACQ_BUSY``. An abort in the record phase, or while the engine is
 idle, does nothing and writes no event, so a search that has reached its record always completes
 it. The capture words hold what the aborted capture wrote.
 

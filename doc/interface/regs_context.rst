@@ -79,10 +79,11 @@ at the deciding epoch. A flip to another memory code needs the new code's first 
 the period between the deciding epoch and the flip, which the three-word buffer does in 64 chips
 (see "Limits" in ``doc/lane.rst``).
 
-The shadow holds more than 4,096 bits and is kept in a RAM with one entry per channel. The store
-reads the entry of the channel that the decoder holds (``i_peek_channel``) in every cycle, so the
-entry is ready when the request arrives one cycle later. The decoder writes no parameter in the
-cycle before a request.
+The written-word masks and memory code numbers are kept in a RAM with one entry per channel,
+which every parameter write reads and writes back. The fields that the checks read are kept in
+flops beside the channel state, and a parameter write shows in them two cycles later. The
+decoder makes no request in the cycle after a parameter write, so every check sees every earlier
+write.
 
 Events wait in one FIFO with one entry per channel, so the events of a channel leave in the order
 they happened. Each busy channel holds a place in it for its completion, so no completion is lost.
