@@ -83,8 +83,11 @@ module yf_context_store_formal
   end
 
   // PROPERTY
+  // The shadow RAM is cut, so its read data is free. The merged entry of a parameter write lands
+  // in the check fields one cycle after the write, which counts as a touch of that channel.
   logic                       past_active_r = 1'b0;
   yf_context_pkg::channel_state_t past_state_r[NUM_CH];
+  yf_context_pkg::bank_flags_t    past_flags_r[NUM_CH];
   logic        [NUM_CH-1:0]   past_touched_r;
   logic        [NUM_CH-1:0]   touched;
 
@@ -94,7 +97,8 @@ module yf_context_store_formal
                    (i_done_valid && i_done.channel == CH_W'(c)) ||
                    (i_prm_valid && i_prm.channel == CH_W'(c)) ||
                    (i_ho_req_valid && i_ho_req_target == CH_W'(c)) ||
-                   (i_ho_release_valid && i_ho_release_channel == CH_W'(c));
+                   (i_ho_release_valid && i_ho_release_channel == CH_W'(c)) ||
+                   u_dut.shadow_hit[c];
     end
   end
 
@@ -103,6 +107,7 @@ module yf_context_store_formal
     past_touched_r <= touched;
     for (int c = 0; c < NUM_CH; c++) begin
       past_state_r[c] <= u_dut.state_r[c];
+      past_flags_r[c] <= u_dut.flags_r[c];
     end
   end
 
@@ -110,6 +115,7 @@ module yf_context_store_formal
     if (past_active_r) begin
       for (int c = 0; c < NUM_CH; c++) begin
         if (!past_touched_r[c]) assert (u_dut.state_r[c] == past_state_r[c]);
+        if (!past_touched_r[c]) assert (u_dut.flags_r[c] == past_flags_r[c]);
       end
     end
   end

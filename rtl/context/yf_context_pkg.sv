@@ -1,6 +1,8 @@
 // Types of the channel context store.
 package yf_context_pkg;
 
+  import yf_pkg::*;
+
   typedef enum logic [1:0] {
     PEND_NONE     = 2'd0,
     PEND_START    = 2'd1,
@@ -20,12 +22,50 @@ package yf_context_pkg;
     logic [1:0] multi_block;  // per bank, M above 1
   } channel_state_t;
 
+  // BANK SHADOW
+  // Written-word mask bits: lane words, then extended integration, loop, composer words 0x00 to
+  // 0x08 and filter words.
+  localparam int unsigned REQUIRED_COMPOSER_WORDS = 9;
+  localparam int unsigned MASK_INTEG = LANE_WORDS;
+  localparam int unsigned MASK_LOOP = MASK_INTEG + PRM_INTEG_WORDS;
+  localparam int unsigned MASK_COMPOSER = MASK_LOOP + PRM_LOOP_WORDS;
+  localparam int unsigned MASK_FILTER = MASK_COMPOSER + REQUIRED_COMPOSER_WORDS;
+  localparam int unsigned MASK_W = MASK_FILTER + PRM_FILTER_WORDS;
+  localparam int unsigned CODE_NUMBER_W = 6;
+  localparam int unsigned SHORT_CODE_MIN = 8;  // chips, either bank of a running channel
+  localparam int unsigned MEMORY_FLIP_MIN = 64;  // chips, active bank before a memory code change
+
+  typedef struct packed {
+    logic [MASK_W-1:0]        written;
+    logic [CODE_NUMBER_W-1:0] code_number;
+  } bank_record_t;
+
+  typedef bank_record_t [1:0] shadow_entry_t;  // indexed by bank
+
+  // check fields by bank, kept in flops
+  typedef struct packed {
+    logic [1:0] base_done;  // every word that every mode requires
+    logic [1:0] filter_done;  // every filter word
+    logic [1:0] kalman;
+    logic [1:0] aided;  // composer CTRL[0]
+    logic [1:0] costas;
+    logic [1:0] single_period;  // N = 1
+    logic [1:0] memory;
+    logic [1:0] band;  // L5/E5a
+    logic [1:0] below_short;  // code length below SHORT_CODE_MIN
+    logic [1:0] below_flip;  // code length below MEMORY_FLIP_MIN
+    logic       same_memory_code;  // both banks hold one memory code number
+  } bank_flags_t;
+
   // REGISTER OFFSETS
   localparam logic [11:0] REG_COMMITS = 12'h000;
   localparam logic [11:0] REG_CFG_WRITES = 12'h004;
   localparam logic [11:0] REG_REJECT_BUSY = 12'h008;
   localparam logic [11:0] REG_REJECT_PARAM = 12'h00C;
   localparam logic [11:0] REG_EVENTS = 12'h010;
+  localparam logic [11:0] REG_REJECT_INCOMPLETE = 12'h014;
+  localparam logic [11:0] REG_REJECT_SHORT_CODE = 12'h018;
+  localparam logic [11:0] REG_REJECT_MODE = 12'h01C;
   localparam logic [1:0] REG_STATUS_PAGE = 2'b01;  // 0x400 to 0x7FC
 
 endpackage

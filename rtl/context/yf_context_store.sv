@@ -54,6 +54,9 @@ module yf_context_store
   logic           prm_hit          [NUM_CH];
   logic           ho_hit           [NUM_CH];
   logic           release_hit      [NUM_CH];
+  logic           shadow_hit       [NUM_CH];  // merged entry of the previous write
+  logic           shadow_valid_r;
+  logic [INDEX_W-1:0] shadow_index_r;
 
   logic [INDEX_W-1:0] req_index;
   logic [INDEX_W-1:0] done_index;
@@ -67,6 +70,16 @@ module yf_context_store
   logic           events_full;
   logic           frame_write;
   logic           ctrl_write;
+  logic           code_write;
+  logic           loop_ctrl_write;
+  logic           composer_ctrl_write;
+  logic           filter_ctrl_write;
+  logic           enable_commit;
+  logic           incomplete;
+  logic           short_code;
+  logic           mode_bad;
+  bank_flags_t    flags_r          [NUM_CH];
+  bank_flags_t    flags_nxt        [NUM_CH];
 
   logic [EV_COUNT_W-1:0] busy_count_r;
   logic [EV_COUNT_W-1:0] event_count;  // events in the FIFO
@@ -88,6 +101,7 @@ module yf_context_store
       prm_hit[c] = i_prm_valid && i_prm.channel == CH_W'(c);
       ho_hit[c] = i_ho_req_valid && i_ho_req_target == CH_W'(c);
       release_hit[c] = i_ho_release_valid && i_ho_release_channel == CH_W'(c);
+      shadow_hit[c] = shadow_valid_r && shadow_index_r == INDEX_W'(c);
       after_done[c] = state_r[c];
       if (done_hit[c]) begin
         after_done[c].busy = 1'b0;
@@ -113,6 +127,26 @@ module yf_context_store
   assign stop_room = !stop_pending_r || !i_done_valid;
   assign immediate_stop = i_req_commit && !i_req_flags.enable && !target_running;
 
+  // BANK CHECKS
+  // The inactive bank is the new one, and the active bank the code a running channel leaves.
+  logic        new_bank;
+  logic        old_bank;
+  assign new_bank = inactive_bank;
+  assign old_bank = !inactive_bank;
+  assign enable_commit = i_req_commit && i_req_flags.enable;
+
+  assign incomplete = !flags_r[req_index].base_done[new_bank] ||
+      (flags_r[req_index].kalman[new_bank] && !flags_r[req_index].filter_done[new_bank]);
+  assign short_code = target_running &&
+      (flags_r[req_index].below_short[old_bank] || flags_r[req_index].below_short[new_bank] ||
+       (flags_r[req_index].memory[new_bank] && !flags_r[req_index].same_memory_code &&
+        flags_r[req_index].below_flip[old_bank]));
+  assign mode_bad = (after_done[req_index].data_flag[new_bank] &&
+                     flags_r[req_index].single_period[new_bank] &&
+                     (after_done[req_index].multi_block[new_bank] ||
+                      !flags_r[req_index].costas[new_bank])) ||
+      (flags_r[req_index].kalman[new_bank] && !flags_r[req_index].aided[new_bank]);
+
   always_comb begin
     accept = 1'b1;
     reason = 8'h00;
@@ -122,6 +156,15 @@ module yf_context_store
     end else if (i_req_commit && immediate_stop && !stop_room) begin
       accept = 1'b0;
       reason = REJ_BUSY;
+    end else if (enable_commit && incomplete) begin
+      accept = 1'b0;
+      reason = REJ_INCOMPLETE;
+    end else if (enable_commit && short_code) begin
+      accept = 1'b0;
+      reason = REJ_SHORT_CODE;
+    end else if (enable_commit && mode_bad) begin
+      accept = 1'b0;
+      reason = REJ_MODE;
     end else if (i_req_commit && events_full) begin
       accept = 1'b0;
       reason = REJ_BUSY;
@@ -139,12 +182,20 @@ module yf_context_store
   assign ho_source_index = i_ho_req_source[INDEX_W-1:0];
   assign ho_target_index = i_ho_req_target[INDEX_W-1:0];
 
+  logic ho_source_l5;
+  logic ho_target_l5;
+
+  assign ho_source_l5 = flags_r[ho_source_index].band[after_done[ho_source_index].gen];
+  assign ho_target_l5 = flags_r[ho_target_index].band[!after_done[ho_target_index].gen];
+
   always_comb begin
     ho_accept = 1'b0;
     ho_reason = 8'h00;
-    if (!after_done[ho_source_index].running || after_done[ho_source_index].busy) begin
+    if (!after_done[ho_source_index].running || after_done[ho_source_index].busy ||
+        ho_source_l5) begin
       ho_reason = REJ_HO_SOURCE;
-    end else if (after_done[ho_target_index].running || after_done[ho_target_index].busy) begin
+    end else if (after_done[ho_target_index].running || after_done[ho_target_index].busy ||
+                 !ho_target_l5) begin
       ho_reason = REJ_HO_TARGET;
     end else if (events_full) begin
       ho_reason = REJ_BUSY;
@@ -157,8 +208,173 @@ module yf_context_store
       (i_ho_req_valid && ho_accept);
 
   // NEXT STATE
-  assign frame_write = i_prm.addr == {PRM_UNIT_LANE, LANE_FRAME};
-  assign ctrl_write  = i_prm.addr == {PRM_UNIT_INTEG, yf_integ_pkg::INTEG_CTRL};
+  assign frame_write         = i_prm.addr == {PRM_UNIT_LANE, LANE_FRAME};
+  assign ctrl_write          = i_prm.addr == {PRM_UNIT_INTEG, yf_integ_pkg::INTEG_CTRL};
+  assign code_write          = i_prm.addr == {PRM_UNIT_LANE, LANE_CODE};
+  assign loop_ctrl_write     = i_prm.addr == {PRM_UNIT_LOOP, 8'h00};
+  assign composer_ctrl_write = i_prm.addr == {PRM_UNIT_COMPOSER, 8'h00};
+  assign filter_ctrl_write   = i_prm.addr == {PRM_UNIT_FILTER, 8'h00};
+
+  // SHADOW OF THE WRITTEN WORDS
+  // Every parameter write reads its channel's entry and writes it back in the next cycle. The
+  // RAM returns the old word when a read meets a write, so the word written in the cycle before
+  // is taken from its register instead.
+  logic [MASK_W-1:0]        mask_bit;
+  logic                     shadow_bank_r;
+  logic [MASK_W-1:0]        shadow_bit_r;
+  logic                     shadow_code_r;
+  logic [CODE_NUMBER_W-1:0] shadow_number_r;
+  shadow_entry_t            ram_entry;
+  shadow_entry_t            old_entry;
+  shadow_entry_t            merged_entry;
+  logic                     last_valid_r;
+  logic [INDEX_W-1:0]       last_index_r;
+  shadow_entry_t            last_entry_r;
+  logic [NUM_CH-1:0]        entry_written_r;
+  logic                     merged_base_done[2];
+  logic                     merged_filter_done[2];
+  logic                     merged_same_number;
+
+  localparam logic [MASK_W-1:0] BASE_MASK = {{PRM_FILTER_WORDS{1'b0}}, {MASK_FILTER{1'b1}}};
+  localparam logic [MASK_W-1:0] FILTER_MASK = ~BASE_MASK;
+
+  always_comb begin
+    mask_bit = '0;
+    case (i_prm.addr[15:8])
+      PRM_UNIT_LANE: begin
+        if (32'(i_prm.addr[7:0]) < LANE_WORDS) mask_bit = MASK_W'(1) << i_prm.addr[7:0];
+      end
+      PRM_UNIT_INTEG: begin
+        if (32'(i_prm.addr[7:0]) < PRM_INTEG_WORDS) begin
+          mask_bit = MASK_W'(1) << (MASK_INTEG + 32'(i_prm.addr[7:0]));
+        end
+      end
+      PRM_UNIT_LOOP: begin
+        if (32'(i_prm.addr[7:0]) < PRM_LOOP_WORDS) begin
+          mask_bit = MASK_W'(1) << (MASK_LOOP + 32'(i_prm.addr[7:0]));
+        end
+      end
+      PRM_UNIT_COMPOSER: begin
+        if (32'(i_prm.addr[7:0]) < REQUIRED_COMPOSER_WORDS) begin
+          mask_bit = MASK_W'(1) << (MASK_COMPOSER + 32'(i_prm.addr[7:0]));
+        end
+      end
+      PRM_UNIT_FILTER: begin
+        if (32'(i_prm.addr[7:0]) < PRM_FILTER_WORDS) begin
+          mask_bit = MASK_W'(1) << (MASK_FILTER + 32'(i_prm.addr[7:0]));
+        end
+      end
+      default: mask_bit = '0;
+    endcase
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      shadow_valid_r <= 1'b0;
+    end else begin
+      shadow_valid_r <= i_prm_valid;
+    end
+    shadow_index_r  <= i_prm.channel[INDEX_W-1:0];
+    shadow_bank_r   <= i_prm.bank;
+    shadow_bit_r    <= mask_bit;
+    shadow_code_r   <= code_write;
+    shadow_number_r <= i_prm.data[19:14];
+  end
+
+  yf_ram_1r1w #(
+      .DEPTH(NUM_CH),
+      .WIDTH($bits(shadow_entry_t))
+  ) u_shadow (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_rd_en(i_prm_valid),
+      .i_rd_addr(i_prm.channel[INDEX_W-1:0]),
+      .o_rd_data(ram_entry),
+      .i_wr_en(shadow_valid_r),
+      .i_wr_addr(shadow_index_r),
+      .i_wr_data(merged_entry)
+  );
+
+  always_comb begin
+    if (last_valid_r && last_index_r == shadow_index_r) begin
+      old_entry = last_entry_r;
+    end else if (entry_written_r[shadow_index_r]) begin
+      old_entry = ram_entry;
+    end else begin
+      old_entry = '0;
+    end
+    merged_entry = old_entry;
+    merged_entry[shadow_bank_r].written = old_entry[shadow_bank_r].written | shadow_bit_r;
+    if (shadow_code_r) begin
+      merged_entry[shadow_bank_r].code_number = shadow_number_r;
+    end
+    for (int bank = 0; bank < 2; bank++) begin
+      merged_base_done[bank] = (merged_entry[bank].written & BASE_MASK) == BASE_MASK;
+      merged_filter_done[bank] = (merged_entry[bank].written & FILTER_MASK) == FILTER_MASK;
+    end
+    merged_same_number = merged_entry[0].code_number == merged_entry[1].code_number;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      last_valid_r    <= 1'b0;
+      entry_written_r <= '0;
+    end else begin
+      last_valid_r <= shadow_valid_r;
+      if (shadow_valid_r) begin
+        entry_written_r[shadow_index_r] <= 1'b1;
+      end
+    end
+    last_index_r <= shadow_index_r;
+    last_entry_r <= merged_entry;
+  end
+
+  // CHECK FIELDS
+  // Fields taken from a word's data change with the write. The mask results and the code number
+  // comparison follow one cycle later, from the merged entry.
+  always_comb begin
+    for (int c = 0; c < NUM_CH; c++) begin
+      flags_nxt[c] = flags_r[c];
+      if (prm_hit[c] && code_write) begin
+        flags_nxt[c].memory[i_prm.bank] = i_prm.data[20];
+        flags_nxt[c].band[i_prm.bank] = i_prm.data[22];
+        flags_nxt[c].below_short[i_prm.bank] = 32'(i_prm.data[13:0]) < SHORT_CODE_MIN;
+        flags_nxt[c].below_flip[i_prm.bank] = 32'(i_prm.data[13:0]) < MEMORY_FLIP_MIN;
+      end
+      if (prm_hit[c] && frame_write) begin
+        flags_nxt[c].single_period[i_prm.bank] = i_prm.data[4:0] == 5'd1;
+      end
+      if (prm_hit[c] && loop_ctrl_write) begin
+        flags_nxt[c].costas[i_prm.bank] = i_prm.data[0];
+      end
+      if (prm_hit[c] && composer_ctrl_write) begin
+        flags_nxt[c].aided[i_prm.bank] = i_prm.data[0];
+      end
+      if (prm_hit[c] && filter_ctrl_write) begin
+        flags_nxt[c].kalman[i_prm.bank] = i_prm.data[0];
+      end
+      if (shadow_hit[c]) begin
+        for (int bank = 0; bank < 2; bank++) begin
+          flags_nxt[c].base_done[bank] = merged_base_done[bank];
+          flags_nxt[c].filter_done[bank] = merged_filter_done[bank];
+        end
+        flags_nxt[c].same_memory_code = flags_r[c].memory[0] && flags_r[c].memory[1] &&
+            merged_same_number;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int c = 0; c < NUM_CH; c++) begin
+        flags_r[c] <= '0;
+      end
+    end else begin
+      for (int c = 0; c < NUM_CH; c++) begin
+        flags_r[c] <= flags_nxt[c];
+      end
+    end
+  end
 
   always_comb begin
     for (int c = 0; c < NUM_CH; c++) begin
@@ -322,6 +538,9 @@ module yf_context_store
   logic [31:0] reject_busy_r;
   logic [31:0] reject_param_r;
   logic [31:0] events_r;
+  logic [31:0] reject_incomplete_r;
+  logic [31:0] reject_short_code_r;
+  logic [31:0] reject_mode_r;
   logic [31:0] rdata;
   logic        status_read;
   logic [7:0]  status_index;
@@ -352,6 +571,9 @@ module yf_context_store
       reject_busy_r  <= '0;
       reject_param_r <= '0;
       events_r       <= '0;
+      reject_incomplete_r <= '0;
+      reject_short_code_r <= '0;
+      reject_mode_r <= '0;
     end else begin
       commits_r <= count_step(commits_r, reg_write(REG_COMMITS),
                               i_req_valid && i_req_commit && accept);
@@ -362,6 +584,12 @@ module yf_context_store
       reject_param_r <= count_step(reject_param_r, reg_write(REG_REJECT_PARAM),
                                    i_req_valid && reason == REJ_PARAM);
       events_r <= count_step(events_r, reg_write(REG_EVENTS), ev_taken);
+      reject_incomplete_r <= count_step(reject_incomplete_r, reg_write(REG_REJECT_INCOMPLETE),
+                                        i_req_valid && reason == REJ_INCOMPLETE);
+      reject_short_code_r <= count_step(reject_short_code_r, reg_write(REG_REJECT_SHORT_CODE),
+                                        i_req_valid && reason == REJ_SHORT_CODE);
+      reject_mode_r <= count_step(reject_mode_r, reg_write(REG_REJECT_MODE),
+                                  i_req_valid && reason == REJ_MODE);
     end
   end
 
@@ -389,6 +617,9 @@ module yf_context_store
         REG_REJECT_BUSY:  rdata = reject_busy_r;
         REG_REJECT_PARAM: rdata = reject_param_r;
         REG_EVENTS:       rdata = events_r;
+        REG_REJECT_INCOMPLETE: rdata = reject_incomplete_r;
+        REG_REJECT_SHORT_CODE: rdata = reject_short_code_r;
+        REG_REJECT_MODE:  rdata = reject_mode_r;
         default:          rdata = '0;
       endcase
     end
@@ -410,7 +641,8 @@ module yf_context_store
   always_comb begin
     busy_total = '0;
     for (int c = 0; c < NUM_CH; c++) begin
-      touched[c] = done_hit[c] || req_hit[c] || prm_hit[c] || ho_hit[c] || release_hit[c];
+      touched[c] = done_hit[c] || req_hit[c] || prm_hit[c] || ho_hit[c] || release_hit[c] ||
+          shadow_hit[c];
       busy_total = busy_total + EV_COUNT_W'(state_r[c].busy);
     end
   end
@@ -426,6 +658,10 @@ module yf_context_store
 
     a_only_touched :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) !touched[c] |-> next == current);
+
+    a_flags_only_touched :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !touched[c] |-> flags_nxt[c] == flags_r[c]);
   end
 
   a_ho_channel_range :
@@ -440,6 +676,10 @@ module yf_context_store
     i_ho_release_valid |-> state_r[i_ho_release_channel[INDEX_W-1:0]].busy &&
         state_r[i_ho_release_channel[INDEX_W-1:0]].pending == PEND_START &&
         !(i_done_valid && i_done.channel == i_ho_release_channel));
+
+  // The checks read flags that follow a parameter write two cycles later.
+  a_no_request_after_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) shadow_valid_r |-> !i_req_valid);
 
   a_rsp_next_cycle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_req_valid |=> o_rsp_valid);

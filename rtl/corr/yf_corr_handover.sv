@@ -49,10 +49,16 @@ module yf_corr_handover
   localparam logic [REG_ADDR_W-1:0] REG_HO_STATUS = 12'h02C;
   localparam logic [REG_ADDR_W-1:0] REG_HO_TRANSFERS = 12'h030;
   localparam logic [REG_ADDR_W-1:0] REG_HO_DISARMS = 12'h034;
+  localparam logic [REG_ADDR_W-1:0] REG_HO_REJECT_RANGE = 12'h038;
+  localparam logic [REG_ADDR_W-1:0] REG_HO_REJECT_SOURCE = 12'h03C;
+  localparam logic [REG_ADDR_W-1:0] REG_HO_REJECT_TARGET = 12'h040;
   localparam logic [31:0] RATIO_RESET = 32'd3207280773;  // round(115/154 * 2^32)
   localparam int unsigned DERIVE_CYCLES = 5;  // after the bus cycle, so the words are out in six
   localparam logic [15:0] ARG_TRANSFERRED = 16'd0;
   localparam logic [15:0] ARG_DISARMED = 16'd1;
+  localparam logic [15:0] ARG_REFUSED = 16'd2;
+  // Above this code rate the target's fraction can pass its first chip.
+  localparam logic [31:0] RATE_MAX = 32'd71582788;  // 2^32 / 60 rounded down
 
   typedef enum logic [2:0] {
     H_IDLE,
@@ -75,7 +81,7 @@ module yf_corr_handover
   logic       [ 1:0]   arm_step_r;
   logic                arm_carry_r;
   logic       [ 2:0]   derive_count_r;
-  logic                ev_disarm_r;
+  logic       [15:0]   ev_arg_r;
   rx_time_t            ev_time_r;
 
   logic [31:0] ratio_r;
@@ -83,14 +89,21 @@ module yf_corr_handover
   logic [31:0] if_target_r;
   logic [31:0] transfers_r;
   logic [31:0] disarms_r;
+  logic [31:0] reject_range_r;
+  logic [31:0] reject_source_r;
+  logic [31:0] reject_target_r;
 
   logic        command;
   logic        transfer;
   logic        disarm;
+  logic        refuse;
+  logic        rate_high;
 
-  assign command  = i_unit_valid && i_unit_words[0][7:0] == OP_HANDOVER;
-  assign transfer = state_r == H_ARMED && i_bus_valid && !i_bus.disarm;
-  assign disarm   = state_r == H_ARMED && i_bus_valid && i_bus.disarm;
+  assign command   = i_unit_valid && i_unit_words[0][7:0] == OP_HANDOVER;
+  assign rate_high = i_bus.code_rate > RATE_MAX;
+  assign transfer  = state_r == H_ARMED && i_bus_valid && !i_bus.disarm && !rate_high;
+  assign refuse    = state_r == H_ARMED && i_bus_valid && !i_bus.disarm && rate_high;
+  assign disarm    = state_r == H_ARMED && i_bus_valid && i_bus.disarm;
 
   // COMMAND AND ARMING
   always_ff @(posedge i_clk) begin
@@ -150,7 +163,7 @@ module yf_corr_handover
           end
         end
         H_ARMED: begin
-          if (disarm) begin
+          if (disarm || refuse) begin
             o_release_valid <= 1'b1;
             state_r         <= H_EVENT;
           end else if (transfer) begin
@@ -188,9 +201,9 @@ module yf_corr_handover
     if (state_r == H_ASK && i_reserve_rsp_valid) begin
       armed_at_r <= i_window_time;
     end
-    if (disarm || transfer) begin
-      ev_disarm_r <= disarm;
-      ev_time_r   <= i_bus.epoch_time;
+    if (disarm || transfer || refuse) begin
+      ev_arg_r  <= disarm ? ARG_DISARMED : refuse ? ARG_REFUSED : ARG_TRANSFERRED;
+      ev_time_r <= i_bus.epoch_time;
     end
   end
 
@@ -306,7 +319,7 @@ module yf_corr_handover
   assign o_ev = '{
           code: EV_HANDOVER,
           channel: source_r,
-          arg: ev_disarm_r ? ARG_DISARMED : ARG_TRANSFERRED,
+          arg: ev_arg_r,
           time_stamp: ev_time_r,
           data0: 32'(source_r),
           data1: 32'(target_r)
@@ -321,7 +334,12 @@ module yf_corr_handover
   endfunction
 
   logic reg_write;
-  assign reg_write = i_reg.req && i_reg.wr;
+  logic range_reject;
+  logic reserve_reject;
+
+  assign reg_write      = i_reg.req && i_reg.wr;
+  assign range_reject   = command && state_r == H_IDLE && i_unit_words[4][15];
+  assign reserve_reject = state_r == H_ASK && i_reserve_rsp_valid && !i_reserve_rsp_ok;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -330,6 +348,9 @@ module yf_corr_handover
       if_target_r <= '0;
       transfers_r <= '0;
       disarms_r   <= '0;
+      reject_range_r  <= '0;
+      reject_source_r <= '0;
+      reject_target_r <= '0;
     end else begin
       if (reg_write && i_reg.addr == REG_HO_RATIO) begin
         ratio_r <= i_reg.wdata;
@@ -342,6 +363,14 @@ module yf_corr_handover
       end
       transfers_r <= count_step(transfers_r, reg_write && i_reg.addr == REG_HO_TRANSFERS, transfer);
       disarms_r   <= count_step(disarms_r, reg_write && i_reg.addr == REG_HO_DISARMS, disarm);
+      reject_range_r <= count_step(reject_range_r, reg_write && i_reg.addr == REG_HO_REJECT_RANGE,
+                                   range_reject || refuse);
+      reject_source_r <= count_step(reject_source_r,
+                                    reg_write && i_reg.addr == REG_HO_REJECT_SOURCE,
+                                    reserve_reject && i_reserve_rsp_reason == REJ_HO_SOURCE);
+      reject_target_r <= count_step(reject_target_r,
+                                    reg_write && i_reg.addr == REG_HO_REJECT_TARGET,
+                                    reserve_reject && i_reserve_rsp_reason == REJ_HO_TARGET);
     end
   end
 
@@ -353,6 +382,9 @@ module yf_corr_handover
       REG_HO_STATUS:    o_reg_value = {9'h0, target_r, 1'b0, source_r, 7'h0, state_r != H_IDLE};
       REG_HO_TRANSFERS: o_reg_value = transfers_r;
       REG_HO_DISARMS:   o_reg_value = disarms_r;
+      REG_HO_REJECT_RANGE:  o_reg_value = reject_range_r;
+      REG_HO_REJECT_SOURCE: o_reg_value = reject_source_r;
+      REG_HO_REJECT_TARGET: o_reg_value = reject_target_r;
       default:          o_reg_value = '0;
     endcase
   end

@@ -100,6 +100,27 @@ module tb_yf_context_store #(
     bit    multi_block[2];
   } model_t;
 
+  // Bank contents that the COMMIT checks read, from the parameter tables of the specification.
+  typedef struct {
+    bit          lane_written[13];
+    bit          integ_written[5];
+    bit          loop_written[16];
+    bit          composer_written[12];
+    bit          filter_written[22];
+    int unsigned code_length;
+    int unsigned code_number;
+    bit          memory;
+    bit          band;
+    int unsigned periods;
+    int unsigned blocks;
+    bit          data;
+    bit          costas;
+    bit          aided;
+    bit          kalman;
+  } bank_model_t;
+
+  bank_model_t banks[NUM_CH][2];
+
   typedef struct {
     int unsigned channel;
     done_kind_e  kind;
@@ -131,6 +152,9 @@ module tb_yf_context_store #(
   int unsigned     rejects_busy;
   int unsigned     rejects_param;
   int unsigned     events_seen;
+  int unsigned     rejects_incomplete;
+  int unsigned     rejects_short_code;
+  int unsigned     rejects_mode;
 
   // lane stub: when each channel's next interval end falls
   longint unsigned lane_phase[NUM_CH];
@@ -167,6 +191,63 @@ module tb_yf_context_store #(
     rejects_busy = 0;
     rejects_param = 0;
     events_seen = 0;
+    rejects_incomplete = 0;
+    rejects_short_code = 0;
+    rejects_mode = 0;
+    for (int c = 0; c < NUM_CH; c++) begin
+      for (int bank = 0; bank < 2; bank++) banks[c][bank] = '{default: 0};
+    end
+  endfunction
+
+  function automatic void bank_write(prm_write_t write);
+    int unsigned c = write.channel;
+    int unsigned unit = write.addr[15:8];
+    int unsigned word = write.addr[7:0];
+    bit b = write.bank;
+    logic [31:0] data = write.data;
+    case (unit)
+      0: if (word < 13) banks[c][b].lane_written[word] = 1;
+      1: if (word < 5) banks[c][b].integ_written[word] = 1;
+      2: if (word < 16) banks[c][b].loop_written[word] = 1;
+      3: if (word < 12) banks[c][b].composer_written[word] = 1;
+      4: if (word < 22) banks[c][b].filter_written[word] = 1;
+      default: ;
+    endcase
+    if (unit == 0 && word == 0) begin
+      banks[c][b].code_length = data[13:0];
+      banks[c][b].code_number = data[19:14];
+      banks[c][b].memory = data[20];
+      banks[c][b].band = data[22];
+    end
+    if (unit == 0 && word == 7) begin
+      banks[c][b].periods = data[4:0];
+      banks[c][b].blocks = data[7:5];
+    end
+    if (unit == 1 && word == 0) banks[c][b].data = data[0];
+    if (unit == 2 && word == 0) banks[c][b].costas = data[0];
+    if (unit == 3 && word == 0) banks[c][b].aided = data[0];
+    if (unit == 4 && word == 0) banks[c][b].kalman = data[0];
+  endfunction
+
+  // Reason of the bank checks for a COMMIT with enable set, 0 when it passes.
+  function automatic logic [7:0] bank_reason(int unsigned c, bit running, bit active);
+    bank_model_t next = banks[c][!active];
+    bank_model_t now = banks[c][active];
+    bit complete = 1;
+    foreach (next.lane_written[w]) complete &= next.lane_written[w];
+    foreach (next.integ_written[w]) complete &= next.integ_written[w];
+    foreach (next.loop_written[w]) complete &= next.loop_written[w];
+    for (int w = 0; w <= 8; w++) complete &= next.composer_written[w];
+    if (next.kalman) foreach (next.filter_written[w]) complete &= next.filter_written[w];
+    if (!complete) return REJ_INCOMPLETE;
+    if (running) begin
+      if (now.code_length < 8 || next.code_length < 8) return REJ_SHORT_CODE;
+      if (next.memory && !(now.memory && now.code_number == next.code_number) &&
+          now.code_length < 64) return REJ_SHORT_CODE;
+    end
+    if (next.data && next.periods == 1 && (next.blocks > 1 || !next.costas)) return REJ_MODE;
+    if (next.kalman && !next.aided) return REJ_MODE;
+    return 0;
   endfunction
 
   function automatic void clear_drive();
@@ -339,6 +420,9 @@ module tb_yf_context_store #(
       else if (d_reg_addr == 12'h008) expect_rdata_value = rejects_busy;
       else if (d_reg_addr == 12'h00C) expect_rdata_value = rejects_param;
       else if (d_reg_addr == 12'h010) expect_rdata_value = events_seen - popped;
+      else if (d_reg_addr == 12'h014) expect_rdata_value = rejects_incomplete;
+      else if (d_reg_addr == 12'h018) expect_rdata_value = rejects_short_code;
+      else if (d_reg_addr == 12'h01C) expect_rdata_value = rejects_mode;
     end
 
     if (d_done) begin
@@ -369,6 +453,9 @@ module tb_yf_context_store #(
       end else if (d_commit && immediate && stop_waiting && d_done) begin
         ok = 0;
         reason = REJ_BUSY;
+      end else if (d_commit && d_flags.enable && bank_reason(d_channel, target.running, target.gen) != 0) begin
+        ok = 0;
+        reason = bank_reason(d_channel, target.running, target.gen);
       end else if (d_commit && room >= NUM_CH) begin
         ok = 0;
         reason = REJ_BUSY;
@@ -379,6 +466,9 @@ module tb_yf_context_store #(
       expect_bank = inactive;
       if (reason == REJ_BUSY) rejects_busy++;
       if (reason == REJ_PARAM) rejects_param++;
+      if (reason == REJ_INCOMPLETE) rejects_incomplete++;
+      if (reason == REJ_SHORT_CODE) rejects_short_code++;
+      if (reason == REJ_MODE) rejects_mode++;
       if (ok && !d_commit) cfg_accepted++;
       if (ok && d_commit) begin
         commits_accepted++;
@@ -413,6 +503,7 @@ module tb_yf_context_store #(
 
     if (d_prm) begin
       int unsigned c = d_prm_write.channel;
+      bank_write(d_prm_write);
       if (d_prm_write.addr == {PRM_UNIT_LANE, LANE_FRAME}) begin
         model[c].multi_block[d_prm_write.bank] = d_prm_write.data[7:5] > 1;
       end
@@ -461,9 +552,36 @@ module tb_yf_context_store #(
   endtask
 
   task automatic configure(int unsigned c, bit data, int unsigned m);
+    fill_bank(c, !model[c].gen, 1023, 0);
     param(c, !model[c].gen, {PRM_UNIT_INTEG, 8'h00}, {31'd0, data});
     tick();
     param(c, !model[c].gen, {PRM_UNIT_LANE, LANE_FRAME}, {24'd0, 3'(m), 5'd4});
+    tick();
+    tick();
+  endtask
+
+  // Every word that every mode requires, for a Gold code of the given length, Costas set and
+  // carrier-aided code set. The checks see the writes from the second cycle on.
+  task automatic fill_bank(int unsigned c, bit bank, int unsigned length, bit band);
+    for (int w = 0; w < 13; w++) begin
+      logic [31:0] data = '0;
+      if (w == 0) data = {9'd0, band, 8'd0, 14'(length)};
+      if (w == 7) data = {24'd0, 3'd1, 5'd4};
+      param(c, bank, {PRM_UNIT_LANE, 8'(w)}, data);
+      tick();
+    end
+    for (int w = 0; w < 5; w++) begin
+      param(c, bank, {PRM_UNIT_INTEG, 8'(w)}, '0);
+      tick();
+    end
+    for (int w = 0; w < 16; w++) begin
+      param(c, bank, {PRM_UNIT_LOOP, 8'(w)}, w == 0 ? 32'h1 : $urandom);
+      tick();
+    end
+    for (int w = 0; w < 9; w++) begin
+      param(c, bank, {PRM_UNIT_COMPOSER, 8'(w)}, w == 0 ? 32'h1 : $urandom);
+      tick();
+    end
     tick();
   endtask
 
@@ -481,7 +599,7 @@ module tb_yf_context_store #(
       d_reg_addr = 12'h400 + 12'(4 * c);
       tick();
     end
-    for (int a = 0; a <= 'h10; a += 4) begin
+    for (int a = 0; a <= 'h1C; a += 4) begin
       d_reg = 1;
       d_reg_addr = 12'(a);
       tick();
@@ -618,19 +736,45 @@ module tb_yf_context_store #(
     wait_idle(c);
   endtask
 
+  // A parameter write is never followed by a request in the next cycle, as in the decoder.
   task automatic random_traffic(int unsigned cycles, int unsigned channels);
+    bit wrote = 0;
     repeat (cycles) begin
       int unsigned c = $urandom_range(channels - 1);
       int unsigned pick = $urandom_range(99);
-      if (pick < 15) request(0, c, 0);
-      else if (pick < 40) request(1, c, $urandom_range(3) != 0);
-      if ($urandom_range(99) < 20) begin
-        param($urandom_range(channels - 1), $urandom_range(1),
-              $urandom_range(1) ? {PRM_UNIT_LANE, LANE_FRAME} : {PRM_UNIT_INTEG, 8'h00},
-              $urandom);
+      if (!wrote) begin
+        if (pick < 15) request(0, c, 0);
+        else if (pick < 40) request(1, c, $urandom_range(3) != 0);
       end
+      wrote = $urandom_range(99) < 20;
+      if (wrote) random_param($urandom_range(channels - 1), $urandom_range(1));
       tick();
     end
+  endtask
+
+  // Mostly the words that the checks read, with values near their limits.
+  task automatic random_param(int unsigned c, bit bank);
+    int unsigned pick = $urandom_range(9);
+    logic [31:0] data = $urandom;
+    logic [15:0] addr;
+    int unsigned lengths[6] = '{1, 7, 8, 63, 64, 1023};
+    case (pick)
+      0: begin
+        addr = {PRM_UNIT_LANE, LANE_CODE};
+        data = {9'd0, 1'($urandom_range(1)), 1'b0, 1'($urandom_range(1)), 6'($urandom_range(2)),
+                14'(lengths[$urandom_range(5)])};
+      end
+      1: begin
+        addr = {PRM_UNIT_LANE, LANE_FRAME};
+        data = {24'd0, 3'($urandom_range(1, 3)), 5'($urandom_range(1, 2))};
+      end
+      2: addr = {PRM_UNIT_INTEG, 8'h00};
+      3: addr = {PRM_UNIT_LOOP, 8'h00};
+      4: addr = {PRM_UNIT_COMPOSER, 8'h00};
+      5: addr = {PRM_UNIT_FILTER, 8'h00};
+      default: addr = {8'($urandom_range(5)), 8'($urandom_range(23))};
+    endcase
+    param(c, bank, addr, data);
   endtask
 
   // Reset in mid-traffic, then a request in the first cycle after reset.
@@ -642,9 +786,136 @@ module tb_yf_context_store #(
       tick();
     end
     request(1, 4, 1);
+    expect_response(0, REJ_INCOMPLETE);
+    request(0, 4, 0);
     expect_response(1, 0);
     `YF_CHECK_EQ(rsp_bank, 1'b1, "bank after reset");
+    fill_all();
     random_traffic(2000, NUM_CH);
+  endtask
+
+  task automatic fill_all();
+    for (int unsigned c = 0; c < NUM_CH; c++) begin
+      fill_bank(c, 0, 1023, 0);
+      fill_bank(c, 1, 1023, 0);
+    end
+  endtask
+
+  // The COMMIT checks one at a time on channel 6, from reset, against reasons written out here.
+  task automatic run_commit(bit enable, bit ok, logic [7:0] reason);
+    request(1, 6, enable);
+    expect_response(ok, reason);
+    if (ok) wait_idle(6);
+  endtask
+
+  task automatic set_word(bit bank, logic [7:0] unit, logic [7:0] word, logic [31:0] data);
+    param(6, bank, {unit, word}, data);
+    tick();
+    tick();
+  endtask
+
+  function automatic logic [31:0] code_data(int unsigned length, bit memory, int unsigned number);
+    return {11'd0, memory, 6'(number), 14'(length)};
+  endfunction
+
+  task automatic scenario_bank_checks();
+    d_reset = 1;
+    tick();
+    idle(2);
+
+    // words never written
+    run_commit(1, 0, REJ_INCOMPLETE);
+    run_commit(0, 1, 0);
+    fill_bank(6, 0, 1023, 0);
+    set_word(1, PRM_UNIT_LANE, 8'h00, code_data(1023, 0, 0));
+    run_commit(1, 0, REJ_INCOMPLETE);
+    fill_bank(6, 1, 1023, 0);
+
+    // one required word missing from a bank that has all the others
+    d_reset = 1;
+    tick();
+    idle(2);
+    for (int unsigned w = 0; w < 13; w++) set_word(1, PRM_UNIT_LANE, 8'(w), w == 7 ? 32'h24 : 32'd1023);
+    for (int unsigned w = 0; w < 5; w++) set_word(1, PRM_UNIT_INTEG, 8'(w), 0);
+    for (int unsigned w = 0; w < 16; w++) set_word(1, PRM_UNIT_LOOP, 8'(w), 1);
+    for (int unsigned w = 0; w < 8; w++) set_word(1, PRM_UNIT_COMPOSER, 8'(w), 1);
+    for (int unsigned w = 9; w < 12; w++) set_word(1, PRM_UNIT_COMPOSER, 8'(w), 1);
+    run_commit(1, 0, REJ_INCOMPLETE);
+    set_word(1, PRM_UNIT_COMPOSER, 8'h08, 0);
+
+    // Kalman mode needs the filter words and carrier-aided code
+    set_word(1, PRM_UNIT_FILTER, 8'h00, 1);
+    run_commit(1, 0, REJ_INCOMPLETE);
+    for (int unsigned w = 1; w < 21; w++) set_word(1, PRM_UNIT_FILTER, 8'(w), 32'h3f80_0000);
+    run_commit(1, 0, REJ_INCOMPLETE);
+    set_word(1, PRM_UNIT_FILTER, 8'd21, 32'h3f80_0000);
+    set_word(1, PRM_UNIT_COMPOSER, 8'h00, 0);
+    run_commit(1, 0, REJ_MODE);
+    set_word(1, PRM_UNIT_FILTER, 8'h00, 0);
+    run_commit(1, 1, 0);
+    `YF_CHECK(model[6].running && model[6].gen, "started from bank 1");
+
+    // data channel framing and Costas, checked in the inactive bank 0
+    fill_bank(6, 0, 1023, 0);
+    set_word(0, PRM_UNIT_INTEG, 8'h00, 1);
+    set_word(0, PRM_UNIT_LANE, LANE_FRAME, {24'd0, 3'd2, 5'd1});
+    run_commit(1, 0, REJ_MODE);
+    set_word(0, PRM_UNIT_LANE, LANE_FRAME, {24'd0, 3'd1, 5'd1});
+    set_word(0, PRM_UNIT_LOOP, 8'h00, 0);
+    run_commit(1, 0, REJ_MODE);
+    set_word(0, PRM_UNIT_LOOP, 8'h00, 1);
+    set_word(0, PRM_UNIT_LANE, LANE_FRAME, {24'd0, 3'd2, 5'd2});
+    run_commit(1, 1, 0);
+
+    // short codes at a flip of the running channel
+    set_word(!model[6].gen, PRM_UNIT_LANE, 8'h00, code_data(7, 0, 0));
+    run_commit(1, 0, REJ_SHORT_CODE);
+    run_commit(0, 1, 0);
+    `YF_CHECK(!model[6].running, "stopped");
+    set_word(!model[6].gen, PRM_UNIT_LANE, 8'h00, code_data(7, 0, 0));
+    run_commit(1, 1, 0);
+    `YF_CHECK(model[6].running, "a stopped channel starts on a 7-chip code");
+    set_word(!model[6].gen, PRM_UNIT_LANE, 8'h00, code_data(1023, 0, 0));
+    run_commit(1, 0, REJ_SHORT_CODE);
+    set_word(!model[6].gen, PRM_UNIT_LANE, 8'h00, code_data(8, 0, 0));
+    run_commit(1, 0, REJ_SHORT_CODE);
+    run_commit(0, 1, 0);
+    set_word(!model[6].gen, PRM_UNIT_LANE, 8'h00, code_data(8, 0, 0));
+    run_commit(1, 1, 0);
+    set_word(!model[6].gen, PRM_UNIT_LANE, 8'h00, code_data(1023, 0, 0));
+    run_commit(1, 1, 0);
+
+    // a memory code needs 64 chips of the code it leaves, unless it is the same code
+    set_word(!model[6].gen, PRM_UNIT_LANE, 8'h00, code_data(63, 0, 0));
+    run_commit(1, 1, 0);
+    set_word(!model[6].gen, PRM_UNIT_LANE, 8'h00, code_data(1023, 1, 5));
+    run_commit(1, 0, REJ_SHORT_CODE);
+    run_commit(0, 1, 0);
+    set_word(!model[6].gen, PRM_UNIT_LANE, 8'h00, code_data(63, 1, 5));
+    run_commit(1, 1, 0);
+    set_word(!model[6].gen, PRM_UNIT_LANE, 8'h00, code_data(1023, 1, 5));
+    run_commit(1, 1, 0);
+    set_word(!model[6].gen, PRM_UNIT_LANE, 8'h00, code_data(40, 1, 5));
+    run_commit(1, 1, 0);
+    set_word(!model[6].gen, PRM_UNIT_LANE, 8'h00, code_data(64, 1, 6));
+    run_commit(1, 0, REJ_SHORT_CODE);
+    set_word(!model[6].gen, PRM_UNIT_LANE, 8'h00, code_data(64, 1, 5));
+    run_commit(1, 1, 0);
+    set_word(!model[6].gen, PRM_UNIT_LANE, 8'h00, code_data(64, 1, 6));
+    run_commit(1, 1, 0);
+    set_word(!model[6].gen, PRM_UNIT_LANE, 8'h00, code_data(100, 0, 0));
+    run_commit(1, 1, 0);
+
+    // the counters against the reasons above
+    for (int a = 'h14; a <= 'h1C; a += 4) begin
+      d_reg = 1;
+      d_reg_addr = 12'(a);
+      tick();
+    end
+    tick();
+    `YF_CHECK_EQ(rejects_incomplete, 3, "incomplete rejects since the second reset");
+    `YF_CHECK_EQ(rejects_short_code, 5, "short-code rejects counted by the model");
+    `YF_CHECK_EQ(rejects_mode, 3, "mode rejects counted by the model");
   endtask
 
   initial begin
@@ -670,6 +941,7 @@ module tb_yf_context_store #(
     repeat (4) @(negedge clk);
     started = 1;
 
+    if (name != "bank_checks") fill_all();
     if (name == "all" || name == "restart") scenario_restart();
     if (name == "all" || name == "two_commits") scenario_two_commits();
     if (name == "all" || name == "busy_cfg") scenario_busy_cfg();
@@ -682,6 +954,7 @@ module tb_yf_context_store #(
       idle(600);
     end
     if (name == "all" || name == "reset") scenario_reset();
+    if (name == "all" || name == "bank_checks") scenario_bank_checks();
     read_status_all();
     ev_ready_percent = 100;
     idle(400);

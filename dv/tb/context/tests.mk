@@ -51,3 +51,10 @@ ctx_all_l16_TOP := tb_yf_context_store
 ctx_all_l16_FILES := $(CONTEXT_FILES)
 ctx_all_l16_ARGS := -GNUM_LANES=16 +scenario=all +seed=8
 ctx_all_l16_VERILATOR := $(CONTEXT_VERILATOR)
+
+# COMMIT bank checks, one condition at a time against written-out reasons
+TESTS += ctx_bank_checks
+ctx_bank_checks_TOP := tb_yf_context_store
+ctx_bank_checks_FILES := $(CONTEXT_FILES)
+ctx_bank_checks_ARGS := -GNUM_LANES=2 +scenario=bank_checks +seed=9
+ctx_bank_checks_VERILATOR := $(CONTEXT_VERILATOR)

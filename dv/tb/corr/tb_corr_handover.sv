@@ -15,6 +15,9 @@ module tb_corr_handover;
   localparam logic [11:0] HO_STATUS = 12'h02C;
   localparam logic [11:0] HO_TRANSFERS = 12'h030;
   localparam logic [11:0] HO_DISARMS = 12'h034;
+  localparam logic [11:0] HO_REJECT_RANGE = 12'h038;
+  localparam logic [11:0] HO_REJECT_SOURCE = 12'h03C;
+  localparam logic [11:0] HO_REJECT_TARGET = 12'h040;
   localparam bit [31:0] RATIO_RESET = 32'd3207280773;
 
   logic clk = 1'b0;
@@ -526,6 +529,24 @@ module tb_corr_handover;
     cfg_write(ch, int'(LANE_CODE_RATE), l5 ? 32'd10 * SOURCE_RATE : SOURCE_RATE + $urandom_range(4096));
     cfg_write(ch, int'(LANE_CODE_FRAC), $urandom);
     cfg_write(ch, int'(LANE_CAR_PHASE), $urandom);
+    other_units(ch);
+  endtask
+
+  // The words of the other units that every COMMIT requires, written as zero into both banks
+  // straight to the context store. Only the store reads them here.
+  task automatic other_units(input int ch);
+    int counts[3] = '{PRM_INTEG_WORDS, PRM_LOOP_WORDS, 9};
+    for (int bank = 0; bank < 2; bank++) begin
+      for (int unit = 0; unit < 3; unit++) begin
+        for (int word = 0; word < counts[unit]; word++) begin
+          @(negedge clk);
+          prm_valid = 1'b1;
+          prm = '{channel: 7'(ch), bank: 1'(bank), addr: {8'(unit + 1), 8'(word)}, data: '0};
+        end
+      end
+    end
+    @(negedge clk);
+    prm_valid = 1'b0;
   endtask
 
   function automatic bit [31:0] frame_word(int n, int m, int sec_len, int period, int block,
@@ -645,6 +666,7 @@ module tb_corr_handover;
   task automatic run_reject();
     bit ok;
     bit [7:0] reason;
+    logic [31:0] value;
     start_channel(1, 0, frame_word(1, 1, 1, 0, 0, 0));
     start_channel(10, 1, frame_word(1, 1, 1, 0, 0, 0));
     wait_started(1);
@@ -667,6 +689,18 @@ module tb_corr_handover;
     `YF_CHECK(ok, "reconfiguration of channel 10 accepted");
     expect_reject(10, 9, 16'h0100, REJ_HO_SOURCE, "source with busy staging");
     wait_started(10);
+
+    // bands: a source on L5/E5a, a target bank on L1/E1, a target bank never written
+    expect_reject(10, 9, 16'h0100, REJ_HO_SOURCE, "source on L5/E5a");
+    configure(12, 0, 12, frame_word(1, 1, 1, 0, 0, 0));
+    expect_reject(1, 12, 16'h0100, REJ_HO_TARGET, "target bank on L1/E1");
+    expect_reject(1, 14, 16'h0100, REJ_HO_TARGET, "target bank never written");
+    reg_access(0, 0, HO_REJECT_SOURCE, '0, value);
+    `YF_CHECK_EQ(value, 32'd3, "source reject count");
+    reg_access(0, 0, HO_REJECT_TARGET, '0, value);
+    `YF_CHECK_EQ(value, 32'd5, "target reject count");
+    reg_access(0, 0, HO_REJECT_RANGE, '0, value);
+    `YF_CHECK_EQ(value, 32'd1, "range reject count");
 
     // a second hand-over while one is armed
     armed_and_check(1, 9, 0, 16'h0100, 2000, ok);

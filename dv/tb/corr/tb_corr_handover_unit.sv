@@ -12,6 +12,9 @@ module tb_corr_handover_unit;
   localparam logic [11:0] HO_STATUS = 12'h02C;
   localparam logic [11:0] HO_TRANSFERS = 12'h030;
   localparam logic [11:0] HO_DISARMS = 12'h034;
+  localparam logic [11:0] HO_REJECT_RANGE = 12'h038;
+  localparam logic [11:0] HO_REJECT_SOURCE = 12'h03C;
+  localparam logic [11:0] HO_REJECT_TARGET = 12'h040;
   localparam int DERIVE_LATENCY = 6;  // cycles from the bus to the words
 
   logic clk = 1'b0;
@@ -101,6 +104,9 @@ module tb_corr_handover_unit;
   endtask
 
   // A value from a list of edges, or random.
+  localparam bit [31:0] RATE_MAX = 32'd71582788;  // floor(2^32 / 60)
+  int refusals = 0;
+
   function automatic bit [31:0] pick32();
     case ($urandom_range(7))
       0: return 32'h8000_0000;
@@ -147,7 +153,7 @@ module tb_corr_handover_unit;
     `YF_CHECK(!unit_rsp_valid, "one answer");
   endtask
 
-  task automatic check_event(input int source, input int target, input bit disarmed,
+  task automatic check_event(input int source, input int target, input int outcome,
                              input bit [63:0] epoch_time);
     int guard;
     guard = 0;
@@ -159,7 +165,7 @@ module tb_corr_handover_unit;
     `YF_CHECK(ev_valid, "event offered");
     `YF_CHECK_EQ(ev.code, EV_HANDOVER, "event code");
     `YF_CHECK_EQ(ev.channel, 7'(source), "event channel");
-    `YF_CHECK_EQ(ev.arg, 16'(disarmed), "event argument");
+    `YF_CHECK_EQ(ev.arg, 16'(outcome), "event argument");
     `YF_CHECK_EQ(ev.time_stamp, epoch_time, "event time");
     `YF_CHECK_EQ(ev.data0, 32'(source), "event source");
     `YF_CHECK_EQ(ev.data1, 32'(target), "event target");
@@ -180,6 +186,7 @@ module tb_corr_handover_unit;
     bit [7:0] reason;
     ho_bus_t words;
     logic [31:0] value;
+    bit refused;
 
     source = $urandom_range(127);
     target = $urandom_range(127);
@@ -214,7 +221,14 @@ module tb_corr_handover_unit;
     words.disarm = disarm;
     words.epoch_time = {pick32(), pick32()};
     words.code_frac = pick32();
-    words.code_rate = (pick32() & 32'h0FFF_FFFF);
+    // rates up to the limit of 2^32/60 transfer, and faster sources are refused
+    case ($urandom_range(9))
+      0: words.code_rate = RATE_MAX;
+      1: words.code_rate = RATE_MAX + 32'd1;
+      2: words.code_rate = pick32();
+      default: words.code_rate = $urandom_range(RATE_MAX);
+    endcase
+    refused = !disarm && words.code_rate > RATE_MAX;
     words.car_freq = pick32();
     words.blk_len = 5'($urandom_range(1, 20));
     words.period = 5'($urandom_range(int'(words.blk_len) - 1));
@@ -225,13 +239,14 @@ module tb_corr_handover_unit;
     bus_valid = 1'b0;
     bus = ho_bus_t'({$urandom, $urandom, $urandom, $urandom, $urandom, $urandom});
 
-    if (disarm) begin
-      `YF_CHECK(release_valid, "release with the disarm");
+    if (disarm || refused) begin
+      `YF_CHECK(release_valid, "release with the disarm or refusal");
       `YF_CHECK_EQ(release_channel, 7'(target), "released target");
       @(negedge clk);
       `YF_CHECK(!release_valid, "one release");
-      `YF_CHECK(!start_valid, "no start after a disarm");
-      disarms++;
+      `YF_CHECK(!start_valid, "no start after a disarm or refusal");
+      if (disarm) disarms++;
+      else refusals++;
     end else begin
       bit [31:0] frac;
       bit [31:0] rate;
@@ -282,7 +297,7 @@ module tb_corr_handover_unit;
       `YF_CHECK(!start_valid, "words dropped after the start");
       transfers++;
     end
-    check_event(source, target, disarm, words.epoch_time);
+    check_event(source, target, disarm ? 1 : refused ? 2 : 0, words.epoch_time);
     @(negedge clk);
     reg_access(0, HO_STATUS, '0, value);
     `YF_CHECK_EQ(value[0], 1'b0, "idle after the event");
@@ -339,11 +354,18 @@ module tb_corr_handover_unit;
     `YF_CHECK_EQ(value, 32'(transfers), "transfer count");
     reg_access(0, HO_DISARMS, '0, value);
     `YF_CHECK_EQ(value, 32'(disarms), "disarm count");
+    reg_access(0, HO_REJECT_RANGE, '0, value);
+    `YF_CHECK_EQ(value, 32'(refusals + 1), "range count, one command and the refusals");
+    reg_access(0, HO_REJECT_SOURCE, '0, value);
+    `YF_CHECK_EQ(value, 32'd1, "source reject count");
+    reg_access(0, HO_REJECT_TARGET, '0, value);
+    `YF_CHECK_EQ(value, 32'd1, "target reject count");
+    `YF_CHECK(refusals >= 20, "refusals seen");
     reg_access(1, HO_TRANSFERS, '0, value);
     reg_access(0, HO_TRANSFERS, '0, value);
     `YF_CHECK_EQ(value, 32'd0, "transfer count cleared by a write");
-    $display("%0d transfers, %0d with a carry into the quotient, %0d disarms", transfers, carries,
-             disarms);
+    $display("%0d transfers, %0d with a carry into the quotient, %0d disarms, %0d refusals",
+             transfers, carries, disarms, refusals);
     `YF_CHECK(carries >= 20 && transfers - carries >= 20, "both carry outcomes seen");
     `YF_FINISH
   end
