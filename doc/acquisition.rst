@@ -204,16 +204,18 @@ the engine writes one ``ACQ_ABORTED`` event (code ``0x0B``) with the search numb
 time of the abort and the phase in which it came (1 capture, 2 search). The engine then drains and
 becomes idle:
 
-* In the capture phase the capture stops at once. The engine is idle as soon as the replica has
-  been loaded, which it is within a few hundred cycles of the accepted command.
+* In the capture phase the capture stops at once. The engine has drained once the replica has
+  been loaded. The load does not wait for windows, and a Gold replica took 817 cycles from the
+  accepted command in ``make test-acq_engine_abort``.
 * In the search phase the feed ends the frame it is sending and then sends flush frames, until
-  that frame has left the inverse FFT. The engine is idle at the end of the flush frame in which
-  that happens, at most about 3·4,096 cycles after the abort. The aborted frames pass the sums and
-  the peak finder, and the next search starts them afresh, as after a record.
+  that frame has left the inverse FFT, which happens in the third flush frame. The engine has
+  drained at the end of that flush frame, so the event is offered at most 4·4,096 + 16 cycles
+  after the abort.
 
-While the engine drains, ``ACQ_STATUS`` shows busy and phase 3. The event is offered to the host
-interface once the engine has drained, and ``ACQ_STATUS[0]`` stays set until the host interface
-has taken it, so an ACQ_START before then is rejected with ``ACQ_BUSY``. An abort in the record phase, or while the engine is
+The aborted frames pass the sums and the peak finder, and the next search starts them afresh, as
+after a record. While the engine drains, ``ACQ_STATUS`` shows busy and phase 3. The event is offered
+to the host interface once the engine has drained, and ``ACQ_STATUS[0]`` stays set (with phase 0)
+until the host interface has taken it, so an ACQ_START before then is rejected with ``ACQ_BUSY``. An abort in the record phase, or while the engine is
 idle, does nothing and writes no event, so a search that has reached its record always completes
 it. The capture words hold what the aborted capture wrote.
 

@@ -964,6 +964,15 @@ ring writer takes whole records from the classes by credit: the classes are visi
 after which the turn passes on. A class with nothing staged loses its turn at once. So a class that
 floods the writer delays each other class by at most its credit in records.
 
+The event path has a fixed latency when nothing else is in its way. Let cycle ``t`` be the
+cycle in which a source's event valid is high and the merge takes it. When the merge holds no
+other event in ``t``, the event class has no record staged, no other class has a whole record
+staged, the ring writer has no record in progress and fewer than eight bursts are outstanding,
+the event ring is enabled and has room, and ``awready`` is high, the ring writer takes the record in cycle ``t + 3``, and ``o_m_awvalid``
+and ``o_m_wvalid`` with the record's first beat are high in cycle ``t + 4``. Every other event,
+record or stall in the way adds to this. A source whose valid is high while the merge is idle is
+taken in that same cycle.
+
 Interrupt coalescing
 --------------------
 
@@ -971,9 +980,19 @@ Each ring counts the records whose ``RING_WR`` advance has happened since its la
 ``IRQ_STATUS[k]`` is set, and the count cleared, when a record advances ``RING_WR`` and the
 count with that record is at or above ``RING_COAL_COUNT`` (if not zero), so a threshold lowered
 below the count fires at the next record, or when the count is not zero and ``RING_COAL_TIMER``
-cycles (if not zero) have passed since the first counted record (the status bit is set within two
-cycles of that). With both rules off, the ring raises no coalescing interrupt. ``o_irq`` is high
-while ``IRQ_STATUS & IRQ_ENABLE`` is not zero.
+cycles (if not zero) have passed since the first counted record. With both rules off, the ring
+raises no coalescing interrupt. ``o_irq`` is high while ``IRQ_STATUS & IRQ_ENABLE`` is not zero.
+
+The latencies are exact. A record advances ``RING_WR`` in the cycle its write response is taken
+(``i_m_bvalid`` and ``o_m_bready`` high), and ``o_m_bready`` is high whenever the block is out of
+reset. Let that cycle be ``b``:
+
+* *Count rule.* When the record meets the count rule, ``IRQ_STATUS[k]`` is 1 from cycle ``b + 1``
+  on, and ``o_irq`` (with ``IRQ_ENABLE[k]`` set) is high from cycle ``b + 2`` on.
+* *Timer rule.* When ``b`` is the response of the first counted record and no record meets the
+  count rule before, ``IRQ_STATUS[k]`` is 1 from cycle ``b + RING_COAL_TIMER + 1`` on, and
+  ``o_irq`` from cycle ``b + RING_COAL_TIMER + 2`` on. A record that advances ``RING_WR`` in the
+  cycle the timer fires is the first counted record of the next interrupt.
 
 Errors
 ------
