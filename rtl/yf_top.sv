@@ -75,12 +75,13 @@ module yf_top
     input  logic                    i_time_mark
 );
 
-  localparam int unsigned NUM_EVENT_SOURCES = 5;
+  localparam int unsigned NUM_EVENT_SOURCES = 6;
   localparam int unsigned EV_CONTEXT = 0;
   localparam int unsigned EV_TIMEBASE = 1;
   localparam int unsigned EV_LOOP = 2;
   localparam int unsigned EV_KALMAN = 3;
   localparam int unsigned EV_HANDOVER_UNIT = 4;
+  localparam int unsigned EV_ACQUISITION = 5;
   localparam int unsigned CM_ADDR_W = 15;
 
   // REGISTER BUS
@@ -634,6 +635,7 @@ module yf_top
       .i_window_start  (window_start),
       .i_sample        (window_samples.l1),
       .i_window_time   (window_time),
+      .i_l1_enable     (band_enable[0]),
       .i_cmd_valid     (unit_valid),
       .i_cmd_words     (unit_words),
       .o_cmd_rsp_valid (acq_rsp_valid),
@@ -647,6 +649,9 @@ module yf_top
       .o_rec_valid     (rec_valid[CLASS_ACQUISITION]),
       .o_rec           (rec[CLASS_ACQUISITION]),
       .i_rec_ready     (rec_ready[CLASS_ACQUISITION]),
+      .o_ev_valid      (ev_valid[EV_ACQUISITION]),
+      .o_ev            (ev[EV_ACQUISITION]),
+      .i_ev_ready      (ev_ready[EV_ACQUISITION]),
       .i_reg           (reg_req[WIN_ACQ]),
       .o_reg_rdata     (reg_rdata[WIN_ACQ])
   );

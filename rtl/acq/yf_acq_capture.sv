@@ -7,6 +7,7 @@ module yf_acq_capture
     input  logic                  i_rst_n,
     // capture control
     input  logic                  i_start,        // capture from the next window start on
+    input  logic                  i_abort,        // stop at once
     input  logic [   BLOCK_W-1:0] i_blocks,       // milliseconds to capture, 1 to 10
     input  logic [           2:0] i_shift,        // capture shift c
     output logic                  o_busy,
@@ -63,6 +64,9 @@ module yf_acq_capture
       theta_r  <= '0;
       sum_i_r  <= '0;
       sum_q_r  <= '0;
+    end else if (i_abort) begin
+      armed_r  <= 1'b0;
+      active_r <= 1'b0;
     end else if (take) begin
       armed_r <= 1'b0;
       active_r <= 1'b1;

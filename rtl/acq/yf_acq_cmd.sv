@@ -8,6 +8,7 @@ module yf_acq_cmd
     input  logic       i_cmd_valid,
     input  cmd_words_t i_cmd_words,
     input  logic       i_busy,         // a search runs
+    input  logic       i_l1_enable,    // host CTRL[0]
     output logic       o_rsp_valid,
     output logic       o_rsp_ok,
     output logic [7:0] o_rsp_reason,
@@ -77,9 +78,10 @@ module yf_acq_cmd
       o_accept     <= 1'b0;
     end else begin
       o_rsp_valid  <= check_r;
-      o_rsp_ok     <= check_r && !range_bad && !i_busy;
-      o_rsp_reason <= !check_r ? 8'h00 : range_bad ? REJ_RANGE : i_busy ? REJ_ACQ_BUSY : 8'h00;
-      o_accept     <= check_r && !range_bad && !i_busy;
+      o_rsp_ok     <= check_r && !range_bad && i_l1_enable && !i_busy;
+      o_rsp_reason <= !check_r ? 8'h00 : range_bad ? REJ_RANGE : !i_l1_enable ? REJ_NOT_RUNNING :
+          i_busy ? REJ_ACQ_BUSY : 8'h00;
+      o_accept     <= check_r && !range_bad && i_l1_enable && !i_busy;
     end
     o_cmd <= cmd_r;
   end

@@ -11,6 +11,7 @@ module yf_acq_engine
     input  logic                 i_window_start,
     input  sample_t              i_sample,
     input  rx_time_t             i_window_time,
+    input  logic                 i_l1_enable,
     // unit commands
     input  logic                 i_cmd_valid,
     input  cmd_words_t           i_cmd_words,
@@ -27,6 +28,10 @@ module yf_acq_engine
     output logic                 o_rec_valid,
     output rec_beat_t            o_rec,
     input  logic                 i_rec_ready,
+    // abort events
+    output logic                 o_ev_valid,
+    output event_t               o_ev,
+    input  logic                 i_ev_ready,
     // registers
     input  reg_req_t             i_reg,
     output logic [         31:0] o_reg_rdata
@@ -91,7 +96,46 @@ module yf_acq_engine
   acq_scale_t search_scale_r;
   logic [15:0] search_number_r;
 
-  assign busy = phase_r != PHASE_IDLE;
+  // ABORT
+  // An abort in the capture or search phase ends the search without a record. The engine drains
+  // in the record phase and stays busy until the host interface takes the event.
+  logic        abort_r;  // draining after an abort
+  logic        abort_request;
+  logic        drained;
+  logic        ev_pending_r;
+  logic [15:0] ev_search_r;
+  rx_time_t    ev_time_r;
+  acq_phase_e  ev_phase_r;
+
+  assign abort_request = reg_write && i_reg.addr == REG_CTRL && i_reg.wdata[0] &&
+      (phase_r == PHASE_CAPTURE || phase_r == PHASE_SEARCH);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ev_pending_r <= 1'b0;
+    end else if (abort_r && drained) begin
+      ev_pending_r <= 1'b1;
+    end else if (i_ev_ready) begin
+      ev_pending_r <= 1'b0;
+    end
+    if (abort_request) begin
+      ev_search_r <= search_number_r;
+      ev_time_r   <= i_window_time;
+      ev_phase_r  <= phase_r;
+    end
+  end
+
+  assign o_ev_valid = ev_pending_r;
+  assign o_ev = '{
+          code: EV_ACQ_ABORTED,
+          channel: '0,
+          arg: ev_search_r,
+          time_stamp: ev_time_r,
+          data0: 32'(ev_phase_r),
+          data1: '0
+      };
+
+  assign busy = phase_r != PHASE_IDLE || ev_pending_r;
 
   yf_acq_cmd u_cmd (
       .i_clk       (i_clk),
@@ -99,6 +143,7 @@ module yf_acq_engine
       .i_cmd_valid (i_cmd_valid),
       .i_cmd_words (i_cmd_words),
       .i_busy      (busy),
+      .i_l1_enable (i_l1_enable),
       .o_rsp_valid (o_cmd_rsp_valid),
       .o_rsp_ok    (o_cmd_rsp_ok),
       .o_rsp_reason(o_cmd_rsp_reason),
@@ -134,6 +179,7 @@ module yf_acq_engine
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .i_start       (accept),
+      .i_abort       (abort_r),
       .i_blocks      (accepted_cmd.block_count),
       .i_shift       (scale_r.capture),
       .o_busy        (capture_busy),
@@ -211,6 +257,7 @@ module yf_acq_engine
       .i_bins     (cmd_r.bin_count),
       .i_blocks   (cmd_r.block_count),
       .i_stop     (feed_stop_r),
+      .i_abort    (abort_r),
       .o_running  (feed_running),
       .o_cap_valid(feed_cap_valid),
       .o_cap_addr (feed_cap_addr),
@@ -338,13 +385,24 @@ module yf_acq_engine
       .o_count    (inv_tag_count)
   );
 
-  // The feed may stop once the last block frame has left the inverse FFT.
+  // The feed may stop once the last block frame has left the inverse FFT. After an abort the last
+  // frame is the one the feed was sending, whose tag is kept here.
+  frame_tag_t last_fed_r;
+
+  always_ff @(posedge i_clk) begin
+    if (tag_push && tag_in.kind != FRAME_FLUSH) begin
+      last_fed_r <= tag_in;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || feed_start) begin
       feed_stop_r <= 1'b0;
     end else if (inv_frame_end && inv_tag.kind == FRAME_SEARCH &&
                  inv_tag.bin == cmd_r.bin_count - 1'b1 &&
                  inv_tag.block == cmd_r.block_count - 1'b1) begin
+      feed_stop_r <= 1'b1;
+    end else if (abort_r && inv_frame_end && inv_tag.kind != FRAME_FLUSH && inv_tag == last_fed_r) begin
       feed_stop_r <= 1'b1;
     end
   end
@@ -430,12 +488,15 @@ module yf_acq_engine
 
   assign record_done = sending_r && i_rec_ready && beat_r == 2'(REC_BEATS - 1);
 
+  assign drained = !feed_running && replica_loaded && !capture_busy;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       phase_r   <= PHASE_IDLE;
       prep_r    <= '0;
       sending_r <= 1'b0;
       beat_r    <= '0;
+      abort_r   <= 1'b0;
     end else begin
       case (phase_r)
         PHASE_IDLE: begin
@@ -444,30 +505,43 @@ module yf_acq_engine
           end
         end
         PHASE_CAPTURE: begin
-          if (feed_start) begin
+          if (abort_request) begin
+            phase_r <= PHASE_RECORD;
+            abort_r <= 1'b1;
+          end else if (feed_start) begin
             phase_r <= PHASE_SEARCH;
           end
         end
         PHASE_SEARCH: begin
-          if (results_ready) begin
+          if (abort_request) begin
+            phase_r <= PHASE_RECORD;
+            abort_r <= 1'b1;
+          end else if (results_ready) begin
             phase_r <= PHASE_RECORD;
             prep_r  <= '0;
           end
         end
         default: begin
-          if (prep_r != 2'(REC_PREP)) begin
-            prep_r <= prep_r + 1'b1;
-            sending_r <= prep_r == 2'(REC_PREP - 1);
-          end else if (record_done) begin
-            sending_r <= 1'b0;
-          end else if (sending_r && i_rec_ready) begin
-            beat_r <= beat_r + 1'b1;
-          end
-          if (record_done) begin
-            beat_r <= '0;
-          end
-          if (!sending_r && prep_r == 2'(REC_PREP) && !feed_running) begin
-            phase_r <= PHASE_IDLE;
+          if (abort_r) begin
+            if (drained) begin
+              phase_r <= PHASE_IDLE;
+              abort_r <= 1'b0;
+            end
+          end else begin
+            if (prep_r != 2'(REC_PREP)) begin
+              prep_r <= prep_r + 1'b1;
+              sending_r <= prep_r == 2'(REC_PREP - 1);
+            end else if (record_done) begin
+              sending_r <= 1'b0;
+            end else if (sending_r && i_rec_ready) begin
+              beat_r <= beat_r + 1'b1;
+            end
+            if (record_done) begin
+              beat_r <= '0;
+            end
+            if (!sending_r && prep_r == 2'(REC_PREP) && !feed_running) begin
+              phase_r <= PHASE_IDLE;
+            end
           end
         end
       endcase
@@ -513,7 +587,7 @@ module yf_acq_engine
   logic [31:0] searches_r;
   logic        first_beat;
 
-  assign first_beat = phase_r == PHASE_RECORD && prep_r == 2'(REC_PREP - 1);
+  assign first_beat = phase_r == PHASE_RECORD && !abort_r && prep_r == 2'(REC_PREP - 1);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -592,6 +666,13 @@ module yf_acq_engine
 
   a_capture_before_feed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) feed_start |-> !capture_busy);
+
+  a_abort_no_record :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) abort_r |-> !o_rec_valid);
+
+  a_event_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_ev_valid && !i_ev_ready |=> o_ev_valid && $stable(o_ev));
 
   a_record_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -12,6 +12,7 @@ module yf_acq_feed
     input  logic        [    BIN_W-1:0] i_bins,
     input  logic        [  BLOCK_W-1:0] i_blocks,
     input  logic                        i_stop,        // no more flush frames are needed
+    input  logic                        i_abort,       // flush frames from the next frame on
     output logic                        o_running,
     // capture reads
     output logic                        o_cap_valid,
@@ -55,8 +56,8 @@ module yf_acq_feed
       kind_r    <= FRAME_REPLICA;
     end else if (frame_end) begin
       case (kind_r)
-        FRAME_REPLICA: kind_r <= FRAME_SEARCH;
-        FRAME_SEARCH:  kind_r <= last_search ? FRAME_FLUSH : FRAME_SEARCH;
+        FRAME_REPLICA: kind_r <= i_abort ? FRAME_FLUSH : FRAME_SEARCH;
+        FRAME_SEARCH:  kind_r <= (last_search || i_abort) ? FRAME_FLUSH : FRAME_SEARCH;
         default:       running_r <= !i_stop;
       endcase
     end

@@ -47,6 +47,7 @@ package yf_acq_pkg;
   localparam logic [11:0] REG_SEARCH_CYCLES = 12'h008;
   localparam logic [11:0] REG_TOTAL_CYCLES = 12'h00C;
   localparam logic [11:0] REG_SCALE = 12'h010;
+  localparam logic [11:0] REG_CTRL = 12'h014;
   localparam logic [11:0] REG_G1_CTRL = 12'h020;
   localparam logic [11:0] REG_G1_STATE = 12'h024;
   localparam logic [11:0] REG_G2_CTRL = 12'h028;

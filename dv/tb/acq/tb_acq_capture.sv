@@ -28,6 +28,7 @@ module tb_acq_capture;
       .i_clk         (clk),
       .i_rst_n       (rst_n),
       .i_start       (start),
+      .i_abort       (1'b0),
       .i_blocks      (blocks),
       .i_shift       (shift),
       .o_busy        (busy),

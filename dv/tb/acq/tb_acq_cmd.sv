@@ -11,6 +11,7 @@ module tb_acq_cmd;
   logic       cmd_valid;
   cmd_words_t cmd_words;
   logic       busy;
+  logic       l1_enable;
   logic       rsp_valid;
   logic       rsp_ok;
   logic [7:0] rsp_reason;
@@ -25,6 +26,7 @@ module tb_acq_cmd;
       .i_cmd_valid (cmd_valid),
       .i_cmd_words (cmd_words),
       .i_busy      (busy),
+      .i_l1_enable (l1_enable),
       .o_rsp_valid (rsp_valid),
       .o_rsp_ok    (rsp_ok),
       .o_rsp_reason(rsp_reason),
@@ -37,6 +39,7 @@ module tb_acq_cmd;
   int unsigned accepted = 0;
   int unsigned range_rejects = 0;
   int unsigned busy_rejects = 0;
+  int unsigned band_rejects = 0;
 
   function automatic int pick(int low, int high, int edge_low, int edge_high);
     case ($urandom_range(0, 5))
@@ -56,7 +59,10 @@ module tb_acq_cmd;
     longint last;
     bit bad;
     bit engine_busy = ($urandom_range(0, 3) == 0);
+    bit band_off = ($urandom_range(0, 4) == 0);
     int latency = 0;
+    bit ok;
+    logic [7:0] reason;
 
     cmd_words = '0;
     for (int word = 1; word < 8; word++) cmd_words[word] = $urandom();
@@ -88,13 +94,16 @@ module tb_acq_cmd;
     bad = count < 1 || count > 255 || blocks < 1 || blocks > 10 || step > 65535 ||
           first < -2_048_000 || last > 2_047_999;
 
+    // the band enable counts in the cycle of the answer, and is random before it
     busy <= engine_busy;
+    l1_enable <= 1'($urandom_range(0, 1));
     cmd_valid <= 1'b1;
     @(posedge clk);
     cmd_valid <= 1'b0;
     do begin
       @(negedge clk);
       latency++;
+      l1_enable <= (latency == 2) ? !band_off : 1'($urandom_range(0, 1));
       `YF_CHECK(latency <= 3, "answer within three cycles");
     end while (!rsp_valid && latency < 4 && !other_opcode);
 
@@ -106,11 +115,13 @@ module tb_acq_cmd;
       return;
     end
 
+    ok = !bad && !band_off && !engine_busy;
+    reason = bad ? REJ_RANGE : band_off ? REJ_NOT_RUNNING : engine_busy ? REJ_ACQ_BUSY : 8'h00;
     `YF_CHECK_EQ(latency, 3, "answer latency");
-    `YF_CHECK_EQ(rsp_ok, !bad && !engine_busy, "ok");
-    `YF_CHECK_EQ(accept, !bad && !engine_busy, "accept");
-    `YF_CHECK_EQ(rsp_reason, bad ? REJ_RANGE : engine_busy ? REJ_ACQ_BUSY : 8'h00, "reason");
-    if (!bad && !engine_busy) begin
+    `YF_CHECK_EQ(rsp_ok, ok, "ok");
+    `YF_CHECK_EQ(accept, ok, "accept");
+    `YF_CHECK_EQ(rsp_reason, reason, "reason");
+    if (ok) begin
       accepted++;
       `YF_CHECK_EQ(cmd.code_num, cmd_words[1][5:0], "code number");
       `YF_CHECK_EQ(cmd.mem_src, cmd_words[1][6], "source");
@@ -122,6 +133,8 @@ module tb_acq_cmd;
       `YF_CHECK_EQ(longint'(cmd.block_count), blocks, "block count");
     end else if (bad) begin
       range_rejects++;
+    end else if (band_off) begin
+      band_rejects++;
     end else begin
       busy_rejects++;
     end
@@ -136,6 +149,7 @@ module tb_acq_cmd;
     cmd_valid = 1'b0;
     cmd_words = '0;
     busy = 1'b0;
+    l1_enable = 1'b1;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
     @(posedge clk);
@@ -143,8 +157,10 @@ module tb_acq_cmd;
       one_command($urandom_range(0, 19) == 0);
       repeat ($urandom_range(0, 3)) @(posedge clk);
     end
-    $display("accepted %0d, range %0d, busy %0d", accepted, range_rejects, busy_rejects);
-    `YF_CHECK(accepted > 100 && range_rejects > 100 && busy_rejects > 50, "outcome mix");
+    $display("accepted %0d, range %0d, band %0d, busy %0d", accepted, range_rejects,
+             band_rejects, busy_rejects);
+    `YF_CHECK(accepted > 100 && range_rejects > 100 && band_rejects > 50 && busy_rejects > 50,
+              "outcome mix");
     `YF_FINISH
   end
 

@@ -28,6 +28,10 @@ module tb_acq_engine;
   logic        rec_ready;
   reg_req_t    reg_req;
   logic [31:0] reg_rdata;
+  logic        l1_enable;
+  logic        ev_valid;
+  event_t      ev;
+  logic        ev_ready;
 
   always #1 clk = !clk;
 
@@ -37,6 +41,7 @@ module tb_acq_engine;
       .i_window_start  (window_start),
       .i_sample        (sample),
       .i_window_time   (window_time),
+      .i_l1_enable     (l1_enable),
       .i_cmd_valid     (cmd_valid),
       .i_cmd_words     (cmd_words),
       .o_cmd_rsp_valid (rsp_valid),
@@ -50,6 +55,9 @@ module tb_acq_engine;
       .o_rec_valid     (rec_valid),
       .o_rec           (rec),
       .i_rec_ready     (rec_ready),
+      .o_ev_valid      (ev_valid),
+      .o_ev            (ev),
+      .i_ev_ready      (ev_ready),
       .i_reg           (reg_req),
       .o_reg_rdata     (reg_rdata)
   );
@@ -190,6 +198,90 @@ module tb_acq_engine;
     end
   end
 
+  // ABORT
+  // The event is taken with a random delay, and no record may leave the engine meanwhile.
+  task automatic abort_and_check(int search, int phase, int max_cycles);
+    rx_time_t at;
+    int cycles;
+    int beats_before;
+    logic [31:0] value;
+    beats_before = beats;
+    @(negedge clk);
+    at = window_time;
+    reg_req <= '{req: 1'b1, wr: 1'b1, addr: REG_CTRL, wdata: 32'h1};
+    @(posedge clk);
+    reg_req <= '0;
+    cycles = 0;
+    while (!ev_valid && cycles < 20000) begin
+      @(posedge clk);
+      cycles++;
+    end
+    $display("abort in phase %0d: event after %0d cycles", phase, cycles);
+    `YF_CHECK(ev_valid, "abort event offered");
+    `YF_CHECK(cycles <= max_cycles, $sformatf("drained within %0d cycles", max_cycles));
+    `YF_CHECK_EQ(ev.code, EV_ACQ_ABORTED, "abort event code");
+    `YF_CHECK_EQ(ev.channel, 7'd0, "abort event channel");
+    `YF_CHECK_EQ(ev.arg, 16'(search), "abort event search number");
+    `YF_CHECK_EQ(ev.time_stamp, at, "abort event time");
+    `YF_CHECK_EQ(ev.data0, 32'(phase), "abort event phase");
+    `YF_CHECK_EQ(ev.data1, 32'd0, "abort event data 1");
+    reg_read(REG_STATUS, value);
+    `YF_CHECK_EQ(value, 32'h1, "busy until the event is taken");
+    repeat ($urandom_range(0, 20)) @(posedge clk);
+    `YF_CHECK(ev_valid, "event held");
+    ev_ready <= 1'b1;
+    @(posedge clk);
+    ev_ready <= 1'b0;
+    @(negedge clk);
+    `YF_CHECK(!ev_valid, "one event");
+    reg_read(REG_STATUS, value);
+    `YF_CHECK_EQ(value, 32'h0, "idle after the abort");
+    `YF_CHECK_EQ(beats, beats_before, "no record after an abort");
+  endtask
+
+  task automatic abort_scenario();
+    logic ok;
+    logic [7:0] reason;
+    logic [31:0] value;
+    int cycles;
+
+    // the L1/E1 band disabled
+    l1_enable = 1'b0;
+    command(bin_count, block_count, ok, reason);
+    `YF_CHECK(!ok && reason == REJ_NOT_RUNNING, "search with the band disabled rejected");
+    l1_enable = 1'b1;
+
+    // an abort while the capture waits for windows that do not come
+    windows_on = 1'b0;
+    command(bin_count, block_count, ok, reason);
+    `YF_CHECK(ok, "second search accepted");
+    repeat (200) @(posedge clk);
+    reg_read(REG_STATUS, value);
+    `YF_CHECK_EQ(value, 32'h3, "capture waits");
+    reg_write(REG_CTRL, 32'h0);
+    reg_read(REG_STATUS, value);
+    `YF_CHECK_EQ(value, 32'h3, "a write of 0 does not abort");
+    abort_and_check(2, 1, 5000);
+    windows_on = 1'b1;
+
+    // an abort in the middle of the capture
+    command(bin_count, block_count, ok, reason);
+    `YF_CHECK(ok, "third search accepted");
+    repeat (8 * 30000) @(posedge clk);
+    abort_and_check(3, 1, 5000);
+
+    // an abort in the middle of the search, then one in the idle engine
+    command(bin_count, block_count, ok, reason);
+    `YF_CHECK(ok, "fourth search accepted");
+    do reg_read(REG_STATUS, value); while (value == 32'h3);
+    `YF_CHECK_EQ(value, 32'h5, "fourth search in its search phase");
+    repeat (4096 + 1500) @(posedge clk);
+    abort_and_check(4, 2, 4 * 4096 + 16);
+    reg_write(REG_CTRL, 32'h1);
+    repeat (10) @(posedge clk);
+    `YF_CHECK(!ev_valid, "no event for an abort of the idle engine");
+  endtask
+
   initial begin
     int unsigned seed;
     logic ok;
@@ -200,6 +292,8 @@ module tb_acq_engine;
     read_case();
     rst_n = 1'b0;
     reg_req = '0;
+    l1_enable = 1'b1;
+    ev_ready = 1'b0;
     cmd_valid = 1'b0;
     cmd_words = '0;
     window_time = '0;
@@ -289,6 +383,8 @@ module tb_acq_engine;
       `YF_CHECK_EQ(value, captured[word], $sformatf("capture word %0d", word));
     end
 
+    if ($test$plusargs("abort")) abort_scenario();
+
     // A second search finds the flush frames of the first still in the pipelines.
     if (second_lead != 0) begin
       `YF_CHECK(window_index < second_lead - 1, "second search window not yet passed");
@@ -299,7 +395,7 @@ module tb_acq_engine;
       while (beats < 4) @(posedge clk);
       $display("second record: peak %0d bin %0d Hz phase %0d second %0d noise %0d", words[4],
                $signed(words[6]), words[5], words[7], words[8]);
-      `YF_CHECK_EQ(words[1], 32'd2, "second search number");
+      `YF_CHECK_EQ(words[1], $test$plusargs("abort") ? 32'd5 : 32'd2, "second search number");
       `YF_CHECK_EQ({words[3], words[2]}, 64'(second_lead + 1), "second capture time");
       `YF_CHECK_EQ(words[0][19:17], {1'(second_flags[2]), 1'(second_flags[1]),
                                      1'(second_flags[0])}, "second search flags");

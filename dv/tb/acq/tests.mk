@@ -207,3 +207,13 @@ fft_round_trip_extreme_TOP   := tb_yf_acq_fft
 fft_round_trip_extreme_FILES := $(FFT_FILES)
 fft_round_trip_extreme_ARGS  := -GMODE=2 -GIN_W=6 +seed=21
 fft_round_trip_extreme_GEN   := $(FFT_GEN) --direction round --set extreme --width 6 --seed 21
+
+# aborts with no windows, in the capture and in the search, between two searches that must
+# match the model, and a search with the band disabled
+TESTS += acq_engine_abort
+acq_engine_abort_TOP := tb_acq_engine
+acq_engine_abort_FILES := $(ACQ_FILES) dv/tb/acq/tb_acq_engine.sv
+acq_engine_abort_ARGS := +seed=3 +abort
+acq_engine_abort_GEN := $(PYTHON) dv/tb/acq/gen_acq_engine_case.py --out $$TEST_DIR --seed 3 \
+  --blocks 1 --bins 3 --first 0 --second-lead 200000
+acq_engine_abort_VERILATOR := $(ACQ_VERILATOR)

@@ -50,6 +50,7 @@ module tb_acq_search;
       .i_window_start  (window_start),
       .i_sample        (window_sample),
       .i_window_time   (window_time),
+      .i_l1_enable     (1'b1),
       .i_cmd_valid     (cmd_valid),
       .i_cmd_words     (cmd_words),
       .o_cmd_rsp_valid (cmd_rsp_valid),
@@ -63,6 +64,9 @@ module tb_acq_search;
       .o_rec_valid     (rec_valid),
       .o_rec           (rec),
       .i_rec_ready     (rec_ready),
+      .o_ev_valid      (),
+      .o_ev            (),
+      .i_ev_ready      (1'b1),
       .i_reg           (reg_req),
       .o_reg_rdata     (reg_rdata)
   );
