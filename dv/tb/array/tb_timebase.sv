@@ -644,6 +644,79 @@ module tb_timebase;
     reg_expect(12'h04C, 32'd0, "LATCH_OVERRUN cleared");
   endtask
 
+  // CLEARING WRITES AGAINST SAME-CYCLE COUNTS
+  // The unit's own count strobes only place the write in the counting cycle. The expected values
+  // come from "Register access".
+  task automatic clear_now(logic [11:0] addr);
+    reg_req = '{req: 1'b1, wr: 1'b1, addr: addr, wdata: $urandom};
+    @(negedge clk);
+    reg_req = '0;
+  endtask
+
+  task automatic mark_pulse();
+    time_mark = 1'b1;
+    repeat (6) @(negedge clk);
+    time_mark = 1'b0;
+    repeat (6) @(negedge clk);
+  endtask
+
+  task automatic test_clear_same_cycle();
+    offer_percent = '{60, 100};
+    event_ready = 1'b1;
+    repeat (20) @(negedge clk);
+    reg_write(12'h030, 32'd1);
+
+    // MARK_COUNT
+    mark_pulse();
+    time_mark = 1'b1;
+    while (!u_dut.mark_rise) @(negedge clk);
+    clear_now(12'h034);
+    time_mark = 1'b0;
+    repeat (6) @(negedge clk);
+    reg_expect(12'h034, 32'd1, "MARK_COUNT keeps the mark of the clearing cycle");
+
+    // MARK_MISSED, with the event of the first mark still waiting
+    event_ready = 1'b0;
+    mark_pulse();
+    `YF_CHECK(event_valid, "first mark's event waits");
+    time_mark = 1'b1;
+    while (!u_dut.mark_rise) @(negedge clk);
+    clear_now(12'h038);
+    time_mark = 1'b0;
+    repeat (6) @(negedge clk);
+    reg_expect(12'h038, 32'd1, "MARK_MISSED keeps the miss of the clearing cycle");
+    reg_expect(12'h034, 32'd3, "MARK_COUNT after two more marks");
+    event_ready = 1'b1;
+    repeat (4) @(negedge clk);
+
+    // LATCH_COUNT
+    latch_now();
+    while (!u_dut.latch_taken) @(negedge clk);
+    clear_now(12'h048);
+    repeat (20) @(negedge clk);
+    reg_expect(12'h048, 32'd1, "LATCH_COUNT keeps the latch of the clearing cycle");
+
+    // LATCH_OVERRUN
+    latch_busy = 1'b1;
+    latch_now();
+    while (!u_dut.latch_any) @(negedge clk);
+    clear_now(12'h04C);
+    latch_busy = 1'b0;
+    repeat (20) @(negedge clk);
+    reg_expect(12'h04C, 32'd1, "LATCH_OVERRUN keeps the overrun of the clearing cycle");
+    reg_expect(12'h048, 32'd1, "LATCH_COUNT unchanged by the overrun");
+
+    // clearing writes without a count
+    clear_now(12'h034);
+    clear_now(12'h038);
+    clear_now(12'h048);
+    clear_now(12'h04C);
+    reg_expect(12'h034, 32'd0, "MARK_COUNT cleared");
+    reg_expect(12'h038, 32'd0, "MARK_MISSED cleared");
+    reg_expect(12'h048, 32'd0, "LATCH_COUNT cleared");
+    reg_expect(12'h04C, 32'd0, "LATCH_OVERRUN cleared");
+  endtask
+
   task automatic test_regs_reset();
     logic [31:0] low;
     logic [31:0] value;
@@ -702,6 +775,7 @@ module tb_timebase;
       "tb_latch_now_pps": test_latch_now_pps();
       "tb_latch_mark":  test_latch_mark();
       "tb_latch_overrun": test_latch_overrun();
+      "tb_clear_same_cycle": test_clear_same_cycle();
       default:          `YF_CHECK(0, $sformatf("unknown test %s", test_name));
     endcase
     `YF_FINISH

@@ -145,3 +145,9 @@ TESTS += timebase_latch_overrun
 timebase_latch_overrun_TOP := tb_timebase
 timebase_latch_overrun_FILES := $(ARRAY_TIMEBASE_FILES)
 timebase_latch_overrun_ARGS := +test=tb_latch_overrun +seed=29
+
+# each counter's clearing write in the cycle of a count
+TESTS += timebase_clear_same_cycle
+timebase_clear_same_cycle_TOP := tb_timebase
+timebase_clear_same_cycle_FILES := $(ARRAY_TIMEBASE_FILES)
+timebase_clear_same_cycle_ARGS := +test=tb_clear_same_cycle +seed=30

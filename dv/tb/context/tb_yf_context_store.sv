@@ -501,6 +501,21 @@ module tb_yf_context_store #(
     if (d_req && d_commit && expect_ok && immediate) stop_waiting = 1;
     if (popped) queued_events--;
 
+    // A clearing write keeps the count of its own cycle.
+    if (d_reg && d_reg_wr) begin
+      case (d_reg_addr)
+        12'h000: commits_accepted = d_req && d_commit && expect_ok;
+        12'h004: cfg_accepted = d_req && !d_commit && expect_ok;
+        12'h008: rejects_busy = d_req && expect_reason == REJ_BUSY;
+        12'h00C: rejects_param = d_req && expect_reason == REJ_PARAM;
+        12'h010: events_seen = popped;
+        12'h014: rejects_incomplete = d_req && expect_reason == REJ_INCOMPLETE;
+        12'h018: rejects_short_code = d_req && expect_reason == REJ_SHORT_CODE;
+        12'h01C: rejects_mode = d_req && expect_reason == REJ_MODE;
+        default: ;
+      endcase
+    end
+
     if (d_prm) begin
       int unsigned c = d_prm_write.channel;
       bank_write(d_prm_write);
@@ -818,6 +833,102 @@ module tb_yf_context_store #(
     return {11'd0, memory, 6'(number), 14'(length)};
   endfunction
 
+  // CLEARING WRITES AGAINST SAME-CYCLE COUNTS
+  task automatic clear_with(logic [11:0] addr);
+    d_reg = 1;
+    d_reg_wr = 1;
+    d_reg_addr = addr;
+  endtask
+
+  task automatic expect_count(logic [11:0] addr, logic [31:0] value, string what);
+    d_reg = 1;
+    d_reg_addr = addr;
+    tick();
+    tick();
+    `YF_CHECK_EQ(reg_rdata, value, what);
+  endtask
+
+  task automatic scenario_clear_same_cycle();
+    int unsigned c = 5;
+    ev_ready_percent = 100;
+
+    // an accepted COMMIT, then a busy reject, each with its counter's clearing write
+    request(1, c, 1);
+    clear_with(12'h000);
+    tick();
+    tick();
+    expect_count(12'h000, 1, "CTX_COMMITS keeps the count of the clearing cycle");
+    request(1, c, 1);
+    clear_with(12'h008);
+    tick();
+    tick();
+    expect_count(12'h008, 1, "CTX_REJECT_BUSY keeps the count of the clearing cycle");
+    wait_idle(c);
+    request(0, c, 0);
+    clear_with(12'h004);
+    tick();
+    tick();
+    expect_count(12'h004, 1, "CTX_CFG_WRITES keeps the count of the clearing cycle");
+
+    // a completion event taken in the cycle of the clearing write
+    ev_ready_percent = 0;
+    request(1, c, 0);
+    expect_response(1, 0);
+    while (!ev_valid) tick();
+    ev_ready_percent = 100;
+    clear_with(12'h010);
+    tick();
+    tick();
+    expect_count(12'h010, 1, "CTX_EVENTS keeps the count of the clearing cycle");
+    wait_idle(c);
+
+    // the three bank checks
+    param(c, !model[c].gen, {PRM_UNIT_FILTER, 8'h00}, 32'h1);
+    tick();
+    tick();
+    request(1, c, 1);
+    clear_with(12'h014);
+    tick();
+    tick();
+    expect_count(12'h014, 1, "CTX_REJECT_INCOMPLETE keeps the count of the clearing cycle");
+    param(c, !model[c].gen, {PRM_UNIT_FILTER, 8'h00}, 32'h0);
+    tick();
+    param(c, !model[c].gen, {PRM_UNIT_LOOP, 8'h00}, 32'h0);
+    tick();
+    param(c, !model[c].gen, {PRM_UNIT_INTEG, 8'h00}, 32'h1);
+    tick();
+    param(c, !model[c].gen, {PRM_UNIT_LANE, LANE_FRAME}, {24'd0, 3'd1, 5'd1});
+    tick();
+    tick();
+    request(1, c, 1);
+    clear_with(12'h01C);
+    tick();
+    tick();
+    expect_count(12'h01C, 1, "CTX_REJECT_MODE keeps the count of the clearing cycle");
+    param(c, !model[c].gen, {PRM_UNIT_INTEG, 8'h00}, 32'h0);
+    tick();
+    tick();
+    request(1, c, 1);
+    expect_response(1, 0);
+    wait_idle(c);
+    param(c, !model[c].gen, {PRM_UNIT_LANE, LANE_CODE}, 32'd5);
+    tick();
+    tick();
+    request(1, c, 1);
+    clear_with(12'h018);
+    tick();
+    tick();
+    expect_count(12'h018, 1, "CTX_REJECT_SHORT_CODE keeps the count of the clearing cycle");
+
+    // a clearing write without a count
+    clear_with(12'h018);
+    tick();
+    expect_count(12'h018, 0, "CTX_REJECT_SHORT_CODE cleared");
+    clear_with(12'h00C);
+    tick();
+    expect_count(12'h00C, 0, "CTX_REJECT_PARAM cleared");
+  endtask
+
   task automatic scenario_bank_checks();
     d_reset = 1;
     tick();
@@ -954,6 +1065,7 @@ module tb_yf_context_store #(
       idle(600);
     end
     if (name == "all" || name == "reset") scenario_reset();
+    if (name == "all" || name == "clear_same_cycle") scenario_clear_same_cycle();
     if (name == "all" || name == "bank_checks") scenario_bank_checks();
     read_status_all();
     ev_ready_percent = 100;

@@ -58,3 +58,10 @@ ctx_bank_checks_TOP := tb_yf_context_store
 ctx_bank_checks_FILES := $(CONTEXT_FILES)
 ctx_bank_checks_ARGS := -GNUM_LANES=2 +scenario=bank_checks +seed=9
 ctx_bank_checks_VERILATOR := $(CONTEXT_VERILATOR)
+
+# every counter's clearing write in the cycle of a count
+TESTS += ctx_clear_same_cycle
+ctx_clear_same_cycle_TOP := tb_yf_context_store
+ctx_clear_same_cycle_FILES := $(CONTEXT_FILES)
+ctx_clear_same_cycle_ARGS := -GNUM_LANES=2 +scenario=clear_same_cycle +seed=10
+ctx_clear_same_cycle_VERILATOR := $(CONTEXT_VERILATOR)
