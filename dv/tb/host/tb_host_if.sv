@@ -1026,6 +1026,83 @@ module tb_host_if #(
     return 0;
   endfunction
 
+  // LATENCY PROBES
+  // Cycle numbers of the handshakes that the latency rules of the specification start from.
+  longint unsigned probe_take = 0;
+  longint unsigned probe_aw = 0;
+  longint unsigned probe_w = 0;
+  longint unsigned probe_b = 0;
+  longint unsigned probe_status = 0;
+  longint unsigned probe_irq = 0;
+  bit              probe_on = 0;
+
+  always @(posedge clk) begin
+    if (probe_on) begin
+      if (ev_valid[0] && ev_ready[0] && probe_take == 0) probe_take = cycle;
+      if (m_awvalid && probe_aw == 0) probe_aw = cycle;
+      if (m_wvalid && probe_w == 0) probe_w = cycle;
+      if (m_bvalid && m_bready && probe_b == 0) probe_b = cycle;
+      if (u_dut.u_regs.irq_status_r[4] && probe_status == 0) probe_status = cycle;
+      if (irq && probe_irq == 0) probe_irq = cycle;
+    end
+  end
+
+  task automatic probe_event(int timer);
+    probe_take = 0;
+    probe_aw = 0;
+    probe_w = 0;
+    probe_b = 0;
+    probe_status = 0;
+    probe_irq = 0;
+    probe_on = 1;
+    ev_q[0].push_back('{code: 8'h02, channel: 7'd3, arg: 16'd7, time_stamp: 64'h42,
+                        data0: 32'h1, data1: 32'h2});
+    wait_cycles(200 + timer);
+    probe_on = 0;
+    `YF_CHECK(probe_take != 0 && probe_aw != 0 && probe_b != 0 && probe_irq != 0,
+              "every latency probe fired");
+  endtask
+
+  task automatic test_latency();
+    logic [31:0] value;
+    aw_stall = 0;
+    w_stall = 0;
+    b_stall = 0;
+    wr(A_IRQ_ENABLE, 32'h10);
+
+    // count rule with a threshold of one
+    ring_setup(4, 64'h0000_000c_0000_0000, 16, 1, 1, 0);
+    wait_cycles(20);
+    for (int round = 0; round < 4; round++) begin
+      probe_event(0);
+      $display("event taken %0d, AW +%0d, W +%0d, response +%0d, status +%0d, irq +%0d",
+               probe_take, probe_aw - probe_take, probe_w - probe_take, probe_b - probe_take,
+               probe_status - probe_b, probe_irq - probe_b);
+      `YF_CHECK_EQ(probe_aw - probe_take, 64'd4, "AW of the event record 4 cycles after the event");
+      `YF_CHECK_EQ(probe_w - probe_take, 64'd4, "first W beat 4 cycles after the event");
+      `YF_CHECK_EQ(probe_status - probe_b, 64'd1, "IRQ_STATUS[4] the cycle after the response");
+      `YF_CHECK_EQ(probe_irq - probe_b, 64'd2, "o_irq two cycles after the response");
+      wr(A_IRQ_STATUS, 32'h10);
+      rd(A_IRQ_STATUS, value);
+      `YF_CHECK_EQ(value & 32'h10, 32'h0, "IRQ_STATUS[4] cleared");
+    end
+
+    // timer rule alone
+    for (int round = 0; round < 3; round++) begin
+      int timer;
+      timer = 5 + 37 * round;
+      ring_setup(4, 64'h0000_000c_0000_0000, 16, 1, 0, timer);
+      wait_cycles(20);
+      probe_event(timer);
+      $display("timer %0d: status +%0d, irq +%0d after the response", timer,
+               probe_status - probe_b, probe_irq - probe_b);
+      `YF_CHECK_EQ(probe_status - probe_b, 64'(timer + 1), "IRQ_STATUS[4] by the timer rule");
+      `YF_CHECK_EQ(probe_irq - probe_b, 64'(timer + 2), "o_irq by the timer rule");
+      wr(A_IRQ_STATUS, 32'h10);
+      wr(ring_reg(4, R_CTRL), 32'd0);
+    end
+  endtask
+
   // TESTS
   string test_name;
 
@@ -1054,6 +1131,7 @@ module tb_host_if #(
       "ring_restart": test_ring_restart();
       "overflow_episode": test_overflow_episode();
       "sizes": test_sizes();
+      "latency": test_latency();
       default: `YF_CHECK(0, {"unknown test ", test_name});
     endcase
     `YF_FINISH
