@@ -106,6 +106,10 @@ module tb_corr_handover_unit;
   // A value from a list of edges, or random.
   localparam bit [31:0] RATE_MAX = 32'd71582788;  // floor(2^32 / 60)
   int refusals = 0;
+  int range_count = 1;  // the RANGE reject of the rejects task
+  int transfer_count = 0;  // register values, from the last clearing write
+  int disarm_count = 0;
+  int same_cycle_clears = 0;
 
   function automatic bit [31:0] pick32();
     case ($urandom_range(7))
@@ -187,6 +191,7 @@ module tb_corr_handover_unit;
     ho_bus_t words;
     logic [31:0] value;
     bit refused;
+    bit clear_same;
 
     source = $urandom_range(127);
     target = $urandom_range(127);
@@ -235,7 +240,19 @@ module tb_corr_handover_unit;
     words.block = 3'($urandom_range(4));
     bus_valid = 1'b1;
     bus = words;
+
+    // Now and then the counter of this outcome is cleared in the same cycle, and keeps the count.
+    clear_same = $urandom_range(5) == 0;
+    if (clear_same) begin
+      reg_req = '{req: 1'b1, wr: 1'b1, wdata: $urandom,
+                  addr: disarm ? HO_DISARMS : refused ? HO_REJECT_RANGE : HO_TRANSFERS};
+      if (disarm) disarm_count = 0;
+      else if (refused) range_count = 0;
+      else transfer_count = 0;
+      same_cycle_clears++;
+    end
     @(negedge clk);
+    reg_req = '0;
     bus_valid = 1'b0;
     bus = ho_bus_t'({$urandom, $urandom, $urandom, $urandom, $urandom, $urandom});
 
@@ -245,8 +262,13 @@ module tb_corr_handover_unit;
       @(negedge clk);
       `YF_CHECK(!release_valid, "one release");
       `YF_CHECK(!start_valid, "no start after a disarm or refusal");
-      if (disarm) disarms++;
-      else refusals++;
+      if (disarm) begin
+        disarms++;
+        disarm_count++;
+      end else begin
+        refusals++;
+        range_count++;
+      end
     end else begin
       bit [31:0] frac;
       bit [31:0] rate;
@@ -296,6 +318,7 @@ module tb_corr_handover_unit;
       started = 1'b0;
       `YF_CHECK(!start_valid, "words dropped after the start");
       transfers++;
+      transfer_count++;
     end
     check_event(source, target, disarm ? 1 : refused ? 2 : 0, words.epoch_time);
     @(negedge clk);
@@ -351,16 +374,17 @@ module tb_corr_handover_unit;
     end
 
     reg_access(0, HO_TRANSFERS, '0, value);
-    `YF_CHECK_EQ(value, 32'(transfers), "transfer count");
+    `YF_CHECK_EQ(value, 32'(transfer_count), "transfer count");
     reg_access(0, HO_DISARMS, '0, value);
-    `YF_CHECK_EQ(value, 32'(disarms), "disarm count");
+    `YF_CHECK_EQ(value, 32'(disarm_count), "disarm count");
     reg_access(0, HO_REJECT_RANGE, '0, value);
-    `YF_CHECK_EQ(value, 32'(refusals + 1), "range count, one command and the refusals");
+    `YF_CHECK_EQ(value, 32'(range_count), "range count, commands and refusals");
     reg_access(0, HO_REJECT_SOURCE, '0, value);
     `YF_CHECK_EQ(value, 32'd1, "source reject count");
     reg_access(0, HO_REJECT_TARGET, '0, value);
     `YF_CHECK_EQ(value, 32'd1, "target reject count");
     `YF_CHECK(refusals >= 20, "refusals seen");
+    `YF_CHECK(same_cycle_clears >= 30, "clearing writes in the counting cycle");
     reg_access(1, HO_TRANSFERS, '0, value);
     reg_access(0, HO_TRANSFERS, '0, value);
     `YF_CHECK_EQ(value, 32'd0, "transfer count cleared by a write");
