@@ -153,7 +153,7 @@ module tb_acq_cmd;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
     @(posedge clk);
-    for (int run = 0; run < 3000; run++) begin
+    for (int run = 0; run < 5000; run++) begin
       one_command($urandom_range(0, 19) == 0);
       repeat ($urandom_range(0, 3)) @(posedge clk);
     end
