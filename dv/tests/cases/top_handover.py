@@ -78,6 +78,9 @@ def handover(windows):
     plan.command(fifth + 5400, block.handover(0, 40, 0, 0))  # CHANNEL
     plan.command(fifth + 5500, block.commit(11, not_before=fifth + 60000))
     plan.command(fifth + 5600, block.handover(0, 11, 0, 0))  # HO_TARGET, busy
+    # the reconfiguration needs a written bank, or the context store rejects it as incomplete
+    for words in busy.commands():
+        plan.command(fifth + 5650, words)
     plan.command(fifth + 5700, block.commit(4, not_before=fifth + 60000))
     plan.command(fifth + 5800, block.handover(4, 10, 0, 0))  # HO_SOURCE, busy
     plan.expected_rejects = {block.REJ_HO_ARMED: 1, block.REJ_RANGE: 1, block.REJ_HO_SOURCE: 2,
