@@ -390,7 +390,8 @@ Command outcomes, checked in this order:
        AIDING, RESTART)
      - skipped, reason ``CHANNEL``
    * - CFG_WRITE with a count of 0 or above 6, or with any address outside the parameter tables
-       below
+       below (lane words ``0x00`` to ``0x0C``, extended integration ``0x00`` to ``0x04``, loop
+       ``0x00`` to ``0x0F``, composer ``0x00`` to ``0x0B``, filter ``0x00`` to ``0x15``)
      - skipped, reason ``PARAM``, nothing written
    * - CFG_WRITE or COMMIT to a channel whose staging is busy
      - skipped, reason ``BUSY``
@@ -513,9 +514,9 @@ chips 0 and 1. Offsets reach at most two chips.
 A flip switches the code only when the old code is at least eight chips long. A flip whose new bank
 has a memory code, from the Gold source or from any memory code, needs an old code of at least 22
 chips, because the lane asks for the new code's first word at the deciding epoch and the code
-memory may take ``8·NUM_LANES`` cycles to grant it. CFG_WRITE accepts shorter codes, and nothing
-rejects a commit that flips from one. The lane's source assertion then fails, and the chips around
-the flip are not defined.
+memory may take ``8·NUM_LANES`` cycles to grant it. CFG_WRITE accepts shorter codes, and the context
+store rejects a commit that would flip from such a code with ``SHORT_CODE`` (see "Channel context
+store").
 
 *Accumulation.* Each of the six accumulators adds ``v_t·wi`` and ``v_t·wq`` and saturates to the
 signed ``ACC_WIDTH``-bit range. Any saturation in a period sets the dump's ``sat`` flag.
@@ -905,6 +906,13 @@ table below does not give is zero.
      - receiver time one cycle after the first dropped beat of the episode
      - 0
      - 0
+   * - ``0x0B``
+     - ``ACQ_ABORTED``
+     - 0
+     - ``[15:0]`` search number of the aborted search
+     - receiver time in the cycle the abort write takes effect
+     - phase at the abort, 1 capture or 2 search
+     - 0
 
 An ``ERROR`` event is written once per overflow episode. An episode opens when the band's bit in
 ``IRQ_STATUS`` (17 or 18) goes from 0 to 1, so a band that keeps dropping beats gives one event
@@ -926,7 +934,8 @@ the command's unit. The last three are COMMIT checks of the context store:
 * ``MODE``: the bank asks for a combination of modes that the block does not support, such as
   Kalman mode without carrier-aided code.
 
-The exact conditions and their counters are given with the context store's registers. The timebase also rejects a malformed LATCH with
+The exact conditions and their counters are given with the context store's registers under "Bank
+checks". The timebase also rejects a malformed LATCH with
 ``PARAM`` (see "Measurement latch").
 
 Record rings
@@ -960,15 +969,24 @@ to an enabled ring has no effect.
 
 Event records (class 4) are formed inside the host interface from the event streams of the units.
 The event merge takes one event at a time, round robin over its inputs: the command decoder, the
-context store, the timebase, the loop unit, the Kalman engine, the hand-over unit and the two
-bands' overflow events. After it takes an input, the search starts at the next one, so an input
-with an event waiting is taken within eight records. Each source's events keep their order, and
+context store, the timebase, the loop unit, the Kalman engine, the hand-over unit, the acquisition
+engine and the two bands' overflow events. After it takes an input, the search starts at the next
+one, so an input with an event waiting is taken within nine records. Each source's events keep their order, and
 the order between sources is not defined.
 Each class has a staging FIFO of at least two records. When it is full its producer waits. The
 ring writer takes whole records from the classes by credit: the classes are visited in order 0 to
 4, and a class that has a whole record staged may send up to ``RING_CREDIT`` records in its turn,
 after which the turn passes on. A class with nothing staged loses its turn at once. So a class that
 floods the writer delays each other class by at most its credit in records.
+
+The event path has a fixed latency when nothing else is in its way. Let cycle ``t`` be the
+cycle in which a source's event valid is high and the merge takes it. When the merge holds no
+other event in ``t``, the event class has no record staged, no other class has a whole record
+staged, the ring writer has no record in progress and fewer than eight bursts are outstanding,
+the event ring is enabled and has room, and ``awready`` is high, the ring writer takes the record in cycle ``t + 3``, and ``o_m_awvalid``
+and ``o_m_wvalid`` with the record's first beat are high in cycle ``t + 4``. Every other event,
+record or stall in the way adds to this. A source whose valid is high while the merge is idle is
+taken in that same cycle.
 
 Interrupt coalescing
 --------------------
@@ -977,9 +995,19 @@ Each ring counts the records whose ``RING_WR`` advance has happened since its la
 ``IRQ_STATUS[k]`` is set, and the count cleared, when a record advances ``RING_WR`` and the
 count with that record is at or above ``RING_COAL_COUNT`` (if not zero), so a threshold lowered
 below the count fires at the next record, or when the count is not zero and ``RING_COAL_TIMER``
-cycles (if not zero) have passed since the first counted record (the status bit is set within two
-cycles of that). With both rules off, the ring raises no coalescing interrupt. ``o_irq`` is high
-while ``IRQ_STATUS & IRQ_ENABLE`` is not zero.
+cycles (if not zero) have passed since the first counted record. With both rules off, the ring
+raises no coalescing interrupt. ``o_irq`` is high while ``IRQ_STATUS & IRQ_ENABLE`` is not zero.
+
+The latencies are exact. A record advances ``RING_WR`` in the cycle its write response is taken
+(``i_m_bvalid`` and ``o_m_bready`` high), and ``o_m_bready`` is high whenever the block is out of
+reset. Let that cycle be ``b``:
+
+* *Count rule.* When the record meets the count rule, ``IRQ_STATUS[k]`` is 1 from cycle ``b + 1``
+  on, and ``o_irq`` (with ``IRQ_ENABLE[k]`` set) is high from cycle ``b + 2`` on.
+* *Timer rule.* When ``b`` is the response of the first counted record and no record meets the
+  count rule before, ``IRQ_STATUS[k]`` is 1 from cycle ``b + RING_COAL_TIMER + 1`` on, and
+  ``o_irq`` from cycle ``b + RING_COAL_TIMER + 2`` on. A record that advances ``RING_WR`` in the
+  cycle the timer fires is the first counted record of the next interrupt.
 
 Errors
 ------
@@ -1006,6 +1034,19 @@ Errors
    * - bad command or busy staging
      - skips the command
      - ``CMD_REJECT`` event
+   * - COMMIT to a bank that is incomplete, too short to flip, or in an unsupported mode
+     - skips the command
+     - ``CMD_REJECT`` event (``INCOMPLETE``, ``SHORT_CODE``, ``MODE``), context store counters
+   * - hand-over source too fast, or on the wrong band
+     - refuses at the transfer epoch, or skips the command
+     - ``EV_HANDOVER`` argument 2, or ``CMD_REJECT`` (``HO_SOURCE``, ``HO_TARGET``), hand-over
+       counters
+   * - ACQ_START with the L1/E1 band disabled
+     - skips the command
+     - ``CMD_REJECT`` event (``NOT_RUNNING``)
+   * - acquisition search aborted by the host
+     - ends the search without a record
+     - ``ACQ_ABORTED`` event
    * - NCO word out of the band's range
      - saturates the word
      - flag in the tracking record

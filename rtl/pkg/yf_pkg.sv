@@ -223,6 +223,12 @@ package yf_pkg;
   localparam logic [7:0] LANE_CAR_PHASE = 8'h0c;
   localparam int unsigned LANE_WORDS = 13;
 
+  // words in each unit's parameter table
+  localparam int unsigned PRM_INTEG_WORDS = 5;
+  localparam int unsigned PRM_LOOP_WORDS = 16;
+  localparam int unsigned PRM_COMPOSER_WORDS = 12;
+  localparam int unsigned PRM_FILTER_WORDS = 22;
+
   typedef struct packed {
     logic [13:0] mask;  // feedback taps, bit i is stage i+1
     logic [3:0] length;  // stages, 1 to 14
@@ -304,6 +310,7 @@ package yf_pkg;
   localparam logic [7:0] EV_CODE_LOADED = 8'h08;
   localparam logic [7:0] EV_HANDOVER = 8'h09;
   localparam logic [7:0] EV_ERROR = 8'h0a;
+  localparam logic [7:0] EV_ACQ_ABORTED = 8'h0b;
 
   localparam logic [7:0] REJ_OPCODE = 8'h01;
   localparam logic [7:0] REJ_CHANNEL = 8'h02;
