@@ -299,6 +299,95 @@ def check_loop_against_ref():
     check(differing == 0, f"loop model against the loop designer's model ({differing} of 3000 differ)")
 
 
+# LOAD REPORTS AND START WINDOWS
+
+
+def check_step_loaded():
+    """The dump that ends an epoch reports whether a set of its generation was loaded there, and
+    an update item carries the report of its interval's first dump. The expected flags come from
+    the update schedule alone: an update written for epoch k is loaded there unless it is the
+    first epoch after a start or a flip, or the flip is a stop."""
+    code_len = 31
+    frames = {0: (1, 1), 1: (2, 2), 2: (1, 1)}
+    plans = {slot: lane_cases.Plan(codes.ca_lane_words(slot + 1, code_len),
+                                   codes.gold_chips(*codes.ca_generators(slot + 1), code_len),
+                                   lane_cases.word(0.5), lane_cases.word(0.001 * slot),
+                                   frame=(n, m, 1, 0, 0, 0))
+             for slot, (n, m) in frames.items()}
+    windows = 40 * 62 + 200
+    l1 = signal.band_stream([], windows + 64, 1.0, 1.0)
+    run = lane.LaneRun(24, 0x100, l1, np.zeros_like(l1))
+    starts = {slot: 10 + 3 * slot for slot in plans}
+    lane_cases.start_all(run, plans, starts)
+    skipped = {0: {5, 6, 11}, 1: {5, 9, 14}, 2: {7}}
+    written = {slot: set() for slot in plans}
+    flip_seq = {}
+
+    # slot 2 is reconfigured in mid-run, and its flip dump writes no update
+    run.params(700, 2, 0, plans[2].words())
+    run.commit(701, 2, lane.COMMIT_ENABLE)
+
+    def updater(run, dump):
+        if dump.flags & lane.FLAG_FLIP:
+            flip_seq[dump.slot] = dump.seq
+            return
+        target = (dump.seq + 1) & 0xFFFF
+        if target in skipped[dump.slot]:
+            return
+        written[dump.slot].add((dump.gen, target))
+        words = (plans[dump.slot].car_freq, 0, plans[dump.slot].code_rate, 0x100 * dump.seq)
+        run.update(dump.epoch_time - run.time_base + 5, dump.slot,
+                   lane.Update(dump.gen, target, words))
+
+    run.on_dump = updater
+    run.run(windows)
+    for slot in plans:
+        dumps = [dump for dump in run.dumps if dump.slot == slot]
+        seen = [getattr(dump, "step_loaded", None) for dump in dumps]
+        expected = []
+        for dump in dumps:
+            after_flip = slot in flip_seq and dump.seq == flip_seq[slot] + 1
+            expected.append(dump.seq > 1 and not after_flip
+                            and (dump.gen, dump.seq) in written[slot])
+        check(len(dumps) > 30 and seen == expected,
+              f"slot {slot} dumps report the loads of {sum(expected)} of {len(dumps)} epochs")
+    check(flip_seq.get(2) is not None, "slot 2 flips")
+
+    # slot 1 has intervals of four dumps, the first with seq 4j + 1
+    unit = integ.Integ(24, 8)
+    items = [unit.dump(dump.slot, dump) for dump in run.dumps if dump.slot == 1]
+    updates = [item for item in items if item.kind == 1]
+    expected = [item.seq - 3 > 1 and (item.gen, item.seq - 3) in written[1] for item in updates]
+    seen = [getattr(item, "step_loaded", None) for item in updates]
+    check(len(updates) > 8 and seen == expected and not all(expected),
+          f"update items carry the first dump's load report over {len(updates)} intervals")
+    epochs = [getattr(item, "step_loaded", None) for item in items if item.kind == 0]
+    check(epochs and not any(epochs), "epoch items carry no load report")
+
+
+def check_memory_start():
+    """A start waits 64 windows for a memory code and 8 for a Gold code, counted from the window
+    before the one in which the lane takes the commit, and a timed start waits for the later of
+    that and its time."""
+    run = lane.LaneRun(24, 0x40, np.zeros(2000, dtype=np.uint8), np.zeros(2000, dtype=np.uint8))
+    chips = codes.e1_like_code(3)[:200]
+    memory = lane_cases.memory_plan(run, 3, chips, lane_cases.word(0.5), 0.0, boc=False)
+    gold = lane_cases.Plan(codes.ca_lane_words(1, 63),
+                           codes.gold_chips(*codes.ca_generators(1), 63),
+                           lane_cases.word(0.5), 0)
+    cases = {0: (memory, 100, 0), 1: (gold, 100, 0), 2: (memory, 100, 0x40 + 130),
+             3: (memory, 100, 0x40 + 180), 4: (gold, 100, 0x40 + 104)}
+    for slot, (plan, window, not_before) in cases.items():
+        run.params(window - 20, slot, 1, plan.words())
+        flags = lane.COMMIT_ENABLE | (lane.COMMIT_TIMED if not_before else 0)
+        run.commit(window, slot, flags, not_before)
+    run.run(1000)
+    expected = {0: 99 + 64, 1: 99 + 8, 2: 99 + 64, 3: 180, 4: 107}
+    for slot, start in expected.items():
+        seen = sorted(run.lane.slots[slot].start_phases)
+        check(seen == [start], f"slot {slot} starts at window {start} (model {seen})")
+
+
 # MAIN
 
 
@@ -316,6 +405,8 @@ def main():
     check_cordic()
     check_composer_rate()
     check_loop_against_ref()
+    check_step_loaded()
+    check_memory_start()
 
     failed = [name for passed, name in results if not passed]
     for name in failed:

@@ -113,6 +113,9 @@ FIRST_WINDOW_TIME = 1
 CODE_WORDS = 20480
 PARAM_WORDS = {0: 0x0D, 1: 0x05, 2: 0x10, 3: 0x0C, 4: 0x16}  # listed words per parameter unit
 
+STEP_LOADED_WORD = 9  # thread input word of the step_loaded flag
+ONE_F32 = 0x3F800000
+
 FILTER_PROGRAM = pathlib.Path(__file__).resolve().parents[3] / "rtl" / "kf" / "filter.kasm"
 
 
@@ -222,6 +225,7 @@ class FilterEngine:
             self.isa = kf_isa
             self.program = kf_isa.load(self.path)
         inputs = self.isa.input_words(item.sums[2:8], item.samples, item.periods, reload)
+        inputs[STEP_LOADED_WORD] = ONE_F32 if item.step_loaded else 0
         prm = [bank_words.get(word, 0) for word in range(self.PRM_WORDS)]
         out, self.state[channel] = self.isa.run(self.program, inputs, prm, self.state[channel])
         fields = self.isa.result(out)

@@ -79,6 +79,7 @@ class Item:
     sched_dropped: bool = False
     hypothesis: int = 0
     negated: bool = False
+    step_loaded: bool = False
 
 
 @dataclass
@@ -92,6 +93,7 @@ class IntegState:
     samples: int = 0
     periods: int = 0
     sat: bool = False
+    loaded: bool = False  # step_loaded of the interval's first dump
     last_gen: int = None
     prev: tuple = None  # prompt I, prompt Q, gen, seq
 
@@ -145,6 +147,7 @@ class Integ:
             state.cross = state.dot = 0
             state.samples = state.periods = 0
             state.sat = False
+            state.loaded = dump.step_loaded
         state.last_gen = dump.gen
 
         # block sum
@@ -207,6 +210,7 @@ class Integ:
             item.fll_cross, item.fll_dot = state.cross, state.dot
             item.samples, item.periods = state.samples, state.periods
             item.sum_sat = state.sat
+            item.step_loaded = state.loaded
             state.interval = [0] * 12
             state.cross = state.dot = 0
             state.samples = state.periods = 0

@@ -37,6 +37,7 @@ COMMIT_RELOAD_FILTER = 1 << 3
 COMMIT_TIMED = 1 << 4
 
 START_DELAY = 8  # windows from taking a start to the earliest start window
+MEMORY_START_DELAY = 64  # the same for a memory code, which reads its first words first
 
 
 def _noise_table():
@@ -138,6 +139,7 @@ class Dump:
     car_phase: int
     code_frac: int
     sums: list  # VE, E, P, L, VL, noise as (i, q)
+    step_loaded: bool = False  # a set of this generation was loaded at the epoch that ends it
 
     def line(self):
         sums = " ".join(f"{value & MASK32:08x}" for pair in self.sums for value in pair)
@@ -192,6 +194,7 @@ class Slot:
         self.commit = None
         self.flip = None
         self.epoch_due = None
+        self.reported_load = False
 
     # COMMANDS
 
@@ -203,8 +206,10 @@ class Slot:
             self.commit = commit
         elif commit.enable and self.start_at is None:
             self.gen ^= 1
+            memory = self.banks[self.gen].get(0x00, 0) >> 20 & 1
+            delay = MEMORY_START_DELAY if memory else START_DELAY
             # The lane takes the commit while the receiver time still shows the window before.
-            earliest = commit.taken - 1 + START_DELAY
+            earliest = commit.taken - 1 + delay
             start = earliest
             if commit.flags & COMMIT_TIMED:
                 start = max(earliest, commit.not_before - self.lane.time_base)
@@ -282,19 +287,38 @@ class Slot:
         self.code_rate = code_rate & MASK32
         self.phase = (self.phase + sext(phase_step, 32)) & MASK64
 
+    def _targets_epoch(self, pending):
+        """0 when the update targets the current epoch, 1 when a later one, None to discard."""
+        if pending is None or pending.gen != self.gen:
+            return None
+        ahead = (pending.target - self.seq) & 0xFFFF
+        if ahead == 0:
+            return 0
+        return 1 if ahead < 0x8000 else None
+
+    def _loads_set(self):
+        """Whether the epoch that ends the current period loads a pending set. A stop loads
+        nothing, and a flip with reload NCO loads the bank's words in place of the set."""
+        flip = self.flip
+        if flip is not None and (not flip.enable or flip.flags & COMMIT_RELOAD_NCO):
+            return False
+        return self._targets_epoch(self.pending) == 0
+
     def _epoch(self, window):
         epoch_time = self.lane.time_base + window
-        seq = self.seq
+        reported = self.reported_load
         pending, self.pending = self.pending, None
-        match = False
-        if pending is not None and pending.gen == self.gen:
-            ahead = (pending.target - seq) & 0xFFFF
-            if ahead == 0:
-                match = True
-            elif ahead < 0x8000:
-                self.pending = pending
+        target = self._targets_epoch(pending)
+        match = target == 0
+        if target == 1:
+            self.pending = pending
 
         flip, self.flip = self.flip, None
+        loads = match and not (flip is not None
+                               and (not flip.enable or flip.flags & COMMIT_RELOAD_NCO))
+        # The dump that ends here already carries the outcome, so an update may not arrive
+        # between the dump and the load in the model.
+        assert loads == reported, f"slot {self.index} load at {window} differs from its dump"
         if flip is not None and not flip.enable:
             self.gen ^= 1
             self.running = False
@@ -460,6 +484,7 @@ class Slot:
             if self.block == cfg.int_len - 1:
                 flags |= FLAG_INTERVAL_END
         sums = [(self.acc[2 * tap], self.acc[2 * tap + 1]) for tap in range(6)]
+        self.reported_load = self._loads_set()
         return Dump(
             slot=self.index,
             gen=self.gen,
@@ -475,6 +500,7 @@ class Slot:
             car_phase=self.phase,
             code_frac=self.frac,
             sums=sums,
+            step_loaded=self.reported_load,
         )
 
 
