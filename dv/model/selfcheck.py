@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
 import argparse
+import math
 import pathlib
 import sys
 
@@ -8,7 +9,7 @@ import numpy as np
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
 
 import lane_cases  # noqa: E402
-from yfmodel import codes, composer, integ, lane, loop, signal  # noqa: E402
+from yfmodel import codes, composer, integ, kalman, lane, loop, signal  # noqa: E402
 
 MASK32 = lane.MASK32
 MASK64 = lane.MASK64
@@ -388,6 +389,147 @@ def check_memory_start():
         check(seen == [start], f"slot {slot} starts at window {start} (model {seen})")
 
 
+# CHANNEL FILTER CORRECTIONS
+
+
+# binary32 values, as the bank holds them
+FILTER_TS = kalman.float32(1.0 / 75e6)
+FILTER_BETA = kalman.float32(1.0 / 1540.0)
+
+
+def filter_bank(changes=None):
+    """Filter bank values, with changes keyed by word number."""
+    values = {kalman.CTRL: 1, kalman.SHAPE: 0, kalman.ISO_COUNT: 0, kalman.DATA: 0,
+              kalman.TS: FILTER_TS, kalman.CAR_FREQ: 1575.42e6, kalman.BETA: FILTER_BETA,
+              kalman.H0: 1e-21, kalman.HM2: 1e-24, kalman.Q_RATE: 0.1, kalman.Q_AMP: 1e-6,
+              kalman.Q_CODE: 1e-6, kalman.R20: 0.5, kalman.GATE: 0.0, kalman.E_OFFSET: 0.5,
+              kalman.L_OFFSET: -0.5, kalman.A_INIT: 0.5}
+    for index, variance in enumerate((0.01, 0.01, 0.01, 4.0, 1.0)):
+        values[kalman.P0_A + index] = variance
+    values.update(changes or {})
+    return kalman.param_values(kalman.param_words(values))
+
+
+def stored_filter(x, dphase, dfreq, t1):
+    model = kalman.ChannelFilter()
+    model.x = np.array(x, dtype=np.float64)
+    model.p = np.diag([0.01, 0.01, 0.01, 4.0, 1.0])
+    model.dphase, model.dfreq, model.t1 = dphase, dfreq, t1
+    model.valid = True
+    return model
+
+
+def predicted(x, t, phase_applied, freq_applied, freq_time):
+    """Steps 2 and 3 of the filter update written out for one state, without matrices."""
+    amp, tau, phase, freq, rate = x
+    lag = t - freq_time
+    return [amp,
+            tau + FILTER_BETA * (freq * t + rate * t * t / 2.0) - FILTER_BETA * freq_applied * lag,
+            phase + freq * t + rate * t * t / 2.0 - phase_applied - freq_applied * lag,
+            freq + rate * t - freq_applied,
+            rate]
+
+
+def nearest(value):
+    return int(np.rint(value))
+
+
+def check_filter_corrections():
+    """With a gate of 0 every scalar update fails, so the result is the predicted state, and the
+    corrections that the update subtracts show directly. The rows of the step_loaded table are
+    worked out here from the stored corrections and K."""
+    x = [0.5, 0.01, 0.1, 2.0, 0.5]
+    dphase, dfreq, t1 = 0.05, 3.0, 0.001
+    sums = [1000, -200, 3000, 400, 900, -100]
+    prm = filter_bank()
+    cases = (
+        ("loaded, K = 4", True, 4, 300000, dphase, dfreq, t1, 0.0),
+        ("missed, K = 4", False, 4, 300000, 0.0, dfreq, 2 * t1, 0.0),
+        ("missed, K = 1", False, 1, 75000, 0.0, 0.0, t1, dfreq),
+        ("loaded, K = 1", True, 1, 75000, dphase, dfreq, t1, 0.0),
+    )
+    for name, loaded, periods, samples, phase_applied, freq_applied, freq_time, carried in cases:
+        model = stored_filter(x, dphase, dfreq, t1)
+        t = samples * FILTER_TS
+        try:
+            result = model.update(prm, sums, samples, periods, False, step_loaded=loaded)
+        except TypeError as error:
+            check(False, f"filter with step_loaded, {name}: {error}")
+            continue
+        expected = predicted(x, t, phase_applied, freq_applied, freq_time)
+        good = result.fail == 0x3F and np.allclose(result.state, expected, rtol=0, atol=1e-12)
+        check(good, f"filter with step_loaded, {name}: predicted state")
+
+        # step 7 from the predicted state, which no scalar update changed
+        load_time = t / periods
+        phase_error = expected[2] + expected[3] * load_time + expected[4] * load_time ** 2 / 2
+        freq_error = expected[3] + expected[4] * load_time
+        phase_step = nearest(phase_error * 2.0 ** 32)
+        freq_step = nearest((freq_error - carried) * FILTER_TS * 2.0 ** 48)
+        kept = freq_step * 2.0 ** -48 / FILTER_TS + carried
+        check(result.phase_step == phase_step and result.freq_step == freq_step
+              and abs(model.dfreq - kept) < 1e-9 and model.t1 == load_time,
+              f"filter with step_loaded, {name}: steps {phase_step} and {freq_step}")
+
+    # after a start every correction is zero whatever the flag
+    model = stored_filter(x, dphase, dfreq, t1)
+    try:
+        result = model.update(prm, sums, 75000, 1, True, step_loaded=False)
+        expected = predicted([0.5, 0, 0, 0, 0], 75000 * FILTER_TS, 0.0, 0.0, 0.0)
+        check(np.allclose(result.state, expected, rtol=0, atol=1e-15),
+              "filter start ignores step_loaded")
+    except TypeError as error:
+        check(False, f"filter start ignores step_loaded: {error}")
+
+
+def check_filter_non_finite():
+    """A NaN or an infinity in x, P or the bank makes every scalar update fail here, and a failing
+    update leaves x and P at their predicted values, written out below from the spec's Phi and Q.
+    A positive infinity in P or S would pass the gate test, so the infinities here are negative."""
+    x = [0.5, 0.01, 0.1, 2.0, 0.5]
+    sums = [1000, -200, 3000, 400, 900, -100]
+    samples = 75000
+    t = samples * FILTER_TS
+    # rows of the transition as the spec writes it, column to factor, with no zero entries
+    phi = {0: {0: 1.0}, 1: {1: 1.0, 3: FILTER_BETA * t, 4: FILTER_BETA * t * t / 2},
+           2: {2: 1.0, 3: t, 4: t * t / 2}, 3: {3: 1.0, 4: t}, 4: {4: 1.0}}
+    cases = {
+        "NaN amplitude": ([math.nan] + x[1:], {}, None),
+        "infinite frequency error": (x[:3] + [math.inf, 0.5], {}, None),
+        "NaN in P": (x, {}, (3, math.nan)),
+        "an infinity in P": (x, {}, (0, -math.inf)),
+        "NaN gate": (x, {kalman.GATE: math.nan}, None),
+        "infinite gate": (x, {kalman.GATE: -math.inf}, None),
+        "NaN R20": (x, {kalman.R20: math.nan}, None),
+    }
+    for name, (state, changes, poison) in cases.items():
+        prm = filter_bank({kalman.GATE: 1e30, **changes})
+        model = stored_filter(state, 0.0, 0.0, 0.0)
+        if poison is not None:
+            model.p[poison[0], poison[0]] = poison[1]
+        before = model.p.tolist()
+        try:
+            with np.errstate(invalid="ignore", over="ignore"):
+                result = model.update(prm, sums, samples, 1, False)
+        except (ValueError, OverflowError) as error:
+            check(False, f"filter with {name}: {error}")
+            continue
+
+        x_expected = [sum(factor * state[k] for k, factor in phi[row].items()) for row in range(5)]
+        fc, qa = prm[kalman.CAR_FREQ], prm[kalman.Q_RATE]
+        qb = fc * fc * prm[kalman.H0] / 2
+        qd = 2 * math.pi ** 2 * fc * fc * prm[kalman.HM2]
+        q_phase = qb * t + qd * t ** 3 / 3 + qa * t ** 5 / 20
+        q_diag = [prm[kalman.Q_AMP] * t, FILTER_BETA ** 2 * q_phase + prm[kalman.Q_CODE] * t,
+                  q_phase, qd * t + qa * t ** 3 / 3, qa * t]
+        p_diag = [sum(first * before[j][k] * second for j, first in phi[row].items()
+                      for k, second in phi[row].items()) + q_diag[row] for row in range(5)]
+        same_x = np.allclose(result.state, x_expected, rtol=1e-12, atol=1e-15, equal_nan=True)
+        same_p = np.allclose(result.diag, p_diag, rtol=1e-12, atol=1e-15, equal_nan=True)
+        check(result.fail == 0x3F and same_x and same_p,
+              f"filter with {name}: every scalar update fails, x and P stay predicted")
+
+
 # MAIN
 
 
@@ -407,6 +549,8 @@ def main():
     check_loop_against_ref()
     check_step_loaded()
     check_memory_start()
+    check_filter_corrections()
+    check_filter_non_finite()
 
     failed = [name for passed, name in results if not passed]
     for name in failed:

@@ -89,13 +89,48 @@ def correlation(shape, u):
     return 0.0, 0.0
 
 
+def sine(value):
+    """sin, NaN for an infinite argument as in IEEE 754 rather than an exception."""
+    return math.sin(value) if math.isfinite(value) else math.nan
+
+
+def cosine(value):
+    return math.cos(value) if math.isfinite(value) else math.nan
+
+
+# Entries of the transition matrix that are not zero by its form, row and column. The prediction
+# multiplies only these, so that a NaN or an infinity in one state does not reach the others
+# through a zero entry (0 times infinity is NaN).
+TRANSITION_TERMS = tuple((row, row) for row in range(5)) + (
+    (CODE, FREQ), (CODE, RATE), (PHASE, FREQ), (PHASE, RATE), (FREQ, RATE))
+
+
+def transition(phi, value):
+    """phi times a state vector or matrix, over the entries of phi that its form allows."""
+    value = np.asarray(value, dtype=np.float64)
+    if np.all(np.isfinite(value)):
+        # the plain product keeps the rounding of finite values as it was
+        return phi @ value
+    out = np.zeros_like(value)
+    for row, column in TRANSITION_TERMS:
+        out[row] = out[row] + phi[row, column] * value[column]
+    return out
+
+
+def covariance_transition(phi, p):
+    """phi P phi', over the entries of phi that its form allows."""
+    if np.all(np.isfinite(p)):
+        return phi @ p @ phi.T
+    return transition(phi, transition(phi, p).T).T
+
+
 def sinc_and_slope(y):
     """sin(y)/y and its derivative, by series near zero to avoid cancellation."""
     if abs(y) < 1e-2:
         y2 = y * y
         return 1.0 - y2 / 6.0 + y2 * y2 / 120.0, -y / 3.0 + y * y2 / 30.0 - y * y2 * y2 / 840.0
-    s = math.sin(y) / y
-    return s, (math.cos(y) - s) / y
+    s = sine(y) / y
+    return s, (cosine(y) - s) / y
 
 
 @dataclass
@@ -134,8 +169,9 @@ class ChannelFilter:
         self.isolated = 0
         self.valid = True
 
-    def update(self, prm, sums, samples, periods, start):
-        """One update item. sums are the six integer interval sums E I, E Q, P I, P Q, L I, L Q."""
+    def update(self, prm, sums, samples, periods, start, step_loaded=True):
+        """One update item. sums are the six integer interval sums E I, E Q, P I, P Q, L I, L Q,
+        and step_loaded is the item flag that says whether the last update's set was loaded."""
         started = int(bool(start) or not self.valid)
         if started:
             self.start(prm)
@@ -159,13 +195,24 @@ class ChannelFilter:
         phi[PHASE, FREQ] = t
         phi[PHASE, RATE] = t * t / 2.0
         phi[FREQ, RATE] = t
-        x_pred = phi @ x
+        x_pred = transition(phi, x)
 
         # CORRECTIONS OF THE LAST LOAD EPOCH
-        lag = t - self.t1
-        x_pred[PHASE] = x_pred[PHASE] - self.dphase - self.dfreq * lag
-        x_pred[FREQ] = x_pred[FREQ] - self.dfreq
-        x_pred[CODE] = x_pred[CODE] - beta * self.dfreq * lag
+        # A phase step that missed its load epoch is lost. A missed frequency step reaches the
+        # NCO with the next set loaded, one period later above K = 1, or with this update's set
+        # at K = 1, where it is carried into this update's step.
+        t1 = self.t1
+        phase_applied, freq_applied, freq_time, freq_carried = self.dphase, self.dfreq, t1, 0.0
+        if not step_loaded:
+            phase_applied = 0.0
+            if periods > 1:
+                freq_time = 2.0 * t1
+            else:
+                freq_applied, freq_carried = 0.0, self.dfreq
+        lag = t - freq_time
+        x_pred[PHASE] = x_pred[PHASE] - phase_applied - freq_applied * lag
+        x_pred[FREQ] = x_pred[FREQ] - freq_applied
+        x_pred[CODE] = x_pred[CODE] - beta * freq_applied * lag
         qa = prm[Q_RATE]
         qb = fc * fc * prm[H0] / 2.0
         qd = 2.0 * math.pi ** 2 * fc * fc * prm[HM2]
@@ -182,17 +229,17 @@ class ChannelFilter:
         q[CODE, RATE] = beta * q[PHASE, RATE]
         q[AMP, AMP] = prm[Q_AMP] * t
         q = np.triu(q) + np.triu(q, 1).T
-        p = phi @ self.p @ phi.T + q
+        p = covariance_transition(phi, self.p) + q
 
         # MEASUREMENT MODEL
         amp, tau, ph, fr, ra = x_pred
-        t1 = self.t1
-        mean_phase = ph - fr * t / 2.0 + ra * t * t / 6.0 + (self.dphase * t1 - self.dfreq * t1 * t1 / 2.0) / t
-        mean_freq = fr - ra * t / 2.0 + self.dfreq * t1 / t
+        mean_phase = ph - fr * t / 2.0 + ra * t * t / 6.0 \
+            + (phase_applied * t1 - freq_applied * freq_time * freq_time / 2.0) / t
+        mean_freq = fr - ra * t / 2.0 + freq_applied * freq_time / t
         y = math.pi * mean_freq * t
         s, ds = sinc_and_slope(y)
-        c = math.cos(2.0 * math.pi * mean_phase)
-        sn = math.sin(2.0 * math.pi * mean_phase)
+        c = cosine(2.0 * math.pi * mean_phase)
+        sn = sine(2.0 * math.pi * mean_phase)
         offsets = {"E": prm[E_OFFSET], "P": 0.0, "L": prm[L_OFFSET]}
         rows = []
         for index, tap in enumerate(TAPS):
@@ -250,13 +297,13 @@ class ChannelFilter:
             dphi = x_upd[PHASE] + x_upd[FREQ] * t1 + x_upd[RATE] * t1 * t1 / 2.0
             dfr = x_upd[FREQ] + x_upd[RATE] * t1
             phase_step = round_step(dphi * 2.0 ** 32)
-            freq_step = round_step(dfr * ts * 2.0 ** 48)
+            freq_step = round_step((dfr - freq_carried) * ts * 2.0 ** 48)
         self.x = x_upd
         self.p = p
         self.count = count
         self.isolated = int(isolate)
         self.t1 = t1
         self.dphase = phase_step * 2.0 ** -32
-        self.dfreq = freq_step * 2.0 ** -48 / ts
+        self.dfreq = 0.0 if isolate else freq_step * 2.0 ** -48 / ts + freq_carried
         return Result(list(x_upd), list(np.diag(p)), fail, count, int(isolate), int(isolate),
                       phase_step, freq_step, started, margin)
