@@ -336,7 +336,8 @@ def check_step_loaded():
         if target in skipped[dump.slot]:
             return
         written[dump.slot].add((dump.gen, target))
-        words = (plans[dump.slot].car_freq, 0, plans[dump.slot].code_rate, 0x100 * dump.seq)
+        step = 0 if target % 4 == 0 else 0x100 * target  # some loads without a phase step
+        words = (plans[dump.slot].car_freq, 0, plans[dump.slot].code_rate, step)
         run.update(dump.epoch_time - run.time_base + 5, dump.slot,
                    lane.Update(dump.gen, target, words))
 
@@ -344,14 +345,16 @@ def check_step_loaded():
     run.run(windows)
     for slot in plans:
         dumps = [dump for dump in run.dumps if dump.slot == slot]
-        seen = [getattr(dump, "step_loaded", None) for dump in dumps]
+        seen = [(bool(dump.flags & getattr(lane, "FLAG_LOADED", 0)),
+                 bool(dump.flags & getattr(lane, "FLAG_STEPPED", 0))) for dump in dumps]
         expected = []
         for dump in dumps:
             after_flip = slot in flip_seq and dump.seq == flip_seq[slot] + 1
-            expected.append(dump.seq > 1 and not after_flip
-                            and (dump.gen, dump.seq) in written[slot])
+            load = dump.seq > 1 and not after_flip and (dump.gen, dump.seq) in written[slot]
+            expected.append((load, load and dump.seq % 4 != 0))
         check(len(dumps) > 30 and seen == expected,
-              f"slot {slot} dumps report the loads of {sum(expected)} of {len(dumps)} epochs")
+              f"slot {slot} dumps report the loads of {sum(load for load, _ in expected)} of "
+              f"{len(dumps)} epochs and their phase steps")
     check(flip_seq.get(2) is not None, "slot 2 flips")
 
     # slot 1 has intervals of four dumps, the first with seq 4j + 1
@@ -530,6 +533,76 @@ def check_filter_non_finite():
               f"filter with {name}: every scalar update fails, x and P stay predicted")
 
 
+# EXTENDED INTEGRATION RULES
+
+
+def integ_dump(seq, period, block, flags, prompt=(0, 0), samples=75000):
+    sums = [(0, 0), (0, 0), prompt, (0, 0), (0, 0), (0, 0)]
+    return lane.Dump(slot=0, gen=1, seq=seq, epoch_time=1000 * seq, samples=samples,
+                     period=period, block=block, sec=0, flags=flags, car_freq=0, code_rate=0,
+                     car_phase=0, code_frac=0, sums=sums)
+
+
+def check_integ_rules():
+    """FLL pairs across a stepped load, the step report of dropped first dumps and the clamps of
+    the transition search, each against sums worked out here from the dump values."""
+    loaded = getattr(lane, "FLAG_LOADED", 0)
+    stepped = getattr(lane, "FLAG_STEPPED", 0)
+    end = lane.FLAG_BLOCK_END | lane.FLAG_INTERVAL_END
+    shift = 24 - 16
+
+    # pilot at N = M = 1: each item holds the one pair that ends at its dump
+    rng = np.random.default_rng(9)
+    unit = integ.Integ(24, 8)
+    prompts = [tuple(int(value) for value in rng.integers(-30000, 30000, 2)) for _ in range(24)]
+    marks = [index % 3 == 1 for index in range(24)]  # loads with a phase step
+    good = stepped != 0
+    for index, (prompt, mark) in enumerate(zip(prompts, marks)):
+        flags = end | (lane.FLAG_START if index == 0 else 0) | (loaded | stepped if mark else 0)
+        item = unit.dump(0, integ_dump(index + 1, 0, 0, flags,
+                                       (prompt[0] << shift, prompt[1] << shift)))
+        cross = dot = 0
+        if index > 0 and not marks[index - 1]:
+            (q_i, q_q), (p_i, p_q) = prompts[index - 1], prompt
+            cross, dot = q_i * p_q - q_q * p_i, q_i * p_i + q_q * p_q
+        good &= item.fll_cross == cross and item.fll_dot == dot
+    check(good, "no FLL pair spans a load with a phase step")
+
+    # N = 2, M = 1: the second interval's first dump is dropped, so it reports no load
+    unit = integ.Integ(24, 8)
+    sequence = [(1, 0, lane.FLAG_START | loaded), (2, 1, end), (3, 0, loaded), (4, 1, end),
+                (6, 1, end | lane.FLAG_DROPPED), (7, 0, loaded), (8, 1, end), (9, 0, 0),
+                (10, 1, end)]
+    items = [unit.dump(0, integ_dump(seq, period, 0, flags)) for seq, period, flags in sequence]
+    reports = [getattr(item, "step_loaded", None) for item in items if item.kind == 1]
+    check(reports == [True, True, False, True, False],
+          f"step reports of intervals with a dropped first dump ({reports})")
+
+    # data channel, M = 2, blocks of many periods at ACC_WIDTH 20 (sums of 27 bits)
+    top = (1 << 19) - 1
+    cases = (("addition", 100, top, top), ("sign rule", 64, -(1 << 19), -(1 << 19)),
+             ("no clamp", 60, top, top))
+    for name, periods, first, second in cases:
+        unit = integ.Integ(20, 8)
+        unit.write_param(0, 1, 0x00, 1)
+        unit.write_param(0, 1, 0x01, 0)
+        seq = 0
+        for block, value in enumerate((first, second)):
+            for period in range(periods):
+                seq += 1
+                flags = lane.FLAG_START if seq == 1 else 0
+                if period == periods - 1:
+                    flags |= lane.FLAG_BLOCK_END | (lane.FLAG_INTERVAL_END if block == 1 else 0)
+                item = unit.dump(0, integ_dump(seq, 0 if period == 0 else 1 + period % 30,
+                                               block, flags, (value, 0)))
+        total = periods * (first + second)
+        limit = (1 << 26) - 1
+        expected_sum = min(abs(total), limit)
+        clamps = abs(total) > limit
+        check(item.kind == 1 and item.sums[4] == expected_sum and item.sum_sat == clamps,
+              f"transition search clamp by {name} sets the saturation flag: {clamps}")
+
+
 # MAIN
 
 
@@ -550,6 +623,7 @@ def main():
     check_step_loaded()
     check_memory_start()
     check_filter_corrections()
+    check_integ_rules()
     check_filter_non_finite()
 
     failed = [name for passed, name in results if not passed]

@@ -1,6 +1,6 @@
 from dataclasses import dataclass, field
 
-from .lane import FLAG_BLOCK_END, FLAG_INTERVAL_END, FLAG_START
+from .lane import FLAG_BLOCK_END, FLAG_INTERVAL_END, FLAG_LOADED, FLAG_START, FLAG_STEPPED
 
 BSUM_W = 40
 ISAMP_MAX = (1 << 24) - 1
@@ -39,19 +39,24 @@ def search(blocks):
 
 
 def combine(blocks, signs, width):
-    """Signed blocks added in order with clamping, then the sign rule on the prompt in-phase sum.
+    """Signed blocks added in order with clamping, then the sign rule on the prompt in-phase sum."""
+    return combine_clamped(blocks, signs, width)[:2]
 
-    These clamps leave the saturation flag alone, because only the block, interval and FLL
-    additions of the dump steps set it.
-    """
+
+def combine_clamped(blocks, signs, width):
+    """combine, and whether any of its additions or negations clamped."""
     sums = [0] * 12
+    clamped = False
     for sign, block in zip(signs, blocks):
         for index in range(12):
-            sums[index] = clamp(sums[index] + sign * block[index], width)[0]
+            sums[index], hit = clamp(sums[index] + sign * block[index], width)
+            clamped |= hit
     negated = len(blocks) > 1 and sums[4] < 0
     if negated:
-        sums = [clamp(-value, width)[0] for value in sums]
-    return sums, negated
+        pairs = [clamp(-value, width) for value in sums]
+        sums = [value for value, _ in pairs]
+        clamped |= any(hit for _, hit in pairs)
+    return sums, negated, clamped
 
 
 @dataclass
@@ -95,7 +100,7 @@ class IntegState:
     sat: bool = False
     loaded: bool = False  # step_loaded of the interval's first dump
     last_gen: int = None
-    prev: tuple = None  # prompt I, prompt Q, gen, seq
+    prev: tuple = None  # prompt I, prompt Q, gen, seq, long block closed, stepped
 
 
 class Integ:
@@ -147,7 +152,7 @@ class Integ:
             state.cross = state.dot = 0
             state.samples = state.periods = 0
             state.sat = False
-            state.loaded = dump.step_loaded
+            state.loaded = bool(dump.flags & FLAG_LOADED)
         state.last_gen = dump.gen
 
         # block sum
@@ -182,7 +187,7 @@ class Integ:
         prev = state.prev
         paired = (prev is not None and prev[2] == dump.gen
                   and prev[3] == (dump.seq - 1) & 0xFFFF and not start
-                  and not (data and prev[4]))
+                  and not prev[5] and not (data and prev[4]))
         if paired:
             q_i, q_q = prev[0], prev[1]
             state.cross, clamped = clamp(state.cross + (q_i * prompt_q - q_q * prompt_i), BSUM_W)
@@ -190,7 +195,8 @@ class Integ:
             state.dot, clamped = clamp(state.dot + (q_i * prompt_i + q_q * prompt_q), BSUM_W)
             state.sat |= clamped
         block_edge = bool(dump.flags & (FLAG_BLOCK_END | FLAG_INTERVAL_END)) and dump.period != 0
-        state.prev = (prompt_i, prompt_q, dump.gen, dump.seq, block_edge)
+        stepped = bool(dump.flags & FLAG_STEPPED)
+        state.prev = (prompt_i, prompt_q, dump.gen, dump.seq, block_edge, stepped)
 
         item = Item(channel=channel, gen=dump.gen, kind=0, dflags=dump.flags, seq=dump.seq,
                     epoch_time=dump.epoch_time, period=dump.period, block=dump.block,
@@ -202,7 +208,8 @@ class Integ:
             item.kind = 1
             if data:
                 item.hypothesis, signs = search(state.stored)
-                item.sums, item.negated = combine(state.stored, signs, width)
+                item.sums, item.negated, clamped = combine_clamped(state.stored, signs, width)
+                state.sat |= clamped
                 state.searched = state.stored
                 state.stored = []
             else:
@@ -215,4 +222,5 @@ class Integ:
             state.cross = state.dot = 0
             state.samples = state.periods = 0
             state.sat = False
+            state.loaded = False
         return item

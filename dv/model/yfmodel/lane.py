@@ -19,6 +19,8 @@ CHIP_VALUE = np.array([1, -1, 0], dtype=np.int64)  # chip bit 0, chip bit 1, no 
 TAP_NAMES = ("ve", "e", "p", "l", "vl")
 
 # dump flag bits, dump_flags_t packing
+FLAG_LOADED = 1 << 10
+FLAG_STEPPED = 1 << 9
 FLAG_START = 1 << 8
 FLAG_FLIP = 1 << 7
 FLAG_FINAL = 1 << 6
@@ -139,7 +141,6 @@ class Dump:
     car_phase: int
     code_frac: int
     sums: list  # VE, E, P, L, VL, noise as (i, q)
-    step_loaded: bool = False  # a set of this generation was loaded at the epoch that ends it
 
     def line(self):
         sums = " ".join(f"{value & MASK32:08x}" for pair in self.sums for value in pair)
@@ -194,7 +195,7 @@ class Slot:
         self.commit = None
         self.flip = None
         self.epoch_due = None
-        self.reported_load = False
+        self.reported_load = 0
 
     # COMMANDS
 
@@ -296,13 +297,18 @@ class Slot:
             return 0
         return 1 if ahead < 0x8000 else None
 
-    def _loads_set(self):
-        """Whether the epoch that ends the current period loads a pending set. A stop loads
-        nothing, and a flip with reload NCO loads the bank's words in place of the set."""
+    def _load_flags(self):
+        """loaded and stepped of the epoch that ends the current period. A stop loads nothing,
+        and a flip with reload NCO loads the bank's words in place of the set."""
         flip = self.flip
         if flip is not None and (not flip.enable or flip.flags & COMMIT_RELOAD_NCO):
-            return False
-        return self._targets_epoch(self.pending) == 0
+            return 0
+        if self._targets_epoch(self.pending) != 0:
+            return 0
+        pending = self.pending
+        use_b = pending.b_valid and self.lane.time_base + self.epoch_due >= pending.b_stamp
+        words = pending.set_b if use_b else pending.set_a
+        return FLAG_LOADED | (FLAG_STEPPED if words[3] & MASK32 else 0)
 
     def _epoch(self, window):
         epoch_time = self.lane.time_base + window
@@ -318,7 +324,8 @@ class Slot:
                                and (not flip.enable or flip.flags & COMMIT_RELOAD_NCO))
         # The dump that ends here already carries the outcome, so an update may not arrive
         # between the dump and the load in the model.
-        assert loads == reported, f"slot {self.index} load at {window} differs from its dump"
+        assert loads == bool(reported & FLAG_LOADED), \
+            f"slot {self.index} load at {window} differs from its dump"
         if flip is not None and not flip.enable:
             self.gen ^= 1
             self.running = False
@@ -484,7 +491,8 @@ class Slot:
             if self.block == cfg.int_len - 1:
                 flags |= FLAG_INTERVAL_END
         sums = [(self.acc[2 * tap], self.acc[2 * tap + 1]) for tap in range(6)]
-        self.reported_load = self._loads_set()
+        self.reported_load = self._load_flags()
+        flags |= self.reported_load
         return Dump(
             slot=self.index,
             gen=self.gen,
@@ -500,7 +508,6 @@ class Slot:
             car_phase=self.phase,
             code_frac=self.frac,
             sums=sums,
-            step_loaded=self.reported_load,
         )
 
 
