@@ -34,6 +34,12 @@ EV_LOCK = 0x05
 EV_ISOLATED = 0x06
 EV_CODE_LOADED = 0x08
 EV_HANDOVER = 0x09
+EV_ACQ_ABORTED = 0x0B
+
+HO_TRANSFERRED = 0
+HO_DISARMED = 1
+HO_REFUSED = 2
+HO_RATE_LIMIT = 71582788  # highest source code rate, 2^32/60 rounded down
 
 REJ_OPCODE = 0x01
 REJ_CHANNEL = 0x02
@@ -44,7 +50,11 @@ REJ_RANGE = 0x06
 REJ_HO_ARMED = 0x09
 REJ_HO_SOURCE = 0x0A
 REJ_HO_TARGET = 0x0B
+REJ_NOT_RUNNING = 0x0C
 REJ_ACQ_BUSY = 0x0D
+REJ_INCOMPLETE = 0x0E
+REJ_SHORT_CODE = 0x0F
+REJ_MODE = 0x10
 
 # units behind AIDING, HANDOVER and LATCH that the RTL has; the others answer NOT_BUILT
 ALL_UNITS = frozenset({"aiding", "handover", "latch"})
@@ -91,6 +101,13 @@ REG_HO_IF_SOURCE = 0x4024
 REG_HO_IF_TARGET = 0x4028
 REG_HO_TRANSFERS = 0x4030
 REG_HO_DISARMS = 0x4034
+REG_HO_REJECT_RANGE = 0x4038
+REG_HO_REJECT_SOURCE = 0x403C
+REG_HO_REJECT_TARGET = 0x4040
+REG_CTX_REJECT_INCOMPLETE = 0x9014
+REG_CTX_REJECT_SHORT_CODE = 0x9018
+REG_CTX_REJECT_MODE = 0x901C
+REG_CTRL = 0x0008
 REG_PPS_CTRL = 0x1010
 REG_PPS_CMP_LO = 0x1014
 REG_PPS_CMP_HI = 0x1018
@@ -112,6 +129,12 @@ FIRST_WINDOW_TIME = 1
 
 CODE_WORDS = 20480
 PARAM_WORDS = {0: 0x0D, 1: 0x05, 2: 0x10, 3: 0x0C, 4: 0x16}  # listed words per parameter unit
+
+# words a COMMIT needs written in the bank it activates, per unit, and the filter's in Kalman mode
+REQUIRED_WORDS = {0: 0x0D, 1: 0x05, 2: 0x10, 3: 0x09}
+KALMAN_WORDS = 0x16
+SHORT_CODE = 8  # shortest code that a flip switches from or to
+SHORT_MEMORY_FLIP = 64  # shortest code that flips to another memory code
 
 STEP_LOADED_WORD = 9  # thread input word of the step_loaded flag
 ONE_F32 = 0x3F800000
@@ -289,6 +312,9 @@ class Block:
         self.busy = [False] * self.channels
         self.reload_loop = [False] * self.channels
         self.reload_filter = [False] * self.channels
+        self.written = [[set(), set()] for _ in range(self.channels)]  # (unit, word) per bank
+        self.reject_counts = {REJ_INCOMPLETE: 0, REJ_SHORT_CODE: 0, REJ_MODE: 0}
+        self.ho_rejects = {REJ_RANGE: 0, REJ_HO_SOURCE: 0, REJ_HO_TARGET: 0}
         self.records = []
         self.trace = []  # (channel, item, result, composed) of every update item
         self.filter_trace = []  # (channel, item, filtered, bank words) of every Kalman item
@@ -306,7 +332,7 @@ class Block:
         self.registers = {REG_HO_RATIO: round(115 / 154 * 2 ** 32), REG_HO_IF_SOURCE: 0,
                           REG_HO_IF_TARGET: 0, REG_PPS_CTRL: 0, REG_PPS_CMP_LO: 0,
                           REG_PPS_CMP_HI: 0, REG_PPS_WIDTH: 7500000, REG_PPS_PERIOD: 75000000,
-                          REG_LATCH_CTRL: 0}
+                          REG_LATCH_CTRL: 0, REG_CTRL: 3}  # the testbench enables both bands
         self.updates = []  # (channel, window, pending update) of every lane write
         self.armed = None  # the armed hand-over
         self.transfer_due = None
@@ -340,6 +366,8 @@ class Block:
         if unit == 0 and word == 0x00:
             length = data & 0x3FFF
             return 1 <= length <= 10230
+        if unit == 0 and word in (0x01, 0x03):
+            return (data >> 14) & 0xF <= 14
         if unit == 0 and word == 0x07:
             n, m, sec_len = data & 0x1F, (data >> 5) & 7, (data >> 8) & 0x7F
             period, block, sec = (data >> 15) & 0x1F, (data >> 20) & 7, (data >> 23) & 0x7F
@@ -391,6 +419,8 @@ class Block:
                                     words[3], words[4], words[5])
         if acq.check_command(command):
             return self._reject(index, words, REJ_RANGE, window)
+        if not self.registers[REG_CTRL] & 1:
+            return self._reject(index, words, REJ_NOT_RUNNING, window)
         if self.acq_searches and window <= self.acq_searches[-1][3]:
             return self._reject(index, words, REJ_ACQ_BUSY, window)
         # busy until the record, at most the span, the capture and the search later
@@ -444,6 +474,9 @@ class Block:
         for offset, value in enumerate(data):
             addr = (first + offset) & 0xFFFF
             unit, word = addr >> 8, addr & 0xFF
+            self.written[channel][bank].add((unit, word))
+            if unit == 0 and word == 0x09:
+                self.written[channel][bank].add((3, 0x08))
             if unit == 0:
                 self.lanes[lane].write_param(slot, bank, word, value)
                 if word == 0x09:
@@ -459,12 +492,55 @@ class Block:
                 self.filter_banks[channel][bank][word] = value & MASK32
         return None
 
+    def _bank_field(self, channel, bank, unit, word):
+        lane, slot = divmod(channel, 8)
+        banks = {0: self.lanes[lane].slots[slot].banks, 1: self.integ.banks[channel],
+                 2: self.loop.banks[channel], 3: self.composer.banks[channel],
+                 4: self.filter_banks[channel]}[unit]
+        return banks[bank].get(word, 0)
+
+    def _bank_check(self, channel):
+        """Reject reason of the context store's bank checks for a COMMIT with enable set, or 0."""
+        active = self.gen[channel]
+        bank = active ^ 1
+        written = self.written[channel][bank]
+        kalman = self._bank_field(channel, bank, 4, 0x00) & 1
+        needed = [(unit, word) for unit, count in REQUIRED_WORDS.items() for word in range(count)]
+        if kalman:
+            needed += [(4, word) for word in range(KALMAN_WORDS)]
+        if not all(entry in written for entry in needed):
+            return REJ_INCOMPLETE
+
+        def code(which):
+            word = self._bank_field(channel, which, 0, 0x00)
+            return word & 0x3FFF, bool(word >> 20 & 1), word >> 14 & 0x3F
+
+        if self.running[channel]:
+            (old_length, old_memory, old_number), (new_length, new_memory, new_number) = \
+                code(active), code(bank)
+            other = new_memory and (not old_memory or old_number != new_number)
+            if min(old_length, new_length) < SHORT_CODE or (other and old_length < SHORT_MEMORY_FLIP):
+                return REJ_SHORT_CODE
+
+        data = self._bank_field(channel, bank, 1, 0x00) & 1
+        frame = self._bank_field(channel, bank, 0, 0x07)
+        periods, blocks = frame & 0x1F, frame >> 5 & 7
+        costas = self._bank_field(channel, bank, 2, 0x00) & 1
+        aided = self._bank_field(channel, bank, 3, 0x00) & 1
+        if data and periods == 1 and (blocks > 1 or not costas) or kalman and not aided:
+            return REJ_MODE
+        return 0
+
     def _commit(self, index, words, channel, argument, window):
         self.command_windows.append((channel, window))
         if self.busy[channel]:
             return self._reject(index, words, REJ_BUSY, window)
         flags = argument & 0x1F
         enable = bool(flags & COMMIT_ENABLE)
+        reason = self._bank_check(channel) if enable else 0
+        if reason:
+            self.reject_counts[reason] += 1
+            return self._reject(index, words, reason, window)
         if not enable and not self.running[channel]:
             self._event(EV_STOP_DONE, channel, 0, 0)
             return None
@@ -494,11 +570,16 @@ class Block:
         if self.armed is not None:
             return self._reject(index, words, REJ_HO_ARMED, window)
         if words[4] & 0x8000:
+            self.ho_rejects[REJ_RANGE] += 1
             return self._reject(index, words, REJ_RANGE, window)
         self.command_windows += [(source, window), (target, window)]
-        if not self.running[source] or self.busy[source]:
+        source_l5 = self._bank_field(source, self.gen[source], 0, 0x00) >> 22 & 1
+        if not self.running[source] or self.busy[source] or source_l5:
+            self.ho_rejects[REJ_HO_SOURCE] += 1
             return self._reject(index, words, REJ_HO_SOURCE, window)
-        if self.running[target] or self.busy[target]:
+        target_l5 = self._bank_field(target, self.gen[target] ^ 1, 0, 0x00) >> 22 & 1
+        if self.running[target] or self.busy[target] or not target_l5:
+            self.ho_rejects[REJ_HO_TARGET] += 1
             return self._reject(index, words, REJ_HO_TARGET, window)
         self.busy[target] = True
         self.reload_loop[target] = self.reload_filter[target] = False
@@ -518,7 +599,7 @@ class Block:
             self.ho_disarms += 1
             self.busy[armed["target"]] = False
             self.busy_windows.setdefault(armed["target"], []).append(epoch)
-            self._event(EV_HANDOVER, channel, 1, epoch, channel, armed["target"])
+            self._event(EV_HANDOVER, channel, HO_DISARMED, epoch, channel, armed["target"])
         elif epoch >= armed["not_before"] and epoch >= armed["armed_at"] + 8:
             self.armed = None
             self.transfer_due = (armed, window, epoch)
@@ -530,6 +611,12 @@ class Block:
         self.transfer_due = None
         source, target = armed["source"], armed["target"]
         slot = self.lanes[source // 8].slots[source % 8]
+        if slot.code_rate > HO_RATE_LIMIT:
+            self.ho_rejects[REJ_RANGE] += 1
+            self.busy[target] = False
+            self.busy_windows.setdefault(target, []).append(epoch)
+            self._event(EV_HANDOVER, source, HO_REFUSED, epoch, source, target)
+            return
         frac, rate, freq = slot.frac, slot.code_rate, slot.freq >> 32
         period, block, blocks = slot.period, slot.block, slot.cfg.blk_len
         target_slot = self.lanes[target // 8].slots[target % 8]
@@ -544,7 +631,7 @@ class Block:
             sec0=(bank.sec0 + (block * blocks + period) * armed["periods"]) % bank.sec_len)
         target_slot.start_handover(window + 2, values)
         self.ho_transfers += 1
-        self._event(EV_HANDOVER, source, 0, epoch, source, target)
+        self._event(EV_HANDOVER, source, HO_TRANSFERRED, epoch, source, target)
 
     def _latch(self, index, words, argument, window):
         if (words[0] >> 8) & 0xFF or argument >> 1:
@@ -602,7 +689,13 @@ class Block:
                         REG_AID_RECOMPOSED: counters.recomposed, REG_AID_ORDER: counters.order,
                         REG_AID_FULL: counters.full, REG_AID_NOT_RUNNING: counters.not_running})
         if "handover" in self.units:
-            out.update({REG_HO_TRANSFERS: self.ho_transfers, REG_HO_DISARMS: self.ho_disarms})
+            out.update({REG_HO_TRANSFERS: self.ho_transfers, REG_HO_DISARMS: self.ho_disarms,
+                        REG_HO_REJECT_RANGE: self.ho_rejects[REJ_RANGE],
+                        REG_HO_REJECT_SOURCE: self.ho_rejects[REJ_HO_SOURCE],
+                        REG_HO_REJECT_TARGET: self.ho_rejects[REJ_HO_TARGET]})
+        out.update({REG_CTX_REJECT_INCOMPLETE: self.reject_counts[REJ_INCOMPLETE],
+                    REG_CTX_REJECT_SHORT_CODE: self.reject_counts[REJ_SHORT_CODE],
+                    REG_CTX_REJECT_MODE: self.reject_counts[REJ_MODE]})
         if "latch" in self.units:
             out.update({REG_LATCH_COUNT: self.latch_count, REG_LATCH_OVERRUN: 0})
         return out
