@@ -9,7 +9,7 @@ import numpy as np
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
 
 import lane_cases  # noqa: E402
-from yfmodel import codes, composer, integ, kalman, lane, loop, signal  # noqa: E402
+from yfmodel import block, codes, composer, integ, kalman, lane, loop, records, signal  # noqa: E402
 
 MASK32 = lane.MASK32
 MASK64 = lane.MASK64
@@ -603,6 +603,145 @@ def check_integ_rules():
               f"transition search clamp by {name} sets the saturation flag: {clamps}")
 
 
+# COMMAND CHECKS
+
+
+def full_banks(code_word, rate=1 << 31, data=0, periods=1, blocks=1, costas=0, aided=0,
+               kalman_mode=None):
+    """Every parameter word of one channel by unit, zero where the value does not matter."""
+    lane_words = {word: 0 for word in range(0x0D)}
+    lane_words.update({0x00: code_word, 0x07: codes.frame_word(periods, blocks), 0x0A: rate})
+    banks = {0: lane_words, 1: {word: 0 for word in range(5)},
+             2: {word: 0 for word in range(0x10)}, 3: {word: 0 for word in range(0x0C)}}
+    banks[1][0x00] = data
+    banks[2][0x00] = costas
+    banks[3].update({0x00: aided, 0x04: 1 << 31, 0x05: (1 << 31) - 1, 0x06: 1 << 31,
+                     0x07: (1 << 31) - 1})
+    if kalman_mode is not None:
+        banks[4] = {word: 0 for word in range(kalman_mode)}
+        banks[4][0x00] = 1
+    return banks
+
+
+def bank_commands(channel, banks):
+    return [words for unit, bank in banks.items() for words in block.cfg_writes(channel, unit, bank)]
+
+
+def reject_events(model):
+    """(channel, reason, opcode) of every CMD_REJECT record, in command order."""
+    out = []
+    for record in model.records:
+        words = record.words
+        if record.record_class == records.CLASS_EVENT and words[0] >> 16 & 0xFF == block.EV_CMD_REJECT:
+            out.append((words[4], words[0] >> 8 & 0x7F, words[1] & 0xFFFF, words[5]))
+    return [entry[1:] for entry in sorted(out)]
+
+
+def check_command_rejects():
+    """COMMIT bank checks, hand-over band and rate checks and their counters in a short block run
+    on a zero signal. The expected reasons and counts are set by hand from the specification."""
+    gold = codes.code_word(1023)
+    l5 = codes.code_word(1023, band=1)
+    slow = lane_cases.word(0.02)  # 40 chips in 2,000 windows
+    commands = []
+
+    def at(window, words):
+        commands.append(block.Command(window, words))
+
+    banks = {
+        0: None,
+        1: full_banks(gold),
+        2: full_banks(gold, aided=1, kalman_mode=1),
+        3: full_banks(gold, data=1, periods=1, blocks=2, costas=1),
+        4: full_banks(gold, data=1, periods=1, blocks=1, costas=0),
+        5: full_banks(gold, aided=0, kalman_mode=0x16),
+        6: full_banks(gold),
+        7: full_banks(codes.code_word(40), rate=slow),
+        8: full_banks(gold),
+        10: full_banks(gold),
+        12: full_banks(l5),
+        13: full_banks(l5),
+    }
+    del banks[1][2][0x0F]  # one loop word missing
+    for channel, channel_banks in banks.items():
+        for words in bank_commands(channel, channel_banks or {}):
+            at(100, words)
+    for channel in (0, 1, 2, 3, 4, 5, 6, 7, 8, 12):
+        at(200, block.commit(channel, not_before=1000))
+    at(200, block.commit(9, enable=False))
+
+    # running channels flip to codes that are too short, or fine
+    memory = codes.code_word(1000, code_num=3, memory=True)
+    for channel, code_word in ((6, codes.code_word(5)), (7, memory), (8, memory)):
+        for words in bank_commands(channel, full_banks(code_word)):
+            at(6000, words)
+        at(6100, block.commit(channel, not_before=0))
+
+    # hand-overs: wrong target band, unwritten target, source on L5, offset, then a fast source
+    at(6200, block.handover(6, 10, 0, 0))
+    at(6210, block.handover(6, 11, 0, 0))
+    at(6220, block.handover(12, 13, 0, 0))
+    at(6230, block.handover(6, 13, 0, 0x8000))
+    at(6240, block.handover(6, 13, 8000, 0))
+
+    windows = 12000
+    zeros = np.zeros(windows, dtype=np.uint8)
+    model = block.Block(num_lanes=2)
+    try:
+        model.run(block.Scenario(zeros, zeros, commands))
+    except (AssertionError, ValueError) as error:
+        check(False, f"command check run: {error}")
+        return
+
+    commit, handover = block.OP_COMMIT, block.OP_HANDOVER
+    expected = [(0, block.REJ_INCOMPLETE, commit), (1, block.REJ_INCOMPLETE, commit),
+                (2, block.REJ_INCOMPLETE, commit), (3, block.REJ_MODE, commit),
+                (4, block.REJ_MODE, commit), (5, block.REJ_MODE, commit),
+                (6, block.REJ_SHORT_CODE, commit), (7, block.REJ_SHORT_CODE, commit),
+                (6, block.REJ_HO_TARGET, handover), (6, block.REJ_HO_TARGET, handover),
+                (12, block.REJ_HO_SOURCE, handover), (6, block.REJ_RANGE, handover)]
+    seen = reject_events(model)
+    check(seen == expected, f"COMMIT and HANDOVER rejects ({seen})")
+
+    # channel 6 has epochs at 1,000 + 2,046 k, and the first at or after 8,000 is refused
+    events = [record.words for record in model.records if record.record_class == records.CLASS_EVENT
+              and record.words[0] >> 16 & 0xFF == block.EV_HANDOVER]
+    check([(words[1], words[2], words[4], words[5]) for words in events] == [(2, 9184, 6, 13)],
+          f"hand-over refused for the source's code rate ({events})")
+    stops = [record.words for record in model.records if record.record_class == records.CLASS_EVENT
+             and record.words[0] >> 16 & 0xFF == block.EV_STOP_DONE]
+    check([words[0] >> 8 & 0x7F for words in stops] == [9], "a stop to a stopped channel is not checked")
+    done = {record.words[0] >> 8 & 0x7F for record in model.records
+            if record.record_class == records.CLASS_EVENT
+            and record.words[0] >> 16 & 0xFF == getattr(block, "EV_COMMIT_DONE", -1)}
+    check(done == {8}, f"a flip to a memory code from a long code completes ({sorted(done)})")
+
+    values = model.register_values()
+    counters = {name: values.get(getattr(block, name, -1)) for name in (
+        "REG_CTX_REJECT_INCOMPLETE", "REG_CTX_REJECT_SHORT_CODE", "REG_CTX_REJECT_MODE",
+        "REG_HO_REJECT_RANGE", "REG_HO_REJECT_SOURCE", "REG_HO_REJECT_TARGET")}
+    check(list(counters.values()) == [3, 2, 3, 2, 1, 2], f"reject counters ({counters})")
+
+
+def check_acq_band():
+    """ACQ_START with the L1 band disabled is rejected after the range check."""
+    windows = 600
+    zeros = np.zeros(windows, dtype=np.uint8)
+    good = block.raw_command(block.OP_ACQ_START, 0, 0, [1, 0, 500, 5, 1])
+    wide = block.raw_command(block.OP_ACQ_START, 0, 0, [1, 0, 500, 5, 11])
+    model = block.Block(num_lanes=2)
+    scenario = block.Scenario(zeros, zeros, [block.Command(100, good), block.Command(200, wide)])
+    scenario.reg_writes = [(0x0008, 2)]
+    try:
+        model.run(scenario)
+    except (AssertionError, ValueError) as error:
+        check(False, f"ACQ_START with the L1 band disabled: {error}")
+        return
+    seen = [reason for _, reason, _ in reject_events(model)]
+    expected = [getattr(block, "REJ_NOT_RUNNING", 0x0C), block.REJ_RANGE]
+    check(seen == expected, f"ACQ_START with the L1 band disabled ({seen})")
+
+
 # MAIN
 
 
@@ -624,6 +763,8 @@ def main():
     check_memory_start()
     check_filter_corrections()
     check_integ_rules()
+    check_command_rejects()
+    check_acq_band()
     check_filter_non_finite()
 
     failed = [name for passed, name in results if not passed]
