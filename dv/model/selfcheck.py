@@ -742,6 +742,46 @@ def check_acq_band():
     check(seen == expected, f"ACQ_START with the L1 band disabled ({seen})")
 
 
+# COMPOSER FILTER SUM
+
+
+def check_composer_fk():
+    """The sum of filter frequency steps saturates at the signed 50-bit range and marks the
+    pending update. The base term is set against Fk so that no word saturates."""
+    limit = (1 << 49) - 1
+    cases = (
+        ("Kalman step past the top", limit - 1000, 0, True, 5000, None, limit, True),
+        ("Kalman step inside", limit - 10000, 0, True, 5000, None, limit - 5000, False),
+        ("leaving Kalman mode past the bottom", -limit + (1 << 47), -(1 << 31), True, None,
+         (1 << 31) - 1, -limit - 1, True),
+    )
+    for name, start, loop_car, was_kalman, step, car_corr, expected_fk, expected_sat in cases:
+        unit = composer.Composer(1)
+        for word, value in ((0x04, 1 << 31), (0x05, (1 << 31) - 1), (0x06, 1 << 31),
+                            (0x07, (1 << 31) - 1)):
+            unit.write_param(0, 1, word, value)
+        state = unit.state[0]
+        state.active, state.gen, state.kalman = True, 1, was_kalman
+        state.loop_car = loop_car
+        state.filter_car = start
+        state.base_car = -start
+        item = integ.Item(channel=0, gen=1, kind=1, dflags=0, seq=5, epoch_time=100000, period=0,
+                          block=0, sec=0, car_freq=0, code_rate=0, car_phase=0, code_frac=0)
+        if step is not None:
+            filtered = type("Filtered", (), dict(kalman=True, freq_step=step, phase_step=0))()
+            result = loop.LoopResult(car_corr=0, code_corr=0)
+        else:
+            filtered = None
+            result = loop.LoopResult(car_corr=car_corr, code_corr=0)
+        try:
+            composed = unit.item(item, result, filtered)
+        except AssertionError as error:
+            check(False, f"composer Fk, {name}: {error}")
+            continue
+        check(state.filter_car == expected_fk and composed.sat == expected_sat,
+              f"composer Fk, {name}: {expected_fk}, saturated {expected_sat}")
+
+
 # MAIN
 
 
@@ -764,6 +804,7 @@ def main():
     check_filter_corrections()
     check_integ_rules()
     check_command_rejects()
+    check_composer_fk()
     check_acq_band()
     check_filter_non_finite()
 

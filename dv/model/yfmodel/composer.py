@@ -8,6 +8,7 @@ DONE_START = 1
 DONE_STOP = 2
 
 AID_WINDOW = 64  # prediction error of the epoch time, windows
+FK_BITS = 50  # width of the sum of filter frequency steps
 AID_DEPTH = 4
 
 AID_OK = 0
@@ -23,10 +24,6 @@ def signed32(value):
 
 def sat32(value):
     return max(-(1 << 31), min((1 << 31) - 1, value))
-
-
-def fits(value, bits):
-    return -(1 << (bits - 1)) <= value < 1 << (bits - 1)
 
 
 def clamp_signed(value, bits):
@@ -184,18 +181,20 @@ class Composer:
             state.loop_car = state.loop_code = state.filter_car = 0
             state.kalman = False
         kalman = item.kind == 1 and filtered is not None and filtered.kalman
+        filter_car = state.filter_car
         if kalman:
-            state.filter_car += signed32(filtered.freq_step)
+            filter_car += signed32(filtered.freq_step)
         elif item.kind == 1:
             if state.kalman:
-                state.filter_car += (state.loop_car - result.car_corr) * (1 << 16)
+                filter_car += (state.loop_car - result.car_corr) * (1 << 16)
             state.loop_car, state.loop_code = result.car_corr, result.code_corr
+        state.filter_car = clamp_signed(filter_car, FK_BITS)
+        filter_sat = state.filter_car != filter_car
         if item.kind == 1:
             state.kalman = kalman
             state.cn0 = result.cn0 & 0xFFFF
         elif start:
             state.cn0 = 0
-        assert fits(state.filter_car, 50), f"channel {item.channel} Fk out of its 50 bits"
 
         # aiding
         predicted = item.epoch_time + word(0x0B)
@@ -241,7 +240,7 @@ class Composer:
 
         (car_word, residue_car, car_sat), (code_word, residue_code, code_sat) = \
             words_of(doppler_a, code_a)
-        sat = car_sat or code_sat
+        sat = car_sat or code_sat or filter_sat
         phase_step = filtered.phase_step & 0xFFFFFFFF if kalman else 0
         set_a = (car_word & 0xFFFFFFFF, rate_a & 0xFFFFFFFF if entry_a else word(0x08),
                  code_word & 0xFFFFFFFF, phase_step)
