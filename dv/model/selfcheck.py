@@ -742,6 +742,31 @@ def check_acq_band():
     check(seen == expected, f"ACQ_START with the L1 band disabled ({seen})")
 
 
+def check_acq_abort():
+    """An abort in the capture and one in the search end their searches without a record, each
+    with an ACQ_ABORTED event that names the search and the phase."""
+    windows = 80000
+    zeros = np.zeros(windows, dtype=np.uint8)
+    command = block.raw_command(block.OP_ACQ_START, 0, 0, [1, 0, 500, 5, 1])
+    scenario = block.Scenario(zeros, zeros, [block.Command(100, command),
+                                             block.Command(2000, command)])
+    # the second search captures from about window 2,000 for 75,000 windows, then searches
+    scenario.acq_aborts = [1000, 78000]
+    model = block.Block(num_lanes=2)
+    try:
+        model.run(scenario)
+    except (AssertionError, ValueError) as error:
+        check(False, f"acquisition aborts: {error}")
+        return
+    code = getattr(block, "EV_ACQ_ABORTED", 0x0B)
+    events = [(record.words[1], record.words[2], record.words[4]) for record in model.records
+              if record.record_class == records.CLASS_EVENT and record.words[0] >> 16 & 0xFF == code]
+    found = [record for record in model.records
+             if record.record_class == records.CLASS_ACQUISITION]
+    check(events == [(1, 1000, 1), (2, 78000, 2)] and not found and not reject_events(model),
+          f"acquisition aborts in the capture and in the search ({events}, {len(found)} records)")
+
+
 # COMPOSER FILTER SUM
 
 
@@ -806,6 +831,7 @@ def main():
     check_command_rejects()
     check_composer_fk()
     check_acq_band()
+    check_acq_abort()
     check_filter_non_finite()
 
     failed = [name for passed, name in results if not passed]

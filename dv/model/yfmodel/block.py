@@ -70,6 +70,13 @@ ACQ_EARLY = 16
 ACQ_TIE = 0.98  # cells this close to the peak may win in the engine's integers
 ACQ_REGS = 0xB000
 
+# An abort in the capture ends the search within a few hundred cycles. One in the search drains
+# the pipelines in at most about 3 * 4,096 cycles, and the engine stays busy until its event is
+# taken. The model counts the engine busy for these many windows after the abort.
+ACQ_PHASE_CAPTURE = 1
+ACQ_PHASE_SEARCH = 2
+ACQ_DRAIN = {ACQ_PHASE_CAPTURE: 64, ACQ_PHASE_SEARCH: 1600}
+
 DONE_EVENT = {DONE_COMMIT: EV_COMMIT_DONE, DONE_START: EV_START_DONE, DONE_STOP: EV_STOP_DONE}
 
 # Windows from the host's doorbell to the lane taking the command. The block leaves this free,
@@ -276,6 +283,7 @@ class Scenario:
     code_memory: dict = field(default_factory=dict)  # host byte address to 32-bit word
     acq_writes: list = field(default_factory=list)  # (offset, data) in the acquisition window
     reg_writes: list = field(default_factory=list)  # (address, data) before the first window
+    acq_aborts: list = field(default_factory=list)  # receiver times of ACQ_CTRL[0] writes
 
 
 @dataclass
@@ -326,6 +334,8 @@ class Block:
         self.acq_number = 0
         self.acq_searches = []  # (search number, command, doorbell window, busy until)
         self.acq_regs = {}
+        self.acq_abort_times = []
+        self.acq_aborted = set()  # search numbers that end without a record
         self.restart_windows = []  # (channel, window) of executed RESTART commands
         self.aid_windows = []  # (channel, window) of accepted or rejected AIDING commands
         self.compositions = {}  # channel to the predicted epoch time of each composition
@@ -427,8 +437,30 @@ class Block:
         capture = -(-acq.DECIMATION_MODULUS * acq.FRAME * command.blocks // acq.DECIMATION_STEP)
         search = acq.FRAME * (command.bins * command.blocks + 4) // 8
         self.acq_number = (self.acq_number + 1) & 0xFFFF
-        self.acq_searches.append((self.acq_number, command, window,
-                                  window + ACQ_SPAN + capture + search))
+        busy = window + ACQ_SPAN + capture + search
+        abort = self._acq_abort(window, capture, search, busy)
+        if abort is not None:
+            time, phase = abort
+            self._event(EV_ACQ_ABORTED, 0, self.acq_number, time, phase, free_time=True)
+            self.acq_aborted.add(self.acq_number)
+            busy = time + ACQ_DRAIN[phase]
+        self.acq_searches.append((self.acq_number, command, window, busy))
+        return None
+
+    def _acq_abort(self, window, capture, search, busy):
+        """Time and phase of the first abort of a search accepted at window, or None. The first
+        captured window lies in the span that the records allow, so an abort must fall in the
+        capture for every first window of the span, or in the search for every one."""
+        doorbell = window - COMMAND_DELAY
+        earliest = doorbell - ACQ_EARLY
+        for time in sorted(self.acq_abort_times):
+            if time <= window + FIRST_WINDOW_TIME or time > busy:
+                continue
+            if time < earliest + capture:
+                return time, ACQ_PHASE_CAPTURE
+            assert earliest + ACQ_SPAN + capture <= time < earliest + capture + search // 2, \
+                f"abort at {time} too near the end of the capture or of the search"
+            return time, ACQ_PHASE_SEARCH
         return None
 
     def _acq_records(self, stream):
@@ -444,6 +476,8 @@ class Block:
         mask[0] = 0x0003FFFF  # flags 18 and 19 come from the pipelines' integers
         mask[4] = mask[7] = mask[8] = 0
         for number, command, window, _ in self.acq_searches:
+            if number in self.acq_aborted:
+                continue
             doorbell = window - COMMAND_DELAY
             for first in range(doorbell - ACQ_EARLY, doorbell - ACQ_EARLY + ACQ_SPAN):
                 start = first - FIRST_WINDOW_TIME
@@ -774,6 +808,7 @@ class Block:
         self.code_memory = dict(scenario.code_memory)
         for offset, data in scenario.acq_writes:
             self.acq_regs[offset] = data
+        self.acq_abort_times = list(scenario.acq_aborts)
         for address, data in scenario.reg_writes:
             if address in self.registers:
                 self.registers[address] = data & MASK32
