@@ -116,6 +116,8 @@ What is modelled:
   commits, pending updates and one sample pair per window, and produces every field of every dump
   and the late and drop counters. It is bit-exact. Samples between two epochs are processed as one
   NumPy vector, and saturation falls back to a scalar loop from the first sample that saturates.
+  Each dump carries the ``loaded`` and ``stepped`` flags of its own epoch, which the model decides
+  when it forms the dump, so an update must not arrive between a dump and its epoch's load.
 * ``signal.py`` is the float64 signal model: codes with BOC(1,1), secondary codes and data bits,
   carrier Doppler with rate, code Doppler, AWGN and 4-bit quantization into stream bytes. A sample
   is rounded to the nearest multiple of the quantization step and clipped to -8 to 7.
@@ -137,6 +139,10 @@ item is a pipeline matter that these cases do not test.
 * ``records.py`` formats the raw dump, tracking and event records as 32-bit words and 128-bit
   beats.
 
+The float64 channel filter ``kalman.py`` multiplies by the transition only over the entries that
+are not zero by its form, so a NaN or an infinity in one state does not reach the others through
+a zero entry. With finite values it keeps the plain matrix product and its rounding.
+
 The block model ``block.py`` chains these units and is described with the top-level testbench
 below. It also holds the units behind AIDING, HANDOVER and LATCH, written from the interface
 specification, sections "Aiding" (composer parameters), "L5 hand-over" and "Measurement latch":
@@ -154,7 +160,12 @@ specification, sections "Aiding" (composer parameters), "L5 hand-over" and "Meas
 commands with ``NOT_BUILT``. What is not modelled yet: the scheduler's timing, the ring writer's
 drop decisions, the pipelines' integers of the acquisition search (``acq.py`` takes the two
 transforms in float64), the ``LATCH_NOW`` and time-mark triggers, a skipped latch
-(``LATCH_OVERRUN``) and the hand-over's ``BUSY`` reject. The lane model treats its dump buffer as
+(``LATCH_OVERRUN``) and the hand-over's ``BUSY`` reject. The context store's bank checks follow
+every accepted CFG_WRITE, and a write of the lane's ``CAR_RATE`` counts as a write of the
+composer's ``CAR_RATE`` too, because it writes that word. The model assumes that the testbench
+enables both bands before the first command, unless the scenario writes ``CTRL``. An acquisition
+abort is given as a receiver time, and the model requires it to fall in the capture or in the
+search for every first window of the span. The lane model treats its dump buffer as
 always drained, so the drop counter stays zero.
 
 The self-check ``dv/model/selfcheck.py`` runs as the test ``model_selfcheck``. It checks:
@@ -172,7 +183,20 @@ The self-check ``dv/model/selfcheck.py`` runs as the test ``model_selfcheck``. I
   correlation of the same samples in phase (within 0.1 rad) and in gain (2.9 to 3.4, the
   carrier table's amplitude),
 * that an update item of extended integration holds the exact sum of its interval's dumps, the
-  CORDIC angle and gain against ``atan2``, and the composer's exact mean rate over 500 items.
+  CORDIC angle and gain against ``atan2``, and the composer's exact mean rate over 500 items,
+* the ``loaded`` and ``stepped`` flags of every dump against the update schedule of the case, with
+  late and skipped updates, steps of 0 and a flip, and the ``step_loaded`` flag of every update
+  item, also for an interval whose first dump was dropped,
+* the start window of memory-code and Gold starts, untimed and timed,
+* the filter's predicted state and steps for each row of the ``step_loaded`` table, worked out
+  from the stored corrections with every scalar update failing, and that a NaN or an infinity in
+  ``x``, ``P`` or the bank leaves ``x`` and ``P`` at their predicted values,
+* that no FLL pair spans a load with a phase step, and that clamps of the transition search set
+  the saturation flag,
+* the COMMIT rejects ``INCOMPLETE``, ``SHORT_CODE`` and ``MODE``, the hand-over's band rejects and
+  its refusal of a fast source, ``NOT_RUNNING`` for ACQ_START with the L1 band disabled, the
+  reject counters, and aborts in the capture and in the search,
+* that the composer's ``Fk`` stops at its 50-bit limits and marks the item saturated.
 
 Kalman engine and channel filter
 --------------------------------
