@@ -98,30 +98,25 @@ def cosine(value):
     return math.cos(value) if math.isfinite(value) else math.nan
 
 
-# Entries of the transition matrix that are not zero by its form, row and column. The prediction
-# multiplies only these, so that a NaN or an infinity in one state does not reach the others
-# through a zero entry (0 times infinity is NaN).
+# Entries of the transition matrix that are not zero by its form, row and column. The covariance
+# prediction multiplies only these, so that a NaN or an infinity in one element does not reach
+# the others through a zero entry (0 times infinity is NaN).
 TRANSITION_TERMS = tuple((row, row) for row in range(5)) + (
     (CODE, FREQ), (CODE, RATE), (PHASE, FREQ), (PHASE, RATE), (FREQ, RATE))
-
-
-def transition(phi, value):
-    """phi times a state vector or matrix, over the entries of phi that its form allows."""
-    value = np.asarray(value, dtype=np.float64)
-    if np.all(np.isfinite(value)):
-        # the plain product keeps the rounding of finite values as it was
-        return phi @ value
-    out = np.zeros_like(value)
-    for row, column in TRANSITION_TERMS:
-        out[row] = out[row] + phi[row, column] * value[column]
-    return out
 
 
 def covariance_transition(phi, p):
     """phi P phi', over the entries of phi that its form allows."""
     if np.all(np.isfinite(p)):
+        # the plain product keeps the rounding of finite values as it was
         return phi @ p @ phi.T
-    return transition(phi, transition(phi, p).T).T
+    rows = np.zeros_like(p)
+    for row, column in TRANSITION_TERMS:
+        rows[row] = rows[row] + phi[row, column] * p[column]
+    out = np.zeros_like(p)
+    for row, column in TRANSITION_TERMS:
+        out[:, row] = out[:, row] + rows[:, column] * phi[row, column]
+    return out
 
 
 def sinc_and_slope(y):
@@ -158,6 +153,7 @@ class ChannelFilter:
     count: int = 0
     isolated: int = 0
     valid: bool = False
+    bias: tuple = (0.0, 0.0, 0.0, 0.0)  # added to sin, cos, sinc and its slope, for error studies
 
     def start(self, prm):
         self.x = np.array([prm[A_INIT], 0.0, 0.0, 0.0, 0.0])
@@ -175,6 +171,14 @@ class ChannelFilter:
         started = int(bool(start) or not self.valid)
         if started:
             self.start(prm)
+
+        # CORRECTIONS THE NCO APPLIED IN THIS INTERVAL
+        if step_loaded:
+            dphase, dfreq, t_freq, carry = self.dphase, self.dfreq, self.t1, 0.0
+        elif periods > 1:
+            dphase, dfreq, t_freq, carry = 0.0, self.dfreq, 2.0 * self.t1, 0.0
+        else:
+            dphase, dfreq, t_freq, carry = 0.0, 0.0, self.t1, self.dfreq
         n = float(samples)
         ts = prm[TS]
         beta = prm[BETA]
@@ -195,24 +199,17 @@ class ChannelFilter:
         phi[PHASE, FREQ] = t
         phi[PHASE, RATE] = t * t / 2.0
         phi[FREQ, RATE] = t
-        x_pred = transition(phi, x)
+        # element by element as specified, so that a NaN or infinity stays in its own element
+        x_pred = x.copy()
+        x_pred[CODE] = x[CODE] + beta * x[FREQ] * t + beta * x[RATE] * t * t / 2.0
+        x_pred[PHASE] = x[PHASE] + x[FREQ] * t + x[RATE] * t * t / 2.0
+        x_pred[FREQ] = x[FREQ] + x[RATE] * t
 
         # CORRECTIONS OF THE LAST LOAD EPOCH
-        # A phase step that missed its load epoch is lost. A missed frequency step reaches the
-        # NCO with the next set loaded, one period later above K = 1, or with this update's set
-        # at K = 1, where it is carried into this update's step.
-        t1 = self.t1
-        phase_applied, freq_applied, freq_time, freq_carried = self.dphase, self.dfreq, t1, 0.0
-        if not step_loaded:
-            phase_applied = 0.0
-            if periods > 1:
-                freq_time = 2.0 * t1
-            else:
-                freq_applied, freq_carried = 0.0, self.dfreq
-        lag = t - freq_time
-        x_pred[PHASE] = x_pred[PHASE] - phase_applied - freq_applied * lag
-        x_pred[FREQ] = x_pred[FREQ] - freq_applied
-        x_pred[CODE] = x_pred[CODE] - beta * freq_applied * lag
+        lag = t - t_freq
+        x_pred[PHASE] = x_pred[PHASE] - dphase - dfreq * lag
+        x_pred[FREQ] = x_pred[FREQ] - dfreq
+        x_pred[CODE] = x_pred[CODE] - beta * dfreq * lag
         qa = prm[Q_RATE]
         qb = fc * fc * prm[H0] / 2.0
         qd = 2.0 * math.pi ** 2 * fc * fc * prm[HM2]
@@ -233,13 +230,15 @@ class ChannelFilter:
 
         # MEASUREMENT MODEL
         amp, tau, ph, fr, ra = x_pred
-        mean_phase = ph - fr * t / 2.0 + ra * t * t / 6.0 \
-            + (phase_applied * t1 - freq_applied * freq_time * freq_time / 2.0) / t
-        mean_freq = fr - ra * t / 2.0 + freq_applied * freq_time / t
+        t1 = self.t1
+        mean_phase = (ph - fr * t / 2.0 + ra * t * t / 6.0
+                      + (dphase * t1 - dfreq * t_freq * t_freq / 2.0) / t)
+        mean_freq = fr - ra * t / 2.0 + dfreq * t_freq / t
         y = math.pi * mean_freq * t
         s, ds = sinc_and_slope(y)
-        c = cosine(2.0 * math.pi * mean_phase)
-        sn = sine(2.0 * math.pi * mean_phase)
+        s, ds = s + self.bias[2], ds + self.bias[3]
+        c = cosine(2.0 * math.pi * mean_phase) + self.bias[1]
+        sn = sine(2.0 * math.pi * mean_phase) + self.bias[0]
         offsets = {"E": prm[E_OFFSET], "P": 0.0, "L": prm[L_OFFSET]}
         rows = []
         for index, tap in enumerate(TAPS):
@@ -297,13 +296,13 @@ class ChannelFilter:
             dphi = x_upd[PHASE] + x_upd[FREQ] * t1 + x_upd[RATE] * t1 * t1 / 2.0
             dfr = x_upd[FREQ] + x_upd[RATE] * t1
             phase_step = round_step(dphi * 2.0 ** 32)
-            freq_step = round_step((dfr - freq_carried) * ts * 2.0 ** 48)
+            freq_step = round_step((dfr - carry) * ts * 2.0 ** 48)
         self.x = x_upd
         self.p = p
         self.count = count
         self.isolated = int(isolate)
         self.t1 = t1
         self.dphase = phase_step * 2.0 ** -32
-        self.dfreq = 0.0 if isolate else freq_step * 2.0 ** -48 / ts + freq_carried
+        self.dfreq = 0.0 if isolate else freq_step * 2.0 ** -48 / ts + carry
         return Result(list(x_upd), list(np.diag(p)), fail, count, int(isolate), int(isolate),
                       phase_step, freq_step, started, margin)

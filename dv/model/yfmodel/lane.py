@@ -39,7 +39,7 @@ COMMIT_RELOAD_FILTER = 1 << 3
 COMMIT_TIMED = 1 << 4
 
 START_DELAY = 8  # windows from taking a start to the earliest start window
-MEMORY_START_DELAY = 64  # the same for a memory code, which reads its first words first
+START_DELAY_MEM = 64  # the same for a memory code, which reads three code-memory words first
 
 
 def _noise_table():
@@ -207,9 +207,8 @@ class Slot:
             self.commit = commit
         elif commit.enable and self.start_at is None:
             self.gen ^= 1
-            memory = self.banks[self.gen].get(0x00, 0) >> 20 & 1
-            delay = MEMORY_START_DELAY if memory else START_DELAY
             # The lane takes the commit while the receiver time still shows the window before.
+            delay = START_DELAY_MEM if (self.banks[self.gen].get(0, 0) >> 20) & 1 else START_DELAY
             earliest = commit.taken - 1 + delay
             start = earliest
             if commit.flags & COMMIT_TIMED:
