@@ -70,12 +70,12 @@ ACQ_EARLY = 16
 ACQ_TIE = 0.98  # cells this close to the peak may win in the engine's integers
 ACQ_REGS = 0xB000
 
-# An abort in the capture ends the search within a few hundred cycles. One in the search drains
-# the pipelines in at most about 3 * 4,096 cycles, and the engine stays busy until its event is
-# taken. The model counts the engine busy for these many windows after the abort.
+# An abort in the capture drains once the replica is loaded, about 800 cycles after the command.
+# One in the search drains within 4 * 4,096 + 16 cycles, and the engine stays busy until its
+# event is taken. The model counts the engine busy for these many windows after the abort.
 ACQ_PHASE_CAPTURE = 1
 ACQ_PHASE_SEARCH = 2
-ACQ_DRAIN = {ACQ_PHASE_CAPTURE: 64, ACQ_PHASE_SEARCH: 1600}
+ACQ_DRAIN = {ACQ_PHASE_CAPTURE: 128, ACQ_PHASE_SEARCH: 2100}
 
 DONE_EVENT = {DONE_COMMIT: EV_COMMIT_DONE, DONE_START: EV_START_DONE, DONE_STOP: EV_STOP_DONE}
 
