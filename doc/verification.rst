@@ -195,7 +195,8 @@ The self-check ``dv/model/selfcheck.py`` runs as the test ``model_selfcheck``. I
   the saturation flag,
 * the COMMIT rejects ``INCOMPLETE``, ``SHORT_CODE`` and ``MODE``, the hand-over's band rejects and
   its refusal of a fast source, ``NOT_RUNNING`` for ACQ_START with the L1 band disabled, the
-  reject counters, and aborts in the capture and in the search,
+  reject counters, aborts in the capture and in the search, and the CFG_WRITE ``PARAM`` rejects
+  past the end of each table and of a generator longer than 14 stages,
 * that the composer's ``Fk`` stops at its 50-bit limits and marks the item saturated.
 
 Kalman engine and channel filter

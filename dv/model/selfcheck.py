@@ -767,6 +767,26 @@ def check_acq_abort():
           f"acquisition aborts in the capture and in the search ({events}, {len(found)} records)")
 
 
+def check_cfg_write_range():
+    """CFG_WRITE past the end of a unit's table or with a generator longer than 14 stages is
+    rejected with PARAM, and the last word of each table is accepted."""
+    zeros = np.zeros(400, dtype=np.uint8)
+    cases = [((1 << 8) | 0x05, 0, True), ((1 << 8) | 0x04, 0, False),
+             ((3 << 8) | 0x0C, 0, True), ((3 << 8) | 0x0B, 0, False),
+             ((4 << 8) | 0x16, 0, True), ((4 << 8) | 0x15, 0, False),
+             ((2 << 8) | 0x10, 0, True), ((2 << 8) | 0x0F, 0, False),
+             (0x0D, 0, True), (0x0C, 0, False),
+             (0x01, codes.gen_ctrl_word(0x204, 15), True), (0x03, codes.gen_ctrl_word(0x3A6, 14), False)]
+    commands = [block.Command(100 + 10 * index, block.cfg_write(index, addr, [data]))
+                for index, (addr, data, _) in enumerate(cases)]
+    model = block.Block(num_lanes=2)
+    model.run(block.Scenario(zeros, zeros, commands))
+    seen = reject_events(model)
+    expected = [(index, block.REJ_PARAM, block.OP_CFG_WRITE)
+                for index, (_, _, rejected) in enumerate(cases) if rejected]
+    check(seen == expected, f"CFG_WRITE range rejects ({seen})")
+
+
 # COMPOSER FILTER SUM
 
 
@@ -832,6 +852,7 @@ def main():
     check_composer_fk()
     check_acq_band()
     check_acq_abort()
+    check_cfg_write_range()
     check_filter_non_finite()
 
     failed = [name for passed, name in results if not passed]
