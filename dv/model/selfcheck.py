@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
 import argparse
+import math
 import pathlib
 import sys
 
@@ -8,7 +9,7 @@ import numpy as np
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
 
 import lane_cases  # noqa: E402
-from yfmodel import codes, composer, integ, lane, loop, signal  # noqa: E402
+from yfmodel import block, codes, composer, integ, kalman, lane, loop, records, signal  # noqa: E402
 
 MASK32 = lane.MASK32
 MASK64 = lane.MASK64
@@ -299,6 +300,533 @@ def check_loop_against_ref():
     check(differing == 0, f"loop model against the loop designer's model ({differing} of 3000 differ)")
 
 
+# LOAD REPORTS AND START WINDOWS
+
+
+def check_step_loaded():
+    """The dump that ends an epoch reports whether a set of its generation was loaded there, and
+    an update item carries the report of its interval's first dump. The expected flags come from
+    the update schedule alone: an update written for epoch k is loaded there unless it is the
+    first epoch after a start or a flip, or the flip is a stop."""
+    code_len = 31
+    frames = {0: (1, 1), 1: (2, 2), 2: (1, 1)}
+    plans = {slot: lane_cases.Plan(codes.ca_lane_words(slot + 1, code_len),
+                                   codes.gold_chips(*codes.ca_generators(slot + 1), code_len),
+                                   lane_cases.word(0.5), lane_cases.word(0.001 * slot),
+                                   frame=(n, m, 1, 0, 0, 0))
+             for slot, (n, m) in frames.items()}
+    windows = 40 * 62 + 200
+    l1 = signal.band_stream([], windows + 64, 1.0, 1.0)
+    run = lane.LaneRun(24, 0x100, l1, np.zeros_like(l1))
+    starts = {slot: 10 + 3 * slot for slot in plans}
+    lane_cases.start_all(run, plans, starts)
+    skipped = {0: {5, 6, 11}, 1: {5, 9, 14}, 2: {7}}
+    written = {slot: set() for slot in plans}
+    flip_seq = {}
+
+    # slot 2 is reconfigured in mid-run, and its flip dump writes no update
+    run.params(700, 2, 0, plans[2].words())
+    run.commit(701, 2, lane.COMMIT_ENABLE)
+
+    def updater(run, dump):
+        if dump.flags & lane.FLAG_FLIP:
+            flip_seq[dump.slot] = dump.seq
+            return
+        target = (dump.seq + 1) & 0xFFFF
+        if target in skipped[dump.slot]:
+            return
+        written[dump.slot].add((dump.gen, target))
+        step = 0 if target % 4 == 0 else 0x100 * target  # some loads without a phase step
+        words = (plans[dump.slot].car_freq, 0, plans[dump.slot].code_rate, step)
+        run.update(dump.epoch_time - run.time_base + 5, dump.slot,
+                   lane.Update(dump.gen, target, words))
+
+    run.on_dump = updater
+    run.run(windows)
+    for slot in plans:
+        dumps = [dump for dump in run.dumps if dump.slot == slot]
+        seen = [(bool(dump.flags & getattr(lane, "FLAG_LOADED", 0)),
+                 bool(dump.flags & getattr(lane, "FLAG_STEPPED", 0))) for dump in dumps]
+        expected = []
+        for dump in dumps:
+            after_flip = slot in flip_seq and dump.seq == flip_seq[slot] + 1
+            load = dump.seq > 1 and not after_flip and (dump.gen, dump.seq) in written[slot]
+            expected.append((load, load and dump.seq % 4 != 0))
+        check(len(dumps) > 30 and seen == expected,
+              f"slot {slot} dumps report the loads of {sum(load for load, _ in expected)} of "
+              f"{len(dumps)} epochs and their phase steps")
+    check(flip_seq.get(2) is not None, "slot 2 flips")
+
+    # slot 1 has intervals of four dumps, the first with seq 4j + 1
+    unit = integ.Integ(24, 8)
+    items = [unit.dump(dump.slot, dump) for dump in run.dumps if dump.slot == 1]
+    updates = [item for item in items if item.kind == 1]
+    expected = [item.seq - 3 > 1 and (item.gen, item.seq - 3) in written[1] for item in updates]
+    seen = [getattr(item, "step_loaded", None) for item in updates]
+    check(len(updates) > 8 and seen == expected and not all(expected),
+          f"update items carry the first dump's load report over {len(updates)} intervals")
+    epochs = [getattr(item, "step_loaded", None) for item in items if item.kind == 0]
+    check(epochs and not any(epochs), "epoch items carry no load report")
+
+
+def check_memory_start():
+    """A start waits 64 windows for a memory code and 8 for a Gold code, counted from the window
+    before the one in which the lane takes the commit, and a timed start waits for the later of
+    that and its time."""
+    run = lane.LaneRun(24, 0x40, np.zeros(2000, dtype=np.uint8), np.zeros(2000, dtype=np.uint8))
+    chips = codes.e1_like_code(3)[:200]
+    memory = lane_cases.memory_plan(run, 3, chips, lane_cases.word(0.5), 0.0, boc=False)
+    gold = lane_cases.Plan(codes.ca_lane_words(1, 63),
+                           codes.gold_chips(*codes.ca_generators(1), 63),
+                           lane_cases.word(0.5), 0)
+    cases = {0: (memory, 100, 0), 1: (gold, 100, 0), 2: (memory, 100, 0x40 + 130),
+             3: (memory, 100, 0x40 + 180), 4: (gold, 100, 0x40 + 104)}
+    for slot, (plan, window, not_before) in cases.items():
+        run.params(window - 20, slot, 1, plan.words())
+        flags = lane.COMMIT_ENABLE | (lane.COMMIT_TIMED if not_before else 0)
+        run.commit(window, slot, flags, not_before)
+    run.run(1000)
+    expected = {0: 99 + 64, 1: 99 + 8, 2: 99 + 64, 3: 180, 4: 107}
+    for slot, start in expected.items():
+        seen = sorted(run.lane.slots[slot].start_phases)
+        check(seen == [start], f"slot {slot} starts at window {start} (model {seen})")
+
+
+# CHANNEL FILTER CORRECTIONS
+
+
+# binary32 values, as the bank holds them
+FILTER_TS = kalman.float32(1.0 / 75e6)
+FILTER_BETA = kalman.float32(1.0 / 1540.0)
+
+
+def filter_bank(changes=None):
+    """Filter bank values, with changes keyed by word number."""
+    values = {kalman.CTRL: 1, kalman.SHAPE: 0, kalman.ISO_COUNT: 0, kalman.DATA: 0,
+              kalman.TS: FILTER_TS, kalman.CAR_FREQ: 1575.42e6, kalman.BETA: FILTER_BETA,
+              kalman.H0: 1e-21, kalman.HM2: 1e-24, kalman.Q_RATE: 0.1, kalman.Q_AMP: 1e-6,
+              kalman.Q_CODE: 1e-6, kalman.R20: 0.5, kalman.GATE: 0.0, kalman.E_OFFSET: 0.5,
+              kalman.L_OFFSET: -0.5, kalman.A_INIT: 0.5}
+    for index, variance in enumerate((0.01, 0.01, 0.01, 4.0, 1.0)):
+        values[kalman.P0_A + index] = variance
+    values.update(changes or {})
+    return kalman.param_values(kalman.param_words(values))
+
+
+def stored_filter(x, dphase, dfreq, t1):
+    model = kalman.ChannelFilter()
+    model.x = np.array(x, dtype=np.float64)
+    model.p = np.diag([0.01, 0.01, 0.01, 4.0, 1.0])
+    model.dphase, model.dfreq, model.t1 = dphase, dfreq, t1
+    model.valid = True
+    return model
+
+
+def predicted(x, t, phase_applied, freq_applied, freq_time):
+    """Steps 2 and 3 of the filter update written out for one state, without matrices."""
+    amp, tau, phase, freq, rate = x
+    lag = t - freq_time
+    return [amp,
+            tau + FILTER_BETA * (freq * t + rate * t * t / 2.0) - FILTER_BETA * freq_applied * lag,
+            phase + freq * t + rate * t * t / 2.0 - phase_applied - freq_applied * lag,
+            freq + rate * t - freq_applied,
+            rate]
+
+
+def nearest(value):
+    return int(np.rint(value))
+
+
+def check_filter_corrections():
+    """With a gate of 0 every scalar update fails, so the result is the predicted state, and the
+    corrections that the update subtracts show directly. The rows of the step_loaded table are
+    worked out here from the stored corrections and K."""
+    x = [0.5, 0.01, 0.1, 2.0, 0.5]
+    dphase, dfreq, t1 = 0.05, 3.0, 0.001
+    sums = [1000, -200, 3000, 400, 900, -100]
+    prm = filter_bank()
+    cases = (
+        ("loaded, K = 4", True, 4, 300000, dphase, dfreq, t1, 0.0),
+        ("missed, K = 4", False, 4, 300000, 0.0, dfreq, 2 * t1, 0.0),
+        ("missed, K = 1", False, 1, 75000, 0.0, 0.0, t1, dfreq),
+        ("loaded, K = 1", True, 1, 75000, dphase, dfreq, t1, 0.0),
+    )
+    for name, loaded, periods, samples, phase_applied, freq_applied, freq_time, carried in cases:
+        model = stored_filter(x, dphase, dfreq, t1)
+        t = samples * FILTER_TS
+        try:
+            result = model.update(prm, sums, samples, periods, False, step_loaded=loaded)
+        except TypeError as error:
+            check(False, f"filter with step_loaded, {name}: {error}")
+            continue
+        expected = predicted(x, t, phase_applied, freq_applied, freq_time)
+        good = result.fail == 0x3F and np.allclose(result.state, expected, rtol=0, atol=1e-12)
+        check(good, f"filter with step_loaded, {name}: predicted state")
+
+        # step 7 from the predicted state, which no scalar update changed
+        load_time = t / periods
+        phase_error = expected[2] + expected[3] * load_time + expected[4] * load_time ** 2 / 2
+        freq_error = expected[3] + expected[4] * load_time
+        phase_step = nearest(phase_error * 2.0 ** 32)
+        freq_step = nearest((freq_error - carried) * FILTER_TS * 2.0 ** 48)
+        kept = freq_step * 2.0 ** -48 / FILTER_TS + carried
+        check(result.phase_step == phase_step and result.freq_step == freq_step
+              and abs(model.dfreq - kept) < 1e-9 and model.t1 == load_time,
+              f"filter with step_loaded, {name}: steps {phase_step} and {freq_step}")
+
+    # after a start every correction is zero whatever the flag
+    model = stored_filter(x, dphase, dfreq, t1)
+    try:
+        result = model.update(prm, sums, 75000, 1, True, step_loaded=False)
+        expected = predicted([0.5, 0, 0, 0, 0], 75000 * FILTER_TS, 0.0, 0.0, 0.0)
+        check(np.allclose(result.state, expected, rtol=0, atol=1e-15),
+              "filter start ignores step_loaded")
+    except TypeError as error:
+        check(False, f"filter start ignores step_loaded: {error}")
+
+
+def check_filter_non_finite():
+    """A NaN or an infinity in x, P or the bank makes every scalar update fail here, and a failing
+    update leaves x and P at their predicted values, written out below from the spec's Phi and Q.
+    A positive infinity in P or S would pass the gate test, so the infinities here are negative."""
+    x = [0.5, 0.01, 0.1, 2.0, 0.5]
+    sums = [1000, -200, 3000, 400, 900, -100]
+    samples = 75000
+    t = samples * FILTER_TS
+    # rows of the transition as the spec writes it, column to factor, with no zero entries
+    phi = {0: {0: 1.0}, 1: {1: 1.0, 3: FILTER_BETA * t, 4: FILTER_BETA * t * t / 2},
+           2: {2: 1.0, 3: t, 4: t * t / 2}, 3: {3: 1.0, 4: t}, 4: {4: 1.0}}
+    cases = {
+        "NaN amplitude": ([math.nan] + x[1:], {}, None),
+        "infinite frequency error": (x[:3] + [math.inf, 0.5], {}, None),
+        "NaN in P": (x, {}, (3, math.nan)),
+        "an infinity in P": (x, {}, (0, -math.inf)),
+        "NaN gate": (x, {kalman.GATE: math.nan}, None),
+        "infinite gate": (x, {kalman.GATE: -math.inf}, None),
+        "NaN R20": (x, {kalman.R20: math.nan}, None),
+    }
+    for name, (state, changes, poison) in cases.items():
+        prm = filter_bank({kalman.GATE: 1e30, **changes})
+        model = stored_filter(state, 0.0, 0.0, 0.0)
+        if poison is not None:
+            model.p[poison[0], poison[0]] = poison[1]
+        before = model.p.tolist()
+        try:
+            with np.errstate(invalid="ignore", over="ignore"):
+                result = model.update(prm, sums, samples, 1, False)
+        except (ValueError, OverflowError) as error:
+            check(False, f"filter with {name}: {error}")
+            continue
+
+        x_expected = [sum(factor * state[k] for k, factor in phi[row].items()) for row in range(5)]
+        fc, qa = prm[kalman.CAR_FREQ], prm[kalman.Q_RATE]
+        qb = fc * fc * prm[kalman.H0] / 2
+        qd = 2 * math.pi ** 2 * fc * fc * prm[kalman.HM2]
+        q_phase = qb * t + qd * t ** 3 / 3 + qa * t ** 5 / 20
+        q_diag = [prm[kalman.Q_AMP] * t, FILTER_BETA ** 2 * q_phase + prm[kalman.Q_CODE] * t,
+                  q_phase, qd * t + qa * t ** 3 / 3, qa * t]
+        p_diag = [sum(first * before[j][k] * second for j, first in phi[row].items()
+                      for k, second in phi[row].items()) + q_diag[row] for row in range(5)]
+        same_x = np.allclose(result.state, x_expected, rtol=1e-12, atol=1e-15, equal_nan=True)
+        same_p = np.allclose(result.diag, p_diag, rtol=1e-12, atol=1e-15, equal_nan=True)
+        check(result.fail == 0x3F and same_x and same_p,
+              f"filter with {name}: every scalar update fails, x and P stay predicted")
+
+
+# EXTENDED INTEGRATION RULES
+
+
+def integ_dump(seq, period, block, flags, prompt=(0, 0), samples=75000):
+    sums = [(0, 0), (0, 0), prompt, (0, 0), (0, 0), (0, 0)]
+    return lane.Dump(slot=0, gen=1, seq=seq, epoch_time=1000 * seq, samples=samples,
+                     period=period, block=block, sec=0, flags=flags, car_freq=0, code_rate=0,
+                     car_phase=0, code_frac=0, sums=sums)
+
+
+def check_integ_rules():
+    """FLL pairs across a stepped load, the step report of dropped first dumps and the clamps of
+    the transition search, each against sums worked out here from the dump values."""
+    loaded = getattr(lane, "FLAG_LOADED", 0)
+    stepped = getattr(lane, "FLAG_STEPPED", 0)
+    end = lane.FLAG_BLOCK_END | lane.FLAG_INTERVAL_END
+    shift = 24 - 16
+
+    # pilot at N = M = 1: each item holds the one pair that ends at its dump
+    rng = np.random.default_rng(9)
+    unit = integ.Integ(24, 8)
+    prompts = [tuple(int(value) for value in rng.integers(-30000, 30000, 2)) for _ in range(24)]
+    marks = [index % 3 == 1 for index in range(24)]  # loads with a phase step
+    good = stepped != 0
+    for index, (prompt, mark) in enumerate(zip(prompts, marks)):
+        flags = end | (lane.FLAG_START if index == 0 else 0) | (loaded | stepped if mark else 0)
+        item = unit.dump(0, integ_dump(index + 1, 0, 0, flags,
+                                       (prompt[0] << shift, prompt[1] << shift)))
+        cross = dot = 0
+        if index > 0 and not marks[index - 1]:
+            (q_i, q_q), (p_i, p_q) = prompts[index - 1], prompt
+            cross, dot = q_i * p_q - q_q * p_i, q_i * p_i + q_q * p_q
+        good &= item.fll_cross == cross and item.fll_dot == dot
+    check(good, "no FLL pair spans a load with a phase step")
+
+    # N = 2, M = 1: the second interval's first dump is dropped, so it reports no load
+    unit = integ.Integ(24, 8)
+    sequence = [(1, 0, lane.FLAG_START | loaded), (2, 1, end), (3, 0, loaded), (4, 1, end),
+                (6, 1, end | lane.FLAG_DROPPED), (7, 0, loaded), (8, 1, end), (9, 0, 0),
+                (10, 1, end)]
+    items = [unit.dump(0, integ_dump(seq, period, 0, flags)) for seq, period, flags in sequence]
+    reports = [getattr(item, "step_loaded", None) for item in items if item.kind == 1]
+    check(reports == [True, True, False, True, False],
+          f"step reports of intervals with a dropped first dump ({reports})")
+
+    # data channel, M = 2, blocks of many periods at ACC_WIDTH 20 (sums of 27 bits)
+    top = (1 << 19) - 1
+    cases = (("addition", 100, top, top), ("sign rule", 64, -(1 << 19), -(1 << 19)),
+             ("no clamp", 60, top, top))
+    for name, periods, first, second in cases:
+        unit = integ.Integ(20, 8)
+        unit.write_param(0, 1, 0x00, 1)
+        unit.write_param(0, 1, 0x01, 0)
+        seq = 0
+        for block, value in enumerate((first, second)):
+            for period in range(periods):
+                seq += 1
+                flags = lane.FLAG_START if seq == 1 else 0
+                if period == periods - 1:
+                    flags |= lane.FLAG_BLOCK_END | (lane.FLAG_INTERVAL_END if block == 1 else 0)
+                item = unit.dump(0, integ_dump(seq, 0 if period == 0 else 1 + period % 30,
+                                               block, flags, (value, 0)))
+        total = periods * (first + second)
+        limit = (1 << 26) - 1
+        expected_sum = min(abs(total), limit)
+        clamps = abs(total) > limit
+        check(item.kind == 1 and item.sums[4] == expected_sum and item.sum_sat == clamps,
+              f"transition search clamp by {name} sets the saturation flag: {clamps}")
+
+
+# COMMAND CHECKS
+
+
+def full_banks(code_word, rate=1 << 31, data=0, periods=1, blocks=1, costas=0, aided=0,
+               kalman_mode=None):
+    """Every parameter word of one channel by unit, zero where the value does not matter."""
+    lane_words = {word: 0 for word in range(0x0D)}
+    lane_words.update({0x00: code_word, 0x07: codes.frame_word(periods, blocks), 0x0A: rate})
+    banks = {0: lane_words, 1: {word: 0 for word in range(5)},
+             2: {word: 0 for word in range(0x10)}, 3: {word: 0 for word in range(0x0C)}}
+    banks[1][0x00] = data
+    banks[2][0x00] = costas
+    banks[3].update({0x00: aided, 0x04: 1 << 31, 0x05: (1 << 31) - 1, 0x06: 1 << 31,
+                     0x07: (1 << 31) - 1})
+    if kalman_mode is not None:
+        banks[4] = {word: 0 for word in range(kalman_mode)}
+        banks[4][0x00] = 1
+    return banks
+
+
+def bank_commands(channel, banks):
+    return [words for unit, bank in banks.items() for words in block.cfg_writes(channel, unit, bank)]
+
+
+def reject_events(model):
+    """(channel, reason, opcode) of every CMD_REJECT record, in command order."""
+    out = []
+    for record in model.records:
+        words = record.words
+        if record.record_class == records.CLASS_EVENT and words[0] >> 16 & 0xFF == block.EV_CMD_REJECT:
+            out.append((words[4], words[0] >> 8 & 0x7F, words[1] & 0xFFFF, words[5]))
+    return [entry[1:] for entry in sorted(out)]
+
+
+def check_command_rejects():
+    """COMMIT bank checks, hand-over band and rate checks and their counters in a short block run
+    on a zero signal. The expected reasons and counts are set by hand from the specification."""
+    gold = codes.code_word(1023)
+    l5 = codes.code_word(1023, band=1)
+    slow = lane_cases.word(0.02)  # 40 chips in 2,000 windows
+    commands = []
+
+    def at(window, words):
+        commands.append(block.Command(window, words))
+
+    banks = {
+        0: None,
+        1: full_banks(gold),
+        2: full_banks(gold, aided=1, kalman_mode=1),
+        3: full_banks(gold, data=1, periods=1, blocks=2, costas=1),
+        4: full_banks(gold, data=1, periods=1, blocks=1, costas=0),
+        5: full_banks(gold, aided=0, kalman_mode=0x16),
+        6: full_banks(gold),
+        7: full_banks(codes.code_word(40), rate=slow),
+        8: full_banks(gold),
+        10: full_banks(gold),
+        12: full_banks(l5),
+        13: full_banks(l5),
+    }
+    del banks[1][2][0x0F]  # one loop word missing
+    for channel, channel_banks in banks.items():
+        for words in bank_commands(channel, channel_banks or {}):
+            at(100, words)
+    for channel in (0, 1, 2, 3, 4, 5, 6, 7, 8, 12):
+        at(200, block.commit(channel, not_before=1000))
+    at(200, block.commit(9, enable=False))
+
+    # running channels flip to codes that are too short, or fine
+    memory = codes.code_word(1000, code_num=3, memory=True)
+    for channel, code_word in ((6, codes.code_word(5)), (7, memory), (8, memory)):
+        for words in bank_commands(channel, full_banks(code_word)):
+            at(6000, words)
+        at(6100, block.commit(channel, not_before=0))
+
+    # hand-overs: wrong target band, unwritten target, source on L5, offset, then a fast source
+    at(6200, block.handover(6, 10, 0, 0))
+    at(6210, block.handover(6, 11, 0, 0))
+    at(6220, block.handover(12, 13, 0, 0))
+    at(6230, block.handover(6, 13, 0, 0x8000))
+    at(6240, block.handover(6, 13, 8000, 0))
+
+    windows = 12000
+    zeros = np.zeros(windows, dtype=np.uint8)
+    model = block.Block(num_lanes=2)
+    try:
+        model.run(block.Scenario(zeros, zeros, commands))
+    except (AssertionError, ValueError) as error:
+        check(False, f"command check run: {error}")
+        return
+
+    commit, handover = block.OP_COMMIT, block.OP_HANDOVER
+    expected = [(0, block.REJ_INCOMPLETE, commit), (1, block.REJ_INCOMPLETE, commit),
+                (2, block.REJ_INCOMPLETE, commit), (3, block.REJ_MODE, commit),
+                (4, block.REJ_MODE, commit), (5, block.REJ_MODE, commit),
+                (6, block.REJ_SHORT_CODE, commit), (7, block.REJ_SHORT_CODE, commit),
+                (6, block.REJ_HO_TARGET, handover), (6, block.REJ_HO_TARGET, handover),
+                (12, block.REJ_HO_SOURCE, handover), (6, block.REJ_RANGE, handover)]
+    seen = reject_events(model)
+    check(seen == expected, f"COMMIT and HANDOVER rejects ({seen})")
+
+    # channel 6 has epochs at 1,000 + 2,046 k, and the first at or after 8,000 is refused
+    events = [record.words for record in model.records if record.record_class == records.CLASS_EVENT
+              and record.words[0] >> 16 & 0xFF == block.EV_HANDOVER]
+    check([(words[1], words[2], words[4], words[5]) for words in events] == [(2, 9184, 6, 13)],
+          f"hand-over refused for the source's code rate ({events})")
+    stops = [record.words for record in model.records if record.record_class == records.CLASS_EVENT
+             and record.words[0] >> 16 & 0xFF == block.EV_STOP_DONE]
+    check([words[0] >> 8 & 0x7F for words in stops] == [9], "a stop to a stopped channel is not checked")
+    done = {record.words[0] >> 8 & 0x7F for record in model.records
+            if record.record_class == records.CLASS_EVENT
+            and record.words[0] >> 16 & 0xFF == getattr(block, "EV_COMMIT_DONE", -1)}
+    check(done == {8}, f"a flip to a memory code from a long code completes ({sorted(done)})")
+
+    values = model.register_values()
+    counters = {name: values.get(getattr(block, name, -1)) for name in (
+        "REG_CTX_REJECT_INCOMPLETE", "REG_CTX_REJECT_SHORT_CODE", "REG_CTX_REJECT_MODE",
+        "REG_HO_REJECT_RANGE", "REG_HO_REJECT_SOURCE", "REG_HO_REJECT_TARGET")}
+    check(list(counters.values()) == [3, 2, 3, 2, 1, 2], f"reject counters ({counters})")
+
+
+def check_acq_band():
+    """ACQ_START with the L1 band disabled is rejected after the range check."""
+    windows = 600
+    zeros = np.zeros(windows, dtype=np.uint8)
+    good = block.raw_command(block.OP_ACQ_START, 0, 0, [1, 0, 500, 5, 1])
+    wide = block.raw_command(block.OP_ACQ_START, 0, 0, [1, 0, 500, 5, 11])
+    model = block.Block(num_lanes=2)
+    scenario = block.Scenario(zeros, zeros, [block.Command(100, good), block.Command(200, wide)])
+    scenario.reg_writes = [(0x0008, 2)]
+    try:
+        model.run(scenario)
+    except (AssertionError, ValueError) as error:
+        check(False, f"ACQ_START with the L1 band disabled: {error}")
+        return
+    seen = [reason for _, reason, _ in reject_events(model)]
+    expected = [getattr(block, "REJ_NOT_RUNNING", 0x0C), block.REJ_RANGE]
+    check(seen == expected, f"ACQ_START with the L1 band disabled ({seen})")
+
+
+def check_acq_abort():
+    """An abort in the capture and one in the search end their searches without a record, each
+    with an ACQ_ABORTED event that names the search and the phase."""
+    windows = 80000
+    zeros = np.zeros(windows, dtype=np.uint8)
+    command = block.raw_command(block.OP_ACQ_START, 0, 0, [1, 0, 500, 5, 1])
+    scenario = block.Scenario(zeros, zeros, [block.Command(100, command),
+                                             block.Command(2000, command)])
+    # the second search captures from about window 2,000 for 75,000 windows, then searches
+    scenario.acq_aborts = [1000, 78000]
+    model = block.Block(num_lanes=2)
+    try:
+        model.run(scenario)
+    except (AssertionError, ValueError) as error:
+        check(False, f"acquisition aborts: {error}")
+        return
+    code = getattr(block, "EV_ACQ_ABORTED", 0x0B)
+    events = [(record.words[1], record.words[2], record.words[4]) for record in model.records
+              if record.record_class == records.CLASS_EVENT and record.words[0] >> 16 & 0xFF == code]
+    found = [record for record in model.records
+             if record.record_class == records.CLASS_ACQUISITION]
+    check(events == [(1, 1000, 1), (2, 78000, 2)] and not found and not reject_events(model),
+          f"acquisition aborts in the capture and in the search ({events}, {len(found)} records)")
+
+
+def check_cfg_write_range():
+    """CFG_WRITE past the end of a unit's table or with a generator longer than 14 stages is
+    rejected with PARAM, and the last word of each table is accepted."""
+    zeros = np.zeros(400, dtype=np.uint8)
+    cases = [((1 << 8) | 0x05, 0, True), ((1 << 8) | 0x04, 0, False),
+             ((3 << 8) | 0x0C, 0, True), ((3 << 8) | 0x0B, 0, False),
+             ((4 << 8) | 0x16, 0, True), ((4 << 8) | 0x15, 0, False),
+             ((2 << 8) | 0x10, 0, True), ((2 << 8) | 0x0F, 0, False),
+             (0x0D, 0, True), (0x0C, 0, False),
+             (0x01, codes.gen_ctrl_word(0x204, 15), True), (0x03, codes.gen_ctrl_word(0x3A6, 14), False)]
+    commands = [block.Command(100 + 10 * index, block.cfg_write(index, addr, [data]))
+                for index, (addr, data, _) in enumerate(cases)]
+    model = block.Block(num_lanes=2)
+    model.run(block.Scenario(zeros, zeros, commands))
+    seen = reject_events(model)
+    expected = [(index, block.REJ_PARAM, block.OP_CFG_WRITE)
+                for index, (_, _, rejected) in enumerate(cases) if rejected]
+    check(seen == expected, f"CFG_WRITE range rejects ({seen})")
+
+
+# COMPOSER FILTER SUM
+
+
+def check_composer_fk():
+    """The sum of filter frequency steps saturates at the signed 50-bit range and marks the
+    pending update. The base term is set against Fk so that no word saturates."""
+    limit = (1 << 49) - 1
+    cases = (
+        ("Kalman step past the top", limit - 1000, 0, True, 5000, None, limit, True),
+        ("Kalman step inside", limit - 10000, 0, True, 5000, None, limit - 5000, False),
+        ("leaving Kalman mode past the bottom", -limit + (1 << 47), -(1 << 31), True, None,
+         (1 << 31) - 1, -limit - 1, True),
+    )
+    for name, start, loop_car, was_kalman, step, car_corr, expected_fk, expected_sat in cases:
+        unit = composer.Composer(1)
+        for word, value in ((0x04, 1 << 31), (0x05, (1 << 31) - 1), (0x06, 1 << 31),
+                            (0x07, (1 << 31) - 1)):
+            unit.write_param(0, 1, word, value)
+        state = unit.state[0]
+        state.active, state.gen, state.kalman = True, 1, was_kalman
+        state.loop_car = loop_car
+        state.filter_car = start
+        state.base_car = -start
+        item = integ.Item(channel=0, gen=1, kind=1, dflags=0, seq=5, epoch_time=100000, period=0,
+                          block=0, sec=0, car_freq=0, code_rate=0, car_phase=0, code_frac=0)
+        if step is not None:
+            filtered = type("Filtered", (), dict(kalman=True, freq_step=step, phase_step=0))()
+            result = loop.LoopResult(car_corr=0, code_corr=0)
+        else:
+            filtered = None
+            result = loop.LoopResult(car_corr=car_corr, code_corr=0)
+        try:
+            composed = unit.item(item, result, filtered)
+        except AssertionError as error:
+            check(False, f"composer Fk, {name}: {error}")
+            continue
+        check(state.filter_car == expected_fk and composed.sat == expected_sat,
+              f"composer Fk, {name}: {expected_fk}, saturated {expected_sat}")
+
+
 # MAIN
 
 
@@ -316,6 +844,16 @@ def main():
     check_cordic()
     check_composer_rate()
     check_loop_against_ref()
+    check_step_loaded()
+    check_memory_start()
+    check_filter_corrections()
+    check_integ_rules()
+    check_command_rejects()
+    check_composer_fk()
+    check_acq_band()
+    check_acq_abort()
+    check_cfg_write_range()
+    check_filter_non_finite()
 
     failed = [name for passed, name in results if not passed]
     for name in failed:

@@ -89,13 +89,43 @@ def correlation(shape, u):
     return 0.0, 0.0
 
 
+def sine(value):
+    """sin, NaN for an infinite argument as in IEEE 754 rather than an exception."""
+    return math.sin(value) if math.isfinite(value) else math.nan
+
+
+def cosine(value):
+    return math.cos(value) if math.isfinite(value) else math.nan
+
+
+# Entries of the transition matrix that are not zero by its form, row and column. The covariance
+# prediction multiplies only these, so that a NaN or an infinity in one element does not reach
+# the others through a zero entry (0 times infinity is NaN).
+TRANSITION_TERMS = tuple((row, row) for row in range(5)) + (
+    (CODE, FREQ), (CODE, RATE), (PHASE, FREQ), (PHASE, RATE), (FREQ, RATE))
+
+
+def covariance_transition(phi, p):
+    """phi P phi', over the entries of phi that its form allows."""
+    if np.all(np.isfinite(p)):
+        # the plain product keeps the rounding of finite values as it was
+        return phi @ p @ phi.T
+    rows = np.zeros_like(p)
+    for row, column in TRANSITION_TERMS:
+        rows[row] = rows[row] + phi[row, column] * p[column]
+    out = np.zeros_like(p)
+    for row, column in TRANSITION_TERMS:
+        out[:, row] = out[:, row] + rows[:, column] * phi[row, column]
+    return out
+
+
 def sinc_and_slope(y):
     """sin(y)/y and its derivative, by series near zero to avoid cancellation."""
     if abs(y) < 1e-2:
         y2 = y * y
         return 1.0 - y2 / 6.0 + y2 * y2 / 120.0, -y / 3.0 + y * y2 / 30.0 - y * y2 * y2 / 840.0
-    s = math.sin(y) / y
-    return s, (math.cos(y) - s) / y
+    s = sine(y) / y
+    return s, (cosine(y) - s) / y
 
 
 @dataclass
@@ -135,9 +165,9 @@ class ChannelFilter:
         self.isolated = 0
         self.valid = True
 
-    def update(self, prm, sums, samples, periods, start, step_loaded=False):
-        """One update item. sums are the six integer interval sums E I, E Q, P I, P Q, L I, L Q.
-        step_loaded is the item flag, clear by default as in an item that does not set it."""
+    def update(self, prm, sums, samples, periods, start, step_loaded=True):
+        """One update item. sums are the six integer interval sums E I, E Q, P I, P Q, L I, L Q,
+        and step_loaded is the item flag that says whether the last update's set was loaded."""
         started = int(bool(start) or not self.valid)
         if started:
             self.start(prm)
@@ -196,7 +226,7 @@ class ChannelFilter:
         q[CODE, RATE] = beta * q[PHASE, RATE]
         q[AMP, AMP] = prm[Q_AMP] * t
         q = np.triu(q) + np.triu(q, 1).T
-        p = phi @ self.p @ phi.T + q
+        p = covariance_transition(phi, self.p) + q
 
         # MEASUREMENT MODEL
         amp, tau, ph, fr, ra = x_pred
@@ -207,8 +237,8 @@ class ChannelFilter:
         y = math.pi * mean_freq * t
         s, ds = sinc_and_slope(y)
         s, ds = s + self.bias[2], ds + self.bias[3]
-        c = math.cos(2.0 * math.pi * mean_phase) + self.bias[1]
-        sn = math.sin(2.0 * math.pi * mean_phase) + self.bias[0]
+        c = cosine(2.0 * math.pi * mean_phase) + self.bias[1]
+        sn = sine(2.0 * math.pi * mean_phase) + self.bias[0]
         offsets = {"E": prm[E_OFFSET], "P": 0.0, "L": prm[L_OFFSET]}
         rows = []
         for index, tap in enumerate(TAPS):
