@@ -604,7 +604,7 @@ def check_float64(model):
         prm = kalman.param_values([bank.get(word, 0) for word in range(32)])
         reference = filters.setdefault(channel, kalman.ChannelFilter())
         result = reference.update(prm, item.sums[2:8], item.samples, item.periods,
-                                  filtered.reload)
+                                  filtered.reload, step_loaded=item.step_loaded)
         phase = abs(float_value(filtered.state[2]) - result.state[2])
         freq = abs(float_value(filtered.state[3]) - result.state[3])
         require(phase <= PHASE_LIMIT and freq <= FREQ_LIMIT,
