@@ -185,7 +185,9 @@ sinc and its slope are polynomials in ``y²``. The test ``kf_approx`` runs the p
 instructions of these two steps on arrays in binary32, checked bit for bit against the
 instruction-set simulator on random inputs, over every eighth binary32 input of ``0 ≤ φ̄ ≤ 1/2``
 and ``0 ≤ y ≤ π`` from 2^-16 up and every 4,096th below (the functions are exactly odd or even).
-It measured largest errors of 6.71e-7 for sin, 3.22e-7 for cos, 1.70e-7 for sinc and 5.37e-7 for
-its slope. The stated errors of the interface specification add 5e-8 to each, about one unit in
-the last place of a result near 1, because the polynomial error is smooth and an input between
-two swept ones can add little more than the rounding of its last operation.
+It measured largest errors of 6.709e-7 for sin, 3.221e-7 for cos, 1.701e-7 for sinc and 5.368e-7
+for its slope. The stated errors of the interface specification add 5e-8 to each and round up to
+two significant figures. The 5e-8 is about one unit in the last place of a result near 1, because
+the polynomial error is smooth and an input between two swept ones can add little more than the
+rounding of its last operation. ``kf_approx`` fails when a measured error plus 5e-8 exceeds the
+stated one, and it and ``kf_filter_steps`` read the stated errors from the specification's table.

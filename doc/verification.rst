@@ -214,7 +214,7 @@ The engine is checked at three levels, each against a model written apart from t
        the approximations (interface specification, section "Channel filter", step 7)
    * - ``kf_approx``
      - the program's sin, cos, sinc and sinc slope in binary32 against float64 over their input
-       ranges, within the stated errors
+       ranges, each largest error plus 5e-8 within the error stated in the specification's table
    * - ``kf_filter_intervals``
      - 20 to 100 ms intervals (N = 20, M = 1 to 5) with the OCXO and IMU 20 cm/s²/√Hz, 60
        updates each, and the 100 ms channel's covariance diagonal after every update

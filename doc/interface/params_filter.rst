@@ -22,16 +22,16 @@ ranges:
      - Largest error
    * - ``sin 2πφ̄``
      - ``|φ̄| < 2^23``
-     - 7.2e-7
+     - 7.3e-7
    * - ``cos 2πφ̄``
      - ``|φ̄| < 2^23``
      - 3.8e-7
    * - ``s = sin(y)/y``
      - ``|y| ≤ π``, a larger ``|y|`` is clamped to π
-     - 2.2e-7
+     - 2.3e-7
    * - ``ds/dy``
      - ``|y| ≤ π``
-     - 6.0e-7
+     - 5.9e-7
 
 The requirements bound the difference between the model and the engine over 1,000 updates at
 1e-3 cycle of phase and 0.01 Hz of frequency.

@@ -1,6 +1,7 @@
 import math
 import struct
 from dataclasses import dataclass, field
+from pathlib import Path
 
 import numpy as np
 
@@ -276,3 +277,36 @@ class ChannelFilter:
         self.dfreq = 0.0 if isolate else freq_step * 2.0 ** -48 / ts + carry
         return Result(list(x_upd), list(np.diag(p)), fail, count, int(isolate), int(isolate),
                       phase_step, freq_step, started, margin)
+
+
+# STATED APPROXIMATION ERRORS
+SPEC = Path(__file__).resolve().parents[3] / "doc" / "interface" / "params_filter.rst"
+APPROX_TABLE = "Approximations of the engine"
+APPROX_NAMES = {"sin 2πφ̄": "sin", "cos 2πφ̄": "cos", "s = sin(y)/y": "sinc", "ds/dy": "slope"}
+
+
+def stated_errors(path=SPEC):
+    """Largest errors of the engine's sin, cos, sinc and sinc slope, in that order, as the
+    specification's table states them. A missing table or row raises."""
+    lines = path.read_text(encoding="utf-8").splitlines()
+    heads = [k for k, line in enumerate(lines) if line.strip() == f".. list-table:: {APPROX_TABLE}"]
+    if len(heads) != 1:
+        raise ValueError(f"{path}: {len(heads)} tables named {APPROX_TABLE!r}")
+    rows = []
+    for line in lines[heads[0] + 1:]:
+        if line and not line.startswith(" "):
+            break
+        text = line.strip()
+        if text.startswith("* - "):
+            rows.append([text[4:]])
+        elif text.startswith("- ") and rows:
+            rows[-1].append(text[2:])
+    found = {}
+    for row in rows[1:]:
+        name = APPROX_NAMES.get(row[0].strip("`"))
+        if name is None or len(row) != 3:
+            raise ValueError(f"{path}: unexpected row {row} in {APPROX_TABLE!r}")
+        found[name] = float(row[2])
+    if sorted(found) != sorted(APPROX_NAMES.values()):
+        raise ValueError(f"{path}: {APPROX_TABLE!r} holds {sorted(found)}")
+    return {name: found[name] for name in APPROX_NAMES.values()}

@@ -15,10 +15,12 @@ sys.path.insert(0, str(REPO / "rtl" / "kf"))
 sys.path.insert(0, str(REPO / "dv" / "model"))
 
 import kf_asm  # noqa: E402
-from yfmodel import kf_isa  # noqa: E402
+from yfmodel import kalman, kf_isa  # noqa: E402
 
 # Largest absolute errors, interface specification, section "Channel filter"
-STATED = {"sin": 7.2e-7, "cos": 3.8e-7, "sinc": 2.2e-7, "slope": 6.0e-7}
+STATED = kalman.stated_errors()
+# The sweep skips inputs, and a stated error must exceed the swept maximum by this much for them.
+BETWEEN = 5e-8
 
 SINC_SECTION = "SINC AND ITS SLOPE"
 PHASE_SECTION = "SIN AND COS OF THE MEAN PHASE"
@@ -169,8 +171,8 @@ def main():
         count += len(y)
     for name in ("sinc", "slope"):
         error, where = worst[name]
-        check(error <= STATED[name], f"{name}: largest error {error:.3e} at y = {where:.9g} over "
-              f"{count} inputs, stated {STATED[name]:.1e}")
+        check(error + BETWEEN <= STATED[name], f"{name}: largest error {error:.4e} at y = "
+              f"{where:.9g} over {count} inputs, plus {BETWEEN:.0e}, stated {STATED[name]:.1e}")
 
     # sin and cos of 2 pi phi over 0 <= phi <= 1/2, which the exact reduction to the nearest
     # cycle reaches from any phi below 2^23; sin is exactly odd and cos even
@@ -187,8 +189,8 @@ def main():
         count += len(phi)
     for name in ("sin", "cos"):
         error, where = worst[name]
-        check(error <= STATED[name], f"{name}: largest error {error:.3e} at phi = {where:.9g} over "
-              f"{count} inputs, stated {STATED[name]:.1e}")
+        check(error + BETWEEN <= STATED[name], f"{name}: largest error {error:.4e} at phi = "
+              f"{where:.9g} over {count} inputs, plus {BETWEEN:.0e}, stated {STATED[name]:.1e}")
 
     # the reduction is exact, so a phase a whole number of cycles away gives the same bits
     phi = binary32_range(0.0, 0.5)[::64]

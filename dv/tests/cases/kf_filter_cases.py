@@ -199,7 +199,7 @@ class Truth:
 
 
 # Largest errors of the engine's approximations, interface specification, section "Channel filter"
-APPROX_ERRORS = {"sin": 7.2e-7, "cos": 3.8e-7, "sinc": 2.2e-7, "slope": 6.0e-7}
+APPROX_ERRORS = kf.stated_errors()
 
 
 class Vectors:
