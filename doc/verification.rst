@@ -234,6 +234,11 @@ The engine is checked at three levels, each against a model written apart from t
    * - ``kf_filter_miss_flip``, ``kf_filter_miss_twice``
      - a reconfiguration that keeps the filter, whose first item has ``step_loaded`` clear, and
        two missed sets in a row at one period per interval
+   * - ``kf_filter_period_flip``
+     - reconfigurations that keep the filter and change the code period during the pull-in, from
+       1 ms at K = 1 to 4 ms at K = 2 and back, 4 ms at K = 2 to 1 ms at K = 4 and back, and
+       1 ms at K = 2 to 4 ms at K = 1 and back. Above K = 1 the true NCO takes the discarded
+       set's frequency step two periods of the new code after the flip.
    * - ``kf_filter_planted``
      - NaN and infinity planted in ``P`` (``P0_*``), in ``x`` (``A_INIT``) and in the bank
        (``H0``, ``Q_AMP``) fail every scalar update and leave ``x`` as the model's, and three

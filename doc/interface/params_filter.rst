@@ -178,7 +178,7 @@ periods. ``T = n·TS`` and ``R = R20·0.02/T``.
         - above 1
         - 0
         - ``Δfq``
-        - ``2·t1``
+        - ``2·T/K``
         - 0
       * - 0
         - 1
@@ -190,15 +190,18 @@ periods. ``T = n·TS`` and ``R = R20·0.02/T``.
    A phase step that was not loaded is lost. The frequency step is not, because every set carries
    the composer's whole sum of filter frequency steps, so it reaches the NCO with the next set
    that is loaded. Above ``K = 1`` that is the set of the epoch item of the missed load epoch,
-   which is assumed to be loaded one code period later. At ``K = 1`` it is the set of this update,
-   and ``Δfc`` carries the step into step 7. The first item of a new generation that keeps the
-   filter has the flag clear, because the lane discards the old generation's set. After a start
+   which is assumed to be loaded one code period later, two periods of this item's code
+   (``2·T/K``) after the last interval end. At ``K = 1`` it is the set of this update, and ``Δfc``
+   carries the step into step 7. The first item of a new generation that keeps the filter has the
+   flag clear, because the lane discards the old generation's set. When the flip changes the code
+   period, ``t1`` still holds the old one, which is why ``tf`` is taken from the item. After a start
    all three corrections are 0, whatever the flag. The code term assumes that the code NCO
    follows the carrier correction (composer ``CTRL[0]`` set), which the host sets in Kalman mode.
    The result is the predicted state ``x⁻``.
 #. *Measurement model at* ``x⁻``. The average phase and frequency errors over the interval include
    the corrections made inside it:
-   ``φ̄ = φ − f·T/2 + a·T²/6 + (Δφs·t1 − Δfs·tf²/2)/T`` and ``f̄ = f − a·T/2 + Δfs·tf/T``.
+   ``φ̄ = φ − f·T/2 + a·T²/6 + (Δφs − Δfs·tf/2)·tf/T`` and ``f̄ = f − a·T/2 + Δfs·tf/T``.
+   ``Δφs`` is zero unless the flag is set, and ``tf`` is then ``t1``.
    With ``y = π·f̄·T``, ``s = sin(y)/y`` (1 at ``y = 0``), ``c = cos 2πφ̄`` and ``d = sin 2πφ̄``,
    the predicted sums of tap ``k`` (offset ``Δk`` of 0 for P, ``E_OFFSET`` or ``L_OFFSET``) are
    ``hI = A·r·s·c`` and ``hQ = A·r·s·d`` with ``r = R(τ − Δk)``. ``R`` is ``max(0, 1 − |u|)``
@@ -322,6 +325,6 @@ is free. Every update costs the same number of cycles, ``16·L + 32``, where ``L
 the microprogram in issue slots (at most 2,048), so results leave in the order the items came in.
 With at most ``N`` channels in Kalman mode, an item accepted by the engine gives its result after
 at most ``⌈N/16⌉·(16·L + 32)`` cycles while the composer takes results without delay. The filter
-program takes ``L`` = 1,049 slots, so an update costs 16,816 cycles, and with 128 channels in
-Kalman mode a result comes at most 134,528 cycles after its item. The microprogram is described
+program takes ``L`` = 1,052 slots, so an update costs 16,864 cycles, and with 128 channels in
+Kalman mode a result comes at most 134,912 cycles after its item. The microprogram is described
 in ``doc/kalman.rst``.

@@ -143,19 +143,22 @@ class ChannelFilter:
         if started:
             self.start(prm)
 
-        # CORRECTIONS THE NCO APPLIED IN THIS INTERVAL
-        if step_loaded:
-            dphase, dfreq, t_freq, carry = self.dphase, self.dfreq, self.t1, 0.0
-        elif periods > 1:
-            dphase, dfreq, t_freq, carry = 0.0, self.dfreq, 2.0 * self.t1, 0.0
-        else:
-            dphase, dfreq, t_freq, carry = 0.0, 0.0, self.t1, self.dfreq
         n = float(samples)
         ts = prm[TS]
         beta = prm[BETA]
         fc = prm[CAR_FREQ]
         t = n * ts
         r_var = prm[R20] * 0.02 / t
+
+        # CORRECTIONS THE NCO APPLIED IN THIS INTERVAL
+        # A missed frequency step loads two periods of this item's code after the last interval
+        # end, which differs from 2 t1 at a flip that changes the code period.
+        if step_loaded:
+            dphase, dfreq, t_freq, carry = self.dphase, self.dfreq, self.t1, 0.0
+        elif periods > 1:
+            dphase, dfreq, t_freq, carry = 0.0, self.dfreq, 2.0 * t / periods, 0.0
+        else:
+            dphase, dfreq, t_freq, carry = 0.0, 0.0, self.t1, self.dfreq
 
         # INPUTS
         z = [float32(float(s)) / n for s in sums]
@@ -201,9 +204,8 @@ class ChannelFilter:
 
         # MEASUREMENT MODEL
         amp, tau, ph, fr, ra = x_pred
-        t1 = self.t1
         mean_phase = (ph - fr * t / 2.0 + ra * t * t / 6.0
-                      + (dphase * t1 - dfreq * t_freq * t_freq / 2.0) / t)
+                      + (dphase * t_freq - dfreq * t_freq * t_freq / 2.0) / t)
         mean_freq = fr - ra * t / 2.0 + dfreq * t_freq / t
         y = math.pi * mean_freq * t
         s, ds = sinc_and_slope(y)

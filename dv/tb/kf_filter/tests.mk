@@ -65,6 +65,13 @@ kf_filter_miss_twice_FILES      := $(KF_FILTER_FILES)
 kf_filter_miss_twice_ARGS       := +seed=10
 kf_filter_miss_twice_GEN        := $(KF_FILTER_GEN) miss_twice --seed 10
 
+# Flips that keep the filter and change the code period, K = 1 to 2, 2 to 1, 2 to 4 and back
+TESTS                           += kf_filter_period_flip
+kf_filter_period_flip_TOP       := tb_kf_filter
+kf_filter_period_flip_FILES     := $(KF_FILTER_FILES)
+kf_filter_period_flip_ARGS      := +seed=12
+kf_filter_period_flip_GEN       := $(KF_FILTER_GEN) period_flip --seed 12
+
 # NaN and infinity planted in P, x and the bank, next to clean channels that are replayed alone
 TESTS                           += kf_filter_planted
 kf_filter_planted_TOP           := tb_kf_filter

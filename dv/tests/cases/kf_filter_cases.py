@@ -42,6 +42,7 @@ def double_bits(value):
 class Scenario:
     cn0: float = 45.0  # dB-Hz
     periods: int = 1  # code periods per interval
+    period_samples: int = SAMPLES_PER_PERIOD  # code period
     clock: tuple = VCTCXO
     accel: float = 0.05  # IMU density, m/s^2/sqrt(Hz)
     freq0: float = 10.0  # initial frequency error, Hz
@@ -364,7 +365,7 @@ class Channel:
 
     def next_sums(self, periods=None):
         periods = periods or self.sc.periods
-        samples = SAMPLES_PER_PERIOD * periods + int(self.rng.integers(-1, 2))
+        samples = self.sc.period_samples * periods + int(self.rng.integers(-1, 2))
         return self.truth.interval(samples, periods), samples, periods
 
     def close(self, result):
@@ -636,6 +637,29 @@ def scenario_miss_twice(v, rng):
     missed_run(v, rng, 1, [4, 5])
 
 
+def scenario_period_flip(v, rng):
+    """Flips that keep the filter and the NCO and change the code period, the first of each
+    channel during its pull-in, where the discarded set's frequency step is large."""
+    # code period in ms and periods per interval of generations 0 and 1
+    plans = {0: ((1, 1), (4, 2)), 1: ((4, 2), (1, 1)), 2: ((4, 2), (1, 4)), 3: ((1, 2), (4, 1))}
+    channels = []
+    for channel, plan in plans.items():
+        millis, periods = plan[0]
+        sc = Scenario(periods=periods, period_samples=millis * SAMPLES_PER_PERIOD, freq0=5.0, data=0)
+        v.params(channel, 0, bank_values(sc))
+        v.params(channel, 1, bank_values(sc, {kf.GATE: 16.0}))
+        channels.append(Channel(v, channel, sc, rng))
+    for step in range(24):
+        for ch in channels:
+            flip = step in (3, 12)
+            if flip:
+                ch.gen ^= 1
+                millis, ch.sc.periods = plans[ch.channel][ch.gen]
+                ch.sc.period_samples = millis * SAMPLES_PER_PERIOD
+            ch.update(loaded=int(not flip))
+    summary(v, channels)
+
+
 # A NaN or an infinity planted in the covariance, the state or the bank, where the float64 model's
 # matrix products and the engine's element-wise prediction agree on which elements hold it. An
 # infinity in P is planted as -inf, because +inf in P gives NaN from zero terms of the model's
@@ -689,6 +713,7 @@ SCENARIOS = {
     "miss_periods": scenario_miss_periods,
     "miss_flip": scenario_miss_flip,
     "miss_twice": scenario_miss_twice,
+    "period_flip": scenario_period_flip,
     "planted": scenario_planted,
 }
 LATENCY_LIMITS = {"load": 600000}
