@@ -241,8 +241,9 @@ The engine is checked at three levels, each against a model written apart from t
        set's frequency step two periods of the new code after the flip.
    * - ``kf_filter_planted``
      - NaN and infinity planted in ``P`` (``P0_*``), in ``x`` (``A_INIT``) and in the bank
-       (``H0``, ``Q_AMP``) fail every scalar update and leave ``x`` as the model's, and three
-       clean channels are bit-identical to their runs alone
+       (``H0``, ``Q_AMP``) fail every scalar update and leave ``x`` as the model's, an ``A_INIT``
+       of −0.0 (with ``R20`` NaN), a signaling NaN and a negative quiet NaN with a payload come
+       back in ``A`` bit for bit, and three clean channels are bit-identical to their runs alone
    * - ``kf_filter_load``
      - 128 items at once with 30% of result cycles stalled, each result within 600,000 cycles,
        counters and the covariance diagonal registers

@@ -215,11 +215,14 @@ periods. ``T = n·TS`` and ``R = R20·0.02/T``.
    ``ν = z − h − H·(x − x⁻)``, ``p = P·Hᵀ``, ``S = H·p + R``. The update passes when
    ``ν² ≤ γ·S``, which is false when any of them is NaN. A passing update sets ``x ← x + p·ν/S``
    and ``P ← P − p·pᵀ/S`` and raises each diagonal element below 2^-126 to 2^-126. A failing
-   update changes neither and sets its bit in the failure mask. The item fails when any of its six
-   scalar updates fails. A failing item adds one to the failure count (saturating at 255), and a
-   passing item clears it. Items, not scalar updates, are counted, because on a lost signal the
-   quadrature updates pass about as often as they fail, and a count of scalar updates would
-   never grow.
+   update changes neither and sets its bit in the failure mask. They keep their bits, not only
+   their values, so an item whose six updates all fail returns ``x⁻`` and ``P⁻`` word for word,
+   with the sign of every zero and the payload of every NaN. ``A`` and ``a`` pass the prediction
+   unchanged, so an ``A_INIT`` of −0.0 or a signaling NaN then stays in ``A``. The item fails
+   when any of its six scalar updates fails. A failing item adds one to the failure count
+   (saturating at 255), and a passing item clears it. Items, not scalar updates, are counted,
+   because on a lost signal the quadrature updates pass about as often as they fail, and a count
+   of scalar updates would never grow.
 #. *Isolation.* When ``ISO_COUNT`` is not zero and the failure count is at least ``ISO_COUNT``,
    the channel is isolated. That update stores its state as usual, with the isolation bit set and zero
    corrections. An update of a channel that is already isolated stores nothing, so the filter is
@@ -325,6 +328,6 @@ is free. Every update costs the same number of cycles, ``16·L + 32``, where ``L
 the microprogram in issue slots (at most 2,048), so results leave in the order the items came in.
 With at most ``N`` channels in Kalman mode, an item accepted by the engine gives its result after
 at most ``⌈N/16⌉·(16·L + 32)`` cycles while the composer takes results without delay. The filter
-program takes ``L`` = 1,052 slots, so an update costs 16,864 cycles, and with 128 channels in
-Kalman mode a result comes at most 134,912 cycles after its item. The microprogram is described
+program takes ``L`` = 1,059 slots, so an update costs 16,976 cycles, and with 128 channels in
+Kalman mode a result comes at most 135,808 cycles after its item. The microprogram is described
 in ``doc/kalman.rst``.

@@ -3,7 +3,7 @@ package yf_kf_program_pkg;
 
   import yf_kf_pkg::*;
 
-  localparam int unsigned PROGRAM_LENGTH = 1030;
+  localparam int unsigned PROGRAM_LENGTH = 1037;
 
   localparam logic [63:0] PROGRAM[PROGRAM_LENGTH] = '{
     64'h900000003f800000,  //    0 ldi ONE, 1.0
@@ -898,144 +898,151 @@ package yf_kf_program_pkg;
     64'h4eeaf80000000000,  //  889 clt TA, COUNT, SATC
     64'h1eea03b000000000,  //  890 fma TA, COUNT, ONE, TA
     64'h5abcec1000000000,  //  891 sel COUNT, TB, TA, NISO
-    64'h1208003000000000,  //  892 fma XA, XA, ONE, DA
-    64'h1249004000000000,  //  893 fma XT, XT, ONE, DT
-    64'h128a005000000000,  //  894 fma XP, XP, ONE, DP
-    64'h12cb006000000000,  //  895 fma XF, XF, ONE, DF
-    64'h130c007000000000,  //  896 fma XR, XR, ONE, DR
-    64'haec0000000000008,  //  897 ld TA, in[IN_RELOAD]
-    64'haf00000000000218,  //  898 ld TB, state[S_ISOLATED]
-    64'h59bb0bc000000000,  //  899 sel FROZEN, TA, ZERO, TB
-    64'h3ec2a80000000000,  //  900 cle TA, ZERO, COUNT
-    64'h4f01080000000000,  //  901 clt TB, NISO, ZERO
-    64'h5efcec2000000000,  //  902 sel TA, TB, TA, ZERO
-    64'h59e60bb000000000,  //  903 sel NEWISO, FROZEN, ZERO, TA
-    64'h5a26027000000000,  //  904 sel ISO, FROZEN, ONE, NEWISO
-    64'haec0000000000006,  //  905 ld TA, in[IN_SAMPLES]
-    64'habc0000000000104,  //  906 ld TSR, prm[TS]
-    64'h1b7bbc2000000000,  //  907 fma T, TA, TSR, ZERO
-    64'haf00000000000007,  //  908 ld TB, in[IN_PERIODS]
-    64'h2badf00000000000,  //  909 div T1N, T, TB
-    64'haec0000000000009,  //  910 ld TA, in[IN_LOADED]
-    64'h4f00f00000000000,  //  911 clt TB, ONE, TB
-    64'h5efb03c000000000,  //  912 sel TA, TA, ONE, TB
-    64'h5eff03b000000000,  //  913 sel TA, START, ONE, TA
-    64'haf40000000000215,  //  914 ld TC, state[S_DFREQ]
-    64'h5cbb0bd000000000,  //  915 sel CARRY, TA, ZERO, TC
-    64'h9f0000003f000000,  //  916 ldi TB, 0.5
-    64'h1f2ef02000000000,  //  917 fma TB, T1N, TB, ZERO
-    64'h1eccf0b000000000,  //  918 fma TA, XR, TB, XF
-    64'h1efbb8a000000000,  //  919 fma TA, TA, T1N, XP
-    64'h9f0000004f800000,  //  920 ldi TB, TWO_POW_32
-    64'h1efbf02000000000,  //  921 fma TA, TA, TB, ZERO
-    64'h8c3b000000000000,  //  922 f2i PSTEP, TA
-    64'h5c280b0000000000,  //  923 sel PSTEP, ISO, ZERO, PSTEP
-    64'h1eccb8b000000000,  //  924 fma TA, XR, T1N, XF
-    64'h1ef203b800000000,  //  925 fma TA, -CARRY, ONE, TA
-    64'h1efbbc2000000000,  //  926 fma TA, TA, TSR, ZERO
-    64'h9f00000057800000,  //  927 ldi TB, TWO_POW_48
+    64'h9ec00000427c0000,  //  892 ldi TA, 63.0
+    64'h4f69ec0000000000,  //  893 clt TC, MASK, TA
+    64'h1ec8003000000000,  //  894 fma TA, XA, ONE, DA
+    64'h523dec8000000000,  //  895 sel XA, TC, TA, XA
+    64'h1ec9004000000000,  //  896 fma TA, XT, ONE, DT
+    64'h527dec9000000000,  //  897 sel XT, TC, TA, XT
+    64'h1eca005000000000,  //  898 fma TA, XP, ONE, DP
+    64'h52bdeca000000000,  //  899 sel XP, TC, TA, XP
+    64'h1ecb006000000000,  //  900 fma TA, XF, ONE, DF
+    64'h52fdecb000000000,  //  901 sel XF, TC, TA, XF
+    64'h1ecc007000000000,  //  902 fma TA, XR, ONE, DR
+    64'h533decc000000000,  //  903 sel XR, TC, TA, XR
+    64'haec0000000000008,  //  904 ld TA, in[IN_RELOAD]
+    64'haf00000000000218,  //  905 ld TB, state[S_ISOLATED]
+    64'h59bb0bc000000000,  //  906 sel FROZEN, TA, ZERO, TB
+    64'h3ec2a80000000000,  //  907 cle TA, ZERO, COUNT
+    64'h4f01080000000000,  //  908 clt TB, NISO, ZERO
+    64'h5efcec2000000000,  //  909 sel TA, TB, TA, ZERO
+    64'h59e60bb000000000,  //  910 sel NEWISO, FROZEN, ZERO, TA
+    64'h5a26027000000000,  //  911 sel ISO, FROZEN, ONE, NEWISO
+    64'haec0000000000006,  //  912 ld TA, in[IN_SAMPLES]
+    64'habc0000000000104,  //  913 ld TSR, prm[TS]
+    64'h1b7bbc2000000000,  //  914 fma T, TA, TSR, ZERO
+    64'haf00000000000007,  //  915 ld TB, in[IN_PERIODS]
+    64'h2badf00000000000,  //  916 div T1N, T, TB
+    64'haec0000000000009,  //  917 ld TA, in[IN_LOADED]
+    64'h4f00f00000000000,  //  918 clt TB, ONE, TB
+    64'h5efb03c000000000,  //  919 sel TA, TA, ONE, TB
+    64'h5eff03b000000000,  //  920 sel TA, START, ONE, TA
+    64'haf40000000000215,  //  921 ld TC, state[S_DFREQ]
+    64'h5cbb0bd000000000,  //  922 sel CARRY, TA, ZERO, TC
+    64'h9f0000003f000000,  //  923 ldi TB, 0.5
+    64'h1f2ef02000000000,  //  924 fma TB, T1N, TB, ZERO
+    64'h1eccf0b000000000,  //  925 fma TA, XR, TB, XF
+    64'h1efbb8a000000000,  //  926 fma TA, TA, T1N, XP
+    64'h9f0000004f800000,  //  927 ldi TB, TWO_POW_32
     64'h1efbf02000000000,  //  928 fma TA, TA, TB, ZERO
-    64'h8c7b000000000000,  //  929 f2i FSTEP, TA
-    64'h5c680b1000000000,  //  930 sel FSTEP, ISO, ZERO, FSTEP
-    64'hc030000000000000,  //  931 out 0, PSTEP
-    64'hc031000000000001,  //  932 out 1, FSTEP
-    64'h7ef0000000000000,  //  933 i2f TA, PSTEP
-    64'h9f0000002f800000,  //  934 ldi TB, TWO_POW_M32
+    64'h8c3b000000000000,  //  929 f2i PSTEP, TA
+    64'h5c280b0000000000,  //  930 sel PSTEP, ISO, ZERO, PSTEP
+    64'h1eccb8b000000000,  //  931 fma TA, XR, T1N, XF
+    64'h1ef203b800000000,  //  932 fma TA, -CARRY, ONE, TA
+    64'h1efbbc2000000000,  //  933 fma TA, TA, TSR, ZERO
+    64'h9f00000057800000,  //  934 ldi TB, TWO_POW_48
     64'h1efbf02000000000,  //  935 fma TA, TA, TB, ZERO
-    64'hb03b000000000214,  //  936 st state[S_DPHASE], TA
-    64'h7ef1000000000000,  //  937 i2f TA, FSTEP
-    64'h9f00000027800000,  //  938 ldi TB, TWO_POW_M48
-    64'h1efbf02000000000,  //  939 fma TA, TA, TB, ZERO
-    64'h2efbbc0000000000,  //  940 div TA, TA, TSR
-    64'h1efb032000000000,  //  941 fma TA, TA, ONE, CARRY
-    64'h5ee80bb000000000,  //  942 sel TA, ISO, ZERO, TA
-    64'hb03b000000000215,  //  943 st state[S_DFREQ], TA
-    64'haec0000000000216,  //  944 ld TA, state[S_T1]
-    64'h5ee6eee000000000,  //  945 sel TA, FROZEN, TA, T1N
-    64'hb03b000000000216,  //  946 st state[S_T1], TA
-    64'haec0000000000200,  //  947 ld TA, state[S_A]
-    64'h5ee6ec8000000000,  //  948 sel TA, FROZEN, TA, XA
-    64'hb03b000000000200,  //  949 st state[S_A], TA
-    64'hc03b000000000002,  //  950 out 2, TA
-    64'haec0000000000201,  //  951 ld TA, state[S_CODE]
-    64'h5ee6ec9000000000,  //  952 sel TA, FROZEN, TA, XT
-    64'hb03b000000000201,  //  953 st state[S_CODE], TA
-    64'hc03b000000000003,  //  954 out 3, TA
-    64'haec0000000000202,  //  955 ld TA, state[S_PHASE]
-    64'h5ee6eca000000000,  //  956 sel TA, FROZEN, TA, XP
-    64'hb03b000000000202,  //  957 st state[S_PHASE], TA
-    64'hc03b000000000004,  //  958 out 4, TA
-    64'haec0000000000203,  //  959 ld TA, state[S_FREQ]
-    64'h5ee6ecb000000000,  //  960 sel TA, FROZEN, TA, XF
-    64'hb03b000000000203,  //  961 st state[S_FREQ], TA
-    64'hc03b000000000005,  //  962 out 5, TA
-    64'haec0000000000204,  //  963 ld TA, state[S_RATE]
-    64'h5ee6ecc000000000,  //  964 sel TA, FROZEN, TA, XR
-    64'hb03b000000000204,  //  965 st state[S_RATE], TA
-    64'hc03b000000000006,  //  966 out 6, TA
-    64'haec0000000000205,  //  967 ld TA, state[S_P00]
-    64'h5ee6ecd000000000,  //  968 sel TA, FROZEN, TA, P00
-    64'hb03b000000000205,  //  969 st state[S_P00], TA
-    64'hc03b00000000000a,  //  970 out 10, TA
-    64'haec000000000020a,  //  971 ld TA, state[S_P11]
-    64'h5ee6ed2000000000,  //  972 sel TA, FROZEN, TA, P11
-    64'hb03b00000000020a,  //  973 st state[S_P11], TA
-    64'hc03b00000000000b,  //  974 out 11, TA
-    64'haec000000000020e,  //  975 ld TA, state[S_P22]
-    64'h5ee6ed6000000000,  //  976 sel TA, FROZEN, TA, P22
-    64'hb03b00000000020e,  //  977 st state[S_P22], TA
-    64'hc03b00000000000c,  //  978 out 12, TA
-    64'haec0000000000211,  //  979 ld TA, state[S_P33]
-    64'h5ee6ed9000000000,  //  980 sel TA, FROZEN, TA, P33
-    64'hb03b000000000211,  //  981 st state[S_P33], TA
-    64'hc03b00000000000d,  //  982 out 13, TA
-    64'haec0000000000213,  //  983 ld TA, state[S_P44]
-    64'h5ee6edb000000000,  //  984 sel TA, FROZEN, TA, P44
-    64'hb03b000000000213,  //  985 st state[S_P44], TA
-    64'hc03b00000000000e,  //  986 out 14, TA
-    64'haec0000000000206,  //  987 ld TA, state[S_P01]
-    64'h5ee6ece000000000,  //  988 sel TA, FROZEN, TA, P01
-    64'hb03b000000000206,  //  989 st state[S_P01], TA
-    64'haec0000000000207,  //  990 ld TA, state[S_P02]
-    64'h5ee6ecf000000000,  //  991 sel TA, FROZEN, TA, P02
-    64'hb03b000000000207,  //  992 st state[S_P02], TA
-    64'haec0000000000208,  //  993 ld TA, state[S_P03]
-    64'h5ee6ed0000000000,  //  994 sel TA, FROZEN, TA, P03
-    64'hb03b000000000208,  //  995 st state[S_P03], TA
-    64'haec0000000000209,  //  996 ld TA, state[S_P04]
-    64'h5ee6ed1000000000,  //  997 sel TA, FROZEN, TA, P04
-    64'hb03b000000000209,  //  998 st state[S_P04], TA
-    64'haec000000000020b,  //  999 ld TA, state[S_P12]
-    64'h5ee6ed3000000000,  // 1000 sel TA, FROZEN, TA, P12
-    64'hb03b00000000020b,  // 1001 st state[S_P12], TA
-    64'haec000000000020c,  // 1002 ld TA, state[S_P13]
-    64'h5ee6ed4000000000,  // 1003 sel TA, FROZEN, TA, P13
-    64'hb03b00000000020c,  // 1004 st state[S_P13], TA
-    64'haec000000000020d,  // 1005 ld TA, state[S_P14]
-    64'h5ee6ed5000000000,  // 1006 sel TA, FROZEN, TA, P14
-    64'hb03b00000000020d,  // 1007 st state[S_P14], TA
-    64'haec000000000020f,  // 1008 ld TA, state[S_P23]
-    64'h5ee6ed7000000000,  // 1009 sel TA, FROZEN, TA, P23
-    64'hb03b00000000020f,  // 1010 st state[S_P23], TA
-    64'haec0000000000210,  // 1011 ld TA, state[S_P24]
-    64'h5ee6ed8000000000,  // 1012 sel TA, FROZEN, TA, P24
-    64'hb03b000000000210,  // 1013 st state[S_P24], TA
-    64'haec0000000000212,  // 1014 ld TA, state[S_P34]
-    64'h5ee6eda000000000,  // 1015 sel TA, FROZEN, TA, P34
-    64'hb03b000000000212,  // 1016 st state[S_P34], TA
-    64'h1f2a001400000000,  // 1017 fma TB, COUNT, ONE, -NISO
-    64'haec0000000000217,  // 1018 ld TA, state[S_COUNT]
-    64'h5ee6efc000000000,  // 1019 sel TA, FROZEN, TA, TB
-    64'hb03b000000000217,  // 1020 st state[S_COUNT], TA
-    64'h8efb000000000000,  // 1021 f2i TA, TA
-    64'hc03b000000000008,  // 1022 out 8, TA
-    64'hb028000000000218,  // 1023 st state[S_ISOLATED], ISO
-    64'h8ee8000000000000,  // 1024 f2i TA, ISO
-    64'hc03b000000000009,  // 1025 out 9, TA
-    64'h8ee7000000000000,  // 1026 f2i TA, NEWISO
-    64'hc03b00000000000f,  // 1027 out 15, TA
-    64'h8ee9000000000000,  // 1028 f2i TA, MASK
-    64'hc03b000000000007  // 1029 out 7, TA
+    64'h8c7b000000000000,  //  936 f2i FSTEP, TA
+    64'h5c680b1000000000,  //  937 sel FSTEP, ISO, ZERO, FSTEP
+    64'hc030000000000000,  //  938 out 0, PSTEP
+    64'hc031000000000001,  //  939 out 1, FSTEP
+    64'h7ef0000000000000,  //  940 i2f TA, PSTEP
+    64'h9f0000002f800000,  //  941 ldi TB, TWO_POW_M32
+    64'h1efbf02000000000,  //  942 fma TA, TA, TB, ZERO
+    64'hb03b000000000214,  //  943 st state[S_DPHASE], TA
+    64'h7ef1000000000000,  //  944 i2f TA, FSTEP
+    64'h9f00000027800000,  //  945 ldi TB, TWO_POW_M48
+    64'h1efbf02000000000,  //  946 fma TA, TA, TB, ZERO
+    64'h2efbbc0000000000,  //  947 div TA, TA, TSR
+    64'h1efb032000000000,  //  948 fma TA, TA, ONE, CARRY
+    64'h5ee80bb000000000,  //  949 sel TA, ISO, ZERO, TA
+    64'hb03b000000000215,  //  950 st state[S_DFREQ], TA
+    64'haec0000000000216,  //  951 ld TA, state[S_T1]
+    64'h5ee6eee000000000,  //  952 sel TA, FROZEN, TA, T1N
+    64'hb03b000000000216,  //  953 st state[S_T1], TA
+    64'haec0000000000200,  //  954 ld TA, state[S_A]
+    64'h5ee6ec8000000000,  //  955 sel TA, FROZEN, TA, XA
+    64'hb03b000000000200,  //  956 st state[S_A], TA
+    64'hc03b000000000002,  //  957 out 2, TA
+    64'haec0000000000201,  //  958 ld TA, state[S_CODE]
+    64'h5ee6ec9000000000,  //  959 sel TA, FROZEN, TA, XT
+    64'hb03b000000000201,  //  960 st state[S_CODE], TA
+    64'hc03b000000000003,  //  961 out 3, TA
+    64'haec0000000000202,  //  962 ld TA, state[S_PHASE]
+    64'h5ee6eca000000000,  //  963 sel TA, FROZEN, TA, XP
+    64'hb03b000000000202,  //  964 st state[S_PHASE], TA
+    64'hc03b000000000004,  //  965 out 4, TA
+    64'haec0000000000203,  //  966 ld TA, state[S_FREQ]
+    64'h5ee6ecb000000000,  //  967 sel TA, FROZEN, TA, XF
+    64'hb03b000000000203,  //  968 st state[S_FREQ], TA
+    64'hc03b000000000005,  //  969 out 5, TA
+    64'haec0000000000204,  //  970 ld TA, state[S_RATE]
+    64'h5ee6ecc000000000,  //  971 sel TA, FROZEN, TA, XR
+    64'hb03b000000000204,  //  972 st state[S_RATE], TA
+    64'hc03b000000000006,  //  973 out 6, TA
+    64'haec0000000000205,  //  974 ld TA, state[S_P00]
+    64'h5ee6ecd000000000,  //  975 sel TA, FROZEN, TA, P00
+    64'hb03b000000000205,  //  976 st state[S_P00], TA
+    64'hc03b00000000000a,  //  977 out 10, TA
+    64'haec000000000020a,  //  978 ld TA, state[S_P11]
+    64'h5ee6ed2000000000,  //  979 sel TA, FROZEN, TA, P11
+    64'hb03b00000000020a,  //  980 st state[S_P11], TA
+    64'hc03b00000000000b,  //  981 out 11, TA
+    64'haec000000000020e,  //  982 ld TA, state[S_P22]
+    64'h5ee6ed6000000000,  //  983 sel TA, FROZEN, TA, P22
+    64'hb03b00000000020e,  //  984 st state[S_P22], TA
+    64'hc03b00000000000c,  //  985 out 12, TA
+    64'haec0000000000211,  //  986 ld TA, state[S_P33]
+    64'h5ee6ed9000000000,  //  987 sel TA, FROZEN, TA, P33
+    64'hb03b000000000211,  //  988 st state[S_P33], TA
+    64'hc03b00000000000d,  //  989 out 13, TA
+    64'haec0000000000213,  //  990 ld TA, state[S_P44]
+    64'h5ee6edb000000000,  //  991 sel TA, FROZEN, TA, P44
+    64'hb03b000000000213,  //  992 st state[S_P44], TA
+    64'hc03b00000000000e,  //  993 out 14, TA
+    64'haec0000000000206,  //  994 ld TA, state[S_P01]
+    64'h5ee6ece000000000,  //  995 sel TA, FROZEN, TA, P01
+    64'hb03b000000000206,  //  996 st state[S_P01], TA
+    64'haec0000000000207,  //  997 ld TA, state[S_P02]
+    64'h5ee6ecf000000000,  //  998 sel TA, FROZEN, TA, P02
+    64'hb03b000000000207,  //  999 st state[S_P02], TA
+    64'haec0000000000208,  // 1000 ld TA, state[S_P03]
+    64'h5ee6ed0000000000,  // 1001 sel TA, FROZEN, TA, P03
+    64'hb03b000000000208,  // 1002 st state[S_P03], TA
+    64'haec0000000000209,  // 1003 ld TA, state[S_P04]
+    64'h5ee6ed1000000000,  // 1004 sel TA, FROZEN, TA, P04
+    64'hb03b000000000209,  // 1005 st state[S_P04], TA
+    64'haec000000000020b,  // 1006 ld TA, state[S_P12]
+    64'h5ee6ed3000000000,  // 1007 sel TA, FROZEN, TA, P12
+    64'hb03b00000000020b,  // 1008 st state[S_P12], TA
+    64'haec000000000020c,  // 1009 ld TA, state[S_P13]
+    64'h5ee6ed4000000000,  // 1010 sel TA, FROZEN, TA, P13
+    64'hb03b00000000020c,  // 1011 st state[S_P13], TA
+    64'haec000000000020d,  // 1012 ld TA, state[S_P14]
+    64'h5ee6ed5000000000,  // 1013 sel TA, FROZEN, TA, P14
+    64'hb03b00000000020d,  // 1014 st state[S_P14], TA
+    64'haec000000000020f,  // 1015 ld TA, state[S_P23]
+    64'h5ee6ed7000000000,  // 1016 sel TA, FROZEN, TA, P23
+    64'hb03b00000000020f,  // 1017 st state[S_P23], TA
+    64'haec0000000000210,  // 1018 ld TA, state[S_P24]
+    64'h5ee6ed8000000000,  // 1019 sel TA, FROZEN, TA, P24
+    64'hb03b000000000210,  // 1020 st state[S_P24], TA
+    64'haec0000000000212,  // 1021 ld TA, state[S_P34]
+    64'h5ee6eda000000000,  // 1022 sel TA, FROZEN, TA, P34
+    64'hb03b000000000212,  // 1023 st state[S_P34], TA
+    64'h1f2a001400000000,  // 1024 fma TB, COUNT, ONE, -NISO
+    64'haec0000000000217,  // 1025 ld TA, state[S_COUNT]
+    64'h5ee6efc000000000,  // 1026 sel TA, FROZEN, TA, TB
+    64'hb03b000000000217,  // 1027 st state[S_COUNT], TA
+    64'h8efb000000000000,  // 1028 f2i TA, TA
+    64'hc03b000000000008,  // 1029 out 8, TA
+    64'hb028000000000218,  // 1030 st state[S_ISOLATED], ISO
+    64'h8ee8000000000000,  // 1031 f2i TA, ISO
+    64'hc03b000000000009,  // 1032 out 9, TA
+    64'h8ee7000000000000,  // 1033 f2i TA, NEWISO
+    64'hc03b00000000000f,  // 1034 out 15, TA
+    64'h8ee9000000000000,  // 1035 f2i TA, MASK
+    64'hc03b000000000007  // 1036 out 7, TA
   };
 
 endpackage

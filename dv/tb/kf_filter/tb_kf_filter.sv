@@ -72,6 +72,9 @@ module tb_kf_filter;
   int unsigned    same_first          [$];
   int unsigned    same_second         [$];
   bit             same_full           [$];
+  int unsigned    word_item           [$];  // state words that must hold exact bits
+  int unsigned    word_field          [$];
+  logic [31:0]    word_bits           [$];
   event_t         expected_event      [$];
   int unsigned    expected_count = 0;
 
@@ -176,6 +179,11 @@ module tb_kf_filter;
         same_first.push_back(first);
         same_second.push_back(second);
         same_full.push_back(tag == "M");
+      end else if (tag == "W") begin
+        void'($fscanf(fd, "%h %h %h", first, second, arg));
+        word_item.push_back(first);
+        word_field.push_back(second);
+        word_bits.push_back(32'(arg));
       end else if (tag == "V") begin
         event_t event_value;
         void'($fscanf(fd, "%h %h %h", channel, arg, epoch));
@@ -488,6 +496,12 @@ module tb_kf_filter;
         `YF_CHECK(actual[same_first[j]].state === actual[same_second[j]].state, $sformatf(
                   "frozen state of items %0d and %0d differs", same_first[j], same_second[j]));
       end
+    end
+
+    // exact state words
+    for (int j = 0; j < word_item.size(); j++) begin
+      `YF_CHECK_EQ(actual[word_item[j]].state[word_field[j]], word_bits[j], $sformatf(
+                   "item %0d state word %0d", word_item[j], word_field[j]));
     end
 
     // events

@@ -318,6 +318,10 @@ class Vectors:
     def same_state(self, first, second):
         self.expect.append(f"K {first:x} {second:x}")
 
+    def exact_word(self, index, field, bits):
+        """State word field of item index must hold exactly these bits."""
+        self.expect.append(f"W {index:x} {field:x} {bits:x}")
+
     def reg_write(self, addr, data):
         self.stim.append(f"W {addr:x} {data:x}")
 
@@ -671,6 +675,14 @@ PLANTS = {
     "A_INIT +inf": {kf.A_INIT: float("inf")},
     "H0 NaN": {kf.H0: float("nan")},
     "Q_AMP -inf": {kf.Q_AMP: float("-inf")},
+    "A_INIT -0.0, R20 NaN": {kf.A_INIT: -0.0, kf.R20: float("nan")},
+}
+
+# Bank words planted by their bits, which a float cannot carry. A failing update keeps the words
+# of x, and the prediction leaves A alone, so every item of these channels returns A_INIT's word.
+PLANT_WORDS = {
+    "A_INIT signaling NaN": 0x7F800001,
+    "A_INIT negative quiet NaN with a payload": 0xFFC12345,
 }
 
 
@@ -686,6 +698,15 @@ def scenario_planted(v, rng):
         sc = Scenario(freq0=3.0)
         v.params(channel, 0, bank_values(sc, change))
         planted.append(Channel(v, channel, sc, rng))
+    kept = {}
+    for channel, bits in enumerate(PLANT_WORDS.values(), start=3 + len(PLANTS)):
+        sc = Scenario(freq0=3.0)
+        words = bank_values(sc)
+        words[kf.A_INIT] = bits
+        v.params(channel, 0, words)
+        planted.append(Channel(v, channel, sc, rng))
+        kept[channel] = bits
+    kept[3 + list(PLANTS).index("A_INIT -0.0, R20 NaN")] = kf.float32_bits(-0.0)
     indices = {ch.channel: [] for ch in clean}
     sent = []
     for _ in range(8):
@@ -697,6 +718,8 @@ def scenario_planted(v, rng):
                 sent.append((ch.channel, v.stim[-1]))
             elif result.fail != 0x3F:
                 sys.exit(f"planted: channel {ch.channel} passed a scalar update in the model")
+            if ch.channel in kept:
+                v.exact_word(index, kf.AMP, kept[ch.channel])
     v.barrier()
     replay(v, clean, indices, sent, alone=True)
     summary(v, clean)
