@@ -247,7 +247,7 @@ The engine is checked at three levels, each against a model written apart from t
        the approximations (interface specification, section "Channel filter", step 7)
    * - ``kf_approx``
      - the program's sin, cos, sinc and sinc slope in binary32 against float64 over their input
-       ranges, within the stated errors
+       ranges, each largest error plus 5e-8 within the error stated in the specification's table
    * - ``kf_filter_intervals``
      - 20 to 100 ms intervals (N = 20, M = 1 to 5) with the OCXO and IMU 20 cm/s²/√Hz, 60
        updates each, and the 100 ms channel's covariance diagonal after every update
@@ -267,10 +267,16 @@ The engine is checked at three levels, each against a model written apart from t
    * - ``kf_filter_miss_flip``, ``kf_filter_miss_twice``
      - a reconfiguration that keeps the filter, whose first item has ``step_loaded`` clear, and
        two missed sets in a row at one period per interval
+   * - ``kf_filter_period_flip``
+     - reconfigurations that keep the filter and change the code period during the pull-in, from
+       1 ms at K = 1 to 4 ms at K = 2 and back, 4 ms at K = 2 to 1 ms at K = 4 and back, and
+       1 ms at K = 2 to 4 ms at K = 1 and back. Above K = 1 the true NCO takes the discarded
+       set's frequency step two periods of the new code after the flip.
    * - ``kf_filter_planted``
      - NaN and infinity planted in ``P`` (``P0_*``), in ``x`` (``A_INIT``) and in the bank
-       (``H0``, ``Q_AMP``) fail every scalar update and leave ``x`` as the model's, and three
-       clean channels are bit-identical to their runs alone
+       (``H0``, ``Q_AMP``) fail every scalar update and leave ``x`` as the model's, an ``A_INIT``
+       of −0.0 (with ``R20`` NaN), a signaling NaN and a negative quiet NaN with a payload come
+       back in ``A`` bit for bit, and three clean channels are bit-identical to their runs alone
    * - ``kf_filter_load``
      - 128 items at once with 30% of result cycles stalled, each result within 600,000 cycles,
        counters and the covariance diagonal registers

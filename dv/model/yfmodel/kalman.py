@@ -1,6 +1,7 @@
 import math
 import struct
 from dataclasses import dataclass, field
+from pathlib import Path
 
 import numpy as np
 
@@ -172,19 +173,22 @@ class ChannelFilter:
         if started:
             self.start(prm)
 
-        # CORRECTIONS THE NCO APPLIED IN THIS INTERVAL
-        if step_loaded:
-            dphase, dfreq, t_freq, carry = self.dphase, self.dfreq, self.t1, 0.0
-        elif periods > 1:
-            dphase, dfreq, t_freq, carry = 0.0, self.dfreq, 2.0 * self.t1, 0.0
-        else:
-            dphase, dfreq, t_freq, carry = 0.0, 0.0, self.t1, self.dfreq
         n = float(samples)
         ts = prm[TS]
         beta = prm[BETA]
         fc = prm[CAR_FREQ]
         t = n * ts
         r_var = prm[R20] * 0.02 / t
+
+        # CORRECTIONS THE NCO APPLIED IN THIS INTERVAL
+        # A missed frequency step loads two periods of this item's code after the last interval
+        # end, which differs from 2 t1 at a flip that changes the code period.
+        if step_loaded:
+            dphase, dfreq, t_freq, carry = self.dphase, self.dfreq, self.t1, 0.0
+        elif periods > 1:
+            dphase, dfreq, t_freq, carry = 0.0, self.dfreq, 2.0 * t / periods, 0.0
+        else:
+            dphase, dfreq, t_freq, carry = 0.0, 0.0, self.t1, self.dfreq
 
         # INPUTS
         z = [float32(float(s)) / n for s in sums]
@@ -230,9 +234,8 @@ class ChannelFilter:
 
         # MEASUREMENT MODEL
         amp, tau, ph, fr, ra = x_pred
-        t1 = self.t1
         mean_phase = (ph - fr * t / 2.0 + ra * t * t / 6.0
-                      + (dphase * t1 - dfreq * t_freq * t_freq / 2.0) / t)
+                      + (dphase * t_freq - dfreq * t_freq * t_freq / 2.0) / t)
         mean_freq = fr - ra * t / 2.0 + dfreq * t_freq / t
         y = math.pi * mean_freq * t
         s, ds = sinc_and_slope(y)
@@ -306,3 +309,36 @@ class ChannelFilter:
         self.dfreq = 0.0 if isolate else freq_step * 2.0 ** -48 / ts + carry
         return Result(list(x_upd), list(np.diag(p)), fail, count, int(isolate), int(isolate),
                       phase_step, freq_step, started, margin)
+
+
+# STATED APPROXIMATION ERRORS
+SPEC = Path(__file__).resolve().parents[3] / "doc" / "interface" / "params_filter.rst"
+APPROX_TABLE = "Approximations of the engine"
+APPROX_NAMES = {"sin 2πφ̄": "sin", "cos 2πφ̄": "cos", "s = sin(y)/y": "sinc", "ds/dy": "slope"}
+
+
+def stated_errors(path=SPEC):
+    """Largest errors of the engine's sin, cos, sinc and sinc slope, in that order, as the
+    specification's table states them. A missing table or row raises."""
+    lines = path.read_text(encoding="utf-8").splitlines()
+    heads = [k for k, line in enumerate(lines) if line.strip() == f".. list-table:: {APPROX_TABLE}"]
+    if len(heads) != 1:
+        raise ValueError(f"{path}: {len(heads)} tables named {APPROX_TABLE!r}")
+    rows = []
+    for line in lines[heads[0] + 1:]:
+        if line and not line.startswith(" "):
+            break
+        text = line.strip()
+        if text.startswith("* - "):
+            rows.append([text[4:]])
+        elif text.startswith("- ") and rows:
+            rows[-1].append(text[2:])
+    found = {}
+    for row in rows[1:]:
+        name = APPROX_NAMES.get(row[0].strip("`"))
+        if name is None or len(row) != 3:
+            raise ValueError(f"{path}: unexpected row {row} in {APPROX_TABLE!r}")
+        found[name] = float(row[2])
+    if sorted(found) != sorted(APPROX_NAMES.values()):
+        raise ValueError(f"{path}: {APPROX_TABLE!r} holds {sorted(found)}")
+    return {name: found[name] for name in APPROX_NAMES.values()}

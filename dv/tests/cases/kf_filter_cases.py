@@ -42,6 +42,7 @@ def double_bits(value):
 class Scenario:
     cn0: float = 45.0  # dB-Hz
     periods: int = 1  # code periods per interval
+    period_samples: int = SAMPLES_PER_PERIOD  # code period
     clock: tuple = VCTCXO
     accel: float = 0.05  # IMU density, m/s^2/sqrt(Hz)
     freq0: float = 10.0  # initial frequency error, Hz
@@ -199,7 +200,7 @@ class Truth:
 
 
 # Largest errors of the engine's approximations, interface specification, section "Channel filter"
-APPROX_ERRORS = {"sin": 7.2e-7, "cos": 3.8e-7, "sinc": 2.2e-7, "slope": 6.0e-7}
+APPROX_ERRORS = kf.stated_errors()
 
 
 class Vectors:
@@ -317,6 +318,10 @@ class Vectors:
     def same_state(self, first, second):
         self.expect.append(f"K {first:x} {second:x}")
 
+    def exact_word(self, index, field, bits):
+        """State word field of item index must hold exactly these bits."""
+        self.expect.append(f"W {index:x} {field:x} {bits:x}")
+
     def reg_write(self, addr, data):
         self.stim.append(f"W {addr:x} {data:x}")
 
@@ -364,7 +369,7 @@ class Channel:
 
     def next_sums(self, periods=None):
         periods = periods or self.sc.periods
-        samples = SAMPLES_PER_PERIOD * periods + int(self.rng.integers(-1, 2))
+        samples = self.sc.period_samples * periods + int(self.rng.integers(-1, 2))
         return self.truth.interval(samples, periods), samples, periods
 
     def close(self, result):
@@ -636,6 +641,29 @@ def scenario_miss_twice(v, rng):
     missed_run(v, rng, 1, [4, 5])
 
 
+def scenario_period_flip(v, rng):
+    """Flips that keep the filter and the NCO and change the code period, the first of each
+    channel during its pull-in, where the discarded set's frequency step is large."""
+    # code period in ms and periods per interval of generations 0 and 1
+    plans = {0: ((1, 1), (4, 2)), 1: ((4, 2), (1, 1)), 2: ((4, 2), (1, 4)), 3: ((1, 2), (4, 1))}
+    channels = []
+    for channel, plan in plans.items():
+        millis, periods = plan[0]
+        sc = Scenario(periods=periods, period_samples=millis * SAMPLES_PER_PERIOD, freq0=5.0, data=0)
+        v.params(channel, 0, bank_values(sc))
+        v.params(channel, 1, bank_values(sc, {kf.GATE: 16.0}))
+        channels.append(Channel(v, channel, sc, rng))
+    for step in range(24):
+        for ch in channels:
+            flip = step in (3, 12)
+            if flip:
+                ch.gen ^= 1
+                millis, ch.sc.periods = plans[ch.channel][ch.gen]
+                ch.sc.period_samples = millis * SAMPLES_PER_PERIOD
+            ch.update(loaded=int(not flip))
+    summary(v, channels)
+
+
 # A NaN or an infinity planted in the covariance, the state or the bank, where the float64 model's
 # matrix products and the engine's element-wise prediction agree on which elements hold it. An
 # infinity in P is planted as -inf, because +inf in P gives NaN from zero terms of the model's
@@ -647,6 +675,14 @@ PLANTS = {
     "A_INIT +inf": {kf.A_INIT: float("inf")},
     "H0 NaN": {kf.H0: float("nan")},
     "Q_AMP -inf": {kf.Q_AMP: float("-inf")},
+    "A_INIT -0.0, R20 NaN": {kf.A_INIT: -0.0, kf.R20: float("nan")},
+}
+
+# Bank words planted by their bits, which a float cannot carry. A failing update keeps the words
+# of x, and the prediction leaves A alone, so every item of these channels returns A_INIT's word.
+PLANT_WORDS = {
+    "A_INIT signaling NaN": 0x7F800001,
+    "A_INIT negative quiet NaN with a payload": 0xFFC12345,
 }
 
 
@@ -662,6 +698,15 @@ def scenario_planted(v, rng):
         sc = Scenario(freq0=3.0)
         v.params(channel, 0, bank_values(sc, change))
         planted.append(Channel(v, channel, sc, rng))
+    kept = {}
+    for channel, bits in enumerate(PLANT_WORDS.values(), start=3 + len(PLANTS)):
+        sc = Scenario(freq0=3.0)
+        words = bank_values(sc)
+        words[kf.A_INIT] = bits
+        v.params(channel, 0, words)
+        planted.append(Channel(v, channel, sc, rng))
+        kept[channel] = bits
+    kept[3 + list(PLANTS).index("A_INIT -0.0, R20 NaN")] = kf.float32_bits(-0.0)
     indices = {ch.channel: [] for ch in clean}
     sent = []
     for _ in range(8):
@@ -673,6 +718,8 @@ def scenario_planted(v, rng):
                 sent.append((ch.channel, v.stim[-1]))
             elif result.fail != 0x3F:
                 sys.exit(f"planted: channel {ch.channel} passed a scalar update in the model")
+            if ch.channel in kept:
+                v.exact_word(index, kf.AMP, kept[ch.channel])
     v.barrier()
     replay(v, clean, indices, sent, alone=True)
     summary(v, clean)
@@ -689,6 +736,7 @@ SCENARIOS = {
     "miss_periods": scenario_miss_periods,
     "miss_flip": scenario_miss_flip,
     "miss_twice": scenario_miss_twice,
+    "period_flip": scenario_period_flip,
     "planted": scenario_planted,
 }
 LATENCY_LIMITS = {"load": 600000}
