@@ -447,7 +447,7 @@ def check_filter_corrections():
     prm = filter_bank()
     cases = (
         ("loaded, K = 4", True, 4, 300000, dphase, dfreq, t1, 0.0),
-        ("missed, K = 4", False, 4, 300000, 0.0, dfreq, 2 * t1, 0.0),
+        ("missed, K = 4", False, 4, 300000, 0.0, dfreq, None, 0.0),
         ("missed, K = 1", False, 1, 75000, 0.0, 0.0, t1, dfreq),
         ("loaded, K = 1", True, 1, 75000, dphase, dfreq, t1, 0.0),
     )
@@ -459,6 +459,8 @@ def check_filter_corrections():
         except TypeError as error:
             check(False, f"filter with step_loaded, {name}: {error}")
             continue
+        if freq_time is None:
+            freq_time = 2.0 * t / periods  # two periods of the item's own code
         expected = predicted(x, t, phase_applied, freq_applied, freq_time)
         good = result.fail == 0x3F and np.allclose(result.state, expected, rtol=0, atol=1e-12)
         check(good, f"filter with step_loaded, {name}: predicted state")
