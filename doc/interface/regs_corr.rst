@@ -105,7 +105,8 @@ flip to a memory code needs an old code of at least 22 chips ("Correlator lane a
 ``doc/lane.rst`` gives the cycle counts. The test ``array_start_mem_l16`` starts all 128 slots of
 the 16-lane array on memory codes with one untimed commit per cycle and checks every dump against
 sums computed from the code memory's words, and ``lane_mem_flip`` grants every request of one
-lane after exactly 127 cycles while its slots flip from codes of 22 to 40 chips.
+lane after 127 cycles of waiting while its slots flip from codes of 22 to 40 chips. When two
+requests have waited equally long, one of them is granted a cycle later.
 
 The host load port and the acquisition read port use a bank only in a cycle in which no lane read
 uses that bank, so a lane read is never delayed by them. The acquisition port returns its word one
