@@ -3,7 +3,7 @@ module yf_cond_rotation
   import yf_cond_trig_pkg::*;
 (
     input  logic               i_clk,
-    input  logic               i_rst_n,  // for the assertions only
+    input  logic               i_rst_n,
     input  logic        [12:0] i_freq_top,  // frequency bits [31:19]
     output logic signed [15:0] o_rot_i,
     output logic signed [15:0] o_rot_q
@@ -37,25 +37,47 @@ module yf_cond_rotation
   end
 
   // TABLE READ
-  // Past the eighth wave, sin and cos swap and the table is read at the mirror.
+  // The table is read in four blocks of 128 entries, and the next stage picks the
+  // block, because a read of all 513 entries in one cycle missed the clock in
+  // whole-block synthesis. Entry 512, where sine and cosine meet, is a constant.
+  localparam int unsigned BLOCKS = 4;
+  localparam int unsigned BLOCK_W = 7;  // index bits within a block
+  localparam logic [TRIG_W-1:0] EIGHTH_SINE = octant_sine(10'(EIGHTH));
+  localparam logic [TRIG_W-1:0] EIGHTH_COSINE = octant_cosine(10'(EIGHTH));
+
   logic [       1:0] quadrant_r;
   logic              swap_r;
-  logic [TRIG_W-1:0] sine_r;
-  logic [TRIG_W-1:0] cosine_r;
+  logic [       2:0] block_r;  // octant bits [9:7]
+  logic [TRIG_W-1:0] block_sine_r                  [BLOCKS];
+  logic [TRIG_W-1:0] block_cosine_r                [BLOCKS];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      block_r <= '0;
+    end else begin
+      block_r <= octant_r[9:BLOCK_W];
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     quadrant_r <= quadrant_1_r;
     swap_r     <= swap_1_r;
-    sine_r     <= octant_sine(octant_r);
-    cosine_r   <= octant_cosine(octant_r);
+    for (int block = 0; block < BLOCKS; block++) begin
+      block_sine_r[block]   <= octant_sine({1'b0, 2'(block), octant_r[BLOCK_W-1:0]});
+      block_cosine_r[block] <= octant_cosine({1'b0, 2'(block), octant_r[BLOCK_W-1:0]});
+    end
   end
 
   // QUADRANT
-  operand_t sine;
-  operand_t cosine;
+  logic     [TRIG_W-1:0] sine_entry;
+  logic     [TRIG_W-1:0] cosine_entry;
+  operand_t              sine;
+  operand_t              cosine;
 
-  assign sine   = swap_r ? operand_t'(cosine_r) : operand_t'(sine_r);
-  assign cosine = swap_r ? operand_t'(sine_r) : operand_t'(cosine_r);
+  assign sine_entry   = block_r[2] ? EIGHTH_SINE : block_sine_r[block_r[1:0]];
+  assign cosine_entry = block_r[2] ? EIGHTH_COSINE : block_cosine_r[block_r[1:0]];
+  assign sine         = swap_r ? operand_t'(cosine_entry) : operand_t'(sine_entry);
+  assign cosine       = swap_r ? operand_t'(sine_entry) : operand_t'(cosine_entry);
 
   always_ff @(posedge i_clk) begin
     case (quadrant_r)
