@@ -129,10 +129,11 @@ Notch 2's new estimate is written at the edge that takes the next sample, which 
 in its phase 0. The rotation (``yf_cond_rotation``) is a free-running pipeline of three
 stages: index rounding with the choice of the octant, table read and quadrant. Its table holds an eighth wave of sine and one of
 cosine, 513 entries of 15 bits each, as constants in logic. Past the eighth wave, it reads the
-table at the mirrored index and swaps sine and cosine.
+table at the mirrored index and swaps sine and cosine. The table is read in four blocks of 128
+entries at once, and the quadrant stage picks the block, with entry 512 held as a constant.
 
-``make synth SYNTH_TOP=yf_sample_cond`` estimates one conditioning unit at 13,016 cells and an
-area of 1,595.4 µm² on 3b162e0, and meets the 1,667 ps clock with 49 ps to spare. The same run on the unit
+``make synth SYNTH_TOP=yf_sample_cond`` estimates one conditioning unit at 10,433 cells and an
+area of 1,384.1 µm² on 3a1f4e3, and meets the 1,667 ps clock with 25 ps to spare. The same run on the unit
 without notches gave 2,871 cells and 395.3 µm².
 
 Lane
