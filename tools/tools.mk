@@ -74,9 +74,9 @@ gate_sim = $(SIM) sim --timescale $(TEST_TIMESCALE) -nospecify $(GATE_MODELS) -f
 # real folder with the reference and the netlist one folder below.
 EQ := eqcheck
 
-# $(1) folder, $(2) top, $(3) routed netlist
+# $(1) folder, $(2) top, $(3) routed netlist, $(4) parameters as -G words
 pnr_eq = rm -rf $(1) && mkdir -p $(1)/in && \
-  $(SYN) $(SYN_GUESS) ref --top $(2) $(foreach lib,$(SYN_LIBS),--lib $(lib)) -o $(1)/in/ref.v \
+  $(SYN) $(SYN_GUESS) ref --top $(2) $(4) $(foreach lib,$(SYN_LIBS),--lib $(lib)) -o $(1)/in/ref.v \
     --findings $(1)/in/findings.txt -f $(TOP_FILES) > $(1)/ref.log 2>&1 && \
   cp $(3) $(1)/in/net.v && \
   $(PYTHON) tools/eq_job.py $(1) $(2) $(SYN_LIBS) && \
