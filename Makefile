@@ -95,13 +95,14 @@ pnr:
 	@$(call pnr_check,$(PNR_DIR)/flow,$(PNR_TOP))
 
 # EQUIVALENCE OF THE ROUTED NETLIST
-# The routed netlist of the last make pnr of PNR_TOP against the RTL.
+# The routed netlist of the last make pnr of PNR_TOP against the RTL, with the same
+# PNR_PARAMS.
 EQ_DIR = $(BUILD)/eq/$(PNR_TOP)
 
 pnr-eq:
 	@if [ ! -f $(PNR_DIR)/flow/results/asap7/$(PNR_TOP)/base/6_final.v ]; then \
 	  echo "FAIL no routed netlist, run make pnr PNR_TOP=$(PNR_TOP)"; exit 1; fi
-	@$(call pnr_eq,$(EQ_DIR),$(PNR_TOP),$(PNR_DIR)/flow/results/asap7/$(PNR_TOP)/base/6_final.v); \
+	@$(call pnr_eq,$(EQ_DIR),$(PNR_TOP),$(PNR_DIR)/flow/results/asap7/$(PNR_TOP)/base/6_final.v,$(addprefix -G ,$(PNR_PARAMS))); \
 	rc=$$?; echo "pnr-eq $(PNR_TOP): $$([ $$rc = 0 ] && echo PASS || echo FAIL exit $$rc)"; exit $$rc
 
 # GATE-LEVEL RESET
