@@ -765,6 +765,7 @@ module tb_yf_context_store #(
       if (wrote) random_param($urandom_range(channels - 1), $urandom_range(1));
       tick();
     end
+    if (wrote) tick();
   endtask
 
   // Mostly the words that the checks read, with values near their limits.
@@ -851,6 +852,11 @@ module tb_yf_context_store #(
   task automatic scenario_clear_same_cycle();
     int unsigned c = 5;
     ev_ready_percent = 100;
+    d_reset = 1;
+    tick();
+    idle(2);
+    fill_bank(c, 0, 1023, 0);
+    fill_bank(c, 1, 1023, 0);
 
     // an accepted COMMIT, then a busy reject, each with its counter's clearing write
     request(1, c, 1);
