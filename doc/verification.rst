@@ -17,12 +17,13 @@ and ``make sim-NAME`` or ``make verilator-NAME`` in one. A unit registers its te
 ``dv/tb/UNIT/tests.mk`` in the format described at the top of ``dv/tests.mk``.
 
 Verilator builds run with ``-O3`` and compile the C++ of the per-cycle code at ``-O2`` in place of
-Verilator's default ``-Os`` (``VERILATOR_OPT`` in the Makefile). On the shared machine the run of
-``top_one_channel`` took 59.4 s of CPU time with the default and 48.1 s with these options, and a
-profile of that run (``perf``) puts under 5% of the time in the testbench's tasks and classes and
-the rest in the evaluation of the design and its assertions, so the testbench was left as it was.
-``make test`` starts the top-level tests first, because they are the longest, and a Verilator build
-splits its C++ into as many parts as it has jobs (``VERILATOR_JOBS``).
+Verilator's default ``-Os`` (``VERILATOR_OPT`` in the Makefile). Run side by side on the shared
+machine, the Verilator run of ``top_one_channel`` took 60.3 s of CPU time with the default and 45.7
+s with these options, and a profile of that run (``perf``) puts under 5% of the time in the
+testbench's tasks and classes and the rest in the evaluation of the design and its assertions, so
+the testbench was left as it was. ``make test`` starts the top-level tests first, because they are
+the longest, and a Verilator build splits its C++ into as many parts as it has jobs
+(``VERILATOR_JOBS``).
 
 A test passes only when it exits with 0 and prints ``YF_TB PASS``. A build error, a failed check or
 assertion, the cycle watchdog or the wall-clock limit is a failure. The summary ends with the line
