@@ -18,8 +18,8 @@ and ``make sim-NAME`` or ``make verilator-NAME`` in one. A unit registers its te
 
 Verilator builds run with ``-O3`` and compile the C++ of the per-cycle code at ``-O2`` in place of
 Verilator's default ``-Os`` (``VERILATOR_OPT`` in the Makefile). Run side by side on the shared
-machine, the Verilator run of ``top_one_channel`` took 60.3 s of CPU time with the default and 45.7
-s with these options, and a profile of that run (``perf``) puts under 5% of the time in the
+machine, the Verilator run of ``top_one_channel`` took 60.3 s of CPU time with the default and
+45.7 s with these options, and a profile of that run (``perf``) puts under 5% of the time in the
 testbench's tasks and classes and the rest in the evaluation of the design and its assertions, so
 the testbench was left as it was. ``make test`` starts the top-level tests first, because they are
 the longest, and a Verilator build splits its C++ into as many parts as it has jobs
