@@ -689,7 +689,7 @@ water mark.
      - 128,789 cycles
      - 0.215
      - 128,430 cycles
-   * - ``make sim-top_full_load_long``
+   * - ``make test-top_full_load_long``
      - 9.5 ms
      - 128,789 cycles
      - 0.215
@@ -701,8 +701,8 @@ E1 channels run 4 ms intervals, the shortest that their code period allows, so o
 L5 channels run at 1 ms.
 
 ``make test-top_full_load_long`` runs the same scenario over 9.5 ms, two cycles of the E1 period,
-and is not in the CI list. Its figures above come from the simulator alone, because its Verilator
-run was not completed.
+and is not in the CI list. Its Verilator run takes about 720 s, past the 600-second limit of a CI
+test, so it sets its own limit of an hour. Both simulators give the same figures for it too.
 
 Test plan for the units still to come
 -------------------------------------
