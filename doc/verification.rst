@@ -17,12 +17,13 @@ and ``make sim-NAME`` or ``make verilator-NAME`` in one. A unit registers its te
 ``dv/tb/UNIT/tests.mk`` in the format described at the top of ``dv/tests.mk``.
 
 Verilator builds run with ``-O3`` and compile the C++ of the per-cycle code at ``-O2`` in place of
-Verilator's default ``-Os`` (``VERILATOR_OPT`` in the Makefile). On the shared machine the run of
-``top_one_channel`` took 59.4 s of CPU time with the default and 48.1 s with these options, and a
-profile of that run (``perf``) puts under 5% of the time in the testbench's tasks and classes and
-the rest in the evaluation of the design and its assertions, so the testbench was left as it was.
-``make test`` starts the top-level tests first, because they are the longest, and a Verilator build
-splits its C++ into as many parts as it has jobs (``VERILATOR_JOBS``).
+Verilator's default ``-Os`` (``VERILATOR_OPT`` in the Makefile). Run side by side on the shared
+machine, the Verilator run of ``top_one_channel`` took 60.3 s of CPU time with the default and
+45.7 s with these options, and a profile of that run (``perf``) puts under 5% of the time in the
+testbench's tasks and classes and the rest in the evaluation of the design and its assertions, so
+the testbench was left as it was. ``make test`` starts the top-level tests first, because they are
+the longest, and a Verilator build splits its C++ into as many parts as it has jobs
+(``VERILATOR_JOBS``).
 
 A test passes only when it exits with 0 and prints ``YF_TB PASS``. A build error, a failed check or
 assertion, the cycle watchdog or the wall-clock limit is a failure. The summary ends with the line
@@ -735,7 +736,7 @@ water mark.
      - 128,789 cycles
      - 0.215
      - 128,430 cycles
-   * - ``make sim-top_full_load_long``
+   * - ``make test-top_full_load_long``
      - 9.5 ms
      - 128,789 cycles
      - 0.215
@@ -747,8 +748,8 @@ E1 channels run 4 ms intervals, the shortest that their code period allows, so o
 L5 channels run at 1 ms.
 
 ``make test-top_full_load_long`` runs the same scenario over 9.5 ms, two cycles of the E1 period,
-and is not in the CI list. Its figures above come from the simulator alone, because its Verilator
-run was not completed.
+and is not in the CI list. Its Verilator run takes about 720 s, past the 600-second limit of a CI
+test, so it sets its own limit of an hour. Both simulators give the same figures for it too.
 
 Test plan for the units still to come
 -------------------------------------
