@@ -429,7 +429,9 @@ class Block:
                                     words[3], words[4], words[5])
         if acq.check_command(command):
             return self._reject(index, words, REJ_RANGE, window)
-        if not self.registers[REG_CTRL] & 1:
+        # setup commands run at window 0, before the testbench writes CTRL
+        bands = self.registers[REG_CTRL] if window > 0 else 0
+        if not bands & 1:
             return self._reject(index, words, REJ_NOT_RUNNING, window)
         if self.acq_searches and window <= self.acq_searches[-1][3]:
             return self._reject(index, words, REJ_ACQ_BUSY, window)

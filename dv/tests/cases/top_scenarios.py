@@ -212,10 +212,15 @@ class Plan:
         skip = getattr(self, "skip_samples", 0)
         l1, l5 = l1[skip:], l5[skip:]
         model = block.Block(num_lanes=num_lanes, units=getattr(self, "units", None))
+        # a timed write of ACQ_CTRL[0] aborts the search, at the receiver time of its window
+        aborts = [window + block.FIRST_WINDOW_TIME
+                  for window, address, data in getattr(self, "timed_writes", [])
+                  if address == block.ACQ_REGS + 0x014 and data & 1]
         model.run(block.Scenario(l1, l5, self.commands, cond_writes=self.cond_writes,
                                  reg_writes=getattr(self, "reg_writes", []),
                                  acq_writes=getattr(self, "acq_writes", []),
-                                 code_memory=getattr(self, "code_memory", {})))
+                                 code_memory=getattr(self, "code_memory", {}),
+                                 acq_aborts=aborts))
         return model
 
 
