@@ -89,10 +89,11 @@ either of them is full, and the loop unit waits behind it. A scalar result waits
 update register, and scalar results are taken every second cycle, well above the loop unit's rate.
 The loop unit's ready comes from registers alone, so neither the offered result nor the composer's
 ready reaches it in the same cycle. The same holds for the engine's result ready. A path takes the
-output whenever the skid register is empty, and a result that finds the update register still
-offered waits in the skid register, which refills the update register when the composer takes it.
-While the composer takes every result at once the skid register stays empty, so the bounds below
-are unchanged.
+output whenever the skid register is empty, and only one path takes it in a cycle. A result goes
+to the update register when that register is empty or taken by the composer in the same cycle, and
+otherwise to the skid register. Whenever the composer takes the update register while the skid
+register is full, the skid register refills it in that cycle. While the composer takes every
+result at once the skid register stays empty, so the bounds below are unchanged.
 
 The mode of a loop result is read in the cycle in which the scheduler takes it, so a ``CTRL`` write
 in that cycle applies from the next result on. Reset clears every Kalman-mode bit, and a channel
