@@ -658,7 +658,7 @@ def check_command_rejects():
         4: full_banks(gold, data=1, periods=1, blocks=1, costas=0),
         5: full_banks(gold, aided=0, kalman_mode=0x16),
         6: full_banks(gold),
-        7: full_banks(codes.code_word(40), rate=slow),
+        7: full_banks(codes.code_word(21), rate=slow),
         8: full_banks(gold),
         10: full_banks(gold),
         12: full_banks(l5),
@@ -723,6 +723,99 @@ def check_command_rejects():
         "REG_CTX_REJECT_INCOMPLETE", "REG_CTX_REJECT_SHORT_CODE", "REG_CTX_REJECT_MODE",
         "REG_HO_REJECT_RANGE", "REG_HO_REJECT_SOURCE", "REG_HO_REJECT_TARGET")}
     check(list(counters.values()) == [3, 2, 3, 2, 1, 2], f"reject counters ({counters})")
+
+
+def check_bank_rules():
+    """Memory-code flips, reloads of Kalman channels and the target's bank checks of a hand-over.
+    The expected reasons and counts are set by hand from the bank check rules."""
+    commands = []
+
+    def at(window, words):
+        commands.append(block.Command(window, words))
+
+    gold = codes.code_word(1023)
+    l5 = codes.code_word(1023, band=1)
+    memory = codes.code_word(100, code_num=3, memory=True)
+    kalman = dict(aided=1, kalman_mode=0x16)
+    slow = lane_cases.word(0.02)  # epochs every 1,100 and 800 windows for 22 and 16 chips
+
+    # first banks
+    first = {
+        0: full_banks(codes.code_word(22), rate=slow),
+        1: full_banks(codes.code_word(16, code_num=3, memory=True), rate=slow),
+        2: full_banks(codes.code_word(16), rate=slow),
+        3: full_banks(gold),
+        4: full_banks(gold),
+        5: full_banks(gold, **kalman),
+        6: full_banks(gold),
+        7: full_banks(codes.code_word(20), rate=lane_cases.word(0.01)),
+        8: full_banks(codes.code_word(1023, code_num=3, memory=True, band=1)),
+        9: full_banks(l5),
+        10: full_banks(l5, data=1, periods=1, blocks=2, costas=1),
+        11: full_banks(l5, aided=0, kalman_mode=0x16),
+        12: full_banks(l5),
+    }
+    del first[9][2][0x0F]
+    for channel, banks in first.items():
+        for words in bank_commands(channel, banks):
+            at(100, words)
+    for channel in range(8):
+        at(200, block.commit(channel, not_before=1000))
+
+    # second banks of the running channels
+    second = {0: full_banks(memory), 1: full_banks(memory), 2: full_banks(codes.code_word(100)),
+              3: full_banks(gold, **kalman), 4: full_banks(gold, **kalman), 5: full_banks(gold),
+              6: full_banks(gold, **kalman)}
+    for channel, banks in second.items():
+        for words in bank_commands(channel, banks):
+            at(4000, words)
+    for channel in (0, 1, 2):
+        at(4100, block.commit(channel, not_before=0))
+    at(4100, block.commit(3, reload_loop=True, not_before=0))
+    at(4100, block.commit(4, reload_nco=True, not_before=0))
+    at(4100, block.commit(5, reload_nco=True, not_before=0))
+    at(4100, block.commit(6, reload_loop=True, reload_filter=True, not_before=0))
+
+    # hand-overs from channel 7, only the last target is fit to start
+    for offset, target in enumerate((8, 9, 10, 11, 12)):
+        at(4200 + 10 * offset, block.handover(7, target, 0, 0))
+
+    windows = 12100
+    zeros = np.zeros(windows, dtype=np.uint8)
+    model = block.Block(num_lanes=2)
+    try:
+        model.run(block.Scenario(zeros, zeros, commands))
+    except (AssertionError, ValueError) as error:
+        check(False, f"bank rule run: {error}")
+        return
+
+    seen = reject_events(model)
+    done = sorted(record.words[0] >> 8 & 0x7F for record in model.records
+                  if record.record_class == records.CLASS_EVENT
+                  and record.words[0] >> 16 & 0xFF == block.EV_COMMIT_DONE)
+    commit_rejects = [entry for entry in seen if entry[2] == block.OP_COMMIT]
+    handover_rejects = [entry[1] for entry in seen if entry[2] == block.OP_HANDOVER]
+
+    short = [entry for entry in commit_rejects if entry[0] in (0, 1, 2)]
+    check(short == [(1, block.REJ_SHORT_CODE, block.OP_COMMIT)] and {0, 2} <= set(done),
+          f"a flip to a memory code needs 22 chips of the old code, of any source ({short}, {done})")
+    reloads = [entry for entry in commit_rejects if entry[0] in (3, 4, 5, 6)]
+    check(reloads == [(channel, block.REJ_MODE, block.OP_COMMIT) for channel in (3, 4, 5)]
+          and 6 in done, f"a reload of a Kalman bank must reload the filter ({reloads}, {done})")
+    check(handover_rejects[:1] == [block.REJ_HO_TARGET],
+          f"a hand-over target with a memory code is rejected ({handover_rejects})")
+    check(handover_rejects[1:] == [block.REJ_HO_TARGET] * 3,
+          f"a hand-over target that fails INCOMPLETE or MODE is rejected ({handover_rejects})")
+
+    events = [record.words for record in model.records if record.record_class == records.CLASS_EVENT
+              and record.words[0] >> 16 & 0xFF == block.EV_HANDOVER]
+    check([(words[1], words[5]) for words in events] == [(block.HO_TRANSFERRED, 12)],
+          f"the hand-over to a fit target transfers ({events})")
+    values = model.register_values()
+    counters = [values[register] for register in (
+        block.REG_CTX_REJECT_INCOMPLETE, block.REG_CTX_REJECT_SHORT_CODE, block.REG_CTX_REJECT_MODE,
+        block.REG_HO_REJECT_TARGET)]
+    check(counters == [0, 1, 3, 4], f"bank rule counters ({counters})")
 
 
 def check_acq_band():
@@ -851,6 +944,7 @@ def main():
     check_filter_corrections()
     check_integ_rules()
     check_command_rejects()
+    check_bank_rules()
     check_composer_fk()
     check_acq_band()
     check_acq_abort()

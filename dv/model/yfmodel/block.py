@@ -141,7 +141,7 @@ PARAM_WORDS = {0: 0x0D, 1: 0x05, 2: 0x10, 3: 0x0C, 4: 0x16}  # listed words per 
 REQUIRED_WORDS = {0: 0x0D, 1: 0x05, 2: 0x10, 3: 0x09}
 KALMAN_WORDS = 0x16
 SHORT_CODE = 8  # shortest code that a flip switches from or to
-SHORT_MEMORY_FLIP = 64  # shortest code that flips to another memory code
+SHORT_MEMORY_FLIP = 22  # shortest code that flips to a memory code
 
 STEP_LOADED_WORD = 9  # thread input word of the step_loaded flag
 ONE_F32 = 0x3F800000
@@ -533,10 +533,31 @@ class Block:
                  4: self.filter_banks[channel]}[unit]
         return banks[bank].get(word, 0)
 
-    def _bank_check(self, channel):
+    def _bank_check(self, channel, flags):
         """Reject reason of the context store's bank checks for a COMMIT with enable set, or 0."""
         active = self.gen[channel]
         bank = active ^ 1
+        reason = self._incomplete_or_mode(channel, bank)
+        if reason == REJ_INCOMPLETE or not self.running[channel]:
+            return reason
+
+        old_length = self._bank_field(channel, active, 0, 0x00) & 0x3FFF
+        new_code = self._bank_field(channel, bank, 0, 0x00)
+        new_length, new_memory = new_code & 0x3FFF, new_code >> 20 & 1
+        if min(old_length, new_length) < SHORT_CODE or new_memory and old_length < SHORT_MEMORY_FLIP:
+            return REJ_SHORT_CODE
+        if reason:
+            return reason
+
+        # reloads of a Kalman channel
+        kalman = any(self._bank_field(channel, which, 4, 0x00) & 1 for which in (active, bank))
+        reload = flags & (COMMIT_RELOAD_NCO | COMMIT_RELOAD_LOOP)
+        if kalman and reload and not flags & COMMIT_RELOAD_FILTER:
+            return REJ_MODE
+        return 0
+
+    def _incomplete_or_mode(self, channel, bank):
+        """INCOMPLETE or MODE of one bank on its own, or 0."""
         written = self.written[channel][bank]
         kalman = self._bank_field(channel, bank, 4, 0x00) & 1
         needed = [(unit, word) for unit, count in REQUIRED_WORDS.items() for word in range(count)]
@@ -544,17 +565,6 @@ class Block:
             needed += [(4, word) for word in range(KALMAN_WORDS)]
         if not all(entry in written for entry in needed):
             return REJ_INCOMPLETE
-
-        def code(which):
-            word = self._bank_field(channel, which, 0, 0x00)
-            return word & 0x3FFF, bool(word >> 20 & 1), word >> 14 & 0x3F
-
-        if self.running[channel]:
-            (old_length, old_memory, old_number), (new_length, new_memory, new_number) = \
-                code(active), code(bank)
-            other = new_memory and (not old_memory or old_number != new_number)
-            if min(old_length, new_length) < SHORT_CODE or (other and old_length < SHORT_MEMORY_FLIP):
-                return REJ_SHORT_CODE
 
         data = self._bank_field(channel, bank, 1, 0x00) & 1
         frame = self._bank_field(channel, bank, 0, 0x07)
@@ -571,7 +581,7 @@ class Block:
             return self._reject(index, words, REJ_BUSY, window)
         flags = argument & 0x1F
         enable = bool(flags & COMMIT_ENABLE)
-        reason = self._bank_check(channel) if enable else 0
+        reason = self._bank_check(channel, flags) if enable else 0
         if reason:
             self.reject_counts[reason] += 1
             return self._reject(index, words, reason, window)
@@ -611,8 +621,11 @@ class Block:
         if not self.running[source] or self.busy[source] or source_l5:
             self.ho_rejects[REJ_HO_SOURCE] += 1
             return self._reject(index, words, REJ_HO_SOURCE, window)
-        target_l5 = self._bank_field(target, self.gen[target] ^ 1, 0, 0x00) >> 22 & 1
-        if self.running[target] or self.busy[target] or not target_l5:
+        target_bank = self.gen[target] ^ 1
+        target_code = self._bank_field(target, target_bank, 0, 0x00)
+        target_l5, target_memory = target_code >> 22 & 1, target_code >> 20 & 1
+        if self.running[target] or self.busy[target] or not target_l5 or target_memory \
+                or self._incomplete_or_mode(target, target_bank):
             self.ho_rejects[REJ_HO_TARGET] += 1
             return self._reject(index, words, REJ_HO_TARGET, window)
         self.busy[target] = True
