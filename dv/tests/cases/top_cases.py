@@ -358,18 +358,13 @@ class HeldPlan(Plan):
 
 
 def kalman_keep(windows):
-    """Channel 0 is reconfigured with reload NCO and without reload filter, so the filter carries
-    over the flip while the lane loads the bank's words. The bank's carrier word is the one of the
-    last record before the commit, as a host would write it."""
-    probe = Plan(windows, [scenarios.kalman_channel(0)])
-    rows = scenarios.tracking_words(probe.model(), 0)
+    """Channel 0 is reconfigured without reloads, so the filter, the NCO and the loop carry over
+    the flip. A reload of the NCO or the loop on a Kalman channel must also reload the filter."""
     channel = scenarios.kalman_channel(0)
-    channel.lane[0x08] = rows[0][4]
-    channel.lane[0x0A] = rows[0][5]
     plan = Plan(windows, [scenarios.kalman_channel(0)])
     for words in bank_commands(channel):
         plan.command(MS + 17000, words)
-    plan.command(MS + 18000, block.commit(0, reload_nco=True, not_before=MS + 19000))
+    plan.command(MS + 18000, block.commit(0, not_before=MS + 19000))
     plan.checks = [check_kalman_keep]
     return plan
 
