@@ -54,12 +54,20 @@ Other bits are written as zero and ignored. The decoder rejects a source or targ
        set), or its active bank is on L5/E5a (lane ``CODE[22]`` set)
      - ``HO_SOURCE``
    * - the target is running or its staging is busy (this includes a target equal to the source),
-       or its inactive bank is not on L5/E5a (lane ``CODE[22]`` clear or never written)
+       or its inactive bank is not on L5/E5a (lane ``CODE[22]`` clear or never written), or its
+       inactive bank holds a memory code (lane ``CODE[20]`` set), or its inactive bank would fail
+       the ``INCOMPLETE`` or ``MODE`` check of a COMMIT (see "Bank checks" in
+       ``doc/interface/regs_context.rst``)
      - ``HO_TARGET``
    * - the context store has no free place for the target's completion event, as for a COMMIT
      - ``BUSY``
 
 We reject a source with busy staging because its pending flip would disarm the hand-over anyway.
+A target on a memory code is refused because it starts eight windows after arming, while a
+memory-code start needs 64 windows to load its three code-memory words, so its chip window would
+still be unfilled. The L5 and E5a primary codes come from the two-register Gold generator and are
+not affected. The target's ``MODE`` check is the bank check alone, because a stopped target has no
+reload to judge.
 A rejected command changes nothing.
 
 Arming

@@ -21,7 +21,9 @@ Requests are handled as follows:
 
 The hand-over unit makes two more requests. A reservation names a source and a target and is
 answered in the next cycle with the checks ``HO_SOURCE``, ``HO_TARGET`` and ``BUSY`` of "L5
-hand-over", including the band checks, which use the band bits ``CODE[22]`` of the bank shadow. An accepted reservation makes the target's staging busy with a pending start and
+hand-over", including the band checks, which use the band bits ``CODE[22]`` of the bank shadow.
+``HO_TARGET`` also refuses a target whose inactive bank holds a memory code or would fail
+``INCOMPLETE`` or ``MODE``. An accepted reservation makes the target's staging busy with a pending start and
 passes a start to the array, as a COMMIT does, and it is not counted in ``CTX_COMMITS``. A release
 clears the target's staging and pending start and leaves its generation bit and running state
 alone. It writes no event.
@@ -61,13 +63,13 @@ checks are made in this order, after the staging check and before the event-room
        ``CODE`` word was never written.
    * - ``SHORT_CODE``
      - the channel is running, and either the active or the inactive bank has a code length below
-       8 chips, or the inactive bank holds a memory code that differs from the active bank's
-       code (a Gold code, or another memory code number) while the active bank's code length is
-       below 64 chips
+       8 chips, or the inactive bank holds a memory code (lane ``CODE[20]`` set) while the active
+       bank's code length is below 22 chips
    * - ``MODE``
      - in the inactive bank, the data flag is set with ``N`` = 1 and ``M`` above 1, or the data
        flag is set with ``N`` = 1 and Costas clear, or Kalman mode is set with carrier-aided code
-       clear
+       clear. For a running channel, also when the active or the inactive bank is in Kalman mode
+       and the COMMIT sets reload NCO or reload loop with reload filter clear
 
 Composer words ``0x09`` to ``0x0B`` are used only by aiding and are not required. A COMMIT with
 enable clear is not checked against its banks, because a stop keeps the old code and a stopped
@@ -75,12 +77,19 @@ channel reads no bank.
 
 The limits of ``SHORT_CODE`` come from the code source. A flip switches the code only when the
 old code is at least eight chips long, because the lookahead has already crossed the period end
-at the deciding epoch. A flip to another memory code needs the new code's first word fetched in
-the period between the deciding epoch and the flip, which the three-word buffer does in 64 chips
-(see "Limits" in ``doc/lane.rst``).
+at the deciding epoch. A flip to a memory code needs the new code's first words fetched before the
+flip, which takes 22 chips of the old code whatever the memory code number, the same number
+included (see "Limits" in ``doc/lane.rst``).
 
-The written-word masks and memory code numbers are kept in a RAM with one entry per channel,
-which every parameter write reads and writes back. The fields that the checks read are kept in
+The Kalman reload case of ``MODE`` is there because the composer captures at such a flip and sets
+its sum of filter frequency steps to 0. The frequency step of the discarded set then never
+reaches the NCO while the filter subtracts or carries it, and with reload NCO the NCO also jumps
+to the bank's frequency. With reload filter set the filter restarts and has nothing to carry.
+
+The written-word masks are kept in a RAM with one entry per channel, which every parameter write
+reads and writes back. A write in the cycle after another write to the same channel takes the
+merged entry of that write from a register instead of the RAM, so back-to-back words (a six-word
+CFG_WRITE) all count. The fields that the checks read are kept in
 flops beside the channel state, and a parameter write shows in them two cycles later. The
 decoder makes no request in the cycle after a parameter write, so every check sees every earlier
 write.

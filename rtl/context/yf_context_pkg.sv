@@ -31,13 +31,11 @@ package yf_context_pkg;
   localparam int unsigned MASK_COMPOSER = MASK_LOOP + PRM_LOOP_WORDS;
   localparam int unsigned MASK_FILTER = MASK_COMPOSER + REQUIRED_COMPOSER_WORDS;
   localparam int unsigned MASK_W = MASK_FILTER + PRM_FILTER_WORDS;
-  localparam int unsigned CODE_NUMBER_W = 6;
   localparam int unsigned SHORT_CODE_MIN = 8;  // chips, either bank of a running channel
-  localparam int unsigned MEMORY_FLIP_MIN = 64;  // chips, active bank before a memory code change
+  localparam int unsigned MEMORY_FLIP_MIN = 22;  // chips, active bank before a flip to a memory code
 
   typedef struct packed {
-    logic [MASK_W-1:0]        written;
-    logic [CODE_NUMBER_W-1:0] code_number;
+    logic [MASK_W-1:0] written;
   } bank_record_t;
 
   typedef bank_record_t [1:0] shadow_entry_t;  // indexed by bank
@@ -54,7 +52,6 @@ package yf_context_pkg;
     logic [1:0] band;  // L5/E5a
     logic [1:0] below_short;  // code length below SHORT_CODE_MIN
     logic [1:0] below_flip;  // code length below MEMORY_FLIP_MIN
-    logic       same_memory_code;  // both banks hold one memory code number
   } bank_flags_t;
 
   // REGISTER OFFSETS

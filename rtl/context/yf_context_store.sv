@@ -135,17 +135,28 @@ module yf_context_store
   assign old_bank = !inactive_bank;
   assign enable_commit = i_req_commit && i_req_flags.enable;
 
-  assign incomplete = !flags_r[req_index].base_done[new_bank] ||
-      (flags_r[req_index].kalman[new_bank] && !flags_r[req_index].filter_done[new_bank]);
+  function automatic logic bank_incomplete(bank_flags_t flags, logic bank);
+    return !flags.base_done[bank] || (flags.kalman[bank] && !flags.filter_done[bank]);
+  endfunction
+
+  function automatic logic bank_mode_bad(bank_flags_t flags, channel_state_t state, logic bank);
+    return (state.data_flag[bank] && flags.single_period[bank] &&
+            (state.multi_block[bank] || !flags.costas[bank])) ||
+        (flags.kalman[bank] && !flags.aided[bank]);
+  endfunction
+
+  assign incomplete = bank_incomplete(flags_r[req_index], new_bank);
   assign short_code = target_running &&
       (flags_r[req_index].below_short[old_bank] || flags_r[req_index].below_short[new_bank] ||
-       (flags_r[req_index].memory[new_bank] && !flags_r[req_index].same_memory_code &&
-        flags_r[req_index].below_flip[old_bank]));
-  assign mode_bad = (after_done[req_index].data_flag[new_bank] &&
-                     flags_r[req_index].single_period[new_bank] &&
-                     (after_done[req_index].multi_block[new_bank] ||
-                      !flags_r[req_index].costas[new_bank])) ||
-      (flags_r[req_index].kalman[new_bank] && !flags_r[req_index].aided[new_bank]);
+       (flags_r[req_index].memory[new_bank] && flags_r[req_index].below_flip[old_bank]));
+
+  // The filter would carry or subtract a frequency step that the composer drops at the flip.
+  logic kalman_reload;
+  assign kalman_reload = target_running &&
+      (flags_r[req_index].kalman[old_bank] || flags_r[req_index].kalman[new_bank]) &&
+      (i_req_flags.reload_nco || i_req_flags.reload_loop) && !i_req_flags.reload_filter;
+  assign mode_bad = bank_mode_bad(flags_r[req_index], after_done[req_index], new_bank) ||
+      kalman_reload;
 
   always_comb begin
     accept = 1'b1;
@@ -185,8 +196,17 @@ module yf_context_store
   logic ho_source_l5;
   logic ho_target_l5;
 
+  logic ho_target_bank;
+  logic ho_target_bad;
+
   assign ho_source_l5 = flags_r[ho_source_index].band[after_done[ho_source_index].gen];
-  assign ho_target_l5 = flags_r[ho_target_index].band[!after_done[ho_target_index].gen];
+  assign ho_target_bank = !after_done[ho_target_index].gen;
+  assign ho_target_l5 = flags_r[ho_target_index].band[ho_target_bank];
+
+  // A memory code needs 64 windows to fill its chip window, and the target starts after eight.
+  assign ho_target_bad = flags_r[ho_target_index].memory[ho_target_bank] ||
+      bank_incomplete(flags_r[ho_target_index], ho_target_bank) ||
+      bank_mode_bad(flags_r[ho_target_index], after_done[ho_target_index], ho_target_bank);
 
   always_comb begin
     ho_accept = 1'b0;
@@ -195,7 +215,7 @@ module yf_context_store
         ho_source_l5) begin
       ho_reason = REJ_HO_SOURCE;
     end else if (after_done[ho_target_index].running || after_done[ho_target_index].busy ||
-                 !ho_target_l5) begin
+                 !ho_target_l5 || ho_target_bad) begin
       ho_reason = REJ_HO_TARGET;
     end else if (events_full) begin
       ho_reason = REJ_BUSY;
@@ -222,8 +242,6 @@ module yf_context_store
   logic [MASK_W-1:0]        mask_bit;
   logic                     shadow_bank_r;
   logic [MASK_W-1:0]        shadow_bit_r;
-  logic                     shadow_code_r;
-  logic [CODE_NUMBER_W-1:0] shadow_number_r;
   shadow_entry_t            ram_entry;
   shadow_entry_t            old_entry;
   shadow_entry_t            merged_entry;
@@ -233,7 +251,6 @@ module yf_context_store
   logic [NUM_CH-1:0]        entry_written_r;
   logic                     merged_base_done[2];
   logic                     merged_filter_done[2];
-  logic                     merged_same_number;
 
   localparam logic [MASK_W-1:0] BASE_MASK = {{PRM_FILTER_WORDS{1'b0}}, {MASK_FILTER{1'b1}}};
   localparam logic [MASK_W-1:0] FILTER_MASK = ~BASE_MASK;
@@ -277,8 +294,6 @@ module yf_context_store
     shadow_index_r  <= i_prm.channel[INDEX_W-1:0];
     shadow_bank_r   <= i_prm.bank;
     shadow_bit_r    <= mask_bit;
-    shadow_code_r   <= code_write;
-    shadow_number_r <= i_prm.data[19:14];
   end
 
   yf_ram_1r1w #(
@@ -305,14 +320,10 @@ module yf_context_store
     end
     merged_entry = old_entry;
     merged_entry[shadow_bank_r].written = old_entry[shadow_bank_r].written | shadow_bit_r;
-    if (shadow_code_r) begin
-      merged_entry[shadow_bank_r].code_number = shadow_number_r;
-    end
     for (int bank = 0; bank < 2; bank++) begin
       merged_base_done[bank] = (merged_entry[bank].written & BASE_MASK) == BASE_MASK;
       merged_filter_done[bank] = (merged_entry[bank].written & FILTER_MASK) == FILTER_MASK;
     end
-    merged_same_number = merged_entry[0].code_number == merged_entry[1].code_number;
   end
 
   always_ff @(posedge i_clk) begin
@@ -358,8 +369,6 @@ module yf_context_store
           flags_nxt[c].base_done[bank] = merged_base_done[bank];
           flags_nxt[c].filter_done[bank] = merged_filter_done[bank];
         end
-        flags_nxt[c].same_memory_code = flags_r[c].memory[0] && flags_r[c].memory[1] &&
-            merged_same_number;
       end
     end
   end

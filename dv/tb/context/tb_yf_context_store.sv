@@ -230,7 +230,8 @@ module tb_yf_context_store #(
   endfunction
 
   // Reason of the bank checks for a COMMIT with enable set, 0 when it passes.
-  function automatic logic [7:0] bank_reason(int unsigned c, bit running, bit active);
+  function automatic logic [7:0] bank_reason(int unsigned c, bit running, bit active,
+                                             commit_flags_t flags);
     bank_model_t next = banks[c][!active];
     bank_model_t now = banks[c][active];
     bit complete = 1;
@@ -242,11 +243,12 @@ module tb_yf_context_store #(
     if (!complete) return REJ_INCOMPLETE;
     if (running) begin
       if (now.code_length < 8 || next.code_length < 8) return REJ_SHORT_CODE;
-      if (next.memory && !(now.memory && now.code_number == next.code_number) &&
-          now.code_length < 64) return REJ_SHORT_CODE;
+      if (next.memory && now.code_length < 22) return REJ_SHORT_CODE;
     end
     if (next.data && next.periods == 1 && (next.blocks > 1 || !next.costas)) return REJ_MODE;
     if (next.kalman && !next.aided) return REJ_MODE;
+    if (running && (now.kalman || next.kalman) && (flags.reload_nco || flags.reload_loop) &&
+        !flags.reload_filter) return REJ_MODE;
     return 0;
   endfunction
 
@@ -453,9 +455,9 @@ module tb_yf_context_store #(
       end else if (d_commit && immediate && stop_waiting && d_done) begin
         ok = 0;
         reason = REJ_BUSY;
-      end else if (d_commit && d_flags.enable && bank_reason(d_channel, target.running, target.gen) != 0) begin
+      end else if (d_commit && d_flags.enable && bank_reason(d_channel, target.running, target.gen, d_flags) != 0) begin
         ok = 0;
-        reason = bank_reason(d_channel, target.running, target.gen);
+        reason = bank_reason(d_channel, target.running, target.gen, d_flags);
       end else if (d_commit && room >= NUM_CH) begin
         ok = 0;
         reason = REJ_BUSY;
@@ -824,6 +826,16 @@ module tb_yf_context_store #(
     if (ok) wait_idle(6);
   endtask
 
+  task automatic run_commit_flags(bit reload_nco, bit reload_loop, bit reload_filter, bit ok,
+                                  logic [7:0] reason);
+    request(1, 6, 1);
+    d_flags.reload_nco = reload_nco;
+    d_flags.reload_loop = reload_loop;
+    d_flags.reload_filter = reload_filter;
+    expect_response(ok, reason);
+    if (ok) wait_idle(6);
+  endtask
+
   task automatic set_word(bit bank, logic [7:0] unit, logic [7:0] word, logic [31:0] data);
     param(6, bank, {unit, word}, data);
     tick();
@@ -1002,26 +1014,46 @@ module tb_yf_context_store #(
     set_word(!model[6].gen, PRM_UNIT_LANE, 8'h00, code_data(1023, 0, 0));
     run_commit(1, 1, 0);
 
-    // a memory code needs 64 chips of the code it leaves, unless it is the same code
-    set_word(!model[6].gen, PRM_UNIT_LANE, 8'h00, code_data(63, 0, 0));
+    // a memory code needs 22 chips of the code it leaves, whatever its number
+    set_word(!model[6].gen, PRM_UNIT_LANE, 8'h00, code_data(30, 0, 0));
     run_commit(1, 1, 0);
     set_word(!model[6].gen, PRM_UNIT_LANE, 8'h00, code_data(1023, 1, 5));
+    run_commit(1, 1, 0);
+    set_word(!model[6].gen, PRM_UNIT_LANE, 8'h00, code_data(12, 1, 5));
+    run_commit(1, 1, 0);
+    set_word(!model[6].gen, PRM_UNIT_LANE, 8'h00, code_data(12, 1, 5));
     run_commit(1, 0, REJ_SHORT_CODE);
     run_commit(0, 1, 0);
-    set_word(!model[6].gen, PRM_UNIT_LANE, 8'h00, code_data(63, 1, 5));
+    set_word(!model[6].gen, PRM_UNIT_LANE, 8'h00, code_data(21, 0, 0));
     run_commit(1, 1, 0);
-    set_word(!model[6].gen, PRM_UNIT_LANE, 8'h00, code_data(1023, 1, 5));
-    run_commit(1, 1, 0);
-    set_word(!model[6].gen, PRM_UNIT_LANE, 8'h00, code_data(40, 1, 5));
-    run_commit(1, 1, 0);
-    set_word(!model[6].gen, PRM_UNIT_LANE, 8'h00, code_data(64, 1, 6));
+    set_word(!model[6].gen, PRM_UNIT_LANE, 8'h00, code_data(1023, 1, 6));
     run_commit(1, 0, REJ_SHORT_CODE);
-    set_word(!model[6].gen, PRM_UNIT_LANE, 8'h00, code_data(64, 1, 5));
+    set_word(!model[6].gen, PRM_UNIT_LANE, 8'h00, code_data(22, 1, 6));
+    run_commit(1, 0, REJ_SHORT_CODE);
+    set_word(!model[6].gen, PRM_UNIT_LANE, 8'h00, code_data(22, 0, 0));
     run_commit(1, 1, 0);
-    set_word(!model[6].gen, PRM_UNIT_LANE, 8'h00, code_data(64, 1, 6));
+    set_word(!model[6].gen, PRM_UNIT_LANE, 8'h00, code_data(1023, 1, 6));
     run_commit(1, 1, 0);
     set_word(!model[6].gen, PRM_UNIT_LANE, 8'h00, code_data(100, 0, 0));
     run_commit(1, 1, 0);
+
+    // Kalman mode in either bank needs reload filter with reload NCO or reload loop
+    for (int unsigned w = 1; w < 22; w++) begin
+      set_word(!model[6].gen, PRM_UNIT_FILTER, 8'(w), 32'h3f80_0000);
+    end
+    set_word(!model[6].gen, PRM_UNIT_FILTER, 8'h00, 1);
+    run_commit_flags(1, 0, 0, 0, REJ_MODE);
+    run_commit_flags(0, 1, 0, 0, REJ_MODE);
+    run_commit_flags(1, 1, 0, 0, REJ_MODE);
+    run_commit_flags(1, 0, 1, 1, 0);
+    `YF_CHECK(model[6].running, "running in Kalman mode");
+    run_commit_flags(0, 0, 0, 1, 0);
+    `YF_CHECK(model[6].running, "left Kalman mode with no reload");
+    run_commit_flags(0, 1, 0, 0, REJ_MODE);
+    run_commit_flags(0, 0, 1, 1, 0);
+    run_commit(0, 1, 0);
+    run_commit_flags(1, 1, 0, 1, 0);
+    `YF_CHECK(model[6].running, "a stopped channel starts in Kalman mode with any reload");
 
     // the counters against the reasons above
     for (int a = 'h14; a <= 'h1C; a += 4) begin
@@ -1031,8 +1063,24 @@ module tb_yf_context_store #(
     end
     tick();
     `YF_CHECK_EQ(rejects_incomplete, 3, "incomplete rejects since the second reset");
-    `YF_CHECK_EQ(rejects_short_code, 5, "short-code rejects counted by the model");
-    `YF_CHECK_EQ(rejects_mode, 3, "mode rejects counted by the model");
+    `YF_CHECK_EQ(rejects_short_code, 6, "short-code rejects counted by the model");
+    `YF_CHECK_EQ(rejects_mode, 7, "mode rejects counted by the model");
+
+    // six words in consecutive cycles, then a COMMIT in the first cycle the decoder allows
+    d_reset = 1;
+    tick();
+    idle(2);
+    for (int unsigned w = 6; w < 13; w++) set_word(1, PRM_UNIT_LANE, 8'(w), w == 7 ? 32'h24 : 32'd1023);
+    for (int unsigned w = 0; w < 5; w++) set_word(1, PRM_UNIT_INTEG, 8'(w), 0);
+    for (int unsigned w = 0; w < 16; w++) set_word(1, PRM_UNIT_LOOP, 8'(w), 1);
+    for (int unsigned w = 0; w < 9; w++) set_word(1, PRM_UNIT_COMPOSER, 8'(w), 1);
+    run_commit(1, 0, REJ_INCOMPLETE);
+    for (int unsigned w = 0; w < 6; w++) begin
+      param(6, 1, {PRM_UNIT_LANE, 8'(w)}, w == 0 ? code_data(1023, 0, 0) : 32'd0);
+      tick();
+    end
+    tick();
+    run_commit(1, 1, 0);
   endtask
 
   initial begin
