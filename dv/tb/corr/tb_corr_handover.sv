@@ -695,10 +695,27 @@ module tb_corr_handover;
     configure(12, 0, 12, frame_word(1, 1, 1, 0, 0, 0));
     expect_reject(1, 12, 16'h0100, REJ_HO_TARGET, "target bank on L1/E1");
     expect_reject(1, 14, 16'h0100, REJ_HO_TARGET, "target bank never written");
+
+    // target banks on L5/E5a that a COMMIT could not start, or on a memory code
+    configure(13, 1, 13, frame_word(1, 1, 1, 0, 0, 0));
+    cfg_write(13, int'(LANE_CODE), {9'd0, 1'b1, 1'b0, 1'b1, 6'd3, 14'd200});
+    expect_reject(1, 13, 16'h0100, REJ_HO_TARGET, "target bank on a memory code");
+    cfg_write(5, int'(LANE_CODE), {9'd0, 1'b1, 1'b0, 1'b0, 6'd0, 14'd200});
+    expect_reject(1, 5, 16'h0100, REJ_HO_TARGET, "target bank incomplete");
+    configure(6, 1, 6, frame_word(1, 2, 1, 0, 0, 0));
+    for (int bank = 0; bank < 2; bank++) begin
+      @(negedge clk);
+      prm_valid = 1'b1;
+      prm = '{channel: 7'd6, bank: 1'(bank), addr: {PRM_UNIT_INTEG, 8'h00}, data: 32'd1};
+    end
+    @(negedge clk);
+    prm_valid = 1'b0;
+    expect_reject(1, 6, 16'h0100, REJ_HO_TARGET, "target bank failing the mode check");
+
     reg_access(0, 0, HO_REJECT_SOURCE, '0, value);
     `YF_CHECK_EQ(value, 32'd3, "source reject count");
     reg_access(0, 0, HO_REJECT_TARGET, '0, value);
-    `YF_CHECK_EQ(value, 32'd5, "target reject count");
+    `YF_CHECK_EQ(value, 32'd8, "target reject count");
     reg_access(0, 0, HO_REJECT_RANGE, '0, value);
     `YF_CHECK_EQ(value, 32'd1, "range reject count");
 
