@@ -66,8 +66,8 @@ We reject a source with busy staging because its pending flip would disarm the h
 A target on a memory code is refused because it starts eight windows after arming, while a
 memory-code start needs 64 windows to load its three code-memory words, so its chip window would
 still be unfilled. The L5 and E5a primary codes come from the two-register Gold generator and are
-not affected. The target's ``MODE`` check is the bank check alone, because a stopped target has no
-reload to judge.
+not affected. The Kalman reload case of ``MODE`` does not apply to a target, because
+the target is stopped.
 A rejected command changes nothing.
 
 Arming

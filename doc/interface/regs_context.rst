@@ -84,15 +84,14 @@ included (see "Limits" in ``doc/lane.rst``).
 The Kalman reload case of ``MODE`` is there because the composer captures at such a flip and sets
 its sum of filter frequency steps to 0. The frequency step of the discarded set then never
 reaches the NCO while the filter subtracts or carries it, and with reload NCO the NCO also jumps
-to the bank's frequency. With reload filter set the filter restarts and has nothing to carry.
+to the bank's frequency.
 
 The written-word masks are kept in a RAM with one entry per channel, which every parameter write
 reads and writes back. A write in the cycle after another write to the same channel takes the
 merged entry of that write from a register instead of the RAM, so back-to-back words (a six-word
-CFG_WRITE) all count. The fields that the checks read are kept in
-flops beside the channel state, and a parameter write shows in them two cycles later. The
-decoder makes no request in the cycle after a parameter write, so every check sees every earlier
-write.
+CFG_WRITE) all count. The fields that the checks read are kept in flops beside the channel
+state, and a parameter write shows in them two cycles later. The decoder makes no request in the
+cycle after a parameter write, so every check sees every earlier write.
 
 Events wait in one FIFO with one entry per channel, so the events of a channel leave in the order
 they happened. Each busy channel holds a place in it for its completion, so no completion is lost.
