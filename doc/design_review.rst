@@ -186,8 +186,11 @@ RTL, to a reviewer who had no part in it.
        lane discards its pending update of the old generation, while the filter still subtracts it
        at the next update.
      - minor
-     - None yet. Listed in the known issues.
-     - not covered
+     - The lane reports each load in its dump (``loaded``), update items carry it as
+       ``step_loaded``, and the filter subtracts only what was loaded (interface specification,
+       "Channel filter", step 3).
+     - ``kf_filter_miss_flip``, ``kf_filter_reload``, ``lane_load_cycle``, ``integ_random``,
+       ``top_kalman_keep``
    * - Kalman channels holding the loop unit delay scalar items behind them far beyond the
        2,049 cycles that the scheduler stated.
      - minor
@@ -306,8 +309,9 @@ specification lacked is now stated as the RTL follows it.
    * - In Kalman mode at ``N·M = 1`` every FLL pair across an interval end contains the filter's
        phase step, which puts tracking word 17 and the FLL lock 50 Hz off at 0.05 cycle and 1 ms.
      - minor
-     - Not fixed yet. Listed in the known issues.
-     - no test yet
+     - Extended integration drops a pair whose later period opened with a nonzero phase step,
+       reported by the lane's ``stepped`` flag (``params_integ.rst``, step 7).
+     - ``integ_random``, failing before the fix, and ``top_kalman_switch``
    * - What the taps read across a flip and after a stop was not specified, and ``doc/lane.rst``
        had early and late taps reversed.
      - minor
@@ -318,9 +322,9 @@ specification lacked is now stated as the RTL follows it.
        with the lane model, which reads chips this way
    * - Codes shorter than eight chips cannot switch code at a flip, and nothing rejects them.
      - minor
-     - The limit is stated in "Correlator lane arithmetic" and listed in the known issues. The
-       lane is unchanged.
-     - no test yet
+     - The limit is stated in "Correlator lane arithmetic", and the context store rejects such a
+       commit with ``SHORT_CODE``.
+     - ``ctx_bank_checks``, ``top_errors_commit``
    * - ``DIAG_*`` read after a ``DIAG_CHANNEL`` write returns another channel's data.
      - minor
      - The Kalman engine's register table states it: the registers keep the earlier capture until
@@ -336,3 +340,94 @@ specification lacked is now stated as the RTL follows it.
      - "Register access" states that address bits ``[1:0]`` are not decoded: the access acts on
        the word that holds the address and gets ``OKAY``.
      - ``host_sizes``
+
+Review of the step report, the start rule and the new rejects
+-------------------------------------------------------------
+
+The specification changes of this release (the filter's accounting of the corrections the lane
+applied, the lane's ``loaded`` and ``stepped`` flags, memory-code starts at ``W + 64``, the
+COMMIT, hand-over and acquisition rejects, the abort and the stated latencies) were given, with the
+requirements and without the RTL, to a reviewer who had no part in them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 34 28
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A hand-over target whose bank holds a memory code starts eight windows after arming, while
+       its three code-memory words can take 393 cycles, so it starts with its chip window
+       unfilled.
+     - serious
+     - The reservation rejects a memory-code target with ``HO_TARGET``. L5 and E5a codes come from
+       the Gold generator.
+     - ``handover_reject``
+   * - A Kalman channel flips with reload loop or reload NCO and keeps the filter. The composer
+       captures and clears ``Fk``, so the discarded step never reaches the NCO, and with reload NCO
+       the NCO jumps to the bank's frequency unseen by the filter.
+     - serious
+     - Such a commit is rejected with ``MODE``.
+     - ``ctx_bank_checks``
+   * - The lane needed an old code of 22 chips for any flip to a memory code, while the context
+       store rejected only a change of memory code below 64 chips, so a 12-chip code flipping to
+       the same memory code was accepted and a 30-chip Gold code flipping to a memory code was
+       refused.
+     - minor
+     - One rule: ``SHORT_CODE`` when either code is below 8 chips, or the new bank has a memory
+       code and the old code is below 22 chips.
+     - ``ctx_bank_checks``, ``lane_mem_flip``
+   * - A hand-over target bank that was never written, or that asks for an unsupported mode, was
+       started by the hand-over.
+     - minor
+     - The reservation applies the ``INCOMPLETE`` and ``MODE`` checks to the target's bank and
+       rejects with ``HO_TARGET``.
+     - ``handover_reject``
+   * - An interval whose first dump was dropped reports no load, so the filter keeps a phase step
+       that the NCO applied (0.052 cycle at 0.05 cycle and 2 Hz).
+     - minor
+     - None yet. Listed in the known issues.
+     - not covered
+   * - The scheduler's skid register was described as refilling the update register only when the
+       composer takes it, which read as a deadlock when a result meets a take.
+     - minor
+     - The text now says how the RTL routes a result: to the update register when it is empty or
+       taken in that cycle, else to the skid register, which refills it at the next take.
+     - ``sched_filter_mix``, ``sched_filter_full``, ``formal-sched``
+   * - With ``RING_COAL_COUNT`` 2 and ``RING_COAL_TIMER`` 100, a record that meets the count rule
+       in the cycle the timer fires is claimed by both rules.
+     - minor
+     - None yet. Listed in the known issues.
+     - not covered
+   * - An abort that takes effect in the cycle of the record's first beat has no stated outcome,
+       and the capture-phase drain has no bound.
+     - minor
+     - None yet. Listed in the known issues.
+     - ``acq_engine_abort`` (capture and search, away from the edges)
+   * - Consecutive parameter writes to one channel could lose a written-word bit in the shadow RAM
+       and make a later COMMIT fail with ``INCOMPLETE``.
+     - minor
+     - None needed. A write right after another to the same channel takes the merged entry
+       from a register, not from the RAM, as "Bank checks" now states.
+     - ``ctx_bank_checks`` (six words, then a COMMIT at the earliest cycle)
+   * - The stated sin error (7.2e-7) was below the measured maximum plus the margin (7.21e-7).
+     - minor
+     - Every stated error is the measured maximum plus 5e-8, rounded up, and the tests read the
+       table of the specification.
+     - ``kf_approx``, ``kf_filter_steps``
+   * - A failing item changed the bits of ``x``: -0.0 became +0.0 and a signaling NaN was
+       quieted.
+     - minor
+     - When every scalar update fails, the program selects the predicted words.
+     - ``kf_filter_planted``
+   * - A flip from a 1 ms code at ``K = 1`` to a 4 ms code at ``K = 2`` placed the carried
+       frequency step 6 ms early (0.006 cycle at 1 Hz).
+     - minor
+     - The load time of a missed set's frequency step is taken from the item's own code period.
+     - ``kf_filter_period_flip``
+   * - The code memory's assertion allows 256 cycles per grant, while the start and flip rules rest
+       on 128.
+     - minor
+     - None yet. Listed in the known issues.
+     - not covered
