@@ -135,17 +135,20 @@ module yf_context_store
   assign old_bank = !inactive_bank;
   assign enable_commit = i_req_commit && i_req_flags.enable;
 
-  function automatic logic bank_incomplete(bank_flags_t flags, logic bank);
-    return !flags.base_done[bank] || (flags.kalman[bank] && !flags.filter_done[bank]);
+  function automatic logic bank_incomplete(logic base_done, logic kalman, logic filter_done);
+    return !base_done || (kalman && !filter_done);
   endfunction
 
-  function automatic logic bank_mode_bad(bank_flags_t flags, channel_state_t state, logic bank);
-    return (state.data_flag[bank] && flags.single_period[bank] &&
-            (state.multi_block[bank] || !flags.costas[bank])) ||
-        (flags.kalman[bank] && !flags.aided[bank]);
+  function automatic logic bank_mode_bad(logic data_flag, logic single_period, logic multi_block,
+                                         logic costas, logic kalman, logic aided);
+    return (data_flag && single_period && (multi_block || !costas)) || (kalman && !aided);
   endfunction
 
-  assign incomplete = bank_incomplete(flags_r[req_index], new_bank);
+  assign incomplete = bank_incomplete(
+      flags_r[req_index].base_done[new_bank],
+      flags_r[req_index].kalman[new_bank],
+      flags_r[req_index].filter_done[new_bank]
+  );
   assign short_code = target_running &&
       (flags_r[req_index].below_short[old_bank] || flags_r[req_index].below_short[new_bank] ||
        (flags_r[req_index].memory[new_bank] && flags_r[req_index].below_flip[old_bank]));
@@ -155,8 +158,14 @@ module yf_context_store
   assign kalman_reload = target_running &&
       (flags_r[req_index].kalman[old_bank] || flags_r[req_index].kalman[new_bank]) &&
       (i_req_flags.reload_nco || i_req_flags.reload_loop) && !i_req_flags.reload_filter;
-  assign mode_bad = bank_mode_bad(flags_r[req_index], after_done[req_index], new_bank) ||
-      kalman_reload;
+  assign mode_bad = bank_mode_bad(
+      after_done[req_index].data_flag[new_bank],
+      flags_r[req_index].single_period[new_bank],
+      after_done[req_index].multi_block[new_bank],
+      flags_r[req_index].costas[new_bank],
+      flags_r[req_index].kalman[new_bank],
+      flags_r[req_index].aided[new_bank]
+  ) || kalman_reload;
 
   always_comb begin
     accept = 1'b1;
@@ -205,8 +214,19 @@ module yf_context_store
 
   // A memory code needs 64 windows to fill its chip window, and the target starts after eight.
   assign ho_target_bad = flags_r[ho_target_index].memory[ho_target_bank] ||
-      bank_incomplete(flags_r[ho_target_index], ho_target_bank) ||
-      bank_mode_bad(flags_r[ho_target_index], after_done[ho_target_index], ho_target_bank);
+      bank_incomplete(
+          flags_r[ho_target_index].base_done[ho_target_bank],
+          flags_r[ho_target_index].kalman[ho_target_bank],
+          flags_r[ho_target_index].filter_done[ho_target_bank]
+      ) ||
+      bank_mode_bad(
+          after_done[ho_target_index].data_flag[ho_target_bank],
+          flags_r[ho_target_index].single_period[ho_target_bank],
+          after_done[ho_target_index].multi_block[ho_target_bank],
+          flags_r[ho_target_index].costas[ho_target_bank],
+          flags_r[ho_target_index].kalman[ho_target_bank],
+          flags_r[ho_target_index].aided[ho_target_bank]
+      );
 
   always_comb begin
     ho_accept = 1'b0;
