@@ -33,6 +33,10 @@ Targets not met
   The lane, extended integration, the scheduler, the loop unit, the acquisition engine and the
   whole block were not laid out. These runs were made before the last changes of the context
   store, the composer and the Kalman engine.
+- ``.ci/run`` took 27 minutes 50 seconds on 8 cores on a fresh clone of 2e07381, above the 25
+  minutes aimed at. It used 207 minutes of CPU time, most of it in the Verilator builds and runs,
+  so a 2-core machine would need about 105 minutes, inside the two-hour limit but with little to
+  spare.
 - In unit layouts hold repair adds buffers behind input ports, because the minimum input delay
   (0.03 of the period) is below the clock tree's latency. ``yf_composer`` got 19,910 and then
   7,616 hold buffers.

@@ -93,10 +93,10 @@ Every figure below names the make target that produced it, run on this repositor
 | `make test-acq_search` | 40 searches of GPS L1 C/A at -21 dB per sample, 1 ms over 21 bins of 500 Hz: the peak code phase and Doppler bin match the float64 numpy.fft model in 40 of 40 trials (the target is 95%) |
 | `make test-acq_engine_gold` | an acquisition search of 7 bins and 2 blocks takes 69,710 cycles from the end of its capture to its record, as the formula `4096·(N·B + 3) + 78` of `doc/acquisition.rst` gives |
 | `make lint` | Verilator `-Wall` and slang clean on five builds: `NUM_LANES` 2, 4 and 16, and two builds with `MAX_M` 1 and 3 and `ACC_WIDTH` 20 and 32 |
-| `make test` | CI_TESTS |
+| `make test` | 307 tests, each in the simulator and in Verilator, all passing in `.ci/run` on a fresh clone of commit 2e07381 (27 minutes 50 seconds on 8 cores for lint, test, elab and mutants together). That run failed on `make lint`, three unused-bit warnings of the context store's bank checks, which 42bdc41 removes; the context tests were run again after it. |
 | `make elab` | the full design passes the synthesis lint with no latch, combinational loop, undriven or multiply driven net |
-| `make mutants` | CI_MUTANTS |
-| `make formal` | context-store isolation proved unbounded; dump queue (depth 10), scheduler service bound with every accepted item transferred once in order or merged (depth 16), the scheduler's filter path (depth 14) and record-ring pointers (depth 16) hold as bounded proofs. FORMAL_RUN |
+| `make mutants` | the 44 rows of the thirteen units in `dv/mutants/units.txt`, the Kalman engine's included: 42 killed and 2 proved equivalent (m012 and m014, `make formal-equiv`, run again after the timebase and the context store changed) |
+| `make formal` | context-store isolation proved unbounded; dump queue (depth 10), scheduler service bound with every accepted item transferred once in order or merged (depth 16), the scheduler's filter path (depth 14) and record-ring pointers (depth 16) hold as bounded proofs. `formal-context`, `formal-sched` and `formal-equiv` were run after the last changes to their units, `formal-dump-queue` and `formal-rings` on commit 9157ffb. |
 
 ## Synthesis and layout
 
