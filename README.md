@@ -96,7 +96,7 @@ Every figure below names the make target that produced it, run on this repositor
 | `make test` | 307 tests, each in the simulator and in Verilator, all passing in `.ci/run` on a fresh clone of commit 2e07381 (27 minutes 50 seconds on 8 cores for lint, test, elab and mutants together). That run failed on `make lint`, three unused-bit warnings of the context store's bank checks, which 42bdc41 removes; the context tests were run again after it. |
 | `make elab` | the full design passes the synthesis lint with no latch, combinational loop, undriven or multiply driven net |
 | `make mutants` | the 44 rows of the thirteen units in `dv/mutants/units.txt`, the Kalman engine's included: 42 killed and 2 proved equivalent (m012 and m014, `make formal-equiv`, run again after the timebase and the context store changed) |
-| `make formal` | context-store isolation proved unbounded; dump queue (depth 10), scheduler service bound with every accepted item transferred once in order or merged (depth 16), the scheduler's filter path (depth 14) and record-ring pointers (depth 16) hold as bounded proofs. `formal-context`, `formal-sched` and `formal-equiv` were run after the last changes to their units, `formal-dump-queue` and `formal-rings` on commit 9157ffb. |
+| `make formal` | context-store isolation proved unbounded; dump queue (depth 10), scheduler service bound with every accepted item transferred once in order or merged (depth 16), the scheduler's filter path (depth 14) and record-ring pointers (depth 16) hold as bounded proofs. Each was run after the last change to its unit: `formal-context` and `formal-equiv` of m014 on the final context store, `formal-sched` after the skid register, `formal-equiv` of m012 after the timebase's changes, and `formal-dump-queue` and `formal-rings` on 9157ffb, whose dump collector and ring writer have not changed since. `make formal` is not in CI. |
 
 ## Synthesis and layout
 
