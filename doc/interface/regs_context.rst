@@ -39,8 +39,8 @@ Bank checks
 ^^^^^^^^^^^
 
 The store keeps a shadow of each channel's two banks, built from the parameter writes it sees. An
-entry holds the words written since reset and a few fields: code length, source, memory code
-number and band from lane ``CODE``, ``N`` and ``M`` from lane ``FRAME``, the data flag
+entry holds the words written since reset and a few fields: code length, source and band from
+lane ``CODE``, ``N`` and ``M`` from lane ``FRAME``, the data flag
 ``INTEG_CTRL[0]``, Costas ``LOOP_CTRL[0]``, carrier-aided code composer ``CTRL[0]`` and Kalman
 mode filter ``CTRL[0]``. A field whose word was never written reads as 0. The shadow is cleared
 by reset only, so a word written once counts as written for every later commit of that bank.

@@ -361,8 +361,8 @@ module yf_context_store
   end
 
   // CHECK FIELDS
-  // Fields taken from a word's data change with the write. The mask results and the code number
-  // comparison follow one cycle later, from the merged entry.
+  // Fields taken from a word's data change with the write. The mask results follow one cycle
+  // later, from the merged entry.
   always_comb begin
     for (int c = 0; c < NUM_CH; c++) begin
       flags_nxt[c] = flags_r[c];
