@@ -18,8 +18,8 @@ a search affects only later searches.
      - RO
      - 0
      - ``[0]`` busy, from an accepted ACQ_START until its record is taken and its last flush
-       frame is fed, ``[2:1]`` phase (0 idle, 1 capture, 2 search, 3 record and flush, or the drain after an
-       abort)
+       frame is fed, ``[2:1]`` phase (0 idle, 1 capture, 2 search, 3 record and flush from the
+       record's first beat on, or the drain after an abort)
    * - ``0x004``
      - ``ACQ_SEARCHES``
      - RO
@@ -45,7 +45,8 @@ a search affects only later searches.
      - ``ACQ_CTRL``
      - WO
      - 0
-     - ``[0]`` abort the search in flight (see "Abort" in ``doc/acquisition.rst``)
+     - ``[0]`` abort the search in flight, in the capture phase or in the search phase up to
+       the cycle before the record's first beat (see "Abort" in ``doc/acquisition.rst``)
    * - ``0x020``
      - ``ACQ_G1_CTRL``
      - RW

@@ -484,11 +484,17 @@ module yf_acq_engine
   logic [       1:0] beat_r;
   logic              sending_r;
   logic              record_done;
+  logic              record_start;
   logic [REC_WORDS-1:0][31:0] words;
 
   assign record_done = sending_r && i_rec_ready && beat_r == 2'(REC_BEATS - 1);
 
   assign drained = !feed_running && replica_loaded && !capture_busy;
+
+  // The record phase begins with the first beat. An abort up to the cycle before it still ends the
+  // search, because no beat has been offered that would have to be held.
+  assign record_start = phase_r == PHASE_SEARCH && results_ready && prep_r == 2'(REC_PREP) &&
+                        !abort_request;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -510,15 +516,18 @@ module yf_acq_engine
             abort_r <= 1'b1;
           end else if (feed_start) begin
             phase_r <= PHASE_SEARCH;
+            prep_r  <= '0;
           end
         end
         PHASE_SEARCH: begin
           if (abort_request) begin
             phase_r <= PHASE_RECORD;
             abort_r <= 1'b1;
+          end else if (record_start) begin
+            phase_r   <= PHASE_RECORD;
+            sending_r <= 1'b1;
           end else if (results_ready) begin
-            phase_r <= PHASE_RECORD;
-            prep_r  <= '0;
+            prep_r <= prep_r + 1'b1;
           end
         end
         default: begin
@@ -528,18 +537,13 @@ module yf_acq_engine
               abort_r <= 1'b0;
             end
           end else begin
-            if (prep_r != 2'(REC_PREP)) begin
-              prep_r <= prep_r + 1'b1;
-              sending_r <= prep_r == 2'(REC_PREP - 1);
-            end else if (record_done) begin
+            if (record_done) begin
               sending_r <= 1'b0;
+              beat_r    <= '0;
             end else if (sending_r && i_rec_ready) begin
               beat_r <= beat_r + 1'b1;
             end
-            if (record_done) begin
-              beat_r <= '0;
-            end
-            if (!sending_r && prep_r == 2'(REC_PREP) && !feed_running) begin
+            if (!sending_r && !feed_running) begin
               phase_r <= PHASE_IDLE;
             end
           end
@@ -587,7 +591,7 @@ module yf_acq_engine
   logic [31:0] searches_r;
   logic        first_beat;
 
-  assign first_beat = phase_r == PHASE_RECORD && !abort_r && prep_r == 2'(REC_PREP - 1);
+  assign first_beat = record_start;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -669,6 +673,13 @@ module yf_acq_engine
 
   a_abort_no_record :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) abort_r |-> !o_rec_valid);
+
+  a_abort_before_record :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) abort_request |-> !o_rec_valid);
+
+  a_record_in_record_phase :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_rec_valid |-> phase_r == PHASE_RECORD && !abort_r);
 
   a_event_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
