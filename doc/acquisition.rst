@@ -199,14 +199,13 @@ aborts it.
 Abort
 -----
 
-Writing 1 to ``ACQ_CTRL[0]`` aborts the search in flight. The search ends without a record, and
-the engine writes one ``ACQ_ABORTED`` event (code ``0x0B``) with the search number, the receiver
-time of the abort and the phase in which it came (1 capture, 2 search). The engine then drains and
-becomes idle:
+Writing 1 to ``ACQ_CTRL[0]`` in the capture or search phase aborts the search. The search ends
+without a record, and the engine writes one ``ACQ_ABORTED`` event (code ``0x0B``) with the search
+number, the receiver time of the abort and the phase in which it came (1 capture, 2 search). The
+engine then drains and becomes idle:
 
 * In the capture phase the capture stops at once. The engine has drained once the replica has
-  been loaded. The load does not wait for windows, and a Gold replica took 817 cycles from the
-  accepted command in ``make test-acq_engine_abort``.
+  been loaded, because the load runs to its end (see "Drain after an abort in the capture" below).
 * In the search phase the feed ends the frame it is sending and then sends flush frames, until
   that frame has left the inverse FFT, which happens in the third flush frame. The engine has
   drained at the end of that flush frame, so the event is offered at most 4·4,096 + 16 cycles
@@ -215,9 +214,63 @@ becomes idle:
 The aborted frames pass the sums and the peak finder, and the next search starts them afresh, as
 after a record. While the engine drains, ``ACQ_STATUS`` shows busy and phase 3. The event is offered
 to the host interface once the engine has drained, and ``ACQ_STATUS[0]`` stays set (with phase 0)
-until the host interface has taken it, so an ACQ_START before then is rejected with ``ACQ_BUSY``. An abort in the record phase, or while the engine is
-idle, does nothing and writes no event, so a search that has reached its record always completes
-it. The capture words hold what the aborted capture wrote.
+until the host interface has taken it, so an ACQ_START before then is rejected with ``ACQ_BUSY``.
+An abort in the record phase, or while the engine is idle, does nothing and writes no event. The
+capture words hold what the aborted capture wrote.
+
+Abort at the record
+~~~~~~~~~~~~~~~~~~~
+
+The search phase ends, and the record phase begins, in the cycle in which the record's first beat
+is offered (``o_rec_valid`` first high). An abort takes effect in the cycle in which the engine sees
+the write on its register port, so the first beat decides between the two outcomes:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle of the abort
+     - Outcome
+   * - before the cycle of the first beat (at the latest the cycle before it)
+     - no record, one ``ACQ_ABORTED`` event with phase 2
+   * - the cycle of the first beat, or any later cycle
+     - the whole record, no event
+
+Every accepted search therefore ends with exactly one record or exactly one event. We do not
+suppress a record whose first beat is offered, because a beat once offered must be held until it
+is taken, and we do not write an event after a record, because the host would then have two
+answers for one search. ``make test-acq_engine_abort_record`` places an abort in the cycle of the
+first beat, one cycle before it and one after it.
+
+Drain after an abort in the capture
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The replica load starts in the cycle after the acceptance and does not wait for windows. The
+longest drain follows an abort in the first cycle of the capture phase, and the event is then
+offered two cycles after the last cycle of the load:
+
+* A Gold replica steps the generators once per cycle from chip 0 to the replica's last chip, so
+  the load takes ``1023·(q + 1)`` cycles for code quarter ``q`` (0 for a 1 ms code). The event
+  comes 1,025 cycles after the acceptance for a 1 ms code and 4,094 cycles after it for quarter 3
+  of a 4 ms code.
+* A memory replica reads its ``W`` words one after another, 32 words, or 33 for a 4 ms quarter
+  other than 0, whose first chip is not at the start of a word. Each read takes a request cycle and
+  a data cycle, and each of the 1,023 chips takes one cycle, so an unhindered load takes
+  ``2·W + 1023`` cycles.
+
+A memory read also waits in every cycle in which a lane read uses its bank (see the code memory in
+the correlator array's registers). Every slot asks for a word at most once every 256 cycles and is
+granted within ``8·NUM_LANES`` cycles, so at 16 lanes a run of ``L`` cycles holds at most
+``128·ceil((L + 128)/256)`` lane reads. A load of ``L`` cycles can therefore be delayed by at most
+that many cycles, and the longest load that satisfies this takes 2,497 cycles for 33 words (2,495
+for 32 words). The event then comes at most 2,499 cycles after the acceptance (2,497 for 32 words).
+A host load into the same bank takes turns with the acquisition reads and can lengthen the load
+further, and this bound does not include it.
+
+``make test-acq_engine_abort_mem`` measured these drains. Its testbench has no code memory, so it
+models the lanes at the engine's code-memory port. From the cycle after the acceptance, it blocks
+every acquisition read that the rule above still allows over every run of cycles. The events came
+2,371 cycles after the acceptance for quarter 3 of a 4 ms memory code, 2,369 cycles for a 1 ms
+memory code, and exactly at the Gold figures above. The test checks each against its bound.
 
 Record
 ------

@@ -124,28 +124,98 @@ module tb_acq_engine;
   int window_index = -1;
   int cycle = 0;
   bit windows_on = 1'b0;
+  bit windows_wrap = 1'b0;  // repeat the case's windows for more searches
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
     window_start <= 1'b0;
-    if (windows_on && window_index + 1 < window_count && cycle % 8 == 0) begin
+    if (windows_on && (windows_wrap || window_index + 1 < window_count) && cycle % 8 == 0) begin
       window_index <= window_index + 1;
       window_start <= 1'b1;
       window_time  <= window_time + 1;
-      sample       <= windows[window_index+1];
+      sample       <= windows[(window_index+1)%window_count];
     end
+  end
+
+  // SEARCH TIMING
+  // Ports are sampled at the rising edge, so each cycle number below is that of the cycle the
+  // edge ends. A stimulus that is driven at a falling edge belongs to the cycle of that edge.
+  int request_cycle = -1;
+  int accept_cycle = -1;
+  int accept_request = -1;  // request cycle of the accepted command
+  int beat_cycle = -1;  // first record beat after the acceptance
+  int event_cycle = -1;  // first cycle with the abort event offered
+  int rec_cycles = 0;
+  int ev_cycles = 0;
+
+  always @(posedge clk) begin
+    if (cmd_valid) request_cycle <= cycle;
+    if (rsp_valid && rsp_ok) begin
+      accept_cycle   <= cycle;
+      accept_request <= request_cycle;
+      beat_cycle     <= -1;
+      event_cycle    <= -1;
+    end else begin
+      if (rec_valid && beat_cycle < 0) beat_cycle <= cycle;
+      if (ev_valid && event_cycle < 0) event_cycle <= cycle;
+    end
+    if (rec_valid) rec_cycles <= rec_cycles + 1;
+    if (ev_valid) ev_cycles <= ev_cycles + 1;
   end
 
   // CODE MEMORY
   // Ready is random, and data follows one cycle after a taken read. A Gold
   // replica reads nothing.
-  int code_reads = 0;
+  int   code_reads = 0;
+  logic ready_random;
+  logic ready_worst = 1'b1;
+  bit   code_worst;
+
+  assign code_ready = code_worst ? ready_worst : ready_random;
 
   always @(posedge clk) begin
-    code_ready  <= ($urandom_range(0, 2) != 0);
-    code_rvalid <= code_valid && code_ready;
-    code_rdata  <= code_mem[code_addr];
+    ready_random <= ($urandom_range(0, 2) != 0);
+    code_rvalid  <= code_valid && code_ready;
+    code_rdata   <= code_mem[code_addr];
     if (code_valid && code_ready) code_reads++;
+  end
+
+  // WORST-CASE LANE READS
+  // The testbench has no code memory, so +code_worst models the lanes at the acquisition port.
+  // A lane read in the bank of the acquisition read blocks it for a cycle. Every slot of the 16
+  // lanes asks at most once every 256 cycles and is granted within 128, so a run of L cycles
+  // holds at most 128 * ceil((L + 128) / 256) lane reads. The model blocks every acquisition
+  // request that this rule still allows over every run ending in the cycle, counted from the
+  // first cycle after the acceptance.
+  localparam int LANE_SLOTS = 128;
+  localparam int REQUEST_SPACING = 256;
+  localparam int GRANT_WAIT = 128;
+  localparam int HISTORY = 8192;
+
+  int origin = -1;
+  int blocked_before[HISTORY+1];  // blocked cycles from the origin up to a cycle
+
+  function automatic int lane_reads(int length);
+    return LANE_SLOTS * ((length + GRANT_WAIT + REQUEST_SPACING - 1) / REQUEST_SPACING);
+  endfunction
+
+  function automatic bit may_block(int now);
+    for (int start = 0; start <= now; start++) begin
+      if (blocked_before[now] - blocked_before[start] + 1 > lane_reads(now - start + 1)) return 0;
+    end
+    return 1;
+  endfunction
+
+  always @(negedge clk) begin
+    int now;
+    if (rsp_valid && rsp_ok) origin = cycle + 1;
+    now = cycle - origin;
+    ready_worst = 1'b1;
+    if (origin >= 0 && now >= 0 && now < HISTORY) begin
+      if (now == 0) blocked_before[0] = 0;
+      if (code_valid && may_block(now)) ready_worst = 1'b0;
+      blocked_before[now+1] = blocked_before[now] + int'(!ready_worst);
+    end
   end
 
   // REGISTER ACCESS
@@ -282,6 +352,192 @@ module tb_acq_engine;
     `YF_CHECK(!ev_valid, "no event for an abort of the idle engine");
   endtask
 
+  int request_first;
+  int accept_first;
+  int beat_cycle_first;
+
+  // A request driven at the falling edge of a chosen cycle. The task returns at the falling edge
+  // of the cycle of the answer.
+  task automatic request_search(int request, output logic ok);
+    while (cycle < request) @(negedge clk);
+    cmd_words = '0;
+    cmd_words[0] = 32'(OP_ACQ_START);
+    cmd_words[1] = 32'(code_num) | (32'(mem_src) << 6) | (32'(four_ms) << 7) | (32'(quarter) << 8);
+    cmd_words[2] = 32'(first_hz);
+    cmd_words[3] = 32'(step_hz);
+    cmd_words[4] = 32'(bin_count);
+    cmd_words[5] = 32'(block_count);
+    cmd_valid = 1'b1;
+    @(negedge clk);
+    cmd_valid = 1'b0;
+    while (!rsp_valid) @(negedge clk);
+    ok = rsp_ok;
+  endtask
+
+  // ABORT AT THE RECORD
+  // The first search gives the cycles from the acceptance to the record's first beat. Every later
+  // search requested in the same phase of the window cadence takes exactly as long, so its abort
+  // is placed in that beat's cycle, one cycle before it and one after it. An abort before the
+  // first beat ends the search, and from the first beat on it does nothing.
+  task automatic abort_at_record(int search, int offset);
+    int latency;
+    int request;
+    int target;
+    int rec_before;
+    int ev_before;
+    int cycles;
+    logic ok;
+    logic [31:0] value;
+    rx_time_t at;
+
+    latency = beat_cycle_first - accept_first;
+    rec_before = rec_cycles;
+    ev_before = ev_cycles;
+    beats = 0;
+
+    @(negedge clk);
+    request = cycle + 16;
+    request += ((request_first - request) % 8 + 8) % 8;
+    request_search(request, ok);
+    `YF_CHECK(ok, $sformatf("search %0d accepted", search));
+    @(negedge clk);
+    `YF_CHECK_EQ(accept_request, request, "request cycle seen");
+    `YF_CHECK_EQ(accept_cycle - accept_request, accept_first - request_first,
+                 "acceptance latency");
+
+    target = accept_cycle + latency + offset;
+    while (cycle < target) @(negedge clk);
+    `YF_CHECK_EQ(cycle, target, "abort cycle reached");
+    at = window_time;
+    reg_req = '{req: 1'b1, wr: 1'b1, addr: REG_CTRL, wdata: 32'h1};
+    @(negedge clk);
+    reg_req = '0;
+
+    if (offset < 0) begin
+      cycles = 0;
+      while (!ev_valid && cycles < 4 * 4096 + 16) begin
+        @(negedge clk);
+        cycles++;
+      end
+      $display("abort %0d cycle(s) before the first beat: event after %0d cycles", -offset, cycles);
+      `YF_CHECK(ev_valid, "abort before the first beat writes the event");
+      `YF_CHECK_EQ(ev.code, EV_ACQ_ABORTED, "abort event code");
+      `YF_CHECK_EQ(ev.arg, 16'(search), "abort event search number");
+      `YF_CHECK_EQ(ev.time_stamp, at, "abort event time");
+      `YF_CHECK_EQ(ev.data0, 32'd2, "abort event phase");
+      repeat ($urandom_range(0, 20)) @(negedge clk);
+      ev_ready = 1'b1;
+      @(negedge clk);
+      ev_ready = 1'b0;
+      repeat (4096) @(negedge clk);
+      `YF_CHECK_EQ(beat_cycle, -1, "abort before the first beat suppresses the record");
+      `YF_CHECK_EQ(rec_cycles, rec_before, "no record beat offered");
+    end else begin
+      cycles = 0;
+      while (beats < 4 && cycles < 20000) begin
+        @(negedge clk);
+        cycles++;
+      end
+      $display("abort %0d cycle(s) after the first beat: record %0d beats, first beat %0d cycles after the acceptance",
+               offset, beats, beat_cycle - accept_cycle);
+      `YF_CHECK_EQ(beat_cycle, accept_cycle + latency, "first beat in the predicted cycle");
+      `YF_CHECK_EQ(beats, 4, "record written");
+      `YF_CHECK_EQ(words[0][15:0], 16'h0003, "record header");
+      `YF_CHECK_EQ(words[1], 32'(search), "record search number");
+    end
+    do reg_read(REG_STATUS, value); while (value[0]);
+    repeat (100) @(negedge clk);
+    if (offset >= 0) `YF_CHECK_EQ(ev_cycles, ev_before, "no event for an abort from the first beat on");
+  endtask
+
+  task automatic abort_record_scenario();
+    logic [31:0] value;
+    int records;
+    windows_wrap = 1'b1;
+    records = 1;
+    abort_at_record(2, 0);
+    records++;
+    abort_at_record(3, -1);
+    abort_at_record(4, 1);
+    records++;
+    reg_read(REG_SEARCHES, value);
+    `YF_CHECK_EQ(value, 32'(records), "ACQ_SEARCHES counts the records written");
+  endtask
+
+  // ABORT IN THE REPLICA LOAD
+  // With no windows the capture waits, and an abort in the first cycle of the capture phase waits
+  // for the whole replica load.
+  task automatic abort_in_load(int search, int bound);
+    logic ok;
+    int cycles;
+    int accepted;
+    @(negedge clk);
+    request_search(cycle + 1, ok);
+    `YF_CHECK(ok, $sformatf("search %0d accepted", search));
+    accepted = cycle;
+    @(negedge clk);
+    `YF_CHECK_EQ(accept_cycle, accepted, "acceptance cycle seen");
+    reg_req = '{req: 1'b1, wr: 1'b1, addr: REG_CTRL, wdata: 32'h1};
+    @(negedge clk);
+    reg_req = '0;
+    cycles = 0;
+    while (!ev_valid && cycles < 20000) begin
+      @(negedge clk);
+      cycles++;
+    end
+    @(negedge clk);
+    $display("abort in the replica load (source %0d, 4 ms %0d, quarter %0d): event %0d cycles after the acceptance, bound %0d",
+             mem_src, four_ms, quarter, event_cycle - accept_cycle, bound);
+    `YF_CHECK(ev_valid, "abort event offered");
+    `YF_CHECK_EQ(ev.arg, 16'(search), "abort event search number");
+    `YF_CHECK_EQ(ev.data0, 32'd1, "abort event phase");
+    `YF_CHECK(event_cycle - accept_cycle <= bound, "event within the bound of the replica load");
+    ev_ready = 1'b1;
+    @(negedge clk);
+    ev_ready = 1'b0;
+    @(negedge clk);
+  endtask
+
+  // The load reads its words one after another, a request cycle and a data cycle each, and takes one
+  // cycle per chip. It waits in every cycle that a lane read blocks, and over the longest load that
+  // the grant rule allows, the event follows two cycles after its last cycle.
+  function automatic int memory_load_bound(int words);
+    int unblocked;
+    int longest;
+    unblocked = 2 * words + CHIPS;
+    longest = unblocked;
+    for (int length = unblocked; length < HISTORY; length++) begin
+      if (length - unblocked <= lane_reads(length)) longest = length;
+    end
+    return longest + 2;
+  endfunction
+
+  task automatic abort_load_scenario();
+    int reads_before;
+    windows_on = 1'b0;
+
+    // the case's memory code
+    reads_before = code_reads;
+    abort_in_load(2, memory_load_bound(four_ms && quarter != 0 ? 33 : 32));
+    `YF_CHECK_EQ(code_reads - reads_before, four_ms && quarter != 0 ? 33 : 32,
+                 "the aborted load reads the whole replica");
+
+    // a 1 ms memory code
+    four_ms = 0;
+    quarter = 0;
+    reads_before = code_reads;
+    abort_in_load(3, memory_load_bound(32));
+    `YF_CHECK_EQ(code_reads - reads_before, 32, "the aborted 1 ms load reads 32 words");
+
+    // Gold codes step the generator from chip 0 through the replica's last chip
+    mem_src = 0;
+    abort_in_load(4, CHIPS + 2);
+    four_ms = 1;
+    quarter = 3;
+    abort_in_load(5, 4 * CHIPS + 2);
+    windows_on = 1'b1;
+  endtask
+
   initial begin
     int unsigned seed;
     logic ok;
@@ -289,6 +545,7 @@ module tb_acq_engine;
     logic [31:0] value;
     int search_cycles;
     seed = yf_tb_pkg::seed_from_plusargs();
+    code_worst = $test$plusargs("code_worst");
     read_case();
     rst_n = 1'b0;
     reg_req = '0;
@@ -331,6 +588,9 @@ module tb_acq_engine;
     `YF_CHECK_EQ(value, 32'h5, "busy in the search phase");
 
     while (beats < 4) @(posedge clk);
+    request_first = accept_request;
+    accept_first = accept_cycle;
+    beat_cycle_first = beat_cycle;
     $display("record: peak %0d bin %0d Hz phase %0d second %0d noise %0d", words[4], $signed(
              words[6]), words[5], words[7], words[8]);
     $display("model:  peak %0d bin %0d Hz phase %0d second %0d noise %0d", model_peak,
@@ -384,6 +644,8 @@ module tb_acq_engine;
     end
 
     if ($test$plusargs("abort")) abort_scenario();
+    if ($test$plusargs("first_beat_abort")) abort_record_scenario();
+    if ($test$plusargs("replica_abort")) abort_load_scenario();
 
     // A second search finds the flush frames of the first still in the pipelines.
     if (second_lead != 0) begin
