@@ -257,8 +257,8 @@ offered two cycles after the last cycle of the load:
   a data cycle, and each of the 1,023 chips takes one cycle, so an unhindered load takes
   ``2·W + 1023`` cycles.
 
-A memory read also waits in every cycle in which a lane read uses its bank (see the code memory in
-the correlator array's registers). Every slot asks for a word at most once every 256 cycles and is
+A memory read also waits in every cycle in which a lane read uses its bank ("Code memory" in
+``doc/interface/regs_corr.rst``). Every slot asks for a word at most once every 256 cycles and is
 granted within ``8·NUM_LANES`` cycles, so at 16 lanes a run of ``L`` cycles holds at most
 ``128·ceil((L + 128)/256)`` lane reads. A load of ``L`` cycles can therefore be delayed by at most
 that many cycles, and the longest load that satisfies this takes 2,497 cycles for 33 words (2,495
@@ -270,7 +270,9 @@ further, and this bound does not include it.
 models the lanes at the engine's code-memory port. From the cycle after the acceptance, it blocks
 every acquisition read that the rule above still allows over every run of cycles. The events came
 2,371 cycles after the acceptance for quarter 3 of a 4 ms memory code, 2,369 cycles for a 1 ms
-memory code, and exactly at the Gold figures above. The test checks each against its bound.
+memory code, and exactly at the Gold figures above. The test checks each against its bound. The
+model blocks as early as the rule allows, which is not shown to be the worst order, so a host
+should allow for the bound rather than the measurement.
 
 Record
 ------
