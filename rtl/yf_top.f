@@ -65,6 +65,8 @@ rtl/kf/yf_kf_f2i.sv
 rtl/kf/yf_kf_misc.sv
 rtl/kf/yf_kf_regs.sv
 rtl/kf/yf_kf_output.sv
+rtl/kf/yf_kf_input.sv
+rtl/kf/yf_kf_spaces.sv
 rtl/kf/yf_kf_engine.sv
 rtl/acq/yf_acq_pkg.sv
 rtl/acq/yf_acq_tables_pkg.sv

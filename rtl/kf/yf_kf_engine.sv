@@ -28,15 +28,9 @@ module yf_kf_engine
     input  logic                   i_ev_ready
 );
 
-  localparam int unsigned CHAN_W = (NUM_CHANNELS > 1) ? $clog2(NUM_CHANNELS) : 1;
   localparam int unsigned RF_ADDR_W = THREAD_W + REG_W;
   localparam int unsigned IN_WORD_W = $clog2(IN_WORDS);
   localparam int unsigned OUT_WORD_W = $clog2(OUT_WORDS);
-  localparam int unsigned PRM_WORD_W = $clog2(PRM_WORDS);
-  localparam int unsigned STATE_WORD_W = $clog2(STATE_WORDS);
-  localparam int unsigned BANK_DEPTH = 2 * NUM_CHANNELS * PRM_WORDS;
-  localparam int unsigned STATE_DEPTH = NUM_CHANNELS * STATE_WORDS;
-  localparam int unsigned INPUT_WORDS = IN_LOADED + 1;
   localparam int unsigned EX_STAGE = 3;  // issue to operand registers
   localparam int unsigned DIV_WB = WB_LATENCY + THREADS * DIV_TURNS;
   localparam int unsigned DIV_HOLD = DIV_WB - 1 - EX_STAGE - DIV_LATENCY;
@@ -100,27 +94,9 @@ module yf_kf_engine
   // INPUT STAGE
   logic                       item_fire;
   logic [THREAD_W-1:0]        alloc_thread;
-  logic [CHAN_W-1:0]          item_channel;
-  logic                       item_reload;
-  logic                       in_busy_r;
-  logic [3:0]                 in_count_r;
-  logic [THREAD_W-1:0]        in_thread_r;
-  logic signed [BSUM_W-1:0]   in_sums_r    [6];
-  logic [ISAMP_W-1:0]         in_samples_r;
-  logic [6:0]                 in_periods_r;
-  logic                       in_reload_r;
-  logic                       in_loaded_r;
-  logic                       in_last;
-  logic signed [BSUM_W-1:0]   in_value;
   logic                       conv_valid;
   logic [31:0]                conv_result;
   logic [THREAD_W+IN_WORD_W-1:0] conv_tag;
-  logic                       conv_inexact;  // the sums may round
-
-  // CHANNELS
-  logic [NUM_CHANNELS-1:0]    seen_r;  // an item since reset
-  logic [NUM_CHANNELS-1:0]    chan_gen_r;  // generation of the previous item
-  logic [NUM_CHANNELS-1:0]    restart_r;  // RESTART since the previous item
 
   // OUTPUT STAGE
   logic [THREAD_W-1:0]        order_thread;  // thread of the oldest item
@@ -237,92 +213,23 @@ module yf_kf_engine
   end
 
   // INPUT STAGE
-  // The lowest free thread takes the item. The item's ten input words go
-  // through the converter one per cycle, and the last word starts the thread.
-  always_comb begin
-    alloc_thread = '0;
-    for (int t = THREADS - 1; t >= 0; t--) begin
-      if (free_r[t]) begin
-        alloc_thread = THREAD_W'(t);
-      end
-    end
-  end
-
-  assign in_last      = in_busy_r && in_count_r == 4'(INPUT_WORDS - 1);
-  assign o_item_ready = i_rst_n && (!in_busy_r || in_last) && |free_r;
-  assign item_fire    = i_item_valid && o_item_ready;
-  assign item_channel = CHAN_W'(i_item.channel);
-  assign item_reload  = i_item.dflags.start || !seen_r[item_channel] || restart_r[item_channel] ||
-                        (i_reload_filter[item_channel] && i_item.gen != chan_gen_r[item_channel]);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      in_busy_r  <= 1'b0;
-      in_count_r <= '0;
-      seen_r     <= '0;
-      chan_gen_r <= '0;
-      restart_r  <= '0;
-    end else begin
-      if (item_fire) begin
-        in_busy_r  <= 1'b1;
-        in_count_r <= '0;
-      end else if (in_last) begin
-        in_busy_r <= 1'b0;
-      end else if (in_busy_r) begin
-        in_count_r <= in_count_r + 1'b1;
-      end
-
-      // A RESTART in the cycle of an acceptance applies to the next item.
-      if (item_fire) begin
-        seen_r[item_channel]     <= 1'b1;
-        chan_gen_r[item_channel] <= i_item.gen;
-        restart_r[item_channel]  <= 1'b0;
-      end
-      if (i_restart_valid) begin
-        restart_r[CHAN_W'(i_restart_channel)] <= 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (item_fire) begin
-      in_thread_r  <= alloc_thread;
-      in_sums_r[0] <= i_item.sums[CORR_E].i;
-      in_sums_r[1] <= i_item.sums[CORR_E].q;
-      in_sums_r[2] <= i_item.sums[CORR_P].i;
-      in_sums_r[3] <= i_item.sums[CORR_P].q;
-      in_sums_r[4] <= i_item.sums[CORR_L].i;
-      in_sums_r[5] <= i_item.sums[CORR_L].q;
-      in_samples_r <= i_item.samples;
-      in_periods_r <= i_item.periods;
-      in_reload_r  <= item_reload;
-      in_loaded_r  <= i_item.iflags.step_loaded;
-    end
-  end
-
-  always_comb begin
-    case (in_count_r)
-      4'(IN_SAMPLES): in_value = BSUM_W'(in_samples_r);
-      4'(IN_PERIODS): in_value = BSUM_W'(in_periods_r);
-      4'(IN_RELOAD):  in_value = BSUM_W'(in_reload_r);
-      4'(IN_LOADED):  in_value = BSUM_W'(in_loaded_r);
-      default:        in_value = in_sums_r[in_count_r < 4'(IN_SAMPLES) ? in_count_r[2:0] - 3'(IN_SUM_EI) : 3'd0];
-    endcase
-  end
-
-  yf_kf_i2f #(
-      .WIDTH(BSUM_W),
-      .TAG_W(THREAD_W + IN_WORD_W)
-  ) u_input_convert (
+  yf_kf_input #(
+      .NUM_CHANNELS(NUM_CHANNELS)
+  ) u_input (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
-      .i_valid(in_busy_r),
-      .i_value(in_value),
-      .i_tag({in_thread_r, IN_WORD_W'(in_count_r)}),
-      .o_valid(conv_valid),
-      .o_result(conv_result),
-      .o_inexact(conv_inexact),
-      .o_tag(conv_tag)
+      .i_item_valid(i_item_valid),
+      .i_item(i_item),
+      .o_item_ready(o_item_ready),
+      .i_reload_filter(i_reload_filter),
+      .i_restart_valid(i_restart_valid),
+      .i_restart_channel(i_restart_channel),
+      .i_free(free_r),
+      .o_accept(item_fire),
+      .o_accept_thread(alloc_thread),
+      .o_word_valid(conv_valid),
+      .o_word_tag(conv_tag),
+      .o_word_data(conv_result)
   );
 
   // REGISTER FILE
@@ -390,84 +297,34 @@ module yf_kf_engine
   logic                    ex_out;
   space_e                  ex_space;
   logic [7:0]              ex_word;
-  ch_t                     ex_channel;
-  logic                    ex_gen;
-  logic [1:0]              load_space_r;
-  logic [31:0]             in_rd_data;
-  logic [31:0]             bank_rd_data;
-  logic [31:0]             state_rd_data;
   logic [31:0]             load_data;
-  logic                    prm_write;
-  logic [CHAN_W-1:0]       prm_channel;
 
-  assign ex_ld      = ex_valid_r && ex_instr_r.op == OP_LD;
-  assign ex_st      = ex_valid_r && ex_instr_r.op == OP_ST;
-  assign ex_out     = ex_valid_r && ex_instr_r.op == OP_OUT;
-  assign ex_space   = space_e'(ex_instr_r.imm[9:8]);
-  assign ex_word    = ex_instr_r.imm[7:0];
-  assign ex_channel = channel_r[ex_thread_r];
-  assign ex_gen     = gen_r[ex_thread_r];
+  assign ex_ld    = ex_valid_r && ex_instr_r.op == OP_LD;
+  assign ex_st    = ex_valid_r && ex_instr_r.op == OP_ST;
+  assign ex_out   = ex_valid_r && ex_instr_r.op == OP_OUT;
+  assign ex_space = space_e'(ex_instr_r.imm[9:8]);
+  assign ex_word  = ex_instr_r.imm[7:0];
 
-  yf_ram_1r1w #(
-      .DEPTH(THREADS * IN_WORDS),
-      .WIDTH(32)
-  ) u_inputs (
+  yf_kf_spaces #(
+      .NUM_CHANNELS(NUM_CHANNELS)
+  ) u_spaces (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
-      .i_rd_en(ex_ld && ex_space == SPACE_IN),
-      .i_rd_addr({ex_thread_r, ex_word[IN_WORD_W-1:0]}),
-      .o_rd_data(in_rd_data),
-      .i_wr_en(conv_valid),
-      .i_wr_addr(conv_tag),
-      .i_wr_data(conv_result)
+      .i_word_valid(conv_valid),
+      .i_word_tag(conv_tag),
+      .i_word_data(conv_result),
+      .i_prm_valid(i_prm_valid),
+      .i_prm(i_prm),
+      .i_load(ex_ld),
+      .i_store(ex_st),
+      .i_space(ex_space),
+      .i_word(ex_word),
+      .i_thread(ex_thread_r),
+      .i_channel(channel_r[ex_thread_r]),
+      .i_gen(gen_r[ex_thread_r]),
+      .i_store_data(op_a_r),
+      .o_load_data(load_data)
   );
-
-  // PARAMETER BANKS
-  assign prm_write   = i_prm_valid && i_prm.addr[15:8] == PRM_UNIT_FILTER &&
-                       i_prm.addr[7:0] < 8'(PRM_WORDS) && 32'(i_prm.channel) < NUM_CHANNELS;
-  assign prm_channel = CHAN_W'(i_prm.channel);
-
-  yf_ram_1r1w #(
-      .DEPTH(BANK_DEPTH),
-      .WIDTH(32)
-  ) u_banks (
-      .i_clk(i_clk),
-      .i_rst_n(i_rst_n),
-      .i_rd_en(ex_ld && ex_space == SPACE_PRM),
-      .i_rd_addr({ex_gen, CHAN_W'(ex_channel), ex_word[PRM_WORD_W-1:0]}),
-      .o_rd_data(bank_rd_data),
-      .i_wr_en(prm_write),
-      .i_wr_addr({i_prm.bank, prm_channel, i_prm.addr[PRM_WORD_W-1:0]}),
-      .i_wr_data(i_prm.data)
-  );
-
-  // CHANNEL STATE
-  yf_ram_1r1w #(
-      .DEPTH(STATE_DEPTH),
-      .WIDTH(32)
-  ) u_state (
-      .i_clk(i_clk),
-      .i_rst_n(i_rst_n),
-      .i_rd_en(ex_ld && ex_space == SPACE_STATE),
-      .i_rd_addr({CHAN_W'(ex_channel), ex_word[STATE_WORD_W-1:0]}),
-      .o_rd_data(state_rd_data),
-      .i_wr_en(ex_st),
-      .i_wr_addr({CHAN_W'(ex_channel), ex_word[STATE_WORD_W-1:0]}),
-      .i_wr_data(op_a_r)
-  );
-
-  always_ff @(posedge i_clk) begin
-    load_space_r <= ex_space;
-  end
-
-  always_comb begin
-    case (load_space_r)
-      SPACE_IN:    load_data = in_rd_data;
-      SPACE_PRM:   load_data = bank_rd_data;
-      SPACE_STATE: load_data = state_rd_data;
-      default:     load_data = '0;
-    endcase
-  end
 
   // ARITHMETIC UNITS
   logic        fma_valid;
@@ -681,8 +538,7 @@ module yf_kf_engine
   );
 
   logic unused;
-  assign unused = ^{NUM_LANES, i_item, i_reload_filter, i_prm.addr, i_restart_channel, ex_word, ex_instr_r, ex_channel,
-                    div_valid, conv_inexact};
+  assign unused = ^{NUM_LANES, i_item, ex_word, ex_instr_r, div_valid};
 
   // ASSERTIONS
 `ifndef FORMAL
@@ -749,12 +605,6 @@ module yf_kf_engine
 
   a_issue_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) issue_valid_r |-> issue_thread_r == slot_r);
-
-  a_ld_space :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) ex_ld |-> ex_instr_r.imm[9:8] != 2'd3);
-
-  a_ready_in_reset :
-  assert property (@(posedge i_clk) !i_rst_n |-> !o_item_ready);
 
   a_res_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -3,7 +3,8 @@
 # next to it and checked against it by the generator.
 KF_ISA_RTL := rtl/pkg/yf_pkg.sv rtl/common/common.f rtl/kf/yf_kf_pkg.sv
 KF_ISA_UNITS := rtl/kf/yf_kf_fma.sv rtl/kf/yf_kf_div.sv rtl/kf/yf_kf_delay.sv rtl/kf/yf_kf_i2f.sv \
-  rtl/kf/yf_kf_f2i.sv rtl/kf/yf_kf_misc.sv rtl/kf/yf_kf_regs.sv rtl/kf/yf_kf_output.sv rtl/kf/yf_kf_engine.sv \
+  rtl/kf/yf_kf_f2i.sv rtl/kf/yf_kf_misc.sv rtl/kf/yf_kf_regs.sv rtl/kf/yf_kf_output.sv rtl/kf/yf_kf_input.sv \
+  rtl/kf/yf_kf_spaces.sv rtl/kf/yf_kf_engine.sv \
   rtl/sim_macros.f dv/tb/kf_isa/tb_yf_kf_engine.sv
 KF_ISA_PROGRAMS := dv/tb/kf_isa/programs
 KF_ISA_GEN := $(PYTHON) dv/tb/kf_isa/gen_kf_isa.py --out $$TEST_DIR

@@ -1,0 +1,162 @@
+// Kalman engine input stage: thread allocation, the filter reload decision and the input words.
+module yf_kf_input
+  import yf_pkg::*;
+  import yf_kf_pkg::*;
+#(
+    parameter  int unsigned NUM_CHANNELS = SLOTS_PER_LANE * 16,
+    localparam int unsigned IN_WORD_W    = $clog2(IN_WORDS),
+    localparam int unsigned WORD_TAG_W   = THREAD_W + IN_WORD_W
+) (
+    input  logic                     i_clk,
+    input  logic                     i_rst_n,
+    input  logic                     i_item_valid,
+    input  item_t                    i_item,
+    output logic                     o_item_ready,
+    input  logic  [NUM_CHANNELS-1:0] i_reload_filter,
+    input  logic                     i_restart_valid,
+    input  ch_t                      i_restart_channel,
+    input  logic  [     THREADS-1:0] i_free,             // threads with no item
+    output logic                     o_accept,           // an item takes a thread
+    output logic  [    THREAD_W-1:0] o_accept_thread,
+    output logic                     o_word_valid,       // one input word as binary32
+    output logic  [  WORD_TAG_W-1:0] o_word_tag,         // thread and word
+    output logic  [            31:0] o_word_data
+);
+
+  localparam int unsigned CHAN_W = (NUM_CHANNELS > 1) ? $clog2(NUM_CHANNELS) : 1;
+  localparam int unsigned INPUT_WORDS = IN_LOADED + 1;
+
+  logic                           item_fire;
+  logic        [    THREAD_W-1:0] alloc_thread;
+  logic        [      CHAN_W-1:0] item_channel;
+  logic                           item_reload;
+  logic                           in_busy_r;
+  logic        [             3:0] in_count_r;
+  logic        [    THREAD_W-1:0] in_thread_r;
+  logic        [     ISAMP_W-1:0] in_samples_r;
+  logic        [             6:0] in_periods_r;
+  logic                           in_reload_r;
+  logic                           in_loaded_r;
+  logic                           in_last;
+  logic signed [      BSUM_W-1:0] in_value;
+  logic                           conv_valid;
+  logic        [            31:0] conv_result;
+  logic        [  WORD_TAG_W-1:0] conv_tag;
+  logic                           conv_inexact;  // the sums may round
+  logic        [             2:0] sum_index;
+
+  logic signed [      BSUM_W-1:0] in_sums_r                                      [6];
+
+  // CHANNELS
+  logic        [NUM_CHANNELS-1:0] seen_r;  // an item since reset
+  logic        [NUM_CHANNELS-1:0] chan_gen_r;  // generation of the previous item
+  logic        [NUM_CHANNELS-1:0] restart_r;  // RESTART since the previous item
+
+  // INPUT STAGE
+  // The lowest free thread takes the item. The item's ten input words go
+  // through the converter one per cycle, and the last word starts the thread.
+  always_comb begin
+    alloc_thread = '0;
+    for (int t = THREADS - 1; t >= 0; t--) begin
+      if (i_free[t]) begin
+        alloc_thread = THREAD_W'(t);
+      end
+    end
+  end
+
+  assign in_last = in_busy_r && in_count_r == 4'(INPUT_WORDS - 1);
+  assign o_item_ready = i_rst_n && (!in_busy_r || in_last) && |i_free;
+  assign item_fire = i_item_valid && o_item_ready;
+  assign item_channel = CHAN_W'(i_item.channel);
+  assign item_reload  = i_item.dflags.start || !seen_r[item_channel] || restart_r[item_channel] ||
+                        (i_reload_filter[item_channel] && i_item.gen != chan_gen_r[item_channel]);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      in_busy_r  <= 1'b0;
+      in_count_r <= '0;
+      seen_r     <= '0;
+      chan_gen_r <= '0;
+      restart_r  <= '0;
+    end else begin
+      if (item_fire) begin
+        in_busy_r  <= 1'b1;
+        in_count_r <= '0;
+      end else if (in_last) begin
+        in_busy_r <= 1'b0;
+      end else if (in_busy_r) begin
+        in_count_r <= in_count_r + 1'b1;
+      end
+
+      // A RESTART in the cycle of an acceptance applies to the next item.
+      if (item_fire) begin
+        seen_r[item_channel]     <= 1'b1;
+        chan_gen_r[item_channel] <= i_item.gen;
+        restart_r[item_channel]  <= 1'b0;
+      end
+      if (i_restart_valid) begin
+        restart_r[CHAN_W'(i_restart_channel)] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (item_fire) begin
+      in_thread_r  <= alloc_thread;
+      in_sums_r[0] <= i_item.sums[CORR_E].i;
+      in_sums_r[1] <= i_item.sums[CORR_E].q;
+      in_sums_r[2] <= i_item.sums[CORR_P].i;
+      in_sums_r[3] <= i_item.sums[CORR_P].q;
+      in_sums_r[4] <= i_item.sums[CORR_L].i;
+      in_sums_r[5] <= i_item.sums[CORR_L].q;
+      in_samples_r <= i_item.samples;
+      in_periods_r <= i_item.periods;
+      in_reload_r  <= item_reload;
+      in_loaded_r  <= i_item.iflags.step_loaded;
+    end
+  end
+
+  assign sum_index = in_count_r < 4'(IN_SAMPLES) ? in_count_r[2:0] - 3'(IN_SUM_EI) : 3'd0;
+
+  always_comb begin
+    case (in_count_r)
+      4'(IN_SAMPLES): in_value = BSUM_W'(in_samples_r);
+      4'(IN_PERIODS): in_value = BSUM_W'(in_periods_r);
+      4'(IN_RELOAD): in_value = BSUM_W'(in_reload_r);
+      4'(IN_LOADED): in_value = BSUM_W'(in_loaded_r);
+      default: in_value = in_sums_r[sum_index];
+    endcase
+  end
+
+  yf_kf_i2f #(
+      .WIDTH(BSUM_W),
+      .TAG_W(THREAD_W + IN_WORD_W)
+  ) u_input_convert (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(in_busy_r),
+      .i_value(in_value),
+      .i_tag({in_thread_r, IN_WORD_W'(in_count_r)}),
+      .o_valid(conv_valid),
+      .o_result(conv_result),
+      .o_inexact(conv_inexact),
+      .o_tag(conv_tag)
+  );
+
+  assign o_accept        = item_fire;
+  assign o_accept_thread = alloc_thread;
+  assign o_word_valid    = conv_valid;
+  assign o_word_tag      = conv_tag;
+  assign o_word_data     = conv_result;
+
+  logic unused;
+  assign unused = ^{i_item, i_restart_channel, conv_inexact};
+
+  // ASSERTIONS
+  a_ready_in_reset :
+  assert property (@(posedge i_clk) !i_rst_n |-> !o_item_ready);
+
+  a_accept_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) item_fire |-> i_free[alloc_thread]);
+
+endmodule
