@@ -119,21 +119,23 @@ For each item the composer takes these steps in order:
 #. *Loop outputs.* A scalar update item sets ``Lc = car_corr`` and ``Lk = code_corr`` from its
    loop result. When ``kal`` is set, it first adds ``(Lc − car_corr)·2^16`` to ``Fk``, with the
    old ``Lc``, so that the correction does not step when a channel leaves Kalman mode. A Kalman
-   update item keeps ``Lc`` and ``Lk`` and adds its frequency step, sign-extended, to ``Fk``. An
-   item that captures sets ``Lc``, ``Lk``, ``Fk`` and ``kal`` to 0 before this step. Any other
-   epoch item keeps them. Every update item then sets ``kal`` to its mode and ``cn0`` to its loop
-   result's ``cn0``. An epoch item that starts the channel sets ``cn0`` to 0. A sum that leaves
-   the signed 50-bit range makes ``Fk`` its nearest limit, and the item's ``Fk`` is then
-   saturated.
+   update item keeps ``Lc``, sets ``Lk`` to 0 and adds its frequency step, sign-extended, to
+   ``Fk``. An item that captures sets ``Lc``, ``Lk``, ``Fk`` and ``kal`` to 0 before this step.
+   Any other epoch item keeps them. Every update item then sets ``kal`` to its mode and ``cn0``
+   to its loop result's ``cn0``. An epoch item that starts the channel sets ``cn0`` to 0. A sum
+   that leaves the signed 50-bit range makes ``Fk`` its nearest limit, and the item's ``Fk`` is
+   then saturated.
 #. *Aiding.* The predicted epoch time is ``P = epoch_time + PERIOD``. The composer selects the
    sets A and B from ``Q`` as described under "Aiding" and forms the aiding terms ``G_A`` and
    ``G_B`` (48-bit), with ``G_A = 0`` when set A has no entry.
 #. *Code Doppler.* For each set X with a term, ``S_X = G_X + Lc·2^16 + Fk`` when ``CTRL[0]`` is
    set, and ``S_X = G_X`` otherwise. Then ``K_X = ⌊sat32(⌊S_X / 2^8⌋) · RATIO / 2^24⌋``, a
    48-bit code Doppler.
-#. *Capture.* When the item captures, ``Bc = (car_freq − CAR_IF)·2^16 − G_A``,
-   ``Bk = (code_rate − CODE_NOM)·2^16 − K_A``, and ``rc = rk = 0``, where ``car_freq`` and
-   ``code_rate`` are the item's words at the epoch. ``G_A`` is always 0 at a capture.
+#. *Capture.* When the item captures, ``Bc = (car_freq − CAR_IF)·2^16``,
+   ``Bk = (code_rate − CODE_NOM)·2^16``, and ``rc = rk = 0``, where ``car_freq`` and
+   ``code_rate`` are the item's words at the epoch. ``G_A`` is always 0 at a capture. ``Bk`` holds
+   no part of ``K_A``, so the code share of the item's own carrier correction or frequency step
+   reaches the code word like that of every later item.
 #. *Sums.* ``Tc_X = CAR_IF·2^16 + G_X + Bc + Lc·2^16 + Fk + rc`` and
    ``Tk_X = CODE_NOM·2^16 + K_X + Bk + Lk·2^16 + rk``, with the residues as they were before this
    step, for both sets.
@@ -148,10 +150,12 @@ For each item the composer takes these steps in order:
    inactive instead and empties ``Q``.
 
 A capture therefore makes the first carrier word ``car_freq + car_corr`` and the first code word
-``code_rate + code_corr`` (``car_freq`` and ``code_rate`` alone on an epoch item), so a start
-never steps the words. Between captures and saturations, the sum of the set A words over any run
-of items, times 2^16, differs from the sum of the 48-bit values ``Tc_A − rc`` (or ``Tk_A − rk``)
-by less than 2^16, so the mean rate is exact.
+``code_rate + code_corr + ⌊K_A / 2^16⌋`` (``car_freq`` and ``code_rate`` alone on an epoch item).
+``K_A`` is 0 unless ``CTRL[0]`` is set, and is then the code share of the carrier correction that
+the same item applies, so a start steps neither word beyond its own loop or filter correction.
+Between captures and saturations, the sum of the set A words over any run of items, times 2^16,
+differs from the sum of the 48-bit values ``Tc_A − rc`` (or ``Tk_A − rk``) by less than 2^16, so
+the mean rate is exact.
 
 The pending update of the item has ``target = seq + 1``, the item's generation bit and ``cn0``.
 Set A holds the carrier word, the rate word, the code word and a phase step, which is the
@@ -167,6 +171,37 @@ and in the same cycle it reports to the context store: ``DONE_START`` for an ite
 channel, ``DONE_COMMIT`` for a reconfiguration and ``DONE_STOP`` for a final item, each with the
 item's epoch time. An update item also produces a tracking record whose words 23 to 25 are set A.
 The record's word 0 bit 27 is the pending update's ``sat``.
+
+Code rate in Kalman mode
+^^^^^^^^^^^^^^^^^^^^^^^^
+
+No loop closes the code in Kalman mode. The channel filter steers the carrier, the code follows
+the carrier through ``CTRL[0]``, which the context store requires in Kalman mode, and the host
+steers what is left through aiding. The rules above give, for every item of a channel in Kalman
+mode,
+
+``Tk_X = CODE_NOM·2^16 + K_X + Bk + rk`` with ``K_X`` from ``S_X = G_X + Lc·2^16 + Fk``,
+
+that is the code rate captured at the channel's last capture, plus the code share of every
+carrier correction since then (loop outputs and filter steps), plus that of the change of the
+aiding Doppler since aiding became active. No loop code correction is held, so the code moves
+only with the carrier and with the host's aiding. At each change of mode:
+
+* *Into Kalman mode.* The first Kalman update item after a scalar one clears ``Lk``, so the DLL's
+  last correction leaves the code word at that item and no frozen loop term drifts the code. The
+  code word changes there by the negated ``Lk`` and by the code share of the filter's first step.
+* *Start in Kalman mode.* A capture clears ``Lc``, ``Lk`` and ``Fk``, and ``Bk`` is the captured
+  code rate alone, so the first code word is ``code_rate`` plus the code share of the first
+  frequency step.
+* *Reconfiguration that keeps the filter.* A flip between two Kalman banks captures only with
+  reload filter set (see the ``MODE`` check of the context store). Otherwise ``Bk``, ``Lc`` and
+  ``Fk`` carry over, ``Lk`` stays 0, and the words follow the new bank's ``CODE_NOM``,
+  ``RATIO`` and limits from the flip item on.
+* *Out of Kalman mode.* The loop unit holds its code filter at zero while the channel is in
+  Kalman mode (see "Code filter" of the loop unit), so the first scalar update item after a
+  Kalman one sets ``Lk`` to the first output of a DLL that starts from a zero state. The code
+  rate therefore continues from the Kalman-mode rate, and the DLL moves it only by what it
+  measures from that item on.
 
 Aiding
 ^^^^^^

@@ -353,6 +353,14 @@ The code filter has one state ``ACCC`` in 2^-48 chip per sample, and its input `
    ``ACCC`` = sat32(ACCC + t1)
 #. ``code_corr`` = (``out`` + 2^15) >>> 16, in 2^-32 chip per sample.
 
+In Kalman mode the code filter is held at zero: ``ec`` is 0 and ``ACCC`` is 0 before the step,
+whatever the reload, so ``ACCC`` stays 0 and ``code_corr`` is 0. Without this the DLL would
+integrate its open-loop error while the composer ignores it, and step the code rate when the
+channel leaves Kalman mode. The unit takes the mode from filter ``CTRL[0]`` of the item's bank
+(its ``gen`` bit), of which it keeps its own copy for every channel and bank, written by the
+parameter writes of unit 4 and cleared by reset like the scheduler's. The carrier filter, the
+discriminators, the lock detectors and C/N0 run as in scalar mode.
+
 Reload and generations
 ^^^^^^^^^^^^^^^^^^^^^^
 
