@@ -159,7 +159,8 @@ module yf_composer_words
 
   // STAGE 1: LOOP OUTPUTS
   // A recomposition acts as an epoch item that keeps everything, starting from
-  // the residues that the latest item found.
+  // the residues that the latest item found. A Kalman item clears Lk, since no
+  // loop steers the code in Kalman mode and a kept term would drift it.
   logic               p0_scalar;
   logic               p0_kalman_before;
   logic signed [31:0] p0_car_before;
@@ -182,7 +183,7 @@ module yf_composer_words
     pipe_nxt[1].aided           = s0_job.aided_code;
     pipe_nxt[1].kalman          = s0_job.update ? s0_job.kalman : p0_kalman_before;
     pipe_nxt[1].car_loop        = p0_scalar ? s0_job.car_corr : p0_car_before;
-    pipe_nxt[1].code_loop       = p0_scalar ? s0_job.code_corr : p0_code_before;
+    pipe_nxt[1].code_loop       = p0_scalar ? s0_job.code_corr : s0_job.kalman ? '0 : p0_code_before;
     pipe_nxt[1].car_residue_in  = s0_job.capture ? '0 : i_state.car_residue;
     pipe_nxt[1].code_residue_in = s0_job.capture ? '0 : i_state.code_residue;
     pipe_nxt[1].filter_in       = s0_job.capture ? '0 : i_state.filter_freq;
@@ -339,10 +340,12 @@ module yf_composer_words
   end
 
   // STAGE 10: CODE BASE
+  // The base is the captured rate alone. Taking the item's code Doppler out of
+  // it would hide the code share of the first correction from the code word.
   always_comb begin
     pipe_nxt[10] = pipe_r[9];
     if (pipe_r[9].capture) begin
-      pipe_nxt[10].code_base = (BASE_W'(pipe_r[9].code_delta) <<< 16) - BASE_W'(pipe_r[9].doppler[0]);
+      pipe_nxt[10].code_base = BASE_W'(pipe_r[9].code_delta) <<< 16;
     end
   end
 
@@ -435,6 +438,9 @@ module yf_composer_words
 `ifndef FORMAL
   a_capture_term :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_r[0] && s0_job.capture |-> s0_term[0] == '0);
+
+  a_kalman_code_loop :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid && last.kalman |-> last.code_loop == '0);
 `endif
 
 endmodule

@@ -385,6 +385,7 @@ module tb_yf_composer #(
     end
     if (kalman) begin
       s.filter_freq += sx32(filt.freq_step);
+      s.code_loop = 0;
     end else if (update) begin
       if (s.kalman) s.filter_freq += (s.car_loop - sx32(res.car_corr)) * 65536;
       s.car_loop = sx32(res.car_corr);
@@ -436,7 +437,7 @@ module tb_yf_composer #(
     if (capture) begin
       `YF_CHECK(term_a == 0, "set A term is 0 at a capture");
       s.car_base = (sx32(it.car_freq) - sx32(p.car_if)) * 65536 - term_a;
-      s.code_base = (sx32(it.code_rate) - sx32(p.code_nom)) * 65536 - code_doppler;
+      s.code_base = (sx32(it.code_rate) - sx32(p.code_nom)) * 65536;
       code_words(p, s, term_a, code_doppler, e.car_value, e.code_value);
     end
     if (b_valid) begin
@@ -871,7 +872,9 @@ module tb_yf_composer #(
     offer(it, res, 1'b1);
     drain();
     `YF_CHECK_EQ(last_pend.set_a.car_freq, 32'h0FE0_0000 + 32'd5000, "update start adds the carrier loop output");
-    `YF_CHECK_EQ(last_pend.set_a.code_rate, 32'h037D_FF00 - 32'd700, "update start adds the code loop output");
+    // K = floor(5000 * 2^8 * RATIO / 2^24) = 212,781, 3 words and a fraction
+    `YF_CHECK_EQ(last_pend.set_a.code_rate, 32'h037D_FF00 - 32'd700 + 32'd3,
+                 "update start adds the code loop output and the code share of the carrier one");
 
     // the next update moves the words by the change of the loop outputs
     it = random_item(2, 1'b1);
@@ -1270,9 +1273,9 @@ module tb_yf_composer #(
     `YF_CHECK_EQ(rec_word(21), 32'd5000, "scalar record word 21");
 
     kalman_item(21, 1'b0, step_filter(0, 32'h0100_0000));
-    check_words(32'h1000_0000 + 32'd5000, 32'h0380_0000 - 32'd40, 32'h0100_0000, "into Kalman mode, no step");
+    check_words(32'h1000_0000 + 32'd5000, 32'h0380_0000, 32'h0100_0000, "into Kalman mode, code loop term cleared");
     kalman_item(21, 1'b0, step_filter(-3 * 65536, -32'sh0010_0000));
-    check_words(32'h1000_0000 + 32'd4997, 32'h0380_0000 - 32'd40, -32'sh0010_0000, "filter step");
+    check_words(32'h1000_0000 + 32'd4997, 32'h0380_0000, -32'sh0010_0000, "filter step");
     `YF_CHECK_EQ(rec_word(21), -32'sd196608, "Kalman record word 21");
 
     scalar_item(21, 1'b0, -20000, 9);
@@ -1281,7 +1284,7 @@ module tb_yf_composer #(
     check_words(32'h1000_0000 + 32'd5007, 32'h0380_0000 + 32'd9, 32'd0, "loop output change after the switch");
 
     kalman_item(21, 1'b0, step_filter(2 * 65536, 0));
-    check_words(32'h1000_0000 + 32'd5009, 32'h0380_0000 + 32'd9, 32'd0, "Kalman mode again");
+    check_words(32'h1000_0000 + 32'd5009, 32'h0380_0000, 32'd0, "Kalman mode again");
     scalar_item(21, 1'b0, 123, 0);
     check_words(32'h1000_0000 + 32'd5009, 32'h0380_0000, 32'd0, "scalar mode again");
 
@@ -1344,7 +1347,7 @@ module tb_yf_composer #(
     scalar_item(22, 1'b0, 104, 7);
     check_words(32'h1000_0008, 32'h0380_0004 + 32'd7, 32'd0, "code Doppler after the switch");
     kalman_item(22, 1'b0, step_filter(-32'sh0008_0000, 0));
-    check_words(32'h1000_0000, 32'h0380_0000 + 32'd7, 32'd0, "code Doppler back to zero");
+    check_words(32'h1000_0000, 32'h0380_0000, 32'd0, "code Doppler back to zero, code loop term cleared");
   endtask
 
   // An isolated channel gets zero steps, and its words stay where they are.
@@ -1417,6 +1420,10 @@ module tb_yf_composer #(
     bit          start;
     bit          final_dump;
     int          car_corr;
+    int          code_corr;
+    bit          gen;
+    bit          kalman;
+    int          freq_step;  // filter step in carrier words
     int          range_rate;
     int          range_acc;
     logic [63:0] stamp;
@@ -1458,6 +1465,21 @@ module tb_yf_composer #(
     step.final_dump = final_dump;
     step.car_corr = car_corr;
     step_open = 1'b1;
+  endfunction
+
+  function automatic void loop_step(int unsigned channel, logic [63:0] epoch_time, int seq, int car_corr,
+                                    int code_corr, bit start = 1'b0, bit gen = 1'b0);
+    item(channel, epoch_time, seq, 1'b1, start, 1'b0, car_corr);
+    step.code_corr = code_corr;
+    step.gen = gen;
+  endfunction
+
+  function automatic void filter_step(int unsigned channel, logic [63:0] epoch_time, int seq, int freq_step,
+                                      bit start = 1'b0, bit gen = 1'b0);
+    item(channel, epoch_time, seq, 1'b1, start);
+    step.kalman = 1'b1;
+    step.freq_step = freq_step;
+    step.gen = gen;
   endfunction
 
   function automatic void command_step(int unsigned channel, int range_rate, int range_acc, logic [63:0] stamp,
@@ -1568,7 +1590,8 @@ module tb_yf_composer #(
       end else begin
         automatic item_t it = random_item(st.channel, st.update);
         automatic loop_result_t res = random_result(0);
-        it.gen = 1'b0;
+        automatic filter_result_t filt = st.kalman ? step_filter(st.freq_step * 65536, 0) : '0;
+        it.gen = st.gen;
         it.epoch_time = st.time_stamp;
         it.seq = 16'(st.seq);
         it.dflags.start = st.start;
@@ -1576,9 +1599,9 @@ module tb_yf_composer #(
         it.car_freq = CAR_START;
         it.code_rate = CODE_START;
         res.car_corr = st.car_corr;
-        res.code_corr = 0;
+        res.code_corr = st.code_corr;
         window_time = st.time_stamp;
-        offer(it, res, st.update);
+        offer(it, res, st.update, filt);
       end
       drain();
       check_step(st);
@@ -1616,6 +1639,82 @@ module tb_yf_composer #(
     item(30, 12_000, 2);
     want_a(CAR_START - 32'd100, 32'd0, "code residue carried");
     want_code(CODE_START);
+  endtask
+
+  // CODE RATE IN KALMAN MODE
+  // RATIO 1/2 makes every code share half the carrier words, and with the unit
+  // scales an entry of range rate -4n adds n carrier words. The code words are
+  // the captured rate, plus half the carrier words moved since the capture,
+  // plus the code loop output in scalar mode only.
+  function automatic params_t half_params(logic [31:0] code_nom);
+    params_t p = aid_params(1000);
+    p.ratio = 32'h8000_0000;
+    p.code_nom = code_nom;
+    return p;
+  endfunction
+
+  task automatic kalman_code_rate_test();
+    params_t p = half_params(32'h037E_0000);
+    set_params(40, 0, p);
+
+    // scalar start, whose first carrier correction reaches the code too
+    loop_step(40, 10_000, 0, 200, -30, 1'b1);
+    want_a(CAR_START + 32'd200, 32'h1234, "scalar start");
+    want_code(CODE_START + 32'd100 - 32'd30);
+    command_step(40, 0, 0, 10_500, 10_100);
+    want_answer(1'b1, 0, "first entry");
+    want_a(CAR_START + 32'd200, 32'd0, "first activation keeps the words");
+    want_code(CODE_START + 32'd100 - 32'd30);
+    loop_step(40, 11_000, 1, 240, -26);
+    want_a(CAR_START + 32'd240, 32'd0, "scalar item");
+    want_code(CODE_START + 32'd120 - 32'd26);
+
+    // into Kalman mode, where the DLL output leaves the code word
+    filter_step(40, 12_000, 2, 16);
+    want_a(CAR_START + 32'd256, 32'd0, "into Kalman mode");
+    want_code(CODE_START + 32'd128);
+    command_step(40, -800, 0, 12_500, 12_100);
+    want_answer(1'b1, 0, "entry in Kalman mode");
+    want_a(CAR_START + 32'd456, 32'd0, "aiding in Kalman mode");
+    want_code(CODE_START + 32'd228);
+    for (int k = 0; k < 6; k++) begin
+      filter_step(40, 13_000 + 1_000 * k, 3 + k, 0);
+      want_a(CAR_START + 32'd456, 32'd0, "Kalman mode without steps");
+      want_code(CODE_START + 32'd228);
+    end
+    command_step(40, -1600, 0, 18_500, 18_100);
+    want_answer(1'b1, 0, "second entry in Kalman mode");
+    want_a(CAR_START + 32'd656, 32'd0, "aiding change in Kalman mode");
+    want_code(CODE_START + 32'd328);
+
+    // out of Kalman mode, the DLL's first output on top of the Kalman rate
+    loop_step(40, 19_000, 9, 250, 3);
+    want_a(CAR_START + 32'd656, 32'd0, "out of Kalman mode");
+    want_code(CODE_START + 32'd331);
+    loop_step(40, 20_000, 10, 260, 5);
+    want_a(CAR_START + 32'd666, 32'd0, "scalar after Kalman mode");
+    want_code(CODE_START + 32'd338);
+    run_steps();
+
+    // start in Kalman mode, and a flip to a Kalman bank with another nominal
+    // rate and RATIO 1/4 that keeps the filter
+    set_params(41, 0, p);
+    filter_step(41, 30_000, 0, 40, 1'b1);
+    want_a(CAR_START + 32'd40, 32'h1234, "Kalman start");
+    want_code(CODE_START + 32'd20);
+    filter_step(41, 31_000, 1, 8);
+    want_a(CAR_START + 32'd48, 32'h1234, "Kalman item");
+    want_code(CODE_START + 32'd24);
+    run_steps();
+    p = half_params(32'h037E_0100);
+    p.ratio = 32'h4000_0000;
+    set_params(41, 1, p);
+    filter_step(41, 32_000, 2, 0, 1'b0, 1'b1);
+    want_a(CAR_START + 32'd48, 32'h1234, "flip that keeps the filter");
+    want_code(CODE_START + 32'h100 + 32'd12);
+    filter_step(41, 33_000, 3, 4, 1'b0, 1'b1);
+    want_a(CAR_START + 32'd52, 32'h1234, "Kalman item after the flip");
+    want_code(CODE_START + 32'h100 + 32'd13);
   endtask
 
   task automatic ahead_test();
@@ -1723,13 +1822,15 @@ module tb_yf_composer #(
   task automatic first_test();
     set_params(35, 0, aid_params(1000));
     item(35, 60_000, 0, 1'b1, 1'b1, 1'b0, 777);
+    // The code shares of 777 and 900 carrier words are 33,066 and 38,300 in
+    // 2^-48, so the second code word carries one word out of the residue.
     item(35, 61_000, 1, 1'b1, 1'b0, 1'b0, 900);
     want_a(CAR_START + 32'd900, 32'h1234, "loop moved the word");
-    want_code(CODE_START);
+    want_code(CODE_START + 32'd1);
     // D0 = 0 and R = 3 * 2^16, so D grows by 3 per window in 2^-48
     command_step(35, 0, -3 * 65536, 61_500, 61_100);
     want_a(CAR_START + 32'd900, 32'd196608, "first activation keeps the loop's word");
-    want_code(CODE_START);
+    want_code(CODE_START + 32'd1);
     // item k has the term 3,000 * (k - 1), and the residues carry
     item(35, 62_000, 2, 1'b1, 1'b0, 1'b0, 900);
     item(35, 63_000, 3, 1'b1, 1'b0, 1'b0, 900);
@@ -1872,6 +1973,7 @@ module tb_yf_composer #(
       "kalman_limit": kalman_limit_test();
       "kalman_code": kalman_code_test();
       "kalman_isolated": kalman_isolated_test();
+      "kalman_code_rate": kalman_code_rate_test();
       "aid_exact": exact_test();
       "aid_ahead": ahead_test();
       "aid_two": two_test();

@@ -107,3 +107,9 @@ $(eval $(call composer_aid_test,recompose,25))
 $(eval $(call composer_aid_test,first,26))
 $(eval $(call composer_aid_test,clear,27))
 $(eval $(call composer_aid_test,random,28))
+
+TESTS                            += composer_kalman_code_rate
+composer_kalman_code_rate_TOP   := tb_yf_composer
+composer_kalman_code_rate_FILES := $(COMPOSER_FILES)
+composer_kalman_code_rate_VERILATOR := $(COMPOSER_VERILATOR)
+composer_kalman_code_rate_ARGS  := +test=kalman_code_rate +seed=15
