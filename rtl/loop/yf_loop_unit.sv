@@ -177,12 +177,30 @@ module yf_loop_unit
       .o_count(ev_count)
   );
 
+  // KALMAN MODE
+  // Own copy of filter CTRL[0] by channel and bank, kept like the scheduler's.
+  localparam logic [PRM_ADDR_W-1:0] PRM_FILTER_CTRL = {PRM_UNIT_FILTER, 8'h00};
+
+  logic [NUM_CHANNELS-1:0][1:0] kalman_r;
+  logic                         mode_write;
+
+  assign mode_write = i_prm_valid && i_prm.addr == PRM_FILTER_CTRL && 32'(i_prm.channel) < NUM_CHANNELS;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      kalman_r <= '0;
+    end else if (mode_write) begin
+      kalman_r[CHAN_W'(i_prm.channel)][i_prm.bank] <= i_prm.data[0];
+    end
+  end
+
   // REQUEST CONTEXT
   typedef struct packed {
     ch_t      channel;
     logic     gen;
     logic     start;
     logic     reload_loop;
+    logic     kalman;  // filter CTRL[0] of the item's bank
     logic     no_pairs;  // both FLL sums zero
     rx_time_t epoch_time;
   } context_t;
@@ -202,6 +220,7 @@ module yf_loop_unit
       ctx0_r.gen         <= i_req.gen;
       ctx0_r.start       <= i_req.dflags.start;
       ctx0_r.reload_loop <= i_reload_loop[CHAN_W'(i_req.channel)];
+      ctx0_r.kalman      <= kalman_r[CHAN_W'(i_req.channel)][i_req.gen];
       ctx0_r.no_pairs    <= (i_req.fll_cross == '0) && (i_req.fll_dot == '0);
       ctx0_r.epoch_time  <= i_req.epoch_time;
       sums_el_r[0]       <= i_req.sums[CORR_E].i;
@@ -615,14 +634,20 @@ module yf_loop_unit
     start_state.gen     = ctx2_r.gen;
   end
 
+  // The code filter is held at zero in Kalman mode, so the DLL restarts from
+  // nothing when the channel leaves it instead of stepping the code by what it
+  // integrated while the composer ignored it.
   always_ff @(posedge i_clk) begin
     if (live[A_POST]) begin
       post_state_r <= reload ? start_state : stored;
+      if (ctx2_r.kalman) begin
+        post_state_r.accc <= '0;
+      end
       post_ep_r     <= (ctrl.pll_en && (reload ? start_state.closure : stored.closure) != CLOSURE_FLL)
                        ? phase_err_r : '0;
       post_ef_r     <= (ctrl.fll_en && (reload ? start_state.closure : stored.closure) != CLOSURE_PLL)
                        ? ef_r : '0;
-      post_ec_r <= ctrl.dll_en ? code_err_r : '0;
+      post_ec_r <= (ctrl.dll_en && !ctx2_r.kalman) ? code_err_r : '0;
       post_step_r <= (ctrl.false_corr && false_flag_r) ? false_step_r : '0;
       post_lm_r <= {1'b0, lock_quotient};
       post_ctrl_r <= ctrl;
@@ -867,5 +892,9 @@ module yf_loop_unit
 
   a_result_pairs_item :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) res_out_valid |-> item_out_valid);
+
+  a_kalman_code_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    live[A_END] && ctx3_r.kalman |-> new_accc_r == '0 && code_corr_r == '0);
 
 endmodule

@@ -19,9 +19,33 @@ T_CODE = 1e-3
 FIELDS = dict(phase=0, freq=1, code=2, cn0=3, car=4, code_corr=5, atten=6)
 
 
+class KalmanLoopUnit(ref.LoopUnit):
+    """The reference with the Kalman-mode rule of the code filter: in a bank with filter CTRL[0]
+    set, the DLL input is 0 and ACCC is 0 before the step, whatever the reload."""
+
+    def __init__(self):
+        super().__init__()
+        self.kalman = {}
+
+    def update(self, item, reload_loop):
+        if not self.kalman.get((item.channel, item.gen)):
+            return super().update(item, reload_loop)
+        prm = self.params(item.channel, item.gen)
+        saved = list(prm.words)
+        prm.words[0] &= ~(1 << 3)
+        prm.words[9] = 0
+        old = self.state.get(item.channel)
+        if old is not None:
+            self.state[item.channel] = replace(old, accc=0)
+        try:
+            return super().update(item, reload_loop)
+        finally:
+            prm.words[:] = saved
+
+
 class Vectors:
     def __init__(self):
-        self.unit = ref.LoopUnit()
+        self.unit = KalmanLoopUnit()
         self.stim = []
         self.expect = []
         self.floats = []
@@ -34,6 +58,10 @@ class Vectors:
         value = int(value) & 0xFFFFFFFF
         self.unit.write_param(channel, bank, word, value)
         self.stim.append(f"P {channel:x} {bank:x} {word:x} {value:x}")
+
+    def kalman_mode(self, channel, bank, on):
+        self.unit.kalman[(channel, bank)] = bool(on)
+        self.stim.append(f"K {channel:x} {bank:x} {int(on):x}")
 
     def params(self, channel, bank, words):
         for word, value in enumerate(words):
@@ -70,7 +98,7 @@ class Vectors:
     # afresh and the parameters must be written again.
     def reset(self):
         self.stim.append(f"Z {len(self.events):x}")
-        self.unit = ref.LoopUnit()
+        self.unit = KalmanLoopUnit()
         self.counters = dict.fromkeys(self.counters, 0)
 
     def reg_write(self, addr, data):
@@ -250,6 +278,56 @@ def scenario_filter(v, rng):
             tolerance = 2 + 2e-3 * abs(target)
             assert abs(actual - target) <= tolerance, (name, k, actual, target)
             v.float_check(index, name, target, tolerance)
+
+
+# CODE FILTER IN KALMAN MODE
+# Channel 30 runs scalar in bank 0 and in Kalman mode in bank 1, flipping
+# without a reload, with a constant code offset so that an open DLL would
+# integrate. Channel 31 starts in Kalman mode with a CODE_INIT that the hold
+# overrides, and leaves it with a reload. The first scalar update after Kalman
+# mode is checked against a float DLL that starts from zero.
+def scenario_kalman_code(v, rng):
+    t = 20e-3
+    ctrl = ref.make_ctrl(pll=1, fll=1, dll=1, sequence=1, init_closure=0)
+    bnc = 5.0
+    w0c = bnc / 0.53
+    gains = dict(ref.pll2_fll1_gains(10.0, 5.0, t))
+    gains.update(ref.dll_gains(bnc, t, 2))
+    code_init = 37 << 16
+    for ch in (30, 31):
+        for bank in (0, 1):
+            v.params(ch, bank, words(ctrl, gains=gains, code_init=code_init))
+        v.kalman_mode(ch, 0, 0)
+        v.kalman_mode(ch, 1, 1)
+
+    def first_dll_output(ec):
+        return ((w0c * w0c * t * ec) / 2 + 1.414 * w0c * ec) / ref.FS * 2**32
+
+    def run(ch, gen, count, start=0, reload_loop=0, tau=0.15):
+        out = []
+        for k in range(count):
+            item = make_item(ch, gen=gen, start=int(start and k == 0), tau=tau, freq=rng.uniform(-2, 2),
+                             phase=rng.uniform(-0.05, 0.05), rng=rng)
+            out.append(v.request(item, reload_loop=int(reload_loop and k == 0)))
+        return out
+
+    scalar = run(30, 0, 8, start=1)
+    assert scalar[-1][2]["state"].accc - code_init > 50 << 16, "the DLL integrates in scalar mode"
+    for _, res, info in run(30, 1, 12):
+        assert res.code_corr == 0 and info["state"].accc == 0, "code filter held in Kalman mode"
+    for n, (index, res, info) in enumerate(run(30, 0, 4)):
+        if n == 0:
+            target = first_dll_output(res.code_err / 16384)
+            assert abs(res.code_corr - target) <= 2 + 2e-3 * abs(target), (res.code_corr, target)
+            v.float_check(index, "code_corr", target, 2 + 2e-3 * abs(target))
+
+    for _, res, info in run(31, 1, 6, start=1):
+        assert res.code_corr == 0 and info["state"].accc == 0, "Kalman start ignores CODE_INIT"
+    index, res, info = run(31, 0, 1, reload_loop=1)[0]
+    target = 37 + first_dll_output(res.code_err / 16384)
+    v.float_check(index, "code_corr", target, 2 + 2e-3 * abs(target))
+    run(31, 0, 3)
+    run(31, 1, 3)
 
 
 def scenario_closure(v, rng):
@@ -555,7 +633,8 @@ def scenario_no_pair(v, rng):
 
 SCENARIOS = dict(registers=scenario_registers, no_pair=scenario_no_pair, disc=scenario_disc, filter=scenario_filter, closure=scenario_closure,
                  cn0=scenario_cn0, false_lock=scenario_false_lock, throughput=scenario_throughput,
-                 first_item=scenario_first_item, false_lock_20ms=scenario_false_lock_20ms)
+                 first_item=scenario_first_item, false_lock_20ms=scenario_false_lock_20ms,
+                 kalman_code=scenario_kalman_code)
 
 
 def main():

@@ -171,6 +171,16 @@ module tb_yf_loop_unit;
         prm.addr    = {PRM_UNIT_LOOP, 8'(word)};
         prm.data    = 32'(data);
         last_accept = -1;
+      end else if (tag == "K") begin
+        void'($fscanf(fd, "%h %h %h", channel, bank, data));
+        @(negedge clk);
+        req_valid   = 1'b0;
+        prm_valid   = 1'b1;
+        prm.channel = ch_t'(channel);
+        prm.bank    = bank[0];
+        prm.addr    = {PRM_UNIT_FILTER, 8'h00};
+        prm.data    = 32'(data);
+        last_accept = -1;
       end else if (tag == "R") begin
         item_t item;
         void'($fscanf(fd, "%h %h %h %h %h %h", channel, gen, start, reload, epoch, gap));

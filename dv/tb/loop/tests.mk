@@ -83,3 +83,10 @@ loop_no_pair_TOP   := tb_yf_loop_unit
 loop_no_pair_FILES := $(LOOP_FILES)
 loop_no_pair_ARGS  := +seed=9
 loop_no_pair_GEN   := $(LOOP_GEN) no_pair --seed 9
+
+# code filter held at zero in Kalman mode
+TESTS                  += loop_kalman_code
+loop_kalman_code_TOP   := tb_yf_loop_unit
+loop_kalman_code_FILES := $(LOOP_FILES)
+loop_kalman_code_ARGS  := +seed=12
+loop_kalman_code_GEN   := $(LOOP_GEN) kalman_code --seed 12
