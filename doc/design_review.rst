@@ -173,9 +173,13 @@ RTL, to a reviewer who had no part in it.
        start in Kalman mode forms the code base with the first frequency step already in it, and
        a DLL that ran open during Kalman mode steps the code rate when the channel leaves it.
      - serious
-     - None yet. The code is meant to follow the host's navigation solution through aiding, which
-       is not built. Listed in the known issues.
-     - not covered
+     - The code rate in Kalman mode is the captured rate plus the code share of every carrier
+       correction and of the aiding change, with nothing else held. A Kalman update item clears
+       ``Lk``, a capture forms ``Bk`` from the captured rate alone, and the loop unit holds its
+       code filter at zero in Kalman mode, so the DLL restarts without a step when the channel
+       leaves it (interface specification, "Code rate in Kalman mode" and "Code filter").
+     - ``composer_kalman_code_rate``, ``composer_kalman_switch``, ``composer_kalman_code``,
+       ``composer_start``, ``loop_kalman_code``, ``top_kalman_code_rate``
    * - On a lost signal the quadrature updates pass about as often as the in-phase updates fail,
        so a count of consecutive failed scalar updates runs 1, 0, 1, 0 and never isolates the
        channel.
