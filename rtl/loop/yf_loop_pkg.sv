@@ -3,6 +3,44 @@ package yf_loop_pkg;
 
   import yf_pkg::*;
 
+  // SCHEDULE
+  // live[k] is set k + 1 cycles after a request is taken. Requests are at
+  // least 16 cycles apart, so a register written under live[k] holds its value
+  // up to and including live[k + 16], and one written at the handshake up to
+  // live[15]. Every read stays inside the window of what it reads.
+  localparam int unsigned SPACING = 16;
+  localparam int unsigned A_NORM = 1;
+  localparam int unsigned A_ISSUE_E = 3;
+  localparam int unsigned A_ISSUE_L = 4;
+  localparam int unsigned A_ISSUE_P = 5;
+  localparam int unsigned A_ISSUE_F = 6;
+  localparam int unsigned A_LOCK_SQUARES = 16;
+  localparam int unsigned A_CTX_1 = 15;
+  localparam int unsigned A_LOCK_TERMS = 17;
+  localparam int unsigned A_POWER_SQUARES = 17;
+  localparam int unsigned A_LOCK_DIV = 18;
+  localparam int unsigned A_EML = 24;
+  localparam int unsigned A_EML_DIV = 25;
+  localparam int unsigned A_PRM_BASE = 28;
+  localparam int unsigned A_PRM_READ = 29;
+  localparam int unsigned A_POWERS = 31;
+  localparam int unsigned A_ANGLES = 32;
+  localparam int unsigned A_CTX_2 = 31;
+  localparam int unsigned A_FREQ_PRODUCT = 33;
+  localparam int unsigned A_FREQ = 34;
+  localparam int unsigned A_EF = 35;
+  localparam int unsigned A_FALSE_PRODUCT = 36;
+  localparam int unsigned A_EML_DIV_OUT = A_EML_DIV + 17;
+  localparam int unsigned A_CODE_PRODUCT = A_EML_DIV_OUT;
+  localparam int unsigned A_CODE = A_CODE_PRODUCT + 1;
+  localparam int unsigned A_STATE_READ = 45;
+  localparam int unsigned A_POST = 46;
+  localparam int unsigned A_START = A_POST + 1;
+  localparam int unsigned A_CTX_3 = 47;
+  localparam int unsigned A_FILTER_OUT = A_START + 9;
+  localparam int unsigned A_END = A_START + 13;
+  localparam int unsigned LIVE_W = A_END + 1;
+
   // PARAMETER WORDS
   localparam int unsigned PRM_WORDS = 16;
 

@@ -2,7 +2,6 @@
 module yf_loop_unit
   import yf_pkg::*;
   import yf_loop_pkg::*;
-  import yf_loop_tables_pkg::*;
 #(
     parameter int unsigned ACC_WIDTH = 24,
     parameter int unsigned NUM_LANES = 16
@@ -29,43 +28,6 @@ module yf_loop_unit
   localparam int unsigned NUM_CHANNELS = SLOTS_PER_LANE * NUM_LANES;
   localparam int unsigned CHAN_W = $clog2(NUM_CHANNELS);
 
-  // SCHEDULE
-  // live[k] is set k + 1 cycles after a request is taken. Requests are at
-  // least 16 cycles apart, so a register written under live[k] holds its value
-  // up to and including live[k + 16], and one written at the handshake up to
-  // live[15]. Every read below stays inside the window of what it reads.
-  localparam int unsigned SPACING = 16;
-  localparam int unsigned A_NORM = 1;
-  localparam int unsigned A_ISSUE_E = 3;
-  localparam int unsigned A_ISSUE_L = 4;
-  localparam int unsigned A_ISSUE_P = 5;
-  localparam int unsigned A_ISSUE_F = 6;
-  localparam int unsigned CORDIC_LATENCY = CORDIC_STEPS + 1;
-  localparam int unsigned A_LOCK_SQUARES = 16;
-  localparam int unsigned A_CTX_1 = 15;
-  localparam int unsigned A_LOCK_TERMS = 17;
-  localparam int unsigned A_POWER_SQUARES = 17;
-  localparam int unsigned A_LOCK_DIV = 18;
-  localparam int unsigned A_EML = 24;
-  localparam int unsigned A_EML_DIV = 25;
-  localparam int unsigned A_PRM_BASE = 28;
-  localparam int unsigned A_PRM_READ = 29;
-  localparam int unsigned A_POWERS = 31;
-  localparam int unsigned A_ANGLES = 32;
-  localparam int unsigned A_CTX_2 = 31;
-  localparam int unsigned A_FREQ_PRODUCT = 33;
-  localparam int unsigned A_FREQ = 34;
-  localparam int unsigned A_EF = 35;
-  localparam int unsigned A_FALSE_PRODUCT = 36;
-  localparam int unsigned A_EML_DIV_OUT = A_EML_DIV + 17;
-  localparam int unsigned A_CODE_PRODUCT = A_EML_DIV_OUT;
-  localparam int unsigned A_CODE = A_CODE_PRODUCT + 1;
-  localparam int unsigned A_STATE_READ = 45;
-  localparam int unsigned A_POST = 46;
-  localparam int unsigned A_START = A_POST + 1;
-  localparam int unsigned A_CTX_3 = 47;
-  localparam int unsigned A_FILTER_OUT = A_START + 9;
-  localparam int unsigned A_END = A_START + 13;
   localparam int unsigned ITEM_DEPTH = 8;
   localparam int unsigned EVENT_DEPTH = 8;
   localparam int unsigned COUNT_W = $clog2(ITEM_DEPTH + 1);
@@ -209,10 +171,6 @@ module yf_loop_unit
   /* verilator lint_off UNUSEDSIGNAL */
   context_t ctx3_r;  // start and reload are used before this copy
   /* verilator lint_on UNUSEDSIGNAL */
-  logic signed [BSUM_W-1:0] sums_el_r[4];
-  logic signed [BSUM_W-1:0] sums_p_r[2];
-  logic signed [BSUM_W-1:0] sums_pn_r[4];
-  logic signed [BSUM_W-1:0] sums_f_r[2];
 
   always_ff @(posedge i_clk) begin
     if (req_fire) begin
@@ -223,227 +181,11 @@ module yf_loop_unit
       ctx0_r.kalman      <= kalman_r[CHAN_W'(i_req.channel)][i_req.gen];
       ctx0_r.no_pairs    <= (i_req.fll_cross == '0) && (i_req.fll_dot == '0);
       ctx0_r.epoch_time  <= i_req.epoch_time;
-      sums_el_r[0]       <= i_req.sums[CORR_E].i;
-      sums_el_r[1]       <= i_req.sums[CORR_E].q;
-      sums_el_r[2]       <= i_req.sums[CORR_L].i;
-      sums_el_r[3]       <= i_req.sums[CORR_L].q;
-      sums_p_r[0]        <= i_req.sums[CORR_P].i;
-      sums_p_r[1]        <= i_req.sums[CORR_P].q;
-      sums_pn_r[0]       <= i_req.sums[CORR_P].i;
-      sums_pn_r[1]       <= i_req.sums[CORR_P].q;
-      sums_pn_r[2]       <= i_req.sums[CORR_N].i;
-      sums_pn_r[3]       <= i_req.sums[CORR_N].q;
-      sums_f_r[0]        <= i_req.fll_cross;
-      sums_f_r[1]        <= i_req.fll_dot;
     end
     if (live[A_CTX_1]) ctx1_r <= ctx0_r;
     if (live[A_CTX_2]) ctx2_r <= ctx1_r;
     if (live[A_CTX_3]) ctx3_r <= ctx2_r;
   end
-
-  // NORMALIZATION
-  logic signed [31:0] norm_el[4];
-  logic signed [31:0] norm_p[2];
-  logic signed [31:0] norm_pn[4];
-  logic signed [31:0] norm_f[2];
-  logic signed [6:0] shift_pn;
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic signed [6:0] shift_el, shift_p, shift_f;  // only group PN needs its shift
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic norm_valid_el, norm_valid_p, norm_valid_pn, norm_valid_f;
-
-  yf_loop_norm #(
-      .COUNT(4),
-      .IN_W (BSUM_W)
-  ) u_norm_el (
-      .i_clk(i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(live[A_NORM]),
-      .i_values(sums_el_r),
-      .o_valid(norm_valid_el),
-      .o_values(norm_el),
-      .o_shift(shift_el)
-  );
-
-  yf_loop_norm #(
-      .COUNT(2),
-      .IN_W (BSUM_W)
-  ) u_norm_p (
-      .i_clk(i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(live[A_NORM]),
-      .i_values(sums_p_r),
-      .o_valid(norm_valid_p),
-      .o_values(norm_p),
-      .o_shift(shift_p)
-  );
-
-  yf_loop_norm #(
-      .COUNT(4),
-      .IN_W (BSUM_W)
-  ) u_norm_pn (
-      .i_clk(i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(live[A_NORM]),
-      .i_values(sums_pn_r),
-      .o_valid(norm_valid_pn),
-      .o_values(norm_pn),
-      .o_shift(shift_pn)
-  );
-
-  yf_loop_norm #(
-      .COUNT(2),
-      .IN_W (BSUM_W)
-  ) u_norm_f (
-      .i_clk(i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(live[A_NORM]),
-      .i_values(sums_f_r),
-      .o_valid(norm_valid_f),
-      .o_values(norm_f),
-      .o_shift(shift_f)
-  );
-
-  // CORDIC ISSUE
-  logic cordic_in_valid;
-  logic signed [31:0] cordic_x, cordic_y;
-  logic        cordic_valid;
-  logic [31:0] cordic_z;
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [31:0] cordic_magnitude;  // the two low bits are dropped
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  always_comb begin
-    cordic_in_valid = 1'b1;
-    cordic_x        = '0;
-    cordic_y        = '0;
-    if (live[A_ISSUE_E]) begin
-      cordic_x = norm_el[0];
-      cordic_y = norm_el[1];
-    end else if (live[A_ISSUE_L]) begin
-      cordic_x = norm_el[2];
-      cordic_y = norm_el[3];
-    end else if (live[A_ISSUE_P]) begin
-      cordic_x = norm_p[0];
-      cordic_y = norm_p[1];
-    end else if (live[A_ISSUE_F]) begin
-      cordic_x = norm_f[1];
-      cordic_y = norm_f[0];
-    end else begin
-      cordic_in_valid = 1'b0;
-    end
-  end
-
-  yf_loop_cordic u_cordic (
-      .i_clk(i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(cordic_in_valid),
-      .i_x(cordic_x),
-      .i_y(cordic_y),
-      .o_valid(cordic_valid),
-      .o_angle(cordic_z),
-      .o_magnitude(cordic_magnitude)
-  );
-
-  logic [29:0] mag_e_r, mag_l_r;  // magnitudes >> 2
-  logic [31:0] angle_p_r, angle_f_r;
-
-  always_ff @(posedge i_clk) begin
-    if (live[A_ISSUE_E+CORDIC_LATENCY]) mag_e_r <= cordic_magnitude[31:2];
-    if (live[A_ISSUE_L+CORDIC_LATENCY]) mag_l_r <= cordic_magnitude[31:2];
-    if (live[A_ISSUE_P+CORDIC_LATENCY]) angle_p_r <= cordic_z;
-    if (live[A_ISSUE_F+CORDIC_LATENCY]) angle_f_r <= cordic_z;
-  end
-
-  // LOCK METRIC TERMS
-  logic signed [15:0] lock_i, lock_q;
-  logic [31:0] lock_ii_r, lock_qq_r;
-  logic signed [31:0] lock_num_r;
-  logic        [31:0] lock_den_r;
-
-  assign lock_i = 16'(norm_p[0] >>> 14);
-  assign lock_q = 16'(norm_p[1] >>> 14);
-
-  always_ff @(posedge i_clk) begin
-    if (live[A_LOCK_SQUARES]) begin
-      lock_ii_r <= 32'(lock_i * lock_i);
-      lock_qq_r <= 32'(lock_q * lock_q);
-    end
-    if (live[A_LOCK_TERMS]) begin
-      lock_num_r <= $signed(lock_ii_r) - $signed(lock_qq_r);
-      lock_den_r <= lock_ii_r + lock_qq_r;
-    end
-  end
-
-  logic        lock_div_valid;
-  logic [14:0] lock_quotient;
-  logic        lock_negative;
-
-  yf_loop_div #(
-      .FRAC(14)
-  ) u_lock_div (
-      .i_clk(i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(live[A_LOCK_DIV]),
-      .i_num(lock_num_r),
-      .i_den(lock_den_r),
-      .o_valid(lock_div_valid),
-      .o_quotient(lock_quotient),
-      .o_negative(lock_negative)
-  );
-
-  // POWERS
-  logic signed [15:0] power_v   [4];
-  logic        [31:0] power_sq_r[4];
-  logic signed [6:0] power_shift_r, power_shift_2_r;
-  logic [31:0] pp_r, pn_r;
-
-  always_comb begin
-    for (int j = 0; j < 4; j++) begin
-      power_v[j] = 16'(norm_pn[j] >>> 13);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (live[A_POWER_SQUARES]) begin
-      for (int j = 0; j < 4; j++) begin
-        power_sq_r[j] <= 32'(power_v[j] * power_v[j]);
-      end
-      power_shift_r <= shift_pn;
-    end
-    if (live[A_POWERS]) begin
-      pp_r            <= power_sq_r[0] + power_sq_r[1];
-      pn_r            <= power_sq_r[2] + power_sq_r[3];
-      power_shift_2_r <= power_shift_r;
-    end
-  end
-
-  // EARLY MINUS LATE
-  logic signed [31:0] eml_num_r;
-  logic        [31:0] eml_den_r;
-  logic               eml_div_valid;
-  logic        [15:0] eml_quotient;
-  logic               eml_negative;
-
-  always_ff @(posedge i_clk) begin
-    if (live[A_EML]) begin
-      eml_num_r <= $signed({2'b0, mag_e_r}) - $signed({2'b0, mag_l_r});
-      eml_den_r <= {2'b0, mag_e_r} + {2'b0, mag_l_r};
-    end
-  end
-
-  yf_loop_div #(
-      .FRAC(15)
-  ) u_eml_div (
-      .i_clk(i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(live[A_EML_DIV]),
-      .i_num(eml_num_r),
-      .i_den(eml_den_r),
-      .o_valid(eml_div_valid),
-      .o_quotient(eml_quotient),
-      .o_negative(eml_negative)
-  );
 
   // PARAMETERS
   logic [31:0] prm_r                           [PRM_WORDS];
@@ -505,63 +247,37 @@ module yf_loop_unit
   assign two_t     = prm_r[W_FALSE_CFG][15:0];
   assign false_tol = prm_r[W_FALSE_CFG][31:16];
 
-  // PHASE AND FREQUENCY
-  logic        [31:0] phase_angle;
-  logic        [31:0] freq_angle;
-  logic        [15:0] phase_round;
-  logic        [15:0] freq_round;
-  logic signed [15:0] phase_err_r;
-  logic signed [15:0] theta_r;
-  logic signed [31:0] freq_product_r;
-  logic signed [31:0] freq_err_r;
-  logic signed [15:0] ef_r;
-  logic signed [31:0] ef_wide;
+  // DISCRIMINATORS
+  logic signed [15:0] phase_err;
+  logic signed [31:0] freq_err;
+  logic signed [15:0] ef;
+  logic signed [15:0] code_err;
+  logic        [14:0] lock_quotient;
+  logic               lock_negative;
+  logic        [31:0] pp;
+  logic        [31:0] pn;
+  logic signed [ 6:0] power_shift;
 
-  assign phase_angle = ctrl.costas ? {angle_p_r[30], angle_p_r[30:0]} : angle_p_r;
-  assign phase_round = 16'((phase_angle + 32'h8000) >> 16);
-  assign freq_angle  = ctrl.costas ? {angle_f_r[30], angle_f_r[30:0]} : angle_f_r;
-  assign freq_round  = 16'((freq_angle + 32'h8000) >> 16);
-  assign ef_wide     = (freq_err_r + 32'sd512) >>> 10;
-
-  always_ff @(posedge i_clk) begin
-    if (live[A_ANGLES]) begin
-      phase_err_r <= phase_round;
-      // An interval without a prompt pair has no frequency measurement, and the CORDIC of
-      // (0, 0) would report a large false angle.
-      theta_r     <= ctx2_r.no_pairs ? '0 : freq_round;
-    end
-    if (live[A_FREQ_PRODUCT]) begin
-      freq_product_r <= theta_r * $signed({1'b0, fll_gain});
-    end
-    if (live[A_FREQ]) begin
-      freq_err_r <= (freq_product_r + 32'sd8) >>> 4;
-    end
-    if (live[A_EF]) begin
-      if (ef_wide > 32'sd32767) ef_r <= 16'sh7FFF;
-      else if (ef_wide < -32'sd32768) ef_r <= -16'sh8000;
-      else ef_r <= 16'(ef_wide);
-    end
-  end
-
-  // CODE ERROR
-  logic        [31:0] code_product_r;
-  logic signed [15:0] code_err_r;
-  logic        [31:0] code_round;
-
-  assign code_round = (code_product_r + 32'h8000) >> 16;
-
-  always_ff @(posedge i_clk) begin
-    if (live[A_CODE_PRODUCT]) begin
-      code_product_r <= eml_quotient * eml_gain;
-    end
-    if (live[A_CODE]) begin
-      if (code_round > 32'd32767) begin
-        code_err_r <= eml_negative ? -16'sd32767 : 16'sd32767;
-      end else begin
-        code_err_r <= eml_negative ? -16'(code_round) : 16'(code_round);
-      end
-    end
-  end
+  yf_loop_disc u_disc (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_live(live),
+      .i_fire(req_fire),
+      .i_req(i_req),
+      .i_costas(ctrl.costas),
+      .i_fll_gain(fll_gain),
+      .i_eml_gain(eml_gain),
+      .i_no_pairs(ctx2_r.no_pairs),
+      .o_phase_err(phase_err),
+      .o_freq_err(freq_err),
+      .o_ef(ef),
+      .o_code_err(code_err),
+      .o_lock_quotient(lock_quotient),
+      .o_lock_negative(lock_negative),
+      .o_pp(pp),
+      .o_pn(pn),
+      .o_power_shift(power_shift)
+  );
 
   // FALSE LOCK
   logic               false_flag_r;
@@ -573,7 +289,7 @@ module yf_loop_unit
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_valid(live[A_FALSE_PRODUCT]),
-      .i_ef   (ef_r),
+      .i_ef   (ef),
       .i_two_t(two_t),
       .i_tol  (false_tol),
       .i_step (prm_r[W_FALSE_STEP]),
@@ -644,16 +360,16 @@ module yf_loop_unit
         post_state_r.accc <= '0;
       end
       post_ep_r     <= (ctrl.pll_en && (reload ? start_state.closure : stored.closure) != CLOSURE_FLL)
-                       ? phase_err_r : '0;
+                       ? phase_err : '0;
       post_ef_r     <= (ctrl.fll_en && (reload ? start_state.closure : stored.closure) != CLOSURE_PLL)
-                       ? ef_r : '0;
-      post_ec_r <= (ctrl.dll_en && !ctx2_r.kalman) ? code_err_r : '0;
+                       ? ef : '0;
+      post_ec_r <= (ctrl.dll_en && !ctx2_r.kalman) ? code_err : '0;
       post_step_r <= (ctrl.false_corr && false_flag_r) ? false_step_r : '0;
       post_lm_r <= {1'b0, lock_quotient};
       post_ctrl_r <= ctrl;
-      post_phase_r <= phase_err_r;
-      post_freq_r <= freq_err_r;
-      post_code_r <= code_err_r;
+      post_phase_r <= phase_err;
+      post_freq_r <= freq_err;
+      post_code_r <= code_err;
       post_false_r <= false_flag_r;
       post_false_k_r <= false_flag_r ? false_k_r : '0;
       post_atten_r <= false_atten_r;
@@ -712,9 +428,9 @@ module yf_loop_unit
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
       .i_valid(live[A_START]),
-      .i_pp(pp_r),
-      .i_pn(pn_r),
-      .i_shift(power_shift_2_r),
+      .i_pp(pp),
+      .i_pn(pn),
+      .i_shift(power_shift),
       .i_sp(post_state_r.sp),
       .i_sn(post_state_r.sn),
       .i_se(post_state_r.se),
@@ -741,7 +457,7 @@ module yf_loop_unit
       .i_valid(live[A_START]),
       .i_quotient(post_lm_r),
       .i_negative(lock_negative),
-      .i_ef(ef_r),
+      .i_ef(ef),
       .i_no_pairs(post_no_pairs_r),
       .i_ctrl(post_ctrl_r),
       .i_pll_cfg(pll_cfg),
@@ -841,18 +557,6 @@ module yf_loop_unit
 
   a_event_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ev_push |-> ev_in_ready);
-
-  a_cordic_in_time :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    live[A_ISSUE_E+CORDIC_LATENCY] |-> cordic_valid);
-
-  a_dividers_in_time :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (live[A_EML_DIV_OUT] |-> eml_div_valid) and (live[A_LOCK_DIV+16] |-> lock_div_valid));
-
-  a_normalized_in_time :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    live[A_ISSUE_E] |-> norm_valid_el && norm_valid_p && norm_valid_pn && norm_valid_f);
 
   a_modules_in_time :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
