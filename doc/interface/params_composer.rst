@@ -74,10 +74,10 @@ Each channel holds this state:
      - code base term, 2^-48
    * - ``Lc``
      - 32, signed
-     - carrier loop output of the channel's latest update item (``car_corr``)
+     - carrier loop output of the channel's latest scalar update item (``car_corr``)
    * - ``Lk``
      - 32, signed
-     - code loop output of the channel's latest update item (``code_corr``)
+     - code loop output of the channel's latest update item (``code_corr``), 0 in Kalman mode
    * - ``rc``, ``rk``
      - 16, unsigned
      - rounding residues of the carrier and code words, 2^-48
