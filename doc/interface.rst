@@ -923,9 +923,9 @@ still waits is folded into it. The number of dropped beats is in the band's ``OV
 Reject reasons: ``0x01`` OPCODE, ``0x02`` CHANNEL, ``0x03`` BUSY, ``0x04`` PARAM, ``0x05``
 NOT_BUILT (not given by this build), ``0x06`` RANGE, ``0x07`` AID_ORDER, ``0x08`` AID_FULL, ``0x09`` HO_ARMED, ``0x0A``
 HO_SOURCE, ``0x0B`` HO_TARGET, ``0x0C`` NOT_RUNNING, ``0x0D`` ACQ_BUSY, ``0x0E`` INCOMPLETE,
-``0x0F`` SHORT_CODE and ``0x10`` MODE. The checks that give ``AID_ORDER`` to ``ACQ_BUSY`` are made
-by the unit that executes the command, after the checks of the table above, and are listed with
-the command's unit. The last three are COMMIT checks of the context store:
+``0x0F`` SHORT_CODE, ``0x10`` MODE and ``0x11`` NONFINITE. The checks that give ``AID_ORDER`` to
+``ACQ_BUSY`` are made by the unit that executes the command, after the checks of the table above,
+and are listed with the command's unit. The last four are COMMIT checks of the context store:
 
 * ``INCOMPLETE``: the inactive bank holds a code length of 0, or a word that the channel's mode
   needs has not been written since reset.
@@ -933,6 +933,8 @@ the command's unit. The last three are COMMIT checks of the context store:
   needs.
 * ``MODE``: the bank asks for a combination of modes that the block does not support, such as
   Kalman mode without carrier-aided code.
+* ``NONFINITE``: the bank is in Kalman mode and one of its binary32 filter words is an infinity
+  or a NaN.
 
 The exact conditions and their counters are given with the context store's registers under "Bank
 checks". The timebase also rejects a malformed LATCH with
@@ -1034,9 +1036,11 @@ Errors
    * - bad command or busy staging
      - skips the command
      - ``CMD_REJECT`` event
-   * - COMMIT to a bank that is incomplete, too short to flip, or in an unsupported mode
+   * - COMMIT to a bank that is incomplete, too short to flip, in an unsupported mode, or with
+       a filter word that is not finite
      - skips the command
-     - ``CMD_REJECT`` event (``INCOMPLETE``, ``SHORT_CODE``, ``MODE``), context store counters
+     - ``CMD_REJECT`` event (``INCOMPLETE``, ``SHORT_CODE``, ``MODE``, ``NONFINITE``), context
+       store counters
    * - hand-over source too fast, or on the wrong band
      - refuses at the transfer epoch, or skips the command
      - ``EV_HANDOVER`` argument 2, or ``CMD_REJECT`` (``HO_SOURCE``, ``HO_TARGET``), hand-over

@@ -257,6 +257,7 @@
 #define YF_CTX_REJECT_INCOMPLETE 0x014u
 #define YF_CTX_REJECT_SHORT_CODE 0x018u
 #define YF_CTX_REJECT_MODE 0x01cu
+#define YF_CTX_REJECT_NONFINITE 0x020u
 #define YF_CTX_STATUS(c) (0x400u + 4u * (c))
 #define YF_CTX_SHORT_CODE_MIN 8u /* chips, either bank of a running channel */
 #define YF_CTX_MEMORY_FLIP_MIN 64u /* chips, active bank before a flip to another memory code */
@@ -487,5 +488,6 @@
 #define YF_REJ_INCOMPLETE 0x0eu
 #define YF_REJ_SHORT_CODE 0x0fu
 #define YF_REJ_MODE 0x10u
+#define YF_REJ_NONFINITE 0x11u
 
 #endif

@@ -56,7 +56,7 @@ Other bits are written as zero and ignored. The decoder rejects a source or targ
    * - the target is running or its staging is busy (this includes a target equal to the source),
        or its inactive bank is not on L5/E5a (lane ``CODE[22]`` clear or never written), or its
        inactive bank holds a memory code (lane ``CODE[20]`` set), or its inactive bank would fail
-       the ``INCOMPLETE`` or ``MODE`` check of a COMMIT (see "Bank checks" in
+       the ``INCOMPLETE``, ``MODE`` or ``NONFINITE`` check of a COMMIT (see "Bank checks" in
        ``doc/interface/regs_context.rst``)
      - ``HO_TARGET``
    * - the context store has no free place for the target's completion event, as for a COMMIT

@@ -118,7 +118,9 @@ The requirements bound the difference between the model and the engine over 1,00
      - initial variances of the five states
 
 Words ``0x16`` to ``0x1F`` are reserved. The host writes every word of the bank before a commit
-that uses it, as for every unit.
+that uses it, as for every unit. Every binary32 word must be finite. The context store rejects a
+COMMIT to a bank in Kalman mode with ``NONFINITE`` when one of words ``0x04`` to ``0x15`` holds an
+infinity or a NaN (see "Bank checks" with the context store's registers).
 
 State and units
 ^^^^^^^^^^^^^^^

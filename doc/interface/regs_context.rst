@@ -13,7 +13,7 @@ Requests are handled as follows:
   the decoder then writes.
 * A COMMIT to busy staging is rejected with ``BUSY``.
 * A COMMIT with enable set is then checked against its banks, as described under "Bank checks"
-  below, and rejected with ``INCOMPLETE``, ``SHORT_CODE`` or ``MODE``.
+  below, and rejected with ``INCOMPLETE``, ``SHORT_CODE``, ``MODE`` or ``NONFINITE``.
 * A COMMIT with enable clear to a stopped channel is accepted and completes at once. Its
   ``STOP_DONE`` event carries time 0, because the store has no receiver time.
 * Every other COMMIT is accepted, makes the staging busy and is passed to the array in the next
@@ -23,8 +23,9 @@ The hand-over unit makes two more requests. A reservation names a source and a t
 answered in the next cycle with the checks ``HO_SOURCE``, ``HO_TARGET`` and ``BUSY`` of "L5
 hand-over", including the band checks, which use the band bits ``CODE[22]`` of the bank shadow.
 ``HO_TARGET`` also refuses a target whose inactive bank holds a memory code or would fail
-``INCOMPLETE`` or ``MODE``. An accepted reservation makes the target's staging busy with a pending start and
-passes a start to the array, as a COMMIT does, and it is not counted in ``CTX_COMMITS``. A release
+``INCOMPLETE``, ``MODE`` or ``NONFINITE``. An accepted reservation makes the target's staging
+busy with a pending start and passes a start to the array, as a COMMIT does, and it is not counted
+in ``CTX_COMMITS``. A release
 clears the target's staging and pending start and leaves its generation bit and running state
 alone. It writes no event.
 
@@ -70,6 +71,9 @@ checks are made in this order, after the staging check and before the event-room
        flag is set with ``N`` = 1 and Costas clear, or Kalman mode is set with carrier-aided code
        clear. For a running channel, also when the active or the inactive bank is in Kalman mode
        and the COMMIT sets reload NCO or reload loop with reload filter clear
+   * - ``NONFINITE``
+     - the inactive bank is in Kalman mode and one of its binary32 filter words ``0x04`` to
+       ``0x15`` holds an infinity or a NaN (bits ``[30:23]`` all ones), whatever its sign
 
 Composer words ``0x09`` to ``0x0B`` are used only by aiding and are not required. A COMMIT with
 enable clear is not checked against its banks, because a stop keeps the old code and a stopped
@@ -81,13 +85,22 @@ at the deciding epoch. A flip to a memory code needs the new code's first words 
 flip, which takes 22 chips of the old code whatever the memory code number, the same number
 included (see "Limits" in ``doc/lane.rst``).
 
+The Kalman engine forms the correlation shape as ``b·|u| + c``, with ``b`` of 0 beyond
+``|u| = 1``, so an infinite ``E_OFFSET`` or ``L_OFFSET`` gives ``0·∞``, a NaN, in the predicted
+sums, and a NaN or an infinity in another binary32 word spreads into the state or the
+covariance. ``NONFINITE`` keeps such a bank out of the engine. Each word is judged by its latest
+write, so a bank becomes acceptable again once the word is rewritten with a finite value. The
+check does not look at the active bank, because the host cannot write it and it passed the check
+when it was committed.
+
 The Kalman reload case of ``MODE`` is there because the composer captures at such a flip and sets
 its sum of filter frequency steps to 0. The frequency step of the discarded set then never
 reaches the NCO while the filter subtracts or carries it, and with reload NCO the NCO also jumps
 to the bank's frequency.
 
-The written-word masks are kept in a RAM with one entry per channel, which every parameter write
-reads and writes back. A write in the cycle after another write to the same channel takes the
+The written-word masks, and for each binary32 filter word a bit that says its latest write was
+not finite, are kept in a RAM with one entry per channel, which every parameter write reads and
+writes back. A write in the cycle after another write to the same channel takes the
 merged entry of that write from a register instead of the RAM, so back-to-back words (a six-word
 CFG_WRITE) all count. The fields that the checks read are kept in flops beside the channel
 state, and a parameter write shows in them two cycles later. The decoder makes no request in the
@@ -149,6 +162,11 @@ waits behind a completion is rejected with ``BUSY``.
      - RC
      - 0
      - COMMIT requests rejected with ``MODE``
+   * - ``0x020``
+     - ``CTX_REJECT_NONFINITE``
+     - RC
+     - 0
+     - COMMIT requests rejected with ``NONFINITE``
    * - ``0x400 + 4·c``
      - ``CTX_STATUS``
      - RO
