@@ -260,7 +260,7 @@
 #define YF_CTX_REJECT_NONFINITE 0x020u
 #define YF_CTX_STATUS(c) (0x400u + 4u * (c))
 #define YF_CTX_SHORT_CODE_MIN 8u /* chips, either bank of a running channel */
-#define YF_CTX_MEMORY_FLIP_MIN 64u /* chips, active bank before a flip to another memory code */
+#define YF_CTX_MEMORY_FLIP_MIN 22u /* chips, active bank before a flip to a memory code */
 
 /* KALMAN ENGINE REGISTERS (window 0xa000) */
 #define YF_KF_UPDATES 0x000u
