@@ -1009,7 +1009,14 @@ reset. Let that cycle be ``b``:
 * *Timer rule.* When ``b`` is the response of the first counted record and no record meets the
   count rule before, ``IRQ_STATUS[k]`` is 1 from cycle ``b + RING_COAL_TIMER + 1`` on, and
   ``o_irq`` from cycle ``b + RING_COAL_TIMER + 2`` on. A record that advances ``RING_WR`` in the
-  cycle the timer fires is the first counted record of the next interrupt.
+  cycle the timer fires is the first counted record of the next interrupt, unless it meets the
+  count rule.
+* *Both rules.* A record that meets the count rule in the cycle the timer fires belongs to the
+  interrupt that both rules raise in that cycle. The count is cleared and the next count starts
+  with the next record, as after any interrupt of the count rule. The host that answers the
+  interrupt already finds the record below ``RING_WR``, so it would not expect another interrupt
+  for it. With ``RING_COAL_COUNT`` 2 and ``RING_COAL_TIMER`` 100, one record at ``b`` and a
+  second at ``b + 100`` therefore raise one interrupt, and no other until the next record.
 
 Errors
 ------

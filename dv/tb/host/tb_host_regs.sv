@@ -1,4 +1,4 @@
-// Host register file testbench: clearing writes in the same cycle as hardware sets and counts.
+// Host register file testbench: clearing writes and coalescing rules that meet in one cycle.
 `include "yf_tb_pkg.svh"
 
 module tb_host_regs;
@@ -15,12 +15,18 @@ module tb_host_regs;
 
   localparam int R_OVERFLOW = 'h18;
   localparam int R_COAL_COUNT = 'h1c;
+  localparam int R_COAL_TIMER = 'h20;
 
   // CLOCK AND DUT
   logic clk = 1'b0;
   logic rst_n = 1'b0;
 
   always #5 clk = !clk;
+
+  // The inputs set at the falling edge in cycle n are taken by the rising edge that ends it.
+  longint unsigned cycle = 0;
+
+  always @(posedge clk) cycle <= cycle + 1;
 
   `YF_WATCHDOG(clk, 20000)
 
@@ -113,6 +119,62 @@ module tb_host_regs;
     end
   endtask
 
+  // One record, then a second one exactly in the cycle in which the timer of the first fires.
+  // Returns that cycle.
+  task automatic record_at_timer(int ring, int timer, output longint unsigned fired);
+    pulse_advance(ring, 1);
+    repeat (timer - 1) @(negedge clk);
+    fired = cycle;
+    advance[ring] = 1'b1;
+    @(negedge clk);
+    advance[ring] = 1'b0;
+  endtask
+
+  task automatic expect_irq_from(longint unsigned first, string what);
+    while (cycle < first - 1) begin
+      `YF_CHECK_EQ(irq, 1'b0, {what, ", before"});
+      @(negedge clk);
+    end
+    `YF_CHECK_EQ(irq, 1'b0, {what, ", last cycle before"});
+    @(negedge clk);
+    `YF_CHECK_EQ(irq, 1'b1, {what, ", first cycle"});
+  endtask
+
+  // Coalescing with RING_COAL_TIMER 100: a record in the cycle the timer fires, once with
+  // RING_COAL_COUNT 2, where it also meets the count rule, and once with 3, where it does not.
+  task automatic timer_and_count_cycle();
+    longint unsigned fired;
+    write_reg(A_IRQ_STATUS, 32'h1f);
+    write_reg(A_IRQ_ENABLE, 32'h04);
+    write_reg(ring_reg(2, R_COAL_COUNT), 32'd2);
+    write_reg(ring_reg(2, R_COAL_TIMER), 32'd100);
+    record_at_timer(2, 100, fired);
+    expect_irq_from(fired + 2, "both rules in one cycle");
+    expect_reg(A_IRQ_STATUS, 32'h1f, 32'h04, "one interrupt for both rules");
+    write_reg(A_IRQ_STATUS, 32'h04);
+    repeat (250) @(negedge clk);
+    expect_reg(A_IRQ_STATUS, 32'h1f, 32'h0, "the record met the count rule and starts no count");
+    pulse_advance(2, 1);
+    repeat (20) @(negedge clk);
+    expect_reg(A_IRQ_STATUS, 32'h1f, 32'h0, "a later record starts the next count");
+    pulse_advance(2, 1);
+    expect_reg(A_IRQ_STATUS, 32'h1f, 32'h04, "its second record meets the count");
+    write_reg(A_IRQ_STATUS, 32'h04);
+    repeat (250) @(negedge clk);
+    expect_reg(A_IRQ_STATUS, 32'h1f, 32'h0, "count cleared");
+
+    write_reg(ring_reg(2, R_COAL_COUNT), 32'd3);
+    record_at_timer(2, 100, fired);
+    expect_irq_from(fired + 2, "timer with a record two of three");
+    write_reg(A_IRQ_STATUS, 32'h04);
+    @(negedge clk);
+    expect_irq_from(fired + 102, "that record's own timer");
+    write_reg(A_IRQ_STATUS, 32'h04);
+    repeat (250) @(negedge clk);
+    expect_reg(A_IRQ_STATUS, 32'h1f, 32'h0, "no third interrupt");
+    write_reg(ring_reg(2, R_COAL_TIMER), 32'd0);
+  endtask
+
   // TESTS
   initial begin
     void'(yf_tb_pkg::seed_from_plusargs());
@@ -185,6 +247,9 @@ module tb_host_regs;
     expect_reg(A_IRQ_STATUS, 32'h1f, 32'h0, "count restarts after the event");
     pulse_advance(3, 1);
     expect_reg(A_IRQ_STATUS, 32'h1f, 32'h8, "third record fires");
+    write_reg(A_IRQ_STATUS, 32'h8);
+
+    timer_and_count_cycle();
 
     `YF_FINISH
   end

@@ -25,7 +25,8 @@ host_regs_lanes4_TOP := tb_host_if
 host_regs_lanes4_FILES := $(HOST_FILES)
 host_regs_lanes4_ARGS := -GNUM_LANES=4 -GMAX_M=3 -GACC_WIDTH=32 +test=regs +seed=1
 
-# clearing writes against same-cycle sets and counts, on the register file alone
+# clearing writes against same-cycle sets and counts, and both coalescing rules in one cycle,
+# on the register file alone
 TESTS += host_regs_same_cycle
 host_regs_same_cycle_TOP := tb_host_regs
 host_regs_same_cycle_FILES := rtl/host/host.f rtl/sim_macros.f dv/tb/host/tb_host_regs.sv
