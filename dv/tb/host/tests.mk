@@ -31,3 +31,9 @@ TESTS += host_regs_same_cycle
 host_regs_same_cycle_TOP := tb_host_regs
 host_regs_same_cycle_FILES := rtl/host/host.f rtl/sim_macros.f dv/tb/host/tb_host_regs.sv
 host_regs_same_cycle_ARGS := +seed=1
+
+# the event merge alone: every input full at once against the nine-record bound, then random
+TESTS += host_ev_merge_bound
+host_ev_merge_bound_TOP := tb_host_ev_merge
+host_ev_merge_bound_FILES := rtl/host/host.f rtl/sim_macros.f dv/tb/host/tb_host_ev_merge.sv
+host_ev_merge_bound_ARGS := +seed=1
