@@ -34,8 +34,12 @@ package yf_context_pkg;
   localparam int unsigned SHORT_CODE_MIN = 8;  // chips, either bank of a running channel
   localparam int unsigned MEMORY_FLIP_MIN = 22;  // chips, active bank before a flip to a memory code
 
+  localparam int unsigned FLOAT_FIRST = 4;  // filter words 0x04 to 0x15 are binary32
+  localparam int unsigned FLOAT_WORDS = PRM_FILTER_WORDS - FLOAT_FIRST;
+
   typedef struct packed {
-    logic [MASK_W-1:0] written;
+    logic [FLOAT_WORDS-1:0] nonfinite;  // latest write of the word was an infinity or a NaN
+    logic [MASK_W-1:0]      written;
   } bank_record_t;
 
   typedef bank_record_t [1:0] shadow_entry_t;  // indexed by bank
@@ -52,6 +56,7 @@ package yf_context_pkg;
     logic [1:0] band;  // L5/E5a
     logic [1:0] below_short;  // code length below SHORT_CODE_MIN
     logic [1:0] below_flip;  // code length below MEMORY_FLIP_MIN
+    logic [1:0] nonfinite;  // a binary32 filter word is not finite
   } bank_flags_t;
 
   // REGISTER OFFSETS
@@ -63,6 +68,7 @@ package yf_context_pkg;
   localparam logic [11:0] REG_REJECT_INCOMPLETE = 12'h014;
   localparam logic [11:0] REG_REJECT_SHORT_CODE = 12'h018;
   localparam logic [11:0] REG_REJECT_MODE = 12'h01C;
+  localparam logic [11:0] REG_REJECT_NONFINITE = 12'h020;
   localparam logic [1:0] REG_STATUS_PAGE = 2'b01;  // 0x400 to 0x7FC
 
 endpackage

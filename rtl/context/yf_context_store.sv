@@ -78,6 +78,7 @@ module yf_context_store
   logic           incomplete;
   logic           short_code;
   logic           mode_bad;
+  logic           nonfinite;
   bank_flags_t    flags_r          [NUM_CH];
   bank_flags_t    flags_nxt        [NUM_CH];
 
@@ -166,6 +167,7 @@ module yf_context_store
       flags_r[req_index].kalman[new_bank],
       flags_r[req_index].aided[new_bank]
   ) || kalman_reload;
+  assign nonfinite = flags_r[req_index].kalman[new_bank] && flags_r[req_index].nonfinite[new_bank];
 
   always_comb begin
     accept = 1'b1;
@@ -185,6 +187,9 @@ module yf_context_store
     end else if (enable_commit && mode_bad) begin
       accept = 1'b0;
       reason = REJ_MODE;
+    end else if (enable_commit && nonfinite) begin
+      accept = 1'b0;
+      reason = REJ_NONFINITE;
     end else if (i_req_commit && events_full) begin
       accept = 1'b0;
       reason = REJ_BUSY;
@@ -226,7 +231,9 @@ module yf_context_store
           flags_r[ho_target_index].costas[ho_target_bank],
           flags_r[ho_target_index].kalman[ho_target_bank],
           flags_r[ho_target_index].aided[ho_target_bank]
-      );
+      ) ||
+      (flags_r[ho_target_index].kalman[ho_target_bank] &&
+       flags_r[ho_target_index].nonfinite[ho_target_bank]);
 
   always_comb begin
     ho_accept = 1'b0;
@@ -262,6 +269,10 @@ module yf_context_store
   logic [MASK_W-1:0]        mask_bit;
   logic                     shadow_bank_r;
   logic [MASK_W-1:0]        shadow_bit_r;
+  logic [FLOAT_WORDS-1:0]   float_bit;
+  logic                     float_bad;
+  logic [FLOAT_WORDS-1:0]   shadow_float_bit_r;
+  logic                     shadow_float_bad_r;
   shadow_entry_t            ram_entry;
   shadow_entry_t            old_entry;
   shadow_entry_t            merged_entry;
@@ -271,6 +282,7 @@ module yf_context_store
   logic [NUM_CH-1:0]        entry_written_r;
   logic                     merged_base_done[2];
   logic                     merged_filter_done[2];
+  logic                     merged_nonfinite[2];
 
   localparam logic [MASK_W-1:0] BASE_MASK = {{PRM_FILTER_WORDS{1'b0}}, {MASK_FILTER{1'b1}}};
   localparam logic [MASK_W-1:0] FILTER_MASK = ~BASE_MASK;
@@ -305,6 +317,17 @@ module yf_context_store
     endcase
   end
 
+  // NON-FINITE FILTER WORDS
+  assign float_bad = i_prm.data[30:23] == 8'hFF;
+
+  always_comb begin
+    float_bit = '0;
+    if (i_prm.addr[15:8] == PRM_UNIT_FILTER && 32'(i_prm.addr[7:0]) >= FLOAT_FIRST &&
+        32'(i_prm.addr[7:0]) < PRM_FILTER_WORDS) begin
+      float_bit = FLOAT_WORDS'(1) << (32'(i_prm.addr[7:0]) - FLOAT_FIRST);
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       shadow_valid_r <= 1'b0;
@@ -314,6 +337,8 @@ module yf_context_store
     shadow_index_r  <= i_prm.channel[INDEX_W-1:0];
     shadow_bank_r   <= i_prm.bank;
     shadow_bit_r    <= mask_bit;
+    shadow_float_bit_r <= float_bit;
+    shadow_float_bad_r <= float_bad;
   end
 
   yf_ram_1r1w #(
@@ -340,9 +365,12 @@ module yf_context_store
     end
     merged_entry = old_entry;
     merged_entry[shadow_bank_r].written = old_entry[shadow_bank_r].written | shadow_bit_r;
+    merged_entry[shadow_bank_r].nonfinite = (old_entry[shadow_bank_r].nonfinite &
+        ~shadow_float_bit_r) | (shadow_float_bad_r ? shadow_float_bit_r : '0);
     for (int bank = 0; bank < 2; bank++) begin
       merged_base_done[bank] = (merged_entry[bank].written & BASE_MASK) == BASE_MASK;
       merged_filter_done[bank] = (merged_entry[bank].written & FILTER_MASK) == FILTER_MASK;
+      merged_nonfinite[bank] = |merged_entry[bank].nonfinite;
     end
   end
 
@@ -388,6 +416,7 @@ module yf_context_store
         for (int bank = 0; bank < 2; bank++) begin
           flags_nxt[c].base_done[bank] = merged_base_done[bank];
           flags_nxt[c].filter_done[bank] = merged_filter_done[bank];
+          flags_nxt[c].nonfinite[bank] = merged_nonfinite[bank];
         end
       end
     end
@@ -570,6 +599,7 @@ module yf_context_store
   logic [31:0] reject_incomplete_r;
   logic [31:0] reject_short_code_r;
   logic [31:0] reject_mode_r;
+  logic [31:0] reject_nonfinite_r;
   logic [31:0] rdata;
   logic        status_read;
   logic [7:0]  status_index;
@@ -603,6 +633,7 @@ module yf_context_store
       reject_incomplete_r <= '0;
       reject_short_code_r <= '0;
       reject_mode_r <= '0;
+      reject_nonfinite_r <= '0;
     end else begin
       commits_r <= count_step(commits_r, reg_write(REG_COMMITS),
                               i_req_valid && i_req_commit && accept);
@@ -619,6 +650,8 @@ module yf_context_store
                                         i_req_valid && reason == REJ_SHORT_CODE);
       reject_mode_r <= count_step(reject_mode_r, reg_write(REG_REJECT_MODE),
                                   i_req_valid && reason == REJ_MODE);
+      reject_nonfinite_r <= count_step(reject_nonfinite_r, reg_write(REG_REJECT_NONFINITE),
+                                       i_req_valid && reason == REJ_NONFINITE);
     end
   end
 
@@ -649,6 +682,7 @@ module yf_context_store
         REG_REJECT_INCOMPLETE: rdata = reject_incomplete_r;
         REG_REJECT_SHORT_CODE: rdata = reject_short_code_r;
         REG_REJECT_MODE:  rdata = reject_mode_r;
+        REG_REJECT_NONFINITE: rdata = reject_nonfinite_r;
         default:          rdata = '0;
       endcase
     end

@@ -328,6 +328,7 @@ package yf_pkg;
   localparam logic [7:0] REJ_INCOMPLETE = 8'h0e;
   localparam logic [7:0] REJ_SHORT_CODE = 8'h0f;
   localparam logic [7:0] REJ_MODE = 8'h10;
+  localparam logic [7:0] REJ_NONFINITE = 8'h11;
 
   typedef struct packed {
     logic [7:0] code;

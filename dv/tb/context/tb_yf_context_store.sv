@@ -107,6 +107,7 @@ module tb_yf_context_store #(
     bit          loop_written[16];
     bit          composer_written[12];
     bit          filter_written[22];
+    bit          filter_not_finite[22];  // binary32 words 0x04 to 0x15, exponent all ones
     int unsigned code_length;
     int unsigned code_number;
     bit          memory;
@@ -155,6 +156,7 @@ module tb_yf_context_store #(
   int unsigned     rejects_incomplete;
   int unsigned     rejects_short_code;
   int unsigned     rejects_mode;
+  int unsigned     rejects_nonfinite;
 
   // lane stub: when each channel's next interval end falls
   longint unsigned lane_phase[NUM_CH];
@@ -194,6 +196,7 @@ module tb_yf_context_store #(
     rejects_incomplete = 0;
     rejects_short_code = 0;
     rejects_mode = 0;
+    rejects_nonfinite = 0;
     for (int c = 0; c < NUM_CH; c++) begin
       for (int bank = 0; bank < 2; bank++) banks[c][bank] = '{default: 0};
     end
@@ -227,6 +230,7 @@ module tb_yf_context_store #(
     if (unit == 2 && word == 0) banks[c][b].costas = data[0];
     if (unit == 3 && word == 0) banks[c][b].aided = data[0];
     if (unit == 4 && word == 0) banks[c][b].kalman = data[0];
+    if (unit == 4 && word >= 4 && word <= 'h15) banks[c][b].filter_not_finite[word] = &data[30:23];
   endfunction
 
   // Reason of the bank checks for a COMMIT with enable set, 0 when it passes.
@@ -249,6 +253,7 @@ module tb_yf_context_store #(
     if (next.kalman && !next.aided) return REJ_MODE;
     if (running && (now.kalman || next.kalman) && (flags.reload_nco || flags.reload_loop) &&
         !flags.reload_filter) return REJ_MODE;
+    if (next.kalman) foreach (next.filter_not_finite[w]) if (next.filter_not_finite[w]) return REJ_NONFINITE;
     return 0;
   endfunction
 
@@ -425,6 +430,7 @@ module tb_yf_context_store #(
       else if (d_reg_addr == 12'h014) expect_rdata_value = rejects_incomplete;
       else if (d_reg_addr == 12'h018) expect_rdata_value = rejects_short_code;
       else if (d_reg_addr == 12'h01C) expect_rdata_value = rejects_mode;
+      else if (d_reg_addr == 12'h020) expect_rdata_value = rejects_nonfinite;
     end
 
     if (d_done) begin
@@ -471,6 +477,7 @@ module tb_yf_context_store #(
       if (reason == REJ_INCOMPLETE) rejects_incomplete++;
       if (reason == REJ_SHORT_CODE) rejects_short_code++;
       if (reason == REJ_MODE) rejects_mode++;
+      if (reason == REJ_NONFINITE) rejects_nonfinite++;
       if (ok && !d_commit) cfg_accepted++;
       if (ok && d_commit) begin
         commits_accepted++;
@@ -514,6 +521,7 @@ module tb_yf_context_store #(
         12'h014: rejects_incomplete = d_req && expect_reason == REJ_INCOMPLETE;
         12'h018: rejects_short_code = d_req && expect_reason == REJ_SHORT_CODE;
         12'h01C: rejects_mode = d_req && expect_reason == REJ_MODE;
+        12'h020: rejects_nonfinite = d_req && expect_reason == REJ_NONFINITE;
         default: ;
       endcase
     end
@@ -616,7 +624,7 @@ module tb_yf_context_store #(
       d_reg_addr = 12'h400 + 12'(4 * c);
       tick();
     end
-    for (int a = 0; a <= 'h1C; a += 4) begin
+    for (int a = 0; a <= 'h20; a += 4) begin
       d_reg = 1;
       d_reg_addr = 12'(a);
       tick();
@@ -772,7 +780,9 @@ module tb_yf_context_store #(
 
   // Mostly the words that the checks read, with values near their limits.
   task automatic random_param(int unsigned c, bit bank);
-    int unsigned pick = $urandom_range(9);
+    int unsigned pick = $urandom_range(10);
+    logic [31:0] specials[6] = '{32'h7F80_0000, 32'hFF80_0000, 32'h7FC0_0000, 32'h7F80_0001,
+                                 32'h7F7F_FFFF, 32'h3F80_0000};
     logic [31:0] data = $urandom;
     logic [15:0] addr;
     int unsigned lengths[6] = '{1, 7, 8, 63, 64, 1023};
@@ -790,6 +800,10 @@ module tb_yf_context_store #(
       3: addr = {PRM_UNIT_LOOP, 8'h00};
       4: addr = {PRM_UNIT_COMPOSER, 8'h00};
       5: addr = {PRM_UNIT_FILTER, 8'h00};
+      6: begin
+        addr = {PRM_UNIT_FILTER, 8'($urandom_range(3, 'h16))};
+        data = specials[$urandom_range(5)];
+      end
       default: addr = {8'($urandom_range(5)), 8'($urandom_range(23))};
     endcase
     param(c, bank, addr, data);
@@ -1083,6 +1097,102 @@ module tb_yf_context_store #(
     run_commit(1, 1, 0);
   endtask
 
+  // Non-finite binary32 words of a Kalman bank, on channel 6 from reset.
+  task automatic kalman_bank(bit bank);
+    fill_bank(6, bank, 1023, 0);
+    for (int unsigned w = 1; w < 22; w++) set_word(bank, PRM_UNIT_FILTER, 8'(w), 32'h3f80_0000);
+    set_word(bank, PRM_UNIT_FILTER, 8'h00, 1);
+  endtask
+
+  task automatic scenario_nonfinite();
+    bit bank;
+    d_reset = 1;
+    tick();
+    idle(2);
+
+    // a finite Kalman bank starts the channel
+    kalman_bank(1);
+    set_word(1, PRM_UNIT_FILTER, 8'h0E, 32'hBF00_0000);
+    set_word(1, PRM_UNIT_FILTER, 8'h0F, 32'h3F00_0000);
+    run_commit(1, 1, 0);
+    `YF_CHECK(model[6].running && model[6].gen, "started in Kalman mode from bank 1");
+
+    // infinite tap offsets in the bank of a reconfiguration
+    bank = 0;
+    kalman_bank(bank);
+    set_word(bank, PRM_UNIT_FILTER, 8'h0E, 32'h7F80_0000);
+    run_commit_flags(0, 0, 1, 0, REJ_NONFINITE);
+    set_word(bank, PRM_UNIT_FILTER, 8'h0E, 32'hFF80_0000);
+    run_commit_flags(0, 0, 1, 0, REJ_NONFINITE);
+    set_word(bank, PRM_UNIT_FILTER, 8'h0E, 32'hBF00_0000);
+    set_word(bank, PRM_UNIT_FILTER, 8'h0F, 32'hFF80_0000);
+    run_commit_flags(0, 0, 1, 0, REJ_NONFINITE);
+    set_word(bank, PRM_UNIT_FILTER, 8'h0F, 32'h7F80_0000);
+    run_commit_flags(0, 0, 1, 0, REJ_NONFINITE);
+    set_word(bank, PRM_UNIT_FILTER, 8'h0F, 32'h3F00_0000);
+
+    // NaNs of either sign and kind, at both ends of the binary32 words
+    set_word(bank, PRM_UNIT_FILTER, 8'h0B, 32'h7FC0_0000);
+    run_commit_flags(0, 0, 1, 0, REJ_NONFINITE);
+    set_word(bank, PRM_UNIT_FILTER, 8'h0B, 32'h3F80_0000);
+    set_word(bank, PRM_UNIT_FILTER, 8'h04, 32'hFFC0_0001);
+    run_commit_flags(0, 0, 1, 0, REJ_NONFINITE);
+    set_word(bank, PRM_UNIT_FILTER, 8'h04, 32'h3F80_0000);
+    set_word(bank, PRM_UNIT_FILTER, 8'h15, 32'h7F80_0001);
+    run_commit_flags(0, 0, 1, 0, REJ_NONFINITE);
+    set_word(bank, PRM_UNIT_FILTER, 8'h15, 32'h3F80_0000);
+
+    // MODE is checked first
+    set_word(bank, PRM_UNIT_FILTER, 8'h0E, 32'h7F80_0000);
+    set_word(bank, PRM_UNIT_COMPOSER, 8'h00, 0);
+    run_commit_flags(0, 0, 1, 0, REJ_MODE);
+    set_word(bank, PRM_UNIT_COMPOSER, 8'h00, 1);
+
+    // back-to-back writes: the infinity overwritten in the next cycle, then one kept
+    param(6, bank, {PRM_UNIT_FILTER, 8'h0E}, 32'h7F80_0000);
+    tick();
+    param(6, bank, {PRM_UNIT_FILTER, 8'h0E}, 32'hBF00_0000);
+    tick();
+    param(6, bank, {PRM_UNIT_FILTER, 8'h0F}, 32'h7F80_0000);
+    tick();
+    param(6, bank, {PRM_UNIT_FILTER, 8'h10}, 32'h3F80_0000);
+    tick();
+    tick();
+    run_commit_flags(0, 0, 1, 0, REJ_NONFINITE);
+    set_word(bank, PRM_UNIT_FILTER, 8'h0F, 32'h3F00_0000);
+
+    // integer and reserved words, and the largest finite value, are not refused
+    set_word(bank, PRM_UNIT_FILTER, 8'h03, 32'h7F80_0000);
+    set_word(bank, PRM_UNIT_FILTER, 8'h16, 32'h7FC0_0000);
+    set_word(bank, PRM_UNIT_FILTER, 8'h05, 32'h7F7F_FFFF);
+    set_word(bank, PRM_UNIT_FILTER, 8'h06, 32'hFF7F_FFFF);
+    run_commit_flags(0, 0, 1, 1, 0);
+    `YF_CHECK(model[6].running && !model[6].gen, "reconfigured to bank 0");
+
+    // outside Kalman mode the filter words are not read
+    bank = 1;
+    set_word(bank, PRM_UNIT_FILTER, 8'h0E, 32'h7F80_0000);
+    set_word(bank, PRM_UNIT_FILTER, 8'h00, 0);
+    run_commit_flags(0, 0, 1, 1, 0);
+    `YF_CHECK(model[6].running && model[6].gen, "reconfigured to bank 1 outside Kalman mode");
+
+    // a stopped channel's start is checked too, here with the infinity left in bank 1
+    run_commit(0, 1, 0);
+    bank = !model[6].gen;
+    set_word(bank, PRM_UNIT_FILTER, 8'h00, 1);
+    run_commit(1, 0, REJ_NONFINITE);
+    set_word(bank, PRM_UNIT_FILTER, 8'h0E, 32'hBF00_0000);
+    run_commit(1, 1, 0);
+    `YF_CHECK(model[6].running, "started after the offset was made finite");
+
+    d_reg = 1;
+    d_reg_addr = 12'h020;
+    tick();
+    tick();
+    `YF_CHECK_EQ(rejects_nonfinite, 9, "non-finite rejects counted by the model");
+    `YF_CHECK_EQ(reg_rdata, 9, "CTX_REJECT_NONFINITE");
+  endtask
+
   initial begin
     string name;
     name = "all";
@@ -1106,7 +1216,7 @@ module tb_yf_context_store #(
     repeat (4) @(negedge clk);
     started = 1;
 
-    if (name != "bank_checks") fill_all();
+    if (name != "bank_checks" && name != "nonfinite") fill_all();
     if (name == "all" || name == "restart") scenario_restart();
     if (name == "all" || name == "two_commits") scenario_two_commits();
     if (name == "all" || name == "busy_cfg") scenario_busy_cfg();
@@ -1121,6 +1231,7 @@ module tb_yf_context_store #(
     if (name == "all" || name == "reset") scenario_reset();
     if (name == "all" || name == "clear_same_cycle") scenario_clear_same_cycle();
     if (name == "all" || name == "bank_checks") scenario_bank_checks();
+    if (name == "all" || name == "nonfinite") scenario_nonfinite();
     read_status_all();
     ev_ready_percent = 100;
     idle(400);

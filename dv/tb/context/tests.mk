@@ -65,3 +65,10 @@ ctx_clear_same_cycle_TOP := tb_yf_context_store
 ctx_clear_same_cycle_FILES := $(CONTEXT_FILES)
 ctx_clear_same_cycle_ARGS := -GNUM_LANES=2 +scenario=clear_same_cycle +seed=10
 ctx_clear_same_cycle_VERILATOR := $(CONTEXT_VERILATOR)
+
+# binary32 filter words that are not finite, against written-out reasons
+TESTS += ctx_nonfinite
+ctx_nonfinite_TOP := tb_yf_context_store
+ctx_nonfinite_FILES := $(CONTEXT_FILES)
+ctx_nonfinite_ARGS := -GNUM_LANES=2 +scenario=nonfinite +seed=11
+ctx_nonfinite_VERILATOR := $(CONTEXT_VERILATOR)
