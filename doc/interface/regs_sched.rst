@@ -41,11 +41,35 @@ an event from every request in flight, so when ``LOCK`` events back up, ``A`` be
 16 and the cycles between two events taken from the loop unit by the event merge. With no channel
 in Kalman mode, an update item waits at most 2,049 cycles at 128 channels when ``LOCK`` events are
 off (``LOOP_EVENTS[0]`` clear) or the event path takes one from the loop unit at least every 16
-cycles. With a slow event path the bound is ``128·A + 1``. For example, an event class that the
-ring writer serves once per 74 cycles, while every channel of a round changes lock, gives
-``128·74 + 1 = 9,473`` cycles. A late item waits in addition until
-its channel's previous item is done. The proved property is the count of transfers, which does
-not depend on ``A``.
+cycles. With a slow event path the bound is ``128·A + 1``.
+
+The event path is paced by the ring writer. Let ``S`` be the most cycles between two event records
+taken by the ring writer while the event class has a whole record staged. The writer takes a
+record in the cycle in which the last beat of the previous one is written, and by the credit rule
+each other class ``k`` sends at most ``Ck`` records between two event records, ``Ck`` being its
+``RING_CREDIT`` (0 acting as 1). With records of 8, 4, 4 and 4 beats in classes 0 to 3 and of 2
+beats in the event class,
+
+``S = 2 + 8·C0 + 4·(C1 + C2 + C3)``.
+
+This holds while ``awready`` and ``wready`` are high and every write response is taken at most
+13 cycles after the last data beat of its burst, however the responses are stalled within that
+limit. The writer then never waits for a response, because eight outstanding bursts of at least
+two beats span 16 cycles. A longer stall of the write channel adds to ``S``.
+
+When the loop unit is the only event source with events waiting, the merge takes one of its events
+for every event record that the writer takes, so ``A = max(16, S)``. When every other source also
+has events waiting, the merge takes one of the loop unit's events within nine event records, and
+``A`` is at most ``max(16, 9·S)``. With the reset credits of 1, ``S`` is 22 cycles and an update
+item waits at most ``128·22 + 1 = 2,817`` cycles, or 25,345 cycles with every event source
+backed up. With credits of 15 in classes 0 to 3, ``S`` is 302 cycles and the bounds are 38,657 and
+347,905 cycles, inside a 1 ms code period of 600,000 cycles. The test ``host_lock_burst`` runs the
+case of the loop unit alone, at the reset credits and at larger ones, with a ``LOCK`` event from
+each of 128 channels in one interval, classes 0 to 3 flooding the writer and 30% of the write
+responses held back, against a model of the loop unit's admission rule.
+
+A late item waits in addition until its channel's previous item is done. The proved property is
+the count of transfers, which does not depend on ``A``.
 
 The scheduler accepts an item in every cycle except the cycle in which it queues a held item.
 

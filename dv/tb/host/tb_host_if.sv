@@ -248,6 +248,7 @@ module tb_host_if #(
   int unsigned w_stall = 20;
   int unsigned b_stall = 20;
   bit b_hold = 1'b0;  // keep write responses back
+  int unsigned b_within = 0;  // a response comes at most this many cycles after its data, 0 for any
   int b_start_ring = -1;  // release one held response in the cycle this ring starts
   int unsigned cm_stall = 30;
   int unsigned rec_stall = 0;
@@ -313,6 +314,7 @@ module tb_host_if #(
   typedef struct {
     logic [1:0] resp;
     longint unsigned ready_at;
+    longint unsigned due;  // latest cycle under b_within
   } b_t;
 
   aw_t awq[$];
@@ -554,7 +556,8 @@ module tb_host_if #(
         record.at = cycle;
         written[ring].push_back(record);
       end
-      bq.push_back('{resp: error ? 2'b10 : 2'b00, ready_at: cycle + 64'(1 + int'($urandom % 6))});
+      bq.push_back('{resp: error ? 2'b10 : 2'b00, ready_at: cycle + 64'(1 + int'($urandom % 6)),
+                     due: cycle + 64'(b_within)});
     end
     m_bvalid = 1'b0;
     if (b_hold && b_start_ring >= 0 && bq.size() != 0 && u_dut.ring_start[b_start_ring]) begin
@@ -565,7 +568,8 @@ module tb_host_if #(
       aw_outstanding--;
       last_b_cycle = cycle;
       b_start_ring = -1;
-    end else if (bq.size() != 0 && bq[0].ready_at <= cycle && !chance(b_stall) && m_bready && !b_hold) begin
+    end else if (bq.size() != 0 && bq[0].ready_at <= cycle && m_bready && !b_hold &&
+                 (!chance(b_stall) || (b_within != 0 && cycle >= bq[0].due))) begin
       m_bvalid = 1'b1;
       m_bresp = bq[0].resp;
       m_bid = '0;
@@ -1103,6 +1107,129 @@ module tb_host_if #(
     end
   endtask
 
+  // BACKED-UP EVENT PATH
+  // Loop unit stand-in, from the loop unit's parameters: a request at most every 16 cycles, and
+  // only while the eight-entry event buffer has room for an event from every request in flight.
+  // Every request gives a LOCK event a pipeline delay later.
+  localparam int LOOP_SOURCE = 2;
+  localparam int LOOP_SPACING = 16;
+  localparam int LOOP_BUFFER = 8;
+  localparam int LOOP_DELAY = 47;
+
+  bit loop_on = 1'b0;
+  int loop_waiting = 0;  // update items queued at the scheduler
+  int loop_channel = 0;
+  longint unsigned loop_last_take = 0;
+  longint unsigned loop_due[$];  // cycles at which the events of requests in flight arrive
+  longint unsigned loop_takes[$];
+  event_t loop_events[$];
+  int loop_full_cycles = 0;
+
+  always @(negedge clk) begin
+    if (rst_n && loop_on) begin
+      #2;
+      while (loop_due.size() != 0 && loop_due[0] <= cycle) begin
+        event_t item;
+        item = '{code: EV_LOCK, channel: 7'(loop_channel), arg: 16'($urandom_range(15)),
+                 time_stamp: 64'h7700_0000 + 64'(loop_channel), data0: $urandom, data1: $urandom};
+        ev_q[LOOP_SOURCE].push_back(item);
+        loop_events.push_back(item);
+        loop_channel = (loop_channel + 1) % NUM_CHANNELS;
+        void'(loop_due.pop_front());
+      end
+      if (ev_q[LOOP_SOURCE].size() + loop_due.size() >= LOOP_BUFFER) loop_full_cycles++;
+      if (loop_waiting != 0 && (loop_takes.size() == 0 || cycle >= loop_last_take + LOOP_SPACING) &&
+          ev_q[LOOP_SOURCE].size() + loop_due.size() < LOOP_BUFFER) begin
+        loop_takes.push_back(cycle);
+        loop_last_take = cycle;
+        loop_due.push_back(cycle + LOOP_DELAY);
+        loop_waiting--;
+      end
+    end
+  end
+
+  // Every channel's lock detector changes in one interval while classes 0 to 3 flood the writer.
+  // The event class's service interval and the loop unit's A follow the credit rule.
+  task automatic lock_round(int credits[4], int first_ids[4]);
+    longint unsigned queued_at;
+    longint unsigned worst_gap;
+    int service;
+    int spacing;
+    int first_take;
+    int first_event;
+    service = 2;
+    for (int rec_class = 0; rec_class < 4; rec_class++) begin
+      wr(ring_reg(rec_class, R_CREDIT), 32'(credits[rec_class]));
+      service += rec_beats(rec_class) * credits[rec_class];
+      send_records(rec_class, first_ids[rec_class], 128 * credits[rec_class] + 64);
+    end
+    spacing = (service > LOOP_SPACING) ? service : LOOP_SPACING;
+    wait_cycles(200);
+    first_take = loop_takes.size();
+    first_event = loop_events.size();
+    loop_full_cycles = 0;
+    queued_at = cycle;
+    loop_waiting = NUM_CHANNELS;
+    while (loop_waiting != 0 && cycle < queued_at + 600000) @(negedge clk);
+    `YF_CHECK_EQ(loop_waiting, 0, "every update item taken by the loop unit");
+    worst_gap = 0;
+    for (int index = first_take + 1; index < loop_takes.size(); index++) begin
+      longint unsigned gap;
+      gap = loop_takes[index] - loop_takes[index-1];
+      if (gap > worst_gap) worst_gap = gap;
+    end
+    $display("credits %0d %0d %0d %0d: A %0d, widest gap %0d, last item after %0d of %0d cycles",
+             credits[0], credits[1], credits[2], credits[3], spacing, worst_gap,
+             loop_takes[loop_takes.size()-1] - queued_at, 128 * spacing + 1);
+    `YF_CHECK(worst_gap <= 64'(spacing), $sformatf("loop unit waited %0d cycles, A is %0d", worst_gap, spacing));
+    `YF_CHECK(worst_gap > 64'(LOOP_SPACING), "the event path set the pace");
+    `YF_CHECK(loop_full_cycles > 0, "the loop unit's event buffer filled");
+    `YF_CHECK(loop_takes[loop_takes.size()-1] - queued_at <= 64'(128 * spacing + 1),
+              "last update item within 128 A + 1 cycles");
+    while (loop_due.size() != 0) @(negedge clk);
+    wait_sent(40000);
+    `YF_CHECK_EQ(loop_events.size() - first_event, NUM_CHANNELS, "one LOCK event per channel");
+    `YF_CHECK(written[4][written[4].size()-1].at < queued_at + 600000,
+              "every LOCK event written inside one code period");
+  endtask
+
+  task automatic test_lock_burst();
+    int ids[$];
+    aw_stall = 0;
+    w_stall = 0;
+    b_stall = 30;
+    b_within = 13;
+    ring_setup(0, 64'h0000_000d_0000_0000, 20, 1, 0, 0);
+    ring_setup(1, 64'h0000_000d_1000_0000, 20, 1, 0, 0);
+    ring_setup(2, 64'h0000_000d_2000_0000, 20, 1, 0, 0);
+    ring_setup(3, 64'h0000_000d_3000_0000, 20, 1, 0, 0);
+    ring_setup(4, 64'h0000_000d_4000_0000, 20, 1, 0, 0);
+    loop_on = 1'b1;
+    lock_round('{1, 1, 1, 1}, '{0, 0, 0, 0});
+    lock_round('{2, 1, 1, 3}, '{192, 192, 192, 192});
+    loop_on = 1'b0;
+
+    `YF_CHECK_EQ(written[4].size(), loop_events.size(), "event records");
+    for (int index = 0; index < written[4].size() && index < loop_events.size(); index++) begin
+      ev_rec_t got;
+      check_event_format(written[4][index]);
+      got = decode_event(written[4][index]);
+      `YF_CHECK_EQ({got.code, got.channel, got.arg, got.stamp, got.data0, got.data1},
+                   {loop_events[index].code, loop_events[index].channel, loop_events[index].arg,
+                    loop_events[index].time_stamp, loop_events[index].data0,
+                    loop_events[index].data1}, $sformatf("LOCK event record %0d", index));
+    end
+    for (int rec_class = 0; rec_class < 4; rec_class++) begin
+      int total;
+      total = 192 + 128 * ((rec_class == 0) ? 2 : (rec_class == 3) ? 3 : 1) + 64;
+      ids.delete();
+      for (int id = 0; id < total; id++) ids.push_back(id);
+      check_ring_ids(rec_class, ids, 0);
+      expect_reg(ring_reg(rec_class, R_OVERFLOW), 32'd0, "nothing dropped");
+    end
+    expect_reg(ring_reg(4, R_OVERFLOW), 32'd0, "no event dropped");
+  endtask
+
   // TESTS
   string test_name;
 
@@ -1132,6 +1259,7 @@ module tb_host_if #(
       "overflow_episode": test_overflow_episode();
       "sizes": test_sizes();
       "latency": test_latency();
+      "lock_burst": test_lock_burst();
       default: `YF_CHECK(0, {"unknown test ", test_name});
     endcase
     `YF_FINISH
