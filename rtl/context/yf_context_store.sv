@@ -422,18 +422,6 @@ module yf_context_store
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      for (int c = 0; c < NUM_CH; c++) begin
-        flags_r[c] <= '0;
-      end
-    end else begin
-      for (int c = 0; c < NUM_CH; c++) begin
-        flags_r[c] <= flags_nxt[c];
-      end
-    end
-  end
-
   always_comb begin
     for (int c = 0; c < NUM_CH; c++) begin
       state_nxt[c] = after_done[c];
@@ -471,14 +459,17 @@ module yf_context_store
     end
   end
 
+  // CHANNEL REGISTERS
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int c = 0; c < NUM_CH; c++) begin
         state_r[c] <= '0;
+        flags_r[c] <= '0;
       end
     end else begin
       for (int c = 0; c < NUM_CH; c++) begin
         state_r[c] <= state_nxt[c];
+        flags_r[c] <= flags_nxt[c];
       end
     end
   end
