@@ -106,10 +106,10 @@ module tb_host_ev_merge #(
 
   // The input of a new record, from its first beat, and the event it must carry.
   function automatic int unsigned identify(logic [127:0] data, output event_t item);
-    int unsigned code = data[23:16];
+    int unsigned code = 32'(data[23:16]);
     item = '0;
-    if (code == EV_ERROR && data[47:32] inside {16'd1, 16'd2}) begin
-      int unsigned band = data[32+:16] - 1;
+    if (code == 32'(EV_ERROR) && data[47:32] inside {16'd1, 16'd2}) begin
+      int unsigned band = 32'(data[32+:16]) - 1;
       `YF_CHECK(waiting_before[NUM_SOURCES+band], $sformatf("error record of band %0d waited", band));
       item.code = EV_ERROR;
       item.arg = 16'(band + 1);

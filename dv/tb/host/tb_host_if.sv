@@ -1138,11 +1138,11 @@ module tb_host_if #(
         void'(loop_due.pop_front());
       end
       if (ev_q[LOOP_SOURCE].size() + loop_due.size() >= LOOP_BUFFER) loop_full_cycles++;
-      if (loop_waiting != 0 && (loop_takes.size() == 0 || cycle >= loop_last_take + LOOP_SPACING) &&
+      if (loop_waiting != 0 && (loop_takes.size() == 0 || cycle >= loop_last_take + 64'(LOOP_SPACING)) &&
           ev_q[LOOP_SOURCE].size() + loop_due.size() < LOOP_BUFFER) begin
         loop_takes.push_back(cycle);
         loop_last_take = cycle;
-        loop_due.push_back(cycle + LOOP_DELAY);
+        loop_due.push_back(cycle + 64'(LOOP_DELAY));
         loop_waiting--;
       end
     end
