@@ -32,6 +32,7 @@ rtl/corr/yf_corr_latch.sv
 rtl/corr/yf_corr_array.sv
 rtl/integ/yf_integ_pkg.sv
 rtl/context/yf_context_pkg.sv
+rtl/context/yf_context_shadow.sv
 rtl/context/yf_context_store.sv
 rtl/integ/yf_integ_search.sv
 rtl/integ/yf_ext_integ.sv

@@ -12,7 +12,7 @@ cover: depth 12
 smtbmc yices
 
 [script]
-read_slang -DFORMAL --blackboxed-module yf_fifo --blackboxed-module yf_ram_1r1w yf_pkg.sv yf_ram_pkg.sv yf_integ_pkg.sv yf_context_pkg.sv yf_fifo.sv yf_ram_1r1w.sv yf_context_store.sv yf_context_store_formal.sv --top yf_context_store_formal
+read_slang -DFORMAL --blackboxed-module yf_fifo --blackboxed-module yf_ram_1r1w yf_pkg.sv yf_ram_pkg.sv yf_integ_pkg.sv yf_context_pkg.sv yf_fifo.sv yf_ram_1r1w.sv yf_context_shadow.sv yf_context_store.sv yf_context_store_formal.sv --top yf_context_store_formal
 hierarchy -top yf_context_store_formal
 cutpoint -blackbox
 prep -top yf_context_store_formal
@@ -24,5 +24,6 @@ prep -top yf_context_store_formal
 ../../rtl/common/yf_ram_1r1w.sv
 ../../rtl/integ/yf_integ_pkg.sv
 ../../rtl/context/yf_context_pkg.sv
+../../rtl/context/yf_context_shadow.sv
 ../../rtl/context/yf_context_store.sv
 yf_context_store_formal.sv

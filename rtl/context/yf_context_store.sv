@@ -55,8 +55,8 @@ module yf_context_store
   logic           ho_hit           [NUM_CH];
   logic           release_hit      [NUM_CH];
   logic           shadow_hit       [NUM_CH];  // merged entry of the previous write
-  logic           shadow_valid_r;
-  logic [INDEX_W-1:0] shadow_index_r;
+  logic           shadow_valid;
+  logic [INDEX_W-1:0] shadow_index;
 
   logic [INDEX_W-1:0] req_index;
   logic [INDEX_W-1:0] done_index;
@@ -102,7 +102,7 @@ module yf_context_store
       prm_hit[c] = i_prm_valid && i_prm.channel == CH_W'(c);
       ho_hit[c] = i_ho_req_valid && i_ho_req_target == CH_W'(c);
       release_hit[c] = i_ho_release_valid && i_ho_release_channel == CH_W'(c);
-      shadow_hit[c] = shadow_valid_r && shadow_index_r == INDEX_W'(c);
+      shadow_hit[c] = shadow_valid && shadow_index == INDEX_W'(c);
       after_done[c] = state_r[c];
       if (done_hit[c]) begin
         after_done[c].busy = 1'b0;
@@ -263,130 +263,23 @@ module yf_context_store
   assign filter_ctrl_write   = i_prm.addr == {PRM_UNIT_FILTER, 8'h00};
 
   // SHADOW OF THE WRITTEN WORDS
-  // Every parameter write reads its channel's entry and writes it back in the next cycle. The
-  // RAM returns the old word when a read meets a write, so the word written in the cycle before
-  // is taken from its register instead.
-  logic [MASK_W-1:0]        mask_bit;
-  logic                     shadow_bank_r;
-  logic [MASK_W-1:0]        shadow_bit_r;
-  logic [FLOAT_WORDS-1:0]   float_bit;
-  logic                     float_bad;
-  logic [FLOAT_WORDS-1:0]   shadow_float_bit_r;
-  logic                     shadow_float_bad_r;
-  shadow_entry_t            ram_entry;
-  shadow_entry_t            old_entry;
-  shadow_entry_t            merged_entry;
-  logic                     last_valid_r;
-  logic [INDEX_W-1:0]       last_index_r;
-  shadow_entry_t            last_entry_r;
-  logic [NUM_CH-1:0]        entry_written_r;
-  logic                     merged_base_done[2];
-  logic                     merged_filter_done[2];
-  logic                     merged_nonfinite[2];
+  logic [1:0] merged_base_done;
+  logic [1:0] merged_filter_done;
+  logic [1:0] merged_nonfinite;
 
-  localparam logic [MASK_W-1:0] BASE_MASK = {{PRM_FILTER_WORDS{1'b0}}, {MASK_FILTER{1'b1}}};
-  localparam logic [MASK_W-1:0] FILTER_MASK = ~BASE_MASK;
-
-  always_comb begin
-    mask_bit = '0;
-    case (i_prm.addr[15:8])
-      PRM_UNIT_LANE: begin
-        if (32'(i_prm.addr[7:0]) < LANE_WORDS) mask_bit = MASK_W'(1) << i_prm.addr[7:0];
-      end
-      PRM_UNIT_INTEG: begin
-        if (32'(i_prm.addr[7:0]) < PRM_INTEG_WORDS) begin
-          mask_bit = MASK_W'(1) << (MASK_INTEG + 32'(i_prm.addr[7:0]));
-        end
-      end
-      PRM_UNIT_LOOP: begin
-        if (32'(i_prm.addr[7:0]) < PRM_LOOP_WORDS) begin
-          mask_bit = MASK_W'(1) << (MASK_LOOP + 32'(i_prm.addr[7:0]));
-        end
-      end
-      PRM_UNIT_COMPOSER: begin
-        if (32'(i_prm.addr[7:0]) < REQUIRED_COMPOSER_WORDS) begin
-          mask_bit = MASK_W'(1) << (MASK_COMPOSER + 32'(i_prm.addr[7:0]));
-        end
-      end
-      PRM_UNIT_FILTER: begin
-        if (32'(i_prm.addr[7:0]) < PRM_FILTER_WORDS) begin
-          mask_bit = MASK_W'(1) << (MASK_FILTER + 32'(i_prm.addr[7:0]));
-        end
-      end
-      default: mask_bit = '0;
-    endcase
-  end
-
-  // NON-FINITE FILTER WORDS
-  assign float_bad = i_prm.data[30:23] == 8'hFF;
-
-  always_comb begin
-    float_bit = '0;
-    if (i_prm.addr[15:8] == PRM_UNIT_FILTER && 32'(i_prm.addr[7:0]) >= FLOAT_FIRST &&
-        32'(i_prm.addr[7:0]) < PRM_FILTER_WORDS) begin
-      float_bit = FLOAT_WORDS'(1) << (32'(i_prm.addr[7:0]) - FLOAT_FIRST);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      shadow_valid_r <= 1'b0;
-    end else begin
-      shadow_valid_r <= i_prm_valid;
-    end
-    shadow_index_r  <= i_prm.channel[INDEX_W-1:0];
-    shadow_bank_r   <= i_prm.bank;
-    shadow_bit_r    <= mask_bit;
-    shadow_float_bit_r <= float_bit;
-    shadow_float_bad_r <= float_bad;
-  end
-
-  yf_ram_1r1w #(
-      .DEPTH(NUM_CH),
-      .WIDTH($bits(shadow_entry_t))
+  yf_context_shadow #(
+      .NUM_CH(NUM_CH)
   ) u_shadow (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
-      .i_rd_en(i_prm_valid),
-      .i_rd_addr(i_prm.channel[INDEX_W-1:0]),
-      .o_rd_data(ram_entry),
-      .i_wr_en(shadow_valid_r),
-      .i_wr_addr(shadow_index_r),
-      .i_wr_data(merged_entry)
+      .i_prm_valid(i_prm_valid),
+      .i_prm(i_prm),
+      .o_valid(shadow_valid),
+      .o_index(shadow_index),
+      .o_base_done(merged_base_done),
+      .o_filter_done(merged_filter_done),
+      .o_nonfinite(merged_nonfinite)
   );
-
-  always_comb begin
-    if (last_valid_r && last_index_r == shadow_index_r) begin
-      old_entry = last_entry_r;
-    end else if (entry_written_r[shadow_index_r]) begin
-      old_entry = ram_entry;
-    end else begin
-      old_entry = '0;
-    end
-    merged_entry = old_entry;
-    merged_entry[shadow_bank_r].written = old_entry[shadow_bank_r].written | shadow_bit_r;
-    merged_entry[shadow_bank_r].nonfinite = (old_entry[shadow_bank_r].nonfinite &
-        ~shadow_float_bit_r) | (shadow_float_bad_r ? shadow_float_bit_r : '0);
-    for (int bank = 0; bank < 2; bank++) begin
-      merged_base_done[bank] = (merged_entry[bank].written & BASE_MASK) == BASE_MASK;
-      merged_filter_done[bank] = (merged_entry[bank].written & FILTER_MASK) == FILTER_MASK;
-      merged_nonfinite[bank] = |merged_entry[bank].nonfinite;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      last_valid_r    <= 1'b0;
-      entry_written_r <= '0;
-    end else begin
-      last_valid_r <= shadow_valid_r;
-      if (shadow_valid_r) begin
-        entry_written_r[shadow_index_r] <= 1'b1;
-      end
-    end
-    last_index_r <= shadow_index_r;
-    last_entry_r <= merged_entry;
-  end
 
   // CHECK FIELDS
   // Fields taken from a word's data change with the write. The mask results follow one cycle
@@ -733,7 +626,7 @@ module yf_context_store
 
   // The checks read flags that follow a parameter write two cycles later.
   a_no_request_after_write :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) shadow_valid_r |-> !i_req_valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) shadow_valid |-> !i_req_valid);
 
   a_rsp_next_cycle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_req_valid |=> o_rsp_valid);
