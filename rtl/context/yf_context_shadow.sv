@@ -148,12 +148,12 @@ module yf_context_shadow
   assign o_index = index_r;
 
   // ASSERTIONS
+`ifndef FORMAL
   // An entry read from the RAM was written before, and not in the cycle of the read.
   a_ram_entry_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     valid_r && entry_written_r[index_r] && !(last_valid_r && last_index_r == index_r) |->
-    !$isunknown(
-      ram_entry
-  ));
+    !$isunknown(ram_entry));
+`endif
 
 endmodule
