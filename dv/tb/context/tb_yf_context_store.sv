@@ -37,6 +37,14 @@ module tb_yf_context_store #(
   logic [NUM_CH-1:0] reload_loop;
   logic [NUM_CH-1:0] reload_filter;
   logic [NUM_CH-1:0] running;
+  logic          ho_req_valid;
+  ch_t           ho_source;
+  ch_t           ho_target;
+  logic          ho_rsp_valid;
+  logic          ho_rsp_ok;
+  logic [7:0]    ho_rsp_reason;
+  logic          ho_release_valid;
+  ch_t           ho_release_channel;
 
   always #1 clk = !clk;
 
@@ -58,14 +66,14 @@ module tb_yf_context_store #(
       .o_rsp_ok(rsp_ok),
       .o_rsp_reason(rsp_reason),
       .o_rsp_bank(rsp_bank),
-      .i_ho_req_valid(1'b0),
-      .i_ho_req_source('0),
-      .i_ho_req_target('0),
-      .o_ho_rsp_valid(),
-      .o_ho_rsp_ok(),
-      .o_ho_rsp_reason(),
-      .i_ho_release_valid(1'b0),
-      .i_ho_release_channel('0),
+      .i_ho_req_valid(ho_req_valid),
+      .i_ho_req_source(ho_source),
+      .i_ho_req_target(ho_target),
+      .o_ho_rsp_valid(ho_rsp_valid),
+      .o_ho_rsp_ok(ho_rsp_ok),
+      .o_ho_rsp_reason(ho_rsp_reason),
+      .i_ho_release_valid(ho_release_valid),
+      .i_ho_release_channel(ho_release_channel),
       .o_commit_valid(commit_valid),
       .o_commit(commit),
       .i_done_valid(done_valid),
@@ -146,6 +154,9 @@ module tb_yf_context_store #(
   commit_req_t     expect_commit_req;
   bit              expect_rdata;
   logic [31:0]     expect_rdata_value;
+  bit              expect_ho;
+  bit              expect_ho_ok;
+  logic [7:0]      expect_ho_reason;
 
   // counts for the register check
   int unsigned     commits_accepted;
@@ -175,6 +186,11 @@ module tb_yf_context_store #(
   bit              d_reg;
   bit              d_reg_wr;
   logic [11:0]     d_reg_addr;
+  bit              d_ho;
+  int unsigned     d_ho_source;
+  int unsigned     d_ho_target;
+  bit              d_release;
+  int unsigned     d_release_channel;
 
   function automatic void model_reset();
     for (int c = 0; c < NUM_CH; c++) begin
@@ -188,6 +204,7 @@ module tb_yf_context_store #(
     expect_rsp = 0;
     expect_commit = 0;
     expect_rdata = 0;
+    expect_ho = 0;
     commits_accepted = 0;
     cfg_accepted = 0;
     rejects_busy = 0;
@@ -258,6 +275,8 @@ module tb_yf_context_store #(
   endfunction
 
   function automatic void clear_drive();
+    d_ho = 0;
+    d_release = 0;
     d_req = 0;
     d_done = 0;
     d_prm = 0;
@@ -359,6 +378,11 @@ module tb_yf_context_store #(
     `YF_CHECK_EQ(commit_valid, expect_commit, "commit valid");
     if (expect_commit) `YF_CHECK_EQ(commit, expect_commit_req, "commit to the lane");
     if (expect_rdata) `YF_CHECK_EQ(reg_rdata, expect_rdata_value, "register read");
+    `YF_CHECK_EQ(ho_rsp_valid, expect_ho, "reservation response valid");
+    if (expect_ho) begin
+      `YF_CHECK_EQ(ho_rsp_ok, expect_ho_ok, "reservation response ok");
+      `YF_CHECK_EQ(ho_rsp_reason, expect_ho_reason, "reservation response reason");
+    end
     for (int c = 0; c < NUM_CH; c++) begin
       `YF_CHECK_EQ(running[c], model[c].running, $sformatf("running %0d", c));
       `YF_CHECK_EQ(reload_loop[c], model[c].reload_loop, "reload loop");
@@ -414,6 +438,11 @@ module tb_yf_context_store #(
     reg_req.wr <= d_reg_wr;
     reg_req.addr <= d_reg_addr;
     reg_req.wdata <= '0;
+    ho_req_valid <= d_ho;
+    ho_source <= CH_W'(d_ho_source);
+    ho_target <= CH_W'(d_ho_target);
+    ho_release_valid <= d_release;
+    ho_release_channel <= CH_W'(d_release_channel);
 
     // MODEL: COMPLETION, THEN REQUEST, THEN PARAMETER WRITE
     expect_rsp = d_req;
@@ -500,6 +529,44 @@ module tb_yf_context_store #(
         end
       end
     end
+    // RESERVATION AND RELEASE OF A HAND-OVER TARGET
+    expect_ho = d_ho;
+    if (d_ho) begin
+      model_t source = model[d_ho_source];
+      model_t target = model[d_ho_target];
+      commit_flags_t none = '0;
+      expect_ho_ok = 0;
+      if (!source.running || source.busy || banks[d_ho_source][source.gen].band) begin
+        expect_ho_reason = REJ_HO_SOURCE;
+      end else if (target.running || target.busy || !banks[d_ho_target][!target.gen].band ||
+                   banks[d_ho_target][!target.gen].memory ||
+                   bank_reason(d_ho_target, 0, target.gen, none) != 0) begin
+        expect_ho_reason = REJ_HO_TARGET;
+      end else if (busy_count + queued_events + stop_waiting >= NUM_CH) begin
+        expect_ho_reason = REJ_BUSY;
+      end else begin
+        expect_ho_ok = 1;
+        expect_ho_reason = 0;
+        model[d_ho_target].busy = 1;
+        model[d_ho_target].pending = KIND_START;
+        model[d_ho_target].reload_loop = 0;
+        model[d_ho_target].reload_filter = 0;
+        busy_count++;
+        expect_commit = 1;
+        expect_commit_req.channel = CH_W'(d_ho_target);
+        expect_commit_req.flags = '{enable: 1'b1, timed: 1'b1, default: 1'b0};
+        expect_commit_req.not_before = '1;
+      end
+    end
+    if (d_release) begin
+      model[d_release_channel].busy = 0;
+      model[d_release_channel].pending = KIND_NONE;
+      busy_count--;
+      for (int i = completions.size() - 1; i >= 0; i--) begin
+        if (completions[i].channel == d_release_channel) completions.delete(i);
+      end
+    end
+
     if (d_done) begin
       busy_count--;
       queued_events++;
@@ -1098,10 +1165,24 @@ module tb_yf_context_store #(
   endtask
 
   // Non-finite binary32 words of a Kalman bank, on channel 6 from reset.
-  task automatic kalman_bank(bit bank);
-    fill_bank(6, bank, 1023, 0);
-    for (int unsigned w = 1; w < 22; w++) set_word(bank, PRM_UNIT_FILTER, 8'(w), 32'h3f80_0000);
-    set_word(bank, PRM_UNIT_FILTER, 8'h00, 1);
+  task automatic kalman_bank(bit bank, int unsigned c = 6, bit band = 0);
+    fill_bank(c, bank, 1023, band);
+    for (int unsigned w = 1; w < 22; w++) begin
+      param(c, bank, {PRM_UNIT_FILTER, 8'(w)}, 32'h3f80_0000);
+      tick();
+      tick();
+    end
+    param(c, bank, {PRM_UNIT_FILTER, 8'h00}, 32'h1);
+    tick();
+    tick();
+  endtask
+
+  task automatic reserve(int unsigned source, int unsigned target);
+    d_ho = 1;
+    d_ho_source = source;
+    d_ho_target = target;
+    tick();
+    tick();
   endtask
 
   task automatic scenario_nonfinite();
@@ -1185,6 +1266,25 @@ module tb_yf_context_store #(
     run_commit(1, 1, 0);
     `YF_CHECK(model[6].running, "started after the offset was made finite");
 
+    // a hand-over target on L5 with an infinite tap offset, from channel 6 on L1
+    wait_idle(6);
+    kalman_bank(1, 7, 1);
+    param(7, 1, {PRM_UNIT_FILTER, 8'h0F}, 32'hFF80_0000);
+    tick();
+    tick();
+    reserve(6, 7);
+    `YF_CHECK(!ho_rsp_ok && ho_rsp_reason == REJ_HO_TARGET, "reservation refused");
+    param(7, 1, {PRM_UNIT_FILTER, 8'h0F}, 32'h3F00_0000);
+    tick();
+    tick();
+    reserve(6, 7);
+    `YF_CHECK(ho_rsp_ok, "reservation of the finite bank");
+    tick();
+    d_release = 1;
+    d_release_channel = 7;
+    tick();
+    idle(2);
+
     d_reg = 1;
     d_reg_addr = 12'h020;
     tick();
@@ -1210,6 +1310,11 @@ module tb_yf_context_store #(
     done_valid = 0;
     done = '0;
     ev_ready = 0;
+    ho_req_valid = 0;
+    ho_source = '0;
+    ho_target = '0;
+    ho_release_valid = 0;
+    ho_release_channel = '0;
     for (int c = 0; c < NUM_CH; c++) lane_phase[c] = 0;
     model_reset();
     clear_drive();
