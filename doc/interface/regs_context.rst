@@ -25,9 +25,8 @@ hand-over", including the band checks, which use the band bits ``CODE[22]`` of t
 ``HO_TARGET`` also refuses a target whose inactive bank holds a memory code or would fail
 ``INCOMPLETE``, ``MODE`` or ``NONFINITE``. An accepted reservation makes the target's staging
 busy with a pending start and passes a start to the array, as a COMMIT does, and it is not counted
-in ``CTX_COMMITS``. A release
-clears the target's staging and pending start and leaves its generation bit and running state
-alone. It writes no event.
+in ``CTX_COMMITS``. A release clears the target's staging and pending start and leaves its
+generation bit and running state alone. It writes no event.
 
 A completion releases the staging, toggles the generation bit, and sets the running state (start
 and reconfiguration) or clears it (stop). Its event carries the epoch time of the completing item.
@@ -100,9 +99,9 @@ to the bank's frequency.
 
 The written-word masks, and for each binary32 filter word a bit that says its latest write was
 not finite, are kept in a RAM with one entry per channel, which every parameter write reads and
-writes back. A write in the cycle after another write to the same channel takes the
-merged entry of that write from a register instead of the RAM, so back-to-back words (a six-word
-CFG_WRITE) all count. The fields that the checks read are kept in flops beside the channel
+writes back. A write in the cycle after another write to the same channel takes the merged entry
+of that write from a register instead of the RAM, so back-to-back words (a six-word CFG_WRITE) all
+count. The fields that the checks read are kept in flops beside the channel
 state, and a parameter write shows in them two cycles later. The decoder makes no request in the
 cycle after a parameter write, so every check sees every earlier write.
 
