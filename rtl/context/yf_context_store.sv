@@ -55,8 +55,8 @@ module yf_context_store
   logic           ho_hit           [NUM_CH];
   logic           release_hit      [NUM_CH];
   logic           shadow_hit       [NUM_CH];  // merged entry of the previous write
-  logic           shadow_valid_r;
-  logic [INDEX_W-1:0] shadow_index_r;
+  logic           shadow_valid;
+  logic [INDEX_W-1:0] shadow_index;
 
   logic [INDEX_W-1:0] req_index;
   logic [INDEX_W-1:0] done_index;
@@ -78,6 +78,7 @@ module yf_context_store
   logic           incomplete;
   logic           short_code;
   logic           mode_bad;
+  logic           nonfinite;
   bank_flags_t    flags_r          [NUM_CH];
   bank_flags_t    flags_nxt        [NUM_CH];
 
@@ -101,7 +102,7 @@ module yf_context_store
       prm_hit[c] = i_prm_valid && i_prm.channel == CH_W'(c);
       ho_hit[c] = i_ho_req_valid && i_ho_req_target == CH_W'(c);
       release_hit[c] = i_ho_release_valid && i_ho_release_channel == CH_W'(c);
-      shadow_hit[c] = shadow_valid_r && shadow_index_r == INDEX_W'(c);
+      shadow_hit[c] = shadow_valid && shadow_index == INDEX_W'(c);
       after_done[c] = state_r[c];
       if (done_hit[c]) begin
         after_done[c].busy = 1'b0;
@@ -166,6 +167,7 @@ module yf_context_store
       flags_r[req_index].kalman[new_bank],
       flags_r[req_index].aided[new_bank]
   ) || kalman_reload;
+  assign nonfinite = flags_r[req_index].kalman[new_bank] && flags_r[req_index].nonfinite[new_bank];
 
   always_comb begin
     accept = 1'b1;
@@ -185,6 +187,9 @@ module yf_context_store
     end else if (enable_commit && mode_bad) begin
       accept = 1'b0;
       reason = REJ_MODE;
+    end else if (enable_commit && nonfinite) begin
+      accept = 1'b0;
+      reason = REJ_NONFINITE;
     end else if (i_req_commit && events_full) begin
       accept = 1'b0;
       reason = REJ_BUSY;
@@ -226,7 +231,9 @@ module yf_context_store
           flags_r[ho_target_index].costas[ho_target_bank],
           flags_r[ho_target_index].kalman[ho_target_bank],
           flags_r[ho_target_index].aided[ho_target_bank]
-      );
+      ) ||
+      (flags_r[ho_target_index].kalman[ho_target_bank] &&
+       flags_r[ho_target_index].nonfinite[ho_target_bank]);
 
   always_comb begin
     ho_accept = 1'b0;
@@ -256,109 +263,23 @@ module yf_context_store
   assign filter_ctrl_write   = i_prm.addr == {PRM_UNIT_FILTER, 8'h00};
 
   // SHADOW OF THE WRITTEN WORDS
-  // Every parameter write reads its channel's entry and writes it back in the next cycle. The
-  // RAM returns the old word when a read meets a write, so the word written in the cycle before
-  // is taken from its register instead.
-  logic [MASK_W-1:0]        mask_bit;
-  logic                     shadow_bank_r;
-  logic [MASK_W-1:0]        shadow_bit_r;
-  shadow_entry_t            ram_entry;
-  shadow_entry_t            old_entry;
-  shadow_entry_t            merged_entry;
-  logic                     last_valid_r;
-  logic [INDEX_W-1:0]       last_index_r;
-  shadow_entry_t            last_entry_r;
-  logic [NUM_CH-1:0]        entry_written_r;
-  logic                     merged_base_done[2];
-  logic                     merged_filter_done[2];
+  logic [1:0] merged_base_done;
+  logic [1:0] merged_filter_done;
+  logic [1:0] merged_nonfinite;
 
-  localparam logic [MASK_W-1:0] BASE_MASK = {{PRM_FILTER_WORDS{1'b0}}, {MASK_FILTER{1'b1}}};
-  localparam logic [MASK_W-1:0] FILTER_MASK = ~BASE_MASK;
-
-  always_comb begin
-    mask_bit = '0;
-    case (i_prm.addr[15:8])
-      PRM_UNIT_LANE: begin
-        if (32'(i_prm.addr[7:0]) < LANE_WORDS) mask_bit = MASK_W'(1) << i_prm.addr[7:0];
-      end
-      PRM_UNIT_INTEG: begin
-        if (32'(i_prm.addr[7:0]) < PRM_INTEG_WORDS) begin
-          mask_bit = MASK_W'(1) << (MASK_INTEG + 32'(i_prm.addr[7:0]));
-        end
-      end
-      PRM_UNIT_LOOP: begin
-        if (32'(i_prm.addr[7:0]) < PRM_LOOP_WORDS) begin
-          mask_bit = MASK_W'(1) << (MASK_LOOP + 32'(i_prm.addr[7:0]));
-        end
-      end
-      PRM_UNIT_COMPOSER: begin
-        if (32'(i_prm.addr[7:0]) < REQUIRED_COMPOSER_WORDS) begin
-          mask_bit = MASK_W'(1) << (MASK_COMPOSER + 32'(i_prm.addr[7:0]));
-        end
-      end
-      PRM_UNIT_FILTER: begin
-        if (32'(i_prm.addr[7:0]) < PRM_FILTER_WORDS) begin
-          mask_bit = MASK_W'(1) << (MASK_FILTER + 32'(i_prm.addr[7:0]));
-        end
-      end
-      default: mask_bit = '0;
-    endcase
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      shadow_valid_r <= 1'b0;
-    end else begin
-      shadow_valid_r <= i_prm_valid;
-    end
-    shadow_index_r  <= i_prm.channel[INDEX_W-1:0];
-    shadow_bank_r   <= i_prm.bank;
-    shadow_bit_r    <= mask_bit;
-  end
-
-  yf_ram_1r1w #(
-      .DEPTH(NUM_CH),
-      .WIDTH($bits(shadow_entry_t))
+  yf_context_shadow #(
+      .NUM_CH(NUM_CH)
   ) u_shadow (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
-      .i_rd_en(i_prm_valid),
-      .i_rd_addr(i_prm.channel[INDEX_W-1:0]),
-      .o_rd_data(ram_entry),
-      .i_wr_en(shadow_valid_r),
-      .i_wr_addr(shadow_index_r),
-      .i_wr_data(merged_entry)
+      .i_prm_valid(i_prm_valid),
+      .i_prm(i_prm),
+      .o_valid(shadow_valid),
+      .o_index(shadow_index),
+      .o_base_done(merged_base_done),
+      .o_filter_done(merged_filter_done),
+      .o_nonfinite(merged_nonfinite)
   );
-
-  always_comb begin
-    if (last_valid_r && last_index_r == shadow_index_r) begin
-      old_entry = last_entry_r;
-    end else if (entry_written_r[shadow_index_r]) begin
-      old_entry = ram_entry;
-    end else begin
-      old_entry = '0;
-    end
-    merged_entry = old_entry;
-    merged_entry[shadow_bank_r].written = old_entry[shadow_bank_r].written | shadow_bit_r;
-    for (int bank = 0; bank < 2; bank++) begin
-      merged_base_done[bank] = (merged_entry[bank].written & BASE_MASK) == BASE_MASK;
-      merged_filter_done[bank] = (merged_entry[bank].written & FILTER_MASK) == FILTER_MASK;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      last_valid_r    <= 1'b0;
-      entry_written_r <= '0;
-    end else begin
-      last_valid_r <= shadow_valid_r;
-      if (shadow_valid_r) begin
-        entry_written_r[shadow_index_r] <= 1'b1;
-      end
-    end
-    last_index_r <= shadow_index_r;
-    last_entry_r <= merged_entry;
-  end
 
   // CHECK FIELDS
   // Fields taken from a word's data change with the write. The mask results follow one cycle
@@ -388,19 +309,8 @@ module yf_context_store
         for (int bank = 0; bank < 2; bank++) begin
           flags_nxt[c].base_done[bank] = merged_base_done[bank];
           flags_nxt[c].filter_done[bank] = merged_filter_done[bank];
+          flags_nxt[c].nonfinite[bank] = merged_nonfinite[bank];
         end
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      for (int c = 0; c < NUM_CH; c++) begin
-        flags_r[c] <= '0;
-      end
-    end else begin
-      for (int c = 0; c < NUM_CH; c++) begin
-        flags_r[c] <= flags_nxt[c];
       end
     end
   end
@@ -442,14 +352,17 @@ module yf_context_store
     end
   end
 
+  // CHANNEL REGISTERS
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int c = 0; c < NUM_CH; c++) begin
         state_r[c] <= '0;
+        flags_r[c] <= '0;
       end
     end else begin
       for (int c = 0; c < NUM_CH; c++) begin
         state_r[c] <= state_nxt[c];
+        flags_r[c] <= flags_nxt[c];
       end
     end
   end
@@ -570,6 +483,7 @@ module yf_context_store
   logic [31:0] reject_incomplete_r;
   logic [31:0] reject_short_code_r;
   logic [31:0] reject_mode_r;
+  logic [31:0] reject_nonfinite_r;
   logic [31:0] rdata;
   logic        status_read;
   logic [7:0]  status_index;
@@ -603,6 +517,7 @@ module yf_context_store
       reject_incomplete_r <= '0;
       reject_short_code_r <= '0;
       reject_mode_r <= '0;
+      reject_nonfinite_r <= '0;
     end else begin
       commits_r <= count_step(commits_r, reg_write(REG_COMMITS),
                               i_req_valid && i_req_commit && accept);
@@ -619,6 +534,8 @@ module yf_context_store
                                         i_req_valid && reason == REJ_SHORT_CODE);
       reject_mode_r <= count_step(reject_mode_r, reg_write(REG_REJECT_MODE),
                                   i_req_valid && reason == REJ_MODE);
+      reject_nonfinite_r <= count_step(reject_nonfinite_r, reg_write(REG_REJECT_NONFINITE),
+                                       i_req_valid && reason == REJ_NONFINITE);
     end
   end
 
@@ -649,6 +566,7 @@ module yf_context_store
         REG_REJECT_INCOMPLETE: rdata = reject_incomplete_r;
         REG_REJECT_SHORT_CODE: rdata = reject_short_code_r;
         REG_REJECT_MODE:  rdata = reject_mode_r;
+        REG_REJECT_NONFINITE: rdata = reject_nonfinite_r;
         default:          rdata = '0;
       endcase
     end
@@ -708,7 +626,7 @@ module yf_context_store
 
   // The checks read flags that follow a parameter write two cycles later.
   a_no_request_after_write :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) shadow_valid_r |-> !i_req_valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) shadow_valid |-> !i_req_valid);
 
   a_rsp_next_cycle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_req_valid |=> o_rsp_valid);

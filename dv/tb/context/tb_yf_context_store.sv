@@ -37,6 +37,14 @@ module tb_yf_context_store #(
   logic [NUM_CH-1:0] reload_loop;
   logic [NUM_CH-1:0] reload_filter;
   logic [NUM_CH-1:0] running;
+  logic          ho_req_valid;
+  ch_t           ho_source;
+  ch_t           ho_target;
+  logic          ho_rsp_valid;
+  logic          ho_rsp_ok;
+  logic [7:0]    ho_rsp_reason;
+  logic          ho_release_valid;
+  ch_t           ho_release_channel;
 
   always #1 clk = !clk;
 
@@ -58,14 +66,14 @@ module tb_yf_context_store #(
       .o_rsp_ok(rsp_ok),
       .o_rsp_reason(rsp_reason),
       .o_rsp_bank(rsp_bank),
-      .i_ho_req_valid(1'b0),
-      .i_ho_req_source('0),
-      .i_ho_req_target('0),
-      .o_ho_rsp_valid(),
-      .o_ho_rsp_ok(),
-      .o_ho_rsp_reason(),
-      .i_ho_release_valid(1'b0),
-      .i_ho_release_channel('0),
+      .i_ho_req_valid(ho_req_valid),
+      .i_ho_req_source(ho_source),
+      .i_ho_req_target(ho_target),
+      .o_ho_rsp_valid(ho_rsp_valid),
+      .o_ho_rsp_ok(ho_rsp_ok),
+      .o_ho_rsp_reason(ho_rsp_reason),
+      .i_ho_release_valid(ho_release_valid),
+      .i_ho_release_channel(ho_release_channel),
       .o_commit_valid(commit_valid),
       .o_commit(commit),
       .i_done_valid(done_valid),
@@ -107,6 +115,7 @@ module tb_yf_context_store #(
     bit          loop_written[16];
     bit          composer_written[12];
     bit          filter_written[22];
+    bit          filter_not_finite[22];  // binary32 words 0x04 to 0x15, exponent all ones
     int unsigned code_length;
     int unsigned code_number;
     bit          memory;
@@ -145,6 +154,9 @@ module tb_yf_context_store #(
   commit_req_t     expect_commit_req;
   bit              expect_rdata;
   logic [31:0]     expect_rdata_value;
+  bit              expect_ho;
+  bit              expect_ho_ok;
+  logic [7:0]      expect_ho_reason;
 
   // counts for the register check
   int unsigned     commits_accepted;
@@ -155,6 +167,7 @@ module tb_yf_context_store #(
   int unsigned     rejects_incomplete;
   int unsigned     rejects_short_code;
   int unsigned     rejects_mode;
+  int unsigned     rejects_nonfinite;
 
   // lane stub: when each channel's next interval end falls
   longint unsigned lane_phase[NUM_CH];
@@ -173,6 +186,11 @@ module tb_yf_context_store #(
   bit              d_reg;
   bit              d_reg_wr;
   logic [11:0]     d_reg_addr;
+  bit              d_ho;
+  int unsigned     d_ho_source;
+  int unsigned     d_ho_target;
+  bit              d_release;
+  int unsigned     d_release_channel;
 
   function automatic void model_reset();
     for (int c = 0; c < NUM_CH; c++) begin
@@ -186,6 +204,7 @@ module tb_yf_context_store #(
     expect_rsp = 0;
     expect_commit = 0;
     expect_rdata = 0;
+    expect_ho = 0;
     commits_accepted = 0;
     cfg_accepted = 0;
     rejects_busy = 0;
@@ -194,6 +213,7 @@ module tb_yf_context_store #(
     rejects_incomplete = 0;
     rejects_short_code = 0;
     rejects_mode = 0;
+    rejects_nonfinite = 0;
     for (int c = 0; c < NUM_CH; c++) begin
       for (int bank = 0; bank < 2; bank++) banks[c][bank] = '{default: 0};
     end
@@ -227,6 +247,7 @@ module tb_yf_context_store #(
     if (unit == 2 && word == 0) banks[c][b].costas = data[0];
     if (unit == 3 && word == 0) banks[c][b].aided = data[0];
     if (unit == 4 && word == 0) banks[c][b].kalman = data[0];
+    if (unit == 4 && word >= 4 && word <= 'h15) banks[c][b].filter_not_finite[word] = &data[30:23];
   endfunction
 
   // Reason of the bank checks for a COMMIT with enable set, 0 when it passes.
@@ -249,10 +270,13 @@ module tb_yf_context_store #(
     if (next.kalman && !next.aided) return REJ_MODE;
     if (running && (now.kalman || next.kalman) && (flags.reload_nco || flags.reload_loop) &&
         !flags.reload_filter) return REJ_MODE;
+    if (next.kalman) foreach (next.filter_not_finite[w]) if (next.filter_not_finite[w]) return REJ_NONFINITE;
     return 0;
   endfunction
 
   function automatic void clear_drive();
+    d_ho = 0;
+    d_release = 0;
     d_req = 0;
     d_done = 0;
     d_prm = 0;
@@ -354,6 +378,11 @@ module tb_yf_context_store #(
     `YF_CHECK_EQ(commit_valid, expect_commit, "commit valid");
     if (expect_commit) `YF_CHECK_EQ(commit, expect_commit_req, "commit to the lane");
     if (expect_rdata) `YF_CHECK_EQ(reg_rdata, expect_rdata_value, "register read");
+    `YF_CHECK_EQ(ho_rsp_valid, expect_ho, "reservation response valid");
+    if (expect_ho) begin
+      `YF_CHECK_EQ(ho_rsp_ok, expect_ho_ok, "reservation response ok");
+      `YF_CHECK_EQ(ho_rsp_reason, expect_ho_reason, "reservation response reason");
+    end
     for (int c = 0; c < NUM_CH; c++) begin
       `YF_CHECK_EQ(running[c], model[c].running, $sformatf("running %0d", c));
       `YF_CHECK_EQ(reload_loop[c], model[c].reload_loop, "reload loop");
@@ -409,6 +438,11 @@ module tb_yf_context_store #(
     reg_req.wr <= d_reg_wr;
     reg_req.addr <= d_reg_addr;
     reg_req.wdata <= '0;
+    ho_req_valid <= d_ho;
+    ho_source <= CH_W'(d_ho_source);
+    ho_target <= CH_W'(d_ho_target);
+    ho_release_valid <= d_release;
+    ho_release_channel <= CH_W'(d_release_channel);
 
     // MODEL: COMPLETION, THEN REQUEST, THEN PARAMETER WRITE
     expect_rsp = d_req;
@@ -425,6 +459,7 @@ module tb_yf_context_store #(
       else if (d_reg_addr == 12'h014) expect_rdata_value = rejects_incomplete;
       else if (d_reg_addr == 12'h018) expect_rdata_value = rejects_short_code;
       else if (d_reg_addr == 12'h01C) expect_rdata_value = rejects_mode;
+      else if (d_reg_addr == 12'h020) expect_rdata_value = rejects_nonfinite;
     end
 
     if (d_done) begin
@@ -471,6 +506,7 @@ module tb_yf_context_store #(
       if (reason == REJ_INCOMPLETE) rejects_incomplete++;
       if (reason == REJ_SHORT_CODE) rejects_short_code++;
       if (reason == REJ_MODE) rejects_mode++;
+      if (reason == REJ_NONFINITE) rejects_nonfinite++;
       if (ok && !d_commit) cfg_accepted++;
       if (ok && d_commit) begin
         commits_accepted++;
@@ -493,6 +529,44 @@ module tb_yf_context_store #(
         end
       end
     end
+    // RESERVATION AND RELEASE OF A HAND-OVER TARGET
+    expect_ho = d_ho;
+    if (d_ho) begin
+      model_t source = model[d_ho_source];
+      model_t target = model[d_ho_target];
+      commit_flags_t none = '0;
+      expect_ho_ok = 0;
+      if (!source.running || source.busy || banks[d_ho_source][source.gen].band) begin
+        expect_ho_reason = REJ_HO_SOURCE;
+      end else if (target.running || target.busy || !banks[d_ho_target][!target.gen].band ||
+                   banks[d_ho_target][!target.gen].memory ||
+                   bank_reason(d_ho_target, 0, target.gen, none) != 0) begin
+        expect_ho_reason = REJ_HO_TARGET;
+      end else if (busy_count + queued_events + stop_waiting >= NUM_CH) begin
+        expect_ho_reason = REJ_BUSY;
+      end else begin
+        expect_ho_ok = 1;
+        expect_ho_reason = 0;
+        model[d_ho_target].busy = 1;
+        model[d_ho_target].pending = KIND_START;
+        model[d_ho_target].reload_loop = 0;
+        model[d_ho_target].reload_filter = 0;
+        busy_count++;
+        expect_commit = 1;
+        expect_commit_req.channel = CH_W'(d_ho_target);
+        expect_commit_req.flags = '{enable: 1'b1, timed: 1'b1, default: 1'b0};
+        expect_commit_req.not_before = '1;
+      end
+    end
+    if (d_release) begin
+      model[d_release_channel].busy = 0;
+      model[d_release_channel].pending = KIND_NONE;
+      busy_count--;
+      for (int i = completions.size() - 1; i >= 0; i--) begin
+        if (completions[i].channel == d_release_channel) completions.delete(i);
+      end
+    end
+
     if (d_done) begin
       busy_count--;
       queued_events++;
@@ -514,6 +588,7 @@ module tb_yf_context_store #(
         12'h014: rejects_incomplete = d_req && expect_reason == REJ_INCOMPLETE;
         12'h018: rejects_short_code = d_req && expect_reason == REJ_SHORT_CODE;
         12'h01C: rejects_mode = d_req && expect_reason == REJ_MODE;
+        12'h020: rejects_nonfinite = d_req && expect_reason == REJ_NONFINITE;
         default: ;
       endcase
     end
@@ -616,7 +691,7 @@ module tb_yf_context_store #(
       d_reg_addr = 12'h400 + 12'(4 * c);
       tick();
     end
-    for (int a = 0; a <= 'h1C; a += 4) begin
+    for (int a = 0; a <= 'h20; a += 4) begin
       d_reg = 1;
       d_reg_addr = 12'(a);
       tick();
@@ -772,7 +847,9 @@ module tb_yf_context_store #(
 
   // Mostly the words that the checks read, with values near their limits.
   task automatic random_param(int unsigned c, bit bank);
-    int unsigned pick = $urandom_range(9);
+    int unsigned pick = $urandom_range(10);
+    logic [31:0] specials[6] = '{32'h7F80_0000, 32'hFF80_0000, 32'h7FC0_0000, 32'h7F80_0001,
+                                 32'h7F7F_FFFF, 32'h3F80_0000};
     logic [31:0] data = $urandom;
     logic [15:0] addr;
     int unsigned lengths[6] = '{1, 7, 8, 63, 64, 1023};
@@ -790,6 +867,10 @@ module tb_yf_context_store #(
       3: addr = {PRM_UNIT_LOOP, 8'h00};
       4: addr = {PRM_UNIT_COMPOSER, 8'h00};
       5: addr = {PRM_UNIT_FILTER, 8'h00};
+      6: begin
+        addr = {PRM_UNIT_FILTER, 8'($urandom_range(3, 'h16))};
+        data = specials[$urandom_range(5)];
+      end
       default: addr = {8'($urandom_range(5)), 8'($urandom_range(23))};
     endcase
     param(c, bank, addr, data);
@@ -1083,6 +1164,135 @@ module tb_yf_context_store #(
     run_commit(1, 1, 0);
   endtask
 
+  // Non-finite binary32 words of a Kalman bank, on channel 6 from reset.
+  task automatic kalman_bank(bit bank, int unsigned c = 6, bit band = 0);
+    fill_bank(c, bank, 1023, band);
+    for (int unsigned w = 1; w < 22; w++) begin
+      param(c, bank, {PRM_UNIT_FILTER, 8'(w)}, 32'h3f80_0000);
+      tick();
+      tick();
+    end
+    param(c, bank, {PRM_UNIT_FILTER, 8'h00}, 32'h1);
+    tick();
+    tick();
+  endtask
+
+  task automatic reserve(int unsigned source, int unsigned target);
+    d_ho = 1;
+    d_ho_source = source;
+    d_ho_target = target;
+    tick();
+    tick();
+  endtask
+
+  task automatic scenario_nonfinite();
+    bit bank;
+    d_reset = 1;
+    tick();
+    idle(2);
+
+    // a finite Kalman bank starts the channel
+    kalman_bank(1);
+    set_word(1, PRM_UNIT_FILTER, 8'h0E, 32'hBF00_0000);
+    set_word(1, PRM_UNIT_FILTER, 8'h0F, 32'h3F00_0000);
+    run_commit(1, 1, 0);
+    `YF_CHECK(model[6].running && model[6].gen, "started in Kalman mode from bank 1");
+
+    // infinite tap offsets in the bank of a reconfiguration
+    bank = 0;
+    kalman_bank(bank);
+    set_word(bank, PRM_UNIT_FILTER, 8'h0E, 32'h7F80_0000);
+    run_commit_flags(0, 0, 1, 0, REJ_NONFINITE);
+    set_word(bank, PRM_UNIT_FILTER, 8'h0E, 32'hFF80_0000);
+    run_commit_flags(0, 0, 1, 0, REJ_NONFINITE);
+    set_word(bank, PRM_UNIT_FILTER, 8'h0E, 32'hBF00_0000);
+    set_word(bank, PRM_UNIT_FILTER, 8'h0F, 32'hFF80_0000);
+    run_commit_flags(0, 0, 1, 0, REJ_NONFINITE);
+    set_word(bank, PRM_UNIT_FILTER, 8'h0F, 32'h7F80_0000);
+    run_commit_flags(0, 0, 1, 0, REJ_NONFINITE);
+    set_word(bank, PRM_UNIT_FILTER, 8'h0F, 32'h3F00_0000);
+
+    // NaNs of either sign and kind, at both ends of the binary32 words
+    set_word(bank, PRM_UNIT_FILTER, 8'h0B, 32'h7FC0_0000);
+    run_commit_flags(0, 0, 1, 0, REJ_NONFINITE);
+    set_word(bank, PRM_UNIT_FILTER, 8'h0B, 32'h3F80_0000);
+    set_word(bank, PRM_UNIT_FILTER, 8'h04, 32'hFFC0_0001);
+    run_commit_flags(0, 0, 1, 0, REJ_NONFINITE);
+    set_word(bank, PRM_UNIT_FILTER, 8'h04, 32'h3F80_0000);
+    set_word(bank, PRM_UNIT_FILTER, 8'h15, 32'h7F80_0001);
+    run_commit_flags(0, 0, 1, 0, REJ_NONFINITE);
+    set_word(bank, PRM_UNIT_FILTER, 8'h15, 32'h3F80_0000);
+
+    // MODE is checked first
+    set_word(bank, PRM_UNIT_FILTER, 8'h0E, 32'h7F80_0000);
+    set_word(bank, PRM_UNIT_COMPOSER, 8'h00, 0);
+    run_commit_flags(0, 0, 1, 0, REJ_MODE);
+    set_word(bank, PRM_UNIT_COMPOSER, 8'h00, 1);
+
+    // back-to-back writes: the infinity overwritten in the next cycle, then one kept
+    param(6, bank, {PRM_UNIT_FILTER, 8'h0E}, 32'h7F80_0000);
+    tick();
+    param(6, bank, {PRM_UNIT_FILTER, 8'h0E}, 32'hBF00_0000);
+    tick();
+    param(6, bank, {PRM_UNIT_FILTER, 8'h0F}, 32'h7F80_0000);
+    tick();
+    param(6, bank, {PRM_UNIT_FILTER, 8'h10}, 32'h3F80_0000);
+    tick();
+    tick();
+    run_commit_flags(0, 0, 1, 0, REJ_NONFINITE);
+    set_word(bank, PRM_UNIT_FILTER, 8'h0F, 32'h3F00_0000);
+
+    // integer and reserved words, and the largest finite value, are not refused
+    set_word(bank, PRM_UNIT_FILTER, 8'h03, 32'h7F80_0000);
+    set_word(bank, PRM_UNIT_FILTER, 8'h16, 32'h7FC0_0000);
+    set_word(bank, PRM_UNIT_FILTER, 8'h05, 32'h7F7F_FFFF);
+    set_word(bank, PRM_UNIT_FILTER, 8'h06, 32'hFF7F_FFFF);
+    run_commit_flags(0, 0, 1, 1, 0);
+    `YF_CHECK(model[6].running && !model[6].gen, "reconfigured to bank 0");
+
+    // outside Kalman mode the filter words are not read
+    bank = 1;
+    set_word(bank, PRM_UNIT_FILTER, 8'h0E, 32'h7F80_0000);
+    set_word(bank, PRM_UNIT_FILTER, 8'h00, 0);
+    run_commit_flags(0, 0, 1, 1, 0);
+    `YF_CHECK(model[6].running && model[6].gen, "reconfigured to bank 1 outside Kalman mode");
+
+    // a stopped channel's start is checked too, here with the infinity left in bank 1
+    run_commit(0, 1, 0);
+    bank = !model[6].gen;
+    set_word(bank, PRM_UNIT_FILTER, 8'h00, 1);
+    run_commit(1, 0, REJ_NONFINITE);
+    set_word(bank, PRM_UNIT_FILTER, 8'h0E, 32'hBF00_0000);
+    run_commit(1, 1, 0);
+    `YF_CHECK(model[6].running, "started after the offset was made finite");
+
+    // a hand-over target on L5 with an infinite tap offset, from channel 6 on L1
+    wait_idle(6);
+    kalman_bank(1, 7, 1);
+    param(7, 1, {PRM_UNIT_FILTER, 8'h0F}, 32'hFF80_0000);
+    tick();
+    tick();
+    reserve(6, 7);
+    `YF_CHECK(!ho_rsp_ok && ho_rsp_reason == REJ_HO_TARGET, "reservation refused");
+    param(7, 1, {PRM_UNIT_FILTER, 8'h0F}, 32'h3F00_0000);
+    tick();
+    tick();
+    reserve(6, 7);
+    `YF_CHECK(ho_rsp_ok, "reservation of the finite bank");
+    tick();
+    d_release = 1;
+    d_release_channel = 7;
+    tick();
+    idle(2);
+
+    d_reg = 1;
+    d_reg_addr = 12'h020;
+    tick();
+    tick();
+    `YF_CHECK_EQ(rejects_nonfinite, 9, "non-finite rejects counted by the model");
+    `YF_CHECK_EQ(reg_rdata, 9, "CTX_REJECT_NONFINITE");
+  endtask
+
   initial begin
     string name;
     name = "all";
@@ -1100,13 +1310,18 @@ module tb_yf_context_store #(
     done_valid = 0;
     done = '0;
     ev_ready = 0;
+    ho_req_valid = 0;
+    ho_source = '0;
+    ho_target = '0;
+    ho_release_valid = 0;
+    ho_release_channel = '0;
     for (int c = 0; c < NUM_CH; c++) lane_phase[c] = 0;
     model_reset();
     clear_drive();
     repeat (4) @(negedge clk);
     started = 1;
 
-    if (name != "bank_checks") fill_all();
+    if (name != "bank_checks" && name != "nonfinite") fill_all();
     if (name == "all" || name == "restart") scenario_restart();
     if (name == "all" || name == "two_commits") scenario_two_commits();
     if (name == "all" || name == "busy_cfg") scenario_busy_cfg();
@@ -1121,6 +1336,7 @@ module tb_yf_context_store #(
     if (name == "all" || name == "reset") scenario_reset();
     if (name == "all" || name == "clear_same_cycle") scenario_clear_same_cycle();
     if (name == "all" || name == "bank_checks") scenario_bank_checks();
+    if (name == "all" || name == "nonfinite") scenario_nonfinite();
     read_status_all();
     ev_ready_percent = 100;
     idle(400);

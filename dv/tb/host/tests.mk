@@ -2,6 +2,7 @@
 HOST_FILES := rtl/host/host.f rtl/sim_macros.f dv/tb/host/tb_host_if.sv
 
 HOST_TESTS := regs cmd_exec cmd_read_error code_load ring_full write_error credit coalesce events \
+  lock_burst \
   backpressure reset restart ring_restart overflow_episode \
   sizes latency
 
@@ -25,8 +26,15 @@ host_regs_lanes4_TOP := tb_host_if
 host_regs_lanes4_FILES := $(HOST_FILES)
 host_regs_lanes4_ARGS := -GNUM_LANES=4 -GMAX_M=3 -GACC_WIDTH=32 +test=regs +seed=1
 
-# clearing writes against same-cycle sets and counts, on the register file alone
+# clearing writes against same-cycle sets and counts, and both coalescing rules in one cycle,
+# on the register file alone
 TESTS += host_regs_same_cycle
 host_regs_same_cycle_TOP := tb_host_regs
 host_regs_same_cycle_FILES := rtl/host/host.f rtl/sim_macros.f dv/tb/host/tb_host_regs.sv
 host_regs_same_cycle_ARGS := +seed=1
+
+# the event merge alone: every input full at once against the nine-record bound, then random
+TESTS += host_ev_merge_bound
+host_ev_merge_bound_TOP := tb_host_ev_merge
+host_ev_merge_bound_FILES := rtl/host/host.f rtl/sim_macros.f dv/tb/host/tb_host_ev_merge.sv
+host_ev_merge_bound_ARGS := +seed=1
