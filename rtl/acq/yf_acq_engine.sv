@@ -238,7 +238,10 @@ module yf_acq_engine
   logic                     tag_push;
   frame_tag_t               tag_in;
 
-  assign feed_start = phase_r == PHASE_CAPTURE && captured_r && replica_loaded && !feed_running;
+  // An abort in the cycle the feed would start keeps the feed stopped, so that a capture-phase
+  // abort never has to wait for flush frames.
+  assign feed_start = phase_r == PHASE_CAPTURE && captured_r && replica_loaded && !feed_running &&
+                      !abort_request;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || accept) begin
@@ -670,6 +673,10 @@ module yf_acq_engine
 
   a_capture_before_feed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) feed_start |-> !capture_busy);
+
+  a_capture_abort_without_feed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      abort_r && ev_phase_r == PHASE_CAPTURE |-> !feed_running);
 
   a_abort_no_record :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) abort_r |-> !o_rec_valid);
