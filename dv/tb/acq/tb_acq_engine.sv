@@ -147,10 +147,12 @@ module tb_acq_engine;
   int event_cycle = -1;  // first cycle with the abort event offered
   int rec_cycles = 0;
   int ev_cycles = 0;
+  int accept_count = 0;  // searches accepted since reset
 
   always @(posedge clk) begin
     if (cmd_valid) request_cycle <= cycle;
     if (rsp_valid && rsp_ok) begin
+      accept_count   <= accept_count + 1;
       accept_cycle   <= cycle;
       accept_request <= request_cycle;
       beat_cycle     <= -1;
@@ -466,11 +468,16 @@ module tb_acq_engine;
 
   // ABORT IN THE REPLICA LOAD
   // With no windows the capture waits, and an abort in the first cycle of the capture phase waits
-  // for the whole replica load.
-  task automatic abort_in_load(int search, int bound);
+  // for the whole replica load. A Gold load takes a fixed time. A memory load of the given words
+  // must stay within its bound, and under +code_worst every cycle of it that was not blocked must
+  // have made progress.
+  task automatic abort_in_load(int search, int words);
     logic ok;
     int cycles;
     int accepted;
+    int bound;
+    int load_cycles;
+    bound = words == 0 ? CHIPS * (four_ms ? quarter + 1 : 1) + 2 : memory_load_bound(words);
     @(negedge clk);
     request_search(cycle + 1, ok);
     `YF_CHECK(ok, $sformatf("search %0d accepted", search));
@@ -491,7 +498,16 @@ module tb_acq_engine;
     `YF_CHECK(ev_valid, "abort event offered");
     `YF_CHECK_EQ(ev.arg, 16'(search), "abort event search number");
     `YF_CHECK_EQ(ev.data0, 32'd1, "abort event phase");
-    `YF_CHECK(event_cycle - accept_cycle <= bound, "event within the bound of the replica load");
+    if (words == 0) begin
+      `YF_CHECK_EQ(event_cycle - accept_cycle, bound, "event after the Gold load");
+    end else begin
+      `YF_CHECK(event_cycle - accept_cycle <= bound, "event within the bound of the memory load");
+      load_cycles = event_cycle - accept_cycle - 2;
+      if (code_worst && load_cycles < HISTORY) begin
+        `YF_CHECK_EQ(load_cycles - blocked_before[load_cycles], 2 * words + CHIPS,
+                     "unblocked cycles of the memory load");
+      end
+    end
     ev_ready = 1'b1;
     @(negedge clk);
     ev_ready = 1'b0;
@@ -499,17 +515,17 @@ module tb_acq_engine;
   endtask
 
   // The load reads its words one after another, a request cycle and a data cycle each, and takes one
-  // cycle per chip. It waits in every cycle that a lane read blocks, and over the longest load that
-  // the grant rule allows, the event follows two cycles after its last cycle.
+  // cycle per chip. The first t cycles of the load hold at most lane_reads(t) blocked cycles, so
+  // the load has ended by the first t at which the other cycles cover its unblocked length. The
+  // event follows two cycles after its last cycle.
   function automatic int memory_load_bound(int words);
     int unblocked;
-    int longest;
     unblocked = 2 * words + CHIPS;
-    longest = unblocked;
     for (int length = unblocked; length < HISTORY; length++) begin
-      if (length - unblocked <= lane_reads(length)) longest = length;
+      if (length - lane_reads(length) >= unblocked) return length + 2;
     end
-    return longest + 2;
+    $fatal(1, "no memory load bound below %0d cycles", HISTORY);
+    return 0;
   endfunction
 
   task automatic abort_load_scenario();
@@ -518,7 +534,7 @@ module tb_acq_engine;
 
     // the case's memory code
     reads_before = code_reads;
-    abort_in_load(2, memory_load_bound(four_ms && quarter != 0 ? 33 : 32));
+    abort_in_load(2, four_ms && quarter != 0 ? 33 : 32);
     `YF_CHECK_EQ(code_reads - reads_before, four_ms && quarter != 0 ? 33 : 32,
                  "the aborted load reads the whole replica");
 
@@ -526,16 +542,126 @@ module tb_acq_engine;
     four_ms = 0;
     quarter = 0;
     reads_before = code_reads;
-    abort_in_load(3, memory_load_bound(32));
+    abort_in_load(3, 32);
     `YF_CHECK_EQ(code_reads - reads_before, 32, "the aborted 1 ms load reads 32 words");
 
     // Gold codes step the generator from chip 0 through the replica's last chip
     mem_src = 0;
-    abort_in_load(4, CHIPS + 2);
+    abort_in_load(4, 0);
     four_ms = 1;
     quarter = 3;
-    abort_in_load(5, 4 * CHIPS + 2);
+    abort_in_load(5, 0);
     windows_on = 1'b1;
+  endtask
+
+  // ABORT AT THE EDGES OF THE CAPTURE PHASE
+  // The answer comes three cycles after the request, and the capture phase runs from the cycle
+  // after it to the cycle in which the feed starts. The search phase begins in the next cycle,
+  // 4096 (N B + 3) + 78 cycles before the record's first beat. Every search requested in the same
+  // phase of the window cadence as the first one starts its feed equally long after the
+  // acceptance. An abort up to the acceptance does nothing, one up to the feed start writes a
+  // capture-phase event as soon as the capture and the load are done, and one after it writes a
+  // search-phase event.
+  localparam int ANSWER_LATENCY = 3;
+  localparam int FIRST_BEAT_LEAD = 78;  // into the third flush frame
+
+  int feed_latency;  // from the acceptance to the feed start
+
+  task automatic abort_near_capture(bit at_feed, int offset, output bit recorded);
+    int request;
+    int abort_cycle;
+    int search;
+    int rec_before;
+    int ev_before;
+    int phase;
+    logic ok;
+    logic [31:0] value;
+    rx_time_t at;
+
+    rec_before = rec_cycles;
+    ev_before = ev_cycles;
+    beats = 0;
+    recorded = !at_feed && offset <= 0;
+    phase = at_feed && offset > 0 ? 2 : 1;
+
+    @(negedge clk);
+    request = cycle + 16;
+    request += ((request_first - request) % 8 + 8) % 8;
+    abort_cycle = request + ANSWER_LATENCY + (at_feed ? feed_latency : 0) + offset;
+    fork
+      request_search(request, ok);
+      begin
+        while (cycle < abort_cycle) @(negedge clk);
+        at = window_time;
+        reg_req = '{req: 1'b1, wr: 1'b1, addr: REG_CTRL, wdata: 32'h1};
+        @(negedge clk);
+        reg_req = '0;
+      end
+    join
+    @(negedge clk);
+    search = accept_count;
+    `YF_CHECK(ok, $sformatf("search %0d accepted", search));
+    `YF_CHECK_EQ(accept_cycle, request + ANSWER_LATENCY, "answer three cycles after the request");
+
+    if (recorded) begin
+      while (beats < 4) @(negedge clk);
+      $display("abort %0d cycle(s) from the acceptance: record", offset);
+      `YF_CHECK_EQ(words[1], 32'(search), "record of a search not aborted");
+    end else begin
+      while (!ev_valid && cycle < abort_cycle + 4 * ACQ_N + 16) @(negedge clk);
+      @(negedge clk);
+      $display("abort %0d cycle(s) from the %s: event %0d cycles after it", offset,
+               at_feed ? "feed start" : "acceptance", event_cycle - abort_cycle);
+      `YF_CHECK(ev_valid, "abort event offered");
+      `YF_CHECK_EQ(ev.code, EV_ACQ_ABORTED, "abort event code");
+      `YF_CHECK_EQ(ev.arg, 16'(search), "abort event search number");
+      `YF_CHECK_EQ(ev.time_stamp, at, "abort event time");
+      `YF_CHECK_EQ(ev.data0, 32'(phase), "abort event phase");
+      if (!at_feed && !mem_src) begin
+        `YF_CHECK_EQ(event_cycle - accept_cycle, CHIPS * (four_ms ? quarter + 1 : 1) + 2,
+                     "event after the Gold load");
+      end else if (at_feed && offset <= 0) begin
+        `YF_CHECK_EQ(event_cycle, abort_cycle + 2, "event two cycles after the abort");
+      end else if (at_feed) begin
+        `YF_CHECK(event_cycle - abort_cycle <= 4 * ACQ_N + 16, "event within the search drain");
+      end
+      repeat ($urandom_range(0, 20)) @(negedge clk);
+      ev_ready = 1'b1;
+      @(negedge clk);
+      ev_ready = 1'b0;
+    end
+    do reg_read(REG_STATUS, value); while (value[0]);
+    if (recorded) begin
+      reg_read(REG_TOTAL_CYCLES, value);
+      `YF_CHECK_EQ(value, 32'(beat_cycle - accept_cycle - 1),
+                   "ACQ_TOTAL_CYCLES from the first cycle of the capture phase");
+      reg_read(REG_SEARCH_CYCLES, value);
+      `YF_CHECK_EQ(value, 32'(ACQ_N * (bin_count * block_count + 3) + FIRST_BEAT_LEAD),
+                   "ACQ_SEARCH_CYCLES");
+    end
+    repeat (100) @(negedge clk);
+    `YF_CHECK_EQ(ev_cycles == ev_before, recorded, "an event exactly when there is no record");
+    `YF_CHECK_EQ(rec_cycles == rec_before, !recorded, "a record exactly when there is no event");
+  endtask
+
+  task automatic abort_capture_scenario();
+    logic [31:0] searches_before;
+    logic [31:0] value;
+    int records;
+    bit recorded;
+    windows_wrap = 1'b1;
+    feed_latency = beat_cycle_first - ACQ_N * (bin_count * block_count + 3) - FIRST_BEAT_LEAD - 1 -
+                   accept_first;
+    reg_read(REG_SEARCHES, searches_before);
+    records = 0;
+    for (int edge_index = 0; edge_index < 2; edge_index++) begin
+      for (int offset = -1; offset <= 1; offset++) begin
+        abort_near_capture(edge_index == 1, offset, recorded);
+        records += int'(recorded);
+      end
+    end
+    reg_read(REG_SEARCHES, value);
+    `YF_CHECK_EQ(value, searches_before + 32'(records), "ACQ_SEARCHES counts the records written");
   endtask
 
   initial begin
@@ -646,6 +772,7 @@ module tb_acq_engine;
     if ($test$plusargs("abort")) abort_scenario();
     if ($test$plusargs("first_beat_abort")) abort_record_scenario();
     if ($test$plusargs("replica_abort")) abort_load_scenario();
+    if ($test$plusargs("capture_abort")) abort_capture_scenario();
 
     // A second search finds the flush frames of the first still in the pipelines.
     if (second_lead != 0) begin

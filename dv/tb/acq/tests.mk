@@ -229,7 +229,8 @@ acq_engine_abort_record_VERILATOR := $(ACQ_VERILATOR)
 
 # replicas loaded under the worst lane reads that the code memory's grant rule allows, first a
 # 4 ms memory code in a search against the model, then memory and Gold codes with an abort in the
-# first cycle of the capture, each drained within its bound of "Abort" in doc/acquisition.rst
+# first cycle of the capture, each drained by its figure in "Drain after an abort in the capture"
+# of doc/acquisition.rst
 TESTS += acq_engine_abort_mem
 acq_engine_abort_mem_TOP := tb_acq_engine
 acq_engine_abort_mem_FILES := $(ACQ_FILES) dv/tb/acq/tb_acq_engine.sv
@@ -237,3 +238,12 @@ acq_engine_abort_mem_ARGS := +seed=5 +replica_abort +code_worst
 acq_engine_abort_mem_GEN := $(PYTHON) dv/tb/acq/gen_acq_engine_case.py --out $$TEST_DIR --seed 5 \
   --four-ms --quarter 3 --blocks 1 --bins 1 --first 0 --doppler 0 --code-start 75100
 acq_engine_abort_mem_VERILATOR := $(ACQ_VERILATOR)
+
+# aborts in the cycle of the acceptance and of the feed start, one cycle before each and one after
+TESTS += acq_engine_abort_capture
+acq_engine_abort_capture_TOP := tb_acq_engine
+acq_engine_abort_capture_FILES := $(ACQ_FILES) dv/tb/acq/tb_acq_engine.sv
+acq_engine_abort_capture_ARGS := +seed=4 +capture_abort
+acq_engine_abort_capture_GEN := $(PYTHON) dv/tb/acq/gen_acq_engine_case.py --out $$TEST_DIR --seed 4 \
+  --blocks 1 --bins 1 --first 0 --doppler 0
+acq_engine_abort_capture_VERILATOR := $(ACQ_VERILATOR)
