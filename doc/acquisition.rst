@@ -196,6 +196,37 @@ Unused bits of the command words are ignored. The capture waits for windows, and
 enabled no window starts, so a search that loses its band during the capture waits until the host
 aborts it.
 
+Search phases
+-------------
+
+A search passes through the phases that ``ACQ_STATUS[2:1]`` shows. The engine is still idle in
+the cycle of the acceptance, and each later phase begins at a fixed cycle:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Phase
+     - First cycle
+     - What happens
+   * - 1 capture
+     - the cycle after the acceptance
+     - The replica load starts and the capture waits for its first window.
+   * - 2 search
+     - the cycle after the feed start
+     - The feed starts in the first cycle of the capture phase in which the capture has ended and
+       the replica is loaded. The phase lasts ``4096·(N·B + 3) + 78`` cycles (see "Search time").
+   * - 3 record and flush
+     - the cycle of the record's first beat, or the cycle after an abort
+     - The engine offers the record and feeds the last flush frames, or drains after the abort.
+   * - 0 idle
+     - the cycle after the record has been taken and the third flush frame fed, or the cycle
+       after the drain
+     - After an abort, ``ACQ_STATUS[0]`` stays set until the event has been taken.
+
+A register access sees the phase of the cycle in which the engine takes it. A read of
+``ACQ_STATUS`` in the cycle of the acceptance therefore returns 0, and a search shows busy from the
+first cycle of its capture phase.
+
 Abort
 -----
 
@@ -204,8 +235,10 @@ without a record, and the engine writes one ``ACQ_ABORTED`` event (code ``0x0B``
 number, the receiver time of the abort and the phase in which it came (1 capture, 2 search). The
 engine then drains and becomes idle:
 
-* In the capture phase the capture stops at once. The engine has drained once the replica has
-  been loaded, because the load runs to its end (see "Drain after an abort in the capture" below).
+* In the capture phase the capture stops at once, and the feed does not start. The engine has
+  drained in the first cycle after the abort in which the capture has stopped and the replica is
+  loaded, and the event is offered in the next cycle. The load runs to its end (see "Drain after an
+  abort in the capture" below).
 * In the search phase the feed ends the frame it is sending and then sends flush frames, until
   that frame has left the inverse FFT, which happens in the third flush frame. The engine has
   drained at the end of that flush frame, so the event is offered at most 4·4,096 + 16 cycles
@@ -218,28 +251,40 @@ until the host interface has taken it, so an ACQ_START before then is rejected w
 An abort in the record phase, or while the engine is idle, does nothing and writes no event. The
 capture words hold what the aborted capture wrote.
 
-Abort at the record
-~~~~~~~~~~~~~~~~~~~
+Abort at the phase edges
+~~~~~~~~~~~~~~~~~~~~~~~~
 
-The search phase ends, and the record phase begins, in the cycle in which the record's first beat
-is offered (``o_rec_valid`` first high). An abort takes effect in the cycle in which the engine sees
-the write on its register port, so the first beat decides between the two outcomes:
+An abort takes effect in the cycle in which the engine sees the write on its register port, and
+the phase of that cycle decides the outcome:
 
 .. list-table::
    :header-rows: 1
 
    * - Cycle of the abort
      - Outcome
-   * - before the cycle of the first beat (at the latest the cycle before it)
+   * - the acceptance or earlier
+     - nothing, as in the idle engine. The search runs to its record.
+   * - from the cycle after the acceptance to the cycle of the feed start
+     - no record, one ``ACQ_ABORTED`` event with phase 1
+   * - from the cycle after the feed start to the cycle before the record's first beat
      - no record, one ``ACQ_ABORTED`` event with phase 2
-   * - the cycle of the first beat, or any later cycle
+   * - the cycle of the record's first beat (``o_rec_valid`` first high), or any later cycle
      - the whole record, no event
 
-Every accepted search therefore ends with exactly one record or exactly one event. We do not
-suppress a record whose first beat is offered, because a beat once offered must be held until it
-is taken, and we do not write an event after a record, because the host would then have two
-answers for one search. ``make test-acq_engine_abort_record`` places an abort in the cycle of the
-first beat, one cycle before it and one after it.
+Every accepted search therefore ends with exactly one record or exactly one event. We ignore an
+abort in the cycle of the acceptance because ``ACQ_STATUS`` still reads idle in it, so an abort
+written after the host has read busy always takes effect. An accepted ACQ_START writes no event,
+so a host that aborts a search it has just started waits until ``ACQ_STATUS`` shows busy. An abort
+in the cycle of the feed start keeps the feed from starting, so that a capture-phase abort never
+waits for flush frames, and its event comes two cycles after the abort. We do not suppress a
+record whose first beat is offered, because a beat once offered must be held until it is taken,
+and we do not write an event after a record, because the host would then have two answers for one
+search.
+
+``make test-acq_engine_abort_capture`` places an abort in the cycle of the acceptance and in the
+cycle of the feed start, and one cycle before and after each. ``make
+test-acq_engine_abort_record`` places one in the cycle of the record's first beat, one cycle
+before it and one after it.
 
 Drain after an abort in the capture
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -260,19 +305,39 @@ offered two cycles after the last cycle of the load:
 A memory read also waits in every cycle in which a lane read uses its bank ("Code memory" in
 ``doc/interface/regs_corr.rst``). Every slot asks for a word at most once every 256 cycles and is
 granted within ``8·NUM_LANES`` cycles, so at 16 lanes a run of ``L`` cycles holds at most
-``128·ceil((L + 128)/256)`` lane reads. A load of ``L`` cycles can therefore be delayed by at most
-that many cycles, and the longest load that satisfies this takes 2,497 cycles for 33 words (2,495
-for 32 words). The event then comes at most 2,499 cycles after the acceptance (2,497 for 32 words).
+``128·ceil((L + 128)/256)`` lane reads. Every cycle of the load either makes progress or is
+blocked by a lane read, so the first ``t`` cycles of the load make progress in at least
+``t − 128·ceil((t + 128)/256)`` cycles, and the load has ended by the first ``t`` at which this
+reaches ``2·W + 1023``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Words ``W``
+     - Unhindered load
+     - Longest load
+     - Event after the acceptance
+   * - 33 (4 ms code, quarter 1 to 3)
+     - 1,089 cycles
+     - 2,369 cycles, of which at most ``128·ceil(2497/256)`` = 1,280 are blocked
+     - at most 2,371 cycles
+   * - 32 (1 ms code, or quarter 0)
+     - 1,087 cycles
+     - 2,367 cycles, of which at most 1,280 are blocked
+     - at most 2,369 cycles
+
 A host load into the same bank takes turns with the acquisition reads and can lengthen the load
-further, and this bound does not include it.
+further, and these bounds do not include it.
 
 ``make test-acq_engine_abort_mem`` measured these drains. Its testbench has no code memory, so it
-models the lanes at the engine's code-memory port. From the cycle after the acceptance, it blocks
-every acquisition read that the rule above still allows over every run of cycles. The events came
-2,371 cycles after the acceptance for quarter 3 of a 4 ms memory code, 2,369 cycles for a 1 ms
-memory code, and exactly at the Gold figures above. The test checks each against its bound. The
-model blocks as early as the rule allows, which is not shown to be the worst order, so a host
-should allow for the bound rather than the measurement.
+models the lanes at the engine's code-memory port rather than through the code memory's arbiter.
+From the cycle after the acceptance, it blocks every acquisition read that the rule above still
+allows over every run of cycles. The events came at the bounds, 2,371 cycles after the
+acceptance for quarter 3 of a 4 ms memory code and 2,369 cycles for a 1 ms memory code, and at
+the Gold figures above. The test checks each Gold event at its figure and each memory
+event against its bound, and it checks that the cycles of a memory load that were not blocked
+number exactly ``2·W + 1023``. The bounds hold for any order of lane reads and the model reaches
+them, so no order allowed by the rule gives a longer load.
 
 Record
 ------
@@ -305,8 +370,9 @@ The capture takes ``B`` milliseconds from the first captured window (75,000 wind
 millisecond). The search then feeds the forward FFT without a gap: the replica frame, ``N·B``
 block frames and flush frames of zeros. The record's first beat is offered 78 cycles into the
 third flush frame, once the last block has passed both pipelines (4,121 beats each), the
-product stage, the sums and the peak finder. So the search time, from the end of the capture to
-the first beat of the record, is ``4096·(N·B + 3) + 78`` cycles.
+product stage, the sums and the peak finder. So the search time, from the first cycle of the
+search phase (the cycle after the feed start) to the first beat of the record, is
+``4096·(N·B + 3) + 78`` cycles.
 
 .. list-table::
    :header-rows: 1

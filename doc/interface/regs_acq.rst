@@ -17,9 +17,10 @@ a search affects only later searches.
      - ``ACQ_STATUS``
      - RO
      - 0
-     - ``[0]`` busy, from an accepted ACQ_START until its record is taken and its last flush
-       frame is fed, ``[2:1]`` phase (0 idle, 1 capture, 2 search, 3 record and flush from the
-       record's first beat on, or the drain after an abort)
+     - ``[0]`` busy, from the cycle after the acceptance of an ACQ_START until its record is
+       taken and its last flush frame is fed, ``[2:1]`` phase (0 idle, 1 capture, 2 search, 3
+       record and flush from the record's first beat on, or the drain after an abort), as in
+       "Search phases" of ``doc/acquisition.rst``
    * - ``0x004``
      - ``ACQ_SEARCHES``
      - RO
@@ -29,12 +30,14 @@ a search affects only later searches.
      - ``ACQ_SEARCH_CYCLES``
      - RO
      - 0
-     - cycles of the last search from the end of its capture to the first beat of its record
+     - cycles of the last search's search phase, from the cycle after its feed start to the
+       first beat of its record
    * - ``0x00C``
      - ``ACQ_TOTAL_CYCLES``
      - RO
      - 0
-     - cycles of the last search from its acceptance to the first beat of its record
+     - cycles of the last search from the first cycle of its capture phase (the cycle after the
+       acceptance) to the first beat of its record
    * - ``0x010``
      - ``ACQ_SCALE``
      - RW
@@ -45,8 +48,8 @@ a search affects only later searches.
      - ``ACQ_CTRL``
      - WO
      - 0
-     - ``[0]`` abort the search in flight, in the capture phase or in the search phase up to
-       the cycle before the record's first beat (see "Abort" in ``doc/acquisition.rst``)
+     - ``[0]`` abort the search in flight, from the cycle after its acceptance to the cycle
+       before the record's first beat (see "Abort" in ``doc/acquisition.rst``)
    * - ``0x020``
      - ``ACQ_G1_CTRL``
      - RW
