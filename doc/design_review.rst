@@ -403,8 +403,11 @@ requirements and without the RTL, to a reviewer who had no part in them.
    * - An abort that takes effect in the cycle of the record's first beat has no stated outcome,
        and the capture-phase drain has no bound.
      - minor
-     - None yet. Listed in the known issues.
-     - ``acq_engine_abort`` (capture and search, away from the edges)
+     - "Abort at the phase edges" in ``doc/acquisition.rst`` gives the record from its first beat
+       on and an event up to the cycle before it. "Drain after an abort in the capture" gives the
+       Gold drains and bounds a memory-code drain at 2,371 cycles after the acceptance under the
+       code memory's grant rule, without host loads.
+     - ``acq_engine_abort_record``, ``acq_engine_abort_mem``, ``acq_engine_abort``
    * - Consecutive parameter writes to one channel could lose a written-word bit in the shadow RAM
        and make a later COMMIT fail with ``INCOMPLETE``.
      - minor
@@ -431,3 +434,33 @@ requirements and without the RTL, to a reviewer who had no part in them.
      - minor
      - None yet. Listed in the known issues.
      - not covered
+
+Review of the acquisition abort
+-------------------------------
+
+An independent review of the abort rules in ``doc/acquisition.rst`` (then "Abort at the record"
+and "Drain after an abort in the capture") found these cases.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 34 28
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - The first cycle of the capture phase was not defined, so an abort in the cycle of the
+       acceptance could end the search or be ignored.
+     - serious
+     - "Search phases" gives the first cycle of every phase. An abort in the cycle of the
+       acceptance or earlier is ignored, as ``ACQ_STATUS`` still reads idle there. An abort in the
+       cycle of the feed start now keeps the feed from starting, so its event comes two cycles
+       later rather than after flush frames.
+     - ``acq_engine_abort_capture`` (the acceptance and the feed start, one cycle before and after
+       each)
+   * - The memory-code drain bound took the longest load that the grant rule allows, 128 cycles
+       more than a load can last.
+     - minor
+     - The bound is the first cycle by which the unblocked cycles cover the load: 2,371 cycles
+       after the acceptance for 33 words and 2,369 for 32, equal to the measured drains.
+     - ``acq_engine_abort_mem``

@@ -131,10 +131,16 @@ Weaknesses
   behaviour is shown by the block model alone (``top_long_*``).
 - The acquisition engine stays busy for up to 4,018 cycles after its record, because its FFT
   pipelines are fed in whole frames. A search right after a record gets ``ACQ_BUSY``.
-- The abort drain in the capture phase waits for the replica load, measured at 817 cycles for a
-  Gold code (``acq_engine_abort``). No worst case with memory-code arbitration was run, and the
-  specification does not say which outcome an abort that takes effect in the cycle of the
-  record's first beat has.
+- The capture-phase abort drain of a memory code is bounded at 2,371 cycles after the acceptance
+  and reached that bound in ``acq_engine_abort_mem``, but the testbench models the lane reads at
+  the engine's code-memory port, not through the code memory's arbiter. Host loads into the same
+  bank can lengthen the drain further, and no bound or test includes them.
+- The block model counts the acquisition engine busy for ``ACQ_DRAIN`` = 128 windows (1,024
+  cycles) after a capture-phase abort, less than a memory-code drain (up to 2,371 cycles after
+  the acceptance) or the Gold drain of a 4 ms code in quarter 3 (4,094 cycles), so the model can
+  accept an ACQ_START that the engine rejects with ``ACQ_BUSY``. The top-level case with an abort
+  (``errors_acq`` in ``dv/tests/cases/top_cases.py``) starts its next search 20,000 windows after
+  the abort, so no top-level test reaches that span.
 - The acquisition model computes the two transforms in float64, so the tests against it compare
   the peak cell, the capture, the header and, for 4 ms codes, the quarter sums within a bound,
   but not the peak value, the second peak, the noise mean or header bits 18 and 19 of a record.
