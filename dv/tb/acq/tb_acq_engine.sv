@@ -576,6 +576,8 @@ module tb_acq_engine;
     int phase;
     logic ok;
     logic [31:0] value;
+    logic [31:0] status_accept;
+    logic [31:0] status_next;
     rx_time_t at;
 
     rec_before = rec_cycles;
@@ -596,6 +598,18 @@ module tb_acq_engine;
         reg_req = '{req: 1'b1, wr: 1'b1, addr: REG_CTRL, wdata: 32'h1};
         @(negedge clk);
         reg_req = '0;
+
+        // ACQ_STATUS in the cycle of the acceptance and in the next one
+        if (!at_feed && offset < 0) begin
+          reg_req = '{req: 1'b1, wr: 1'b0, addr: REG_STATUS, wdata: '0};
+          @(negedge clk);
+          status_accept = reg_rdata;
+          @(negedge clk);
+          status_next = reg_rdata;
+          reg_req = '0;
+          `YF_CHECK_EQ(status_accept, 32'h0, "idle in the cycle of the acceptance");
+          `YF_CHECK_EQ(status_next, 32'h3, "capture phase from the cycle after the acceptance");
+        end
       end
     join
     @(negedge clk);
