@@ -69,7 +69,9 @@ checks are made in this order, after the staging check and before the event-room
      - in the inactive bank, the data flag is set with ``N`` = 1 and ``M`` above 1, or the data
        flag is set with ``N`` = 1 and Costas clear, or Kalman mode is set with carrier-aided code
        clear. For a running channel, also when the active or the inactive bank is in Kalman mode
-       and the COMMIT sets reload NCO or reload loop with reload filter clear
+       and the COMMIT sets reload NCO or reload loop with reload filter clear, and when the
+       inactive bank is in Kalman mode, the active bank is not, and the COMMIT has reload filter
+       clear or sets reload loop with reload NCO clear
    * - ``NONFINITE``
      - the inactive bank is in Kalman mode and one of its binary32 filter words ``0x04`` to
        ``0x15`` holds an infinity or a NaN (bits ``[30:23]`` all ones), whatever its sign
@@ -96,6 +98,17 @@ The Kalman reload case of ``MODE`` is there because the composer captures at suc
 its sum of filter frequency steps to 0. The frequency step of the discarded set then never
 reaches the NCO while the filter subtracts or carries it, and with reload NCO the NCO also jumps
 to the bank's frequency.
+
+The two cases of a flip into Kalman mode from scalar mode have other reasons:
+
+* The engine sees no scalar item, so without reload filter the filter would continue from the
+  state of the channel's last Kalman stint, with its old ``x``, a converged ``P`` and a frequency
+  correction that the NCO took long before.
+* A flip with reload loop captures. Without reload NCO the lane loads the old generation's set at
+  the flip, so the captured code rate holds the DLL's last correction, and in Kalman mode no loop
+  takes it out again (see "Code rate in Kalman mode" of the composer). With reload NCO the code
+  rate comes from the bank. A host that wants the rates to continue sets reload filter alone, and
+  the composer then drops the DLL's correction at the first Kalman update.
 
 The written-word masks, and for each binary32 filter word a bit that says its latest write was
 not finite, are kept in a RAM with one entry per channel, which every parameter write reads and

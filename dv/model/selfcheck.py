@@ -774,7 +774,7 @@ def check_bank_rules():
     at(4100, block.commit(3, reload_loop=True, not_before=0))
     at(4100, block.commit(4, reload_nco=True, not_before=0))
     at(4100, block.commit(5, reload_nco=True, not_before=0))
-    at(4100, block.commit(6, reload_loop=True, reload_filter=True, not_before=0))
+    at(4100, block.commit(6, reload_nco=True, reload_loop=True, reload_filter=True, not_before=0))
 
     # hand-overs from channel 7, only the last target is fit to start
     for offset, target in enumerate((8, 9, 10, 11, 12)):

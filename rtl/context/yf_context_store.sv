@@ -159,6 +159,16 @@ module yf_context_store
   assign kalman_reload = target_running &&
       (flags_r[req_index].kalman[old_bank] || flags_r[req_index].kalman[new_bank]) &&
       (i_req_flags.reload_nco || i_req_flags.reload_loop) && !i_req_flags.reload_filter;
+
+  // Into Kalman mode from scalar mode. The engine saw no scalar item, so its stored filter is
+  // stale. A loop capture without an NCO reload would take the DLL's last correction into the
+  // code base, where no loop removes it.
+  logic kalman_entry;
+  logic kalman_entry_bad;
+  assign kalman_entry = target_running && !flags_r[req_index].kalman[old_bank] &&
+      flags_r[req_index].kalman[new_bank];
+  assign kalman_entry_bad = kalman_entry &&
+      (!i_req_flags.reload_filter || (i_req_flags.reload_loop && !i_req_flags.reload_nco));
   assign mode_bad = bank_mode_bad(
       after_done[req_index].data_flag[new_bank],
       flags_r[req_index].single_period[new_bank],
@@ -166,7 +176,7 @@ module yf_context_store
       flags_r[req_index].costas[new_bank],
       flags_r[req_index].kalman[new_bank],
       flags_r[req_index].aided[new_bank]
-  ) || kalman_reload;
+  ) || kalman_reload || kalman_entry_bad;
   assign nonfinite = flags_r[req_index].kalman[new_bank] && flags_r[req_index].nonfinite[new_bank];
 
   always_comb begin

@@ -556,6 +556,13 @@ class Block:
         reload = flags & (COMMIT_RELOAD_NCO | COMMIT_RELOAD_LOOP)
         if kalman and reload and not flags & COMMIT_RELOAD_FILTER:
             return REJ_MODE
+
+        # into Kalman mode from scalar mode
+        entry = (self._bank_field(channel, bank, 4, 0x00) & 1
+                 and not self._bank_field(channel, active, 4, 0x00) & 1)
+        if entry and (not flags & COMMIT_RELOAD_FILTER
+                      or flags & COMMIT_RELOAD_LOOP and not flags & COMMIT_RELOAD_NCO):
+            return REJ_MODE
         return 0
 
     def _incomplete_or_mode(self, channel, bank):

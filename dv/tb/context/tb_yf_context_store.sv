@@ -270,6 +270,8 @@ module tb_yf_context_store #(
     if (next.kalman && !next.aided) return REJ_MODE;
     if (running && (now.kalman || next.kalman) && (flags.reload_nco || flags.reload_loop) &&
         !flags.reload_filter) return REJ_MODE;
+    if (running && !now.kalman && next.kalman &&
+        (!flags.reload_filter || (flags.reload_loop && !flags.reload_nco))) return REJ_MODE;
     if (next.kalman) foreach (next.filter_not_finite[w]) if (next.filter_not_finite[w]) return REJ_NONFINITE;
     return 0;
   endfunction
@@ -1164,6 +1166,70 @@ module tb_yf_context_store #(
     run_commit(1, 1, 0);
   endtask
 
+  // Every reload combination into Kalman mode from scalar mode, out of it and between Kalman banks.
+  task automatic scenario_kalman_entry();
+    bit scalar;
+    bit kalman;
+    bit flags[3];
+    bit ok;
+    int unsigned mode_count;
+    d_reset = 1;
+    tick();
+    idle(2);
+    fill_bank(6, 0, 1023, 0);
+    fill_bank(6, 1, 1023, 0);
+    run_commit(1, 1, 0);
+    `YF_CHECK(model[6].running && model[6].gen, "started in scalar mode from bank 1");
+    mode_count = 0;
+
+    for (int unsigned combo = 0; combo < 8; combo++) begin
+      // scalar to Kalman: reload filter always, reload loop only with reload NCO
+      flags = '{combo[0], combo[1], combo[2]};
+      ok = flags[2] && !(flags[1] && !flags[0]);
+      kalman = !model[6].gen;
+      for (int unsigned w = 1; w < 22; w++) set_word(kalman, PRM_UNIT_FILTER, 8'(w), 32'h3f80_0000);
+      set_word(kalman, PRM_UNIT_FILTER, 8'h00, 1);
+      run_commit_flags(flags[0], flags[1], flags[2], ok, ok ? 8'h00 : REJ_MODE);
+      if (!ok) begin
+        mode_count++;
+        run_commit_flags(1, 1, 1, 1, 0);
+      end
+      `YF_CHECK(model[6].running && model[6].gen == kalman, "running in Kalman mode");
+
+      // Kalman to Kalman keeps the filter with no reload
+      set_word(!kalman, PRM_UNIT_FILTER, 8'h00, 1);
+      for (int unsigned w = 1; w < 22; w++) set_word(!kalman, PRM_UNIT_FILTER, 8'(w), 32'h3f80_0000);
+      run_commit_flags(0, 0, 0, 1, 0);
+      `YF_CHECK(model[6].gen != kalman, "flipped between Kalman banks");
+      run_commit_flags(0, 0, 0, 1, 0);
+
+      // Kalman to scalar has only the reload-filter rule
+      scalar = !model[6].gen;
+      set_word(scalar, PRM_UNIT_FILTER, 8'h00, 0);
+      ok = flags[2] || !(flags[0] || flags[1]);
+      run_commit_flags(flags[0], flags[1], flags[2], ok, ok ? 8'h00 : REJ_MODE);
+      if (!ok) begin
+        mode_count++;
+        run_commit_flags(0, 0, 0, 1, 0);
+      end
+      `YF_CHECK(model[6].gen == scalar, "back in scalar mode");
+    end
+
+    // a stopped channel starts in Kalman mode with any reload
+    run_commit(0, 1, 0);
+    set_word(!model[6].gen, PRM_UNIT_FILTER, 8'h00, 1);
+    run_commit_flags(0, 1, 0, 1, 0);
+    `YF_CHECK(model[6].running, "started in Kalman mode with reload loop alone");
+
+    d_reg = 1;
+    d_reg_addr = 12'h01C;
+    tick();
+    tick();
+    `YF_CHECK_EQ(mode_count, 8, "mode rejects written out");
+    `YF_CHECK_EQ(rejects_mode, mode_count, "mode rejects counted by the model");
+    `YF_CHECK_EQ(reg_rdata, mode_count, "CTX_REJECT_MODE");
+  endtask
+
   // Non-finite binary32 words of a Kalman bank, on channel 6 from reset.
   task automatic kalman_bank(bit bank, int unsigned c = 6, bit band = 0);
     fill_bank(c, bank, 1023, band);
@@ -1321,7 +1387,7 @@ module tb_yf_context_store #(
     repeat (4) @(negedge clk);
     started = 1;
 
-    if (name != "bank_checks" && name != "nonfinite") fill_all();
+    if (name != "bank_checks" && name != "nonfinite" && name != "kalman_entry") fill_all();
     if (name == "all" || name == "restart") scenario_restart();
     if (name == "all" || name == "two_commits") scenario_two_commits();
     if (name == "all" || name == "busy_cfg") scenario_busy_cfg();
@@ -1337,6 +1403,7 @@ module tb_yf_context_store #(
     if (name == "all" || name == "clear_same_cycle") scenario_clear_same_cycle();
     if (name == "all" || name == "bank_checks") scenario_bank_checks();
     if (name == "all" || name == "nonfinite") scenario_nonfinite();
+    if (name == "all" || name == "kalman_entry") scenario_kalman_entry();
     read_status_all();
     ev_ready_percent = 100;
     idle(400);

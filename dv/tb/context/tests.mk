@@ -72,3 +72,10 @@ ctx_nonfinite_TOP := tb_yf_context_store
 ctx_nonfinite_FILES := $(CONTEXT_FILES)
 ctx_nonfinite_ARGS := -GNUM_LANES=2 +scenario=nonfinite +seed=11
 ctx_nonfinite_VERILATOR := $(CONTEXT_VERILATOR)
+
+# every reload combination into, out of and between Kalman banks
+TESTS += ctx_kalman_entry
+ctx_kalman_entry_TOP := tb_yf_context_store
+ctx_kalman_entry_FILES := $(CONTEXT_FILES)
+ctx_kalman_entry_ARGS := -GNUM_LANES=2 +scenario=kalman_entry +seed=12
+ctx_kalman_entry_VERILATOR := $(CONTEXT_VERILATOR)
