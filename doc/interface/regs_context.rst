@@ -74,7 +74,9 @@ checks are made in this order, after the staging check and before the event-room
        clear or sets reload loop with reload NCO clear
    * - ``NONFINITE``
      - the inactive bank is in Kalman mode and one of its binary32 filter words ``0x04`` to
-       ``0x15`` holds an infinity or a NaN (bits ``[30:23]`` all ones), whatever its sign
+       ``0x15`` holds an infinity or a NaN (bits ``[30:23]`` all ones), whatever its sign, or
+       one of ``TS`` (``0x04``), ``R20`` (``0x0C``) and ``P0_A`` to ``P0_RATE`` (``0x11`` to
+       ``0x15``) is not a positive normal number (sign bit set, or bits ``[30:23]`` all zeros)
 
 Composer words ``0x09`` to ``0x0B`` are used only by aiding and are not required. A COMMIT with
 enable clear is not checked against its banks, because a stop keeps the old code and a stopped
@@ -89,8 +91,26 @@ included (see "Limits" in ``doc/lane.rst``).
 The Kalman engine forms the correlation shape as ``b·|u| + c``, with ``b`` of 0 beyond
 ``|u| = 1``, so an infinite ``E_OFFSET`` or ``L_OFFSET`` gives ``0·∞``, a NaN, in the predicted
 sums, and a NaN or an infinity in another binary32 word spreads into the state or the
-covariance. ``NONFINITE`` keeps such a bank out of the engine. Each word is judged by its latest
-write, so a bank becomes acceptable again once the word is rewritten with a finite value. The
+covariance. The engine divides by ``TS``, so a zero ``TS`` gives a NaN frequency correction
+(``0/0``) that is stored and reaches the state at the next item, and a subnormal one an infinite
+quotient. ``R20`` sets the measurement variance ``R = R20·0.02/T`` and must be positive for the
+gain. A filter start takes its diagonal from ``P0_*``, and the requirements keep that diagonal
+positive. These words are therefore refused when zero, subnormal or negative.
+
+``NONFINITE`` does not bound the size of a finite word, so a finite bank can still overflow in
+the engine. These cases were found by reasoning and are not tested:
+
+* ``H0``, ``HM2``, ``Q_RATE`` or ``CAR_FREQ`` large enough that ``qb = fc²·H0/2``,
+  ``qd = 2π²·fc²·HM2`` or a ``Q`` term passes the binary32 range (``H0`` of 1e30 at L1 gives
+  ``qb`` near 1.2e48, an infinity), after which ``P`` holds infinities and NaNs.
+* ``TS`` or ``R20`` so small or so large that ``T = n·TS``, ``R = R20·0.02/T`` or a quotient
+  by them leaves the range, and ``P0_*`` near the top of the range, whose products in the
+  prediction overflow.
+* Negative ``H0``, ``HM2``, ``Q_RATE``, ``Q_AMP`` or ``Q_CODE``, which make ``Q`` indefinite, so
+  ``P`` can lose its positive diagonal over several updates.
+
+The host must keep these words within their physical ranges. Each word is judged by its latest
+write, so a bank becomes acceptable again once the word is rewritten with a value in range. The
 check does not look at the active bank, because the host cannot write it and it passed the check
 when it was committed.
 
@@ -111,7 +131,7 @@ The two cases of a flip into Kalman mode from scalar mode have other reasons:
   the composer then drops the DLL's correction at the first Kalman update.
 
 The written-word masks, and for each binary32 filter word a bit that says its latest write was
-not finite, are kept in a RAM with one entry per channel, which every parameter write reads and
+out of range, are kept in a RAM with one entry per channel, which every parameter write reads and
 writes back. A write in the cycle after another write to the same channel takes the merged entry
 of that write from a register instead of the RAM, so back-to-back words (a six-word CFG_WRITE) all
 count. The fields that the checks read are kept in flops beside the channel

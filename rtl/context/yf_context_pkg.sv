@@ -37,8 +37,12 @@ package yf_context_pkg;
   localparam int unsigned FLOAT_FIRST = 4;  // filter words 0x04 to 0x15 are binary32
   localparam int unsigned FLOAT_WORDS = PRM_FILTER_WORDS - FLOAT_FIRST;
 
+  // TS, R20 and P0_A to P0_RATE must also be positive and normal
+  localparam logic [FLOAT_WORDS-1:0] POSITIVE_WORDS = FLOAT_WORDS'(
+      (1 << (4 - FLOAT_FIRST)) | (1 << (12 - FLOAT_FIRST)) | (32'h1F << (17 - FLOAT_FIRST)));
+
   typedef struct packed {
-    logic [FLOAT_WORDS-1:0] nonfinite;  // latest write of the word was an infinity or a NaN
+    logic [FLOAT_WORDS-1:0] nonfinite;  // latest write of the word was out of its range
     logic [MASK_W-1:0]      written;
   } bank_record_t;
 

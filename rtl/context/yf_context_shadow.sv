@@ -73,8 +73,11 @@ module yf_context_shadow
     endcase
   end
 
-  // NON-FINITE FILTER WORDS
-  assign float_bad = i_prm.data[30:23] == 8'hFF;
+  // OUT-OF-RANGE FILTER WORDS
+  // A zero or subnormal TS, R20 or initial variance is refused with the negative ones, because
+  // the engine divides by TS and R20 and a start needs a positive diagonal.
+  assign float_bad = i_prm.data[30:23] == 8'hFF ||
+      (|(float_bit & POSITIVE_WORDS) && (i_prm.data[31] || i_prm.data[30:23] == 8'h00));
 
   always_comb begin
     float_bit = '0;

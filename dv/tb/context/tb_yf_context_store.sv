@@ -115,7 +115,7 @@ module tb_yf_context_store #(
     bit          loop_written[16];
     bit          composer_written[12];
     bit          filter_written[22];
-    bit          filter_not_finite[22];  // binary32 words 0x04 to 0x15, exponent all ones
+    bit          filter_not_finite[22];  // binary32 words 0x04 to 0x15 out of range
     int unsigned code_length;
     int unsigned code_number;
     bit          memory;
@@ -247,7 +247,12 @@ module tb_yf_context_store #(
     if (unit == 2 && word == 0) banks[c][b].costas = data[0];
     if (unit == 3 && word == 0) banks[c][b].aided = data[0];
     if (unit == 4 && word == 0) banks[c][b].kalman = data[0];
-    if (unit == 4 && word >= 4 && word <= 'h15) banks[c][b].filter_not_finite[word] = &data[30:23];
+    if (unit == 4 && word >= 4 && word <= 'h15) begin
+      // TS, R20 and the initial variances must be positive normal numbers
+      bit positive = word == 'h04 || word == 'h0C || word >= 'h11;
+      banks[c][b].filter_not_finite[word] = &data[30:23] ||
+          (positive && (data[31] || data[30:23] == 0));
+    end
   endfunction
 
   // Reason of the bank checks for a COMMIT with enable set, 0 when it passes.
@@ -1230,6 +1235,56 @@ module tb_yf_context_store #(
     `YF_CHECK_EQ(reg_rdata, mode_count, "CTX_REJECT_MODE");
   endtask
 
+  // Filter words that must be positive and normal, against values on both sides of each bound.
+  task automatic scenario_filter_range();
+    logic [31:0] bad_values[6];
+    logic [31:0] good_values[3];
+    logic [7:0] words[7];
+    int unsigned refused;
+    bad_values = '{32'h0000_0000, 32'h8000_0000, 32'h0000_0001, 32'h007F_FFFF, 32'hBF80_0000,
+                   32'hFF7F_FFFF};
+    good_values = '{32'h0080_0000, 32'h3F80_0000, 32'h7F7F_FFFF};
+    words = '{8'h04, 8'h0C, 8'h11, 8'h12, 8'h13, 8'h14, 8'h15};
+    d_reset = 1;
+    tick();
+    idle(2);
+    kalman_bank(0);
+    kalman_bank(1);
+    run_commit(1, 1, 0);
+    refused = 0;
+
+    foreach (words[i]) begin
+      foreach (bad_values[v]) begin
+        set_word(!model[6].gen, PRM_UNIT_FILTER, words[i], bad_values[v]);
+        run_commit_flags(0, 0, 1, 0, REJ_NONFINITE);
+        refused++;
+      end
+      foreach (good_values[v]) begin
+        set_word(!model[6].gen, PRM_UNIT_FILTER, words[i], good_values[v]);
+        run_commit_flags(0, 0, 1, 1, 0);
+        kalman_bank(!model[6].gen);
+      end
+    end
+
+    // the other binary32 words take zero and negative values
+    for (int unsigned w = 5; w < 'h11; w++) begin
+      if (w == 'h0C) continue;
+      set_word(!model[6].gen, PRM_UNIT_FILTER, 8'(w), 32'h8000_0000);
+      run_commit_flags(0, 0, 1, 1, 0);
+      set_word(!model[6].gen, PRM_UNIT_FILTER, 8'(w), 32'hBF80_0000);
+      run_commit_flags(0, 0, 1, 1, 0);
+      kalman_bank(!model[6].gen);
+    end
+
+    d_reg = 1;
+    d_reg_addr = 12'h020;
+    tick();
+    tick();
+    `YF_CHECK_EQ(refused, 42, "range rejects written out");
+    `YF_CHECK_EQ(rejects_nonfinite, refused, "range rejects counted by the model");
+    `YF_CHECK_EQ(reg_rdata, refused, "CTX_REJECT_NONFINITE");
+  endtask
+
   // Non-finite binary32 words of a Kalman bank, on channel 6 from reset.
   task automatic kalman_bank(bit bank, int unsigned c = 6, bit band = 0);
     fill_bank(c, bank, 1023, band);
@@ -1387,7 +1442,8 @@ module tb_yf_context_store #(
     repeat (4) @(negedge clk);
     started = 1;
 
-    if (name != "bank_checks" && name != "nonfinite" && name != "kalman_entry") fill_all();
+    if (name != "bank_checks" && name != "nonfinite" && name != "kalman_entry" &&
+        name != "filter_range") fill_all();
     if (name == "all" || name == "restart") scenario_restart();
     if (name == "all" || name == "two_commits") scenario_two_commits();
     if (name == "all" || name == "busy_cfg") scenario_busy_cfg();
@@ -1404,6 +1460,7 @@ module tb_yf_context_store #(
     if (name == "all" || name == "bank_checks") scenario_bank_checks();
     if (name == "all" || name == "nonfinite") scenario_nonfinite();
     if (name == "all" || name == "kalman_entry") scenario_kalman_entry();
+    if (name == "all" || name == "filter_range") scenario_filter_range();
     read_status_all();
     ev_ready_percent = 100;
     idle(400);

@@ -79,3 +79,10 @@ ctx_kalman_entry_TOP := tb_yf_context_store
 ctx_kalman_entry_FILES := $(CONTEXT_FILES)
 ctx_kalman_entry_ARGS := -GNUM_LANES=2 +scenario=kalman_entry +seed=12
 ctx_kalman_entry_VERILATOR := $(CONTEXT_VERILATOR)
+
+# filter words that must be positive and normal, at both sides of each bound
+TESTS += ctx_filter_range
+ctx_filter_range_TOP := tb_yf_context_store
+ctx_filter_range_FILES := $(CONTEXT_FILES)
+ctx_filter_range_ARGS := -GNUM_LANES=2 +scenario=filter_range +seed=13
+ctx_filter_range_VERILATOR := $(CONTEXT_VERILATOR)
