@@ -77,7 +77,8 @@ Each channel holds this state:
      - carrier loop output of the channel's latest scalar update item (``car_corr``)
    * - ``Lk``
      - 32, signed
-     - code loop output of the channel's latest update item (``code_corr``), 0 in Kalman mode
+     - code loop output of the channel's latest scalar update item (``code_corr``), 0 after a
+       capture and after a Kalman update item
    * - ``rc``, ``rk``
      - 16, unsigned
      - rounding residues of the carrier and code words, 2^-48
@@ -177,8 +178,8 @@ Code rate in Kalman mode
 
 No loop closes the code in Kalman mode. The channel filter steers the carrier, the code follows
 the carrier through ``CTRL[0]``, which the context store requires in Kalman mode, and the host
-steers what is left through aiding. The rules above give, for every item of a channel in Kalman
-mode,
+steers what is left through aiding. ``Lk`` is 0 from the first Kalman update item of a Kalman
+stint, or from a capture, until the next scalar update item. The rules above then give
 
 ``Tk_X = CODE_NOM·2^16 + K_X + Bk + rk`` with ``K_X`` from ``S_X = G_X + Lc·2^16 + Fk``,
 
@@ -187,21 +188,35 @@ carrier correction since then (loop outputs and filter steps), plus that of the 
 aiding Doppler since aiding became active. No loop code correction is held, so the code moves
 only with the carrier and with the host's aiding. At each change of mode:
 
-* *Into Kalman mode.* The first Kalman update item after a scalar one clears ``Lk``, so the DLL's
-  last correction leaves the code word at that item and no frozen loop term drifts the code. The
-  code word changes there by the negated ``Lk`` and by the code share of the filter's first step.
+* *Into Kalman mode.* The context store accepts a flip from a scalar bank to a Kalman bank only
+  with reload filter, and a capture only with reload NCO (see the ``MODE`` check). A flip with
+  reload filter alone does not capture. The epoch items of the new generation before its first
+  update item are not Kalman update items, so they keep ``Lk``, and with ``K`` code periods per
+  interval up to ``K − 1`` words of the first Kalman interval still carry the DLL's last
+  correction. The first Kalman update item clears ``Lk``, and the code word that it composes
+  changes by the negated ``Lk`` and by the code share of the filter's first step. A flip with
+  reload NCO captures from the bank's code rate, so ``Lk`` is 0 from the first item of the new
+  generation.
 * *Start in Kalman mode.* A capture clears ``Lc``, ``Lk`` and ``Fk``, and ``Bk`` is the captured
   code rate alone, so the first code word is ``code_rate`` plus the code share of the first
   frequency step.
 * *Reconfiguration that keeps the filter.* A flip between two Kalman banks captures only with
   reload filter set (see the ``MODE`` check of the context store). Otherwise ``Bk``, ``Lc`` and
   ``Fk`` carry over, ``Lk`` stays 0, and the words follow the new bank's ``CODE_NOM``,
-  ``RATIO`` and limits from the flip item on.
+  ``RATIO`` and limits from the first item of the new generation on.
 * *Out of Kalman mode.* The loop unit holds its code filter at zero while the channel is in
   Kalman mode (see "Code filter" of the loop unit), so the first scalar update item after a
   Kalman one sets ``Lk`` to the first output of a DLL that starts from a zero state. The code
   rate therefore continues from the Kalman-mode rate, and the DLL moves it only by what it
   measures from that item on.
+
+The filter's code correction (step 3 of "Update" of the channel filter) takes off only
+``β·Δfs``. The negated ``Lk`` at the first Kalman update item of a flip without capture is not in
+it, so the code rate then differs from the filter's prediction by ``Lk`` for as long as the
+channel stays in Kalman mode. At 5 units and 75 MS/s this is 0.087 chip/s, or 1.75e-3 chip per
+20 ms interval, which the filter sees only through its code measurements and ``Q_CODE``. A host
+that needs the code rate held across the switch can capture with reload NCO and write the
+intended code rate into the bank.
 
 Aiding
 ^^^^^^
