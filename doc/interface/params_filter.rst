@@ -134,10 +134,18 @@ count of consecutive failed scalar updates and an isolation bit.
 
 The filter starts from its bank (``x = [A_INIT, 0, 0, 0, 0]``, ``P`` diagonal from ``P0_*``,
 ``Δφq = Δfq = t1 = 0``, count 0, not isolated) at an item that starts the channel, at the first
-item the engine sees for the channel after reset, at the first item of a new generation when the
-commit set reload filter, and at the first item after a ``RESTART`` command for the channel.
-Otherwise it continues from the stored state. A ``RESTART`` that arrives while the channel's item
-is in the engine applies to the next item.
+item the engine sees for the channel after reset, at an item whose generation differs from that
+of the channel's previous item in the engine when the channel's latest commit set reload filter,
+and at the first item after a ``RESTART`` command for the channel. Otherwise it continues from the
+stored state. A ``RESTART`` that arrives while the channel's item is in the engine applies to the
+next item.
+
+The engine sees no scalar item, so a stored state is stale after a scalar stint. The context
+store therefore requires reload filter for a flip from a scalar bank to a Kalman bank (``MODE``).
+When the scalar stint used a single bank, the Kalman items on either side of it have the same
+generation, and the filter then continues from the stored state although the commit set reload
+filter. A host avoids this by sending ``RESTART`` for the channel during the scalar stint, which
+makes the first Kalman item after it start from the bank.
 
 Update
 ^^^^^^
