@@ -468,3 +468,53 @@ and "Drain after an abort in the capture") found these cases.
      - The bound is the first cycle by which the unblocked cycles cover the load: 2,371 cycles
        after the acceptance for 33 words and 2,369 for 32, equal to the measured drains.
      - ``acq_engine_abort_mem``
+
+Review of the Kalman-mode code rate and the filter-bank check
+-------------------------------------------------------------
+
+The specification of the code rate in Kalman mode, the ``NONFINITE`` check and the ``MODE`` rules
+for Kalman banks was given, with the requirements and without the RTL, to a reviewer who had no
+part in it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 34 28
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A scalar channel flips to a Kalman bank with reload loop and reload filter but no NCO
+       reload. The lane loads the old set, whose code rate holds ``Lk``, the capture puts it into
+       ``Bk``, and the code rate keeps the frozen DLL term in Kalman mode (0.087 chip/s at
+       5 units).
+     - serious
+     - ``MODE`` rejects a flip from a scalar bank to a Kalman bank that sets reload loop with
+       reload NCO clear. With reload NCO the captured rate is the bank's.
+     - ``ctx_kalman_entry``
+   * - Kalman, then scalar, then Kalman again without reload filter resumes the filter from its
+       state before the scalar stint, with a converged ``P`` and a frequency correction that the
+       NCO took long before.
+     - serious
+     - ``MODE`` rejects a flip from a scalar bank to a Kalman bank with reload filter clear. The
+       engine still misses the start when the scalar stint used one bank, which is listed in the
+       known issues.
+     - ``ctx_kalman_entry``, and for the engine not covered
+   * - The Kalman-mode summary said ``Lk`` is 0 in Kalman mode, while epoch items before the first
+       Kalman update item keep it, and the filter's code correction lacks the ``−Lk`` step.
+     - minor
+     - The composer's text now says when ``Lk`` is 0 and which words still carry it. The
+       ``τ`` effect is stated as a limit and listed in the known issues.
+     - not covered
+   * - The known issues listed the Kalman-mode code loop as open while the review of the channel
+       filter marked it fixed.
+     - minor
+     - The entry was replaced by the two limits that remain.
+     - not applicable
+   * - ``NONFINITE`` was said to keep a bad bank out of the engine, but a zero ``TS``, a huge
+       ``H0`` or a negative ``P0_A`` are finite and still give NaNs, infinities or a negative
+       diagonal.
+     - minor
+     - ``NONFINITE`` also refuses a ``TS``, ``R20`` or ``P0_*`` that is zero, subnormal or
+       negative, and the text lists the finite banks that can still overflow.
+     - ``ctx_filter_range``

@@ -80,12 +80,23 @@ Weaknesses
   of 5 cm/s²/√Hz (``kf_filter_accuracy``). The 20 to 100 ms intervals run with the OCXO and an IMU
   of 20 cm/s²/√Hz for 60 updates each (``kf_filter_intervals``), and the other pairings of clock,
   IMU and interval are not run.
-- In Kalman mode nothing closes the code loop (found by the review of the filter's
-  specification). The code follows the host's aiding, and any loop code correction frozen in the
-  composer at the switch stays in the code rate. A 5-unit correction drifts the code by
-  0.087 chip/s. A start in Kalman mode forms the code base with the first frequency step in it,
-  and the DLL runs open while the channel is in Kalman mode and steps the code rate when it
-  leaves. So without aiding, Kalman mode holds the code for a few seconds at most.
+- A flip into Kalman mode without a capture drops the DLL's last correction ``Lk`` from the code
+  rate at the first Kalman update item, and the filter's code correction takes off only
+  ``β·Δfs``. From then on the code rate differs from the filter's prediction by ``Lk``
+  (1.75e-3 chip per 20 ms interval at 5 units), which the filter sees only through its code
+  measurements. Up to ``K − 1`` epoch items of the first Kalman interval still carry ``Lk``.
+  Found by the review of the specification changes, not tested.
+- The Kalman engine starts the filter from its bank only at an item whose generation differs from
+  that of the channel's previous item in the engine. After a scalar stint on one bank the Kalman
+  items on either side have the same generation, so the filter continues from its stale state
+  although the context store required reload filter for the flip. A host must send ``RESTART``
+  during the scalar stint. Found by reasoning, not tested. The engine cannot see scalar items,
+  so a fix needs a signal from the context store to the engine.
+- ``NONFINITE`` refuses infinities and NaNs in every binary32 filter word, and zero, subnormal
+  or negative ``TS``, ``R20`` and ``P0_*``, but bounds no finite value. A finite bank can still
+  overflow in the engine, for example ``H0`` of 1e30 at L1, or make ``Q`` indefinite with a
+  negative spectral density (see "Bank checks" with the context store's registers). Found by the
+  review of the specification changes, not tested.
 - Above one code period per interval, a missed set's frequency step is assumed to be loaded with
   the next epoch's set. When that set is late too, the filter subtracts a step that the NCO did
   not apply in that interval. Found by reasoning, not tested.
