@@ -472,9 +472,8 @@ and "Drain after an abort in the capture") found these cases.
 Review of the Kalman-mode code rate and the filter-bank check
 -------------------------------------------------------------
 
-The specification of the code rate in Kalman mode, the ``NONFINITE`` check and the ``MODE`` rules
-for Kalman banks was given, with the requirements and without the RTL, to a reviewer who had no
-part in it.
+An independent review of the specification of the code rate in Kalman mode, the ``NONFINITE``
+check and the ``MODE`` rules for Kalman banks found the cases below.
 
 .. list-table::
    :header-rows: 1

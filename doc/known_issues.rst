@@ -85,7 +85,7 @@ Weaknesses
   ``β·Δfs``. From then on the code rate differs from the filter's prediction by ``Lk``
   (1.75e-3 chip per 20 ms interval at 5 units), which the filter sees only through its code
   measurements. Up to ``K − 1`` epoch items of the first Kalman interval still carry ``Lk``.
-  Found by the review of the specification changes, not tested.
+  Found by the review of the Kalman-mode code rate, not tested.
 - The Kalman engine starts the filter from its bank only at an item whose generation differs from
   that of the channel's previous item in the engine. After a scalar stint on one bank the Kalman
   items on either side have the same generation, so the filter continues from its stale state
@@ -96,7 +96,7 @@ Weaknesses
   or negative ``TS``, ``R20`` and ``P0_*``, but bounds no finite value. A finite bank can still
   overflow in the engine, for example ``H0`` of 1e30 at L1, or make ``Q`` indefinite with a
   negative spectral density (see "Bank checks" with the context store's registers). Found by the
-  review of the specification changes, not tested.
+  review of the filter-bank check, not tested.
 - Above one code period per interval, a missed set's frequency step is assumed to be loaded with
   the next epoch's set. When that set is late too, the filter subtracts a step that the NCO did
   not apply in that interval. Found by reasoning, not tested.
