@@ -189,11 +189,11 @@ aiding Doppler since aiding became active. No loop code correction is held, so t
 only with the carrier and with the host's aiding. At each change of mode:
 
 * *Into Kalman mode.* The context store accepts a flip from a scalar bank to a Kalman bank only
-  with reload filter, and a capture only with reload NCO (see the ``MODE`` check). A flip with
-  reload filter alone does not capture. The epoch items of the new generation before its first
-  update item are not Kalman update items, so they keep ``Lk``, and with ``K`` code periods per
-  interval up to ``K − 1`` words of the first Kalman interval still carry the DLL's last
-  correction. The first Kalman update item clears ``Lk``, and the code word that it composes
+  with reload filter, and with reload loop only when reload NCO is set too (see the ``MODE``
+  check). A flip with reload filter alone does not capture. The epoch items of the new
+  generation before its first update item are not Kalman update items, so they keep ``Lk``, and
+  with ``K`` code periods per interval the words of up to ``K − 1`` epoch items of the first
+  Kalman interval still carry the DLL's last correction. The first Kalman update item clears ``Lk``, and the code word that it composes
   changes by the negated ``Lk`` and by the code share of the filter's first step. A flip with
   reload NCO captures from the bank's code rate, so ``Lk`` is 0 from the first item of the new
   generation.
