@@ -131,20 +131,6 @@ class Truth:
             self.chol[dt] = (np.linalg.cholesky(q / np.outer(scale, scale)), scale)
         return self.chol[dt]
 
-    def step(self, dt):
-        beta = self.sc.beta
-        tau, phi, f, a = self.state
-        chol, scale = self.noise_factor(dt)
-        w = (chol @ self.rng.standard_normal(4)) * scale
-        self.state = np.array([
-            tau + beta * (f * dt + a * dt * dt / 2) + w[0],
-            phi + f * dt + a * dt * dt / 2 + w[1],
-            f + a * dt + w[2],
-            a + w[3],
-        ])
-        self.nco[0] += beta * self.nco[2] * dt
-        self.nco[1] += self.nco[2] * dt
-
     def errors(self):
         return (self.state[0] - self.nco[0], self.state[1] - self.nco[1], self.state[2] - self.nco[2])
 
@@ -172,31 +158,78 @@ class Truth:
         self.pending = (0.0, self.pending[1])
         return 2
 
+    def draws(self, steps, dt):
+        """Process noise of every sub-step and the data bit it sees, drawn period by period in
+        the order of the generator's random stream."""
+        chol, scale = self.noise_factor(dt)
+        normal = np.empty((steps, 4))
+        bits = np.empty(steps)
+        for first in range(0, steps, SUB_STEPS):
+            if self.sc.data and self.period % 20 == 0:
+                self.bit = 1.0 if self.rng.random() < 0.5 else -1.0
+            self.period += 1
+            normal[first:first + SUB_STEPS] = self.rng.standard_normal((SUB_STEPS, 4))
+            bits[first:first + SUB_STEPS] = self.bit
+        return (normal @ chol.T) * scale, bits
+
     def interval(self, samples, periods):
         """Integer sums E I, E Q, P I, P Q, L I, L Q of one interval."""
-        dt = samples * TS / (periods * SUB_STEPS)
         sc = self.sc
+        beta = sc.beta
+        steps = periods * SUB_STEPS
+        dt = samples * TS / steps
+        load_at = self.load_period(periods) * SUB_STEPS if self.pending is not None else steps
+        loads = self.pending is not None and load_at < steps
+        noise, bits = self.draws(steps, dt)
+
+        # truth at every sub-step edge
+        tau, phi, f, a = (np.empty(steps + 1) for _ in range(4))
+        tau[0], phi[0], f[0], a[0] = self.state
+        a[1:] = a[0] + np.cumsum(noise[:, 3])
+        f[1:] = f[0] + np.cumsum(a[:-1] * dt + noise[:, 2])
+        move = f[:-1] * dt + a[:-1] * dt * dt / 2
+        phi[1:] = phi[0] + np.cumsum(move + noise[:, 1])
+        tau[1:] = tau[0] + np.cumsum(beta * move + noise[:, 0])
+
+        # NCO before and after the load of each edge
+        dphase, dfreq = (self.pending[0], self.pending[1] + self.carry) if loads else (0.0, 0.0)
+        nco_freq = self.nco[2] + np.where(np.arange(steps) >= load_at, dfreq, 0.0)
+        advance = np.concatenate(([0.0], np.cumsum(nco_freq * dt)))
+        nco_phase = self.nco[1] + advance
+        nco_code = self.nco[0] + beta * advance
+        edge = np.arange(steps + 1)
+        phase_after = nco_phase + np.where(edge >= load_at, dphase, 0.0) if loads else nco_phase
+        phase_before = nco_phase + np.where(edge > load_at, dphase, 0.0) if loads else nco_phase
+
+        # correlation at the middle of every sub-step
+        mid_tau = ((tau[:-1] - nco_code[:-1]) + (tau[1:] - nco_code[1:])) / 2
+        mid_phi = ((phi[:-1] - phase_after[:-1]) + (phi[1:] - phase_before[1:])) / 2
+        rot_i = self.amp * bits * np.cos(2 * math.pi * mid_phi)
+        rot_q = self.amp * bits * np.sin(2 * math.pi * mid_phi)
         acc = np.zeros(6)
-        load_at = self.load_period(periods) * SUB_STEPS
-        for k in range(periods * SUB_STEPS):
-            if k % SUB_STEPS == 0:
-                if sc.data and self.period % 20 == 0:
-                    self.bit = 1.0 if self.rng.random() < 0.5 else -1.0
-                self.period += 1
-            if k == load_at and self.pending is not None:
-                self.load()
-            tau0, phi0, f0 = self.errors()
-            self.step(dt)
-            tau1, phi1, f1 = self.errors()
-            tau, phi = float(tau0 + tau1) / 2, float(phi0 + phi1) / 2
-            rot = self.amp * self.bit * np.array([math.cos(2 * math.pi * phi), math.sin(2 * math.pi * phi)])
-            for tap, offset in enumerate((-sc.spacing, 0.0, sc.spacing)):
-                acc[2 * tap:2 * tap + 2] += kf.correlation(sc.shape, tau - offset)[0] * rot
-        if self.pending is not None:
+        for tap, offset in enumerate((-sc.spacing, 0.0, sc.spacing)):
+            shape = correlation_values(sc.shape, mid_tau - offset)
+            acc[2 * tap] = np.sum(shape * rot_i)
+            acc[2 * tap + 1] = np.sum(shape * rot_q)
+
+        self.state = np.array([tau[-1], phi[-1], f[-1], a[-1]])
+        self.nco = np.array([nco_code[-1], phase_before[-1], nco_freq[-1]])
+        if loads:
+            self.pending = None
+            self.carry = 0.0
+        elif self.pending is not None:
             self.load()
-        z = acc / (periods * SUB_STEPS)
+        z = acc / steps
         z += self.rng.standard_normal(6) * SAMPLE_SIGMA / math.sqrt(samples)
         return [int(round(v * samples)) for v in z]
+
+
+def correlation_values(shape, u):
+    """kf.correlation over an array, without the slope."""
+    mag = np.abs(u)
+    if shape != kf.SHAPE_BPSK:
+        return np.where(mag <= 0.5, 1.0 - 3.0 * mag, np.where(mag < 1.0, mag - 1.0, 0.0))
+    return np.where(mag < 1.0, 1.0 - mag, 0.0)
 
 
 # Largest errors of the engine's approximations, interface specification, section "Channel filter"
