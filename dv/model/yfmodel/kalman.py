@@ -144,13 +144,27 @@ class Result:
 
 
 @dataclass
+class LoadReport:
+    """Load report of an update item: the interval's first load was at its first epoch
+    (step_loaded), a set was loaded in the interval (set_loaded), and the code periods from that
+    load to the interval end (load_age)."""
+    step_loaded: bool = True
+    set_loaded: bool = True
+    load_age: int = 0
+
+
+def on_time(periods):
+    """Report of an interval whose update set was loaded at its first epoch."""
+    return LoadReport(True, True, periods - 1)
+
+
+@dataclass
 class ChannelFilter:
     """Float64 channel filter of one channel."""
     x: np.ndarray = field(default_factory=lambda: np.zeros(5))
     p: np.ndarray = field(default_factory=lambda: np.zeros((5, 5)))
     dphase: float = 0.0
     dfreq: float = 0.0
-    t1: float = 0.0
     count: int = 0
     isolated: int = 0
     valid: bool = False
@@ -161,17 +175,18 @@ class ChannelFilter:
         self.p = np.diag([prm[P0_A + k] for k in range(5)])
         self.dphase = 0.0
         self.dfreq = 0.0
-        self.t1 = 0.0
         self.count = 0
         self.isolated = 0
         self.valid = True
 
-    def update(self, prm, sums, samples, periods, start, step_loaded=True):
+    def update(self, prm, sums, samples, periods, start, report=None):
         """One update item. sums are the six integer interval sums E I, E Q, P I, P Q, L I, L Q,
-        and step_loaded is the item flag that says whether the last update's set was loaded."""
+        and report is the item's load report, by default a set loaded at the first epoch."""
         started = int(bool(start) or not self.valid)
         if started:
             self.start(prm)
+        if report is None:
+            report = on_time(periods)
 
         n = float(samples)
         ts = prm[TS]
@@ -180,15 +195,16 @@ class ChannelFilter:
         t = n * ts
         r_var = prm[R20] * 0.02 / t
 
-        # CORRECTIONS THE NCO APPLIED IN THIS INTERVAL
-        # A missed frequency step loads two periods of this item's code after the last interval
-        # end, which differs from 2 t1 at a flip that changes the code period.
-        if step_loaded:
-            dphase, dfreq, t_freq, carry = self.dphase, self.dfreq, self.t1, 0.0
-        elif periods > 1:
-            dphase, dfreq, t_freq, carry = 0.0, self.dfreq, 2.0 * t / periods, 0.0
+        # CORRECTIONS THE NCO TOOK IN THIS INTERVAL
+        # Both at the interval's first load. A dropped dump shortens t and can put the load before
+        # the item's first sample, so the time is clamped at 0.
+        t_load = max(0.0, t - report.load_age * t / periods)
+        if report.set_loaded and report.step_loaded:
+            dphase, dfreq, carry = self.dphase, self.dfreq, 0.0
+        elif report.set_loaded:
+            dphase, dfreq, carry = 0.0, self.dfreq, 0.0
         else:
-            dphase, dfreq, t_freq, carry = 0.0, 0.0, self.t1, self.dfreq
+            dphase, dfreq, carry = 0.0, 0.0, self.dfreq
 
         # INPUTS
         z = [float32(float(s)) / n for s in sums]
@@ -210,7 +226,7 @@ class ChannelFilter:
         x_pred[FREQ] = x[FREQ] + x[RATE] * t
 
         # CORRECTIONS OF THE LAST LOAD EPOCH
-        lag = t - t_freq
+        lag = t - t_load
         x_pred[PHASE] = x_pred[PHASE] - dphase - dfreq * lag
         x_pred[FREQ] = x_pred[FREQ] - dfreq
         x_pred[CODE] = x_pred[CODE] - beta * dfreq * lag
@@ -235,8 +251,8 @@ class ChannelFilter:
         # MEASUREMENT MODEL
         amp, tau, ph, fr, ra = x_pred
         mean_phase = (ph - fr * t / 2.0 + ra * t * t / 6.0
-                      + (dphase * t_freq - dfreq * t_freq * t_freq / 2.0) / t)
-        mean_freq = fr - ra * t / 2.0 + dfreq * t_freq / t
+                      + (dphase * t_load - dfreq * t_load * t_load / 2.0) / t)
+        mean_freq = fr - ra * t / 2.0 + dfreq * t_load / t
         y = math.pi * mean_freq * t
         s, ds = sinc_and_slope(y)
         s, ds = s + self.bias[2], ds + self.bias[3]
@@ -304,7 +320,6 @@ class ChannelFilter:
         self.p = p
         self.count = count
         self.isolated = int(isolate)
-        self.t1 = t1
         self.dphase = phase_step * 2.0 ** -32
         self.dfreq = 0.0 if isolate else freq_step * 2.0 ** -48 / ts + carry
         return Result(list(x_upd), list(np.diag(p)), fail, count, int(isolate), int(isolate),

@@ -5,9 +5,9 @@ module tb_kf_filter;
   import yf_pkg::*;
 
   parameter int unsigned NUM_LANES = 2;
+  parameter int unsigned MAX_ITEMS = 4096;
 
   localparam int unsigned NUM_CHANNELS = SLOTS_PER_LANE * NUM_LANES;
-  localparam int unsigned MAX_ITEMS = 4096;
   localparam int unsigned FIELDS = 5;
   localparam int unsigned TOLERANCES = 7;  // five states, then phase and frequency steps
 
@@ -232,7 +232,8 @@ module tb_kf_filter;
   task automatic run_stimulus();
     int fd;
     string tag;
-    int unsigned index, channel, bank, word, gen, start, reload, samples, periods, loaded;
+    int unsigned index, channel, bank, word, gen, start, reload, samples, periods;
+    int unsigned step_loaded, set_loaded, load_age;
     longint unsigned data, epoch, expected_bits, tolerance_bits;
     logic [BSUM_W-1:0] sums[6];
     logic [31:0] value;
@@ -255,7 +256,7 @@ module tb_kf_filter;
             fd, "%h %h %h %h %h %h %h %h", index, channel, gen, start, reload, samples, periods, epoch
         ));
         for (int k = 0; k < 6; k++) void'($fscanf(fd, "%h", sums[k]));
-        void'($fscanf(fd, "%h", loaded));
+        void'($fscanf(fd, "%h %h %h", step_loaded, set_loaded, load_age));
         @(negedge clk);
         prm_valid  = 1'b0;
         item_valid = 1'b0;
@@ -268,7 +269,9 @@ module tb_kf_filter;
         item.kind                = ITEM_UPDATE;
         item.dflags.start        = start[0];
         item.dflags.interval_end = 1'b1;
-        item.iflags.step_loaded  = loaded[0];
+        item.iflags.step_loaded  = step_loaded[0];
+        item.iflags.set_loaded   = set_loaded[0];
+        item.load_age            = 7'(load_age);
         item.seq                 = seq_t'(index);
         item.epoch_time          = epoch;
         item.car_freq            = $urandom;
@@ -371,6 +374,8 @@ module tb_kf_filter;
   real worst_diff [TOLERANCES];
   real worst_ratio[TOLERANCES];
   real worst_rule [2];
+  real worst_channel[MAX_CHANNELS][2];  // phase and frequency, for the accuracy grid
+  bit  seen_channel [MAX_CHANNELS];
 
   function automatic real ulp32(real value);
     real unit = 2.0 ** -149;
@@ -447,6 +452,10 @@ module tb_kf_filter;
       worst_ratio[k] = 0.0;
     end
     worst_rule = '{0.0, 0.0};
+    for (int c = 0; c < MAX_CHANNELS; c++) begin
+      worst_channel[c] = '{0.0, 0.0};
+      seen_channel[c]  = 1'b0;
+    end
     for (int unsigned index = 0; index < MAX_ITEMS; index++) begin
       if (!expected_valid[index]) continue;
       if (!actual_valid[index]) begin
@@ -483,6 +492,11 @@ module tb_kf_filter;
                   reference, tolerance[index][k]));
         if (diff > worst_diff[k]) worst_diff[k] = diff;
         if (diff / tolerance[index][k] > worst_ratio[k]) worst_ratio[k] = diff / tolerance[index][k];
+        if (k == 2 || k == 3) begin
+          automatic ch_t channel = expected_channel[index];
+          seen_channel[channel] = 1'b1;
+          if (diff > worst_channel[channel][k-2]) worst_channel[channel][k-2] = diff;
+        end
       end
       check_steps(index);
     end
@@ -515,6 +529,12 @@ module tb_kf_filter;
     end
     $display("worst step rule difference %0.3f and %0.3f of four units", worst_rule[0],
              worst_rule[1]);
+    for (int c = 0; c < MAX_CHANNELS; c++) begin
+      if (seen_channel[c]) begin
+        $display("channel %0d worst phase difference %g cycle, frequency difference %g Hz", c,
+                 worst_channel[c][0], worst_channel[c][1]);
+      end
+    end
   endtask
 
   task automatic check_latency();

@@ -2,6 +2,7 @@ KF_FILTER_FILES := rtl/pkg/yf_pkg.sv rtl/common/common.f rtl/sim_macros.f rtl/kf
 KF_FILTER_GEN   := $(PYTHON) dv/tests/cases/kf_filter_cases.py --out $$TEST_DIR --scenario
 
 # ACCURACY AGAINST THE MODEL
+# 1 ms with the VCTCXO and 5 cm/s2/rtHz, and beside it 100 ms with the OCXO and 20 cm/s2/rtHz
 TESTS                      += kf_filter_accuracy
 kf_filter_accuracy_TOP     := tb_kf_filter
 kf_filter_accuracy_FILES   := $(KF_FILTER_FILES)
@@ -65,6 +66,19 @@ kf_filter_miss_twice_FILES      := $(KF_FILTER_FILES)
 kf_filter_miss_twice_ARGS       := +seed=10
 kf_filter_miss_twice_GEN        := $(KF_FILTER_GEN) miss_twice --seed 10
 
+# Load reports of intervals whose first dump was dropped, and of two and three late sets in a row
+TESTS                           += kf_filter_drop_first
+kf_filter_drop_first_TOP        := tb_kf_filter
+kf_filter_drop_first_FILES      := $(KF_FILTER_FILES)
+kf_filter_drop_first_ARGS       := +seed=13
+kf_filter_drop_first_GEN        := $(KF_FILTER_GEN) drop_first --seed 13
+
+TESTS                           += kf_filter_late_sets
+kf_filter_late_sets_TOP         := tb_kf_filter
+kf_filter_late_sets_FILES       := $(KF_FILTER_FILES)
+kf_filter_late_sets_ARGS        := +seed=14
+kf_filter_late_sets_GEN         := $(KF_FILTER_GEN) late_sets --seed 14
+
 # Flips that keep the filter and change the code period, K = 1 to 2, 2 to 1, 2 to 4 and back
 TESTS                           += kf_filter_period_flip
 kf_filter_period_flip_TOP       := tb_kf_filter
@@ -85,3 +99,11 @@ kf_filter_load_TOP         := tb_kf_filter
 kf_filter_load_FILES       := $(KF_FILTER_FILES)
 kf_filter_load_ARGS        := -GNUM_LANES=16 +seed=6 +stall=30
 kf_filter_load_GEN         := $(KF_FILTER_GEN) load --seed 6
+
+# Every pairing of interval (1 ms, 20 to 100 ms), clock and IMU density, 1,000 updates each on 24
+# channels, outside the CI list: make test-kf_accuracy_grid.
+LONG_TESTS                      += kf_accuracy_grid
+kf_accuracy_grid_TOP            := tb_kf_filter
+kf_accuracy_grid_FILES          := $(KF_FILTER_FILES)
+kf_accuracy_grid_ARGS           := -GNUM_LANES=4 -GMAX_ITEMS=24576 +seed=15
+kf_accuracy_grid_GEN            := $(KF_FILTER_GEN) grid --seed 15

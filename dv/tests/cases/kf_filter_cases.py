@@ -27,6 +27,7 @@ NO_ITEM = 0xFFFFFFFF
 # Clock and IMU figures of the reference, section "Simulation Tests"
 VCTCXO = (1e-21, 1e-20)
 OCXO = (2.51e-26, 2.51e-22)
+GRID_CN0 = 35.0  # dB-Hz of the grid's pilot channels
 
 
 def imu_rate_density(accel):
@@ -103,8 +104,7 @@ class Truth:
         self.state = np.array([sc.code0, sc.phase0, sc.freq0, sc.rate0])  # tau, phi, f, a
         self.nco = np.zeros(3)  # code, phase, frequency
         self.pending = None
-        self.missed = False  # the pending set misses its load epoch in the next interval
-        self.carry = 0.0  # frequency of missed sets that the next loaded set brings
+        self.carry = 0.0  # frequency steps that no load has taken yet
         self.period = 0
         self.bit = 1.0
         qa = imu_rate_density(sc.accel)
@@ -134,29 +134,12 @@ class Truth:
     def errors(self):
         return (self.state[0] - self.nco[0], self.state[1] - self.nco[1], self.state[2] - self.nco[2])
 
-    def load(self):
+    def load(self, with_phase=True):
         dphase, dfreq = self.pending
-        self.nco[1] += dphase
+        self.nco[1] += dphase if with_phase else 0.0
         self.nco[2] += dfreq + self.carry
         self.pending = None
         self.carry = 0.0
-
-    def load_period(self, periods):
-        """Code period at whose end the pending set reaches the NCO, 0 for none in this interval.
-
-        A missed set loses its phase step. Its frequency step comes with the next epoch's set
-        when the interval has more than one period, and with the next update's set otherwise."""
-        if self.pending is None:
-            return 0
-        if not self.missed:
-            return 1
-        self.missed = False
-        if periods == 1:
-            self.carry += self.pending[1]
-            self.pending = None
-            return 0
-        self.pending = (0.0, self.pending[1])
-        return 2
 
     def draws(self, steps, dt):
         """Process noise of every sub-step and the data bit it sees, drawn period by period in
@@ -172,14 +155,26 @@ class Truth:
             bits[first:first + SUB_STEPS] = self.bit
         return (normal @ chol.T) * scale, bits
 
-    def interval(self, samples, periods):
-        """Integer sums E I, E Q, P I, P Q, L I, L Q of one interval."""
+    def interval(self, samples, periods, missed=0, dropped=()):
+        """Integer sums E I, E Q, P I, P Q, L I, L Q of one interval, its sample count and code
+        periods without the dropped ones, and its load report.
+
+        The lane loads the pending update's set at the interval's first epoch, with its phase
+        step. When the first missed epochs have no set, the first set that the lane loads is an
+        epoch item's, at the end of period missed, which brings every pending frequency step and
+        no phase step. With no load in the interval the frequency steps stay pending. A dropped
+        period still runs on the NCO and the signal but adds nothing to the sums."""
         sc = self.sc
         beta = sc.beta
         steps = periods * SUB_STEPS
         dt = samples * TS / steps
-        load_at = self.load_period(periods) * SUB_STEPS if self.pending is not None else steps
-        loads = self.pending is not None and load_at < steps
+        if periods - 1 in dropped:
+            raise ValueError("an interval whose last dump is dropped gives no update item")
+        loads = self.pending is not None and missed < periods
+        load_at = (missed + 1) * SUB_STEPS if loads else steps + 1
+        if self.pending is not None and not loads:
+            self.carry += self.pending[1]
+            self.pending = None
         noise, bits = self.draws(steps, dt)
 
         # truth at every sub-step edge
@@ -192,16 +187,22 @@ class Truth:
         tau[1:] = tau[0] + np.cumsum(beta * move + noise[:, 0])
 
         # NCO before and after the load of each edge
-        dphase, dfreq = (self.pending[0], self.pending[1] + self.carry) if loads else (0.0, 0.0)
+        dphase, dfreq = 0.0, 0.0
+        if loads and load_at < steps:
+            dphase = self.pending[0] if missed == 0 else 0.0
+            dfreq = self.pending[1] + self.carry
         nco_freq = self.nco[2] + np.where(np.arange(steps) >= load_at, dfreq, 0.0)
         advance = np.concatenate(([0.0], np.cumsum(nco_freq * dt)))
         nco_phase = self.nco[1] + advance
         nco_code = self.nco[0] + beta * advance
         edge = np.arange(steps + 1)
-        phase_after = nco_phase + np.where(edge >= load_at, dphase, 0.0) if loads else nco_phase
-        phase_before = nco_phase + np.where(edge > load_at, dphase, 0.0) if loads else nco_phase
+        phase_after = nco_phase + np.where(edge >= load_at, dphase, 0.0)
+        phase_before = nco_phase + np.where(edge > load_at, dphase, 0.0)
 
-        # correlation at the middle of every sub-step
+        # correlation at the middle of every sub-step that a delivered dump holds
+        kept = np.ones(steps, dtype=bool)
+        for period in dropped:
+            kept[period * SUB_STEPS:(period + 1) * SUB_STEPS] = False
         mid_tau = ((tau[:-1] - nco_code[:-1]) + (tau[1:] - nco_code[1:])) / 2
         mid_phi = ((phi[:-1] - phase_after[:-1]) + (phi[1:] - phase_before[1:])) / 2
         rot_i = self.amp * bits * np.cos(2 * math.pi * mid_phi)
@@ -209,19 +210,26 @@ class Truth:
         acc = np.zeros(6)
         for tap, offset in enumerate((-sc.spacing, 0.0, sc.spacing)):
             shape = correlation_values(sc.shape, mid_tau - offset)
-            acc[2 * tap] = np.sum(shape * rot_i)
-            acc[2 * tap + 1] = np.sum(shape * rot_q)
+            acc[2 * tap] = np.sum((shape * rot_i)[kept])
+            acc[2 * tap + 1] = np.sum((shape * rot_q)[kept])
 
         self.state = np.array([tau[-1], phi[-1], f[-1], a[-1]])
         self.nco = np.array([nco_code[-1], phase_before[-1], nco_freq[-1]])
-        if loads:
+        if loads and load_at < steps:
             self.pending = None
             self.carry = 0.0
-        elif self.pending is not None:
-            self.load()
-        z = acc / steps
-        z += self.rng.standard_normal(6) * SAMPLE_SIGMA / math.sqrt(samples)
-        return [int(round(v * samples)) for v in z]
+        elif loads:
+            self.load(with_phase=missed == 0)
+
+        # each period holds its share of the samples, the last one the remainder
+        share = samples // periods
+        kept_samples = samples - share * len(dropped)
+        z = acc / int(kept.sum())
+        z += self.rng.standard_normal(6) * SAMPLE_SIGMA / math.sqrt(kept_samples)
+        sums = [int(round(v * kept_samples)) for v in z]
+        report = kf.LoadReport(loads and missed == 0, loads,
+                               min(periods - 1 - missed, 127) if loads else 0)
+        return sums, kept_samples, periods - len(dropped), report
 
 
 def correlation_values(shape, u):
@@ -281,7 +289,7 @@ class Vectors:
         self.stim.append(f"S {channel:x}")
         self.restart.add(channel)
 
-    def item(self, channel, gen, sums, samples, periods, start=0, reload=0, loaded=1):
+    def item(self, channel, gen, sums, samples, periods, start=0, reload=0, report=None):
         prm = kf.param_values(self.banks[(channel, gen)])
         first = channel not in self.filters
         new_gen = not first and reload and gen != self.last_gen[channel]
@@ -289,10 +297,11 @@ class Vectors:
         self.restart.discard(channel)
         self.last_gen[channel] = gen
         model = self.filters.setdefault(channel, kf.ChannelFilter())
+        report = report or kf.on_time(periods)
         # the previous item of the channel, when its frequency step is carried into this one
-        carry_from = self.last_index[channel] if not (begin or loaded or periods > 1) else NO_ITEM
-        result = model.update(prm, sums, samples, periods, begin, step_loaded=bool(loaded))
-        bounds = self.twin_bounds(channel, result, prm, sums, samples, periods, begin, loaded)
+        carry_from = self.last_index[channel] if not (begin or report.set_loaded) else NO_ITEM
+        result = model.update(prm, sums, samples, periods, begin, report)
+        bounds = self.twin_bounds(channel, result, prm, sums, samples, periods, begin, report)
         self.epoch += samples
         index = self.items
         self.items += 1
@@ -305,7 +314,8 @@ class Vectors:
             self.events.append(f"V {channel:x} {result.fail_run:x} {self.epoch:x}")
         text = " ".join(f"{s & ((1 << 40) - 1):x}" for s in sums)
         self.stim.append(f"I {index:x} {channel:x} {gen:x} {start:x} {reload:x} {samples:x} "
-                         f"{periods:x} {self.epoch:x} {text} {loaded:x}")
+                         f"{periods:x} {self.epoch:x} {text} {int(report.step_loaded):x} "
+                         f"{int(report.set_loaded):x} {report.load_age:x}")
         t = samples * prm[kf.TS]
         tol = tolerances(prm, t, result, self.step_units, bounds)
         state = " ".join(f"{double_bits(v):x}" for v in result.state)
@@ -318,7 +328,7 @@ class Vectors:
             f"{double_bits(prm[kf.TS]):x} {carry_from:x} {state} {diag} {tols}")
         return index, result
 
-    def twin_bounds(self, channel, result, prm, sums, samples, periods, begin, loaded):
+    def twin_bounds(self, channel, result, prm, sums, samples, periods, begin, report):
         """Step bounds that follow from the stated approximation errors.
 
         Each twin is the model with one approximation biased by its stated error, one way or the
@@ -337,7 +347,7 @@ class Vectors:
         deviation = np.zeros((len(APPROX_ERRORS), 2))
         for number, twin in enumerate(self.twins[channel]):
             with np.errstate(invalid="ignore", over="ignore"):
-                other = twin.update(prm, sums, samples, periods, begin, step_loaded=bool(loaded))
+                other = twin.update(prm, sums, samples, periods, begin, report)
             position = number // 2
             deviation[position, 0] = max(deviation[position, 0], abs(other.phase_step - result.phase_step))
             deviation[position, 1] = max(deviation[position, 1], abs(other.freq_step - result.freq_step))
@@ -400,26 +410,26 @@ class Channel:
         self.count = 0
         self.phase_errors = []
 
-    def next_sums(self, periods=None):
-        periods = periods or self.sc.periods
+    def next_sums(self, missed=0, dropped=()):
+        periods = self.sc.periods
         samples = self.sc.period_samples * periods + int(self.rng.integers(-1, 2))
-        return self.truth.interval(samples, periods), samples, periods
+        return self.truth.interval(samples, periods, missed, dropped)
 
     def close(self, result):
         self.truth.pending = (result.phase_step * 2.0 ** -32, result.freq_step * 2.0 ** -48 / TS)
         error = self.truth.errors()[1] - result.state[kf.PHASE]
         self.phase_errors.append(error)
 
-    def update(self, start=None, reload=0, sums=None, corrupt=None, loaded=1):
+    def update(self, start=None, reload=0, sums=None, corrupt=None, missed=0, dropped=()):
         """One item. sums replaces the true sums, corrupt replaces some of them by tap index.
-        loaded clear makes the last set miss its load epoch in this item's interval."""
+        missed is the number of the interval's first epochs at which the lane loads no set, and
+        dropped holds the periods whose dumps are dropped."""
         start = int(self.count == 0) if start is None else start
-        self.truth.missed = not loaded
-        clean, samples, periods = self.next_sums()
+        clean, samples, periods, report = self.next_sums(missed, dropped)
         if corrupt:
             sums = [corrupt.get(k, value) for k, value in enumerate(clean)]
         index, result = self.v.item(self.channel, self.gen, sums or clean, samples, periods,
-                                    start=start, reload=reload, loaded=loaded)
+                                    start=start, reload=reload, report=report)
         self.close(result)
         self.count += 1
         return index, result
@@ -444,14 +454,20 @@ def check_diagonal(v, result):
 
 
 def scenario_accuracy(v, rng):
+    """1 ms with the VCTCXO and the tactical IMU on channel 0, and on channel 1 the grid's 100 ms
+    pairing with the OCXO and the MEMS IMU, which runs beside it on its own thread and stream."""
     sc = Scenario()
     v.params(0, 0, bank_values(sc))
+    slow = grid_scenario(100, "OCXO", 0.2)
+    v.params(1, 0, bank_values(slow))
     v.reg_write(0x00C, 0)
     ch = Channel(v, 0, sc, rng)
+    other = Channel(v, 1, slow, np.random.default_rng([v.seed, 1]))
     for _ in range(1000):
+        other.update()
         _, result = ch.update()
         check_diagonal(v, result)
-    summary(v, [ch])
+    summary(v, [ch, other])
 
 
 def scenario_intervals(v, rng):
@@ -506,8 +522,9 @@ def replay(v, channels, indices, sent, alone):
             words = line.split()
             sums = [int(w, 16) for w in words[9:15]]
             sums = [s - (1 << 40) if s >> 39 else s for s in sums]
+            report = kf.LoadReport(*(int(word, 16) for word in words[15:18]))
             index, _ = v.item(channel, int(words[3], 16), sums, int(words[6], 16), int(words[7], 16),
-                              start=int(words[4], 16), loaded=int(words[15], 16))
+                              start=int(words[4], 16), report=report)
             v.same(indices[channel][position[channel]], index)
             position[channel] += 1
         v.barrier()
@@ -601,9 +618,9 @@ def scenario_reload(v, rng):
             + [(1, 1, 0)] * 10 + [(1, 0, 1)] + [(1, 0, 0)] * 9 + [(0, 1, 0)] * 10)
     for gen, reload, start in plan:
         for ch in channels:
-            loaded = int(gen == ch.gen)
+            missed = int(gen != ch.gen)
             ch.gen = gen
-            ch.update(start=start or int(ch.count == 0), reload=reload, loaded=loaded)
+            ch.update(start=start or int(ch.count == 0), reload=reload, missed=missed)
     summary(v, channels)
 
 
@@ -654,7 +671,7 @@ def missed_run(v, rng, periods, misses, flip=False):
             missed = ch.channel == 0 and step in misses
             if missed and flip and step == misses[0]:
                 ch.gen = 1
-            ch.update(loaded=int(not missed))
+            ch.update(missed=int(missed))
     summary(v, channels)
 
 
@@ -693,8 +710,88 @@ def scenario_period_flip(v, rng):
                 ch.gen ^= 1
                 millis, ch.sc.periods = plans[ch.channel][ch.gen]
                 ch.sc.period_samples = millis * SAMPLES_PER_PERIOD
-            ch.update(loaded=int(not flip))
+            ch.update(missed=int(flip))
     summary(v, channels)
+
+
+def planned_run(v, rng, plans, updates):
+    """Channels with their own code periods per interval, each with a plan of the items whose
+    sets miss epochs or whose dumps are dropped, item to (missed epochs, dropped periods). The
+    channels without a plan load every set, as references."""
+    channels = []
+    for channel, (periods, _) in enumerate(plans):
+        sc = Scenario(periods=periods, freq0=10.0 / periods, data=int(periods < 20),
+                      clock=OCXO if periods > 1 else VCTCXO, cn0=45.0 if periods < 20 else 38.0)
+        v.params(channel, 0, bank_values(sc))
+        channels.append(Channel(v, channel, sc, rng))
+    for step in range(updates):
+        for ch, (_, plan) in zip(channels, plans):
+            missed, dropped = plan.get(step, (0, ()))
+            ch.update(missed=missed, dropped=dropped)
+    summary(v, channels)
+
+
+def scenario_drop_first(v, rng):
+    """First dumps of intervals dropped during the pull-in, once alone and twice in a row, with
+    the set loaded at the dropped epoch. Channel 0 also has a dropped middle dump, and a dropped
+    first dump whose set was late, so that the next set is missing too."""
+    planned_run(v, rng, [
+        (4, {2: (0, (0,)), 5: (0, (0,)), 6: (0, (0,)), 9: (0, (1,)), 12: (2, (0,))}),
+        (20, {2: (0, (0,)), 3: (0, (0,)), 7: (0, (0,))}),
+        (2, {2: (0, (0,)), 3: (0, (0,))}),
+        (4, {}),
+    ], 24)
+
+
+def scenario_late_sets(v, rng):
+    """Two and three late sets in a row above one code period per interval. At four periods the
+    first load is at the third or the last epoch, at two and three periods no set is loaded, and
+    the frequency steps wait for the next interval."""
+    planned_run(v, rng, [
+        (4, {2: (2, ()), 3: (3, ()), 7: (2, ()), 8: (2, ()), 12: (3, ())}),
+        (2, {2: (2, ()), 3: (2, ()), 7: (1, ())}),
+        (3, {2: (3, ()), 5: (2, ())}),
+        (20, {2: (2, ()), 3: (3, ())}),
+        (4, {}),
+    ], 24)
+
+
+# ACCURACY GRID
+# Every pairing of interval, clock and IMU density of the reference, section "Simulation Tests",
+# on one thread each. The 1 ms channels track a data channel at 45 dB-Hz as kf_filter_accuracy,
+# and the longer ones a pilot channel.
+GRID_INTERVALS = (1, 20, 40, 60, 80, 100)
+GRID_CLOCKS = {"VCTCXO": VCTCXO, "OCXO": OCXO}
+GRID_DENSITIES = (0.05, 0.2)
+
+
+def grid_pairings(intervals=GRID_INTERVALS):
+    return [(millis, clock, accel) for millis in intervals for clock in GRID_CLOCKS
+            for accel in GRID_DENSITIES]
+
+
+def grid_scenario(millis, clock, accel):
+    if millis == 1:
+        return Scenario(clock=GRID_CLOCKS[clock], accel=accel)
+    return Scenario(cn0=GRID_CN0, periods=millis, clock=GRID_CLOCKS[clock], accel=accel,
+                    freq0=0.5, data=0)
+
+
+def grid_run(v, rng, pairings, updates):
+    channels = []
+    for channel, (millis, clock, accel) in enumerate(pairings):
+        sc = grid_scenario(millis, clock, accel)
+        v.params(channel, 0, bank_values(sc))
+        channels.append(Channel(v, channel, sc, np.random.default_rng([v.seed, channel])))
+        print(f"{v.name}: channel {channel} {millis} ms {clock} {accel * 100:.0f} cm/s2/rtHz")
+    for _ in range(updates):
+        for ch in channels:
+            ch.update()
+    summary(v, channels)
+
+
+def scenario_grid(v, rng):
+    grid_run(v, rng, grid_pairings(), 1000)
 
 
 # A NaN or an infinity planted in the covariance, the state or the bank, where the float64 model's
@@ -771,6 +868,9 @@ SCENARIOS = {
     "miss_twice": scenario_miss_twice,
     "period_flip": scenario_period_flip,
     "planted": scenario_planted,
+    "drop_first": scenario_drop_first,
+    "late_sets": scenario_late_sets,
+    "grid": scenario_grid,
 }
 LATENCY_LIMITS = {"load": 600000}
 
@@ -787,6 +887,7 @@ def main():
     args = parser.parse_args()
     rng = np.random.default_rng(args.seed)
     v = Vectors(args.scenario, args.step_units, args.step_bound)
+    v.seed = args.seed
     SCENARIOS[args.scenario](v, rng)
     v.write(args.out, LATENCY_LIMITS.get(args.scenario, 0))
 
