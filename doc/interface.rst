@@ -545,7 +545,7 @@ and steps counters in this order:
    next dump's ``set_b`` flag tells which set was loaded. The dump of this epoch, which is taken
    before the load, reports it too: ``loaded`` is set when a set was loaded here, and ``stepped``
    when that set's phase step is not 0. A reload at a flip and the epoch of a stop load no set, so
-   both flags are then clear.
+   both flags are then clear. The slot also keeps the load report of its interval (below).
 #. If no such update is present, the words stay, the late counter increments and the next dump is
    flagged ``late``. The first epoch after a start or a flip expects no update and is not late. A
    pending update with another generation or an earlier target is discarded.
@@ -560,6 +560,30 @@ target epoch ``k + 1``.
 dropped, the slot's drop counter increments and the next dump that is delivered is flagged
 ``dropped``. A final dump is never dropped. If it finds the buffer full, the lane keeps it behind
 the buffered dump and delivers it after that dump, and the drop counter does not count it.
+
+*Load report.* Every dump carries the load report of its interval, which tells the channel filter
+when the NCO took the corrections of the last update (see "Channel filter"). An interval runs from
+the epoch after an ``interval_end`` dump, or after a start, to its own ``interval_end`` epoch. The
+report names the interval's first epoch at which a set was loaded, counting the epoch of the dump
+itself:
+
+.. list-table:: Load report (``load_report_t``, dump field ``load``)
+   :header-rows: 1
+
+   * - Field
+     - Meaning
+   * - ``valid``
+     - a set was loaded at an epoch of the interval, up to and including this dump's epoch
+   * - ``first``
+     - that load was at the epoch that ends period 0 of block 0, the interval's first epoch
+   * - ``seq``
+     - epoch number of that load
+
+The slot keeps the report beside its NCOs and clears it after every ``interval_end`` epoch and at
+a start. Later loads of the interval leave it unchanged. Because the report stands in the slot and
+not in a dump, a dropped dump loses nothing of it: every later dump of the interval repeats it,
+and the ``interval_end`` dump carries it whatever was dropped before. A reload at a flip and the
+epoch of a stop load no set and do not set the report.
 
 Corner cases:
 
@@ -663,14 +687,10 @@ drops a transfer because of backpressure.
      - ``rec_beat_t``
      - one stream per class, a record is 2 to 8 beats
 
-The item flag ``step_loaded`` tells the channel filter whether the lane applied the corrections
-that it subtracts. An update item's set is loaded at its load epoch, the epoch that closes the
-first code period of the next interval. The lane reports with the dump that ends at that epoch
-whether it loaded a set of the channel's generation there (dump flag ``loaded``), and extended
-integration copies that report from the first dump of an interval into the interval's update item.
-The flag is clear when the set was late, or was discarded because the channel flipped to a new
-generation. It is also clear when the first dump of the interval was dropped, because the report
-is then lost.
+Extended integration copies the load report of each ``interval_end`` dump into the interval's
+update item as ``step_loaded``, ``set_loaded`` and ``load_age`` (see "Extended integration"). The
+channel filter takes the corrections of an update as applied at the load that the report names,
+and as not applied when the report is not valid.
 
 Records
 -------

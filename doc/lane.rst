@@ -166,6 +166,15 @@ The pass of window ``W + 7`` (``W + 63`` for a memory code) starts the slot, so 
 holds the loaded NCOs when the start window is read. The lane keeps the low six bits of ``W`` per
 slot and compares them with each pass's window time, so the count needs no counter of its own.
 
+Load report
+-----------
+
+The interval's load report (``valid``, ``first``, ``seq``) is a field of the ring word. Stage 3
+puts it into the dump: the stored report when it is valid, and otherwise the load of this epoch,
+with ``first`` set when the ending period is period 0 of block 0. Stage 4 writes the same value
+back, and clears it at an ``interval_end`` epoch and at a start. The drop decision of stage 3 does
+not touch it, so the next dump of the interval carries what a dropped dump would have carried.
+
 Hand-over
 ---------
 

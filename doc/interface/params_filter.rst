@@ -126,12 +126,13 @@ State and units
 The state is ``x = [A, τ, φ, f, a]``: amplitude in normalized-sum units, code error in chips,
 carrier phase error in cycles, frequency error in Hz and frequency-rate error in Hz/s. Every error
 is the true value minus the NCO's. The covariance ``P`` is symmetric and only its upper triangle
-is kept. Each channel also keeps the corrections that its last update sent to the NCO (``Δφq``
-in cycles and ``Δfq`` in Hz), the time ``t1`` from its last interval end to their load epoch, the
-count of consecutive failed scalar updates and an isolation bit.
+is kept. Each channel also keeps the corrections that the NCO has still to take (``Δφq`` in
+cycles and ``Δfq`` in Hz), the count of consecutive failed scalar updates and an isolation bit.
+``Δφq`` is the last update's phase step, and ``Δfq`` its frequency step plus every earlier one
+that no load has taken yet.
 
 The filter starts from its bank (``x = [A_INIT, 0, 0, 0, 0]``, ``P`` diagonal from ``P0_*``,
-``Δφq = Δfq = t1 = 0``, count 0, not isolated) at an item that starts the channel, at the first
+``Δφq = Δfq = 0``, count 0, not isolated) at an item that starts the channel, at the first
 item the engine sees for the channel after reset, at the first item of a new generation when the
 commit set reload filter, and at the first item after a ``RESTART`` command for the channel.
 Otherwise it continues from the stored state. A ``RESTART`` that arrives while the channel's item
@@ -152,56 +153,60 @@ periods. ``T = n·TS`` and ``R = R20·0.02/T``.
    ``Qφφ = qb·T + qd·T³/3 + qa·T⁵/20``, ``Qφf = qd·T²/2 + qa·T⁴/8``, ``Qφa = qa·T³/6``,
    ``Qff = qd·T + qa·T³/3``, ``Qfa = qa·T²/2``, ``Qaa = qa·T``, ``Qττ = β²·Qφφ + qτ·T``,
    ``Qτφ = β·Qφφ``, ``Qτf = β·Qφf``, ``Qτa = β·Qφa``, ``QAA = qA·T`` and zero elsewhere.
-#. *Corrections of the last load epoch.* The predicted state then loses the corrections that the
-   NCO applied in this interval, a phase correction ``Δφs`` at ``t1`` after the last interval end
-   and a frequency correction ``Δfs`` at ``tf`` after it:
-   ``φ ← φ − Δφs − Δfs·(T − tf)``, ``f ← f − Δfs`` and ``τ ← τ − β·Δfs·(T − tf)``. The item flag
-   ``step_loaded`` (thread input word 9) says whether the last update's set was loaded at its load
-   epoch, and the corrections follow from it and from ``K``:
+#. *Corrections applied in the interval.* The predicted state then loses the corrections that the
+   NCO took in this interval, a phase correction ``Δφs`` and a frequency correction ``Δfs``, both
+   at ``tf`` after the last interval end:
+   ``φ ← φ − Δφs − Δfs·(T − tf)``, ``f ← f − Δfs`` and ``τ ← τ − β·Δfs·(T − tf)``. They follow
+   from the item's load report (thread input words 9 to 11), with
+   ``tf = max(0, T − load_age·T/K)``:
 
    .. list-table::
       :header-rows: 1
 
-      * - ``step_loaded``
-        - ``K``
+      * - ``set_loaded``
+        - ``step_loaded``
         - ``Δφs``
         - ``Δfs``
-        - ``tf``
         - ``Δfc``
       * - 1
-        - any
+        - 1
         - ``Δφq``
         - ``Δfq``
-        - ``t1``
         - 0
-      * - 0
-        - above 1
+      * - 1
+        - 0
         - 0
         - ``Δfq``
-        - ``2·T/K``
         - 0
       * - 0
-        - 1
         - 0
         - 0
-        - ``t1``
+        - 0
         - ``Δfq``
 
-   A phase step that was not loaded is lost. The frequency step is not, because every set carries
-   the composer's whole sum of filter frequency steps, so it reaches the NCO with the next set
-   that is loaded. Above ``K = 1`` that is the set of the epoch item of the missed load epoch,
-   which is assumed to be loaded one code period later, two periods of this item's code
-   (``2·T/K``) after the last interval end. At ``K = 1`` it is the set of this update, and ``Δfc``
-   carries the step into step 7. The first item of a new generation that keeps the filter has the
-   flag clear, because the lane discards the old generation's set. When the flip changes the code
-   period, ``t1`` still holds the old one, which is why ``tf`` is taken from the item. After a start
-   all three corrections are 0, whatever the flag. The code term assumes that the code NCO
-   follows the carrier correction (composer ``CTRL[0]`` set), which the host sets in Kalman mode.
-   The result is the predicted state ``x⁻``.
+   Every set carries the composer's whole sum of filter frequency steps, and every set that the
+   lane loads in this interval was composed from an item at or after the last update item. So the
+   first load of the interval gives the NCO all of ``Δfq``, and later loads of the interval give
+   it nothing more. Only the set composed from the last update item carries ``Δφq``, and the lane
+   loads that set only at the interval's first epoch, which ``step_loaded`` reports. A phase step
+   that missed that epoch is lost. A frequency step that no load of the interval took stays
+   pending as ``Δfc``, and step 7 adds it to the next correction.
+
+   Without dropped dumps ``tf`` is the load's time exactly. A dropped dump takes its period out of
+   the item's ``T`` and ``K``, and ``tf`` then keeps the load's distance to the interval end,
+   which the corrections of ``x⁻`` use, while the prediction over ``T`` misses the dropped period.
+   The clamp acts only when ``load_age`` exceeds ``K``, which only dropped dumps can cause.
+
+   After a start ``Δφq`` and ``Δfq`` are 0, so all three corrections are 0. The first item of a
+   new generation that keeps the filter has ``step_loaded`` clear, because a flip clears the
+   lane's pending update, and the frequency steps of the old generation reach the NCO with the
+   first set loaded in the new one. The code term assumes that the code NCO follows the carrier
+   correction (composer ``CTRL[0]`` set), which the host sets in Kalman mode. The result is the
+   predicted state ``x⁻``.
 #. *Measurement model at* ``x⁻``. The average phase and frequency errors over the interval include
    the corrections made inside it:
    ``φ̄ = φ − f·T/2 + a·T²/6 + (Δφs − Δfs·tf/2)·tf/T`` and ``f̄ = f − a·T/2 + Δfs·tf/T``.
-   ``Δφs`` is zero unless the flag is set, and ``tf`` is then ``t1``.
+   ``Δφs``, ``Δfs`` and ``tf`` are those of step 3.
    With ``y = π·f̄·T``, ``s = sin(y)/y`` (1 at ``y = 0``), ``c = cos 2πφ̄`` and ``d = sin 2πφ̄``,
    the predicted sums of tap ``k`` (offset ``Δk`` of 0 for P, ``E_OFFSET`` or ``L_OFFSET``) are
    ``hI = A·r·s·c`` and ``hQ = A·r·s·d`` with ``r = R(τ − Δk)``. ``R`` is ``max(0, 1 − |u|)``
@@ -236,7 +241,7 @@ periods. ``T = n·TS`` and ``R = R20·0.02/T``.
    units of 2^-48 cycle per sample, so that the carried step and this one together move the NCO by
    ``Δf``. Both products are binary32, so each step has at most 24 significant bits. ``Δφq`` and
    ``Δfq`` are the corrections that the next load epoch applies, ``phase_step·2^-32`` and
-   ``freq_step·2^-48/TS + Δfc``. They are kept with ``t1`` for the next update. An isolated
+   ``freq_step·2^-48/TS + Δfc``. They are kept for the next update. An isolated
    channel's steps, ``Δφq`` and ``Δfq`` are 0.
 
 The float64 reference model forms its own steps by the same rule, with float64 products. The
@@ -328,6 +333,6 @@ is free. Every update costs the same number of cycles, ``16·L + 32``, where ``L
 the microprogram in issue slots (at most 2,048), so results leave in the order the items came in.
 With at most ``N`` channels in Kalman mode, an item accepted by the engine gives its result after
 at most ``⌈N/16⌉·(16·L + 32)`` cycles while the composer takes results without delay. The filter
-program takes ``L`` = 1,059 slots, so an update costs 16,976 cycles, and with 128 channels in
-Kalman mode a result comes at most 135,808 cycles after its item. The microprogram is described
+program takes ``L`` = 1,052 slots, so an update costs 16,864 cycles, and with 128 channels in
+Kalman mode a result comes at most 134,912 cycles after its item. The microprogram is described
 in ``doc/kalman.rst``.

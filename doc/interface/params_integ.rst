@@ -52,9 +52,8 @@ for the FLL sums) and reports whether it clamped. Let ``s`` be the dump's second
    and ``frame.block`` are both 0. Both open when the dump has the ``start`` flag, or when its
    ``gen`` differs from the ``gen`` of the channel's previous dump. An opening block sum is zero.
    An opening interval clears the interval sums, the FLL sums, the sample and period counts and
-   the saturation flag, and stores the dump's ``loaded`` flag as the interval's step report. A
-   channel's first dump after reset opens both, because the stored state is not valid until it
-   is written.
+   the saturation flag. A channel's first dump after reset opens both, because the stored state
+   is not valid until it is written.
 #. *Block sum.* ``b ← sat(b + w)`` for each of the twelve sums.
 #. *Block close.* When the dump has ``block_end`` or ``interval_end``, ``i ← sat(i + b)`` for each
    of the twelve sums, with the ``b`` of step 3, and the stored block sum becomes zero. On a data
@@ -110,11 +109,29 @@ for the FLL sums) and reports whether it clamped. Let ``s`` be the dump's second
    than the code period of slack in the dump buffers.
 #. *Interval end.* When the dump has ``interval_end``, the item is an update item with the
    interval sums (sign-extended to ``BSUM_W``), the FLL sums, the counts, the saturation flag and
-   the step report as ``step_loaded``. The stored interval sums, FLL sums, counts, flag and report
-   then become zero, so an interval whose first dump was dropped reports no load.
+   the fields of the dump's load report ``r`` below. The stored interval sums, FLL sums, counts
+   and flag then become zero.
+
+   .. list-table::
+      :header-rows: 1
+
+      * - Item field
+        - Value
+      * - ``step_loaded``
+        - ``r.valid`` and ``r.first``
+      * - ``set_loaded``
+        - ``r.valid``
+      * - ``load_age``
+        - ``seq − r.seq`` modulo 2^16, clamped to 127, when ``r.valid`` is set, else 0
+
+   ``load_age`` is the number of code periods from the interval's first load to its end, 0 when
+   the first load was at the ``interval_end`` epoch itself. The item takes the report from the
+   ``interval_end`` dump alone. The lane repeats the report in every dump of the interval, so a
+   dropped dump before the interval end changes none of the three fields.
 
 Every dump that is not an interval end gives an epoch item. Its ``sums``, ``fll_cross``,
-``fll_dot``, ``samples`` and ``periods`` are zero and its ``sum_sat`` and ``step_loaded`` are 0.
+``fll_dot``, ``samples``, ``periods`` and ``load_age`` are zero and its ``sum_sat``,
+``step_loaded`` and ``set_loaded`` are 0.
 Both kinds copy ``channel``, ``gen``, ``flags`` (as ``dflags``), ``seq``, ``epoch_time``, ``frame``, ``car_freq``,
 ``code_rate``, ``car_phase`` and ``code_frac`` from the dump. ``sched_late`` and ``sched_dropped``
 are 0, and ``hypothesis`` and ``negated`` are 0 except on data-channel update items. Items leave in

@@ -109,7 +109,7 @@ scalar update items queued behind them. With ``L`` the microprogram length and `
 Kalman mode, every update item, scalar or Kalman, reaches the composer at most ``16·N + 1`` cycles
 after it is queued, plus the loop unit's latency, plus ``⌈K/16⌉·(16·L + 32)`` cycles of the
 engine, while the composer takes every result at once. With 128 channels, all in Kalman mode,
-and the filter program's ``L`` of 1,059, that is about 138,000 cycles, well inside a 1 ms code
+and the filter program's ``L`` of 1,052, that is about 137,000 cycles, well inside a 1 ms code
 period of 600,000 cycles.
 
 .. list-table:: Scheduler registers (window ``0x6000``)
