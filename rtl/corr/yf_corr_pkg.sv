@@ -55,6 +55,7 @@ package yf_corr_pkg;
     logic set_b;
     logic sat;
     logic drop_pending;
+    load_report_t load;  // first load of the interval so far
     // carrier NCO
     logic [63:0] phase;
     logic [31:0] freq;

@@ -94,11 +94,19 @@ package yf_pkg;
     logic [31:0] phase_step;  // carrier phase step at the load, 2^-32 cycle
   } nco_words_t;
 
+  // LOAD REPORT, the interval's first load, repeated in every dump of the interval
+  typedef struct packed {
+    logic valid;  // a set was loaded at an epoch of the interval, this dump's included
+    logic first;  // that load was at the interval's first epoch
+    seq_t seq;  // epoch of that load
+  } load_report_t;
+
   // DUMP (lane to extended integration)
   typedef struct packed {
     ch_t channel;
     logic gen;
     dump_flags_t flags;
+    load_report_t load;
     seq_t seq;  // epoch that ends this period
     rx_time_t epoch_time;  // window of the first sample after the epoch
     logic [NSAMP_W-1:0] samples;
@@ -117,7 +125,8 @@ package yf_pkg;
   } item_kind_e;
 
   typedef struct packed {
-    logic step_loaded;  // the previous update's set was loaded at its load epoch
+    logic step_loaded;  // the interval's first load was at its first epoch
+    logic set_loaded;  // a set was loaded in the interval
     logic sum_sat;  // block or interval sum saturated
     logic sched_late;  // waited behind the channel's previous item
     logic sched_dropped;  // later items of this channel were merged into this one
@@ -140,6 +149,7 @@ package yf_pkg;
     logic [31:0] code_frac;
     logic [ISAMP_W-1:0] samples;  // samples in the interval
     logic [6:0] periods;  // code periods in the interval
+    logic [6:0] load_age;  // code periods from the interval's first load to its end
     cplx_bsum_t [NUM_CORR-1:0] sums;  // interval sums, zero on epoch items
     logic signed [BSUM_W-1:0] fll_cross;  // FLL cross-product sum
     logic signed [BSUM_W-1:0] fll_dot;  // FLL dot-product sum
