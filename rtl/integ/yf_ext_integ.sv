@@ -35,6 +35,7 @@ module yf_ext_integ
   localparam int unsigned REC_W = RAW_BEATS * AXI_DATA_W;
   localparam int unsigned SAMPLES_MAX = (1 << ISAMP_W) - 1;
   localparam int unsigned PERIODS_MAX = (1 << COUNT_PERIODS_W) - 1;
+  localparam int unsigned LOAD_AGE_MAX = (1 << LOAD_AGE_W) - 1;
 
   typedef logic signed [SUM_WIDTH-1:0] sum_t;
   typedef logic signed [WIPE_WIDTH-1:0] wipe_t;
@@ -50,7 +51,6 @@ module yf_ext_integ
     logic [COUNT_PERIODS_W-1:0]  periods;
     logic [CLOSED_W-1:0]         closed;  // data-channel blocks kept apart, at most MAX_M - 1
     logic                        sat;
-    logic                        loaded;  // the interval's first dump saw its epoch load a set
     prompt_t                     prev_i;
     prompt_t                     prev_q;
     logic                        prev_gen;
@@ -240,7 +240,6 @@ module yf_ext_integ
       s1_state.samples  = '0;
       s1_state.periods  = '0;
       s1_state.sat      = 1'b0;
-      s1_state.loaded   = s1_dump_r.flags.loaded;
     end
 
     for (int k = 0; k < NUM_SUMS; k++) begin
@@ -272,6 +271,7 @@ module yf_ext_integ
         channel: s1_dump_r.channel,
         gen: s1_dump_r.gen,
         flags: s1_dump_r.flags,
+        load: s1_dump_r.load,
         seq: s1_dump_r.seq,
         epoch_time: s1_dump_r.epoch_time,
         samples: s1_dump_r.samples,
@@ -504,6 +504,14 @@ module yf_ext_integ
 
   assign interval_end = s6_dump_r.flags.interval_end;
 
+  // The lane keeps the report within the interval, so the clamp acts only on a bad report.
+  seq_t                  load_distance;
+  logic [LOAD_AGE_W-1:0] load_age;
+
+  assign load_distance = s6_dump_r.seq - s6_dump_r.load.seq;
+  assign load_age = (load_distance > seq_t'(LOAD_AGE_MAX)) ? LOAD_AGE_W'(LOAD_AGE_MAX) :
+      load_distance[LOAD_AGE_W-1:0];
+
   // The period's sample count has been added in stage 3.
   logic unused_samples;
   assign unused_samples = ^s6_dump_r.samples;
@@ -519,7 +527,6 @@ module yf_ext_integ
       state_wr.periods  = '0;
       state_wr.closed   = '0;
       state_wr.sat      = 1'b0;
-      state_wr.loaded   = 1'b0;
     end
 
     item            = '0;
@@ -536,7 +543,9 @@ module yf_ext_integ
     item.code_frac  = s6_dump_r.code_frac;
     if (interval_end) begin
       item.iflags.sum_sat = s6_sat_r;
-      item.iflags.step_loaded = s6_state_r.loaded;
+      item.iflags.step_loaded = s6_dump_r.load.valid && s6_dump_r.load.first;
+      item.iflags.set_loaded = s6_dump_r.load.valid;
+      item.load_age       = s6_dump_r.load.valid ? load_age : '0;
       item.samples        = s6_state_r.samples;
       item.periods        = s6_state_r.periods;
       item.fll_cross      = s6_state_r.fll_cross;

@@ -15,6 +15,7 @@ package yf_integ_pkg;
   localparam int unsigned SEC_INDEX_W = 7;
   localparam int unsigned PROMPT_W = 16;  // scaled prompt for the FLL products
   localparam int unsigned COUNT_PERIODS_W = 7;
+  localparam int unsigned LOAD_AGE_W = 7;
   localparam int unsigned CLOSED_W = 3;  // blocks closed in a data-channel interval
 
   // INTEG_CTRL FIELDS
@@ -37,6 +38,7 @@ package yf_integ_pkg;
     ch_t                 channel;
     logic                gen;
     dump_flags_t         flags;
+    load_report_t        load;
     seq_t                seq;
     rx_time_t            epoch_time;
     logic [NSAMP_W-1:0]  samples;
