@@ -36,7 +36,7 @@ module yf_kf_engine
   localparam int unsigned STATE_WORD_W = $clog2(STATE_WORDS);
   localparam int unsigned BANK_DEPTH = 2 * NUM_CHANNELS * PRM_WORDS;
   localparam int unsigned STATE_DEPTH = NUM_CHANNELS * STATE_WORDS;
-  localparam int unsigned INPUT_WORDS = IN_LOADED + 1;
+  localparam int unsigned INPUT_WORDS = IN_LOAD_AGE + 1;
   localparam int unsigned EX_STAGE = 3;  // issue to operand registers
   localparam int unsigned DIV_WB = WB_LATENCY + THREADS * DIV_TURNS;
   localparam int unsigned DIV_HOLD = DIV_WB - 1 - EX_STAGE - DIV_LATENCY;
@@ -110,6 +110,8 @@ module yf_kf_engine
   logic [6:0]                 in_periods_r;
   logic                       in_reload_r;
   logic                       in_loaded_r;
+  logic                       in_set_loaded_r;
+  logic [6:0]                 in_load_age_r;
   logic                       in_last;
   logic signed [BSUM_W-1:0]   in_value;
   logic                       conv_valid;
@@ -196,7 +198,7 @@ module yf_kf_engine
         skip_r[alloc_thread] <= '0;
       end
 
-      if (conv_valid && conv_tag[IN_WORD_W-1:0] == IN_WORD_W'(IN_LOADED)) begin
+      if (conv_valid && conv_tag[IN_WORD_W-1:0] == IN_WORD_W'(INPUT_WORDS - 1)) begin
         run_r[conv_tag[THREAD_W+IN_WORD_W-1:IN_WORD_W]] <= 1'b1;
       end
 
@@ -237,7 +239,7 @@ module yf_kf_engine
   end
 
   // INPUT STAGE
-  // The lowest free thread takes the item. The item's ten input words go
+  // The lowest free thread takes the item. The item's twelve input words go
   // through the converter one per cycle, and the last word starts the thread.
   always_comb begin
     alloc_thread = '0;
@@ -297,6 +299,8 @@ module yf_kf_engine
       in_periods_r <= i_item.periods;
       in_reload_r  <= item_reload;
       in_loaded_r  <= i_item.iflags.step_loaded;
+      in_set_loaded_r <= i_item.iflags.set_loaded;
+      in_load_age_r <= i_item.load_age;
     end
   end
 
@@ -306,6 +310,8 @@ module yf_kf_engine
       4'(IN_PERIODS): in_value = BSUM_W'(in_periods_r);
       4'(IN_RELOAD):  in_value = BSUM_W'(in_reload_r);
       4'(IN_LOADED):  in_value = BSUM_W'(in_loaded_r);
+      4'(IN_SET_LOADED): in_value = BSUM_W'(in_set_loaded_r);
+      4'(IN_LOAD_AGE): in_value = BSUM_W'(in_load_age_r);
       default:        in_value = in_sums_r[in_count_r < 4'(IN_SAMPLES) ? in_count_r[2:0] - 3'(IN_SUM_EI) : 3'd0];
     endcase
   end

@@ -44,7 +44,9 @@ package yf_kf_pkg;
   localparam int unsigned IN_SAMPLES = 6;
   localparam int unsigned IN_PERIODS = 7;
   localparam int unsigned IN_RELOAD = 8;  // 1.0 when the filter starts from its bank
-  localparam int unsigned IN_LOADED = 9;  // 1.0 when the last update's set was loaded at its load epoch
+  localparam int unsigned IN_LOADED = 9;  // 1.0 when the interval's first load was at its first epoch
+  localparam int unsigned IN_SET_LOADED = 10;  // 1.0 when a set was loaded in the interval
+  localparam int unsigned IN_LOAD_AGE = 11;  // code periods from the interval's first load to its end
 
   // RESULT WORDS
   localparam int unsigned OUT_PHASE_STEP = 0;  // int32, 2^-32 cycle
