@@ -357,16 +357,33 @@ def check_step_loaded():
               f"{len(dumps)} epochs and their phase steps")
     check(flip_seq.get(2) is not None, "slot 2 flips")
 
-    # slot 1 has intervals of four dumps, the first with seq 4j + 1
+    # Slot 1 has intervals of four dumps, the first with seq 4j + 1. Every dump repeats the
+    # interval's first load up to its own epoch, and the update item takes the last dump's.
+    def first_load(seq):
+        begin = seq - (seq - 1) % 4
+        for epoch in range(begin, seq + 1):
+            if epoch > 1 and any((gen, epoch) in written[1] for gen in (0, 1)):
+                return (True, epoch == begin, epoch)
+        return (False, False, 0)
+
+    dumps = [dump for dump in run.dumps if dump.slot == 1]
+    reports = [getattr(dump, "load", None) for dump in dumps]
+    expected = [first_load(dump.seq) for dump in dumps]
+    check(reports == expected, f"slot 1 dumps repeat the interval's first load ({len(dumps)} dumps)")
     unit = integ.Integ(24, 8)
-    items = [unit.dump(dump.slot, dump) for dump in run.dumps if dump.slot == 1]
+    items = [unit.dump(dump.slot, dump) for dump in dumps]
     updates = [item for item in items if item.kind == 1]
-    expected = [item.seq - 3 > 1 and (item.gen, item.seq - 3) in written[1] for item in updates]
-    seen = [getattr(item, "step_loaded", None) for item in updates]
-    check(len(updates) > 8 and seen == expected and not all(expected),
-          f"update items carry the first dump's load report over {len(updates)} intervals")
-    epochs = [getattr(item, "step_loaded", None) for item in items if item.kind == 0]
-    check(epochs and not any(epochs), "epoch items carry no load report")
+    fields = [(getattr(item, "step_loaded", None), getattr(item, "set_loaded", None),
+               getattr(item, "load_age", None)) for item in updates]
+    expected = []
+    for item in updates:
+        valid, first, seq = first_load(item.seq)
+        expected.append((valid and first, valid, item.seq - seq if valid else 0))
+    check(len(updates) > 8 and fields == expected and not all(flags[0] for flags in expected)
+          and any(flags[1] and not flags[0] for flags in expected),
+          f"update items carry the interval-end dump's load report over {len(updates)} intervals")
+    epochs = [(item.step_loaded, item.set_loaded, item.load_age) for item in items if item.kind == 0]
+    check(epochs and not any(any(flags) for flags in epochs), "epoch items carry no load report")
 
 
 def check_memory_start():
@@ -413,11 +430,11 @@ def filter_bank(changes=None):
     return kalman.param_values(kalman.param_words(values))
 
 
-def stored_filter(x, dphase, dfreq, t1):
+def stored_filter(x, dphase, dfreq):
     model = kalman.ChannelFilter()
     model.x = np.array(x, dtype=np.float64)
     model.p = np.diag([0.01, 0.01, 0.01, 4.0, 1.0])
-    model.dphase, model.dfreq, model.t1 = dphase, dfreq, t1
+    model.dphase, model.dfreq = dphase, dfreq
     model.valid = True
     return model
 
@@ -439,31 +456,35 @@ def nearest(value):
 
 def check_filter_corrections():
     """With a gate of 0 every scalar update fails, so the result is the predicted state, and the
-    corrections that the update subtracts show directly. The rows of the step_loaded table are
-    worked out here from the stored corrections and K."""
+    corrections that the update subtracts show directly. Each row of the load-report table is
+    worked out here from the stored corrections, with the load time counted in code periods."""
     x = [0.5, 0.01, 0.1, 2.0, 0.5]
-    dphase, dfreq, t1 = 0.05, 3.0, 0.001
+    dphase, dfreq = 0.05, 3.0
     sums = [1000, -200, 3000, 400, 900, -100]
     prm = filter_bank()
+    period = 75000 * FILTER_TS
+    # name, (step_loaded, set_loaded, load_age), K, samples, phase, frequency, its time, carried
     cases = (
-        ("loaded, K = 4", True, 4, 300000, dphase, dfreq, t1, 0.0),
-        ("missed, K = 4", False, 4, 300000, 0.0, dfreq, None, 0.0),
-        ("missed, K = 1", False, 1, 75000, 0.0, 0.0, t1, dfreq),
-        ("loaded, K = 1", True, 1, 75000, dphase, dfreq, t1, 0.0),
+        ("first epoch, K = 4", (1, 1, 3), 4, 300000, dphase, dfreq, period, 0.0),
+        ("third epoch, K = 4", (0, 1, 1), 4, 300000, 0.0, dfreq, 3 * period, 0.0),
+        ("last epoch, K = 4", (0, 1, 0), 4, 300000, 0.0, dfreq, 4 * period, 0.0),
+        ("no load, K = 4", (0, 0, 0), 4, 300000, 0.0, 0.0, 0.0, dfreq),
+        ("first epoch, K = 1", (1, 1, 0), 1, 75000, dphase, dfreq, period, 0.0),
+        ("no load, K = 1", (0, 0, 0), 1, 75000, 0.0, 0.0, 0.0, dfreq),
+        ("first dump dropped, K = 4", (1, 1, 3), 3, 225000, dphase, dfreq, 0.0, 0.0),
+        ("age above K", (0, 1, 5), 3, 225000, 0.0, dfreq, 0.0, 0.0),
     )
-    for name, loaded, periods, samples, phase_applied, freq_applied, freq_time, carried in cases:
-        model = stored_filter(x, dphase, dfreq, t1)
+    for name, report, periods, samples, phase_applied, freq_applied, freq_time, carried in cases:
+        model = stored_filter(x, dphase, dfreq)
         t = samples * FILTER_TS
         try:
-            result = model.update(prm, sums, samples, periods, False, step_loaded=loaded)
-        except TypeError as error:
-            check(False, f"filter with step_loaded, {name}: {error}")
+            result = model.update(prm, sums, samples, periods, False, kalman.LoadReport(*report))
+        except (TypeError, AttributeError) as error:
+            check(False, f"filter load report, {name}: {error}")
             continue
-        if freq_time is None:
-            freq_time = 2.0 * t / periods  # two periods of the item's own code
         expected = predicted(x, t, phase_applied, freq_applied, freq_time)
         good = result.fail == 0x3F and np.allclose(result.state, expected, rtol=0, atol=1e-12)
-        check(good, f"filter with step_loaded, {name}: predicted state")
+        check(good, f"filter load report, {name}: predicted state")
 
         # step 7 from the predicted state, which no scalar update changed
         load_time = t / periods
@@ -473,18 +494,18 @@ def check_filter_corrections():
         freq_step = nearest((freq_error - carried) * FILTER_TS * 2.0 ** 48)
         kept = freq_step * 2.0 ** -48 / FILTER_TS + carried
         check(result.phase_step == phase_step and result.freq_step == freq_step
-              and abs(model.dfreq - kept) < 1e-9 and model.t1 == load_time,
-              f"filter with step_loaded, {name}: steps {phase_step} and {freq_step}")
+              and abs(model.dfreq - kept) < 1e-9,
+              f"filter load report, {name}: steps {phase_step} and {freq_step}")
 
-    # after a start every correction is zero whatever the flag
-    model = stored_filter(x, dphase, dfreq, t1)
+    # after a start every correction is zero whatever the report
+    model = stored_filter(x, dphase, dfreq)
     try:
-        result = model.update(prm, sums, 75000, 1, True, step_loaded=False)
+        result = model.update(prm, sums, 75000, 1, True, kalman.LoadReport(0, 0, 0))
         expected = predicted([0.5, 0, 0, 0, 0], 75000 * FILTER_TS, 0.0, 0.0, 0.0)
         check(np.allclose(result.state, expected, rtol=0, atol=1e-15),
-              "filter start ignores step_loaded")
-    except TypeError as error:
-        check(False, f"filter start ignores step_loaded: {error}")
+              "filter start ignores the load report")
+    except (TypeError, AttributeError) as error:
+        check(False, f"filter start ignores the load report: {error}")
 
 
 def check_filter_non_finite():
@@ -509,7 +530,7 @@ def check_filter_non_finite():
     }
     for name, (state, changes, poison) in cases.items():
         prm = filter_bank({kalman.GATE: 1e30, **changes})
-        model = stored_filter(state, 0.0, 0.0, 0.0)
+        model = stored_filter(state, 0.0, 0.0)
         if poison is not None:
             model.p[poison[0], poison[0]] = poison[1]
         before = model.p.tolist()
@@ -546,7 +567,7 @@ def integ_dump(seq, period, block, flags, prompt=(0, 0), samples=75000):
 
 
 def check_integ_rules():
-    """FLL pairs across a stepped load, the step report of dropped first dumps and the clamps of
+    """FLL pairs across a stepped load, the load fields of update items and the clamps of
     the transition search, each against sums worked out here from the dump values."""
     loaded = getattr(lane, "FLAG_LOADED", 0)
     stepped = getattr(lane, "FLAG_STEPPED", 0)
@@ -570,15 +591,25 @@ def check_integ_rules():
         good &= item.fll_cross == cross and item.fll_dot == dot
     check(good, "no FLL pair spans a load with a phase step")
 
-    # N = 2, M = 1: the second interval's first dump is dropped, so it reports no load
+    # N = 2, M = 1: the update item takes the interval-end dump's load report, also when the
+    # dump of the load was dropped, and counts the age from its own epoch
     unit = integ.Integ(24, 8)
-    sequence = [(1, 0, lane.FLAG_START | loaded), (2, 1, end), (3, 0, loaded), (4, 1, end),
-                (6, 1, end | lane.FLAG_DROPPED), (7, 0, loaded), (8, 1, end), (9, 0, 0),
-                (10, 1, end)]
-    items = [unit.dump(0, integ_dump(seq, period, 0, flags)) for seq, period, flags in sequence]
-    reports = [getattr(item, "step_loaded", None) for item in items if item.kind == 1]
-    check(reports == [True, True, False, True, False],
-          f"step reports of intervals with a dropped first dump ({reports})")
+    sequence = [(1, 0, lane.FLAG_START, (True, True, 1)), (2, 1, end, (True, True, 1)),
+                (3, 0, 0, (False, False, 0)), (4, 1, end, (True, False, 4)),
+                (6, 1, end | lane.FLAG_DROPPED, (True, True, 5)), (7, 0, 0, (True, True, 7)),
+                (8, 1, end, (True, True, 7)), (9, 0, 0, (False, False, 0)),
+                (10, 1, end, (False, False, 0)), (300, 1, end, (True, False, 100)),
+                (2, 1, end, (True, True, 0xFFFF))]
+    items = []
+    for seq, period, flags, report in sequence:
+        dump = integ_dump(seq, period, 0, flags)
+        dump.load = report
+        items.append(unit.dump(0, dump))
+    fields = [(getattr(item, "step_loaded", None), getattr(item, "set_loaded", None),
+               getattr(item, "load_age", None)) for item in items if item.kind == 1]
+    check(fields == [(True, True, 1), (False, True, 0), (True, True, 1), (True, True, 1),
+                     (False, False, 0), (False, True, 127), (True, True, 3)],
+          f"load fields of update items, with dropped dumps, a clamp and a wrap ({fields})")
 
     # data channel, M = 2, blocks of many periods at ACC_WIDTH 20 (sums of 27 bits)
     top = (1 << 19) - 1

@@ -143,7 +143,10 @@ KALMAN_WORDS = 0x16
 SHORT_CODE = 8  # shortest code that a flip switches from or to
 SHORT_MEMORY_FLIP = 22  # shortest code that flips to a memory code
 
-STEP_LOADED_WORD = 9  # thread input word of the step_loaded flag
+# thread input words of the load report
+STEP_LOADED_WORD = 9
+SET_LOADED_WORD = 10
+LOAD_AGE_WORD = 11
 ONE_F32 = 0x3F800000
 
 FILTER_PROGRAM = pathlib.Path(__file__).resolve().parents[3] / "rtl" / "kf" / "filter.kasm"
@@ -256,6 +259,8 @@ class FilterEngine:
             self.program = kf_isa.load(self.path)
         inputs = self.isa.input_words(item.sums[2:8], item.samples, item.periods, reload)
         inputs[STEP_LOADED_WORD] = ONE_F32 if item.step_loaded else 0
+        inputs[SET_LOADED_WORD] = ONE_F32 if item.set_loaded else 0
+        inputs[LOAD_AGE_WORD] = self.isa.f32_bits(item.load_age)
         prm = [bank_words.get(word, 0) for word in range(self.PRM_WORDS)]
         out, self.state[channel] = self.isa.run(self.program, inputs, prm, self.state[channel])
         fields = self.isa.result(out)

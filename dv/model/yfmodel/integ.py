@@ -1,10 +1,11 @@
 from dataclasses import dataclass, field
 
-from .lane import FLAG_BLOCK_END, FLAG_INTERVAL_END, FLAG_LOADED, FLAG_START, FLAG_STEPPED
+from .lane import FLAG_BLOCK_END, FLAG_INTERVAL_END, FLAG_START, FLAG_STEPPED
 
 BSUM_W = 40
 ISAMP_MAX = (1 << 24) - 1
 PERIODS_MAX = 127
+LOAD_AGE_MAX = 127
 
 
 def clamp(value, bits):
@@ -85,6 +86,8 @@ class Item:
     hypothesis: int = 0
     negated: bool = False
     step_loaded: bool = False
+    set_loaded: bool = False
+    load_age: int = 0
 
 
 @dataclass
@@ -98,7 +101,6 @@ class IntegState:
     samples: int = 0
     periods: int = 0
     sat: bool = False
-    loaded: bool = False  # step_loaded of the interval's first dump
     last_gen: int = None
     prev: tuple = None  # prompt I, prompt Q, gen, seq, long block closed, stepped
 
@@ -152,7 +154,6 @@ class Integ:
             state.cross = state.dot = 0
             state.samples = state.periods = 0
             state.sat = False
-            state.loaded = bool(dump.flags & FLAG_LOADED)
         state.last_gen = dump.gen
 
         # block sum
@@ -217,10 +218,12 @@ class Integ:
             item.fll_cross, item.fll_dot = state.cross, state.dot
             item.samples, item.periods = state.samples, state.periods
             item.sum_sat = state.sat
-            item.step_loaded = state.loaded
+            valid, first, seq = dump.load
+            item.step_loaded = bool(valid and first)
+            item.set_loaded = bool(valid)
+            item.load_age = min((dump.seq - seq) & 0xFFFF, LOAD_AGE_MAX) if valid else 0
             state.interval = [0] * 12
             state.cross = state.dot = 0
             state.samples = state.periods = 0
             state.sat = False
-            state.loaded = False
         return item

@@ -141,6 +141,7 @@ class Dump:
     car_phase: int
     code_frac: int
     sums: list  # VE, E, P, L, VL, noise as (i, q)
+    load: tuple = (False, False, 0)  # load report of the interval: valid, first, seq
 
     def line(self):
         sums = " ".join(f"{value & MASK32:08x}" for pair in self.sums for value in pair)
@@ -196,6 +197,7 @@ class Slot:
         self.flip = None
         self.epoch_due = None
         self.reported_load = 0
+        self.load_report = (False, False, 0)  # the interval's first load
 
     # COMMANDS
 
@@ -273,6 +275,7 @@ class Slot:
         self.pending = None
         self.commit = None
         self.flip = None
+        self.load_report = (False, False, 0)
         self._clear_period()
 
     def _clear_period(self):
@@ -492,6 +495,12 @@ class Slot:
         sums = [(self.acc[2 * tap], self.acc[2 * tap + 1]) for tap in range(6)]
         self.reported_load = self._load_flags()
         flags |= self.reported_load
+
+        # load report, kept in the slot and so repeated whether or not a dump is dropped
+        report = self.load_report
+        if not report[0] and self.reported_load & FLAG_LOADED:
+            report = (True, self.period == 0 and self.block == 0, self.seq)
+        self.load_report = (False, False, 0) if flags & FLAG_INTERVAL_END else report
         return Dump(
             slot=self.index,
             gen=self.gen,
@@ -507,6 +516,7 @@ class Slot:
             car_phase=self.phase,
             code_frac=self.frac,
             sums=sums,
+            load=report,
         )
 
 
