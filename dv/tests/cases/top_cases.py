@@ -1,6 +1,12 @@
 #!/usr/bin/env python3
+import numpy as np
 import top_scenarios as scenarios
 from top_scenarios import MS, START, Channel, Plan, block, codes, loop_bank, records, require
+from yfmodel import lane  # noqa: E402
+
+MASK32 = (1 << 32) - 1
+MASK64 = (1 << 64) - 1
+FLAG_DROPPED = lane.FLAG_DROPPED
 
 # DATA CHANNEL THROUGH THE TRANSITION SEARCH
 # A 128-chip cut of the PRN 4 code makes a code period 9,384 windows long. With N = 2 and M = 5
@@ -331,14 +337,17 @@ RESET_TESTS = {
 
 
 class HeldPlan(Plan):
-    """A plan whose model delays the sets of one channel that fall in a hold of the composer."""
+    """A plan whose model delays the sets of one channel that fall in a hold of the composer, and
+    drops the dumps that drops names by channel and epoch number."""
 
     hold = None  # (channel, first window, last window)
+    drops = frozenset()
 
     def model(self, num_lanes=2):
-        if self.hold is None:
+        if self.hold is None and not self.drops:
             return super().model(num_lanes)
-        channel, first, last = self.hold
+        channel, first, last = self.hold or (None, 0, -1)
+        drops = self.drops
 
         class HeldBlock(block.Block):
             def _push(self, window, kind, payload):
@@ -348,6 +357,22 @@ class HeldPlan(Plan):
                 if held and first <= window <= last:
                     window = last + 1
                 super()._push(window, kind, payload)
+
+            # A dropped dump gives no item and no record. The lane counts it and flags the next
+            # dump that it delivers, and its load report stays in the slot.
+            def _dump(self, lane_index, dump):
+                number = 8 * lane_index + dump.slot
+                flagged = self.__dict__.setdefault("drop_flag", set())
+                if (number, dump.seq) in drops:
+                    self.lanes[lane_index].slots[dump.slot].drop_count += 1
+                    self.epoch_windows.setdefault(number, []).append(dump.epoch_time)
+                    self.dumps.setdefault(number, []).append(dump)
+                    flagged.add(number)
+                    return
+                if number in flagged:
+                    dump.flags |= FLAG_DROPPED
+                    flagged.discard(number)
+                super()._dump(lane_index, dump)
 
         original = block.Block
         block.Block = HeldBlock
@@ -423,8 +448,75 @@ def check_kalman_late(plan, model):
     require(len(starts) >= 3, "updates after the late one")
     require(step_loaded(model, 0)[1:3] == [False, True],
             "step_loaded is clear after the late set and set after the next one")
+    require(load_fields(model, 0)[1:3] == [(False, True, 0), (True, True, 1)],
+            "after the late set the interval's first load is at its last epoch")
     flags = [words[0] >> 16 for words in scenarios.tracking_words(model, 0)]
     print("  tracking record flags: " + " ".join(f"{value:04x}" for value in flags))
+    check_phase_sum(plan, model, 0)
+
+    # The testbench cannot make a lane drop a dump, so the dropped dumps run in the model alone:
+    # the held interval's first dump, which leaves its interval without a load, and a later first
+    # dump whose set was loaded.
+    dropped = kalman_late(plan.windows + 4 * MS)
+    dropped.drops = frozenset({(0, 3), (0, 7)})
+    result = dropped.model()
+    drops = result.lanes[0].slots[0].drop_count
+    fields = load_fields(result, 0)
+    print(f"  with dumps 3 and 7 dropped: {drops} drops, late loads "
+          f"{result.lanes[0].slots[0].late_count}")
+    require(drops == 2, "the model drops dumps 3 and 7 of channel 0")
+    require(fields[1:5] == [(False, False, 0), (True, True, 1), (True, True, 1), (True, True, 1)],
+            "the interval with a late set and a dropped first dump has no load, and a dropped "
+            "first dump keeps its load in the report")
+    require([item.periods for _, item, _, _ in result.filter_trace][1:5] == [1, 2, 1, 2],
+            "dropped dumps leave their periods out of the items")
+    scenarios.check_float64(result)
+    check_phase_sum(dropped, result, 0)
+
+
+def load_fields(model, channel):
+    """step_loaded, set_loaded and load_age of each update item of the channel in the filter."""
+    fields = [(item.step_loaded, item.set_loaded, item.load_age)
+              for number, item, _, _ in model.filter_trace if number == channel]
+    print("  load fields per update: " + " ".join(
+        f"{int(step)}{int(loaded)}{age}" for step, loaded, age in fields))
+    return fields
+
+
+def check_phase_sum(plan, model, channel):
+    """Every dump's accumulated carrier phase and frequency word against a replay from the start
+    words: the phase is the start phase plus the exact sum of the frequency word of every sample
+    and of the phase steps of the sets loaded, and each set is found among the lane writes by the
+    loaded and set_b flags of the dumps."""
+    words = next(ch for ch in plan.channels if ch.number == channel).lane
+    dumps = model.dumps[channel]
+    writes = [(window, update) for number, window, update in model.updates if number == channel]
+    phase = words.get(0x0C, 0)
+    freq = words.get(0x08, 0) << 32
+    rate = lane.sext(words.get(0x09, 0), 32)
+    good = True
+    for index, dump in enumerate(dumps):
+        count = np.arange(dump.samples, dtype=np.uint64)
+        values = np.uint64(freq) + count * np.uint64(rate & MASK64)
+        phase = (phase + int((values >> np.uint64(32)).astype(np.uint32).view(np.int32)
+                             .astype(np.int64).sum())) & MASK64
+        freq = (freq + dump.samples * rate) & MASK64
+        good &= dump.car_phase == phase and dump.car_freq == freq >> 32
+        if not dump.flags & lane.FLAG_LOADED:
+            continue
+        epoch = dump.epoch_time - block.FIRST_WINDOW_TIME
+        update = [write for window, write in writes if write.target == dump.seq
+                  and write.gen == dump.gen and window < epoch][-1]
+        following = dumps[index + 1] if index + 1 < len(dumps) else None
+        use_b = following is not None and following.flags & lane.FLAG_SET_B
+        car_freq, car_rate, _, step = update.set_b if use_b else update.set_a
+        freq = (car_freq & MASK32) << 32
+        rate = lane.sext(car_rate, 32)
+        phase = (phase + lane.sext(step, 32)) & MASK64
+    loads = sum(1 for dump in dumps if dump.flags & lane.FLAG_LOADED)
+    print(f"  carrier phase replay of channel {channel}: {len(dumps)} dumps, {loads} loads")
+    require(good and loads > 0, f"channel {channel} accumulated carrier phase is the exact sum "
+                                "of its NCO increments")
 
 
 # ACQUISITION AT RUN TIME

@@ -608,8 +608,9 @@ def check_float64(model):
     for channel, item, filtered, bank in model.filter_trace:
         prm = kalman.param_values([bank.get(word, 0) for word in range(32)])
         reference = filters.setdefault(channel, kalman.ChannelFilter())
+        report = kalman.LoadReport(item.step_loaded, item.set_loaded, item.load_age)
         result = reference.update(prm, item.sums[2:8], item.samples, item.periods,
-                                  filtered.reload, step_loaded=item.step_loaded)
+                                  filtered.reload, report)
         phase = abs(float_value(filtered.state[2]) - result.state[2])
         freq = abs(float_value(filtered.state[3]) - result.state[3])
         require(phase <= PHASE_LIMIT and freq <= FREQ_LIMIT,
