@@ -196,12 +196,14 @@ The self-check ``dv/model/selfcheck.py`` runs as the test ``model_selfcheck``. I
 * that an update item of extended integration holds the exact sum of its interval's dumps, the
   CORDIC angle and gain against ``atan2``, and the composer's exact mean rate over 500 items,
 * the ``loaded`` and ``stepped`` flags of every dump against the update schedule of the case, with
-  late and skipped updates, steps of 0 and a flip, and the ``step_loaded`` flag of every update
-  item, also for an interval whose first dump was dropped,
+  late and skipped updates, steps of 0 and a flip, the load report that every dump repeats, and
+  the ``step_loaded``, ``set_loaded`` and ``load_age`` fields of every update item, also with
+  dropped dumps, a clamped age and an epoch number that wraps,
 * the start window of memory-code and Gold starts, untimed and timed,
-* the filter's predicted state and steps for each row of the ``step_loaded`` table, worked out
-  from the stored corrections with every scalar update failing, and that a NaN or an infinity in
-  ``x``, ``P`` or the bank leaves ``x`` and ``P`` at their predicted values,
+* the filter's predicted state and steps for each row of the load-report table, at the first,
+  third and last epoch of four, with no load, with a dropped first dump and with an age above
+  ``K``, worked out from the stored corrections with every scalar update failing, and that a NaN
+  or an infinity in ``x``, ``P`` or the bank leaves ``x`` and ``P`` at their predicted values,
 * that no FLL pair spans a load with a phase step, and that clamps of the transition search set
   the saturation flag,
 * the COMMIT rejects ``INCOMPLETE``, ``SHORT_CODE`` and ``MODE``, the hand-over's band rejects and
@@ -234,7 +236,12 @@ The engine is checked at three levels, each against a model written apart from t
   simulates the true signal with the clock and IMU figures of *Weak Signal Carrier Tracking Using
   Extended Coherent Integration with an Ultra-Tight GNSS/IMU Receiver*, section "Simulation
   Tests", and closes the NCO with the model's own steps. The engine therefore runs open loop on
-  the model's items, and its steps differ from the model's by the rounding of binary32.
+  the model's items, and its steps differ from the model's by the rounding of binary32. The
+  generator's NCO takes the pending set at the interval's first epoch unless the case makes the
+  first epochs miss their sets. The first set loaded after them brings every pending frequency
+  step and no phase step, and an interval with no load leaves the frequency steps pending. The
+  item's load report follows from that schedule, and a dropped dump takes its period out of the
+  sums, the sample count and the code periods while the signal and the NCO run on.
 
 .. list-table:: Filter-level tests
    :header-rows: 1
@@ -243,8 +250,9 @@ The engine is checked at three levels, each against a model written apart from t
      - What it shows
    * - ``kf_filter_accuracy``
      - 1,000 updates at 1 ms (GPS L1 C/A, VCTCXO, IMU 5 cm/s²/√Hz, 45 dB-Hz, 10 Hz initial
-       error) within 1e-3 cycle and 0.01 Hz of the model, and the covariance diagonal registers
-       positive and within 1e-3 of the model's after every update
+       error) and, on a second thread, 1,000 at 100 ms (pilot, OCXO, IMU 20 cm/s²/√Hz, 35 dB-Hz,
+       0.5 Hz) within 1e-3 cycle and 0.01 Hz of the model, and the covariance diagonal registers
+       of the 1 ms channel positive and within 1e-3 of the model's after every update
    * - ``kf_filter_steps``
      - the same items, with each step within the bound that follows from the stated errors of
        the approximations (interface specification, section "Channel filter", step 7)
@@ -270,6 +278,13 @@ The engine is checked at three levels, each against a model written apart from t
    * - ``kf_filter_miss_flip``, ``kf_filter_miss_twice``
      - a reconfiguration that keeps the filter, whose first item has ``step_loaded`` clear, and
        two missed sets in a row at one period per interval
+   * - ``kf_filter_drop_first``
+     - first dumps dropped at 2, 4 and 20 periods per interval, alone and twice in a row, a
+       dropped middle dump, and a dropped first dump after a late set
+   * - ``kf_filter_late_sets``
+     - two and three late sets in a row at 4 and 20 periods per interval, where the first load is
+       at the third or the last epoch, and at 2 and 3 periods, where no set is loaded and the
+       frequency steps wait for the next interval
    * - ``kf_filter_period_flip``
      - reconfigurations that keep the filter and change the code period during the pull-in, from
        1 ms at K = 1 to 4 ms at K = 2 and back, 4 ms at K = 2 to 1 ms at K = 4 and back, and
@@ -624,6 +639,17 @@ names, and its carrier is the L1 Doppler times 115/154.
        records against the model)
    * - ``top_kalman_mixed``
      - scalar and Kalman channels together, and the reload rule across commits
+   * - ``top_kalman_keep``
+     - a reconfiguration without reloads, whose filter, NCO and loop carry over the flip, and
+       whose first update of the new generation has ``step_loaded`` clear
+   * - ``top_kalman_late``
+     - an update held at the composer past its load epoch at two periods per interval, so the
+       next interval's first load is at its last epoch (``set_loaded`` set, ``step_loaded``
+       clear, ``load_age`` 0), and every dump's accumulated carrier phase replayed from the start
+       words and the loaded sets. The testbench cannot make a lane drop a dump, so the generator
+       also runs the model alone with the held interval's first dump dropped, which leaves that
+       interval without a load, and a later first dump dropped, and checks the load fields, the
+       replay and the float64 filter there
    * - ``top_acquisition``
      - an L1 search while channels 0 and 9 track, then channel 10 started from the search's
        record (see "Acquisition against the acquisition model")
