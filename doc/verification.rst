@@ -299,6 +299,144 @@ The engine is checked at three levels, each against a model written apart from t
      - 128 items at once with 30% of result cycles stalled, each result within 600,000 cycles,
        counters and the covariance diagonal registers
 
+The accuracy target (1e-3 cycle of carrier phase and 0.01 Hz of Doppler over 1,000 updates) is
+checked on every pairing of interval, clock and IMU density by ``kf_accuracy_grid``, which is
+outside the CI list. Its 24 channels run 1,000 updates each, interleaved on the engine's threads:
+1 ms as in ``kf_filter_accuracy`` and 20 to 100 ms on a pilot channel at 35 dB-Hz with a 0.5 Hz
+initial error. The CI list keeps the 1 ms VCTCXO and 5 cm/s²/√Hz pairing and the 100 ms OCXO and
+20 cm/s²/√Hz pairing in ``kf_filter_accuracy``. The table gives the larger of the two simulators'
+figures for each pairing. The model's 24,000 updates had no failed scalar update, and the closest
+gate decision was 0.19 of its bound.
+
+.. list-table:: Largest differences from the float64 model, ``make test-kf_accuracy_grid`` on 3a1cc30
+   :header-rows: 1
+
+   * - Interval
+     - Clock
+     - IMU, cm/s²/√Hz
+     - Phase, cycle
+     - Frequency, Hz
+   * - 1 ms
+     - VCTCXO
+     - 5
+     - 8.5e-09
+     - 3.1e-06
+   * - 1 ms
+     - VCTCXO
+     - 20
+     - 1.2e-08
+     - 7.0e-06
+   * - 1 ms
+     - OCXO
+     - 5
+     - 8.6e-09
+     - 3.2e-06
+   * - 1 ms
+     - OCXO
+     - 20
+     - 6.1e-09
+     - 3.1e-06
+   * - 20 ms
+     - VCTCXO
+     - 5
+     - 8.0e-09
+     - 3.0e-07
+   * - 20 ms
+     - VCTCXO
+     - 20
+     - 8.9e-09
+     - 2.9e-07
+   * - 20 ms
+     - OCXO
+     - 5
+     - 7.5e-09
+     - 2.7e-07
+   * - 20 ms
+     - OCXO
+     - 20
+     - 7.2e-09
+     - 3.0e-07
+   * - 40 ms
+     - VCTCXO
+     - 5
+     - 1.2e-08
+     - 3.3e-07
+   * - 40 ms
+     - VCTCXO
+     - 20
+     - 1.2e-08
+     - 4.3e-07
+   * - 40 ms
+     - OCXO
+     - 5
+     - 8.7e-09
+     - 3.1e-07
+   * - 40 ms
+     - OCXO
+     - 20
+     - 1.1e-08
+     - 2.7e-07
+   * - 60 ms
+     - VCTCXO
+     - 5
+     - 3.7e-08
+     - 8.7e-07
+   * - 60 ms
+     - VCTCXO
+     - 20
+     - 2.5e-08
+     - 7.6e-07
+   * - 60 ms
+     - OCXO
+     - 5
+     - 4.0e-08
+     - 7.4e-07
+   * - 60 ms
+     - OCXO
+     - 20
+     - 2.2e-08
+     - 6.2e-07
+   * - 80 ms
+     - VCTCXO
+     - 5
+     - 2.6e-08
+     - 4.2e-07
+   * - 80 ms
+     - VCTCXO
+     - 20
+     - 3.1e-08
+     - 6.4e-07
+   * - 80 ms
+     - OCXO
+     - 5
+     - 1.6e-08
+     - 4.8e-07
+   * - 80 ms
+     - OCXO
+     - 20
+     - 3.2e-08
+     - 6.1e-07
+   * - 100 ms
+     - VCTCXO
+     - 5
+     - 3.5e-08
+     - 4.5e-07
+   * - 100 ms
+     - VCTCXO
+     - 20
+     - 4.4e-08
+     - 7.3e-07
+   * - 100 ms
+     - OCXO
+     - 5
+     - 2.4e-08
+     - 6.6e-07
+   * - 100 ms
+     - OCXO
+     - 20
+     - 5.7e-08
+     - 1.2e-06
+
 The covariance is kept as one triangle, so it is symmetric by construction. Its diagonal is
 seen only through the ``DIAG`` registers, for one channel at a time.
 
