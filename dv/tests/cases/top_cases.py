@@ -421,6 +421,8 @@ def check_kalman_keep(plan, model):
     first_new = gens.index(gens[-1])
     require(not loaded[first_new] and loaded[first_new + 1],
             "step_loaded is clear at the first update of the new generation and set after it")
+    require(load_fields(model, 0)[first_new] == (False, False, 0),
+            "the first interval of the new generation has no load at one period per interval")
     errors = [abs(scenarios.prompt_phase(words)) for words in scenarios.tracking_words(model, 0)]
     print("  prompt phase error, cycles: " + " ".join(f"{value:.3f}" for value in errors))
     require(max(errors[-2:]) < 0.1, "the carrier stays locked after the flip")
