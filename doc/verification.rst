@@ -779,7 +779,8 @@ names, and its carrier is the L1 Doppler times 115/154.
      - scalar and Kalman channels together, and the reload rule across commits
    * - ``top_kalman_keep``
      - a reconfiguration without reloads, whose filter, NCO and loop carry over the flip, and
-       whose first update of the new generation has ``step_loaded`` clear
+       whose first interval of the new generation has no load (``step_loaded`` and
+       ``set_loaded`` clear)
    * - ``top_kalman_late``
      - an update held at the composer past its load epoch at two periods per interval, so the
        next interval's first load is at its last epoch (``set_loaded`` set, ``step_loaded``
