@@ -720,7 +720,7 @@ def planned_run(v, rng, plans, updates):
     channels without a plan load every set, as references."""
     channels = []
     for channel, (periods, _) in enumerate(plans):
-        sc = Scenario(periods=periods, freq0=10.0 / periods, data=int(periods < 20),
+        sc = Scenario(periods=periods, freq0=max(10.0 / periods, 2.0), data=int(periods < 20),
                       clock=OCXO if periods > 1 else VCTCXO, cn0=45.0 if periods < 20 else 38.0)
         v.params(channel, 0, bank_values(sc))
         channels.append(Channel(v, channel, sc, rng))
