@@ -301,7 +301,8 @@ The engine is checked at three levels, each against a model written apart from t
 
 The accuracy target (1e-3 cycle of carrier phase and 0.01 Hz of Doppler over 1,000 updates) is
 checked on every pairing of interval, clock and IMU density by ``kf_accuracy_grid``, which is
-outside the CI list. Its 24 channels run 1,000 updates each, interleaved on the engine's threads:
+outside the CI list because it costs about 230 s of CPU time (243 s of wall clock for the
+generator and both simulators on 3a1cc30, with a load average near 30 on 8 cores). Its 24 channels run 1,000 updates each, interleaved on the engine's threads:
 1 ms as in ``kf_filter_accuracy`` and 20 to 100 ms on a pilot channel at 35 dB-Hz with a 0.5 Hz
 initial error. The CI list keeps the 1 ms VCTCXO and 5 cm/s²/√Hz pairing and the 100 ms OCXO and
 20 cm/s²/√Hz pairing in ``kf_filter_accuracy``. The table gives the larger of the two simulators'
