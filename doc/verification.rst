@@ -280,7 +280,8 @@ The engine is checked at three levels, each against a model written apart from t
        two missed sets in a row at one period per interval
    * - ``kf_filter_drop_first``
      - first dumps dropped at 2, 4 and 20 periods per interval, alone and twice in a row, a
-       dropped middle dump, and a dropped first dump after a late set
+       dropped middle dump, a dropped first dump after a late set, and the first two dumps of an
+       interval dropped, which puts ``load_age`` above the item's periods
    * - ``kf_filter_late_sets``
      - two and three late sets in a row at 4 and 20 periods per interval, where the first load is
        at the third or the last epoch, and at 2 and 3 periods, where no set is loaded and the

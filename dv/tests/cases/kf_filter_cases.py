@@ -733,10 +733,12 @@ def planned_run(v, rng, plans, updates):
 
 def scenario_drop_first(v, rng):
     """First dumps of intervals dropped during the pull-in, once alone and twice in a row, with
-    the set loaded at the dropped epoch. Channel 0 also has a dropped middle dump, and a dropped
-    first dump whose set was late, so that the next set is missing too."""
+    the set loaded at the dropped epoch. Channel 0 also has a dropped middle dump, a dropped
+    first dump whose set was late, so that the next set is missing too, and the first two dumps
+    dropped, which puts the load age above the item's periods."""
     planned_run(v, rng, [
-        (4, {2: (0, (0,)), 5: (0, (0,)), 6: (0, (0,)), 9: (0, (1,)), 12: (2, (0,))}),
+        (4, {2: (0, (0,)), 5: (0, (0,)), 6: (0, (0,)), 9: (0, (1,)), 12: (2, (0,)),
+             15: (0, (0, 1))}),
         (20, {2: (0, (0,)), 3: (0, (0,)), 7: (0, (0,))}),
         (2, {2: (0, (0,)), 3: (0, (0,))}),
         (4, {}),
