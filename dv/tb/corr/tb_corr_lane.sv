@@ -104,6 +104,7 @@ module tb_corr_lane #(
   int flag_count[11];  // checked dumps with each flag, by bit
   int loads_without_step;
   int flag_needed[11];  // a scenario's floor, so that its corner cases are seen
+  int report_needed[6];  // floors on interval reports: dropped, periods 0 to 3, none
   int cycle_count = 0;
 
   // composer in the testbench: words for the next epoch from each model dump
@@ -111,13 +112,16 @@ module tb_corr_lane #(
     COMPOSE_NONE,
     COMPOSE_TRACK,  // set A and B with alternating stamps
     COMPOSE_STAMP,  // set B stamped exactly at the predicted epoch time
-    COMPOSE_LOAD_CYCLE  // update and commit at the slot's load cycle
+    COMPOSE_LOAD_CYCLE,  // update and commit at the slot's load cycle
+    COMPOSE_LATE  // runs of one to three sets after their epochs, at the start of intervals
   } compose_e;
   compose_e compose[8];
   int compose_count[8];
+  int compose_intervals[8];  // interval ends the composer has seen
   longint predicted_time[8];  // epoch time the composer predicted for the slot's next dump
   int predicted_hits = 0;
   int predicted_misses = 0;
+  int late_writes = 0;
 
   `YF_WATCHDOG(clk, 4000000)
 
@@ -293,6 +297,9 @@ module tb_corr_lane #(
     if (!use_model) exp.flags.loaded = got.flags.loaded;
     if (!use_model) exp.flags.stepped = got.flags.stepped;
     if (got.flags !== exp.flags) return $sformatf("flags %03h/%03h", got.flags, exp.flags);
+    if (use_model && got.load !== exp.load)
+      return $sformatf("load report %0b %0b %0d/%0b %0b %0d", got.load.valid, got.load.first,
+                       got.load.seq, exp.load.valid, exp.load.first, exp.load.seq);
     if (got.seq !== exp.seq) return $sformatf("seq %0h/%0h", got.seq, exp.seq);
     if (got.epoch_time !== exp.epoch_time)
       return $sformatf("epoch_time %0h/%0h", got.epoch_time, exp.epoch_time);
@@ -520,6 +527,31 @@ module tb_corr_lane #(
           short_gold(w, 35 + 3 * slot, 20 + slot);
           add_words(window, slot, !d.gen, w);
           add_commit(last_window, slot, 1'b1, slot % 4 == 1, 1'b0, '0, slot + 2 + (slot % 2 == 0));
+        end
+      end
+      COMPOSE_LATE: begin
+        // The set for period j of the next interval goes out after its epoch, so the lane
+        // discards it as stale. Of six intervals in turn, three have no late set, then periods 0
+        // and 1, periods 0 to 2 and period 0 alone are late.
+        automatic slot_cfg_t c = model.slots[slot].cfg(d.gen);
+        automatic int periods = int'(c.blk_len) * int'(c.int_len);
+        automatic int target = (int'(d.frame.block) * int'(c.blk_len) + int'(d.frame.period) + 1) %
+            periods;
+        automatic int late_sets;
+        if (d.flags.interval_end) compose_intervals[slot]++;
+        case (compose_intervals[slot] % 6)
+          3: late_sets = 2;
+          4: late_sets = 3;
+          5: late_sets = 1;
+          default: late_sets = 0;
+        endcase
+        value.b_valid = (compose_count[slot] % 2) == 1;
+        value.b_stamp = d.epoch_time + 64'($urandom_range(200));
+        if (target < late_sets) begin
+          late_writes++;
+          add_pend(int'(64'(next_time) - time_base) + 1, slot, value);
+        end else begin
+          add_pend(window, slot, value);
         end
       end
       default: ;
@@ -782,9 +814,11 @@ module tb_corr_lane #(
       flag_count[b]  = 0;
       flag_needed[b] = 0;
     end
+    foreach (report_needed[r]) report_needed[r] = 0;
     foreach (compose[s]) begin
       compose[s] = COMPOSE_NONE;
       compose_count[s] = 0;
+      compose_intervals[s] = 0;
       predicted_time[s] = 0;
     end
     foreach (cm_mem[a]) cm_mem[a] = $urandom();
@@ -858,6 +892,21 @@ module tb_corr_lane #(
       `YF_CHECK(predicted_hits >= 100 && (test_name != "stamp" || predicted_misses == 0),
                 $sformatf("epoch prediction: %0d right, %0d wrong", predicted_hits,
                           predicted_misses));
+    end
+    if (use_model) begin
+      int reports[6];
+      reports = '{default: 0};
+      for (int s = 0; s < 8; s++) begin
+        reports[0] += model.slots[s].reports_from_drop;
+        for (int p = 0; p < 4; p++) reports[1+p] += model.slots[s].reports_at[p];
+        reports[5] += model.slots[s].reports_none;
+      end
+      $display("interval reports: first load in a dropped dump at the first epoch %0d, at period 0 %0d, 1 %0d, 2 %0d, 3 %0d, none %0d, late sets written %0d",
+               reports[0], reports[1], reports[2], reports[3], reports[4], reports[5], late_writes);
+      for (int r = 0; r < 6; r++) begin
+        `YF_CHECK(reports[r] >= report_needed[r], $sformatf("interval report kind %0d seen %0d times, needed %0d",
+                                                           r, reports[r], report_needed[r]));
+      end
     end
     if (cm_worst_wait > 0) begin
       $display("code memory: every grant after %0d cycles, %0d grants later", cm_worst_wait,

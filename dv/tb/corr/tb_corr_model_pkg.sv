@@ -99,6 +99,14 @@ package tb_corr_model_pkg;
     bit [15:0] seq;
     bit first_dump, expect_none, late, set_b, drop_pending;
     bit loaded, stepped;  // the epoch's own load, reported in its dump
+    load_report_t load;  // first load of the interval, kept across dropped dumps
+    int load_position;  // periods from the interval's start to that load
+    bit load_from_drop;  // the dump of that load was dropped
+    int interval_periods;  // periods of the interval so far
+    // delivered interval-end dumps, by the first load of their interval
+    int reports_from_drop;  // at the first epoch, reported by a dropped dump
+    int reports_at[4];  // at period 0 to 3 of the interval, reported by a delivered dump
+    int reports_none;  // no load in an interval of more than one period
     bit flip_armed, flip_stop, flip_reload;
 
     bit commit_valid;
@@ -141,6 +149,9 @@ package tb_corr_model_pkg;
       buffer_full = 0;
       late_count = 0;
       drop_count = 0;
+      reports_from_drop = 0;
+      reports_at = '{default: 0};
+      reports_none = 0;
       flip_armed = 0;
       for (int b = 0; b < 2; b++) bank[b] = '0;
     endfunction
@@ -208,6 +219,9 @@ package tb_corr_model_pkg;
       late = 0;
       set_b = 0;
       drop_pending = 0;
+      load = '0;
+      load_from_drop = 0;
+      interval_periods = 0;
       flip_armed = 0;
       have_prev = 0;
       cn0 = 0;
@@ -367,6 +381,25 @@ package tb_corr_model_pkg;
       epoch_steps(wtime + 1);
       dump.flags.loaded = loaded;
       dump.flags.stepped = stepped;
+      if (!load.valid && loaded) begin
+        load.valid = 1;
+        load.first = dump.frame.period == 0 && dump.frame.block == 0;
+        load.seq = dump.seq;
+        load_position = interval_periods;
+        load_from_drop = !delivered;
+      end
+      dump.load = load;
+      interval_periods++;
+      if (dump.flags.interval_end) begin
+        if (delivered && load.valid && load_from_drop && load.first) reports_from_drop++;
+        if (delivered && load.valid && !load_from_drop && load_position < 4) begin
+          reports_at[load_position]++;
+        end
+        if (delivered && !load.valid && interval_periods > 1) reports_none++;
+        load = '0;
+        load_from_drop = 0;
+        interval_periods = 0;
+      end
       return delivered;
     endfunction
 

@@ -320,6 +320,29 @@
         end
       end
 
+      // Runs of late sets at the start of intervals of one to eight periods, and dump buffers
+      // held full for two to four periods at a time, so that the first dump of some intervals is
+      // dropped. Every dump's load report is compared with the model's.
+      "load_report": begin
+        int n[8] = '{4, 3, 2, 5, 2, 1, 3, 1};
+        int m[8] = '{2, 1, 3, 1, 2, 3, 2, 1};
+        flag_needed[4] = 20;
+        flag_needed[5] = 40;
+        report_needed = '{4, 20, 5, 5, 5, 5};
+        random_samples(7000);
+        for (int start = 200; start < 6600; start += 250 + $urandom_range(200)) begin
+          for (int win = start; win < start + 100 + $urandom_range(60); win++) begin
+            window_ready_low[win] = 1'b1;
+          end
+        end
+        for (int s = 0; s < 8; s++) begin
+          short_gold(w, 28 + 3 * s, s + 2);
+          set_frame(w, n[s], m[s], 1, 0, 0, 0);
+          start_slot(1 + s, s, w);
+          compose[s] = COMPOSE_LATE;
+        end
+      end
+
       default: `YF_CHECK(0, {"unknown test ", name});
     endcase
   endfunction
