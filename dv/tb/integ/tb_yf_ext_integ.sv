@@ -76,6 +76,8 @@ module tb_yf_ext_integ #(
     bit              dropped;  // the next dump carries the dropped flag
     bit              missed;  // the last epoch loaded nothing, so the next dump is late
     bit              fresh;  // next dump is the first of a generation
+    load_report_t    load;  // the interval's first load, as the lane keeps it
+    bit              load_dropped;  // that load's own dump was dropped
     bit              open_run;  // saturation run: frame counters never close
     int              open_left;
     longint          big;  // magnitude of the saturation run's sums
@@ -98,7 +100,6 @@ module tb_yf_ext_integ #(
     int unsigned prev_seq;
     bit          prev_edge;  // the previous dump closed a block of several periods
     bit          prev_stepped;
-    bit          loaded;  // step report of the open interval
   } model_t;
 
   lane_t       lanes[NUM_CH];
@@ -124,9 +125,12 @@ module tb_yf_ext_integ #(
   int unsigned negated = 0;
   int unsigned clamps = 0;
   int unsigned step_drops = 0;  // pairs dropped for a phase step alone
-  int unsigned reports_loaded = 0;  // update items with step_loaded, and without
-  int unsigned reports_missed = 0;
-  int unsigned reports_flip = 0;  // without, on the first interval of a generation
+  int unsigned reports_loaded = 0;  // update items with step_loaded
+  int unsigned reports_later = 0;  // with a first load after the interval's first epoch
+  int unsigned reports_missed = 0;  // with no load, apart from the first interval of a generation
+  int unsigned reports_flip = 0;  // with no load, on the first interval of a generation
+  int unsigned reports_from_drop = 0;  // whose load was reported by a dropped dump
+  int unsigned reports_old = 0;  // whose load is 20 or more periods before the interval end
   int          beat = 0;
   int          last_channel = 0;
   int unsigned longest_wait = 0;  // cycles a vector dump was offered, for the log
@@ -185,7 +189,6 @@ module tb_yf_ext_integ #(
       model[c].periods = 0;
       model[c].sat = 0;
     end
-    if (open_interval) model[c].loaded = d.flags.loaded;
     pair = model[c].known && model[c].prev_gen == d.gen && !d.flags.start &&
            d.seq == 16'(model[c].prev_seq + 1) && !(bank.data && model[c].prev_edge);
     if (pair && model[c].prev_stepped) begin
@@ -245,8 +248,16 @@ module tb_yf_ext_integ #(
       updates_expected++;
       if (model[c].sat) sum_sat_expected++;
       expect_item.iflags.sum_sat = model[c].sat;
-      expect_item.iflags.step_loaded = model[c].loaded;
-      if (model[c].loaded) reports_loaded++;
+      // The item's load fields come from the interval-end dump's report alone.
+      expect_item.iflags.step_loaded = d.load.valid && d.load.first;
+      expect_item.iflags.set_loaded = d.load.valid;
+      if (d.load.valid) begin
+        int unsigned age = int'(16'(d.seq - d.load.seq));
+        expect_item.load_age = 7'((age > 127) ? 127 : age);
+        if (age >= 20) reports_old++;
+      end
+      if (d.load.valid && d.load.first) reports_loaded++;
+      else if (d.load.valid) reports_later++;
       else if (first) reports_flip++;
       else reports_missed++;
       expect_item.samples = ISAMP_W'(model[c].samples);
@@ -263,7 +274,6 @@ module tb_yf_ext_integ #(
       model[c].samples = 0;
       model[c].periods = 0;
       model[c].sat = 0;
-      model[c].loaded = 0;
     end
     expected_items.push_back(expect_item);
 
@@ -382,8 +392,21 @@ module tb_yf_ext_integ #(
     d.channel = CH_W'(c);
     d.gen = lanes[c].gen;
     lanes[c].seq++;
-    if ($urandom_range(99) < 2) begin
-      lanes[c].seq++;  // a dropped dump
+    if (lanes[c].started) begin
+      lanes[c].fresh = 1;
+      lanes[c].load = '0;
+    end
+    if ($urandom_range(99) < 2 && !lanes[c].open_run) begin
+      // A dropped dump: its epoch may load a set, which the lane keeps for the interval, and it
+      // may close the interval, which clears the report.
+      if (!lanes[c].fresh && !lanes[c].load.valid && $urandom_range(3) != 0) begin
+        lanes[c].load = '{valid: 1'b1, first: lanes[c].period == 0 && lanes[c].block == 0,
+                          seq: 16'(lanes[c].seq)};
+        lanes[c].load_dropped = 1;
+      end
+      if (lanes[c].period == bank.n - 1 && lanes[c].block == bank.m - 1) lanes[c].load = '0;
+      lanes[c].fresh = 0;
+      lanes[c].seq++;
       lanes[c].dropped = 1;
       lanes[c].period++;
       lanes[c].sec++;
@@ -400,7 +423,6 @@ module tb_yf_ext_integ #(
     d.flags.set_b = $urandom_range(1);
     // The epoch that ends this period loads the next set, except after a start or a flip, where
     // nothing is composed for it, and in one dump of eight, where the set comes late.
-    if (lanes[c].started) lanes[c].fresh = 1;
     d.flags.loaded = !lanes[c].fresh && $urandom_range(7) != 0;
     // A saturation run needs its FLL pairs, so its channel takes no phase steps.
     d.flags.stepped = d.flags.loaded && !lanes[c].open_run && $urandom_range(3) != 0;
@@ -435,6 +457,18 @@ module tb_yf_ext_integ #(
       end
     end
     lanes[c].sec = (lanes[c].sec + 1 >= bank.sec_len) ? 0 : lanes[c].sec + 1;
+
+    // load report
+    if (!lanes[c].load.valid && d.flags.loaded) begin
+      lanes[c].load = '{valid: 1'b1, first: d.frame.period == 0 && d.frame.block == 0, seq: d.seq};
+      lanes[c].load_dropped = 0;
+    end
+    d.load = lanes[c].load;
+    if (d.flags.interval_end) begin
+      if (lanes[c].load.valid && lanes[c].load_dropped) reports_from_drop++;
+      lanes[c].load = '0;
+      lanes[c].load_dropped = 0;
+    end
 
     if (d.flags.interval_end && $urandom_range(99) < flip_percent) begin
       flip = 1;
@@ -850,12 +884,14 @@ module tb_yf_ext_integ #(
       $display("pairs %0d (%0d opening) negated %0d clamped %0d", pairs, opening_pairs, negated,
                clamps);
       `YF_CHECK(pairs > 0 && opening_pairs > 0 && negated > 0, "pairs and wipe-offs exercised");
-      $display("pairs dropped for a step %0d, step reports: loaded %0d late %0d new generation %0d",
-               step_drops, reports_loaded, reports_missed, reports_flip);
+      $display("pairs dropped for a step %0d, load reports: first epoch %0d later %0d none %0d new generation %0d from a dropped dump %0d 20 or more periods old %0d",
+               step_drops, reports_loaded, reports_later, reports_missed, reports_flip,
+               reports_from_drop, reports_old);
     end
     if (name == "random") begin
-      `YF_CHECK(step_drops >= 20 && reports_loaded >= 20 && reports_missed >= 5 &&
-                reports_flip >= 5, "step reports and dropped pairs exercised");
+      `YF_CHECK(step_drops >= 20 && reports_loaded >= 20 && reports_later >= 5 &&
+                reports_missed >= 5 && reports_flip >= 5 && reports_from_drop >= 3 &&
+                reports_old >= 3, "load reports and dropped pairs exercised");
     end
     `YF_FINISH
   end
