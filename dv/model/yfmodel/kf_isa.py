@@ -247,14 +247,16 @@ def run(prog, in_words, prm_words, state_words):
 # WORD HELPERS
 
 
-def input_words(sums, samples, periods, reload, step_loaded=False):
+def input_words(sums, samples, periods, reload, step_loaded=False, set_loaded=False, load_age=0):
     """Input words from the six integer interval sums (E I, E Q, P I, P Q, L I, L Q).
 
-    step_loaded is the item flag, clear by default as in an item that does not set it.
+    step_loaded, set_loaded and load_age are the item's load fields, clear by default as in an
+    item that does not set them.
     """
     words = [f32_bits(int(value)) for value in sums]
     words += [f32_bits(int(samples)), f32_bits(int(periods)), 0x3F800000 if reload else 0,
-              0x3F800000 if step_loaded else 0]
+              0x3F800000 if step_loaded else 0, 0x3F800000 if set_loaded else 0,
+              f32_bits(int(load_age))]
     return words + [0] * (IN_WORDS - len(words))
 
 

@@ -105,14 +105,20 @@ class Model:
         samples = rng.randrange(1, 1 << 24) if samples is None else samples
         periods = rng.randrange(1, 128) if periods is None else periods
         time = rng.getrandbits(64)
-        loaded = rng.getrandbits(1) if loaded is None else int(loaded)
+        # load fields packed as in the command: step_loaded, set_loaded, load_age from bit 2
+        if loaded is None:
+            set_loaded = rng.getrandbits(1)
+            loaded = (set_loaded and rng.getrandbits(1)) | set_loaded << 1
+            loaded |= (rng.randrange(0, 128) if set_loaded else 0) << 2
+        loaded = int(loaded)
         reload = (start or channel not in self.seen or channel in self.restart
                   or (channel in self.reload_filter and gen != self.gen.get(channel)))
         self.seen.add(channel)
         self.gen[channel] = gen
         self.restart.discard(channel)
 
-        in_words = kf_isa.input_words(sums, samples, periods, reload, step_loaded=loaded)
+        in_words = kf_isa.input_words(sums, samples, periods, reload, step_loaded=loaded & 1,
+                                      set_loaded=loaded >> 1 & 1, load_age=loaded >> 2 & 0x7F)
         bank = self.banks.get((gen, channel), [0] * 32)
         state = self.state.get(channel, [0] * 32)
         run = kf_isa.run_detail(self.prog, in_words, bank, state)
