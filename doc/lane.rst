@@ -258,7 +258,8 @@ builds a directed scenario and computes the expected dumps with its own behavior
 (``dv/tb/corr/tb_corr_model_pkg.sv``), which follows the specification's sample and epoch rules one
 window at a time and knows nothing of the pipeline. A composer in the testbench writes pending
 updates from the model's dumps. Both modes compare every field of every dump, and the late and drop
-counters at the end. Each scenario also sets a floor on the flags it must see, so that its corner
+counters at the end, except that the reference model's vectors do not carry the ``loaded`` and
+``stepped`` flags or the load report, which only the testbench model checks. Each scenario also sets a floor on the flags it must see, so that its corner
 case is not skipped silently.
 
 .. list-table::
@@ -294,6 +295,12 @@ case is not skipped silently.
      - updates and commits in the load cycle and one cycle earlier
    * - ``lane_drop``
      - dump buffers held full with ``i_dump_ready`` low
+   * - ``lane_load_report``
+     - intervals of 1 to 8 periods (``N`` up to 5, ``M`` up to 3) in which the composer sends one,
+       two or three sets in a row after their epochs, at the start of every third to sixth
+       interval, while the dump buffers are held full for 100 to 160 windows at a time. The test
+       needs at least 4 intervals whose first dump was dropped after loading a set, 20 whose first
+       load was at the first epoch, 5 each at the second, third and fourth, and 5 with no load.
    * - ``lane_stop_held``
      - six stops whose flip epochs fall while ``i_dump_ready`` is low, then three restarts. Every
        final dump must arrive after the buffered dump.

@@ -3,7 +3,7 @@ INTEG_FILES := rtl/integ/integ.f rtl/sim_macros.f dv/tb/integ/tb_yf_ext_integ.sv
 # The testbench's model mixes int and longint arithmetic with narrow fields.
 INTEG_VERILATOR := -Wno-WIDTHEXPAND -Wno-WIDTHTRUNC
 
-# random dumps, flips, drops, raw records with backpressure, and the 128-dump burst
+# random dumps, flips, drops, load reports, raw records with backpressure, and the 128-dump burst
 TESTS += integ_random
 integ_random_TOP := tb_yf_ext_integ
 integ_random_FILES := $(INTEG_FILES)
