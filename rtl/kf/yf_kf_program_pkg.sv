@@ -84,8 +84,8 @@ package yf_kf_program_pkg;
     64'h2f6df40000000000,  //   75 div TC, T, TC
     64'had0000000000000b,  //   76 ld T1S, in[IN_LOAD_AGE]
     64'h1d34f6d800000000,  //   77 fma T1S, -T1S, TC, T
-    64'h4f74080000000000,  //   78 clt TC, T1S, ZERO
-    64'h5d3d0b4000000000,  //   79 sel T1S, TC, ZERO, T1S
+    64'h3f42d00000000000,  //   78 cle TC, ZERO, T1S
+    64'h5d3dd02000000000,  //   79 sel T1S, TC, T1S, ZERO
     64'h5cbbc82000000000,  //   80 sel DPQ, TA, DPQ, ZERO
     64'h5cfccc2000000000,  //   81 sel DFQ, TB, DFQ, ZERO
     64'had40000000000106,  //   82 ld BETAR, prm[BETA]
