@@ -198,7 +198,9 @@ module yf_kf_engine
         skip_r[alloc_thread] <= '0;
       end
 
-      if (conv_valid && conv_tag[IN_WORD_W-1:0] == IN_WORD_W'(INPUT_WORDS - 1)) begin
+      // Word 9 starts the thread, as it did before the load words were added. Words 10 and 11
+      // are written in the next two cycles, long before the program first reads them.
+      if (conv_valid && conv_tag[IN_WORD_W-1:0] == IN_WORD_W'(IN_LOADED)) begin
         run_r[conv_tag[THREAD_W+IN_WORD_W-1:IN_WORD_W]] <= 1'b1;
       end
 
@@ -240,7 +242,7 @@ module yf_kf_engine
 
   // INPUT STAGE
   // The lowest free thread takes the item. The item's twelve input words go
-  // through the converter one per cycle, and the last word starts the thread.
+  // through the converter one per cycle.
   always_comb begin
     alloc_thread = '0;
     for (int t = THREADS - 1; t >= 0; t--) begin
@@ -758,6 +760,26 @@ module yf_kf_engine
 
   a_ld_space :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ex_ld |-> ex_instr_r.imm[9:8] != 2'd3);
+
+  // Words written after the thread starts are read only once they are there.
+  logic [THREADS-1:0] inputs_written_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      inputs_written_r <= '0;
+    end else begin
+      if (item_fire) begin
+        inputs_written_r[alloc_thread] <= 1'b0;
+      end
+      if (conv_valid && conv_tag[IN_WORD_W-1:0] == IN_WORD_W'(INPUT_WORDS - 1)) begin
+        inputs_written_r[conv_tag[THREAD_W+IN_WORD_W-1:IN_WORD_W]] <= 1'b1;
+      end
+    end
+  end
+
+  a_late_inputs_written :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ex_ld && ex_space == SPACE_IN && 32'(ex_word) > IN_LOADED |-> inputs_written_r[ex_thread_r]);
 
   a_ready_in_reset :
   assert property (@(posedge i_clk) !i_rst_n |-> !o_item_ready);
