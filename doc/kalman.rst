@@ -59,7 +59,9 @@ Storage
      - ``OUT``
      - output stage
 
-The input stage writes one word per cycle, so taking an item costs twelve cycles. A channel has at
+The input stage writes one word per cycle, so taking an item costs twelve cycles. Word 9 starts
+the thread, and words 10 and 11 are written in the next two cycles, long before the program first
+reads them in step 3, so the two load words add nothing to the cost of an update. A channel has at
 most one item in the engine, so two threads never touch one channel's state.
 
 Instruction set
