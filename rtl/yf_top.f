@@ -34,6 +34,9 @@ rtl/integ/yf_integ_pkg.sv
 rtl/context/yf_context_pkg.sv
 rtl/context/yf_context_store.sv
 rtl/integ/yf_integ_search.sv
+rtl/integ/yf_integ_prm.sv
+rtl/integ/yf_integ_raw.sv
+rtl/integ/yf_integ_regs.sv
 rtl/integ/yf_ext_integ.sv
 rtl/sched/yf_update_sched.sv
 rtl/loop/yf_loop_tables_pkg.sv

@@ -28,11 +28,9 @@ module yf_ext_integ
   localparam int unsigned TERM_WIDTH = 2 * PROMPT_W + 1;  // one FLL pair
   localparam int unsigned NUM_SUMS = 2 * NUM_CORR;
   localparam int unsigned NUM_CH = MAX_CHANNELS;
-  localparam int unsigned PRM_DEPTH = 2 * NUM_CH;
   localparam int unsigned STAGES = 6;  // read to write-back
   localparam int unsigned ITEM_DEPTH = 4;
   localparam int unsigned REC_DEPTH = 2;  // whole records
-  localparam int unsigned REC_W = RAW_BEATS * AXI_DATA_W;
   localparam int unsigned SAMPLES_MAX = (1 << ISAMP_W) - 1;
   localparam int unsigned PERIODS_MAX = (1 << COUNT_PERIODS_W) - 1;
   localparam int unsigned LOAD_AGE_MAX = (1 << LOAD_AGE_W) - 1;
@@ -119,39 +117,18 @@ module yf_ext_integ
   assign search_take = dump_take && search_next;
 
   // PARAMETER BANKS
-  localparam int unsigned PRM_WORD_W[INTEG_WORDS] = '{2, 32, 32, 32, 4};
+  integ_prm_t prm;
 
-  logic [31:0] prm_word[INTEG_WORDS];
-  integ_prm_t  prm;
-
-  for (genvar w = 0; w < INTEG_WORDS; w++) begin : g_prm_word
-    logic [PRM_WORD_W[w]-1:0] rd_data;
-
-    yf_ram_1r1w #(
-        .DEPTH(PRM_DEPTH),
-        .WIDTH(PRM_WORD_W[w])
-    ) u_ram (
-        .i_clk(i_clk),
-        .i_rst_n(i_rst_n),
-        .i_rd_en(dump_take),
-        .i_rd_addr({i_dump.channel, i_dump.gen}),
-        .o_rd_data(rd_data),
-        .i_wr_en(i_prm_valid && i_prm.addr == {PRM_UNIT_INTEG, 8'(w)}),
-        .i_wr_addr({i_prm.channel, i_prm.bank}),
-        .i_wr_data(i_prm.data[PRM_WORD_W[w]-1:0])
-    );
-
-    assign prm_word[w] = 32'(rd_data);
-  end
-
-  assign prm.data     = prm_word[int'(INTEG_CTRL)][CTRL_DATA_BIT];
-  assign prm.raw      = prm_word[int'(INTEG_CTRL)][CTRL_RAW_BIT];
-  assign prm.sec_code = {
-    prm_word[int'(INTEG_SEC_CODE_3)][3:0],
-    prm_word[int'(INTEG_SEC_CODE_2)],
-    prm_word[int'(INTEG_SEC_CODE_1)],
-    prm_word[int'(INTEG_SEC_CODE_0)]
-  };
+  yf_integ_prm u_prm (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_prm_valid (i_prm_valid),
+      .i_prm       (i_prm),
+      .i_rd_en     (dump_take),
+      .i_rd_channel(i_dump.channel),
+      .i_rd_gen    (i_dump.gen),
+      .o_prm       (prm)
+  );
 
   // STATE RAM
   state_t state_rd;
@@ -634,134 +611,36 @@ module yf_ext_integ
   assign stage_channel[6] = s6_dump_r.channel;
 
   // RAW DUMP RECORDS
-  logic [REC_W-1:0] record;
-  logic [REC_W-1:0] rec_head;
-  logic             rec_push;
-  logic             rec_in_ready;
-  logic             rec_head_valid;
-  logic             rec_pop;
-  logic [1:0]       beat_r;
+  logic rec_pop;
 
-  always_comb begin
-    record = '0;
-    record[2:0] = CLASS_RAW_DUMP;
-    record[14:8] = s1_dump_r.channel;
-    record[15] = s1_dump_r.gen;
-    record[24:16] = {
-      s1_dump_r.flags.interval_end,
-      s1_dump_r.flags.block_end,
-      s1_dump_r.flags.set_b,
-      s1_dump_r.flags.sat,
-      s1_dump_r.flags.dropped,
-      s1_dump_r.flags.late,
-      s1_dump_r.flags.final_dump,
-      s1_dump_r.flags.flip,
-      s1_dump_r.flags.start
-    };
-    record[32+:16] = s1_dump_r.seq;
-    record[48+:5] = s1_dump_r.frame.period;
-    record[53+:3] = s1_dump_r.frame.block;
-    record[56+:7] = s1_dump_r.frame.sec;
-    record[64+:64] = s1_dump_r.epoch_time;
-    for (int k = 0; k < NUM_SUMS; k++) begin
-      record[128+32*k+:32] = pick_sum(s1_dump_r.sums, k);
-    end
-  end
-
-  assign rec_push = s1_valid_r && prm.raw;
-
-  yf_fifo #(
-      .DEPTH(REC_DEPTH),
-      .WIDTH(REC_W)
-  ) u_records (
-      .i_clk(i_clk),
-      .i_rst_n(i_rst_n),
-      .i_in_valid(rec_push),
-      .o_in_ready(rec_in_ready),
-      .i_in_data(record),
-      .o_out_valid(rec_head_valid),
-      .i_out_ready(rec_pop),
-      .o_out_data(rec_head),
-      .o_count(rec_count)
+  yf_integ_raw #(
+      .DEPTH(REC_DEPTH)
+  ) u_raw (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_push      (s1_valid_r && prm.raw),
+      .i_dump      (s1_dump_r),
+      .o_count     (rec_count),
+      .o_rec_valid (o_rec_valid),
+      .o_rec       (o_rec),
+      .i_rec_ready (i_rec_ready),
+      .o_pop       (rec_pop)
   );
 
-  assign o_rec_valid = rec_head_valid;
-  assign o_rec.data  = rec_head[AXI_DATA_W*beat_r+:AXI_DATA_W];
-  assign o_rec.last  = beat_r == 2'(RAW_BEATS - 1);
-  assign rec_pop     = o_rec_valid && i_rec_ready && o_rec.last;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      beat_r <= '0;
-    end else if (o_rec_valid && i_rec_ready) begin
-      beat_r <= beat_r + 1'b1;
-    end
-  end
-
   // REGISTERS
-  logic [31:0] dumps_r;
-  logic [31:0] updates_r;
-  logic [31:0] records_r;
-  logic [31:0] sum_sat_r;
-  logic [31:0] dump_waits_r;
-  logic [31:0] record_waits_r;
-  logic [31:0] rdata;
-
-  // A count in the cycle of a clearing write is kept.
-  function automatic logic [31:0] count_step(logic [31:0] count, logic clear, logic step);
-    if (clear) return {31'b0, step};
-    return (step && count != '1) ? count + 1'b1 : count;
-  endfunction
-
-  // Any write clears a counter, whatever its data.
-  logic unused_write_data;
-  assign unused_write_data = ^i_reg.wdata;
-
-  function automatic logic reg_write(logic [11:0] offset);
-    return i_reg.req && i_reg.wr && i_reg.addr == offset;
-  endfunction
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      dumps_r        <= '0;
-      updates_r      <= '0;
-      records_r      <= '0;
-      sum_sat_r      <= '0;
-      dump_waits_r   <= '0;
-      record_waits_r <= '0;
-    end else begin
-      dumps_r <= count_step(dumps_r, reg_write(REG_DUMPS), dump_take);
-      updates_r <= count_step(updates_r, reg_write(REG_UPDATES), s6_valid_r && interval_end);
-      records_r <= count_step(records_r, reg_write(REG_RAW_RECORDS), rec_pop);
-      sum_sat_r <= count_step(sum_sat_r, reg_write(REG_SUM_SAT),
-                              item_push && item_in_ready && item_in.kind == ITEM_UPDATE &&
-                              item_in.iflags.sum_sat);
-      dump_waits_r <= count_step(dump_waits_r, reg_write(REG_DUMP_WAITS),
-                                 i_dump_valid && !o_dump_ready);
-      record_waits_r <= count_step(record_waits_r, reg_write(REG_RECORD_WAITS),
-                                   o_rec_valid && !i_rec_ready);
-    end
-  end
-
-  always_comb begin
-    case (i_reg.addr)
-      REG_DUMPS:        rdata = dumps_r;
-      REG_UPDATES:      rdata = updates_r;
-      REG_RAW_RECORDS:  rdata = records_r;
-      REG_SUM_SAT:      rdata = sum_sat_r;
-      REG_DUMP_WAITS:   rdata = dump_waits_r;
-      REG_RECORD_WAITS: rdata = record_waits_r;
-      default:          rdata = '0;
-    endcase
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      o_reg_rdata <= '0;
-    end else begin
-      o_reg_rdata <= i_reg.req ? rdata : '0;
-    end
-  end
+  yf_integ_regs u_regs (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_reg        (i_reg),
+      .o_reg_rdata  (o_reg_rdata),
+      .i_dump       (dump_take),
+      .i_update     (s6_valid_r && interval_end),
+      .i_record     (rec_pop),
+      .i_sum_sat    (item_push && item_in_ready && item_in.kind == ITEM_UPDATE &&
+                     item_in.iflags.sum_sat),
+      .i_dump_wait  (i_dump_valid && !o_dump_ready),
+      .i_record_wait(o_rec_valid && !i_rec_ready)
+  );
 
   // ASSERTIONS
 `ifndef FORMAL
@@ -823,9 +702,6 @@ module yf_ext_integ
   a_search_holds_input :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) search_take |=> search_busy);
 
-  a_record_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) rec_push |-> rec_in_ready);
-
   // No read of a state word whose write is still to come.
   a_no_rmw_hazard :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) dump_take |-> !in_flight_r[i_dump.channel]);
@@ -836,10 +712,6 @@ module yf_ext_integ
   a_dump_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_dump_valid && !o_dump_ready |=> i_dump_valid && $stable(i_dump));
-
-  a_record_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_rec_valid && !i_rec_ready |=> o_rec_valid && $stable(o_rec));
 
   a_item_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
