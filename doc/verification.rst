@@ -105,7 +105,10 @@ CI runs the rows of the units whose own tests all pass. The correlator unit's ro
 run in CI since ``lane_mem_busy`` passes. Rows m001, m003 and m004 point at the lines where their
 statements moved when the dump buffer and the code source changed. The Kalman engine's rows
 (m031 to m034) run in CI since ``kf_filter_steps`` passes, and row m034 points at the line where
-its statement moved when the input stage took the ``step_loaded`` word. The rows moved in
+its statement moved when the input stage took the ``step_loaded`` word. Rows m002, m005, m026,
+m027 and m034 moved with the load report in the lane, extended integration and the engine, and
+m026 and m027 again when the integration unit's banks, records and counters became modules of
+their own. The rows moved in
 this release were placed by following each row's line through the changes of its file since the
 draw, so a row stays on the statement it was drawn on where the same text occurs twice.
 
