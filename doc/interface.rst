@@ -716,7 +716,7 @@ Every record is a power-of-two number of bytes, written as 128-bit beats, word 0
 
 Dump flags in header bits ``[24:16]``: ``start``, ``flip``, ``final``, ``late``, ``dropped``,
 ``sat``, ``set_b``, ``block_end``, ``interval_end`` from bit 16 up. The dump flags ``loaded`` and
-``stepped`` are not recorded. Words 2 and 3 hold the 64-bit receiver time of the epoch (or of the
+``stepped`` and the load report are not recorded. Words 2 and 3 hold the 64-bit receiver time of the epoch (or of the
 event), low word first.
 
 .. list-table:: Raw dump record, 64 bytes
