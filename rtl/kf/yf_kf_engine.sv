@@ -172,6 +172,8 @@ module yf_kf_engine
         skip_r[alloc_thread] <= '0;
       end
 
+      // Word 9 starts the thread, as it did before the load words were added. Words 10 and 11
+      // are written in the next two cycles, long before the program first reads them.
       if (conv_valid && conv_tag[IN_WORD_W-1:0] == IN_WORD_W'(IN_LOADED)) begin
         run_r[conv_tag[THREAD_W+IN_WORD_W-1:IN_WORD_W]] <= 1'b1;
       end

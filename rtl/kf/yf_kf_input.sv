@@ -24,7 +24,7 @@ module yf_kf_input
 );
 
   localparam int unsigned CHAN_W = (NUM_CHANNELS > 1) ? $clog2(NUM_CHANNELS) : 1;
-  localparam int unsigned INPUT_WORDS = IN_LOADED + 1;
+  localparam int unsigned INPUT_WORDS = IN_LOAD_AGE + 1;
 
   logic                           item_fire;
   logic        [    THREAD_W-1:0] alloc_thread;
@@ -37,6 +37,8 @@ module yf_kf_input
   logic        [             6:0] in_periods_r;
   logic                           in_reload_r;
   logic                           in_loaded_r;
+  logic                           in_set_loaded_r;
+  logic [6:0]                     in_load_age_r;
   logic                           in_last;
   logic signed [      BSUM_W-1:0] in_value;
   logic                           conv_valid;
@@ -53,8 +55,8 @@ module yf_kf_input
   logic        [NUM_CHANNELS-1:0] restart_r;  // RESTART since the previous item
 
   // INPUT STAGE
-  // The lowest free thread takes the item. The item's ten input words go
-  // through the converter one per cycle, and the last word starts the thread.
+  // The lowest free thread takes the item. The item's twelve input words go
+  // through the converter one per cycle.
   always_comb begin
     alloc_thread = '0;
     for (int t = THREADS - 1; t >= 0; t--) begin
@@ -113,6 +115,8 @@ module yf_kf_input
       in_periods_r <= i_item.periods;
       in_reload_r  <= item_reload;
       in_loaded_r  <= i_item.iflags.step_loaded;
+      in_set_loaded_r <= i_item.iflags.set_loaded;
+      in_load_age_r <= i_item.load_age;
     end
   end
 
@@ -124,6 +128,8 @@ module yf_kf_input
       4'(IN_PERIODS): in_value = BSUM_W'(in_periods_r);
       4'(IN_RELOAD): in_value = BSUM_W'(in_reload_r);
       4'(IN_LOADED): in_value = BSUM_W'(in_loaded_r);
+      4'(IN_SET_LOADED): in_value = BSUM_W'(in_set_loaded_r);
+      4'(IN_LOAD_AGE): in_value = BSUM_W'(in_load_age_r);
       default: in_value = in_sums_r[sum_index];
     endcase
   end
