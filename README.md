@@ -89,7 +89,7 @@ Every figure below names the make target that produced it, run on this repositor
 |---|---|
 | `make test-top_full_load` | 128 channels on the default build, all in Kalman mode and aided, on GPS L1 C/A, Galileo E1 from the code memory and L5, with two acquisition searches, a command latch, a PPS latch and 30% of write responses stalled, over 4.5 ms: every tracking record is complete before its channel's next dump, with no late, dropped or merged item and no ring overflow. The worst latency is 128,789 cycles from a period's last sample to its record's write response, 0.215 of a 1 ms code period (`make test-top_full_load_long`, 9.5 ms: the same) |
 | `make test-kf_filter_accuracy` | 1,000 filter updates at 1 ms: the engine's states stay within 2.1e-8 cycle of phase and 8.0e-6 Hz of frequency of the float64 model (the target is 1e-3 cycle and 0.01 Hz) |
-| `make test-kf_filter_load` | 128 filter updates offered at once, 30% of result cycles stalled: worst latency 135,211 cycles, against 600,000 cycles in 1 ms; one update costs 16·1,052 + 32 = 16,864 cycles |
+| `make test-kf_filter_load` | 128 filter updates offered at once, 30% of result cycles stalled: worst latency 135,224 cycles, against 600,000 cycles in 1 ms; one update costs 16·1,052 + 32 = 16,864 cycles |
 | `make test-acq_search` | 40 searches of GPS L1 C/A at -21 dB per sample, 1 ms over 21 bins of 500 Hz: the peak code phase and Doppler bin match the float64 numpy.fft model in 40 of 40 trials (the target is 95%) |
 | `make test-acq_engine_gold` | an acquisition search of 7 bins and 2 blocks takes 69,710 cycles from the end of its capture to its record, as the formula `4096·(N·B + 3) + 78` of `doc/acquisition.rst` gives |
 | `make lint` | Verilator `-Wall` and slang clean on five builds: `NUM_LANES` 2, 4 and 16, and two builds with `MAX_M` 1 and 3 and `ACC_WIDTH` 20 and 32 |
