@@ -85,131 +85,131 @@ module yf_top
   localparam int unsigned CM_ADDR_W = 15;
 
   // REGISTER BUS
-  reg_req_t             reg_req          [16];
-  logic          [31:0] reg_rdata        [16];
+  reg_req_t                               reg_req               [               16];
+  logic           [                 31:0] reg_rdata             [               16];
 
   // SAMPLES AND WINDOWS
-  logic          [ 1:0] band_enable;
-  logic          [ 1:0] sample_overflow;
-  logic                 l1_valid;
-  logic                 l1_ready;
-  sample_t              l1_sample;
-  logic                 l5_valid;
-  logic                 l5_ready;
-  sample_t              l5_sample;
-  logic                 window_start;
-  band_samples_t        window_samples;
-  rx_time_t             window_time;
+  logic           [                  1:0] band_enable;
+  logic           [                  1:0] sample_overflow;
+  logic                                   l1_valid;
+  logic                                   l1_ready;
+  sample_t                                l1_sample;
+  logic                                   l5_valid;
+  logic                                   l5_ready;
+  sample_t                                l5_sample;
+  logic                                   window_start;
+  band_samples_t                          window_samples;
+  rx_time_t                               window_time;
   // The cycle phase has no user in the block.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic          [ 2:0] cycle_phase;
+  logic           [                  2:0] cycle_phase;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // CONFIGURATION
-  logic                 prm_valid;
-  prm_write_t           prm;
-  logic                 ctx_req_valid;
-  logic                 ctx_req_commit;
-  ch_t                  ctx_req_channel;
-  commit_flags_t        ctx_req_flags;
-  rx_time_t             ctx_req_not_before;
-  logic                 ctx_rsp_valid;
-  logic                 ctx_rsp_ok;
-  logic          [ 7:0] ctx_rsp_reason;
-  logic                 ctx_rsp_bank;
-  logic                 commit_valid;
-  commit_req_t          commit;
-  logic [8*NUM_LANES-1:0] reload_loop;
-  logic [8*NUM_LANES-1:0] reload_filter;
-  logic [8*NUM_LANES-1:0] reload_nco;
-  logic                 restart_valid;
-  ch_t                  restart_channel;
-  logic                 unit_valid;
-  cmd_words_t           unit_words;
-  logic                 unit_rsp_valid;
-  logic                 unit_rsp_ok;
-  logic          [ 7:0] unit_rsp_reason;
-  logic                 ho_unit_rsp_valid;
-  logic                 ho_unit_rsp_ok;
-  logic          [ 7:0] ho_unit_rsp_reason;
-  logic                 ho_reserve_valid;
-  ch_t                  ho_reserve_source;
-  ch_t                  ho_reserve_target;
-  logic                 ho_reserve_rsp_valid;
-  logic                 ho_reserve_rsp_ok;
-  logic          [ 7:0] ho_reserve_rsp_reason;
-  logic                 ho_release_valid;
-  ch_t                  ho_release_channel;
-  logic                 latch_rsp_valid;
-  logic                 latch_rsp_ok;
-  logic          [ 7:0] latch_rsp_reason;
+  logic                                   prm_valid;
+  prm_write_t                             prm;
+  logic                                   ctx_req_valid;
+  logic                                   ctx_req_commit;
+  ch_t                                    ctx_req_channel;
+  commit_flags_t                          ctx_req_flags;
+  rx_time_t                               ctx_req_not_before;
+  logic                                   ctx_rsp_valid;
+  logic                                   ctx_rsp_ok;
+  logic           [                  7:0] ctx_rsp_reason;
+  logic                                   ctx_rsp_bank;
+  logic                                   commit_valid;
+  commit_req_t                            commit;
+  logic           [      8*NUM_LANES-1:0] reload_loop;
+  logic           [      8*NUM_LANES-1:0] reload_filter;
+  logic           [      8*NUM_LANES-1:0] reload_nco;
+  logic                                   restart_valid;
+  ch_t                                    restart_channel;
+  logic                                   unit_valid;
+  cmd_words_t                             unit_words;
+  logic                                   unit_rsp_valid;
+  logic                                   unit_rsp_ok;
+  logic           [                  7:0] unit_rsp_reason;
+  logic                                   ho_unit_rsp_valid;
+  logic                                   ho_unit_rsp_ok;
+  logic           [                  7:0] ho_unit_rsp_reason;
+  logic                                   ho_reserve_valid;
+  ch_t                                    ho_reserve_source;
+  ch_t                                    ho_reserve_target;
+  logic                                   ho_reserve_rsp_valid;
+  logic                                   ho_reserve_rsp_ok;
+  logic           [                  7:0] ho_reserve_rsp_reason;
+  logic                                   ho_release_valid;
+  ch_t                                    ho_release_channel;
+  logic                                   latch_rsp_valid;
+  logic                                   latch_rsp_ok;
+  logic           [                  7:0] latch_rsp_reason;
   // The running flags wait for the hand-over bus.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [8*NUM_LANES-1:0] running;
+  logic           [      8*NUM_LANES-1:0] running;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // CODE MEMORY LOAD
-  logic                 cm_load_valid;
-  logic                 cm_load_ready;
-  logic [CM_ADDR_W-1:0] cm_load_addr;
-  logic          [31:0] cm_load_data;
-  logic                 acq_code_valid;
-  logic [CM_ADDR_W-1:0] acq_code_addr;
-  logic                 acq_ready;
-  logic                 acq_rvalid;
-  logic          [31:0] acq_rdata;
+  logic                                   cm_load_valid;
+  logic                                   cm_load_ready;
+  logic           [        CM_ADDR_W-1:0] cm_load_addr;
+  logic           [                 31:0] cm_load_data;
+  logic                                   acq_code_valid;
+  logic           [        CM_ADDR_W-1:0] acq_code_addr;
+  logic                                   acq_ready;
+  logic                                   acq_rvalid;
+  logic           [                 31:0] acq_rdata;
 
   // UPDATE PATH
-  logic                 dump_valid;
-  logic                 dump_ready;
-  dump_t                dump;
-  logic                 item_valid;
-  logic                 item_ready;
-  item_t                item;
-  logic                 loop_valid;
-  logic                 loop_ready;
-  item_t                loop_item;
-  logic                 epoch_valid;
-  logic                 epoch_ready;
-  item_t                epoch_item;
-  logic                 lres_valid;
-  logic                 lres_ready;
-  item_t                lres_item;
-  loop_result_t         lres;
-  logic                 kf_valid;
-  logic                 kf_ready;
-  item_t                kf_item;
-  logic                 kf_res_valid;
-  logic                 kf_res_ready;
-  ch_t                  kf_res_channel;
-  filter_result_t       kf_res;
-  logic                 upd_valid;
-  logic                 upd_ready;
-  item_t                upd_item;
-  loop_result_t         upd_res;
-  filter_result_t       upd_filter;
-  logic                 pend_valid;
-  pending_t             pend;
-  logic                 done_valid;
-  ch_t                  done_channel;
-  logic                 commit_done_valid;
-  commit_done_t         commit_done;
+  logic                                   dump_valid;
+  logic                                   dump_ready;
+  dump_t                                  dump;
+  logic                                   item_valid;
+  logic                                   item_ready;
+  item_t                                  item;
+  logic                                   loop_valid;
+  logic                                   loop_ready;
+  item_t                                  loop_item;
+  logic                                   epoch_valid;
+  logic                                   epoch_ready;
+  item_t                                  epoch_item;
+  logic                                   lres_valid;
+  logic                                   lres_ready;
+  item_t                                  lres_item;
+  loop_result_t                           lres;
+  logic                                   kf_valid;
+  logic                                   kf_ready;
+  item_t                                  kf_item;
+  logic                                   kf_res_valid;
+  logic                                   kf_res_ready;
+  ch_t                                    kf_res_channel;
+  filter_result_t                         kf_res;
+  logic                                   upd_valid;
+  logic                                   upd_ready;
+  item_t                                  upd_item;
+  loop_result_t                           upd_res;
+  filter_result_t                         upd_filter;
+  logic                                   pend_valid;
+  pending_t                               pend;
+  logic                                   done_valid;
+  ch_t                                    done_channel;
+  logic                                   commit_done_valid;
+  commit_done_t                           commit_done;
 
   // MEASUREMENT LATCH
-  logic                 latch;
-  logic          [ 3:0] latch_trigger;
-  logic                 latch_busy;
+  logic                                   latch;
+  logic           [                  3:0] latch_trigger;
+  logic                                   latch_busy;
 
   // RECORDS AND EVENTS
-  logic [NUM_CLASSES-1:0] rec_valid;
+  logic           [      NUM_CLASSES-1:0] rec_valid;
   // Events are merged inside the host, so their ready is not used.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [NUM_CLASSES-1:0] rec_ready;
+  logic           [      NUM_CLASSES-1:0] rec_ready;
   /* verilator lint_on UNUSEDSIGNAL */
-  rec_beat_t              rec              [NUM_CLASSES];
-  logic [NUM_EVENT_SOURCES-1:0] ev_valid;
-  logic [NUM_EVENT_SOURCES-1:0] ev_ready;
-  event_t                       ev               [NUM_EVENT_SOURCES];
+  rec_beat_t                              rec                   [      NUM_CLASSES];
+  logic           [NUM_EVENT_SOURCES-1:0] ev_valid;
+  logic           [NUM_EVENT_SOURCES-1:0] ev_ready;
+  event_t                                 ev                    [NUM_EVENT_SOURCES];
 
   // HOST INTERFACE
   yf_host_if #(
@@ -393,37 +393,37 @@ module yf_top
       .NUM_LANES(NUM_LANES),
       .ACC_WIDTH(ACC_WIDTH)
   ) u_array (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_window_start(window_start),
-      .i_samples     (window_samples),
-      .i_window_time (window_time),
-      .i_prm_valid   (prm_valid),
-      .i_prm         (prm),
-      .i_commit_valid(commit_valid),
-      .i_commit      (commit),
-      .i_pend_valid  (pend_valid),
-      .i_pend        (pend),
-      .o_dump_valid  (dump_valid),
-      .o_dump        (dump),
-      .i_dump_ready  (dump_ready),
-      .i_load_valid  (cm_load_valid),
-      .o_load_ready  (cm_load_ready),
-      .i_load_addr   (cm_load_addr),
-      .i_load_data   (cm_load_data),
-      .i_acq_valid   (acq_code_valid),
-      .o_acq_ready   (acq_ready),
-      .i_acq_addr    (acq_code_addr),
-      .o_acq_rvalid  (acq_rvalid),
-      .o_acq_rdata   (acq_rdata),
-      .i_latch       (latch),
-      .i_latch_trigger(latch_trigger),
-      .o_latch_busy  (latch_busy),
-      .o_rec_valid   (rec_valid[CLASS_MEASUREMENT]),
-      .o_rec         (rec[CLASS_MEASUREMENT]),
-      .i_rec_ready   (rec_ready[CLASS_MEASUREMENT]),
-      .i_reg         (reg_req[WIN_CORR]),
-      .o_reg_rdata   (reg_rdata[WIN_CORR]),
+      .i_clk                  (i_clk),
+      .i_rst_n                (i_rst_n),
+      .i_window_start         (window_start),
+      .i_samples              (window_samples),
+      .i_window_time          (window_time),
+      .i_prm_valid            (prm_valid),
+      .i_prm                  (prm),
+      .i_commit_valid         (commit_valid),
+      .i_commit               (commit),
+      .i_pend_valid           (pend_valid),
+      .i_pend                 (pend),
+      .o_dump_valid           (dump_valid),
+      .o_dump                 (dump),
+      .i_dump_ready           (dump_ready),
+      .i_load_valid           (cm_load_valid),
+      .o_load_ready           (cm_load_ready),
+      .i_load_addr            (cm_load_addr),
+      .i_load_data            (cm_load_data),
+      .i_acq_valid            (acq_code_valid),
+      .o_acq_ready            (acq_ready),
+      .i_acq_addr             (acq_code_addr),
+      .o_acq_rvalid           (acq_rvalid),
+      .o_acq_rdata            (acq_rdata),
+      .i_latch                (latch),
+      .i_latch_trigger        (latch_trigger),
+      .o_latch_busy           (latch_busy),
+      .o_rec_valid            (rec_valid[CLASS_MEASUREMENT]),
+      .o_rec                  (rec[CLASS_MEASUREMENT]),
+      .i_rec_ready            (rec_ready[CLASS_MEASUREMENT]),
+      .i_reg                  (reg_req[WIN_CORR]),
+      .o_reg_rdata            (reg_rdata[WIN_CORR]),
       .i_unit_valid           (unit_valid),
       .i_unit_words           (unit_words),
       .o_unit_rsp_valid       (ho_unit_rsp_valid),
@@ -446,21 +446,21 @@ module yf_top
   yf_context_store #(
       .NUM_LANES(NUM_LANES)
   ) u_context (
-      .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
-      .i_reg           (reg_req[WIN_CONTEXT]),
-      .o_reg_rdata     (reg_rdata[WIN_CONTEXT]),
-      .i_prm_valid     (prm_valid),
-      .i_prm           (prm),
-      .i_req_valid     (ctx_req_valid),
-      .i_req_commit    (ctx_req_commit),
-      .i_req_channel   (ctx_req_channel),
-      .i_req_flags     (ctx_req_flags),
-      .i_req_not_before(ctx_req_not_before),
-      .o_rsp_valid     (ctx_rsp_valid),
-      .o_rsp_ok        (ctx_rsp_ok),
-      .o_rsp_reason    (ctx_rsp_reason),
-      .o_rsp_bank      (ctx_rsp_bank),
+      .i_clk               (i_clk),
+      .i_rst_n             (i_rst_n),
+      .i_reg               (reg_req[WIN_CONTEXT]),
+      .o_reg_rdata         (reg_rdata[WIN_CONTEXT]),
+      .i_prm_valid         (prm_valid),
+      .i_prm               (prm),
+      .i_req_valid         (ctx_req_valid),
+      .i_req_commit        (ctx_req_commit),
+      .i_req_channel       (ctx_req_channel),
+      .i_req_flags         (ctx_req_flags),
+      .i_req_not_before    (ctx_req_not_before),
+      .o_rsp_valid         (ctx_rsp_valid),
+      .o_rsp_ok            (ctx_rsp_ok),
+      .o_rsp_reason        (ctx_rsp_reason),
+      .o_rsp_bank          (ctx_rsp_bank),
       .i_ho_req_valid      (ho_reserve_valid),
       .i_ho_req_source     (ho_reserve_source),
       .i_ho_req_target     (ho_reserve_target),
@@ -469,17 +469,17 @@ module yf_top
       .o_ho_rsp_reason     (ho_reserve_rsp_reason),
       .i_ho_release_valid  (ho_release_valid),
       .i_ho_release_channel(ho_release_channel),
-      .o_commit_valid  (commit_valid),
-      .o_commit        (commit),
-      .i_done_valid    (commit_done_valid),
-      .i_done          (commit_done),
-      .o_ev_valid      (ev_valid[EV_CONTEXT]),
-      .o_ev            (ev[EV_CONTEXT]),
-      .i_ev_ready      (ev_ready[EV_CONTEXT]),
-      .o_reload_loop   (reload_loop),
-      .o_reload_filter (reload_filter),
-      .o_reload_nco    (reload_nco),
-      .o_running       (running)
+      .o_commit_valid      (commit_valid),
+      .o_commit            (commit),
+      .i_done_valid        (commit_done_valid),
+      .i_done              (commit_done),
+      .o_ev_valid          (ev_valid[EV_CONTEXT]),
+      .o_ev                (ev[EV_CONTEXT]),
+      .i_ev_ready          (ev_ready[EV_CONTEXT]),
+      .o_reload_loop       (reload_loop),
+      .o_reload_filter     (reload_filter),
+      .o_reload_nco        (reload_nco),
+      .o_running           (running)
   );
 
   // EXTENDED INTEGRATION

@@ -2,7 +2,11 @@
 """Writes the carrier table of the acquisition wipe-off into rtl/acq/yf_acq_tables_pkg.sv."""
 import argparse
 import math
+import sys
 from pathlib import Path
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "common"))
+from verible_form import verible_form  # noqa: E402
 
 ENTRIES = 64
 AMPLITUDE = 31
@@ -48,7 +52,7 @@ def main():
     parser.add_argument("--out", default=str(Path(__file__).resolve().parent / "yf_acq_tables_pkg.sv"))
     parser.add_argument("--check", action="store_true", help="fail if the file differs")
     args = parser.parse_args()
-    text = render()
+    text = verible_form(render())
     path = Path(args.out)
     if args.check:
         if not path.is_file() or path.read_text() != text:

@@ -2,7 +2,11 @@
 """Writes yf_acq_twiddle_pkg.sv, the quarter-wave cosine table of the acquisition FFT pipelines."""
 import argparse
 import math
+import sys
 from pathlib import Path
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "common"))
+from verible_form import verible_form  # noqa: E402
 
 POINTS = 4096
 QUARTER = POINTS // 4
@@ -40,7 +44,7 @@ def main():
     parser.add_argument("--out", type=Path, default=Path(__file__).with_name("yf_acq_twiddle_pkg.sv"))
     parser.add_argument("--check", action="store_true", help="compare with the file instead of writing it")
     args = parser.parse_args()
-    text = render(quarter_cosine())
+    text = verible_form(render(quarter_cosine()))
     if args.check:
         if not args.out.exists() or args.out.read_text() != text:
             raise SystemExit(f"{args.out} does not match its generator")

@@ -2,26 +2,26 @@
 module yf_acq_accum
   import yf_acq_pkg::*;
 (
-    input  logic                           i_clk,
-    input  logic                           i_rst_n,
-    input  logic        [             3:0] i_corr_shift,
-    input  logic                           i_four_ms,
-    input  logic        [     BLOCK_W-1:0] i_last_block,
+    input  logic                              i_clk,
+    input  logic                              i_rst_n,
+    input  logic        [          3:0]       i_corr_shift,
+    input  logic                              i_four_ms,
+    input  logic        [  BLOCK_W-1:0]       i_last_block,
     // inverse FFT output with the tag of its frame
-    input  logic                           i_valid,
-    input  logic signed [   INV_OUT_W-1:0] i_re,
-    input  logic signed [   INV_OUT_W-1:0] i_im,
-    input  logic        [   ACQ_LOG_N-1:0] i_phase,
-    input  frame_tag_t                     i_tag,
+    input  logic                              i_valid,
+    input  logic signed [INV_OUT_W-1:0]       i_re,
+    input  logic signed [INV_OUT_W-1:0]       i_im,
+    input  logic        [ACQ_LOG_N-1:0]       i_phase,
+    input  frame_tag_t                        i_tag,
     // totals of the last block
-    output logic                           o_valid,
-    output logic        [       BIN_W-1:0] o_bin,
-    output logic        [   ACQ_LOG_N-1:0] o_phase,
-    output logic        [            31:0] o_total,
-    output logic        [SUMS-1:0][31:0]   o_sums,
+    output logic                              o_valid,
+    output logic        [    BIN_W-1:0]       o_bin,
+    output logic        [ACQ_LOG_N-1:0]       o_phase,
+    output logic        [         31:0]       o_total,
+    output logic        [     SUMS-1:0][31:0] o_sums,
     // saturation of this beat
-    output logic                           o_rq_sat,
-    output logic                           o_sum_sat
+    output logic                              o_rq_sat,
+    output logic                              o_sum_sat
 );
 
   localparam int unsigned BANK_WORDS = ACQ_N / 2;
@@ -36,7 +36,7 @@ module yf_acq_accum
   // CORRELATION REQUANTIZATION
   localparam int unsigned STAGES = 8;
 
-  beat_t                  beat_r    [1:STAGES];
+  beat_t                  beat_r     [1:STAGES];
   logic        [STAGES:1] valid_r;
   logic signed [RQ_W-1:0] y_re_2;
   logic signed [RQ_W-1:0] y_im_2;
@@ -89,9 +89,9 @@ module yf_acq_accum
 
   logic [POWER_W-1:0] square_re_3_r;
   logic [POWER_W-1:0] square_im_3_r;
-  logic [ HALF_W:0]   power_low_4_r;
-  logic [HALF_W-1:0]  high_re_4_r;
-  logic [HALF_W-1:0]  high_im_4_r;
+  logic [HALF_W:0] power_low_4_r;
+  logic [HALF_W-1:0] high_re_4_r;
+  logic [HALF_W-1:0] high_im_4_r;
   logic [POWER_W-1:0] power_5_r;
   logic [POWER_W-1:0] power_6_r;
 
@@ -99,28 +99,29 @@ module yf_acq_accum
     square_re_3_r <= POWER_W'(32'(y_re_2) * 32'(y_re_2));
     square_im_3_r <= POWER_W'(32'(y_im_2) * 32'(y_im_2));
     power_low_4_r <= {1'b0, square_re_3_r[HALF_W-1:0]} + {1'b0, square_im_3_r[HALF_W-1:0]};
-    high_re_4_r   <= square_re_3_r[POWER_W-1:HALF_W];
-    high_im_4_r   <= square_im_3_r[POWER_W-1:HALF_W];
-    power_5_r     <= {high_re_4_r + high_im_4_r + HALF_W'(power_low_4_r[HALF_W]),
-                      power_low_4_r[HALF_W-1:0]};
-    power_6_r     <= power_5_r;
+    high_re_4_r <= square_re_3_r[POWER_W-1:HALF_W];
+    high_im_4_r <= square_im_3_r[POWER_W-1:HALF_W];
+    power_5_r <= {
+      high_re_4_r + high_im_4_r + HALF_W'(power_low_4_r[HALF_W]), power_low_4_r[HALF_W-1:0]
+    };
+    power_6_r <= power_5_r;
   end
 
   // SUMS
   // A code phase is read in stage 4 and written in stage 7. Consecutive code
   // phases alternate banks and the distance is odd, so in every cycle one bank
   // reads and the other writes.
-  logic [1:0][WORD_W-1:0] bank_rdata;
-  logic [1:0]             bank_read;
-  logic [1:0]             bank_write;
-  logic [WORD_W-1:0]      old_6_r;
-  logic [WORD_W-1:0]      new_word;
-  logic [WORD_W-1:0]      new_7_r;
-  logic                   lane_sat;
-  logic                   lane_sat_7_r;
-  logic [1:0]             lane;
-  logic                   first;
-  logic [32:0]            added;
+  logic [       1:0][WORD_W-1:0] bank_rdata;
+  logic [       1:0]             bank_read;
+  logic [       1:0]             bank_write;
+  logic [WORD_W-1:0]             old_6_r;
+  logic [WORD_W-1:0]             new_word;
+  logic [WORD_W-1:0]             new_7_r;
+  logic                          lane_sat;
+  logic                          lane_sat_7_r;
+  logic [       1:0]             lane;
+  logic                          first;
+  logic [      32:0]             added;
 
   for (genvar bank = 0; bank < 2; bank++) begin : g_bank
     assign bank_read[bank]  = valid_r[4] && beat_r[4].phase[0] == 1'(bank);
@@ -130,12 +131,11 @@ module yf_acq_accum
         .DEPTH(BANK_WORDS),
         .WIDTH(WORD_W)
     ) u_ram (
-        .i_clk  (i_clk),
+        .i_clk(i_clk),
         .i_rst_n(i_rst_n),
-        .i_req  (bank_read[bank] || bank_write[bank]),
+        .i_req(bank_read[bank] || bank_write[bank]),
         .i_write(bank_write[bank]),
-        .i_addr (bank_write[bank] ? beat_r[7].phase[ACQ_LOG_N-1:1] :
-                                    beat_r[4].phase[ACQ_LOG_N-1:1]),
+        .i_addr(bank_write[bank] ? beat_r[7].phase[ACQ_LOG_N-1:1] : beat_r[4].phase[ACQ_LOG_N-1:1]),
         .i_wdata(new_7_r),
         .o_rdata(bank_rdata[bank])
     );
@@ -189,7 +189,7 @@ module yf_acq_accum
     low_halves  = '0;
     high_halves = '0;
     for (int sum = 0; sum < SUMS; sum++) begin
-      low_halves  += HALVES_W'(new_7_r[32*sum+:HALF_SUM_W]);
+      low_halves += HALVES_W'(new_7_r[32*sum+:HALF_SUM_W]);
       high_halves += HALVES_W'(new_7_r[32*sum+HALF_SUM_W+:HALF_SUM_W]);
     end
   end
@@ -209,9 +209,8 @@ module yf_acq_accum
       o_valid   <= 1'b0;
       o_sum_sat <= 1'b0;
     end else begin
-      o_valid   <= valid_r[8] && beat_r[8].block == i_last_block;
-      o_sum_sat <= sat_8_r ||
-                   (valid_r[8] && beat_r[8].block == i_last_block && total[33:32] != '0);
+      o_valid <= valid_r[8] && beat_r[8].block == i_last_block;
+      o_sum_sat <= sat_8_r || (valid_r[8] && beat_r[8].block == i_last_block && total[33:32] != '0);
     end
     o_bin   <= beat_r[8].bin;
     o_phase <= beat_r[8].phase;

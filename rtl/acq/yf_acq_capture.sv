@@ -3,25 +3,25 @@ module yf_acq_capture
   import yf_pkg::*;
   import yf_acq_pkg::*;
 (
-    input  logic                  i_clk,
-    input  logic                  i_rst_n,
+    input  logic                      i_clk,
+    input  logic                      i_rst_n,
     // capture control
-    input  logic                  i_start,        // capture from the next window start on
-    input  logic                  i_abort,        // stop at once
-    input  logic [   BLOCK_W-1:0] i_blocks,       // milliseconds to capture, 1 to 10
-    input  logic [           2:0] i_shift,        // capture shift c
-    output logic                  o_busy,
-    output logic                  o_done,         // one cycle, after the last word is written
-    output rx_time_t              o_first_time,   // window of the first captured input sample
-    output logic                  o_sat,          // a captured sample saturated
+    input  logic                      i_start,         // capture from the next window start on
+    input  logic                      i_abort,         // stop at once
+    input  logic     [   BLOCK_W-1:0] i_blocks,        // milliseconds to capture, 1 to 10
+    input  logic     [           2:0] i_shift,         // capture shift c
+    output logic                      o_busy,
+    output logic                      o_done,          // one cycle, after the last word is written
+    output rx_time_t                  o_first_time,    // window of the first captured input sample
+    output logic                      o_sat,           // a captured sample saturated
     // window samples
-    input  logic                  i_window_start,
-    input  sample_t               i_sample,
-    input  rx_time_t              i_window_time,
+    input  logic                      i_window_start,
+    input  sample_t                   i_sample,
+    input  rx_time_t                  i_window_time,
     // reads, never while busy
-    input  logic                  i_rd_valid,
-    input  logic [CAP_ADDR_W-1:0] i_rd_addr,
-    output logic [          31:0] o_rd_data       // one cycle after the read
+    input  logic                      i_rd_valid,
+    input  logic     [CAP_ADDR_W-1:0] i_rd_addr,
+    output logic     [          31:0] o_rd_data        // one cycle after the read
 );
 
   localparam int unsigned COUNT_W = 16;
@@ -30,22 +30,22 @@ module yf_acq_capture
   typedef logic signed [DEC_SUM_W-1:0] dec_sum_t;
 
   // CONTROL
-  logic                   armed_r;  // waiting for the first window
-  logic                   active_r;
-  logic [  COUNT_W-1:0]   target_r;  // samples to capture
-  logic [  COUNT_W-1:0]   count_r;  // samples captured
-  logic [          2:0]   shift_r;
-  logic                   take;
+  logic               armed_r;  // waiting for the first window
+  logic               active_r;
+  logic [COUNT_W-1:0] target_r;  // samples to capture
+  logic [COUNT_W-1:0] count_r;  // samples captured
+  logic [        2:0] shift_r;
+  logic               take;
 
   assign take = i_window_start && (armed_r || active_r);
 
   // DECIMATOR
-  logic [DEC_PHASE_W-1:0] theta_r;
-  dec_sum_t               sum_i_r;
-  dec_sum_t               sum_q_r;
-  dec_sum_t               total_i;
-  dec_sum_t               total_q;
-  logic                   dump;
+  logic     [DEC_PHASE_W-1:0] theta_r;
+  dec_sum_t                   sum_i_r;
+  dec_sum_t                   sum_q_r;
+  dec_sum_t                   total_i;
+  dec_sum_t                   total_q;
+  logic                       dump;
 
   assign total_i = sum_i_r + DEC_SUM_W'(i_sample.i);
   assign total_q = sum_q_r + DEC_SUM_W'(i_sample.q);
@@ -121,10 +121,10 @@ module yf_acq_capture
   end
 
   // PACKING AND WRITE
-  logic [3:0] quant_i;
-  logic [3:0] quant_q;
-  logic       sat_i;
-  logic       sat_q;
+  logic [ 3:0] quant_i;
+  logic [ 3:0] quant_q;
+  logic        sat_i;
+  logic        sat_q;
   logic [23:0] word_r;  // first three samples of the word
   logic        write;
   logic [31:0] write_data;

@@ -3,25 +3,25 @@ module yf_acq_cmd
   import yf_pkg::*;
   import yf_acq_pkg::*;
 (
-    input  logic       i_clk,
-    input  logic       i_rst_n,
-    input  logic       i_cmd_valid,
-    input  cmd_words_t i_cmd_words,
-    input  logic       i_busy,         // a search runs
-    input  logic       i_l1_enable,    // host CTRL[0]
-    output logic       o_rsp_valid,
-    output logic       o_rsp_ok,
-    output logic [7:0] o_rsp_reason,
-    output logic       o_accept,       // with o_rsp_valid when the search starts
-    output acq_cmd_t   o_cmd
+    input  logic             i_clk,
+    input  logic             i_rst_n,
+    input  logic             i_cmd_valid,
+    input  cmd_words_t       i_cmd_words,
+    input  logic             i_busy,        // a search runs
+    input  logic             i_l1_enable,   // host CTRL[0]
+    output logic             o_rsp_valid,
+    output logic             o_rsp_ok,
+    output logic       [7:0] o_rsp_reason,
+    output logic             o_accept,      // with o_rsp_valid when the search starts
+    output acq_cmd_t         o_cmd
 );
 
   localparam logic signed [32:0] LAST_MAX = 33'(BIN_MAX_HZ);
   localparam logic signed [31:0] FIRST_MIN = 32'(BIN_MIN_HZ);
 
   // STAGE 1: fields
-  logic                 request_r;
-  logic [5:1][31:0]     words_r;
+  logic             request_r;
+  logic [5:1][31:0] words_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -35,12 +35,12 @@ module yf_acq_cmd
   end
 
   // STAGE 2: field ranges, span of the window and headroom above the first bin
-  logic                     check_r;
-  logic                     fields_bad_r;
-  logic              [23:0] span_r;  // (N - 1) step
-  logic signed       [32:0] headroom_r;  // highest bin minus the first
-  acq_cmd_t                 cmd_r;
-  logic              [ 7:0] bins_less_one;
+  logic               check_r;
+  logic               fields_bad_r;
+  logic        [23:0] span_r;  // (N - 1) step
+  logic signed [32:0] headroom_r;  // highest bin minus the first
+  acq_cmd_t           cmd_r;
+  logic        [ 7:0] bins_less_one;
 
   assign bins_less_one = words_r[4][7:0] - 8'd1;
 
@@ -52,7 +52,9 @@ module yf_acq_cmd
     end
     fields_bad_r <= words_r[4] == '0 || words_r[4] > 32'(MAX_BINS) ||
                     words_r[5] == '0 || words_r[5] > 32'(MAX_BLOCKS) ||
-                    words_r[3] > 32'hFFFF || $signed(words_r[2]) < FIRST_MIN;
+                    words_r[3] > 32'hFFFF || $signed(
+        words_r[2]
+    ) < FIRST_MIN;
     span_r <= bins_less_one * words_r[3][15:0];
     headroom_r <= LAST_MAX - 33'($signed(words_r[2]));
     cmd_r.code_num <= words_r[1][5:0];
@@ -77,11 +79,11 @@ module yf_acq_cmd
       o_rsp_reason <= '0;
       o_accept     <= 1'b0;
     end else begin
-      o_rsp_valid  <= check_r;
-      o_rsp_ok     <= check_r && !range_bad && i_l1_enable && !i_busy;
+      o_rsp_valid <= check_r;
+      o_rsp_ok <= check_r && !range_bad && i_l1_enable && !i_busy;
       o_rsp_reason <= !check_r ? 8'h00 : range_bad ? REJ_RANGE : !i_l1_enable ? REJ_NOT_RUNNING :
           i_busy ? REJ_ACQ_BUSY : 8'h00;
-      o_accept     <= check_r && !range_bad && i_l1_enable && !i_busy;
+      o_accept <= check_r && !range_bad && i_l1_enable && !i_busy;
     end
     o_cmd <= cmd_r;
   end

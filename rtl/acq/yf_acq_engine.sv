@@ -5,36 +5,36 @@ module yf_acq_engine
 #(
     localparam int unsigned CM_ADDR_W = 15
 ) (
-    input  logic                 i_clk,
-    input  logic                 i_rst_n,
+    input  logic                       i_clk,
+    input  logic                       i_rst_n,
     // window samples
-    input  logic                 i_window_start,
-    input  sample_t              i_sample,
-    input  rx_time_t             i_window_time,
-    input  logic                 i_l1_enable,
+    input  logic                       i_window_start,
+    input  sample_t                    i_sample,
+    input  rx_time_t                   i_window_time,
+    input  logic                       i_l1_enable,
     // unit commands
-    input  logic                 i_cmd_valid,
-    input  cmd_words_t           i_cmd_words,
-    output logic                 o_cmd_rsp_valid,
-    output logic                 o_cmd_rsp_ok,
-    output logic [          7:0] o_cmd_rsp_reason,
+    input  logic                       i_cmd_valid,
+    input  cmd_words_t                 i_cmd_words,
+    output logic                       o_cmd_rsp_valid,
+    output logic                       o_cmd_rsp_ok,
+    output logic       [          7:0] o_cmd_rsp_reason,
     // code memory reads
-    output logic                 o_code_valid,
-    input  logic                 i_code_ready,
-    output logic [CM_ADDR_W-1:0] o_code_addr,
-    input  logic                 i_code_rvalid,
-    input  logic [         31:0] i_code_rdata,
+    output logic                       o_code_valid,
+    input  logic                       i_code_ready,
+    output logic       [CM_ADDR_W-1:0] o_code_addr,
+    input  logic                       i_code_rvalid,
+    input  logic       [         31:0] i_code_rdata,
     // acquisition records
-    output logic                 o_rec_valid,
-    output rec_beat_t            o_rec,
-    input  logic                 i_rec_ready,
+    output logic                       o_rec_valid,
+    output rec_beat_t                  o_rec,
+    input  logic                       i_rec_ready,
     // abort events
-    output logic                 o_ev_valid,
-    output event_t               o_ev,
-    input  logic                 i_ev_ready,
+    output logic                       o_ev_valid,
+    output event_t                     o_ev,
+    input  logic                       i_ev_ready,
     // registers
-    input  reg_req_t             i_reg,
-    output logic [         31:0] o_reg_rdata
+    input  reg_req_t                   i_reg,
+    output logic       [         31:0] o_reg_rdata
 );
 
   localparam int unsigned TAG_W = $bits(frame_tag_t);
@@ -42,11 +42,11 @@ module yf_acq_engine
   localparam logic [ACQ_LOG_N-1:0] LAST_INDEX = ACQ_LOG_N'(ACQ_N - 1);
 
   // REGISTERS
-  acq_scale_t scale_r;
-  lfsr_cfg_t  g1_r;
-  lfsr_cfg_t  g2_r;
-  logic [CAP_ADDR_W-1:0] capture_index_r;
-  logic       reg_write;
+  acq_scale_t                  scale_r;
+  lfsr_cfg_t                   g1_r;
+  lfsr_cfg_t                   g2_r;
+  logic       [CAP_ADDR_W-1:0] capture_index_r;
+  logic                        reg_write;
 
   assign reg_write = i_reg.req && i_reg.wr;
 
@@ -66,46 +66,54 @@ module yf_acq_engine
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      scale_r         <= '{capture: SCALE_RESET[2:0], spectrum: SCALE_RESET[11:8],
-                           product: SCALE_RESET[20:16], correlation: SCALE_RESET[27:24]};
-      g1_r            <= '0;
-      g2_r            <= '0;
+      scale_r <= '{
+          capture: SCALE_RESET[2:0],
+          spectrum: SCALE_RESET[11:8],
+          product: SCALE_RESET[20:16],
+          correlation: SCALE_RESET[27:24]
+      };
+      g1_r <= '0;
+      g2_r <= '0;
       capture_index_r <= '0;
     end else if (reg_write) begin
       case (i_reg.addr)
         REG_SCALE: begin
-          scale_r <= '{capture: i_reg.wdata[2:0], spectrum: i_reg.wdata[11:8],
-                       product: i_reg.wdata[20:16], correlation: i_reg.wdata[27:24]};
+          scale_r <= '{
+              capture: i_reg.wdata[2:0],
+              spectrum: i_reg.wdata[11:8],
+              product: i_reg.wdata[20:16],
+              correlation: i_reg.wdata[27:24]
+          };
         end
         REG_G1_CTRL:       g1_r <= ctrl_write(g1_r, i_reg.wdata[17:0]);
         REG_G1_STATE:      g1_r <= state_write(g1_r, i_reg.wdata[27:0]);
         REG_G2_CTRL:       g2_r <= ctrl_write(g2_r, i_reg.wdata[17:0]);
         REG_G2_STATE:      g2_r <= state_write(g2_r, i_reg.wdata[27:0]);
         REG_CAPTURE_INDEX: capture_index_r <= i_reg.wdata[CAP_ADDR_W-1:0];
-        default: ;
+        default:           ;
       endcase
     end
   end
 
   // SEARCH STATE
-  acq_phase_e phase_r;
-  logic       busy;
-  logic       accept;
-  acq_cmd_t   accepted_cmd;
-  acq_cmd_t   cmd_r;
-  acq_scale_t search_scale_r;
-  logic [15:0] search_number_r;
+  acq_phase_e        phase_r;
+  logic              busy;
+  logic              accept;
+  acq_cmd_t          accepted_cmd;
+  acq_cmd_t          cmd_r;
+  acq_scale_t        search_scale_r;
+  logic       [15:0] search_number_r;
 
   // ABORT
   // An abort in the capture or search phase ends the search without a record. The engine drains
   // in the record phase and stays busy until the host interface takes the event.
-  logic        abort_r;  // draining after an abort
-  logic        abort_request;
-  logic        drained;
-  logic        ev_pending_r;
-  logic [15:0] ev_search_r;
-  rx_time_t    ev_time_r;
-  acq_phase_e  ev_phase_r;
+  logic              abort_r;  // draining after an abort
+  logic              abort_request;
+  logic              drained;
+  logic              ev_pending_r;
+  logic       [15:0] ev_search_r;
+  rx_time_t          ev_time_r;
+  acq_phase_e        ev_phase_r;
 
   assign abort_request = reg_write && i_reg.addr == REG_CTRL && i_reg.wdata[0] &&
       (phase_r == PHASE_CAPTURE || phase_r == PHASE_SEARCH);
@@ -164,16 +172,16 @@ module yf_acq_engine
   end
 
   // CAPTURE
-  logic                  capture_busy;
-  logic                  capture_done;
-  rx_time_t              first_time;
-  logic                  capture_sat;
-  logic                  cap_rd_valid;
-  logic [CAP_ADDR_W-1:0] cap_rd_addr;
-  logic [          31:0] cap_rd_data;
-  logic                  feed_cap_valid;
-  logic [CAP_ADDR_W-1:0] feed_cap_addr;
-  logic                  reg_cap_read;
+  logic                      capture_busy;
+  logic                      capture_done;
+  rx_time_t                  first_time;
+  logic                      capture_sat;
+  logic                      cap_rd_valid;
+  logic     [CAP_ADDR_W-1:0] cap_rd_addr;
+  logic     [          31:0] cap_rd_data;
+  logic                      feed_cap_valid;
+  logic     [CAP_ADDR_W-1:0] feed_cap_addr;
+  logic                      reg_cap_read;
 
   yf_acq_capture u_capture (
       .i_clk         (i_clk),
@@ -198,7 +206,7 @@ module yf_acq_engine
   assign reg_cap_read = i_reg.req && !i_reg.wr && i_reg.addr == REG_CAPTURE_DATA && !busy &&
                         32'(capture_index_r) < CAP_WORDS;
   assign cap_rd_valid = feed_cap_valid || reg_cap_read;
-  assign cap_rd_addr  = feed_cap_valid ? feed_cap_addr : capture_index_r;
+  assign cap_rd_addr = feed_cap_valid ? feed_cap_addr : capture_index_r;
 
   // REPLICA
   logic                     replica_loaded;
@@ -411,15 +419,15 @@ module yf_acq_engine
   end
 
   // SUMS AND PEAK
-  logic                       total_valid;
-  logic [      BIN_W-1:0]     total_bin;
-  logic [  ACQ_LOG_N-1:0]     total_phase;
-  logic [           31:0]     total;
-  logic [SUMS-1:0][31:0]      total_sums;
-  logic                       accum_rq_sat;
-  logic                       accum_sum_sat;
-  logic                       bin_done;
-  acq_peak_t                  result;
+  logic                            total_valid;
+  logic      [    BIN_W-1:0]       total_bin;
+  logic      [ACQ_LOG_N-1:0]       total_phase;
+  logic      [         31:0]       total;
+  logic      [     SUMS-1:0][31:0] total_sums;
+  logic                            accum_rq_sat;
+  logic                            accum_sum_sat;
+  logic                            bin_done;
+  acq_peak_t                       result;
 
   yf_acq_accum u_accum (
       .i_clk       (i_clk),
@@ -481,13 +489,13 @@ module yf_acq_engine
   // The peak's bin frequency takes a multiply and an add, one cycle each.
   localparam int unsigned REC_PREP = 2;
 
-  logic [       1:0] prep_r;
-  logic [      23:0] bin_offset_r;
-  logic [      31:0] peak_hz_r;
-  logic [       1:0] beat_r;
-  logic              sending_r;
-  logic              record_done;
-  logic              record_start;
+  logic [          1:0]       prep_r;
+  logic [         23:0]       bin_offset_r;
+  logic [         31:0]       peak_hz_r;
+  logic [          1:0]       beat_r;
+  logic                       sending_r;
+  logic                       record_done;
+  logic                       record_start;
   logic [REC_WORDS-1:0][31:0] words;
 
   assign record_done = sending_r && i_rec_ready && beat_r == 2'(REC_BEATS - 1);
@@ -561,7 +569,7 @@ module yf_acq_engine
   end
 
   always_comb begin
-    words = '0;
+    words         = '0;
     words[0][2:0] = CLASS_ACQUISITION;
     words[0][16]  = cmd_r.four_ms;
     words[0][17]  = capture_sat;
@@ -690,10 +698,14 @@ module yf_acq_engine
 
   a_event_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_ev_valid && !i_ev_ready |=> o_ev_valid && $stable(o_ev));
+      o_ev_valid && !i_ev_ready |=> o_ev_valid && $stable(
+      o_ev
+  ));
 
   a_record_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_rec_valid && !i_rec_ready |=> o_rec_valid && $stable(o_rec));
+      o_rec_valid && !i_rec_ready |=> o_rec_valid && $stable(
+      o_rec
+  ));
 
 endmodule

@@ -3,46 +3,46 @@ module yf_acq_feed
   import yf_acq_pkg::*;
   import yf_acq_tables_pkg::*;
 (
-    input  logic                        i_clk,
-    input  logic                        i_rst_n,
+    input  logic                         i_clk,
+    input  logic                         i_rst_n,
     // search
-    input  logic                        i_start,       // capture and replica are ready
-    input  logic signed [         31:0] i_first_hz,
-    input  logic        [         15:0] i_step_hz,
-    input  logic        [    BIN_W-1:0] i_bins,
-    input  logic        [  BLOCK_W-1:0] i_blocks,
-    input  logic                        i_stop,        // no more flush frames are needed
-    input  logic                        i_abort,       // flush frames from the next frame on
-    output logic                        o_running,
+    input  logic                         i_start,      // capture and replica are ready
+    input  logic signed [          31:0] i_first_hz,
+    input  logic        [          15:0] i_step_hz,
+    input  logic        [     BIN_W-1:0] i_bins,
+    input  logic        [   BLOCK_W-1:0] i_blocks,
+    input  logic                         i_stop,       // no more flush frames are needed
+    input  logic                         i_abort,      // flush frames from the next frame on
+    output logic                         o_running,
     // capture reads
-    output logic                        o_cap_valid,
+    output logic                         o_cap_valid,
     output logic        [CAP_ADDR_W-1:0] o_cap_addr,
-    input  logic        [         31:0] i_cap_data,
+    input  logic        [          31:0] i_cap_data,
     // replica
-    output logic                        o_emit,
-    input  logic                        i_rep_valid,
-    input  logic signed [   WIPE_W-1:0] i_rep_value,
+    output logic                         o_emit,
+    input  logic                         i_rep_valid,
+    input  logic signed [    WIPE_W-1:0] i_rep_value,
     // forward FFT input
-    output logic                        o_valid,
-    output logic signed [   WIPE_W-1:0] o_re,
-    output logic signed [   WIPE_W-1:0] o_im,
+    output logic                         o_valid,
+    output logic signed [    WIPE_W-1:0] o_re,
+    output logic signed [    WIPE_W-1:0] o_im,
     // frame tags, one at the first beat of every frame
-    output logic                        o_tag_valid,
-    output frame_tag_t                  o_tag
+    output logic                         o_tag_valid,
+    output frame_tag_t                   o_tag
 );
 
   localparam logic [ACQ_LOG_N-1:0] LAST_BEAT = ACQ_LOG_N'(ACQ_N - 1);
 
   // FRAME SEQUENCE
-  logic                 running_r;
-  frame_kind_e          kind_r;
-  logic [ACQ_LOG_N-1:0] beat_r;
-  logic [    BIN_W-1:0] bin_r;
-  logic [  BLOCK_W-1:0] block_r;
-  logic [    BIN_W-1:0] last_bin_r;
-  logic [  BLOCK_W-1:0] last_block_r;
-  logic                 frame_end;
-  logic                 last_search;
+  logic                        running_r;
+  frame_kind_e                 kind_r;
+  logic        [ACQ_LOG_N-1:0] beat_r;
+  logic        [    BIN_W-1:0] bin_r;
+  logic        [  BLOCK_W-1:0] block_r;
+  logic        [    BIN_W-1:0] last_bin_r;
+  logic        [  BLOCK_W-1:0] last_block_r;
+  logic                        frame_end;
+  logic                        last_search;
 
   assign frame_end   = running_r && beat_r == LAST_BEAT;
   assign last_search = bin_r == last_bin_r && block_r == last_block_r;
@@ -137,12 +137,12 @@ module yf_acq_feed
 
   // WIPE-OFF PIPELINE
   // 1: sample and table, 2: products, 3: sums into the FFT input registers
-  logic                     valid_1_r;
-  frame_kind_e              kind_1_r;
-  logic [              1:0] lane_1_r;
-  logic [              5:0] index_1_r;
-  logic [             31:0] word_hold_r;
-  logic [              7:0] sample_1;
+  logic               valid_1_r;
+  frame_kind_e        kind_1_r;
+  logic        [ 1:0] lane_1_r;
+  logic        [ 5:0] index_1_r;
+  logic        [31:0] word_hold_r;
+  logic        [ 7:0] sample_1;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

@@ -9,7 +9,7 @@ module yf_acq_fft_delay
     input  logic             i_rst_n,
     input  logic             i_beat,
     input  logic [WIDTH-1:0] i_data,
-    output logic [WIDTH-1:0] o_data  // i_data of DEPTH beats before
+    output logic [WIDTH-1:0] o_data    // i_data of DEPTH beats before
 );
 
   localparam bit USE_RAM = DEPTH * WIDTH > SHIFT_LIMIT_BITS;
@@ -42,10 +42,10 @@ module yf_acq_fft_delay
     localparam int unsigned ADDR_W = $clog2(WORDS);
     localparam int unsigned SLOT_W = ADDR_W + 1;
 
-    logic [SLOT_W-1:0]  slot_r;
-    logic [ADDR_W-1:0]  pair;
+    logic [ SLOT_W-1:0] slot_r;
+    logic [ ADDR_W-1:0] pair;
     logic               odd;
-    logic [ADDR_W-1:0]  address;
+    logic [ ADDR_W-1:0] address;
     logic [2*WIDTH-1:0] read_word;
     logic               fetch_r;
     logic [2*WIDTH-1:0] fetched_r;
@@ -95,11 +95,11 @@ module yf_acq_fft_delay
         .DEPTH(WORDS),
         .WIDTH(2 * WIDTH)
     ) u_ram (
-        .i_clk(i_clk),
+        .i_clk  (i_clk),
         .i_rst_n(i_rst_n),
-        .i_req(i_beat),
+        .i_req  (i_beat),
         .i_write(odd),
-        .i_addr(address),
+        .i_addr (address),
         .i_wdata({i_data, even_r}),
         .o_rdata(read_word)
     );

@@ -57,14 +57,14 @@ module yf_acq_fft_fwd
   for (genvar s = 0; s <= FFT_LOG2; s++) begin : g_stage
     localparam int unsigned W = stage_width(IN_W, s);
 
-    logic                  live;
-    logic signed [W-1:0]   re;
-    logic signed [W-1:0]   im;
+    logic                live;
+    logic signed [W-1:0] re;
+    logic signed [W-1:0] im;
 
     if (s == 0) begin : g_input
       assign live = 1'b1;
-      assign re = i_re;
-      assign im = i_im;
+      assign re   = i_re;
+      assign im   = i_im;
     end else begin : g_butterfly
       localparam int unsigned DELAY = 2 ** (FFT_LOG2 - s);
       localparam bit PAIR_END = s % 2 == 0;
@@ -112,8 +112,8 @@ module yf_acq_fft_fwd
         );
       end else begin : g_direct
         assign live = live_stage;
-        assign re = re_stage;
-        assign im = im_stage;
+        assign re   = re_stage;
+        assign im   = im_stage;
       end
     end
   end

@@ -57,14 +57,14 @@ module yf_acq_fft_inv
   for (genvar s = 0; s <= FFT_LOG2; s++) begin : g_stage
     localparam int unsigned W = stage_width(IN_W, s);
 
-    logic                  live;
-    logic signed [W-1:0]   re;
-    logic signed [W-1:0]   im;
+    logic                live;
+    logic signed [W-1:0] re;
+    logic signed [W-1:0] im;
 
     if (s == 0) begin : g_input
       assign live = 1'b1;
-      assign re = i_re;
-      assign im = i_im;
+      assign re   = i_re;
+      assign im   = i_im;
     end else begin : g_butterfly
       localparam int unsigned DELAY = 2 ** (s - 1);
       localparam int unsigned W_IN = stage_width(IN_W, s - 1);
@@ -93,8 +93,8 @@ module yf_acq_fft_inv
         );
       end else begin : g_direct
         assign live_stage = g_stage[s-1].live;
-        assign re_stage = g_stage[s-1].re;
-        assign im_stage = g_stage[s-1].im;
+        assign re_stage   = g_stage[s-1].re;
+        assign im_stage   = g_stage[s-1].im;
       end
 
       yf_acq_fft_stage #(

@@ -10,23 +10,28 @@ module yf_acq_fft_stage
     parameter bit INVERSE = 1'b0,  // turn by +j instead of -j
     parameter int unsigned OFFSET = 0  // beats from the pipeline input to this stage's input
 ) (
-    input  logic                       i_clk,
-    input  logic                       i_rst_n,
-    input  logic                       i_beat,
-    input  logic                       i_live,  // the input belongs to a frame
-    input  logic signed [    IN_W-1:0] i_re,
-    input  logic signed [    IN_W-1:0] i_im,
-    output logic                       o_live,
-    output logic signed [   OUT_W-1:0] o_re,
-    output logic signed [   OUT_W-1:0] o_im
+    input  logic                    i_clk,
+    input  logic                    i_rst_n,
+    input  logic                    i_beat,
+    input  logic                    i_live,   // the input belongs to a frame
+    input  logic signed [ IN_W-1:0] i_re,
+    input  logic signed [ IN_W-1:0] i_im,
+    output logic                    o_live,
+    output logic signed [OUT_W-1:0] o_re,
+    output logic signed [OUT_W-1:0] o_im
 );
 
   localparam int unsigned PHASE_BIT = $clog2(DELAY);
 
   if (2 ** PHASE_BIT != DELAY || PHASE_BIT >= FFT_LOG2 || OUT_W < IN_W
       || (ROTATE && ROTATE_LSB + 1 >= FFT_LOG2)) begin : g_size_check
-    $error("yf_acq_fft_stage: bad delay %0d, widths %0d to %0d or quarter bit %0d", DELAY, IN_W,
-           OUT_W, ROTATE_LSB);
+    $error(
+        "yf_acq_fft_stage: bad delay %0d, widths %0d to %0d or quarter bit %0d",
+        DELAY,
+        IN_W,
+        OUT_W,
+        ROTATE_LSB
+    );
   end
 
   typedef logic signed [OUT_W-1:0] rail_t;
@@ -55,19 +60,19 @@ module yf_acq_fft_stage
   assign rotate = ROTATE && pos_r[ROTATE_LSB+1-:2] == 2'b11;
 
   // BUTTERFLY
-  logic [2*OUT_W-1:0] delayed;
-  rail_t              a_re;
-  rail_t              a_im;
-  rail_t              b_re;
-  rail_t              b_im;
-  rail_t              operand_re;  // b, or b turned by -j or +j
-  rail_t              operand_im;
-  logic               negate_re;
-  logic               negate_im;
-  logic signed [OUT_W:0] sum_re;
-  logic signed [OUT_W:0] sum_im;
-  logic signed [OUT_W:0] difference_re;
-  logic signed [OUT_W:0] difference_im;
+  logic        [2*OUT_W-1:0] delayed;
+  rail_t                     a_re;
+  rail_t                     a_im;
+  rail_t                     b_re;
+  rail_t                     b_im;
+  rail_t                     operand_re;  // b, or b turned by -j or +j
+  rail_t                     operand_im;
+  logic                      negate_re;
+  logic                      negate_im;
+  logic signed [    OUT_W:0] sum_re;
+  logic signed [    OUT_W:0] sum_im;
+  logic signed [    OUT_W:0] difference_re;
+  logic signed [    OUT_W:0] difference_im;
 
   assign {a_im, a_re} = delayed;
   assign b_re = rail_t'(i_re);
@@ -81,18 +86,18 @@ module yf_acq_fft_stage
 
   always_comb begin
     if (negate_re) begin
-      sum_re        = (OUT_W+1)'(a_re) - (OUT_W+1)'(operand_re);
-      difference_re = (OUT_W+1)'(a_re) + (OUT_W+1)'(operand_re);
+      sum_re        = (OUT_W + 1)'(a_re) - (OUT_W + 1)'(operand_re);
+      difference_re = (OUT_W + 1)'(a_re) + (OUT_W + 1)'(operand_re);
     end else begin
-      sum_re        = (OUT_W+1)'(a_re) + (OUT_W+1)'(operand_re);
-      difference_re = (OUT_W+1)'(a_re) - (OUT_W+1)'(operand_re);
+      sum_re        = (OUT_W + 1)'(a_re) + (OUT_W + 1)'(operand_re);
+      difference_re = (OUT_W + 1)'(a_re) - (OUT_W + 1)'(operand_re);
     end
     if (negate_im) begin
-      sum_im        = (OUT_W+1)'(a_im) - (OUT_W+1)'(operand_im);
-      difference_im = (OUT_W+1)'(a_im) + (OUT_W+1)'(operand_im);
+      sum_im        = (OUT_W + 1)'(a_im) - (OUT_W + 1)'(operand_im);
+      difference_im = (OUT_W + 1)'(a_im) + (OUT_W + 1)'(operand_im);
     end else begin
-      sum_im        = (OUT_W+1)'(a_im) + (OUT_W+1)'(operand_im);
-      difference_im = (OUT_W+1)'(a_im) - (OUT_W+1)'(operand_im);
+      sum_im        = (OUT_W + 1)'(a_im) + (OUT_W + 1)'(operand_im);
+      difference_im = (OUT_W + 1)'(a_im) - (OUT_W + 1)'(operand_im);
     end
   end
 
@@ -105,11 +110,11 @@ module yf_acq_fft_stage
       .DEPTH(DELAY),
       .WIDTH(2 * OUT_W)
   ) u_delay (
-      .i_clk(i_clk),
+      .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_beat(i_beat),
-      .i_data(line_in),
-      .o_data(delayed)
+      .i_beat (i_beat),
+      .i_data (line_in),
+      .o_data (delayed)
   );
 
   // OUTPUT

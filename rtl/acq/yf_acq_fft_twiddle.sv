@@ -8,15 +8,15 @@ module yf_acq_fft_twiddle
     parameter bit INVERSE = 1'b0,  // conjugate factors
     parameter int unsigned OFFSET = 0  // beats from the pipeline input to this multiplier's input
 ) (
-    input  logic                       i_clk,
-    input  logic                       i_rst_n,
-    input  logic                       i_beat,
-    input  logic                       i_live,
-    input  logic signed [   WIDTH-1:0] i_re,
-    input  logic signed [   WIDTH-1:0] i_im,
-    output logic                       o_live,
-    output logic signed [   WIDTH-1:0] o_re,
-    output logic signed [   WIDTH-1:0] o_im
+    input  logic                    i_clk,
+    input  logic                    i_rst_n,
+    input  logic                    i_beat,
+    input  logic                    i_live,
+    input  logic signed [WIDTH-1:0] i_re,
+    input  logic signed [WIDTH-1:0] i_im,
+    output logic                    o_live,
+    output logic signed [WIDTH-1:0] o_re,
+    output logic signed [WIDTH-1:0] o_im
 );
 
   localparam int unsigned PART_W = 16;  // low part of a rail in the partial products
@@ -31,8 +31,11 @@ module yf_acq_fft_twiddle
   localparam logic signed [LOW_PRODUCT_W-1:0] ROUND_HALF = LOW_PRODUCT_W'(1) <<< (TWIDDLE_FRACTION - 1);
 
   if (WIDTH > 2 * PART_W || QUARTER_LOG2 < 2 || QUARTER_LOG2 > FFT_LOG2 - 2) begin : g_size_check
-    $error("yf_acq_fft_twiddle takes at most %0d bits per rail and a quarter of 4 to %0d points",
-           2 * PART_W, FFT_POINTS / 4);
+    $error(
+        "yf_acq_fft_twiddle takes at most %0d bits per rail and a quarter of 4 to %0d points",
+        2 * PART_W,
+        FFT_POINTS / 4
+    );
   end
 
   typedef logic signed [TWIDDLE_W-1:0] twiddle_t;
@@ -45,22 +48,22 @@ module yf_acq_fft_twiddle
   // ahead and have the factor of a sample ready when the sample arrives.
   localparam int unsigned AHEAD_RESET = (FFT_POINTS - OFFSET % FFT_POINTS + TWIDDLE_LEAD) % FFT_POINTS;
 
-  logic [QUARTER_LOG2+1:0]        ahead_r;  // quarter and offset of the position TWIDDLE_LEAD on
-  logic [QUARTER_LOG2+1:0]        exponent;  // offset in the quarter times the reversed quarter
-  logic [FFT_LOG2-1:0]            index_r;  // angle 2 pi index_r / FFT_POINTS, below 3/4 turn
-  logic [QUARTER_LOG2-1:0]        offset;
-  logic [1:0]                     quarter;
-  logic [QUARTER_W-1:0]           angle;
+  logic [QUARTER_LOG2+1:0] ahead_r;  // quarter and offset of the position TWIDDLE_LEAD on
+  logic [QUARTER_LOG2+1:0] exponent;  // offset in the quarter times the reversed quarter
+  logic [FFT_LOG2-1:0] index_r;  // angle 2 pi index_r / FFT_POINTS, below 3/4 turn
+  logic [QUARTER_LOG2-1:0] offset;
+  logic [1:0] quarter;
+  logic [QUARTER_W-1:0] angle;
   logic [TWIDDLE_MAGNITUDE_W-1:0] cos_angle;
   logic [TWIDDLE_MAGNITUDE_W-1:0] sin_angle;  // cos of a quarter turn less the angle
   logic [TWIDDLE_MAGNITUDE_W-1:0] magnitude_cos_r;
   logic [TWIDDLE_MAGNITUDE_W-1:0] magnitude_sin_r;
-  logic                           negate_cos_r;
-  logic                           negate_sin_r;
-  twiddle_t                       twiddle_re_r;
-  twiddle_t                       twiddle_im_r;
+  logic negate_cos_r;
+  logic negate_sin_r;
+  twiddle_t twiddle_re_r;
+  twiddle_t twiddle_im_r;
 
-  assign offset = ahead_r[QUARTER_LOG2-1:0];
+  assign offset  = ahead_r[QUARTER_LOG2-1:0];
   assign quarter = ahead_r[QUARTER_LOG2+1-:2];
 
   always_comb begin
@@ -75,7 +78,7 @@ module yf_acq_fft_twiddle
   // The table stops short of the quarter turn, whose cosine is zero.
   assign angle = index_r[QUARTER_W-1:0];
   assign cos_angle = QUARTER_COSINE[angle];
-  assign sin_angle = (angle == '0) ? '0 : QUARTER_COSINE[QUARTER_W'(0) - angle];
+  assign sin_angle = (angle == '0) ? '0 : QUARTER_COSINE[QUARTER_W'(0)-angle];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -107,10 +110,10 @@ module yf_acq_fft_twiddle
   // STAGE 1: PARTIAL PRODUCTS
   // (a + jb)(c + jd) = (ac - bd) + j(ad + bc). One half is added into ac and ad, so the final
   // truncation rounds half up.
-  logic signed [EXT_W-1:0] a;
-  logic signed [EXT_W-1:0] b;
-  logic signed [PART_W:0]  a_low;
-  logic signed [PART_W:0]  b_low;
+  logic signed [ EXT_W-1:0] a;
+  logic signed [ EXT_W-1:0] b;
+  logic signed [  PART_W:0] a_low;
+  logic signed [  PART_W:0] b_low;
   logic signed [HIGH_W-1:0] a_high;
   logic signed [HIGH_W-1:0] b_high;
 
@@ -144,12 +147,12 @@ module yf_acq_fft_twiddle
   end
 
   // STAGE 2: UPPER PARTS AND LOW HALVES
-  upper_t             ac_upper_r;
-  upper_t             bd_upper_r;
-  upper_t             ad_upper_r;
-  upper_t             bc_upper_r;
-  logic [PART_W:0]    re_low_r;  // ac - bd on the low parts, bit PART_W is the borrow
-  logic [PART_W:0]    im_low_r;  // ad + bc on the low parts, bit PART_W is the carry
+  upper_t            ac_upper_r;
+  upper_t            bd_upper_r;
+  upper_t            ad_upper_r;
+  upper_t            bc_upper_r;
+  logic   [PART_W:0] re_low_r;  // ac - bd on the low parts, bit PART_W is the borrow
+  logic   [PART_W:0] im_low_r;  // ad + bc on the low parts, bit PART_W is the carry
 
   function automatic upper_t upper(high_product_t high, low_product_t low);
     return UPPER_W'(high) + UPPER_W'(low >>> PART_W);
@@ -167,12 +170,12 @@ module yf_acq_fft_twiddle
   end
 
   // STAGE 3: SUMS AND ROUNDING
-  logic signed [UPPER_W:0]   re_upper;
-  logic signed [UPPER_W:0]   im_upper;
+  logic signed [UPPER_W:0] re_upper;
+  logic signed [UPPER_W:0] im_upper;
   logic signed [RESULT_W-1:0] re_result;
   logic signed [RESULT_W-1:0] im_result;
-  logic signed [WIDTH-1:0]   re_r;
-  logic signed [WIDTH-1:0]   im_r;
+  logic signed [WIDTH-1:0] re_r;
+  logic signed [WIDTH-1:0] im_r;
 
   // a borrow of the low half takes one from the upper sum
   assign re_upper = (UPPER_W + 1)'(ac_upper_r) + (UPPER_W + 1)'(~bd_upper_r)

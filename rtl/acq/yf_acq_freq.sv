@@ -5,8 +5,8 @@ module yf_acq_freq
     input  logic               i_clk,
     input  logic               i_rst_n,
     input  logic               i_start,
-    input  logic signed [31:0] i_hz,    // -2,048,000 to +2,047,999
-    output logic               o_done,  // o_word holds the result from this cycle on
+    input  logic signed [31:0] i_hz,     // -2,048,000 to +2,047,999
+    output logic               o_done,   // o_word holds the result from this cycle on
     output logic        [31:0] o_word
 );
 
@@ -18,12 +18,12 @@ module yf_acq_freq
   // One multiplier bit per cycle, least significant first. The high part adds
   // the multiplicand and the pair shifts right by one, so no add is wider than
   // the multiplicand.
-  logic                       running_r;
-  logic        [  STEP_W-1:0] step_r;
-  logic signed [    HZ_W-1:0] hz_r;
-  logic signed [      HZ_W:0] high_r;
-  logic        [  KEEP_W-1:0] low_r;
-  logic signed [      HZ_W:0] high_sum;
+  logic                     running_r;
+  logic        [STEP_W-1:0] step_r;
+  logic signed [  HZ_W-1:0] hz_r;
+  logic signed [    HZ_W:0] high_r;
+  logic        [KEEP_W-1:0] low_r;
+  logic signed [    HZ_W:0] high_sum;
 
   assign high_sum = K[step_r] ? high_r + (HZ_W + 1)'(hz_r) : high_r;
 

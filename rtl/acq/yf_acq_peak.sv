@@ -2,18 +2,18 @@
 module yf_acq_peak
   import yf_acq_pkg::*;
 (
-    input  logic                           i_clk,
-    input  logic                           i_rst_n,
-    input  logic                           i_search_start,  // forget the previous search
+    input  logic                            i_clk,
+    input  logic                            i_rst_n,
+    input  logic                            i_search_start,  // forget the previous search
     // totals in code-phase order, 0 to 4,095 for every bin
-    input  logic                           i_valid,
-    input  logic         [      BIN_W-1:0] i_bin,
-    input  logic         [  ACQ_LOG_N-1:0] i_phase,
-    input  logic         [           31:0] i_total,
-    input  logic         [SUMS-1:0][31:0]  i_sums,
+    input  logic                            i_valid,
+    input  logic      [    BIN_W-1:0]       i_bin,
+    input  logic      [ACQ_LOG_N-1:0]       i_phase,
+    input  logic      [         31:0]       i_total,
+    input  logic      [     SUMS-1:0][31:0] i_sums,
     // result of the bins merged so far
-    output logic                           o_bin_done,      // one cycle per merged bin
-    output acq_peak_t                      o_result
+    output logic                            o_bin_done,      // one cycle per merged bin
+    output acq_peak_t                       o_result
 );
 
   localparam int unsigned HEAD = EXCLUSION;  // cells 0 to 4 can fall in a wrapped exclusion
@@ -21,32 +21,32 @@ module yf_acq_peak
   localparam logic [ACQ_LOG_N-1:0] LAST_PHASE = ACQ_LOG_N'(ACQ_N - 1);
 
   // BIN STATE
-  logic      [     31:0]      best_r;
-  logic      [ACQ_LOG_N-1:0]  best_phase_r;
-  logic      [SUMS-1:0][31:0] best_sums_r;
-  logic      [     31:0]      second_r;
-  logic      [HEAD-1:0][31:0] prefix_r;  // prefix_r[j]: largest of cells j to phase - 5
-  logic      [      3:0][31:0] delay_r;  // cells phase - 1 to phase - 4
-  logic      [     31:0]      noise_lo_r;
-  logic                       noise_carry_r;
-  logic      [NOISE_HI_W-1:0] noise_hi_r;
+  logic [          31:0]       best_r;
+  logic [ ACQ_LOG_N-1:0]       best_phase_r;
+  logic [      SUMS-1:0][31:0] best_sums_r;
+  logic [          31:0]       second_r;
+  logic [      HEAD-1:0][31:0] prefix_r;  // prefix_r[j]: largest of cells j to phase - 5
+  logic [           3:0][31:0] delay_r;  // cells phase - 1 to phase - 4
+  logic [          31:0]       noise_lo_r;
+  logic                        noise_carry_r;
+  logic [NOISE_HI_W-1:0]       noise_hi_r;
 
-  logic                       first_cell;
-  logic                       new_best;
-  logic      [ACQ_LOG_N-1:0]  distance;
-  logic                       eligible;
-  logic      [          2:0]  low_cell;  // first cell outside a wrapped exclusion
-  logic      [     31:0]      best_nxt;
-  logic      [ACQ_LOG_N-1:0]  best_phase_nxt;
-  logic      [SUMS-1:0][31:0] best_sums_nxt;
-  logic      [     31:0]      second_nxt;
-  logic      [     31:0]      prefix_low;
-  logic      [     32:0]      noise_add;
+  logic                        first_cell;
+  logic                        new_best;
+  logic [ ACQ_LOG_N-1:0]       distance;
+  logic                        eligible;
+  logic [           2:0]       low_cell;  // first cell outside a wrapped exclusion
+  logic [          31:0]       best_nxt;
+  logic [ ACQ_LOG_N-1:0]       best_phase_nxt;
+  logic [      SUMS-1:0][31:0] best_sums_nxt;
+  logic [          31:0]       second_nxt;
+  logic [          31:0]       prefix_low;
+  logic [          32:0]       noise_add;
 
   assign first_cell = i_phase == '0;
-  assign new_best   = first_cell || i_total > best_r;
-  assign distance   = i_phase - best_phase_r;
-  assign eligible   = distance >= ACQ_LOG_N'(EXCLUSION) && distance <= ACQ_LOG_N'(ACQ_N - EXCLUSION);
+  assign new_best = first_cell || i_total > best_r;
+  assign distance = i_phase - best_phase_r;
+  assign eligible = distance >= ACQ_LOG_N'(EXCLUSION) && distance <= ACQ_LOG_N'(ACQ_N - EXCLUSION);
   assign low_cell   = (i_phase >= ACQ_LOG_N'(ACQ_N - EXCLUSION + 1)) ?
                       3'(i_phase - ACQ_LOG_N'(ACQ_N - EXCLUSION)) : 3'd0;
 
@@ -76,11 +76,11 @@ module yf_acq_peak
 
   always_ff @(posedge i_clk) begin
     if (i_valid) begin
-      best_r        <= best_nxt;
-      best_phase_r  <= best_phase_nxt;
-      best_sums_r   <= best_sums_nxt;
-      second_r      <= second_nxt;
-      delay_r       <= {delay_r[2:0], i_total};
+      best_r       <= best_nxt;
+      best_phase_r <= best_phase_nxt;
+      best_sums_r  <= best_sums_nxt;
+      second_r     <= second_nxt;
+      delay_r      <= {delay_r[2:0], i_total};
       for (int index = 0; index < HEAD; index++) begin
         if (first_cell) begin
           prefix_r[index] <= '0;
@@ -94,10 +94,10 @@ module yf_acq_peak
   // NOISE SUM
   // The sum runs one cycle behind the peak search on its own copy of the total,
   // so its 33-bit add does not start from the shared input.
-  logic                  noise_valid_r;
-  logic                  noise_first_r;
-  logic                  noise_last_r;
-  logic [          31:0] noise_total_r;
+  logic        noise_valid_r;
+  logic        noise_first_r;
+  logic        noise_last_r;
+  logic [31:0] noise_total_r;
 
   assign noise_add = noise_first_r ? {1'b0, noise_total_r} :
                                      {1'b0, noise_lo_r} + {1'b0, noise_total_r};
@@ -119,13 +119,13 @@ module yf_acq_peak
   end
 
   // BIN END
-  logic                  closing_r;
-  logic                  merging_r;
-  logic [31:NOISE_HI_W]  bin_noise_lo_r;
-  acq_peak_t             bin_r;
-  logic                  bin_carry_r;
-  logic [NOISE_HI_W-1:0] bin_hi_r;
-  logic                  have_result_r;
+  logic                       closing_r;
+  logic                       merging_r;
+  logic      [ 31:NOISE_HI_W] bin_noise_lo_r;
+  acq_peak_t                  bin_r;
+  logic                       bin_carry_r;
+  logic      [NOISE_HI_W-1:0] bin_hi_r;
+  logic                       have_result_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -185,10 +185,10 @@ module yf_acq_peak
   a_phase_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> i_phase == expected_phase_r)
   else $error("code phases out of order");
-`endif
 
   a_start_quiet :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_search_start |-> !i_valid && !closing_r && !merging_r);
+`endif
 
 endmodule

@@ -11,20 +11,20 @@ module yf_acq_replica
     // code selection, taken with i_start
     input  logic                        i_start,
     input  logic                        i_mem_src,
-    input  logic [                 5:0] i_code_num,
+    input  logic        [          5:0] i_code_num,
     input  logic                        i_four_ms,
-    input  logic [                 1:0] i_quarter,
+    input  logic        [          1:0] i_quarter,
     input  lfsr_cfg_t                   i_g1,
     input  lfsr_cfg_t                   i_g2,
-    output logic                        o_loaded,      // chips ready for i_emit
+    output logic                        o_loaded,       // chips ready for i_emit
     // code memory reads
     output logic                        o_code_valid,
     input  logic                        i_code_ready,
-    output logic [       CM_ADDR_W-1:0] o_code_addr,
+    output logic        [CM_ADDR_W-1:0] o_code_addr,
     input  logic                        i_code_rvalid,
-    input  logic [                31:0] i_code_rdata,
+    input  logic        [         31:0] i_code_rdata,
     // samples
-    input  logic                        i_emit,        // 4,096 samples from the next cycle on
+    input  logic                        i_emit,         // 4,096 samples from the next cycle on
     output logic                        o_valid,
     output logic signed [   WIPE_W-1:0] o_value
 );
@@ -42,19 +42,19 @@ module yf_acq_replica
   } fill_e;
 
   // SETTINGS
-  logic                  boc_r;
-  logic [           5:0] code_num_r;
-  lfsr_cfg_t             g1_r;
-  lfsr_cfg_t             g2_r;
-  logic [CHIP_IDX_W-1:0] first_chip_r;  // 1023 q
-  logic [CHIP_IDX_W-1:0] end_chip_r;  // first chip past the replica
+  logic                       boc_r;
+  logic      [           5:0] code_num_r;
+  lfsr_cfg_t                  g1_r;
+  lfsr_cfg_t                  g2_r;
+  logic      [CHIP_IDX_W-1:0] first_chip_r;  // 1023 q
+  logic      [CHIP_IDX_W-1:0] end_chip_r;  // first chip past the replica
 
   always_ff @(posedge i_clk) begin
     if (i_start) begin
-      boc_r        <= i_four_ms;
-      code_num_r   <= i_code_num;
-      g1_r         <= i_g1;
-      g2_r         <= i_g2;
+      boc_r <= i_four_ms;
+      code_num_r <= i_code_num;
+      g1_r <= i_g1;
+      g2_r <= i_g2;
       first_chip_r <= i_four_ms ? (CHIP_IDX_W'(i_quarter) << 10) - CHIP_IDX_W'(i_quarter) : '0;
       end_chip_r   <= i_four_ms ? (CHIP_IDX_W'(i_quarter) << 10) - CHIP_IDX_W'(i_quarter) +
                                   CHIP_IDX_W'(CHIPS) : CHIP_IDX_W'(CHIPS);
@@ -62,17 +62,17 @@ module yf_acq_replica
   end
 
   // FILL
-  fill_e                 fill_r;
-  logic [CHIP_IDX_W-1:0] chip_r;  // code chip of the next fill step
-  logic [          31:0] word_r;
-  logic [   CHIPS-1:0]   chips_r;  // chips_r[0] is the chip of the current sample
-  logic                  gold_chip;
-  gold_state_t           gold_state;
-  logic                  gold_load;
-  logic                  gold_advance;
-  logic                  fill_shift;
-  logic                  fill_bit;
-  logic                  last_chip;
+  fill_e                        fill_r;
+  logic        [CHIP_IDX_W-1:0] chip_r;  // code chip of the next fill step
+  logic        [          31:0] word_r;
+  logic        [     CHIPS-1:0] chips_r;  // chips_r[0] is the chip of the current sample
+  logic                         gold_chip;
+  gold_state_t                  gold_state;
+  logic                         gold_load;
+  logic                         gold_advance;
+  logic                         fill_shift;
+  logic                         fill_bit;
+  logic                         last_chip;
 
   assign gold_load    = i_start;
   assign gold_advance = fill_r == FILL_GOLD;
@@ -145,7 +145,7 @@ module yf_acq_replica
   assign o_code_valid = fill_r == FILL_REQUEST;
   assign o_code_addr  = (CM_ADDR_W'(code_num_r) << 8) + (CM_ADDR_W'(code_num_r) << 6) +
                         CM_ADDR_W'(chip_r[CHIP_IDX_W-1:5]);
-  assign o_loaded     = fill_r == FILL_DONE;
+  assign o_loaded = fill_r == FILL_DONE;
 
   // SAMPLES
   // The code NCO gains 1023 in 1/4096 chip per sample. A carry moves to the

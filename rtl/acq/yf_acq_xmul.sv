@@ -2,21 +2,21 @@
 module yf_acq_xmul
   import yf_acq_pkg::*;
 (
-    input  logic                           i_clk,
-    input  logic                           i_rst_n,
-    input  logic        [             3:0] i_spectrum_shift,
-    input  logic        [             4:0] i_product_shift,
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic [3:0] i_spectrum_shift,
+    input logic [4:0] i_product_shift,
     // forward FFT output with the tag of its frame
-    input  logic                           i_valid,
-    input  logic signed [   FWD_OUT_W-1:0] i_re,
-    input  logic signed [   FWD_OUT_W-1:0] i_im,
-    input  logic        [   ACQ_LOG_N-1:0] i_index,
-    input  frame_kind_e                    i_kind,
+    input logic i_valid,
+    input logic signed [FWD_OUT_W-1:0] i_re,
+    input logic signed [FWD_OUT_W-1:0] i_im,
+    input logic [ACQ_LOG_N-1:0] i_index,
+    input frame_kind_e i_kind,
     // inverse FFT input, a fixed number of cycles later
-    output logic                           o_valid,
-    output logic signed [        RQ_W-1:0] o_re,
-    output logic signed [        RQ_W-1:0] o_im,
-    output logic                           o_sat     // a requantization of this beat saturated
+    output logic o_valid,
+    output logic signed [RQ_W-1:0] o_re,
+    output logic signed [RQ_W-1:0] o_im,
+    output logic o_sat  // a requantization of this beat saturated
 );
 
   // SPECTRUM REQUANTIZATION
@@ -27,8 +27,8 @@ module yf_acq_xmul
   logic                        x_re_sat_2;
   logic                        x_im_sat_2;
   logic        [          2:1] valid_r;
-  frame_kind_e                 kind_r   [1:2];
-  logic        [ACQ_LOG_N-1:0] index_r  [1:2];
+  frame_kind_e                 kind_r         [1:2];
+  logic        [ACQ_LOG_N-1:0] index_r        [1:2];
 
   assign spectrum_shift = (i_kind == FRAME_REPLICA) ? 4'(REPLICA_SHIFT) : i_spectrum_shift;
 
@@ -71,9 +71,9 @@ module yf_acq_xmul
   // REPLICA RAM
   // The replica frame writes and block frames read in the same pipeline cycle,
   // so frames back to back never meet on the single port.
-  logic                   ram_write;
-  logic                   ram_read;
-  logic [2*RQ_W-1:0]      ram_rdata;
+  logic              ram_write;
+  logic              ram_read;
+  logic [2*RQ_W-1:0] ram_rdata;
 
   assign ram_write = valid_r[2] && kind_r[2] == FRAME_REPLICA;
   assign ram_read  = valid_r[2] && kind_r[2] == FRAME_SEARCH;

@@ -6,36 +6,36 @@ module yf_composer
     parameter int unsigned NUM_LANES    = 16,
     parameter int unsigned NUM_CHANNELS = SLOTS_PER_LANE * NUM_LANES
 ) (
-    input  logic                i_clk,
-    input  logic                i_rst_n,
-    input  reg_req_t            i_reg,
-    output logic         [31:0] o_reg_rdata,
-    input  rx_time_t            i_window_time,
-    input  logic                i_prm_valid,
-    input  prm_write_t          i_prm,
-    input  logic [NUM_CHANNELS-1:0] i_recapture,  // the channel's latest commit reloads NCO or loop
-    input  logic                i_unit_valid,
-    input  cmd_words_t          i_unit_words,
-    output logic                o_unit_rsp_valid,
-    output logic                o_unit_rsp_ok,
-    output logic         [ 7:0] o_unit_rsp_reason,
-    input  logic                i_upd_valid,
-    input  item_t               i_upd_item,
-    input  loop_result_t        i_upd_res,
-    input  filter_result_t      i_upd_filter,
-    output logic                o_upd_ready,
-    input  logic                i_epoch_valid,
-    input  item_t               i_epoch_item,
-    output logic                o_epoch_ready,
-    output logic                o_pend_valid,
-    output pending_t            o_pend,
-    output logic                o_done_valid,
-    output ch_t                 o_done_channel,
-    output logic                o_commit_done_valid,
-    output commit_done_t        o_commit_done,
-    output logic                o_rec_valid,
-    output rec_beat_t           o_rec,
-    input  logic                i_rec_ready
+    input logic i_clk,
+    input logic i_rst_n,
+    input reg_req_t i_reg,
+    output logic [31:0] o_reg_rdata,
+    input rx_time_t i_window_time,
+    input logic i_prm_valid,
+    input prm_write_t i_prm,
+    input logic [NUM_CHANNELS-1:0] i_recapture,  // the channel's latest commit reloads NCO or loop
+    input logic i_unit_valid,
+    input cmd_words_t i_unit_words,
+    output logic o_unit_rsp_valid,
+    output logic o_unit_rsp_ok,
+    output logic [7:0] o_unit_rsp_reason,
+    input logic i_upd_valid,
+    input item_t i_upd_item,
+    input loop_result_t i_upd_res,
+    input filter_result_t i_upd_filter,
+    output logic o_upd_ready,
+    input logic i_epoch_valid,
+    input item_t i_epoch_item,
+    output logic o_epoch_ready,
+    output logic o_pend_valid,
+    output pending_t o_pend,
+    output logic o_done_valid,
+    output ch_t o_done_channel,
+    output logic o_commit_done_valid,
+    output commit_done_t o_commit_done,
+    output logic o_rec_valid,
+    output rec_beat_t o_rec,
+    input logic i_rec_ready
 );
 
   localparam int unsigned CHAN_W = (NUM_CHANNELS > 1) ? $clog2(NUM_CHANNELS) : 1;
@@ -65,27 +65,27 @@ module yf_composer
 
 
   // AIDING COMMANDS
-  logic                           cmd_hold;
-  logic                           cmd_read;
-  logic [CHAN_W-1:0]              cmd_channel;
-  logic                           cmd_insert;
-  aid_entry_t                     cmd_entry;
-  logic                           cmd_recompose;
-  logic                           cmd_taken;
-  logic                           cmd_late;
-  logic                           cmd_recomposed;
-  logic                           cmd_reject_order;
-  logic                           cmd_reject_full;
-  logic                           cmd_reject_not_running;
-  logic                           drained;
-  logic                           credit_ok;
-  logic [NUM_CHANNELS-1:0]        active_r;
-  logic [NUM_CHANNELS-1:0]        gen_r;
-  logic [AID_SLOT_W-1:0]          aid_head_r [NUM_CHANNELS];
-  logic [AID_COUNT_W-1:0]         aid_count_r[NUM_CHANNELS];
-  aid_entry_t [AID_ENTRIES-1:0]   slot_rd;
-  aid_state_t                     aid_state_rd;
-  aid_state_t                     aid_state_new;
+  logic                          cmd_hold;
+  logic                          cmd_read;
+  logic       [      CHAN_W-1:0] cmd_channel;
+  logic                          cmd_insert;
+  aid_entry_t                    cmd_entry;
+  logic                          cmd_recompose;
+  logic                          cmd_taken;
+  logic                          cmd_late;
+  logic                          cmd_recomposed;
+  logic                          cmd_reject_order;
+  logic                          cmd_reject_full;
+  logic                          cmd_reject_not_running;
+  logic                          drained;
+  logic                          credit_ok;
+  logic       [NUM_CHANNELS-1:0] active_r;
+  logic       [NUM_CHANNELS-1:0] gen_r;
+  logic       [  AID_SLOT_W-1:0] aid_head_r             [NUM_CHANNELS];
+  logic       [ AID_COUNT_W-1:0] aid_count_r            [NUM_CHANNELS];
+  aid_entry_t [ AID_ENTRIES-1:0] slot_rd;
+  aid_state_t                    aid_state_rd;
+  aid_state_t                    aid_state_new;
 
   yf_composer_cmd #(
       .NUM_CHANNELS(NUM_CHANNELS)
@@ -122,14 +122,14 @@ module yf_composer
   // INPUT ARBITER
   // A command holds the items back until it has finished, its recomposition
   // included, so that no two jobs of one channel are in flight.
-  logic              items_ok;
-  logic              pick_update;
-  logic              last_update_r;  // the previous accepted item was an update
-  logic              in_fire;
-  work_t             in_work;
-  logic [CREDIT_W-1:0] credit_r;
-  logic              out_load;
-  logic              out_valid_r;
+  logic                 items_ok;
+  logic                 pick_update;
+  logic                 last_update_r;  // the previous accepted item was an update
+  logic                 in_fire;
+  work_t                in_work;
+  logic  [CREDIT_W-1:0] credit_r;
+  logic                 out_load;
+  logic                 out_valid_r;
 
   assign credit_ok = i_rst_n && (credit_r < CREDIT_W'(CREDITS));
   assign items_ok = credit_ok && !cmd_hold;
@@ -140,11 +140,11 @@ module yf_composer
   assign drained = credit_r == '0 && !out_valid_r;
 
   always_comb begin
-    in_work           = '0;
-    in_work.update    = pick_update;
-    in_work.item      = pick_update ? i_upd_item : i_epoch_item;
-    in_work.res       = pick_update ? i_upd_res : '0;
-    in_work.filter    = pick_update ? i_upd_filter : '0;
+    in_work        = '0;
+    in_work.update = pick_update;
+    in_work.item   = pick_update ? i_upd_item : i_epoch_item;
+    in_work.res    = pick_update ? i_upd_res : '0;
+    in_work.filter = pick_update ? i_upd_filter : '0;
     if (cmd_recompose) begin
       in_work              = '0;
       in_work.recompose    = 1'b1;
@@ -167,10 +167,10 @@ module yf_composer
 
   // WORK QUEUE
   // The whole item waits here while its words are composed.
-  work_t                 work_head;
-  logic                  work_valid;
-  logic                  work_in_ready;
-  logic [CREDIT_W-1:0]   work_count;
+  work_t                work_head;
+  logic                 work_valid;
+  logic                 work_in_ready;
+  logic  [CREDIT_W-1:0] work_count;
 
   yf_fifo #(
       .DEPTH(CREDITS),
@@ -191,9 +191,9 @@ module yf_composer
   // CTRL and the aiding words are read when the job is taken, the others when
   // it leaves the aiding front.
   logic                       prm_write;
-  logic [CHAN_W:0]            prm_wr_addr;
-  logic [CHAN_W:0]            prm_front_addr;
-  logic [CHAN_W:0]            prm_main_addr;
+  logic [     CHAN_W:0]       prm_wr_addr;
+  logic [     CHAN_W:0]       prm_front_addr;
+  logic [     CHAN_W:0]       prm_main_addr;
   logic                       main_fire;
   job_t                       main_job;
   logic [PRM_WORDS-1:0][31:0] prm;
@@ -226,11 +226,11 @@ module yf_composer
   end
 
   // AIDING QUEUE AND STATE
-  logic              aid_rd_en;
-  logic [CHAN_W-1:0] aid_rd_addr;
-  logic              state_write;
-  logic [CHAN_W-1:0] state_wr_addr;
-  composed_t         out_result_r;
+  logic                   aid_rd_en;
+  logic      [CHAN_W-1:0] aid_rd_addr;
+  logic                   state_write;
+  logic      [CHAN_W-1:0] state_wr_addr;
+  composed_t              out_result_r;
 
   assign aid_rd_en   = in_fire || cmd_read;
   assign aid_rd_addr = cmd_read ? cmd_channel : CHAN_W'(in_work.item.channel);
@@ -332,20 +332,20 @@ module yf_composer
     front_job.capture      = front_starts || (front_job.reconfigures && take_r.recapture);
     front_job.aided_code   = prm[PRM_CTRL][CTRL_CARRIER_AIDED];
     for (int index = 0; index < AID_ENTRIES; index++) begin
-      front_entries[index] = slot_rd[take_r.head + AID_SLOT_W'(index)];
+      front_entries[index] = slot_rd[take_r.head+AID_SLOT_W'(index)];
     end
   end
 
   // AIDING FRONT
-  logic                  aid_valid;
-  logic                  aid_a_valid;
-  logic                  aid_b_valid;
-  logic signed [BASE_W-1:0] aid_term_a;
-  logic signed [BASE_W-1:0] aid_term_b;
-  logic [31:0]           aid_rate_a;
-  logic [31:0]           aid_rate_b;
-  rx_time_t              aid_b_stamp;
-  logic [AID_SLOT_W-1:0] aid_retire;
+  logic                         aid_valid;
+  logic                         aid_a_valid;
+  logic                         aid_b_valid;
+  logic signed [    BASE_W-1:0] aid_term_a;
+  logic signed [    BASE_W-1:0] aid_term_b;
+  logic        [          31:0] aid_rate_a;
+  logic        [          31:0] aid_rate_b;
+  rx_time_t                     aid_b_stamp;
+  logic        [AID_SLOT_W-1:0] aid_retire;
 
   yf_composer_aid u_aid (
       .i_clk       (i_clk),
@@ -385,8 +385,8 @@ module yf_composer
   assign main_job  = job_line_r[AID_STAGES];
 
   // CHANNEL STATE
-  chan_state_t             state_rd;
-  chan_state_t             state_wr_data;
+  chan_state_t state_rd;
+  chan_state_t state_wr_data;
 
   yf_ram_1r1w #(
       .DEPTH(NUM_CHANNELS),
@@ -431,10 +431,10 @@ module yf_composer
   );
 
   // RESULT QUEUE
-  composed_t           result_head;
-  logic                result_valid;
-  logic                result_in_ready;
-  logic [CREDIT_W-1:0] result_count;
+  composed_t                result_head;
+  logic                     result_valid;
+  logic                     result_in_ready;
+  logic      [CREDIT_W-1:0] result_count;
 
   yf_fifo #(
       .DEPTH(CREDITS),
@@ -454,21 +454,21 @@ module yf_composer
   // OUTPUT STAGE
   // The first cycle of a job writes its state and reports it. An update item
   // then stays until its last record beat is taken.
-  logic              out_first_r;
-  work_t             out_work_r;
-  logic [2:0]        beat_r;
-  logic              out_final;
-  logic              out_item;
-  logic              rec_fire;
-  logic              out_leave;
-  logic [CHAN_W-1:0] out_channel;
+  logic               out_first_r;
+  work_t              out_work_r;
+  logic  [       2:0] beat_r;
+  logic               out_final;
+  logic               out_item;
+  logic               rec_fire;
+  logic               out_leave;
+  logic  [CHAN_W-1:0] out_channel;
 
-  assign out_final   = out_work_r.item.dflags.final_dump;
-  assign out_item    = !out_work_r.recompose;
+  assign out_final = out_work_r.item.dflags.final_dump;
+  assign out_item = !out_work_r.recompose;
   assign out_channel = CHAN_W'(out_work_r.item.channel);
-  assign rec_fire    = o_rec_valid && i_rec_ready;
+  assign rec_fire = o_rec_valid && i_rec_ready;
   assign out_leave   = out_valid_r && (out_work_r.update ? rec_fire && beat_r == 3'(REC_BEATS - 1) : out_first_r);
-  assign out_load    = result_valid && work_valid && (!out_valid_r || out_leave);
+  assign out_load = result_valid && work_valid && (!out_valid_r || out_leave);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -522,17 +522,17 @@ module yf_composer
 
   // REPORTS
   always_comb begin
-    o_pend_valid            = state_write && !out_final;
-    o_pend                  = '0;
-    o_pend.channel          = out_work_r.item.channel;
-    o_pend.gen              = out_work_r.item.gen;
-    o_pend.target           = out_result_r.state.target;
-    o_pend.set_a.car_freq   = out_result_r.car_word;
-    o_pend.set_a.car_rate   = out_result_r.car_rate;
-    o_pend.set_a.code_rate  = out_result_r.code_word;
+    o_pend_valid = state_write && !out_final;
+    o_pend = '0;
+    o_pend.channel = out_work_r.item.channel;
+    o_pend.gen = out_work_r.item.gen;
+    o_pend.target = out_result_r.state.target;
+    o_pend.set_a.car_freq = out_result_r.car_word;
+    o_pend.set_a.car_rate = out_result_r.car_rate;
+    o_pend.set_a.code_rate = out_result_r.code_word;
     o_pend.set_a.phase_step = out_result_r.state.phase_step;
-    o_pend.cn0              = out_result_r.state.cn0;
-    o_pend.sat              = out_result_r.car_sat || out_result_r.code_sat || out_result_r.filter_sat;
+    o_pend.cn0 = out_result_r.state.cn0;
+    o_pend.sat = out_result_r.car_sat || out_result_r.code_sat || out_result_r.filter_sat;
     if (out_result_r.b_valid) begin
       o_pend.b_valid          = 1'b1;
       o_pend.b_stamp          = out_result_r.b_stamp;
@@ -543,13 +543,13 @@ module yf_composer
       o_pend.sat              = o_pend.sat || out_result_r.car_sat_b || out_result_r.code_sat_b;
     end
 
-    o_done_valid              = state_write && out_item;
-    o_done_channel            = out_work_r.item.channel;
+    o_done_valid = state_write && out_item;
+    o_done_channel = out_work_r.item.channel;
 
     o_commit_done_valid       = state_write && out_item &&
                                 (out_final || out_result_r.starts || out_result_r.reconfigures);
-    o_commit_done.channel     = out_work_r.item.channel;
-    o_commit_done.epoch_time  = out_work_r.item.epoch_time;
+    o_commit_done.channel = out_work_r.item.channel;
+    o_commit_done.epoch_time = out_work_r.item.epoch_time;
     if (out_final) begin
       o_commit_done.kind = DONE_STOP;
     end else if (out_result_r.starts) begin
@@ -604,49 +604,63 @@ module yf_composer
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      items_r     <= '0;
-      records_r   <= '0;
-      saturated_r <= '0;
-      rec_wait_r  <= '0;
+      items_r           <= '0;
+      records_r         <= '0;
+      saturated_r       <= '0;
+      rec_wait_r        <= '0;
       aid_taken_r       <= '0;
       aid_late_r        <= '0;
       aid_recomposed_r  <= '0;
       aid_order_r       <= '0;
       aid_full_r        <= '0;
       aid_not_running_r <= '0;
-      o_reg_rdata <= '0;
+      o_reg_rdata       <= '0;
     end else begin
-      items_r     <= counter_next(items_r, reg_write && i_reg.addr == REG_ITEMS, state_write && out_item);
-      records_r   <= counter_next(records_r, reg_write && i_reg.addr == REG_RECORDS, rec_fire && o_rec.last);
-      saturated_r <= counter_next(saturated_r, reg_write && i_reg.addr == REG_SATURATED,
-                                  state_write && out_item && o_pend.sat);
-      rec_wait_r  <= counter_next(rec_wait_r, reg_write && i_reg.addr == REG_REC_WAIT,
-                                  o_rec_valid && !i_rec_ready);
-      aid_taken_r       <= counter_next(aid_taken_r, reg_write && i_reg.addr == REG_AID_TAKEN, cmd_taken);
-      aid_late_r        <= counter_next(aid_late_r, reg_write && i_reg.addr == REG_AID_LATE, cmd_late);
-      aid_recomposed_r  <= counter_next(aid_recomposed_r, reg_write && i_reg.addr == REG_AID_RECOMPOSED,
-                                        cmd_recomposed);
-      aid_order_r       <= counter_next(aid_order_r, reg_write && i_reg.addr == REG_AID_ORDER, cmd_reject_order);
-      aid_full_r        <= counter_next(aid_full_r, reg_write && i_reg.addr == REG_AID_FULL, cmd_reject_full);
-      aid_not_running_r <= counter_next(aid_not_running_r, reg_write && i_reg.addr == REG_AID_NOT_RUNNING,
-                                        cmd_reject_not_running);
+      items_r <= counter_next(
+          items_r, reg_write && i_reg.addr == REG_ITEMS, state_write && out_item
+      );
+      records_r <= counter_next(
+          records_r, reg_write && i_reg.addr == REG_RECORDS, rec_fire && o_rec.last
+      );
+      saturated_r <= counter_next(
+          saturated_r,
+          reg_write && i_reg.addr == REG_SATURATED,
+          state_write && out_item && o_pend.sat
+      );
+      rec_wait_r <= counter_next(
+          rec_wait_r, reg_write && i_reg.addr == REG_REC_WAIT, o_rec_valid && !i_rec_ready
+      );
+      aid_taken_r <= counter_next(aid_taken_r, reg_write && i_reg.addr == REG_AID_TAKEN, cmd_taken);
+      aid_late_r <= counter_next(aid_late_r, reg_write && i_reg.addr == REG_AID_LATE, cmd_late);
+      aid_recomposed_r <= counter_next(
+          aid_recomposed_r, reg_write && i_reg.addr == REG_AID_RECOMPOSED, cmd_recomposed
+      );
+      aid_order_r <= counter_next(
+          aid_order_r, reg_write && i_reg.addr == REG_AID_ORDER, cmd_reject_order
+      );
+      aid_full_r <= counter_next(
+          aid_full_r, reg_write && i_reg.addr == REG_AID_FULL, cmd_reject_full
+      );
+      aid_not_running_r <= counter_next(
+          aid_not_running_r, reg_write && i_reg.addr == REG_AID_NOT_RUNNING, cmd_reject_not_running
+      );
       o_reg_rdata <= i_reg.req ? reg_value : '0;
     end
   end
 
   always_comb begin
     case (i_reg.addr)
-      REG_ITEMS:     reg_value = items_r;
-      REG_RECORDS:   reg_value = records_r;
-      REG_SATURATED: reg_value = saturated_r;
-      REG_REC_WAIT:  reg_value = rec_wait_r;
+      REG_ITEMS:           reg_value = items_r;
+      REG_RECORDS:         reg_value = records_r;
+      REG_SATURATED:       reg_value = saturated_r;
+      REG_REC_WAIT:        reg_value = rec_wait_r;
       REG_AID_TAKEN:       reg_value = aid_taken_r;
       REG_AID_LATE:        reg_value = aid_late_r;
       REG_AID_RECOMPOSED:  reg_value = aid_recomposed_r;
       REG_AID_ORDER:       reg_value = aid_order_r;
       REG_AID_FULL:        reg_value = aid_full_r;
       REG_AID_NOT_RUNNING: reg_value = aid_not_running_r;
-      default:       reg_value = '0;
+      default:             reg_value = '0;
     endcase
   end
 
@@ -676,7 +690,9 @@ module yf_composer
   assert property (@(posedge i_clk) disable iff (!i_rst_n) result_valid |-> work_valid);
 
   a_rec_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rec_valid && !i_rec_ready |=> o_rec_valid && $stable(o_rec));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rec_valid && !i_rec_ready |=> o_rec_valid && $stable(
+      o_rec
+  ));
 
   a_one_input :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_upd_ready && o_epoch_ready && i_upd_valid && i_epoch_valid));

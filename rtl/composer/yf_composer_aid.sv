@@ -3,28 +3,28 @@ module yf_composer_aid
   import yf_pkg::*;
   import yf_composer_pkg::*;
 (
-    input  logic                                 i_clk,
-    input  logic                                 i_rst_n,
-    input  logic                                 i_valid,
-    input  logic                                 i_recompose,
-    input  logic                                 i_capture,
-    input  logic       [AID_COUNT_W-1:0]         i_count,        // 0 for an item that starts the channel
-    input  aid_entry_t [AID_ENTRIES-1:0]         i_entries,      // oldest first
-    input  aid_state_t                           i_state,
-    input  rx_time_t                             i_epoch_time,
-    input  logic       [31:0]                    i_period,
-    input  logic       [31:0]                    i_scale,
-    input  logic       [31:0]                    i_acc_scale,
-    output logic                                 o_valid,
-    output logic                                 o_a_valid,
-    output logic                                 o_b_valid,
-    output logic signed [BASE_W-1:0]             o_term_a,
-    output logic signed [BASE_W-1:0]             o_term_b,
-    output logic       [31:0]                    o_rate_a,
-    output logic       [31:0]                    o_rate_b,
-    output rx_time_t                             o_b_stamp,
-    output logic       [AID_SLOT_W-1:0]          o_retire,
-    output aid_state_t                           o_state
+    input  logic                          i_clk,
+    input  logic                          i_rst_n,
+    input  logic                          i_valid,
+    input  logic                          i_recompose,
+    input  logic                          i_capture,
+    input  logic        [AID_COUNT_W-1:0] i_count,       // 0 for an item that starts the channel
+    input  aid_entry_t  [AID_ENTRIES-1:0] i_entries,     // oldest first
+    input  aid_state_t                    i_state,
+    input  rx_time_t                      i_epoch_time,
+    input  logic        [           31:0] i_period,
+    input  logic        [           31:0] i_scale,
+    input  logic        [           31:0] i_acc_scale,
+    output logic                          o_valid,
+    output logic                          o_a_valid,
+    output logic                          o_b_valid,
+    output logic signed [     BASE_W-1:0] o_term_a,
+    output logic signed [     BASE_W-1:0] o_term_b,
+    output logic        [           31:0] o_rate_a,
+    output logic        [           31:0] o_rate_b,
+    output rx_time_t                      o_b_stamp,
+    output logic        [ AID_SLOT_W-1:0] o_retire,
+    output aid_state_t                    o_state
 );
 
   localparam int unsigned STAGES = AID_STAGES;
@@ -82,18 +82,18 @@ module yf_composer_aid
     logic [31:0]                  acc_scale;
     rx_time_t                     predicted;
     rx_time_t                     epoch;
-    logic [AID_ENTRIES-1:0][32:0] stamp_low;  // P - stamp, low half with borrow
+    logic [AID_ENTRIES-1:0][32:0] stamp_low;            // P - stamp, low half with borrow
     logic [AID_ENTRIES-1:0][32:0] arrival_low;
-    logic [AID_ENTRIES-1:0][32:0] stamp_high;  // high half without the borrow
-    logic [AID_ENTRIES-1:0][32:0] stamp_high_borrow;  // and with it
+    logic [AID_ENTRIES-1:0][32:0] stamp_high;           // high half without the borrow
+    logic [AID_ENTRIES-1:0][32:0] stamp_high_borrow;    // and with it
     logic [AID_ENTRIES-1:0][32:0] arrival_high;
     logic [AID_ENTRIES-1:0][32:0] arrival_high_borrow;
-    logic [AID_ENTRIES-1:0]       stamp_lead;  // P - stamp > AID_LEAD
+    logic [AID_ENTRIES-1:0]       stamp_lead;           // P - stamp > AID_LEAD
     logic [AID_ENTRIES-1:0]       arrival_lead;
-    word_t [AID_ENTRIES-1:0]      stamp_dt;  // P - stamp, clamped to 32 bits
+    word_t [AID_ENTRIES-1:0]      stamp_dt;             // P - stamp, clamped to 32 bits
   } select_t;
 
-  select_t select_r[1:4];
+  select_t select_r  [1:4];
   select_t select_nxt[1:4];
 
   always_ff @(posedge i_clk) begin
@@ -103,10 +103,10 @@ module yf_composer_aid
   // STAGE 1: PREDICTED TIME LOW HALF AND REFERENCE
   // A first activation starts from a zero reference, so no stale Dr is kept.
   always_comb begin
-    select_nxt[1]                  = '0;
-    select_nxt[1].recompose        = i_recompose;
-    select_nxt[1].first            = i_recompose ? i_state.first : i_capture || !i_state.aided;
-    select_nxt[1].ref_in           = i_recompose ? i_state.ref_prev : i_state.ref_doppler;
+    select_nxt[1]           = '0;
+    select_nxt[1].recompose = i_recompose;
+    select_nxt[1].first     = i_recompose ? i_state.first : i_capture || !i_state.aided;
+    select_nxt[1].ref_in    = i_recompose ? i_state.ref_prev : i_state.ref_doppler;
     if (select_nxt[1].first) begin
       select_nxt[1].ref_in = '0;
     end
@@ -128,9 +128,11 @@ module yf_composer_aid
       select_nxt[2].predicted = select_r[1].stored_predicted;
       select_nxt[2].epoch     = select_r[1].stored_epoch;
     end else begin
-      select_nxt[2].predicted = {select_r[1].epoch_time[63:32] + 32'(select_r[1].predicted_low[32]),
-                                 select_r[1].predicted_low[31:0]};
-      select_nxt[2].epoch     = select_r[1].epoch_time;
+      select_nxt[2].predicted = {
+        select_r[1].epoch_time[63:32] + 32'(select_r[1].predicted_low[32]),
+        select_r[1].predicted_low[31:0]
+      };
+      select_nxt[2].epoch = select_r[1].epoch_time;
     end
   end
 
@@ -164,9 +166,10 @@ module yf_composer_aid
                                                       select_r[3].stamp_high[index];
       arrival_high = select_r[3].arrival_low[index][32] ? select_r[3].arrival_high_borrow[index] :
                                                           select_r[3].arrival_high[index];
-      select_nxt[4].stamp_lead[index]   = above_lead(stamp_high, select_r[3].stamp_low[index][31:0]);
-      select_nxt[4].arrival_lead[index] = above_lead(arrival_high, select_r[3].arrival_low[index][31:0]);
-      select_nxt[4].stamp_dt[index]     = clamp_diff(stamp_high, select_r[3].stamp_low[index][31:0]);
+      select_nxt[4].stamp_lead[index] = above_lead(stamp_high, select_r[3].stamp_low[index][31:0]);
+      select_nxt[4].arrival_lead[index] =
+          above_lead(arrival_high, select_r[3].arrival_low[index][31:0]);
+      select_nxt[4].stamp_dt[index] = clamp_diff(stamp_high, select_r[3].stamp_low[index][31:0]);
     end
   end
 
@@ -185,17 +188,17 @@ module yf_composer_aid
     logic [31:0]             scale;
     logic [31:0]             acc_scale;
     word_t [SETS-1:0]        dt;
-    doppler_t [SETS-1:0]     doppler0;  // D0
-    logic [SETS-1:0][31:0]   rate;  // R
-    doppler_t [SETS-1:0]     ramp;  // R * dt / 2^16
+    doppler_t [SETS-1:0]     doppler0;     // D0
+    logic [SETS-1:0][31:0]   rate;         // R
+    doppler_t [SETS-1:0]     ramp;         // R * dt / 2^16
     logic [SETS-1:0][32:0]   doppler_low;
-    doppler_t [SETS-1:0]     doppler;  // D at P
+    doppler_t [SETS-1:0]     doppler;      // D at P
     logic signed [AID_W-1:0] ref_new;
     logic [SETS-1:0][32:0]   term_low;
     term_t [SETS-1:0]        term;
   } side_t;
 
-  side_t side_r[5:STAGES];
+  side_t side_r  [5:STAGES];
   side_t side_nxt[5:STAGES];
 
   always_ff @(posedge i_clk) begin
@@ -211,8 +214,8 @@ module yf_composer_aid
   // STAGE 5: SET SELECTION
   logic [AID_ENTRIES-1:0] seen;
   logic [AID_ENTRIES-1:0] eligible;
-  logic [AID_SLOT_W-1:0]  a_index;
-  logic [AID_SLOT_W-1:0]  b_index;
+  logic [ AID_SLOT_W-1:0] a_index;
+  logic [ AID_SLOT_W-1:0] b_index;
 
   always_comb begin
     for (int index = 0; index < AID_ENTRIES; index++) begin
@@ -227,23 +230,23 @@ module yf_composer_aid
     end
     b_index = a_index + 1'b1;
 
-    side_nxt[5]               = '0;
-    side_nxt[5].first         = select_r[4].first;
-    side_nxt[5].ref_in        = select_r[4].ref_in;
-    side_nxt[5].predicted     = select_r[4].predicted;
-    side_nxt[5].epoch         = select_r[4].epoch;
-    side_nxt[5].scale         = select_r[4].scale;
-    side_nxt[5].acc_scale     = select_r[4].acc_scale;
-    side_nxt[5].a_valid       = |eligible;
-    side_nxt[5].b_valid       = |eligible && a_index != AID_SLOT_W'(AID_ENTRIES - 1) && seen[b_index];
-    side_nxt[5].retire        = a_index;
-    side_nxt[5].b_stamp       = select_r[4].entries[b_index].stamp;
+    side_nxt[5] = '0;
+    side_nxt[5].first = select_r[4].first;
+    side_nxt[5].ref_in = select_r[4].ref_in;
+    side_nxt[5].predicted = select_r[4].predicted;
+    side_nxt[5].epoch = select_r[4].epoch;
+    side_nxt[5].scale = select_r[4].scale;
+    side_nxt[5].acc_scale = select_r[4].acc_scale;
+    side_nxt[5].a_valid = |eligible;
+    side_nxt[5].b_valid = |eligible && a_index != AID_SLOT_W'(AID_ENTRIES - 1) && seen[b_index];
+    side_nxt[5].retire = a_index;
+    side_nxt[5].b_stamp = select_r[4].entries[b_index].stamp;
     side_nxt[5].range_rate[0] = select_r[4].entries[a_index].range_rate;
     side_nxt[5].range_rate[1] = select_r[4].entries[b_index].range_rate;
-    side_nxt[5].range_acc[0]  = select_r[4].entries[a_index].range_acc;
-    side_nxt[5].range_acc[1]  = select_r[4].entries[b_index].range_acc;
-    side_nxt[5].dt[0]         = select_r[4].stamp_dt[a_index];
-    side_nxt[5].dt[1]         = select_r[4].stamp_dt[b_index];
+    side_nxt[5].range_acc[0] = select_r[4].entries[a_index].range_acc;
+    side_nxt[5].range_acc[1] = select_r[4].entries[b_index].range_acc;
+    side_nxt[5].dt[0] = select_r[4].stamp_dt[a_index];
+    side_nxt[5].dt[1] = select_r[4].stamp_dt[b_index];
   end
 
   // STAGE 6: NEGATED RATE AND ACCELERATION
@@ -300,7 +303,7 @@ module yf_composer_aid
     side_nxt[16] = side_r[15];
     side_nxt[17] = side_r[16];
     for (int set = 0; set < SETS; set++) begin
-      side_nxt[16].ramp[set]        = AID_W'(ramp_product[set] >>> 16);
+      side_nxt[16].ramp[set] = AID_W'(ramp_product[set] >>> 16);
       side_nxt[16].doppler_low[set] = 33'(side_r[15].doppler0[set][31:0]) + 33'(side_nxt[16].ramp[set][31:0]);
       side_nxt[17].doppler[set] = {
         side_r[16].doppler0[set][AID_W-1:32] + side_r[16].ramp[set][AID_W-1:32] +
@@ -312,7 +315,7 @@ module yf_composer_aid
 
   // STAGE 18: REFERENCE AND TERMS LOW HALF
   always_comb begin
-    side_nxt[18]         = side_r[17];
+    side_nxt[18] = side_r[17];
     side_nxt[18].ref_new = (side_r[17].first && side_r[17].a_valid) ? side_r[17].doppler[0] : side_r[17].ref_in;
     for (int set = 0; set < SETS; set++) begin
       side_nxt[18].term_low[set] = 33'(side_r[17].doppler[set][31:0]) - 33'(side_nxt[18].ref_new[31:0]);

@@ -6,33 +6,33 @@ module yf_composer_cmd
     parameter  int unsigned NUM_CHANNELS = 128,
     localparam int unsigned CHAN_W       = (NUM_CHANNELS > 1) ? $clog2(NUM_CHANNELS) : 1
 ) (
-    input  logic                                  i_clk,
-    input  logic                                  i_rst_n,
-    input  logic                                  i_unit_valid,
-    input  cmd_words_t                            i_unit_words,
-    output logic                                  o_unit_rsp_valid,
-    output logic                                  o_unit_rsp_ok,
-    output logic       [                     7:0] o_unit_rsp_reason,
-    input  rx_time_t                              i_time,
-    input  logic                                  i_drained,          // no item between acceptance and report
-    output logic                                  o_hold,             // the composer takes no item
-    output logic                                  o_read,             // read the channel's aiding RAMs
-    output logic       [CHAN_W-1:0]               o_channel,
-    input  logic                                  i_active,
-    input  logic       [AID_SLOT_W-1:0]           i_head,
-    input  logic       [AID_COUNT_W-1:0]          i_count,
-    input  aid_entry_t [AID_ENTRIES-1:0]          i_slots,            // the cycle after o_read
-    input  aid_state_t                            i_state,
-    output logic                                  o_insert,
-    output aid_entry_t                            o_entry,
-    output logic                                  o_recompose,
-    input  logic                                  i_recompose_taken,
-    output logic                                  o_taken,
-    output logic                                  o_late,
-    output logic                                  o_recomposed,
-    output logic                                  o_reject_order,
-    output logic                                  o_reject_full,
-    output logic                                  o_reject_not_running
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_unit_valid,
+    input cmd_words_t i_unit_words,
+    output logic o_unit_rsp_valid,
+    output logic o_unit_rsp_ok,
+    output logic [7:0] o_unit_rsp_reason,
+    input rx_time_t i_time,
+    input logic i_drained,  // no item between acceptance and report
+    output logic o_hold,  // the composer takes no item
+    output logic o_read,  // read the channel's aiding RAMs
+    output logic [CHAN_W-1:0] o_channel,
+    input logic i_active,
+    input logic [AID_SLOT_W-1:0] i_head,
+    input logic [AID_COUNT_W-1:0] i_count,
+    input aid_entry_t [AID_ENTRIES-1:0] i_slots,  // the cycle after o_read
+    input aid_state_t i_state,
+    output logic o_insert,
+    output aid_entry_t o_entry,
+    output logic o_recompose,
+    input logic i_recompose_taken,
+    output logic o_taken,
+    output logic o_late,
+    output logic o_recomposed,
+    output logic o_reject_order,
+    output logic o_reject_full,
+    output logic o_reject_not_running
 );
 
   typedef enum logic [3:0] {
@@ -50,27 +50,27 @@ module yf_composer_cmd
 
   typedef logic signed [64:0] diff_t;
 
-  cmd_state_e  state_r;
-  cmd_words_t  words_r;
-  rx_time_t    arrival_r;
-  rx_time_t    last_stamp_r;
-  rx_time_t    predicted_r;
-  rx_time_t    epoch_r;
-  logic [32:0] order_low_r;  // s - s_last
-  logic [32:0] visible_low_r;  // P - a
-  logic [32:0] due_low_r;  // P - s
-  logic [32:0] past_low_r;  // E - s
-  diff_t       order_r;
-  diff_t       visible_r;
-  diff_t       due_r;
-  diff_t       past_r;
+  cmd_state_e        state_r;
+  cmd_words_t        words_r;
+  rx_time_t          arrival_r;
+  rx_time_t          last_stamp_r;
+  rx_time_t          predicted_r;
+  rx_time_t          epoch_r;
+  logic       [32:0] order_low_r;  // s - s_last
+  logic       [32:0] visible_low_r;  // P - a
+  logic       [32:0] due_low_r;  // P - s
+  logic       [32:0] past_low_r;  // E - s
+  diff_t             order_r;
+  diff_t             visible_r;
+  diff_t             due_r;
+  diff_t             past_r;
 
-  rx_time_t    stamp;
-  logic        accept;
-  logic [7:0]  reason;
-  logic        above_order;
-  logic        visible;
-  logic        late;
+  rx_time_t          stamp;
+  logic              accept;
+  logic       [ 7:0] reason;
+  logic              above_order;
+  logic              visible;
+  logic              late;
 
   assign stamp = {words_r[5], words_r[4]};
 
@@ -102,10 +102,10 @@ module yf_composer_cmd
             state_r <= C_READ;
           end
         end
-        C_READ:  state_r <= C_LATCH;
+        C_READ: state_r <= C_LATCH;
         C_LATCH: state_r <= C_LOW;
-        C_LOW:   state_r <= C_HIGH;
-        C_HIGH:  state_r <= C_DECIDE;
+        C_LOW: state_r <= C_HIGH;
+        C_HIGH: state_r <= C_DECIDE;
         C_DECIDE: begin
           if (!accept) begin
             state_r <= C_ANSWER;
@@ -126,7 +126,7 @@ module yf_composer_cmd
           end
         end
         C_ANSWER: state_r <= C_IDLE;
-        default:  state_r <= C_IDLE;
+        default: state_r <= C_IDLE;
       endcase
     end
   end
@@ -187,20 +187,20 @@ module yf_composer_cmd
   end
 
   // OUTPUTS
-  assign o_hold            = state_r != C_IDLE;
-  assign o_read            = state_r == C_READ;
-  assign o_channel         = CHAN_W'(words_r[0][15:8]);
-  assign o_insert          = state_r == C_DECIDE && accept;
-  assign o_entry.stamp      = stamp;
-  assign o_entry.arrival    = arrival_r;
-  assign o_entry.range_rate = signed'(words_r[1]);
-  assign o_entry.range_acc  = signed'(words_r[2]);
-  assign o_recompose       = state_r == C_INJECT;
+  assign o_hold               = state_r != C_IDLE;
+  assign o_read               = state_r == C_READ;
+  assign o_channel            = CHAN_W'(words_r[0][15:8]);
+  assign o_insert             = state_r == C_DECIDE && accept;
+  assign o_entry.stamp        = stamp;
+  assign o_entry.arrival      = arrival_r;
+  assign o_entry.range_rate   = signed'(words_r[1]);
+  assign o_entry.range_acc    = signed'(words_r[2]);
+  assign o_recompose          = state_r == C_INJECT;
 
   // The answer is zero outside its cycle, so that the answers of the units can be ORed.
-  assign o_unit_rsp_valid  = state_r == C_ANSWER;
-  assign o_unit_rsp_ok     = o_unit_rsp_valid && answer_ok_r;
-  assign o_unit_rsp_reason = (o_unit_rsp_valid && !answer_ok_r) ? answer_reason_r : 8'd0;
+  assign o_unit_rsp_valid     = state_r == C_ANSWER;
+  assign o_unit_rsp_ok        = o_unit_rsp_valid && answer_ok_r;
+  assign o_unit_rsp_reason    = (o_unit_rsp_valid && !answer_ok_r) ? answer_reason_r : 8'd0;
 
   assign o_taken              = o_insert;
   assign o_late               = o_insert && late;

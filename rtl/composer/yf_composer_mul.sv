@@ -7,7 +7,7 @@ module yf_composer_mul (
 );
 
   // STAGE 1: PARTIAL PRODUCTS
-  logic [31:0]        pp_ll_r;
+  logic        [31:0] pp_ll_r;
   logic signed [33:0] pp_lh_r;
   logic signed [33:0] pp_hl_r;
   logic signed [33:0] pp_hh_r;
@@ -20,7 +20,7 @@ module yf_composer_mul (
   end
 
   // STAGE 2: MIDDLE SUM
-  logic [31:0]        ll_2_r;
+  logic        [31:0] ll_2_r;
   logic signed [33:0] hh_2_r;
   logic signed [34:0] mid_r;
 
@@ -32,7 +32,7 @@ module yf_composer_mul (
 
   // STAGE 3: LOW HALF
   logic signed [33:0] hh_3_r;
-  logic [32:0]        low_r;
+  logic        [32:0] low_r;
   logic signed [18:0] mid_high_r;
 
   always_ff @(posedge i_clk) begin

@@ -41,13 +41,13 @@ package yf_composer_pkg;
     logic signed [31:0]       code_loop;
     logic [RES_W-1:0]         car_residue;
     logic [RES_W-1:0]         code_residue;
-    logic signed [BASE_W-1:0] filter_freq;  // Fk, sum of the filter's frequency steps, 2^-48
-    logic                     filter_sat;  // the latest item clamped Fk
-    logic                     kalman;  // the latest update item was in Kalman mode
+    logic signed [BASE_W-1:0] filter_freq;        // Fk, sum of the filter's frequency steps, 2^-48
+    logic                     filter_sat;         // the latest item clamped Fk
+    logic                     kalman;             // the latest update item was in Kalman mode
     logic                     gen;
-    logic [RES_W-1:0]         car_residue_prev;  // residues the latest item found
+    logic [RES_W-1:0]         car_residue_prev;   // residues the latest item found
     logic [RES_W-1:0]         code_residue_prev;
-    logic [31:0]              phase_step;  // of the latest pending update
+    logic [31:0]              phase_step;         // of the latest pending update
     seq_t                     target;
     logic [15:0]              cn0;
   } chan_state_t;
@@ -57,55 +57,55 @@ package yf_composer_pkg;
     rx_time_t           stamp;
     rx_time_t           arrival;
     logic signed [31:0] range_rate;  // 2^-10 m/s
-    logic signed [31:0] range_acc;  // 2^-16 m/s^2
+    logic signed [31:0] range_acc;   // 2^-16 m/s^2
   } aid_entry_t;
 
   // AIDING STATE, written with every composition
   typedef struct packed {
-    rx_time_t                predicted;  // P of the latest composition
-    rx_time_t                epoch;  // E, epoch time of the latest item
+    rx_time_t                predicted;    // P of the latest composition
+    rx_time_t                epoch;        // E, epoch time of the latest item
     logic signed [AID_W-1:0] ref_doppler;  // Dr after the latest composition
     logic                    aided;
-    logic                    first;  // the latest composition was a first activation
-    logic signed [AID_W-1:0] ref_prev;  // Dr that the latest item found
+    logic                    first;        // the latest composition was a first activation
+    logic signed [AID_W-1:0] ref_prev;     // Dr that the latest item found
   } aid_state_t;
 
   // WHAT THE WORD PIPELINE NEEDS OF A JOB
   typedef struct packed {
-    ch_t                   channel;
-    logic                  gen;
-    logic                  update;
-    logic                  recompose;
-    logic                  kalman;
-    logic                  starts;
-    logic                  reconfigures;
-    logic                  capture;
-    logic                  aided_code;  // CTRL[0]
-    logic [31:0]           car_freq;
-    logic [31:0]           code_rate;
-    logic signed [31:0]    car_corr;
-    logic signed [31:0]    code_corr;
-    logic signed [31:0]    freq_step;
-    logic [31:0]           phase_step;
-    logic [15:0]           cn0;
-    seq_t                  seq;
+    ch_t                channel;
+    logic               gen;
+    logic               update;
+    logic               recompose;
+    logic               kalman;
+    logic               starts;
+    logic               reconfigures;
+    logic               capture;
+    logic               aided_code;    // CTRL[0]
+    logic [31:0]        car_freq;
+    logic [31:0]        code_rate;
+    logic signed [31:0] car_corr;
+    logic signed [31:0] code_corr;
+    logic signed [31:0] freq_step;
+    logic [31:0]        phase_step;
+    logic [15:0]        cn0;
+    seq_t               seq;
   } job_t;
 
   // AIDING RESULTS OF ONE COMPOSITION
   typedef struct packed {
-    logic                               a_valid;
-    logic                               b_valid;
-    logic signed [1:0][BASE_W-1:0]      term;  // G of sets A and B
-    logic [31:0]                        rate_a;
-    logic [31:0]                        rate_b;
-    rx_time_t                           b_stamp;
-    logic [AID_SLOT_W-1:0]              retire;
+    logic                          a_valid;
+    logic                          b_valid;
+    logic signed [1:0][BASE_W-1:0] term;     // G of sets A and B
+    logic [31:0]                   rate_a;
+    logic [31:0]                   rate_b;
+    rx_time_t                      b_stamp;
+    logic [AID_SLOT_W-1:0]         retire;
   } aid_result_t;
 
   // ONE COMPOSED ITEM
   typedef struct packed {
-    chan_state_t           state;  // written back
-    logic [AID_SLOT_W-1:0] retire;  // aiding entries retired
+    chan_state_t           state;         // written back
+    logic [AID_SLOT_W-1:0] retire;        // aiding entries retired
     logic [31:0]           car_word;
     logic [31:0]           code_word;
     logic [31:0]           car_rate;
@@ -118,7 +118,7 @@ package yf_composer_pkg;
     logic [31:0]           car_rate_b;
     logic                  car_sat_b;
     logic                  code_sat_b;
-    logic                  filter_sat;  // Fk clamped
+    logic                  filter_sat;    // Fk clamped
     logic                  starts;
     logic                  reconfigures;
   } composed_t;

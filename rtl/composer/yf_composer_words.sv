@@ -3,15 +3,15 @@ module yf_composer_words
   import yf_pkg::*;
   import yf_composer_pkg::*;
 (
-    input  logic                       i_clk,
-    input  logic                       i_rst_n,
-    input  logic                       i_fire,   // the state and parameter reads are issued
-    input  job_t                       i_job,
-    input  aid_result_t                i_aid,
-    input  chan_state_t                i_state,  // the cycle after i_fire
-    input  logic [PRM_WORDS-1:0][31:0] i_prm,
-    output logic                       o_valid,
-    output composed_t                  o_result
+    input  logic                              i_clk,
+    input  logic                              i_rst_n,
+    input  logic                              i_fire,   // the state and parameter reads are issued
+    input  job_t                              i_job,
+    input  aid_result_t                       i_aid,
+    input  chan_state_t                       i_state,  // the cycle after i_fire
+    input  logic        [PRM_WORDS-1:0][31:0] i_prm,
+    output logic                              o_valid,
+    output composed_t                         o_result
 );
 
   localparam int unsigned STAGES = 13;
@@ -37,26 +37,26 @@ module yf_composer_words
   end
 
   // STAGE 0: JOB FIELDS AND AIDING RESULTS
-  job_t                  s0_job;
-  logic                  s0_a_valid;
-  logic                  s0_b_valid;
-  term_t [SETS-1:0]      s0_term;
-  logic [31:0]           s0_rate_a;
-  logic [31:0]           s0_rate_b;
-  rx_time_t              s0_b_stamp;
-  logic [AID_SLOT_W-1:0] s0_retire;
+  job_t                      s0_job;
+  logic                      s0_a_valid;
+  logic                      s0_b_valid;
+  term_t    [      SETS-1:0] s0_term;
+  logic     [          31:0] s0_rate_a;
+  logic     [          31:0] s0_rate_b;
+  rx_time_t                  s0_b_stamp;
+  logic     [AID_SLOT_W-1:0] s0_retire;
 
   always_ff @(posedge i_clk) begin
     if (i_fire) begin
-      s0_job       <= i_job;
-      s0_a_valid   <= i_aid.a_valid;
-      s0_b_valid   <= i_aid.b_valid;
-      s0_term[0]   <= signed'(i_aid.term[0]);
-      s0_term[1]   <= signed'(i_aid.term[1]);
-      s0_rate_a    <= i_aid.rate_a;
-      s0_rate_b    <= i_aid.rate_b;
-      s0_b_stamp   <= i_aid.b_stamp;
-      s0_retire    <= i_aid.retire;
+      s0_job     <= i_job;
+      s0_a_valid <= i_aid.a_valid;
+      s0_b_valid <= i_aid.b_valid;
+      s0_term[0] <= signed'(i_aid.term[0]);
+      s0_term[1] <= signed'(i_aid.term[1]);
+      s0_rate_a  <= i_aid.rate_a;
+      s0_rate_b  <= i_aid.rate_b;
+      s0_b_stamp <= i_aid.b_stamp;
+      s0_retire  <= i_aid.retire;
     end
   end
 
@@ -65,61 +65,61 @@ module yf_composer_words
   // no later stage reads are removed by synthesis. Sets A and B share the
   // loop terms and differ in the aiding term.
   typedef struct packed {
-    logic                        recompose;
-    logic                        capture;
-    logic                        starts;
-    logic                        reconfigures;
-    logic                        gen;
-    logic                        aided;
-    logic                        kalman;
-    logic signed [31:0]          car_loop;
-    logic signed [31:0]          code_loop;
-    logic [RES_W-1:0]            car_residue_in;
-    logic [RES_W-1:0]            code_residue_in;
-    logic signed [BASE_W-1:0]    filter_in;  // Fk before this item
-    logic signed [BASE_W-1:0]    filter_step;  // added to Fk by this item
-    logic [32:0]                 filter_low;  // low 32 bits of Fk with their carry
-    logic signed [BASE_W-1:0]    filter_freq;  // Fk after this item
-    logic                        filter_sat;  // Fk was clamped
-    logic signed [32:0]          car_sum;  // CAR_IF + car loop
-    logic signed [32:0]          code_sum;  // CODE_NOM + code loop
-    logic signed [32:0]          car_delta;  // car_freq - CAR_IF
-    logic signed [32:0]          code_delta;  // code_rate - CODE_NOM
-    logic [31:0]                 ratio;
-    logic signed [BASE_W-1:0]    car_base;
-    logic signed [BASE_W-1:0]    code_base;
-    logic signed [31:0]          car_min;
-    logic signed [31:0]          car_max;
-    logic signed [31:0]          code_min;
-    logic signed [31:0]          code_max;
-    logic [31:0]                 car_rate;
-    logic [31:0]                 phase_step;
-    seq_t                        target;
-    logic [15:0]                 cn0;
-    logic                        a_valid;
-    logic                        b_valid;
-    term_t [SETS-1:0]            term;  // G
-    scaled_t [SETS-1:0]          scaled;  // S / 2^8
-    word_t [SETS-1:0]            doppler_in;  // S / 2^8, saturated
-    logic [SETS-1:0][31:0]       pp_ll;
-    logic [SETS-1:0][31:0]       pp_lh;
-    pp_t [SETS-1:0]              pp_hl;
-    pp_t [SETS-1:0]              pp_hh;
-    mid_t [SETS-1:0]             mid;
-    logic [SETS-1:0][17:0]       car_low;
-    total_t [SETS-1:0]           car_high;
-    logic [SETS-1:0][32:0]       low;
-    mid_high_t [SETS-1:0]        mid_high;
-    total_t [SETS-1:0]           car_total;  // Tc / 2^16
-    logic [SETS-1:0][15:0]       car_fraction;
-    doppler_t [SETS-1:0]         doppler;  // K
-    logic [SETS-1:0][31:0]       car_word;
-    logic [SETS-1:0][RES_W-1:0]  car_residue;
-    logic [SETS-1:0]             car_sat;
-    logic [SETS-1:0][17:0]       code_low;
-    total_t [SETS-1:0]           code_high;
-    total_t [SETS-1:0]           code_total;  // Tk / 2^16
-    logic [SETS-1:0][15:0]       code_fraction;
+    logic                       recompose;
+    logic                       capture;
+    logic                       starts;
+    logic                       reconfigures;
+    logic                       gen;
+    logic                       aided;
+    logic                       kalman;
+    logic signed [31:0]         car_loop;
+    logic signed [31:0]         code_loop;
+    logic [RES_W-1:0]           car_residue_in;
+    logic [RES_W-1:0]           code_residue_in;
+    logic signed [BASE_W-1:0]   filter_in;        // Fk before this item
+    logic signed [BASE_W-1:0]   filter_step;      // added to Fk by this item
+    logic [32:0]                filter_low;       // low 32 bits of Fk with their carry
+    logic signed [BASE_W-1:0]   filter_freq;      // Fk after this item
+    logic                       filter_sat;       // Fk was clamped
+    logic signed [32:0]         car_sum;          // CAR_IF + car loop
+    logic signed [32:0]         code_sum;         // CODE_NOM + code loop
+    logic signed [32:0]         car_delta;        // car_freq - CAR_IF
+    logic signed [32:0]         code_delta;       // code_rate - CODE_NOM
+    logic [31:0]                ratio;
+    logic signed [BASE_W-1:0]   car_base;
+    logic signed [BASE_W-1:0]   code_base;
+    logic signed [31:0]         car_min;
+    logic signed [31:0]         car_max;
+    logic signed [31:0]         code_min;
+    logic signed [31:0]         code_max;
+    logic [31:0]                car_rate;
+    logic [31:0]                phase_step;
+    seq_t                       target;
+    logic [15:0]                cn0;
+    logic                       a_valid;
+    logic                       b_valid;
+    term_t [SETS-1:0]           term;             // G
+    scaled_t [SETS-1:0]         scaled;           // S / 2^8
+    word_t [SETS-1:0]           doppler_in;       // S / 2^8, saturated
+    logic [SETS-1:0][31:0]      pp_ll;
+    logic [SETS-1:0][31:0]      pp_lh;
+    pp_t [SETS-1:0]             pp_hl;
+    pp_t [SETS-1:0]             pp_hh;
+    mid_t [SETS-1:0]            mid;
+    logic [SETS-1:0][17:0]      car_low;
+    total_t [SETS-1:0]          car_high;
+    logic [SETS-1:0][32:0]      low;
+    mid_high_t [SETS-1:0]       mid_high;
+    total_t [SETS-1:0]          car_total;        // Tc / 2^16
+    logic [SETS-1:0][15:0]      car_fraction;
+    doppler_t [SETS-1:0]        doppler;          // K
+    logic [SETS-1:0][31:0]      car_word;
+    logic [SETS-1:0][RES_W-1:0] car_residue;
+    logic [SETS-1:0]            car_sat;
+    logic [SETS-1:0][17:0]      code_low;
+    total_t [SETS-1:0]          code_high;
+    total_t [SETS-1:0]          code_total;       // Tk / 2^16
+    logic [SETS-1:0][15:0]      code_fraction;
   } pipe_t;
 
   pipe_t pipe_r  [1:STAGES-1];
@@ -140,7 +140,12 @@ module yf_composer_words
       if (valid_r[k-1]) begin
         pipe_r[k] <= pipe_nxt[k];
         if (k == 1) begin
-          aside_r[k] <= '{rate_a: s0_rate_a, rate_b: s0_rate_b, b_stamp: s0_b_stamp, retire: s0_retire};
+          aside_r[k] <= '{
+              rate_a: s0_rate_a,
+              rate_b: s0_rate_b,
+              b_stamp: s0_b_stamp,
+              retire: s0_retire
+          };
         end else begin
           aside_r[k] <= aside_r[k-1];
         end
@@ -174,38 +179,38 @@ module yf_composer_words
   assign p0_rebase        = 33'(p0_car_before) - 33'(s0_job.car_corr);
 
   always_comb begin
-    pipe_nxt[1]                 = '0;
-    pipe_nxt[1].recompose       = s0_job.recompose;
-    pipe_nxt[1].starts          = s0_job.starts;
-    pipe_nxt[1].reconfigures    = s0_job.reconfigures;
-    pipe_nxt[1].capture         = s0_job.capture;
-    pipe_nxt[1].gen             = s0_job.gen;
-    pipe_nxt[1].aided           = s0_job.aided_code;
-    pipe_nxt[1].kalman          = s0_job.update ? s0_job.kalman : p0_kalman_before;
-    pipe_nxt[1].car_loop        = p0_scalar ? s0_job.car_corr : p0_car_before;
-    pipe_nxt[1].code_loop       = p0_scalar ? s0_job.code_corr : s0_job.kalman ? '0 : p0_code_before;
-    pipe_nxt[1].car_residue_in  = s0_job.capture ? '0 : i_state.car_residue;
+    pipe_nxt[1] = '0;
+    pipe_nxt[1].recompose = s0_job.recompose;
+    pipe_nxt[1].starts = s0_job.starts;
+    pipe_nxt[1].reconfigures = s0_job.reconfigures;
+    pipe_nxt[1].capture = s0_job.capture;
+    pipe_nxt[1].gen = s0_job.gen;
+    pipe_nxt[1].aided = s0_job.aided_code;
+    pipe_nxt[1].kalman = s0_job.update ? s0_job.kalman : p0_kalman_before;
+    pipe_nxt[1].car_loop = p0_scalar ? s0_job.car_corr : p0_car_before;
+    pipe_nxt[1].code_loop = p0_scalar ? s0_job.code_corr : s0_job.kalman ? '0 : p0_code_before;
+    pipe_nxt[1].car_residue_in = s0_job.capture ? '0 : i_state.car_residue;
     pipe_nxt[1].code_residue_in = s0_job.capture ? '0 : i_state.code_residue;
-    pipe_nxt[1].filter_in       = s0_job.capture ? '0 : i_state.filter_freq;
-    pipe_nxt[1].filter_sat      = 1'b0;
-    pipe_nxt[1].car_sum         = 33'(signed'(i_prm[PRM_CAR_IF])) + 33'(pipe_nxt[1].car_loop);
-    pipe_nxt[1].code_sum        = 33'(signed'(i_prm[PRM_CODE_NOM])) + 33'(pipe_nxt[1].code_loop);
-    pipe_nxt[1].car_delta       = 33'(signed'(s0_job.car_freq)) - 33'(signed'(i_prm[PRM_CAR_IF]));
-    pipe_nxt[1].code_delta      = 33'(signed'(s0_job.code_rate)) - 33'(signed'(i_prm[PRM_CODE_NOM]));
-    pipe_nxt[1].ratio           = i_prm[PRM_RATIO];
-    pipe_nxt[1].car_base        = i_state.car_base;
-    pipe_nxt[1].code_base       = i_state.code_base;
-    pipe_nxt[1].car_min         = i_prm[PRM_CAR_MIN];
-    pipe_nxt[1].car_max         = i_prm[PRM_CAR_MAX];
-    pipe_nxt[1].code_min        = i_prm[PRM_CODE_MIN];
-    pipe_nxt[1].code_max        = i_prm[PRM_CODE_MAX];
-    pipe_nxt[1].car_rate        = i_prm[PRM_CAR_RATE];
-    pipe_nxt[1].phase_step      = s0_job.kalman ? s0_job.phase_step : '0;
-    pipe_nxt[1].target          = s0_job.seq + 1'b1;
-    pipe_nxt[1].cn0             = s0_job.update ? s0_job.cn0 : s0_job.starts ? '0 : i_state.cn0;
-    pipe_nxt[1].a_valid         = s0_a_valid;
-    pipe_nxt[1].b_valid         = s0_b_valid;
-    pipe_nxt[1].term            = s0_term;
+    pipe_nxt[1].filter_in = s0_job.capture ? '0 : i_state.filter_freq;
+    pipe_nxt[1].filter_sat = 1'b0;
+    pipe_nxt[1].car_sum = 33'(signed'(i_prm[PRM_CAR_IF])) + 33'(pipe_nxt[1].car_loop);
+    pipe_nxt[1].code_sum = 33'(signed'(i_prm[PRM_CODE_NOM])) + 33'(pipe_nxt[1].code_loop);
+    pipe_nxt[1].car_delta = 33'(signed'(s0_job.car_freq)) - 33'(signed'(i_prm[PRM_CAR_IF]));
+    pipe_nxt[1].code_delta = 33'(signed'(s0_job.code_rate)) - 33'(signed'(i_prm[PRM_CODE_NOM]));
+    pipe_nxt[1].ratio = i_prm[PRM_RATIO];
+    pipe_nxt[1].car_base = i_state.car_base;
+    pipe_nxt[1].code_base = i_state.code_base;
+    pipe_nxt[1].car_min = i_prm[PRM_CAR_MIN];
+    pipe_nxt[1].car_max = i_prm[PRM_CAR_MAX];
+    pipe_nxt[1].code_min = i_prm[PRM_CODE_MIN];
+    pipe_nxt[1].code_max = i_prm[PRM_CODE_MAX];
+    pipe_nxt[1].car_rate = i_prm[PRM_CAR_RATE];
+    pipe_nxt[1].phase_step = s0_job.kalman ? s0_job.phase_step : '0;
+    pipe_nxt[1].target = s0_job.seq + 1'b1;
+    pipe_nxt[1].cn0 = s0_job.update ? s0_job.cn0 : s0_job.starts ? '0 : i_state.cn0;
+    pipe_nxt[1].a_valid = s0_a_valid;
+    pipe_nxt[1].b_valid = s0_b_valid;
+    pipe_nxt[1].term = s0_term;
 
     if (s0_job.recompose) begin
       pipe_nxt[1].car_residue_in  = i_state.car_residue_prev;
@@ -239,15 +244,17 @@ module yf_composer_words
   logic signed [BASE_W-32:0] p2_filter_high;
 
   always_comb begin
-    pipe_nxt[3]                          = pipe_r[2];
+    pipe_nxt[3] = pipe_r[2];
     p2_filter_high = (BASE_W - 31)'(signed'(pipe_r[2].filter_in[BASE_W-1:32])) +
                      (BASE_W - 31)'(signed'(pipe_r[2].filter_step[BASE_W-1:32])) +
                      (BASE_W - 31)'(pipe_r[2].filter_low[32]);
-    pipe_nxt[3].filter_freq[31:0]        = pipe_r[2].filter_low[31:0];
+    pipe_nxt[3].filter_freq[31:0] = pipe_r[2].filter_low[31:0];
     pipe_nxt[3].filter_freq[BASE_W-1:32] = p2_filter_high[BASE_W-33:0];
     if (p2_filter_high[BASE_W-32] != p2_filter_high[BASE_W-33]) begin
-      pipe_nxt[3].filter_freq = {p2_filter_high[BASE_W-32], {(BASE_W - 1) {!p2_filter_high[BASE_W-32]}}};
-      pipe_nxt[3].filter_sat  = 1'b1;
+      pipe_nxt[3].filter_freq = {
+        p2_filter_high[BASE_W-32], {(BASE_W - 1) {!p2_filter_high[BASE_W-32]}}
+      };
+      pipe_nxt[3].filter_sat = 1'b1;
     end
     for (int set = 0; set < SETS; set++) begin
       pipe_nxt[3].car_high[set] = 36'(pipe_r[2].car_base >>> 16) + 36'(pipe_r[2].term[set] >>> 16) +
@@ -323,7 +330,7 @@ module yf_composer_words
   always_comb begin
     pipe_nxt[8] = pipe_r[7];
     for (int set = 0; set < SETS; set++) begin
-      pipe_nxt[8].low[set]      = 33'(pipe_r[7].pp_ll[set]) + {1'b0, pipe_r[7].mid[set][15:0], 16'd0};
+      pipe_nxt[8].low[set] = 33'(pipe_r[7].pp_ll[set]) + {1'b0, pipe_r[7].mid[set][15:0], 16'd0};
       pipe_nxt[8].mid_high[set] = 18'(pipe_r[7].mid[set] >>> 16);
     end
   end
@@ -371,9 +378,9 @@ module yf_composer_words
 
   // CODE SATURATION
   pipe_t                  last;
-  logic [SETS-1:0][31:0]  code_word;
-  logic [SETS-1:0][15:0]  code_residue;
-  logic [SETS-1:0]        code_sat;
+  logic  [SETS-1:0][31:0] code_word;
+  logic  [SETS-1:0][15:0] code_residue;
+  logic  [SETS-1:0]       code_sat;
 
   assign last = pipe_r[STAGES-1];
 

@@ -9,6 +9,9 @@ import math
 import sys
 from pathlib import Path
 
+sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "common"))
+from verible_form import verible_form  # noqa: E402
+
 SCALE = 16384
 QUARTER = 1024
 EIGHTH = 512
@@ -77,12 +80,12 @@ def main():
     args = [arg for arg in sys.argv[1:] if arg != "--check"]
     out = Path(args[0]) if args else Path(__file__).with_name("yf_cond_trig_pkg.sv")
     if "--check" in sys.argv[1:]:
-        if out.read_text() != package_text():
+        if out.read_text() != verible_form(package_text()):
             print(f"{out} differs from its generator")
             sys.exit(1)
         print(f"{out} matches its generator")
         return
-    out.write_text(package_text())
+    out.write_text(verible_form(package_text()))
 
 
 if __name__ == "__main__":

@@ -4,28 +4,28 @@ module yf_cond_notch #(
     parameter int unsigned NUM_NOTCH = 2,
     parameter int unsigned POWER_W = 16
 ) (
-    input  logic                                 i_clk,
-    input  logic                                 i_rst_n,
+    input  logic                                     i_clk,
+    input  logic                                     i_rst_n,
     // configuration
-    input  logic [NUM_NOTCH-1:0]                 i_enable,
-    input  logic [NUM_NOTCH-1:0][           3:0] i_radius_shift,
-    input  logic [NUM_NOTCH-1:0][           4:0] i_step_shift,
-    input  logic [NUM_NOTCH-1:0]                 i_freq_write,
-    input  logic [          31:0]                i_freq_wdata,
-    output logic [NUM_NOTCH-1:0][          31:0] o_freq,
+    input  logic        [NUM_NOTCH-1:0]              i_enable,
+    input  logic        [NUM_NOTCH-1:0][        3:0] i_radius_shift,
+    input  logic        [NUM_NOTCH-1:0][        4:0] i_step_shift,
+    input  logic        [NUM_NOTCH-1:0]              i_freq_write,
+    input  logic        [         31:0]              i_freq_wdata,
+    output logic        [NUM_NOTCH-1:0][       31:0] o_freq,
     // input sample, taken when valid and ready
-    input  logic                                 i_valid,
-    output logic                                 o_ready,
-    input  logic                                 i_blank,
-    input  logic signed [Y_W-1:0]                i_y_i,
-    input  logic signed [Y_W-1:0]                i_y_q,
+    input  logic                                     i_valid,
+    output logic                                     o_ready,
+    input  logic                                     i_blank,
+    input  logic signed [      Y_W-1:0]              i_y_i,
+    input  logic signed [      Y_W-1:0]              i_y_q,
     // filtered sample, held until taken
-    output logic                                 o_valid,
-    output logic signed [Y_W-1:0]                o_y_i,
-    output logic signed [Y_W-1:0]                o_y_q,
-    output logic [NUM_NOTCH-1:0][   POWER_W-1:0] o_power,
-    input  logic                                 i_take,
-    output logic                                 o_busy
+    output logic                                     o_valid,
+    output logic signed [      Y_W-1:0]              o_y_i,
+    output logic signed [      Y_W-1:0]              o_y_q,
+    output logic        [NUM_NOTCH-1:0][POWER_W-1:0] o_power,
+    input  logic                                     i_take,
+    output logic                                     o_busy
 );
 
   localparam int unsigned MUL_W = 16;  // multiplier operands
@@ -100,8 +100,8 @@ module yf_cond_notch #(
   endfunction
 
   // the step times -g/2 of the sign-sign rule, so -1, 0 or +1 times it
-  function automatic logic [31:0] freq_step(value_t out_i, value_t out_q, value_t est_i, value_t est_q,
-                                             logic [4:0] shift);
+  function automatic logic [31:0] freq_step(value_t out_i, value_t out_q, value_t est_i,
+                                            value_t est_q, logic [4:0] shift);
     logic minus_a;
     logic minus_b;
     minus_a = out_i[Y_W-1] ^ est_q[Y_W-1];
@@ -120,16 +120,16 @@ module yf_cond_notch #(
   endfunction
 
   // STATE
-  value_t      est_i_r     [NUM_NOTCH];
-  value_t      est_q_r     [NUM_NOTCH];
-  logic [31:0] freq_r      [NUM_NOTCH];
+  value_t        est_i_r  [NUM_NOTCH];
+  value_t        est_q_r  [NUM_NOTCH];
+  logic   [31:0] freq_r   [NUM_NOTCH];
 
   // SUBTRACTION
-  logic   blank_r;
-  value_t out1_i_r;
-  value_t out1_q_r;
-  value_t out2_i_r;
-  value_t out2_q_r;
+  logic          blank_r;
+  value_t        out1_i_r;
+  value_t        out1_q_r;
+  value_t        out2_i_r;
+  value_t        out2_q_r;
 
   always_ff @(posedge i_clk) begin
     if (accept) begin
@@ -147,13 +147,17 @@ module yf_cond_notch #(
   assign o_y_q = out2_q_r;
 
   // FREQUENCY UPDATE
-  logic [31:0] freq_nxt [NUM_NOTCH];
-  logic        adapt    [NUM_NOTCH];
+  logic [31:0] freq_nxt[NUM_NOTCH];
+  logic        adapt   [NUM_NOTCH];
 
-  assign freq_nxt[0] = freq_r[0] + freq_step(out1_i_r, out1_q_r, est_i_r[0], est_q_r[0], i_step_shift[0]);
-  assign freq_nxt[1] = freq_r[1] + freq_step(out2_i_r, out2_q_r, est_i_r[1], est_q_r[1], i_step_shift[1]);
-  assign adapt[0]    = step[0] && i_enable[0] && !blank_r;
-  assign adapt[1]    = step[1] && i_enable[1] && !blank_r;
+  assign freq_nxt[0] = freq_r[0] + freq_step(
+      out1_i_r, out1_q_r, est_i_r[0], est_q_r[0], i_step_shift[0]
+  );
+  assign freq_nxt[1] = freq_r[1] + freq_step(
+      out2_i_r, out2_q_r, est_i_r[1], est_q_r[1], i_step_shift[1]
+  );
+  assign adapt[0] = step[0] && i_enable[0] && !blank_r;
+  assign adapt[1] = step[1] && i_enable[1] && !blank_r;
 
   for (genvar n = 0; n < NUM_NOTCH; n++) begin : g_freq
     always_ff @(posedge i_clk) begin
@@ -169,8 +173,8 @@ module yf_cond_notch #(
   end
 
   // LEAKAGE
-  value_t leak_i_r [NUM_NOTCH];
-  value_t leak_q_r [NUM_NOTCH];
+  value_t leak_i_r[NUM_NOTCH];
+  value_t leak_q_r[NUM_NOTCH];
 
   always_ff @(posedge i_clk) begin
     if (step[0]) begin
@@ -203,9 +207,9 @@ module yf_cond_notch #(
   // COMPLEX MULTIPLIER
   // Four 16x16 products per use: the squares of both estimates in phase 0,
   // then (A_I S_I, A_Q S_Q, A_I S_Q, A_Q S_I) for notch 1 and notch 2.
-  operand_t mul_a      [4];
-  operand_t mul_b      [4];
-  product_t product_r  [4];
+  operand_t mul_a    [4];
+  operand_t mul_b    [4];
+  product_t product_r[4];
   operand_t scaled_i;
   operand_t scaled_q;
 
@@ -242,7 +246,7 @@ module yf_cond_notch #(
   // REMOVED POWER
   // Each square is at most 2^30, so the unsigned sum of two holds q in [31:16].
   logic        valid_r;
-  logic [31:0] power_sum [NUM_NOTCH];
+  logic [31:0] power_sum[NUM_NOTCH];
 
   assign power_sum[0] = 32'(product_r[0]) + 32'(product_r[1]);
   assign power_sum[1] = 32'(product_r[2]) + 32'(product_r[3]);
@@ -306,7 +310,13 @@ module yf_cond_notch #(
 
   a_output_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_valid && !i_take |=> o_valid && $stable(o_y_i) && $stable(o_y_q) && $stable(o_power));
+    o_valid && !i_take |=> o_valid && $stable(
+      o_y_i
+  ) && $stable(
+      o_y_q
+  ) && $stable(
+      o_power
+  ));
 
   a_disabled_estimate_zero :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

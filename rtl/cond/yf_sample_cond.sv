@@ -2,20 +2,20 @@
 module yf_sample_cond
   import yf_pkg::*;
 (
-    input  logic        i_clk,
-    input  logic        i_rst_n,
+    input  logic            i_clk,
+    input  logic            i_rst_n,
     // sample stream
-    input  logic        i_tvalid,
-    output logic        o_tready,
-    input  logic [ 7:0] i_tdata,
+    input  logic            i_tvalid,
+    output logic            o_tready,
+    input  logic     [ 7:0] i_tdata,
     // conditioned samples, held until taken
-    output logic        o_valid,
-    output sample_t     o_sample,
-    input  logic        i_ready,
+    output logic            o_valid,
+    output sample_t         o_sample,
+    input  logic            i_ready,
     // registers and status
-    input  reg_req_t    i_reg,
-    output logic [31:0] o_reg_rdata,
-    output logic        o_overflow_irq
+    input  reg_req_t        i_reg,
+    output logic     [31:0] o_reg_rdata,
+    output logic            o_overflow_irq
 );
 
   localparam int unsigned FRAC_W = 12;  // fraction bits of the DC path
@@ -49,13 +49,13 @@ module yf_sample_cond
   localparam logic [REG_ADDR_W-1:0] NOTCH_STRIDE = 12'h010;
 
   // CONFIGURATION REGISTERS
-  logic [ 3:0] blank_threshold_r;
-  logic [15:0] blank_hold_r;
-  logic [ 3:0] dc_shift_r;
-  logic [ 3:0] req_shift_r;
-  logic [ 4:0] stat_log2_r;
-  logic        reg_write;
-  logic        stat_restart;
+  logic [          3:0]       blank_threshold_r;
+  logic [         15:0]       blank_hold_r;
+  logic [          3:0]       dc_shift_r;
+  logic [          3:0]       req_shift_r;
+  logic [          4:0]       stat_log2_r;
+  logic                       reg_write;
+  logic                       stat_restart;
   logic [NUM_NOTCH-1:0]       notch_enable_r;
   logic [NUM_NOTCH-1:0][ 3:0] notch_radius_r;
   logic [NUM_NOTCH-1:0][ 4:0] notch_step_r;
@@ -144,24 +144,24 @@ module yf_sample_cond
   assign pop  = advance && fifo_valid;
 
   // BLANKING
-  logic signed [3:0] raw_i;
-  logic signed [3:0] raw_q;
-  logic        [3:0] mag_i;
-  logic        [3:0] mag_q;
-  logic              trigger;
-  logic              blank;
+  logic signed [ 3:0] raw_i;
+  logic signed [ 3:0] raw_q;
+  logic        [ 3:0] mag_i;
+  logic        [ 3:0] mag_q;
+  logic               trigger;
+  logic               blank;
   logic        [15:0] hold_left_r;
-  logic              blank_valid_r;
-  logic              blank_flag_r;
-  logic signed [3:0] blank_i_r;
-  logic signed [3:0] blank_q_r;
+  logic               blank_valid_r;
+  logic               blank_flag_r;
+  logic signed [ 3:0] blank_i_r;
+  logic signed [ 3:0] blank_q_r;
 
-  assign raw_i   = fifo_data[3:0];
-  assign raw_q   = fifo_data[7:4];
-  assign mag_i   = raw_i[3] ? $unsigned(-raw_i) : $unsigned(raw_i);
-  assign mag_q   = raw_q[3] ? $unsigned(-raw_q) : $unsigned(raw_q);
+  assign raw_i = fifo_data[3:0];
+  assign raw_q = fifo_data[7:4];
+  assign mag_i = raw_i[3] ? $unsigned(-raw_i) : $unsigned(raw_i);
+  assign mag_q = raw_q[3] ? $unsigned(-raw_q) : $unsigned(raw_q);
   assign trigger = blank_threshold_r != '0 && (mag_i >= blank_threshold_r || mag_q >= blank_threshold_r);
-  assign blank   = trigger || hold_left_r != '0;
+  assign blank = trigger || hold_left_r != '0;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -203,8 +203,8 @@ module yf_sample_cond
 
   // The sum needs two guard bits on the way, and the result always fits.
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic signed [DC_W-1:0] dc_update(logic signed [DC_W-1:0] average, logic signed [3:0] x,
-                                                        logic [3:0] shift);
+  function automatic logic signed [DC_W-1:0] dc_update(logic signed [DC_W-1:0] average,
+                                                       logic signed [3:0] x, logic [3:0] shift);
     logic signed [DC_W+1:0] step_in;
     logic signed [DC_W+1:0] step_out;
     logic signed [DC_W+1:0] sum;
@@ -252,21 +252,21 @@ module yf_sample_cond
   // With both notches off and the filter empty, the DC stage feeds
   // requantization directly, with the timing of a unit without notches. A
   // sample never overtakes one still in the filter.
-  logic                                 notch_on;
-  logic                                 bypass;
-  logic                                 notch_ready;
-  logic                                 notch_accept;
-  logic                                 notch_valid;
-  logic                                 notch_busy;
-  logic                                 notch_take;
-  logic signed [Y_W-1:0]                notch_y_i;
-  logic signed [Y_W-1:0]                notch_y_q;
-  logic [NUM_NOTCH-1:0][NOTCH_POWER_W-1:0] notch_power;
-  logic [NUM_NOTCH-1:0][          31:0] notch_freq;
-  logic                                 round_in_valid;
-  logic signed [Y_W-1:0]                notch_i;
-  logic signed [Y_W-1:0]                notch_q;
-  logic [NUM_NOTCH-1:0][NOTCH_POWER_W-1:0] removed;
+  logic                                           notch_on;
+  logic                                           bypass;
+  logic                                           notch_ready;
+  logic                                           notch_accept;
+  logic                                           notch_valid;
+  logic                                           notch_busy;
+  logic                                           notch_take;
+  logic signed [      Y_W-1:0]                    notch_y_i;
+  logic signed [      Y_W-1:0]                    notch_y_q;
+  logic        [NUM_NOTCH-1:0][NOTCH_POWER_W-1:0] notch_power;
+  logic        [NUM_NOTCH-1:0][             31:0] notch_freq;
+  logic                                           round_in_valid;
+  logic signed [      Y_W-1:0]                    notch_i;
+  logic signed [      Y_W-1:0]                    notch_q;
+  logic        [NUM_NOTCH-1:0][NOTCH_POWER_W-1:0] removed;
 
   assign notch_on     = |notch_enable_r;
   assign bypass       = !notch_on && !notch_busy;
@@ -307,13 +307,13 @@ module yf_sample_cond
 
   // REQUANTIZATION
   // Round half up at the shift, then saturate to four bits.
-  logic signed [ROUND_W-1:0] round_const;
-  logic signed [ROUND_W-1:0] round_i_r;
-  logic signed [ROUND_W-1:0] round_q_r;
-  logic                      round_valid_r;
-  logic [NUM_NOTCH-1:0][NOTCH_POWER_W-1:0] round_removed_r;
-  logic signed [        3:0] sat_i;
-  logic signed [        3:0] sat_q;
+  logic signed [  ROUND_W-1:0]                    round_const;
+  logic signed [  ROUND_W-1:0]                    round_i_r;
+  logic signed [  ROUND_W-1:0]                    round_q_r;
+  logic                                           round_valid_r;
+  logic        [NUM_NOTCH-1:0][NOTCH_POWER_W-1:0] round_removed_r;
+  logic signed [          3:0]                    sat_i;
+  logic signed [          3:0]                    sat_q;
 
   assign round_const = (req_shift_r == '0) ? '0 : ROUND_W'(1) <<< (req_shift_r - 1'b1);
 
@@ -366,24 +366,24 @@ module yf_sample_cond
   end
 
   // POWER STATISTICS
-  logic                     stat_valid_r;
-  logic [              7:0] stat_power_r;  // I^2 + Q^2 of one sample
-  logic                     stat_full_r;
-  logic [STAT_LOG2_MAX-1:0] stat_count_r;
-  logic [STAT_LOG2_MAX-1:0] stat_last;
-  logic [             31:0] power_sum_r;
-  logic [             31:0] full_sum_r;
-  logic [             31:0] power_sum_nxt;
-  logic [             31:0] full_sum_nxt;
-  logic [             31:0] stat_power_latched_r;
-  logic [             31:0] stat_full_latched_r;
-  logic [             31:0] stat_windows_r;
-  logic [              4:0] stat_log2;
-  logic [NUM_NOTCH-1:0][NOTCH_POWER_W-1:0] stat_removed_r;
-  logic [NUM_NOTCH-1:0][31:0] notch_sum_r;
-  logic [NUM_NOTCH-1:0][31:0] notch_sum_nxt;
-  logic [NUM_NOTCH-1:0][31:0] notch_power_latched_r;
-  logic [NUM_NOTCH-1:0]       notch_detect_r;
+  logic                                        stat_valid_r;
+  logic [              7:0]                    stat_power_r;  // I^2 + Q^2 of one sample
+  logic                                        stat_full_r;
+  logic [STAT_LOG2_MAX-1:0]                    stat_count_r;
+  logic [STAT_LOG2_MAX-1:0]                    stat_last;
+  logic [             31:0]                    power_sum_r;
+  logic [             31:0]                    full_sum_r;
+  logic [             31:0]                    power_sum_nxt;
+  logic [             31:0]                    full_sum_nxt;
+  logic [             31:0]                    stat_power_latched_r;
+  logic [             31:0]                    stat_full_latched_r;
+  logic [             31:0]                    stat_windows_r;
+  logic [              4:0]                    stat_log2;
+  logic [    NUM_NOTCH-1:0][NOTCH_POWER_W-1:0] stat_removed_r;
+  logic [    NUM_NOTCH-1:0][             31:0] notch_sum_r;
+  logic [    NUM_NOTCH-1:0][             31:0] notch_sum_nxt;
+  logic [    NUM_NOTCH-1:0][             31:0] notch_power_latched_r;
+  logic [    NUM_NOTCH-1:0]                    notch_detect_r;
 
   function automatic logic [7:0] square(logic signed [3:0] value);
     logic signed [7:0] wide;
@@ -410,18 +410,18 @@ module yf_sample_cond
       stat_valid_r <= load_out;
     end
     stat_power_r <= square(sat_i) + square(sat_q);
-    stat_full_r  <= sat_i == 4'sd7 || sat_i == -4'sd8 || sat_q == 4'sd7 || sat_q == -4'sd8;
+    stat_full_r <= sat_i == 4'sd7 || sat_i == -4'sd8 || sat_q == 4'sd7 || sat_q == -4'sd8;
     stat_removed_r <= round_removed_r;
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      stat_count_r         <= '0;
-      power_sum_r          <= '0;
-      full_sum_r           <= '0;
-      stat_power_latched_r <= '0;
-      stat_full_latched_r  <= '0;
-      stat_windows_r       <= '0;
+      stat_count_r          <= '0;
+      power_sum_r           <= '0;
+      full_sum_r            <= '0;
+      stat_power_latched_r  <= '0;
+      stat_full_latched_r   <= '0;
+      stat_windows_r        <= '0;
       notch_sum_r           <= '0;
       notch_power_latched_r <= '0;
       notch_detect_r        <= '0;
@@ -432,12 +432,12 @@ module yf_sample_cond
       notch_sum_r  <= '0;
     end else if (stat_valid_r) begin
       if (stat_count_r == stat_last) begin
-        stat_count_r         <= '0;
-        power_sum_r          <= '0;
-        full_sum_r           <= '0;
-        stat_power_latched_r <= power_sum_nxt;
-        stat_full_latched_r  <= full_sum_nxt;
-        stat_windows_r       <= stat_windows_r + 1'b1;
+        stat_count_r          <= '0;
+        power_sum_r           <= '0;
+        full_sum_r            <= '0;
+        stat_power_latched_r  <= power_sum_nxt;
+        stat_full_latched_r   <= full_sum_nxt;
+        stat_windows_r        <= stat_windows_r + 1'b1;
         notch_sum_r           <= '0;
         notch_power_latched_r <= notch_sum_nxt;
         for (int n = 0; n < NUM_NOTCH; n++) begin
@@ -475,10 +475,12 @@ module yf_sample_cond
     end else begin
       o_overflow_irq <= overflow;
 
-      overflow_count_r <= count_step(overflow_count_r,
-                                     reg_write && i_reg.addr == REG_OVERFLOW_COUNT, overflow);
-      blank_count_r <= count_step(blank_count_r, reg_write && i_reg.addr == REG_BLANK_COUNT,
-                                  count_blank);
+      overflow_count_r <= count_step(
+          overflow_count_r, reg_write && i_reg.addr == REG_OVERFLOW_COUNT, overflow
+      );
+      blank_count_r <= count_step(
+          blank_count_r, reg_write && i_reg.addr == REG_BLANK_COUNT, count_blank
+      );
 
       if (overflow) begin
         overflow_status_r <= 1'b1;
@@ -536,7 +538,9 @@ module yf_sample_cond
 
   a_output_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_valid && !i_ready |=> o_valid && $stable(o_sample));
+    o_valid && !i_ready |=> o_valid && $stable(
+      o_sample
+  ));
 
   a_overflow_only_full :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) overflow |-> i_tvalid && !fifo_ready);

@@ -3,55 +3,55 @@ module yf_code_src
   import yf_pkg::*;
   import yf_corr_pkg::*;
 (
-    input  logic                            i_clk,
-    input  logic                            i_rst_n,
-    input  logic                            i_valid,
-    input  logic [SLOT_W-1:0]               i_slot,
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_valid,
+    input logic [SLOT_W-1:0] i_slot,
     /* verilator lint_off UNUSEDSIGNAL */
-    input  slot_state_t                     i_state,
-    input  slot_cfg_t                       i_src_cfg,      // bank of the code being generated
-    input  slot_cfg_t                       i_new_cfg,      // inactive bank
-    input  logic                            i_advance,      // the chip index steps
-    input  logic                            i_prefill,      // a start wants its next chip
-    input  logic                            i_init,         // a start loads the source
-    input  logic                            i_arm,          // a flip to a memory code was decided
-    input  slot_cfg_t                       i_arm_cfg,
+    input slot_state_t i_state,
+    input slot_cfg_t i_src_cfg,  // bank of the code being generated
+    input slot_cfg_t i_new_cfg,  // inactive bank
+    input logic i_advance,  // the chip index steps
+    input logic i_prefill,  // a start wants its next chip
+    input logic i_init,  // a start loads the source
+    input logic i_arm,  // a flip to a memory code was decided
+    input slot_cfg_t i_arm_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic [SLOTS_PER_LANE-1:0]       o_cm_req,
+    output logic [SLOTS_PER_LANE-1:0] o_cm_req,
     output logic [SLOTS_PER_LANE-1:0][14:0] o_cm_addr,
-    input  logic                            i_cm_gnt_valid,
-    input  logic [SLOT_W-1:0]               i_cm_gnt_slot,
-    input  logic                            i_cm_rsp_valid,
-    input  logic [SLOT_W-1:0]               i_cm_rsp_slot,
-    input  logic [31:0]                     i_cm_rsp_data,
-    output code_src_t                       o_src_r,        // results one cycle later
-    output logic [WIN_CHIPS-1:0]            o_win_r,
-    output logic [WIN_CHIPS-1:0]            o_win_valid_r,
-    output logic [2:0]                      o_shift_chips_r  // chips shifted into the window
+    input logic i_cm_gnt_valid,
+    input logic [SLOT_W-1:0] i_cm_gnt_slot,
+    input logic i_cm_rsp_valid,
+    input logic [SLOT_W-1:0] i_cm_rsp_slot,
+    input logic [31:0] i_cm_rsp_data,
+    output code_src_t o_src_r,  // results one cycle later
+    output logic [WIN_CHIPS-1:0] o_win_r,
+    output logic [WIN_CHIPS-1:0] o_win_valid_r,
+    output logic [2:0] o_shift_chips_r  // chips shifted into the window
 );
 
   /* verilator lint_off UNUSEDSIGNAL */
-  slot_cfg_t            next_cfg;
+  slot_cfg_t                                    next_cfg;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                 period_end;
-  logic                 switch_code;
-  logic                 gold_chip;
-  logic [31:0]          mem_word;
-  logic                 mem_chip;
-  logic                 mem_chip_valid;
-  logic                 chip;
-  logic                 chip_valid;
-  logic                 shift;
-  logic                 mem_prefill;
-  code_src_t            src_nxt;
-  logic [WIN_CHIPS-1:0] win_nxt;
-  logic [WIN_CHIPS-1:0] win_valid_nxt;
-  gold_state_t          gold_r;
-  code_src_t            src_r;
-  logic                 ctl_valid;
-  logic [MEM_ENTRIES-1:0] ctl_mask;
-  logic [MEM_ENTRIES-1:0][CM_ADDR_W-1:0] ctl_addr;
-  logic [1:0]           ctl_first;
+  logic                                         period_end;
+  logic                                         switch_code;
+  logic                                         gold_chip;
+  logic        [           31:0]                mem_word;
+  logic                                         mem_chip;
+  logic                                         mem_chip_valid;
+  logic                                         chip;
+  logic                                         chip_valid;
+  logic                                         shift;
+  logic                                         mem_prefill;
+  code_src_t                                    src_nxt;
+  logic        [  WIN_CHIPS-1:0]                win_nxt;
+  logic        [  WIN_CHIPS-1:0]                win_valid_nxt;
+  gold_state_t                                  gold_r;
+  code_src_t                                    src_r;
+  logic                                         ctl_valid;
+  logic        [MEM_ENTRIES-1:0]                ctl_mask;
+  logic        [MEM_ENTRIES-1:0][CM_ADDR_W-1:0] ctl_addr;
+  logic        [            1:0]                ctl_first;
 
   // NEXT CHIP
   assign period_end = (i_state.src.pos + CHIP_W'(1) == i_src_cfg.code_len);
@@ -158,7 +158,7 @@ module yf_code_src
     // flip decided
     if (i_arm && i_arm_cfg.mem_src && !i_src_cfg.mem_src) begin
       ctl_valid = 1'b1;
-      ctl_mask = '1;
+      ctl_mask  = '1;
       ctl_first = '0;
       for (int k = 0; k < MEM_ENTRIES; k++) begin
         ctl_addr[k] = code_base(i_arm_cfg.code_num) +
@@ -173,9 +173,13 @@ module yf_code_src
         ctl_valid = 1'b1;
         ctl_mask[entry_2] = 1'b1;
         ctl_first = entry_2;
-        ctl_addr[entry_2] = code_base(i_arm_cfg.code_num) +
-            CM_ADDR_W'(word_at((WORD_IDX_W + 1)'(src_nxt.mem.word) + (WORD_IDX_W + 1)'(1) -
-                               (WORD_IDX_W + 1)'(last), last_word(i_arm_cfg.code_len)));
+        ctl_addr[entry_2] = code_base(
+          i_arm_cfg.code_num
+        ) + CM_ADDR_W'(word_at(
+          (WORD_IDX_W + 1)'(src_nxt.mem.word) + (WORD_IDX_W + 1)'(1) - (WORD_IDX_W + 1)'(last),
+          last_word(
+            i_arm_cfg.code_len)
+        ));
       end
       if (src_nxt.mem.word == last) begin
         ctl_valid = 1'b1;
@@ -242,8 +246,7 @@ module yf_code_src
   // ASSERTIONS
 `ifndef SYNTHESIS
   a_chip_present :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_valid && i_advance |-> chip_valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid && i_advance |-> chip_valid);
 
   a_source_follows_flip :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

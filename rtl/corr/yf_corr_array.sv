@@ -10,61 +10,61 @@ module yf_corr_array
     localparam int unsigned QUEUE_DEPTH = 16,
     localparam int unsigned CM_ADDR_W   = 15
 ) (
-    input  logic                 i_clk,
-    input  logic                 i_rst_n,
+    input  logic                          i_clk,
+    input  logic                          i_rst_n,
     // window and samples
-    input  logic                 i_window_start,
-    input  band_samples_t        i_samples,
-    input  rx_time_t             i_window_time,
+    input  logic                          i_window_start,
+    input  band_samples_t                 i_samples,
+    input  rx_time_t                      i_window_time,
     // configuration
-    input  logic                 i_prm_valid,
-    input  prm_write_t           i_prm,
-    input  logic                 i_commit_valid,
-    input  commit_req_t          i_commit,
-    input  logic                 i_pend_valid,
-    input  pending_t             i_pend,
+    input  logic                          i_prm_valid,
+    input  prm_write_t                    i_prm,
+    input  logic                          i_commit_valid,
+    input  commit_req_t                   i_commit,
+    input  logic                          i_pend_valid,
+    input  pending_t                      i_pend,
     // dump queue
-    output logic                 o_dump_valid,
-    output dump_t                o_dump,
-    input  logic                 i_dump_ready,
+    output logic                          o_dump_valid,
+    output dump_t                         o_dump,
+    input  logic                          i_dump_ready,
     // code memory load
-    input  logic                 i_load_valid,
-    output logic                 o_load_ready,
-    input  logic [CM_ADDR_W-1:0] i_load_addr,
-    input  logic [         31:0] i_load_data,
+    input  logic                          i_load_valid,
+    output logic                          o_load_ready,
+    input  logic          [CM_ADDR_W-1:0] i_load_addr,
+    input  logic          [         31:0] i_load_data,
     // acquisition replica reads
-    input  logic                 i_acq_valid,
-    output logic                 o_acq_ready,
-    input  logic [CM_ADDR_W-1:0] i_acq_addr,
-    output logic                 o_acq_rvalid,
-    output logic [         31:0] o_acq_rdata,
+    input  logic                          i_acq_valid,
+    output logic                          o_acq_ready,
+    input  logic          [CM_ADDR_W-1:0] i_acq_addr,
+    output logic                          o_acq_rvalid,
+    output logic          [         31:0] o_acq_rdata,
     // measurement latch and records
-    input  logic                 i_latch,
-    input  logic [          3:0] i_latch_trigger,
-    output logic                 o_latch_busy,
-    output logic                 o_rec_valid,
-    output rec_beat_t            o_rec,
-    input  logic                 i_rec_ready,
+    input  logic                          i_latch,
+    input  logic          [          3:0] i_latch_trigger,
+    output logic                          o_latch_busy,
+    output logic                          o_rec_valid,
+    output rec_beat_t                     o_rec,
+    input  logic                          i_rec_ready,
     // registers
-    input  reg_req_t             i_reg,
-    output logic [         31:0] o_reg_rdata,
+    input  reg_req_t                      i_reg,
+    output logic          [         31:0] o_reg_rdata,
     // hand-over command, reservation and events
-    input  logic                 i_unit_valid,
-    input  cmd_words_t           i_unit_words,
-    output logic                 o_unit_rsp_valid,
-    output logic                 o_unit_rsp_ok,
-    output logic [          7:0] o_unit_rsp_reason,
-    output logic                 o_ho_reserve_valid,
-    output ch_t                  o_ho_reserve_source,
-    output ch_t                  o_ho_reserve_target,
-    input  logic                 i_ho_reserve_rsp_valid,
-    input  logic                 i_ho_reserve_rsp_ok,
-    input  logic [          7:0] i_ho_reserve_rsp_reason,
-    output logic                 o_ho_release_valid,
-    output ch_t                  o_ho_release_channel,
-    output logic                 o_ev_valid,
-    output event_t               o_ev,
-    input  logic                 i_ev_ready
+    input  logic                          i_unit_valid,
+    input  cmd_words_t                    i_unit_words,
+    output logic                          o_unit_rsp_valid,
+    output logic                          o_unit_rsp_ok,
+    output logic          [          7:0] o_unit_rsp_reason,
+    output logic                          o_ho_reserve_valid,
+    output ch_t                           o_ho_reserve_source,
+    output ch_t                           o_ho_reserve_target,
+    input  logic                          i_ho_reserve_rsp_valid,
+    input  logic                          i_ho_reserve_rsp_ok,
+    input  logic          [          7:0] i_ho_reserve_rsp_reason,
+    output logic                          o_ho_release_valid,
+    output ch_t                           o_ho_release_channel,
+    output logic                          o_ev_valid,
+    output event_t                        o_ev,
+    input  logic                          i_ev_ready
 );
 
   localparam int unsigned COUNT_W = $clog2(QUEUE_DEPTH + 1);
@@ -79,45 +79,45 @@ module yf_corr_array
   localparam int unsigned MAX_LANES = 16;
 
   // LANE SIGNALS
-  logic          [NUM_LANES-1:0]                 lane_prm_valid;
-  logic          [NUM_LANES-1:0]                 lane_commit_valid;
-  logic          [NUM_LANES-1:0]                 lane_pend_valid;
-  logic          [NUM_LANES-1:0][           7:0] cm_req;
-  logic          [NUM_LANES-1:0][7:0][CM_ADDR_W-1:0] cm_addr;
-  logic          [NUM_LANES-1:0]                 cm_gnt_valid;
-  logic          [          2:0]                 cm_gnt_slot;
-  logic          [NUM_LANES-1:0]                 cm_rsp_valid;
-  logic          [          2:0]                 cm_rsp_slot;
-  logic          [         31:0]                 cm_rsp_data;
-  logic          [NUM_LANES-1:0]                 lane_dump_valid;
-  dump_t         [NUM_LANES-1:0]                 lane_dump;
-  logic          [NUM_LANES-1:0]                 lane_dump_ready;
-  logic          [NUM_LANES-1:0][           7:0] lane_running;
-  logic          [NUM_LANES-1:0][           7:0] lane_gen;
-  logic          [NUM_LANES-1:0][7:0][      15:0] lane_late;
-  logic          [NUM_LANES-1:0][7:0][      15:0] lane_drop;
-  ho_watch_t     [NUM_LANES-1:0]                 lane_ho_watch;
-  logic          [NUM_LANES-1:0]                 lane_ho_bus_valid;
-  ho_bus_t       [NUM_LANES-1:0]                 lane_ho_bus;
-  logic          [NUM_LANES-1:0]                 lane_ho_start_valid;
-  logic          [NUM_LANES-1:0]                 lane_ho_started;
-  logic          [NUM_LANES-1:0]                 lane_ho_release;
+  logic                   [NUM_LANES-1:0]                     lane_prm_valid;
+  logic                   [NUM_LANES-1:0]                     lane_commit_valid;
+  logic                   [NUM_LANES-1:0]                     lane_pend_valid;
+  logic                   [NUM_LANES-1:0][7:0]                cm_req;
+  logic                   [NUM_LANES-1:0][7:0][CM_ADDR_W-1:0] cm_addr;
+  logic                   [NUM_LANES-1:0]                     cm_gnt_valid;
+  logic                   [          2:0]                     cm_gnt_slot;
+  logic                   [NUM_LANES-1:0]                     cm_rsp_valid;
+  logic                   [          2:0]                     cm_rsp_slot;
+  logic                   [         31:0]                     cm_rsp_data;
+  logic                   [NUM_LANES-1:0]                     lane_dump_valid;
+  dump_t                  [NUM_LANES-1:0]                     lane_dump;
+  logic                   [NUM_LANES-1:0]                     lane_dump_ready;
+  logic                   [NUM_LANES-1:0][7:0]                lane_running;
+  logic                   [NUM_LANES-1:0][7:0]                lane_gen;
+  logic                   [NUM_LANES-1:0][7:0][         15:0] lane_late;
+  logic                   [NUM_LANES-1:0][7:0][         15:0] lane_drop;
+  ho_watch_t              [NUM_LANES-1:0]                     lane_ho_watch;
+  logic                   [NUM_LANES-1:0]                     lane_ho_bus_valid;
+  ho_bus_t                [NUM_LANES-1:0]                     lane_ho_bus;
+  logic                   [NUM_LANES-1:0]                     lane_ho_start_valid;
+  logic                   [NUM_LANES-1:0]                     lane_ho_started;
+  logic                   [NUM_LANES-1:0]                     lane_ho_release;
 
   // HAND-OVER SIGNALS
-  logic                 ho_watch_armed;
-  ch_t                  ho_watch_source;
-  rx_time_t             ho_watch_from;
-  logic                 ho_bus_valid;
-  ho_bus_t              ho_bus;
-  logic                 ho_start_valid;
-  ch_t                  ho_start_target;
-  ho_start_t            ho_start;
-  logic                 ho_started;
-  logic          [31:0] ho_reg_value;
-  logic          [NUM_LANES-1:0]                 snap_valid;
-  yf_corr_pkg::snapshot_t [NUM_LANES-1:0]        snap;
-  logic          [NUM_LANES-1:0]                 snap_ready;
-  logic          [NUM_LANES-1:0]                 snap_done;
+  logic                                                       ho_watch_armed;
+  ch_t                                                        ho_watch_source;
+  rx_time_t                                                   ho_watch_from;
+  logic                                                       ho_bus_valid;
+  ho_bus_t                                                    ho_bus;
+  logic                                                       ho_start_valid;
+  ch_t                                                        ho_start_target;
+  ho_start_t                                                  ho_start;
+  logic                                                       ho_started;
+  logic                   [         31:0]                     ho_reg_value;
+  logic                   [NUM_LANES-1:0]                     snap_valid;
+  yf_corr_pkg::snapshot_t [NUM_LANES-1:0]                     snap;
+  logic                   [NUM_LANES-1:0]                     snap_ready;
+  logic                   [NUM_LANES-1:0]                     snap_done;
 
   // LANES
   // Parameter writes of unit 0, commits and pending updates go to the lane
@@ -125,13 +125,12 @@ module yf_corr_array
   for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_lane
     assign lane_prm_valid[lane] = i_prm_valid && i_prm.addr[15:8] == PRM_UNIT_LANE &&
         32'(i_prm.channel[CH_W-1:SLOT_W]) == lane;
-    assign lane_commit_valid[lane] = i_commit_valid &&
-        32'(i_commit.channel[CH_W-1:SLOT_W]) == lane;
+    assign lane_commit_valid[lane] = i_commit_valid && 32'(i_commit.channel[CH_W-1:SLOT_W]) == lane;
     assign lane_pend_valid[lane] = i_pend_valid && 32'(i_pend.channel[CH_W-1:SLOT_W]) == lane;
     assign lane_ho_watch[lane] = '{
             armed: ho_watch_armed && 32'(ho_watch_source[CH_W-1:SLOT_W]) == lane,
             slot: ho_watch_source[SLOT_W-1:0],
-            from: ho_watch_from
+            from : ho_watch_from
         };
     assign lane_ho_start_valid[lane] = ho_start_valid &&
         32'(ho_start_target[CH_W-1:SLOT_W]) == lane;
@@ -141,32 +140,32 @@ module yf_corr_array
     yf_corr_lane #(
         .ACC_WIDTH(ACC_WIDTH)
     ) u_lane (
-        .i_clk         (i_clk),
-        .i_rst_n       (i_rst_n),
-        .i_window_start(i_window_start),
-        .i_samples     (i_samples),
-        .i_window_time (i_window_time),
-        .i_prm_valid   (lane_prm_valid[lane]),
-        .i_prm         (i_prm),
-        .i_commit_valid(lane_commit_valid[lane]),
-        .i_commit      (i_commit),
-        .i_pend_valid  (lane_pend_valid[lane]),
-        .i_pend        (i_pend),
-        .o_cm_req      (cm_req[lane]),
-        .o_cm_addr     (cm_addr[lane]),
-        .i_cm_gnt_valid(cm_gnt_valid[lane]),
-        .i_cm_gnt_slot (cm_gnt_slot),
-        .i_cm_rsp_valid(cm_rsp_valid[lane]),
-        .i_cm_rsp_slot (cm_rsp_slot),
-        .i_cm_rsp_data (cm_rsp_data),
-        .o_dump_valid  (lane_dump_valid[lane]),
-        .o_dump        (lane_dump[lane]),
-        .i_dump_ready  (lane_dump_ready[lane]),
-        .i_lane_index  (4'(lane)),
-        .o_running     (lane_running[lane]),
-        .o_gen         (lane_gen[lane]),
-        .o_late_count  (lane_late[lane]),
-        .o_drop_count  (lane_drop[lane]),
+        .i_clk             (i_clk),
+        .i_rst_n           (i_rst_n),
+        .i_window_start    (i_window_start),
+        .i_samples         (i_samples),
+        .i_window_time     (i_window_time),
+        .i_prm_valid       (lane_prm_valid[lane]),
+        .i_prm             (i_prm),
+        .i_commit_valid    (lane_commit_valid[lane]),
+        .i_commit          (i_commit),
+        .i_pend_valid      (lane_pend_valid[lane]),
+        .i_pend            (i_pend),
+        .o_cm_req          (cm_req[lane]),
+        .o_cm_addr         (cm_addr[lane]),
+        .i_cm_gnt_valid    (cm_gnt_valid[lane]),
+        .i_cm_gnt_slot     (cm_gnt_slot),
+        .i_cm_rsp_valid    (cm_rsp_valid[lane]),
+        .i_cm_rsp_slot     (cm_rsp_slot),
+        .i_cm_rsp_data     (cm_rsp_data),
+        .o_dump_valid      (lane_dump_valid[lane]),
+        .o_dump            (lane_dump[lane]),
+        .i_dump_ready      (lane_dump_ready[lane]),
+        .i_lane_index      (4'(lane)),
+        .o_running         (lane_running[lane]),
+        .o_gen             (lane_gen[lane]),
+        .o_late_count      (lane_late[lane]),
+        .o_drop_count      (lane_drop[lane]),
         .i_ho_watch        (lane_ho_watch[lane]),
         .o_ho_bus_valid    (lane_ho_bus_valid[lane]),
         .o_ho_bus          (lane_ho_bus[lane]),
@@ -175,11 +174,11 @@ module yf_corr_array
         .o_ho_started      (lane_ho_started[lane]),
         .i_ho_release_valid(lane_ho_release[lane]),
         .i_ho_release_slot (o_ho_release_channel[SLOT_W-1:0]),
-        .i_latch       (i_latch),
-        .o_snap_valid  (snap_valid[lane]),
-        .o_snap        (snap[lane]),
-        .i_snap_ready  (snap_ready[lane]),
-        .o_snap_done   (snap_done[lane])
+        .i_latch           (i_latch),
+        .o_snap_valid      (snap_valid[lane]),
+        .o_snap            (snap[lane]),
+        .i_snap_ready      (snap_ready[lane]),
+        .o_snap_done       (snap_done[lane])
     );
   end
 
@@ -295,12 +294,12 @@ module yf_corr_array
   );
 
   // REGISTERS
-  logic [ CH_W-1:0] channel_select_r;
-  logic             reg_write;
-  logic [     31:0] read_value;
-  logic [     15:0] select_late;
-  logic [     15:0] select_drop;
-  logic [      3:0] status_lane;
+  logic [CH_W-1:0] channel_select_r;
+  logic            reg_write;
+  logic [    31:0] read_value;
+  logic [    15:0] select_late;
+  logic [    15:0] select_drop;
+  logic [     3:0] status_lane;
 
   assign reg_write        = i_reg.req && i_reg.wr;
   assign high_water_clear = reg_write && i_reg.addr == REG_QUEUE_HIGH_WATER;

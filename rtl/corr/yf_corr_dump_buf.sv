@@ -2,16 +2,16 @@
 module yf_corr_dump_buf
   import yf_pkg::*;
 (
-    input  logic                      i_clk,
-    input  logic                      i_rst_n,
-    input  logic                      i_wr_valid,
-    input  logic [SLOT_W-1:0]         i_wr_slot,
-    input  logic                      i_wr_final,
-    output logic                      o_wr_accept,  // the slot's buffer takes the write
-    input  dump_t                     i_wr_dump,  // the cycle after i_wr_valid
-    output logic                      o_dump_valid,
-    output dump_t                     o_dump,
-    input  logic                      i_dump_ready
+    input  logic               i_clk,
+    input  logic               i_rst_n,
+    input  logic               i_wr_valid,
+    input  logic  [SLOT_W-1:0] i_wr_slot,
+    input  logic               i_wr_final,
+    output logic               o_wr_accept,   // the slot's buffer takes the write
+    input  dump_t              i_wr_dump,     // the cycle after i_wr_valid
+    output logic               o_dump_valid,
+    output dump_t              o_dump,
+    input  logic               i_dump_ready
 );
 
   localparam int unsigned DUMP_BITS = $bits(dump_t);
@@ -119,7 +119,7 @@ module yf_corr_dump_buf
       end
       if (take_pick) begin
         out_valid_r <= pick_valid;
-        out_slot_r  <= pick_slot;
+        out_slot_r <= pick_slot;
         out_reserve_r <= pick_reserve;
       end
     end
@@ -155,7 +155,9 @@ module yf_corr_dump_buf
 
   a_final_data :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_wr_valid |=> i_wr_dump.flags.final_dump == $past(i_wr_final));
+    i_wr_valid |=> i_wr_dump.flags.final_dump == $past(
+      i_wr_final
+  ));
 
   a_reserve_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -167,7 +169,9 @@ module yf_corr_dump_buf
 
   a_output_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_dump_valid && !i_dump_ready |=> o_dump_valid && $stable(o_dump));
+    o_dump_valid && !i_dump_ready |=> o_dump_valid && $stable(
+      o_dump
+  ));
 
   a_output_full :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

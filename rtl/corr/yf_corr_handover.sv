@@ -3,44 +3,44 @@ module yf_corr_handover
   import yf_pkg::*;
   import yf_corr_pkg::*;
 (
-    input  logic                  i_clk,
-    input  logic                  i_rst_n,
-    input  rx_time_t              i_window_time,
+    input  logic              i_clk,
+    input  logic              i_rst_n,
+    input  rx_time_t          i_window_time,
     // UNIT COMMAND
-    input  logic                  i_unit_valid,
+    input  logic              i_unit_valid,
     // Words 5 to 7 carry nothing for a hand-over.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  cmd_words_t            i_unit_words,
+    input  cmd_words_t        i_unit_words,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic                  o_unit_rsp_valid,
-    output logic                  o_unit_rsp_ok,
-    output logic [           7:0] o_unit_rsp_reason,
+    output logic              o_unit_rsp_valid,
+    output logic              o_unit_rsp_ok,
+    output logic       [ 7:0] o_unit_rsp_reason,
     // CONTEXT STORE
-    output logic                  o_reserve_valid,
-    output ch_t                   o_reserve_source,
-    output ch_t                   o_reserve_target,
-    input  logic                  i_reserve_rsp_valid,
-    input  logic                  i_reserve_rsp_ok,
-    input  logic [           7:0] i_reserve_rsp_reason,
-    output logic                  o_release_valid,
-    output ch_t                   o_release_channel,
+    output logic              o_reserve_valid,
+    output ch_t               o_reserve_source,
+    output ch_t               o_reserve_target,
+    input  logic              i_reserve_rsp_valid,
+    input  logic              i_reserve_rsp_ok,
+    input  logic       [ 7:0] i_reserve_rsp_reason,
+    output logic              o_release_valid,
+    output ch_t               o_release_channel,
     // LANES
-    output logic                  o_watch_armed,
-    output ch_t                   o_watch_source,
-    output rx_time_t              o_watch_from,
-    input  logic                  i_bus_valid,
-    input  ho_bus_t               i_bus,
-    output logic                  o_start_valid,
-    output ch_t                   o_start_target,
-    output ho_start_t             o_start,
-    input  logic                  i_started,
+    output logic              o_watch_armed,
+    output ch_t               o_watch_source,
+    output rx_time_t          o_watch_from,
+    input  logic              i_bus_valid,
+    input  ho_bus_t           i_bus,
+    output logic              o_start_valid,
+    output ch_t               o_start_target,
+    output ho_start_t         o_start,
+    input  logic              i_started,
     // EVENTS
-    output logic                  o_ev_valid,
-    output event_t                o_ev,
-    input  logic                  i_ev_ready,
+    output logic              o_ev_valid,
+    output event_t            o_ev,
+    input  logic              i_ev_ready,
     // REGISTERS
-    input  reg_req_t              i_reg,
-    output logic [          31:0] o_reg_value
+    input  reg_req_t          i_reg,
+    output logic       [31:0] o_reg_value
 );
 
   localparam logic [REG_ADDR_W-1:0] REG_HO_RATIO = 12'h020;
@@ -70,34 +70,34 @@ module yf_corr_handover
     H_EVENT
   } state_e;
 
-  state_e              state_r;
-  ch_t                 source_r;
-  ch_t                 target_r;
-  logic                four_ms_r;
-  logic       [15:0]   offset_r;
-  rx_time_t            not_before_r;
-  rx_time_t            armed_at_r;
-  rx_time_t            from_r;
-  logic       [ 1:0]   arm_step_r;
-  logic                arm_carry_r;
-  logic       [ 2:0]   derive_count_r;
-  logic       [15:0]   ev_arg_r;
-  rx_time_t            ev_time_r;
+  state_e          state_r;
+  ch_t             source_r;
+  ch_t             target_r;
+  logic            four_ms_r;
+  logic     [15:0] offset_r;
+  rx_time_t        not_before_r;
+  rx_time_t        armed_at_r;
+  rx_time_t        from_r;
+  logic     [ 1:0] arm_step_r;
+  logic            arm_carry_r;
+  logic     [ 2:0] derive_count_r;
+  logic     [15:0] ev_arg_r;
+  rx_time_t        ev_time_r;
 
-  logic [31:0] ratio_r;
-  logic [31:0] if_source_r;
-  logic [31:0] if_target_r;
-  logic [31:0] transfers_r;
-  logic [31:0] disarms_r;
-  logic [31:0] reject_range_r;
-  logic [31:0] reject_source_r;
-  logic [31:0] reject_target_r;
+  logic     [31:0] ratio_r;
+  logic     [31:0] if_source_r;
+  logic     [31:0] if_target_r;
+  logic     [31:0] transfers_r;
+  logic     [31:0] disarms_r;
+  logic     [31:0] reject_range_r;
+  logic     [31:0] reject_source_r;
+  logic     [31:0] reject_target_r;
 
-  logic        command;
-  logic        transfer;
-  logic        disarm;
-  logic        refuse;
-  logic        rate_high;
+  logic            command;
+  logic            transfer;
+  logic            disarm;
+  logic            refuse;
+  logic            rate_high;
 
   assign command   = i_unit_valid && i_unit_words[0][7:0] == OP_HANDOVER;
   assign rate_high = i_bus.code_rate > RATE_MAX;
@@ -234,30 +234,30 @@ module yf_corr_handover
   // DERIVATION
   // Six stages from the bus, one 32-bit add or one set of 16x16 products in each. The first
   // stage loads only in the transfer cycle and the others follow it.
-  logic           [    4:0]  period1_r;
-  logic           [   31:0]  rate1_r;
-  logic           [   31:0]  time1_hi_r;
-  logic           [   31:0]  sum1_r;  // f + 2C
-  logic           [   31:0]  diff1_r;  // F - IF_S
-  logic           [    6:0]  blocks1_r;  // b * N_S, at most 80
-  logic           [   32:0]  time1_r;  // low half of W + 2 with its carry
-  logic           [   31:0]  scaled2_r;  // 10 * (f + 2C)
-  logic signed    [   32:0]  prod_hh2_r;
-  logic signed    [   32:0]  prod_hl2_r;
-  logic           [   31:0]  prod_lh2_r;
-  logic           [   31:0]  prod_ll2_r;
-  logic           [    6:0]  periods2_r;
-  logic           [   31:0]  time2_hi_r;
-  logic           [   31:0]  frac3_r;
-  logic signed    [   33:0]  mid3_r;
-  logic signed    [   32:0]  hh3_r;
-  logic           [   31:0]  ll3_r;
-  logic           [HO_SEC_W-1:0] step3_r;
-  logic signed    [   31:0]  high4_r;
-  logic                      carry4_r;
-  logic           [   31:0]  quot5_r;
-  logic           [   31:0]  code_rate_r;
-  logic           [   31:0]  car_freq_r;
+  logic        [         4:0] period1_r;
+  logic        [        31:0] rate1_r;
+  logic        [        31:0] time1_hi_r;
+  logic        [        31:0] sum1_r;  // f + 2C
+  logic        [        31:0] diff1_r;  // F - IF_S
+  logic        [         6:0] blocks1_r;  // b * N_S, at most 80
+  logic        [        32:0] time1_r;  // low half of W + 2 with its carry
+  logic        [        31:0] scaled2_r;  // 10 * (f + 2C)
+  logic signed [        32:0] prod_hh2_r;
+  logic signed [        32:0] prod_hl2_r;
+  logic        [        31:0] prod_lh2_r;
+  logic        [        31:0] prod_ll2_r;
+  logic        [         6:0] periods2_r;
+  logic        [        31:0] time2_hi_r;
+  logic        [        31:0] frac3_r;
+  logic signed [        33:0] mid3_r;
+  logic signed [        32:0] hh3_r;
+  logic        [        31:0] ll3_r;
+  logic        [HO_SEC_W-1:0] step3_r;
+  logic signed [        31:0] high4_r;
+  logic                       carry4_r;
+  logic        [        31:0] quot5_r;
+  logic        [        31:0] code_rate_r;
+  logic        [        31:0] car_freq_r;
 
   always_ff @(posedge i_clk) begin
     // stage 1
@@ -272,7 +272,7 @@ module yf_corr_handover
     end
 
     // stage 2
-    scaled2_r  <= (sum1_r << 3) + (sum1_r << 1);
+    scaled2_r <= (sum1_r << 3) + (sum1_r << 1);
     prod_hh2_r <= 33'($signed(diff1_r[31:16]) * $signed({1'b0, ratio_r[31:16]}));
     prod_hl2_r <= 33'($signed(diff1_r[31:16]) * $signed({1'b0, ratio_r[15:0]}));
     prod_lh2_r <= diff1_r[15:0] * ratio_r[31:16];
@@ -282,26 +282,26 @@ module yf_corr_handover
 
     // stage 3
     frac3_r <= scaled2_r + {offset_r, 16'h0000};
-    mid3_r  <= 34'(prod_hl2_r) + 34'($signed({1'b0, prod_lh2_r}));
-    hh3_r   <= prod_hh2_r;
-    ll3_r   <= prod_ll2_r;
+    mid3_r <= 34'(prod_hl2_r) + 34'($signed({1'b0, prod_lh2_r}));
+    hh3_r <= prod_hh2_r;
+    ll3_r <= prod_ll2_r;
     step3_r <= four_ms_r ? {periods2_r, 2'b00} : HO_SEC_W'(periods2_r);
 
     // stage 4
-    high4_r  <= 32'(hh3_r + 33'(mid3_r >>> 16));
+    high4_r <= 32'(hh3_r + 33'(mid3_r >>> 16));
     carry4_r <= 1'((33'(ll3_r) + {1'b0, mid3_r[15:0], 16'h0000}) >> 32);
 
     // stage 5
     quot5_r <= high4_r + 32'(carry4_r);
 
     // stage 6
-    car_freq_r  <= if_target_r + quot5_r;
+    car_freq_r <= if_target_r + quot5_r;
     code_rate_r <= (rate1_r << 3) + (rate1_r << 1);
   end
 
-  assign o_start_valid  = state_r == H_START;
+  assign o_start_valid = state_r == H_START;
   assign o_start_target = target_r;
-  assign o_start        = '{
+  assign o_start = '{
           slot: target_r[SLOT_W-1:0],
           start_time: {time2_hi_r, time1_r[31:0]},
           code_frac: frac3_r,
@@ -312,8 +312,8 @@ module yf_corr_handover
 
   // EVENT AND RELEASE
   assign o_release_channel = target_r;
-  assign o_reserve_source  = source_r;
-  assign o_reserve_target  = target_r;
+  assign o_reserve_source = source_r;
+  assign o_reserve_target = target_r;
 
   assign o_ev_valid = state_r == H_EVENT;
   assign o_ev = '{
@@ -343,11 +343,11 @@ module yf_corr_handover
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      ratio_r     <= RATIO_RESET;
-      if_source_r <= '0;
-      if_target_r <= '0;
-      transfers_r <= '0;
-      disarms_r   <= '0;
+      ratio_r         <= RATIO_RESET;
+      if_source_r     <= '0;
+      if_target_r     <= '0;
+      transfers_r     <= '0;
+      disarms_r       <= '0;
       reject_range_r  <= '0;
       reject_source_r <= '0;
       reject_target_r <= '0;
@@ -362,30 +362,35 @@ module yf_corr_handover
         if_target_r <= i_reg.wdata;
       end
       transfers_r <= count_step(transfers_r, reg_write && i_reg.addr == REG_HO_TRANSFERS, transfer);
-      disarms_r   <= count_step(disarms_r, reg_write && i_reg.addr == REG_HO_DISARMS, disarm);
-      reject_range_r <= count_step(reject_range_r, reg_write && i_reg.addr == REG_HO_REJECT_RANGE,
-                                   range_reject || refuse);
-      reject_source_r <= count_step(reject_source_r,
-                                    reg_write && i_reg.addr == REG_HO_REJECT_SOURCE,
-                                    reserve_reject && i_reserve_rsp_reason == REJ_HO_SOURCE);
-      reject_target_r <= count_step(reject_target_r,
-                                    reg_write && i_reg.addr == REG_HO_REJECT_TARGET,
-                                    reserve_reject && i_reserve_rsp_reason == REJ_HO_TARGET);
+      disarms_r <= count_step(disarms_r, reg_write && i_reg.addr == REG_HO_DISARMS, disarm);
+      reject_range_r <= count_step(
+          reject_range_r, reg_write && i_reg.addr == REG_HO_REJECT_RANGE, range_reject || refuse
+      );
+      reject_source_r <= count_step(
+          reject_source_r,
+          reg_write && i_reg.addr == REG_HO_REJECT_SOURCE,
+          reserve_reject && i_reserve_rsp_reason == REJ_HO_SOURCE
+      );
+      reject_target_r <= count_step(
+          reject_target_r,
+          reg_write && i_reg.addr == REG_HO_REJECT_TARGET,
+          reserve_reject && i_reserve_rsp_reason == REJ_HO_TARGET
+      );
     end
   end
 
   always_comb begin
     case (i_reg.addr)
-      REG_HO_RATIO:     o_reg_value = ratio_r;
-      REG_HO_IF_SOURCE: o_reg_value = if_source_r;
-      REG_HO_IF_TARGET: o_reg_value = if_target_r;
-      REG_HO_STATUS:    o_reg_value = {9'h0, target_r, 1'b0, source_r, 7'h0, state_r != H_IDLE};
-      REG_HO_TRANSFERS: o_reg_value = transfers_r;
-      REG_HO_DISARMS:   o_reg_value = disarms_r;
+      REG_HO_RATIO:         o_reg_value = ratio_r;
+      REG_HO_IF_SOURCE:     o_reg_value = if_source_r;
+      REG_HO_IF_TARGET:     o_reg_value = if_target_r;
+      REG_HO_STATUS:        o_reg_value = {9'h0, target_r, 1'b0, source_r, 7'h0, state_r != H_IDLE};
+      REG_HO_TRANSFERS:     o_reg_value = transfers_r;
+      REG_HO_DISARMS:       o_reg_value = disarms_r;
       REG_HO_REJECT_RANGE:  o_reg_value = reject_range_r;
       REG_HO_REJECT_SOURCE: o_reg_value = reject_source_r;
       REG_HO_REJECT_TARGET: o_reg_value = reject_target_r;
-      default:          o_reg_value = '0;
+      default:              o_reg_value = '0;
     endcase
   end
 
@@ -406,7 +411,9 @@ module yf_corr_handover
 
   a_event_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_ev_valid && !i_ev_ready |=> o_ev_valid && $stable(o_ev));
+    o_ev_valid && !i_ev_ready |=> o_ev_valid && $stable(
+      o_ev
+  ));
 `endif
 
 endmodule

@@ -5,22 +5,22 @@ module yf_corr_latch
 #(
     parameter int unsigned NUM_LANES = 16
 ) (
-    input  logic                            i_clk,
-    input  logic                            i_rst_n,
+    input  logic                      i_clk,
+    input  logic                      i_rst_n,
     // latch strobe, with the window-start strobe and time of the latched window
-    input  logic                            i_latch,
-    input  logic      [                3:0] i_latch_trigger,
-    input  rx_time_t                        i_window_time,
-    output logic                            o_busy,
+    input  logic                      i_latch,
+    input  logic      [          3:0] i_latch_trigger,
+    input  rx_time_t                  i_window_time,
+    output logic                      o_busy,
     // lane snapshots
-    input  logic      [      NUM_LANES-1:0] i_snap_valid,
-    input  snapshot_t [      NUM_LANES-1:0] i_snap,
-    output logic      [      NUM_LANES-1:0] o_snap_ready,
-    input  logic      [      NUM_LANES-1:0] i_snap_done,
+    input  logic      [NUM_LANES-1:0] i_snap_valid,
+    input  snapshot_t [NUM_LANES-1:0] i_snap,
+    output logic      [NUM_LANES-1:0] o_snap_ready,
+    input  logic      [NUM_LANES-1:0] i_snap_done,
     // measurement records
-    output logic                            o_rec_valid,
-    output rec_beat_t                       o_rec,
-    input  logic                            i_rec_ready
+    output logic                      o_rec_valid,
+    output rec_beat_t                 o_rec,
+    input  logic                      i_rec_ready
 );
 
   localparam int unsigned LANE_W = CH_W - SLOT_W;
@@ -33,21 +33,21 @@ module yf_corr_latch
     L_DRAIN
   } state_e;
 
-  state_e                  state_r;
-  rx_time_t                time_r;
-  logic      [        3:0] trigger_r;
-  logic                    rec_valid_r;
-  logic      [        1:0] beat_r;
-  snapshot_t               rec_snap_r;
-  logic      [ LANE_W-1:0] rec_lane_r;
-  logic      [ LANE_W-1:0] pick;
-  logic      [ LANE_W-1:0] pick_r;
-  logic                    any_snap;
-  logic                    any_snap_r;
-  logic                    last_taken;
-  logic                    take;
+  state_e                    state_r;
+  rx_time_t                  time_r;
+  logic      [          3:0] trigger_r;
+  logic                      rec_valid_r;
+  logic      [          1:0] beat_r;
+  snapshot_t                 rec_snap_r;
+  logic      [   LANE_W-1:0] rec_lane_r;
+  logic      [   LANE_W-1:0] pick;
+  logic      [   LANE_W-1:0] pick_r;
+  logic                      any_snap;
+  logic                      any_snap_r;
+  logic                      last_taken;
+  logic                      take;
   logic      [NUM_LANES-1:0] pick_onehot_r;
-  snapshot_t               picked;
+  snapshot_t                 picked;
 
   // LANE PICK
   // Records leave by lane and then by slot. Every lane has finished its copies before the drain
@@ -156,8 +156,9 @@ module yf_corr_latch
 
   always_comb begin
     words = '0;
-    words[0] = {12'd0, trigger_r, rec_snap_r.gen, rec_lane_r, rec_snap_r.slot, 5'd0,
-                CLASS_MEASUREMENT};
+    words[0] = {
+      12'd0, trigger_r, rec_snap_r.gen, rec_lane_r, rec_snap_r.slot, 5'd0, CLASS_MEASUREMENT
+    };
     words[1] = 32'(rec_snap_r.chip);
     words[2] = time_r[31:0];
     words[3] = time_r[63:32];
@@ -169,8 +170,8 @@ module yf_corr_latch
   end
 
   assign o_rec_valid = rec_valid_r;
-  assign o_rec.last = beat_r == LAST_BEAT;
-  assign o_rec.data = {words[4*beat_r+3], words[4*beat_r+2], words[4*beat_r+1], words[4*beat_r]};
+  assign o_rec.last  = beat_r == LAST_BEAT;
+  assign o_rec.data  = {words[4*beat_r+3], words[4*beat_r+2], words[4*beat_r+1], words[4*beat_r]};
 
   // ASSERTIONS
   a_lanes_in_step :
@@ -188,7 +189,9 @@ module yf_corr_latch
 
   a_record_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_rec_valid && !i_rec_ready |=> o_rec_valid && $stable(o_rec));
+    o_rec_valid && !i_rec_ready |=> o_rec_valid && $stable(
+      o_rec
+  ));
 
   a_lane_count :
   assert property (@(posedge i_clk) NUM_LANES <= 2 ** LANE_W);

@@ -3,27 +3,27 @@ module yf_mem_code_src
   import yf_pkg::*;
   import yf_corr_pkg::*;
 (
-    input  logic                                  i_clk,
-    input  logic                                  i_rst_n,
+    input logic i_clk,
+    input logic i_rst_n,
     // buffer read for the slot in the source stage
-    input  logic [SLOT_W-1:0]                     i_rd_slot,
-    input  logic [1:0]                            i_rd_entry,
-    output logic [31:0]                           o_rd_word,
-    output logic                                  o_rd_valid,
+    input logic [SLOT_W-1:0] i_rd_slot,
+    input logic [1:0] i_rd_entry,
+    output logic [31:0] o_rd_word,
+    output logic o_rd_valid,
     // buffer control from the source stage
-    input  logic                                  i_ctl_valid,
-    input  logic [SLOT_W-1:0]                     i_ctl_slot,
-    input  logic [MEM_ENTRIES-1:0]                i_ctl_mask,   // entries to refill
-    input  logic [MEM_ENTRIES-1:0][CM_ADDR_W-1:0] i_ctl_addr,
-    input  logic [1:0]                            i_ctl_first,  // masked entry that is read first
+    input logic i_ctl_valid,
+    input logic [SLOT_W-1:0] i_ctl_slot,
+    input logic [MEM_ENTRIES-1:0] i_ctl_mask,  // entries to refill
+    input logic [MEM_ENTRIES-1:0][CM_ADDR_W-1:0] i_ctl_addr,
+    input logic [1:0] i_ctl_first,  // masked entry that is read first
     // code memory
-    output logic [SLOTS_PER_LANE-1:0]             o_cm_req,
-    output logic [SLOTS_PER_LANE-1:0][14:0]       o_cm_addr,
-    input  logic                                  i_cm_gnt_valid,
-    input  logic [SLOT_W-1:0]                     i_cm_gnt_slot,
-    input  logic                                  i_cm_rsp_valid,
-    input  logic [SLOT_W-1:0]                     i_cm_rsp_slot,
-    input  logic [31:0]                           i_cm_rsp_data
+    output logic [SLOTS_PER_LANE-1:0] o_cm_req,
+    output logic [SLOTS_PER_LANE-1:0][14:0] o_cm_addr,
+    input logic i_cm_gnt_valid,
+    input logic [SLOT_W-1:0] i_cm_gnt_slot,
+    input logic i_cm_rsp_valid,
+    input logic [SLOT_W-1:0] i_cm_rsp_slot,
+    input logic [31:0] i_cm_rsp_data
 );
 
   logic [SLOTS_PER_LANE-1:0][MEM_ENTRIES-1:0][31:0] word_r;
@@ -122,12 +122,14 @@ module yf_mem_code_src
             need_addr_r[i_ctl_slot][k] <= i_ctl_addr[k];
           end
         end
-        if (inflight_r[i_ctl_slot] && (i_ctl_mask & entry_mask(inflight_entry_r[i_ctl_slot])) != '0 &&
-            !(i_cm_rsp_valid && i_cm_rsp_slot == i_ctl_slot)) begin
+        if (inflight_r[i_ctl_slot] && (i_ctl_mask & entry_mask(
+                inflight_entry_r[i_ctl_slot]
+            )) != '0 && !(i_cm_rsp_valid && i_cm_rsp_slot == i_ctl_slot)) begin
           stale_r[i_ctl_slot] <= 1'b1;
         end
-        if (i_cm_gnt_valid && i_cm_gnt_slot == i_ctl_slot &&
-            (i_ctl_mask & entry_mask(req_entry[i_ctl_slot])) != '0) begin
+        if (i_cm_gnt_valid && i_cm_gnt_slot == i_ctl_slot && (i_ctl_mask & entry_mask(
+                req_entry[i_ctl_slot]
+            )) != '0) begin
           stale_r[i_ctl_slot] <= 1'b1;
         end
       end

@@ -5,31 +5,31 @@ module yf_host_axil
 #(
     parameter logic [15:0] UNIT_WINDOWS = 16'h0fff  // windows that hold a unit
 ) (
-    input  logic                    i_clk,
-    input  logic                    i_rst_n,
+    input  logic            i_clk,
+    input  logic            i_rst_n,
     // AXI4-LITE SLAVE
-    input  logic             [15:0] i_s_awaddr,
-    input  logic             [ 2:0] i_s_awprot,
-    input  logic                    i_s_awvalid,
-    output logic                    o_s_awready,
-    input  logic             [31:0] i_s_wdata,
-    input  logic             [ 3:0] i_s_wstrb,
-    input  logic                    i_s_wvalid,
-    output logic                    o_s_wready,
-    output logic             [ 1:0] o_s_bresp,
-    output logic                    o_s_bvalid,
-    input  logic                    i_s_bready,
-    input  logic             [15:0] i_s_araddr,
-    input  logic             [ 2:0] i_s_arprot,
-    input  logic                    i_s_arvalid,
-    output logic                    o_s_arready,
-    output logic             [31:0] o_s_rdata,
-    output logic             [ 1:0] o_s_rresp,
-    output logic                    o_s_rvalid,
-    input  logic                    i_s_rready,
+    input  logic     [15:0] i_s_awaddr,
+    input  logic     [ 2:0] i_s_awprot,
+    input  logic            i_s_awvalid,
+    output logic            o_s_awready,
+    input  logic     [31:0] i_s_wdata,
+    input  logic     [ 3:0] i_s_wstrb,
+    input  logic            i_s_wvalid,
+    output logic            o_s_wready,
+    output logic     [ 1:0] o_s_bresp,
+    output logic            o_s_bvalid,
+    input  logic            i_s_bready,
+    input  logic     [15:0] i_s_araddr,
+    input  logic     [ 2:0] i_s_arprot,
+    input  logic            i_s_arvalid,
+    output logic            o_s_arready,
+    output logic     [31:0] o_s_rdata,
+    output logic     [ 1:0] o_s_rresp,
+    output logic            o_s_rvalid,
+    input  logic            i_s_rready,
     // REGISTER BUS
-    output reg_req_t                o_reg_req  [16],
-    input  logic             [31:0] i_reg_rdata[16]
+    output reg_req_t        o_reg_req  [16],
+    input  logic     [31:0] i_reg_rdata[16]
 );
 
   typedef enum logic [1:0] {
@@ -39,36 +39,36 @@ module yf_host_axil
     ST_RESP
   } state_e;
 
-  state_e             state_r;
-  logic               aw_held_r;
-  logic               w_held_r;
-  logic               ar_held_r;
-  logic        [15:0] aw_addr_r;
-  logic        [31:0] w_data_r;
-  logic        [ 3:0] w_strb_r;
-  logic        [15:0] ar_addr_r;
+  state_e        state_r;
+  logic          aw_held_r;
+  logic          w_held_r;
+  logic          ar_held_r;
+  logic   [15:0] aw_addr_r;
+  logic   [31:0] w_data_r;
+  logic   [ 3:0] w_strb_r;
+  logic   [15:0] ar_addr_r;
 
-  logic               start_write;
-  logic               start_read;
-  logic               aw_take;
-  logic               w_take;
-  logic               ar_take;
+  logic          start_write;
+  logic          start_read;
+  logic          aw_take;
+  logic          w_take;
+  logic          ar_take;
 
-  logic               op_write_r;  // access in progress is a write
-  logic               op_error_r;  // answered with SLVERR
-  logic        [ 3:0] op_window_r;
-  logic               req_wr_r;
-  logic        [11:0] req_addr_r;
-  logic        [31:0] req_wdata_r;
-  logic        [15:0] req_sel_r;
-  logic               bvalid_r;
-  logic               rvalid_r;
-  logic        [31:0] rdata_r;
-  logic        [ 1:0] resp_r;
+  logic          op_write_r;  // access in progress is a write
+  logic          op_error_r;  // answered with SLVERR
+  logic   [ 3:0] op_window_r;
+  logic          req_wr_r;
+  logic   [11:0] req_addr_r;
+  logic   [31:0] req_wdata_r;
+  logic   [15:0] req_sel_r;
+  logic          bvalid_r;
+  logic          rvalid_r;
+  logic   [31:0] rdata_r;
+  logic   [ 1:0] resp_r;
 
   // CAPTURE
   assign o_s_awready = i_rst_n && !aw_held_r;
-  assign o_s_wready  = i_rst_n && !w_held_r;
+  assign o_s_wready = i_rst_n && !w_held_r;
   assign o_s_arready = i_rst_n && !ar_held_r;
 
   assign aw_take = i_s_awvalid && o_s_awready;
@@ -193,18 +193,24 @@ module yf_host_axil
   // RESPONSES
   assign o_s_bvalid = i_rst_n && bvalid_r;
   assign o_s_rvalid = i_rst_n && rvalid_r;
-  assign o_s_bresp  = resp_r;
-  assign o_s_rresp  = resp_r;
-  assign o_s_rdata  = rdata_r;
+  assign o_s_bresp = resp_r;
+  assign o_s_rresp = resp_r;
+  assign o_s_rdata = rdata_r;
 
   // ASSERTIONS
   a_b_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_s_bvalid && !i_s_bready |=> o_s_bvalid && $stable(o_s_bresp));
+    o_s_bvalid && !i_s_bready |=> o_s_bvalid && $stable(
+      o_s_bresp
+  ));
 
   a_r_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_s_rvalid && !i_s_rready |=> o_s_rvalid && $stable(o_s_rdata) && $stable(o_s_rresp));
+    o_s_rvalid && !i_s_rready |=> o_s_rvalid && $stable(
+      o_s_rdata
+  ) && $stable(
+      o_s_rresp
+  ));
 
   a_one_response :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(bvalid_r && rvalid_r));

@@ -6,49 +6,49 @@ module yf_host_decoder
     parameter int unsigned NUM_LANES = 16,
     parameter int unsigned MAX_M     = 5
 ) (
-    input  logic                          i_clk,
-    input  logic                          i_rst_n,
-    input  rx_time_t                      i_time,
+    input  logic                                i_clk,
+    input  logic                                i_rst_n,
+    input  rx_time_t                            i_time,
     // FETCH
-    input  logic                          i_cmd_valid,
-    output logic                          o_cmd_ready,
-    input  logic          [   7:0][31:0]  i_cmd_words,
-    input  logic          [        15:0]  i_cmd_index,
-    output logic                          o_cmd_done,
-    output logic                          o_cmd_advance,
-    output logic                          o_load_valid,
-    input  logic                          i_load_ready,
-    output logic          [CM_ADDR_W-1:0] o_load_first,
-    output logic          [        15:0]  o_load_count,
-    output logic          [        63:0]  o_load_addr,
-    input  logic                          i_load_done,
-    input  logic                          i_load_error,
+    input  logic                                i_cmd_valid,
+    output logic                                o_cmd_ready,
+    input  logic          [          7:0][31:0] i_cmd_words,
+    input  logic          [         15:0]       i_cmd_index,
+    output logic                                o_cmd_done,
+    output logic                                o_cmd_advance,
+    output logic                                o_load_valid,
+    input  logic                                i_load_ready,
+    output logic          [CM_ADDR_W-1:0]       o_load_first,
+    output logic          [         15:0]       o_load_count,
+    output logic          [         63:0]       o_load_addr,
+    input  logic                                i_load_done,
+    input  logic                                i_load_error,
     // CONTEXT STORE
-    output logic                          o_ctx_req_valid,
-    output logic                          o_ctx_req_commit,
-    output ch_t                           o_ctx_req_channel,
-    output commit_flags_t                 o_ctx_req_flags,
-    output rx_time_t                      o_ctx_req_not_before,
-    input  logic                          i_ctx_rsp_valid,
-    input  logic                          i_ctx_rsp_ok,
-    input  logic          [         7:0]  i_ctx_rsp_reason,
-    input  logic                          i_ctx_rsp_bank,
+    output logic                                o_ctx_req_valid,
+    output logic                                o_ctx_req_commit,
+    output ch_t                                 o_ctx_req_channel,
+    output commit_flags_t                       o_ctx_req_flags,
+    output rx_time_t                            o_ctx_req_not_before,
+    input  logic                                i_ctx_rsp_valid,
+    input  logic                                i_ctx_rsp_ok,
+    input  logic          [          7:0]       i_ctx_rsp_reason,
+    input  logic                                i_ctx_rsp_bank,
     // PARAMETER WRITES
-    output logic                          o_prm_valid,
-    output prm_write_t                    o_prm,
+    output logic                                o_prm_valid,
+    output prm_write_t                          o_prm,
     // FILTER RESTART
-    output logic                          o_restart_valid,
-    output ch_t                           o_restart_channel,
+    output logic                                o_restart_valid,
+    output ch_t                                 o_restart_channel,
 
-    output logic                          o_unit_valid,
-    output cmd_words_t                    o_unit_words,
-    input  logic                          i_unit_rsp_valid,
-    input  logic                          i_unit_rsp_ok,
-    input  logic          [         7:0]  i_unit_rsp_reason,
+    output logic             o_unit_valid,
+    output cmd_words_t       o_unit_words,
+    input  logic             i_unit_rsp_valid,
+    input  logic             i_unit_rsp_ok,
+    input  logic       [7:0] i_unit_rsp_reason,
     // EVENTS
-    output logic                          o_ev_valid,
-    input  logic                          i_ev_ready,
-    output event_t                        o_ev
+    output logic             o_ev_valid,
+    input  logic             i_ev_ready,
+    output event_t           o_ev
 );
 
   localparam int unsigned NUM_CHANNELS = 8 * NUM_LANES;
@@ -68,14 +68,14 @@ module yf_host_decoder
   } state_e;
 
   state_e              state_r;
-  logic   [7:0][31:0]  words_r;
-  logic   [      15:0] index_r;
+  logic   [ 7:0][31:0] words_r;
+  logic   [15:0]       index_r;
 
   // COMMAND FIELDS
-  logic [ 7:0] opcode;
-  logic [ 7:0] channel_field;
-  logic [ 4:0] argument;  // command argument bits in use
-  logic [ 2:0] cfg_count;
+  logic   [ 7:0]       opcode;
+  logic   [ 7:0]       channel_field;
+  logic   [ 4:0]       argument;  // command argument bits in use
+  logic   [ 2:0]       cfg_count;
 
   assign opcode = words_r[0][7:0];
   assign channel_field = words_r[0][15:8];
@@ -88,7 +88,7 @@ module yf_host_decoder
   logic                     target_ok_r;
   logic [MAX_CFG_WORDS-1:0] word_ok_r;
   logic [MAX_CFG_WORDS-1:0] word_used_r;
-  logic [ PRM_ADDR_W-1:0]   prm_addr_r[MAX_CFG_WORDS];
+  logic [   PRM_ADDR_W-1:0] prm_addr_r   [MAX_CFG_WORDS];
   logic                     count_ok_r;
   logic                     load_ok_r;
 
@@ -118,8 +118,11 @@ module yf_host_decoder
         addr = words_r[1][15:0] + 16'(word);
         prm_addr_r[word] <= addr;
         word_used_r[word] <= 3'(word) < cfg_count;
-        word_ok_r[word] <= prm_addr_ok(addr) &&
-            (addr[15:8] != PRM_UNIT_LANE || lane_word_ok(addr[7:0], words_r[2+word][29:0], 3'(MAX_M)));
+        word_ok_r[word] <= prm_addr_ok(
+            addr
+        ) && (addr[15:8] != PRM_UNIT_LANE || lane_word_ok(
+            addr[7:0], words_r[2+word][29:0], 3'(MAX_M)
+        ));
       end
       load_ok_r <= words_r[2] != '0 && words_r[2] <= 32'(CM_WORDS) &&
           (17'(words_r[1][14:0]) + 17'(words_r[2][15:0])) <= 17'(CM_WORDS) &&
@@ -153,12 +156,12 @@ module yf_host_decoder
   end
 
   // SEQUENCE
-  logic       [2:0] write_index_r;
-  logic             bank_r;
-  logic             advance_r;
-  logic       [7:0] ev_code_r;
-  logic       [7:0] ev_reason_r;
-  rx_time_t         ev_time_r;
+  logic     [2:0] write_index_r;
+  logic           bank_r;
+  logic           advance_r;
+  logic     [7:0] ev_code_r;
+  logic     [7:0] ev_reason_r;
+  rx_time_t       ev_time_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -328,7 +331,9 @@ module yf_host_decoder
 
   a_ev_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_ev_valid && !i_ev_ready |=> o_ev_valid && $stable(o_ev));
+    o_ev_valid && !i_ev_ready |=> o_ev_valid && $stable(
+      o_ev
+  ));
 
   a_unit_no_stray :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_unit_rsp_valid |-> state_r == D_UNIT);

@@ -5,16 +5,16 @@ module yf_host_ev_merge
 #(
     parameter int unsigned NUM_SOURCES = 4  // event streams, not counting sample overflow
 ) (
-    input  logic                       i_clk,
-    input  logic                       i_rst_n,
-    input  rx_time_t                   i_time,
-    input  logic     [NUM_SOURCES-1:0] i_ev_valid,
-    output logic     [NUM_SOURCES-1:0] o_ev_ready,
-    input  event_t                     i_ev        [NUM_SOURCES],
-    input  logic     [            1:0] i_sample_overflow,  // first drop of an episode
-    output logic                       o_rec_valid,
-    input  logic                       i_rec_ready,
-    output rec_beat_t                  o_rec
+    input  logic                        i_clk,
+    input  logic                        i_rst_n,
+    input  rx_time_t                    i_time,
+    input  logic      [NUM_SOURCES-1:0] i_ev_valid,
+    output logic      [NUM_SOURCES-1:0] o_ev_ready,
+    input  event_t                      i_ev             [NUM_SOURCES],
+    input  logic      [            1:0] i_sample_overflow,               // first drop of an episode
+    output logic                        o_rec_valid,
+    input  logic                        i_rec_ready,
+    output rec_beat_t                   o_rec
 );
 
   localparam int unsigned NUM_INPUTS = NUM_SOURCES + 2;
@@ -24,7 +24,7 @@ module yf_host_ev_merge
   // One event per overflow episode, held until the merge takes it. An episode that opens while
   // the band's event still waits is folded into it, which keeps the time of the first drop.
   logic     [1:0] overflow_pending_r;
-  rx_time_t       overflow_time_r   [2];
+  rx_time_t       overflow_time_r    [2];
   logic     [1:0] overflow_taken;
 
   always_ff @(posedge i_clk) begin
@@ -72,13 +72,13 @@ module yf_host_ev_merge
   end
 
   // ROUND ROBIN
-  logic [     SEL_W-1:0] next_r;  // first input to look at
-  logic                  found;
-  logic [     SEL_W-1:0] pick;
-  logic                  hold_valid_r;
-  logic                  second_r;  // second beat is on the output
-  event_t                hold_r;
-  logic                  take;
+  logic   [SEL_W-1:0] next_r;  // first input to look at
+  logic               found;
+  logic   [SEL_W-1:0] pick;
+  logic               hold_valid_r;
+  logic               second_r;  // second beat is on the output
+  event_t             hold_r;
+  logic               take;
 
   always_comb begin
     found = 1'b0;
@@ -149,7 +149,9 @@ module yf_host_ev_merge
   // ASSERTIONS
   a_rec_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_rec_valid && !i_rec_ready |=> o_rec_valid && $stable(o_rec));
+    o_rec_valid && !i_rec_ready |=> o_rec_valid && $stable(
+      o_rec
+  ));
 
   a_one_grant :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0({o_ev_ready, overflow_taken}));

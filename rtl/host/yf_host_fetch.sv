@@ -3,53 +3,53 @@ module yf_host_fetch
   import yf_pkg::*;
   import yf_host_pkg::*;
 (
-    input  logic                           i_clk,
-    input  logic                           i_rst_n,
+    input  logic                        i_clk,
+    input  logic                        i_rst_n,
     // COMMAND QUEUE REGISTERS
-    input  logic           [         63:0] i_cmd_base,
-    input  logic           [          4:0] i_cmd_size,
-    input  logic                           i_cmd_enable,
-    input  logic                           i_cmd_start,
-    input  logic                           i_cmd_resume,
-    input  logic           [         15:0] i_cmd_tail,
-    output logic           [         15:0] o_cmd_head,
-    output logic                           o_cmd_halted,
-    output logic                           o_cmd_read_error,
+    input  logic [          63:0]       i_cmd_base,
+    input  logic [           4:0]       i_cmd_size,
+    input  logic                        i_cmd_enable,
+    input  logic                        i_cmd_start,
+    input  logic                        i_cmd_resume,
+    input  logic [          15:0]       i_cmd_tail,
+    output logic [          15:0]       o_cmd_head,
+    output logic                        o_cmd_halted,
+    output logic                        o_cmd_read_error,
     // DECODER
-    output logic                           o_cmd_valid,
-    input  logic                           i_cmd_ready,
-    output logic           [    7:0][31:0] o_cmd_words,
-    output logic           [         15:0] o_cmd_index,
-    input  logic                           i_cmd_done,
-    input  logic                           i_cmd_advance,
-    input  logic                           i_load_valid,
-    output logic                           o_load_ready,
-    input  logic           [CM_ADDR_W-1:0] i_load_first,
-    input  logic           [         15:0] i_load_count,
-    input  logic           [         63:0] i_load_addr,
-    output logic                           o_load_done,
-    output logic                           o_load_error,
+    output logic                        o_cmd_valid,
+    input  logic                        i_cmd_ready,
+    output logic [           7:0][31:0] o_cmd_words,
+    output logic [          15:0]       o_cmd_index,
+    input  logic                        i_cmd_done,
+    input  logic                        i_cmd_advance,
+    input  logic                        i_load_valid,
+    output logic                        o_load_ready,
+    input  logic [ CM_ADDR_W-1:0]       i_load_first,
+    input  logic [          15:0]       i_load_count,
+    input  logic [          63:0]       i_load_addr,
+    output logic                        o_load_done,
+    output logic                        o_load_error,
     // CODE MEMORY
-    output logic                           o_cm_load_valid,
-    output logic           [CM_ADDR_W-1:0] o_cm_load_addr,
-    output logic           [         31:0] o_cm_load_data,
-    input  logic                           i_cm_load_ready,
+    output logic                        o_cm_load_valid,
+    output logic [ CM_ADDR_W-1:0]       o_cm_load_addr,
+    output logic [          31:0]       o_cm_load_data,
+    input  logic                        i_cm_load_ready,
     // AXI4 READ MASTER
-    output logic           [ AXI_ID_W-1:0] o_m_arid,
-    output logic           [AXI_ADDR_W-1:0] o_m_araddr,
-    output logic           [          7:0] o_m_arlen,
-    output logic           [          2:0] o_m_arsize,
-    output logic           [          1:0] o_m_arburst,
-    output logic           [          3:0] o_m_arcache,
-    output logic           [          2:0] o_m_arprot,
-    output logic                           o_m_arvalid,
-    input  logic                           i_m_arready,
-    input  logic           [ AXI_ID_W-1:0] i_m_rid,
-    input  logic           [AXI_DATA_W-1:0] i_m_rdata,
-    input  logic           [          1:0] i_m_rresp,
-    input  logic                           i_m_rlast,
-    input  logic                           i_m_rvalid,
-    output logic                           o_m_rready
+    output logic [  AXI_ID_W-1:0]       o_m_arid,
+    output logic [AXI_ADDR_W-1:0]       o_m_araddr,
+    output logic [           7:0]       o_m_arlen,
+    output logic [           2:0]       o_m_arsize,
+    output logic [           1:0]       o_m_arburst,
+    output logic [           3:0]       o_m_arcache,
+    output logic [           2:0]       o_m_arprot,
+    output logic                        o_m_arvalid,
+    input  logic                        i_m_arready,
+    input  logic [  AXI_ID_W-1:0]       i_m_rid,
+    input  logic [AXI_DATA_W-1:0]       i_m_rdata,
+    input  logic [           1:0]       i_m_rresp,
+    input  logic                        i_m_rlast,
+    input  logic                        i_m_rvalid,
+    output logic                        o_m_rready
 );
 
   localparam logic [AXI_ID_W-1:0] ID_CMD = 4'd0;
@@ -60,7 +60,7 @@ module yf_host_fetch
   // READ ADDRESS STAGE
   logic [AXI_ADDR_W-1:0] load_addr_r;  // next code-load burst address
   logic                  ar_valid_r;
-  logic [ AXI_ID_W-1:0]  ar_id_r;
+  logic [  AXI_ID_W-1:0] ar_id_r;
   logic [AXI_ADDR_W-1:0] ar_addr_r;
   logic [           7:0] ar_len_r;
   logic                  ar_free;
@@ -87,13 +87,13 @@ module yf_host_fetch
 
   always_ff @(posedge i_clk) begin
     if (load_ar_grant) begin
-      ar_id_r <= ID_LOAD;
+      ar_id_r   <= ID_LOAD;
       ar_addr_r <= load_addr_r;
-      ar_len_r <= 8'(load_ar_beats - 4'd1);
+      ar_len_r  <= 8'(load_ar_beats - 4'd1);
     end else if (cmd_ar_grant) begin
-      ar_id_r <= ID_CMD;
+      ar_id_r   <= ID_CMD;
       ar_addr_r <= cmd_ar_addr;
-      ar_len_r <= 8'd1;
+      ar_len_r  <= 8'd1;
     end
   end
 
@@ -114,17 +114,17 @@ module yf_host_fetch
     CF_EXEC
   } cmd_state_e;
 
-  cmd_state_e        cmd_state_r;
-  logic       [15:0] head_r;
-  logic       [15:0] index_mask;
-  logic       [20:0] ring_mask;  // byte offset bits inside the ring
-  logic              halted_r;
-  logic              read_error_r;
-  logic              beat_r;  // second beat expected
-  logic              rresp_bad_r;
+  cmd_state_e              cmd_state_r;
+  logic       [15:0]       head_r;
+  logic       [15:0]       index_mask;
+  logic       [20:0]       ring_mask;  // byte offset bits inside the ring
+  logic                    halted_r;
+  logic                    read_error_r;
+  logic                    beat_r;  // second beat expected
+  logic                    rresp_bad_r;
   logic       [ 7:0][31:0] words_r;
-  logic              stale_r;  // queue re-enabled while this command ran
-  logic              cmd_r_beat;
+  logic                    stale_r;  // queue re-enabled while this command ran
+  logic                    cmd_r_beat;
 
   assign index_mask = 16'((17'd1 << i_cmd_size) - 17'd1);
   assign ring_mask = 21'((22'd1 << (i_cmd_size + 5'd5)) - 22'd1);
@@ -221,27 +221,27 @@ module yf_host_fetch
   assign o_cmd_read_error = read_error_r;
 
   // CODE LOAD
-  logic                 loading_r;
-  logic                 load_error_r;
-  logic [         15:0] beats_left_r;  // beats not yet requested
-  logic [         15:0] words_left_r;  // words not yet written to code memory
-  logic [CM_ADDR_W-1:0] cm_addr_r;
-  logic [          1:0] word_index_r;
-  logic [          4:0] reserved_r;  // FIFO entries promised to requested beats
-  logic [          4:0] bursts_r;  // bursts requested and not yet complete
-  logic                 carry_r;  // upper address word still to take the carry
-  logic                 load_done_r;
-  logic [          3:0] beats_to_block;
-  logic [         32:0] addr_low_sum;
+  logic                  loading_r;
+  logic                  load_error_r;
+  logic [          15:0] beats_left_r;  // beats not yet requested
+  logic [          15:0] words_left_r;  // words not yet written to code memory
+  logic [ CM_ADDR_W-1:0] cm_addr_r;
+  logic [           1:0] word_index_r;
+  logic [           4:0] reserved_r;  // FIFO entries promised to requested beats
+  logic [           4:0] bursts_r;  // bursts requested and not yet complete
+  logic                  carry_r;  // upper address word still to take the carry
+  logic                  load_done_r;
+  logic [           3:0] beats_to_block;
+  logic [          32:0] addr_low_sum;
 
-  logic                 fifo_push;
-  logic                 fifo_in_ready;
-  logic                 fifo_out_valid;
-  logic                 fifo_pop;
+  logic                  fifo_push;
+  logic                  fifo_in_ready;
+  logic                  fifo_out_valid;
+  logic                  fifo_pop;
   logic [AXI_DATA_W-1:0] fifo_out_data;
-  logic [          4:0] fifo_count;
-  logic                 load_r_beat;
-  logic                 cm_take;
+  logic [           4:0] fifo_count;
+  logic                  load_r_beat;
+  logic                  cm_take;
 
   assign beats_to_block = 4'(LOAD_BURST_BEATS) - 4'(load_addr_r[6:4]);
   assign load_ar_beats = (beats_left_r < 16'(beats_to_block)) ? beats_left_r[3:0] : beats_to_block;
@@ -287,7 +287,7 @@ module yf_host_fetch
           carry_r <= 1'b0;
         end
         reserved_r <= reserved_r + (load_ar_grant ? 5'(load_ar_beats) : 5'd0) - 5'(fifo_pop);
-        bursts_r <= bursts_r + 5'(load_ar_grant) - 5'(load_r_beat && i_m_rlast);
+        bursts_r   <= bursts_r + 5'(load_ar_grant) - 5'(load_r_beat && i_m_rlast);
         if (load_r_beat && i_m_rresp != AXI_OKAY) begin
           load_error_r <= 1'b1;
         end
@@ -356,8 +356,13 @@ module yf_host_fetch
   // ASSERTIONS
   a_ar_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_m_arvalid && !i_m_arready |=> o_m_arvalid && $stable(o_m_araddr) && $stable(o_m_arlen) &&
-    $stable(o_m_arid));
+    o_m_arvalid && !i_m_arready |=> o_m_arvalid && $stable(
+      o_m_araddr
+  ) && $stable(
+      o_m_arlen
+  ) && $stable(
+      o_m_arid
+  ));
 
   a_ar_4k :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -3,116 +3,116 @@ module yf_host_if
   import yf_pkg::*;
   import yf_host_pkg::*;
 #(
-    parameter int unsigned NUM_LANES         = 16,
-    parameter int unsigned MAX_M             = 5,
-    parameter int unsigned ACC_WIDTH         = 24,
-    parameter int unsigned NUM_EVENT_SOURCES = 3,
-    parameter logic [15:0] UNIT_WINDOWS      = 16'h0fff
+    parameter int unsigned        NUM_LANES         = 16,
+    parameter int unsigned        MAX_M             = 5,
+    parameter int unsigned        ACC_WIDTH         = 24,
+    parameter int unsigned        NUM_EVENT_SOURCES = 3,
+    parameter logic        [15:0] UNIT_WINDOWS      = 16'h0fff
 ) (
-    input  logic                               i_clk,
-    input  logic                               i_rst_n,
+    input  logic                             i_clk,
+    input  logic                             i_rst_n,
     // AXI4-LITE SLAVE
-    input  logic          [              15:0] i_s_awaddr,
-    input  logic          [               2:0] i_s_awprot,
-    input  logic                               i_s_awvalid,
-    output logic                               o_s_awready,
-    input  logic          [              31:0] i_s_wdata,
-    input  logic          [               3:0] i_s_wstrb,
-    input  logic                               i_s_wvalid,
-    output logic                               o_s_wready,
-    output logic          [               1:0] o_s_bresp,
-    output logic                               o_s_bvalid,
-    input  logic                               i_s_bready,
-    input  logic          [              15:0] i_s_araddr,
-    input  logic          [               2:0] i_s_arprot,
-    input  logic                               i_s_arvalid,
-    output logic                               o_s_arready,
-    output logic          [              31:0] o_s_rdata,
-    output logic          [               1:0] o_s_rresp,
-    output logic                               o_s_rvalid,
-    input  logic                               i_s_rready,
+    input  logic          [            15:0] i_s_awaddr,
+    input  logic          [             2:0] i_s_awprot,
+    input  logic                             i_s_awvalid,
+    output logic                             o_s_awready,
+    input  logic          [            31:0] i_s_wdata,
+    input  logic          [             3:0] i_s_wstrb,
+    input  logic                             i_s_wvalid,
+    output logic                             o_s_wready,
+    output logic          [             1:0] o_s_bresp,
+    output logic                             o_s_bvalid,
+    input  logic                             i_s_bready,
+    input  logic          [            15:0] i_s_araddr,
+    input  logic          [             2:0] i_s_arprot,
+    input  logic                             i_s_arvalid,
+    output logic                             o_s_arready,
+    output logic          [            31:0] o_s_rdata,
+    output logic          [             1:0] o_s_rresp,
+    output logic                             o_s_rvalid,
+    input  logic                             i_s_rready,
     // AXI4 MASTER
-    output logic          [      AXI_ID_W-1:0] o_m_awid,
-    output logic          [    AXI_ADDR_W-1:0] o_m_awaddr,
-    output logic          [               7:0] o_m_awlen,
-    output logic          [               2:0] o_m_awsize,
-    output logic          [               1:0] o_m_awburst,
-    output logic          [               3:0] o_m_awcache,
-    output logic          [               2:0] o_m_awprot,
-    output logic                               o_m_awvalid,
-    input  logic                               i_m_awready,
-    output logic          [    AXI_DATA_W-1:0] o_m_wdata,
-    output logic          [  AXI_DATA_W/8-1:0] o_m_wstrb,
-    output logic                               o_m_wlast,
-    output logic                               o_m_wvalid,
-    input  logic                               i_m_wready,
-    input  logic          [      AXI_ID_W-1:0] i_m_bid,
-    input  logic          [               1:0] i_m_bresp,
-    input  logic                               i_m_bvalid,
-    output logic                               o_m_bready,
-    output logic          [      AXI_ID_W-1:0] o_m_arid,
-    output logic          [    AXI_ADDR_W-1:0] o_m_araddr,
-    output logic          [               7:0] o_m_arlen,
-    output logic          [               2:0] o_m_arsize,
-    output logic          [               1:0] o_m_arburst,
-    output logic          [               3:0] o_m_arcache,
-    output logic          [               2:0] o_m_arprot,
-    output logic                               o_m_arvalid,
-    input  logic                               i_m_arready,
-    input  logic          [      AXI_ID_W-1:0] i_m_rid,
-    input  logic          [    AXI_DATA_W-1:0] i_m_rdata,
-    input  logic          [               1:0] i_m_rresp,
-    input  logic                               i_m_rlast,
-    input  logic                               i_m_rvalid,
-    output logic                               o_m_rready,
+    output logic          [    AXI_ID_W-1:0] o_m_awid,
+    output logic          [  AXI_ADDR_W-1:0] o_m_awaddr,
+    output logic          [             7:0] o_m_awlen,
+    output logic          [             2:0] o_m_awsize,
+    output logic          [             1:0] o_m_awburst,
+    output logic          [             3:0] o_m_awcache,
+    output logic          [             2:0] o_m_awprot,
+    output logic                             o_m_awvalid,
+    input  logic                             i_m_awready,
+    output logic          [  AXI_DATA_W-1:0] o_m_wdata,
+    output logic          [AXI_DATA_W/8-1:0] o_m_wstrb,
+    output logic                             o_m_wlast,
+    output logic                             o_m_wvalid,
+    input  logic                             i_m_wready,
+    input  logic          [    AXI_ID_W-1:0] i_m_bid,
+    input  logic          [             1:0] i_m_bresp,
+    input  logic                             i_m_bvalid,
+    output logic                             o_m_bready,
+    output logic          [    AXI_ID_W-1:0] o_m_arid,
+    output logic          [  AXI_ADDR_W-1:0] o_m_araddr,
+    output logic          [             7:0] o_m_arlen,
+    output logic          [             2:0] o_m_arsize,
+    output logic          [             1:0] o_m_arburst,
+    output logic          [             3:0] o_m_arcache,
+    output logic          [             2:0] o_m_arprot,
+    output logic                             o_m_arvalid,
+    input  logic                             i_m_arready,
+    input  logic          [    AXI_ID_W-1:0] i_m_rid,
+    input  logic          [  AXI_DATA_W-1:0] i_m_rdata,
+    input  logic          [             1:0] i_m_rresp,
+    input  logic                             i_m_rlast,
+    input  logic                             i_m_rvalid,
+    output logic                             o_m_rready,
     // INTERRUPT AND GLOBAL CONTROL
-    output logic                               o_irq,
-    input  logic          [               1:0] i_irq_sample_overflow,
-    output logic          [               1:0] o_band_enable,
-    input  rx_time_t                           i_time,
+    output logic                             o_irq,
+    input  logic          [             1:0] i_irq_sample_overflow,
+    output logic          [             1:0] o_band_enable,
+    input  rx_time_t                         i_time,
     // REGISTER BUS
-    output reg_req_t                           o_reg_req             [16],
-    input  logic          [              31:0] i_reg_rdata           [16],
+    output reg_req_t                         o_reg_req            [16],
+    input  logic          [            31:0] i_reg_rdata          [16],
     // CONTEXT STORE
-    output logic                               o_ctx_req_valid,
-    output logic                               o_ctx_req_commit,
-    output ch_t                                o_ctx_req_channel,
-    output commit_flags_t                      o_ctx_req_flags,
-    output rx_time_t                           o_ctx_req_not_before,
-    input  logic                               i_ctx_rsp_valid,
-    input  logic                               i_ctx_rsp_ok,
-    input  logic          [               7:0] i_ctx_rsp_reason,
-    input  logic                               i_ctx_rsp_bank,
+    output logic                             o_ctx_req_valid,
+    output logic                             o_ctx_req_commit,
+    output ch_t                              o_ctx_req_channel,
+    output commit_flags_t                    o_ctx_req_flags,
+    output rx_time_t                         o_ctx_req_not_before,
+    input  logic                             i_ctx_rsp_valid,
+    input  logic                             i_ctx_rsp_ok,
+    input  logic          [             7:0] i_ctx_rsp_reason,
+    input  logic                             i_ctx_rsp_bank,
     // PARAMETER WRITES
-    output logic                               o_prm_valid,
-    output prm_write_t                         o_prm,
+    output logic                             o_prm_valid,
+    output prm_write_t                       o_prm,
     // FILTER RESTART
-    output logic                               o_restart_valid,
-    output ch_t                                o_restart_channel,
+    output logic                             o_restart_valid,
+    output ch_t                              o_restart_channel,
 
     output logic                               o_unit_valid,
     output cmd_words_t                         o_unit_words,
     input  logic                               i_unit_rsp_valid,
     input  logic                               i_unit_rsp_ok,
-    input  logic          [               7:0] i_unit_rsp_reason,
+    input  logic       [                  7:0] i_unit_rsp_reason,
     // CODE MEMORY LOAD
     output logic                               o_cm_load_valid,
-    output logic          [     CM_ADDR_W-1:0] o_cm_load_addr,
-    output logic          [              31:0] o_cm_load_data,
+    output logic       [        CM_ADDR_W-1:0] o_cm_load_addr,
+    output logic       [                 31:0] o_cm_load_data,
     input  logic                               i_cm_load_ready,
     // RECORD STREAMS (class 4 is fed by the event merger)
-    input  logic          [   NUM_CLASSES-1:0] i_rec_valid,
-    input  rec_beat_t                          i_rec                 [NUM_CLASSES],
-    output logic          [   NUM_CLASSES-1:0] o_rec_ready,
+    input  logic       [      NUM_CLASSES-1:0] i_rec_valid,
+    input  rec_beat_t                          i_rec            [      NUM_CLASSES],
+    output logic       [      NUM_CLASSES-1:0] o_rec_ready,
     // EVENT STREAMS
-    input  logic          [NUM_EVENT_SOURCES-1:0] i_ev_valid,
-    input  event_t                             i_ev                  [NUM_EVENT_SOURCES],
-    output logic          [NUM_EVENT_SOURCES-1:0] o_ev_ready
+    input  logic       [NUM_EVENT_SOURCES-1:0] i_ev_valid,
+    input  event_t                             i_ev             [NUM_EVENT_SOURCES],
+    output logic       [NUM_EVENT_SOURCES-1:0] o_ev_ready
 );
 
   // REGISTER ACCESS
-  reg_req_t        reg_req     [16];
-  logic     [31:0] reg_rdata   [16];
+  reg_req_t        reg_req    [16];
+  logic     [31:0] reg_rdata  [16];
   logic     [31:0] host_rdata;
 
   yf_host_axil #(
@@ -154,26 +154,26 @@ module yf_host_if
   end
 
   // HOST REGISTERS
-  logic [                 63:0] cmd_base;
-  logic [                  4:0] cmd_size;
-  logic                         cmd_enable;
-  logic                         cmd_start;
-  logic                         cmd_resume;
-  logic [                 15:0] cmd_tail;
-  logic [                 15:0] cmd_head;
-  logic                         cmd_halted;
-  logic                         cmd_read_error;
-  logic [                 63:0] ring_base          [NUM_CLASSES];
-  logic [                  4:0] ring_size          [NUM_CLASSES];
-  logic [      NUM_CLASSES-1:0] ring_enable;
-  logic [      NUM_CLASSES-1:0] ring_start;
-  logic [    RING_OFFSET_W-1:0] ring_rd            [NUM_CLASSES];
-  logic [                  3:0] ring_credit        [NUM_CLASSES];
-  logic [    RING_OFFSET_W-1:0] ring_wr            [NUM_CLASSES];
-  logic [      NUM_CLASSES-1:0] ring_write_error;
-  logic [      NUM_CLASSES-1:0] ring_advance;
-  logic [                  1:0] ring_drops         [NUM_CLASSES];
-  logic [                  1:0] overflow_episode;
+  logic [             63:0] cmd_base;
+  logic [              4:0] cmd_size;
+  logic                     cmd_enable;
+  logic                     cmd_start;
+  logic                     cmd_resume;
+  logic [             15:0] cmd_tail;
+  logic [             15:0] cmd_head;
+  logic                     cmd_halted;
+  logic                     cmd_read_error;
+  logic [             63:0] ring_base        [NUM_CLASSES];
+  logic [              4:0] ring_size        [NUM_CLASSES];
+  logic [  NUM_CLASSES-1:0] ring_enable;
+  logic [  NUM_CLASSES-1:0] ring_start;
+  logic [RING_OFFSET_W-1:0] ring_rd          [NUM_CLASSES];
+  logic [              3:0] ring_credit      [NUM_CLASSES];
+  logic [RING_OFFSET_W-1:0] ring_wr          [NUM_CLASSES];
+  logic [  NUM_CLASSES-1:0] ring_write_error;
+  logic [  NUM_CLASSES-1:0] ring_advance;
+  logic [              1:0] ring_drops       [NUM_CLASSES];
+  logic [              1:0] overflow_episode;
 
   yf_host_regs #(
       .NUM_LANES(NUM_LANES),
@@ -210,19 +210,19 @@ module yf_host_if
   );
 
   // COMMAND FETCH AND CODE LOAD
-  logic                         cmd_valid;
-  logic                         cmd_ready;
-  logic [             7:0][31:0] cmd_words;
-  logic [                 15:0] cmd_index;
-  logic                         cmd_done;
-  logic                         cmd_advance;
-  logic                         load_valid;
-  logic                         load_ready;
-  logic [        CM_ADDR_W-1:0] load_first;
-  logic [                 15:0] load_count;
-  logic [                 63:0] load_addr;
-  logic                         load_done;
-  logic                         load_error;
+  logic                       cmd_valid;
+  logic                       cmd_ready;
+  logic [          7:0][31:0] cmd_words;
+  logic [         15:0]       cmd_index;
+  logic                       cmd_done;
+  logic                       cmd_advance;
+  logic                       load_valid;
+  logic                       load_ready;
+  logic [CM_ADDR_W-1:0]       load_first;
+  logic [         15:0]       load_count;
+  logic [         63:0]       load_addr;
+  logic                       load_done;
+  logic                       load_error;
 
   yf_host_fetch u_fetch (
       .i_clk(i_clk),
@@ -323,7 +323,7 @@ module yf_host_if
 
   logic      [MERGE_SOURCES-1:0] merge_valid;
   logic      [MERGE_SOURCES-1:0] merge_ready;
-  event_t                        merge_ev         [MERGE_SOURCES];
+  event_t                        merge_ev     [MERGE_SOURCES];
   logic                          ev_rec_valid;
   logic                          ev_rec_ready;
   rec_beat_t                     ev_rec;
@@ -358,12 +358,12 @@ module yf_host_if
   // RECORD STAGING AND ARBITRATION
   logic      [NUM_CLASSES-1:0] stage_valid;
   logic      [NUM_CLASSES-1:0] stage_ready;
-  rec_beat_t                   stage_beat   [NUM_CLASSES];
+  rec_beat_t                   stage_beat  [NUM_CLASSES];
   logic                        grant_valid;
   logic      [            2:0] grant_class;
   logic                        grant_take;
   logic      [NUM_CLASSES-1:0] beat_valid;
-  rec_beat_t                   beat         [NUM_CLASSES];
+  rec_beat_t                   beat        [NUM_CLASSES];
   logic      [NUM_CLASSES-1:0] beat_pop;
 
   always_comb begin

@@ -3,21 +3,21 @@ module yf_host_rec_arb
   import yf_pkg::*;
   import yf_host_pkg::*;
 (
-    input  logic                             i_clk,
-    input  logic                             i_rst_n,
+    input  logic                        i_clk,
+    input  logic                        i_rst_n,
     // PRODUCERS
-    input  logic      [NUM_CLASSES-1:0]      i_rec_valid,
-    output logic      [NUM_CLASSES-1:0]      o_rec_ready,
-    input  rec_beat_t                        i_rec        [NUM_CLASSES],
+    input  logic      [NUM_CLASSES-1:0] i_rec_valid,
+    output logic      [NUM_CLASSES-1:0] o_rec_ready,
+    input  rec_beat_t                   i_rec        [NUM_CLASSES],
     // CREDITS
-    input  logic      [              3:0]    i_credit     [NUM_CLASSES],
+    input  logic      [            3:0] i_credit     [NUM_CLASSES],
     // WRITER
-    output logic                             o_grant_valid,
-    output logic      [              2:0]    o_grant_class,
-    input  logic                             i_grant_take,
-    output logic      [NUM_CLASSES-1:0]      o_beat_valid,
-    output rec_beat_t                        o_beat       [NUM_CLASSES],
-    input  logic      [NUM_CLASSES-1:0]      i_beat_pop
+    output logic                        o_grant_valid,
+    output logic      [            2:0] o_grant_class,
+    input  logic                        i_grant_take,
+    output logic      [NUM_CLASSES-1:0] o_beat_valid,
+    output rec_beat_t                   o_beat       [NUM_CLASSES],
+    input  logic      [NUM_CLASSES-1:0] i_beat_pop
 );
 
   localparam int unsigned AVAIL_W = 3;
@@ -73,8 +73,7 @@ module yf_host_rec_arb
     assert property (@(posedge i_clk) disable iff (!i_rst_n) avail_r[rec_class] <= 3'd2);
 
     a_record_length :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      32'(count) <= DEPTH);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(count) <= DEPTH);
 
   end
 
@@ -90,7 +89,7 @@ module yf_host_rec_arb
 
   // Eight-entry copies keep every 3-bit class index inside its array.
   logic [7:0] has_pad;
-  logic [3:0] credit_pad[8];
+  logic [3:0] credit_pad                           [8];
 
   always_comb begin
     has_pad = '0;

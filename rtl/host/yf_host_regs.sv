@@ -7,37 +7,37 @@ module yf_host_regs
     parameter int unsigned MAX_M     = 5,
     parameter int unsigned ACC_WIDTH = 24
 ) (
-    input  logic                           i_clk,
-    input  logic                           i_rst_n,
+    input  logic                         i_clk,
+    input  logic                         i_rst_n,
     // REGISTER BUS
-    input  reg_req_t                       i_req,
-    output logic     [               31:0] o_rdata,
+    input  reg_req_t                     i_req,
+    output logic     [             31:0] o_rdata,
     // GLOBAL
-    output logic     [                1:0] o_band_enable,
-    input  logic     [                1:0] i_sample_overflow,
-    output logic     [                1:0] o_overflow_episode,
-    output logic                           o_irq,
+    output logic     [              1:0] o_band_enable,
+    input  logic     [              1:0] i_sample_overflow,
+    output logic     [              1:0] o_overflow_episode,
+    output logic                         o_irq,
     // COMMAND QUEUE
-    output logic     [               63:0] o_cmd_base,
-    output logic     [                4:0] o_cmd_size,
-    output logic                           o_cmd_enable,
-    output logic                           o_cmd_start,
-    output logic                           o_cmd_resume,
-    output logic     [               15:0] o_cmd_tail,
-    input  logic     [               15:0] i_cmd_head,
-    input  logic                           i_cmd_halted,
-    input  logic                           i_cmd_read_error,
+    output logic     [             63:0] o_cmd_base,
+    output logic     [              4:0] o_cmd_size,
+    output logic                         o_cmd_enable,
+    output logic                         o_cmd_start,
+    output logic                         o_cmd_resume,
+    output logic     [             15:0] o_cmd_tail,
+    input  logic     [             15:0] i_cmd_head,
+    input  logic                         i_cmd_halted,
+    input  logic                         i_cmd_read_error,
     // RECORD RINGS
-    output logic     [               63:0] o_ring_base   [NUM_CLASSES],
-    output logic     [                4:0] o_ring_size   [NUM_CLASSES],
-    output logic     [NUM_CLASSES-1:0]     o_ring_enable,
-    output logic     [NUM_CLASSES-1:0]     o_ring_start,
-    output logic     [RING_OFFSET_W-1:0]   o_ring_rd     [NUM_CLASSES],
-    output logic     [                3:0] o_ring_credit [NUM_CLASSES],
-    input  logic     [RING_OFFSET_W-1:0]   i_ring_wr     [NUM_CLASSES],
-    input  logic     [NUM_CLASSES-1:0]     i_ring_write_error,
-    input  logic     [NUM_CLASSES-1:0]     i_ring_advance,
-    input  logic     [                1:0] i_ring_drops  [NUM_CLASSES]
+    output logic     [             63:0] o_ring_base       [NUM_CLASSES],
+    output logic     [              4:0] o_ring_size       [NUM_CLASSES],
+    output logic     [  NUM_CLASSES-1:0] o_ring_enable,
+    output logic     [  NUM_CLASSES-1:0] o_ring_start,
+    output logic     [RING_OFFSET_W-1:0] o_ring_rd         [NUM_CLASSES],
+    output logic     [              3:0] o_ring_credit     [NUM_CLASSES],
+    input  logic     [RING_OFFSET_W-1:0] i_ring_wr         [NUM_CLASSES],
+    input  logic     [  NUM_CLASSES-1:0] i_ring_write_error,
+    input  logic     [  NUM_CLASSES-1:0] i_ring_advance,
+    input  logic     [              1:0] i_ring_drops      [NUM_CLASSES]
 );
 
   // DECODE
@@ -57,8 +57,8 @@ module yf_host_regs
   logic [ 5:0] ring_word;  // offset inside the addressed ring block
   logic [ 7:0] ring_select;  // one-hot ring of a request
 
-  assign word_addr = i_req.req ? i_req.addr : 12'hfff;
-  assign ring_word = ring_offset;
+  assign word_addr   = i_req.req ? i_req.addr : 12'hfff;
+  assign ring_word   = ring_offset;
   assign ring_select = (i_req.req && ring_hit) ? 8'(1) << ring_index : '0;
 
   function automatic logic hit(logic [11:0] addr, logic [11:0] offset);
@@ -90,8 +90,9 @@ module yf_host_regs
       if (write && hit(word_addr, REG_IRQ_ENABLE)) begin
         irq_enable_r <= i_req.wdata[IRQ_W-1:0] & IRQ_MASK;
       end
-      irq_status_r <= (irq_status_r & ~((write && hit(word_addr, REG_IRQ_STATUS)) ?
-                                        i_req.wdata[IRQ_W-1:0] : '0)) | irq_set;
+      irq_status_r <= (irq_status_r & ~((write && hit(
+          word_addr, REG_IRQ_STATUS
+      )) ? i_req.wdata[IRQ_W-1:0] : '0)) | irq_set;
       irq_r <= |(irq_status_r & irq_enable_r);
     end
   end
@@ -144,28 +145,28 @@ module yf_host_regs
   end
 
   // Sizes outside 1 to 16 act as the nearest legal size.
-  assign o_cmd_base = cmd_base_r;
-  assign o_cmd_size = (cmd_size_r == '0) ? 5'd1 : (cmd_size_r > 5'd16) ? 5'd16 : cmd_size_r;
+  assign o_cmd_base   = cmd_base_r;
+  assign o_cmd_size   = (cmd_size_r == '0) ? 5'd1 : (cmd_size_r > 5'd16) ? 5'd16 : cmd_size_r;
   assign o_cmd_enable = cmd_enable_r;
-  assign o_cmd_start = cmd_start_r;
+  assign o_cmd_start  = cmd_start_r;
   assign o_cmd_resume = cmd_resume_r;
-  assign o_cmd_tail = cmd_tail_r;
+  assign o_cmd_tail   = cmd_tail_r;
 
   // RING REGISTERS
-  logic [63:0] ring_base_r   [NUM_CLASSES];
-  logic [ 4:0] ring_size_r   [NUM_CLASSES];
-  logic        ring_enable_r [NUM_CLASSES];
-  logic        ring_error_r  [NUM_CLASSES];
-  logic        ring_start_r  [NUM_CLASSES];
+  logic [63:0] ring_base_r[NUM_CLASSES];
+  logic [4:0] ring_size_r[NUM_CLASSES];
+  logic ring_enable_r[NUM_CLASSES];
+  logic ring_error_r[NUM_CLASSES];
+  logic ring_start_r[NUM_CLASSES];
   logic [RING_OFFSET_W-1:0] ring_rd_r[NUM_CLASSES];
-  logic [31:0] overflow_r    [NUM_CLASSES];
-  logic [15:0] coal_count_r  [NUM_CLASSES];
-  logic [31:0] coal_timer_r  [NUM_CLASSES];
-  logic [ 3:0] credit_r      [NUM_CLASSES];
-  logic [15:0] unreported_r  [NUM_CLASSES];  // records since the last coalescing interrupt
-  logic [31:0] elapsed_r     [NUM_CLASSES];  // cycles since the first of them
+  logic [31:0] overflow_r[NUM_CLASSES];
+  logic [15:0] coal_count_r[NUM_CLASSES];
+  logic [31:0] coal_timer_r[NUM_CLASSES];
+  logic [3:0] credit_r[NUM_CLASSES];
+  logic [15:0] unreported_r[NUM_CLASSES];  // records since the last coalescing interrupt
+  logic [31:0] elapsed_r[NUM_CLASSES];  // cycles since the first of them
   logic [NUM_CLASSES-1:0] coal_fire;
-  logic [31:0] ring_rdata    [NUM_CLASSES];  // read data of a ring register, zero if not addressed
+  logic [31:0] ring_rdata[NUM_CLASSES];  // read data of a ring register, zero if not addressed
 
   for (genvar ring = 0; ring < NUM_CLASSES; ring++) begin : g_ring
 

@@ -2,10 +2,10 @@
 module yf_kf_f2i
   import yf_kf_pkg::*;
 (
-    input  logic        i_clk,
-    input  logic [31:0] i_value,
-    output logic [31:0] o_result,
-    output fp_flags_t   o_flags
+    input  logic             i_clk,
+    input  logic      [31:0] i_value,
+    output logic      [31:0] o_result,
+    output fp_flags_t        o_flags
 );
 
   localparam int unsigned MANT_W = 24;

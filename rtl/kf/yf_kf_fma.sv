@@ -2,15 +2,15 @@
 module yf_kf_fma
   import yf_kf_pkg::*;
 (
-    input  logic        i_clk,
-    input  logic        i_rst_n,
-    input  logic        i_valid,
-    input  logic [31:0] i_a,
-    input  logic [31:0] i_b,
-    input  logic [31:0] i_c,
-    output logic        o_valid,
-    output logic [31:0] o_result,
-    output fp_flags_t   o_flags
+    input  logic             i_clk,
+    input  logic             i_rst_n,
+    input  logic             i_valid,
+    input  logic      [31:0] i_a,
+    input  logic      [31:0] i_b,
+    input  logic      [31:0] i_c,
+    output logic             o_valid,
+    output logic      [31:0] o_result,
+    output fp_flags_t        o_flags
 );
 
   localparam int unsigned SIG_W = 24;  // significand with the hidden bit
@@ -81,85 +81,85 @@ module yf_kf_fma
   logic             special_sign_nxt;  // of an infinite result
 
   always_comb begin
-    sig_a  = {i_a[30:23] != '0, i_a[22:0]};
-    sig_b  = {i_b[30:23] != '0, i_b[22:0]};
-    sig_c  = {i_c[30:23] != '0, i_c[22:0]};
-    exp_a  = (i_a[30:23] == '0) ? exp_t'(1) : exp_t'(i_a[30:23]);
-    exp_b  = (i_b[30:23] == '0) ? exp_t'(1) : exp_t'(i_b[30:23]);
-    exp_c  = (i_c[30:23] == '0) ? exp_t'(1) : exp_t'(i_c[30:23]);
+    sig_a = {i_a[30:23] != '0, i_a[22:0]};
+    sig_b = {i_b[30:23] != '0, i_b[22:0]};
+    sig_c = {i_c[30:23] != '0, i_c[22:0]};
+    exp_a = (i_a[30:23] == '0) ? exp_t'(1) : exp_t'(i_a[30:23]);
+    exp_b = (i_b[30:23] == '0) ? exp_t'(1) : exp_t'(i_b[30:23]);
+    exp_c = (i_c[30:23] == '0) ? exp_t'(1) : exp_t'(i_c[30:23]);
     zero_a = i_a[30:0] == '0;
     zero_b = i_b[30:0] == '0;
     zero_c = i_c[30:0] == '0;
-    inf_a  = i_a[30:0] == INFINITY[30:0];
-    inf_b  = i_b[30:0] == INFINITY[30:0];
-    inf_c  = i_c[30:0] == INFINITY[30:0];
-    nan_a  = (i_a[30:23] == '1) && (i_a[22:0] != '0);
-    nan_b  = (i_b[30:23] == '1) && (i_b[22:0] != '0);
-    nan_c  = (i_c[30:23] == '1) && (i_c[22:0] != '0);
+    inf_a = i_a[30:0] == INFINITY[30:0];
+    inf_b = i_b[30:0] == INFINITY[30:0];
+    inf_c = i_c[30:0] == INFINITY[30:0];
+    nan_a = (i_a[30:23] == '1) && (i_a[22:0] != '0);
+    nan_b = (i_b[30:23] == '1) && (i_b[22:0] != '0);
+    nan_c = (i_c[30:23] == '1) && (i_c[22:0] != '0);
 
-    signalling     = (nan_a && !i_a[22]) || (nan_b && !i_b[22]) || (nan_c && !i_c[22]);
+    signalling = (nan_a && !i_a[22]) || (nan_b && !i_b[22]) || (nan_c && !i_c[22]);
     inf_times_zero = (inf_a && zero_b) || (inf_b && zero_a);
-    inf_product    = inf_a || inf_b;
-    sign_product   = i_a[31] ^ i_b[31];
+    inf_product = inf_a || inf_b;
+    sign_product = i_a[31] ^ i_b[31];
 
     // A NaN operand a or b hides an infinite product from the infinity difference check.
     invalid_nxt = signalling || inf_times_zero ||
                   (inf_product && !nan_a && !nan_b && inf_c && (sign_product != i_c[31]));
     special_nxt = nan_a || nan_b || nan_c || inf_product || inf_c;
-    special_nan_nxt  = nan_a || nan_b || nan_c || invalid_nxt;
+    special_nan_nxt = nan_a || nan_b || nan_c || invalid_nxt;
     special_sign_nxt = inf_product ? sign_product : i_c[31];
   end
 
-  logic [2*LOW_W-1:0]      pp_low_r;  // low by low
+  logic [     2*LOW_W-1:0] pp_low_r;  // low by low
   logic [LOW_W+HIGH_W-1:0] pp_cross_a_r;  // low of a by high of b
   logic [LOW_W+HIGH_W-1:0] pp_cross_b_r;
-  logic [2*HIGH_W-1:0]     pp_high_r;
-  logic [SIG_W-1:0]        sig_c_r;
+  logic [    2*HIGH_W-1:0] pp_high_r;
+  logic [       SIG_W-1:0] sig_c_r;
   exp_t                    distance_r;  // addend shift before clamping
   exp_t                    limit_product_r;  // largest normalizing shift, product frame
   exp_t                    limit_addend_r;
   logic                    zero_product_r;
   logic                    zero_c_r;
-  logic                    sign_product_r[1:6];
-  logic                    sign_c_r[1:6];
-  logic                    subtract_r[1:6];
-  logic                    special_r[1:10];
-  logic                    invalid_r[1:10];
-  logic                    special_nan_r[1:10];
-  logic                    special_sign_r[1:10];
+  logic                    sign_product_r                                               [ 1:6];
+  logic                    sign_c_r                                                     [ 1:6];
+  logic                    subtract_r                                                   [ 1:6];
+  logic                    special_r                                                    [1:10];
+  logic                    invalid_r                                                    [1:10];
+  logic                    special_nan_r                                                [1:10];
+  logic                    special_sign_r                                               [1:10];
 
   always_ff @(posedge i_clk) begin
     if (i_valid) begin
-      pp_low_r          <= sig_a[LOW_W-1:0] * sig_b[LOW_W-1:0];
-      pp_cross_a_r      <= sig_a[LOW_W-1:0] * sig_b[SIG_W-1:LOW_W];
-      pp_cross_b_r      <= sig_a[SIG_W-1:LOW_W] * sig_b[LOW_W-1:0];
-      pp_high_r         <= sig_a[SIG_W-1:LOW_W] * sig_b[SIG_W-1:LOW_W];
-      sig_c_r           <= sig_c;
-      distance_r        <= exp_a + exp_b - exp_c - exp_t'(ALIGN_OFFSET);
-      limit_product_r   <= exp_a + exp_b - exp_t'(ALIGN_OFFSET);
-      limit_addend_r    <= exp_c;
-      zero_product_r    <= zero_a || zero_b;
-      zero_c_r          <= zero_c;
+      pp_low_r        <= sig_a[LOW_W-1:0] * sig_b[LOW_W-1:0];
+      pp_cross_a_r    <= sig_a[LOW_W-1:0] * sig_b[SIG_W-1:LOW_W];
+      pp_cross_b_r    <= sig_a[SIG_W-1:LOW_W] * sig_b[LOW_W-1:0];
+      pp_high_r       <= sig_a[SIG_W-1:LOW_W] * sig_b[SIG_W-1:LOW_W];
+      sig_c_r         <= sig_c;
+      distance_r      <= exp_a + exp_b - exp_c - exp_t'(ALIGN_OFFSET);
+      limit_product_r <= exp_a + exp_b - exp_t'(ALIGN_OFFSET);
+      limit_addend_r  <= exp_c;
+      zero_product_r  <= zero_a || zero_b;
+      zero_c_r        <= zero_c;
     end
   end
 
   // SIDE BAND
   always_ff @(posedge i_clk) begin
     if (i_valid) begin
-      sign_product_r[1]   <= sign_product;
-      sign_c_r[1]         <= i_c[31];
-      subtract_r[1]       <= sign_product ^ i_c[31];
-      special_r[1]        <= special_nxt;
-      invalid_r[1]        <= invalid_nxt;
-      special_nan_r[1]    <= special_nan_nxt;
-      special_sign_r[1]   <= special_sign_nxt;
+      sign_product_r[1] <= sign_product;
+      sign_c_r[1]       <= i_c[31];
+      subtract_r[1]     <= sign_product ^ i_c[31];
+      special_r[1]      <= special_nxt;
+      invalid_r[1]      <= invalid_nxt;
+      special_nan_r[1]  <= special_nan_nxt;
+      special_sign_r[1] <= special_sign_nxt;
     end
     for (int s = 2; s <= 10; s++) begin
       if (valid_r[s-1]) begin
-        special_r[s]        <= special_r[s-1];
-        invalid_r[s]        <= invalid_r[s-1];
-        special_nan_r[s]    <= special_nan_r[s-1];
-        special_sign_r[s]   <= special_sign_r[s-1];
+        special_r[s]      <= special_r[s-1];
+        invalid_r[s]      <= invalid_r[s-1];
+        special_nan_r[s]  <= special_nan_r[s-1];
+        special_sign_r[s] <= special_sign_r[s-1];
       end
     end
     for (int s = 2; s <= 6; s++) begin
@@ -174,8 +174,8 @@ module yf_kf_fma
   // STAGE 2: CROSS PRODUCTS, ADDEND SHIFT AMOUNT
   // The window is placed on the product unless the product is zero or lies below the unshifted
   // addend. In that case the addend stays unshifted and the product acts only as a sticky bit.
-  logic                      product_frame;
-  logic [SHIFT_W-1:0]        shift_nxt;
+  logic               product_frame;
+  logic [SHIFT_W-1:0] shift_nxt;
 
   always_comb begin
     product_frame = zero_c_r || (!zero_product_r && !distance_r[EXP_W-1]);
@@ -189,11 +189,11 @@ module yf_kf_fma
   end
 
   logic [LOW_W+HIGH_W:0] pp_cross_r;
-  logic [2*LOW_W-1:0]    pp_low2_r;
-  logic [2*HIGH_W-1:0]   pp_high2_r;
-  logic [SIG_W-1:0]      sig_c2_r;
-  logic [SHIFT_W-1:0]    shift_r;
-  exp_t                  limit_r[2:7];
+  logic [   2*LOW_W-1:0] pp_low2_r;
+  logic [  2*HIGH_W-1:0] pp_high2_r;
+  logic [     SIG_W-1:0] sig_c2_r;
+  logic [   SHIFT_W-1:0] shift_r;
+  exp_t                  limit_r    [2:7];
   logic                  zero_c2_r;
 
   always_ff @(posedge i_clk) begin
@@ -223,7 +223,7 @@ module yf_kf_fma
   end
 
   logic [PROD_W-1:0] product_r;
-  logic [WIN_W-1:0]  addend_r;
+  logic [ WIN_W-1:0] addend_r;
 
   always_ff @(posedge i_clk) begin
     if (valid_r[2]) begin
@@ -251,9 +251,9 @@ module yf_kf_fma
   logic [CHUNK_W:0] diff_slice0;
 
   always_comb begin
-    product_window  = {product_r, PROD_LSB'(0)};
-    addend_window   = SUM_W'(addend_r);
-    addend_term     = subtract_r[3] ? ~addend_window : addend_window;
+    product_window = {product_r, PROD_LSB'(0)};
+    addend_window = SUM_W'(addend_r);
+    addend_term = subtract_r[3] ? ~addend_window : addend_window;
     product_inverse0 = ~product_window[CHUNK_W-1:0];
     sum_slice0 = (CHUNK_W + 1)'(product_window[CHUNK_W-1:0]) +
                  (CHUNK_W + 1)'(addend_term[CHUNK_W-1:0]) + (CHUNK_W + 1)'(subtract_r[3]);
@@ -261,33 +261,33 @@ module yf_kf_fma
                   (CHUNK_W + 1)'(product_inverse0) + (CHUNK_W + 1)'(1);
   end
 
-  logic [CHUNK_W-1:0] sum4_r;  // product plus or minus addend
-  logic [CHUNK_W-1:0] diff4_r;  // addend minus product
-  logic               sum_carry4_r;
-  logic               diff_carry4_r;
+  logic [   CHUNK_W-1:0] sum4_r;  // product plus or minus addend
+  logic [   CHUNK_W-1:0] diff4_r;  // addend minus product
+  logic                  sum_carry4_r;
+  logic                  diff_carry4_r;
   logic [PROD_MID_W-1:0] product_mid_r;
-  logic [UPPER_W-1:0] addend_upper_r;
-  logic [UPPER_W-1:0] addend_term_upper_r;
+  logic [   UPPER_W-1:0] addend_upper_r;
+  logic [   UPPER_W-1:0] addend_term_upper_r;
 
   always_ff @(posedge i_clk) begin
     if (valid_r[3]) begin
-      sum4_r                  <= sum_slice0[CHUNK_W-1:0];
-      diff4_r                 <= diff_slice0[CHUNK_W-1:0];
-      sum_carry4_r            <= sum_slice0[CHUNK_W];
-      diff_carry4_r           <= diff_slice0[CHUNK_W];
-      product_mid_r           <= product_window[PROD_W+PROD_LSB-1:CHUNK_W];
-      addend_upper_r          <= addend_window[SUM_W-1:CHUNK_W];
-      addend_term_upper_r     <= addend_term[SUM_W-1:CHUNK_W];
+      sum4_r              <= sum_slice0[CHUNK_W-1:0];
+      diff4_r             <= diff_slice0[CHUNK_W-1:0];
+      sum_carry4_r        <= sum_slice0[CHUNK_W];
+      diff_carry4_r       <= diff_slice0[CHUNK_W];
+      product_mid_r       <= product_window[PROD_W+PROD_LSB-1:CHUNK_W];
+      addend_upper_r      <= addend_window[SUM_W-1:CHUNK_W];
+      addend_term_upper_r <= addend_term[SUM_W-1:CHUNK_W];
     end
   end
 
   logic [CHUNK_W-1:0] product_slice1;
   logic [CHUNK_W-1:0] product_inverse1;
-  logic [CHUNK_W:0]   sum_slice1;
-  logic [CHUNK_W:0]   diff_slice1;
+  logic [  CHUNK_W:0] sum_slice1;
+  logic [  CHUNK_W:0] diff_slice1;
 
   always_comb begin
-    product_slice1   = CHUNK_W'(product_mid_r);
+    product_slice1 = CHUNK_W'(product_mid_r);
     product_inverse1 = ~product_slice1;
     sum_slice1 = (CHUNK_W + 1)'(product_slice1) +
                  (CHUNK_W + 1)'(addend_term_upper_r[CHUNK_W-1:0]) + (CHUNK_W + 1)'(sum_carry4_r);
@@ -300,17 +300,17 @@ module yf_kf_fma
   logic [2*CHUNK_W-1:0] diff5_r;
   logic                 sum_carry5_r;
   logic                 diff_carry5_r;
-  logic [TOP_W-1:0]     addend_top_r;
-  logic [TOP_W-1:0]     addend_term_top_r;
+  logic [    TOP_W-1:0] addend_top_r;
+  logic [    TOP_W-1:0] addend_term_top_r;
 
   always_ff @(posedge i_clk) begin
     if (valid_r[4]) begin
-      sum5_r                <= {sum_slice1[CHUNK_W-1:0], sum4_r};
-      diff5_r               <= {diff_slice1[CHUNK_W-1:0], diff4_r};
-      sum_carry5_r          <= sum_slice1[CHUNK_W];
-      diff_carry5_r         <= diff_slice1[CHUNK_W];
-      addend_top_r          <= addend_upper_r[UPPER_W-1:CHUNK_W];
-      addend_term_top_r     <= addend_term_upper_r[UPPER_W-1:CHUNK_W];
+      sum5_r            <= {sum_slice1[CHUNK_W-1:0], sum4_r};
+      diff5_r           <= {diff_slice1[CHUNK_W-1:0], diff4_r};
+      sum_carry5_r      <= sum_slice1[CHUNK_W];
+      diff_carry5_r     <= diff_slice1[CHUNK_W];
+      addend_top_r      <= addend_upper_r[UPPER_W-1:CHUNK_W];
+      addend_term_top_r <= addend_term_upper_r[UPPER_W-1:CHUNK_W];
     end
   end
 
@@ -335,10 +335,10 @@ module yf_kf_fma
   // STAGE 7: MAGNITUDE, LEADING ZEROS
   logic             negative;
   logic [SUM_W-1:0] magnitude;
-  logic [LZ_W-1:0]  leading_zeros;
+  logic [ LZ_W-1:0] leading_zeros;
 
   always_comb begin
-    negative  = subtract_r[6] && sum6_r[SUM_W-1];
+    negative = subtract_r[6] && sum6_r[SUM_W-1];
     magnitude = negative ? diff6_r : sum6_r;
 
     leading_zeros = LZ_W'(SUM_W);
@@ -351,9 +351,9 @@ module yf_kf_fma
 
   logic [SUM_W-1:0] magnitude7_r;
   logic [SUM_W-1:0] magnitude8_r;
-  logic [LZ_W-1:0]  leading_zeros_r;
-  logic             exact_zero_r[7:10];
-  logic             sign_r[7:10];
+  logic [ LZ_W-1:0] leading_zeros_r;
+  logic             exact_zero_r    [7:10];
+  logic             sign_r          [7:10];
 
   always_ff @(posedge i_clk) begin
     if (valid_r[6]) begin
@@ -402,25 +402,25 @@ module yf_kf_fma
 
   always_ff @(posedge i_clk) begin
     if (valid_r[7]) begin
-      magnitude8_r <= magnitude7_r;
-      norm_shift_r   <= norm_shift_nxt;
-      exp_top_r      <= exp_top_nxt;
-      below_range_r  <= below_range;
+      magnitude8_r  <= magnitude7_r;
+      norm_shift_r  <= norm_shift_nxt;
+      exp_top_r     <= exp_top_nxt;
+      below_range_r <= below_range;
     end
   end
 
   // STAGE 9: NORMALIZE
   logic [SUM_W-1:0] normalized_r;
   logic             lost_r;  // nonzero bits dropped below the window
-  logic [8:0]       exp_field_r;  // biased exponent of the top bit, less one
+  logic [      8:0] exp_field_r;  // biased exponent of the top bit, less one
   logic             exp_overflow9_r;
   logic             exp_overflow10_r;
 
   always_ff @(posedge i_clk) begin
     if (valid_r[8]) begin
-      normalized_r      <= below_range_r ? '0 : magnitude8_r << norm_shift_r;
-      lost_r            <= below_range_r && (magnitude8_r != '0);
-      exp_field_r       <= 9'(exp_top_r - exp_t'(1));
+      normalized_r    <= below_range_r ? '0 : magnitude8_r << norm_shift_r;
+      lost_r          <= below_range_r && (magnitude8_r != '0);
+      exp_field_r     <= 9'(exp_top_r - exp_t'(1));
       exp_overflow9_r <= exp_top_r > exp_t'(255);
     end
   end
@@ -446,29 +446,29 @@ module yf_kf_fma
 
   always_ff @(posedge i_clk) begin
     if (valid_r[9]) begin
-      rounded_r  <= {exp_field_r, 23'(0)} + 32'(significand) + 32'(round_up);
-      inexact_r  <= round_bit || sticky;
-      tiny_r     <= !normalized_r[SUM_W-1] && !(&normalized_r[SUM_W-2:ROUND_BIT-1]);
+      rounded_r        <= {exp_field_r, 23'(0)} + 32'(significand) + 32'(round_up);
+      inexact_r        <= round_bit || sticky;
+      tiny_r           <= !normalized_r[SUM_W-1] && !(&normalized_r[SUM_W-2:ROUND_BIT-1]);
       exp_overflow10_r <= exp_overflow9_r;
     end
   end
 
   // STAGE 11: OVERFLOW, RESULT SELECT
-  logic        overflow;
-  logic [31:0] result_nxt;
-  fp_flags_t   flags_nxt;
+  logic             overflow;
+  logic      [31:0] result_nxt;
+  fp_flags_t        flags_nxt;
 
   always_comb begin
-    overflow = exp_overflow10_r || rounded_r[31] || (rounded_r[30:23] == '1);
+    overflow          = exp_overflow10_r || rounded_r[31] || (rounded_r[30:23] == '1);
 
-    flags_nxt          = '0;
-    flags_nxt.invalid  = invalid_r[10];
+    flags_nxt         = '0;
+    flags_nxt.invalid = invalid_r[10];
     if (special_r[10]) begin
       result_nxt = special_nan_r[10] ? CANONICAL_NAN : {special_sign_r[10], INFINITY[30:0]};
     end else if (exact_zero_r[10]) begin
       result_nxt = {sign_r[10], 31'(0)};
     end else if (overflow) begin
-      result_nxt        = {sign_r[10], INFINITY[30:0]};
+      result_nxt         = {sign_r[10], INFINITY[30:0]};
       flags_nxt.overflow = 1'b1;
       flags_nxt.inexact  = 1'b1;
     end else begin
@@ -479,7 +479,7 @@ module yf_kf_fma
   end
 
   logic [31:0] result_r;
-  fp_flags_t   flags_r;
+  fp_flags_t flags_r;
 
   always_ff @(posedge i_clk) begin
     if (valid_r[10]) begin
@@ -497,12 +497,10 @@ module yf_kf_fma
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(i_valid));
 
   a_latency :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_valid |-> ##FMA_LATENCY o_valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> ##FMA_LATENCY o_valid);
 
   a_no_spurious_result :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !i_valid |-> ##FMA_LATENCY !o_valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_valid |-> ##FMA_LATENCY !o_valid);
 
   a_no_divide_by_zero :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> !o_flags.div_zero);

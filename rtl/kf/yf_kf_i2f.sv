@@ -1,7 +1,7 @@
 // Signed integer to binary32 conversion, round to nearest even, in six stages.
 module yf_kf_i2f #(
-    parameter  int unsigned WIDTH  = 32,
-    parameter  int unsigned TAG_W  = 1,
+    parameter  int unsigned WIDTH   = 32,
+    parameter  int unsigned TAG_W   = 1,
     localparam int unsigned LATENCY = 6
 ) (
     input  logic                    i_clk,
@@ -24,7 +24,7 @@ module yf_kf_i2f #(
 
   // VALID AND TAG
   logic [LATENCY-1:0] valid_r;
-  logic [TAG_W-1:0]   tag_r[LATENCY];
+  logic [TAG_W-1:0] tag_r[LATENCY];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -46,7 +46,7 @@ module yf_kf_i2f #(
   logic [HIGH_W-1:0] high_1_r;
   logic [ LOW_W-1:0] low_1_r;
   logic              carry_1_r;
-  logic [  LOW_W:0]  low_sum;
+  logic [   LOW_W:0] low_sum;
 
   assign low_sum = {1'b0, i_value[LOW_W-1:0] ^ {LOW_W{i_value[WIDTH-1]}}} + (LOW_W + 1)'(i_value[WIDTH-1]);
 

@@ -38,7 +38,7 @@ module yf_kf_input
   logic                           in_reload_r;
   logic                           in_loaded_r;
   logic                           in_set_loaded_r;
-  logic [6:0]                     in_load_age_r;
+  logic        [             6:0] in_load_age_r;
   logic                           in_last;
   logic signed [      BSUM_W-1:0] in_value;
   logic                           conv_valid;
@@ -104,7 +104,7 @@ module yf_kf_input
 
   always_ff @(posedge i_clk) begin
     if (item_fire) begin
-      in_thread_r  <= alloc_thread;
+      in_thread_r <= alloc_thread;
       in_sums_r[0] <= i_item.sums[CORR_E].i;
       in_sums_r[1] <= i_item.sums[CORR_E].q;
       in_sums_r[2] <= i_item.sums[CORR_P].i;
@@ -113,8 +113,8 @@ module yf_kf_input
       in_sums_r[5] <= i_item.sums[CORR_L].q;
       in_samples_r <= i_item.samples;
       in_periods_r <= i_item.periods;
-      in_reload_r  <= item_reload;
-      in_loaded_r  <= i_item.iflags.step_loaded;
+      in_reload_r <= item_reload;
+      in_loaded_r <= i_item.iflags.step_loaded;
       in_set_loaded_r <= i_item.iflags.set_loaded;
       in_load_age_r <= i_item.load_age;
     end

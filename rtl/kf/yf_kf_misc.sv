@@ -2,18 +2,18 @@
 module yf_kf_misc
   import yf_kf_pkg::*;
 (
-    input  logic        i_clk,
-    input  logic        i_rst_n,
-    input  logic        i_valid,
-    input  opcode_e     i_op,
-    input  logic [31:0] i_a,
-    input  logic [31:0] i_b,
-    input  logic [31:0] i_c,
-    input  logic [31:0] i_imm,
-    input  logic [31:0] i_load_data,  // one cycle after i_valid
-    output logic        o_valid,
-    output logic [31:0] o_result,
-    output fp_flags_t   o_flags
+    input  logic             i_clk,
+    input  logic             i_rst_n,
+    input  logic             i_valid,
+    input  opcode_e          i_op,
+    input  logic      [31:0] i_a,
+    input  logic      [31:0] i_b,
+    input  logic      [31:0] i_c,
+    input  logic      [31:0] i_imm,
+    input  logic      [31:0] i_load_data,  // one cycle after i_valid
+    output logic             o_valid,
+    output logic      [31:0] o_result,
+    output fp_flags_t        o_flags
 );
 
   localparam int unsigned I2F_LATENCY = 6;
@@ -28,12 +28,12 @@ module yf_kf_misc
   } path_e;
 
   // QUIET COMPARE
-  logic        a_nan;
-  logic        b_nan;
-  logic        both_zero;
-  logic        mag_less;
-  logic        equal;
-  logic        less;
+  logic a_nan;
+  logic b_nan;
+  logic both_zero;
+  logic mag_less;
+  logic equal;
+  logic less;
 
   assign a_nan     = i_a[30:23] == '1 && i_a[22:0] != '0;
   assign b_nan     = i_b[30:23] == '1 && i_b[22:0] != '0;
@@ -89,21 +89,21 @@ module yf_kf_misc
       .WIDTH(32),
       .DEPTH(JOIN - 2)
   ) u_fast_delay (
-      .i_clk(i_clk),
+      .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_data(fast_2_r),
-      .o_data(fast_joined)
+      .i_data (fast_2_r),
+      .o_data (fast_joined)
   );
 
   // CONVERSIONS
-  logic [31:0] i2f_result;
-  logic        i2f_inexact;
-  logic        i2f_valid;
-  logic        i2f_tag;
-  logic [31:0] f2i_result;
-  fp_flags_t   f2i_flags;
-  logic [31:0] f2i_joined;
-  fp_flags_t   f2i_flags_joined;
+  logic      [31:0] i2f_result;
+  logic             i2f_inexact;
+  logic             i2f_valid;
+  logic             i2f_tag;
+  logic      [31:0] f2i_result;
+  fp_flags_t        f2i_flags;
+  logic      [31:0] f2i_joined;
+  fp_flags_t        f2i_flags_joined;
 
   yf_kf_i2f #(
       .WIDTH(32),
@@ -131,17 +131,17 @@ module yf_kf_misc
       .WIDTH(32 + $bits(fp_flags_t)),
       .DEPTH(JOIN - F2I_LATENCY)
   ) u_f2i_delay (
-      .i_clk(i_clk),
+      .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_data({f2i_result, f2i_flags}),
-      .o_data({f2i_joined, f2i_flags_joined})
+      .i_data ({f2i_result, f2i_flags}),
+      .o_data ({f2i_joined, f2i_flags_joined})
   );
 
   // PATH SELECT
-  path_e      path_joined;
-  logic [1:0] path_bits;
-  logic       valid_joined;
-  path_e      path_in;
+  path_e       path_joined;
+  logic  [1:0] path_bits;
+  logic        valid_joined;
+  path_e       path_in;
 
   always_comb begin
     case (i_op)
@@ -155,10 +155,10 @@ module yf_kf_misc
       .WIDTH($bits(path_e)),
       .DEPTH(JOIN)
   ) u_path_delay (
-      .i_clk(i_clk),
+      .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_data(path_in),
-      .o_data(path_bits)
+      .i_data (path_in),
+      .o_data (path_bits)
   );
 
   assign path_joined = path_e'(path_bits);
@@ -168,16 +168,16 @@ module yf_kf_misc
       .DEPTH(JOIN - 1),
       .RESET(1'b1)
   ) u_valid_delay (
-      .i_clk(i_clk),
+      .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_data(valid_1_r),
-      .o_data(valid_joined)
+      .i_data (valid_1_r),
+      .o_data (valid_joined)
   );
 
   // JOIN AND PAD
-  logic        valid_join_r;
-  logic [31:0] result_join_r;
-  fp_flags_t   flags_join_r;
+  logic             valid_join_r;
+  logic      [31:0] result_join_r;
+  fp_flags_t        flags_join_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -209,20 +209,20 @@ module yf_kf_misc
       .DEPTH(TAIL),
       .RESET(1'b1)
   ) u_valid_tail (
-      .i_clk(i_clk),
+      .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_data(valid_join_r),
-      .o_data(o_valid)
+      .i_data (valid_join_r),
+      .o_data (o_valid)
   );
 
   yf_kf_delay #(
       .WIDTH(32 + $bits(fp_flags_t)),
       .DEPTH(TAIL)
   ) u_result_tail (
-      .i_clk(i_clk),
+      .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_data({result_join_r, flags_join_r}),
-      .o_data({o_result, o_flags})
+      .i_data ({result_join_r, flags_join_r}),
+      .o_data ({o_result, o_flags})
   );
 
   logic unused;

@@ -5,25 +5,25 @@ module yf_kf_output
 #(
     localparam int unsigned OUT_WORD_W = $clog2(OUT_WORDS)
 ) (
-    input  logic                  i_clk,
-    input  logic                  i_rst_n,
-    input  logic                  i_accept,         // an item takes a thread
-    input  logic [  THREAD_W-1:0] i_accept_thread,
-    input  logic                  i_out_write,      // OUT of a thread
-    input  logic [  THREAD_W-1:0] i_out_thread,
-    input  logic [OUT_WORD_W-1:0] i_out_word,
-    input  logic [          31:0] i_out_data,
-    input  logic [   THREADS-1:0] i_complete,       // every OUT of the thread is written
-    input  logic [   THREADS-1:0] i_done,           // every write-back of the thread is done
-    output logic [  THREAD_W-1:0] o_head_thread,
-    output logic                  o_release,        // the head thread is free again
-    output logic                  o_res_valid,
-    output filter_result_t        o_res,
-    input  logic                  i_res_ready,
-    output logic                  o_ev_valid,
-    input  logic                  i_ev_ready,
-    output logic                  o_res_fire,
-    output logic [       4:0][31:0] o_diag
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_accept,  // an item takes a thread
+    input logic [THREAD_W-1:0] i_accept_thread,
+    input logic i_out_write,  // OUT of a thread
+    input logic [THREAD_W-1:0] i_out_thread,
+    input logic [OUT_WORD_W-1:0] i_out_word,
+    input logic [31:0] i_out_data,
+    input logic [THREADS-1:0] i_complete,  // every OUT of the thread is written
+    input logic [THREADS-1:0] i_done,  // every write-back of the thread is done
+    output logic [THREAD_W-1:0] o_head_thread,
+    output logic o_release,  // the head thread is free again
+    output logic o_res_valid,
+    output filter_result_t o_res,
+    input logic i_res_ready,
+    output logic o_ev_valid,
+    input logic i_ev_ready,
+    output logic o_res_fire,
+    output logic [4:0][31:0] o_diag
 );
 
   typedef enum logic [1:0] {
@@ -33,21 +33,21 @@ module yf_kf_output
     OUT_OFFER = 2'd3
   } out_state_e;
 
-  out_state_e                     state_r;
-  logic [OUT_WORD_W-1:0]          count_r;
-  logic                           rd_en;
-  logic [OUT_WORD_W-1:0]          rd_word;
-  logic [31:0]                    rd_data;
-  logic                           data_valid_r;
-  logic [OUT_WORD_W-1:0]          data_word_r;
-  logic                           order_valid;
-  logic                           order_room;
-  logic [$clog2(THREADS+1)-1:0]   order_count;
-  logic                           res_pending_r;
-  logic                           ev_pending_r;
-  logic                           ev_fire;
-  filter_result_t                 res_r;
-  logic [4:0][31:0]               diag_r;
+  out_state_e                                   state_r;
+  logic           [       OUT_WORD_W-1:0]       count_r;
+  logic                                         rd_en;
+  logic           [       OUT_WORD_W-1:0]       rd_word;
+  logic           [                 31:0]       rd_data;
+  logic                                         data_valid_r;
+  logic           [       OUT_WORD_W-1:0]       data_word_r;
+  logic                                         order_valid;
+  logic                                         order_room;
+  logic           [$clog2(THREADS+1)-1:0]       order_count;
+  logic                                         res_pending_r;
+  logic                                         ev_pending_r;
+  logic                                         ev_fire;
+  filter_result_t                               res_r;
+  logic           [                  4:0][31:0] diag_r;
 
   // ORDER
   // The head thread's sixteen result words are read once its last OUT is
@@ -85,11 +85,11 @@ module yf_kf_output
 
   // READ AND OFFER
   assign rd_en       = (state_r == OUT_IDLE && order_valid && i_complete[o_head_thread]) || state_r == OUT_READ;
-  assign rd_word     = (state_r == OUT_IDLE) ? '0 : count_r;
+  assign rd_word = (state_r == OUT_IDLE) ? '0 : count_r;
   assign o_res_valid = state_r == OUT_OFFER && res_pending_r;
-  assign o_ev_valid  = state_r == OUT_OFFER && ev_pending_r;
-  assign o_res_fire  = o_res_valid && i_res_ready;
-  assign ev_fire     = o_ev_valid && i_ev_ready;
+  assign o_ev_valid = state_r == OUT_OFFER && ev_pending_r;
+  assign o_res_fire = o_res_valid && i_res_ready;
+  assign ev_fire = o_ev_valid && i_ev_ready;
   assign o_release   = state_r == OUT_OFFER && (!res_pending_r || o_res_fire) && (!ev_pending_r || ev_fire) &&
                        i_done[o_head_thread];
 

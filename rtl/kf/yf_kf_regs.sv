@@ -3,18 +3,18 @@ module yf_kf_regs
   import yf_pkg::*;
   import yf_kf_pkg::*;
 (
-    input  logic             i_clk,
-    input  logic             i_rst_n,
-    input  reg_req_t         i_reg,
-    output logic      [31:0] o_reg_rdata,
-    input  logic             i_done,          // a result was taken
-    input  ch_t              i_done_channel,
-    input  logic      [ 5:0] i_done_fail,
-    input  logic             i_done_isolation,
-    input  logic [4:0][31:0] i_done_diag,
-    input  logic      [31:0] i_done_latency,
-    input  logic             i_flags_valid,
-    input  fp_flags_t        i_flags
+    input  logic                   i_clk,
+    input  logic                   i_rst_n,
+    input  reg_req_t               i_reg,
+    output logic      [31:0]       o_reg_rdata,
+    input  logic                   i_done,            // a result was taken
+    input  ch_t                    i_done_channel,
+    input  logic      [ 5:0]       i_done_fail,
+    input  logic                   i_done_isolation,
+    input  logic      [ 4:0][31:0] i_done_diag,
+    input  logic      [31:0]       i_done_latency,
+    input  logic                   i_flags_valid,
+    input  fp_flags_t              i_flags
 );
 
   localparam logic [REG_ADDR_W-1:0] REG_UPDATES = 12'h000;
@@ -26,31 +26,31 @@ module yf_kf_regs
   localparam logic [REG_ADDR_W-1:0] REG_MAX_LATENCY = 12'h028;
   localparam int unsigned DIAG_WORDS = 5;
 
-  logic [31:0]            updates_r;
-  logic [31:0]            fails_r;
-  logic [31:0]            isolations_r;
-  ch_t                    diag_channel_r;
-  logic [4:0][31:0]       diag_r;
-  logic [3:0]             fp_flags_r;  // invalid, division by zero, overflow, underflow
-  logic [31:0]            max_latency_r;
-  logic [REG_ADDR_W-1:0]  addr;
-  logic                   reg_write;
-  logic [31:0]            reg_value;
-  logic [3:0]             new_flags;
+  logic [          31:0]       updates_r;
+  logic [          31:0]       fails_r;
+  logic [          31:0]       isolations_r;
+  ch_t                         diag_channel_r;
+  logic [           4:0][31:0] diag_r;
+  logic [           3:0]       fp_flags_r;  // invalid, division by zero, overflow, underflow
+  logic [          31:0]       max_latency_r;
+  logic [REG_ADDR_W-1:0]       addr;
+  logic                        reg_write;
+  logic [          31:0]       reg_value;
+  logic [           3:0]       new_flags;
 
-  assign addr      = {i_reg.addr[REG_ADDR_W-1:2], 2'b00};
+  assign addr = {i_reg.addr[REG_ADDR_W-1:2], 2'b00};
   assign reg_write = i_reg.req && i_reg.wr;
   assign new_flags = i_flags_valid ? {i_flags.underflow, i_flags.overflow, i_flags.div_zero, i_flags.invalid} : '0;
 
   // DONE INPUTS
   // A taken result is registered first, so the latency subtract and the
   // compare with the maximum fall in separate cycles.
-  logic             done_r;
-  ch_t              done_channel_r;
-  logic [5:0]       done_fail_r;
-  logic             done_isolation_r;
-  logic [4:0][31:0] done_diag_r;
-  logic [31:0]      done_latency_r;
+  logic              done_r;
+  ch_t               done_channel_r;
+  logic [ 5:0]       done_fail_r;
+  logic              done_isolation_r;
+  logic [ 4:0][31:0] done_diag_r;
+  logic [31:0]       done_latency_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -68,7 +68,8 @@ module yf_kf_regs
     done_latency_r   <= i_done_latency;
   end
 
-  function automatic logic [31:0] counter_next(logic [31:0] value, logic clear, logic [31:0] increment);
+  function automatic logic [31:0] counter_next(logic [31:0] value, logic clear,
+                                               logic [31:0] increment);
     logic [31:0] base;
     logic [32:0] sum;
     base = clear ? '0 : value;
@@ -88,11 +89,13 @@ module yf_kf_regs
       max_latency_r  <= '0;
       o_reg_rdata    <= '0;
     end else begin
-      updates_r    <= counter_next(updates_r, reg_write && addr == REG_UPDATES, 32'(done_r));
-      fails_r      <= counter_next(fails_r, reg_write && addr == REG_FAILS,
-                                   done_r ? 32'($countones(done_fail_r)) : '0);
-      isolations_r <= counter_next(isolations_r, reg_write && addr == REG_ISOLATIONS,
-                                   32'(done_r && done_isolation_r));
+      updates_r <= counter_next(updates_r, reg_write && addr == REG_UPDATES, 32'(done_r));
+      fails_r <= counter_next(
+          fails_r, reg_write && addr == REG_FAILS, done_r ? 32'($countones(done_fail_r)) : '0
+      );
+      isolations_r <= counter_next(
+          isolations_r, reg_write && addr == REG_ISOLATIONS, 32'(done_r && done_isolation_r)
+      );
 
       if (reg_write && addr == REG_DIAG_CHANNEL) begin
         diag_channel_r <= i_reg.wdata[CH_W-1:0];

@@ -6,23 +6,23 @@ module yf_loop_unit
     parameter int unsigned ACC_WIDTH = 24,
     parameter int unsigned NUM_LANES = 16
 ) (
-    input  logic                 i_clk,
-    input  logic                 i_rst_n,
-    input  reg_req_t             i_reg,
-    output logic         [ 31:0] o_reg_rdata,
-    input  logic                 i_prm_valid,
-    input  prm_write_t           i_prm,
-    input  logic                 i_req_valid,
-    input  item_t                i_req,
-    output logic                 o_req_ready,
-    output logic                 o_res_valid,
-    output item_t                o_res_item,
-    output loop_result_t         o_res,
-    input  logic                 i_res_ready,
-    input  logic [8*NUM_LANES-1:0] i_reload_loop,
-    output logic                 o_ev_valid,
-    output event_t               o_ev,
-    input  logic                 i_ev_ready
+    input  logic                           i_clk,
+    input  logic                           i_rst_n,
+    input  reg_req_t                       i_reg,
+    output logic         [           31:0] o_reg_rdata,
+    input  logic                           i_prm_valid,
+    input  prm_write_t                     i_prm,
+    input  logic                           i_req_valid,
+    input  item_t                          i_req,
+    output logic                           o_req_ready,
+    output logic                           o_res_valid,
+    output item_t                          o_res_item,
+    output loop_result_t                   o_res,
+    input  logic                           i_res_ready,
+    input  logic         [8*NUM_LANES-1:0] i_reload_loop,
+    output logic                           o_ev_valid,
+    output event_t                         o_ev,
+    input  logic                           i_ev_ready
 );
 
   localparam int unsigned NUM_CHANNELS = SLOTS_PER_LANE * NUM_LANES;
@@ -162,8 +162,8 @@ module yf_loop_unit
     logic     gen;
     logic     start;
     logic     reload_loop;
-    logic     kalman;  // filter CTRL[0] of the item's bank
-    logic     no_pairs;  // both FLL sums zero
+    logic     kalman;       // filter CTRL[0] of the item's bank
+    logic     no_pairs;     // both FLL sums zero
     rx_time_t epoch_time;
   } context_t;
 
@@ -300,10 +300,10 @@ module yf_loop_unit
   );
 
   // STATE
-  logic        [STATE_W-1:0] state_rd_data;
-  logic                      state_wr_en;
-  loop_state_t               state_wr_data;
-  logic [NUM_CHANNELS-1:0] seen_r;  // channel has had an item since reset
+  logic        [     STATE_W-1:0] state_rd_data;
+  logic                           state_wr_en;
+  loop_state_t                    state_wr_data;
+  logic        [NUM_CHANNELS-1:0] seen_r;  // channel has had an item since reset
 
   yf_ram_1r1w #(
       .DEPTH(MAX_CHANNELS),

@@ -2,41 +2,41 @@
 module yf_timebase
   import yf_pkg::*;
 (
-    input  logic          i_clk,
-    input  logic          i_rst_n,
+    input  logic                 i_clk,
+    input  logic                 i_rst_n,
     // conditioned samples
-    input  logic [   1:0] i_band_enable,  // [0] L1, [1] L5
-    input  logic          i_l1_valid,
-    output logic          o_l1_ready,
-    input  sample_t       i_l1_sample,
-    input  logic          i_l5_valid,
-    output logic          o_l5_ready,
-    input  sample_t       i_l5_sample,
+    input  logic          [ 1:0] i_band_enable,      // [0] L1, [1] L5
+    input  logic                 i_l1_valid,
+    output logic                 o_l1_ready,
+    input  sample_t              i_l1_sample,
+    input  logic                 i_l5_valid,
+    output logic                 o_l5_ready,
+    input  sample_t              i_l5_sample,
     // window and time
-    output logic          o_window_start,
-    output band_samples_t o_samples,
-    output rx_time_t      o_window_time,
-    output logic [   2:0] o_cycle_phase,
+    output logic                 o_window_start,
+    output band_samples_t        o_samples,
+    output rx_time_t             o_window_time,
+    output logic          [ 2:0] o_cycle_phase,
     // pulse per second and time mark
-    output logic          o_pps,
-    input  logic          i_time_mark,
-    output logic          o_event_valid,
-    output event_t        o_event,
-    input  logic          i_event_ready,
+    output logic                 o_pps,
+    input  logic                 i_time_mark,
+    output logic                 o_event_valid,
+    output event_t               o_event,
+    input  logic                 i_event_ready,
     // measurement latch
-    output logic          o_latch,  // with o_window_start
-    output logic [   3:0] o_latch_trigger,  // command, LATCH_NOW, PPS, time mark
-    input  logic          i_latch_busy,
-    input  logic          i_unit_valid,
+    output logic                 o_latch,            // with o_window_start
+    output logic          [ 3:0] o_latch_trigger,    // command, LATCH_NOW, PPS, time mark
+    input  logic                 i_latch_busy,
+    input  logic                 i_unit_valid,
     /* verilator lint_off UNUSEDSIGNAL */
-    input  cmd_words_t    i_unit_words,  // LATCH uses words 0, 2, 3 and 4
+    input  cmd_words_t           i_unit_words,       // LATCH uses words 0, 2, 3 and 4
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic          o_unit_rsp_valid,
-    output logic          o_unit_rsp_ok,
-    output logic [   7:0] o_unit_rsp_reason,
+    output logic                 o_unit_rsp_valid,
+    output logic                 o_unit_rsp_ok,
+    output logic          [ 7:0] o_unit_rsp_reason,
     // registers
-    input  reg_req_t      i_reg,
-    output logic [  31:0] o_reg_rdata
+    input  reg_req_t             i_reg,
+    output logic          [31:0] o_reg_rdata
 );
 
   localparam logic [2:0] LAST_PHASE = 3'd7;
@@ -70,13 +70,13 @@ module yf_timebase
   // WINDOW START
   // A window starts in the cycle after the last phase of the previous one
   // when every enabled band offers a sample. A disabled band is drained.
-  logic [2:0] phase_r;
-  rx_time_t   time_r;
-  logic [31:0] next_lo_r;
-  logic [31:0] next_hi_r;
-  logic        next_carry_r;
-  rx_time_t   time_next;
-  logic       start;
+  logic     [ 2:0] phase_r;
+  rx_time_t        time_r;
+  logic     [31:0] next_lo_r;
+  logic     [31:0] next_hi_r;
+  logic            next_carry_r;
+  rx_time_t        time_next;
+  logic            start;
 
   assign start = phase_r == LAST_PHASE && i_band_enable != 2'b00 &&
       (!i_band_enable[0] || i_l1_valid) && (!i_band_enable[1] || i_l5_valid);
@@ -123,18 +123,18 @@ module yf_timebase
   // PPS
   // The compare value is written low word first. Writing the high word
   // commits both and arms the next rise.
-  logic        pps_enable_r;
-  logic [31:0] pps_cmp_lo_stage_r;
-  logic [31:0] pps_cmp_hi_r;
-  rx_time_t    pps_next_r;
-  logic        pps_armed_r;
-  logic [31:0] pps_width_r;
-  logic [31:0] pps_period_r;
-  logic [31:0] pps_left_r;  // windows still high after the current one
-  logic        pps_hit;
-  logic        pps_commit;
-  logic [ 2:0] pps_step_r;  // three-step advance by the period
-  logic        pps_step_carry_r;
+  logic            pps_enable_r;
+  logic     [31:0] pps_cmp_lo_stage_r;
+  logic     [31:0] pps_cmp_hi_r;
+  rx_time_t        pps_next_r;
+  logic            pps_armed_r;
+  logic     [31:0] pps_width_r;
+  logic     [31:0] pps_period_r;
+  logic     [31:0] pps_left_r;  // windows still high after the current one
+  logic            pps_hit;
+  logic            pps_commit;
+  logic     [ 2:0] pps_step_r;  // three-step advance by the period
+  logic            pps_step_carry_r;
 
   assign pps_commit = reg_write && i_reg.addr == REG_PPS_CMP_HI;
   assign pps_hit = start && pps_enable_r && pps_armed_r && time_next == pps_next_r;
@@ -207,15 +207,15 @@ module yf_timebase
   // The synchronizer shows the pin two edges after the edge that first
   // sampled it high, and the rise is seen one cycle before the event is
   // registered, so the time of that edge is kept one cycle back.
-  logic        mark_sync;
-  logic        mark_prev_r;
-  logic        mark_rise;
-  logic        mark_enable_r;
-  rx_time_t    time_prev_r;
-  logic [ 2:0] phase_prev_r;
-  logic [31:0] mark_count_r;
-  logic [31:0] mark_missed_r;
-  logic        event_free;
+  logic            mark_sync;
+  logic            mark_prev_r;
+  logic            mark_rise;
+  logic            mark_enable_r;
+  rx_time_t        time_prev_r;
+  logic     [ 2:0] phase_prev_r;
+  logic     [31:0] mark_count_r;
+  logic     [31:0] mark_missed_r;
+  logic            event_free;
 
   yf_sync #(
       .WIDTH(1)
@@ -293,29 +293,29 @@ module yf_timebase
   localparam int unsigned TRIG_PPS = 2;
   localparam int unsigned TRIG_MARK = 3;
 
-  logic        latch_pps_enable_r;
-  logic        latch_mark_enable_r;
-  logic        cmd_take;
-  logic        cmd_ok;
-  logic        cmd_accept;
-  logic        cmd_armed_r;
-  rx_time_t    cmd_next_r;
-  logic [31:0] cmd_period_r;
-  logic        cmd_due_r;
-  logic        cmd_hi_gt;
-  logic        cmd_hi_eq;
-  logic        cmd_lo_ge;
-  logic [ 1:0] cmd_step_r;  // two-step advance by the period
-  logic        cmd_step_carry_r;
-  logic        now_pending_r;
-  logic [ 1:0] mark_wait_r;  // starts until the mark's latch window
-  logic        mark_fired_r;  // a mark latch window started with the last start
-  logic [ 3:0] trigger;
-  logic        latch_any;
-  logic        latch_taken;
-  logic [31:0] latch_count_r;
-  logic [31:0] latch_overrun_r;
-  rx_time_t    latch_time_r;
+  logic            latch_pps_enable_r;
+  logic            latch_mark_enable_r;
+  logic            cmd_take;
+  logic            cmd_ok;
+  logic            cmd_accept;
+  logic            cmd_armed_r;
+  rx_time_t        cmd_next_r;
+  logic     [31:0] cmd_period_r;
+  logic            cmd_due_r;
+  logic            cmd_hi_gt;
+  logic            cmd_hi_eq;
+  logic            cmd_lo_ge;
+  logic     [ 1:0] cmd_step_r;  // two-step advance by the period
+  logic            cmd_step_carry_r;
+  logic            now_pending_r;
+  logic     [ 1:0] mark_wait_r;  // starts until the mark's latch window
+  logic            mark_fired_r;  // a mark latch window started with the last start
+  logic     [ 3:0] trigger;
+  logic            latch_any;
+  logic            latch_taken;
+  logic     [31:0] latch_count_r;
+  logic     [31:0] latch_overrun_r;
+  rx_time_t        latch_time_r;
 
   assign cmd_take = i_unit_valid && i_unit_words[0][7:0] == OP_LATCH;
   assign cmd_ok = i_unit_words[0][15:8] == '0 && i_unit_words[0][31:17] == '0;
@@ -462,24 +462,26 @@ module yf_timebase
 
   always_comb begin
     case (i_reg.addr)
-      REG_TIME_LO:     read_value = time_r[31:0];
-      REG_TIME_HI:     read_value = time_hi_latched_r;
-      REG_TIME_PHASE:  read_value = 32'(phase_latched_r);
-      REG_PPS_CTRL:    read_value = 32'(pps_enable_r);
-      REG_PPS_CMP_LO:  read_value = pps_cmp_lo_stage_r;
-      REG_PPS_CMP_HI:  read_value = pps_cmp_hi_r;
-      REG_PPS_WIDTH:   read_value = pps_width_r;
-      REG_PPS_PERIOD:  read_value = pps_period_r;
-      REG_MARK_CTRL:   read_value = 32'(mark_enable_r);
-      REG_MARK_COUNT:  read_value = mark_count_r;
+      REG_TIME_LO: read_value = time_r[31:0];
+      REG_TIME_HI: read_value = time_hi_latched_r;
+      REG_TIME_PHASE: read_value = 32'(phase_latched_r);
+      REG_PPS_CTRL: read_value = 32'(pps_enable_r);
+      REG_PPS_CMP_LO: read_value = pps_cmp_lo_stage_r;
+      REG_PPS_CMP_HI: read_value = pps_cmp_hi_r;
+      REG_PPS_WIDTH: read_value = pps_width_r;
+      REG_PPS_PERIOD: read_value = pps_period_r;
+      REG_MARK_CTRL: read_value = 32'(mark_enable_r);
+      REG_MARK_COUNT: read_value = mark_count_r;
       REG_MARK_MISSED: read_value = mark_missed_r;
       REG_LATCH_CTRL:
-      read_value = {22'd0, i_latch_busy, cmd_armed_r, 6'd0, latch_mark_enable_r, latch_pps_enable_r};
+      read_value = {
+        22'd0, i_latch_busy, cmd_armed_r, 6'd0, latch_mark_enable_r, latch_pps_enable_r
+      };
       REG_LATCH_COUNT: read_value = latch_count_r;
       REG_LATCH_OVERRUN: read_value = latch_overrun_r;
       REG_LATCH_TIME_LO: read_value = latch_time_r[31:0];
       REG_LATCH_TIME_HI: read_value = latch_time_r[63:32];
-      default:         read_value = '0;
+      default: read_value = '0;
     endcase
   end
 
@@ -503,7 +505,9 @@ module yf_timebase
 
   a_event_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_event_valid && !i_event_ready |=> o_event_valid && $stable(o_event));
+    o_event_valid && !i_event_ready |=> o_event_valid && $stable(
+      o_event
+  ));
 
   a_cmd_step_done :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) start |-> cmd_step_r == '0);
