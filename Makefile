@@ -28,7 +28,7 @@ include tools/tools.mk
 include dv/tests.mk
 include formal/formal.mk
 
-.PHONY: all lint test elab synth pnr pnr-eq gate-reset mutants clean FORCE
+.PHONY: all lint test elab synth pnr pnr-eq gate-reset mutants times clean FORCE
 .SECONDARY:
 .DEFAULT_GOAL := all
 
@@ -40,7 +40,7 @@ all: lint test elab
 # do not reach. The list is linted after the block package and the common units, each file once.
 # The generated filter program, twiddle table and notch table must match their generators.
 lint:
-	@status=0; \
+	@mkdir -p $(BUILD)/lint; { time { ( status=0; \
 	$(PYTHON) rtl/kf/kf_asm.py rtl/kf/filter.kasm --check rtl/kf/yf_kf_program_pkg.sv || status=1; \
 	$(PYTHON) rtl/acq/gen_twiddle.py --check || status=1; \
 	$(PYTHON) rtl/cond/gen_cond_tables.py --check || status=1; \
@@ -65,13 +65,13 @@ lint:
 	  $(SLANG) -q -Werror --top $$top $$params -f $$files || status=1; \
 	done; \
 	[ $$status = 0 ] && echo "lint passed" || echo "lint failed"; \
-	exit $$status
+	exit $$status ) 2>&3; }; } 3>&2 2> $(BUILD)/lint/lint.time
 
 # ELABORATION AND SYNTHESIS
 elab:
 	@rm -rf $(BUILD)/elab; mkdir -p $(BUILD)/elab
-	@$(call syn_elab,$(ELAB_TOP),$(addprefix -G ,$(ELAB_PARAMS)),$(BUILD)/elab) \
-	  > $(BUILD)/elab/run.log 2>&1; echo $$? > $(BUILD)/elab/rc
+	@{ time $(call syn_elab,$(ELAB_TOP),$(addprefix -G ,$(ELAB_PARAMS)),$(BUILD)/elab) \
+	  > $(BUILD)/elab/run.log 2>&1; } 2> $(BUILD)/elab/elab.time; echo $$? > $(BUILD)/elab/rc
 	@$(call syn_check,$(BUILD)/elab)
 
 synth:
@@ -126,12 +126,15 @@ gate-reset:
 
 # TESTS
 # Each test runs in the simulator and in Verilator, from its own folder.
-# A status file holds PASS or FAIL with the reason.
+# A status file holds PASS or FAIL with the reason. Every build and run leaves
+# a .time file beside its log with its wall, user and system seconds, which
+# make times lists.
 TEST_SIMS := $(SIM_TAG) verilator
 TEST_DIR   = $(BUILD)/test/$*
 COMPILE    = $(filter-out +%,$($*_ARGS))
 PLUSARGS   = $(filter +%,$($*_ARGS)) +test_dir=$(abspath $(TEST_DIR))
 FLAT_LIST  = $(abspath $(TEST_DIR))/files.f
+export TIMEFORMAT := %R %U %S
 
 define judge_build
 if [ $$rc = 124 ] || [ $$rc = 137 ]; then echo "FAIL timeout"; else echo "FAIL build"; fi > $@
@@ -151,51 +154,68 @@ $(BUILD)/test/%/prep.status: FORCE
 	@if [ -z "$($*_TOP)" ]; then echo "FAIL not registered" > $@; \
 	elif ! $(PYTHON) dv/flist.py +incdir+dv/tb/common $($*_FILES) > $(TEST_DIR)/files.f 2> $(TEST_DIR)/prep.log; then \
 	  echo "FAIL file list" > $@; \
-	elif ! (export TEST_DIR=$(abspath $(TEST_DIR)); $(or $($*_GEN),true)) >> $(TEST_DIR)/prep.log 2>&1; then \
-	  echo "FAIL generator" > $@; \
-	else echo PASS > $@; fi
+	else \
+	  { time { (export TEST_DIR=$(abspath $(TEST_DIR)); $(or $($*_GEN),true)) >> $(TEST_DIR)/prep.log 2>&1; }; } \
+	    2> $(TEST_DIR)/prep.time; \
+	  if [ $$? = 0 ]; then echo PASS; else echo "FAIL generator"; fi > $@; fi
 
 $(BUILD)/test/%/$(SIM_TAG)/status: $(BUILD)/test/%/prep.status FORCE
 	@mkdir -p $(@D); echo "$*: $(SIM_TAG)"
 	@if [ "$$(cat $<)" != PASS ]; then cp $< $@; exit 0; fi; \
-	timeout -k 10 $(TEST_TIMEOUT) $(call sim_build,$(FLAT_LIST),$($*_TOP),$(COMPILE)) \
-	  > $(@D)/build.log 2>&1; rc=$$?; \
+	{ time timeout -k 10 $(TEST_TIMEOUT) $(call sim_build,$(FLAT_LIST),$($*_TOP),$(COMPILE)) \
+	  > $(@D)/build.log 2>&1; } 2> $(@D)/build.time; rc=$$?; \
 	if [ $$rc != 0 ]; then $(judge_build); exit 0; fi; \
-	cd $(@D) && timeout -k 10 $(TEST_TIMEOUT) $(call sim_run,$(FLAT_LIST),$($*_TOP),$(COMPILE),$(PLUSARGS)) \
-	  > run.log 2>&1; rc=$$?; cd $(CURDIR); \
+	cd $(@D) && { time timeout -k 10 $(TEST_TIMEOUT) \
+	  $(call sim_run,$(FLAT_LIST),$($*_TOP),$(COMPILE),$(PLUSARGS)) > run.log 2>&1; } 2> run.time; \
+	rc=$$?; cd $(CURDIR); \
 	$(judge_run)
 
-# Tests with the same top, build options and files share one Verilator build,
-# named by a hash of those, and each test runs the shared binary in its own folder.
-vkey = $(firstword $(shell printf '%s' '$($(1)_TOP)|$(filter-out +%,$($(1)_ARGS))|$($(1)_VERILATOR)|$($(1)_FILES)' | md5sum))
-$(foreach test,$(TESTS) $(LONG_TESTS),$(eval $(test)_VKEY := $(call vkey,$(test)))$(eval $($(test)_VKEY)_VTEST ?= $(test)))
+# Tests with the same top, build options and files share one Verilator build, named
+# after the first of them, and each test runs the shared binary in its own folder.
+# The signature of a build is made fit for a variable name.
+empty :=
+space := $(empty) $(empty)
+vsig = $(subst $(space),|,$(subst =,~,$(subst :,^,$(strip \
+  $($(1)_TOP) $(filter-out +%,$($(1)_ARGS)) / $($(1)_VERILATOR) / $($(1)_FILES)))))
+$(foreach test,$(TESTS) $(LONG_TESTS),$(eval $(call vsig,$(test))_VTEST ?= $(test)))
+$(foreach test,$(TESTS) $(LONG_TESTS),$(eval $(test)_VBUILD := $($(call vsig,$(test))_VTEST)))
 
+# The C++ of the Verilator runtime is the same in every build, so ccache, where it is
+# installed, compiles it once in a run.
+VERILATOR_CCACHE ?= $(if $(shell command -v ccache),ccache)
 VBUILD = $(BUILD)/vbuild/$*
-VTEST  = $($*_VTEST)
 
 $(BUILD)/vbuild/%/status: FORCE
-	@rm -rf $(VBUILD); mkdir -p $(VBUILD); echo "verilator build for $(VTEST)"
-	@if ! $(PYTHON) dv/flist.py +incdir+dv/tb/common $($(VTEST)_FILES) > $(VBUILD)/files.f 2> $(VBUILD)/build.log; then \
+	@rm -rf $(VBUILD); mkdir -p $(VBUILD); echo "verilator build for $*"
+	@if ! $(PYTHON) dv/flist.py +incdir+dv/tb/common $($*_FILES) > $(VBUILD)/files.f 2> $(VBUILD)/build.log; then \
 	  echo "FAIL file list" > $@; exit 0; fi; \
-	timeout -k 10 $(TEST_TIMEOUT) $(VERILATOR) --binary --timing --assert -j $(VERILATOR_JOBS) \
-	  $(VERILATOR_OPT) --x-assign unique --x-initial unique --timescale $(TEST_TIMESCALE) \
-	  $($(VTEST)_VERILATOR) \
-	  --Mdir $(abspath $(VBUILD))/obj -o sim --top-module $($(VTEST)_TOP) \
-	  $(filter-out +%,$($(VTEST)_ARGS)) -f $(abspath $(VBUILD))/files.f >> $(VBUILD)/build.log 2>&1; rc=$$?; \
+	{ time CCACHE_DIR=$(abspath $(BUILD))/ccache timeout -k 10 $(TEST_TIMEOUT) \
+	  $(VERILATOR) --binary --timing --assert -j $(VERILATOR_JOBS) \
+	  $(VERILATOR_OPT) $(if $(VERILATOR_CCACHE),-MAKEFLAGS OBJCACHE=$(VERILATOR_CCACHE)) \
+	  --x-assign unique --x-initial unique --timescale $(TEST_TIMESCALE) $($*_VERILATOR) \
+	  --Mdir $(abspath $(VBUILD))/obj -o sim --top-module $($*_TOP) \
+	  $(filter-out +%,$($*_ARGS)) -f $(abspath $(VBUILD))/files.f >> $(VBUILD)/build.log 2>&1; } \
+	  2> $(VBUILD)/build.time; rc=$$?; \
 	if [ $$rc != 0 ]; then $(judge_build); exit 0; fi; \
 	echo PASS > $@
 
 # Verilator starts every register at a random value, to find state that
 # escapes reset; the other simulator starts it at x.
-.SECONDEXPANSION:
-$(BUILD)/test/%/verilator/status: $(BUILD)/test/%/prep.status $$(BUILD)/vbuild/$$($$*_VKEY)/status FORCE
+$(BUILD)/test/%/verilator/status: $(BUILD)/test/%/prep.status FORCE
 	@mkdir -p $(@D); echo "$*: verilator"
 	@if [ "$$(cat $<)" != PASS ]; then cp $< $@; exit 0; fi; \
-	build=$(BUILD)/vbuild/$($*_VKEY); \
+	build=$(BUILD)/vbuild/$($*_VBUILD); \
 	if [ "$$(cat $$build/status)" != PASS ]; then cp $$build/status $@; cp $$build/build.log $(@D)/; exit 0; fi; \
-	cd $(@D) && timeout -k 10 $(TEST_TIMEOUT) $(abspath $(BUILD))/vbuild/$($*_VKEY)/obj/sim \
-	  +verilator+rand+reset+2 +verilator+seed+1 $(PLUSARGS) > run.log 2>&1; rc=$$?; cd $(CURDIR); \
+	cd $(@D) && { time timeout -k 10 $(TEST_TIMEOUT) $(abspath $(BUILD))/vbuild/$($*_VBUILD)/obj/sim \
+	  +verilator+rand+reset+2 +verilator+seed+1 $(PLUSARGS) > run.log 2>&1; } 2> run.time; \
+	rc=$$?; cd $(CURDIR); \
 	$(judge_run)
+
+# Each test's run needs its build. The rules are written out per test, because a
+# pattern prerequisite of second expansion made make start every build ahead of
+# every test.
+$(foreach test,$(TESTS) $(LONG_TESTS),\
+  $(eval $(BUILD)/test/$(test)/verilator/status: $(BUILD)/vbuild/$($(test)_VBUILD)/status))
 
 SUMMARY = $(PYTHON) dv/test_summary.py --build $(BUILD)/test --known doc/known_issues.rst
 
@@ -214,6 +234,10 @@ sim-%: $(BUILD)/test/%/$(SIM_TAG)/status
 
 verilator-%: $(BUILD)/test/%/verilator/status
 	@$(SUMMARY) --sims verilator $*
+
+# Wall and CPU time of every build and run in $(BUILD), the longest first.
+times:
+	@$(PYTHON) dv/time_table.py $(BUILD)
 
 # MUTANTS
 mutants:

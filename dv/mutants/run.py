@@ -1,9 +1,11 @@
 #!/usr/bin/env python3
 import argparse
 import os
+import re
 import shutil
 import subprocess
 import sys
+import threading
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
@@ -34,6 +36,45 @@ def read_units(path):
         words = line.split("#")[0].split()
         units += words[:1]
     return units
+
+
+# JOB SLOTS
+# Under make -j the runner holds one job slot, and every further row that runs at once takes a
+# token from make's jobserver, so the rows share the cores with the tests. Without a jobserver,
+# --jobs rows run at once.
+class Slots:
+    def __init__(self):
+        self.lock = threading.Lock()
+        self.own_free = True
+        self.fd = None
+        match = re.search(r"--jobserver-auth=fifo:(\S+)", os.environ.get("MAKEFLAGS", ""))
+        if match:
+            try:
+                self.fd = os.open(match.group(1), os.O_RDWR)
+            except OSError:
+                self.fd = None
+
+    def acquire(self):
+        with self.lock:
+            if self.own_free or self.fd is None:
+                self.own_free = False
+                return None
+        return os.read(self.fd, 1)
+
+    def release(self, token):
+        if token is None:
+            with self.lock:
+                self.own_free = True
+        else:
+            os.write(self.fd, token)
+
+
+def run_in_slot(slots, *args):
+    token = slots.acquire()
+    try:
+        return run_mutant(*args)
+    finally:
+        slots.release(token)
 
 
 # The mutant is applied to a fresh copy of the tree, and its test runs there in
@@ -98,9 +139,11 @@ def main():
         print("0 killed, 0 survived")
         return
 
-    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+    slots = Slots()
+    workers = min(len(rows), os.cpu_count() or 1) if slots.fd is not None else args.jobs
+    with ThreadPoolExecutor(max_workers=workers) as pool:
         build = root / args.build
-        results = list(pool.map(lambda row: run_mutant(root, build, row, args.timeout), rows))
+        results = list(pool.map(lambda row: run_in_slot(slots, root, build, row, args.timeout), rows))
     # A survivor passes only when it is proved equivalent, or is one of at most
     # MAX_WAIVED rows waived with a written reason.
     accepted = read_accepted(root / args.accepted)

@@ -1,0 +1,69 @@
+#!/usr/bin/env python3
+import argparse
+import sys
+from pathlib import Path
+
+HALF_LIMIT = 300  # seconds, half the per-test limit of the Makefile
+
+
+# A .time file holds "wall user system" in seconds, as bash's time keyword
+# writes it with TIMEFORMAT="%R %U %S".
+def read_time(path):
+    words = path.read_text().split()
+    if len(words) != 3:
+        return None
+    try:
+        wall, user, system = (float(word) for word in words)
+    except ValueError:
+        return None
+    return wall, user + system
+
+
+# Step names follow the folders of the Makefile and of the mutant runner.
+def step_name(build, path):
+    parts = path.relative_to(build).parts
+    kind = path.stem
+    if parts[0] == "mutants" and len(parts) > 2:
+        return "mutant " + parts[1] + " " + step_name(build / "mutants" / parts[1] / "build", path)
+    if parts[0] == "test" and len(parts) == 3:
+        return f"{parts[1]} generator"
+    if parts[0] == "test" and len(parts) == 4:
+        return f"{parts[1]} {parts[2]} {kind}"
+    if parts[0] == "vbuild":
+        return f"{parts[1]} verilator build"
+    return " ".join(parts[:-1] + (kind,))
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("build", type=Path)
+    args = parser.parse_args()
+
+    rows = []
+    unreadable = []
+    for path in sorted(args.build.rglob("*.time")):
+        if "obj" in path.relative_to(args.build).parts:
+            continue
+        figures = read_time(path)
+        if figures is None:
+            unreadable.append(path)
+            continue
+        rows.append((figures[1], figures[0], step_name(args.build, path)))
+
+    rows.sort(reverse=True)
+    print(f"{'wall s':>9} {'CPU s':>9}  step")
+    for cpu, wall, name in rows:
+        print(f"{wall:9.1f} {cpu:9.1f}  {name}")
+    for path in unreadable:
+        print(f"{'?':>9} {'?':>9}  {path} cannot be read")
+    total_wall = sum(row[1] for row in rows)
+    total_cpu = sum(row[0] for row in rows)
+    print(f"{len(rows)} steps: {total_wall / 60:.1f} min of wall and {total_cpu / 60:.1f} min of CPU "
+          f"(user and system) in all")
+    over = [row[2] for row in rows if row[1] > HALF_LIMIT]
+    print(f"{len(over)} steps over {HALF_LIMIT} s of wall" + (f": {', '.join(over)}" if over else ""))
+    sys.exit(1 if unreadable or not rows else 0)
+
+
+if __name__ == "__main__":
+    main()
