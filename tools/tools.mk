@@ -2,9 +2,12 @@
 SIM_TAG := poppy
 SIM     := poppy
 
-# $(1) flat file list, $(2) top, $(3) compile options, $(4) plusargs
+# $(1) flat file list, $(2) top, $(3) compile options, $(4) plusargs, $(5) threads of the run
+# A run takes one thread unless the test asks for more, because further threads cost CPU time and
+# gain no wall time while make keeps every core busy.
 sim_build = $(SIM) sim --lint-only --timescale $(TEST_TIMESCALE) -f $(1) --top $(2) $(3)
-sim_run   = $(SIM) sim --timescale $(TEST_TIMESCALE) -f $(1) --top $(2) $(3) --seed 1 $(4)
+sim_run   = $(SIM) sim --timescale $(TEST_TIMESCALE) -f $(1) --top $(2) $(3) --seed 1 \
+  --threads $(or $(5),1) $(4)
 
 # SYNTHESIS
 SYN          := gatesyn
