@@ -21,7 +21,7 @@ GATE_TOP       ?= yf_timebase
 TEST_TIMEOUT   ?= 600
 MUTANT_TIMEOUT ?= 300
 VERILATOR_JOBS ?= 2
-VERILATOR_OPT  ?= -O3 -MAKEFLAGS "OPT_FAST=-O2 OPT_GLOBAL=-O2"
+VERILATOR_OPT  ?= -O3 -MAKEFLAGS "OPT_FAST=-O1 OPT_GLOBAL=-O2"
 TEST_TIMESCALE := 1ns/1ps
 
 include tools/tools.mk
@@ -166,7 +166,7 @@ $(BUILD)/test/%/$(SIM_TAG)/status: $(BUILD)/test/%/prep.status FORCE
 	  > $(@D)/build.log 2>&1; } 2> $(@D)/build.time; rc=$$?; \
 	if [ $$rc != 0 ]; then $(judge_build); exit 0; fi; \
 	cd $(@D) && { time timeout -k 10 $(TEST_TIMEOUT) \
-	  $(call sim_run,$(FLAT_LIST),$($*_TOP),$(COMPILE),$(PLUSARGS)) > run.log 2>&1; } 2> run.time; \
+	  $(call sim_run,$(FLAT_LIST),$($*_TOP),$(COMPILE),$(PLUSARGS),$($*_THREADS)) > run.log 2>&1; } 2> run.time; \
 	rc=$$?; cd $(CURDIR); \
 	$(judge_run)
 
@@ -176,7 +176,7 @@ $(BUILD)/test/%/$(SIM_TAG)/status: $(BUILD)/test/%/prep.status FORCE
 empty :=
 space := $(empty) $(empty)
 vsig = $(subst $(space),|,$(subst =,~,$(subst :,^,$(strip \
-  $($(1)_TOP) $(filter-out +%,$($(1)_ARGS)) / $($(1)_VERILATOR) / $($(1)_FILES)))))
+  $($(1)_TOP) $(filter-out +%,$($(1)_ARGS)) / $($(1)_VERILATOR) / $($(1)_THREADS) / $($(1)_FILES)))))
 $(foreach test,$(TESTS) $(LONG_TESTS),$(eval $(call vsig,$(test))_VTEST ?= $(test)))
 $(foreach test,$(TESTS) $(LONG_TESTS),$(eval $(test)_VBUILD := $($(call vsig,$(test))_VTEST)))
 
@@ -192,6 +192,7 @@ $(BUILD)/vbuild/%/status: FORCE
 	{ time CCACHE_DIR=$(abspath $(BUILD))/ccache timeout -k 10 $(TEST_TIMEOUT) \
 	  $(VERILATOR) --binary --timing --assert -j $(VERILATOR_JOBS) \
 	  $(VERILATOR_OPT) $(if $(VERILATOR_CCACHE),-MAKEFLAGS OBJCACHE=$(VERILATOR_CCACHE)) \
+	  $(if $($*_THREADS),--threads $($*_THREADS)) \
 	  --x-assign unique --x-initial unique --timescale $(TEST_TIMESCALE) $($*_VERILATOR) \
 	  --Mdir $(abspath $(VBUILD))/obj -o sim --top-module $($*_TOP) \
 	  $(filter-out +%,$($*_ARGS)) -f $(abspath $(VBUILD))/files.f >> $(VBUILD)/build.log 2>&1; } \
