@@ -63,13 +63,17 @@ endpackage
     $finish; \
   end
 
-// The watchdog counts clock cycles, not time, and a plusarg can raise its limit.
+// The watchdog counts clock cycles, not time, and a plusarg can raise its limit. It counts in an
+// always block, which costs a compiled simulator far less than a process resumed every cycle.
 `define YF_WATCHDOG(CLK, CYCLES) \
-  initial begin : yf_watchdog \
-    automatic int unsigned limit = (CYCLES); \
-    void'($value$plusargs("watchdog=%d", limit)); \
-    repeat (limit) @(posedge CLK); \
-    $fatal(1, "WATCHDOG: no end after %0d cycles", limit); \
+  int unsigned yf_watchdog_limit = (CYCLES); \
+  int unsigned yf_watchdog_count = 0; \
+  initial void'($value$plusargs("watchdog=%d", yf_watchdog_limit)); \
+  always @(posedge CLK) begin : yf_watchdog \
+    yf_watchdog_count <= yf_watchdog_count + 1; \
+    if (yf_watchdog_count + 1 >= yf_watchdog_limit) begin \
+      $fatal(1, "WATCHDOG: no end after %0d cycles", yf_watchdog_limit); \
+    end \
   end
 
 `endif
