@@ -4,10 +4,12 @@ SIM     := poppy
 
 # $(1) flat file list, $(2) top, $(3) compile options, $(4) plusargs, $(5) threads of the run
 # A run takes one thread unless the test asks for more, because further threads cost CPU time and
-# gain no wall time while make keeps every core busy.
+# gain no wall time while make keeps every core busy. Runs keep their compiled designs in a cache
+# of the build folder, keyed by the sources and parameters, so tests of one design compile it once.
+SIM_CACHE = $(abspath $(BUILD))/simcache
 sim_build = $(SIM) sim --lint-only --timescale $(TEST_TIMESCALE) -f $(1) --top $(2) $(3)
 sim_run   = $(SIM) sim --timescale $(TEST_TIMESCALE) -f $(1) --top $(2) $(3) --seed 1 \
-  --threads $(or $(5),1) $(4)
+  --threads $(or $(5),1) --cache $(SIM_CACHE) $(4)
 
 # SYNTHESIS
 SYN          := gatesyn
