@@ -20,7 +20,7 @@ module tb_top #(
   logic pps;
   logic time_mark;
 
-  always #5 clk = ~clk;
+  always #(CLOCK_PERIOD / 2) clk = ~clk;
 
   tb_stream_if l1_if (
     .clk  (clk),
@@ -320,6 +320,32 @@ module tb_top #(
     return l1_player.sent < l5_player.sent ? l1_player.sent : l5_player.sent;
   endfunction
 
+  // WAITS
+  // A compiled simulator pays for every process that waits on the clock in every cycle, so long
+  // waits sleep through the edges at which nothing can happen. From just after a rising edge, a
+  // delay to the falling edge before the n-th edge and a wait for that edge stand in for n waits.
+  task automatic wait_edges(int unsigned n);
+    if (n > 1 && clk === 1'b1 && $time % CLOCK_PERIOD == CLOCK_PERIOD / 2) begin
+      // The delay is never zero here.
+      /* verilator lint_off ZERODLY */
+      #((n - 1) * CLOCK_PERIOD + CLOCK_PERIOD / 2);
+      /* verilator lint_on ZERODLY */
+      @(posedge clk);
+    end else begin
+      repeat (n) @(posedge clk);
+    end
+  endtask
+
+  // The L1 player takes a beat at most once in eight cycles, so a count of windows cannot be
+  // reached before eight cycles for each L1 beat still missing, less one. The L5 count is no
+  // bound, because the overflow scenario moves it forward by many windows at once.
+  task automatic wait_windows(int unsigned count);
+    while (windows_played() < count) begin
+      if (count > l1_player.sent + 1) wait_edges(WINDOW_EDGES * (count - l1_player.sent - 1));
+      else @(posedge clk);
+    end
+  endtask
+
   // RESET UNDER TRAFFIC
   // From reset_at on, the reset waits for the transfer it is meant to cut: a record burst after
   // its first data beat, a command read after its first data beat, or a Kalman update a few
@@ -330,7 +356,7 @@ module tb_top #(
   localparam int unsigned RESET_FILTER = 3;
 
   task automatic wait_reset_point();
-    while (windows_played() < reset_at) @(posedge clk);
+    wait_windows(reset_at);
     case (reset_on)
       RESET_BURST: begin
         do @(posedge clk); while (!(m_if.wvalid === 1'b1 && m_if.wready === 1'b1
@@ -393,10 +419,10 @@ module tb_top #(
     updates_held = 0;
     force dut.u_sched.i_upd_ready = dut.u_composer.o_upd_ready && !updates_held;
     force dut.u_composer.i_upd_valid = dut.u_sched.o_upd_valid && !updates_held;
-    while (windows_played() < hold_from) @(posedge clk);
+    wait_windows(hold_from);
     `YF_CHECK(dut.upd_valid !== 1'b1, "no update offered when the hold starts");
     updates_held <= 1'b1;
-    while (windows_played() < hold_to) @(posedge clk);
+    wait_windows(hold_to);
     updates_held <= 1'b0;
   endtask
 
@@ -547,29 +573,30 @@ module tb_top #(
       if (hold_to != 0) hold_updates();
       if (acq_channel != '1) acq_runtime(run);
       foreach (timed_window[i]) begin
-        while (windows_played() < timed_window[i]) @(posedge clk);
+        wait_windows(timed_window[i]);
         host.write_reg(16'(timed_addr[i]), timed_data[i]);
       end
       begin
         while (next < commands.size()) begin
-          while (windows_played() < command_windows[next]) @(posedge clk);
+          wait_windows(command_windows[next]);
           post_command(next);
           next++;
         end
       end
       begin
         while (!done) begin
-          repeat (DRAIN_INTERVAL) @(posedge clk);
+          wait_edges(DRAIN_INTERVAL);
           host.drain();
         end
       end
       begin
+        wait_windows(l1_player.samples.size());
         while (l1_player.sent != l1_player.samples.size()
                || l5_player.sent != l5_player.samples.size() || next != commands.size()
                || acq_posting) begin
           @(posedge clk);
         end
-        repeat (SETTLE_CYCLES) @(posedge clk);
+        wait_edges(SETTLE_CYCLES);
         done = 1;
       end
     join

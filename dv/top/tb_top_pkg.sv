@@ -5,6 +5,8 @@ package tb_top_pkg;
 
   localparam int unsigned NUM_CLASSES = 5;
   localparam int unsigned CMD_WORDS = 8;
+  localparam int unsigned CLOCK_PERIOD = 10;  // ns
+  localparam int unsigned WINDOW_EDGES = 8;  // clock cycles per stream beat
 
   // record size in 32-bit words, per class
   function automatic int unsigned record_words(int unsigned record_class);

@@ -404,7 +404,7 @@
     record_t record;
     longint unsigned start;
     int unsigned skip;
-    while (windows_played() < burst_window[index]) @(posedge clk);
+    wait_windows(burst_window[index]);
     l5_player.hold = 1;
     start = cycle;
     repeat (16) @(posedge clk);

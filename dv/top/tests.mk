@@ -5,8 +5,10 @@
 TB_TOP_FILES     := rtl/yf_top.f rtl/sim_macros.f dv/top/tb_top.f
 TB_TOP_GEN       := $(PYTHON) dv/tests/cases/top_scenarios.py --num-lanes 2 --out $$TEST_DIR --test
 TB_TOP_CASES     := $(PYTHON) dv/tests/cases/top_cases.py --num-lanes 2 --out $$TEST_DIR --test
-# The testbench's bookkeeping mixes int counters with narrow fields.
-TB_TOP_VERILATOR := -Wno-WIDTHEXPAND -Wno-WIDTHTRUNC
+# The testbench's bookkeeping mixes int counters with narrow fields. Its computed delays are
+# never zero, and saying so keeps the design's clocked logic out of Verilator's active region,
+# where the run took a quarter longer.
+TB_TOP_VERILATOR := -Wno-WIDTHEXPAND -Wno-WIDTHTRUNC --no-sched-zero-delay
 
 TESTS                     += top_one_channel
 top_one_channel_TOP       := tb_top
