@@ -12,18 +12,41 @@ Running tests
 ``make test`` runs every registered test in the simulator and in Verilator, each from its own
 folder under ``build/test/``. Verilator starts every register at a random value, and the other
 simulator starts it at X, so state that escapes reset shows in one of them. Tests that share a
-top, build options and files share one Verilator build. ``make test-NAME`` runs one test in both,
-and ``make sim-NAME`` or ``make verilator-NAME`` in one. A unit registers its tests in
-``dv/tb/UNIT/tests.mk`` in the format described at the top of ``dv/tests.mk``.
+top, build options and files share one Verilator build, in ``build/vbuild/`` under the name of the
+first of them. ``make test-NAME`` runs one test in both, and ``make sim-NAME`` or
+``make verilator-NAME`` in one. A unit registers its tests in ``dv/tb/UNIT/tests.mk`` in the format
+described at the top of ``dv/tests.mk``.
 
-Verilator builds run with ``-O3`` and compile the C++ of the per-cycle code at ``-O2`` in place of
-Verilator's default ``-Os`` (``VERILATOR_OPT`` in the Makefile). Run side by side on the shared
-machine, the Verilator run of ``top_one_channel`` took 60.3 s of CPU time with the default and
-45.7 s with these options, and a profile of that run (``perf``) puts under 5% of the time in the
-testbench's tasks and classes and the rest in the evaluation of the design and its assertions, so
-the testbench was left as it was. ``make test`` starts the top-level tests first, because they are
-the longest, and a Verilator build splits its C++ into as many parts as it has jobs
-(``VERILATOR_JOBS``).
+Every build and run leaves a ``.time`` file beside its log with its wall and CPU seconds.
+``make times`` lists them, the most CPU first, with their sums and the steps that took more than
+half the per-test limit, and ``.ci/run`` prints that table and then its own wall clock and CPU time
+(user and system, of every process it waited for).
+
+We keep the cost of a run down in these ways:
+
+- Verilator builds run with ``-O3`` and compile the C++ of the per-cycle code at ``-O1``
+  (``VERILATOR_OPT`` in the Makefile). On the shared machine the C++ of the two-lane top-level
+  build took 220 s of CPU time at ``-O1`` and 360 s at ``-O2``, and in two pairs of runs side by
+  side 400,000 cycles of ``top_one_channel`` took 34.2 and 31.9 s at ``-O1`` against 30.2 and
+  32.0 s at ``-O2``.
+- Where ccache is installed (``.ci/run`` installs it), the Verilator runtime, which every build
+  compiles the same way, is compiled once in a run (``build/ccache``).
+- The simulator runs on one thread unless the test sets ``THREADS``, and keeps its compiled designs
+  in ``build/simcache``, so the top-level tests compile the design once. For 400,000 cycles of
+  ``top_one_channel`` one thread took 29.5 s of CPU time and the default 35.1 s.
+- A profile of the Verilator run of ``top_one_channel`` (``perf``, 45 s of a run) puts 72% of the
+  time in the evaluation of the design, 11% in the sampling and control of its assertions and
+  about 11% in the testbench's processes and the timing runtime that resumes them. The top-level
+  testbench therefore sleeps through the edges at which its waits for a window count, a drain or
+  the settling time cannot end, and the watchdog counts in an always block. The top-level build
+  is told that the testbench's computed delays are never zero (``--no-sched-zero-delay``), without
+  which Verilator moves the design's clocked logic into its active region and the run takes a
+  quarter longer.
+- ``make test`` starts the top-level tests first, because they are the longest, and each test's
+  Verilator run depends on its build by a rule of its own, so that make keeps that order. A
+  Verilator build splits its C++ into as many parts as it has jobs (``VERILATOR_JOBS``). The
+  mutant rows take job slots from make's jobserver, so under ``make -j`` they share the cores
+  with the tests.
 
 A test passes only when it exits with 0 and prints ``YF_TB PASS``. A build error, a failed check or
 assertion, the cycle watchdog or the wall-clock limit is a failure. The summary ends with the line
