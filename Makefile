@@ -220,11 +220,17 @@ $(foreach test,$(TESTS) $(LONG_TESTS),\
 
 SUMMARY = $(PYTHON) dv/test_summary.py --build $(BUILD)/test --known doc/known_issues.rst
 
-# The top-level tests are the longest, so they start first and the unit tests fill the cores
-# at the end of a parallel run.
-TEST_ORDER := $(filter top_full_load%,$(TESTS)) $(filter-out top_full_load%,$(filter top_%,$(TESTS))) \
-              $(filter-out top_%,$(TESTS))
-test: $(foreach test,$(TEST_ORDER),$(foreach sim,$(TEST_SIMS),$(BUILD)/test/$(test)/$(sim)/status))
+# The top-level tests are the longest, so their Verilator builds start first, then the tests,
+# the longest spans (--ms of the generator) first, and the unit tests fill the cores at the end
+# of a parallel run.
+TOP_TESTS  := $(filter-out top_full_load%,$(filter top_%,$(TESTS)))
+TOP_ORDER  := $(shell printf '%s\n' $(foreach test,$(TOP_TESTS),'$(test) $($(test)_GEN)') | \
+                awk '{ms = 0; for (i = 2; i < NF; i++) if ($$i == "--ms") ms = $$(i + 1); print ms, $$1}' | \
+                sort -s -k1,1 -rn | cut -d ' ' -f 2)
+TEST_ORDER := $(filter top_full_load%,$(TESTS)) $(TOP_ORDER) $(filter-out top_%,$(TESTS))
+$(if $(filter-out $(TEST_ORDER),$(TESTS)),$(error tests missing from the run order: $(filter-out $(TEST_ORDER),$(TESTS))))
+TOP_BUILDS := $(sort $(foreach test,$(filter top_%,$(TESTS)),$(BUILD)/vbuild/$($(test)_VBUILD)/status))
+test: $(TOP_BUILDS) $(foreach test,$(TEST_ORDER),$(foreach sim,$(TEST_SIMS),$(BUILD)/test/$(test)/$(sim)/status))
 	@$(SUMMARY) --sims "$(TEST_SIMS)" $(TESTS)
 
 test-%: $(foreach sim,$(TEST_SIMS),$(BUILD)/test/%/$(sim)/status)
