@@ -176,7 +176,7 @@ $(BUILD)/test/%/$(SIM_TAG)/status: $(BUILD)/test/%/prep.status FORCE
 empty :=
 space := $(empty) $(empty)
 vsig = $(subst $(space),|,$(subst =,~,$(subst :,^,$(strip \
-  $($(1)_TOP) $(filter-out +%,$($(1)_ARGS)) / $($(1)_VERILATOR) / $($(1)_THREADS) / $($(1)_FILES)))))
+  $($(1)_TOP) $(filter-out +%,$($(1)_ARGS)) / $($(1)_VERILATOR) / $($(1)_FILES)))))
 $(foreach test,$(TESTS) $(LONG_TESTS),$(eval $(call vsig,$(test))_VTEST ?= $(test)))
 $(foreach test,$(TESTS) $(LONG_TESTS),$(eval $(test)_VBUILD := $($(call vsig,$(test))_VTEST)))
 
@@ -192,7 +192,6 @@ $(BUILD)/vbuild/%/status: FORCE
 	{ time CCACHE_DIR=$(abspath $(BUILD))/ccache timeout -k 10 $(TEST_TIMEOUT) \
 	  $(VERILATOR) --binary --timing --assert -j $(VERILATOR_JOBS) \
 	  $(VERILATOR_OPT) $(if $(VERILATOR_CCACHE),-MAKEFLAGS OBJCACHE=$(VERILATOR_CCACHE)) \
-	  $(if $($*_THREADS),--threads $($*_THREADS)) \
 	  --x-assign unique --x-initial unique --timescale $(TEST_TIMESCALE) $($*_VERILATOR) \
 	  --Mdir $(abspath $(VBUILD))/obj -o sim --top-module $($*_TOP) \
 	  $(filter-out +%,$($*_ARGS)) -f $(abspath $(VBUILD))/files.f >> $(VBUILD)/build.log 2>&1; } \

@@ -6,7 +6,7 @@
 #   fifo_flop_ARGS  := -GDEPTH=8 -GWIDTH=16 +seed=1
 #   fifo_flop_GEN   := python3 dv/model/make_vectors.py --out $$TEST_DIR   (optional)
 #   fifo_flop_VERILATOR := -Wno-WIDTHEXPAND   (optional, with a comment giving the reason)
-#   fifo_flop_THREADS   := 4   (optional, for a run that would not fit the time limit on one)
+#   fifo_flop_THREADS   := 4   (optional, for a simulator run that would not fit the time limit on one)
 #
 # FILES are sources and .f lists, with paths from the repository root.
 # dv/tb/common is always on the include path. ARGS words that start with +
@@ -14,7 +14,9 @@
 # from the repository root before both simulators, with TEST_DIR set to the
 # test's build folder build/test/<name>/, and the testbench receives that
 # folder as +test_dir=<path>. Each simulator runs in build/test/<name>/<sim>/.
-# THREADS is the thread count of both simulators' runs, one if it is not set.
+# THREADS is the thread count of the simulator's run, one if it is not set.
+# Verilator runs on one thread, because its threads wait by spinning and a
+# threaded run stalled on the loaded machine.
 # A test passes when its run exits with 0 and prints "YF_TB PASS" within
 # TEST_TIMEOUT seconds of wall clock. make test-<name> runs one test in both
 # simulators, sim-<name> and verilator-<name> in one of them.
