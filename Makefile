@@ -181,7 +181,9 @@ $(foreach test,$(TESTS) $(LONG_TESTS),$(eval $(call vsig,$(test))_VTEST ?= $(tes
 $(foreach test,$(TESTS) $(LONG_TESTS),$(eval $(test)_VBUILD := $($(call vsig,$(test))_VTEST)))
 
 # The C++ of the Verilator runtime is the same in every build, so ccache, where it is
-# installed, compiles it once in a run.
+# installed, compiles it once in a run. Verilator takes job slots from make's jobserver and
+# loses them when the time limit kills it, which left a parallel run with three of eight
+# slots, so it runs without the jobserver and with VERILATOR_JOBS jobs of its own.
 VERILATOR_CCACHE ?= $(if $(shell command -v ccache),ccache)
 VBUILD = $(BUILD)/vbuild/$*
 
@@ -189,7 +191,7 @@ $(BUILD)/vbuild/%/status: FORCE
 	@rm -rf $(VBUILD); mkdir -p $(VBUILD); echo "verilator build for $*"
 	@if ! $(PYTHON) dv/flist.py +incdir+dv/tb/common $($*_FILES) > $(VBUILD)/files.f 2> $(VBUILD)/build.log; then \
 	  echo "FAIL file list" > $@; exit 0; fi; \
-	{ time CCACHE_DIR=$(abspath $(BUILD))/ccache timeout -k 10 $(TEST_TIMEOUT) \
+	{ time env -u MAKEFLAGS -u MFLAGS CCACHE_DIR=$(abspath $(BUILD))/ccache timeout -k 10 $(TEST_TIMEOUT) \
 	  $(VERILATOR) --binary --timing --assert -j $(VERILATOR_JOBS) \
 	  $(VERILATOR_OPT) $(if $(VERILATOR_CCACHE),-MAKEFLAGS OBJCACHE=$(VERILATOR_CCACHE)) \
 	  --x-assign unique --x-initial unique --timescale $(TEST_TIMESCALE) $($*_VERILATOR) \
