@@ -232,7 +232,24 @@ TEST_ORDER := $(filter top_full_load%,$(TESTS)) $(TOP_ORDER) $(filter-out top_%,
 $(if $(filter-out $(TEST_ORDER),$(TESTS)),$(error tests missing from the run order: $(filter-out $(TEST_ORDER),$(TESTS))))
 TOP_BUILDS := $(sort $(foreach test,$(filter top_%,$(TESTS)),$(BUILD)/vbuild/$($(test)_VBUILD)/status))
 test: $(TOP_BUILDS) $(foreach test,$(TEST_ORDER),$(foreach sim,$(TEST_SIMS),$(BUILD)/test/$(test)/$(sim)/status))
+
 	@$(SUMMARY) --sims "$(TEST_SIMS)" $(TESTS)
+
+# Under -j, make starts every job whose prerequisites are done as it walks the list, and comes
+# back to a waiting run only after the whole walk, so every test's generator and every build
+# would start ahead of the first run. In make test the generator of each test therefore waits for
+# that of the test PREP_WINDOW places earlier, and a unit's Verilator build for the generator of
+# its first test, which keeps the runs flowing in the order of the list.
+PREP_WINDOW := 8
+ifneq ($(filter test,$(MAKECMDGOALS)),)
+prep_pad   := $(wordlist 1,$(PREP_WINDOW),- - - - - - - - - - - - - - - -)
+prep_pairs := $(join $(addsuffix /,$(TEST_ORDER)),$(wordlist 1,$(words $(TEST_ORDER)),$(prep_pad) $(TEST_ORDER)))
+$(foreach pair,$(filter-out %/-,$(prep_pairs)),$(eval \
+  $(BUILD)/test/$(firstword $(subst /, ,$(pair)))/prep.status: | $(BUILD)/test/$(lastword $(subst /, ,$(pair)))/prep.status))
+$(foreach build,$(sort $(foreach test,$(TESTS),$($(test)_VBUILD))),\
+  $(if $(filter $(BUILD)/vbuild/$(build)/status,$(TOP_BUILDS)),,\
+    $(eval $(BUILD)/vbuild/$(build)/status: | $(BUILD)/test/$(build)/prep.status)))
+endif
 
 test-%: $(foreach sim,$(TEST_SIMS),$(BUILD)/test/%/$(sim)/status)
 	@$(SUMMARY) --sims "$(TEST_SIMS)" $*
