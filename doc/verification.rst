@@ -42,11 +42,17 @@ We keep the cost of a run down in these ways:
   is told that the testbench's computed delays are never zero (``--no-sched-zero-delay``), without
   which Verilator moves the design's clocked logic into its active region and the run takes a
   quarter longer.
-- ``make test`` starts the top-level tests first, because they are the longest, and each test's
-  Verilator run depends on its build by a rule of its own, so that make keeps that order. A
-  Verilator build splits its C++ into as many parts as it has jobs (``VERILATOR_JOBS``). The
-  mutant rows take job slots from make's jobserver, so under ``make -j`` they share the cores
-  with the tests.
+- ``make test`` starts the top-level Verilator builds first, then the top-level tests with the
+  longest spans and then the unit tests. Under ``-j`` make starts every job whose prerequisites
+  are done as it walks its list and comes back to a waiting run only after the whole walk, so in
+  ``make test`` each test's generator waits for the one eight places earlier and a unit's
+  Verilator build for its first test's generator. Without that, every generator and every build
+  ran ahead of the first test run.
+- A Verilator build splits its C++ into as many parts as it has jobs (``VERILATOR_JOBS``) and
+  runs without make's jobserver. Verilator takes slots from the jobserver and does not give them
+  back when the time limit kills it, which left a run of ``.ci/run`` with three of its eight
+  slots. The mutant rows take job slots from the jobserver, so under ``make -j`` they share the
+  cores with the tests.
 
 A test passes only when it exits with 0 and prints ``YF_TB PASS``. A build error, a failed check or
 assertion, the cycle watchdog or the wall-clock limit is a failure. The summary ends with the line
