@@ -21,7 +21,11 @@ cp "$here/dump_queue.sby" "$here/yf_dump_queue_check.sv" "$out/"
 sed -i "s|^\.\./\.\./|$root/|" "$out/dump_queue.sby"
 
 cd "$out"
-sby -f dump_queue.sby > run.log 2>&1 || true
-result=$(cat dump_queue/status 2>/dev/null || echo "ERROR no status")
-echo "dump_queue bmc depth 10: $result"
-[ "${result%% *}" = PASS ]
+sby -f dump_queue.sby prove cover > run.log 2>&1 || true
+status=0
+for task in prove cover; do
+  result=$(cat "dump_queue_$task/status" 2>/dev/null || echo "ERROR no status")
+  echo "dump_queue $task: $result"
+  [ "${result%% *}" = PASS ] || status=1
+done
+exit $status

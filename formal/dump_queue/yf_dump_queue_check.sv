@@ -195,4 +195,88 @@ module yf_dump_queue_check
   assert property (@(posedge i_clk) !i_rst_n || init_r || !(|lane_valid_r) || 32'(count) == DEPTH ||
                    |lane_ready);
 
+  // INDUCTION INVARIANTS
+  // These tie the queue's pointers and stored words to the harness counters,
+  // so that induction starts only from states that reset can reach. The queue
+  // is walked from its head, and the watched channel's dumps in it, then in
+  // its lane register, must carry consecutive indices and a valid epoch chain.
+  localparam int unsigned ADDR_W = $clog2(DEPTH);
+
+  function automatic logic content_ok(small_dump_t dump);
+    return dump.epoch_time == {dump.channel, dump.seq} && dump.channel[6:4] == 3'd0 &&
+           dump.channel[2] == dump.channel[0] && dump.channel[1] == 1'b0 && dump.seq[15:4] == 12'd0;
+  endfunction
+
+  function automatic logic follows(small_dump_t dump, small_seq_t last);
+    small_seq_t gap;
+    gap = dump.seq[3:0] - last;
+    return dump.flags.dropped ? gap == 4'd2 : gap == 4'd1;
+  endfunction
+
+  function automatic logic is_watched(small_dump_t dump, channel_t watch);
+    return {dump.channel[3], dump.channel[0]} == watch;
+  endfunction
+
+  logic [ADDR_W-1:0] head;
+  logic [ADDR_W-1:0] tail;
+
+  assign head = u_dut.u_queue.g_flops.rd_addr_r;
+  assign tail = u_dut.u_queue.wr_addr_r;
+
+  always_comb begin
+    small_seq_t  chain_seq;
+    logic [3:0]  chain_index;
+    small_dump_t entry;
+
+    chain_seq   = last_out_r;
+    chain_index = popped_r;
+    if (i_rst_n && !init_r) begin
+      // queue control
+      assert (32'(count) <= DEPTH);
+      assert (u_dut.u_queue.not_full_r == (32'(count) != DEPTH));
+      assert (u_dut.u_queue.g_flops.out_valid_r == (count != '0));
+      assert (tail == ADDR_W'(head + ADDR_W'(count)));
+      assert (high_water >= count_prev_r && 32'(high_water) <= DEPTH);
+
+      // queue words, head first
+      for (int unsigned j = 0; j < DEPTH; j++) begin
+        entry = u_dut.u_queue.g_flops.mem_r[ADDR_W'(head + ADDR_W'(j))];
+        if (j < 32'(count)) begin
+          assert (content_ok(entry));
+          if (is_watched(entry, watch_r)) begin
+            assert (entry.samples[3:0] == chain_index);
+            assert (follows(entry, chain_seq));
+            chain_index = chain_index + 1'b1;
+            chain_seq   = entry.seq[3:0];
+          end
+        end
+      end
+      assert (pushed_r == chain_index);
+
+      // lane registers, behind the queue
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (lane_valid_r[lane]) begin
+          assert (content_ok(lane_dump_r[lane]));
+          assert (lane_dump_r[lane].channel[3] == 1'(lane));
+          if (lane_watched[lane]) begin
+            assert (lane_dump_r[lane].samples[3:0] == chain_index);
+            assert (follows(lane_dump_r[lane], chain_seq));
+            chain_seq = lane_dump_r[lane].seq[3:0];
+          end
+        end
+      end
+      assert (next_seq_r == chain_seq);
+    end
+  end
+
+  // REACHABILITY
+  // A full queue behind a wrapped pointer, with both lanes waiting and a
+  // dropped epoch of the watched channel leaving it.
+  always_comb begin
+    if (i_rst_n && !init_r) begin
+      cover (32'(count) == DEPTH && head != '0 && &lane_valid_r && pop && out_watched && out_dump.flags.dropped &&
+             seen_out_r);
+    end
+  end
+
 endmodule
