@@ -288,4 +288,13 @@ module yf_update_sched_formal
     end
   end
 
+  // REACHABILITY
+  // The longest wait found within the depth, one cycle short of the bound,
+  // behind a transfer of the other channel.
+  always_comb begin
+    if (i_rst_n && !init_r) begin
+      cover (waiting_r[0] && wait_r[0] == WAIT_W'(BOUND - 1) && overtaken_r[0] == WAIT_W'(NUM_CHANNELS - 1));
+    end
+  end
+
 endmodule
