@@ -727,6 +727,71 @@ module yf_update_sched
 
   a_service_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) worst_overtaken <= NUM_CHANNELS - 1);
+
+  a_one_transfer_per_channel :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(out_fire[CLASS_UPDATE] && out_fire[CLASS_EPOCH] && out_channel[CLASS_UPDATE] == out_channel[CLASS_EPOCH]));
+
+  // ITEM ACCOUNTING
+  // Each channel's accepted items that are neither transferred nor merged, oldest first, with
+  // the flags merged into them. A transfer must be the oldest open item of its channel.
+  logic        [1:0] open_count_r [NUM_CHANNELS];
+  seq_t        [1:0] open_seq_r   [NUM_CHANNELS];
+  dump_flags_t [1:0] open_flags_r [NUM_CHANNELS];
+  logic        [1:0] open_mark_r  [NUM_CHANNELS];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int c = 0; c < NUM_CHANNELS; c++) begin
+        open_count_r[c] <= '0;
+      end
+    end else begin
+      for (int c = 0; c < NUM_CHANNELS; c++) begin
+        logic        [1:0] count;
+        seq_t        [1:0] seqs;
+        dump_flags_t [1:0] flags;
+        logic        [1:0] marks;
+        count = open_count_r[c];
+        seqs  = open_seq_r[c];
+        flags = open_flags_r[c];
+        marks = open_mark_r[c];
+        if ((out_fire[CLASS_UPDATE] && int'(out_channel[CLASS_UPDATE]) == c) ||
+            (out_fire[CLASS_EPOCH] && int'(out_channel[CLASS_EPOCH]) == c)) begin
+          seqs[0]  = seqs[1];
+          flags[0] = flags[1];
+          marks[0] = marks[1];
+          count    = count - 1'b1;
+        end
+        if (in_fire && int'(in_channel) == c) begin
+          if (in_merge) begin
+            flags[1'(count - 1'b1)] = flags[1'(count - 1'b1)] | i_item.dflags;
+            marks[1'(count - 1'b1)] = 1'b1;
+          end else begin
+            seqs[1'(count)]  = i_item.seq;
+            flags[1'(count)] = i_item.dflags;
+            marks[1'(count)] = i_item.iflags.sched_dropped;
+            count            = count + 1'b1;
+          end
+        end
+        open_count_r[c] <= count;
+        open_seq_r[c]   <= seqs;
+        open_flags_r[c] <= flags;
+        open_mark_r[c]  <= marks;
+      end
+    end
+  end
+
+  for (genvar k = 0; k < CLASSES; k++) begin : g_transfer_check
+    a_transfer_oldest :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      out_fire[k] |-> open_count_r[out_channel[k]] != '0 &&
+                      out_item_r[k].seq == open_seq_r[out_channel[k]][0] &&
+                      out_item_r[k].dflags == open_flags_r[out_channel[k]][0] &&
+                      out_item_r[k].iflags.sched_dropped == open_mark_r[out_channel[k]][0]);
+  end
+
+  a_open_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) in_merge |-> open_count_r[in_channel] != '0);
 `endif
 `endif
 
