@@ -33,9 +33,11 @@ and their failures are reported on a separate line.
 Formal proofs
 -------------
 
-``make formal`` runs the SymbiYosys proofs. Each property is also a concurrent assertion in the
-RTL or its proof harness, so it is checked in simulation too. The proof front end does not read
-concurrent assertions, so the proofs read copies of the RTL with them removed
+``make formal`` runs every proof in turn (``formal/run_all.sh``) and prints one line a proof
+target with its result, wall time and CPU time, then the total. It fails when a tool is missing or
+when any task ends other than PASS, which includes an induction that does not close (UNKNOWN), a
+time-out and a missing status file. Each proof also has its own target. The proof front end does
+not read concurrent assertions, so the proofs read copies of the RTL with them removed
 (``formal/strip_sva.py``).
 
 .. list-table::
@@ -44,32 +46,97 @@ concurrent assertions, so the proofs read copies of the RTL with them removed
    * - Target
      - Property
      - Size
-     - Result
+     - Method
    * - ``formal-context``
      - a request or completion for channel c changes only c's state
      - 8 channels
-     - unbounded proof (induction)
+     - k-induction, closes at depth 2
    * - ``formal-dump-queue``
      - the dump queue loses and duplicates nothing and keeps per-channel order
      - 2 lanes, 4-entry queue
-     - bounded, depth 10
+     - k-induction, closes at depth 2, and a cover of a full wrapped queue
    * - ``formal-sched``
      - every item is dispatched within the stated bound, one item in flight per channel; every
        accepted item is transferred exactly once in its channel's arrival order or merged into
-       the item accepted before it, and a transfer carries every flag merged into it; on the
-       filter path every result reaches the engine and the composer port exactly once, in order,
-       with its own loop and filter results
+       the item accepted before it, and a transfer carries every flag merged into it
+     - 2 channels, queues of 2
+     - bounded, depth 16, and a cover of the longest wait
+   * - ``formal-sched``
+     - on the filter path every result reaches the engine and the composer port exactly once, in
+       order, with its own loop and filter results
      - 2 channels, 2 engine threads
-     - bounded, depth 16 (service bound) and 14 (filter path)
-   * - ``formal-equiv``
-     - mutants m012 and m014 change nothing observable from reset (eqy, k-induction and PDR)
-     - timebase, context store at 8 channels
-     - proved
+     - bounded, depth 14, and four covers
    * - ``formal-rings``
      - ring pointers stay aligned, inside the ring and behind ``RING_RD``, bursts stay inside one
        4 KB page, every record is written once or counted once
      - rings of 64 B to 16 MB
      - bounded, depth 16
+   * - ``formal-equiv``
+     - mutants m012 and m014 change nothing observable from reset
+     - timebase, context store at 8 channels
+     - eqy, k-induction and PDR
+
+The dump-queue harness holds the invariants that let induction close: the FIFO's count, flags and
+pointers agree, every stored word is well formed, and the watched channel's dumps in the queue and
+in its lane register carry consecutive indices and a valid epoch chain between the popped and the
+pushed counts. They read the FIFO's registers by hierarchical name, so a rename in ``yf_fifo``
+breaks the proof's build and fails the target.
+
+Bounded depths
+~~~~~~~~~~~~~~
+
+The scheduler and ring proofs stay bounded. We give each depth with the behaviour it is known to
+reach, and no more:
+
+* Service bound, depth 16. With 2 channels and destinations that take an item every 3 cycles the
+  bound is 6 cycles. The cover task reaches the longest wait found, 5 cycles behind a transfer of
+  the other channel, at step 7, and no wait of 6 cycles is reached within 16 steps. The depth is
+  therefore more than twice the step of the longest wait, but it is not shown to be the
+  reachability diameter.
+* Filter path, depth 14. The harness tags each loop result and assumes that tags do not wrap, so
+  this proof cannot be made inductive as written. Its covers reach a full waiting FIFO (the 2 engine
+  threads and the 2-entry filter queue) with a scalar result taken at the same time, a change of
+  path in both directions and a Kalman result after a reset that followed traffic.
+* Ring pointers, depth 16, in three tasks of ring sizes 64 B to 128 B, 256 B to 512 B and 4 KB to
+  16 MB. The harness has no cover, so it is not shown that the depth reaches a wrap of
+  ``RING_WR`` or a full 8-entry outstanding table.
+
+An ``abc pdr`` run of the service-bound task proved one property and had 103 open at frame 8
+after about 2 minutes, and was stopped.
+
+Assertions in simulation
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every proved property also stands as a concurrent assertion that the unit tests compile, as
+follows. Properties without a twin are listed in ``doc/known_issues.rst``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof property
+     - Concurrent assertion
+   * - context: untouched channel unchanged
+     - ``a_only_touched``, ``a_flags_only_touched`` (``yf_context_store``)
+   * - dump queue: per-channel order, nothing lost or duplicated
+     - ``a_lane_order``, ``a_queue_order`` (``yf_dump_collect``), ``a_order`` (``yf_fifo``)
+   * - dump queue: content kept
+     - ``a_order`` (``yf_fifo``)
+   * - dump queue: occupancy, high-water mark, no refusal with room
+     - ``a_count_step``, ``a_high_water_follows``, ``a_high_water_bound``,
+       ``a_no_idle_refusal`` (``yf_dump_collect``)
+   * - scheduler: overtaken at most ``NUM_CHANNELS - 1`` times
+     - ``a_service_bound``
+   * - scheduler: no transfer to a channel in flight, one per channel a cycle, kinds
+     - ``a_sent_not_in_flight``, ``a_sent_not_in_flight_epoch``, ``a_one_transfer_per_channel``,
+       ``a_loop_kind``, ``a_epoch_kind``
+   * - scheduler: each transfer is the oldest open item with its merged flags
+     - ``a_transfer_oldest``, ``a_open_bound``
+   * - ring writer: ``RING_WR`` aligned, inside the ring, one record a step
+     - ``a_wr_in_ring``, ``a_wr_one_record``
+   * - ring writer: bursts inside the ring and one 4 KB page, held while stalled
+     - ``a_aw_in_ring``, ``a_aw_4k``, ``a_aw_held``, ``a_w_held``, ``a_last_matches``
+   * - ring writer: outstanding bound, one outcome per response
+     - ``a_outstanding_bound``, ``a_out_count``, ``a_one_outcome``, ``a_b_expected``
 
 Mutants
 -------

@@ -1,11 +1,14 @@
-# Formal proofs, run by SymbiYosys outside CI. Each target fails unless its proof passes.
+# Formal proofs. make formal runs every proof in turn and fails unless each one passes.
 include formal/dump_queue/dump_queue.mk
 include formal/rings/rings.mk
 include formal/equiv/equiv.mk
 
+FORMAL_PROOFS := formal-context formal-dump-queue formal-sched formal-rings formal-equiv
+
 .PHONY: formal formal-context formal-sched
 
-formal: formal-dump-queue formal-context formal-sched formal-rings formal-equiv
+formal:
+	@formal/run_all.sh $(BUILD)/formal/logs $(FORMAL_PROOFS)
 
 formal-context:
 	@$(MAKE) --no-print-directory -f formal/context/Makefile OUT=$(BUILD)/formal/context
