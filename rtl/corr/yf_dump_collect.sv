@@ -161,6 +161,18 @@ module yf_dump_collect
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_lane_valid[lane] && !o_lane_ready[lane] |=> i_lane_valid[lane]);
   end
+
+  // QUEUE ACCOUNTING
+  a_count_step :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    1'b1 |=> o_count == $past(o_count) + COUNT_W'($past(push)) - COUNT_W'($past(pop)));
+
+  a_high_water_follows :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 1'b1 |=> o_high_water >= $past(o_count));
+
+  a_no_idle_refusal :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    |i_lane_valid && 32'(o_count) != DEPTH |-> |o_lane_ready);
 `endif
 
   a_one_ready :
