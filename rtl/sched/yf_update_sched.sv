@@ -792,6 +792,23 @@ module yf_update_sched
 
   a_open_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) in_merge |-> open_count_r[in_channel] != '0);
+
+  // FILTER PATH ACCOUNTING
+  // Every loop result taken is in the input register, waits for the engine
+  // or sits in the output or skid register until the composer takes it.
+  int unsigned filter_inside_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      filter_inside_r <= 0;
+    end else begin
+      filter_inside_r <= filter_inside_r + 32'(lres_fire) - 32'(o_upd_valid && i_upd_ready);
+    end
+  end
+
+  a_filter_inside :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    filter_inside_r == 32'(in_valid_r) + 32'(wait_count) + 32'(upd_valid_r) + 32'(skid_valid_r));
 `endif
 `endif
 
