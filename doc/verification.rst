@@ -60,7 +60,7 @@ not read concurrent assertions, so the proofs read copies of the RTL with them r
        accepted item is transferred exactly once in its channel's arrival order or merged into
        the item accepted before it, and a transfer carries every flag merged into it
      - 2 channels, queues of 2
-     - bounded, depth 16, and a cover of the longest wait
+     - bounded, depth 12, and a cover of the longest wait
    * - ``formal-sched``
      - on the filter path every result reaches the engine and the composer port exactly once, in
        order, with its own loop and filter results
@@ -88,11 +88,13 @@ Bounded depths
 The scheduler and ring proofs stay bounded. We give each depth with the behaviour it is known to
 reach, and no more:
 
-* Service bound, depth 16. With 2 channels and destinations that take an item every 3 cycles the
-  bound is 6 cycles. The cover task reaches the longest wait found, 5 cycles behind a transfer of
-  the other channel, at step 7, and no wait of 6 cycles is reached within 16 steps. The depth is
-  therefore more than twice the step of the longest wait, but it is not shown to be the
-  reachability diameter.
+* Service bound, depth 12. With 2 channels and destinations that take an item every 3 cycles the
+  bound is 6 cycles. A cover reaches the longest wait found, 5 cycles behind a transfer of the
+  other channel, at step 7, and no wait of 6 cycles was reached within 16 steps. Depth 12 lets a
+  wait that breaks the bound (7 cycles) show for an item queued up to step 4, and the longest
+  wait starts at step 2. It is not shown to be the reachability diameter. At the earlier depth of
+  16 the engine's 13th, 14th and 15th frames took 100 s, 240 s and 340 s, and the run was stopped
+  in the 16th after 17 minutes, so that depth does not fit in CI.
 * Filter path, depth 14. The harness tags each loop result and assumes that tags do not wrap, so
   this proof cannot be made inductive as written. Its covers reach a full waiting FIFO (the 2 engine
   threads and the 2-entry filter queue) with a scalar result taken at the same time, a change of
@@ -131,6 +133,8 @@ follows. Properties without a twin are listed in ``doc/known_issues.rst``.
        ``a_loop_kind``, ``a_epoch_kind``
    * - scheduler: each transfer is the oldest open item with its merged flags
      - ``a_transfer_oldest``, ``a_open_bound``
+   * - filter path: every result taken is inside until the composer takes it
+     - ``a_filter_inside``, ``a_wait_covers_queue``, ``a_kf_res_channel``, ``a_order`` (``yf_fifo``)
    * - ring writer: ``RING_WR`` aligned, inside the ring, one record a step
      - ``a_wr_in_ring``, ``a_wr_one_record``
    * - ring writer: bursts inside the ring and one 4 KB page, held while stalled

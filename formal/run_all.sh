@@ -6,9 +6,10 @@ set -uo pipefail
 out=$1
 shift
 mkdir -p "$out"
+limit=${FORMAL_TIMEOUT:-1200}  # seconds a target may take before it fails
 
 status=0
-for tool in yosys sby yosys-smtbmc yosys-abc yices-smt2 eqy python3; do
+for tool in yosys sby yosys-smtbmc yosys-abc yices-smt2 eqy python3 timeout; do
   if ! command -v "$tool" > /dev/null; then
     echo "formal: FAIL missing tool $tool"
     status=1
@@ -21,7 +22,7 @@ total_wall=0
 total_cpu=0
 for target in "$@"; do
   log=$out/$target.log
-  { time make --no-print-directory "$target" > "$log" 2>&1; } 2> "$out/$target.time"
+  { time timeout -k 10 "$limit" make --no-print-directory "$target" > "$log" 2>&1; } 2> "$out/$target.time"
   rc=$?
   read -r wall user system < "$out/$target.time"
   cpu=$(awk -v u="$user" -v s="$system" 'BEGIN { printf "%.0f", u + s }')
@@ -30,6 +31,9 @@ for target in "$@"; do
   total_cpu=$((total_cpu + cpu))
   if [ $rc = 0 ]; then
     result=PASS
+  elif [ $rc = 124 ] || [ $rc = 137 ]; then
+    result="FAIL time-out after $limit s"
+    status=1
   else
     result=FAIL
     status=1

@@ -8,8 +8,8 @@ filter_cover filter_top
 bmc: mode bmc
 bound_cover: mode cover
 filter_cover: mode cover
-bound: depth 16
-bound_cover: depth 16
+bound: depth 12
+bound_cover: depth 12
 filter_top: depth 14
 
 [engines]
