@@ -338,6 +338,13 @@ module yf_host_rec_wr
   a_bid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_m_bvalid |-> i_m_bid == '0);
 
+  a_aw_fixed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_m_awvalid |-> o_m_awid == '0 && o_m_awsize == AXI_SIZE_16 && o_m_awburst == AXI_BURST_INCR);
+
+  a_b_always_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_m_bready);
+
   // RING POINTERS
   // An AW still offered belongs to the newest table entry. Unless that entry
   // went stale, base_r and mask_r still hold the values it was issued with.
