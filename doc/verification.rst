@@ -70,7 +70,7 @@ not read concurrent assertions, so the proofs read copies of the RTL with them r
      - ring pointers stay aligned, inside the ring and behind ``RING_RD``, bursts stay inside one
        4 KB page, every record is written once or counted once
      - rings of 64 B to 16 MB
-     - bounded, depth 16
+     - bounded, depth 11, and a cover of a wrap
    * - ``formal-equiv``
      - mutants m012 and m014 change nothing observable from reset
      - timebase, context store at 8 channels
@@ -99,9 +99,11 @@ reach, and no more:
   this proof cannot be made inductive as written. Its covers reach a full waiting FIFO (the 2 engine
   threads and the 2-entry filter queue) with a scalar result taken at the same time, a change of
   path in both directions and a Kalman result after a reset that followed traffic.
-* Ring pointers, depth 16, in three tasks of ring sizes 64 B to 128 B, 256 B to 512 B and 4 KB to
-  16 MB. The harness has no cover, so it is not shown that the depth reaches a wrap of
-  ``RING_WR`` or a full 8-entry outstanding table.
+* Ring pointers, depth 11, in three tasks of ring sizes 64 B to 128 B, 256 B to 512 B and 4 KB to
+  16 MB. In the smallest rings a cover reaches a 32-byte record that takes ``RING_WR`` back to the
+  start at step 9, and the depth checks the cycle after it. The larger rings do not wrap within
+  the depth, and a full 8-entry outstanding table was not reached within 16 steps. At the
+  earlier depth of 16 the three tasks took 11, 4 and more than 5 minutes of engine time.
 
 An ``abc pdr`` run of the service-bound task proved one property and had 103 open at frame 8
 after about 2 minutes, and was stopped.

@@ -355,6 +355,14 @@ module yf_rings_formal
       end
     end
 
+    // REACHABILITY OF THIS RING
+    // A record that takes RING_WR back to the start of the ring.
+    always_comb begin
+      if (check && k == 4) begin
+        cover (exp_advance[k] && wr_s[k] != '0 && ((wr_s[k] + BYTES) & mask_s[k]) == '0);
+      end
+    end
+
   end
 
   // SHARED STATE
