@@ -33,10 +33,11 @@ and their failures are reported on a separate line.
 Formal proofs
 -------------
 
-``make formal`` runs every proof in turn (``formal/run_all.sh``) and prints one line a proof
-target with its result, wall time and CPU time, then the total. It fails when a tool is missing or
+``make formal`` runs every proof target in turn (``formal/run_all.sh``) and prints a line for each
+with its result, wall time and CPU time, and then the total. It fails when a tool is missing or
 when any task ends other than PASS, which includes an induction that does not close (UNKNOWN), a
-time-out and a missing status file. Each proof also has its own target. The proof front end does
+missing status file and a target that runs past ``FORMAL_TIMEOUT`` (1,200 s). Each proof also has
+its own target. The proof front end does
 not read concurrent assertions, so the proofs read copies of the RTL with them removed
 (``formal/strip_sva.py``).
 
@@ -140,9 +141,11 @@ follows. Properties without a twin are listed in ``doc/known_issues.rst``.
    * - ring writer: ``RING_WR`` aligned, inside the ring, one record a step
      - ``a_wr_in_ring``, ``a_wr_one_record``
    * - ring writer: bursts inside the ring and one 4 KB page, held while stalled
-     - ``a_aw_in_ring``, ``a_aw_4k``, ``a_aw_held``, ``a_w_held``, ``a_last_matches``
+     - ``a_aw_in_ring``, ``a_aw_4k``, ``a_aw_held``, ``a_w_held``, ``a_last_matches``,
+       ``a_aw_fixed``
    * - ring writer: outstanding bound, one outcome per response
-     - ``a_outstanding_bound``, ``a_out_count``, ``a_one_outcome``, ``a_b_expected``
+     - ``a_outstanding_bound``, ``a_out_count``, ``a_one_outcome``, ``a_b_expected``,
+       ``a_b_always_ready``
 
 Mutants
 -------
