@@ -104,7 +104,8 @@ reach, and no more:
   16 MB. In the smallest rings a cover reaches a 32-byte record that takes ``RING_WR`` back to the
   start at step 9, and the depth checks the cycle after it. The larger rings do not wrap within
   the depth, and a full 8-entry outstanding table was not reached within 16 steps. At the
-  earlier depth of 16 the three tasks took 11, 4 and more than 5 minutes of engine time.
+  earlier depth of 16 the three tasks took 28 minutes of wall time and 15 of CPU time
+  (``make formal-rings`` on the shared machine).
 
 An ``abc pdr`` run of the service-bound task proved one property and had 103 open at frame 8
 after about 2 minutes, and was stopped.
