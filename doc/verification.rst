@@ -83,6 +83,31 @@ in its lane register carry consecutive indices and a valid epoch chain between t
 pushed counts. They read the FIFO's registers by hierarchical name, so a rename in ``yf_fifo``
 breaks the proof's build and fails the target.
 
+``make formal`` on ffac576 passed in 861 s of wall time and 620 s of CPU time on the shared
+8-core machine while other jobs ran. The targets took:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Wall (s)
+     - CPU (s)
+   * - ``formal-context``
+     - 11
+     - 6
+   * - ``formal-dump-queue``
+     - 17
+     - 9
+   * - ``formal-sched``
+     - 125
+     - 79
+   * - ``formal-rings``
+     - 305
+     - 188
+   * - ``formal-equiv``
+     - 403
+     - 338
+
 Bounded depths
 ~~~~~~~~~~~~~~
 
