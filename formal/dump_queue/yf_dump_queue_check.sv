@@ -224,8 +224,8 @@ module yf_dump_queue_check
   assign tail = u_dut.u_queue.wr_addr_r;
 
   always_comb begin
-    small_seq_t  chain_seq;
-    logic [3:0]  chain_index;
+    small_seq_t chain_seq;
+    logic [3:0] chain_index;
     small_dump_t entry;
 
     chain_seq   = last_out_r;
@@ -240,7 +240,7 @@ module yf_dump_queue_check
 
       // queue words, head first
       for (int unsigned j = 0; j < DEPTH; j++) begin
-        entry = u_dut.u_queue.g_flops.mem_r[ADDR_W'(head + ADDR_W'(j))];
+        entry = u_dut.u_queue.g_flops.mem_r[ADDR_W'(head+ADDR_W'(j))];
         if (j < 32'(count)) begin
           assert (content_ok(entry));
           if (is_watched(entry, watch_r)) begin
