@@ -735,10 +735,10 @@ module yf_update_sched
   // ITEM ACCOUNTING
   // Each channel's accepted items that are neither transferred nor merged, oldest first, with
   // the flags merged into them. A transfer must be the oldest open item of its channel.
-  logic        [1:0] open_count_r [NUM_CHANNELS];
-  seq_t        [1:0] open_seq_r   [NUM_CHANNELS];
-  dump_flags_t [1:0] open_flags_r [NUM_CHANNELS];
-  logic        [1:0] open_mark_r  [NUM_CHANNELS];
+  logic        [1:0] open_count_r[NUM_CHANNELS];
+  seq_t        [1:0] open_seq_r  [NUM_CHANNELS];
+  dump_flags_t [1:0] open_flags_r[NUM_CHANNELS];
+  logic        [1:0] open_mark_r [NUM_CHANNELS];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -764,8 +764,8 @@ module yf_update_sched
         end
         if (in_fire && int'(in_channel) == c) begin
           if (in_merge) begin
-            flags[1'(count - 1'b1)] = flags[1'(count - 1'b1)] | i_item.dflags;
-            marks[1'(count - 1'b1)] = 1'b1;
+            flags[1'(count-1'b1)] = flags[1'(count-1'b1)] | i_item.dflags;
+            marks[1'(count-1'b1)] = 1'b1;
           end else begin
             seqs[1'(count)]  = i_item.seq;
             flags[1'(count)] = i_item.dflags;
