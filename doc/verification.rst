@@ -90,7 +90,7 @@ not read concurrent assertions, so the proofs read copies of the RTL with them r
        accepted item is transferred exactly once in its channel's arrival order or merged into
        the item accepted before it, and a transfer carries every flag merged into it
      - 2 channels, queues of 2
-     - bounded, depth 12, and a cover of the longest wait
+     - bounded, depth 16, and a cover of the longest wait
    * - ``formal-sched``
      - on the filter path every result reaches the engine and the composer port exactly once, in
        order, with its own loop and filter results
@@ -100,7 +100,7 @@ not read concurrent assertions, so the proofs read copies of the RTL with them r
      - ring pointers stay aligned, inside the ring and behind ``RING_RD``, bursts stay inside one
        4 KB page, every record is written once or counted once
      - rings of 64 B to 16 MB
-     - bounded, depth 11, and a cover of a wrap
+     - bounded, depth 16, and a cover of a wrap
    * - ``formal-equiv``
      - mutants m012 and m014 change nothing observable from reset
      - timebase, context store at 8 channels
@@ -143,23 +143,23 @@ Bounded depths
 The scheduler and ring proofs stay bounded. We give each depth with the behaviour it is known to
 reach, and no more:
 
-* Service bound, depth 12. With 2 channels and destinations that take an item every 3 cycles the
+* Service bound, depth 16. With 2 channels and destinations that take an item every 3 cycles the
   bound is 6 cycles. A cover reaches the longest wait found, 5 cycles behind a transfer of the
-  other channel, at step 7, and no wait of 6 cycles was reached within 16 steps. Depth 12 lets a
-  wait that breaks the bound (7 cycles) show for an item queued up to step 4, and the longest
-  wait starts at step 2. It is not shown to be the reachability diameter. At the earlier depth of
-  16 the engine's 13th, 14th and 15th frames took 100 s, 240 s and 340 s, and the run was stopped
-  in the 16th after 17 minutes, so that depth does not fit in CI.
+  other channel, at step 7, and no wait of 6 cycles was reached within 16 steps. Depth 16 lets a
+  wait that breaks the bound (7 cycles) show for an item queued up to step 8, and the longest
+  wait starts at step 2. It is not shown to be the reachability diameter. On the shared machine
+  the engine's 13th, 14th and 15th frames took 100 s, 240 s and 340 s, so this task is the
+  longest proof.
 * Filter path, depth 14. The harness tags each loop result and assumes that tags do not wrap, so
   this proof cannot be made inductive as written. Its covers reach a full waiting FIFO (the 2 engine
   threads and the 2-entry filter queue) with a scalar result taken at the same time, a change of
   path in both directions and a Kalman result after a reset that followed traffic.
-* Ring pointers, depth 11, in three tasks of ring sizes 64 B to 128 B, 256 B to 512 B and 4 KB to
+* Ring pointers, depth 16, in three tasks of ring sizes 64 B to 128 B, 256 B to 512 B and 4 KB to
   16 MB. In the smallest rings a cover reaches a 32-byte record that takes ``RING_WR`` back to the
-  start at step 9, and the depth checks the cycle after it. The larger rings do not wrap within
-  the depth, and a full 8-entry outstanding table was not reached within 16 steps. At the
-  earlier depth of 16 the three tasks took 28 minutes of wall time and 15 of CPU time
-  (``make formal-rings`` on the shared machine).
+  start at step 9, and the depth checks seven cycles after it. The larger rings do not wrap within
+  the depth, and a full 8-entry outstanding table was not reached within 16 steps. The three
+  tasks took 28 minutes of wall time and 15 of CPU time (``make formal-rings`` on the shared
+  machine).
 
 An ``abc pdr`` run of the service-bound task proved one property and had 103 open at frame 8
 after about 2 minutes, and was stopped.

@@ -6,7 +6,7 @@ set -uo pipefail
 out=$1
 shift
 mkdir -p "$out"
-limit=${FORMAL_TIMEOUT:-1200}  # seconds a target may take before it fails
+limit=${FORMAL_TIMEOUT:-3600}  # seconds a target may take before it fails
 
 status=0
 for tool in yosys sby yosys-smtbmc yosys-abc yices-smt2 eqy python3 timeout; do

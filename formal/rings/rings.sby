@@ -8,13 +8,13 @@ prove_full
 
 [options]
 bound_tiny: mode bmc
-bound_tiny: depth 11
+bound_tiny: depth 16
 cover_tiny: mode cover
 cover_tiny: depth 11
 bound: mode bmc
-bound: depth 11
+bound: depth 16
 bound_full: mode bmc
-bound_full: depth 11
+bound_full: depth 16
 prove: mode prove
 prove_full: mode prove
 

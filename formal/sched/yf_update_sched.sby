@@ -8,7 +8,7 @@ filter_cover filter_top
 bmc: mode bmc
 bound_cover: mode cover
 filter_cover: mode cover
-bound: depth 12
+bound: depth 16
 bound_cover: depth 12
 filter_top: depth 14
 
