@@ -383,6 +383,13 @@ top_errors_handover_ARGS      := -GNUM_LANES=2 +seed=63 +watchdog=8000000
 top_errors_handover_GEN       := $(TB_TOP_CASES) errors_handover --ms 2.6
 top_errors_handover_VERILATOR := $(TB_TOP_VERILATOR)
 
+TESTS                          += top_errors_nonfinite
+top_errors_nonfinite_TOP       := tb_top
+top_errors_nonfinite_FILES     := $(TB_TOP_FILES)
+top_errors_nonfinite_ARGS      := -GNUM_LANES=2 +seed=64 +watchdog=8000000
+top_errors_nonfinite_GEN       := $(TB_TOP_CASES) errors_nonfinite --ms 2.5
+top_errors_nonfinite_VERILATOR := $(TB_TOP_VERILATOR)
+
 # Reset under traffic. The first run is cut by a reset in a record burst, a command read, an
 # acquisition search or a Kalman update, and the second runs from that reset, with a register
 # write and a stream beat in its first cycle, against the model's run from reset.

@@ -55,6 +55,7 @@ REJ_ACQ_BUSY = 0x0D
 REJ_INCOMPLETE = 0x0E
 REJ_SHORT_CODE = 0x0F
 REJ_MODE = 0x10
+REJ_NONFINITE = 0x11
 
 # units behind AIDING, HANDOVER and LATCH that the RTL has; the others answer NOT_BUILT
 ALL_UNITS = frozenset({"aiding", "handover", "latch"})
@@ -114,6 +115,7 @@ REG_HO_REJECT_TARGET = 0x4040
 REG_CTX_REJECT_INCOMPLETE = 0x9014
 REG_CTX_REJECT_SHORT_CODE = 0x9018
 REG_CTX_REJECT_MODE = 0x901C
+REG_CTX_REJECT_NONFINITE = 0x9020
 REG_CTRL = 0x0008
 REG_PPS_CTRL = 0x1010
 REG_PPS_CMP_LO = 0x1014
@@ -140,6 +142,7 @@ PARAM_WORDS = {0: 0x0D, 1: 0x05, 2: 0x10, 3: 0x0C, 4: 0x16}  # listed words per 
 # words a COMMIT needs written in the bank it activates, per unit, and the filter's in Kalman mode
 REQUIRED_WORDS = {0: 0x0D, 1: 0x05, 2: 0x10, 3: 0x09}
 KALMAN_WORDS = 0x16
+FLOAT_WORDS = range(0x04, 0x16)  # binary32 filter words that must be finite
 SHORT_CODE = 8  # shortest code that a flip switches from or to
 SHORT_MEMORY_FLIP = 22  # shortest code that flips to a memory code
 
@@ -321,7 +324,8 @@ class Block:
         self.reload_loop = [False] * self.channels
         self.reload_filter = [False] * self.channels
         self.written = [[set(), set()] for _ in range(self.channels)]  # (unit, word) per bank
-        self.reject_counts = {REJ_INCOMPLETE: 0, REJ_SHORT_CODE: 0, REJ_MODE: 0}
+        self.reject_counts = {REJ_INCOMPLETE: 0, REJ_SHORT_CODE: 0, REJ_MODE: 0,
+                              REJ_NONFINITE: 0}
         self.ho_rejects = {REJ_RANGE: 0, REJ_HO_SOURCE: 0, REJ_HO_TARGET: 0}
         self.records = []
         self.trace = []  # (channel, item, result, composed) of every update item
@@ -537,6 +541,9 @@ class Block:
 
     def _bank_check(self, channel, flags):
         """Reject reason of the context store's bank checks for a COMMIT with enable set, or 0."""
+        return self._bank_rules(channel, flags) or self._nonfinite(channel, self.gen[channel] ^ 1)
+
+    def _bank_rules(self, channel, flags):
         active = self.gen[channel]
         bank = active ^ 1
         reason = self._incomplete_or_mode(channel, bank)
@@ -575,6 +582,15 @@ class Block:
         aided = self._bank_field(channel, bank, 3, 0x00) & 1
         if data and periods == 1 and (blocks > 1 or not costas) or kalman and not aided:
             return REJ_MODE
+        return 0
+
+    def _nonfinite(self, channel, bank):
+        """NONFINITE of a bank in Kalman mode with an infinity or a NaN in a filter word, or 0."""
+        if not self._bank_field(channel, bank, 4, 0x00) & 1:
+            return 0
+        for word in FLOAT_WORDS:
+            if self._bank_field(channel, bank, 4, word) >> 23 & 0xFF == 0xFF:
+                return REJ_NONFINITE
         return 0
 
     def _commit(self, index, words, channel, argument, window):
@@ -627,7 +643,8 @@ class Block:
         target_code = self._bank_field(target, target_bank, 0, 0x00)
         target_l5, target_memory = target_code >> 22 & 1, target_code >> 20 & 1
         if self.running[target] or self.busy[target] or not target_l5 or target_memory \
-                or self._incomplete_or_mode(target, target_bank):
+                or self._incomplete_or_mode(target, target_bank) \
+                or self._nonfinite(target, target_bank):
             self.ho_rejects[REJ_HO_TARGET] += 1
             return self._reject(index, words, REJ_HO_TARGET, window)
         self.busy[target] = True
@@ -744,7 +761,8 @@ class Block:
                         REG_HO_REJECT_TARGET: self.ho_rejects[REJ_HO_TARGET]})
         out.update({REG_CTX_REJECT_INCOMPLETE: self.reject_counts[REJ_INCOMPLETE],
                     REG_CTX_REJECT_SHORT_CODE: self.reject_counts[REJ_SHORT_CODE],
-                    REG_CTX_REJECT_MODE: self.reject_counts[REJ_MODE]})
+                    REG_CTX_REJECT_MODE: self.reject_counts[REJ_MODE],
+                    REG_CTX_REJECT_NONFINITE: self.reject_counts[REJ_NONFINITE]})
         if "latch" in self.units:
             out.update({REG_LATCH_COUNT: self.latch_count, REG_LATCH_OVERRUN: 0})
         return out

@@ -192,6 +192,97 @@ def errors_commit(windows):
     return plan
 
 
+# NON-FINITE FILTER WORDS
+# Binary32 patterns with an exponent of all ones, and the filter words they go into.
+REJ_NONFINITE = 0x11
+PLUS_INFINITY = 0x7F800000
+MINUS_INFINITY = 0xFF800000
+QUIET_NAN = 0x7FC00000
+SIGNED_NAN = 0xFF800001  # signalling, sign set
+FILTER_TS = 0x04
+FILTER_GATE = 0x0D
+FILTER_E_OFFSET = 0x0E
+FILTER_L_OFFSET = 0x0F
+FILTER_P0_RATE = 0x15
+
+
+def nonfinite_bank(number, word, value, **options):
+    channel = scenarios.kalman_channel(number, present=False, **options)
+    channel.filter[word] = value
+    return channel
+
+
+def errors_nonfinite(windows, rejects=True):
+    """COMMIT rejects for infinite and NaN filter words beside a scalar channel and a Kalman
+    channel that track. Channels 2 to 5 are refused for +inf in E_OFFSET, -inf in L_OFFSET and a
+    NaN in each end word of the range. Channel 2 starts once E_OFFSET is rewritten. Channel 6
+    starts in scalar mode with +inf in E_OFFSET, channel 7 fails MODE before NONFINITE, the
+    hand-over to channel 14 is refused for its L5 bank, and the running Kalman channel 1 is
+    refused a reconfiguration with -inf in GATE and tracks on."""
+    base = scenarios.one_channel(windows)
+    tracked = scenarios.kalman_channel(1, prn=7)
+    plan = Plan(windows, base.channels + [tracked])
+    plan.units = block.ALL_UNITS
+    if not rejects:
+        return plan
+    first = MS // 2
+    refused = [nonfinite_bank(2, FILTER_E_OFFSET, PLUS_INFINITY),
+               nonfinite_bank(3, FILTER_L_OFFSET, MINUS_INFINITY),
+               nonfinite_bank(4, FILTER_P0_RATE, QUIET_NAN),
+               nonfinite_bank(5, FILTER_TS, SIGNED_NAN)]
+    scalar = nonfinite_bank(6, FILTER_E_OFFSET, PLUS_INFINITY, kalman=False)
+    mode = nonfinite_bank(7, FILTER_L_OFFSET, QUIET_NAN)
+    mode.composer[0x00] = 0
+    for offset, channel in enumerate(refused + [scalar, mode]):
+        for words in bank_commands(channel):
+            plan.command(first + 100 * offset, words)
+        plan.command(first + 100 * offset + 50, block.commit(channel.number,
+                                                             not_before=first + 2000))
+
+    rewrite = first + 1000
+    finite = scenarios.filter_bank(True)[FILTER_E_OFFSET]
+    plan.command(rewrite, block.cfg_write(2, 4 << 8 | FILTER_E_OFFSET, [finite]))
+    plan.command(rewrite + 50, block.commit(2, not_before=rewrite + 2000))
+
+    reconfigure = MS + 30000
+    target = nonfinite_bank(14, FILTER_E_OFFSET, PLUS_INFINITY, prn=1, band=1)
+    for words in bank_commands(target):
+        plan.command(reconfigure - 2000, words)
+    plan.command(reconfigure - 1000, block.handover(0, 14, 0, 0))
+
+    tracked_bank = dict(tracked.filter)
+    tracked.filter[FILTER_GATE] = MINUS_INFINITY
+    for words in bank_commands(tracked):
+        plan.command(reconfigure, words)
+    tracked.filter = tracked_bank
+    plan.command(reconfigure + 100, block.commit(1, not_before=reconfigure + 2000))
+
+    plan.check_registers = True
+    plan.checks = [check_rejects([(2, REJ_NONFINITE), (3, REJ_NONFINITE), (4, REJ_NONFINITE),
+                                  (5, REJ_NONFINITE), (7, REJ_MODE), (0, REJ_HO_TARGET),
+                                  (1, REJ_NONFINITE)]),
+                   check_nonfinite]
+    return plan
+
+
+def check_nonfinite(plan, model):
+    started = sorted(record.channel for record in model.records
+                     if record.record_class == records.CLASS_EVENT
+                     and record.words[0] >> 16 & 0xFF == block.EV_START_DONE)
+    tracking = sorted({record.channel for record in model.records
+                       if record.record_class == records.CLASS_TRACKING})
+    print(f"  started {started}, tracking records of {tracking}, "
+          f"CTX_REJECT_NONFINITE {model.reject_counts[REJ_NONFINITE]}")
+    require(started == [0, 1, 2, 6] and tracking == [0, 1, 2, 6],
+            "channels 0 and 1 run, 2 starts after its rewrite and 6 in scalar mode")
+    require(model.reject_counts[REJ_NONFINITE] == 5, "five NONFINITE rejects counted")
+    require(not any(scenarios.kalman_record(words) for words in scenarios.tracking_words(model, 6)),
+            "channel 6 runs in scalar mode")
+    reference = errors_nonfinite(plan.windows, rejects=False).model()
+    for number in (0, 1):
+        scenarios.check_same_channel(reference, model, number)
+
+
 ACQ_CTRL = 0x014
 EV_ACQ_ABORTED = 0x0B
 REJ_HO_SOURCE = 0x0A
@@ -523,6 +614,7 @@ def check_acq_variants(plan, model):
 SCENARIOS = {"data_search": data_search, "notch_l5": notch_l5,
              "mark_missed": mark_missed,
              "errors_param": errors_param, "errors_commit": errors_commit,
+             "errors_nonfinite": errors_nonfinite,
              "errors_acq": errors_acq, "errors_handover": errors_handover, "nop_train": nop_train, "acq_search": acq_search,
              "kalman_one": kalman_one, "kalman_keep": kalman_keep,
              "kalman_late": kalman_late,
