@@ -122,6 +122,17 @@ top_kalman_isolation_ARGS      := -GNUM_LANES=2 +seed=13 +watchdog=14000000
 top_kalman_isolation_GEN       := $(TB_TOP_GEN) kalman_isolation --ms 7.5
 top_kalman_isolation_VERILATOR := $(TB_TOP_VERILATOR)
 
+# Channel 0 flips into Kalman mode and back out with a second-order DLL behind a code bias,
+# channel 8 starts in Kalman mode on a ramp, both aided, with a latch every 0.25 ms. The generator
+# checks each step of the code word against the carrier word's code share and the loop code
+# term in the model.
+TESTS                            += top_kalman_code_rate
+top_kalman_code_rate_TOP         := tb_top
+top_kalman_code_rate_FILES       := $(TB_TOP_FILES)
+top_kalman_code_rate_ARGS        := -GNUM_LANES=2 +seed=17 +watchdog=10000000
+top_kalman_code_rate_GEN         := $(PYTHON) dv/tests/cases/top_code_rate.py --num-lanes 2 --out $$TEST_DIR --test kalman_code_rate --ms 5.2
+top_kalman_code_rate_VERILATOR   := $(TB_TOP_VERILATOR)
+
 TESTS                      += top_kalman_mixed
 top_kalman_mixed_TOP       := tb_top
 top_kalman_mixed_FILES     := $(TB_TOP_FILES)

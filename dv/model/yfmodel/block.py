@@ -790,14 +790,15 @@ class Block:
             self._record(records.CLASS_RAW_DUMP, channel, records.raw_dump(channel, dump), epoch)
         item = self.integ.dump(channel, dump)
         result = None
+        bank = self.filter_banks[channel][item.gen]
         if item.kind == 1:
-            result = self.loop.update(item, reload_loop=self.reload_loop[channel])
+            result = self.loop.update(item, reload_loop=self.reload_loop[channel],
+                                      kalman=bool(bank.get(0x00, 0) & 1))
             if result.lock_changed and self.loop_events:
                 argument = result.closure | int(result.pll_lock) << 2 | int(result.fll_lock) << 3
                 self._event(EV_LOCK, channel, argument, epoch,
                             result.cn0 | result.lock_metric << 16, result.freq_err)
         filtered = None
-        bank = self.filter_banks[channel][item.gen]
         if item.kind == 1 and bank.get(0x00, 0) & 1:
             filtered = self._filter_engine().update(item, bank, self.reload_filter[channel])
             if filtered.new_isolation:

@@ -184,6 +184,7 @@ class Composer:
         filter_car = state.filter_car
         if kalman:
             filter_car += signed32(filtered.freq_step)
+            state.loop_code = 0
         elif item.kind == 1:
             if state.kalman:
                 filter_car += (state.loop_car - result.car_corr) * (1 << 16)
@@ -224,8 +225,8 @@ class Composer:
 
         # capture
         if capture:
-            state.base_car = (signed32(item.car_freq) - car_if) * (1 << 16) - doppler_a
-            state.base_code = (signed32(item.code_rate) - code_nom) * (1 << 16) - code_a
+            state.base_car = (signed32(item.car_freq) - car_if) * (1 << 16)
+            state.base_code = (signed32(item.code_rate) - code_nom) * (1 << 16)
             state.residue_car = state.residue_code = 0
 
         # sums, saturation and residue

@@ -119,7 +119,7 @@ class Loop:
     def write_param(self, channel, bank, addr, data):
         self.banks[channel][bank][addr & 0xFF] = data & 0xFFFFFFFF
 
-    def update(self, item, reload_loop=False):
+    def update(self, item, reload_loop=False, kalman=False):
         words = self.banks[item.channel][item.gen]
 
         def word(addr):
@@ -248,8 +248,10 @@ class Loop:
             out = sat(out + kc, 32)
         result.car_corr = (out + 512) >> 10
 
-        # code filter
-        ec = result.code_err if dll_on else 0
+        # code filter, held at zero in Kalman mode
+        ec = result.code_err if dll_on and not kalman else 0
+        if kalman:
+            state.accc = 0
         t1 = mul(ec, word(0x06))
         out = sat(sat(state.accc + (t1 >> 1), 32) + mul(ec, word(0x07)), 32)
         state.accc = sat(state.accc + t1, 32)
