@@ -9,12 +9,14 @@
   localparam int unsigned TRACKING_BEATS = 8;
   localparam int unsigned WINDOW_CYCLES = 8;
 
+  // Nothing below runs while the monitor is off, and while it is on a cycle costs a counter and
+  // the handshake tests. Beat cycles go into an array sized once from the span.
   bit load_on;
   longint unsigned load_cycle;
-  longint unsigned beat_cycles[$];
+  int unsigned load_beats;
+  longint unsigned beat_cycles[];
   logic [63:0] load_burst_addr[$];
   int unsigned load_burst_beats[$];
-  int load_burst_ring[$];
   int unsigned done_channel[$];
   longint unsigned done_epoch[$];
   longint unsigned done_cycle[$];
@@ -22,67 +24,74 @@
 
   function automatic void load_defaults();
     load_on = 0;
+    load_cycle = 0;
+    load_beats = 0;
     beat_cycles.delete();
     load_burst_addr.delete();
     load_burst_beats.delete();
-    load_burst_ring.delete();
     done_channel.delete();
     done_epoch.delete();
     done_cycle.delete();
     done_header.delete();
   endfunction
 
+  // The span is the first line of the run's configuration, so it is known here.
   function automatic bit load_config(string key, int unsigned value);
     if (key != "load_monitor") return 0;
     load_on = value != 0;
+    `YF_CHECK(!load_on || windows != 0, "load monitor configured before the span");
+    if (load_on) beat_cycles = new[windows];
     return 1;
   endfunction
 
   function automatic void load_record_done(logic [63:0] addr);
-    logic [63:0] base;
     logic [31:0] words[4];
-    base = addr;
-    for (int i = 0; i < 4; i++) words[i] = memory.read_word(base + 64'(4 * i));
+    for (int i = 0; i < 4; i++) words[i] = memory.read_word(addr + 64'(4 * i));
     done_header.push_back(words[0]);
     done_channel.push_back(words[0][14:8]);
     done_epoch.push_back({words[3], words[2]});
     done_cycle.push_back(load_cycle);
   endfunction
 
-  always @(posedge clk) begin
-    int k;
+  // Responses come back in burst order, so every burst is queued, and only those inside the
+  // tracking ring keep their address.
+  function automatic void load_sample();
     logic [63:0] addr;
     logic [63:0] offset;
     int unsigned beats;
     load_cycle++;
-    if (rst_n === 1'b1 && load_on) begin
-      if (l1_if.tvalid && l1_if.tready) beat_cycles.push_back(load_cycle);
-      if (m_if.awvalid && m_if.awready) begin
-        load_burst_addr.push_back(m_if.awaddr);
-        load_burst_beats.push_back(m_if.awlen + 1);
-        load_burst_ring.push_back(ring_of(m_if.awaddr));
-      end
-      if (m_if.bvalid && m_if.bready && load_burst_addr.size() != 0) begin
-        addr = load_burst_addr.pop_front();
-        beats = load_burst_beats.pop_front();
-        k = load_burst_ring.pop_front();
-        if (k == 0 && m_if.bresp == 2'b00) begin
-          for (int i = 0; i < beats; i++) begin
-            offset = addr + 64'(16 * i) - host.ring_base[0];
-            if (offset % (16 * TRACKING_BEATS) == 16 * (TRACKING_BEATS - 1)) begin
-              load_record_done(addr + 64'(16 * i) - 64'(16 * (TRACKING_BEATS - 1)));
-            end
+    if (l1_if.tvalid && l1_if.tready && load_beats < beat_cycles.size()) begin
+      beat_cycles[load_beats] = load_cycle;
+      load_beats++;
+    end
+    if (m_if.awvalid && m_if.awready) begin
+      offset = m_if.awaddr - host.ring_base[0];
+      load_burst_addr.push_back(offset < (64'd1 << ring_log) ? m_if.awaddr : '1);
+      load_burst_beats.push_back(m_if.awlen + 1);
+    end
+    if (m_if.bvalid && m_if.bready && load_burst_addr.size() != 0) begin
+      addr = load_burst_addr.pop_front();
+      beats = load_burst_beats.pop_front();
+      if (addr != '1 && m_if.bresp == 2'b00) begin
+        for (int i = 0; i < beats; i++) begin
+          offset = addr + 64'(16 * i) - host.ring_base[0];
+          if (offset % (16 * TRACKING_BEATS) == 16 * (TRACKING_BEATS - 1)) begin
+            load_record_done(addr + 64'(16 * i) - 64'(16 * (TRACKING_BEATS - 1)));
           end
         end
       end
     end
+  endfunction
+
+  always @(posedge clk) begin
+    if (load_on && rst_n === 1'b1) load_sample();
   end
 
   // cycle at which the stream beat of a sample was accepted, past the stream's end by the
   // window spacing
   function automatic longint unsigned beat_cycle(longint unsigned sample);
-    if (sample < beat_cycles.size()) return beat_cycles[sample];
-    return beat_cycles[$] + WINDOW_CYCLES * (sample - (beat_cycles.size() - 1));
+    if (sample < load_beats) return beat_cycles[sample];
+    return beat_cycles[load_beats - 1] + WINDOW_CYCLES * (sample - (load_beats - 1));
   endfunction
 
   task automatic load_checks();
@@ -113,8 +122,8 @@
     worst_share = 0.0;
     worst_channel = -1;
     worst_epoch = 0;
-    `YF_CHECK(beat_cycles.size() == windows, $sformatf("%0d L1 beats accepted, %0d played",
-                                                      beat_cycles.size(), windows));
+    `YF_CHECK(load_beats == windows, $sformatf("%0d L1 beats accepted, %0d played", load_beats,
+                                              windows));
 
     // every record against its own dump and the channel's next dump
     foreach (done_channel[i]) begin
@@ -182,6 +191,8 @@
     `YF_CHECK_EQ(data, 0, "scheduler MERGED");
     host.read_reg(16'h6008, data);
     $display("load: scheduler MAX_LATENCY %0d cycles", data);
+    $display("load: first L1 beat %0d cycles after reset, last %0d", beat_cycles[0],
+             beat_cycles[load_beats - 1]);
     host.read_reg(16'h4010, data);
     $display("load: dump queue high water %0d", data[4:0]);
     $display("load: %0d tracking records of %0d channels, worst latency %0d cycles (channel %0d, epoch %0d), %.4f of its code period",

@@ -310,20 +310,20 @@ top_credits_GEN       := $(TB_TOP_RECORDS) credits --ms 2.5
 top_credits_VERILATOR := $(TB_TOP_VERILATOR)
 
 # FULL LOAD
-# Every channel of the default build in Kalman mode and aided, on L1 C/A, E1 from code memory and
-# L5, with two searches, a latch, a PPS latch and 30% of write responses stalled. The testbench
-# times every tracking record against its channel's next dump, and top_full_load_long is the
-# same test over a longer span, outside the CI list.
+# Every channel of the default build in Kalman mode and aided at 1 ms, on L1 C/A, a BOC(1,1) code
+# from code memory and L5, with searches back to back, a latch, a PPS latch and 30% of write
+# responses stalled. The testbench times every tracking record against its channel's next dump.
+# The 2.3 ms span holds two epochs of all 128 channels and the records of the second.
 TB_TOP_FULL := $(PYTHON) dv/tests/cases/top_full_load.py --num-lanes 16 --out $$TEST_DIR --test
 
 TESTS                    += top_full_load
 top_full_load_TOP        := tb_top
 top_full_load_FILES      := $(TB_TOP_FILES)
-top_full_load_ARGS       := -GNUM_LANES=16 +seed=51 +b_stall=30 +watchdog=6000000
-top_full_load_GEN        := $(TB_TOP_FULL) full_load --ms 4.5
+top_full_load_ARGS       := -GNUM_LANES=16 +seed=51 +b_stall=30 +watchdog=4000000
+top_full_load_GEN        := $(TB_TOP_FULL) full_load --ms 2.3
 top_full_load_VERILATOR  := $(TB_TOP_VERILATOR)
 
-# The same test over 9.5 ms, two cycles of the E1 period, outside the CI list:
+# The same test over 9.5 ms (nine epochs), outside the CI list:
 # make test-top_full_load_long.
 LONG_TESTS                    += top_full_load_long
 top_full_load_long_TOP        := tb_top
