@@ -15,7 +15,7 @@ L5_CODES = [(prn, component) for prn in range(1, 5) for component in "IQ"]
 
 # Searches run back to back from the enable of the bands, each posted ACQ_GAP windows after the
 # model's end of the one before, until one is in progress at the last epoch. With 12 bins a
-# search and its gap take 84,592 windows, so the FFT passes of the first follow the first epoch
+# search and its gap take 84,596 windows, so the FFT passes of the first follow the first epoch
 # and those of the second the second epoch, and in a 9.5 ms span the eighth search still runs
 # at the ninth epoch.
 ACQ_PRN = 1  # the satellite of channel 0
@@ -28,7 +28,6 @@ ACQ_GAP = 1000
 PPS_AT = START + MS + 5000
 PPS_PERIOD = 4 * MS
 LATCH_AT = START + 2 * MS + 5000
-
 
 
 def epoch_count(windows):
