@@ -316,12 +316,16 @@ top_credits_VERILATOR := $(TB_TOP_VERILATOR)
 # The 2.3 ms span holds two epochs of all 128 channels and the records of the second.
 TB_TOP_FULL := $(PYTHON) dv/tests/cases/top_full_load.py --num-lanes 16 --out $$TEST_DIR --test
 
+# The 16-lane model's C++ is compiled at -O1. Built from one tree, -O1 took 398 s of CPU time
+# against 968 s at -O2, and the run 364 s against 362 s.
+TB_TOP_FULL_VERILATOR := $(TB_TOP_VERILATOR) -MAKEFLAGS "OPT_FAST=-O1 OPT_GLOBAL=-O2"
+
 TESTS                    += top_full_load
 top_full_load_TOP        := tb_top
 top_full_load_FILES      := $(TB_TOP_FILES)
 top_full_load_ARGS       := -GNUM_LANES=16 +seed=51 +b_stall=30 +watchdog=4000000
 top_full_load_GEN        := $(TB_TOP_FULL) full_load --ms 2.3
-top_full_load_VERILATOR  := $(TB_TOP_VERILATOR)
+top_full_load_VERILATOR  := $(TB_TOP_FULL_VERILATOR)
 
 # The same test over 9.5 ms (nine epochs), outside the CI list:
 # make test-top_full_load_long.
@@ -330,7 +334,7 @@ top_full_load_long_TOP        := tb_top
 top_full_load_long_FILES      := $(TB_TOP_FILES)
 top_full_load_long_ARGS       := -GNUM_LANES=16 +seed=51 +b_stall=30 +watchdog=12000000
 top_full_load_long_GEN        := $(TB_TOP_FULL) full_load --ms 9.5
-top_full_load_long_VERILATOR  := $(TB_TOP_VERILATOR)
+top_full_load_long_VERILATOR  := $(TB_TOP_FULL_VERILATOR)
 $(BUILD)/test/top_full_load_long/%: TEST_TIMEOUT := 3600
 
 # REMAINING TOP-LEVEL CASES
