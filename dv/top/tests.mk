@@ -122,10 +122,10 @@ top_kalman_isolation_ARGS      := -GNUM_LANES=2 +seed=13 +watchdog=14000000
 top_kalman_isolation_GEN       := $(TB_TOP_GEN) kalman_isolation --ms 7.5
 top_kalman_isolation_VERILATOR := $(TB_TOP_VERILATOR)
 
-# Channel 0 flips into Kalman mode and back out with a second-order DLL behind a code bias,
-# channel 8 starts in Kalman mode on a ramp, both aided, with a latch every 0.25 ms. The generator
-# checks each step of the code word against the carrier word's code share and the loop code
-# term in the model.
+# Channel 0 flips into Kalman mode and channel 1 out of it, both with a second-order DLL behind a
+# code bias, and channel 8 starts in Kalman mode on a ramp, all aided, with a latch every 0.25 ms.
+# The generator checks each step of the code word against the carrier word's code share and the
+# loop code term in the model.
 TESTS                            += top_kalman_code_rate
 top_kalman_code_rate_TOP         := tb_top
 top_kalman_code_rate_FILES       := $(TB_TOP_FILES)
@@ -317,7 +317,7 @@ top_credits_VERILATOR := $(TB_TOP_VERILATOR)
 TB_TOP_FULL := $(PYTHON) dv/tests/cases/top_full_load.py --num-lanes 16 --out $$TEST_DIR --test
 
 # The 16-lane model's C++ is compiled at -O1. Built from one tree, -O1 took 398 s of CPU time
-# against 968 s at -O2, and the run 364 s against 362 s.
+# against 968 s at -O2, and the run of top_full_load 364 s against 362 s.
 TB_TOP_FULL_VERILATOR := $(TB_TOP_VERILATOR) -MAKEFLAGS "OPT_FAST=-O1 OPT_GLOBAL=-O2"
 
 TESTS                    += top_full_load
