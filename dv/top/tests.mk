@@ -124,6 +124,17 @@ top_kalman_isolation_ARGS      := -GNUM_LANES=2 +seed=13 +watchdog=14000000
 top_kalman_isolation_GEN       := $(TB_TOP_GEN) kalman_isolation --ms 7.5
 top_kalman_isolation_VERILATOR := $(TB_TOP_VERILATOR)
 
+# Channel 0 flips into Kalman mode and channel 1 out of it, both with a second-order DLL behind a
+# code bias, and channel 8 starts in Kalman mode on a ramp, all aided, with a latch every 0.25 ms.
+# The generator checks each step of the code word against the carrier word's code share and the
+# loop code term in the model.
+TESTS                            += top_kalman_code_rate
+top_kalman_code_rate_TOP         := tb_top
+top_kalman_code_rate_FILES       := $(TB_TOP_FILES)
+top_kalman_code_rate_ARGS        := -GNUM_LANES=2 +seed=17 +watchdog=10000000
+top_kalman_code_rate_GEN         := $(PYTHON) dv/tests/cases/top_code_rate.py --num-lanes 2 --out $$TEST_DIR --test kalman_code_rate --ms 5.2
+top_kalman_code_rate_VERILATOR   := $(TB_TOP_VERILATOR)
+
 TESTS                      += top_kalman_mixed
 top_kalman_mixed_TOP       := tb_top
 top_kalman_mixed_FILES     := $(TB_TOP_FILES)
@@ -301,27 +312,31 @@ top_credits_GEN       := $(TB_TOP_RECORDS) credits --ms 2.5
 top_credits_VERILATOR := $(TB_TOP_VERILATOR)
 
 # FULL LOAD
-# Every channel of the default build in Kalman mode and aided, on L1 C/A, E1 from code memory and
-# L5, with two searches, a latch, a PPS latch and 30% of write responses stalled. The testbench
-# times every tracking record against its channel's next dump, and top_full_load_long is the
-# same test over a longer span, outside the CI list.
+# Every channel of the default build in Kalman mode and aided at 1 ms, on L1 C/A, a BOC(1,1) code
+# from code memory and L5, with searches back to back, a latch, a PPS latch and 30% of write
+# responses stalled. The testbench times every tracking record against its channel's next dump.
+# The 2.3 ms span holds two epochs of all 128 channels and the records of the second.
 TB_TOP_FULL := $(PYTHON) dv/tests/cases/top_full_load.py --num-lanes 16 --out $$TEST_DIR --test
+
+# The 16-lane model's C++ is compiled at -O1. Built from one tree, -O1 took 398 s of CPU time
+# against 968 s at -O2, and the run of top_full_load 364 s against 362 s.
+TB_TOP_FULL_VERILATOR := $(TB_TOP_VERILATOR) -MAKEFLAGS "OPT_FAST=-O1 OPT_GLOBAL=-O2"
 
 TESTS                    += top_full_load
 top_full_load_TOP        := tb_top
 top_full_load_FILES      := $(TB_TOP_FILES)
-top_full_load_ARGS       := -GNUM_LANES=16 +seed=51 +b_stall=30 +watchdog=6000000
-top_full_load_GEN        := $(TB_TOP_FULL) full_load --ms 4.5
-top_full_load_VERILATOR  := $(TB_TOP_VERILATOR)
+top_full_load_ARGS       := -GNUM_LANES=16 +seed=51 +b_stall=30 +watchdog=4000000
+top_full_load_GEN        := $(TB_TOP_FULL) full_load --ms 2.3
+top_full_load_VERILATOR  := $(TB_TOP_FULL_VERILATOR)
 
-# The same test over 9.5 ms, two cycles of the E1 period, outside the CI list:
+# The same test over 9.5 ms (nine epochs), outside the CI list:
 # make test-top_full_load_long.
 LONG_TESTS                    += top_full_load_long
 top_full_load_long_TOP        := tb_top
 top_full_load_long_FILES      := $(TB_TOP_FILES)
 top_full_load_long_ARGS       := -GNUM_LANES=16 +seed=51 +b_stall=30 +watchdog=12000000
 top_full_load_long_GEN        := $(TB_TOP_FULL) full_load --ms 9.5
-top_full_load_long_VERILATOR  := $(TB_TOP_VERILATOR)
+top_full_load_long_VERILATOR  := $(TB_TOP_FULL_VERILATOR)
 $(BUILD)/test/top_full_load_long/%: TEST_TIMEOUT := 3600
 
 # REMAINING TOP-LEVEL CASES
@@ -384,6 +399,13 @@ top_errors_handover_FILES     := $(TB_TOP_FILES)
 top_errors_handover_ARGS      := -GNUM_LANES=2 +seed=63 +watchdog=8000000
 top_errors_handover_GEN       := $(TB_TOP_CASES) errors_handover --ms 2.6
 top_errors_handover_VERILATOR := $(TB_TOP_VERILATOR)
+
+TESTS                          += top_errors_nonfinite
+top_errors_nonfinite_TOP       := tb_top
+top_errors_nonfinite_FILES     := $(TB_TOP_FILES)
+top_errors_nonfinite_ARGS      := -GNUM_LANES=2 +seed=64 +watchdog=8000000
+top_errors_nonfinite_GEN       := $(TB_TOP_CASES) errors_nonfinite --ms 2.5
+top_errors_nonfinite_VERILATOR := $(TB_TOP_VERILATOR)
 
 # Reset under traffic. The first run is cut by a reset in a record burst, a command read, an
 # acquisition search or a Kalman update, and the second runs from that reset, with a register
