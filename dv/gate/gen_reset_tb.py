@@ -2,8 +2,12 @@
 """Writes a testbench that runs a synthesized netlist from unknown register values through reset.
 
 Every input but the clock is held at zero. Reset is asserted for RESET_CYCLES and released, and
-every single-bit output must be known from SETTLE_CYCLES after the release to the end. Wider
-outputs are data words, which need no reset, and their unknown bits are only counted.
+from SETTLE_CYCLES after the release to the end every control output must be known. Control
+outputs are the valid, ready and request strobes, the interrupts and PPS, whatever their width.
+A data output is paired with the valid whose stem is its longest prefix (o_cm_rsp_data with
+o_cm_rsp_valid, o_m_awaddr with o_m_awvalid) and must be known whenever that valid is high. A
+one-bit output with no valid is checked like a control output, and a wider one is a data word
+whose unknown bits are only counted.
 Usage: gen_reset_tb.py NETLIST TOP OUT.sv
 """
 
@@ -14,6 +18,8 @@ from pathlib import Path
 RESET_CYCLES = 16
 SETTLE_CYCLES = 2
 RUN_CYCLES = 64
+CONTROL = re.compile(r"^o_(\w+_)?(\w*valid|\w*ready|req|irq|pps)$")
+AXI_CHANNELS = ("aw", "w", "b", "ar", "r")
 
 
 def ports(netlist, top):
@@ -33,6 +39,26 @@ def ports(netlist, top):
     if not found:
         sys.exit(f"no ports found for {top}")
     return found
+
+
+def qualifier(name, bits, valids):
+    """The valid whose stem is the longest prefix of a data output's name, or None.
+
+    The stem of o_cm_rsp_valid is o_cm_rsp, which must be followed by an underscore or end the
+    name. The stem of an AXI valid such as o_m_awvalid ends in its channel and is followed directly
+    by the field. A one-bit output is not paired with a bare o_valid, because such a module's flags
+    are not fields of its stream.
+    """
+    best = None
+    for valid in valids:
+        stem = valid[:-len("valid")]
+        if stem.endswith("_"):
+            matches = (name + "_").startswith(stem) and not (bits == 1 and stem == "o_")
+        else:
+            matches = stem.endswith(AXI_CHANNELS) and name.startswith(stem)
+        if matches and name != valid and (best is None or len(valid) > len(best)):
+            best = valid
+    return best
 
 
 def testbench(top, port_list):
@@ -58,10 +84,16 @@ def testbench(top, port_list):
         f"    repeat ({RUN_CYCLES}) begin",
         "      @(negedge i_clk);",
     ]
+    valids = [name for _, name in outputs if CONTROL.match(name) and name.endswith("valid")]
     for bits, name in outputs:
-        if bits == 1:
+        pair = qualifier(name, bits, valids)
+        if CONTROL.match(name) or (bits == 1 and pair is None):
             lines += [f"      if ($isunknown({name})) begin",
                       f"        $display(\"unknown control output {name} at %0t\", $time);",
+                      "        errors++;", "      end"]
+        elif pair is not None:
+            lines += [f"      if ((|{pair}) === 1'b1 && $isunknown({name})) begin",
+                      f"        $display(\"unknown {name} with {pair} high at %0t\", $time);",
                       "        errors++;", "      end"]
         else:
             lines.append(f"      if ($isunknown({name})) data_unknown++;")
