@@ -18,6 +18,11 @@ time: the two parameter banks, the pending update, the pending commit, the two c
 and the dump buffer. The pipeline samples them at fixed stages, which sets the timing in the table
 further down.
 
+The parameter banks (``prm_r``, 6,656 bits a lane) stay in flip-flops, an exception to the rule
+that arrays over 4,096 bits go into macros. Every cycle reads the active bank of one slot and the
+inactive bank of another, 416 bits each, and CFG_WRITE writes single 32-bit words. The platform's
+macros have neither a second read port nor a write mask, so they cannot serve either access.
+
 Pipeline
 --------
 
