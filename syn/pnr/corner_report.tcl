@@ -25,3 +25,12 @@ foreach net [[ord::get_db_block] getNets] {
 set report [open $::env(REPORTS_DIR)/6_corners.rpt a]
 puts $report "open nets $open_nets"
 close $report
+
+# CLOCK INSERTION
+# The fast corner's insertion sets the minimum port delays of the SDC.
+# It is a figure for the reader, so a failure is written to the file and the run goes on.
+if {[catch {report_clock_latency -include_internal_latency > $::env(REPORTS_DIR)/6_clock_latency.rpt} message]} {
+  set report [open $::env(REPORTS_DIR)/6_clock_latency.rpt w]
+  puts $report "report_clock_latency failed: $message"
+  close $report
+}
