@@ -426,7 +426,7 @@ time for a timed one. The start always loads the NCOs from the bank.
 A memory code waits longer because the lane reads the code's first three words from the code
 memory before the start, and every slot of every lane may be asking at the same time. The code
 memory grants a waiting request within ``8·NUM_LANES`` cycles (128 in the default build), so the
-three reads take at most 393 cycles, which is less than the 62 windows between the commit's first
+three reads take at most 396 cycles, which is less than the 62 windows between the commit's first
 pass and the start pass. The start therefore never depends on how many other channels start.
 
 *Reconfiguration.* A COMMIT with enable set to a running channel flips its bank at an interval end.

@@ -233,7 +233,7 @@ Limits
   of 2 plus the worst-case arbitration of 128 cycles.
 * A memory-code start reads its three words one after the other. Each read waits at most
   ``8·NUM_LANES`` cycles for its grant, and the request, the response latency of 2 and the buffer
-  write add 3, so all three are present 393 cycles after the first pass at 16 lanes. The start
+  write add 4, so all three are present 396 cycles after the first pass at 16 lanes. The start
   pass comes at least 62 windows (496 cycles) after the first pass, whatever the other slots do.
 * A hand-over target on a memory code needs the same 64 windows between its commit and its start
   for its three words, while the hand-over unit may start it eight windows after arming. The
@@ -242,7 +242,7 @@ Limits
 * A flip to a memory code asks for the new code's first word at the deciding epoch. The source
   shifts in the new chip 0 when the chip index reaches ``L − 5`` of the old code's ``L`` chips, at
   least ``8·(L − 5)`` cycles later, and the word needs 3 cycles for an in-flight read that it
-  replaces plus 131 cycles. So the old code must be at least 22 chips long. The new code's next two
+  replaces plus 132 cycles. So the old code must be at least 22 chips long. The new code's next two
   words are needed 32 chips later or more.
 
 Verification

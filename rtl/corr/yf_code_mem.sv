@@ -32,7 +32,7 @@ module yf_code_mem #(
   localparam int unsigned BANK_ADDR_W = 11;
   localparam int unsigned NUM_BANKS = 10;
   localparam int unsigned BANK_SEL_W = CM_ADDR_W - BANK_ADDR_W;
-  localparam int unsigned DEADLINE = 256;  // cycles, 32 samples
+  localparam int unsigned GRANT_BOUND = 8 * NUM_LANES;  // cycles a request may wait
 
   typedef logic [BANK_SEL_W-1:0] bank_t;
   typedef logic [BANK_ADDR_W-1:0] word_t;
@@ -44,6 +44,10 @@ module yf_code_mem #(
   // The pointers are kept as masks of the lanes and slots at or after them and
   // the picks as one-hot vectors, so no index is encoded and decoded between
   // the requests and the grant. A mask of none picks like a pointer at 0.
+  // The grant is registered, so no path runs from i_cm_req to a port, and it
+  // comes one cycle after its request at the earliest. The lane still requests
+  // in the cycle it sees its grant, so that request is masked out.
+  logic [NUM_LANES-1:0][7:0]           lane_req;
   logic [NUM_LANES-1:0]                lane_any;
   logic [NUM_LANES-1:0]                lane_after_r;
   logic [NUM_LANES-1:0]                lane_pool;
@@ -51,28 +55,32 @@ module yf_code_mem #(
   logic [NUM_LANES-1:0][7:0]           slot_after_r;
   logic [NUM_LANES-1:0][7:0]           slot_onehot;
   logic [NUM_LANES-1:0][2:0]           slot_pick;
-  logic [NUM_LANES-1:0][CM_ADDR_W-1:0] lane_addr;
+  logic                                pick_any;
+  logic [   LANE_W-1:0]                pick_lane;
+  logic [          2:0]                pick_slot;
+  logic [NUM_LANES-1:0]                gnt_valid_r;
+  logic [   LANE_W-1:0]                gnt_lane_r;
+  logic [          2:0]                gnt_slot_r;
   logic                                gnt_any;
-  logic [   LANE_W-1:0]                gnt_lane;
-  logic [          2:0]                gnt_slot;
   logic [CM_ADDR_W-1:0]                gnt_addr;
 
   for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_slot_pick
+    logic [7:0] granted;
     logic [7:0] masked;
     logic [7:0] pool;
 
-    assign masked            = i_cm_req[lane] & slot_after_r[lane];
-    assign pool              = (masked != '0) ? masked : i_cm_req[lane];
+    assign granted           = gnt_valid_r[lane] ? 8'(1) << gnt_slot_r : 8'd0;
+    assign lane_req[lane]    = i_cm_req[lane] & ~granted;
+    assign masked            = lane_req[lane] & slot_after_r[lane];
+    assign pool              = (masked != '0) ? masked : lane_req[lane];
     assign slot_onehot[lane] = pool & ~(pool - 8'd1);
-    assign lane_any[lane]    = |i_cm_req[lane];
+    assign lane_any[lane]    = |lane_req[lane];
 
     always_comb begin
       slot_pick[lane] = '0;
-      lane_addr[lane] = '0;
       for (int slot = 0; slot < 8; slot++) begin
         if (slot_onehot[lane][slot]) begin
           slot_pick[lane] = slot_pick[lane] | 3'(slot);
-          lane_addr[lane] = lane_addr[lane] | i_cm_addr[lane][slot];
         end
       end
     end
@@ -81,37 +89,45 @@ module yf_code_mem #(
   // LANE PICK
   assign lane_pool   = ((lane_any & lane_after_r) != '0) ? lane_any & lane_after_r : lane_any;
   assign lane_onehot = lane_pool & ~(lane_pool - NUM_LANES'(1));
-  assign gnt_any     = |lane_any;
+  assign pick_any    = |lane_any;
 
   always_comb begin
-    gnt_lane = '0;
-    gnt_slot = '0;
-    gnt_addr = '0;
+    pick_lane = '0;
+    pick_slot = '0;
     for (int lane = 0; lane < NUM_LANES; lane++) begin
       if (lane_onehot[lane]) begin
-        gnt_lane = gnt_lane | LANE_W'(lane);
-        gnt_slot = gnt_slot | slot_pick[lane];
-        gnt_addr = gnt_addr | lane_addr[lane];
+        pick_lane = pick_lane | LANE_W'(lane);
+        pick_slot = pick_slot | slot_pick[lane];
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      gnt_valid_r  <= '0;
       lane_after_r <= '1;
       slot_after_r <= '1;
-    end else if (gnt_any) begin
-      lane_after_r <= ~(lane_onehot | (lane_onehot - NUM_LANES'(1)));
-      for (int lane = 0; lane < NUM_LANES; lane++) begin
-        if (lane_onehot[lane]) begin
-          slot_after_r[lane] <= ~(slot_onehot[lane] | (slot_onehot[lane] - 8'd1));
+    end else begin
+      gnt_valid_r <= lane_onehot;
+      if (pick_any) begin
+        lane_after_r <= ~(lane_onehot | (lane_onehot - NUM_LANES'(1)));
+        for (int lane = 0; lane < NUM_LANES; lane++) begin
+          if (lane_onehot[lane]) begin
+            slot_after_r[lane] <= ~(slot_onehot[lane] | (slot_onehot[lane] - 8'd1));
+          end
         end
       end
     end
+    gnt_lane_r <= pick_lane;
+    gnt_slot_r <= pick_slot;
   end
 
-  assign o_cm_gnt_valid = lane_onehot;
-  assign o_cm_gnt_slot  = gnt_slot;
+  // The lane may change a waiting request's address, so the address is taken
+  // in the cycle the lane sees its grant.
+  assign gnt_any        = |gnt_valid_r;
+  assign gnt_addr       = i_cm_addr[gnt_lane_r][gnt_slot_r];
+  assign o_cm_gnt_valid = gnt_valid_r;
+  assign o_cm_gnt_slot  = gnt_slot_r;
 
   // READ STAGE
   logic              rd_valid_r;
@@ -126,8 +142,8 @@ module yf_code_mem #(
     end else begin
       rd_valid_r <= gnt_any;
     end
-    rd_lane_r <= gnt_lane;
-    rd_slot_r <= gnt_slot;
+    rd_lane_r <= gnt_lane_r;
+    rd_slot_r <= gnt_slot_r;
     rd_bank_r <= gnt_addr[CM_ADDR_W-1:BANK_ADDR_W];
     rd_word_r <= gnt_addr[BANK_ADDR_W-1:0];
   end
@@ -228,7 +244,9 @@ module yf_code_mem #(
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  logic [NUM_LANES-1:0][7:0][8:0] wait_r;  // cycles a request has waited
+  localparam int unsigned WAIT_W = $clog2(GRANT_BOUND + 2);
+
+  logic [NUM_LANES-1:0][7:0][WAIT_W-1:0] wait_r;  // cycles a request has waited
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -248,9 +266,9 @@ module yf_code_mem #(
 
   for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_lane_checks
     for (genvar slot = 0; slot < 8; slot++) begin : g_slot_checks
-      a_deadline :
+      a_grant_bound :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_cm_req[lane][slot] |-> 32'(wait_r[lane][slot]) < DEADLINE);
+        i_cm_req[lane][slot] |-> 32'(wait_r[lane][slot]) <= GRANT_BOUND);
 
       a_request_dropped :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -268,11 +286,11 @@ module yf_code_mem #(
 
   a_grant_requested :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    gnt_any |-> i_cm_req[gnt_lane][gnt_slot]);
+    gnt_any |-> i_cm_req[gnt_lane_r][gnt_slot_r]);
 
   a_response_latency :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    gnt_any |-> ##2 o_cm_rsp_valid[$past(gnt_lane, 2)] && o_cm_rsp_slot == $past(gnt_slot, 2));
+    gnt_any |-> ##2 o_cm_rsp_valid[$past(gnt_lane_r, 2)] && o_cm_rsp_slot == $past(gnt_slot_r, 2));
 
   a_load_addr_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -329,7 +329,7 @@ module tb_corr_array
       if (waited > worst) worst = waited;
       `YF_CHECK(waited >= 0 && waited < DEADLINE, $sformatf("lane %0d slot %0d waited %0d", record.lane,
                                                              record.slot, waited));
-      `YF_CHECK(burst_bound == 0 || waited < burst_bound, $sformatf("burst wait %0d", waited));
+      `YF_CHECK(burst_bound == 0 || waited <= burst_bound, $sformatf("burst wait %0d", waited));
       `YF_CHECK_EQ(record.rsp_cycle - record.gnt_cycle, 64'sd2, "data two cycles after the grant");
       `YF_CHECK_EQ(record.data, shadow[record.addr], $sformatf("refill word %0d", record.addr));
     end
