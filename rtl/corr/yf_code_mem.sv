@@ -31,6 +31,9 @@ module yf_code_mem #(
   localparam int unsigned BANK_WORDS = 2048;
   localparam int unsigned BANK_ADDR_W = 11;
   localparam int unsigned NUM_BANKS = 10;
+  localparam int unsigned PART_WORDS = 256;  // one macro
+  localparam int unsigned PART_ADDR_W = 8;
+  localparam int unsigned PARTS = BANK_WORDS / PART_WORDS;
   localparam int unsigned BANK_SEL_W = CM_ADDR_W - BANK_ADDR_W;
   localparam int unsigned GRANT_BOUND = 8 * NUM_LANES;  // cycles a request may wait
 
@@ -183,42 +186,57 @@ module yf_code_mem #(
   end
 
   // BANKS
-  logic [NUM_BANKS-1:0][31:0] bank_rdata;
+  // Each bank is built of parts of one macro each, so that the read data of
+  // every part goes through a single AND-OR with a registered one-hot select on
+  // its way to the ports.
+  typedef logic [PART_ADDR_W-1:0] row_t;
+
+  logic [NUM_BANKS-1:0][PARTS-1:0][31:0] part_rdata;
+  logic [NUM_BANKS-1:0][PARTS-1:0]       lane_read;
+  logic [NUM_BANKS-1:0][PARTS-1:0]       acq_read;
 
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
-    logic  lane_hit;
-    logic  load_hit;
-    logic  acq_hit;
-    logic  req;
-    word_t addr;
+    for (genvar part = 0; part < PARTS; part++) begin : g_part
+      logic lane_hit;
+      logic load_hit;
+      logic acq_hit;
+      logic req;
+      row_t addr;
 
-    assign lane_hit = rd_valid_r && rd_bank_r == bank_t'(bank);
-    assign load_hit = load_go && load_bank == bank_t'(bank);
-    assign acq_hit  = acq_go && acq_bank == bank_t'(bank);
-    assign req      = lane_hit || load_hit || acq_hit;
-    assign addr     = lane_hit ? rd_word_r :
-                      load_hit ? i_load_addr[BANK_ADDR_W-1:0] : i_acq_addr[BANK_ADDR_W-1:0];
+      assign lane_hit = rd_valid_r && rd_bank_r == bank_t'(bank) &&
+          rd_word_r[BANK_ADDR_W-1:PART_ADDR_W] == (BANK_ADDR_W - PART_ADDR_W)'(part);
+      assign load_hit = load_go && load_bank == bank_t'(bank) &&
+          i_load_addr[BANK_ADDR_W-1:PART_ADDR_W] == (BANK_ADDR_W - PART_ADDR_W)'(part);
+      assign acq_hit = acq_go && acq_bank == bank_t'(bank) &&
+          i_acq_addr[BANK_ADDR_W-1:PART_ADDR_W] == (BANK_ADDR_W - PART_ADDR_W)'(part);
+      assign req      = lane_hit || load_hit || acq_hit;
+      assign addr     = lane_hit ? rd_word_r[PART_ADDR_W-1:0] :
+                        load_hit ? i_load_addr[PART_ADDR_W-1:0] : i_acq_addr[PART_ADDR_W-1:0];
 
-    yf_ram_sp #(
-        .DEPTH(BANK_WORDS),
-        .WIDTH(32)
-    ) u_ram (
-        .i_clk  (i_clk),
-        .i_rst_n(i_rst_n),
-        .i_req  (req),
-        .i_write(load_hit && !lane_hit),
-        .i_addr (addr),
-        .i_wdata(i_load_data),
-        .o_rdata(bank_rdata[bank])
-    );
+      assign lane_read[bank][part] = lane_hit;
+      assign acq_read[bank][part]  = acq_hit;
+
+      yf_ram_sp #(
+          .DEPTH(PART_WORDS),
+          .WIDTH(32)
+      ) u_ram (
+          .i_clk  (i_clk),
+          .i_rst_n(i_rst_n),
+          .i_req  (req),
+          .i_write(load_hit && !lane_hit),
+          .i_addr (addr),
+          .i_wdata(i_load_data),
+          .o_rdata(part_rdata[bank][part])
+      );
+    end
   end
 
   // RESPONSE STAGE
-  logic              rsp_valid_r;
-  logic [LANE_W-1:0] rsp_lane_r;
-  bank_t             rsp_bank_r;
-  logic              acq_rvalid_r;
-  bank_t             acq_bank_r;
+  logic                            rsp_valid_r;
+  logic [LANE_W-1:0]               rsp_lane_r;
+  logic [NUM_BANKS-1:0][PARTS-1:0] rsp_select_r;
+  logic                            acq_rvalid_r;
+  logic [NUM_BANKS-1:0][PARTS-1:0] acq_select_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -230,17 +248,26 @@ module yf_code_mem #(
     end
     rsp_lane_r    <= rd_lane_r;
     o_cm_rsp_slot <= rd_slot_r;
-    rsp_bank_r    <= rd_bank_r;
-    acq_bank_r    <= acq_bank;
+    rsp_select_r  <= lane_read;
+    acq_select_r  <= acq_read;
   end
 
   for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_response
     assign o_cm_rsp_valid[lane] = rsp_valid_r && rsp_lane_r == LANE_W'(lane);
   end
 
-  assign o_cm_rsp_data = (32'(rsp_bank_r) < NUM_BANKS) ? bank_rdata[rsp_bank_r] : '0;
-  assign o_acq_rvalid  = acq_rvalid_r;
-  assign o_acq_rdata   = (32'(acq_bank_r) < NUM_BANKS) ? bank_rdata[acq_bank_r] : '0;
+  always_comb begin
+    o_cm_rsp_data = '0;
+    o_acq_rdata   = '0;
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      for (int part = 0; part < PARTS; part++) begin
+        o_cm_rsp_data = o_cm_rsp_data | (rsp_select_r[bank][part] ? part_rdata[bank][part] : '0);
+        o_acq_rdata   = o_acq_rdata | (acq_select_r[bank][part] ? part_rdata[bank][part] : '0);
+      end
+    end
+  end
+
+  assign o_acq_rvalid = acq_rvalid_r;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -299,6 +326,10 @@ module yf_code_mem #(
   a_acq_addr_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_acq_valid |-> 32'(i_acq_addr) < CM_WORDS);
+
+  a_one_response :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    $onehot0(rsp_select_r) && $onehot0(acq_select_r));
 
   a_no_shared_bank :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
