@@ -274,7 +274,7 @@ case is not skipped silently.
    * - ``lane_mem_flip``
      - flips to memory codes from memory codes of 22 to 40 chips and from a Gold code of 22 chips,
        and back, at nearly one chip per sample, with every code-memory request granted after
-       127 cycles of waiting, the worst case at 16 lanes
+       127 cycles of waiting, one cycle less than the worst case at 16 lanes
    * - ``lane_taps_boc``
      - tap offsets from −512 to +511, BOC on half the slots
    * - ``lane_sat``
