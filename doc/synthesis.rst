@@ -2,8 +2,10 @@ Synthesis and layout
 ====================
 
 Synthesis maps the design to the ASAP7 RVT cells at the slow corner against the 1,667 ps clock of
-``syn/yf_top.sdc``, whose port delays leave a third of the cycle to the logic on each side of a
-unit's ports. Its timing is an estimate of the layout (wires, clock tree and port buffers).
+``syn/yf_top.sdc``, whose maximum port delays leave a third of the cycle to the logic on each side
+of a unit's ports. The minimum port delays model a neighbour's flip-flop at the fast corner, with
+the clock insertion and clock-to-q that the SDC states. Synthesis timing is an estimate of the
+layout (wires, clock tree and port buffers).
 Layout runs the stock OpenROAD flow scripts for ASAP7 from ``syn/pnr/config.mk`` and the same SDC,
 at the slow and fast corners. ``tools/README.rst`` names the tools behind each make target.
 
@@ -46,6 +48,13 @@ Whole block
      - 502,589.5
      - −59
      - lane 10, ``p1`` to ``p2``
+   * - ``make synth``
+     - f92a15f
+     - 1,722,402
+     - 459,142
+     - 513,707.7
+     - −200
+     - lane 11, ``p3`` to ``p4``
    * - ``make synth SYNTH_PARAMS=NUM_LANES=2``
      - cce1c6d
      - 739,371
@@ -61,10 +70,11 @@ Whole block
      - −507
      - lane 0, ``p1`` to ``p2``
 
-The default build on 9157ffb and b55f7e3 holds 5 ``fakeram7_128x64``, 242 ``fakeram7_256x32``,
-269 ``fakeregfile_128x64`` and 425 ``fakeregfile_64x64`` macros. b55f7e3 reads the notch
-rotation's table in four blocks. The whole block was not synthesized after the lane's stage
-changes, the scheduler's skid register and the split adds of the search were merged.
+The run on f92a15f is the first after the lane's stage changes, the scheduler's skid register and
+the split adds of the search were merged. It took 18 minutes 11 seconds with ``SYN_THREADS=4``.
+Its latest path is in stage 3 of a lane, from ``p3`` to ``p4`` through the saturating
+accumulators, and it hides every other path of the block. The RAM macros are listed under "Arrays
+and the RAM rule".
 
 The notch rotation met the clock alone but missed by 1,370 ps in the two-lane block, with no
 parameter or constant input that differs. Registering the octant a cycle ahead of the table read
@@ -74,121 +84,313 @@ took the notch off the latest path.
 Units
 -----
 
-Each row is ``make synth SYNTH_TOP=<unit>`` at the unit's default parameters, which are those of
-the default build, unless the row names other parameters.
+Each row is ``make synth SYNTH_TOP=<unit>`` on 293fdad, one unit after the other, at the unit's
+default parameters, which are those of the default build, unless the row names others. Area
+includes the macros.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
-     - Commit
+     - Cells
      - Area (µm²)
      - Margin (ps)
      - Latest path
-   * - ``yf_corr_lane``
-     - 98d43a4
-     - 
-     - 27
-     - ``p5`` to ``p6``
-   * - ``yf_corr_array`` (``NUM_LANES=16``)
-     - 98d43a4
-     - 
-     - −80
-     - lane 13, ``p3`` to ``p4``, the saturating accumulators
-   * - ``yf_corr_array`` (``NUM_LANES=16``)
-     - b3de3b5
-     - 
-     - −53
-     - ``p3`` into the dump buffer RAM
-   * - ``yf_corr_array`` (``NUM_LANES=2``)
-     - 98d43a4
-     - 
-     - −6
-     - ``i_rst_n`` to ``o_acq_ready``, between two ports of the code memory
-   * - ``yf_corr_latch`` (``NUM_LANES=16``)
-     - 2599400
-     - 
-     - 104
-     - ``i_rec_ready`` to ``o_snap_ready``
-   * - ``yf_corr_handover``
-     - 7a675ee
-     - 912.8
-     - 23
-     - 
-   * - ``yf_code_mem``, one-hot arbiter
-     - 8c5c4ea
-     - 28,105.5
-     - 5
-     - ``i_cm_req`` to ``o_cm_gnt_slot``
-   * - ``yf_dump_collect``
-     - 699ac9e
-     - 3,941.0
-     - 4
-     - ``i_lane_valid`` to ``o_lane_ready``
-   * - ``yf_ext_integ`` (``ACC_WIDTH=32``)
-     - ff92c27
-     - 
-     - 26
-     - the search's column sum
-   * - ``yf_update_sched``
-     - ff92c27
-     - 
-     - 7
-     - ``cycle_r`` to ``latency_r``
-   * - ``yf_composer``
-     - ff92c27
-     - 
-     - 29
-     - ``u_aid.side_r[17]`` to ``side_r[18]``
-   * - ``yf_loop_unit``
-     - 699ac9e
-     - 23,350.9
-     - 13
-     - ``post_ep_r`` to the gain's ``low_r``
-   * - ``yf_kf_engine``
-     - 2f23c2c
-     - 39,901.9
-     - 3
-     - ``i_reg[38]`` to ``u_regs.isolations_r[29]``
-   * - ``yf_context_store``
-     - 7a675ee
-     - 5,163.1
-     - 37
-     - 
-   * - ``yf_host_if`` (``NUM_EVENT_SOURCES=4``)
-     - 699ac9e
-     - 6,298.2
-     - 23
-     - ``i_rst_n`` to ``o_m_bready``
-   * - ``yf_sample_cond``
-     - 3a1f4e3
-     - 1,384.1
-     - 25
-     - ``notch_step_r[5]`` to ``u_notch.freq_r[1][30]``
    * - ``yf_timebase``
-     - f2f6eb4
+     - 3,975
      - 540.0
      - 31
      - ``next_lo_r[0]`` to ``cmd_step_carry_r``
-   * - ``yf_acq_accum``
-     - 052d5ad
-     - 22,695.7
-     - 4
-     - ``u_rq_y_im.o_value[1]`` to ``square_im_3_r[30]``
-   * - ``yf_acq_engine``
-     - 3a10685
-     - 77,000.7
+   * - ``yf_sample_cond``
+     - 10,433
+     - 1,384.1
+     - 25
+     - ``notch_step_r[5]`` to ``u_notch.freq_r[1][30]``
+   * - ``yf_code_mem``
+     - 7,134
+     - 28,418.3
+     - 16
+     - ``i_cm_req[19]`` to ``gnt_slot_r[1]``
+   * - ``yf_dump_collect``
+     - 9,848
+     - 3,945.2
+     - 6
+     - ``i_lane_valid[10]`` to ``o_lane_ready[3]``
+   * - ``yf_corr_latch``
+     - 2,280
+     - 314.3
+     - 104
+     - ``i_rec_ready`` to ``o_snap_ready[7]``
+   * - ``yf_corr_handover``
+     - 6,471
+     - 912.8
+     - 23
+     - ``if_target_r[0]`` to ``car_freq_r[31]``
+   * - ``yf_corr_lane``
+     - 68,889
+     - 15,373.2
+     - 8
+     - ring macro read data to ``p2[298]``
+   * - ``yf_update_sched``
+     - 65,930
+     - 17,584.6
+     - 7
+     - ``cycle_r[0]`` to ``latency_r[31]``
+   * - ``yf_context_store``
+     - 26,297
+     - 5,231.4
      - 22
+     - ``i_req_channel[5]`` to ``reject_busy_r[29]``
+   * - ``yf_loop_unit``
+     - 69,243
+     - 23,345.3
+     - −8
+     - ``u_cn0.sn_2[0]`` to ``u_cn0.dn_3[31]``
+   * - ``yf_ext_integ``
+     - 59,157
+     - 21,372.1
+     - 21
+     - ``s3_prompt_i_r[2]`` to ``s4_product_r[2][31]``
+   * - ``yf_host_if`` (``NUM_EVENT_SOURCES=6``)
+     - 44,338
+     - 6,338.0
+     - 10
+     - ``i_ev_valid[1]`` to ``o_ev_ready[1]``
+   * - ``yf_composer``
+     - 115,611
+     - 35,201.8
+     - 29
+     - ``u_aid.side_r[17]`` to ``side_r[18]``
+   * - ``yf_kf_engine``
+     - 39,953
+     - 39,915.3
+     - 2
+     - ``op_a_r[4]`` to ``u_fma.pp_low_r[31]``
+   * - ``yf_acq_engine``
+     - 134,341
+     - 77,029.3
+     - 10
      - stage 6 of the inverse FFT to the twiddle multiplier of stage 7
 
-The host interface now has six event sources in the top, and it and the acquisition engine were
-not synthesized again after the abort was added.
+The lane meets the clock with 8 ps to spare alone and misses by 200 ps in the block on f92a15f.
+We take the difference to come from the wire estimate, which grows with the size of the design.
+The loop unit misses by 8 ps alone, in the C/N0 estimator. The array was not synthesized alone on
+293fdad. Earlier unit runs, on the commits that last changed each unit, are in the history of this
+file.
 
 Arrays and the RAM rule
 -----------------------
 
 Arrays over 4,096 bits must sit behind the RAM wrappers, which map them to the platform's macros.
-The arrays of the default ``yf_top`` were read from the elaborated design:
+The table lists every array of the default ``yf_top`` that became macros in ``make synth`` on
+f92a15f, with the macro instances counted in its netlist. The shapes come from the RTL's parameters
+at the default build, and the fill is the array's bits over the bits of its macros. The code memory
+is shown as it is built from 293fdad on, as 80 parts of one macro, where f92a15f has ten banks of
+2,048 words on the same 80 macros.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Array
+     - Shape (words × bits)
+     - Arrays
+     - Macro
+     - Macros
+     - Fill
+   * - ``yf_code_mem`` parts
+     - 256 × 32
+     - 80
+     - ``fakeram7_256x32``
+     - 80
+     - 100 %
+   * - acquisition capture
+     - 10,240 × 32
+     - 1
+     - ``fakeram7_256x32``
+     - 40
+     - 100 %
+   * - acquisition accumulator banks
+     - 2,048 × 128
+     - 2
+     - ``fakeram7_256x32``
+     - 64
+     - 100 %
+   * - acquisition replica
+     - 4,096 × 32
+     - 1
+     - ``fakeram7_256x32``
+     - 16
+     - 100 %
+   * - forward FFT delays
+     - 1,024 × 48, 512 × 52, 256 × 56
+     - 3
+     - ``fakeram7_256x32``
+     - 14
+     - 79 %
+   * - forward FFT delay
+     - 128 × 60
+     - 1
+     - ``fakeram7_128x64``
+     - 1
+     - 94 %
+   * - inverse FFT delays
+     - 1,024 × 116, 512 × 112, 256 × 108
+     - 3
+     - ``fakeram7_256x32``
+     - 28
+     - 89 %
+   * - inverse FFT delays
+     - 128 × 104, 64 × 100
+     - 2
+     - ``fakeram7_128x64``
+     - 4
+     - 60 %
+   * - lane ring (``u_ring``)
+     - 8 × 710
+     - 16
+     - ``fakeregfile_64x64``
+     - 192
+     - 12 %
+   * - lane dump buffer
+     - 16 × 678
+     - 16
+     - ``fakeregfile_64x64``
+     - 176
+     - 24 %
+   * - dump queue
+     - 16 × 678
+     - 1
+     - ``fakeregfile_64x64``
+     - 11
+     - 24 %
+   * - composer parameter banks
+     - 256 × 32
+     - 12
+     - ``fakeregfile_128x64``
+     - 24
+     - 50 %
+   * - composer aiding slots
+     - 128 × 192
+     - 4
+     - ``fakeregfile_128x64``
+     - 12
+     - 100 %
+   * - composer aiding state
+     - 128 × 226
+     - 1
+     - ``fakeregfile_128x64``
+     - 4
+     - 88 %
+   * - composer channel state
+     - 128 × 345
+     - 1
+     - ``fakeregfile_128x64``
+     - 6
+     - 90 %
+   * - composer work queue
+     - 5 × 1,307
+     - 1
+     - ``fakeregfile_64x64``
+     - 17
+     - 9 %
+   * - context store event buffer
+     - 128 × 159
+     - 1
+     - ``fakeregfile_128x64``
+     - 3
+     - 83 %
+   * - context store shadow
+     - 128 × 130
+     - 1
+     - ``fakeregfile_128x64``
+     - 3
+     - 68 %
+   * - extended integration parameters
+     - 256 × 32
+     - 3
+     - ``fakeregfile_128x64``
+     - 6
+     - 50 %
+   * - extended integration search records
+     - 128 × 372
+     - 4
+     - ``fakeregfile_128x64``
+     - 24
+     - 97 %
+   * - extended integration state
+     - 128 × 911
+     - 1
+     - ``fakeregfile_128x64``
+     - 15
+     - 95 %
+   * - Kalman parameter banks
+     - 8,192 × 32
+     - 1
+     - ``fakeregfile_128x64``
+     - 64
+     - 50 %
+   * - Kalman channel state
+     - 4,096 × 32
+     - 1
+     - ``fakeregfile_128x64``
+     - 32
+     - 50 %
+   * - Kalman register files
+     - 1,024 × 32
+     - 3
+     - ``fakeregfile_128x64``
+     - 24
+     - 50 %
+   * - Kalman inputs and results
+     - 256 × 32
+     - 2
+     - ``fakeregfile_128x64``
+     - 4
+     - 50 %
+   * - loop unit parameters
+     - 4,096 × 32
+     - 1
+     - ``fakeregfile_128x64``
+     - 32
+     - 50 %
+   * - loop unit state
+     - 128 × 206
+     - 1
+     - ``fakeregfile_128x64``
+     - 4
+     - 80 %
+   * - loop unit item FIFO
+     - 8 × 875
+     - 1
+     - ``fakeregfile_64x64``
+     - 14
+     - 12 %
+   * - scheduler buffer
+     - 128 × 907
+     - 1
+     - ``fakeregfile_128x64``
+     - 15
+     - 94 %
+   * - scheduler wait FIFO
+     - 18 × 1,064
+     - 1
+     - ``fakeregfile_64x64``
+     - 15
+     - 31 %
+   * - total
+     - 
+     - 
+     - 
+     - 944
+     - 
+
+By macro the block holds 5 ``fakeram7_128x64``, 242 ``fakeram7_256x32``, 272
+``fakeregfile_128x64`` and 425 ``fakeregfile_64x64``, 944 in all, where b55f7e3 held 941 with 269
+``fakeregfile_128x64``. The wait FIFO and the work queue get fewer macros than their width needs
+(17 and 21), because synthesis removes the macros whose read data is never used. The wide lane and
+queue arrays fill their macros poorly, because they are only 8 or 16 words deep.
+
+Some arrays stay in flip-flops:
 
 .. list-table::
    :header-rows: 1
@@ -198,8 +400,8 @@ The arrays of the default ``yf_top`` were read from the elaborated design:
      - Note
    * - ``yf_corr_lane.prm_r`` (each of 16 lanes)
      - 6,656
-     - flip-flops, above the rule (see the known issues)
-   * - ``yf_ram_sp`` and ``yf_ram_1r1w`` arrays
+     - flip-flops, an exception to the rule
+   * - ``yf_ram_sp``, ``yf_ram_1r1w`` and ``yf_fifo`` arrays
      - at most 4,096
      - flip-flops inside the wrappers, within the rule
    * - ``yf_composer_words.pipe_r``, ``yf_composer_aid.side_r`` and ``select_r``,
@@ -213,6 +415,11 @@ The arrays of the default ``yf_top`` were read from the elaborated design:
      - 4,096
      - simulation only
 
+The lane's parameter banks stay in flip-flops. Every cycle reads the active bank of one slot and
+the inactive bank of another, 416 bits each, and CFG_WRITE writes single 32-bit words. The
+platform's macros have neither a second read port nor a write mask, so they could serve neither
+access ("Correlator lane" in ``doc/lane.rst``).
+
 Layout
 ------
 
@@ -220,7 +427,9 @@ Layout
 the slow (WC) and fast (BC) corners, and a script fails the run on a missing report, an unparsed
 line, an open net, a router DRC violation or a negative slack. The block is far past 40,000 cells,
 so it is laid out unit by unit at the default parameters. Slack is in ps and area includes the
-macros.
+macros. Runs from 1b21125 on keep standard cells 5 µm from the macros (``MACRO_PLACE_HALO``), and
+runs from 934efcd on use the minimum port delays of the fast corner, where earlier runs used 2 µm
+and 50 ps.
 
 .. list-table::
    :header-rows: 1
@@ -302,6 +511,61 @@ macros.
      - 31.59
      - 0
      - fail
+   * - ``yf_code_mem``, registered grant
+     - a3a091a
+     - 42,409
+     - 80
+     - 30,564.8
+     - −94.39
+     - 62.81
+     - 235.87
+     - 29.02
+     - 0
+     - fail
+   * - ``yf_code_mem``, read data in parts
+     - 293fdad
+     - 43,926
+     - 80
+     - 30,751.4
+     - 50.04
+     - 59.27
+     - 288.37
+     - 27.05
+     - 0
+     - pass
+   * - ``yf_dump_collect`` (``CORE_UTILIZATION=18``, pins on every track)
+     - 293fdad
+     - 27,403
+     - 11
+     - 5,143.8
+     - 62.19
+     - 26.73
+     - 285.75
+     - 37.18
+     - 0
+     - pass
+   * - ``yf_update_sched``
+     - 293fdad
+     - 
+     - 30
+     - 
+     - 
+     - 
+     - 
+     - 
+     - 304
+     - fail
+   * - ``yf_update_sched`` (``CORE_UTILIZATION=25``, pins on every track)
+     - 293fdad
+     - 
+     - 30
+     - 
+     - 
+     - 
+     - 
+     - 
+     - 2,169
+     - fail
    * - ``yf_composer``
      - cce1c6d
      - 
@@ -326,9 +590,29 @@ macros.
      - fail
 
 ``make pnr-eq`` proved the routed netlists of ``yf_timebase``, ``yf_sample_cond``,
-``yf_context_store``, ``yf_dump_collect`` and ``yf_host_if`` equal to their RTL. ``make
-gate-reset`` started the synthesized netlists of ``yf_timebase``, ``yf_sample_cond``,
-``yf_context_store`` and ``yf_dump_collect`` from unknown values and saw every one-bit output
-known after reset. It fails for ``yf_host_if`` on ``o_ctx_req_commit``, a request field with no
-reset. The lane, extended integration, the scheduler, the loop unit and the acquisition engine
-were not laid out, and the synthesized two-lane netlist did not run ``top_one_channel``.
+``yf_context_store``, ``yf_dump_collect`` and ``yf_host_if`` equal to their RTL on the commits of
+their rows above, and those of ``yf_code_mem`` and ``yf_dump_collect`` on 293fdad.
+
+``make gate-reset`` starts a synthesized netlist from unknown values. On the runs before 6c1b01f
+every one-bit output had to be known after reset. It passed for ``yf_timebase``,
+``yf_sample_cond``, ``yf_context_store`` and ``yf_dump_collect``, and failed for ``yf_host_if`` on
+``o_ctx_req_commit``, a request field with no reset. From 6c1b01f on the valid, ready and request
+strobes, the interrupts and PPS must be known at every check, whatever their width, and a data
+output must be known whenever the valid whose name it extends is high. A one-bit output with no
+such valid is still checked like a control output. The netlists of ``yf_code_mem`` and
+``yf_dump_collect`` on 293fdad pass, and ``yf_host_if`` was not run again.
+
+The code memory missed setup at the slow corner by 94 ps in its first layout on a3a091a, from the
+bank's row register through the read multiplexers to ``o_cm_rsp_data``. The flip-flops sat at the
+end of a clock tree with 470 ps of insertion at WC, against 130 ps at the macros' clock pins.
+Building each bank of one-macro parts and selecting the read data with registered one-hot selects
+closed it on 293fdad.
+
+``yf_update_sched`` fails on router DRC only. At 40 % utilization its 6,276 port bits crowd the
+die's edge, and 283 of the 304 violations lie on M4 within 10 µm of the left edge. The second run,
+at 25 % with pins on every track, left 2,169 violations, 2,102 of them within 40 µm of the bottom
+edge. Setup and hold were met up to detailed routing (a worst setup slack of 216 ps after global
+routing in the first run). A larger die with the default pin spacing was not tried.
+
+The lane, the array, extended integration, the loop unit and the acquisition engine were not laid
+out, and the synthesized two-lane netlist did not run ``top_one_channel``.
