@@ -13,9 +13,10 @@ set_input_delay -clock clk -max [expr {0.35 * $clock_period}] $data_inputs
 set_output_delay -clock clk -max [expr {0.35 * $clock_period}] [all_outputs]
 
 # The earliest change at a port comes from a neighbour's flip-flop at the fast corner: 134 ps of
-# clock insertion, the least that the layout of yf_code_mem gave a clock pin at BC, and 32 ps of
-# clock-to-q for DFFHQNx1 at its smallest slew and load. An input changes no earlier than that,
-# and an output must not change earlier either, because the neighbour's hold check assumes it.
+# clock insertion, the least that the layout of yf_code_mem on a3a091a gave a clock pin at BC,
+# and 32 ps of clock-to-q for DFFHQNx1 at its smallest slew and load. An input changes no earlier
+# than that, and an output must not change earlier either, because the neighbour's hold check
+# assumes it.
 set fast_insertion 134
 set fast_clock_to_q 32
 set earliest_change [expr {$fast_insertion + $fast_clock_to_q}]

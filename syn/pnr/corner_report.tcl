@@ -27,10 +27,18 @@ puts $report "open nets $open_nets"
 close $report
 
 # CLOCK INSERTION
-# The fast corner's insertion sets the minimum port delays of the SDC.
-# It is a figure for the reader, so a failure is written to the file and the run goes on.
-if {[catch {report_clock_latency -include_internal_latency > $::env(REPORTS_DIR)/6_clock_latency.rpt} message]} {
-  set report [open $::env(REPORTS_DIR)/6_clock_latency.rpt w]
-  puts $report "report_clock_latency failed: $message"
+# The fast corner's insertion sets the minimum port delays of the SDC. It is a figure for the
+# reader, so a failure is written to the file and the run goes on.
+set path $::env(REPORTS_DIR)/6_clock_latency.rpt
+set report [open $path w]
+close $report
+foreach corner $::env(CORNERS) {
+  set report [open $path a]
+  puts $report "corner $corner"
   close $report
+  if {[catch {report_clock_latency -include_internal_latency -scenes $corner >> $path} message]} {
+    set report [open $path a]
+    puts $report "report_clock_latency failed: $message"
+    close $report
+  }
 }
