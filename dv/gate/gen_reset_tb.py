@@ -5,9 +5,10 @@ Every input but the clock is held at zero. Reset is asserted for RESET_CYCLES an
 from SETTLE_CYCLES after the release to the end every control output must be known. Control
 outputs are the valid, ready and request strobes, the interrupts and PPS, whatever their width.
 A data output is paired with the valid whose stem is its longest prefix (o_cm_rsp_data with
-o_cm_rsp_valid, o_m_awaddr with o_m_awvalid) and must be known whenever that valid is high. A
-one-bit output with no valid is checked like a control output, and a wider one is a data word
-whose unknown bits are only counted.
+o_cm_rsp_valid, o_m_awaddr with o_m_awvalid) and must be known whenever that valid is high. In an
+array of structs that carry their own strobe (BUNDLES) every strobe must be known, and an element
+whose strobe is high must be known whole. A one-bit output with no valid is checked like a control
+output, and a wider one is a data word whose unknown bits are only counted.
 Usage: gen_reset_tb.py NETLIST TOP OUT.sv
 """
 
@@ -20,6 +21,9 @@ SETTLE_CYCLES = 2
 RUN_CYCLES = 64
 CONTROL = re.compile(r"^o_(\w+_)?(\w*valid|\w*ready|req|irq|pps)$")
 AXI_CHANNELS = ("aw", "w", "b", "ar", "r")
+# Ports that are arrays of a struct holding its own strobe: the element width and the strobe's
+# bit in it. o_reg_req is 16 reg_req_t of 46 bits with req as the top bit.
+BUNDLES = {"o_reg_req": (46, 45)}
 
 
 def ports(netlist, top):
@@ -87,7 +91,21 @@ def testbench(top, port_list):
     valids = [name for _, name in outputs if CONTROL.match(name) and name.endswith("valid")]
     for bits, name in outputs:
         pair = qualifier(name, bits, valids)
-        if CONTROL.match(name) or (bits == 1 and pair is None):
+        if name in BUNDLES:
+            width, strobe = BUNDLES[name]
+            if bits % width:
+                sys.exit(f"{name} has {bits} bits, not a multiple of {width}")
+            for element in range(bits // width):
+                low = element * width
+                bit = low + strobe
+                lines += [f"      if ($isunknown({name}[{bit}])) begin",
+                          f"        $display(\"unknown strobe {name}[{bit}] at %0t\", $time);",
+                          "        errors++;", "      end",
+                          f"      if ({name}[{bit}] === 1'b1 && "
+                          f"$isunknown({name}[{low + width - 1}:{low}])) begin",
+                          f"        $display(\"unknown {name} element {element} at %0t\", $time);",
+                          "        errors++;", "      end"]
+        elif CONTROL.match(name) or (bits == 1 and pair is None):
             lines += [f"      if ($isunknown({name})) begin",
                       f"        $display(\"unknown control output {name} at %0t\", $time);",
                       "        errors++;", "      end"]
