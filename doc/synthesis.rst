@@ -429,7 +429,8 @@ line, an open net, a router DRC violation or a negative slack. The block is far 
 so it is laid out unit by unit at the default parameters. Slack is in ps and area includes the
 macros. Runs from 1b21125 on keep standard cells 5 µm from the macros (``MACRO_PLACE_HALO``), and
 runs from 934efcd on use the minimum port delays of the fast corner, where earlier runs used 2 µm
-and 50 ps.
+and 50 ps. "Pins on every track" is ``PNR_SETTINGS='PLACE_PINS_ARGS="-min_distance 1
+-min_distance_in_tracks"'``.
 
 .. list-table::
    :header-rows: 1
@@ -599,8 +600,11 @@ every one-bit output had to be known after reset. It passed for ``yf_timebase``,
 ``o_ctx_req_commit``, a request field with no reset. From 6c1b01f on the valid, ready and request
 strobes, the interrupts and PPS must be known at every check, whatever their width, and a data
 output must be known whenever the valid whose name it extends is high. A one-bit output with no
-such valid is still checked like a control output. The netlists of ``yf_code_mem`` and
-``yf_dump_collect`` on 293fdad pass, and ``yf_host_if`` was not run again.
+such valid is still checked like a control output. In ``o_reg_req`` each request's ``req`` bit is
+a strobe and its other fields are data. The netlists of ``yf_code_mem`` and ``yf_dump_collect``
+from their layouts on 293fdad pass. So does ``yf_host_if`` with ``NUM_EVENT_SOURCES=6``, on the
+netlist of its unit run on 293fdad, copied to the folder where ``make gate-reset`` looks for it.
+Its ``o_ctx_req_commit`` is now a field of ``o_ctx_req_valid``.
 
 The code memory missed setup at the slow corner by 94 ps in its first layout on a3a091a, from the
 bank's row register through the read multiplexers to ``o_cm_rsp_data``. The flip-flops sat at the
