@@ -545,6 +545,17 @@ and 50 ps. "Pins on every track" is ``PNR_SETTINGS='PLACE_PINS_ARGS="-min_distan
      - 37.18
      - 0
      - pass
+   * - ``yf_corr_lane``
+     - 04871cf
+     - 89,200
+     - 23
+     - 16,769.4
+     - 84.90
+     - 42.78
+     - 602.92
+     - 15.09
+     - 0
+     - pass
    * - ``yf_update_sched``
      - 293fdad
      - 
@@ -592,7 +603,8 @@ and 50 ps. "Pins on every track" is ``PNR_SETTINGS='PLACE_PINS_ARGS="-min_distan
 
 ``make pnr-eq`` proved the routed netlists of ``yf_timebase``, ``yf_sample_cond``,
 ``yf_context_store``, ``yf_dump_collect`` and ``yf_host_if`` equal to their RTL on the commits of
-their rows above, and those of ``yf_code_mem`` and ``yf_dump_collect`` on 293fdad.
+their rows above, those of ``yf_code_mem`` and ``yf_dump_collect`` on 293fdad, and that of
+``yf_corr_lane`` on 04871cf.
 
 ``make gate-reset`` starts a synthesized netlist from unknown values. On the runs before 6c1b01f
 every one-bit output had to be known after reset. It passed for ``yf_timebase``,
@@ -602,7 +614,7 @@ strobes, the interrupts and PPS must be known at every check, whatever their wid
 output must be known whenever the valid whose name it extends is high. A one-bit output with no
 such valid is still checked like a control output. In ``o_reg_req`` each request's ``req`` bit is
 a strobe and its other fields are data. The netlists of ``yf_code_mem`` and ``yf_dump_collect``
-from their layouts on 293fdad pass. So does ``yf_host_if`` with ``NUM_EVENT_SOURCES=6``, on the
+from their layouts on 293fdad pass, and so does that of ``yf_corr_lane`` on 04871cf. So does ``yf_host_if`` with ``NUM_EVENT_SOURCES=6``, on the
 netlist of its unit run on 293fdad, copied to the folder where ``make gate-reset`` looks for it.
 Its ``o_ctx_req_commit`` is now a field of ``o_ctx_req_valid``.
 
@@ -618,5 +630,7 @@ at 25 % with pins on every track, left 2,169 violations, 2,102 of them within 40
 edge. Setup and hold were met up to detailed routing (a worst setup slack of 216 ps after global
 routing in the first run). A larger die with the default pin spacing was not tried.
 
-The lane, the array, extended integration, the loop unit and the acquisition engine were not laid
-out, and the synthesized two-lane netlist did not run ``top_one_channel``.
+The lane is laid out alone, because it is the array's largest part and a top of its own, at
+89,200 cells with its ring and dump buffer macros. Its RTL is that of f92a15f. The array, extended
+integration, the loop unit and the acquisition engine were not laid out, and the synthesized
+two-lane netlist did not run ``top_one_channel``.
