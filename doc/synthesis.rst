@@ -578,6 +578,28 @@ and 50 ps. "Pins on every track" is ``PNR_SETTINGS='PLACE_PINS_ARGS="-min_distan
      - 
      - 2,169
      - fail
+   * - ``yf_context_store``
+     - 4866266
+     - 
+     - 6
+     - 
+     - 
+     - 
+     - 
+     - 
+     - 597
+     - fail
+   * - ``yf_context_store`` (macros placed by hand in one row)
+     - 4866266
+     - 
+     - 6
+     - 
+     - 
+     - 
+     - 
+     - 
+     - 856
+     - fail
    * - ``yf_composer``
      - cce1c6d
      - 
@@ -629,6 +651,14 @@ die's edge, and 283 of the 304 violations lie on M4 within 10 µm of the left ed
 at 25 % with pins on every track, left 2,169 violations, 2,102 of them within 40 µm of the bottom
 edge. Setup and hold were met up to detailed routing (a worst setup slack of 216 ps after global
 routing in the first run). A larger die with the default pin spacing was not tried.
+
+The context store now has six ``fakeregfile_128x64`` macros, and with the 5 µm halo its layout
+left 597 router DRC violations, 591 of them on M4 beside the macros, where a run of 2bc8f3a with
+three macros and a 2 µm halo left 3. The macro placer had put two macros with their pin sides
+0.75 µm apart. A second run with the six macros placed in one row, all turned the same way and
+8.6 µm apart, through ``MACRO_PLACEMENT_TCL``, left 856, most of them at the macros' pin edges
+and against the power grid. That placement script is not kept. The second run met setup after
+global routing with 205 ps to spare.
 
 The lane is laid out alone, because it is the array's largest part and a top of its own, at
 89,200 cells with its ring and dump buffer macros. Its RTL is that of f92a15f. The array, extended
