@@ -646,11 +646,11 @@ end of a clock tree with 470 ps of insertion at WC, against 130 ps at the macros
 Building each bank of one-macro parts and selecting the read data with registered one-hot selects
 closed it on 293fdad.
 
-``yf_update_sched`` fails on router DRC only. At 40 % utilization its 6,276 port bits crowd the
+``yf_update_sched`` fails on router DRC. At 40 % utilization its 6,276 port bits crowd the
 die's edge, and 283 of the 304 violations lie on M4 within 10 µm of the left edge. The second run,
 at 25 % with pins on every track, left 2,169 violations, 2,102 of them within 40 µm of the bottom
-edge. Setup and hold were met up to detailed routing (a worst setup slack of 216 ps after global
-routing in the first run). A larger die with the default pin spacing was not tried.
+edge. Setup was met after global routing, with 216 ps and 154 ps to spare in the two runs. A larger
+die with the default pin spacing was not tried.
 
 The context store now has six ``fakeregfile_128x64`` macros, and with the 5 µm halo its layout
 left 597 router DRC violations, 591 of them on M4 beside the macros, where a run of 2bc8f3a with
