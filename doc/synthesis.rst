@@ -622,6 +622,17 @@ and 50 ps. "Pins on every track" is ``PNR_SETTINGS='PLACE_PINS_ARGS="-min_distan
      - 
      - 13,404
      - fail
+   * - ``yf_kf_engine``
+     - 4866266
+     - 
+     - 124
+     - 
+     - 
+     - 
+     - 
+     - 
+     - 13,291
+     - fail
 
 ``make pnr-eq`` proved the routed netlists of ``yf_timebase``, ``yf_sample_cond``,
 ``yf_context_store``, ``yf_dump_collect`` and ``yf_host_if`` equal to their RTL on the commits of
@@ -659,6 +670,12 @@ three macros and a 2 µm halo left 3. The macro placer had put two macros with t
 8.6 µm apart, through ``MACRO_PLACEMENT_TCL``, left 856, most of them at the macros' pin edges
 and against the power grid. That placement script is not kept. The second run met setup after
 global routing with 205 ps to spare.
+
+The Kalman engine with the 5 µm halo left 13,291 router DRC violations, 11,397 of them on M4 and
+most against the power nets, against 13,404 with 2 µm on cce1c6d. It also missed setup by 111 ps
+after global routing. In both units the wider halo did not clear the violations at the
+``fakeregfile_128x64`` pins, so the power grid beside those pins looks like the cause, which was
+not examined further.
 
 The lane is laid out alone, because it is the array's largest part and a top of its own, at
 89,200 cells with its ring and dump buffer macros. Its RTL is that of f92a15f. The array, extended
