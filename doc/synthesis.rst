@@ -640,28 +640,29 @@ their rows above, those of ``yf_code_mem`` and ``yf_dump_collect`` on 293fdad, a
 ``yf_corr_lane`` on 04871cf.
 
 ``make gate-reset`` starts a synthesized netlist from unknown values. On the runs before 6c1b01f
-every one-bit output had to be known after reset. It passed for ``yf_timebase``,
-``yf_sample_cond``, ``yf_context_store`` and ``yf_dump_collect``, and failed for ``yf_host_if`` on
-``o_ctx_req_commit``, a request field with no reset. From 6c1b01f on the valid, ready and request
-strobes, the interrupts and PPS must be known at every check, whatever their width, and a data
-output must be known whenever the valid whose name it extends is high. A one-bit output with no
-such valid is still checked like a control output. In ``o_reg_req`` each request's ``req`` bit is
-a strobe and its other fields are data. The netlists of ``yf_code_mem`` and ``yf_dump_collect``
-from their layouts on 293fdad pass, and so does that of ``yf_corr_lane`` on 04871cf. So does ``yf_host_if`` with ``NUM_EVENT_SOURCES=6``, on the
-netlist of its unit run on 293fdad, copied to the folder where ``make gate-reset`` looks for it.
-Its ``o_ctx_req_commit`` is now a field of ``o_ctx_req_valid``.
+every one-bit output had to be known after reset. It passed for ``yf_timebase``, ``yf_sample_cond``,
+``yf_context_store`` and ``yf_dump_collect``, and failed for ``yf_host_if`` on ``o_ctx_req_commit``,
+a request field with no reset. From 6c1b01f on the valid, ready and request strobes, the interrupts
+and PPS must be known at every check, whatever their width, and a data output must be known whenever
+the valid whose name it extends is high. A one-bit output with no such valid is still checked like a
+control output. In ``o_reg_req`` each request's ``req`` bit is a strobe and its other fields are
+data. Under these checks the netlists of ``yf_code_mem`` and ``yf_dump_collect`` from their layouts
+on 293fdad pass, as does that of ``yf_corr_lane`` on 04871cf. ``yf_host_if`` with
+``NUM_EVENT_SOURCES=6`` passes too, on the netlist of its unit run on 293fdad, copied to the folder
+where ``make gate-reset`` looks for it. Its ``o_ctx_req_commit`` is now a field of
+``o_ctx_req_valid``.
 
 The code memory missed setup at the slow corner by 94 ps in its first layout on a3a091a, from the
-bank's row register through the read multiplexers to ``o_cm_rsp_data``. The flip-flops sat at the
-end of a clock tree with 470 ps of insertion at WC, against 130 ps at the macros' clock pins.
+bank's row register through the read multiplexers to ``o_cm_rsp_data``. Its flip-flops sat at the
+end of a clock tree with up to 484 ps of insertion at WC, against 134 ps at the macros' clock pins.
 Building each bank of one-macro parts and selecting the read data with registered one-hot selects
 closed it on 293fdad.
 
-``yf_update_sched`` fails on router DRC. At 40 % utilization its 6,276 port bits crowd the
-die's edge, and 283 of the 304 violations lie on M4 within 10 µm of the left edge. The second run,
-at 25 % with pins on every track, left 2,169 violations, 2,102 of them within 40 µm of the bottom
-edge. Setup was met after global routing, with 216 ps and 154 ps to spare in the two runs. A larger
-die with the default pin spacing was not tried.
+``yf_update_sched`` fails on router DRC. At 40 % utilization its 6,276 port bits crowd the die's
+edge, and 283 of the 304 violations lie on M4 within 10 µm of the left edge. The second run, at 25 %
+with pins on every track, left 2,169 violations, 2,102 of them within 40 µm of the bottom edge.
+Setup was met after global routing, with 216 ps and 154 ps to spare in the two runs. A larger die
+with the default pin spacing was not tried.
 
 The context store now has six ``fakeregfile_128x64`` macros, and with the 5 µm halo its layout
 left 597 router DRC violations, 591 of them on M4 beside the macros, where a run of 2bc8f3a with
@@ -674,8 +675,8 @@ global routing with 205 ps to spare.
 The Kalman engine with the 5 µm halo left 13,291 router DRC violations, 11,397 of them on M4 and
 most against the power nets, against 13,404 with 2 µm on cce1c6d. It also missed setup by 111 ps
 after global routing. In both units the wider halo did not clear the violations at the
-``fakeregfile_128x64`` pins, so the power grid beside those pins looks like the cause, which was
-not examined further.
+``fakeregfile_128x64`` pins. We suspect the power grid beside those pins, which was not examined
+further.
 
 The lane is laid out alone, because it is the array's largest part and a top of its own, at
 89,200 cells with its ring and dump buffer macros. Its RTL is that of f92a15f. The array, extended
