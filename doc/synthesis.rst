@@ -659,8 +659,8 @@ Building each bank of one-macro parts and selecting the read data with registere
 closed it on 293fdad.
 
 ``yf_update_sched`` fails on router DRC. At 40 % utilization its 6,276 port bits crowd the die's
-edge, and 283 of the 304 violations lie on M4 within 10 µm of the left edge. The second run, at 25 %
-with pins on every track, left 2,169 violations, 2,102 of them within 40 µm of the bottom edge.
+edge, and 283 of the 304 violations lie on M4 within 10 µm of the left edge. The second run, at 25
+% with pins on every track, left 2,169 violations, 2,102 of them within 40 µm of the bottom edge.
 Setup was met after global routing, with 216 ps and 154 ps to spare in the two runs. A larger die
 with the default pin spacing was not tried.
 
