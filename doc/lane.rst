@@ -18,6 +18,11 @@ time: the two parameter banks, the pending update, the pending commit, the two c
 and the dump buffer. The pipeline samples them at fixed stages, which sets the timing in the table
 further down.
 
+The parameter banks (``prm_r``, 6,656 bits a lane) stay in flip-flops, an exception to the rule
+that arrays over 4,096 bits go into macros. Every cycle reads the active bank of one slot and the
+inactive bank of another, 416 bits each, and CFG_WRITE writes single 32-bit words. The platform's
+macros have neither a second read port nor a write mask, so they cannot serve either access.
+
 Pipeline
 --------
 
@@ -237,7 +242,7 @@ Limits
   of 2 plus the worst-case arbitration of 128 cycles.
 * A memory-code start reads its three words one after the other. Each read waits at most
   ``8·NUM_LANES`` cycles for its grant, and the request, the response latency of 2 and the buffer
-  write add 3, so all three are present 393 cycles after the first pass at 16 lanes. The start
+  write add 4, so all three are present 396 cycles after the first pass at 16 lanes. The start
   pass comes at least 62 windows (496 cycles) after the first pass, whatever the other slots do.
 * A hand-over target on a memory code needs the same 64 windows between its commit and its start
   for its three words, while the hand-over unit may start it eight windows after arming. The
@@ -246,7 +251,7 @@ Limits
 * A flip to a memory code asks for the new code's first word at the deciding epoch. The source
   shifts in the new chip 0 when the chip index reaches ``L − 5`` of the old code's ``L`` chips, at
   least ``8·(L − 5)`` cycles later, and the word needs 3 cycles for an in-flight read that it
-  replaces plus 131 cycles. So the old code must be at least 22 chips long. The new code's next two
+  replaces plus 132 cycles. So the old code must be at least 22 chips long. The new code's next two
   words are needed 32 chips later or more.
 
 Verification
@@ -279,7 +284,7 @@ case is not skipped silently.
    * - ``lane_mem_flip``
      - flips to memory codes from memory codes of 22 to 40 chips and from a Gold code of 22 chips,
        and back, at nearly one chip per sample, with every code-memory request granted after
-       127 cycles of waiting, the worst case at 16 lanes
+       127 cycles of waiting, one cycle less than the worst case at 16 lanes
    * - ``lane_taps_boc``
      - tap offsets from −512 to +511, BOC on half the slots
    * - ``lane_sat``
