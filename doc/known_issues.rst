@@ -10,39 +10,28 @@ Targets not met
 ---------------
 
 - Timing at 600 MHz is not met. ``make synth`` of the default build misses the 1,667 ps clock by
-  59 ps on b55f7e3, from lane 10's ``p1`` to ``p2``, where it missed by 1,382 ps on 9157ffb
-  before the notch rotation's table was read in blocks. That run predates the lane's stage
-  changes of this release, and the merged block was not synthesized again. On the lane's own
-  commits ``make synth SYNTH_TOP=yf_corr_array SYNTH_PARAMS=NUM_LANES=16`` misses by 80 ps on
-  98d43a4 in a lane's stage 3 (``p3`` to ``p4``, the saturating accumulators) and by 53 ps on
-  b3de3b5 (``p3`` into the dump buffer RAM), ``NUM_LANES=2`` misses by 6 ps on 98d43a4 (``i_rst_n``
-  to ``o_acq_ready``, between two ports of the code memory), and ``make synth
-  SYNTH_TOP=yf_corr_lane`` meets the clock with 27 ps to spare. Synthesis relaxes the clock to the
-  worst path, so each run shows only its worst path.
-- The lane's parameter banks (``prm_r``, 6,656 bits a lane) are held in flip-flops, where the rule
-  for arrays is 4,096 bits. Every pass reads both banks of its slot (the active bank in stage 0,
-  the inactive one in stage 2), about 832 bits per cycle, and CFG_WRITE writes single words into
-  macros that have no write mask and a read port that is busy every cycle. Moving them needs a
-  waiver or an interface change that gives CFG_WRITE back-pressure or a merge buffer.
-- Layout (``make pnr``) closes at both corners for ``yf_timebase``, ``yf_sample_cond``,
-  ``yf_dump_collect`` (at ``CORE_UTILIZATION=18`` with pins on every track) and ``yf_host_if``
-  only. ``yf_context_store`` leaves 3 router DRC violations at a fakeregfile pin (two attempts),
-  ``yf_code_mem`` misses setup at the slow corner by 164 ps from ``i_cm_req`` to
-  ``o_cm_gnt_slot``, a port-to-port path, and ``yf_composer`` and ``yf_kf_engine`` leave 2,291
-  and 13,404 router DRC violations, mostly on M4 beside the macros with ``MACRO_PLACE_HALO = 2 2``.
-  The lane, extended integration, the scheduler, the loop unit, the acquisition engine and the
-  whole block were not laid out. These runs were made before the last changes of the context
-  store, the composer and the Kalman engine.
+  200 ps on f92a15f, from lane 11's ``p3`` to ``p4`` (the saturating accumulators), and that path
+  hides every other, because synthesis relaxes the clock to the worst path. On 293fdad ``make synth
+  SYNTH_TOP=yf_corr_lane`` meets the clock with 8 ps to spare and ``yf_loop_unit`` misses by 8 ps
+  (``u_cn0.sn_2`` to ``dn_3``, a 33-bit subtract). The merged block of this release was not
+  synthesized again.
+- Layout (``make pnr``) closes at both corners for ``yf_timebase``, ``yf_sample_cond`` and
+  ``yf_host_if`` (``NUM_EVENT_SOURCES=4``), and on 293fdad or 04871cf for ``yf_code_mem``,
+  ``yf_dump_collect`` (``CORE_UTILIZATION=18``, pins on every track) and ``yf_corr_lane``.
+  ``yf_update_sched`` leaves 304 router DRC violations on M4 at the die's edge beside its 6,276
+  port bits (2,169 at 25% utilization with pins on every track). ``yf_context_store`` leaves 597
+  (856 with its macros placed by hand) and ``yf_kf_engine`` 13,291, most at the
+  ``fakeregfile_128x64`` pins against the power nets with ``MACRO_PLACE_HALO = 5 5``. These three
+  runs predate this release's changes of those units. ``yf_composer`` was not laid out again, and
+  the array, extended integration, the loop unit, the acquisition engine and the whole block were
+  not laid out.
 - ``.ci/run`` took 27 minutes 50 seconds on 8 cores on a fresh clone of 2e07381, above the 25
   minutes aimed at. It used 207 minutes of CPU time, most of it in the Verilator builds and runs,
   so a 2-core machine would need about 105 minutes, inside the two-hour limit but with little to
   spare.
-- In unit layouts hold repair adds buffers behind input ports, because the minimum input delay
-  (0.03 of the period) is below the clock tree's latency. ``yf_composer`` got 19,910 and then
-  7,616 hold buffers.
-- ``make gate-reset GATE_TOP=yf_host_if`` fails on ``o_ctx_req_commit``, a one-bit request field
-  decoded from a command word with no reset, because the check treats every one-bit output as a
-  control output.
+- The minimum input delay is 166 ps (134 ps of fast-corner clock insertion plus 32 ps
+  clock-to-q). Flip-flops with more insertion still get hold buffers behind their inputs. The code
+  memory's reach 272 ps at BC.
 
 Failing tests
 -------------
@@ -52,14 +41,12 @@ None at present.
 Weaknesses
 ----------
 
-- In ``top_full_load`` the E1 channels run 4 ms intervals (their code period), so 112 of the 128
-  channels run at 1 ms. The second search is posted 1,000 windows after the model's end of the
-  first, not on the arrival of the first record, and both searches end about 2.5 ms into the
-  4.5 ms span. The ports do not show the cycle at which a lane loads its update, so the test times
-  the tracking record, which the composer writes after the update.
-- On a shared machine (load average 15 to 26) the 16-lane Verilator build of ``top_full_load``
-  took 404 and 496 s of the 600-second limit of a test, its run 311 to 526 s, and the
-  simulator's run 210 to 592 s. Under heavy load the test is close to the limit.
+- ``top_full_load`` times two epochs of every channel over 2.3 ms. The first starts every filter
+  and the second is the first to load aiding. Its last records must leave within 2,500 windows of
+  the stream's end, about 0.33 of the period after their dump, so a later record shows as missing,
+  not as late. The gap between its two searches falls inside the first epoch's record burst. The
+  ports do not show the cycle at which a lane loads its update, so the test times the tracking
+  record. ``make test-top_full_load_long`` (9.5 ms) was not run on this release.
 - ``top_aiding_periods`` is the longest two-lane Verilator run, 261 to 271 s of CPU time. Its
   12.3 ms cannot be shortened without losing its second aided epoch.
 - A notch filter's sign-sign frequency update finds a tone slowly when the tone is far from the
@@ -76,10 +63,9 @@ Weaknesses
 - The hand-over's words reach the target with one cycle to spare when the source is slot 7, the
   target slot 0 and the windows are back to back. The assertion ``a_ho_start_window`` checks the
   start window in every run.
-- The filter accuracy bound is checked over 1,000 updates only at 1 ms with the VCTCXO and an IMU
-  of 5 cm/s²/√Hz (``kf_filter_accuracy``). The 20 to 100 ms intervals run with the OCXO and an IMU
-  of 20 cm/s²/√Hz for 60 updates each (``kf_filter_intervals``), and the other pairings of clock,
-  IMU and interval are not run.
+- The accuracy grid (``make test-kf_accuracy_grid``: 1 ms and 20 to 100 ms, both clocks and both
+  IMU densities, 1,000 updates each) is outside the CI list because it costs about 230 s of CPU
+  time. CI runs two of its pairings in ``kf_filter_accuracy``.
 - A flip into Kalman mode without a capture drops the DLL's last correction ``Lk`` from the code
   rate at the first Kalman update item, and the filter's code correction takes off only
   ``β·Δfs``. From then on the code rate differs from the filter's prediction by ``Lk``
@@ -97,22 +83,12 @@ Weaknesses
   overflow in the engine, for example ``H0`` of 1e30 at L1, or make ``Q`` indefinite with a
   negative spectral density (see "Bank checks" with the context store's registers). Found by the
   review of the filter-bank check, not tested.
-- Above one code period per interval, a missed set's frequency step is assumed to be loaded with
-  the next epoch's set. When that set is late too, the filter subtracts a step that the NCO did
-  not apply in that interval. Found by reasoning, not tested.
-- An interval whose first dump was dropped reports ``step_loaded`` as 0 whether or not its set
-  was loaded, so the filter then keeps a phase step that the NCO applied and places the
-  frequency step one period late (0.052 cycle for 0.05 cycle and 2 Hz at 20 ms). Found by the
-  review of the specification changes, not tested.
 - A flip that keeps the filter and changes the code period is checked only at filter level
   (``kf_filter_period_flip``), against the generator's NCO. No top-level test runs such a flip in
   Kalman mode.
 - ``kf_filter_planted`` checks the kept bits in ``A`` only. The rate word starts at +0.0 and
   cannot be planted from the bank, and ``P`` is seen only through the ``DIAG`` registers, which
   that test does not read.
-- The engine forms the correlation shape as ``b·|u| + c`` with ``b`` of 0 beyond ``|u| = 1``,
-  which gives NaN for an infinite ``E_OFFSET`` or ``L_OFFSET`` where the specification gives 0.
-  Found by reasoning, not tested.
 - The bound of ``kf_filter_steps`` comes from model twins with each approximation biased by a
   constant, its stated error. That is not a proven worst case, because an error that changes sign
   between updates could exceed it. The engine's worst step differences were 0.44 and 0.43 of the
@@ -136,8 +112,24 @@ Weaknesses
   data settings.
 - The 25 Hz false lock at 20 ms is tested in the loop unit only (``loop_false_lock_20ms``), and
   there is no proof of the transition search.
-- The dump-queue and scheduler proofs are bounded (depth 10 and 16). The context-store proof is
-  unbounded. An ``abc pdr`` run of the dump-queue proof found no answer in 30 minutes.
+- The scheduler's and the record rings' proofs are bounded. The service bound and item accounting
+  run at depth 16, where a cover reaches the longest wait found (5 cycles, against a bound of 6)
+  at step 7. The filter path runs at depth 14, and its harness assumes that its 4-bit result tags
+  do not wrap, so it cannot be made inductive as written. The ring proofs run at depth 16, which
+  reaches a wrap of ``RING_WR`` only in the 64 B and 128 B rings, and a full 8-entry outstanding
+  table is not reached within 16 steps. None of these depths is shown to be the reachability
+  diameter. An ``abc pdr`` run of the service-bound task was stopped at frame 8 with 103
+  properties open. ``make formal`` is not in CI.
+- Proof properties without a concurrent twin in simulation: the scheduler's wait in cycles
+  (``a_service_bound`` counts overtaking transfers only, because the wait in cycles depends on the
+  destinations' pacing that the harness assumes), the filter path's order of results by tag at
+  the engine and the composer port, and in the ring writer the drop count, the fill against
+  ``RING_RD`` and the completion in record order.
+- The context store's ``a_only_touched`` takes a touch from the store's own hit signals, and the
+  proof takes it from the ports, so in simulation a hit signal that fires for the wrong channel is
+  not caught.
+- The dump-queue invariants read the FIFO's registers by hierarchical name, so a rename in
+  ``yf_fifo`` stops the proof from building and ``formal-dump-queue`` fails.
 - Top-level spans are 2.5 to 12.3 ms, so each channel gives a few tracking records. Long
   behaviour is shown by the block model alone (``top_long_*``).
 - The acquisition engine stays busy for up to 4,018 cycles after its record, because its FFT
@@ -178,11 +170,11 @@ Weaknesses
   the timer, while its 64-cycle margin for forming an event record is the testbench's own,
   because the stated event-path latency counts from the merge and holds only with nothing in its
   way.
-- The event merge now has nine inputs, and no test checks the nine-record bound.
-- ``LOCK`` events that back up slow the loop unit, because it takes a request only when its event
-  buffer has room for an event from every request in flight. The scheduler's bound is then
-  ``128·A + 1`` cycles with ``A`` the event class's service interval, against 2,049 cycles with
-  a free event path (``doc/interface/regs_sched.rst``). No test runs a backed-up event path.
+- ``host_lock_burst`` runs a backed-up event path at unit level against a model of the loop unit's
+  admission rule, with the loop unit as the only event source waiting. The bound
+  ``max(16, 9·S)`` with every event source backed up is derived and not tested. ``S`` holds only
+  while ``awready`` and ``wready`` are high and every write response comes within 13 cycles of its
+  burst's last beat, which the block cannot promise of host memory.
 - When the lane loads set B, the composer has carried set A's rounding residue, so the carrier phase
   over that one code period can differ from the 48-bit value by up to one word LSB per sample
   (about 1.7e-5 cycle over a 1 ms period). Found by reasoning.
@@ -198,14 +190,31 @@ Weaknesses
   filter, and the hand-over target checks are tested at unit level only (``ctx_bank_checks``,
   ``handover_reject``, ``lane_mem_flip``). No top-level test makes such a flip or reservation,
   and no hand-over target case fails ``MODE`` through Kalman mode.
-- With ``RING_COAL_COUNT`` 2 and ``RING_COAL_TIMER`` 100, a record that meets the count rule in
-  the cycle the timer fires is claimed by both rules in "Interrupt coalescing", so the
-  specification does not say whether it starts the next count. Found by the review of the
-  specification changes, not tested.
 - 58 of the 95 RTL files are not in the form that ``verible-verilog-format`` (column limit 100)
   gives them, and no check runs the formatter.
-- The code memory's assertion checks grants within 256 cycles, while the memory-code start and the
-  22-chip flip rule rest on a grant within ``8·NUM_LANES`` (128) cycles. ``lane_mem_flip`` grants
-  after 127 cycles of waiting.
+- ``lane_mem_flip`` grants after 127 cycles (``+cm_worst=127``), one cycle less than the code
+  memory's worst case of 128. A run with ``+cm_worst=128`` passed in both simulators but is not in
+  the test list.
 - ``make test-top_full_load_long`` (9.5 ms, outside the CI list) sets a wall-clock limit of
   3,600 s for itself.
+- No top-level test drops a dump, because the testbench cannot make a lane drop one.
+  ``top_kalman_late`` runs dropped dumps, an interval end among them, in the block model alone
+  (load fields, carrier phase replay, float64 filter), and the engine sees them only in
+  ``kf_filter_drop_first``, ``kf_filter_drop_many`` and ``kf_filter_drop_end``.
+- No top-level test has two or three late sets in a row, because a hold over more than one epoch
+  item makes the scheduler merge items, which the block model does not model. They run at filter
+  level in ``kf_filter_late_sets``.
+- A dropped dump takes its period out of the item's sample and period counts, so the filter
+  predicts over an interval one period short for each dropped dump, while it places the loads by
+  their distance to the interval end (``load_age``). The float64 model shares that approximation,
+  so no test bounds its effect on tracking (about ``f·T/K`` of phase per dropped period, 0.002
+  cycle at 2 Hz and 1 ms periods). Found by reasoning.
+- The filter generator covers lost interval ends with a load, and one without a load followed by
+  a load. Two lost ends in a row without a load and a lost flip are not generated.
+- ``NONFINITE`` and its ``HO_TARGET`` case are tested at unit level (``ctx_nonfinite``,
+  ``ctx_filter_range``) and at the top level for two infinities and two NaNs
+  (``top_errors_nonfinite``). The context store was not synthesized or laid out again after its
+  shadow entry grew from 130 to 166 bits.
+- The code share of a Kalman start's first frequency step was below one code word unit in
+  ``top_kalman_code_rate``, so the start rule shows in the words only through a scalar start with
+  a large first carrier correction.
