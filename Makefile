@@ -2,6 +2,8 @@ SHELL          := bash
 PYTHON         ?= python3
 VERILATOR      ?= verilator
 SLANG          ?= slang
+VERIBLE_FORMAT ?= verible-verilog-format
+FORMAT_COLUMNS := 100
 BUILD          := build
 TOP_FILES      := rtl/yf_top.f
 SIM_MACROS     := rtl/sim_macros.f
@@ -38,12 +40,18 @@ all: lint test elab
 # A build is a comma-separated list of top parameters, or the word default.
 # A unit entry of LINT_UNITS is top:file list:build, for units and widths that the yf_top builds
 # do not reach. The list is linted after the block package and the common units, each file once.
-# The generated filter program, twiddle table and notch table must match their generators.
+# The generated filter program and the acquisition and notch tables must match their generators,
+# and every RTL file must be in the formatter's form at 100 columns.
 lint:
 	@mkdir -p $(BUILD)/lint; { time { ( status=0; \
 	$(PYTHON) rtl/kf/kf_asm.py rtl/kf/filter.kasm --check rtl/kf/yf_kf_program_pkg.sv || status=1; \
 	$(PYTHON) rtl/acq/gen_twiddle.py --check || status=1; \
 	$(PYTHON) rtl/cond/gen_cond_tables.py --check || status=1; \
+	$(PYTHON) rtl/acq/gen_acq_tables.py --check || status=1; \
+	for file in $$(find rtl -name '*.sv' | sort); do \
+	  $(VERIBLE_FORMAT) --column_limit=$(FORMAT_COLUMNS) --failsafe_success=false --verify $$file \
+	    > /dev/null 2>&1 || { echo "not in the formatter's form: $$file"; status=1; }; \
+	done; \
 	for top in $(LINT_TOPS); do \
 	  for build in $(LINT_BUILDS); do \
 	    params=""; \

@@ -8,6 +8,9 @@ import sys
 from fractions import Fraction
 from pathlib import Path
 
+sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "common"))
+from verible_form import verible_form  # noqa: E402
+
 # INSTRUCTION FORMAT
 OPCODES = {
     "nop": 0, "fma": 1, "div": 2, "cle": 3, "clt": 4, "sel": 5, "abs": 6,
@@ -303,7 +306,7 @@ def main():
           f"{assembler.slots()} issue slots of {MAX_PROGRAM}, "
           f"{len(assembler.registers)} registers written")
 
-    text = package_text(assembler, args.source)
+    text = verible_form(package_text(assembler, args.source))
     status = 0
     if args.output:
         Path(args.output).write_text(text)
