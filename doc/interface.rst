@@ -579,11 +579,16 @@ itself:
    * - ``seq``
      - epoch number of that load
 
-The slot keeps the report beside its NCOs and clears it after every ``interval_end`` epoch and at
-a start. Later loads of the interval leave it unchanged. Because the report stands in the slot and
-not in a dump, a dropped dump loses nothing of it: every later dump of the interval repeats it,
-and the ``interval_end`` dump carries it whatever was dropped before. A reload at a flip and the
-epoch of a stop load no set and do not set the report.
+The slot keeps the report beside its NCOs. It clears the report at a start, at a flip epoch, and
+at an ``interval_end`` epoch whose dump enters the dump buffer. Later loads leave it unchanged.
+Because the report stands in the slot and not in a dump, a dropped dump loses nothing of it: every
+later dump repeats it, and the next ``interval_end`` dump that is delivered carries it whatever
+was dropped before. A dropped ``interval_end`` dump therefore leaves the report in place, and the
+next interval's dumps repeat the load of the interval before, with ``seq`` still naming that load.
+``first`` is set when the load was at the first epoch after the report was last cleared, so a load
+at the first epoch of an interval that follows a dropped ``interval_end`` dump does not set it. A
+dump whose report is not valid carries 0 in all three fields. A reload at a flip and the epoch of a
+stop load no set and do not set the report.
 
 Corner cases:
 

@@ -147,7 +147,7 @@ Thread inputs and results
    * - 10
      - 1.0 when a set was loaded in the interval (item flag ``set_loaded``), else +0.0
    * - 11
-     - code periods from the interval's first load to its end (item field ``load_age``),
+     - code periods from the reported load to the interval end (item field ``load_age``),
        binary32
 
 .. list-table::
@@ -187,8 +187,10 @@ prediction and that change, and a sum with a zero change would still turn −0.0
 replace a NaN by the canonical one. So when all six updates fail, the program selects the
 prediction word for word instead of the sum, which costs seven issue slots.
 
-Step 3 forms the load time from the item alone, as ``T − load_age·T/K`` with one divide, so it
-needs no stored period and is right after a flip that changes the code. When no set was loaded in
+Step 3 forms the load's distance to the interval end from the item alone, as ``load_age·T/K``
+with one divide, so it needs no stored period and is right after a flip that changes the code.
+The state correction takes that distance as it is, and only the load time of the measurement
+model, ``T`` less the distance, is clamped at 0. When no set was loaded in
 the interval, step 7 reads the stored frequency correction again, before it is overwritten, to
 carry it into the new one.
 

@@ -171,9 +171,12 @@ Load report
 
 The interval's load report (``valid``, ``first``, ``seq``) is a field of the ring word. Stage 3
 puts it into the dump: the stored report when it is valid, and otherwise the load of this epoch,
-with ``first`` set when the ending period is period 0 of block 0. Stage 4 writes the same value
-back, and clears it at an ``interval_end`` epoch and at a start. The drop decision of stage 3 does
-not touch it, so the next dump of the interval carries what a dropped dump would have carried.
+whose ``first`` is the stored ``first``. While the stored report is not valid, its ``first`` bit
+marks that no epoch has passed since it was cleared, and the dump shows it as 0. Stage 4 writes
+the dump's report back, or clears the report to ``first`` set at a start, at a flip and at an
+``interval_end`` epoch whose dump the buffer accepted. A dropped ``interval_end`` dump leaves the
+report in place, so the next delivered ``interval_end`` dump still names the first load since the
+last one that the filter saw.
 
 Hand-over
 ---------

@@ -154,11 +154,10 @@ periods. ``T = n·TS`` and ``R = R20·0.02/T``.
    ``Qff = qd·T + qa·T³/3``, ``Qfa = qa·T²/2``, ``Qaa = qa·T``, ``Qττ = β²·Qφφ + qτ·T``,
    ``Qτφ = β·Qφφ``, ``Qτf = β·Qφf``, ``Qτa = β·Qφa``, ``QAA = qA·T`` and zero elsewhere.
 #. *Corrections applied in the interval.* The predicted state then loses the corrections that the
-   NCO took in this interval, a phase correction ``Δφs`` and a frequency correction ``Δfs``, both
-   at ``tf`` after the last interval end:
-   ``φ ← φ − Δφs − Δfs·(T − tf)``, ``f ← f − Δfs`` and ``τ ← τ − β·Δfs·(T − tf)``. They follow
-   from the item's load report (thread input words 9 to 11), with
-   ``tf = max(0, T − load_age·T/K)``:
+   NCO took since the last update, a phase correction ``Δφs`` and a frequency correction ``Δfs``,
+   both at the reported load, ``d = load_age·T/K`` before the interval end:
+   ``φ ← φ − Δφs − Δfs·d``, ``f ← f − Δfs`` and ``τ ← τ − β·Δfs·d``. They follow from the item's
+   load report (thread input words 9 to 11):
 
    .. list-table::
       :header-rows: 1
@@ -192,10 +191,20 @@ periods. ``T = n·TS`` and ``R = R20·0.02/T``.
    that missed that epoch is lost. A frequency step that no load of the interval took stays
    pending as ``Δfc``, and step 7 adds it to the next correction.
 
-   Without dropped dumps ``tf`` is the load's time exactly. A dropped dump takes its period out of
-   the item's ``T`` and ``K``, and ``tf`` then keeps the load's distance to the interval end,
-   which the corrections of ``x⁻`` use, while the prediction over ``T`` misses the dropped period.
-   The clamp acts only when ``load_age`` exceeds ``K``, which only dropped dumps can cause.
+   ``T/K`` is the code period, so ``d`` is the time that the NCO ran with ``Δfs`` exactly, and the
+   state loses what the NCO took even when dumps were dropped. A dropped dump takes its period out
+   of the item's ``T`` and ``K``, so ``d`` can exceed ``T``, and the prediction over ``T`` misses
+   the dropped period. When an ``interval_end`` dump was dropped, extended integration never closes
+   that interval and gives no item for it. The lane then keeps the report (see "Load report"), so
+   the next item names the load of the lost interval, with a ``load_age`` that counts back into
+   it, and its corrections are still those that the NCO took. The lost interval's own motion of
+   the error is missed, as for any dropped period. ``load_age`` is clamped at 511, beyond which
+   ``d`` falls short.
+
+   The measurement model of step 4 takes the load at ``tf = max(0, T − d)`` after the interval's
+   start, because the sums of a load before the item's first period already hold the whole
+   correction. After a dropped dump between the load and the interval end, ``tf`` is the load's
+   time only approximately, since the dropped period is not in ``T``.
 
    After a start ``Δφq`` and ``Δfq`` are 0, so all three corrections are 0. The first item of a
    new generation that keeps the filter has ``step_loaded`` clear, because a flip clears the

@@ -122,12 +122,16 @@ for the FLL sums) and reports whether it clamped. Let ``s`` be the dump's second
       * - ``set_loaded``
         - ``r.valid``
       * - ``load_age``
-        - ``seq − r.seq`` modulo 2^16, clamped to 127, when ``r.valid`` is set, else 0
+        - ``seq − r.seq`` modulo 2^16, clamped to 511, when ``r.valid`` is set, else 0
 
-   ``load_age`` is the number of code periods from the interval's first load to its end, 0 when
-   the first load was at the ``interval_end`` epoch itself. The item takes the report from the
+   ``load_age`` is the number of code periods from the reported load to the interval end, 0 when
+   the load was at the ``interval_end`` epoch itself. The item takes the report from the
    ``interval_end`` dump alone. The lane repeats the report in every dump of the interval, so a
-   dropped dump before the interval end changes none of the three fields.
+   dropped dump before the interval end changes none of the three fields. When the previous
+   ``interval_end`` dump was dropped, the report still names the load of the interval before, and
+   ``load_age`` counts back into that interval, up to ``2·K − 1`` for one lost interval end at
+   ``K`` periods per interval. The field is 9 bits wide, so the clamp acts only after two or more
+   interval ends in a row were dropped at long intervals.
 
 Every dump that is not an interval end gives an epoch item. Its ``sums``, ``fll_cross``,
 ``fll_dot``, ``samples``, ``periods`` and ``load_age`` are zero and its ``sum_sat``,

@@ -13,8 +13,14 @@ An arriving item is handled by the state of its channel in the cycle it is accep
   queued in the cycle after the composer reports the channel done.
 * With an item already held, it is merged into the held item. Its dump flags are ORed into the
   held item's, the held item is flagged ``sched_dropped`` (it has absorbed a later item), and the
-  ``MERGED`` counter increments. The held item keeps its place, its kind, its epoch and its sums,
-  and the arriving item's sums and words are not used.
+  ``MERGED`` counter increments. The held item keeps its place, its kind, its epoch, its sums and
+  its load fields (``step_loaded``, ``set_loaded`` and ``load_age``), and the arriving item's sums,
+  words and load fields are not used. An update item merged into a held epoch item is thus lost to
+  the channel filter with its load report. The filter's next update then accounts its stored
+  corrections from the report of its own interval, which is not exact: the phase that the stored
+  frequency correction ran up in the lost interval is missed, and when the next interval loads no
+  set, the stored frequency correction is carried into the next step although the NCO has
+  already taken it.
 
 An item is held from its acceptance until it is first offered to the loop unit or the composer
 (its valid rises), and it is offered from then until its transfer. A report of the same channel
