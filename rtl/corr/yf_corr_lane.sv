@@ -112,6 +112,7 @@ module yf_corr_lane
     logic started;
     logic dropped;  // the dump of this pass did not fit
     load_report_t load_next;  // load report kept after the epoch
+    logic load_end;  // interval end, which clears the report unless its dump is dropped
     // hand-over, stage 3
     logic ho_source;  // epoch of the armed source
     logic ho_time_ok;
@@ -462,15 +463,17 @@ module yf_corr_lane
     dump3.flags.loaded = s3.match && !s3.reload && !s3.stop;
     dump3.flags.stepped = dump3.flags.loaded && s3.words.step != '0;
 
-    // The first load of the interval stays in the slot until the interval ends, so a dropped
-    // dump cannot lose it.
-    dump3.load = p3.ring.st.load;
-    if (!p3.ring.st.load.valid && dump3.flags.loaded) begin
+    // load report
+    dump3.load = '0;
+    if (p3.ring.st.load.valid) begin
+      dump3.load = p3.ring.st.load;
+    end else if (dump3.flags.loaded) begin
       dump3.load.valid = 1'b1;
-      dump3.load.first = p3.ring.st.frame.period == '0 && p3.ring.st.frame.block == '0;
+      dump3.load.first = p3.ring.st.load.first;
       dump3.load.seq = dump3.seq;
     end
-    s3.load_next = dump3.flags.interval_end ? '0 : dump3.load;
+    s3.load_next = dump3.load;
+    s3.load_end = dump3.flags.interval_end;
 
     // commit
     s3.commit_valid = commit_valid3_r;
@@ -565,7 +568,12 @@ module yf_corr_lane
       end
       s4.ring.st.late = late4;
       s4.ring.st.set_b = p4.use_b;
+      // Clear the report only when its interval end reached the buffer. A dropped interval_end
+      // dump closes no item, so the next item must still name this load.
       s4.ring.st.load = p4.load_next;
+      if (p4.flip || (p4.load_end && !p4.dropped)) begin
+        s4.ring.st.load = LOAD_REPORT_CLEAR;
+      end
       s4.ring.st.first_dump = 1'b0;
       s4.ring.st.expect_none = p4.flip;
       s4.ring.st.sat = 1'b0;
@@ -628,7 +636,7 @@ module yf_corr_lane
         s4.ring.st.set_b = 1'b0;
         s4.ring.st.sat = 1'b0;
         s4.ring.st.drop_pending = 1'b0;
-        s4.ring.st.load = '0;
+        s4.ring.st.load = LOAD_REPORT_CLEAR;
         s4.ring.st.phase = {32'd0, cfg4_new.car_phase};
         s4.ring.st.freq = cfg4_new.car_freq;
         s4.ring.st.freq_frac = '0;
@@ -1117,16 +1125,15 @@ module yf_corr_lane
     p4.valid && (p4.commit_valid || p4.ring.st.flip_armed)
         |-> cfg4_new_r === decode_cfg(prm_r[p4.slot][!p4.ring.st.gen]));
 
-  // A dump's report never reaches back past its own interval.
-  a_load_report_age :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    dump_wr3 && dump3.load.valid
-        |-> 32'(dump3.seq - dump3.load.seq) < 32'(cfg3.blk_len) * 32'(cfg3.int_len));
-
   a_load_report_kept :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    p4.valid && p4.epoch && p4.ring.st.running && p4.ring.st.load.valid && !p4.load_next.valid
-        |-> dump4_r.flags.interval_end);
+    p4.valid && p4.epoch && p4.ring.st.running && p4.ring.st.load.valid && !s4.ring.st.load.valid
+        |-> p4.flip || (dump4_r.flags.interval_end && !p4.dropped));
+
+  a_load_report_dropped_end :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    p4.valid && p4.epoch && p4.ring.st.running && p4.dropped && !p4.flip
+        |-> s4.ring.st.load == dump4_r.load);
 
   a_prefill_done :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

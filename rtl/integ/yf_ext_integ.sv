@@ -33,7 +33,6 @@ module yf_ext_integ
   localparam int unsigned REC_DEPTH = 2;  // whole records
   localparam int unsigned SAMPLES_MAX = (1 << ISAMP_W) - 1;
   localparam int unsigned PERIODS_MAX = (1 << COUNT_PERIODS_W) - 1;
-  localparam int unsigned LOAD_AGE_MAX = (1 << LOAD_AGE_W) - 1;
 
   typedef logic signed [SUM_WIDTH-1:0] sum_t;
   typedef logic signed [WIPE_WIDTH-1:0] wipe_t;
@@ -481,7 +480,7 @@ module yf_ext_integ
 
   assign interval_end = s6_dump_r.flags.interval_end;
 
-  // The lane keeps the report within the interval, so the clamp acts only on a bad report.
+  // After a dropped interval end the report reaches into the lost interval, so the age can pass K.
   seq_t                  load_distance;
   logic [LOAD_AGE_W-1:0] load_age;
 

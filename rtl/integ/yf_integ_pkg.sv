@@ -15,7 +15,6 @@ package yf_integ_pkg;
   localparam int unsigned SEC_INDEX_W = 7;
   localparam int unsigned PROMPT_W = 16;  // scaled prompt for the FLL products
   localparam int unsigned COUNT_PERIODS_W = 7;
-  localparam int unsigned LOAD_AGE_W = 7;
   localparam int unsigned CLOSED_W = 3;  // blocks closed in a data-channel interval
 
   // INTEG_CTRL FIELDS

@@ -94,12 +94,18 @@ package yf_pkg;
     logic [31:0] phase_step;  // carrier phase step at the load, 2^-32 cycle
   } nco_words_t;
 
-  // LOAD REPORT, the interval's first load, repeated in every dump of the interval
+  // LOAD REPORT, the first load since the last delivered interval end
   typedef struct packed {
-    logic valid;  // a set was loaded at an epoch of the interval, this dump's included
-    logic first;  // that load was at the interval's first epoch
+    logic valid;  // a set was loaded since the report was cleared, this dump's epoch included
+    logic first;  // that load was at the first epoch after the clear
     seq_t seq;  // epoch of that load
   } load_report_t;
+
+  // While the slot's report is not valid, first marks that no epoch has passed since the clear.
+  localparam load_report_t LOAD_REPORT_CLEAR = '{valid: 1'b0, first: 1'b1, seq: '0};
+
+  localparam int unsigned LOAD_AGE_W = 9;
+  localparam int unsigned LOAD_AGE_MAX = (1 << LOAD_AGE_W) - 1;
 
   // DUMP (lane to extended integration)
   typedef struct packed {
@@ -149,7 +155,7 @@ package yf_pkg;
     logic [31:0] code_frac;
     logic [ISAMP_W-1:0] samples;  // samples in the interval
     logic [6:0] periods;  // code periods in the interval
-    logic [6:0] load_age;  // code periods from the interval's first load to its end
+    logic [LOAD_AGE_W-1:0] load_age;  // code periods from the reported load to the interval end
     cplx_bsum_t [NUM_CORR-1:0] sums;  // interval sums, zero on epoch items
     logic signed [BSUM_W-1:0] fll_cross;  // FLL cross-product sum
     logic signed [BSUM_W-1:0] fll_dot;  // FLL dot-product sum
