@@ -104,7 +104,9 @@ module tb_corr_lane #(
   int flag_count[11];  // checked dumps with each flag, by bit
   int loads_without_step;
   int flag_needed[11];  // a scenario's floor, so that its corner cases are seen
-  int report_needed[6];  // floors on interval reports: dropped, periods 0 to 3, none
+  // floors on interval reports: dropped, periods 0 to 3, none, kept over a dropped interval
+  // end at K = 1 and at K above 1
+  int report_needed[8];
   int cycle_count = 0;
 
   // composer in the testbench: words for the next epoch from each model dump
@@ -894,16 +896,20 @@ module tb_corr_lane #(
                           predicted_misses));
     end
     if (use_model) begin
-      int reports[6];
+      int reports[8];
       reports = '{default: 0};
       for (int s = 0; s < 8; s++) begin
         reports[0] += model.slots[s].reports_from_drop;
         for (int p = 0; p < 4; p++) reports[1+p] += model.slots[s].reports_at[p];
         reports[5] += model.slots[s].reports_none;
+        reports[6] += model.slots[s].reports_over_end[0];
+        reports[7] += model.slots[s].reports_over_end[1];
       end
+      $display("interval reports kept over a dropped interval end: K = 1 %0d, K above 1 %0d",
+               reports[6], reports[7]);
       $display("interval reports: first load in a dropped dump at the first epoch %0d, at period 0 %0d, 1 %0d, 2 %0d, 3 %0d, none %0d, late sets written %0d",
                reports[0], reports[1], reports[2], reports[3], reports[4], reports[5], late_writes);
-      for (int r = 0; r < 6; r++) begin
+      for (int r = 0; r < 8; r++) begin
         `YF_CHECK(reports[r] >= report_needed[r], $sformatf("interval report kind %0d seen %0d times, needed %0d",
                                                            r, reports[r], report_needed[r]));
       end

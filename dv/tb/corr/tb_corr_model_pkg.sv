@@ -99,7 +99,9 @@ package tb_corr_model_pkg;
     bit [15:0] seq;
     bit first_dump, expect_none, late, set_b, drop_pending;
     bit loaded, stepped;  // the epoch's own load, reported in its dump
-    load_report_t load;  // first load of the interval, kept across dropped dumps
+    load_report_t load;  // first load since the last delivered interval end
+    bit load_open;  // no epoch since the report was cleared
+    bit load_over_end;  // the reported load came before a dropped interval end
     int load_position;  // periods from the interval's start to that load
     bit load_from_drop;  // the dump of that load was dropped
     int interval_periods;  // periods of the interval so far
@@ -107,6 +109,7 @@ package tb_corr_model_pkg;
     int reports_from_drop;  // at the first epoch, reported by a dropped dump
     int reports_at[4];  // at period 0 to 3 of the interval, reported by a delivered dump
     int reports_none;  // no load in an interval of more than one period
+    int reports_over_end[2];  // load before a dropped interval end, at K = 1 and K above 1
     bit flip_armed, flip_stop, flip_reload;
 
     bit commit_valid;
@@ -152,6 +155,7 @@ package tb_corr_model_pkg;
       reports_from_drop = 0;
       reports_at = '{default: 0};
       reports_none = 0;
+      reports_over_end = '{default: 0};
       flip_armed = 0;
       for (int b = 0; b < 2; b++) bank[b] = '0;
     endfunction
@@ -220,6 +224,8 @@ package tb_corr_model_pkg;
       set_b = 0;
       drop_pending = 0;
       load = '0;
+      load_open = 1;
+      load_over_end = 0;
       load_from_drop = 0;
       interval_periods = 0;
       flip_armed = 0;
@@ -383,20 +389,30 @@ package tb_corr_model_pkg;
       dump.flags.stepped = stepped;
       if (!load.valid && loaded) begin
         load.valid = 1;
-        load.first = dump.frame.period == 0 && dump.frame.block == 0;
+        load.first = load_open;
         load.seq = dump.seq;
         load_position = interval_periods;
         load_from_drop = !delivered;
       end
+      load_open = 0;
       dump.load = load;
       interval_periods++;
-      if (dump.flags.interval_end) begin
+      // The report is cleared at a flip and at a delivered interval end, and a dropped interval
+      // end leaves it for the next interval.
+      if (dump.flags.interval_end && !delivered && !dump.flags.flip) begin
+        if (load.valid) load_over_end = 1;
+      end else if (dump.flags.interval_end || dump.flags.flip) begin
         if (delivered && load.valid && load_from_drop && load.first) reports_from_drop++;
         if (delivered && load.valid && !load_from_drop && load_position < 4) begin
           reports_at[load_position]++;
         end
         if (delivered && !load.valid && interval_periods > 1) reports_none++;
+        if (delivered && load.valid && load_over_end) begin
+          reports_over_end[int'(c.blk_len) * int'(c.int_len) > 1]++;
+        end
         load = '0;
+        load_open = 1;
+        load_over_end = 0;
         load_from_drop = 0;
         interval_periods = 0;
       end

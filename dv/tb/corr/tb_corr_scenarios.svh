@@ -328,7 +328,7 @@
         int m[8] = '{2, 1, 3, 1, 2, 3, 2, 1};
         flag_needed[4] = 20;
         flag_needed[5] = 40;
-        report_needed = '{4, 20, 5, 5, 5, 5};
+        report_needed = '{4, 20, 5, 5, 5, 5, 3, 3};
         random_samples(7000);
         for (int start = 200; start < 6600; start += 250 + $urandom_range(200)) begin
           for (int win = start; win < start + 100 + $urandom_range(60); win++) begin

@@ -76,8 +76,10 @@ module tb_yf_ext_integ #(
     bit              dropped;  // the next dump carries the dropped flag
     bit              missed;  // the last epoch loaded nothing, so the next dump is late
     bit              fresh;  // next dump is the first of a generation
-    load_report_t    load;  // the interval's first load, as the lane keeps it
+    load_report_t    load;  // the first load since the last delivered interval end
+    bit              load_open;  // no epoch since the report was cleared
     bit              load_dropped;  // that load's own dump was dropped
+    bit              lost_end;  // an interval end was dropped since the last delivered one
     bit              open_run;  // saturation run: frame counters never close
     int              open_left;
     longint          big;  // magnitude of the saturation run's sums
@@ -131,6 +133,9 @@ module tb_yf_ext_integ #(
   int unsigned reports_flip = 0;  // with no load, on the first interval of a generation
   int unsigned reports_from_drop = 0;  // whose load was reported by a dropped dump
   int unsigned reports_old = 0;  // whose load is 20 or more periods before the interval end
+  int unsigned reports_wide = 0;  // whose age needs more than seven bits
+  localparam int unsigned AGE_CLAMP = 511;  // load_age clamp of the item
+  int unsigned reports_lost_end = 0;  // that follow a dropped interval end
   int          beat = 0;
   int          last_channel = 0;
   int unsigned longest_wait = 0;  // cycles a vector dump was offered, for the log
@@ -253,8 +258,9 @@ module tb_yf_ext_integ #(
       expect_item.iflags.set_loaded = d.load.valid;
       if (d.load.valid) begin
         int unsigned age = int'(16'(d.seq - d.load.seq));
-        expect_item.load_age = 7'((age > 127) ? 127 : age);
+        expect_item.load_age = (age > AGE_CLAMP) ? AGE_CLAMP : age;
         if (age >= 20) reports_old++;
+        if (age > 127) reports_wide++;
       end
       if (d.load.valid && d.load.first) reports_loaded++;
       else if (d.load.valid) reports_later++;
@@ -373,6 +379,7 @@ module tb_yf_ext_integ #(
     bank_t bank;
     bit flip = 0;
     bit stop = 0;
+    bit drop_end;
     bit saturating;
 
     if (!lanes[c].running) begin
@@ -395,16 +402,19 @@ module tb_yf_ext_integ #(
     if (lanes[c].started) begin
       lanes[c].fresh = 1;
       lanes[c].load = '0;
+      lanes[c].load_open = 1;
     end
-    if ($urandom_range(99) < 2 && !lanes[c].open_run) begin
-      // A dropped dump: its epoch may load a set, which the lane keeps for the interval, and it
-      // may close the interval, which clears the report.
+    // Long intervals lose their interval end more often, to reach ages past K.
+    drop_end = lanes[c].period == bank.n - 1 && lanes[c].block == bank.m - 1;
+    if ($urandom_range(99) < ((drop_end && bank.n == 20) ? 30 : 2) && !lanes[c].open_run) begin
+      // A dropped dump: its epoch may load a set, which the lane keeps, and a dropped interval
+      // end leaves the report in the lane for the next interval.
       if (!lanes[c].fresh && !lanes[c].load.valid && $urandom_range(3) != 0) begin
-        lanes[c].load = '{valid: 1'b1, first: lanes[c].period == 0 && lanes[c].block == 0,
-                          seq: 16'(lanes[c].seq)};
+        lanes[c].load = '{valid: 1'b1, first: lanes[c].load_open, seq: 16'(lanes[c].seq)};
         lanes[c].load_dropped = 1;
       end
-      if (lanes[c].period == bank.n - 1 && lanes[c].block == bank.m - 1) lanes[c].load = '0;
+      if (drop_end) lanes[c].lost_end = 1;
+      lanes[c].load_open = 0;
       lanes[c].fresh = 0;
       lanes[c].seq++;
       lanes[c].dropped = 1;
@@ -460,14 +470,18 @@ module tb_yf_ext_integ #(
 
     // load report
     if (!lanes[c].load.valid && d.flags.loaded) begin
-      lanes[c].load = '{valid: 1'b1, first: d.frame.period == 0 && d.frame.block == 0, seq: d.seq};
+      lanes[c].load = '{valid: 1'b1, first: lanes[c].load_open, seq: d.seq};
       lanes[c].load_dropped = 0;
     end
+    lanes[c].load_open = 0;
     d.load = lanes[c].load;
     if (d.flags.interval_end) begin
       if (lanes[c].load.valid && lanes[c].load_dropped) reports_from_drop++;
+      if (lanes[c].lost_end) reports_lost_end++;
       lanes[c].load = '0;
       lanes[c].load_dropped = 0;
+      lanes[c].load_open = 1;
+      lanes[c].lost_end = 0;
     end
 
     if (d.flags.interval_end && $urandom_range(99) < flip_percent) begin
@@ -887,11 +901,15 @@ module tb_yf_ext_integ #(
       $display("pairs dropped for a step %0d, load reports: first epoch %0d later %0d none %0d new generation %0d from a dropped dump %0d 20 or more periods old %0d",
                step_drops, reports_loaded, reports_later, reports_missed, reports_flip,
                reports_from_drop, reports_old);
+      $display("load reports after a dropped interval end %0d, ages past 127 periods %0d",
+               reports_lost_end, reports_wide);
     end
     if (name == "random") begin
       `YF_CHECK(step_drops >= 20 && reports_loaded >= 20 && reports_later >= 5 &&
                 reports_missed >= 5 && reports_flip >= 5 && reports_from_drop >= 3 &&
-                reports_old >= 3, "load reports and dropped pairs exercised");
+                reports_old >= 3 && reports_lost_end >= 5,
+                "load reports and dropped pairs exercised");
+      if (MAX_M >= 4) `YF_CHECK(reports_wide >= 3, "load ages past seven bits exercised");
     end
     `YF_FINISH
   end
