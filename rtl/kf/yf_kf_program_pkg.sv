@@ -83,13 +83,13 @@ package yf_kf_program_pkg;
     64'haf40000000000007,  //   74 ld TC, in[IN_PERIODS]
     64'h2f6df40000000000,  //   75 div TC, T, TC
     64'had0000000000000b,  //   76 ld T1S, in[IN_LOAD_AGE]
-    64'h1d34f6d800000000,  //   77 fma T1S, -T1S, TC, T
-    64'h3f42d00000000000,  //   78 cle TC, ZERO, T1S
-    64'h5d3dd02000000000,  //   79 sel T1S, TC, T1S, ZERO
-    64'h5cbbc82000000000,  //   80 sel DPQ, TA, DPQ, ZERO
-    64'h5cfccc2000000000,  //   81 sel DFQ, TB, DFQ, ZERO
-    64'had40000000000106,  //   82 ld BETAR, prm[BETA]
-    64'h1e34002800000000,  //   83 fma LAG, -T1S, ONE, ZERO
+    64'h1e34f6d400000000,  //   77 fma LAG, T1S, TC, -T
+    64'h1d34f6d800000000,  //   78 fma T1S, -T1S, TC, T
+    64'h3f42d00000000000,  //   79 cle TC, ZERO, T1S
+    64'h5d3dd02000000000,  //   80 sel T1S, TC, T1S, ZERO
+    64'h5cbbc82000000000,  //   81 sel DPQ, TA, DPQ, ZERO
+    64'h5cfccc2000000000,  //   82 sel DFQ, TB, DFQ, ZERO
+    64'had40000000000106,  //   83 ld BETAR, prm[BETA]
     64'h12b200a800000000,  //   84 fma XP, -DPQ, ONE, XP
     64'h12b3e0a800000000,  //   85 fma XP, -DFQ, LAG, XP
     64'h12f300b800000000,  //   86 fma XF, -DFQ, ONE, XF
