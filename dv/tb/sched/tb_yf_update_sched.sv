@@ -102,6 +102,9 @@ module tb_yf_update_sched #(
     bit              late;
     bit              dropped;  // later items merged into it
     dump_flags_t     flags;
+    bit              step_loaded;  // load fields, kept from the held item in a merge
+    bit              set_loaded;
+    int unsigned     load_age;
     bit              parked;
     longint unsigned arrival;
     longint unsigned queued;
@@ -164,6 +167,9 @@ module tb_yf_update_sched #(
     `YF_CHECK_EQ(out.iflags.sched_late, sending[c].late, $sformatf("sched_late of channel %0d", c));
     `YF_CHECK_EQ(out.iflags.sched_dropped, sending[c].dropped, $sformatf("sched_dropped of channel %0d", c));
     `YF_CHECK_EQ(out.dflags, sending[c].flags, $sformatf("dump flags of channel %0d", c));
+    `YF_CHECK_EQ({out.iflags.step_loaded, out.iflags.set_loaded, 32'(out.load_age)},
+                 {sending[c].step_loaded, sending[c].set_loaded, sending[c].load_age},
+                 $sformatf("load fields of channel %0d", c));
     if (order[k].size() != 0) begin
       `YF_CHECK_EQ(order[k][0], c, "queue order");
       if (order[k][0] == c) begin
@@ -208,8 +214,9 @@ module tb_yf_update_sched #(
       return;
     end
     held[c] = '{valid: 1'b1, id: in.epoch_time, update: in.kind == ITEM_UPDATE, late: busy,
-                dropped: 1'b0, flags: in.dflags, parked: busy, arrival: cycle, queued: cycle,
-                overtaken: 0};
+                dropped: 1'b0, flags: in.dflags, step_loaded: in.iflags.step_loaded,
+                set_loaded: in.iflags.set_loaded, load_age: int'(in.load_age), parked: busy,
+                arrival: cycle, queued: cycle, overtaken: 0};
     if (busy) begin
       late_count++;
     end else begin
@@ -279,6 +286,11 @@ module tb_yf_update_sched #(
         item.seq = seq_t'(next_id);
         item.dflags = dump_flags_t'($urandom);
         item.epoch_time = next_id;
+        if (next.update) begin
+          item.iflags.set_loaded = $urandom_range(3) != 0;
+          item.iflags.step_loaded = item.iflags.set_loaded && $urandom_range(1);
+          if (item.iflags.set_loaded) item.load_age = $urandom;
+        end
         next_id++;
         item_valid = 1'b1;
       end
