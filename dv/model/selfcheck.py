@@ -386,6 +386,71 @@ def check_step_loaded():
     check(epochs and not any(any(flags) for flags in epochs), "epoch items carry no load report")
 
 
+def check_report_drops():
+    """A dropped interval-end dump leaves the slot's load report in place, so the next delivered
+    dump names the first load since the last delivered interval end, and first is set only for a
+    load at the first epoch after that end. A dropped dump writes no update, as in the block, so
+    the epoch after it is late. The expected reports come from the written updates alone."""
+    code_len = 31
+    frames = {0: (1, 1), 1: (2, 2)}
+    plans = {slot: lane_cases.Plan(codes.ca_lane_words(slot + 1, code_len),
+                                   codes.gold_chips(*codes.ca_generators(slot + 1), code_len),
+                                   lane_cases.word(0.5), lane_cases.word(0.001 * slot),
+                                   frame=(n, m, 1, 0, 0, 0))
+             for slot, (n, m) in frames.items()}
+    # Slot 0 at K = 1 loses one interval end and then two in a row. Slot 1 at K = 4 loses ends
+    # after loads at the first, second and no epoch of their intervals, and a middle dump.
+    drops = {0: {8, 14, 15, 22}, 1: {8, 14, 16, 24, 26, 28}}
+    skipped = {0: {22, 23}, 1: {13, 21, 22, 23, 24, 25}}
+    windows = 34 * 62 + 200
+    l1 = signal.band_stream([], windows + 64, 1.0, 1.0)
+    run = lane.LaneRun(24, 0x100, l1, np.zeros_like(l1))
+    lane_cases.start_all(run, plans, {slot: 10 + 3 * slot for slot in plans})
+    written = {slot: set() for slot in plans}
+
+    def updater(run, dump):
+        if dump.seq in drops[dump.slot]:
+            run.lane.slots[dump.slot].drop(dump)
+            return
+        target = (dump.seq + 1) & 0xFFFF
+        if target in skipped[dump.slot]:
+            return
+        written[dump.slot].add(target)
+        words = (plans[dump.slot].car_freq, 0, plans[dump.slot].code_rate, 0x100 * target)
+        run.update(dump.epoch_time - run.time_base + 5, dump.slot,
+                   lane.Update(dump.gen, target, words))
+
+    run.on_dump = updater
+    run.run(windows)
+    for slot, (n, m) in frames.items():
+        periods = n * m
+        unit = integ.Integ(24, 8)
+        since = 0
+        seen, expected, fields, wanted = [], [], [], []
+        for dump in (dump for dump in run.dumps if dump.slot == slot):
+            loads = [epoch for epoch in range(since + 1, dump.seq + 1)
+                     if epoch > 1 and epoch in written[slot]]
+            report = (True, loads[0] == since + 1, loads[0]) if loads else (False, False, 0)
+            end = dump.seq % periods == 0
+            if dump.seq in drops[slot]:
+                continue
+            seen.append(getattr(dump, "load", None))
+            expected.append(report)
+            item = unit.dump(slot, dump)
+            if end:
+                since = dump.seq
+                fields.append((item.step_loaded, item.set_loaded, item.load_age))
+                wanted.append((report[0] and report[1], report[0],
+                               dump.seq - report[2] if report[0] else 0))
+        ages = [age for _, _, age in wanted]
+        check(len(seen) > 20 and seen == expected,
+              f"slot {slot} at K = {periods} keeps its load report over dropped interval ends")
+        late_first = any(not flags[0] and flags[1] for flags in wanted)
+        check(fields == wanted and max(ages) > periods and (periods == 1 or late_first),
+              f"slot {slot} at K = {periods}: update items after dropped interval ends count the "
+              f"load age back into the lost interval (largest {max(ages)})")
+
+
 def check_memory_start():
     """A start waits 64 windows for a memory code and 8 for a Gold code, counted from the window
     before the one in which the lane takes the commit, and a timed start waits for the later of
@@ -439,10 +504,10 @@ def stored_filter(x, dphase, dfreq):
     return model
 
 
-def predicted(x, t, phase_applied, freq_applied, freq_time):
-    """Steps 2 and 3 of the filter update written out for one state, without matrices."""
+def predicted(x, t, phase_applied, freq_applied, lag):
+    """Steps 2 and 3 of the filter update written out for one state, without matrices, with the
+    corrections applied lag before the interval end."""
     amp, tau, phase, freq, rate = x
-    lag = t - freq_time
     return [amp,
             tau + FILTER_BETA * (freq * t + rate * t * t / 2.0) - FILTER_BETA * freq_applied * lag,
             phase + freq * t + rate * t * t / 2.0 - phase_applied - freq_applied * lag,
@@ -463,18 +528,24 @@ def check_filter_corrections():
     sums = [1000, -200, 3000, 400, 900, -100]
     prm = filter_bank()
     period = 75000 * FILTER_TS
-    # name, (step_loaded, set_loaded, load_age), K, samples, phase, frequency, its time, carried
+    # name, (step_loaded, set_loaded, load_age), K, samples, phase, frequency, periods from the
+    # load to the interval end, carried
     cases = (
-        ("first epoch, K = 4", (1, 1, 3), 4, 300000, dphase, dfreq, period, 0.0),
-        ("third epoch, K = 4", (0, 1, 1), 4, 300000, 0.0, dfreq, 3 * period, 0.0),
-        ("last epoch, K = 4", (0, 1, 0), 4, 300000, 0.0, dfreq, 4 * period, 0.0),
-        ("no load, K = 4", (0, 0, 0), 4, 300000, 0.0, 0.0, 0.0, dfreq),
-        ("first epoch, K = 1", (1, 1, 0), 1, 75000, dphase, dfreq, period, 0.0),
-        ("no load, K = 1", (0, 0, 0), 1, 75000, 0.0, 0.0, 0.0, dfreq),
-        ("first dump dropped, K = 4", (1, 1, 3), 3, 225000, dphase, dfreq, 0.0, 0.0),
-        ("age above K", (0, 1, 5), 3, 225000, 0.0, dfreq, 0.0, 0.0),
+        ("first epoch, K = 4", (1, 1, 3), 4, 300000, dphase, dfreq, 3, 0.0),
+        ("third epoch, K = 4", (0, 1, 1), 4, 300000, 0.0, dfreq, 1, 0.0),
+        ("last epoch, K = 4", (0, 1, 0), 4, 300000, 0.0, dfreq, 0, 0.0),
+        ("no load, K = 4", (0, 0, 0), 4, 300000, 0.0, 0.0, 0, dfreq),
+        ("first epoch, K = 1", (1, 1, 0), 1, 75000, dphase, dfreq, 0, 0.0),
+        ("no load, K = 1", (0, 0, 0), 1, 75000, 0.0, 0.0, 0, dfreq),
+        ("first dump dropped, K = 4", (1, 1, 3), 3, 225000, dphase, dfreq, 3, 0.0),
+        ("first two dumps dropped, K = 4", (1, 1, 3), 2, 150000, dphase, dfreq, 3, 0.0),
+        ("age above K", (0, 1, 5), 3, 225000, 0.0, dfreq, 5, 0.0),
+        ("interval end dropped, K = 1", (1, 1, 1), 1, 75000, dphase, dfreq, 1, 0.0),
+        ("two interval ends dropped, K = 1", (1, 1, 2), 1, 75000, dphase, dfreq, 2, 0.0),
+        ("interval end dropped, K = 4", (1, 1, 7), 4, 300000, dphase, dfreq, 7, 0.0),
+        ("interval end dropped, K = 100", (1, 1, 199), 100, 7500000, dphase, dfreq, 199, 0.0),
     )
-    for name, report, periods, samples, phase_applied, freq_applied, freq_time, carried in cases:
+    for name, report, periods, samples, phase_applied, freq_applied, age, carried in cases:
         model = stored_filter(x, dphase, dfreq)
         t = samples * FILTER_TS
         try:
@@ -482,7 +553,7 @@ def check_filter_corrections():
         except (TypeError, AttributeError) as error:
             check(False, f"filter load report, {name}: {error}")
             continue
-        expected = predicted(x, t, phase_applied, freq_applied, freq_time)
+        expected = predicted(x, t, phase_applied, freq_applied, age * period)
         good = result.fail == 0x3F and np.allclose(result.state, expected, rtol=0, atol=1e-12)
         check(good, f"filter load report, {name}: predicted state")
 
@@ -599,7 +670,7 @@ def check_integ_rules():
                 (6, 1, end | lane.FLAG_DROPPED, (True, True, 5)), (7, 0, 0, (True, True, 7)),
                 (8, 1, end, (True, True, 7)), (9, 0, 0, (False, False, 0)),
                 (10, 1, end, (False, False, 0)), (300, 1, end, (True, False, 100)),
-                (2, 1, end, (True, True, 0xFFFF))]
+                (1000, 1, end, (True, False, 300)), (2, 1, end, (True, True, 0xFFFF))]
     items = []
     for seq, period, flags, report in sequence:
         dump = integ_dump(seq, period, 0, flags)
@@ -608,7 +679,7 @@ def check_integ_rules():
     fields = [(getattr(item, "step_loaded", None), getattr(item, "set_loaded", None),
                getattr(item, "load_age", None)) for item in items if item.kind == 1]
     check(fields == [(True, True, 1), (False, True, 0), (True, True, 1), (True, True, 1),
-                     (False, False, 0), (False, True, 127), (True, True, 3)],
+                     (False, False, 0), (False, True, 200), (False, True, 511), (True, True, 3)],
           f"load fields of update items, with dropped dumps, a clamp and a wrap ({fields})")
 
     # data channel, M = 2, blocks of many periods at ACC_WIDTH 20 (sums of 27 bits)
@@ -971,6 +1042,7 @@ def main():
     check_composer_rate()
     check_loop_against_ref()
     check_step_loaded()
+    check_report_drops()
     check_memory_start()
     check_filter_corrections()
     check_integ_rules()

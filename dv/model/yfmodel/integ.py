@@ -5,7 +5,7 @@ from .lane import FLAG_BLOCK_END, FLAG_INTERVAL_END, FLAG_START, FLAG_STEPPED
 BSUM_W = 40
 ISAMP_MAX = (1 << 24) - 1
 PERIODS_MAX = 127
-LOAD_AGE_MAX = 127
+LOAD_AGE_MAX = 511
 
 
 def clamp(value, bits):

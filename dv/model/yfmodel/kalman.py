@@ -196,9 +196,11 @@ class ChannelFilter:
         r_var = prm[R20] * 0.02 / t
 
         # CORRECTIONS THE NCO TOOK IN THIS INTERVAL
-        # Both at the interval's first load. A dropped dump shortens t and can put the load before
-        # the item's first sample, so the time is clamped at 0.
-        t_load = max(0.0, t - report.load_age * t / periods)
+        # Both at the interval's first load, lag before the interval end. Dropped dumps shorten t
+        # and can put the load before the item's first sample. The load time is then clamped at 0,
+        # but the lag is not, because the NCO ran with the step for all of it.
+        lag = report.load_age * t / periods
+        t_load = max(0.0, t - lag)
         if report.set_loaded and report.step_loaded:
             dphase, dfreq, carry = self.dphase, self.dfreq, 0.0
         elif report.set_loaded:
@@ -226,7 +228,6 @@ class ChannelFilter:
         x_pred[FREQ] = x[FREQ] + x[RATE] * t
 
         # CORRECTIONS OF THE LAST LOAD EPOCH
-        lag = t - t_load
         x_pred[PHASE] = x_pred[PHASE] - dphase - dfreq * lag
         x_pred[FREQ] = x_pred[FREQ] - dfreq
         x_pred[CODE] = x_pred[CODE] - beta * dfreq * lag

@@ -31,6 +31,10 @@ FLAG_SET_B = 1 << 2
 FLAG_BLOCK_END = 1 << 1
 FLAG_INTERVAL_END = 1 << 0
 
+# load report (valid, first, seq) as the slot stores it after a clear, and as a dump shows no load
+CLEAR_REPORT = (False, True, 0)
+NO_REPORT = (False, False, 0)
+
 # commit flag bits
 COMMIT_ENABLE = 1 << 0
 COMMIT_RELOAD_NCO = 1 << 1
@@ -197,7 +201,7 @@ class Slot:
         self.flip = None
         self.epoch_due = None
         self.reported_load = 0
-        self.load_report = (False, False, 0)  # the interval's first load
+        self.load_report = CLEAR_REPORT  # first load since the last clear
 
     # COMMANDS
 
@@ -275,8 +279,15 @@ class Slot:
         self.pending = None
         self.commit = None
         self.flip = None
-        self.load_report = (False, False, 0)
+        self.load_report = CLEAR_REPORT
         self._clear_period()
+
+    def drop(self, dump):
+        """The dump buffer refused this slot's latest dump. An interval-end dump that was not a
+        flip then leaves the load report as the dump carried it."""
+        self.drop_count += 1
+        if dump.flags & FLAG_INTERVAL_END and not dump.flags & FLAG_FLIP:
+            self.load_report = dump.load
 
     def _clear_period(self):
         self.acc = [0] * 12
@@ -497,10 +508,13 @@ class Slot:
         flags |= self.reported_load
 
         # load report, kept in the slot and so repeated whether or not a dump is dropped
-        report = self.load_report
-        if not report[0] and self.reported_load & FLAG_LOADED:
-            report = (True, self.period == 0 and self.block == 0, self.seq)
-        self.load_report = (False, False, 0) if flags & FLAG_INTERVAL_END else report
+        # While no set is loaded, the stored first bit says that no epoch has passed since the
+        # clear. The clear at an interval end assumes delivery, and drop() undoes it.
+        valid, first, seq = self.load_report
+        if not valid and self.reported_load & FLAG_LOADED:
+            valid, seq = True, self.seq
+        report = (True, first, seq) if valid else NO_REPORT
+        self.load_report = CLEAR_REPORT if flags & (FLAG_FLIP | FLAG_INTERVAL_END) else report
         return Dump(
             slot=self.index,
             gen=self.gen,
