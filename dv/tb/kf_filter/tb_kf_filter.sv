@@ -261,6 +261,10 @@ module tb_kf_filter;
         prm_valid  = 1'b0;
         item_valid = 1'b0;
 
+        // A load age that the item cannot hold fails here and is sent cut to the field.
+        `YF_CHECK(load_age >> $bits(item.load_age) == 0, $sformatf(
+                  "item %0d load age %0d is wider than the item's field", index, load_age));
+
         // one item of a channel in flight
         while (outstanding[ch_t'(channel)]) @(negedge clk);
         item                     = '0;
@@ -271,7 +275,7 @@ module tb_kf_filter;
         item.dflags.interval_end = 1'b1;
         item.iflags.step_loaded  = step_loaded[0];
         item.iflags.set_loaded   = set_loaded[0];
-        item.load_age            = 7'(load_age);
+        item.load_age            = load_age[$bits(item.load_age)-1:0];
         item.seq                 = seq_t'(index);
         item.epoch_time          = epoch;
         item.car_freq            = $urandom;

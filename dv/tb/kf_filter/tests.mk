@@ -79,6 +79,20 @@ kf_filter_late_sets_FILES       := $(KF_FILTER_FILES)
 kf_filter_late_sets_ARGS        := +seed=14
 kf_filter_late_sets_GEN         := $(KF_FILTER_GEN) late_sets --seed 14
 
+# Two or more dumps dropped ahead of the interval end, with the load age above the item's periods
+TESTS                           += kf_filter_drop_many
+kf_filter_drop_many_TOP         := tb_kf_filter
+kf_filter_drop_many_FILES       := $(KF_FILTER_FILES)
+kf_filter_drop_many_ARGS        := +seed=16
+kf_filter_drop_many_GEN         := $(KF_FILTER_GEN) drop_many --seed 16
+
+# Dropped interval-end dumps at 1, 2, 4 and 100 periods per interval
+TESTS                           += kf_filter_drop_end
+kf_filter_drop_end_TOP          := tb_kf_filter
+kf_filter_drop_end_FILES        := $(KF_FILTER_FILES)
+kf_filter_drop_end_ARGS         := +seed=17
+kf_filter_drop_end_GEN          := $(KF_FILTER_GEN) drop_end --seed 17
+
 # Flips that keep the filter and change the code period, K = 1 to 2, 2 to 1, 2 to 4 and back
 TESTS                           += kf_filter_period_flip
 kf_filter_period_flip_TOP       := tb_kf_filter

@@ -23,6 +23,7 @@ L1_WAVELENGTH = LIGHT / L1_FREQ
 SAMPLE_SIGMA = 2.0  # noise of one sample per component, sample units
 SUB_STEPS = 10  # truth steps per code period
 NO_ITEM = 0xFFFFFFFF
+LOAD_AGE_MAX = 511
 
 # Clock and IMU figures of the reference, section "Simulation Tests"
 VCTCXO = (1e-21, 1e-20)
@@ -105,6 +106,7 @@ class Truth:
         self.nco = np.zeros(3)  # code, phase, frequency
         self.pending = None
         self.carry = 0.0  # frequency steps that no load has taken yet
+        self.kept_report = None  # first load and its age, from intervals whose end was dropped
         self.period = 0
         self.bit = 1.0
         qa = imu_rate_density(sc.accel)
@@ -157,7 +159,9 @@ class Truth:
 
     def interval(self, samples, periods, missed=0, dropped=()):
         """Integer sums E I, E Q, P I, P Q, L I, L Q of one interval, its sample count and code
-        periods without the dropped ones, and its load report.
+        periods without the dropped ones, and its load report. With the last dump dropped the
+        interval gives no item, so its sums are None, and the slot keeps its report into the next
+        interval.
 
         The lane loads the pending update's set at the interval's first epoch, with its phase
         step. When the first missed epochs have no set, the first set that the lane loads is an
@@ -168,8 +172,7 @@ class Truth:
         beta = sc.beta
         steps = periods * SUB_STEPS
         dt = samples * TS / steps
-        if periods - 1 in dropped:
-            raise ValueError("an interval whose last dump is dropped gives no update item")
+        lost = periods - 1 in dropped
         loads = self.pending is not None and missed < periods
         load_at = (missed + 1) * SUB_STEPS if loads else steps + 1
         if self.pending is not None and not loads:
@@ -221,14 +224,26 @@ class Truth:
         elif loads:
             self.load(with_phase=missed == 0)
 
+        # load report, kept by the slot over a lost interval end
+        first, age = (missed == 0, periods - 1 - missed) if loads else (False, None)
+        if self.kept_report is not None:
+            first, age = self.kept_report
+            age += periods
+            self.kept_report = None
+        if lost:
+            if age is None:
+                raise ValueError("an interval whose last dump is dropped must load a set")
+            self.kept_report = (first, age)
+            return None, 0, 0, None
+        report = kf.LoadReport(first, True, min(age, LOAD_AGE_MAX)) if age is not None \
+            else kf.LoadReport(False, False, 0)
+
         # each period holds its share of the samples, the last one the remainder
         share = samples // periods
         kept_samples = samples - share * len(dropped)
         z = acc / int(kept.sum())
         z += self.rng.standard_normal(6) * SAMPLE_SIGMA / math.sqrt(kept_samples)
         sums = [int(round(v * kept_samples)) for v in z]
-        report = kf.LoadReport(loads and missed == 0, loads,
-                               min(periods - 1 - missed, 127) if loads else 0)
         return sums, kept_samples, periods - len(dropped), report
 
 
@@ -423,9 +438,11 @@ class Channel:
     def update(self, start=None, reload=0, sums=None, corrupt=None, missed=0, dropped=()):
         """One item. sums replaces the true sums, corrupt replaces some of them by tap index.
         missed is the number of the interval's first epochs at which the lane loads no set, and
-        dropped holds the periods whose dumps are dropped."""
+        dropped holds the periods whose dumps are dropped. A dropped last dump gives no item."""
         start = int(self.count == 0) if start is None else start
         clean, samples, periods, report = self.next_sums(missed, dropped)
+        if clean is None:
+            return None, None
         if corrupt:
             sums = [corrupt.get(k, value) for k, value in enumerate(clean)]
         index, result = self.v.item(self.channel, self.gen, sums or clean, samples, periods,
@@ -720,7 +737,8 @@ def planned_run(v, rng, plans, updates):
     channels without a plan load every set, as references."""
     channels = []
     for channel, (periods, _) in enumerate(plans):
-        sc = Scenario(periods=periods, freq0=max(10.0 / periods, 2.0), data=int(periods < 20),
+        freq0 = max(10.0 / periods, 2.0) if periods <= 20 else 0.5
+        sc = Scenario(periods=periods, freq0=freq0, data=int(periods < 20),
                       clock=OCXO if periods > 1 else VCTCXO, cn0=45.0 if periods < 20 else 38.0)
         v.params(channel, 0, bank_values(sc))
         channels.append(Channel(v, channel, sc, rng))
@@ -743,6 +761,41 @@ def scenario_drop_first(v, rng):
         (2, {2: (0, (0,)), 3: (0, (0,))}),
         (4, {}),
     ], 24)
+
+
+def scenario_drop_many(v, rng):
+    """Two or more dumps dropped ahead of the interval end during the pull-in, so that the load
+    age exceeds the item's periods and the load lies before the item's first sample. One channel
+    per case, and the last planned channel keeps its load inside the item."""
+    planned_run(v, rng, [
+        (4, {1: (0, (0, 1, 2))}),
+        (4, {2: (1, (0, 1, 2))}),
+        (4, {1: (0, (1, 2))}),
+        (20, {1: (0, tuple(range(10)))}),
+        (20, {2: (3, tuple(range(12)))}),
+        (3, {1: (0, (0, 1))}),
+        (4, {2: (2, (0, 1))}),
+        (4, {}),
+    ], 16)
+
+
+def scenario_drop_end(v, rng):
+    """Interval-end dumps dropped during the pull-in after the interval loaded its set, so that
+    the next item reports that load with an age that counts back into the lost interval. One
+    channel per case: at one period per interval a lost end once and twice in a row, at four
+    periods after loads at the first, second and last epochs and with a middle dump dropped too,
+    at two periods, and at 100 periods, where the age reaches 199."""
+    planned_run(v, rng, [
+        (1, {2: (0, (0,))}),
+        (1, {2: (0, (0,)), 3: (0, (0,))}),
+        (4, {1: (0, (3,))}),
+        (4, {2: (1, (3,))}),
+        (4, {2: (3, (3,))}),
+        (4, {2: (0, (1, 3))}),
+        (2, {1: (0, (1,))}),
+        (100, {2: (0, (99,))}),
+        (1, {}),
+    ], 16)
 
 
 def scenario_late_sets(v, rng):
@@ -872,6 +925,8 @@ SCENARIOS = {
     "planted": scenario_planted,
     "drop_first": scenario_drop_first,
     "late_sets": scenario_late_sets,
+    "drop_many": scenario_drop_many,
+    "drop_end": scenario_drop_end,
     "grid": scenario_grid,
 }
 LATENCY_LIMITS = {"load": 600000}
