@@ -364,7 +364,7 @@ class HeldPlan(Plan):
                 number = 8 * lane_index + dump.slot
                 flagged = self.__dict__.setdefault("drop_flag", set())
                 if (number, dump.seq) in drops:
-                    self.lanes[lane_index].slots[dump.slot].drop_count += 1
+                    self.lanes[lane_index].slots[dump.slot].drop(dump)
                     self.epoch_windows.setdefault(number, []).append(dump.epoch_time)
                     self.dumps.setdefault(number, []).append(dump)
                     flagged.add(number)
@@ -457,20 +457,25 @@ def check_kalman_late(plan, model):
     check_phase_sum(plan, model, 0)
 
     # The testbench cannot make a lane drop a dump, so the dropped dumps run in the model alone:
-    # the held interval's first dump, which leaves its interval without a load, and a later first
-    # dump whose set was loaded.
-    dropped = kalman_late(plan.windows + 4 * MS)
-    dropped.drops = frozenset({(0, 3), (0, 7)})
+    # the held interval's first dump, which leaves its interval without a load, a later first
+    # dump whose set was loaded, and the interval-end dump 10, whose interval loaded its set at
+    # epoch 9. Item 12 then reports that load, three periods back.
+    dropped = kalman_late(plan.windows + 8 * MS)
+    dropped.drops = frozenset({(0, 3), (0, 7), (0, 10)})
     result = dropped.model()
     drops = result.lanes[0].slots[0].drop_count
     fields = load_fields(result, 0)
-    print(f"  with dumps 3 and 7 dropped: {drops} drops, late loads "
+    print(f"  with dumps 3, 7 and 10 dropped: {drops} drops, late loads "
           f"{result.lanes[0].slots[0].late_count}")
-    require(drops == 2, "the model drops dumps 3 and 7 of channel 0")
-    require(fields[1:5] == [(False, False, 0), (True, True, 1), (True, True, 1), (True, True, 1)],
-            "the interval with a late set and a dropped first dump has no load, and a dropped "
-            "first dump keeps its load in the report")
-    require([item.periods for _, item, _, _ in result.filter_trace][1:5] == [1, 2, 1, 2],
+    require(drops == 3, "the model drops dumps 3, 7 and 10 of channel 0")
+    require([item.seq for _, item, _, _ in result.filter_trace][1:6] == [4, 6, 8, 12, 14],
+            "the lost interval end gives no item")
+    require(fields[1:6] == [(False, False, 0), (True, True, 1), (True, True, 1), (True, True, 3),
+                            (True, True, 1)],
+            "the interval with a late set and a dropped first dump has no load, a dropped first "
+            "dump keeps its load in the report, and a dropped interval end keeps it into the next "
+            "interval")
+    require([item.periods for _, item, _, _ in result.filter_trace][1:6] == [1, 2, 1, 2, 2],
             "dropped dumps leave their periods out of the items")
     scenarios.check_float64(result)
     check_phase_sum(dropped, result, 0)
