@@ -180,7 +180,9 @@ composer's ``CAR_RATE`` too, because it writes that word. The model assumes that
 enables both bands before the first command, unless the scenario writes ``CTRL``. An acquisition
 abort is given as a receiver time, and the model requires it to fall in the capture or in the
 search for every first window of the span. The lane model treats its dump buffer as
-always drained, so the drop counter stays zero.
+always drained, so the drop counter stays zero. A harness that drops a dump tells the slot, which
+counts it and, for an ``interval_end`` dump that is not a flip, keeps the load report that the
+dump carried.
 
 The self-check ``dv/model/selfcheck.py`` runs as the test ``model_selfcheck``. It checks:
 
@@ -201,11 +203,15 @@ The self-check ``dv/model/selfcheck.py`` runs as the test ``model_selfcheck``. I
 * the ``loaded`` and ``stepped`` flags of every dump against the update schedule of the case, with
   late and skipped updates, steps of 0 and a flip, the load report that every dump repeats, and
   the ``step_loaded``, ``set_loaded`` and ``load_age`` fields of every update item, also with
-  dropped dumps, a clamped age and an epoch number that wraps,
+  dropped dumps, an age above 127, the clamp at 511 and an epoch number that wraps,
+* the load report over dropped ``interval_end`` dumps, at K = 1 once and twice in a row and at
+  K = 4 after loads at the first, second and no epoch, and the update items' fields that count
+  the age back into the lost interval, against reports worked out from the written updates,
 * the start window of memory-code and Gold starts, untimed and timed,
 * the filter's predicted state and steps for each row of the load-report table, at the first,
-  third and last epoch of four, with no load, with a dropped first dump and with an age above
-  ``K``, worked out from the stored corrections with every scalar update failing, and that a NaN
+  third and last epoch of four, with no load, with a dropped first dump, the first two dumps
+  dropped, an age above ``K`` and lost interval ends at K = 1, 4 and 100, worked out from the
+  stored corrections with every scalar update failing, and that a NaN
   or an infinity in ``x``, ``P`` or the bank leaves ``x`` and ``P`` at their predicted values,
 * that no FLL pair spans a load with a phase step, and that clamps of the transition search set
   the saturation flag,
@@ -244,7 +250,10 @@ The engine is checked at three levels, each against a model written apart from t
   first epochs miss their sets. The first set loaded after them brings every pending frequency
   step and no phase step, and an interval with no load leaves the frequency steps pending. The
   item's load report follows from that schedule, and a dropped dump takes its period out of the
-  sums, the sample count and the code periods while the signal and the NCO run on.
+  sums, the sample count and the code periods while the signal and the NCO run on. A dropped last
+  dump loses the whole interval, which then gives no item, and the next item reports the lost
+  interval's load with its age counted back into it. The generator refuses a lost interval
+  without a load.
 
 .. list-table:: Filter-level tests
    :header-rows: 1
@@ -289,6 +298,17 @@ The engine is checked at three levels, each against a model written apart from t
      - two and three late sets in a row at 4 and 20 periods per interval, where the first load is
        at the third or the last epoch, and at 2 and 3 periods, where no set is loaded and the
        frequency steps wait for the next interval
+   * - ``kf_filter_drop_many``
+     - two or more dumps dropped ahead of the interval end during the pull-in, one channel per
+       case: the first three of four after a load at the first and at the second epoch, the
+       second and third of four, the first 10 and 12 of 20 and the first two of three, so that
+       ``load_age`` exceeds the item's periods by up to 9, and a control whose load stays inside
+       the item
+   * - ``kf_filter_drop_end``
+     - ``interval_end`` dumps dropped during the pull-in after their interval loaded its set, one
+       channel per case: at K = 1 once and twice in a row, at K = 4 after loads at the first,
+       second and last epoch and with a middle dump dropped too, at K = 2, and at K = 100, where
+       ``load_age`` reaches 199
    * - ``kf_filter_period_flip``
      - reconfigurations that keep the filter and change the code period during the pull-in, from
        1 ms at K = 1 to 4 ms at K = 2 and back, 4 ms at K = 2 to 1 ms at K = 4 and back, and
@@ -792,8 +812,9 @@ names, and its carrier is the L1 Doppler times 115/154.
        clear, ``load_age`` 0), and every dump's accumulated carrier phase replayed from the start
        words and the loaded sets. The testbench cannot make a lane drop a dump, so the generator
        also runs the model alone with the held interval's first dump dropped, which leaves that
-       interval without a load, and a later first dump dropped, and checks the load fields, the
-       replay and the float64 filter there
+       interval without a load, a later first dump dropped and an ``interval_end`` dump dropped,
+       whose load the next item reports three periods back, and checks the load fields, the
+       replay and the filter program against the float64 filter there
    * - ``top_acquisition``
      - an L1 search while channels 0 and 9 track, then channel 10 started from the search's
        record (see "Acquisition against the acquisition model")
