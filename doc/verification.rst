@@ -252,8 +252,9 @@ The engine is checked at three levels, each against a model written apart from t
   item's load report follows from that schedule, and a dropped dump takes its period out of the
   sums, the sample count and the code periods while the signal and the NCO run on. A dropped last
   dump loses the whole interval, which then gives no item, and the next item reports the lost
-  interval's load with its age counted back into it. The generator refuses a lost interval
-  without a load.
+  interval's load with its age counted back into it. When the lost interval loaded no set, the
+  next interval's first load is an epoch item's set with every pending frequency step and no
+  phase step, reported with ``step_loaded`` clear even at its first epoch.
 
 .. list-table:: Filter-level tests
    :header-rows: 1
@@ -307,8 +308,8 @@ The engine is checked at three levels, each against a model written apart from t
    * - ``kf_filter_drop_end``
      - ``interval_end`` dumps dropped during the pull-in after their interval loaded its set, one
        channel per case: at K = 1 once and twice in a row, at K = 4 after loads at the first,
-       second and last epoch and with a middle dump dropped too, at K = 2, and at K = 100, where
-       ``load_age`` reaches 199
+       second and last epoch, with a middle dump dropped too and after an interval without a
+       load, at K = 2, and at K = 100, where ``load_age`` reaches 199
    * - ``kf_filter_period_flip``
      - reconfigurations that keep the filter and change the code period during the pull-in, from
        1 ms at K = 1 to 4 ms at K = 2 and back, 4 ms at K = 2 to 1 ms at K = 4 and back, and

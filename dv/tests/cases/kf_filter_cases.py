@@ -107,6 +107,7 @@ class Truth:
         self.pending = None
         self.carry = 0.0  # frequency steps that no load has taken yet
         self.kept_report = None  # first load and its age, from intervals whose end was dropped
+        self.uncleared = False  # an interval end without a load was dropped since the last clear
         self.period = 0
         self.bit = 1.0
         qa = imu_rate_density(sc.accel)
@@ -161,7 +162,9 @@ class Truth:
         """Integer sums E I, E Q, P I, P Q, L I, L Q of one interval, its sample count and code
         periods without the dropped ones, and its load report. With the last dump dropped the
         interval gives no item, so its sums are None, and the slot keeps its report into the next
-        interval.
+        interval. When that interval loaded no set, the next load is an epoch item's set with every
+        pending frequency step and no phase step, and its report never has first set, because
+        epochs have passed since the report was last cleared.
 
         The lane loads the pending update's set at the interval's first epoch, with its phase
         step. When the first missed epochs have no set, the first set that the lane loads is an
@@ -173,6 +176,10 @@ class Truth:
         steps = periods * SUB_STEPS
         dt = samples * TS / steps
         lost = periods - 1 in dropped
+        uncleared, self.uncleared = self.uncleared, False
+        if uncleared and self.pending is None:
+            # no update since, so the next load is an epoch item's set, with no phase step
+            self.pending = (0.0, 0.0)
         loads = self.pending is not None and missed < periods
         load_at = (missed + 1) * SUB_STEPS if loads else steps + 1
         if self.pending is not None and not loads:
@@ -225,15 +232,17 @@ class Truth:
             self.load(with_phase=missed == 0)
 
         # load report, kept by the slot over a lost interval end
-        first, age = (missed == 0, periods - 1 - missed) if loads else (False, None)
+        first = missed == 0 and not uncleared
+        first, age = (first, periods - 1 - missed) if loads else (False, None)
         if self.kept_report is not None:
             first, age = self.kept_report
             age += periods
             self.kept_report = None
         if lost:
             if age is None:
-                raise ValueError("an interval whose last dump is dropped must load a set")
-            self.kept_report = (first, age)
+                self.uncleared = True
+            else:
+                self.kept_report = (first, age)
             return None, 0, 0, None
         report = kf.LoadReport(first, True, min(age, LOAD_AGE_MAX)) if age is not None \
             else kf.LoadReport(False, False, 0)
@@ -783,8 +792,8 @@ def scenario_drop_end(v, rng):
     """Interval-end dumps dropped during the pull-in after the interval loaded its set, so that
     the next item reports that load with an age that counts back into the lost interval. One
     channel per case: at one period per interval a lost end once and twice in a row, at four
-    periods after loads at the first, second and last epochs and with a middle dump dropped too,
-    at two periods, and at 100 periods, where the age reaches 199."""
+    periods after loads at the first, second and last epochs, with a middle dump dropped too and
+    after no load, at two periods, and at 100 periods, where the age reaches 199."""
     planned_run(v, rng, [
         (1, {2: (0, (0,))}),
         (1, {2: (0, (0,)), 3: (0, (0,))}),
@@ -792,6 +801,7 @@ def scenario_drop_end(v, rng):
         (4, {2: (1, (3,))}),
         (4, {2: (3, (3,))}),
         (4, {2: (0, (1, 3))}),
+        (4, {2: (4, (3,))}),
         (2, {1: (0, (1,))}),
         (100, {2: (0, (99,))}),
         (1, {}),
