@@ -180,7 +180,9 @@ composer's ``CAR_RATE`` too, because it writes that word. The model assumes that
 enables both bands before the first command, unless the scenario writes ``CTRL``. An acquisition
 abort is given as a receiver time, and the model requires it to fall in the capture or in the
 search for every first window of the span. The lane model treats its dump buffer as
-always drained, so the drop counter stays zero.
+always drained, so the drop counter stays zero. A harness that drops a dump tells the slot, which
+counts it and, for an ``interval_end`` dump that is not a flip, keeps the load report that the
+dump carried.
 
 The self-check ``dv/model/selfcheck.py`` runs as the test ``model_selfcheck``. It checks:
 
@@ -201,11 +203,15 @@ The self-check ``dv/model/selfcheck.py`` runs as the test ``model_selfcheck``. I
 * the ``loaded`` and ``stepped`` flags of every dump against the update schedule of the case, with
   late and skipped updates, steps of 0 and a flip, the load report that every dump repeats, and
   the ``step_loaded``, ``set_loaded`` and ``load_age`` fields of every update item, also with
-  dropped dumps, a clamped age and an epoch number that wraps,
+  dropped dumps, an age above 127, the clamp at 511 and an epoch number that wraps,
+* the load report over dropped ``interval_end`` dumps, at K = 1 once and twice in a row and at
+  K = 4 after loads at the first, second and no epoch, and the update items' fields that count
+  the age back into the lost interval, against reports worked out from the written updates,
 * the start window of memory-code and Gold starts, untimed and timed,
 * the filter's predicted state and steps for each row of the load-report table, at the first,
-  third and last epoch of four, with no load, with a dropped first dump and with an age above
-  ``K``, worked out from the stored corrections with every scalar update failing, and that a NaN
+  third and last epoch of four, with no load, with a dropped first dump, the first two dumps
+  dropped, an age above ``K`` and lost interval ends at K = 1, 4 and 100, worked out from the
+  stored corrections with every scalar update failing, and that a NaN
   or an infinity in ``x``, ``P`` or the bank leaves ``x`` and ``P`` at their predicted values,
 * that no FLL pair spans a load with a phase step, and that clamps of the transition search set
   the saturation flag,
@@ -244,7 +250,11 @@ The engine is checked at three levels, each against a model written apart from t
   first epochs miss their sets. The first set loaded after them brings every pending frequency
   step and no phase step, and an interval with no load leaves the frequency steps pending. The
   item's load report follows from that schedule, and a dropped dump takes its period out of the
-  sums, the sample count and the code periods while the signal and the NCO run on.
+  sums, the sample count and the code periods while the signal and the NCO run on. A dropped last
+  dump loses the whole interval, which then gives no item, and the next item reports the lost
+  interval's load with its age counted back into it. When the lost interval loaded no set, the
+  next interval's first load is an epoch item's set with every pending frequency step and no
+  phase step, reported with ``step_loaded`` clear even at its first epoch.
 
 .. list-table:: Filter-level tests
    :header-rows: 1
@@ -283,11 +293,23 @@ The engine is checked at three levels, each against a model written apart from t
        two missed sets in a row at one period per interval
    * - ``kf_filter_drop_first``
      - first dumps dropped at 2, 4 and 20 periods per interval, alone and twice in a row, a
-       dropped middle dump, and a dropped first dump after a late set
+       dropped middle dump, a dropped first dump after a late set, and the first two dumps of an
+       interval dropped, which puts ``load_age`` above the item's periods
    * - ``kf_filter_late_sets``
      - two and three late sets in a row at 4 and 20 periods per interval, where the first load is
        at the third or the last epoch, and at 2 and 3 periods, where no set is loaded and the
        frequency steps wait for the next interval
+   * - ``kf_filter_drop_many``
+     - two or more dumps dropped ahead of the interval end during the pull-in, one channel per
+       case: the first three of four after a load at the first and at the second epoch, the
+       second and third of four, the first 10 and 12 of 20 and the first two of three, so that
+       ``load_age`` exceeds the item's periods by up to 9, and a control whose load stays inside
+       the item
+   * - ``kf_filter_drop_end``
+     - ``interval_end`` dumps dropped during the pull-in after their interval loaded its set, one
+       channel per case: at K = 1 once and twice in a row, at K = 4 after loads at the first,
+       second and last epoch, with a middle dump dropped too and after an interval without a
+       load, at K = 2, and at K = 100, where ``load_age`` reaches 199
    * - ``kf_filter_period_flip``
      - reconfigurations that keep the filter and change the code period during the pull-in, from
        1 ms at K = 1 to 4 ms at K = 2 and back, 4 ms at K = 2 to 1 ms at K = 4 and back, and
@@ -301,6 +323,145 @@ The engine is checked at three levels, each against a model written apart from t
    * - ``kf_filter_load``
      - 128 items at once with 30% of result cycles stalled, each result within 600,000 cycles,
        counters and the covariance diagonal registers
+
+The accuracy target (1e-3 cycle of carrier phase and 0.01 Hz of Doppler over 1,000 updates) is
+checked on every pairing of interval, clock and IMU density by ``kf_accuracy_grid``, which is
+outside the CI list because it costs about 230 s of CPU time (243 s of wall clock for the
+generator and both simulators on 3a1cc30, with a load average near 30 on 8 cores). Its 24 channels run 1,000 updates each, interleaved on the engine's threads:
+1 ms as in ``kf_filter_accuracy`` and 20 to 100 ms on a pilot channel at 35 dB-Hz with a 0.5 Hz
+initial error. The CI list keeps the 1 ms VCTCXO and 5 cm/s²/√Hz pairing and the 100 ms OCXO and
+20 cm/s²/√Hz pairing in ``kf_filter_accuracy``. The table gives the larger of the two simulators'
+figures for each pairing. The model's 24,000 updates had no failed scalar update, and the closest
+gate decision was 0.19 of its bound.
+
+.. list-table:: Largest differences from the float64 model, ``make test-kf_accuracy_grid`` on 3a1cc30
+   :header-rows: 1
+
+   * - Interval
+     - Clock
+     - IMU, cm/s²/√Hz
+     - Phase, cycle
+     - Frequency, Hz
+   * - 1 ms
+     - VCTCXO
+     - 5
+     - 8.5e-09
+     - 3.1e-06
+   * - 1 ms
+     - VCTCXO
+     - 20
+     - 1.2e-08
+     - 7.0e-06
+   * - 1 ms
+     - OCXO
+     - 5
+     - 8.6e-09
+     - 3.2e-06
+   * - 1 ms
+     - OCXO
+     - 20
+     - 6.1e-09
+     - 3.1e-06
+   * - 20 ms
+     - VCTCXO
+     - 5
+     - 8.0e-09
+     - 3.0e-07
+   * - 20 ms
+     - VCTCXO
+     - 20
+     - 8.9e-09
+     - 2.9e-07
+   * - 20 ms
+     - OCXO
+     - 5
+     - 7.5e-09
+     - 2.7e-07
+   * - 20 ms
+     - OCXO
+     - 20
+     - 7.2e-09
+     - 3.0e-07
+   * - 40 ms
+     - VCTCXO
+     - 5
+     - 1.2e-08
+     - 3.3e-07
+   * - 40 ms
+     - VCTCXO
+     - 20
+     - 1.2e-08
+     - 4.3e-07
+   * - 40 ms
+     - OCXO
+     - 5
+     - 8.7e-09
+     - 3.1e-07
+   * - 40 ms
+     - OCXO
+     - 20
+     - 1.1e-08
+     - 2.7e-07
+   * - 60 ms
+     - VCTCXO
+     - 5
+     - 3.7e-08
+     - 8.7e-07
+   * - 60 ms
+     - VCTCXO
+     - 20
+     - 2.5e-08
+     - 7.6e-07
+   * - 60 ms
+     - OCXO
+     - 5
+     - 4.0e-08
+     - 7.4e-07
+   * - 60 ms
+     - OCXO
+     - 20
+     - 2.2e-08
+     - 6.2e-07
+   * - 80 ms
+     - VCTCXO
+     - 5
+     - 2.6e-08
+     - 4.2e-07
+   * - 80 ms
+     - VCTCXO
+     - 20
+     - 3.1e-08
+     - 6.4e-07
+   * - 80 ms
+     - OCXO
+     - 5
+     - 1.6e-08
+     - 4.8e-07
+   * - 80 ms
+     - OCXO
+     - 20
+     - 3.2e-08
+     - 6.1e-07
+   * - 100 ms
+     - VCTCXO
+     - 5
+     - 3.5e-08
+     - 4.5e-07
+   * - 100 ms
+     - VCTCXO
+     - 20
+     - 4.4e-08
+     - 7.3e-07
+   * - 100 ms
+     - OCXO
+     - 5
+     - 2.4e-08
+     - 6.6e-07
+   * - 100 ms
+     - OCXO
+     - 20
+     - 5.7e-08
+     - 1.2e-06
 
 The covariance is kept as one triangle, so it is symmetric by construction. Its diagonal is
 seen only through the ``DIAG`` registers, for one channel at a time.
@@ -644,15 +805,17 @@ names, and its carrier is the L1 Doppler times 115/154.
      - scalar and Kalman channels together, and the reload rule across commits
    * - ``top_kalman_keep``
      - a reconfiguration without reloads, whose filter, NCO and loop carry over the flip, and
-       whose first update of the new generation has ``step_loaded`` clear
+       whose first interval of the new generation has no load (``step_loaded`` and
+       ``set_loaded`` clear)
    * - ``top_kalman_late``
      - an update held at the composer past its load epoch at two periods per interval, so the
        next interval's first load is at its last epoch (``set_loaded`` set, ``step_loaded``
        clear, ``load_age`` 0), and every dump's accumulated carrier phase replayed from the start
        words and the loaded sets. The testbench cannot make a lane drop a dump, so the generator
        also runs the model alone with the held interval's first dump dropped, which leaves that
-       interval without a load, and a later first dump dropped, and checks the load fields, the
-       replay and the float64 filter there
+       interval without a load, a later first dump dropped and an ``interval_end`` dump dropped,
+       whose load the next item reports three periods back, and checks the load fields, the
+       replay and the filter program against the float64 filter there
    * - ``top_acquisition``
      - an L1 search while channels 0 and 9 track, then channel 10 started from the search's
        record (see "Acquisition against the acquisition model")
