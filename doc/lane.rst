@@ -304,6 +304,8 @@ case is not skipped silently.
        interval, while the dump buffers are held full for 100 to 160 windows at a time. The test
        needs at least 4 intervals whose first dump was dropped after loading a set, 20 whose first
        load was at the first epoch, 5 each at the second, third and fourth, and 5 with no load.
+       It also needs 3 delivered interval ends at ``K = 1`` and 3 above whose report names a
+       load made before a dropped ``interval_end`` dump.
    * - ``lane_stop_held``
      - six stops whose flip epochs fall while ``i_dump_ready`` is low, then three restarts. Every
        final dump must arrive after the buffered dump.
