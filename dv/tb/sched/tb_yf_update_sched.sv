@@ -288,8 +288,8 @@ module tb_yf_update_sched #(
         item.epoch_time = next_id;
         if (next.update) begin
           item.iflags.set_loaded = $urandom_range(3) != 0;
-          item.iflags.step_loaded = item.iflags.set_loaded && $urandom_range(1);
-          if (item.iflags.set_loaded) item.load_age = $urandom;
+          item.iflags.step_loaded = item.iflags.set_loaded && $urandom_range(1) != 0;
+          if (item.iflags.set_loaded) item.load_age = LOAD_AGE_W'($urandom);
         end
         next_id++;
         item_valid = 1'b1;
