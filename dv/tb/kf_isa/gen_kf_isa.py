@@ -109,7 +109,7 @@ class Model:
         if loaded is None:
             set_loaded = rng.getrandbits(1)
             loaded = (set_loaded and rng.getrandbits(1)) | set_loaded << 1
-            loaded |= (rng.randrange(0, 128) if set_loaded else 0) << 2
+            loaded |= (rng.randrange(0, 512) if set_loaded else 0) << 2
         loaded = int(loaded)
         reload = (start or channel not in self.seen or channel in self.restart
                   or (channel in self.reload_filter and gen != self.gen.get(channel)))
@@ -118,7 +118,7 @@ class Model:
         self.restart.discard(channel)
 
         in_words = kf_isa.input_words(sums, samples, periods, reload, step_loaded=loaded & 1,
-                                      set_loaded=loaded >> 1 & 1, load_age=loaded >> 2 & 0x7F)
+                                      set_loaded=loaded >> 1 & 1, load_age=loaded >> 2 & 0x1FF)
         bank = self.banks.get((gen, channel), [0] * 32)
         state = self.state.get(channel, [0] * 32)
         run = kf_isa.run_detail(self.prog, in_words, bank, state)

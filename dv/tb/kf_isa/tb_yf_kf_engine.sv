@@ -234,7 +234,7 @@ module tb_yf_kf_engine;
     value.dflags.interval_end = 1'b1;
     value.iflags.step_loaded = loaded[0];
     value.iflags.set_loaded = loaded[1];
-    value.load_age = loaded[8:2];
+    value.load_age = loaded[10:2];
     value.epoch_time = epoch_time;
     value.samples = samples[ISAMP_W-1:0];
     value.periods = periods[6:0];
