@@ -406,7 +406,7 @@ module tb_yf_ext_integ #(
     end
     // Long intervals lose their interval end more often, to reach ages past K.
     drop_end = lanes[c].period == bank.n - 1 && lanes[c].block == bank.m - 1;
-    if ($urandom_range(99) < ((drop_end && bank.n == 20) ? 30 : 2) && !lanes[c].open_run) begin
+    if ($urandom_range(99) < ((drop_end && bank.n == 20) ? 50 : 2) && !lanes[c].open_run) begin
       // A dropped dump: its epoch may load a set, which the lane keeps, and a dropped interval
       // end leaves the report in the lane for the next interval.
       if (!lanes[c].fresh && !lanes[c].load.valid && $urandom_range(3) != 0) begin
