@@ -286,10 +286,11 @@ module tb_yf_update_sched #(
         item.seq = seq_t'(next_id);
         item.dflags = dump_flags_t'($urandom);
         item.epoch_time = next_id;
+        // Load fields follow the item's number, so that the random stream stays as it was.
         if (next.update) begin
-          item.iflags.set_loaded = $urandom_range(3) != 0;
-          item.iflags.step_loaded = item.iflags.set_loaded && $urandom_range(1) != 0;
-          if (item.iflags.set_loaded) item.load_age = LOAD_AGE_W'($urandom);
+          item.iflags.set_loaded = next_id % 4 != 0;
+          item.iflags.step_loaded = item.iflags.set_loaded && next_id % 3 != 0;
+          if (item.iflags.set_loaded) item.load_age = LOAD_AGE_W'(next_id * 37);
         end
         next_id++;
         item_valid = 1'b1;
