@@ -176,9 +176,12 @@ Load report
 
 The interval's load report (``valid``, ``first``, ``seq``) is a field of the ring word. Stage 3
 puts it into the dump: the stored report when it is valid, and otherwise the load of this epoch,
-with ``first`` set when the ending period is period 0 of block 0. Stage 4 writes the same value
-back, and clears it at an ``interval_end`` epoch and at a start. The drop decision of stage 3 does
-not touch it, so the next dump of the interval carries what a dropped dump would have carried.
+whose ``first`` is the stored ``first``. While the stored report is not valid, its ``first`` bit
+marks that no epoch has passed since it was cleared, and the dump shows it as 0. Stage 4 writes
+the dump's report back, or clears the report to ``first`` set at a start, at a flip and at an
+``interval_end`` epoch whose dump the buffer accepted. A dropped ``interval_end`` dump leaves the
+report in place, so the next delivered ``interval_end`` dump still names the first load since the
+last one that the filter saw.
 
 Hand-over
 ---------
@@ -306,6 +309,8 @@ case is not skipped silently.
        interval, while the dump buffers are held full for 100 to 160 windows at a time. The test
        needs at least 4 intervals whose first dump was dropped after loading a set, 20 whose first
        load was at the first epoch, 5 each at the second, third and fourth, and 5 with no load.
+       It also needs 3 delivered interval ends at ``K = 1`` and 3 above whose report names a
+       load made before a dropped ``interval_end`` dump.
    * - ``lane_stop_held``
      - six stops whose flip epochs fall while ``i_dump_ready`` is low, then three restarts. Every
        final dump must arrive after the buffered dump.
