@@ -13,13 +13,13 @@ package yf_context_pkg;
   typedef struct packed {
     logic       running;
     logic       gen;
-    logic       busy;  // staging busy, a commit is pending
+    logic       busy;           // staging busy, a commit is pending
     pending_e   pending;
-    logic       reload_loop;  // flags of the latest commit
+    logic       reload_loop;    // flags of the latest commit
     logic       reload_filter;
     logic       reload_nco;
-    logic [1:0] data_flag;  // per bank, INTEG_CTRL[0]
-    logic [1:0] multi_block;  // per bank, M above 1
+    logic [1:0] data_flag;      // per bank, INTEG_CTRL[0]
+    logic [1:0] multi_block;    // per bank, M above 1
   } channel_state_t;
 
   // BANK SHADOW

@@ -156,7 +156,9 @@ module yf_context_shadow
   a_ram_entry_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     valid_r && entry_written_r[index_r] && !(last_valid_r && last_index_r == index_r) |->
-    !$isunknown(ram_entry));
+    !$isunknown(
+      ram_entry
+  ));
 `endif
 
 endmodule

@@ -5,40 +5,40 @@ module yf_context_store
 #(
     parameter int unsigned NUM_LANES = 16
 ) (
-    input  logic                   i_clk,
-    input  logic                   i_rst_n,
-    input  reg_req_t               i_reg,
-    output logic          [  31:0] o_reg_rdata,
-    input  logic                   i_prm_valid,
-    input  prm_write_t             i_prm,
-    input  logic                   i_req_valid,
-    input  logic                   i_req_commit,
-    input  ch_t                    i_req_channel,
-    input  commit_flags_t          i_req_flags,
-    input  rx_time_t               i_req_not_before,
-    output logic                   o_rsp_valid,
-    output logic                   o_rsp_ok,
-    output logic          [   7:0] o_rsp_reason,
-    output logic                   o_rsp_bank,
-    input  logic                   i_ho_req_valid,
-    input  ch_t                    i_ho_req_source,
-    input  ch_t                    i_ho_req_target,
-    output logic                   o_ho_rsp_valid,
-    output logic                   o_ho_rsp_ok,
-    output logic          [   7:0] o_ho_rsp_reason,
-    input  logic                   i_ho_release_valid,
-    input  ch_t                    i_ho_release_channel,
-    output logic                   o_commit_valid,
-    output commit_req_t            o_commit,
-    input  logic                   i_done_valid,
-    input  commit_done_t           i_done,
-    output logic                   o_ev_valid,
-    output event_t                 o_ev,
-    input  logic                   i_ev_ready,
-    output logic [8*NUM_LANES-1:0] o_reload_loop,
-    output logic [8*NUM_LANES-1:0] o_reload_filter,
-    output logic [8*NUM_LANES-1:0] o_reload_nco,
-    output logic [8*NUM_LANES-1:0] o_running
+    input  logic                            i_clk,
+    input  logic                            i_rst_n,
+    input  reg_req_t                        i_reg,
+    output logic          [           31:0] o_reg_rdata,
+    input  logic                            i_prm_valid,
+    input  prm_write_t                      i_prm,
+    input  logic                            i_req_valid,
+    input  logic                            i_req_commit,
+    input  ch_t                             i_req_channel,
+    input  commit_flags_t                   i_req_flags,
+    input  rx_time_t                        i_req_not_before,
+    output logic                            o_rsp_valid,
+    output logic                            o_rsp_ok,
+    output logic          [            7:0] o_rsp_reason,
+    output logic                            o_rsp_bank,
+    input  logic                            i_ho_req_valid,
+    input  ch_t                             i_ho_req_source,
+    input  ch_t                             i_ho_req_target,
+    output logic                            o_ho_rsp_valid,
+    output logic                            o_ho_rsp_ok,
+    output logic          [            7:0] o_ho_rsp_reason,
+    input  logic                            i_ho_release_valid,
+    input  ch_t                             i_ho_release_channel,
+    output logic                            o_commit_valid,
+    output commit_req_t                     o_commit,
+    input  logic                            i_done_valid,
+    input  commit_done_t                    i_done,
+    output logic                            o_ev_valid,
+    output event_t                          o_ev,
+    input  logic                            i_ev_ready,
+    output logic          [8*NUM_LANES-1:0] o_reload_loop,
+    output logic          [8*NUM_LANES-1:0] o_reload_filter,
+    output logic          [8*NUM_LANES-1:0] o_reload_nco,
+    output logic          [8*NUM_LANES-1:0] o_running
 );
 
   localparam int unsigned NUM_CH = SLOTS_PER_LANE * NUM_LANES;
@@ -46,51 +46,51 @@ module yf_context_store
   localparam int unsigned EV_W = $bits(event_t);
   localparam int unsigned EV_COUNT_W = $clog2(NUM_CH + 1);
 
-  channel_state_t state_r          [NUM_CH];
-  channel_state_t state_nxt        [NUM_CH];
-  channel_state_t after_done       [NUM_CH];
-  logic           done_hit         [NUM_CH];
-  logic           req_hit          [NUM_CH];
-  logic           prm_hit          [NUM_CH];
-  logic           ho_hit           [NUM_CH];
-  logic           release_hit      [NUM_CH];
-  logic           shadow_hit       [NUM_CH];  // merged entry of the previous write
-  logic           shadow_valid;
+  channel_state_t state_r[NUM_CH];
+  channel_state_t state_nxt[NUM_CH];
+  channel_state_t after_done[NUM_CH];
+  logic done_hit[NUM_CH];
+  logic req_hit[NUM_CH];
+  logic prm_hit[NUM_CH];
+  logic ho_hit[NUM_CH];
+  logic release_hit[NUM_CH];
+  logic shadow_hit[NUM_CH];  // merged entry of the previous write
+  logic shadow_valid;
   logic [INDEX_W-1:0] shadow_index;
 
   logic [INDEX_W-1:0] req_index;
   logic [INDEX_W-1:0] done_index;
-  logic           target_running;  // requested channel after this cycle's completion
-  logic           target_busy;
-  logic           inactive_bank;
-  logic           accept;
-  logic [7:0]     reason;
-  logic           immediate_stop;
-  logic           to_lane;
-  logic           events_full;
-  logic           frame_write;
-  logic           ctrl_write;
-  logic           code_write;
-  logic           loop_ctrl_write;
-  logic           composer_ctrl_write;
-  logic           filter_ctrl_write;
-  logic           enable_commit;
-  logic           incomplete;
-  logic           short_code;
-  logic           mode_bad;
-  logic           nonfinite;
-  bank_flags_t    flags_r          [NUM_CH];
-  bank_flags_t    flags_nxt        [NUM_CH];
+  logic target_running;  // requested channel after this cycle's completion
+  logic target_busy;
+  logic inactive_bank;
+  logic accept;
+  logic [7:0] reason;
+  logic immediate_stop;
+  logic to_lane;
+  logic events_full;
+  logic frame_write;
+  logic ctrl_write;
+  logic code_write;
+  logic loop_ctrl_write;
+  logic composer_ctrl_write;
+  logic filter_ctrl_write;
+  logic enable_commit;
+  logic incomplete;
+  logic short_code;
+  logic mode_bad;
+  logic nonfinite;
+  bank_flags_t flags_r[NUM_CH];
+  bank_flags_t flags_nxt[NUM_CH];
 
   logic [EV_COUNT_W-1:0] busy_count_r;
   logic [EV_COUNT_W-1:0] event_count;  // events in the FIFO
-  logic                  stop_pending_r;  // immediate stop event not yet in the FIFO
-  event_t                stop_event_r;
-  logic                  stop_room;
-  event_t                done_event;
-  logic                  ev_push;
-  logic                  ev_in_ready;
-  event_t                ev_push_data;
+  logic stop_pending_r;  // immediate stop event not yet in the FIFO
+  event_t stop_event_r;
+  logic stop_room;
+  event_t done_event;
+  logic ev_push;
+  logic ev_in_ready;
+  event_t ev_push_data;
 
   // COMPLETION FIRST
   // A completion or hand-over release and a request for one channel in one cycle: the completion
@@ -130,8 +130,8 @@ module yf_context_store
 
   // BANK CHECKS
   // The inactive bank is the new one, and the active bank the code a running channel leaves.
-  logic        new_bank;
-  logic        old_bank;
+  logic new_bank;
+  logic old_bank;
   assign new_bank = inactive_bank;
   assign old_bank = !inactive_bank;
   assign enable_commit = i_req_commit && i_req_flags.enable;
@@ -212,7 +212,7 @@ module yf_context_store
   logic [INDEX_W-1:0] ho_source_index;
   logic [INDEX_W-1:0] ho_target_index;
   logic               ho_accept;
-  logic [7:0]         ho_reason;
+  logic [        7:0] ho_reason;
 
   assign ho_source_index = i_ho_req_source[INDEX_W-1:0];
   assign ho_target_index = i_ho_req_target[INDEX_W-1:0];
@@ -228,22 +228,19 @@ module yf_context_store
   assign ho_target_l5 = flags_r[ho_target_index].band[ho_target_bank];
 
   // A memory code needs 64 windows to fill its chip window, and the target starts after eight.
-  assign ho_target_bad = flags_r[ho_target_index].memory[ho_target_bank] ||
-      bank_incomplete(
-          flags_r[ho_target_index].base_done[ho_target_bank],
-          flags_r[ho_target_index].kalman[ho_target_bank],
-          flags_r[ho_target_index].filter_done[ho_target_bank]
-      ) ||
-      bank_mode_bad(
-          after_done[ho_target_index].data_flag[ho_target_bank],
-          flags_r[ho_target_index].single_period[ho_target_bank],
-          after_done[ho_target_index].multi_block[ho_target_bank],
-          flags_r[ho_target_index].costas[ho_target_bank],
-          flags_r[ho_target_index].kalman[ho_target_bank],
-          flags_r[ho_target_index].aided[ho_target_bank]
-      ) ||
-      (flags_r[ho_target_index].kalman[ho_target_bank] &&
-       flags_r[ho_target_index].nonfinite[ho_target_bank]);
+  assign ho_target_bad = flags_r[ho_target_index].memory[ho_target_bank] || bank_incomplete(
+      flags_r[ho_target_index].base_done[ho_target_bank],
+      flags_r[ho_target_index].kalman[ho_target_bank],
+      flags_r[ho_target_index].filter_done[ho_target_bank]
+  ) || bank_mode_bad(
+      after_done[ho_target_index].data_flag[ho_target_bank],
+      flags_r[ho_target_index].single_period[ho_target_bank],
+      after_done[ho_target_index].multi_block[ho_target_bank],
+      flags_r[ho_target_index].costas[ho_target_bank],
+      flags_r[ho_target_index].kalman[ho_target_bank],
+      flags_r[ho_target_index].aided[ho_target_bank]
+  ) || (flags_r[ho_target_index].kalman[ho_target_bank] &&
+        flags_r[ho_target_index].nonfinite[ho_target_bank]);
 
   always_comb begin
     ho_accept = 1'b0;
@@ -265,12 +262,12 @@ module yf_context_store
       (i_ho_req_valid && ho_accept);
 
   // NEXT STATE
-  assign frame_write         = i_prm.addr == {PRM_UNIT_LANE, LANE_FRAME};
-  assign ctrl_write          = i_prm.addr == {PRM_UNIT_INTEG, yf_integ_pkg::INTEG_CTRL};
-  assign code_write          = i_prm.addr == {PRM_UNIT_LANE, LANE_CODE};
-  assign loop_ctrl_write     = i_prm.addr == {PRM_UNIT_LOOP, 8'h00};
+  assign frame_write = i_prm.addr == {PRM_UNIT_LANE, LANE_FRAME};
+  assign ctrl_write = i_prm.addr == {PRM_UNIT_INTEG, yf_integ_pkg::INTEG_CTRL};
+  assign code_write = i_prm.addr == {PRM_UNIT_LANE, LANE_CODE};
+  assign loop_ctrl_write = i_prm.addr == {PRM_UNIT_LOOP, 8'h00};
   assign composer_ctrl_write = i_prm.addr == {PRM_UNIT_COMPOSER, 8'h00};
-  assign filter_ctrl_write   = i_prm.addr == {PRM_UNIT_FILTER, 8'h00};
+  assign filter_ctrl_write = i_prm.addr == {PRM_UNIT_FILTER, 8'h00};
 
   // SHADOW OF THE WRITTEN WORDS
   logic [1:0] merged_base_done;
@@ -317,9 +314,9 @@ module yf_context_store
       end
       if (shadow_hit[c]) begin
         for (int bank = 0; bank < 2; bank++) begin
-          flags_nxt[c].base_done[bank] = merged_base_done[bank];
+          flags_nxt[c].base_done[bank]   = merged_base_done[bank];
           flags_nxt[c].filter_done[bank] = merged_filter_done[bank];
-          flags_nxt[c].nonfinite[bank] = merged_nonfinite[bank];
+          flags_nxt[c].nonfinite[bank]   = merged_nonfinite[bank];
         end
       end
     end
@@ -393,21 +390,21 @@ module yf_context_store
   // RESPONSE AND COMMIT
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      o_rsp_valid    <= 1'b0;
-      o_rsp_ok       <= 1'b0;
-      o_rsp_reason   <= '0;
-      o_rsp_bank     <= 1'b0;
-      o_commit_valid <= 1'b0;
-      o_commit       <= '0;
-      o_ho_rsp_valid <= 1'b0;
-      o_ho_rsp_ok    <= 1'b0;
+      o_rsp_valid     <= 1'b0;
+      o_rsp_ok        <= 1'b0;
+      o_rsp_reason    <= '0;
+      o_rsp_bank      <= 1'b0;
+      o_commit_valid  <= 1'b0;
+      o_commit        <= '0;
+      o_ho_rsp_valid  <= 1'b0;
+      o_ho_rsp_ok     <= 1'b0;
       o_ho_rsp_reason <= '0;
     end else begin
-      o_rsp_valid    <= i_req_valid;
-      o_rsp_ok       <= i_req_valid && accept;
-      o_rsp_reason   <= i_req_valid ? reason : 8'h00;
-      o_rsp_bank     <= i_req_valid && inactive_bank;
-      o_commit_valid <= to_lane;
+      o_rsp_valid     <= i_req_valid;
+      o_rsp_ok        <= i_req_valid && accept;
+      o_rsp_reason    <= i_req_valid ? reason : 8'h00;
+      o_rsp_bank      <= i_req_valid && inactive_bank;
+      o_commit_valid  <= to_lane;
       o_ho_rsp_valid  <= i_ho_req_valid;
       o_ho_rsp_ok     <= i_ho_req_valid && ho_accept;
       o_ho_rsp_reason <= i_ho_req_valid ? ho_reason : 8'h00;
@@ -485,20 +482,20 @@ module yf_context_store
   );
 
   // REGISTERS
-  logic [31:0] commits_r;
-  logic [31:0] cfg_writes_r;
-  logic [31:0] reject_busy_r;
-  logic [31:0] reject_param_r;
-  logic [31:0] events_r;
-  logic [31:0] reject_incomplete_r;
-  logic [31:0] reject_short_code_r;
-  logic [31:0] reject_mode_r;
-  logic [31:0] reject_nonfinite_r;
-  logic [31:0] rdata;
-  logic        status_read;
-  logic [7:0]  status_index;
+  logic [       31:0] commits_r;
+  logic [       31:0] cfg_writes_r;
+  logic [       31:0] reject_busy_r;
+  logic [       31:0] reject_param_r;
+  logic [       31:0] events_r;
+  logic [       31:0] reject_incomplete_r;
+  logic [       31:0] reject_short_code_r;
+  logic [       31:0] reject_mode_r;
+  logic [       31:0] reject_nonfinite_r;
+  logic [       31:0] rdata;
+  logic               status_read;
+  logic [        7:0] status_index;
   logic [INDEX_W-1:0] status_channel;
-  logic        ev_taken;
+  logic               ev_taken;
 
   assign ev_taken = o_ev_valid && i_ev_ready;
 
@@ -519,37 +516,57 @@ module yf_context_store
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      commits_r      <= '0;
-      cfg_writes_r   <= '0;
-      reject_busy_r  <= '0;
-      reject_param_r <= '0;
-      events_r       <= '0;
+      commits_r           <= '0;
+      cfg_writes_r        <= '0;
+      reject_busy_r       <= '0;
+      reject_param_r      <= '0;
+      events_r            <= '0;
       reject_incomplete_r <= '0;
       reject_short_code_r <= '0;
-      reject_mode_r <= '0;
-      reject_nonfinite_r <= '0;
+      reject_mode_r       <= '0;
+      reject_nonfinite_r  <= '0;
     end else begin
-      commits_r <= count_step(commits_r, reg_write(REG_COMMITS),
-                              i_req_valid && i_req_commit && accept);
-      cfg_writes_r <= count_step(cfg_writes_r, reg_write(REG_CFG_WRITES),
-                                 i_req_valid && !i_req_commit && accept);
-      reject_busy_r <= count_step(reject_busy_r, reg_write(REG_REJECT_BUSY),
-                                  i_req_valid && reason == REJ_BUSY);
-      reject_param_r <= count_step(reject_param_r, reg_write(REG_REJECT_PARAM),
-                                   i_req_valid && reason == REJ_PARAM);
+      commits_r <= count_step(
+          commits_r, reg_write(REG_COMMITS), i_req_valid && i_req_commit && accept
+      );
+      cfg_writes_r <= count_step(
+          cfg_writes_r, reg_write(REG_CFG_WRITES), i_req_valid && !i_req_commit && accept
+      );
+      reject_busy_r <= count_step(
+          reject_busy_r, reg_write(REG_REJECT_BUSY), i_req_valid && reason == REJ_BUSY
+      );
+      reject_param_r <= count_step(
+          reject_param_r, reg_write(REG_REJECT_PARAM), i_req_valid && reason == REJ_PARAM
+      );
       events_r <= count_step(events_r, reg_write(REG_EVENTS), ev_taken);
-      reject_incomplete_r <= count_step(reject_incomplete_r, reg_write(REG_REJECT_INCOMPLETE),
-                                        i_req_valid && reason == REJ_INCOMPLETE);
-      reject_short_code_r <= count_step(reject_short_code_r, reg_write(REG_REJECT_SHORT_CODE),
-                                        i_req_valid && reason == REJ_SHORT_CODE);
-      reject_mode_r <= count_step(reject_mode_r, reg_write(REG_REJECT_MODE),
-                                  i_req_valid && reason == REJ_MODE);
-      reject_nonfinite_r <= count_step(reject_nonfinite_r, reg_write(REG_REJECT_NONFINITE),
-                                       i_req_valid && reason == REJ_NONFINITE);
+      reject_incomplete_r <= count_step(
+          reject_incomplete_r,
+          reg_write(
+              REG_REJECT_INCOMPLETE
+          ),
+          i_req_valid && reason == REJ_INCOMPLETE
+      );
+      reject_short_code_r <= count_step(
+          reject_short_code_r,
+          reg_write(
+              REG_REJECT_SHORT_CODE
+          ),
+          i_req_valid && reason == REJ_SHORT_CODE
+      );
+      reject_mode_r <= count_step(
+          reject_mode_r, reg_write(REG_REJECT_MODE), i_req_valid && reason == REJ_MODE
+      );
+      reject_nonfinite_r <= count_step(
+          reject_nonfinite_r,
+          reg_write(
+              REG_REJECT_NONFINITE
+          ),
+          i_req_valid && reason == REJ_NONFINITE
+      );
     end
   end
 
-  assign status_read  = i_reg.addr[11:10] == REG_STATUS_PAGE;
+  assign status_read = i_reg.addr[11:10] == REG_STATUS_PAGE;
   assign status_index = i_reg.addr[9:2];
   assign status_channel = status_index[INDEX_W-1:0];
 
@@ -568,16 +585,16 @@ module yf_context_store
       end
     end else begin
       case (i_reg.addr)
-        REG_COMMITS:      rdata = commits_r;
-        REG_CFG_WRITES:   rdata = cfg_writes_r;
-        REG_REJECT_BUSY:  rdata = reject_busy_r;
-        REG_REJECT_PARAM: rdata = reject_param_r;
-        REG_EVENTS:       rdata = events_r;
+        REG_COMMITS:           rdata = commits_r;
+        REG_CFG_WRITES:        rdata = cfg_writes_r;
+        REG_REJECT_BUSY:       rdata = reject_busy_r;
+        REG_REJECT_PARAM:      rdata = reject_param_r;
+        REG_EVENTS:            rdata = events_r;
         REG_REJECT_INCOMPLETE: rdata = reject_incomplete_r;
         REG_REJECT_SHORT_CODE: rdata = reject_short_code_r;
-        REG_REJECT_MODE:  rdata = reject_mode_r;
-        REG_REJECT_NONFINITE: rdata = reject_nonfinite_r;
-        default:          rdata = '0;
+        REG_REJECT_MODE:       rdata = reject_mode_r;
+        REG_REJECT_NONFINITE:  rdata = reject_nonfinite_r;
+        default:               rdata = '0;
       endcase
     end
   end
@@ -670,7 +687,9 @@ module yf_context_store
 
   a_event_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_ev_valid && !i_ev_ready |=> o_ev_valid && $stable(o_ev));
+    o_ev_valid && !i_ev_ready |=> o_ev_valid && $stable(
+      o_ev
+  ));
 `endif
 
 endmodule

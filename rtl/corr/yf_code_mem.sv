@@ -4,27 +4,27 @@ module yf_code_mem #(
     localparam int unsigned LANE_W    = $clog2(NUM_LANES),
     localparam int unsigned CM_ADDR_W = 15
 ) (
-    input  logic                                i_clk,
-    input  logic                                i_rst_n,
+    input  logic                                     i_clk,
+    input  logic                                     i_rst_n,
     // lane refill
-    input  logic [NUM_LANES-1:0][          7:0] i_cm_req,
+    input  logic [NUM_LANES-1:0][7:0]                i_cm_req,
     input  logic [NUM_LANES-1:0][7:0][CM_ADDR_W-1:0] i_cm_addr,
-    output logic [NUM_LANES-1:0]                o_cm_gnt_valid,
-    output logic [          2:0]                o_cm_gnt_slot,
-    output logic [NUM_LANES-1:0]                o_cm_rsp_valid,
-    output logic [          2:0]                o_cm_rsp_slot,
-    output logic [         31:0]                o_cm_rsp_data,
+    output logic [NUM_LANES-1:0]                     o_cm_gnt_valid,
+    output logic [          2:0]                     o_cm_gnt_slot,
+    output logic [NUM_LANES-1:0]                     o_cm_rsp_valid,
+    output logic [          2:0]                     o_cm_rsp_slot,
+    output logic [         31:0]                     o_cm_rsp_data,
     // host load
-    input  logic                                i_load_valid,
-    output logic                                o_load_ready,
-    input  logic [CM_ADDR_W-1:0]                i_load_addr,
-    input  logic [         31:0]                i_load_data,
+    input  logic                                     i_load_valid,
+    output logic                                     o_load_ready,
+    input  logic [CM_ADDR_W-1:0]                     i_load_addr,
+    input  logic [         31:0]                     i_load_data,
     // acquisition replica reads
-    input  logic                                i_acq_valid,
-    output logic                                o_acq_ready,
-    input  logic [CM_ADDR_W-1:0]                i_acq_addr,
-    output logic                                o_acq_rvalid,
-    output logic [         31:0]                o_acq_rdata
+    input  logic                                     i_acq_valid,
+    output logic                                     o_acq_ready,
+    input  logic [CM_ADDR_W-1:0]                     i_acq_addr,
+    output logic                                     o_acq_rvalid,
+    output logic [         31:0]                     o_acq_rdata
 );
 
   localparam int unsigned CM_WORDS = 20480;
@@ -50,22 +50,22 @@ module yf_code_mem #(
   // The grant is registered, so no path runs from i_cm_req to a port, and it
   // comes one cycle after its request at the earliest. The lane still requests
   // in the cycle it sees its grant, so that request is masked out.
-  logic [NUM_LANES-1:0][7:0]           lane_req;
-  logic [NUM_LANES-1:0]                lane_any;
-  logic [NUM_LANES-1:0]                lane_after_r;
-  logic [NUM_LANES-1:0]                lane_pool;
-  logic [NUM_LANES-1:0]                lane_onehot;
-  logic [NUM_LANES-1:0][7:0]           slot_after_r;
-  logic [NUM_LANES-1:0][7:0]           slot_onehot;
-  logic [NUM_LANES-1:0][2:0]           slot_pick;
-  logic                                pick_any;
-  logic [   LANE_W-1:0]                pick_lane;
-  logic [          2:0]                pick_slot;
-  logic [NUM_LANES-1:0]                gnt_valid_r;
-  logic [   LANE_W-1:0]                gnt_lane_r;
-  logic [          2:0]                gnt_slot_r;
-  logic                                gnt_any;
-  logic [CM_ADDR_W-1:0]                gnt_addr;
+  logic [NUM_LANES-1:0][7:0] lane_req;
+  logic [NUM_LANES-1:0]      lane_any;
+  logic [NUM_LANES-1:0]      lane_after_r;
+  logic [NUM_LANES-1:0]      lane_pool;
+  logic [NUM_LANES-1:0]      lane_onehot;
+  logic [NUM_LANES-1:0][7:0] slot_after_r;
+  logic [NUM_LANES-1:0][7:0] slot_onehot;
+  logic [NUM_LANES-1:0][2:0] slot_pick;
+  logic                      pick_any;
+  logic [   LANE_W-1:0]      pick_lane;
+  logic [          2:0]      pick_slot;
+  logic [NUM_LANES-1:0]      gnt_valid_r;
+  logic [   LANE_W-1:0]      gnt_lane_r;
+  logic [          2:0]      gnt_slot_r;
+  logic                      gnt_any;
+  logic [CM_ADDR_W-1:0]      gnt_addr;
 
   for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_slot_pick
     logic [7:0] granted;
@@ -133,11 +133,11 @@ module yf_code_mem #(
   assign o_cm_gnt_slot  = gnt_slot_r;
 
   // READ STAGE
-  logic              rd_valid_r;
-  logic [LANE_W-1:0] rd_lane_r;
-  logic [       2:0] rd_slot_r;
-  bank_t             rd_bank_r;
-  word_t             rd_word_r;
+  logic               rd_valid_r;
+  logic  [LANE_W-1:0] rd_lane_r;
+  logic  [       2:0] rd_slot_r;
+  bank_t              rd_bank_r;
+  word_t              rd_word_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -164,9 +164,9 @@ module yf_code_mem #(
   logic  acq_go;
 
   assign load_bank = i_load_addr[CM_ADDR_W-1:BANK_ADDR_W];
-  assign acq_bank  = i_acq_addr[CM_ADDR_W-1:BANK_ADDR_W];
+  assign acq_bank = i_acq_addr[CM_ADDR_W-1:BANK_ADDR_W];
   assign load_free = !(rd_valid_r && rd_bank_r == load_bank);
-  assign acq_free  = !(rd_valid_r && rd_bank_r == acq_bank);
+  assign acq_free = !(rd_valid_r && rd_bank_r == acq_bank);
   assign same_bank = load_bank == acq_bank;
 
   assign load_go = i_rst_n && i_load_valid && load_free &&
@@ -209,12 +209,12 @@ module yf_code_mem #(
           i_load_addr[BANK_ADDR_W-1:PART_ADDR_W] == (BANK_ADDR_W - PART_ADDR_W)'(part);
       assign acq_hit = acq_go && acq_bank == bank_t'(bank) &&
           i_acq_addr[BANK_ADDR_W-1:PART_ADDR_W] == (BANK_ADDR_W - PART_ADDR_W)'(part);
-      assign req      = lane_hit || load_hit || acq_hit;
+      assign req = lane_hit || load_hit || acq_hit;
       assign addr     = lane_hit ? rd_word_r[PART_ADDR_W-1:0] :
                         load_hit ? i_load_addr[PART_ADDR_W-1:0] : i_acq_addr[PART_ADDR_W-1:0];
 
       assign lane_read[bank][part] = lane_hit;
-      assign acq_read[bank][part]  = acq_hit;
+      assign acq_read[bank][part] = acq_hit;
 
       yf_ram_sp #(
           .DEPTH(PART_WORDS),
@@ -233,7 +233,7 @@ module yf_code_mem #(
 
   // RESPONSE STAGE
   logic                            rsp_valid_r;
-  logic [LANE_W-1:0]               rsp_lane_r;
+  logic [   LANE_W-1:0]            rsp_lane_r;
   logic [NUM_BANKS-1:0][PARTS-1:0] rsp_select_r;
   logic                            acq_rvalid_r;
   logic [NUM_BANKS-1:0][PARTS-1:0] acq_select_r;
@@ -308,6 +308,7 @@ module yf_code_mem #(
   end
 `endif
 
+  // grant and read checks
   a_one_grant :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_cm_gnt_valid));
 
@@ -316,8 +317,11 @@ module yf_code_mem #(
     gnt_any |-> i_cm_req[gnt_lane_r][gnt_slot_r]);
 
   a_response_latency :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    gnt_any |-> ##2 o_cm_rsp_valid[$past(gnt_lane_r, 2)] && o_cm_rsp_slot == $past(gnt_slot_r, 2));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) gnt_any |-> ##2 o_cm_rsp_valid[$past(
+      gnt_lane_r, 2
+  )] && o_cm_rsp_slot == $past(
+      gnt_slot_r, 2
+  ));
 
   a_load_addr_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -328,11 +332,13 @@ module yf_code_mem #(
     i_acq_valid |-> 32'(i_acq_addr) < CM_WORDS);
 
   a_one_response :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    $onehot0(rsp_select_r) && $onehot0(acq_select_r));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      rsp_select_r
+  ) && $onehot0(
+      acq_select_r
+  ));
 
   a_no_shared_bank :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !(load_go && acq_go && same_bank));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(load_go && acq_go && same_bank));
 
 endmodule

@@ -5,47 +5,47 @@ module yf_corr_lane
 #(
     parameter int unsigned ACC_WIDTH = 24
 ) (
-    input  logic                                  i_clk,
-    input  logic                                  i_rst_n,
-    input  logic                                  i_window_start,
-    input  band_samples_t                         i_samples,
-    input  rx_time_t                              i_window_time,
-    input  logic                                  i_prm_valid,
-    input  prm_write_t                            i_prm,
-    input  logic                                  i_commit_valid,
-    input  commit_req_t                           i_commit,
-    input  logic                                  i_pend_valid,
-    input  pending_t                              i_pend,
-    output logic [SLOTS_PER_LANE-1:0]             o_cm_req,
-    output logic [SLOTS_PER_LANE-1:0][14:0]       o_cm_addr,
-    input  logic                                  i_cm_gnt_valid,
-    input  logic [SLOT_W-1:0]                     i_cm_gnt_slot,
-    input  logic                                  i_cm_rsp_valid,
-    input  logic [SLOT_W-1:0]                     i_cm_rsp_slot,
-    input  logic [31:0]                           i_cm_rsp_data,
-    output logic                                  o_dump_valid,
-    output dump_t                                 o_dump,
-    input  logic                                  i_dump_ready,
-    input  logic [3:0]                            i_lane_index,
-    output logic [SLOTS_PER_LANE-1:0]             o_running,
-    output logic [SLOTS_PER_LANE-1:0]             o_gen,
-    output logic [SLOTS_PER_LANE-1:0][15:0]       o_late_count,
-    output logic [SLOTS_PER_LANE-1:0][15:0]       o_drop_count,
+    input  logic                                     i_clk,
+    input  logic                                     i_rst_n,
+    input  logic                                     i_window_start,
+    input  band_samples_t                            i_samples,
+    input  rx_time_t                                 i_window_time,
+    input  logic                                     i_prm_valid,
+    input  prm_write_t                               i_prm,
+    input  logic                                     i_commit_valid,
+    input  commit_req_t                              i_commit,
+    input  logic                                     i_pend_valid,
+    input  pending_t                                 i_pend,
+    output logic          [SLOTS_PER_LANE-1:0]       o_cm_req,
+    output logic          [SLOTS_PER_LANE-1:0][14:0] o_cm_addr,
+    input  logic                                     i_cm_gnt_valid,
+    input  logic          [        SLOT_W-1:0]       i_cm_gnt_slot,
+    input  logic                                     i_cm_rsp_valid,
+    input  logic          [        SLOT_W-1:0]       i_cm_rsp_slot,
+    input  logic          [              31:0]       i_cm_rsp_data,
+    output logic                                     o_dump_valid,
+    output dump_t                                    o_dump,
+    input  logic                                     i_dump_ready,
+    input  logic          [               3:0]       i_lane_index,
+    output logic          [SLOTS_PER_LANE-1:0]       o_running,
+    output logic          [SLOTS_PER_LANE-1:0]       o_gen,
+    output logic          [SLOTS_PER_LANE-1:0][15:0] o_late_count,
+    output logic          [SLOTS_PER_LANE-1:0][15:0] o_drop_count,
     // HAND-OVER
-    input  ho_watch_t                             i_ho_watch,
-    output logic                                  o_ho_bus_valid,
-    output ho_bus_t                               o_ho_bus,
-    input  logic                                  i_ho_start_valid,
-    input  ho_start_t                             i_ho_start,
-    output logic                                  o_ho_started,
-    input  logic                                  i_ho_release_valid,
-    input  logic [SLOT_W-1:0]                     i_ho_release_slot,
+    input  ho_watch_t                                i_ho_watch,
+    output logic                                     o_ho_bus_valid,
+    output ho_bus_t                                  o_ho_bus,
+    input  logic                                     i_ho_start_valid,
+    input  ho_start_t                                i_ho_start,
+    output logic                                     o_ho_started,
+    input  logic                                     i_ho_release_valid,
+    input  logic          [        SLOT_W-1:0]       i_ho_release_slot,
     // measurement latch
-    input  logic                                  i_latch,  // with i_window_start
-    output logic                                  o_snap_valid,
-    output snapshot_t                             o_snap,
-    input  logic                                  i_snap_ready,
-    output logic                                  o_snap_done
+    input  logic                                     i_latch,             // with i_window_start
+    output logic                                     o_snap_valid,
+    output snapshot_t                                o_snap,
+    input  logic                                     i_snap_ready,
+    output logic                                     o_snap_done
 );
 
   localparam int unsigned NUM_ACC = NUM_CORR * 2;
@@ -164,8 +164,7 @@ module yf_corr_lane
 
   // PARAMETER BANKS
   always_ff @(posedge i_clk) begin
-    if (i_prm_valid && i_prm.addr[15:8] == PRM_UNIT_LANE &&
-        32'(i_prm.addr[7:0]) < LANE_WORDS) begin
+    if (i_prm_valid && i_prm.addr[15:8] == PRM_UNIT_LANE && 32'(i_prm.addr[7:0]) < LANE_WORDS) begin
       prm_r[i_prm.channel[SLOT_W-1:0]][i_prm.bank][i_prm.addr[3:0]] <= i_prm.data;
     end
   end
@@ -178,10 +177,10 @@ module yf_corr_lane
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       window_active_r <= 1'b0;
-      window_slot_r <= '0;
+      window_slot_r   <= '0;
     end else if (s0_valid) begin
       window_active_r <= (s0_slot != SLOT_W'(SLOTS_PER_LANE - 1));
-      window_slot_r <= s0_slot + SLOT_W'(1);
+      window_slot_r   <= s0_slot + SLOT_W'(1);
     end
   end
 
@@ -286,15 +285,15 @@ module yf_corr_lane
       3'd6: {cos_v, sin_v} = {3'sd1, -3'sd3};
       default: {cos_v, sin_v} = {3'sd3, -3'sd1};
     endcase
-    s1.wi = wiped_t'(x.i * cos_v) + wiped_t'(x.q * sin_v);
-    s1.wq = wiped_t'(x.q * cos_v) - wiped_t'(x.i * sin_v);
+    s1.wi   = wiped_t'(x.i * cos_v) + wiped_t'(x.q * sin_v);
+    s1.wq   = wiped_t'(x.q * cos_v) - wiped_t'(x.i * sin_v);
 
     // taps
     offsets = '{cfg1.tap_ve, cfg1.tap_e, cfg1.tap_p, cfg1.tap_l, cfg1.tap_vl};
     for (int t = 0; t < NUM_TAPS; t++) begin
       tap_phase = $signed({3'b000, s1.ring.st.code_frac[31:24]}) + 11'(offsets[t]);
-      tap_chip = tap_phase[10:8];
-      win_pos = 3'(WIN_BEHIND) + 3'(tap_chip);
+      tap_chip  = tap_phase[10:8];
+      win_pos   = 3'(WIN_BEHIND) + 3'(tap_chip);
       if (!s1.ring.st.win_valid[win_pos]) begin
         s1.tap[t] = 2'b00;
       end else if (s1.ring.st.win[win_pos] ^ (cfg1.boc && tap_phase[7])) begin
@@ -313,8 +312,8 @@ module yf_corr_lane
     {s1.carry_code, code_frac} = 33'(s1.ring.st.code_frac) + 33'(s1.ring.st.code_rate);
     if (s1.ring.st.running) begin
       s1.ring.st.phase[31:0] = phase_lo;
-      s1.ring.st.freq_frac = freq_frac;
-      s1.ring.st.code_frac = code_frac;
+      s1.ring.st.freq_frac   = freq_frac;
+      s1.ring.st.code_frac   = code_frac;
     end
 
     // A slot whose ring word was never written is cleared after the stage's arithmetic, which
@@ -367,11 +366,11 @@ module yf_corr_lane
   // The pending update and the commit are sampled here, so a write in this cycle is not seen.
   // A commit that arrives while i_window_time shows W is taken at W, and an untimed start is due
   // at W + 8, or W + 64 for a memory code. The pass of the window before starts the slot.
-  logic pend_clear3;
-  logic dump_wr3;
-  logic dump_accept;
+  logic  pend_clear3;
+  logic  dump_wr3;
+  logic  dump_accept;
   dump_t dump3;
-  logic sat3;
+  logic  sat3;
 
   always_comb begin
     logic signed [ACC_WIDTH:0] sum;
@@ -393,8 +392,8 @@ module yf_corr_lane
     for (int a = 0; a < NUM_ACC; a++) begin
       term = (a % 2 == 0) ? p3.wi : p3.wq;
       unique case (p3.tap[a/2])
-        2'b01: sum = (ACC_WIDTH + 1)'(p3.ring.acc[a]) + (ACC_WIDTH + 1)'(term);
-        2'b11: sum = (ACC_WIDTH + 1)'(p3.ring.acc[a]) - (ACC_WIDTH + 1)'(term);
+        2'b01:   sum = (ACC_WIDTH + 1)'(p3.ring.acc[a]) + (ACC_WIDTH + 1)'(term);
+        2'b11:   sum = (ACC_WIDTH + 1)'(p3.ring.acc[a]) - (ACC_WIDTH + 1)'(term);
         default: sum = (ACC_WIDTH + 1)'(p3.ring.acc[a]);
       endcase
       if (sum > ACC_MAX) begin
@@ -470,7 +469,7 @@ module yf_corr_lane
     end else if (dump3.flags.loaded) begin
       dump3.load.valid = 1'b1;
       dump3.load.first = p3.ring.st.load.first;
-      dump3.load.seq = dump3.seq;
+      dump3.load.seq   = dump3.seq;
     end
     s3.load_next = dump3.load;
     s3.load_end = dump3.flags.interval_end;
@@ -485,11 +484,9 @@ module yf_corr_lane
     s3.start_wait = !p3.ring.st.running && s3.commit_valid && commit3.flags.enable;
 
     // hand-over
-    s3.ho_source = i_ho_watch.armed && i_ho_watch.slot == p3.slot && p3.epoch &&
-        p3.ring.st.running;
+    s3.ho_source = i_ho_watch.armed && i_ho_watch.slot == p3.slot && p3.epoch && p3.ring.st.running;
     s3.ho_time_ok = p3.etime >= i_ho_watch.from;
-    s3.ho_due = i_ho_start_valid && i_ho_start.slot == p3.slot &&
-        p3.etime >= i_ho_start.start_time;
+    s3.ho_due = i_ho_start_valid && i_ho_start.slot == p3.slot && p3.etime >= i_ho_start.start_time;
     s3.ho_reset = ho_reset3_r;
   end
 
@@ -566,11 +563,11 @@ module yf_corr_lane
         s4.step = p4.words.step;
         step_load = 1'b1;
       end
-      s4.ring.st.late = late4;
+      s4.ring.st.late  = late4;
       s4.ring.st.set_b = p4.use_b;
       // Clear the report only when its interval end reached the buffer. A dropped interval_end
       // dump closes no item, so the next item must still name this load.
-      s4.ring.st.load = p4.load_next;
+      s4.ring.st.load  = p4.load_next;
       if (p4.flip || (p4.load_end && !p4.dropped)) begin
         s4.ring.st.load = LOAD_REPORT_CLEAR;
       end
@@ -679,29 +676,28 @@ module yf_corr_lane
   end
 
   yf_code_src u_code_src (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_valid       (p4.valid),
-      .i_slot        (p4.slot),
-      .i_state       (p4.ring.st),
-      .i_src_cfg     (src_cfg),
-      .i_new_cfg     (cfg4_new),
-      .i_advance     (p4.advance),
-      .i_prefill     (p4.start_wait && prefill_on4 &&
-                      p4.ring.st.prefill_count != 3'(PREFILL_CHIPS)),
-      .i_init        (src_init),
-      .i_arm         (src_arm),
-      .i_arm_cfg     (arm_cfg),
-      .o_cm_req      (o_cm_req),
-      .o_cm_addr     (o_cm_addr),
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(p4.valid),
+      .i_slot(p4.slot),
+      .i_state(p4.ring.st),
+      .i_src_cfg(src_cfg),
+      .i_new_cfg(cfg4_new),
+      .i_advance(p4.advance),
+      .i_prefill(p4.start_wait && prefill_on4 && p4.ring.st.prefill_count != 3'(PREFILL_CHIPS)),
+      .i_init(src_init),
+      .i_arm(src_arm),
+      .i_arm_cfg(arm_cfg),
+      .o_cm_req(o_cm_req),
+      .o_cm_addr(o_cm_addr),
       .i_cm_gnt_valid(i_cm_gnt_valid),
-      .i_cm_gnt_slot (i_cm_gnt_slot),
+      .i_cm_gnt_slot(i_cm_gnt_slot),
       .i_cm_rsp_valid(i_cm_rsp_valid),
-      .i_cm_rsp_slot (i_cm_rsp_slot),
-      .i_cm_rsp_data (i_cm_rsp_data),
-      .o_src_r       (src_r),
-      .o_win_r       (win_r),
-      .o_win_valid_r (win_valid_r),
+      .i_cm_rsp_slot(i_cm_rsp_slot),
+      .i_cm_rsp_data(i_cm_rsp_data),
+      .o_src_r(src_r),
+      .o_win_r(win_r),
+      .o_win_valid_r(win_valid_r),
       .o_shift_chips_r(src_shift_chips_r)
   );
 
@@ -716,9 +712,8 @@ module yf_corr_lane
   // STAGE 5, PHASE STEP HIGH HALF AND SECONDARY INDEX
   // The index after a flip or a hand-over start is reduced by restoring subtraction, five steps
   // here and four next. A hand-over start brings values up to 495.
-  function automatic logic [HO_SEC_W-1:0] reduce(input logic [HO_SEC_W-1:0] rem,
-                                                 input logic [6:0] len, input int first,
-                                                 input int last);
+  function automatic logic [HO_SEC_W-1:0] reduce(
+      input logic [HO_SEC_W-1:0] rem, input logic [6:0] len, input int first, input int last);
     logic [15:0] part;
     for (int b = first; b >= last; b--) begin
       part = 16'(len) << b;
@@ -828,8 +823,7 @@ module yf_corr_lane
       commit_valid_nxt[i_ho_release_slot] = 1'b0;
     end
     // A stop for a stopped slot completes at once and is not kept.
-    if (i_commit_valid &&
-        (i_commit.flags.enable || running_r[i_commit.channel[SLOT_W-1:0]])) begin
+    if (i_commit_valid && (i_commit.flags.enable || running_r[i_commit.channel[SLOT_W-1:0]])) begin
       commit_valid_nxt[i_commit.channel[SLOT_W-1:0]] = 1'b1;
       commit_early_nxt[i_commit.channel[SLOT_W-1:0]] = 1'b0;
     end
@@ -915,10 +909,10 @@ module yf_corr_lane
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_ho_bus_valid <= 1'b0;
-      o_ho_started <= 1'b0;
+      o_ho_started   <= 1'b0;
     end else begin
       o_ho_bus_valid <= p4.valid && p4.ho_source && (p4.flip || p4.ho_time_ok);
-      o_ho_started <= ho_start4;
+      o_ho_started   <= ho_start4;
     end
   end
 
@@ -947,7 +941,9 @@ module yf_corr_lane
   logic snap_take;
   logic [SLOT_W-1:0] snap_head;
 
-  assign latch_state = slot_state_t'(ring_rd_data[RING_BITS-1-:$bits(slot_state_t)]);  // ring_word_t.st
+  assign latch_state = slot_state_t'(ring_rd_data[RING_BITS-1-:$bits(
+          slot_state_t
+      )]);  // ring_word_t.st
   assign snap_take = latch1_r && ring_init1_r && latch_state.running;
 
   always_ff @(posedge i_clk) begin
@@ -989,7 +985,7 @@ module yf_corr_lane
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       snap_valid_r <= '0;
-      o_snap_done <= 1'b0;
+      o_snap_done  <= 1'b0;
     end else begin
       o_snap_done <= latch1_r && p1.slot == SLOT_W'(SLOTS_PER_LANE - 1);
       if (o_snap_valid && i_snap_ready) begin
@@ -1059,8 +1055,11 @@ module yf_corr_lane
   end
 
   // The shadow phase holds the value written back last, and a pass may only add F and the step.
-  assign p7_phase_expected = shadow_phase_r[p7.slot] + 64'($signed(p7.freq_used)) +
-      64'($signed(p7.step));
+  assign p7_phase_expected = shadow_phase_r[p7.slot] + 64'($signed(
+      p7.freq_used
+  )) + 64'($signed(
+      p7.step
+  ));
 
   a_window_spacing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -1075,8 +1074,7 @@ module yf_corr_lane
     s0_valid && !i_window_start |-> !read_mask_r[s0_slot]);
 
   a_write_back_before_read :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    s0_valid |-> !in_flight_r[s0_slot]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) s0_valid |-> !in_flight_r[s0_slot]);
 
   a_one_commit_pending :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -1107,23 +1105,31 @@ module yf_corr_lane
 
   a_stage1_bank :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    p1.valid && s1.ring.st.running |-> cfg1_r == decode_cfg(prm_r[p1.slot][s1.ring.st.gen]));
+    p1.valid && s1.ring.st.running |-> cfg1_r == decode_cfg(
+      prm_r[p1.slot][s1.ring.st.gen]
+  ));
 
   // The banks read a stage early are those of the stage itself wherever a pass uses them. Words
   // never written compare as equal.
   a_stage3_new_bank :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     p3.valid && (commit_valid3_r || p3.ring.st.flip_armed)
-        |-> cfg3_new_r === decode_cfg(prm_r[p3.slot][!p3.ring.st.gen]));
+        |-> cfg3_new_r === decode_cfg(
+      prm_r[p3.slot][!p3.ring.st.gen]
+  ));
 
   a_stage4_active_bank :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    p4.valid && p4.ring.st.running |-> cfg4_r === decode_cfg(prm_r[p4.slot][p4.ring.st.gen]));
+    p4.valid && p4.ring.st.running |-> cfg4_r === decode_cfg(
+      prm_r[p4.slot][p4.ring.st.gen]
+  ));
 
   a_stage4_new_bank :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     p4.valid && (p4.commit_valid || p4.ring.st.flip_armed)
-        |-> cfg4_new_r === decode_cfg(prm_r[p4.slot][!p4.ring.st.gen]));
+        |-> cfg4_new_r === decode_cfg(
+      prm_r[p4.slot][!p4.ring.st.gen]
+  ));
 
   a_load_report_kept :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -8,20 +8,20 @@ module yf_dump_collect
     localparam int unsigned LANE_W    = $clog2(NUM_LANES),
     localparam int unsigned COUNT_W   = $clog2(DEPTH + 1)
 ) (
-    input  logic                        i_clk,
-    input  logic                        i_rst_n,
+    input  logic                  i_clk,
+    input  logic                  i_rst_n,
     // lanes
-    input  logic   [NUM_LANES-1:0]      i_lane_valid,
-    input  DUMP_T  [NUM_LANES-1:0]      i_lane_dump,
-    output logic   [NUM_LANES-1:0]      o_lane_ready,
+    input  logic  [NUM_LANES-1:0] i_lane_valid,
+    input  DUMP_T [NUM_LANES-1:0] i_lane_dump,
+    output logic  [NUM_LANES-1:0] o_lane_ready,
     // queue output
-    output logic                        o_dump_valid,
-    output DUMP_T                       o_dump,
-    input  logic                        i_dump_ready,
+    output logic                  o_dump_valid,
+    output DUMP_T                 o_dump,
+    input  logic                  i_dump_ready,
     // status
-    output logic   [COUNT_W-1:0]        o_count,
-    output logic   [COUNT_W-1:0]        o_high_water,
-    input  logic                        i_high_water_clear
+    output logic  [  COUNT_W-1:0] o_count,
+    output logic  [  COUNT_W-1:0] o_high_water,
+    input  logic                  i_high_water_clear
 );
 
   // LANE PICK
@@ -99,25 +99,26 @@ module yf_dump_collect
   // Per-channel sequence check at both ends of the queue. A dump follows the
   // channel's previous one by one epoch, jumps ahead only when flagged
   // dropped, and restarts anywhere when flagged start.
-  logic  [MAX_CHANNELS-1:0] in_seen_r;
-  seq_t  [MAX_CHANNELS-1:0] in_seq_r;
-  logic  [MAX_CHANNELS-1:0] out_seen_r;
-  seq_t  [MAX_CHANNELS-1:0] out_seq_r;
-  ch_t                      in_channel;
-  seq_t                     in_seq;
-  logic                     in_start;
-  logic                     in_dropped;
-  logic                     pop;
-  logic                     in_order;
-  logic                     out_order;
+  logic [MAX_CHANNELS-1:0] in_seen_r;
+  seq_t [MAX_CHANNELS-1:0] in_seq_r;
+  logic [MAX_CHANNELS-1:0] out_seen_r;
+  seq_t [MAX_CHANNELS-1:0] out_seq_r;
+  ch_t                     in_channel;
+  seq_t                    in_seq;
+  logic                    in_start;
+  logic                    in_dropped;
+  logic                    pop;
+  logic                    in_order;
+  logic                    out_order;
 
   assign in_channel = i_lane_dump[pick].channel;
   assign in_seq     = i_lane_dump[pick].seq;
   assign in_start   = i_lane_dump[pick].flags.start;
   assign in_dropped = i_lane_dump[pick].flags.dropped;
-  assign pop     = o_dump_valid && i_dump_ready;
+  assign pop        = o_dump_valid && i_dump_ready;
 
-  function automatic logic seq_follows(logic seen, seq_t last, seq_t seq, logic start, logic dropped);
+  function automatic logic seq_follows(logic seen, seq_t last, seq_t seq, logic start,
+                                       logic dropped);
     seq_t step;
     step = seq - last;
     if (!seen || start) begin
@@ -126,9 +127,16 @@ module yf_dump_collect
     return dropped ? step > 16'd1 && step < 16'h8000 : step == 16'd1;
   endfunction
 
-  assign in_order = seq_follows(in_seen_r[in_channel], in_seq_r[in_channel], in_seq, in_start, in_dropped);
-  assign out_order = seq_follows(out_seen_r[o_dump.channel], out_seq_r[o_dump.channel], o_dump.seq,
-                                 o_dump.flags.start, o_dump.flags.dropped);
+  assign in_order = seq_follows(
+      in_seen_r[in_channel], in_seq_r[in_channel], in_seq, in_start, in_dropped
+  );
+  assign out_order = seq_follows(
+      out_seen_r[o_dump.channel],
+      out_seq_r[o_dump.channel],
+      o_dump.seq,
+      o_dump.flags.start,
+      o_dump.flags.dropped
+  );
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -164,8 +172,13 @@ module yf_dump_collect
 
   // QUEUE ACCOUNTING
   a_count_step :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    1'b1 |=> o_count == $past(o_count) + COUNT_W'($past(push)) - COUNT_W'($past(pop)));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 1'b1 |=> o_count == $past(
+      o_count
+  ) + COUNT_W'($past(
+      push
+  )) - COUNT_W'($past(
+      pop
+  )));
 
   a_high_water_follows :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 1'b1 |=> o_high_water >= $past(o_count));
@@ -175,6 +188,7 @@ module yf_dump_collect
     |i_lane_valid && 32'(o_count) != DEPTH |-> |o_lane_ready);
 `endif
 
+  // lane handshake
   a_one_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_lane_ready));
 

@@ -3,44 +3,44 @@ module yf_host_rec_wr
   import yf_pkg::*;
   import yf_host_pkg::*;
 (
-    input  logic                               i_clk,
-    input  logic                               i_rst_n,
+    input  logic                          i_clk,
+    input  logic                          i_rst_n,
     // ARBITER
-    input  logic                               i_grant_valid,
-    input  logic      [                 2:0]   i_grant_class,
-    output logic                               o_grant_take,
-    input  logic      [NUM_CLASSES-1:0]        i_beat_valid,
-    input  rec_beat_t                          i_beat          [NUM_CLASSES],
-    output logic      [NUM_CLASSES-1:0]        o_beat_pop,
+    input  logic                          i_grant_valid,
+    input  logic      [              2:0] i_grant_class,
+    output logic                          o_grant_take,
+    input  logic      [  NUM_CLASSES-1:0] i_beat_valid,
+    input  rec_beat_t                     i_beat       [NUM_CLASSES],
+    output logic      [  NUM_CLASSES-1:0] o_beat_pop,
     // RING REGISTERS
-    input  logic      [                63:0]   i_ring_base     [NUM_CLASSES],
-    input  logic      [                 4:0]   i_ring_size     [NUM_CLASSES],
-    input  logic      [NUM_CLASSES-1:0]        i_ring_enable,
-    input  logic      [NUM_CLASSES-1:0]        i_ring_start,
-    input  logic      [RING_OFFSET_W-1:0]      i_ring_rd       [NUM_CLASSES],
-    output logic      [RING_OFFSET_W-1:0]      o_ring_wr       [NUM_CLASSES],
-    output logic      [NUM_CLASSES-1:0]        o_write_error,
-    output logic      [NUM_CLASSES-1:0]        o_advance,
-    output logic      [                 1:0]   o_drops         [NUM_CLASSES],
+    input  logic      [             63:0] i_ring_base  [NUM_CLASSES],
+    input  logic      [              4:0] i_ring_size  [NUM_CLASSES],
+    input  logic      [  NUM_CLASSES-1:0] i_ring_enable,
+    input  logic      [  NUM_CLASSES-1:0] i_ring_start,
+    input  logic      [RING_OFFSET_W-1:0] i_ring_rd    [NUM_CLASSES],
+    output logic      [RING_OFFSET_W-1:0] o_ring_wr    [NUM_CLASSES],
+    output logic      [  NUM_CLASSES-1:0] o_write_error,
+    output logic      [  NUM_CLASSES-1:0] o_advance,
+    output logic      [              1:0] o_drops      [NUM_CLASSES],
     // AXI4 WRITE MASTER
-    output logic      [        AXI_ID_W-1:0]   o_m_awid,
-    output logic      [      AXI_ADDR_W-1:0]   o_m_awaddr,
-    output logic      [                 7:0]   o_m_awlen,
-    output logic      [                 2:0]   o_m_awsize,
-    output logic      [                 1:0]   o_m_awburst,
-    output logic      [                 3:0]   o_m_awcache,
-    output logic      [                 2:0]   o_m_awprot,
-    output logic                               o_m_awvalid,
-    input  logic                               i_m_awready,
-    output logic      [      AXI_DATA_W-1:0]   o_m_wdata,
-    output logic      [    AXI_DATA_W/8-1:0]   o_m_wstrb,
-    output logic                               o_m_wlast,
-    output logic                               o_m_wvalid,
-    input  logic                               i_m_wready,
-    input  logic      [        AXI_ID_W-1:0]   i_m_bid,
-    input  logic      [                 1:0]   i_m_bresp,
-    input  logic                               i_m_bvalid,
-    output logic                               o_m_bready
+    output logic      [     AXI_ID_W-1:0] o_m_awid,
+    output logic      [   AXI_ADDR_W-1:0] o_m_awaddr,
+    output logic      [              7:0] o_m_awlen,
+    output logic      [              2:0] o_m_awsize,
+    output logic      [              1:0] o_m_awburst,
+    output logic      [              3:0] o_m_awcache,
+    output logic      [              2:0] o_m_awprot,
+    output logic                          o_m_awvalid,
+    input  logic                          i_m_awready,
+    output logic      [   AXI_DATA_W-1:0] o_m_wdata,
+    output logic      [ AXI_DATA_W/8-1:0] o_m_wstrb,
+    output logic                          o_m_wlast,
+    output logic                          o_m_wvalid,
+    input  logic                          i_m_wready,
+    input  logic      [     AXI_ID_W-1:0] i_m_bid,
+    input  logic      [              1:0] i_m_bresp,
+    input  logic                          i_m_bvalid,
+    output logic                          o_m_bready
 );
 
   localparam int unsigned MAX_OUTSTANDING = 8;
@@ -70,26 +70,26 @@ module yf_host_rec_wr
   logic [OUT_W:0] out_count_r;
 
   // CURRENT RECORD
-  logic       cur_valid_r;
+  logic cur_valid_r;
   logic [2:0] cur_class_r;
-  logic       cur_drop_r;
+  logic cur_drop_r;
   logic [3:0] cur_left_r;  // beats still to pop
-  logic       cur_pop;
-  logic       cur_finishing;
+  logic cur_pop;
+  logic cur_finishing;
 
   // AW REGISTER
-  logic                  aw_valid_r;
+  logic aw_valid_r;
   logic [AXI_ADDR_W-1:0] aw_addr_r;
-  logic [           7:0] aw_len_r;
+  logic [7:0] aw_len_r;
 
   // DECISION
-  logic                  take;
-  logic                  keep;
-  logic [           2:0] grant_class;
-  logic                  b_take;
-  logic [           2:0] b_class;
-  logic                  b_stale;
-  logic                  b_error;
+  logic take;
+  logic keep;
+  logic [2:0] grant_class;
+  logic b_take;
+  logic [2:0] b_class;
+  logic b_stale;
+  logic b_error;
   logic [NUM_CLASSES-1:0] error_now;
 
   // Class-indexed state is read through eight-entry copies, so a 3-bit class
@@ -180,8 +180,9 @@ module yf_host_rec_wr
         if (i_ring_start[rec_class]) begin
           ring_on_r[rec_class] <= 1'b0;
           mask_r[rec_class] <= ring_mask[rec_class];
-          base_r[rec_class] <= {i_ring_base[rec_class][63:32],
-                                i_ring_base[rec_class][31:0] & ~32'(ring_mask[rec_class])};
+          base_r[rec_class] <= {
+            i_ring_base[rec_class][63:32], i_ring_base[rec_class][31:0] & ~32'(ring_mask[rec_class])
+          };
           alloc_r[rec_class] <= '0;
           wr_r[rec_class] <= '0;
         end else begin
@@ -197,8 +198,9 @@ module yf_host_rec_wr
             wr_r[rec_class] <= (wr_r[rec_class] + record_bytes(rec_class)) & mask_r[rec_class];
           end
         end
-        alloc_next_r[rec_class] <= (alloc_r[rec_class] + record_bytes(rec_class)) &
-            mask_r[rec_class];
+        alloc_next_r[rec_class] <= (alloc_r[rec_class] + record_bytes(
+            rec_class
+        )) & mask_r[rec_class];
       end
     end
 
@@ -212,8 +214,9 @@ module yf_host_rec_wr
       advanced |-> out_offset_r[out_head_r] == wr_r[rec_class]);
 
     a_alloc_aligned :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (alloc_r[rec_class] & (record_bytes(rec_class) - 1'b1)) == '0);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) (alloc_r[rec_class] & (record_bytes(
+        rec_class
+    ) - 1'b1)) == '0);
 
     // The decision reads alloc_next_r, which trails alloc_r by one cycle.
     a_alloc_settled :
@@ -250,9 +253,10 @@ module yf_host_rec_wr
 
   always_ff @(posedge i_clk) begin
     if (take && keep) begin
-      aw_addr_r <= {base_pad[grant_class][63:32],
-                    base_pad[grant_class][31:0] | 32'(alloc_pad[grant_class])};
-      aw_len_r  <= 8'(record_beats(32'(grant_class)) - 1);
+      aw_addr_r <= {
+        base_pad[grant_class][63:32], base_pad[grant_class][31:0] | 32'(alloc_pad[grant_class])
+      };
+      aw_len_r <= 8'(record_beats(32'(grant_class)) - 1);
     end
   end
 
@@ -315,11 +319,19 @@ module yf_host_rec_wr
   // ASSERTIONS
   a_aw_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_m_awvalid && !i_m_awready |=> o_m_awvalid && $stable(o_m_awaddr) && $stable(o_m_awlen));
+    o_m_awvalid && !i_m_awready |=> o_m_awvalid && $stable(
+      o_m_awaddr
+  ) && $stable(
+      o_m_awlen
+  ));
 
   a_w_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_m_wvalid && !i_m_wready |=> o_m_wvalid && $stable(o_m_wdata) && $stable(o_m_wlast));
+    o_m_wvalid && !i_m_wready |=> o_m_wvalid && $stable(
+      o_m_wdata
+  ) && $stable(
+      o_m_wlast
+  ));
 
   a_outstanding_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(out_count_r) <= MAX_OUTSTANDING);
@@ -353,19 +365,23 @@ module yf_host_rec_wr
   for (genvar rec_class = 0; rec_class < NUM_CLASSES; rec_class++) begin : g_ring_check
 
     a_wr_in_ring :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (wr_r[rec_class] & (record_bytes(rec_class) - 1'b1)) == '0 &&
-      (wr_r[rec_class] & ~mask_r[rec_class]) == '0);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) (wr_r[rec_class] & (record_bytes(
+        rec_class
+    ) - 1'b1)) == '0 && (wr_r[rec_class] & ~mask_r[rec_class]) == '0);
 
     a_issue_fits :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       take && keep && grant_class == 3'(rec_class) |-> ring_on_r[rec_class] && i_ring_enable[rec_class] &&
-      ((alloc_r[rec_class] + record_bytes(rec_class)) & mask_r[rec_class]) != i_ring_rd[rec_class]);
+      ((alloc_r[rec_class] + record_bytes(
+        rec_class
+    )) & mask_r[rec_class]) != i_ring_rd[rec_class]);
 
     a_wr_one_record :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_advance[rec_class] && !i_ring_start[rec_class] |=>
-      wr_r[rec_class] == ((out_offset_r[out_head_r-1'b1] + record_bytes(rec_class)) & mask_r[rec_class]));
+      wr_r[rec_class] == ((out_offset_r[out_head_r-1'b1] + record_bytes(
+        rec_class
+    )) & mask_r[rec_class]));
 
     a_error_disables :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -380,8 +396,11 @@ module yf_host_rec_wr
       o_m_awvalid && out_class_r[out_tail_r-1'b1] == 3'(rec_class) && !out_stale_r[out_tail_r-1'b1] |->
       o_m_awaddr[63:32] == base_r[rec_class][63:32] &&
       (o_m_awaddr[31:0] & ~32'(mask_r[rec_class])) == base_r[rec_class][31:0] &&
-      (o_m_awaddr[RING_OFFSET_W-1:0] & (record_bytes(rec_class) - 1'b1)) == '0 &&
-      32'(o_m_awlen) == record_beats(rec_class) - 1);
+      (o_m_awaddr[RING_OFFSET_W-1:0] & (record_bytes(
+        rec_class
+    ) - 1'b1)) == '0 && 32'(o_m_awlen) == record_beats(
+        rec_class
+    ) - 1);
 
   end
 
@@ -393,7 +412,8 @@ module yf_host_rec_wr
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_m_awvalid |-> out_count_r != '0);
 
   a_one_outcome :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    b_take |-> $onehot({|o_advance, b_stale, b_error}));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) b_take |-> $onehot(
+      {|o_advance, b_stale, b_error}
+  ));
 
 endmodule

@@ -40,20 +40,20 @@ module yf_ext_integ
 
   // Channel state, one RAM word per channel.
   typedef struct packed {
-    sum_t [NUM_SUMS-1:0]         block;
-    sum_t [NUM_SUMS-1:0]         interval;
-    logic signed [BSUM_W-1:0]    fll_cross;
-    logic signed [BSUM_W-1:0]    fll_dot;
-    logic [ISAMP_W-1:0]          samples;
-    logic [COUNT_PERIODS_W-1:0]  periods;
-    logic [CLOSED_W-1:0]         closed;  // data-channel blocks kept apart, at most MAX_M - 1
-    logic                        sat;
-    prompt_t                     prev_i;
-    prompt_t                     prev_q;
-    logic                        prev_gen;
-    seq_t                        prev_seq;
-    logic                        prev_edge;  // the previous dump closed a block of several periods
-    logic                        prev_stepped;  // the previous dump's epoch loaded a phase step
+    sum_t [NUM_SUMS-1:0] block;
+    sum_t [NUM_SUMS-1:0] interval;
+    logic signed [BSUM_W-1:0] fll_cross;
+    logic signed [BSUM_W-1:0] fll_dot;
+    logic [ISAMP_W-1:0] samples;
+    logic [COUNT_PERIODS_W-1:0] periods;
+    logic [CLOSED_W-1:0] closed;  // data-channel blocks kept apart, at most MAX_M - 1
+    logic sat;
+    prompt_t prev_i;
+    prompt_t prev_q;
+    logic prev_gen;
+    seq_t prev_seq;
+    logic prev_edge;  // the previous dump closed a block of several periods
+    logic prev_stepped;  // the previous dump's epoch loaded a phase step
   } state_t;
 
   localparam int unsigned STATE_W = $bits(state_t);
@@ -66,34 +66,34 @@ module yf_ext_integ
   endfunction
 
   function automatic logic signed [BSUM_W-1:0] sat_fll(logic signed [BSUM_W:0] value,
-                                                      output logic clamped);
+                                                       output logic clamped);
     clamped = value[BSUM_W] != value[BSUM_W-1];
     if (!clamped) return value[BSUM_W-1:0];
     return value[BSUM_W] ? {1'b1, {(BSUM_W - 1) {1'b0}}} : {1'b0, {(BSUM_W - 1) {1'b1}}};
   endfunction
 
   function automatic logic signed [SUM_W-1:0] pick_sum(cplx_sum_t [NUM_CORR-1:0] sums,
-                                                      int unsigned index);
+                                                       int unsigned index);
     return index[0] ? sums[index/2].q : sums[index/2].i;
   endfunction
 
   // ACCEPTANCE
   // A dump is taken when its channel has no read-modify-write in flight and
   // both output FIFOs have room for everything already in the pipeline.
-  logic                           dump_take;
-  logic                           hazard;
-  logic                           item_room;
-  logic                           rec_room;
-  logic [STAGES:1]                stage_valid;
-  ch_t                            stage_channel [STAGES+1];
+  logic dump_take;
+  logic hazard;
+  logic item_room;
+  logic rec_room;
+  logic [STAGES:1] stage_valid;
+  ch_t stage_channel[STAGES+1];
   logic [$clog2(ITEM_DEPTH+1)-1:0] item_count;
-  logic [$clog2(REC_DEPTH+1)-1:0]  rec_count;
-  logic [NUM_CH-1:0]              channel_valid_r;  // state word written since reset
-  logic [NUM_CH-1:0]              armed_r;  // data-channel interval with a block kept apart
-  logic [NUM_CH-1:0]              armed_gen_r;
-  logic                           search_next;
-  logic                           search_take;
-  logic                           search_busy;
+  logic [$clog2(REC_DEPTH+1)-1:0] rec_count;
+  logic [NUM_CH-1:0] channel_valid_r;  // state word written since reset
+  logic [NUM_CH-1:0] armed_r;  // data-channel interval with a block kept apart
+  logic [NUM_CH-1:0] armed_gen_r;
+  logic search_next;
+  logic search_take;
+  logic search_busy;
 
   always_comb begin
     hazard = 1'b0;
@@ -103,10 +103,10 @@ module yf_ext_integ
     end
   end
 
-  assign item_room    = 32'($countones(stage_valid)) + 32'(item_count) < ITEM_DEPTH;
-  assign rec_room     = 32'(stage_valid[1]) + 32'(rec_count) < REC_DEPTH;
+  assign item_room = 32'($countones(stage_valid)) + 32'(item_count) < ITEM_DEPTH;
+  assign rec_room = 32'(stage_valid[1]) + 32'(rec_count) < REC_DEPTH;
   assign o_dump_ready = i_rst_n && !hazard && item_room && rec_room && !search_busy;
-  assign dump_take    = i_dump_valid && o_dump_ready;
+  assign dump_take = i_dump_valid && o_dump_ready;
 
   // A search is decided from flops at the take, so that the input is held from
   // the next cycle. The conditions mirror the opening of stage 1.
@@ -163,10 +163,10 @@ module yf_ext_integ
   end
 
   // STAGE 1: WIPE-OFF AND OPENING
-  logic   s1_valid_r;
-  dump_t  s1_dump_r;
-  logic   s1_known_r;  // the state word is valid
-  logic   s1_search_r;
+  logic  s1_valid_r;
+  dump_t s1_dump_r;
+  logic  s1_known_r;  // the state word is valid
+  logic  s1_search_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -182,13 +182,13 @@ module yf_ext_integ
     end
   end
 
-  logic   negate;
+  logic negate;
   logic [2**SEC_INDEX_W-1:0] sec_code;  // chips past the last read as 0
-  logic   open_interval;
-  logic   open_block;
-  logic   pair_ok;
+  logic open_interval;
+  logic open_block;
+  logic pair_ok;
   state_t s1_state;
-  wipe_t  wiped [NUM_SUMS];
+  wipe_t wiped[NUM_SUMS];
 
   assign sec_code = $bits(sec_code)'(prm.sec_code);
 
@@ -209,13 +209,13 @@ module yf_ext_integ
       s1_state.block = '0;
     end
     if (open_interval) begin
-      s1_state.interval = '0;
-      s1_state.closed   = '0;
-      s1_state.fll_cross    = '0;
-      s1_state.fll_dot      = '0;
-      s1_state.samples  = '0;
-      s1_state.periods  = '0;
-      s1_state.sat      = 1'b0;
+      s1_state.interval  = '0;
+      s1_state.closed    = '0;
+      s1_state.fll_cross = '0;
+      s1_state.fll_dot   = '0;
+      s1_state.samples   = '0;
+      s1_state.periods   = '0;
+      s1_state.sat       = 1'b0;
     end
 
     for (int k = 0; k < NUM_SUMS; k++) begin
@@ -226,13 +226,13 @@ module yf_ext_integ
   end
 
   // STAGE 2: BLOCK SUM AND PROMPT SCALING
-  logic   s2_valid_r;
+  logic s2_valid_r;
   dump_head_t s2_dump_r;
-  logic   s2_data_r;
-  logic   s2_search_r;
-  logic   s2_pair_r;
+  logic s2_data_r;
+  logic s2_search_r;
+  logic s2_pair_r;
   state_t s2_state_r;
-  wipe_t  s2_wiped_r [NUM_SUMS];
+  wipe_t s2_wiped_r[NUM_SUMS];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -242,8 +242,8 @@ module yf_ext_integ
       s2_valid_r  <= s1_valid_r;
       s2_search_r <= s1_search_r;
     end
-    s2_data_r  <= prm.data;
-    s2_dump_r  <= '{
+    s2_data_r <= prm.data;
+    s2_dump_r <= '{
         channel: s1_dump_r.channel,
         gen: s1_dump_r.gen,
         flags: s1_dump_r.flags,
@@ -257,15 +257,15 @@ module yf_ext_integ
         car_phase: s1_dump_r.car_phase,
         code_frac: s1_dump_r.code_frac
     };
-    s2_pair_r  <= pair_ok;
+    s2_pair_r <= pair_ok;
     s2_state_r <= s1_state;
     s2_wiped_r <= wiped;
   end
 
-  sum_t              block_sum [NUM_SUMS];
-  logic [NUM_SUMS-1:0] block_clamped;
-  prompt_t           prompt_i;
-  prompt_t           prompt_q;
+  sum_t                   block_sum     [NUM_SUMS];
+  logic    [NUM_SUMS-1:0] block_clamped;
+  prompt_t                prompt_i;
+  prompt_t                prompt_q;
 
   localparam wipe_t PROMPT_MAX = wipe_t'(32767);
   localparam wipe_t PROMPT_MIN = -wipe_t'(32768);
@@ -281,23 +281,23 @@ module yf_ext_integ
 
   always_comb begin
     for (int k = 0; k < NUM_SUMS; k++) begin
-      block_sum[k] = sat_sum(
-          (SUM_WIDTH + 1)'(s2_state_r.block[k]) + (SUM_WIDTH + 1)'(s2_wiped_r[k]), block_clamped[k]);
+      block_sum[k] = sat_sum((SUM_WIDTH + 1)'(s2_state_r.block[k]) +
+                             (SUM_WIDTH + 1)'(s2_wiped_r[k]), block_clamped[k]);
     end
     prompt_i = scale_prompt(s2_wiped_r[2*CORR_P]);
     prompt_q = scale_prompt(s2_wiped_r[2*CORR_P+1]);
   end
 
   // STAGE 3: INTERVAL SUM, FLL PRODUCTS AND COUNTS
-  logic                       s3_valid_r;
-  logic                       s3_data_r;
-  logic                       s3_search_r;
-  dump_head_t                 s3_dump_r;
-  logic                       s3_pair_r;
-  state_t                     s3_state_r;
-  logic                       s3_sat_r;
-  prompt_t                    s3_prompt_i_r;
-  prompt_t                    s3_prompt_q_r;
+  logic       s3_valid_r;
+  logic       s3_data_r;
+  logic       s3_search_r;
+  dump_head_t s3_dump_r;
+  logic       s3_pair_r;
+  state_t     s3_state_r;
+  logic       s3_sat_r;
+  prompt_t    s3_prompt_i_r;
+  prompt_t    s3_prompt_q_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -319,13 +319,13 @@ module yf_ext_integ
     s3_prompt_q_r <= prompt_q;
   end
 
-  logic                      block_close;
-  logic                      keep_block;  // a data-channel block goes to its record
-  logic [CLOSED_W-1:0]       closed_next;
-  sum_t                      interval_sum [NUM_SUMS];
-  logic [NUM_SUMS-1:0]       interval_clamped;
-  logic signed [2*PROMPT_W-1:0] product [4];
-  logic [ISAMP_W:0]          samples_sum;
+  logic                         block_close;
+  logic                         keep_block;  // a data-channel block goes to its record
+  logic        [  CLOSED_W-1:0] closed_next;
+  sum_t                         interval_sum                                           [NUM_SUMS];
+  logic        [  NUM_SUMS-1:0] interval_clamped;
+  logic signed [2*PROMPT_W-1:0] product                                                [       4];
+  logic        [     ISAMP_W:0] samples_sum;
 
   // A data channel keeps its first MAX_M - 1 blocks apart in the search
   // records. The block that closes the interval, and every block from slot
@@ -343,27 +343,29 @@ module yf_ext_integ
       interval_sum[k] = s3_state_r.interval[k];
       interval_clamped[k] = 1'b0;
       if (block_close && !keep_block) begin
-        interval_sum[k] = sat_sum((SUM_WIDTH + 1)'(s3_state_r.interval[k]) +
-                                  (SUM_WIDTH + 1)'(s3_state_r.block[k]), interval_clamped[k]);
+        interval_sum[k] = sat_sum(
+          (SUM_WIDTH + 1)'(s3_state_r.interval[k]) + (SUM_WIDTH + 1)'(s3_state_r.block[k]),
+          interval_clamped[k]
+        );
       end
     end
-    product[0] = s3_state_r.prev_i * s3_prompt_q_r;
-    product[1] = s3_state_r.prev_q * s3_prompt_i_r;
-    product[2] = s3_state_r.prev_i * s3_prompt_i_r;
-    product[3] = s3_state_r.prev_q * s3_prompt_q_r;
+    product[0]  = s3_state_r.prev_i * s3_prompt_q_r;
+    product[1]  = s3_state_r.prev_q * s3_prompt_i_r;
+    product[2]  = s3_state_r.prev_i * s3_prompt_i_r;
+    product[3]  = s3_state_r.prev_q * s3_prompt_q_r;
     samples_sum = (ISAMP_W + 1)'(s3_state_r.samples) + (ISAMP_W + 1)'(s3_dump_r.samples);
   end
 
   // STAGE 4: FLL PAIR TERMS
-  logic                        s4_valid_r;
-  logic                        s4_search_r;
-  dump_head_t                  s4_dump_r;
-  logic                        s4_pair_r;
-  state_t                      s4_state_r;
-  logic                        s4_sat_r;
-  logic signed [2*PROMPT_W-1:0] s4_product_r [4];
-  prompt_t                     s4_prompt_i_r;
-  prompt_t                     s4_prompt_q_r;
+  logic                         s4_valid_r;
+  logic                         s4_search_r;
+  dump_head_t                   s4_dump_r;
+  logic                         s4_pair_r;
+  state_t                       s4_state_r;
+  logic                         s4_sat_r;
+  logic signed [2*PROMPT_W-1:0] s4_product_r  [4];
+  prompt_t                      s4_prompt_i_r;
+  prompt_t                      s4_prompt_q_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -382,12 +384,12 @@ module yf_ext_integ
         s4_state_r.block[k] <= '0;
       end
     end
-    s4_state_r.closed  <= closed_next;
+    s4_state_r.closed <= closed_next;
     s4_state_r.samples <= samples_sum[ISAMP_W] ? ISAMP_W'(SAMPLES_MAX) : samples_sum[ISAMP_W-1:0];
     s4_state_r.periods <= (32'(s3_state_r.periods) == PERIODS_MAX) ?
         s3_state_r.periods : s3_state_r.periods + 1'b1;
-    s4_sat_r      <= s3_sat_r || |interval_clamped;
-    s4_product_r  <= product;
+    s4_sat_r <= s3_sat_r || |interval_clamped;
+    s4_product_r <= product;
     s4_prompt_i_r <= s3_prompt_i_r;
     s4_prompt_q_r <= s3_prompt_q_r;
   end
@@ -416,19 +418,19 @@ module yf_ext_integ
       s5_valid_r  <= s4_valid_r;
       s5_search_r <= s4_search_r;
     end
-    s5_dump_r  <= s4_dump_r;
-    s5_pair_r  <= s4_pair_r;
+    s5_dump_r <= s4_dump_r;
+    s5_pair_r <= s4_pair_r;
     s5_state_r <= s4_state_r;
-    s5_state_r.prev_i   <= s4_prompt_i_r;
-    s5_state_r.prev_q   <= s4_prompt_q_r;
+    s5_state_r.prev_i <= s4_prompt_i_r;
+    s5_state_r.prev_q <= s4_prompt_q_r;
     s5_state_r.prev_gen <= s4_dump_r.gen;
     s5_state_r.prev_seq <= s4_dump_r.seq;
     s5_state_r.prev_edge <= (s4_dump_r.flags.block_end || s4_dump_r.flags.interval_end) &&
         s4_dump_r.frame.period != '0;
     s5_state_r.prev_stepped <= s4_dump_r.flags.stepped;
-    s5_sat_r   <= s4_sat_r;
+    s5_sat_r <= s4_sat_r;
     s5_cross_r <= cross_term;
-    s5_dot_r   <= dot_term;
+    s5_dot_r <= dot_term;
   end
 
   logic signed [BSUM_W-1:0] cross_sum;
@@ -442,17 +444,18 @@ module yf_ext_integ
     cross_clamped = 1'b0;
     dot_clamped = 1'b0;
     if (s5_pair_r) begin
-      cross_sum = sat_fll((BSUM_W + 1)'(s5_state_r.fll_cross) + (BSUM_W + 1)'(s5_cross_r), cross_clamped);
+      cross_sum =
+          sat_fll((BSUM_W + 1)'(s5_state_r.fll_cross) + (BSUM_W + 1)'(s5_cross_r), cross_clamped);
       dot_sum = sat_fll((BSUM_W + 1)'(s5_state_r.fll_dot) + (BSUM_W + 1)'(s5_dot_r), dot_clamped);
     end
   end
 
   // STAGE 6: WRITE-BACK AND ITEM
-  logic   s6_valid_r;
-  logic   s6_search_r;
+  logic s6_valid_r;
+  logic s6_search_r;
   dump_head_t s6_dump_r;
   state_t s6_state_r;
-  logic   s6_sat_r;
+  logic s6_sat_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -462,11 +465,11 @@ module yf_ext_integ
       s6_valid_r  <= s5_valid_r;
       s6_search_r <= s5_search_r;
     end
-    s6_dump_r        <= s5_dump_r;
-    s6_state_r       <= s5_state_r;
+    s6_dump_r            <= s5_dump_r;
+    s6_state_r           <= s5_state_r;
     s6_state_r.fll_cross <= cross_sum;
     s6_state_r.fll_dot   <= dot_sum;
-    s6_sat_r         <= s5_sat_r || cross_clamped || dot_clamped;
+    s6_sat_r             <= s5_sat_r || cross_clamped || dot_clamped;
   end
 
   logic  interval_end;
@@ -496,13 +499,13 @@ module yf_ext_integ
     state_wr = s6_state_r;
     state_wr.sat = s6_sat_r;
     if (interval_end) begin
-      state_wr.interval = '0;
-      state_wr.fll_cross    = '0;
-      state_wr.fll_dot      = '0;
-      state_wr.samples  = '0;
-      state_wr.periods  = '0;
-      state_wr.closed   = '0;
-      state_wr.sat      = 1'b0;
+      state_wr.interval  = '0;
+      state_wr.fll_cross = '0;
+      state_wr.fll_dot   = '0;
+      state_wr.samples   = '0;
+      state_wr.periods   = '0;
+      state_wr.closed    = '0;
+      state_wr.sat       = 1'b0;
     end
 
     item            = '0;
@@ -518,14 +521,14 @@ module yf_ext_integ
     item.car_phase  = s6_dump_r.car_phase;
     item.code_frac  = s6_dump_r.code_frac;
     if (interval_end) begin
-      item.iflags.sum_sat = s6_sat_r;
+      item.iflags.sum_sat     = s6_sat_r;
       item.iflags.step_loaded = s6_dump_r.load.valid && s6_dump_r.load.first;
-      item.iflags.set_loaded = s6_dump_r.load.valid;
-      item.load_age       = s6_dump_r.load.valid ? load_age : '0;
-      item.samples        = s6_state_r.samples;
-      item.periods        = s6_state_r.periods;
-      item.fll_cross      = s6_state_r.fll_cross;
-      item.fll_dot        = s6_state_r.fll_dot;
+      item.iflags.set_loaded  = s6_dump_r.load.valid;
+      item.load_age           = s6_dump_r.load.valid ? load_age : '0;
+      item.samples            = s6_state_r.samples;
+      item.periods            = s6_state_r.periods;
+      item.fll_cross          = s6_state_r.fll_cross;
+      item.fll_dot            = s6_state_r.fll_dot;
       for (int c = 0; c < NUM_CORR; c++) begin
         item.sums[c].i = BSUM_W'(s6_state_r.interval[2*c]);
         item.sums[c].q = BSUM_W'(s6_state_r.interval[2*c+1]);
@@ -615,29 +618,29 @@ module yf_ext_integ
   yf_integ_raw #(
       .DEPTH(REC_DEPTH)
   ) u_raw (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_push      (s1_valid_r && prm.raw),
-      .i_dump      (s1_dump_r),
-      .o_count     (rec_count),
-      .o_rec_valid (o_rec_valid),
-      .o_rec       (o_rec),
-      .i_rec_ready (i_rec_ready),
-      .o_pop       (rec_pop)
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_push     (s1_valid_r && prm.raw),
+      .i_dump     (s1_dump_r),
+      .o_count    (rec_count),
+      .o_rec_valid(o_rec_valid),
+      .o_rec      (o_rec),
+      .i_rec_ready(i_rec_ready),
+      .o_pop      (rec_pop)
   );
 
   // REGISTERS
   yf_integ_regs u_regs (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_reg        (i_reg),
-      .o_reg_rdata  (o_reg_rdata),
-      .i_dump       (dump_take),
-      .i_update     (s6_valid_r && interval_end),
-      .i_record     (rec_pop),
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_reg(i_reg),
+      .o_reg_rdata(o_reg_rdata),
+      .i_dump(dump_take),
+      .i_update(s6_valid_r && interval_end),
+      .i_record(rec_pop),
       .i_sum_sat    (item_push && item_in_ready && item_in.kind == ITEM_UPDATE &&
                      item_in.iflags.sum_sat),
-      .i_dump_wait  (i_dump_valid && !o_dump_ready),
+      .i_dump_wait(i_dump_valid && !o_dump_ready),
       .i_record_wait(o_rec_valid && !i_rec_ready)
   );
 
@@ -645,9 +648,9 @@ module yf_ext_integ
 `ifndef FORMAL
   // Bookkeeping for the checks only: an arrival number per dump, and the
   // channels whose state word has a write still to come.
-  logic [31:0]       taken_r;
-  logic [31:0]       written_r;
-  logic [31:0]       tag_r [STAGES+1];
+  logic [      31:0] taken_r;
+  logic [      31:0] written_r;
+  logic [      31:0] tag_r       [STAGES+1];
   logic [NUM_CH-1:0] in_flight_r;
 
   always_ff @(posedge i_clk) begin
@@ -669,8 +672,9 @@ module yf_ext_integ
 
   // One item per dump: every dump taken reaches write-back exactly once, in order.
   a_item_per_dump :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    taken_r - written_r == 32'($countones(stage_valid)));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) taken_r - written_r == 32'($countones(
+      stage_valid
+  )));
 
   a_items_in_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) s6_valid_r |-> tag_r[STAGES] == written_r);
@@ -710,11 +714,15 @@ module yf_ext_integ
 
   a_dump_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_dump_valid && !o_dump_ready |=> i_dump_valid && $stable(i_dump));
+    i_dump_valid && !o_dump_ready |=> i_dump_valid && $stable(
+      i_dump
+  ));
 
   a_item_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_item_valid && !i_item_ready |=> o_item_valid && $stable(o_item));
+    o_item_valid && !i_item_ready |=> o_item_valid && $stable(
+      o_item
+  ));
 
   a_max_m :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -34,24 +34,24 @@ package yf_integ_pkg;
 
   // A dump without its sums, as it travels down the pipeline.
   typedef struct packed {
-    ch_t                 channel;
-    logic                gen;
-    dump_flags_t         flags;
-    load_report_t        load;
-    seq_t                seq;
-    rx_time_t            epoch_time;
-    logic [NSAMP_W-1:0]  samples;
-    frame_t              frame;
-    logic [31:0]         car_freq;
-    logic [31:0]         code_rate;
-    logic [63:0]         car_phase;
-    logic [31:0]         code_frac;
+    ch_t                channel;
+    logic               gen;
+    dump_flags_t        flags;
+    load_report_t       load;
+    seq_t               seq;
+    rx_time_t           epoch_time;
+    logic [NSAMP_W-1:0] samples;
+    frame_t             frame;
+    logic [31:0]        car_freq;
+    logic [31:0]        code_rate;
+    logic [63:0]        car_phase;
+    logic [31:0]        code_frac;
   } dump_head_t;
 
   // Bank parameters as the datapath sees them.
   typedef struct packed {
-    logic              data;
-    logic              raw;
+    logic               data;
+    logic               raw;
     logic [SEC_MAX-1:0] sec_code;
   } integ_prm_t;
 

@@ -10,7 +10,7 @@ module yf_integ_prm
     input  logic       i_rd_en,
     input  ch_t        i_rd_channel,
     input  logic       i_rd_gen,
-    output integ_prm_t o_prm  // the cycle after i_rd_en
+    output integ_prm_t o_prm          // the cycle after i_rd_en
 );
 
   localparam int unsigned PRM_DEPTH = 2 * MAX_CHANNELS;
@@ -38,8 +38,8 @@ module yf_integ_prm
     assign prm_word[w] = 32'(rd_data);
   end
 
-  assign o_prm.data     = prm_word[int'(INTEG_CTRL)][CTRL_DATA_BIT];
-  assign o_prm.raw      = prm_word[int'(INTEG_CTRL)][CTRL_RAW_BIT];
+  assign o_prm.data = prm_word[int'(INTEG_CTRL)][CTRL_DATA_BIT];
+  assign o_prm.raw = prm_word[int'(INTEG_CTRL)][CTRL_RAW_BIT];
   assign o_prm.sec_code = {
     prm_word[int'(INTEG_SEC_CODE_3)][3:0],
     prm_word[int'(INTEG_SEC_CODE_2)],

@@ -5,17 +5,17 @@ module yf_integ_raw
 #(
     parameter int unsigned DEPTH = 2
 ) (
-    input  logic                       i_clk,
-    input  logic                       i_rst_n,
-    input  logic                       i_push,
+    input  logic                            i_clk,
+    input  logic                            i_rst_n,
+    input  logic                            i_push,
     /* verilator lint_off UNUSEDSIGNAL */
-    input  dump_t                      i_dump,  // the record holds part of it
+    input  dump_t                           i_dump,       // the record holds part of it
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic [$clog2(DEPTH+1)-1:0] o_count,
-    output logic                       o_rec_valid,
-    output rec_beat_t                  o_rec,
-    input  logic                       i_rec_ready,
-    output logic                       o_pop  // the last beat of a record is taken
+    output logic      [$clog2(DEPTH+1)-1:0] o_count,
+    output logic                            o_rec_valid,
+    output rec_beat_t                       o_rec,
+    input  logic                            i_rec_ready,
+    output logic                            o_pop         // the last beat of a record is taken
 );
 
   localparam int unsigned REC_W = RAW_BEATS * AXI_DATA_W;
@@ -88,7 +88,9 @@ module yf_integ_raw
 
   a_record_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_rec_valid && !i_rec_ready |=> o_rec_valid && $stable(o_rec));
+    o_rec_valid && !i_rec_ready |=> o_rec_valid && $stable(
+      o_rec
+  ));
 `endif
 
 endmodule

@@ -3,16 +3,16 @@ module yf_integ_regs
   import yf_pkg::*;
   import yf_integ_pkg::*;
 (
-    input  logic        i_clk,
-    input  logic        i_rst_n,
-    input  reg_req_t    i_reg,
-    output logic [31:0] o_reg_rdata,
-    input  logic        i_dump,
-    input  logic        i_update,
-    input  logic        i_record,
-    input  logic        i_sum_sat,
-    input  logic        i_dump_wait,
-    input  logic        i_record_wait
+    input  logic            i_clk,
+    input  logic            i_rst_n,
+    input  reg_req_t        i_reg,
+    output logic     [31:0] o_reg_rdata,
+    input  logic            i_dump,
+    input  logic            i_update,
+    input  logic            i_record,
+    input  logic            i_sum_sat,
+    input  logic            i_dump_wait,
+    input  logic            i_record_wait
 );
 
   logic [31:0] dumps_r;

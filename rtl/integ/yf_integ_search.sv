@@ -3,30 +3,30 @@ module yf_integ_search
   import yf_pkg::*;
   import yf_integ_pkg::*;
 #(
-    parameter int unsigned ACC_WIDTH = 24,
-    parameter int unsigned MAX_M     = 5,
+    parameter  int unsigned ACC_WIDTH = 24,
+    parameter  int unsigned MAX_M     = 5,
     localparam int unsigned SUM_WIDTH = ACC_WIDTH + 7,
     localparam int unsigned NUM_SUMS  = 2 * NUM_CORR
 ) (
-    input  logic                                   i_clk,
-    input  logic                                   i_rst_n,
-    input  logic                                   i_wr_en,  // block close, stage 3
-    input  logic [CLOSED_W-1:0]                    i_wr_block,
-    input  ch_t                                    i_wr_channel,
-    input  logic [NUM_SUMS-1:0][SUM_WIDTH-1:0]     i_wr_sums,
-    input  logic                                   i_start,  // search dump taken
-    input  ch_t                                    i_start_channel,
-    input  logic                                   i_load,  // stage 1 of the search dump
-    input  logic [CLOSED_W-1:0]                    i_blocks,
-    input  logic                                   i_hand_valid,  // stage 4
-    input  logic signed [SUM_WIDTH-1:0]            i_hand_i,
-    input  logic signed [SUM_WIDTH-1:0]            i_hand_q,
-    input  logic                                   i_head_valid,  // stage 6
-    input  item_t                                  i_head,
-    output logic                                   o_busy,
-    output logic                                   o_item_valid,
-    output item_t                                  o_item,
-    input  logic                                   i_item_ready
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_wr_en,  // block close, stage 3
+    input logic [CLOSED_W-1:0] i_wr_block,
+    input ch_t i_wr_channel,
+    input logic [NUM_SUMS-1:0][SUM_WIDTH-1:0] i_wr_sums,
+    input logic i_start,  // search dump taken
+    input ch_t i_start_channel,
+    input logic i_load,  // stage 1 of the search dump
+    input logic [CLOSED_W-1:0] i_blocks,
+    input logic i_hand_valid,  // stage 4
+    input logic signed [SUM_WIDTH-1:0] i_hand_i,
+    input logic signed [SUM_WIDTH-1:0] i_hand_q,
+    input logic i_head_valid,  // stage 6
+    input item_t i_head,
+    output logic o_busy,
+    output logic o_item_valid,
+    output item_t o_item,
+    input logic i_item_ready
 );
 
   localparam int unsigned RECORDS = MAX_M - 1;  // the last block stays in the interval sum
@@ -90,8 +90,13 @@ module yf_integ_search
   function automatic split_t split_add(split_t left, split_t right);
     logic [LOW_W:0] low;
     low = {1'b0, left.low} + {1'b0, right.low};
-    return '{high: left.high + right.high + HIGH_W'(left.carry) + HIGH_W'(right.carry),
-             carry: low[LOW_W], low: low[LOW_W-1:0]};
+    return
+    '{
+        high: left.high + right.high + HIGH_W'(left.carry) + HIGH_W'(right.carry),
+        carry: low[LOW_W],
+        low: low[LOW_W-1:0]
+    }
+    ;
   endfunction
 
   // Adds or subtracts, subtracting as the complement plus one.
@@ -100,8 +105,13 @@ module yf_integ_search
     logic [LOW_W:0] low;
     operand = add ? step : ~step;
     low = {1'b0, left.low} + {1'b0, operand[LOW_W-1:0]} + (LOW_W + 1)'(!add);
-    return '{high: left.high + operand[SIGNED_W-1:LOW_W] + HIGH_W'(left.carry),
-             carry: low[LOW_W], low: low[LOW_W-1:0]};
+    return
+    '{
+        high: left.high + operand[SIGNED_W-1:LOW_W] + HIGH_W'(left.carry),
+        carry: low[LOW_W],
+        low: low[LOW_W-1:0]
+    }
+    ;
   endfunction
 
   function automatic signed_t split_value(split_t value);
@@ -114,8 +124,10 @@ module yf_integ_search
     logic sign;
     logic [LOW_W:0] low;
     sign = value[SIGNED_W-1];
-    low = {1'b0, value[LOW_W-1:0] ^ {LOW_W{sign}}} + (LOW_W + 1)'(sign);
-    return '{high: value[SIGNED_W-1:LOW_W] ^ {HIGH_W{sign}}, carry: low[LOW_W], low: low[LOW_W-1:0]};
+    low  = {1'b0, value[LOW_W-1:0] ^ {LOW_W{sign}}} + (LOW_W + 1)'(sign);
+    return
+    '{high: value[SIGNED_W-1:LOW_W] ^ {HIGH_W{sign}}, carry: low[LOW_W], low: low[LOW_W-1:0]}
+    ;
   endfunction
 
   function automatic mag_t magnitude(split_t value);
@@ -152,12 +164,12 @@ module yf_integ_search
   endfunction
 
   // CONTROL
-  logic                busy_r;
-  ch_t                 channel_r;
-  logic [CLOSED_W-1:0] blocks_r;
-  logic [HYP_W-1:0]    last_r;  // last walk index, 2^(m-1) - 1
-  item_t               head_r;
-  logic                item_push;
+  logic                 busy_r;
+  ch_t                  channel_r;
+  logic  [CLOSED_W-1:0] blocks_r;
+  logic  [   HYP_W-1:0] last_r;  // last walk index, 2^(m-1) - 1
+  item_t                head_r;
+  logic                 item_push;
 
   assign item_push = o_item_valid && i_item_ready;
   assign o_busy    = busy_r;
@@ -184,8 +196,8 @@ module yf_integ_search
 
   // BLOCK RECORDS
   // One RAM per block slot, so that every record of a channel is read in one cycle.
-  logic                combine_read [RECORDS];
-  logic [RECORD_W-1:0] record_rd    [RECORDS];
+  logic                combine_read[RECORDS];
+  logic [RECORD_W-1:0] record_rd   [RECORDS];
 
   for (genvar k = 0; k < RECORDS; k++) begin : g_record
     yf_ram_1r1w #(
@@ -209,14 +221,14 @@ module yf_integ_search
 
   // PROMPT SUMS
   // Slots from m - 1 on read as zero, and slot m - 1 takes the block in hand at stage 4.
-  sum_t    prompt_i_r [MAX_M];
-  sum_t    prompt_q_r [MAX_M];
-  split_t  pair_i_r   [PAIRS];
-  split_t  pair_q_r   [PAIRS];
-  split_t  records_i_r;
-  split_t  records_q_r;
-  split_t  pair_i     [PAIRS];
-  split_t  pair_q     [PAIRS];
+  sum_t   prompt_i_r  [MAX_M];
+  sum_t   prompt_q_r  [MAX_M];
+  split_t pair_i_r    [PAIRS];
+  split_t pair_q_r    [PAIRS];
+  split_t records_i_r;
+  split_t records_q_r;
+  split_t pair_i      [PAIRS];
+  split_t pair_q      [PAIRS];
 
   // Hypothesis 0 adds every block, the record slots in stages 2 and 3.
   always_comb begin
@@ -258,16 +270,16 @@ module yf_integ_search
   // HYPOTHESIS WALK
   // Hypotheses go in Gray-code order, so each step flips one block sign
   // and the sums change by twice that block's prompt sum.
-  logic             walk_valid_r;
-  logic [HYP_W-1:0] walk_index_r;
-  logic [HYP_W-1:0] walk_hyp_r;
-  split_t           walk_i_r;
-  split_t           walk_q_r;
-  logic             walk_last;
-  logic [HYP_W-1:0] next_index;
-  logic [1:0]       flip_bit;
-  signed_t          step_i;
-  signed_t          step_q;
+  logic                walk_valid_r;
+  logic    [HYP_W-1:0] walk_index_r;
+  logic    [HYP_W-1:0] walk_hyp_r;
+  split_t              walk_i_r;
+  split_t              walk_q_r;
+  logic                walk_last;
+  logic    [HYP_W-1:0] next_index;
+  logic    [      1:0] flip_bit;
+  signed_t             step_i;
+  signed_t             step_q;
 
   always_comb begin
     walk_last  = walk_index_r == last_r;
@@ -312,11 +324,11 @@ module yf_integ_search
   // the six rows of the two squares in 32-bit chunks (six slices each, less
   // than one 16x16 reduction), and D and E pass the chunk carries up, so no
   // carry chain in these stages is longer than 36 bits.
-  logic             r_valid_r;
-  logic             r_last_r;
-  logic [HYP_W-1:0] r_hyp_r;
-  signed_t          r_i_r;
-  signed_t          r_q_r;
+  logic                r_valid_r;
+  logic                r_last_r;
+  logic    [HYP_W-1:0] r_hyp_r;
+  signed_t             r_i_r;
+  signed_t             r_q_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -330,11 +342,11 @@ module yf_integ_search
     r_q_r    <= split_value(walk_q_r);
   end
 
-  logic             a_valid_r;
-  logic             a_last_r;
-  logic [HYP_W-1:0] a_hyp_r;
-  split_t           a_half_i_r;
-  split_t           a_half_q_r;
+  logic               a_valid_r;
+  logic               a_last_r;
+  logic   [HYP_W-1:0] a_hyp_r;
+  split_t             a_half_i_r;
+  split_t             a_half_q_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -366,11 +378,11 @@ module yf_integ_search
     m_mag_q_r <= magnitude(a_half_q_r);
   end
 
-  logic             b_valid_r;
-  logic             b_last_r;
-  logic [HYP_W-1:0] b_hyp_r;
-  square_pp_t       b_pp_i_r;
-  square_pp_t       b_pp_q_r;
+  logic                   b_valid_r;
+  logic                   b_last_r;
+  logic       [HYP_W-1:0] b_hyp_r;
+  square_pp_t             b_pp_i_r;
+  square_pp_t             b_pp_q_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -384,8 +396,8 @@ module yf_integ_search
     b_pp_q_r <= square_products(m_mag_q_r);
   end
 
-  logic [6*ROW_W-1:0] rows;
-  logic [COLUMN_W-1:0] column [LIMBS];
+  logic [ 6*ROW_W-1:0] rows;
+  logic [COLUMN_W-1:0] column[LIMBS];
 
   always_comb begin
     rows = {square_rows(b_pp_q_r), square_rows(b_pp_i_r)};
@@ -399,8 +411,8 @@ module yf_integ_search
 
   logic                c_valid_r;
   logic                c_last_r;
-  logic [HYP_W-1:0]    c_hyp_r;
-  logic [COLUMN_W-1:0] c_column_r [LIMBS];
+  logic [   HYP_W-1:0] c_hyp_r;
+  logic [COLUMN_W-1:0] c_column_r[LIMBS];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -415,9 +427,9 @@ module yf_integ_search
 
   logic                d_valid_r;
   logic                d_last_r;
-  logic [HYP_W-1:0]    d_hyp_r;
-  logic [CHUNK_W-1:0]  d_low_r;
-  logic [CARRY_W-1:0]  d_middle_r;
+  logic [   HYP_W-1:0] d_hyp_r;
+  logic [ CHUNK_W-1:0] d_low_r;
+  logic [ CARRY_W-1:0] d_middle_r;
   logic [COLUMN_W-1:0] d_high_r;
 
   always_ff @(posedge i_clk) begin
@@ -435,7 +447,7 @@ module yf_integ_search
 
   logic               e_valid_r;
   logic               e_last_r;
-  logic [HYP_W-1:0]   e_hyp_r;
+  logic [  HYP_W-1:0] e_hyp_r;
   logic [CHUNK_W-1:0] e_low_r;
   logic [CHUNK_W-1:0] e_middle_r;
   logic [CARRY_W-1:0] e_high_r;
@@ -457,7 +469,7 @@ module yf_integ_search
   // The chunks are compared side by side. Gray order visits the hypotheses out
   // of order, so an equal power wins when its hypothesis is lower.
   logic               best_valid_r;
-  logic [HYP_W-1:0]   best_hyp_r;
+  logic [  HYP_W-1:0] best_hyp_r;
   logic [CHUNK_W-1:0] best_low_r;
   logic [CHUNK_W-1:0] best_middle_r;
   logic [CARRY_W-1:0] best_high_r;
@@ -492,17 +504,17 @@ module yf_integ_search
   // COMBINE
   // Block 0 keeps its sign, so it is taken while the last hypothesis is still
   // in the compare stage. Each record is read in the step before its own.
-  logic                combine_first;
-  logic                combine_valid_r;
-  logic [CLOSED_W-1:0] combine_block_r;  // block of this step, from 1
-  logic                combine_last;
-  logic                done_r;
-  logic                clamped_r;  // a signed addition of the combine clamped
-  sum_t                acc_r      [NUM_SUMS];
-  sum_t                block_sums [NUM_SUMS];
-  logic                block_sign;
-  logic signed [SUM_WIDTH:0] combine_sums [NUM_SUMS];
-  logic [NUM_SUMS-1:0] combine_clamps;
+  logic                       combine_first;
+  logic                       combine_valid_r;
+  logic        [CLOSED_W-1:0] combine_block_r;  // block of this step, from 1
+  logic                       combine_last;
+  logic                       done_r;
+  logic                       clamped_r;  // a signed addition of the combine clamped
+  sum_t                       acc_r                                                  [NUM_SUMS];
+  sum_t                       block_sums                                             [NUM_SUMS];
+  logic                       block_sign;
+  logic signed [ SUM_WIDTH:0] combine_sums                                           [NUM_SUMS];
+  logic        [NUM_SUMS-1:0] combine_clamps;
 
   assign combine_first = e_valid_r && e_last_r;
   assign combine_last  = combine_block_r + 1'b1 == blocks_r;
@@ -633,7 +645,9 @@ module yf_integ_search
 
   a_item_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_item_valid && !i_item_ready |=> o_item_valid && $stable(o_item));
+    o_item_valid && !i_item_ready |=> o_item_valid && $stable(
+      o_item
+  ));
 
   a_record_write_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wr_en |-> 32'(i_wr_block) < RECORDS);

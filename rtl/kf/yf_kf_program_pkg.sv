@@ -6,1036 +6,1036 @@ package yf_kf_program_pkg;
   localparam int unsigned PROGRAM_LENGTH = 1030;
 
   localparam logic [63:0] PROGRAM[PROGRAM_LENGTH] = '{
-    64'h900000003f800000,  //    0 ldi ONE, 1.0
-    64'h9080000000000000,  //    1 ldi ZERO, 0.0
-    64'hafc0000000000008,  //    2 ld START, in[IN_RELOAD]
-    64'haec0000000000200,  //    3 ld TA, state[S_A]
-    64'haf00000000000110,  //    4 ld TB, prm[A_INIT]
-    64'h523ff3b000000000,  //    5 sel XA, START, TB, TA
-    64'haec0000000000201,  //    6 ld TA, state[S_CODE]
-    64'h527f0bb000000000,  //    7 sel XT, START, ZERO, TA
-    64'haec0000000000202,  //    8 ld TA, state[S_PHASE]
-    64'h52bf0bb000000000,  //    9 sel XP, START, ZERO, TA
-    64'haec0000000000203,  //   10 ld TA, state[S_FREQ]
-    64'h52ff0bb000000000,  //   11 sel XF, START, ZERO, TA
-    64'haec0000000000204,  //   12 ld TA, state[S_RATE]
-    64'h533f0bb000000000,  //   13 sel XR, START, ZERO, TA
-    64'haec0000000000205,  //   14 ld TA, state[S_P00]
-    64'haf00000000000111,  //   15 ld TB, prm[P0_A]
-    64'h537ff3b000000000,  //   16 sel P00, START, TB, TA
-    64'haec000000000020a,  //   17 ld TA, state[S_P11]
-    64'haf00000000000112,  //   18 ld TB, prm[P0_CODE]
-    64'h54bff3b000000000,  //   19 sel P11, START, TB, TA
-    64'haec000000000020e,  //   20 ld TA, state[S_P22]
-    64'haf00000000000113,  //   21 ld TB, prm[P0_PHASE]
-    64'h55bff3b000000000,  //   22 sel P22, START, TB, TA
-    64'haec0000000000211,  //   23 ld TA, state[S_P33]
-    64'haf00000000000114,  //   24 ld TB, prm[P0_FREQ]
-    64'h567ff3b000000000,  //   25 sel P33, START, TB, TA
-    64'haec0000000000213,  //   26 ld TA, state[S_P44]
-    64'haf00000000000115,  //   27 ld TB, prm[P0_RATE]
-    64'h56fff3b000000000,  //   28 sel P44, START, TB, TA
-    64'haec0000000000206,  //   29 ld TA, state[S_P01]
-    64'h53bf0bb000000000,  //   30 sel P01, START, ZERO, TA
-    64'haec0000000000207,  //   31 ld TA, state[S_P02]
-    64'h53ff0bb000000000,  //   32 sel P02, START, ZERO, TA
-    64'haec0000000000208,  //   33 ld TA, state[S_P03]
-    64'h543f0bb000000000,  //   34 sel P03, START, ZERO, TA
-    64'haec0000000000209,  //   35 ld TA, state[S_P04]
-    64'h547f0bb000000000,  //   36 sel P04, START, ZERO, TA
-    64'haec000000000020b,  //   37 ld TA, state[S_P12]
-    64'h54ff0bb000000000,  //   38 sel P12, START, ZERO, TA
-    64'haec000000000020c,  //   39 ld TA, state[S_P13]
-    64'h553f0bb000000000,  //   40 sel P13, START, ZERO, TA
-    64'haec000000000020d,  //   41 ld TA, state[S_P14]
-    64'h557f0bb000000000,  //   42 sel P14, START, ZERO, TA
-    64'haec000000000020f,  //   43 ld TA, state[S_P23]
-    64'h55ff0bb000000000,  //   44 sel P23, START, ZERO, TA
-    64'haec0000000000210,  //   45 ld TA, state[S_P24]
-    64'h563f0bb000000000,  //   46 sel P24, START, ZERO, TA
-    64'haec0000000000212,  //   47 ld TA, state[S_P34]
-    64'h56bf0bb000000000,  //   48 sel P34, START, ZERO, TA
-    64'haec0000000000214,  //   49 ld TA, state[S_DPHASE]
-    64'h5cbf0bb000000000,  //   50 sel DPQ, START, ZERO, TA
-    64'haec0000000000215,  //   51 ld TA, state[S_DFREQ]
-    64'h5cff0bb000000000,  //   52 sel DFQ, START, ZERO, TA
-    64'haec0000000000217,  //   53 ld TA, state[S_COUNT]
-    64'h5abf0bb000000000,  //   54 sel COUNT, START, ZERO, TA
-    64'haec0000000000103,  //   55 ld TA, prm[DATA]
-    64'h7efb000000000000,  //   56 i2f TA, TA
-    64'haf00000000000002,  //   57 ld TB, in[IN_PI]
-    64'h4f3c080000000000,  //   58 clt TB, TB, ZERO
-    64'h5efbf02000000000,  //   59 sel TA, TA, TB, ZERO
-    64'h9f000000bf800000,  //   60 ldi TB, -1.0
-    64'h5efbf00000000000,  //   61 sel TA, TA, TB, ONE
-    64'had80000000000006,  //   62 ld NS, in[IN_SAMPLES]
-    64'h2a3bd80000000000,  //   63 div WN, TA, NS
-    64'haec0000000000104,  //   64 ld TA, prm[TS]
-    64'h1b76ec2000000000,  //   65 fma T, NS, TA, ZERO
-    64'h2b80b40000000000,  //   66 div INVT, ONE, T
-    64'haec000000000010c,  //   67 ld TA, prm[R20]
-    64'h9f0000003ca3d70a,  //   68 ldi TB, 0.02
-    64'h1efbf02000000000,  //   69 fma TA, TA, TB, ZERO
-    64'h19bbb82000000000,  //   70 fma RV, TA, INVT, ZERO
-    64'ha9c000000000010d,  //   71 ld GAMMA, prm[GATE]
-    64'haec0000000000009,  //   72 ld TA, in[IN_LOADED]
-    64'haf0000000000000a,  //   73 ld TB, in[IN_SET_LOADED]
-    64'haf40000000000007,  //   74 ld TC, in[IN_PERIODS]
-    64'h2f6df40000000000,  //   75 div TC, T, TC
-    64'had0000000000000b,  //   76 ld T1S, in[IN_LOAD_AGE]
-    64'h1e34f6d400000000,  //   77 fma LAG, T1S, TC, -T
-    64'h1d34f6d800000000,  //   78 fma T1S, -T1S, TC, T
-    64'h3f42d00000000000,  //   79 cle TC, ZERO, T1S
-    64'h5d3dd02000000000,  //   80 sel T1S, TC, T1S, ZERO
-    64'h5cbbc82000000000,  //   81 sel DPQ, TA, DPQ, ZERO
-    64'h5cfccc2000000000,  //   82 sel DFQ, TB, DFQ, ZERO
-    64'had40000000000106,  //   83 ld BETAR, prm[BETA]
-    64'h12b200a800000000,  //   84 fma XP, -DPQ, ONE, XP
-    64'h12b3e0a800000000,  //   85 fma XP, -DFQ, LAG, XP
-    64'h12f300b800000000,  //   86 fma XF, -DFQ, ONE, XF
-    64'h1ef5cc2000000000,  //   87 fma TA, BETAR, DFQ, ZERO
-    64'h127be09800000000,  //   88 fma XT, -TA, LAG, XT
-    64'h9b0000003f000000,  //   89 ldi HALF, 0.5
-    64'h1bedb02000000000,  //   90 fma TH, T, HALF, ZERO
-    64'h1c2db42000000000,  //   91 fma TT, T, T, ZERO
-    64'h1c6fb42000000000,  //   92 fma HT, TH, T, ZERO
-    64'h1735b42000000000,  //   93 fma BT, BETAR, T, ZERO
-    64'h1775c42000000000,  //   94 fma BH, BETAR, HT, ZERO
-    64'h124b709000000000,  //   95 fma XT, XF, BT, XT
-    64'h124c749000000000,  //   96 fma XT, XR, BH, XT
-    64'h128bb4a000000000,  //   97 fma XP, XF, T, XP
-    64'h128cc4a000000000,  //   98 fma XP, XR, HT, XP
-    64'h12ccb4b000000000,  //   99 fma XF, XR, T, XF
-    64'h1eed5d6000000000,  //  100 fma TA, T, P23, P22
-    64'h13ed40f000000000,  //  101 fma P02, T, P03, P02
-    64'h14ed513000000000,  //  102 fma P12, T, P13, P12
-    64'h15ed657000000000,  //  103 fma P23, T, P33, P23
-    64'h162d698000000000,  //  104 fma P24, T, P34, P24
-    64'h15ad5fb000000000,  //  105 fma P22, T, P23, TA
-    64'h1ef1616000000000,  //  106 fma TA, HT, P24, P22
-    64'h13f144f000000000,  //  107 fma P02, HT, P04, P02
-    64'h14f1553000000000,  //  108 fma P12, HT, P14, P12
-    64'h15f1697000000000,  //  109 fma P23, HT, P34, P23
-    64'h16316d8000000000,  //  110 fma P24, HT, P44, P24
-    64'h15b163b000000000,  //  111 fma P22, HT, P24, TA
-    64'h1edc512000000000,  //  112 fma TA, BT, P13, P11
-    64'h139c40e000000000,  //  113 fma P01, BT, P03, P01
-    64'h14dc5d3000000000,  //  114 fma P12, BT, P23, P12
-    64'h151c654000000000,  //  115 fma P13, BT, P33, P13
-    64'h155c695000000000,  //  116 fma P14, BT, P34, P14
-    64'h149c53b000000000,  //  117 fma P11, BT, P13, TA
-    64'h1edd552000000000,  //  118 fma TA, BH, P14, P11
-    64'h139d44e000000000,  //  119 fma P01, BH, P04, P01
-    64'h14dd613000000000,  //  120 fma P12, BH, P24, P12
-    64'h151d694000000000,  //  121 fma P13, BH, P34, P13
-    64'h155d6d5000000000,  //  122 fma P14, BH, P44, P14
-    64'h149d57b000000000,  //  123 fma P11, BH, P14, TA
-    64'h1eed699000000000,  //  124 fma TA, T, P34, P33
-    64'h142d450000000000,  //  125 fma P03, T, P04, P03
-    64'h152d554000000000,  //  126 fma P13, T, P14, P13
-    64'h15ed617000000000,  //  127 fma P23, T, P24, P23
-    64'h16ad6da000000000,  //  128 fma P34, T, P44, P34
-    64'h166d6bb000000000,  //  129 fma P33, T, P34, TA
-    64'h9e4000003eaaaaab,  //  130 ldi C3, THIRD
-    64'h9ac000003e2aaaab,  //  131 ldi SIXTHR, SIXTH
-    64'ha780000000000109,  //  132 ld QAR, prm[Q_RATE]
-    64'h17f0b42000000000,  //  133 fma T3, TT, T, ZERO
-    64'h16deb5b000000000,  //  134 fma P44, QAR, T, P44
-    64'h169ec5a000000000,  //  135 fma P34, QAR, HT, P34
-    64'h1f1e7c2000000000,  //  136 fma TB, QAR, T3, ZERO
-    64'h1efcac2000000000,  //  137 fma TA, TB, SIXTHR, ZERO
-    64'h163b018000000000,  //  138 fma P24, TA, ONE, P24
-    64'h1575ed5000000000,  //  139 fma P14, BETAR, TA, P14
-    64'haec0000000000105,  //  140 ld TA, prm[CAR_FREQ]
-    64'h18bbec2000000000,  //  141 fma FC2, TA, TA, ZERO
-    64'haec0000000000108,  //  142 ld TA, prm[HM2]
-    64'h18e2ec2000000000,  //  143 fma QD, FC2, TA, ZERO
-    64'h9ec00000419de9e6,  //  144 ldi TA, TWO_PI_SQUARED
-    64'h18e3ec2000000000,  //  145 fma QD, QD, TA, ZERO
-    64'h1663b59000000000,  //  146 fma P33, QD, T, P33
-    64'h167ce59000000000,  //  147 fma P33, TB, C3, P33
-    64'h1963c42000000000,  //  148 fma QPF, QD, HT, ZERO
-    64'h1f3cb42000000000,  //  149 fma TB, TB, T, ZERO
-    64'h9ec000003e000000,  //  150 ldi TA, 0.125
-    64'h197cee5000000000,  //  151 fma QPF, TB, TA, QPF
-    64'h15e5017000000000,  //  152 fma P23, QPF, ONE, P23
-    64'h1535954000000000,  //  153 fma P13, BETAR, QPF, P13
-    64'haec0000000000107,  //  154 ld TA, prm[H0]
-    64'h1922ec2000000000,  //  155 fma QPP, FC2, TA, ZERO
-    64'h1924bc2000000000,  //  156 fma QPP, QPP, TH, ZERO
-    64'h1ee37c2000000000,  //  157 fma TA, QD, T3, ZERO
-    64'h193be64000000000,  //  158 fma QPP, TA, C3, QPP
-    64'h1f3cb42000000000,  //  159 fma TB, TB, T, ZERO
-    64'h9ec000003d4ccccd,  //  160 ldi TA, 0.05
-    64'h193cee4000000000,  //  161 fma QPP, TB, TA, QPP
-    64'h15a4016000000000,  //  162 fma P22, QPP, ONE, P22
-    64'h14f5913000000000,  //  163 fma P12, BETAR, QPP, P12
-    64'h1ef5902000000000,  //  164 fma TA, BETAR, QPP, ZERO
-    64'h14b5ed2000000000,  //  165 fma P11, BETAR, TA, P11
-    64'haec000000000010b,  //  166 ld TA, prm[Q_CODE]
-    64'h14bbb52000000000,  //  167 fma P11, TA, T, P11
-    64'haec000000000010a,  //  168 ld TA, prm[Q_AMP]
-    64'h137bb4d000000000,  //  169 fma P00, TA, T, P00
-    64'h178bbca800000000,  //  170 fma PB, -XF, TH, XP
-    64'h1ef0ac2000000000,  //  171 fma TA, TT, SIXTHR, ZERO
-    64'h178cede000000000,  //  172 fma PB, XR, TA, PB
-    64'h1f34b02000000000,  //  173 fma TB, T1S, HALF, ZERO
-    64'h1f33f02000000000,  //  174 fma TB, DFQ, TB, ZERO
-    64'h1ef2d02000000000,  //  175 fma TA, DPQ, T1S, ZERO
-    64'h1efcd3b800000000,  //  176 fma TA, -TB, T1S, TA
-    64'h17bbb9e000000000,  //  177 fma PB, TA, INVT, PB
-    64'h17ccbcb800000000,  //  178 fma FB, -XR, TH, XF
-    64'h1ef3d02000000000,  //  179 fma TA, DFQ, T1S, ZERO
-    64'h17fbb9f000000000,  //  180 fma FB, TA, INVT, FB
-    64'h9ec0000040490fdb,  //  181 ldi TA, PI
-    64'h183bb42000000000,  //  182 fma PIT, TA, T, ZERO
-    64'h189f802000000000,  //  183 fma Y, FB, PIT, ZERO
-    64'h4f3b880000000000,  //  184 clt TB, TA, Y
-    64'h58bcee2000000000,  //  185 sel Y, TB, TA, Y
-    64'h9ec00000c0490fdb,  //  186 ldi TA, MINUS_PI
-    64'h4f22ec0000000000,  //  187 clt TB, Y, TA
-    64'h58bcee2000000000,  //  188 sel Y, TB, TA, Y
-    64'h18e2882000000000,  //  189 fma Y2, Y, Y, ZERO
-    64'h99000000b2b26f9d,  //  190 ldi SS, -2.07726831e-08
-    64'h9ec000003635ebb0,  //  191 ldi TA, 2.71082899e-06
-    64'h19248fb000000000,  //  192 fma SS, SS, Y2, TA
-    64'h9ec00000b94fd2c0,  //  193 ldi TA, -0.000198195688
-    64'h19248fb000000000,  //  194 fma SS, SS, Y2, TA
-    64'h9ec000003c08869a,  //  195 ldi TA, 0.00833287276
-    64'h19248fb000000000,  //  196 fma SS, SS, Y2, TA
-    64'h9ec00000be2aaa95,  //  197 ldi TA, -0.166666344
-    64'h19248fb000000000,  //  198 fma SS, SS, Y2, TA
-    64'h19248c0000000000,  //  199 fma SS, SS, Y2, ONE
-    64'h99400000b45a094d,  //  200 ldi DS, -2.03062157e-07
-    64'h9ec0000037b52387,  //  201 ldi TA, 2.15934251e-05
-    64'h19658fb000000000,  //  202 fma DS, DS, Y2, TA
-    64'h9ec00000ba9bc96b,  //  203 ldi TA, -0.00118855888
-    64'h19658fb000000000,  //  204 fma DS, DS, Y2, TA
-    64'h9ec000003d088509,  //  205 ldi TA, 0.0333299972
-    64'h19658fb000000000,  //  206 fma DS, DS, Y2, TA
-    64'h9ec00000beaaaa74,  //  207 ldi TA, -0.333331704
-    64'h19658fb000000000,  //  208 fma DS, DS, Y2, TA
-    64'h1965882000000000,  //  209 fma DS, DS, Y, ZERO
-    64'h8ede000000000000,  //  210 f2i TA, PB
-    64'h7efb000000000000,  //  211 i2f TA, TA
-    64'h1ebb01e800000000,  //  212 fma FR, -TA, ONE, PB
-    64'h1dfae82000000000,  //  213 fma FR2, FR, FR, ZERO
-    64'h9d400000c1445716,  //  214 ldi SNR, -12.2712612
-    64'h9ec000004224d253,  //  215 ldi TA, 41.2053947
-    64'h1d75dfb000000000,  //  216 fma SNR, SNR, FR2, TA
-    64'h9ec00000c2992903,  //  217 ldi TA, -76.580101
-    64'h1d75dfb000000000,  //  218 fma SNR, SNR, FR2, TA
-    64'h9ec0000042a3313f,  //  219 ldi TA, 81.5961838
-    64'h1d75dfb000000000,  //  220 fma SNR, SNR, FR2, TA
-    64'h9ec00000c2255d9e,  //  221 ldi TA, -41.341423
-    64'h1d75dfb000000000,  //  222 fma SNR, SNR, FR2, TA
-    64'h9ec0000040c90fd5,  //  223 ldi TA, 6.28318262
-    64'h1d75dfb000000000,  //  224 fma SNR, SNR, FR2, TA
-    64'h1d75e82000000000,  //  225 fma SNR, SNR, FR, ZERO
-    64'h9c40000040d177ef,  //  226 ldi CSR, 6.54589033
-    64'h9ec00000c1cfda07,  //  227 ldi TA, -25.9814587
-    64'h1c71dfb000000000,  //  228 fma CSR, CSR, FR2, TA
-    64'h9ec000004270b008,  //  229 ldi TA, 60.1719055
-    64'h1c71dfb000000000,  //  230 fma CSR, CSR, FR2, TA
-    64'h9ec00000c2aae6cb,  //  231 ldi TA, -85.4507675
-    64'h1c71dfb000000000,  //  232 fma CSR, CSR, FR2, TA
-    64'h9ec000004281e0da,  //  233 ldi TA, 64.9391632
-    64'h1c71dfb000000000,  //  234 fma CSR, CSR, FR2, TA
-    64'h9ec00000c19de9e5,  //  235 ldi TA, -19.7392063
-    64'h1c71dfb000000000,  //  236 fma CSR, CSR, FR2, TA
-    64'h1c71dc0000000000,  //  237 fma CSR, CSR, FR2, ONE
-    64'h1724c42000000000,  //  238 fma BI0, SS, CSR, ZERO
-    64'h1864d42000000000,  //  239 fma BQ0, SS, SNR, ZERO
-    64'h1f65c42000000000,  //  240 fma DC, DS, CSR, ZERO
-    64'h1fa5d42000000000,  //  241 fma DN, DS, SNR, ZERO
-    64'h9ec0000040c90fdb,  //  242 ldi TA, TWO_PI
-    64'h1ebb202000000000,  //  243 fma TWOPIA, TA, XA, ZERO
-    64'h1da0202000000000,  //  244 fma PITA, PIT, XA, ZERO
-    64'h1df6b42000000000,  //  245 fma PIT2A, PITA, T, ZERO
-    64'h1748702000000000,  //  246 fma BI1, XA, BI0, ZERO
-    64'h1888842000000000,  //  247 fma BQ1, XA, BQ0, ZERO
-    64'h17ba842800000000,  //  248 fma BI2, -TWOPIA, BQ0, ZERO
-    64'h18fa702000000000,  //  249 fma BQ2, TWOPIA, BI0, ZERO
-    64'h1efd021000000000,  //  250 fma TA, DC, ONE, BQ0
-    64'h17f6ec2000000000,  //  251 fma BI3, PITA, TA, ZERO
-    64'h1edc03e800000000,  //  252 fma TA, -BI0, ONE, DN
-    64'h1936ec2000000000,  //  253 fma BQ3, PITA, TA, ZERO
-    64'h1efdb02000000000,  //  254 fma TA, DC, HALF, ZERO
-    64'h1ee1e7b000000000,  //  255 fma TA, BQ0, C3, TA
-    64'h1837ec2800000000,  //  256 fma BI4, -PIT2A, TA, ZERO
-    64'h1efeb02000000000,  //  257 fma TA, DN, HALF, ZERO
-    64'h1edce7b400000000,  //  258 fma TA, BI0, C3, -TA
-    64'h1977ec2000000000,  //  259 fma BQ4, PIT2A, TA, ZERO
-    64'haec0000000000102,  //  260 ld TA, prm[ISO_COUNT]
-    64'h7efb000000000000,  //  261 i2f TA, TA
-    64'h107b002800000000,  //  262 fma NISO, -TA, ONE, ZERO
-    64'h1aaa001000000000,  //  263 fma COUNT, COUNT, ONE, NISO
-    64'h9ec00000437f0000,  //  264 ldi TA, 255.0
-    64'h1fbb001000000000,  //  265 fma SATC, TA, ONE, NISO
-    64'h9a400000427c0000,  //  266 ldi MASK, 63.0
-    64'haec000000000010e,  //  267 ld TA, prm[E_OFFSET]
-    64'h1efb009800000000,  //  268 fma TA, -TA, ONE, XT
-    64'h4f02ec0000000000,  //  269 clt TB, ZERO, TA
-    64'h4f7b080000000000,  //  270 clt TC, TA, ZERO
-    64'h6efb000000000000,  //  271 abs TA, TA
-    64'h9c800000bf800000,  //  272 ldi PH0, -1.0
-    64'h5cfccbd000000000,  //  273 sel PH1, TB, PH0, TC
-    64'h4d3b000000000000,  //  274 clt PH2, TA, ONE
-    64'h9f0000003f000000,  //  275 ldi TB, 0.5
-    64'h3d7bf00000000000,  //  276 cle PH3, TA, TB
-    64'had80000000000101,  //  277 ld PH4, prm[SHAPE]
-    64'h7db6000000000000,  //  278 i2f PH4, PH4
-    64'h9f000000c0400000,  //  279 ldi TB, -3.0
-    64'h5f35f00000000000,  //  280 sel TB, PH3, TB, ONE
-    64'h5f75032000000000,  //  281 sel TC, PH3, ONE, PH0
-    64'h5f36f32000000000,  //  282 sel TB, PH4, TB, PH0
-    64'h5f76f40000000000,  //  283 sel TC, PH4, TC, ONE
-    64'h5f34f02000000000,  //  284 sel TB, PH2, TB, ZERO
-    64'h5f74f42000000000,  //  285 sel TC, PH2, TC, ZERO
-    64'h1afcefd000000000,  //  286 fma RT, TB, TA, TC
-    64'h1b3ccc2800000000,  //  287 fma RD, -TB, PH1, ZERO
-    64'haec0000000000000,  //  288 ld TA, in[0]
-    64'h1efba02000000000,  //  289 fma TA, TA, WN, ZERO
-    64'h1bac742000000000,  //  290 fma H1R, RD, BI1, ZERO
-    64'h1deb77b800000000,  //  291 fma NU, -RT, BI1, TA
-    64'h1b6b702000000000,  //  292 fma H0R, RT, BI0, ZERO
-    64'h1beb782000000000,  //  293 fma H2R, RT, BI2, ZERO
-    64'h1c2b7c2000000000,  //  294 fma H3R, RT, BI3, ZERO
-    64'h1c6b802000000000,  //  295 fma H4R, RT, BI4, ZERO
-    64'h1c8db42000000000,  //  296 fma PH0, P00, H0R, ZERO
-    64'h1c8ebb2000000000,  //  297 fma PH0, P01, H1R, PH0
-    64'h1c8fbf2000000000,  //  298 fma PH0, P02, H2R, PH0
-    64'h1c90c32000000000,  //  299 fma PH0, P03, H3R, PH0
-    64'h1c91c72000000000,  //  300 fma PH0, P04, H4R, PH0
-    64'h1cceb42000000000,  //  301 fma PH1, P01, H0R, ZERO
-    64'h1cd2bb3000000000,  //  302 fma PH1, P11, H1R, PH1
-    64'h1cd3bf3000000000,  //  303 fma PH1, P12, H2R, PH1
-    64'h1cd4c33000000000,  //  304 fma PH1, P13, H3R, PH1
-    64'h1cd5c73000000000,  //  305 fma PH1, P14, H4R, PH1
-    64'h1d0fb42000000000,  //  306 fma PH2, P02, H0R, ZERO
-    64'h1d13bb4000000000,  //  307 fma PH2, P12, H1R, PH2
-    64'h1d16bf4000000000,  //  308 fma PH2, P22, H2R, PH2
-    64'h1d17c34000000000,  //  309 fma PH2, P23, H3R, PH2
-    64'h1d18c74000000000,  //  310 fma PH2, P24, H4R, PH2
-    64'h1d50b42000000000,  //  311 fma PH3, P03, H0R, ZERO
-    64'h1d54bb5000000000,  //  312 fma PH3, P13, H1R, PH3
-    64'h1d57bf5000000000,  //  313 fma PH3, P23, H2R, PH3
-    64'h1d59c35000000000,  //  314 fma PH3, P33, H3R, PH3
-    64'h1d5ac75000000000,  //  315 fma PH3, P34, H4R, PH3
-    64'h1d91b42000000000,  //  316 fma PH4, P04, H0R, ZERO
-    64'h1d95bb6000000000,  //  317 fma PH4, P14, H1R, PH4
-    64'h1d98bf6000000000,  //  318 fma PH4, P24, H2R, PH4
-    64'h1d9ac36000000000,  //  319 fma PH4, P34, H3R, PH4
-    64'h1d9bc76000000000,  //  320 fma PH4, P44, H4R, PH4
-    64'h1e2dca6000000000,  //  321 fma SV, H0R, PH0, RV
-    64'h1e2ecf8000000000,  //  322 fma SV, H1R, PH1, SV
-    64'h1e2fd38000000000,  //  323 fma SV, H2R, PH2, SV
-    64'h1e30d78000000000,  //  324 fma SV, H3R, PH3, SV
-    64'h1e31db8000000000,  //  325 fma SV, H4R, PH4, SV
-    64'h1ef7dc2000000000,  //  326 fma TA, NU, NU, ZERO
-    64'h1f27e02000000000,  //  327 fma TB, GAMMA, SV, ZERO
-    64'h3e7bf00000000000,  //  328 cle PASS, TA, TB
-    64'h5cb9c82000000000,  //  329 sel PH0, PASS, PH0, ZERO
-    64'h5cf9cc2000000000,  //  330 sel PH1, PASS, PH1, ZERO
-    64'h5d39d02000000000,  //  331 sel PH2, PASS, PH2, ZERO
-    64'h5d79d42000000000,  //  332 sel PH3, PASS, PH3, ZERO
-    64'h5db9d82000000000,  //  333 sel PH4, PASS, PH4, ZERO
-    64'h2e80e00000000000,  //  334 div INVS, ONE, SV
-    64'h5eb9e82000000000,  //  335 sel INVS, PASS, INVS, ZERO
-    64'h5df9dc2000000000,  //  336 sel NU, PASS, NU, ZERO
-    64'h1b72e82000000000,  //  337 fma H0R, PH0, INVS, ZERO
-    64'h1bb3e82000000000,  //  338 fma H1R, PH1, INVS, ZERO
-    64'h1bf4e82000000000,  //  339 fma H2R, PH2, INVS, ZERO
-    64'h1c35e82000000000,  //  340 fma H3R, PH3, INVS, ZERO
-    64'h1c76e82000000000,  //  341 fma H4R, PH4, INVS, ZERO
-    64'h10eddc2000000000,  //  342 fma DA, H0R, NU, ZERO
-    64'h112edc2000000000,  //  343 fma DT, H1R, NU, ZERO
-    64'h116fdc2000000000,  //  344 fma DP, H2R, NU, ZERO
-    64'h11b0dc2000000000,  //  345 fma DF, H3R, NU, ZERO
-    64'h11f1dc2000000000,  //  346 fma DR, H4R, NU, ZERO
-    64'h136dc8d800000000,  //  347 fma P00, -H0R, PH0, P00
-    64'h13adcce800000000,  //  348 fma P01, -H0R, PH1, P01
-    64'h13edd0f800000000,  //  349 fma P02, -H0R, PH2, P02
-    64'h142dd50800000000,  //  350 fma P03, -H0R, PH3, P03
-    64'h146dd91800000000,  //  351 fma P04, -H0R, PH4, P04
-    64'h14aecd2800000000,  //  352 fma P11, -H1R, PH1, P11
-    64'h14eed13800000000,  //  353 fma P12, -H1R, PH2, P12
-    64'h152ed54800000000,  //  354 fma P13, -H1R, PH3, P13
-    64'h156ed95800000000,  //  355 fma P14, -H1R, PH4, P14
-    64'h15afd16800000000,  //  356 fma P22, -H2R, PH2, P22
-    64'h15efd57800000000,  //  357 fma P23, -H2R, PH3, P23
-    64'h162fd98800000000,  //  358 fma P24, -H2R, PH4, P24
-    64'h1670d59800000000,  //  359 fma P33, -H3R, PH3, P33
-    64'h16b0d9a800000000,  //  360 fma P34, -H3R, PH4, P34
-    64'h16f1d9b800000000,  //  361 fma P44, -H4R, PH4, P44
-    64'h9ec0000000800000,  //  362 ldi TA, MIN_DIAG
-    64'h9f000000ff800000,  //  363 ldi TB, NEG_INF
-    64'h5ef9efc000000000,  //  364 sel TA, PASS, TA, TB
-    64'h4f0dec0000000000,  //  365 clt TB, P00, TA
-    64'h537cecd000000000,  //  366 sel P00, TB, TA, P00
-    64'h4f12ec0000000000,  //  367 clt TB, P11, TA
-    64'h54bced2000000000,  //  368 sel P11, TB, TA, P11
-    64'h4f16ec0000000000,  //  369 clt TB, P22, TA
-    64'h55bced6000000000,  //  370 sel P22, TB, TA, P22
-    64'h4f19ec0000000000,  //  371 clt TB, P33, TA
-    64'h567ced9000000000,  //  372 sel P33, TB, TA, P33
-    64'h4f1bec0000000000,  //  373 clt TB, P44, TA
-    64'h56fcedb000000000,  //  374 sel P44, TB, TA, P44
-    64'h1a79029800000000,  //  375 fma MASK, -PASS, ONE, MASK
-    64'haec0000000000001,  //  376 ld TA, in[1]
-    64'h1efba02000000000,  //  377 fma TA, TA, WN, ZERO
-    64'h1bac882000000000,  //  378 fma H1R, RD, BQ1, ZERO
-    64'h1deb8bb800000000,  //  379 fma NU, -RT, BQ1, TA
-    64'h1b6b842000000000,  //  380 fma H0R, RT, BQ0, ZERO
-    64'h1beb8c2000000000,  //  381 fma H2R, RT, BQ2, ZERO
-    64'h1c2b902000000000,  //  382 fma H3R, RT, BQ3, ZERO
-    64'h1c6b942000000000,  //  383 fma H4R, RT, BQ4, ZERO
-    64'h1ded0f7800000000,  //  384 fma NU, -H0R, DA, NU
-    64'h1dee137800000000,  //  385 fma NU, -H1R, DT, NU
-    64'h1def177800000000,  //  386 fma NU, -H2R, DP, NU
-    64'h1df01b7800000000,  //  387 fma NU, -H3R, DF, NU
-    64'h1df11f7800000000,  //  388 fma NU, -H4R, DR, NU
-    64'h1c8db42000000000,  //  389 fma PH0, P00, H0R, ZERO
-    64'h1c8ebb2000000000,  //  390 fma PH0, P01, H1R, PH0
-    64'h1c8fbf2000000000,  //  391 fma PH0, P02, H2R, PH0
-    64'h1c90c32000000000,  //  392 fma PH0, P03, H3R, PH0
-    64'h1c91c72000000000,  //  393 fma PH0, P04, H4R, PH0
-    64'h1cceb42000000000,  //  394 fma PH1, P01, H0R, ZERO
-    64'h1cd2bb3000000000,  //  395 fma PH1, P11, H1R, PH1
-    64'h1cd3bf3000000000,  //  396 fma PH1, P12, H2R, PH1
-    64'h1cd4c33000000000,  //  397 fma PH1, P13, H3R, PH1
-    64'h1cd5c73000000000,  //  398 fma PH1, P14, H4R, PH1
-    64'h1d0fb42000000000,  //  399 fma PH2, P02, H0R, ZERO
-    64'h1d13bb4000000000,  //  400 fma PH2, P12, H1R, PH2
-    64'h1d16bf4000000000,  //  401 fma PH2, P22, H2R, PH2
-    64'h1d17c34000000000,  //  402 fma PH2, P23, H3R, PH2
-    64'h1d18c74000000000,  //  403 fma PH2, P24, H4R, PH2
-    64'h1d50b42000000000,  //  404 fma PH3, P03, H0R, ZERO
-    64'h1d54bb5000000000,  //  405 fma PH3, P13, H1R, PH3
-    64'h1d57bf5000000000,  //  406 fma PH3, P23, H2R, PH3
-    64'h1d59c35000000000,  //  407 fma PH3, P33, H3R, PH3
-    64'h1d5ac75000000000,  //  408 fma PH3, P34, H4R, PH3
-    64'h1d91b42000000000,  //  409 fma PH4, P04, H0R, ZERO
-    64'h1d95bb6000000000,  //  410 fma PH4, P14, H1R, PH4
-    64'h1d98bf6000000000,  //  411 fma PH4, P24, H2R, PH4
-    64'h1d9ac36000000000,  //  412 fma PH4, P34, H3R, PH4
-    64'h1d9bc76000000000,  //  413 fma PH4, P44, H4R, PH4
-    64'h1e2dca6000000000,  //  414 fma SV, H0R, PH0, RV
-    64'h1e2ecf8000000000,  //  415 fma SV, H1R, PH1, SV
-    64'h1e2fd38000000000,  //  416 fma SV, H2R, PH2, SV
-    64'h1e30d78000000000,  //  417 fma SV, H3R, PH3, SV
-    64'h1e31db8000000000,  //  418 fma SV, H4R, PH4, SV
-    64'h1ef7dc2000000000,  //  419 fma TA, NU, NU, ZERO
-    64'h1f27e02000000000,  //  420 fma TB, GAMMA, SV, ZERO
-    64'h3e7bf00000000000,  //  421 cle PASS, TA, TB
-    64'h5cb9c82000000000,  //  422 sel PH0, PASS, PH0, ZERO
-    64'h5cf9cc2000000000,  //  423 sel PH1, PASS, PH1, ZERO
-    64'h5d39d02000000000,  //  424 sel PH2, PASS, PH2, ZERO
-    64'h5d79d42000000000,  //  425 sel PH3, PASS, PH3, ZERO
-    64'h5db9d82000000000,  //  426 sel PH4, PASS, PH4, ZERO
-    64'h2e80e00000000000,  //  427 div INVS, ONE, SV
-    64'h5eb9e82000000000,  //  428 sel INVS, PASS, INVS, ZERO
-    64'h5df9dc2000000000,  //  429 sel NU, PASS, NU, ZERO
-    64'h1b72e82000000000,  //  430 fma H0R, PH0, INVS, ZERO
-    64'h1bb3e82000000000,  //  431 fma H1R, PH1, INVS, ZERO
-    64'h1bf4e82000000000,  //  432 fma H2R, PH2, INVS, ZERO
-    64'h1c35e82000000000,  //  433 fma H3R, PH3, INVS, ZERO
-    64'h1c76e82000000000,  //  434 fma H4R, PH4, INVS, ZERO
-    64'h10eddc3000000000,  //  435 fma DA, H0R, NU, DA
-    64'h112edc4000000000,  //  436 fma DT, H1R, NU, DT
-    64'h116fdc5000000000,  //  437 fma DP, H2R, NU, DP
-    64'h11b0dc6000000000,  //  438 fma DF, H3R, NU, DF
-    64'h11f1dc7000000000,  //  439 fma DR, H4R, NU, DR
-    64'h136dc8d800000000,  //  440 fma P00, -H0R, PH0, P00
-    64'h13adcce800000000,  //  441 fma P01, -H0R, PH1, P01
-    64'h13edd0f800000000,  //  442 fma P02, -H0R, PH2, P02
-    64'h142dd50800000000,  //  443 fma P03, -H0R, PH3, P03
-    64'h146dd91800000000,  //  444 fma P04, -H0R, PH4, P04
-    64'h14aecd2800000000,  //  445 fma P11, -H1R, PH1, P11
-    64'h14eed13800000000,  //  446 fma P12, -H1R, PH2, P12
-    64'h152ed54800000000,  //  447 fma P13, -H1R, PH3, P13
-    64'h156ed95800000000,  //  448 fma P14, -H1R, PH4, P14
-    64'h15afd16800000000,  //  449 fma P22, -H2R, PH2, P22
-    64'h15efd57800000000,  //  450 fma P23, -H2R, PH3, P23
-    64'h162fd98800000000,  //  451 fma P24, -H2R, PH4, P24
-    64'h1670d59800000000,  //  452 fma P33, -H3R, PH3, P33
-    64'h16b0d9a800000000,  //  453 fma P34, -H3R, PH4, P34
-    64'h16f1d9b800000000,  //  454 fma P44, -H4R, PH4, P44
-    64'h9ec0000000800000,  //  455 ldi TA, MIN_DIAG
-    64'h9f000000ff800000,  //  456 ldi TB, NEG_INF
-    64'h5ef9efc000000000,  //  457 sel TA, PASS, TA, TB
-    64'h4f0dec0000000000,  //  458 clt TB, P00, TA
-    64'h537cecd000000000,  //  459 sel P00, TB, TA, P00
-    64'h4f12ec0000000000,  //  460 clt TB, P11, TA
-    64'h54bced2000000000,  //  461 sel P11, TB, TA, P11
-    64'h4f16ec0000000000,  //  462 clt TB, P22, TA
-    64'h55bced6000000000,  //  463 sel P22, TB, TA, P22
-    64'h4f19ec0000000000,  //  464 clt TB, P33, TA
-    64'h567ced9000000000,  //  465 sel P33, TB, TA, P33
-    64'h4f1bec0000000000,  //  466 clt TB, P44, TA
-    64'h56fcedb000000000,  //  467 sel P44, TB, TA, P44
-    64'h9ec0000040000000,  //  468 ldi TA, 2.0
-    64'h1a79ee9800000000,  //  469 fma MASK, -PASS, TA, MASK
-    64'h4f02240000000000,  //  470 clt TB, ZERO, XT
-    64'h4f49080000000000,  //  471 clt TC, XT, ZERO
-    64'h6ec9000000000000,  //  472 abs TA, XT
-    64'h9c800000bf800000,  //  473 ldi PH0, -1.0
-    64'h5cfccbd000000000,  //  474 sel PH1, TB, PH0, TC
-    64'h4d3b000000000000,  //  475 clt PH2, TA, ONE
-    64'h9f0000003f000000,  //  476 ldi TB, 0.5
-    64'h3d7bf00000000000,  //  477 cle PH3, TA, TB
-    64'had80000000000101,  //  478 ld PH4, prm[SHAPE]
-    64'h7db6000000000000,  //  479 i2f PH4, PH4
-    64'h9f000000c0400000,  //  480 ldi TB, -3.0
-    64'h5f35f00000000000,  //  481 sel TB, PH3, TB, ONE
-    64'h5f75032000000000,  //  482 sel TC, PH3, ONE, PH0
-    64'h5f36f32000000000,  //  483 sel TB, PH4, TB, PH0
-    64'h5f76f40000000000,  //  484 sel TC, PH4, TC, ONE
-    64'h5f34f02000000000,  //  485 sel TB, PH2, TB, ZERO
-    64'h5f74f42000000000,  //  486 sel TC, PH2, TC, ZERO
-    64'h1afcefd000000000,  //  487 fma RT, TB, TA, TC
-    64'h1b3ccc2800000000,  //  488 fma RD, -TB, PH1, ZERO
-    64'haec0000000000002,  //  489 ld TA, in[2]
-    64'h1efba02000000000,  //  490 fma TA, TA, WN, ZERO
-    64'h1bac742000000000,  //  491 fma H1R, RD, BI1, ZERO
-    64'h1deb77b800000000,  //  492 fma NU, -RT, BI1, TA
-    64'h1b6b702000000000,  //  493 fma H0R, RT, BI0, ZERO
-    64'h1beb782000000000,  //  494 fma H2R, RT, BI2, ZERO
-    64'h1c2b7c2000000000,  //  495 fma H3R, RT, BI3, ZERO
-    64'h1c6b802000000000,  //  496 fma H4R, RT, BI4, ZERO
-    64'h1ded0f7800000000,  //  497 fma NU, -H0R, DA, NU
-    64'h1dee137800000000,  //  498 fma NU, -H1R, DT, NU
-    64'h1def177800000000,  //  499 fma NU, -H2R, DP, NU
-    64'h1df01b7800000000,  //  500 fma NU, -H3R, DF, NU
-    64'h1df11f7800000000,  //  501 fma NU, -H4R, DR, NU
-    64'h1c8db42000000000,  //  502 fma PH0, P00, H0R, ZERO
-    64'h1c8ebb2000000000,  //  503 fma PH0, P01, H1R, PH0
-    64'h1c8fbf2000000000,  //  504 fma PH0, P02, H2R, PH0
-    64'h1c90c32000000000,  //  505 fma PH0, P03, H3R, PH0
-    64'h1c91c72000000000,  //  506 fma PH0, P04, H4R, PH0
-    64'h1cceb42000000000,  //  507 fma PH1, P01, H0R, ZERO
-    64'h1cd2bb3000000000,  //  508 fma PH1, P11, H1R, PH1
-    64'h1cd3bf3000000000,  //  509 fma PH1, P12, H2R, PH1
-    64'h1cd4c33000000000,  //  510 fma PH1, P13, H3R, PH1
-    64'h1cd5c73000000000,  //  511 fma PH1, P14, H4R, PH1
-    64'h1d0fb42000000000,  //  512 fma PH2, P02, H0R, ZERO
-    64'h1d13bb4000000000,  //  513 fma PH2, P12, H1R, PH2
-    64'h1d16bf4000000000,  //  514 fma PH2, P22, H2R, PH2
-    64'h1d17c34000000000,  //  515 fma PH2, P23, H3R, PH2
-    64'h1d18c74000000000,  //  516 fma PH2, P24, H4R, PH2
-    64'h1d50b42000000000,  //  517 fma PH3, P03, H0R, ZERO
-    64'h1d54bb5000000000,  //  518 fma PH3, P13, H1R, PH3
-    64'h1d57bf5000000000,  //  519 fma PH3, P23, H2R, PH3
-    64'h1d59c35000000000,  //  520 fma PH3, P33, H3R, PH3
-    64'h1d5ac75000000000,  //  521 fma PH3, P34, H4R, PH3
-    64'h1d91b42000000000,  //  522 fma PH4, P04, H0R, ZERO
-    64'h1d95bb6000000000,  //  523 fma PH4, P14, H1R, PH4
-    64'h1d98bf6000000000,  //  524 fma PH4, P24, H2R, PH4
-    64'h1d9ac36000000000,  //  525 fma PH4, P34, H3R, PH4
-    64'h1d9bc76000000000,  //  526 fma PH4, P44, H4R, PH4
-    64'h1e2dca6000000000,  //  527 fma SV, H0R, PH0, RV
-    64'h1e2ecf8000000000,  //  528 fma SV, H1R, PH1, SV
-    64'h1e2fd38000000000,  //  529 fma SV, H2R, PH2, SV
-    64'h1e30d78000000000,  //  530 fma SV, H3R, PH3, SV
-    64'h1e31db8000000000,  //  531 fma SV, H4R, PH4, SV
-    64'h1ef7dc2000000000,  //  532 fma TA, NU, NU, ZERO
-    64'h1f27e02000000000,  //  533 fma TB, GAMMA, SV, ZERO
-    64'h3e7bf00000000000,  //  534 cle PASS, TA, TB
-    64'h5cb9c82000000000,  //  535 sel PH0, PASS, PH0, ZERO
-    64'h5cf9cc2000000000,  //  536 sel PH1, PASS, PH1, ZERO
-    64'h5d39d02000000000,  //  537 sel PH2, PASS, PH2, ZERO
-    64'h5d79d42000000000,  //  538 sel PH3, PASS, PH3, ZERO
-    64'h5db9d82000000000,  //  539 sel PH4, PASS, PH4, ZERO
-    64'h2e80e00000000000,  //  540 div INVS, ONE, SV
-    64'h5eb9e82000000000,  //  541 sel INVS, PASS, INVS, ZERO
-    64'h5df9dc2000000000,  //  542 sel NU, PASS, NU, ZERO
-    64'h1b72e82000000000,  //  543 fma H0R, PH0, INVS, ZERO
-    64'h1bb3e82000000000,  //  544 fma H1R, PH1, INVS, ZERO
-    64'h1bf4e82000000000,  //  545 fma H2R, PH2, INVS, ZERO
-    64'h1c35e82000000000,  //  546 fma H3R, PH3, INVS, ZERO
-    64'h1c76e82000000000,  //  547 fma H4R, PH4, INVS, ZERO
-    64'h10eddc3000000000,  //  548 fma DA, H0R, NU, DA
-    64'h112edc4000000000,  //  549 fma DT, H1R, NU, DT
-    64'h116fdc5000000000,  //  550 fma DP, H2R, NU, DP
-    64'h11b0dc6000000000,  //  551 fma DF, H3R, NU, DF
-    64'h11f1dc7000000000,  //  552 fma DR, H4R, NU, DR
-    64'h136dc8d800000000,  //  553 fma P00, -H0R, PH0, P00
-    64'h13adcce800000000,  //  554 fma P01, -H0R, PH1, P01
-    64'h13edd0f800000000,  //  555 fma P02, -H0R, PH2, P02
-    64'h142dd50800000000,  //  556 fma P03, -H0R, PH3, P03
-    64'h146dd91800000000,  //  557 fma P04, -H0R, PH4, P04
-    64'h14aecd2800000000,  //  558 fma P11, -H1R, PH1, P11
-    64'h14eed13800000000,  //  559 fma P12, -H1R, PH2, P12
-    64'h152ed54800000000,  //  560 fma P13, -H1R, PH3, P13
-    64'h156ed95800000000,  //  561 fma P14, -H1R, PH4, P14
-    64'h15afd16800000000,  //  562 fma P22, -H2R, PH2, P22
-    64'h15efd57800000000,  //  563 fma P23, -H2R, PH3, P23
-    64'h162fd98800000000,  //  564 fma P24, -H2R, PH4, P24
-    64'h1670d59800000000,  //  565 fma P33, -H3R, PH3, P33
-    64'h16b0d9a800000000,  //  566 fma P34, -H3R, PH4, P34
-    64'h16f1d9b800000000,  //  567 fma P44, -H4R, PH4, P44
-    64'h9ec0000000800000,  //  568 ldi TA, MIN_DIAG
-    64'h9f000000ff800000,  //  569 ldi TB, NEG_INF
-    64'h5ef9efc000000000,  //  570 sel TA, PASS, TA, TB
-    64'h4f0dec0000000000,  //  571 clt TB, P00, TA
-    64'h537cecd000000000,  //  572 sel P00, TB, TA, P00
-    64'h4f12ec0000000000,  //  573 clt TB, P11, TA
-    64'h54bced2000000000,  //  574 sel P11, TB, TA, P11
-    64'h4f16ec0000000000,  //  575 clt TB, P22, TA
-    64'h55bced6000000000,  //  576 sel P22, TB, TA, P22
-    64'h4f19ec0000000000,  //  577 clt TB, P33, TA
-    64'h567ced9000000000,  //  578 sel P33, TB, TA, P33
-    64'h4f1bec0000000000,  //  579 clt TB, P44, TA
-    64'h56fcedb000000000,  //  580 sel P44, TB, TA, P44
-    64'h9ec0000040800000,  //  581 ldi TA, 4.0
-    64'h1a79ee9800000000,  //  582 fma MASK, -PASS, TA, MASK
-    64'haec0000000000003,  //  583 ld TA, in[3]
-    64'h1efba02000000000,  //  584 fma TA, TA, WN, ZERO
-    64'h1bac882000000000,  //  585 fma H1R, RD, BQ1, ZERO
-    64'h1deb8bb800000000,  //  586 fma NU, -RT, BQ1, TA
-    64'h1b6b842000000000,  //  587 fma H0R, RT, BQ0, ZERO
-    64'h1beb8c2000000000,  //  588 fma H2R, RT, BQ2, ZERO
-    64'h1c2b902000000000,  //  589 fma H3R, RT, BQ3, ZERO
-    64'h1c6b942000000000,  //  590 fma H4R, RT, BQ4, ZERO
-    64'h1ded0f7800000000,  //  591 fma NU, -H0R, DA, NU
-    64'h1dee137800000000,  //  592 fma NU, -H1R, DT, NU
-    64'h1def177800000000,  //  593 fma NU, -H2R, DP, NU
-    64'h1df01b7800000000,  //  594 fma NU, -H3R, DF, NU
-    64'h1df11f7800000000,  //  595 fma NU, -H4R, DR, NU
-    64'h1c8db42000000000,  //  596 fma PH0, P00, H0R, ZERO
-    64'h1c8ebb2000000000,  //  597 fma PH0, P01, H1R, PH0
-    64'h1c8fbf2000000000,  //  598 fma PH0, P02, H2R, PH0
-    64'h1c90c32000000000,  //  599 fma PH0, P03, H3R, PH0
-    64'h1c91c72000000000,  //  600 fma PH0, P04, H4R, PH0
-    64'h1cceb42000000000,  //  601 fma PH1, P01, H0R, ZERO
-    64'h1cd2bb3000000000,  //  602 fma PH1, P11, H1R, PH1
-    64'h1cd3bf3000000000,  //  603 fma PH1, P12, H2R, PH1
-    64'h1cd4c33000000000,  //  604 fma PH1, P13, H3R, PH1
-    64'h1cd5c73000000000,  //  605 fma PH1, P14, H4R, PH1
-    64'h1d0fb42000000000,  //  606 fma PH2, P02, H0R, ZERO
-    64'h1d13bb4000000000,  //  607 fma PH2, P12, H1R, PH2
-    64'h1d16bf4000000000,  //  608 fma PH2, P22, H2R, PH2
-    64'h1d17c34000000000,  //  609 fma PH2, P23, H3R, PH2
-    64'h1d18c74000000000,  //  610 fma PH2, P24, H4R, PH2
-    64'h1d50b42000000000,  //  611 fma PH3, P03, H0R, ZERO
-    64'h1d54bb5000000000,  //  612 fma PH3, P13, H1R, PH3
-    64'h1d57bf5000000000,  //  613 fma PH3, P23, H2R, PH3
-    64'h1d59c35000000000,  //  614 fma PH3, P33, H3R, PH3
-    64'h1d5ac75000000000,  //  615 fma PH3, P34, H4R, PH3
-    64'h1d91b42000000000,  //  616 fma PH4, P04, H0R, ZERO
-    64'h1d95bb6000000000,  //  617 fma PH4, P14, H1R, PH4
-    64'h1d98bf6000000000,  //  618 fma PH4, P24, H2R, PH4
-    64'h1d9ac36000000000,  //  619 fma PH4, P34, H3R, PH4
-    64'h1d9bc76000000000,  //  620 fma PH4, P44, H4R, PH4
-    64'h1e2dca6000000000,  //  621 fma SV, H0R, PH0, RV
-    64'h1e2ecf8000000000,  //  622 fma SV, H1R, PH1, SV
-    64'h1e2fd38000000000,  //  623 fma SV, H2R, PH2, SV
-    64'h1e30d78000000000,  //  624 fma SV, H3R, PH3, SV
-    64'h1e31db8000000000,  //  625 fma SV, H4R, PH4, SV
-    64'h1ef7dc2000000000,  //  626 fma TA, NU, NU, ZERO
-    64'h1f27e02000000000,  //  627 fma TB, GAMMA, SV, ZERO
-    64'h3e7bf00000000000,  //  628 cle PASS, TA, TB
-    64'h5cb9c82000000000,  //  629 sel PH0, PASS, PH0, ZERO
-    64'h5cf9cc2000000000,  //  630 sel PH1, PASS, PH1, ZERO
-    64'h5d39d02000000000,  //  631 sel PH2, PASS, PH2, ZERO
-    64'h5d79d42000000000,  //  632 sel PH3, PASS, PH3, ZERO
-    64'h5db9d82000000000,  //  633 sel PH4, PASS, PH4, ZERO
-    64'h2e80e00000000000,  //  634 div INVS, ONE, SV
-    64'h5eb9e82000000000,  //  635 sel INVS, PASS, INVS, ZERO
-    64'h5df9dc2000000000,  //  636 sel NU, PASS, NU, ZERO
-    64'h1b72e82000000000,  //  637 fma H0R, PH0, INVS, ZERO
-    64'h1bb3e82000000000,  //  638 fma H1R, PH1, INVS, ZERO
-    64'h1bf4e82000000000,  //  639 fma H2R, PH2, INVS, ZERO
-    64'h1c35e82000000000,  //  640 fma H3R, PH3, INVS, ZERO
-    64'h1c76e82000000000,  //  641 fma H4R, PH4, INVS, ZERO
-    64'h10eddc3000000000,  //  642 fma DA, H0R, NU, DA
-    64'h112edc4000000000,  //  643 fma DT, H1R, NU, DT
-    64'h116fdc5000000000,  //  644 fma DP, H2R, NU, DP
-    64'h11b0dc6000000000,  //  645 fma DF, H3R, NU, DF
-    64'h11f1dc7000000000,  //  646 fma DR, H4R, NU, DR
-    64'h136dc8d800000000,  //  647 fma P00, -H0R, PH0, P00
-    64'h13adcce800000000,  //  648 fma P01, -H0R, PH1, P01
-    64'h13edd0f800000000,  //  649 fma P02, -H0R, PH2, P02
-    64'h142dd50800000000,  //  650 fma P03, -H0R, PH3, P03
-    64'h146dd91800000000,  //  651 fma P04, -H0R, PH4, P04
-    64'h14aecd2800000000,  //  652 fma P11, -H1R, PH1, P11
-    64'h14eed13800000000,  //  653 fma P12, -H1R, PH2, P12
-    64'h152ed54800000000,  //  654 fma P13, -H1R, PH3, P13
-    64'h156ed95800000000,  //  655 fma P14, -H1R, PH4, P14
-    64'h15afd16800000000,  //  656 fma P22, -H2R, PH2, P22
-    64'h15efd57800000000,  //  657 fma P23, -H2R, PH3, P23
-    64'h162fd98800000000,  //  658 fma P24, -H2R, PH4, P24
-    64'h1670d59800000000,  //  659 fma P33, -H3R, PH3, P33
-    64'h16b0d9a800000000,  //  660 fma P34, -H3R, PH4, P34
-    64'h16f1d9b800000000,  //  661 fma P44, -H4R, PH4, P44
-    64'h9ec0000000800000,  //  662 ldi TA, MIN_DIAG
-    64'h9f000000ff800000,  //  663 ldi TB, NEG_INF
-    64'h5ef9efc000000000,  //  664 sel TA, PASS, TA, TB
-    64'h4f0dec0000000000,  //  665 clt TB, P00, TA
-    64'h537cecd000000000,  //  666 sel P00, TB, TA, P00
-    64'h4f12ec0000000000,  //  667 clt TB, P11, TA
-    64'h54bced2000000000,  //  668 sel P11, TB, TA, P11
-    64'h4f16ec0000000000,  //  669 clt TB, P22, TA
-    64'h55bced6000000000,  //  670 sel P22, TB, TA, P22
-    64'h4f19ec0000000000,  //  671 clt TB, P33, TA
-    64'h567ced9000000000,  //  672 sel P33, TB, TA, P33
-    64'h4f1bec0000000000,  //  673 clt TB, P44, TA
-    64'h56fcedb000000000,  //  674 sel P44, TB, TA, P44
-    64'h9ec0000041000000,  //  675 ldi TA, 8.0
-    64'h1a79ee9800000000,  //  676 fma MASK, -PASS, TA, MASK
-    64'haec000000000010f,  //  677 ld TA, prm[L_OFFSET]
-    64'h1efb009800000000,  //  678 fma TA, -TA, ONE, XT
-    64'h4f02ec0000000000,  //  679 clt TB, ZERO, TA
-    64'h4f7b080000000000,  //  680 clt TC, TA, ZERO
-    64'h6efb000000000000,  //  681 abs TA, TA
-    64'h9c800000bf800000,  //  682 ldi PH0, -1.0
-    64'h5cfccbd000000000,  //  683 sel PH1, TB, PH0, TC
-    64'h4d3b000000000000,  //  684 clt PH2, TA, ONE
-    64'h9f0000003f000000,  //  685 ldi TB, 0.5
-    64'h3d7bf00000000000,  //  686 cle PH3, TA, TB
-    64'had80000000000101,  //  687 ld PH4, prm[SHAPE]
-    64'h7db6000000000000,  //  688 i2f PH4, PH4
-    64'h9f000000c0400000,  //  689 ldi TB, -3.0
-    64'h5f35f00000000000,  //  690 sel TB, PH3, TB, ONE
-    64'h5f75032000000000,  //  691 sel TC, PH3, ONE, PH0
-    64'h5f36f32000000000,  //  692 sel TB, PH4, TB, PH0
-    64'h5f76f40000000000,  //  693 sel TC, PH4, TC, ONE
-    64'h5f34f02000000000,  //  694 sel TB, PH2, TB, ZERO
-    64'h5f74f42000000000,  //  695 sel TC, PH2, TC, ZERO
-    64'h1afcefd000000000,  //  696 fma RT, TB, TA, TC
-    64'h1b3ccc2800000000,  //  697 fma RD, -TB, PH1, ZERO
-    64'haec0000000000004,  //  698 ld TA, in[4]
-    64'h1efba02000000000,  //  699 fma TA, TA, WN, ZERO
-    64'h1bac742000000000,  //  700 fma H1R, RD, BI1, ZERO
-    64'h1deb77b800000000,  //  701 fma NU, -RT, BI1, TA
-    64'h1b6b702000000000,  //  702 fma H0R, RT, BI0, ZERO
-    64'h1beb782000000000,  //  703 fma H2R, RT, BI2, ZERO
-    64'h1c2b7c2000000000,  //  704 fma H3R, RT, BI3, ZERO
-    64'h1c6b802000000000,  //  705 fma H4R, RT, BI4, ZERO
-    64'h1ded0f7800000000,  //  706 fma NU, -H0R, DA, NU
-    64'h1dee137800000000,  //  707 fma NU, -H1R, DT, NU
-    64'h1def177800000000,  //  708 fma NU, -H2R, DP, NU
-    64'h1df01b7800000000,  //  709 fma NU, -H3R, DF, NU
-    64'h1df11f7800000000,  //  710 fma NU, -H4R, DR, NU
-    64'h1c8db42000000000,  //  711 fma PH0, P00, H0R, ZERO
-    64'h1c8ebb2000000000,  //  712 fma PH0, P01, H1R, PH0
-    64'h1c8fbf2000000000,  //  713 fma PH0, P02, H2R, PH0
-    64'h1c90c32000000000,  //  714 fma PH0, P03, H3R, PH0
-    64'h1c91c72000000000,  //  715 fma PH0, P04, H4R, PH0
-    64'h1cceb42000000000,  //  716 fma PH1, P01, H0R, ZERO
-    64'h1cd2bb3000000000,  //  717 fma PH1, P11, H1R, PH1
-    64'h1cd3bf3000000000,  //  718 fma PH1, P12, H2R, PH1
-    64'h1cd4c33000000000,  //  719 fma PH1, P13, H3R, PH1
-    64'h1cd5c73000000000,  //  720 fma PH1, P14, H4R, PH1
-    64'h1d0fb42000000000,  //  721 fma PH2, P02, H0R, ZERO
-    64'h1d13bb4000000000,  //  722 fma PH2, P12, H1R, PH2
-    64'h1d16bf4000000000,  //  723 fma PH2, P22, H2R, PH2
-    64'h1d17c34000000000,  //  724 fma PH2, P23, H3R, PH2
-    64'h1d18c74000000000,  //  725 fma PH2, P24, H4R, PH2
-    64'h1d50b42000000000,  //  726 fma PH3, P03, H0R, ZERO
-    64'h1d54bb5000000000,  //  727 fma PH3, P13, H1R, PH3
-    64'h1d57bf5000000000,  //  728 fma PH3, P23, H2R, PH3
-    64'h1d59c35000000000,  //  729 fma PH3, P33, H3R, PH3
-    64'h1d5ac75000000000,  //  730 fma PH3, P34, H4R, PH3
-    64'h1d91b42000000000,  //  731 fma PH4, P04, H0R, ZERO
-    64'h1d95bb6000000000,  //  732 fma PH4, P14, H1R, PH4
-    64'h1d98bf6000000000,  //  733 fma PH4, P24, H2R, PH4
-    64'h1d9ac36000000000,  //  734 fma PH4, P34, H3R, PH4
-    64'h1d9bc76000000000,  //  735 fma PH4, P44, H4R, PH4
-    64'h1e2dca6000000000,  //  736 fma SV, H0R, PH0, RV
-    64'h1e2ecf8000000000,  //  737 fma SV, H1R, PH1, SV
-    64'h1e2fd38000000000,  //  738 fma SV, H2R, PH2, SV
-    64'h1e30d78000000000,  //  739 fma SV, H3R, PH3, SV
-    64'h1e31db8000000000,  //  740 fma SV, H4R, PH4, SV
-    64'h1ef7dc2000000000,  //  741 fma TA, NU, NU, ZERO
-    64'h1f27e02000000000,  //  742 fma TB, GAMMA, SV, ZERO
-    64'h3e7bf00000000000,  //  743 cle PASS, TA, TB
-    64'h5cb9c82000000000,  //  744 sel PH0, PASS, PH0, ZERO
-    64'h5cf9cc2000000000,  //  745 sel PH1, PASS, PH1, ZERO
-    64'h5d39d02000000000,  //  746 sel PH2, PASS, PH2, ZERO
-    64'h5d79d42000000000,  //  747 sel PH3, PASS, PH3, ZERO
-    64'h5db9d82000000000,  //  748 sel PH4, PASS, PH4, ZERO
-    64'h2e80e00000000000,  //  749 div INVS, ONE, SV
-    64'h5eb9e82000000000,  //  750 sel INVS, PASS, INVS, ZERO
-    64'h5df9dc2000000000,  //  751 sel NU, PASS, NU, ZERO
-    64'h1b72e82000000000,  //  752 fma H0R, PH0, INVS, ZERO
-    64'h1bb3e82000000000,  //  753 fma H1R, PH1, INVS, ZERO
-    64'h1bf4e82000000000,  //  754 fma H2R, PH2, INVS, ZERO
-    64'h1c35e82000000000,  //  755 fma H3R, PH3, INVS, ZERO
-    64'h1c76e82000000000,  //  756 fma H4R, PH4, INVS, ZERO
-    64'h10eddc3000000000,  //  757 fma DA, H0R, NU, DA
-    64'h112edc4000000000,  //  758 fma DT, H1R, NU, DT
-    64'h116fdc5000000000,  //  759 fma DP, H2R, NU, DP
-    64'h11b0dc6000000000,  //  760 fma DF, H3R, NU, DF
-    64'h11f1dc7000000000,  //  761 fma DR, H4R, NU, DR
-    64'h136dc8d800000000,  //  762 fma P00, -H0R, PH0, P00
-    64'h13adcce800000000,  //  763 fma P01, -H0R, PH1, P01
-    64'h13edd0f800000000,  //  764 fma P02, -H0R, PH2, P02
-    64'h142dd50800000000,  //  765 fma P03, -H0R, PH3, P03
-    64'h146dd91800000000,  //  766 fma P04, -H0R, PH4, P04
-    64'h14aecd2800000000,  //  767 fma P11, -H1R, PH1, P11
-    64'h14eed13800000000,  //  768 fma P12, -H1R, PH2, P12
-    64'h152ed54800000000,  //  769 fma P13, -H1R, PH3, P13
-    64'h156ed95800000000,  //  770 fma P14, -H1R, PH4, P14
-    64'h15afd16800000000,  //  771 fma P22, -H2R, PH2, P22
-    64'h15efd57800000000,  //  772 fma P23, -H2R, PH3, P23
-    64'h162fd98800000000,  //  773 fma P24, -H2R, PH4, P24
-    64'h1670d59800000000,  //  774 fma P33, -H3R, PH3, P33
-    64'h16b0d9a800000000,  //  775 fma P34, -H3R, PH4, P34
-    64'h16f1d9b800000000,  //  776 fma P44, -H4R, PH4, P44
-    64'h9ec0000000800000,  //  777 ldi TA, MIN_DIAG
-    64'h9f000000ff800000,  //  778 ldi TB, NEG_INF
-    64'h5ef9efc000000000,  //  779 sel TA, PASS, TA, TB
-    64'h4f0dec0000000000,  //  780 clt TB, P00, TA
-    64'h537cecd000000000,  //  781 sel P00, TB, TA, P00
-    64'h4f12ec0000000000,  //  782 clt TB, P11, TA
-    64'h54bced2000000000,  //  783 sel P11, TB, TA, P11
-    64'h4f16ec0000000000,  //  784 clt TB, P22, TA
-    64'h55bced6000000000,  //  785 sel P22, TB, TA, P22
-    64'h4f19ec0000000000,  //  786 clt TB, P33, TA
-    64'h567ced9000000000,  //  787 sel P33, TB, TA, P33
-    64'h4f1bec0000000000,  //  788 clt TB, P44, TA
-    64'h56fcedb000000000,  //  789 sel P44, TB, TA, P44
-    64'h9ec0000041800000,  //  790 ldi TA, 16.0
-    64'h1a79ee9800000000,  //  791 fma MASK, -PASS, TA, MASK
-    64'haec0000000000005,  //  792 ld TA, in[5]
-    64'h1efba02000000000,  //  793 fma TA, TA, WN, ZERO
-    64'h1bac882000000000,  //  794 fma H1R, RD, BQ1, ZERO
-    64'h1deb8bb800000000,  //  795 fma NU, -RT, BQ1, TA
-    64'h1b6b842000000000,  //  796 fma H0R, RT, BQ0, ZERO
-    64'h1beb8c2000000000,  //  797 fma H2R, RT, BQ2, ZERO
-    64'h1c2b902000000000,  //  798 fma H3R, RT, BQ3, ZERO
-    64'h1c6b942000000000,  //  799 fma H4R, RT, BQ4, ZERO
-    64'h1ded0f7800000000,  //  800 fma NU, -H0R, DA, NU
-    64'h1dee137800000000,  //  801 fma NU, -H1R, DT, NU
-    64'h1def177800000000,  //  802 fma NU, -H2R, DP, NU
-    64'h1df01b7800000000,  //  803 fma NU, -H3R, DF, NU
-    64'h1df11f7800000000,  //  804 fma NU, -H4R, DR, NU
-    64'h1c8db42000000000,  //  805 fma PH0, P00, H0R, ZERO
-    64'h1c8ebb2000000000,  //  806 fma PH0, P01, H1R, PH0
-    64'h1c8fbf2000000000,  //  807 fma PH0, P02, H2R, PH0
-    64'h1c90c32000000000,  //  808 fma PH0, P03, H3R, PH0
-    64'h1c91c72000000000,  //  809 fma PH0, P04, H4R, PH0
-    64'h1cceb42000000000,  //  810 fma PH1, P01, H0R, ZERO
-    64'h1cd2bb3000000000,  //  811 fma PH1, P11, H1R, PH1
-    64'h1cd3bf3000000000,  //  812 fma PH1, P12, H2R, PH1
-    64'h1cd4c33000000000,  //  813 fma PH1, P13, H3R, PH1
-    64'h1cd5c73000000000,  //  814 fma PH1, P14, H4R, PH1
-    64'h1d0fb42000000000,  //  815 fma PH2, P02, H0R, ZERO
-    64'h1d13bb4000000000,  //  816 fma PH2, P12, H1R, PH2
-    64'h1d16bf4000000000,  //  817 fma PH2, P22, H2R, PH2
-    64'h1d17c34000000000,  //  818 fma PH2, P23, H3R, PH2
-    64'h1d18c74000000000,  //  819 fma PH2, P24, H4R, PH2
-    64'h1d50b42000000000,  //  820 fma PH3, P03, H0R, ZERO
-    64'h1d54bb5000000000,  //  821 fma PH3, P13, H1R, PH3
-    64'h1d57bf5000000000,  //  822 fma PH3, P23, H2R, PH3
-    64'h1d59c35000000000,  //  823 fma PH3, P33, H3R, PH3
-    64'h1d5ac75000000000,  //  824 fma PH3, P34, H4R, PH3
-    64'h1d91b42000000000,  //  825 fma PH4, P04, H0R, ZERO
-    64'h1d95bb6000000000,  //  826 fma PH4, P14, H1R, PH4
-    64'h1d98bf6000000000,  //  827 fma PH4, P24, H2R, PH4
-    64'h1d9ac36000000000,  //  828 fma PH4, P34, H3R, PH4
-    64'h1d9bc76000000000,  //  829 fma PH4, P44, H4R, PH4
-    64'h1e2dca6000000000,  //  830 fma SV, H0R, PH0, RV
-    64'h1e2ecf8000000000,  //  831 fma SV, H1R, PH1, SV
-    64'h1e2fd38000000000,  //  832 fma SV, H2R, PH2, SV
-    64'h1e30d78000000000,  //  833 fma SV, H3R, PH3, SV
-    64'h1e31db8000000000,  //  834 fma SV, H4R, PH4, SV
-    64'h1ef7dc2000000000,  //  835 fma TA, NU, NU, ZERO
-    64'h1f27e02000000000,  //  836 fma TB, GAMMA, SV, ZERO
-    64'h3e7bf00000000000,  //  837 cle PASS, TA, TB
-    64'h5cb9c82000000000,  //  838 sel PH0, PASS, PH0, ZERO
-    64'h5cf9cc2000000000,  //  839 sel PH1, PASS, PH1, ZERO
-    64'h5d39d02000000000,  //  840 sel PH2, PASS, PH2, ZERO
-    64'h5d79d42000000000,  //  841 sel PH3, PASS, PH3, ZERO
-    64'h5db9d82000000000,  //  842 sel PH4, PASS, PH4, ZERO
-    64'h2e80e00000000000,  //  843 div INVS, ONE, SV
-    64'h5eb9e82000000000,  //  844 sel INVS, PASS, INVS, ZERO
-    64'h5df9dc2000000000,  //  845 sel NU, PASS, NU, ZERO
-    64'h1b72e82000000000,  //  846 fma H0R, PH0, INVS, ZERO
-    64'h1bb3e82000000000,  //  847 fma H1R, PH1, INVS, ZERO
-    64'h1bf4e82000000000,  //  848 fma H2R, PH2, INVS, ZERO
-    64'h1c35e82000000000,  //  849 fma H3R, PH3, INVS, ZERO
-    64'h1c76e82000000000,  //  850 fma H4R, PH4, INVS, ZERO
-    64'h10eddc3000000000,  //  851 fma DA, H0R, NU, DA
-    64'h112edc4000000000,  //  852 fma DT, H1R, NU, DT
-    64'h116fdc5000000000,  //  853 fma DP, H2R, NU, DP
-    64'h11b0dc6000000000,  //  854 fma DF, H3R, NU, DF
-    64'h11f1dc7000000000,  //  855 fma DR, H4R, NU, DR
-    64'h136dc8d800000000,  //  856 fma P00, -H0R, PH0, P00
-    64'h13adcce800000000,  //  857 fma P01, -H0R, PH1, P01
-    64'h13edd0f800000000,  //  858 fma P02, -H0R, PH2, P02
-    64'h142dd50800000000,  //  859 fma P03, -H0R, PH3, P03
-    64'h146dd91800000000,  //  860 fma P04, -H0R, PH4, P04
-    64'h14aecd2800000000,  //  861 fma P11, -H1R, PH1, P11
-    64'h14eed13800000000,  //  862 fma P12, -H1R, PH2, P12
-    64'h152ed54800000000,  //  863 fma P13, -H1R, PH3, P13
-    64'h156ed95800000000,  //  864 fma P14, -H1R, PH4, P14
-    64'h15afd16800000000,  //  865 fma P22, -H2R, PH2, P22
-    64'h15efd57800000000,  //  866 fma P23, -H2R, PH3, P23
-    64'h162fd98800000000,  //  867 fma P24, -H2R, PH4, P24
-    64'h1670d59800000000,  //  868 fma P33, -H3R, PH3, P33
-    64'h16b0d9a800000000,  //  869 fma P34, -H3R, PH4, P34
-    64'h16f1d9b800000000,  //  870 fma P44, -H4R, PH4, P44
-    64'h9ec0000000800000,  //  871 ldi TA, MIN_DIAG
-    64'h9f000000ff800000,  //  872 ldi TB, NEG_INF
-    64'h5ef9efc000000000,  //  873 sel TA, PASS, TA, TB
-    64'h4f0dec0000000000,  //  874 clt TB, P00, TA
-    64'h537cecd000000000,  //  875 sel P00, TB, TA, P00
-    64'h4f12ec0000000000,  //  876 clt TB, P11, TA
-    64'h54bced2000000000,  //  877 sel P11, TB, TA, P11
-    64'h4f16ec0000000000,  //  878 clt TB, P22, TA
-    64'h55bced6000000000,  //  879 sel P22, TB, TA, P22
-    64'h4f19ec0000000000,  //  880 clt TB, P33, TA
-    64'h567ced9000000000,  //  881 sel P33, TB, TA, P33
-    64'h4f1bec0000000000,  //  882 clt TB, P44, TA
-    64'h56fcedb000000000,  //  883 sel P44, TB, TA, P44
-    64'h9ec0000042000000,  //  884 ldi TA, 32.0
-    64'h1a79ee9800000000,  //  885 fma MASK, -PASS, TA, MASK
-    64'h4f02a40000000000,  //  886 clt TB, ZERO, MASK
-    64'h4eeaf80000000000,  //  887 clt TA, COUNT, SATC
-    64'h1eea03b000000000,  //  888 fma TA, COUNT, ONE, TA
-    64'h5abcec1000000000,  //  889 sel COUNT, TB, TA, NISO
-    64'h9ec00000427c0000,  //  890 ldi TA, 63.0
-    64'h4f69ec0000000000,  //  891 clt TC, MASK, TA
-    64'h1ec8003000000000,  //  892 fma TA, XA, ONE, DA
-    64'h523dec8000000000,  //  893 sel XA, TC, TA, XA
-    64'h1ec9004000000000,  //  894 fma TA, XT, ONE, DT
-    64'h527dec9000000000,  //  895 sel XT, TC, TA, XT
-    64'h1eca005000000000,  //  896 fma TA, XP, ONE, DP
-    64'h52bdeca000000000,  //  897 sel XP, TC, TA, XP
-    64'h1ecb006000000000,  //  898 fma TA, XF, ONE, DF
-    64'h52fdecb000000000,  //  899 sel XF, TC, TA, XF
-    64'h1ecc007000000000,  //  900 fma TA, XR, ONE, DR
-    64'h533decc000000000,  //  901 sel XR, TC, TA, XR
-    64'haec0000000000008,  //  902 ld TA, in[IN_RELOAD]
-    64'haf00000000000218,  //  903 ld TB, state[S_ISOLATED]
-    64'h59bb0bc000000000,  //  904 sel FROZEN, TA, ZERO, TB
-    64'h3ec2a80000000000,  //  905 cle TA, ZERO, COUNT
-    64'h4f01080000000000,  //  906 clt TB, NISO, ZERO
-    64'h5efcec2000000000,  //  907 sel TA, TB, TA, ZERO
-    64'h59e60bb000000000,  //  908 sel NEWISO, FROZEN, ZERO, TA
-    64'h5a26027000000000,  //  909 sel ISO, FROZEN, ONE, NEWISO
-    64'haec0000000000006,  //  910 ld TA, in[IN_SAMPLES]
-    64'habc0000000000104,  //  911 ld TSR, prm[TS]
-    64'h1b7bbc2000000000,  //  912 fma T, TA, TSR, ZERO
-    64'haf00000000000007,  //  913 ld TB, in[IN_PERIODS]
-    64'h2badf00000000000,  //  914 div T1N, T, TB
-    64'haec000000000000a,  //  915 ld TA, in[IN_SET_LOADED]
-    64'h5eff03b000000000,  //  916 sel TA, START, ONE, TA
-    64'haf40000000000215,  //  917 ld TC, state[S_DFREQ]
-    64'h5cbb0bd000000000,  //  918 sel CARRY, TA, ZERO, TC
-    64'h9f0000003f000000,  //  919 ldi TB, 0.5
-    64'h1f2ef02000000000,  //  920 fma TB, T1N, TB, ZERO
-    64'h1eccf0b000000000,  //  921 fma TA, XR, TB, XF
-    64'h1efbb8a000000000,  //  922 fma TA, TA, T1N, XP
-    64'h9f0000004f800000,  //  923 ldi TB, TWO_POW_32
-    64'h1efbf02000000000,  //  924 fma TA, TA, TB, ZERO
-    64'h8c3b000000000000,  //  925 f2i PSTEP, TA
-    64'h5c280b0000000000,  //  926 sel PSTEP, ISO, ZERO, PSTEP
-    64'h1eccb8b000000000,  //  927 fma TA, XR, T1N, XF
-    64'h1ef203b800000000,  //  928 fma TA, -CARRY, ONE, TA
-    64'h1efbbc2000000000,  //  929 fma TA, TA, TSR, ZERO
-    64'h9f00000057800000,  //  930 ldi TB, TWO_POW_48
-    64'h1efbf02000000000,  //  931 fma TA, TA, TB, ZERO
-    64'h8c7b000000000000,  //  932 f2i FSTEP, TA
-    64'h5c680b1000000000,  //  933 sel FSTEP, ISO, ZERO, FSTEP
-    64'hc030000000000000,  //  934 out 0, PSTEP
-    64'hc031000000000001,  //  935 out 1, FSTEP
-    64'h7ef0000000000000,  //  936 i2f TA, PSTEP
-    64'h9f0000002f800000,  //  937 ldi TB, TWO_POW_M32
-    64'h1efbf02000000000,  //  938 fma TA, TA, TB, ZERO
-    64'hb03b000000000214,  //  939 st state[S_DPHASE], TA
-    64'h7ef1000000000000,  //  940 i2f TA, FSTEP
-    64'h9f00000027800000,  //  941 ldi TB, TWO_POW_M48
-    64'h1efbf02000000000,  //  942 fma TA, TA, TB, ZERO
-    64'h2efbbc0000000000,  //  943 div TA, TA, TSR
-    64'h1efb032000000000,  //  944 fma TA, TA, ONE, CARRY
-    64'h5ee80bb000000000,  //  945 sel TA, ISO, ZERO, TA
-    64'hb03b000000000215,  //  946 st state[S_DFREQ], TA
-    64'haec0000000000200,  //  947 ld TA, state[S_A]
-    64'h5ee6ec8000000000,  //  948 sel TA, FROZEN, TA, XA
-    64'hb03b000000000200,  //  949 st state[S_A], TA
-    64'hc03b000000000002,  //  950 out 2, TA
-    64'haec0000000000201,  //  951 ld TA, state[S_CODE]
-    64'h5ee6ec9000000000,  //  952 sel TA, FROZEN, TA, XT
-    64'hb03b000000000201,  //  953 st state[S_CODE], TA
-    64'hc03b000000000003,  //  954 out 3, TA
-    64'haec0000000000202,  //  955 ld TA, state[S_PHASE]
-    64'h5ee6eca000000000,  //  956 sel TA, FROZEN, TA, XP
-    64'hb03b000000000202,  //  957 st state[S_PHASE], TA
-    64'hc03b000000000004,  //  958 out 4, TA
-    64'haec0000000000203,  //  959 ld TA, state[S_FREQ]
-    64'h5ee6ecb000000000,  //  960 sel TA, FROZEN, TA, XF
-    64'hb03b000000000203,  //  961 st state[S_FREQ], TA
-    64'hc03b000000000005,  //  962 out 5, TA
-    64'haec0000000000204,  //  963 ld TA, state[S_RATE]
-    64'h5ee6ecc000000000,  //  964 sel TA, FROZEN, TA, XR
-    64'hb03b000000000204,  //  965 st state[S_RATE], TA
-    64'hc03b000000000006,  //  966 out 6, TA
-    64'haec0000000000205,  //  967 ld TA, state[S_P00]
-    64'h5ee6ecd000000000,  //  968 sel TA, FROZEN, TA, P00
-    64'hb03b000000000205,  //  969 st state[S_P00], TA
-    64'hc03b00000000000a,  //  970 out 10, TA
-    64'haec000000000020a,  //  971 ld TA, state[S_P11]
-    64'h5ee6ed2000000000,  //  972 sel TA, FROZEN, TA, P11
-    64'hb03b00000000020a,  //  973 st state[S_P11], TA
-    64'hc03b00000000000b,  //  974 out 11, TA
-    64'haec000000000020e,  //  975 ld TA, state[S_P22]
-    64'h5ee6ed6000000000,  //  976 sel TA, FROZEN, TA, P22
-    64'hb03b00000000020e,  //  977 st state[S_P22], TA
-    64'hc03b00000000000c,  //  978 out 12, TA
-    64'haec0000000000211,  //  979 ld TA, state[S_P33]
-    64'h5ee6ed9000000000,  //  980 sel TA, FROZEN, TA, P33
-    64'hb03b000000000211,  //  981 st state[S_P33], TA
-    64'hc03b00000000000d,  //  982 out 13, TA
-    64'haec0000000000213,  //  983 ld TA, state[S_P44]
-    64'h5ee6edb000000000,  //  984 sel TA, FROZEN, TA, P44
-    64'hb03b000000000213,  //  985 st state[S_P44], TA
-    64'hc03b00000000000e,  //  986 out 14, TA
-    64'haec0000000000206,  //  987 ld TA, state[S_P01]
-    64'h5ee6ece000000000,  //  988 sel TA, FROZEN, TA, P01
-    64'hb03b000000000206,  //  989 st state[S_P01], TA
-    64'haec0000000000207,  //  990 ld TA, state[S_P02]
-    64'h5ee6ecf000000000,  //  991 sel TA, FROZEN, TA, P02
-    64'hb03b000000000207,  //  992 st state[S_P02], TA
-    64'haec0000000000208,  //  993 ld TA, state[S_P03]
-    64'h5ee6ed0000000000,  //  994 sel TA, FROZEN, TA, P03
-    64'hb03b000000000208,  //  995 st state[S_P03], TA
-    64'haec0000000000209,  //  996 ld TA, state[S_P04]
-    64'h5ee6ed1000000000,  //  997 sel TA, FROZEN, TA, P04
-    64'hb03b000000000209,  //  998 st state[S_P04], TA
-    64'haec000000000020b,  //  999 ld TA, state[S_P12]
-    64'h5ee6ed3000000000,  // 1000 sel TA, FROZEN, TA, P12
-    64'hb03b00000000020b,  // 1001 st state[S_P12], TA
-    64'haec000000000020c,  // 1002 ld TA, state[S_P13]
-    64'h5ee6ed4000000000,  // 1003 sel TA, FROZEN, TA, P13
-    64'hb03b00000000020c,  // 1004 st state[S_P13], TA
-    64'haec000000000020d,  // 1005 ld TA, state[S_P14]
-    64'h5ee6ed5000000000,  // 1006 sel TA, FROZEN, TA, P14
-    64'hb03b00000000020d,  // 1007 st state[S_P14], TA
-    64'haec000000000020f,  // 1008 ld TA, state[S_P23]
-    64'h5ee6ed7000000000,  // 1009 sel TA, FROZEN, TA, P23
-    64'hb03b00000000020f,  // 1010 st state[S_P23], TA
-    64'haec0000000000210,  // 1011 ld TA, state[S_P24]
-    64'h5ee6ed8000000000,  // 1012 sel TA, FROZEN, TA, P24
-    64'hb03b000000000210,  // 1013 st state[S_P24], TA
-    64'haec0000000000212,  // 1014 ld TA, state[S_P34]
-    64'h5ee6eda000000000,  // 1015 sel TA, FROZEN, TA, P34
-    64'hb03b000000000212,  // 1016 st state[S_P34], TA
-    64'h1f2a001400000000,  // 1017 fma TB, COUNT, ONE, -NISO
-    64'haec0000000000217,  // 1018 ld TA, state[S_COUNT]
-    64'h5ee6efc000000000,  // 1019 sel TA, FROZEN, TA, TB
-    64'hb03b000000000217,  // 1020 st state[S_COUNT], TA
-    64'h8efb000000000000,  // 1021 f2i TA, TA
-    64'hc03b000000000008,  // 1022 out 8, TA
-    64'hb028000000000218,  // 1023 st state[S_ISOLATED], ISO
-    64'h8ee8000000000000,  // 1024 f2i TA, ISO
-    64'hc03b000000000009,  // 1025 out 9, TA
-    64'h8ee7000000000000,  // 1026 f2i TA, NEWISO
-    64'hc03b00000000000f,  // 1027 out 15, TA
-    64'h8ee9000000000000,  // 1028 f2i TA, MASK
-    64'hc03b000000000007  // 1029 out 7, TA
+      64'h900000003f800000,  //    0 ldi ONE, 1.0
+      64'h9080000000000000,  //    1 ldi ZERO, 0.0
+      64'hafc0000000000008,  //    2 ld START, in[IN_RELOAD]
+      64'haec0000000000200,  //    3 ld TA, state[S_A]
+      64'haf00000000000110,  //    4 ld TB, prm[A_INIT]
+      64'h523ff3b000000000,  //    5 sel XA, START, TB, TA
+      64'haec0000000000201,  //    6 ld TA, state[S_CODE]
+      64'h527f0bb000000000,  //    7 sel XT, START, ZERO, TA
+      64'haec0000000000202,  //    8 ld TA, state[S_PHASE]
+      64'h52bf0bb000000000,  //    9 sel XP, START, ZERO, TA
+      64'haec0000000000203,  //   10 ld TA, state[S_FREQ]
+      64'h52ff0bb000000000,  //   11 sel XF, START, ZERO, TA
+      64'haec0000000000204,  //   12 ld TA, state[S_RATE]
+      64'h533f0bb000000000,  //   13 sel XR, START, ZERO, TA
+      64'haec0000000000205,  //   14 ld TA, state[S_P00]
+      64'haf00000000000111,  //   15 ld TB, prm[P0_A]
+      64'h537ff3b000000000,  //   16 sel P00, START, TB, TA
+      64'haec000000000020a,  //   17 ld TA, state[S_P11]
+      64'haf00000000000112,  //   18 ld TB, prm[P0_CODE]
+      64'h54bff3b000000000,  //   19 sel P11, START, TB, TA
+      64'haec000000000020e,  //   20 ld TA, state[S_P22]
+      64'haf00000000000113,  //   21 ld TB, prm[P0_PHASE]
+      64'h55bff3b000000000,  //   22 sel P22, START, TB, TA
+      64'haec0000000000211,  //   23 ld TA, state[S_P33]
+      64'haf00000000000114,  //   24 ld TB, prm[P0_FREQ]
+      64'h567ff3b000000000,  //   25 sel P33, START, TB, TA
+      64'haec0000000000213,  //   26 ld TA, state[S_P44]
+      64'haf00000000000115,  //   27 ld TB, prm[P0_RATE]
+      64'h56fff3b000000000,  //   28 sel P44, START, TB, TA
+      64'haec0000000000206,  //   29 ld TA, state[S_P01]
+      64'h53bf0bb000000000,  //   30 sel P01, START, ZERO, TA
+      64'haec0000000000207,  //   31 ld TA, state[S_P02]
+      64'h53ff0bb000000000,  //   32 sel P02, START, ZERO, TA
+      64'haec0000000000208,  //   33 ld TA, state[S_P03]
+      64'h543f0bb000000000,  //   34 sel P03, START, ZERO, TA
+      64'haec0000000000209,  //   35 ld TA, state[S_P04]
+      64'h547f0bb000000000,  //   36 sel P04, START, ZERO, TA
+      64'haec000000000020b,  //   37 ld TA, state[S_P12]
+      64'h54ff0bb000000000,  //   38 sel P12, START, ZERO, TA
+      64'haec000000000020c,  //   39 ld TA, state[S_P13]
+      64'h553f0bb000000000,  //   40 sel P13, START, ZERO, TA
+      64'haec000000000020d,  //   41 ld TA, state[S_P14]
+      64'h557f0bb000000000,  //   42 sel P14, START, ZERO, TA
+      64'haec000000000020f,  //   43 ld TA, state[S_P23]
+      64'h55ff0bb000000000,  //   44 sel P23, START, ZERO, TA
+      64'haec0000000000210,  //   45 ld TA, state[S_P24]
+      64'h563f0bb000000000,  //   46 sel P24, START, ZERO, TA
+      64'haec0000000000212,  //   47 ld TA, state[S_P34]
+      64'h56bf0bb000000000,  //   48 sel P34, START, ZERO, TA
+      64'haec0000000000214,  //   49 ld TA, state[S_DPHASE]
+      64'h5cbf0bb000000000,  //   50 sel DPQ, START, ZERO, TA
+      64'haec0000000000215,  //   51 ld TA, state[S_DFREQ]
+      64'h5cff0bb000000000,  //   52 sel DFQ, START, ZERO, TA
+      64'haec0000000000217,  //   53 ld TA, state[S_COUNT]
+      64'h5abf0bb000000000,  //   54 sel COUNT, START, ZERO, TA
+      64'haec0000000000103,  //   55 ld TA, prm[DATA]
+      64'h7efb000000000000,  //   56 i2f TA, TA
+      64'haf00000000000002,  //   57 ld TB, in[IN_PI]
+      64'h4f3c080000000000,  //   58 clt TB, TB, ZERO
+      64'h5efbf02000000000,  //   59 sel TA, TA, TB, ZERO
+      64'h9f000000bf800000,  //   60 ldi TB, -1.0
+      64'h5efbf00000000000,  //   61 sel TA, TA, TB, ONE
+      64'had80000000000006,  //   62 ld NS, in[IN_SAMPLES]
+      64'h2a3bd80000000000,  //   63 div WN, TA, NS
+      64'haec0000000000104,  //   64 ld TA, prm[TS]
+      64'h1b76ec2000000000,  //   65 fma T, NS, TA, ZERO
+      64'h2b80b40000000000,  //   66 div INVT, ONE, T
+      64'haec000000000010c,  //   67 ld TA, prm[R20]
+      64'h9f0000003ca3d70a,  //   68 ldi TB, 0.02
+      64'h1efbf02000000000,  //   69 fma TA, TA, TB, ZERO
+      64'h19bbb82000000000,  //   70 fma RV, TA, INVT, ZERO
+      64'ha9c000000000010d,  //   71 ld GAMMA, prm[GATE]
+      64'haec0000000000009,  //   72 ld TA, in[IN_LOADED]
+      64'haf0000000000000a,  //   73 ld TB, in[IN_SET_LOADED]
+      64'haf40000000000007,  //   74 ld TC, in[IN_PERIODS]
+      64'h2f6df40000000000,  //   75 div TC, T, TC
+      64'had0000000000000b,  //   76 ld T1S, in[IN_LOAD_AGE]
+      64'h1e34f6d400000000,  //   77 fma LAG, T1S, TC, -T
+      64'h1d34f6d800000000,  //   78 fma T1S, -T1S, TC, T
+      64'h3f42d00000000000,  //   79 cle TC, ZERO, T1S
+      64'h5d3dd02000000000,  //   80 sel T1S, TC, T1S, ZERO
+      64'h5cbbc82000000000,  //   81 sel DPQ, TA, DPQ, ZERO
+      64'h5cfccc2000000000,  //   82 sel DFQ, TB, DFQ, ZERO
+      64'had40000000000106,  //   83 ld BETAR, prm[BETA]
+      64'h12b200a800000000,  //   84 fma XP, -DPQ, ONE, XP
+      64'h12b3e0a800000000,  //   85 fma XP, -DFQ, LAG, XP
+      64'h12f300b800000000,  //   86 fma XF, -DFQ, ONE, XF
+      64'h1ef5cc2000000000,  //   87 fma TA, BETAR, DFQ, ZERO
+      64'h127be09800000000,  //   88 fma XT, -TA, LAG, XT
+      64'h9b0000003f000000,  //   89 ldi HALF, 0.5
+      64'h1bedb02000000000,  //   90 fma TH, T, HALF, ZERO
+      64'h1c2db42000000000,  //   91 fma TT, T, T, ZERO
+      64'h1c6fb42000000000,  //   92 fma HT, TH, T, ZERO
+      64'h1735b42000000000,  //   93 fma BT, BETAR, T, ZERO
+      64'h1775c42000000000,  //   94 fma BH, BETAR, HT, ZERO
+      64'h124b709000000000,  //   95 fma XT, XF, BT, XT
+      64'h124c749000000000,  //   96 fma XT, XR, BH, XT
+      64'h128bb4a000000000,  //   97 fma XP, XF, T, XP
+      64'h128cc4a000000000,  //   98 fma XP, XR, HT, XP
+      64'h12ccb4b000000000,  //   99 fma XF, XR, T, XF
+      64'h1eed5d6000000000,  //  100 fma TA, T, P23, P22
+      64'h13ed40f000000000,  //  101 fma P02, T, P03, P02
+      64'h14ed513000000000,  //  102 fma P12, T, P13, P12
+      64'h15ed657000000000,  //  103 fma P23, T, P33, P23
+      64'h162d698000000000,  //  104 fma P24, T, P34, P24
+      64'h15ad5fb000000000,  //  105 fma P22, T, P23, TA
+      64'h1ef1616000000000,  //  106 fma TA, HT, P24, P22
+      64'h13f144f000000000,  //  107 fma P02, HT, P04, P02
+      64'h14f1553000000000,  //  108 fma P12, HT, P14, P12
+      64'h15f1697000000000,  //  109 fma P23, HT, P34, P23
+      64'h16316d8000000000,  //  110 fma P24, HT, P44, P24
+      64'h15b163b000000000,  //  111 fma P22, HT, P24, TA
+      64'h1edc512000000000,  //  112 fma TA, BT, P13, P11
+      64'h139c40e000000000,  //  113 fma P01, BT, P03, P01
+      64'h14dc5d3000000000,  //  114 fma P12, BT, P23, P12
+      64'h151c654000000000,  //  115 fma P13, BT, P33, P13
+      64'h155c695000000000,  //  116 fma P14, BT, P34, P14
+      64'h149c53b000000000,  //  117 fma P11, BT, P13, TA
+      64'h1edd552000000000,  //  118 fma TA, BH, P14, P11
+      64'h139d44e000000000,  //  119 fma P01, BH, P04, P01
+      64'h14dd613000000000,  //  120 fma P12, BH, P24, P12
+      64'h151d694000000000,  //  121 fma P13, BH, P34, P13
+      64'h155d6d5000000000,  //  122 fma P14, BH, P44, P14
+      64'h149d57b000000000,  //  123 fma P11, BH, P14, TA
+      64'h1eed699000000000,  //  124 fma TA, T, P34, P33
+      64'h142d450000000000,  //  125 fma P03, T, P04, P03
+      64'h152d554000000000,  //  126 fma P13, T, P14, P13
+      64'h15ed617000000000,  //  127 fma P23, T, P24, P23
+      64'h16ad6da000000000,  //  128 fma P34, T, P44, P34
+      64'h166d6bb000000000,  //  129 fma P33, T, P34, TA
+      64'h9e4000003eaaaaab,  //  130 ldi C3, THIRD
+      64'h9ac000003e2aaaab,  //  131 ldi SIXTHR, SIXTH
+      64'ha780000000000109,  //  132 ld QAR, prm[Q_RATE]
+      64'h17f0b42000000000,  //  133 fma T3, TT, T, ZERO
+      64'h16deb5b000000000,  //  134 fma P44, QAR, T, P44
+      64'h169ec5a000000000,  //  135 fma P34, QAR, HT, P34
+      64'h1f1e7c2000000000,  //  136 fma TB, QAR, T3, ZERO
+      64'h1efcac2000000000,  //  137 fma TA, TB, SIXTHR, ZERO
+      64'h163b018000000000,  //  138 fma P24, TA, ONE, P24
+      64'h1575ed5000000000,  //  139 fma P14, BETAR, TA, P14
+      64'haec0000000000105,  //  140 ld TA, prm[CAR_FREQ]
+      64'h18bbec2000000000,  //  141 fma FC2, TA, TA, ZERO
+      64'haec0000000000108,  //  142 ld TA, prm[HM2]
+      64'h18e2ec2000000000,  //  143 fma QD, FC2, TA, ZERO
+      64'h9ec00000419de9e6,  //  144 ldi TA, TWO_PI_SQUARED
+      64'h18e3ec2000000000,  //  145 fma QD, QD, TA, ZERO
+      64'h1663b59000000000,  //  146 fma P33, QD, T, P33
+      64'h167ce59000000000,  //  147 fma P33, TB, C3, P33
+      64'h1963c42000000000,  //  148 fma QPF, QD, HT, ZERO
+      64'h1f3cb42000000000,  //  149 fma TB, TB, T, ZERO
+      64'h9ec000003e000000,  //  150 ldi TA, 0.125
+      64'h197cee5000000000,  //  151 fma QPF, TB, TA, QPF
+      64'h15e5017000000000,  //  152 fma P23, QPF, ONE, P23
+      64'h1535954000000000,  //  153 fma P13, BETAR, QPF, P13
+      64'haec0000000000107,  //  154 ld TA, prm[H0]
+      64'h1922ec2000000000,  //  155 fma QPP, FC2, TA, ZERO
+      64'h1924bc2000000000,  //  156 fma QPP, QPP, TH, ZERO
+      64'h1ee37c2000000000,  //  157 fma TA, QD, T3, ZERO
+      64'h193be64000000000,  //  158 fma QPP, TA, C3, QPP
+      64'h1f3cb42000000000,  //  159 fma TB, TB, T, ZERO
+      64'h9ec000003d4ccccd,  //  160 ldi TA, 0.05
+      64'h193cee4000000000,  //  161 fma QPP, TB, TA, QPP
+      64'h15a4016000000000,  //  162 fma P22, QPP, ONE, P22
+      64'h14f5913000000000,  //  163 fma P12, BETAR, QPP, P12
+      64'h1ef5902000000000,  //  164 fma TA, BETAR, QPP, ZERO
+      64'h14b5ed2000000000,  //  165 fma P11, BETAR, TA, P11
+      64'haec000000000010b,  //  166 ld TA, prm[Q_CODE]
+      64'h14bbb52000000000,  //  167 fma P11, TA, T, P11
+      64'haec000000000010a,  //  168 ld TA, prm[Q_AMP]
+      64'h137bb4d000000000,  //  169 fma P00, TA, T, P00
+      64'h178bbca800000000,  //  170 fma PB, -XF, TH, XP
+      64'h1ef0ac2000000000,  //  171 fma TA, TT, SIXTHR, ZERO
+      64'h178cede000000000,  //  172 fma PB, XR, TA, PB
+      64'h1f34b02000000000,  //  173 fma TB, T1S, HALF, ZERO
+      64'h1f33f02000000000,  //  174 fma TB, DFQ, TB, ZERO
+      64'h1ef2d02000000000,  //  175 fma TA, DPQ, T1S, ZERO
+      64'h1efcd3b800000000,  //  176 fma TA, -TB, T1S, TA
+      64'h17bbb9e000000000,  //  177 fma PB, TA, INVT, PB
+      64'h17ccbcb800000000,  //  178 fma FB, -XR, TH, XF
+      64'h1ef3d02000000000,  //  179 fma TA, DFQ, T1S, ZERO
+      64'h17fbb9f000000000,  //  180 fma FB, TA, INVT, FB
+      64'h9ec0000040490fdb,  //  181 ldi TA, PI
+      64'h183bb42000000000,  //  182 fma PIT, TA, T, ZERO
+      64'h189f802000000000,  //  183 fma Y, FB, PIT, ZERO
+      64'h4f3b880000000000,  //  184 clt TB, TA, Y
+      64'h58bcee2000000000,  //  185 sel Y, TB, TA, Y
+      64'h9ec00000c0490fdb,  //  186 ldi TA, MINUS_PI
+      64'h4f22ec0000000000,  //  187 clt TB, Y, TA
+      64'h58bcee2000000000,  //  188 sel Y, TB, TA, Y
+      64'h18e2882000000000,  //  189 fma Y2, Y, Y, ZERO
+      64'h99000000b2b26f9d,  //  190 ldi SS, -2.07726831e-08
+      64'h9ec000003635ebb0,  //  191 ldi TA, 2.71082899e-06
+      64'h19248fb000000000,  //  192 fma SS, SS, Y2, TA
+      64'h9ec00000b94fd2c0,  //  193 ldi TA, -0.000198195688
+      64'h19248fb000000000,  //  194 fma SS, SS, Y2, TA
+      64'h9ec000003c08869a,  //  195 ldi TA, 0.00833287276
+      64'h19248fb000000000,  //  196 fma SS, SS, Y2, TA
+      64'h9ec00000be2aaa95,  //  197 ldi TA, -0.166666344
+      64'h19248fb000000000,  //  198 fma SS, SS, Y2, TA
+      64'h19248c0000000000,  //  199 fma SS, SS, Y2, ONE
+      64'h99400000b45a094d,  //  200 ldi DS, -2.03062157e-07
+      64'h9ec0000037b52387,  //  201 ldi TA, 2.15934251e-05
+      64'h19658fb000000000,  //  202 fma DS, DS, Y2, TA
+      64'h9ec00000ba9bc96b,  //  203 ldi TA, -0.00118855888
+      64'h19658fb000000000,  //  204 fma DS, DS, Y2, TA
+      64'h9ec000003d088509,  //  205 ldi TA, 0.0333299972
+      64'h19658fb000000000,  //  206 fma DS, DS, Y2, TA
+      64'h9ec00000beaaaa74,  //  207 ldi TA, -0.333331704
+      64'h19658fb000000000,  //  208 fma DS, DS, Y2, TA
+      64'h1965882000000000,  //  209 fma DS, DS, Y, ZERO
+      64'h8ede000000000000,  //  210 f2i TA, PB
+      64'h7efb000000000000,  //  211 i2f TA, TA
+      64'h1ebb01e800000000,  //  212 fma FR, -TA, ONE, PB
+      64'h1dfae82000000000,  //  213 fma FR2, FR, FR, ZERO
+      64'h9d400000c1445716,  //  214 ldi SNR, -12.2712612
+      64'h9ec000004224d253,  //  215 ldi TA, 41.2053947
+      64'h1d75dfb000000000,  //  216 fma SNR, SNR, FR2, TA
+      64'h9ec00000c2992903,  //  217 ldi TA, -76.580101
+      64'h1d75dfb000000000,  //  218 fma SNR, SNR, FR2, TA
+      64'h9ec0000042a3313f,  //  219 ldi TA, 81.5961838
+      64'h1d75dfb000000000,  //  220 fma SNR, SNR, FR2, TA
+      64'h9ec00000c2255d9e,  //  221 ldi TA, -41.341423
+      64'h1d75dfb000000000,  //  222 fma SNR, SNR, FR2, TA
+      64'h9ec0000040c90fd5,  //  223 ldi TA, 6.28318262
+      64'h1d75dfb000000000,  //  224 fma SNR, SNR, FR2, TA
+      64'h1d75e82000000000,  //  225 fma SNR, SNR, FR, ZERO
+      64'h9c40000040d177ef,  //  226 ldi CSR, 6.54589033
+      64'h9ec00000c1cfda07,  //  227 ldi TA, -25.9814587
+      64'h1c71dfb000000000,  //  228 fma CSR, CSR, FR2, TA
+      64'h9ec000004270b008,  //  229 ldi TA, 60.1719055
+      64'h1c71dfb000000000,  //  230 fma CSR, CSR, FR2, TA
+      64'h9ec00000c2aae6cb,  //  231 ldi TA, -85.4507675
+      64'h1c71dfb000000000,  //  232 fma CSR, CSR, FR2, TA
+      64'h9ec000004281e0da,  //  233 ldi TA, 64.9391632
+      64'h1c71dfb000000000,  //  234 fma CSR, CSR, FR2, TA
+      64'h9ec00000c19de9e5,  //  235 ldi TA, -19.7392063
+      64'h1c71dfb000000000,  //  236 fma CSR, CSR, FR2, TA
+      64'h1c71dc0000000000,  //  237 fma CSR, CSR, FR2, ONE
+      64'h1724c42000000000,  //  238 fma BI0, SS, CSR, ZERO
+      64'h1864d42000000000,  //  239 fma BQ0, SS, SNR, ZERO
+      64'h1f65c42000000000,  //  240 fma DC, DS, CSR, ZERO
+      64'h1fa5d42000000000,  //  241 fma DN, DS, SNR, ZERO
+      64'h9ec0000040c90fdb,  //  242 ldi TA, TWO_PI
+      64'h1ebb202000000000,  //  243 fma TWOPIA, TA, XA, ZERO
+      64'h1da0202000000000,  //  244 fma PITA, PIT, XA, ZERO
+      64'h1df6b42000000000,  //  245 fma PIT2A, PITA, T, ZERO
+      64'h1748702000000000,  //  246 fma BI1, XA, BI0, ZERO
+      64'h1888842000000000,  //  247 fma BQ1, XA, BQ0, ZERO
+      64'h17ba842800000000,  //  248 fma BI2, -TWOPIA, BQ0, ZERO
+      64'h18fa702000000000,  //  249 fma BQ2, TWOPIA, BI0, ZERO
+      64'h1efd021000000000,  //  250 fma TA, DC, ONE, BQ0
+      64'h17f6ec2000000000,  //  251 fma BI3, PITA, TA, ZERO
+      64'h1edc03e800000000,  //  252 fma TA, -BI0, ONE, DN
+      64'h1936ec2000000000,  //  253 fma BQ3, PITA, TA, ZERO
+      64'h1efdb02000000000,  //  254 fma TA, DC, HALF, ZERO
+      64'h1ee1e7b000000000,  //  255 fma TA, BQ0, C3, TA
+      64'h1837ec2800000000,  //  256 fma BI4, -PIT2A, TA, ZERO
+      64'h1efeb02000000000,  //  257 fma TA, DN, HALF, ZERO
+      64'h1edce7b400000000,  //  258 fma TA, BI0, C3, -TA
+      64'h1977ec2000000000,  //  259 fma BQ4, PIT2A, TA, ZERO
+      64'haec0000000000102,  //  260 ld TA, prm[ISO_COUNT]
+      64'h7efb000000000000,  //  261 i2f TA, TA
+      64'h107b002800000000,  //  262 fma NISO, -TA, ONE, ZERO
+      64'h1aaa001000000000,  //  263 fma COUNT, COUNT, ONE, NISO
+      64'h9ec00000437f0000,  //  264 ldi TA, 255.0
+      64'h1fbb001000000000,  //  265 fma SATC, TA, ONE, NISO
+      64'h9a400000427c0000,  //  266 ldi MASK, 63.0
+      64'haec000000000010e,  //  267 ld TA, prm[E_OFFSET]
+      64'h1efb009800000000,  //  268 fma TA, -TA, ONE, XT
+      64'h4f02ec0000000000,  //  269 clt TB, ZERO, TA
+      64'h4f7b080000000000,  //  270 clt TC, TA, ZERO
+      64'h6efb000000000000,  //  271 abs TA, TA
+      64'h9c800000bf800000,  //  272 ldi PH0, -1.0
+      64'h5cfccbd000000000,  //  273 sel PH1, TB, PH0, TC
+      64'h4d3b000000000000,  //  274 clt PH2, TA, ONE
+      64'h9f0000003f000000,  //  275 ldi TB, 0.5
+      64'h3d7bf00000000000,  //  276 cle PH3, TA, TB
+      64'had80000000000101,  //  277 ld PH4, prm[SHAPE]
+      64'h7db6000000000000,  //  278 i2f PH4, PH4
+      64'h9f000000c0400000,  //  279 ldi TB, -3.0
+      64'h5f35f00000000000,  //  280 sel TB, PH3, TB, ONE
+      64'h5f75032000000000,  //  281 sel TC, PH3, ONE, PH0
+      64'h5f36f32000000000,  //  282 sel TB, PH4, TB, PH0
+      64'h5f76f40000000000,  //  283 sel TC, PH4, TC, ONE
+      64'h5f34f02000000000,  //  284 sel TB, PH2, TB, ZERO
+      64'h5f74f42000000000,  //  285 sel TC, PH2, TC, ZERO
+      64'h1afcefd000000000,  //  286 fma RT, TB, TA, TC
+      64'h1b3ccc2800000000,  //  287 fma RD, -TB, PH1, ZERO
+      64'haec0000000000000,  //  288 ld TA, in[0]
+      64'h1efba02000000000,  //  289 fma TA, TA, WN, ZERO
+      64'h1bac742000000000,  //  290 fma H1R, RD, BI1, ZERO
+      64'h1deb77b800000000,  //  291 fma NU, -RT, BI1, TA
+      64'h1b6b702000000000,  //  292 fma H0R, RT, BI0, ZERO
+      64'h1beb782000000000,  //  293 fma H2R, RT, BI2, ZERO
+      64'h1c2b7c2000000000,  //  294 fma H3R, RT, BI3, ZERO
+      64'h1c6b802000000000,  //  295 fma H4R, RT, BI4, ZERO
+      64'h1c8db42000000000,  //  296 fma PH0, P00, H0R, ZERO
+      64'h1c8ebb2000000000,  //  297 fma PH0, P01, H1R, PH0
+      64'h1c8fbf2000000000,  //  298 fma PH0, P02, H2R, PH0
+      64'h1c90c32000000000,  //  299 fma PH0, P03, H3R, PH0
+      64'h1c91c72000000000,  //  300 fma PH0, P04, H4R, PH0
+      64'h1cceb42000000000,  //  301 fma PH1, P01, H0R, ZERO
+      64'h1cd2bb3000000000,  //  302 fma PH1, P11, H1R, PH1
+      64'h1cd3bf3000000000,  //  303 fma PH1, P12, H2R, PH1
+      64'h1cd4c33000000000,  //  304 fma PH1, P13, H3R, PH1
+      64'h1cd5c73000000000,  //  305 fma PH1, P14, H4R, PH1
+      64'h1d0fb42000000000,  //  306 fma PH2, P02, H0R, ZERO
+      64'h1d13bb4000000000,  //  307 fma PH2, P12, H1R, PH2
+      64'h1d16bf4000000000,  //  308 fma PH2, P22, H2R, PH2
+      64'h1d17c34000000000,  //  309 fma PH2, P23, H3R, PH2
+      64'h1d18c74000000000,  //  310 fma PH2, P24, H4R, PH2
+      64'h1d50b42000000000,  //  311 fma PH3, P03, H0R, ZERO
+      64'h1d54bb5000000000,  //  312 fma PH3, P13, H1R, PH3
+      64'h1d57bf5000000000,  //  313 fma PH3, P23, H2R, PH3
+      64'h1d59c35000000000,  //  314 fma PH3, P33, H3R, PH3
+      64'h1d5ac75000000000,  //  315 fma PH3, P34, H4R, PH3
+      64'h1d91b42000000000,  //  316 fma PH4, P04, H0R, ZERO
+      64'h1d95bb6000000000,  //  317 fma PH4, P14, H1R, PH4
+      64'h1d98bf6000000000,  //  318 fma PH4, P24, H2R, PH4
+      64'h1d9ac36000000000,  //  319 fma PH4, P34, H3R, PH4
+      64'h1d9bc76000000000,  //  320 fma PH4, P44, H4R, PH4
+      64'h1e2dca6000000000,  //  321 fma SV, H0R, PH0, RV
+      64'h1e2ecf8000000000,  //  322 fma SV, H1R, PH1, SV
+      64'h1e2fd38000000000,  //  323 fma SV, H2R, PH2, SV
+      64'h1e30d78000000000,  //  324 fma SV, H3R, PH3, SV
+      64'h1e31db8000000000,  //  325 fma SV, H4R, PH4, SV
+      64'h1ef7dc2000000000,  //  326 fma TA, NU, NU, ZERO
+      64'h1f27e02000000000,  //  327 fma TB, GAMMA, SV, ZERO
+      64'h3e7bf00000000000,  //  328 cle PASS, TA, TB
+      64'h5cb9c82000000000,  //  329 sel PH0, PASS, PH0, ZERO
+      64'h5cf9cc2000000000,  //  330 sel PH1, PASS, PH1, ZERO
+      64'h5d39d02000000000,  //  331 sel PH2, PASS, PH2, ZERO
+      64'h5d79d42000000000,  //  332 sel PH3, PASS, PH3, ZERO
+      64'h5db9d82000000000,  //  333 sel PH4, PASS, PH4, ZERO
+      64'h2e80e00000000000,  //  334 div INVS, ONE, SV
+      64'h5eb9e82000000000,  //  335 sel INVS, PASS, INVS, ZERO
+      64'h5df9dc2000000000,  //  336 sel NU, PASS, NU, ZERO
+      64'h1b72e82000000000,  //  337 fma H0R, PH0, INVS, ZERO
+      64'h1bb3e82000000000,  //  338 fma H1R, PH1, INVS, ZERO
+      64'h1bf4e82000000000,  //  339 fma H2R, PH2, INVS, ZERO
+      64'h1c35e82000000000,  //  340 fma H3R, PH3, INVS, ZERO
+      64'h1c76e82000000000,  //  341 fma H4R, PH4, INVS, ZERO
+      64'h10eddc2000000000,  //  342 fma DA, H0R, NU, ZERO
+      64'h112edc2000000000,  //  343 fma DT, H1R, NU, ZERO
+      64'h116fdc2000000000,  //  344 fma DP, H2R, NU, ZERO
+      64'h11b0dc2000000000,  //  345 fma DF, H3R, NU, ZERO
+      64'h11f1dc2000000000,  //  346 fma DR, H4R, NU, ZERO
+      64'h136dc8d800000000,  //  347 fma P00, -H0R, PH0, P00
+      64'h13adcce800000000,  //  348 fma P01, -H0R, PH1, P01
+      64'h13edd0f800000000,  //  349 fma P02, -H0R, PH2, P02
+      64'h142dd50800000000,  //  350 fma P03, -H0R, PH3, P03
+      64'h146dd91800000000,  //  351 fma P04, -H0R, PH4, P04
+      64'h14aecd2800000000,  //  352 fma P11, -H1R, PH1, P11
+      64'h14eed13800000000,  //  353 fma P12, -H1R, PH2, P12
+      64'h152ed54800000000,  //  354 fma P13, -H1R, PH3, P13
+      64'h156ed95800000000,  //  355 fma P14, -H1R, PH4, P14
+      64'h15afd16800000000,  //  356 fma P22, -H2R, PH2, P22
+      64'h15efd57800000000,  //  357 fma P23, -H2R, PH3, P23
+      64'h162fd98800000000,  //  358 fma P24, -H2R, PH4, P24
+      64'h1670d59800000000,  //  359 fma P33, -H3R, PH3, P33
+      64'h16b0d9a800000000,  //  360 fma P34, -H3R, PH4, P34
+      64'h16f1d9b800000000,  //  361 fma P44, -H4R, PH4, P44
+      64'h9ec0000000800000,  //  362 ldi TA, MIN_DIAG
+      64'h9f000000ff800000,  //  363 ldi TB, NEG_INF
+      64'h5ef9efc000000000,  //  364 sel TA, PASS, TA, TB
+      64'h4f0dec0000000000,  //  365 clt TB, P00, TA
+      64'h537cecd000000000,  //  366 sel P00, TB, TA, P00
+      64'h4f12ec0000000000,  //  367 clt TB, P11, TA
+      64'h54bced2000000000,  //  368 sel P11, TB, TA, P11
+      64'h4f16ec0000000000,  //  369 clt TB, P22, TA
+      64'h55bced6000000000,  //  370 sel P22, TB, TA, P22
+      64'h4f19ec0000000000,  //  371 clt TB, P33, TA
+      64'h567ced9000000000,  //  372 sel P33, TB, TA, P33
+      64'h4f1bec0000000000,  //  373 clt TB, P44, TA
+      64'h56fcedb000000000,  //  374 sel P44, TB, TA, P44
+      64'h1a79029800000000,  //  375 fma MASK, -PASS, ONE, MASK
+      64'haec0000000000001,  //  376 ld TA, in[1]
+      64'h1efba02000000000,  //  377 fma TA, TA, WN, ZERO
+      64'h1bac882000000000,  //  378 fma H1R, RD, BQ1, ZERO
+      64'h1deb8bb800000000,  //  379 fma NU, -RT, BQ1, TA
+      64'h1b6b842000000000,  //  380 fma H0R, RT, BQ0, ZERO
+      64'h1beb8c2000000000,  //  381 fma H2R, RT, BQ2, ZERO
+      64'h1c2b902000000000,  //  382 fma H3R, RT, BQ3, ZERO
+      64'h1c6b942000000000,  //  383 fma H4R, RT, BQ4, ZERO
+      64'h1ded0f7800000000,  //  384 fma NU, -H0R, DA, NU
+      64'h1dee137800000000,  //  385 fma NU, -H1R, DT, NU
+      64'h1def177800000000,  //  386 fma NU, -H2R, DP, NU
+      64'h1df01b7800000000,  //  387 fma NU, -H3R, DF, NU
+      64'h1df11f7800000000,  //  388 fma NU, -H4R, DR, NU
+      64'h1c8db42000000000,  //  389 fma PH0, P00, H0R, ZERO
+      64'h1c8ebb2000000000,  //  390 fma PH0, P01, H1R, PH0
+      64'h1c8fbf2000000000,  //  391 fma PH0, P02, H2R, PH0
+      64'h1c90c32000000000,  //  392 fma PH0, P03, H3R, PH0
+      64'h1c91c72000000000,  //  393 fma PH0, P04, H4R, PH0
+      64'h1cceb42000000000,  //  394 fma PH1, P01, H0R, ZERO
+      64'h1cd2bb3000000000,  //  395 fma PH1, P11, H1R, PH1
+      64'h1cd3bf3000000000,  //  396 fma PH1, P12, H2R, PH1
+      64'h1cd4c33000000000,  //  397 fma PH1, P13, H3R, PH1
+      64'h1cd5c73000000000,  //  398 fma PH1, P14, H4R, PH1
+      64'h1d0fb42000000000,  //  399 fma PH2, P02, H0R, ZERO
+      64'h1d13bb4000000000,  //  400 fma PH2, P12, H1R, PH2
+      64'h1d16bf4000000000,  //  401 fma PH2, P22, H2R, PH2
+      64'h1d17c34000000000,  //  402 fma PH2, P23, H3R, PH2
+      64'h1d18c74000000000,  //  403 fma PH2, P24, H4R, PH2
+      64'h1d50b42000000000,  //  404 fma PH3, P03, H0R, ZERO
+      64'h1d54bb5000000000,  //  405 fma PH3, P13, H1R, PH3
+      64'h1d57bf5000000000,  //  406 fma PH3, P23, H2R, PH3
+      64'h1d59c35000000000,  //  407 fma PH3, P33, H3R, PH3
+      64'h1d5ac75000000000,  //  408 fma PH3, P34, H4R, PH3
+      64'h1d91b42000000000,  //  409 fma PH4, P04, H0R, ZERO
+      64'h1d95bb6000000000,  //  410 fma PH4, P14, H1R, PH4
+      64'h1d98bf6000000000,  //  411 fma PH4, P24, H2R, PH4
+      64'h1d9ac36000000000,  //  412 fma PH4, P34, H3R, PH4
+      64'h1d9bc76000000000,  //  413 fma PH4, P44, H4R, PH4
+      64'h1e2dca6000000000,  //  414 fma SV, H0R, PH0, RV
+      64'h1e2ecf8000000000,  //  415 fma SV, H1R, PH1, SV
+      64'h1e2fd38000000000,  //  416 fma SV, H2R, PH2, SV
+      64'h1e30d78000000000,  //  417 fma SV, H3R, PH3, SV
+      64'h1e31db8000000000,  //  418 fma SV, H4R, PH4, SV
+      64'h1ef7dc2000000000,  //  419 fma TA, NU, NU, ZERO
+      64'h1f27e02000000000,  //  420 fma TB, GAMMA, SV, ZERO
+      64'h3e7bf00000000000,  //  421 cle PASS, TA, TB
+      64'h5cb9c82000000000,  //  422 sel PH0, PASS, PH0, ZERO
+      64'h5cf9cc2000000000,  //  423 sel PH1, PASS, PH1, ZERO
+      64'h5d39d02000000000,  //  424 sel PH2, PASS, PH2, ZERO
+      64'h5d79d42000000000,  //  425 sel PH3, PASS, PH3, ZERO
+      64'h5db9d82000000000,  //  426 sel PH4, PASS, PH4, ZERO
+      64'h2e80e00000000000,  //  427 div INVS, ONE, SV
+      64'h5eb9e82000000000,  //  428 sel INVS, PASS, INVS, ZERO
+      64'h5df9dc2000000000,  //  429 sel NU, PASS, NU, ZERO
+      64'h1b72e82000000000,  //  430 fma H0R, PH0, INVS, ZERO
+      64'h1bb3e82000000000,  //  431 fma H1R, PH1, INVS, ZERO
+      64'h1bf4e82000000000,  //  432 fma H2R, PH2, INVS, ZERO
+      64'h1c35e82000000000,  //  433 fma H3R, PH3, INVS, ZERO
+      64'h1c76e82000000000,  //  434 fma H4R, PH4, INVS, ZERO
+      64'h10eddc3000000000,  //  435 fma DA, H0R, NU, DA
+      64'h112edc4000000000,  //  436 fma DT, H1R, NU, DT
+      64'h116fdc5000000000,  //  437 fma DP, H2R, NU, DP
+      64'h11b0dc6000000000,  //  438 fma DF, H3R, NU, DF
+      64'h11f1dc7000000000,  //  439 fma DR, H4R, NU, DR
+      64'h136dc8d800000000,  //  440 fma P00, -H0R, PH0, P00
+      64'h13adcce800000000,  //  441 fma P01, -H0R, PH1, P01
+      64'h13edd0f800000000,  //  442 fma P02, -H0R, PH2, P02
+      64'h142dd50800000000,  //  443 fma P03, -H0R, PH3, P03
+      64'h146dd91800000000,  //  444 fma P04, -H0R, PH4, P04
+      64'h14aecd2800000000,  //  445 fma P11, -H1R, PH1, P11
+      64'h14eed13800000000,  //  446 fma P12, -H1R, PH2, P12
+      64'h152ed54800000000,  //  447 fma P13, -H1R, PH3, P13
+      64'h156ed95800000000,  //  448 fma P14, -H1R, PH4, P14
+      64'h15afd16800000000,  //  449 fma P22, -H2R, PH2, P22
+      64'h15efd57800000000,  //  450 fma P23, -H2R, PH3, P23
+      64'h162fd98800000000,  //  451 fma P24, -H2R, PH4, P24
+      64'h1670d59800000000,  //  452 fma P33, -H3R, PH3, P33
+      64'h16b0d9a800000000,  //  453 fma P34, -H3R, PH4, P34
+      64'h16f1d9b800000000,  //  454 fma P44, -H4R, PH4, P44
+      64'h9ec0000000800000,  //  455 ldi TA, MIN_DIAG
+      64'h9f000000ff800000,  //  456 ldi TB, NEG_INF
+      64'h5ef9efc000000000,  //  457 sel TA, PASS, TA, TB
+      64'h4f0dec0000000000,  //  458 clt TB, P00, TA
+      64'h537cecd000000000,  //  459 sel P00, TB, TA, P00
+      64'h4f12ec0000000000,  //  460 clt TB, P11, TA
+      64'h54bced2000000000,  //  461 sel P11, TB, TA, P11
+      64'h4f16ec0000000000,  //  462 clt TB, P22, TA
+      64'h55bced6000000000,  //  463 sel P22, TB, TA, P22
+      64'h4f19ec0000000000,  //  464 clt TB, P33, TA
+      64'h567ced9000000000,  //  465 sel P33, TB, TA, P33
+      64'h4f1bec0000000000,  //  466 clt TB, P44, TA
+      64'h56fcedb000000000,  //  467 sel P44, TB, TA, P44
+      64'h9ec0000040000000,  //  468 ldi TA, 2.0
+      64'h1a79ee9800000000,  //  469 fma MASK, -PASS, TA, MASK
+      64'h4f02240000000000,  //  470 clt TB, ZERO, XT
+      64'h4f49080000000000,  //  471 clt TC, XT, ZERO
+      64'h6ec9000000000000,  //  472 abs TA, XT
+      64'h9c800000bf800000,  //  473 ldi PH0, -1.0
+      64'h5cfccbd000000000,  //  474 sel PH1, TB, PH0, TC
+      64'h4d3b000000000000,  //  475 clt PH2, TA, ONE
+      64'h9f0000003f000000,  //  476 ldi TB, 0.5
+      64'h3d7bf00000000000,  //  477 cle PH3, TA, TB
+      64'had80000000000101,  //  478 ld PH4, prm[SHAPE]
+      64'h7db6000000000000,  //  479 i2f PH4, PH4
+      64'h9f000000c0400000,  //  480 ldi TB, -3.0
+      64'h5f35f00000000000,  //  481 sel TB, PH3, TB, ONE
+      64'h5f75032000000000,  //  482 sel TC, PH3, ONE, PH0
+      64'h5f36f32000000000,  //  483 sel TB, PH4, TB, PH0
+      64'h5f76f40000000000,  //  484 sel TC, PH4, TC, ONE
+      64'h5f34f02000000000,  //  485 sel TB, PH2, TB, ZERO
+      64'h5f74f42000000000,  //  486 sel TC, PH2, TC, ZERO
+      64'h1afcefd000000000,  //  487 fma RT, TB, TA, TC
+      64'h1b3ccc2800000000,  //  488 fma RD, -TB, PH1, ZERO
+      64'haec0000000000002,  //  489 ld TA, in[2]
+      64'h1efba02000000000,  //  490 fma TA, TA, WN, ZERO
+      64'h1bac742000000000,  //  491 fma H1R, RD, BI1, ZERO
+      64'h1deb77b800000000,  //  492 fma NU, -RT, BI1, TA
+      64'h1b6b702000000000,  //  493 fma H0R, RT, BI0, ZERO
+      64'h1beb782000000000,  //  494 fma H2R, RT, BI2, ZERO
+      64'h1c2b7c2000000000,  //  495 fma H3R, RT, BI3, ZERO
+      64'h1c6b802000000000,  //  496 fma H4R, RT, BI4, ZERO
+      64'h1ded0f7800000000,  //  497 fma NU, -H0R, DA, NU
+      64'h1dee137800000000,  //  498 fma NU, -H1R, DT, NU
+      64'h1def177800000000,  //  499 fma NU, -H2R, DP, NU
+      64'h1df01b7800000000,  //  500 fma NU, -H3R, DF, NU
+      64'h1df11f7800000000,  //  501 fma NU, -H4R, DR, NU
+      64'h1c8db42000000000,  //  502 fma PH0, P00, H0R, ZERO
+      64'h1c8ebb2000000000,  //  503 fma PH0, P01, H1R, PH0
+      64'h1c8fbf2000000000,  //  504 fma PH0, P02, H2R, PH0
+      64'h1c90c32000000000,  //  505 fma PH0, P03, H3R, PH0
+      64'h1c91c72000000000,  //  506 fma PH0, P04, H4R, PH0
+      64'h1cceb42000000000,  //  507 fma PH1, P01, H0R, ZERO
+      64'h1cd2bb3000000000,  //  508 fma PH1, P11, H1R, PH1
+      64'h1cd3bf3000000000,  //  509 fma PH1, P12, H2R, PH1
+      64'h1cd4c33000000000,  //  510 fma PH1, P13, H3R, PH1
+      64'h1cd5c73000000000,  //  511 fma PH1, P14, H4R, PH1
+      64'h1d0fb42000000000,  //  512 fma PH2, P02, H0R, ZERO
+      64'h1d13bb4000000000,  //  513 fma PH2, P12, H1R, PH2
+      64'h1d16bf4000000000,  //  514 fma PH2, P22, H2R, PH2
+      64'h1d17c34000000000,  //  515 fma PH2, P23, H3R, PH2
+      64'h1d18c74000000000,  //  516 fma PH2, P24, H4R, PH2
+      64'h1d50b42000000000,  //  517 fma PH3, P03, H0R, ZERO
+      64'h1d54bb5000000000,  //  518 fma PH3, P13, H1R, PH3
+      64'h1d57bf5000000000,  //  519 fma PH3, P23, H2R, PH3
+      64'h1d59c35000000000,  //  520 fma PH3, P33, H3R, PH3
+      64'h1d5ac75000000000,  //  521 fma PH3, P34, H4R, PH3
+      64'h1d91b42000000000,  //  522 fma PH4, P04, H0R, ZERO
+      64'h1d95bb6000000000,  //  523 fma PH4, P14, H1R, PH4
+      64'h1d98bf6000000000,  //  524 fma PH4, P24, H2R, PH4
+      64'h1d9ac36000000000,  //  525 fma PH4, P34, H3R, PH4
+      64'h1d9bc76000000000,  //  526 fma PH4, P44, H4R, PH4
+      64'h1e2dca6000000000,  //  527 fma SV, H0R, PH0, RV
+      64'h1e2ecf8000000000,  //  528 fma SV, H1R, PH1, SV
+      64'h1e2fd38000000000,  //  529 fma SV, H2R, PH2, SV
+      64'h1e30d78000000000,  //  530 fma SV, H3R, PH3, SV
+      64'h1e31db8000000000,  //  531 fma SV, H4R, PH4, SV
+      64'h1ef7dc2000000000,  //  532 fma TA, NU, NU, ZERO
+      64'h1f27e02000000000,  //  533 fma TB, GAMMA, SV, ZERO
+      64'h3e7bf00000000000,  //  534 cle PASS, TA, TB
+      64'h5cb9c82000000000,  //  535 sel PH0, PASS, PH0, ZERO
+      64'h5cf9cc2000000000,  //  536 sel PH1, PASS, PH1, ZERO
+      64'h5d39d02000000000,  //  537 sel PH2, PASS, PH2, ZERO
+      64'h5d79d42000000000,  //  538 sel PH3, PASS, PH3, ZERO
+      64'h5db9d82000000000,  //  539 sel PH4, PASS, PH4, ZERO
+      64'h2e80e00000000000,  //  540 div INVS, ONE, SV
+      64'h5eb9e82000000000,  //  541 sel INVS, PASS, INVS, ZERO
+      64'h5df9dc2000000000,  //  542 sel NU, PASS, NU, ZERO
+      64'h1b72e82000000000,  //  543 fma H0R, PH0, INVS, ZERO
+      64'h1bb3e82000000000,  //  544 fma H1R, PH1, INVS, ZERO
+      64'h1bf4e82000000000,  //  545 fma H2R, PH2, INVS, ZERO
+      64'h1c35e82000000000,  //  546 fma H3R, PH3, INVS, ZERO
+      64'h1c76e82000000000,  //  547 fma H4R, PH4, INVS, ZERO
+      64'h10eddc3000000000,  //  548 fma DA, H0R, NU, DA
+      64'h112edc4000000000,  //  549 fma DT, H1R, NU, DT
+      64'h116fdc5000000000,  //  550 fma DP, H2R, NU, DP
+      64'h11b0dc6000000000,  //  551 fma DF, H3R, NU, DF
+      64'h11f1dc7000000000,  //  552 fma DR, H4R, NU, DR
+      64'h136dc8d800000000,  //  553 fma P00, -H0R, PH0, P00
+      64'h13adcce800000000,  //  554 fma P01, -H0R, PH1, P01
+      64'h13edd0f800000000,  //  555 fma P02, -H0R, PH2, P02
+      64'h142dd50800000000,  //  556 fma P03, -H0R, PH3, P03
+      64'h146dd91800000000,  //  557 fma P04, -H0R, PH4, P04
+      64'h14aecd2800000000,  //  558 fma P11, -H1R, PH1, P11
+      64'h14eed13800000000,  //  559 fma P12, -H1R, PH2, P12
+      64'h152ed54800000000,  //  560 fma P13, -H1R, PH3, P13
+      64'h156ed95800000000,  //  561 fma P14, -H1R, PH4, P14
+      64'h15afd16800000000,  //  562 fma P22, -H2R, PH2, P22
+      64'h15efd57800000000,  //  563 fma P23, -H2R, PH3, P23
+      64'h162fd98800000000,  //  564 fma P24, -H2R, PH4, P24
+      64'h1670d59800000000,  //  565 fma P33, -H3R, PH3, P33
+      64'h16b0d9a800000000,  //  566 fma P34, -H3R, PH4, P34
+      64'h16f1d9b800000000,  //  567 fma P44, -H4R, PH4, P44
+      64'h9ec0000000800000,  //  568 ldi TA, MIN_DIAG
+      64'h9f000000ff800000,  //  569 ldi TB, NEG_INF
+      64'h5ef9efc000000000,  //  570 sel TA, PASS, TA, TB
+      64'h4f0dec0000000000,  //  571 clt TB, P00, TA
+      64'h537cecd000000000,  //  572 sel P00, TB, TA, P00
+      64'h4f12ec0000000000,  //  573 clt TB, P11, TA
+      64'h54bced2000000000,  //  574 sel P11, TB, TA, P11
+      64'h4f16ec0000000000,  //  575 clt TB, P22, TA
+      64'h55bced6000000000,  //  576 sel P22, TB, TA, P22
+      64'h4f19ec0000000000,  //  577 clt TB, P33, TA
+      64'h567ced9000000000,  //  578 sel P33, TB, TA, P33
+      64'h4f1bec0000000000,  //  579 clt TB, P44, TA
+      64'h56fcedb000000000,  //  580 sel P44, TB, TA, P44
+      64'h9ec0000040800000,  //  581 ldi TA, 4.0
+      64'h1a79ee9800000000,  //  582 fma MASK, -PASS, TA, MASK
+      64'haec0000000000003,  //  583 ld TA, in[3]
+      64'h1efba02000000000,  //  584 fma TA, TA, WN, ZERO
+      64'h1bac882000000000,  //  585 fma H1R, RD, BQ1, ZERO
+      64'h1deb8bb800000000,  //  586 fma NU, -RT, BQ1, TA
+      64'h1b6b842000000000,  //  587 fma H0R, RT, BQ0, ZERO
+      64'h1beb8c2000000000,  //  588 fma H2R, RT, BQ2, ZERO
+      64'h1c2b902000000000,  //  589 fma H3R, RT, BQ3, ZERO
+      64'h1c6b942000000000,  //  590 fma H4R, RT, BQ4, ZERO
+      64'h1ded0f7800000000,  //  591 fma NU, -H0R, DA, NU
+      64'h1dee137800000000,  //  592 fma NU, -H1R, DT, NU
+      64'h1def177800000000,  //  593 fma NU, -H2R, DP, NU
+      64'h1df01b7800000000,  //  594 fma NU, -H3R, DF, NU
+      64'h1df11f7800000000,  //  595 fma NU, -H4R, DR, NU
+      64'h1c8db42000000000,  //  596 fma PH0, P00, H0R, ZERO
+      64'h1c8ebb2000000000,  //  597 fma PH0, P01, H1R, PH0
+      64'h1c8fbf2000000000,  //  598 fma PH0, P02, H2R, PH0
+      64'h1c90c32000000000,  //  599 fma PH0, P03, H3R, PH0
+      64'h1c91c72000000000,  //  600 fma PH0, P04, H4R, PH0
+      64'h1cceb42000000000,  //  601 fma PH1, P01, H0R, ZERO
+      64'h1cd2bb3000000000,  //  602 fma PH1, P11, H1R, PH1
+      64'h1cd3bf3000000000,  //  603 fma PH1, P12, H2R, PH1
+      64'h1cd4c33000000000,  //  604 fma PH1, P13, H3R, PH1
+      64'h1cd5c73000000000,  //  605 fma PH1, P14, H4R, PH1
+      64'h1d0fb42000000000,  //  606 fma PH2, P02, H0R, ZERO
+      64'h1d13bb4000000000,  //  607 fma PH2, P12, H1R, PH2
+      64'h1d16bf4000000000,  //  608 fma PH2, P22, H2R, PH2
+      64'h1d17c34000000000,  //  609 fma PH2, P23, H3R, PH2
+      64'h1d18c74000000000,  //  610 fma PH2, P24, H4R, PH2
+      64'h1d50b42000000000,  //  611 fma PH3, P03, H0R, ZERO
+      64'h1d54bb5000000000,  //  612 fma PH3, P13, H1R, PH3
+      64'h1d57bf5000000000,  //  613 fma PH3, P23, H2R, PH3
+      64'h1d59c35000000000,  //  614 fma PH3, P33, H3R, PH3
+      64'h1d5ac75000000000,  //  615 fma PH3, P34, H4R, PH3
+      64'h1d91b42000000000,  //  616 fma PH4, P04, H0R, ZERO
+      64'h1d95bb6000000000,  //  617 fma PH4, P14, H1R, PH4
+      64'h1d98bf6000000000,  //  618 fma PH4, P24, H2R, PH4
+      64'h1d9ac36000000000,  //  619 fma PH4, P34, H3R, PH4
+      64'h1d9bc76000000000,  //  620 fma PH4, P44, H4R, PH4
+      64'h1e2dca6000000000,  //  621 fma SV, H0R, PH0, RV
+      64'h1e2ecf8000000000,  //  622 fma SV, H1R, PH1, SV
+      64'h1e2fd38000000000,  //  623 fma SV, H2R, PH2, SV
+      64'h1e30d78000000000,  //  624 fma SV, H3R, PH3, SV
+      64'h1e31db8000000000,  //  625 fma SV, H4R, PH4, SV
+      64'h1ef7dc2000000000,  //  626 fma TA, NU, NU, ZERO
+      64'h1f27e02000000000,  //  627 fma TB, GAMMA, SV, ZERO
+      64'h3e7bf00000000000,  //  628 cle PASS, TA, TB
+      64'h5cb9c82000000000,  //  629 sel PH0, PASS, PH0, ZERO
+      64'h5cf9cc2000000000,  //  630 sel PH1, PASS, PH1, ZERO
+      64'h5d39d02000000000,  //  631 sel PH2, PASS, PH2, ZERO
+      64'h5d79d42000000000,  //  632 sel PH3, PASS, PH3, ZERO
+      64'h5db9d82000000000,  //  633 sel PH4, PASS, PH4, ZERO
+      64'h2e80e00000000000,  //  634 div INVS, ONE, SV
+      64'h5eb9e82000000000,  //  635 sel INVS, PASS, INVS, ZERO
+      64'h5df9dc2000000000,  //  636 sel NU, PASS, NU, ZERO
+      64'h1b72e82000000000,  //  637 fma H0R, PH0, INVS, ZERO
+      64'h1bb3e82000000000,  //  638 fma H1R, PH1, INVS, ZERO
+      64'h1bf4e82000000000,  //  639 fma H2R, PH2, INVS, ZERO
+      64'h1c35e82000000000,  //  640 fma H3R, PH3, INVS, ZERO
+      64'h1c76e82000000000,  //  641 fma H4R, PH4, INVS, ZERO
+      64'h10eddc3000000000,  //  642 fma DA, H0R, NU, DA
+      64'h112edc4000000000,  //  643 fma DT, H1R, NU, DT
+      64'h116fdc5000000000,  //  644 fma DP, H2R, NU, DP
+      64'h11b0dc6000000000,  //  645 fma DF, H3R, NU, DF
+      64'h11f1dc7000000000,  //  646 fma DR, H4R, NU, DR
+      64'h136dc8d800000000,  //  647 fma P00, -H0R, PH0, P00
+      64'h13adcce800000000,  //  648 fma P01, -H0R, PH1, P01
+      64'h13edd0f800000000,  //  649 fma P02, -H0R, PH2, P02
+      64'h142dd50800000000,  //  650 fma P03, -H0R, PH3, P03
+      64'h146dd91800000000,  //  651 fma P04, -H0R, PH4, P04
+      64'h14aecd2800000000,  //  652 fma P11, -H1R, PH1, P11
+      64'h14eed13800000000,  //  653 fma P12, -H1R, PH2, P12
+      64'h152ed54800000000,  //  654 fma P13, -H1R, PH3, P13
+      64'h156ed95800000000,  //  655 fma P14, -H1R, PH4, P14
+      64'h15afd16800000000,  //  656 fma P22, -H2R, PH2, P22
+      64'h15efd57800000000,  //  657 fma P23, -H2R, PH3, P23
+      64'h162fd98800000000,  //  658 fma P24, -H2R, PH4, P24
+      64'h1670d59800000000,  //  659 fma P33, -H3R, PH3, P33
+      64'h16b0d9a800000000,  //  660 fma P34, -H3R, PH4, P34
+      64'h16f1d9b800000000,  //  661 fma P44, -H4R, PH4, P44
+      64'h9ec0000000800000,  //  662 ldi TA, MIN_DIAG
+      64'h9f000000ff800000,  //  663 ldi TB, NEG_INF
+      64'h5ef9efc000000000,  //  664 sel TA, PASS, TA, TB
+      64'h4f0dec0000000000,  //  665 clt TB, P00, TA
+      64'h537cecd000000000,  //  666 sel P00, TB, TA, P00
+      64'h4f12ec0000000000,  //  667 clt TB, P11, TA
+      64'h54bced2000000000,  //  668 sel P11, TB, TA, P11
+      64'h4f16ec0000000000,  //  669 clt TB, P22, TA
+      64'h55bced6000000000,  //  670 sel P22, TB, TA, P22
+      64'h4f19ec0000000000,  //  671 clt TB, P33, TA
+      64'h567ced9000000000,  //  672 sel P33, TB, TA, P33
+      64'h4f1bec0000000000,  //  673 clt TB, P44, TA
+      64'h56fcedb000000000,  //  674 sel P44, TB, TA, P44
+      64'h9ec0000041000000,  //  675 ldi TA, 8.0
+      64'h1a79ee9800000000,  //  676 fma MASK, -PASS, TA, MASK
+      64'haec000000000010f,  //  677 ld TA, prm[L_OFFSET]
+      64'h1efb009800000000,  //  678 fma TA, -TA, ONE, XT
+      64'h4f02ec0000000000,  //  679 clt TB, ZERO, TA
+      64'h4f7b080000000000,  //  680 clt TC, TA, ZERO
+      64'h6efb000000000000,  //  681 abs TA, TA
+      64'h9c800000bf800000,  //  682 ldi PH0, -1.0
+      64'h5cfccbd000000000,  //  683 sel PH1, TB, PH0, TC
+      64'h4d3b000000000000,  //  684 clt PH2, TA, ONE
+      64'h9f0000003f000000,  //  685 ldi TB, 0.5
+      64'h3d7bf00000000000,  //  686 cle PH3, TA, TB
+      64'had80000000000101,  //  687 ld PH4, prm[SHAPE]
+      64'h7db6000000000000,  //  688 i2f PH4, PH4
+      64'h9f000000c0400000,  //  689 ldi TB, -3.0
+      64'h5f35f00000000000,  //  690 sel TB, PH3, TB, ONE
+      64'h5f75032000000000,  //  691 sel TC, PH3, ONE, PH0
+      64'h5f36f32000000000,  //  692 sel TB, PH4, TB, PH0
+      64'h5f76f40000000000,  //  693 sel TC, PH4, TC, ONE
+      64'h5f34f02000000000,  //  694 sel TB, PH2, TB, ZERO
+      64'h5f74f42000000000,  //  695 sel TC, PH2, TC, ZERO
+      64'h1afcefd000000000,  //  696 fma RT, TB, TA, TC
+      64'h1b3ccc2800000000,  //  697 fma RD, -TB, PH1, ZERO
+      64'haec0000000000004,  //  698 ld TA, in[4]
+      64'h1efba02000000000,  //  699 fma TA, TA, WN, ZERO
+      64'h1bac742000000000,  //  700 fma H1R, RD, BI1, ZERO
+      64'h1deb77b800000000,  //  701 fma NU, -RT, BI1, TA
+      64'h1b6b702000000000,  //  702 fma H0R, RT, BI0, ZERO
+      64'h1beb782000000000,  //  703 fma H2R, RT, BI2, ZERO
+      64'h1c2b7c2000000000,  //  704 fma H3R, RT, BI3, ZERO
+      64'h1c6b802000000000,  //  705 fma H4R, RT, BI4, ZERO
+      64'h1ded0f7800000000,  //  706 fma NU, -H0R, DA, NU
+      64'h1dee137800000000,  //  707 fma NU, -H1R, DT, NU
+      64'h1def177800000000,  //  708 fma NU, -H2R, DP, NU
+      64'h1df01b7800000000,  //  709 fma NU, -H3R, DF, NU
+      64'h1df11f7800000000,  //  710 fma NU, -H4R, DR, NU
+      64'h1c8db42000000000,  //  711 fma PH0, P00, H0R, ZERO
+      64'h1c8ebb2000000000,  //  712 fma PH0, P01, H1R, PH0
+      64'h1c8fbf2000000000,  //  713 fma PH0, P02, H2R, PH0
+      64'h1c90c32000000000,  //  714 fma PH0, P03, H3R, PH0
+      64'h1c91c72000000000,  //  715 fma PH0, P04, H4R, PH0
+      64'h1cceb42000000000,  //  716 fma PH1, P01, H0R, ZERO
+      64'h1cd2bb3000000000,  //  717 fma PH1, P11, H1R, PH1
+      64'h1cd3bf3000000000,  //  718 fma PH1, P12, H2R, PH1
+      64'h1cd4c33000000000,  //  719 fma PH1, P13, H3R, PH1
+      64'h1cd5c73000000000,  //  720 fma PH1, P14, H4R, PH1
+      64'h1d0fb42000000000,  //  721 fma PH2, P02, H0R, ZERO
+      64'h1d13bb4000000000,  //  722 fma PH2, P12, H1R, PH2
+      64'h1d16bf4000000000,  //  723 fma PH2, P22, H2R, PH2
+      64'h1d17c34000000000,  //  724 fma PH2, P23, H3R, PH2
+      64'h1d18c74000000000,  //  725 fma PH2, P24, H4R, PH2
+      64'h1d50b42000000000,  //  726 fma PH3, P03, H0R, ZERO
+      64'h1d54bb5000000000,  //  727 fma PH3, P13, H1R, PH3
+      64'h1d57bf5000000000,  //  728 fma PH3, P23, H2R, PH3
+      64'h1d59c35000000000,  //  729 fma PH3, P33, H3R, PH3
+      64'h1d5ac75000000000,  //  730 fma PH3, P34, H4R, PH3
+      64'h1d91b42000000000,  //  731 fma PH4, P04, H0R, ZERO
+      64'h1d95bb6000000000,  //  732 fma PH4, P14, H1R, PH4
+      64'h1d98bf6000000000,  //  733 fma PH4, P24, H2R, PH4
+      64'h1d9ac36000000000,  //  734 fma PH4, P34, H3R, PH4
+      64'h1d9bc76000000000,  //  735 fma PH4, P44, H4R, PH4
+      64'h1e2dca6000000000,  //  736 fma SV, H0R, PH0, RV
+      64'h1e2ecf8000000000,  //  737 fma SV, H1R, PH1, SV
+      64'h1e2fd38000000000,  //  738 fma SV, H2R, PH2, SV
+      64'h1e30d78000000000,  //  739 fma SV, H3R, PH3, SV
+      64'h1e31db8000000000,  //  740 fma SV, H4R, PH4, SV
+      64'h1ef7dc2000000000,  //  741 fma TA, NU, NU, ZERO
+      64'h1f27e02000000000,  //  742 fma TB, GAMMA, SV, ZERO
+      64'h3e7bf00000000000,  //  743 cle PASS, TA, TB
+      64'h5cb9c82000000000,  //  744 sel PH0, PASS, PH0, ZERO
+      64'h5cf9cc2000000000,  //  745 sel PH1, PASS, PH1, ZERO
+      64'h5d39d02000000000,  //  746 sel PH2, PASS, PH2, ZERO
+      64'h5d79d42000000000,  //  747 sel PH3, PASS, PH3, ZERO
+      64'h5db9d82000000000,  //  748 sel PH4, PASS, PH4, ZERO
+      64'h2e80e00000000000,  //  749 div INVS, ONE, SV
+      64'h5eb9e82000000000,  //  750 sel INVS, PASS, INVS, ZERO
+      64'h5df9dc2000000000,  //  751 sel NU, PASS, NU, ZERO
+      64'h1b72e82000000000,  //  752 fma H0R, PH0, INVS, ZERO
+      64'h1bb3e82000000000,  //  753 fma H1R, PH1, INVS, ZERO
+      64'h1bf4e82000000000,  //  754 fma H2R, PH2, INVS, ZERO
+      64'h1c35e82000000000,  //  755 fma H3R, PH3, INVS, ZERO
+      64'h1c76e82000000000,  //  756 fma H4R, PH4, INVS, ZERO
+      64'h10eddc3000000000,  //  757 fma DA, H0R, NU, DA
+      64'h112edc4000000000,  //  758 fma DT, H1R, NU, DT
+      64'h116fdc5000000000,  //  759 fma DP, H2R, NU, DP
+      64'h11b0dc6000000000,  //  760 fma DF, H3R, NU, DF
+      64'h11f1dc7000000000,  //  761 fma DR, H4R, NU, DR
+      64'h136dc8d800000000,  //  762 fma P00, -H0R, PH0, P00
+      64'h13adcce800000000,  //  763 fma P01, -H0R, PH1, P01
+      64'h13edd0f800000000,  //  764 fma P02, -H0R, PH2, P02
+      64'h142dd50800000000,  //  765 fma P03, -H0R, PH3, P03
+      64'h146dd91800000000,  //  766 fma P04, -H0R, PH4, P04
+      64'h14aecd2800000000,  //  767 fma P11, -H1R, PH1, P11
+      64'h14eed13800000000,  //  768 fma P12, -H1R, PH2, P12
+      64'h152ed54800000000,  //  769 fma P13, -H1R, PH3, P13
+      64'h156ed95800000000,  //  770 fma P14, -H1R, PH4, P14
+      64'h15afd16800000000,  //  771 fma P22, -H2R, PH2, P22
+      64'h15efd57800000000,  //  772 fma P23, -H2R, PH3, P23
+      64'h162fd98800000000,  //  773 fma P24, -H2R, PH4, P24
+      64'h1670d59800000000,  //  774 fma P33, -H3R, PH3, P33
+      64'h16b0d9a800000000,  //  775 fma P34, -H3R, PH4, P34
+      64'h16f1d9b800000000,  //  776 fma P44, -H4R, PH4, P44
+      64'h9ec0000000800000,  //  777 ldi TA, MIN_DIAG
+      64'h9f000000ff800000,  //  778 ldi TB, NEG_INF
+      64'h5ef9efc000000000,  //  779 sel TA, PASS, TA, TB
+      64'h4f0dec0000000000,  //  780 clt TB, P00, TA
+      64'h537cecd000000000,  //  781 sel P00, TB, TA, P00
+      64'h4f12ec0000000000,  //  782 clt TB, P11, TA
+      64'h54bced2000000000,  //  783 sel P11, TB, TA, P11
+      64'h4f16ec0000000000,  //  784 clt TB, P22, TA
+      64'h55bced6000000000,  //  785 sel P22, TB, TA, P22
+      64'h4f19ec0000000000,  //  786 clt TB, P33, TA
+      64'h567ced9000000000,  //  787 sel P33, TB, TA, P33
+      64'h4f1bec0000000000,  //  788 clt TB, P44, TA
+      64'h56fcedb000000000,  //  789 sel P44, TB, TA, P44
+      64'h9ec0000041800000,  //  790 ldi TA, 16.0
+      64'h1a79ee9800000000,  //  791 fma MASK, -PASS, TA, MASK
+      64'haec0000000000005,  //  792 ld TA, in[5]
+      64'h1efba02000000000,  //  793 fma TA, TA, WN, ZERO
+      64'h1bac882000000000,  //  794 fma H1R, RD, BQ1, ZERO
+      64'h1deb8bb800000000,  //  795 fma NU, -RT, BQ1, TA
+      64'h1b6b842000000000,  //  796 fma H0R, RT, BQ0, ZERO
+      64'h1beb8c2000000000,  //  797 fma H2R, RT, BQ2, ZERO
+      64'h1c2b902000000000,  //  798 fma H3R, RT, BQ3, ZERO
+      64'h1c6b942000000000,  //  799 fma H4R, RT, BQ4, ZERO
+      64'h1ded0f7800000000,  //  800 fma NU, -H0R, DA, NU
+      64'h1dee137800000000,  //  801 fma NU, -H1R, DT, NU
+      64'h1def177800000000,  //  802 fma NU, -H2R, DP, NU
+      64'h1df01b7800000000,  //  803 fma NU, -H3R, DF, NU
+      64'h1df11f7800000000,  //  804 fma NU, -H4R, DR, NU
+      64'h1c8db42000000000,  //  805 fma PH0, P00, H0R, ZERO
+      64'h1c8ebb2000000000,  //  806 fma PH0, P01, H1R, PH0
+      64'h1c8fbf2000000000,  //  807 fma PH0, P02, H2R, PH0
+      64'h1c90c32000000000,  //  808 fma PH0, P03, H3R, PH0
+      64'h1c91c72000000000,  //  809 fma PH0, P04, H4R, PH0
+      64'h1cceb42000000000,  //  810 fma PH1, P01, H0R, ZERO
+      64'h1cd2bb3000000000,  //  811 fma PH1, P11, H1R, PH1
+      64'h1cd3bf3000000000,  //  812 fma PH1, P12, H2R, PH1
+      64'h1cd4c33000000000,  //  813 fma PH1, P13, H3R, PH1
+      64'h1cd5c73000000000,  //  814 fma PH1, P14, H4R, PH1
+      64'h1d0fb42000000000,  //  815 fma PH2, P02, H0R, ZERO
+      64'h1d13bb4000000000,  //  816 fma PH2, P12, H1R, PH2
+      64'h1d16bf4000000000,  //  817 fma PH2, P22, H2R, PH2
+      64'h1d17c34000000000,  //  818 fma PH2, P23, H3R, PH2
+      64'h1d18c74000000000,  //  819 fma PH2, P24, H4R, PH2
+      64'h1d50b42000000000,  //  820 fma PH3, P03, H0R, ZERO
+      64'h1d54bb5000000000,  //  821 fma PH3, P13, H1R, PH3
+      64'h1d57bf5000000000,  //  822 fma PH3, P23, H2R, PH3
+      64'h1d59c35000000000,  //  823 fma PH3, P33, H3R, PH3
+      64'h1d5ac75000000000,  //  824 fma PH3, P34, H4R, PH3
+      64'h1d91b42000000000,  //  825 fma PH4, P04, H0R, ZERO
+      64'h1d95bb6000000000,  //  826 fma PH4, P14, H1R, PH4
+      64'h1d98bf6000000000,  //  827 fma PH4, P24, H2R, PH4
+      64'h1d9ac36000000000,  //  828 fma PH4, P34, H3R, PH4
+      64'h1d9bc76000000000,  //  829 fma PH4, P44, H4R, PH4
+      64'h1e2dca6000000000,  //  830 fma SV, H0R, PH0, RV
+      64'h1e2ecf8000000000,  //  831 fma SV, H1R, PH1, SV
+      64'h1e2fd38000000000,  //  832 fma SV, H2R, PH2, SV
+      64'h1e30d78000000000,  //  833 fma SV, H3R, PH3, SV
+      64'h1e31db8000000000,  //  834 fma SV, H4R, PH4, SV
+      64'h1ef7dc2000000000,  //  835 fma TA, NU, NU, ZERO
+      64'h1f27e02000000000,  //  836 fma TB, GAMMA, SV, ZERO
+      64'h3e7bf00000000000,  //  837 cle PASS, TA, TB
+      64'h5cb9c82000000000,  //  838 sel PH0, PASS, PH0, ZERO
+      64'h5cf9cc2000000000,  //  839 sel PH1, PASS, PH1, ZERO
+      64'h5d39d02000000000,  //  840 sel PH2, PASS, PH2, ZERO
+      64'h5d79d42000000000,  //  841 sel PH3, PASS, PH3, ZERO
+      64'h5db9d82000000000,  //  842 sel PH4, PASS, PH4, ZERO
+      64'h2e80e00000000000,  //  843 div INVS, ONE, SV
+      64'h5eb9e82000000000,  //  844 sel INVS, PASS, INVS, ZERO
+      64'h5df9dc2000000000,  //  845 sel NU, PASS, NU, ZERO
+      64'h1b72e82000000000,  //  846 fma H0R, PH0, INVS, ZERO
+      64'h1bb3e82000000000,  //  847 fma H1R, PH1, INVS, ZERO
+      64'h1bf4e82000000000,  //  848 fma H2R, PH2, INVS, ZERO
+      64'h1c35e82000000000,  //  849 fma H3R, PH3, INVS, ZERO
+      64'h1c76e82000000000,  //  850 fma H4R, PH4, INVS, ZERO
+      64'h10eddc3000000000,  //  851 fma DA, H0R, NU, DA
+      64'h112edc4000000000,  //  852 fma DT, H1R, NU, DT
+      64'h116fdc5000000000,  //  853 fma DP, H2R, NU, DP
+      64'h11b0dc6000000000,  //  854 fma DF, H3R, NU, DF
+      64'h11f1dc7000000000,  //  855 fma DR, H4R, NU, DR
+      64'h136dc8d800000000,  //  856 fma P00, -H0R, PH0, P00
+      64'h13adcce800000000,  //  857 fma P01, -H0R, PH1, P01
+      64'h13edd0f800000000,  //  858 fma P02, -H0R, PH2, P02
+      64'h142dd50800000000,  //  859 fma P03, -H0R, PH3, P03
+      64'h146dd91800000000,  //  860 fma P04, -H0R, PH4, P04
+      64'h14aecd2800000000,  //  861 fma P11, -H1R, PH1, P11
+      64'h14eed13800000000,  //  862 fma P12, -H1R, PH2, P12
+      64'h152ed54800000000,  //  863 fma P13, -H1R, PH3, P13
+      64'h156ed95800000000,  //  864 fma P14, -H1R, PH4, P14
+      64'h15afd16800000000,  //  865 fma P22, -H2R, PH2, P22
+      64'h15efd57800000000,  //  866 fma P23, -H2R, PH3, P23
+      64'h162fd98800000000,  //  867 fma P24, -H2R, PH4, P24
+      64'h1670d59800000000,  //  868 fma P33, -H3R, PH3, P33
+      64'h16b0d9a800000000,  //  869 fma P34, -H3R, PH4, P34
+      64'h16f1d9b800000000,  //  870 fma P44, -H4R, PH4, P44
+      64'h9ec0000000800000,  //  871 ldi TA, MIN_DIAG
+      64'h9f000000ff800000,  //  872 ldi TB, NEG_INF
+      64'h5ef9efc000000000,  //  873 sel TA, PASS, TA, TB
+      64'h4f0dec0000000000,  //  874 clt TB, P00, TA
+      64'h537cecd000000000,  //  875 sel P00, TB, TA, P00
+      64'h4f12ec0000000000,  //  876 clt TB, P11, TA
+      64'h54bced2000000000,  //  877 sel P11, TB, TA, P11
+      64'h4f16ec0000000000,  //  878 clt TB, P22, TA
+      64'h55bced6000000000,  //  879 sel P22, TB, TA, P22
+      64'h4f19ec0000000000,  //  880 clt TB, P33, TA
+      64'h567ced9000000000,  //  881 sel P33, TB, TA, P33
+      64'h4f1bec0000000000,  //  882 clt TB, P44, TA
+      64'h56fcedb000000000,  //  883 sel P44, TB, TA, P44
+      64'h9ec0000042000000,  //  884 ldi TA, 32.0
+      64'h1a79ee9800000000,  //  885 fma MASK, -PASS, TA, MASK
+      64'h4f02a40000000000,  //  886 clt TB, ZERO, MASK
+      64'h4eeaf80000000000,  //  887 clt TA, COUNT, SATC
+      64'h1eea03b000000000,  //  888 fma TA, COUNT, ONE, TA
+      64'h5abcec1000000000,  //  889 sel COUNT, TB, TA, NISO
+      64'h9ec00000427c0000,  //  890 ldi TA, 63.0
+      64'h4f69ec0000000000,  //  891 clt TC, MASK, TA
+      64'h1ec8003000000000,  //  892 fma TA, XA, ONE, DA
+      64'h523dec8000000000,  //  893 sel XA, TC, TA, XA
+      64'h1ec9004000000000,  //  894 fma TA, XT, ONE, DT
+      64'h527dec9000000000,  //  895 sel XT, TC, TA, XT
+      64'h1eca005000000000,  //  896 fma TA, XP, ONE, DP
+      64'h52bdeca000000000,  //  897 sel XP, TC, TA, XP
+      64'h1ecb006000000000,  //  898 fma TA, XF, ONE, DF
+      64'h52fdecb000000000,  //  899 sel XF, TC, TA, XF
+      64'h1ecc007000000000,  //  900 fma TA, XR, ONE, DR
+      64'h533decc000000000,  //  901 sel XR, TC, TA, XR
+      64'haec0000000000008,  //  902 ld TA, in[IN_RELOAD]
+      64'haf00000000000218,  //  903 ld TB, state[S_ISOLATED]
+      64'h59bb0bc000000000,  //  904 sel FROZEN, TA, ZERO, TB
+      64'h3ec2a80000000000,  //  905 cle TA, ZERO, COUNT
+      64'h4f01080000000000,  //  906 clt TB, NISO, ZERO
+      64'h5efcec2000000000,  //  907 sel TA, TB, TA, ZERO
+      64'h59e60bb000000000,  //  908 sel NEWISO, FROZEN, ZERO, TA
+      64'h5a26027000000000,  //  909 sel ISO, FROZEN, ONE, NEWISO
+      64'haec0000000000006,  //  910 ld TA, in[IN_SAMPLES]
+      64'habc0000000000104,  //  911 ld TSR, prm[TS]
+      64'h1b7bbc2000000000,  //  912 fma T, TA, TSR, ZERO
+      64'haf00000000000007,  //  913 ld TB, in[IN_PERIODS]
+      64'h2badf00000000000,  //  914 div T1N, T, TB
+      64'haec000000000000a,  //  915 ld TA, in[IN_SET_LOADED]
+      64'h5eff03b000000000,  //  916 sel TA, START, ONE, TA
+      64'haf40000000000215,  //  917 ld TC, state[S_DFREQ]
+      64'h5cbb0bd000000000,  //  918 sel CARRY, TA, ZERO, TC
+      64'h9f0000003f000000,  //  919 ldi TB, 0.5
+      64'h1f2ef02000000000,  //  920 fma TB, T1N, TB, ZERO
+      64'h1eccf0b000000000,  //  921 fma TA, XR, TB, XF
+      64'h1efbb8a000000000,  //  922 fma TA, TA, T1N, XP
+      64'h9f0000004f800000,  //  923 ldi TB, TWO_POW_32
+      64'h1efbf02000000000,  //  924 fma TA, TA, TB, ZERO
+      64'h8c3b000000000000,  //  925 f2i PSTEP, TA
+      64'h5c280b0000000000,  //  926 sel PSTEP, ISO, ZERO, PSTEP
+      64'h1eccb8b000000000,  //  927 fma TA, XR, T1N, XF
+      64'h1ef203b800000000,  //  928 fma TA, -CARRY, ONE, TA
+      64'h1efbbc2000000000,  //  929 fma TA, TA, TSR, ZERO
+      64'h9f00000057800000,  //  930 ldi TB, TWO_POW_48
+      64'h1efbf02000000000,  //  931 fma TA, TA, TB, ZERO
+      64'h8c7b000000000000,  //  932 f2i FSTEP, TA
+      64'h5c680b1000000000,  //  933 sel FSTEP, ISO, ZERO, FSTEP
+      64'hc030000000000000,  //  934 out 0, PSTEP
+      64'hc031000000000001,  //  935 out 1, FSTEP
+      64'h7ef0000000000000,  //  936 i2f TA, PSTEP
+      64'h9f0000002f800000,  //  937 ldi TB, TWO_POW_M32
+      64'h1efbf02000000000,  //  938 fma TA, TA, TB, ZERO
+      64'hb03b000000000214,  //  939 st state[S_DPHASE], TA
+      64'h7ef1000000000000,  //  940 i2f TA, FSTEP
+      64'h9f00000027800000,  //  941 ldi TB, TWO_POW_M48
+      64'h1efbf02000000000,  //  942 fma TA, TA, TB, ZERO
+      64'h2efbbc0000000000,  //  943 div TA, TA, TSR
+      64'h1efb032000000000,  //  944 fma TA, TA, ONE, CARRY
+      64'h5ee80bb000000000,  //  945 sel TA, ISO, ZERO, TA
+      64'hb03b000000000215,  //  946 st state[S_DFREQ], TA
+      64'haec0000000000200,  //  947 ld TA, state[S_A]
+      64'h5ee6ec8000000000,  //  948 sel TA, FROZEN, TA, XA
+      64'hb03b000000000200,  //  949 st state[S_A], TA
+      64'hc03b000000000002,  //  950 out 2, TA
+      64'haec0000000000201,  //  951 ld TA, state[S_CODE]
+      64'h5ee6ec9000000000,  //  952 sel TA, FROZEN, TA, XT
+      64'hb03b000000000201,  //  953 st state[S_CODE], TA
+      64'hc03b000000000003,  //  954 out 3, TA
+      64'haec0000000000202,  //  955 ld TA, state[S_PHASE]
+      64'h5ee6eca000000000,  //  956 sel TA, FROZEN, TA, XP
+      64'hb03b000000000202,  //  957 st state[S_PHASE], TA
+      64'hc03b000000000004,  //  958 out 4, TA
+      64'haec0000000000203,  //  959 ld TA, state[S_FREQ]
+      64'h5ee6ecb000000000,  //  960 sel TA, FROZEN, TA, XF
+      64'hb03b000000000203,  //  961 st state[S_FREQ], TA
+      64'hc03b000000000005,  //  962 out 5, TA
+      64'haec0000000000204,  //  963 ld TA, state[S_RATE]
+      64'h5ee6ecc000000000,  //  964 sel TA, FROZEN, TA, XR
+      64'hb03b000000000204,  //  965 st state[S_RATE], TA
+      64'hc03b000000000006,  //  966 out 6, TA
+      64'haec0000000000205,  //  967 ld TA, state[S_P00]
+      64'h5ee6ecd000000000,  //  968 sel TA, FROZEN, TA, P00
+      64'hb03b000000000205,  //  969 st state[S_P00], TA
+      64'hc03b00000000000a,  //  970 out 10, TA
+      64'haec000000000020a,  //  971 ld TA, state[S_P11]
+      64'h5ee6ed2000000000,  //  972 sel TA, FROZEN, TA, P11
+      64'hb03b00000000020a,  //  973 st state[S_P11], TA
+      64'hc03b00000000000b,  //  974 out 11, TA
+      64'haec000000000020e,  //  975 ld TA, state[S_P22]
+      64'h5ee6ed6000000000,  //  976 sel TA, FROZEN, TA, P22
+      64'hb03b00000000020e,  //  977 st state[S_P22], TA
+      64'hc03b00000000000c,  //  978 out 12, TA
+      64'haec0000000000211,  //  979 ld TA, state[S_P33]
+      64'h5ee6ed9000000000,  //  980 sel TA, FROZEN, TA, P33
+      64'hb03b000000000211,  //  981 st state[S_P33], TA
+      64'hc03b00000000000d,  //  982 out 13, TA
+      64'haec0000000000213,  //  983 ld TA, state[S_P44]
+      64'h5ee6edb000000000,  //  984 sel TA, FROZEN, TA, P44
+      64'hb03b000000000213,  //  985 st state[S_P44], TA
+      64'hc03b00000000000e,  //  986 out 14, TA
+      64'haec0000000000206,  //  987 ld TA, state[S_P01]
+      64'h5ee6ece000000000,  //  988 sel TA, FROZEN, TA, P01
+      64'hb03b000000000206,  //  989 st state[S_P01], TA
+      64'haec0000000000207,  //  990 ld TA, state[S_P02]
+      64'h5ee6ecf000000000,  //  991 sel TA, FROZEN, TA, P02
+      64'hb03b000000000207,  //  992 st state[S_P02], TA
+      64'haec0000000000208,  //  993 ld TA, state[S_P03]
+      64'h5ee6ed0000000000,  //  994 sel TA, FROZEN, TA, P03
+      64'hb03b000000000208,  //  995 st state[S_P03], TA
+      64'haec0000000000209,  //  996 ld TA, state[S_P04]
+      64'h5ee6ed1000000000,  //  997 sel TA, FROZEN, TA, P04
+      64'hb03b000000000209,  //  998 st state[S_P04], TA
+      64'haec000000000020b,  //  999 ld TA, state[S_P12]
+      64'h5ee6ed3000000000,  // 1000 sel TA, FROZEN, TA, P12
+      64'hb03b00000000020b,  // 1001 st state[S_P12], TA
+      64'haec000000000020c,  // 1002 ld TA, state[S_P13]
+      64'h5ee6ed4000000000,  // 1003 sel TA, FROZEN, TA, P13
+      64'hb03b00000000020c,  // 1004 st state[S_P13], TA
+      64'haec000000000020d,  // 1005 ld TA, state[S_P14]
+      64'h5ee6ed5000000000,  // 1006 sel TA, FROZEN, TA, P14
+      64'hb03b00000000020d,  // 1007 st state[S_P14], TA
+      64'haec000000000020f,  // 1008 ld TA, state[S_P23]
+      64'h5ee6ed7000000000,  // 1009 sel TA, FROZEN, TA, P23
+      64'hb03b00000000020f,  // 1010 st state[S_P23], TA
+      64'haec0000000000210,  // 1011 ld TA, state[S_P24]
+      64'h5ee6ed8000000000,  // 1012 sel TA, FROZEN, TA, P24
+      64'hb03b000000000210,  // 1013 st state[S_P24], TA
+      64'haec0000000000212,  // 1014 ld TA, state[S_P34]
+      64'h5ee6eda000000000,  // 1015 sel TA, FROZEN, TA, P34
+      64'hb03b000000000212,  // 1016 st state[S_P34], TA
+      64'h1f2a001400000000,  // 1017 fma TB, COUNT, ONE, -NISO
+      64'haec0000000000217,  // 1018 ld TA, state[S_COUNT]
+      64'h5ee6efc000000000,  // 1019 sel TA, FROZEN, TA, TB
+      64'hb03b000000000217,  // 1020 st state[S_COUNT], TA
+      64'h8efb000000000000,  // 1021 f2i TA, TA
+      64'hc03b000000000008,  // 1022 out 8, TA
+      64'hb028000000000218,  // 1023 st state[S_ISOLATED], ISO
+      64'h8ee8000000000000,  // 1024 f2i TA, ISO
+      64'hc03b000000000009,  // 1025 out 9, TA
+      64'h8ee7000000000000,  // 1026 f2i TA, NEWISO
+      64'hc03b00000000000f,  // 1027 out 15, TA
+      64'h8ee9000000000000,  // 1028 f2i TA, MASK
+      64'hc03b000000000007  // 1029 out 7, TA
   };
 
 endpackage

@@ -88,9 +88,9 @@ package yf_pkg;
 
   // NCO WORDS
   typedef struct packed {
-    logic [31:0] car_freq;  // cycles per sample, 2^-32
-    logic [31:0] car_rate;  // added to the 64-bit frequency every sample, 2^-64 cycles per sample
-    logic [31:0] code_rate;  // chips per sample, 2^-32
+    logic [31:0] car_freq;    // cycles per sample, 2^-32
+    logic [31:0] car_rate;    // added to the 64-bit frequency every sample, 2^-64 cycles per sample
+    logic [31:0] code_rate;   // chips per sample, 2^-32
     logic [31:0] phase_step;  // carrier phase step at the load, 2^-32 cycle
   } nco_words_t;
 
@@ -98,7 +98,7 @@ package yf_pkg;
   typedef struct packed {
     logic valid;  // a set was loaded since the report was cleared, this dump's epoch included
     logic first;  // that load was at the first epoch after the clear
-    seq_t seq;  // epoch of that load
+    seq_t seq;    // epoch of that load
   } load_report_t;
 
   // While the slot's report is not valid, first marks that no epoch has passed since the clear.
@@ -246,9 +246,9 @@ package yf_pkg;
   localparam int unsigned PRM_FILTER_WORDS = 22;
 
   typedef struct packed {
-    logic [13:0] mask;  // feedback taps, bit i is stage i+1
-    logic [3:0] length;  // stages, 1 to 14
-    logic [13:0] init;  // state loaded at each code period and short-cycle reload
+    logic [13:0] mask;    // feedback taps, bit i is stage i+1
+    logic [3:0]  length;  // stages, 1 to 14
+    logic [13:0] init;    // state loaded at each code period and short-cycle reload
     logic [13:0] reload;  // chips between reloads inside a period, 0 for none
   } lfsr_cfg_t;
 
