@@ -30,7 +30,7 @@ block's AXI4 master.
   a programmable two-register Gold generator (GPS L1 C/A and L5) and a 64-code memory.
 - Atomic per-channel start, stop and reconfiguration at interval ends, with generation-tagged
   pending updates, and COMMIT checks that reject a bank with unwritten words, a code too short
-  for its flip, or an unsupported mode.
+  for its flip, an unsupported mode or mode switch, or a non-finite or non-positive filter word.
 - Extended integration over N code periods and M blocks with secondary-code wipe-off on pilots,
   the maximum-likelihood bit-transition search over up to 16 sign hypotheses on data channels,
   and FLL cross and dot sums.
@@ -39,7 +39,8 @@ block's AXI4 master.
 - The Kalman engine: a binary32 fused multiply-add and divider (checked bit for bit against
   softfloatpy), 16 hardware threads and a fixed microprogram that runs the five-state channel
   filter with its normalized-innovation test, isolation and restart, corrections predicted to
-  their load epoch, and accounting of exactly the corrections that the lane loaded.
+  their load epoch, and accounting of the corrections from the lane's interval load report, which
+  a dropped dump does not lose.
 - The loop unit: Costas and pure-PLL discriminators, FLL cross-dot, normalized early-minus-late,
   bilinear-transform loop filters, the closure sequence FLL, FLL-assisted PLL, PLL, lock detectors,
   C/N0 and the false-lock detector.
@@ -87,16 +88,17 @@ Every figure below names the make target that produced it, run on this repositor
 
 | Target | Result |
 |---|---|
-| `make test-top_full_load` | 128 channels on the default build, all in Kalman mode and aided, on GPS L1 C/A, Galileo E1 from the code memory and L5, with two acquisition searches, a command latch, a PPS latch and 30% of write responses stalled, over 4.5 ms: every tracking record is complete before its channel's next dump, with no late, dropped or merged item and no ring overflow. The worst latency is 128,789 cycles from a period's last sample to its record's write response, 0.215 of a 1 ms code period (`make test-top_full_load_long`, 9.5 ms: the same) |
-| `make test-kf_filter_accuracy` | 1,000 filter updates at 1 ms: the engine's states stay within 2.1e-8 cycle of phase and 8.0e-6 Hz of frequency of the float64 model (the target is 1e-3 cycle and 0.01 Hz) |
+| `make test-top_full_load` | 128 channels on the default build, all in Kalman mode and aided and all at 1 ms (GPS L1 C/A and L5 from the Gold generator, a 1,023-chip BOC(1,1) pilot with a secondary code from the code memory on one slot of each lane), acquisition searches back to back so that one is in progress at every epoch, a command latch, a PPS latch and 30% of write responses stalled, over 2.3 ms: every tracking record is complete before its channel's next dump, with no late, dropped or merged item and no ring overflow. The worst latency is 136,226 cycles from a period's last sample to its record's write response, 0.227 of the 1 ms code period. `make test-top_full_load_long` (9.5 ms, outside CI) was not run on this release |
+| `make test-kf_filter_accuracy` | 1,000 filter updates at 1 ms (VCTCXO, IMU 5 cm/s²/√Hz) and 1,000 at 100 ms (OCXO, IMU 20): the engine's states stay within 5.2e-8 cycle of phase and 8.0e-6 Hz of frequency of the float64 model (the target is 1e-3 cycle and 0.01 Hz) |
+| `make test-kf_accuracy_grid` | outside CI: 1,000 updates at 1 ms and at 20 to 100 ms in 20 ms steps, with each clock (VCTCXO, OCXO) and each IMU density (5, 20 cm/s²/√Hz), 24 pairings: worst 5.7e-8 cycle and 7.0e-6 Hz (table in `doc/verification.rst`) |
 | `make test-kf_filter_load` | 128 filter updates offered at once, 30% of result cycles stalled: worst latency 135,224 cycles, against 600,000 cycles in 1 ms; one update costs 16·1,052 + 32 = 16,864 cycles |
 | `make test-acq_search` | 40 searches of GPS L1 C/A at -21 dB per sample, 1 ms over 21 bins of 500 Hz: the peak code phase and Doppler bin match the float64 numpy.fft model in 40 of 40 trials (the target is 95%) |
 | `make test-acq_engine_gold` | an acquisition search of 7 bins and 2 blocks takes 69,710 cycles from the end of its capture to its record, as the formula `4096·(N·B + 3) + 78` of `doc/acquisition.rst` gives |
-| `make lint` | Verilator `-Wall` and slang clean on five builds: `NUM_LANES` 2, 4 and 16, and two builds with `MAX_M` 1 and 3 and `ACC_WIDTH` 20 and 32 |
+| `make lint` | Verilator `-Wall` and slang clean on five builds (`NUM_LANES` 2, 4 and 16, and two builds with `MAX_M` 1 and 3 and `ACC_WIDTH` 20 and 32), every RTL file in `verible-verilog-format`'s form at 100 columns, and the generated tables equal to their generators' output |
 | `make test` | 307 tests, each in the simulator and in Verilator, all passing in `.ci/run` on a fresh clone of commit 2e07381 (27 minutes 50 seconds on 8 cores for lint, test, elab and mutants together). That run failed on `make lint`, three unused-bit warnings of the context store's bank checks, which 42bdc41 removes; the context tests were run again after it. |
 | `make elab` | the full design passes the synthesis lint with no latch, combinational loop, undriven or multiply driven net |
 | `make mutants` | the 44 rows of the thirteen units in `dv/mutants/units.txt`, the Kalman engine's included: 42 killed and 2 proved equivalent (m012 and m014, `make formal-equiv`, run again after the timebase and the context store changed) |
-| `make formal` | context-store isolation proved unbounded; dump queue (depth 10), scheduler service bound with every accepted item transferred once in order or merged (depth 16), the scheduler's filter path (depth 14) and record-ring pointers (depth 16) hold as bounded proofs. Each was run after the last change to its unit: `formal-context` and `formal-equiv` of m014 on the final context store, `formal-sched` after the skid register, `formal-equiv` of m012 after the timebase's changes, and `formal-dump-queue` and `formal-rings` on 9157ffb, whose dump collector and ring writer have not changed since. `make formal` is not in CI. |
+| `make formal` | one line per proof with its time, failing on any proof that does not pass or a missing tool: context-store isolation and the dump queue proved unbounded by k-induction (depth 2); the scheduler's service bound with every accepted item transferred once in order or merged (bounded, depth 16), its filter path (depth 14), record-ring pointers (depth 16) and the equivalence of mutants m012 and m014. At the shorter depths of 12 and 11 the whole target took 861 s of wall time and 620 s of CPU time on ffac576 on a shared machine; at depth 16 the service-bound and ring tasks take most of an hour. `make formal` is not in CI |
 
 ## Synthesis and layout
 
@@ -104,8 +106,8 @@ Every figure below names the make target that produced it, run on this repositor
 
 | Run | Commit | Result |
 |---|---|---|
-| `make synth` (default build: 16 lanes, `MAX_M` 5, `ACC_WIDTH` 24) | b55f7e3 | 1,678,045 cells, 424,477 registers, 502,590 µm² with 941 RAM macros; misses the 1,667 ps clock by 59 ps, from lane 10's `p1` to `p2` |
-| `make synth SYNTH_TOP=yf_corr_array SYNTH_PARAMS=NUM_LANES=16` | 98d43a4 | misses by 80 ps in a lane's stage 3 |
-| `make pnr PNR_TOP=<unit>` | 2bc8f3a to d252be4 | `yf_timebase`, `yf_sample_cond`, `yf_dump_collect` and `yf_host_if` route with no DRC violation and no negative slack at either corner; `yf_context_store`, `yf_code_mem`, `yf_composer` and `yf_kf_engine` do not (`doc/known_issues.rst`) |
+| `make synth` (default build: 16 lanes, `MAX_M` 5, `ACC_WIDTH` 24) | f92a15f | 1,722,402 cells, 459,142 registers, 513,708 µm² with 944 RAM macros; misses the 1,667 ps clock by 200 ps, from lane 11's `p3` to `p4` |
+| `make synth SYNTH_TOP=<unit>` | 293fdad | every unit meets the clock alone except `yf_loop_unit` (−8 ps) |
+| `make pnr PNR_TOP=<unit>` | 2bc8f3a to 293fdad | `yf_timebase`, `yf_sample_cond`, `yf_dump_collect`, `yf_host_if`, `yf_code_mem` and `yf_corr_lane` route with no DRC violation and no negative slack at either corner; `yf_update_sched`, `yf_context_store`, `yf_composer` and `yf_kf_engine` do not (`doc/known_issues.rst`) |
 
-The lane's parameter banks are still in flip-flops, above the 4,096-bit rule for arrays.
+The lane's parameter banks stay in flip-flops, a stated exception to the 4,096-bit rule for arrays (`doc/lane.rst`).
