@@ -354,8 +354,9 @@ module yf_host_rec_wr
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_m_awvalid |-> o_m_awid == '0 && o_m_awsize == AXI_SIZE_16 && o_m_awburst == AXI_BURST_INCR);
 
+  // Implied by the sampled reset, because a disable on the reset races its sampled value.
   a_b_always_ready :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_m_bready);
+  assert property (@(posedge i_clk) i_rst_n |-> o_m_bready);
 
   // RING POINTERS
   // An AW still offered belongs to the newest table entry. Unless that entry
