@@ -183,6 +183,8 @@ module yf_top
   logic                                   kf_res_ready;
   ch_t                                    kf_res_channel;
   filter_result_t                         kf_res;
+  logic                                   scalar_valid;
+  ch_t                                    scalar_channel;
   logic                                   upd_valid;
   logic                                   upd_ready;
   item_t                                  upd_item;
@@ -536,6 +538,8 @@ module yf_top
       .i_kf_res_channel(kf_res_channel),
       .i_kf_res        (kf_res),
       .o_kf_res_ready  (kf_res_ready),
+      .o_scalar_valid  (scalar_valid),
+      .o_scalar_channel(scalar_channel),
       .o_upd_valid     (upd_valid),
       .o_upd_item      (upd_item),
       .o_upd_res       (upd_res),
@@ -580,6 +584,8 @@ module yf_top
       .i_reload_filter  (reload_filter),
       .i_restart_valid  (restart_valid),
       .i_restart_channel(restart_channel),
+      .i_scalar_valid   (scalar_valid),
+      .i_scalar_channel (scalar_channel),
       .i_item_valid     (kf_valid),
       .i_item           (kf_item),
       .o_item_ready     (kf_ready),
@@ -673,6 +679,12 @@ module yf_top
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       window_start |=> !window_start [* (WINDOW_CYCLES - 1)])
   else $error("windows closer than eight cycles");
+
+  // An earlier Kalman item of the channel would take the restart meant for the next one.
+  a_scalar_notice_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      scalar_valid |-> !(kf_valid && kf_item.channel == scalar_channel))
+  else $error("scalar notice while a Kalman item of the channel waits");
 `endif
 
 endmodule

@@ -101,6 +101,8 @@ module yf_sched_filter_formal
       .i_kf_res_channel(kf_res_channel),
       .i_kf_res(kf_res),
       .o_kf_res_ready(kf_res_ready),
+      .o_scalar_valid(),
+      .o_scalar_channel(),
       .o_upd_valid(upd_valid),
       .o_upd_item(upd_item),
       .o_upd_res(upd_res),

@@ -100,6 +100,8 @@ module yf_update_sched_formal
       .i_kf_res_channel('0),
       .i_kf_res('0),
       .o_kf_res_ready(),
+      .o_scalar_valid(),
+      .o_scalar_channel(),
       .o_upd_valid(),
       .o_upd_item(),
       .o_upd_res(),

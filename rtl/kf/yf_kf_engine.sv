@@ -16,6 +16,8 @@ module yf_kf_engine
     input  logic [NUM_CHANNELS-1:0] i_reload_filter,
     input  logic                   i_restart_valid,
     input  ch_t                    i_restart_channel,
+    input  logic                   i_scalar_valid,
+    input  ch_t                    i_scalar_channel,
     input  logic                   i_item_valid,
     input  item_t                  i_item,
     output logic                   o_item_ready,
@@ -226,6 +228,8 @@ module yf_kf_engine
       .i_reload_filter(i_reload_filter),
       .i_restart_valid(i_restart_valid),
       .i_restart_channel(i_restart_channel),
+      .i_scalar_valid(i_scalar_valid),
+      .i_scalar_channel(i_scalar_channel),
       .i_free(free_r),
       .o_accept(item_fire),
       .o_accept_thread(alloc_thread),
@@ -620,6 +624,9 @@ module yf_kf_engine
 
   a_item_channel :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_item_valid |-> 32'(i_item.channel) < NUM_CHANNELS);
+
+  a_scalar_channel :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_scalar_valid |-> 32'(i_scalar_channel) < NUM_CHANNELS);
 `endif
 
 endmodule

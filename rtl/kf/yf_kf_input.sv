@@ -15,6 +15,8 @@ module yf_kf_input
     input  logic  [NUM_CHANNELS-1:0] i_reload_filter,
     input  logic                     i_restart_valid,
     input  ch_t                      i_restart_channel,
+    input  logic                     i_scalar_valid,     // a scalar item of the channel passed
+    input  ch_t                      i_scalar_channel,
     input  logic  [     THREADS-1:0] i_free,             // threads with no item
     output logic                     o_accept,           // an item takes a thread
     output logic  [    THREAD_W-1:0] o_accept_thread,
@@ -29,6 +31,7 @@ module yf_kf_input
   logic                           item_fire;
   logic        [    THREAD_W-1:0] alloc_thread;
   logic        [      CHAN_W-1:0] item_channel;
+  logic        [      CHAN_W-1:0] scalar_channel;
   logic                           item_reload;
   logic                           in_busy_r;
   logic        [             3:0] in_count_r;
@@ -47,12 +50,12 @@ module yf_kf_input
   logic                           conv_inexact;  // the sums may round
   logic        [             2:0] sum_index;
 
-  logic signed [      BSUM_W-1:0] in_sums_r                                      [6];
+  logic signed [      BSUM_W-1:0] in_sums_r                                                [6];
 
   // CHANNELS
   logic        [NUM_CHANNELS-1:0] seen_r;  // an item since reset
   logic        [NUM_CHANNELS-1:0] chan_gen_r;  // generation of the previous item
-  logic        [NUM_CHANNELS-1:0] restart_r;  // RESTART since the previous item
+  logic        [NUM_CHANNELS-1:0] restart_r;  // RESTART or scalar item since the last item
 
   // INPUT STAGE
   // The lowest free thread takes the item. The item's twelve input words go
@@ -70,6 +73,7 @@ module yf_kf_input
   assign o_item_ready = i_rst_n && (!in_busy_r || in_last) && |i_free;
   assign item_fire = i_item_valid && o_item_ready;
   assign item_channel = CHAN_W'(i_item.channel);
+  assign scalar_channel = CHAN_W'(i_scalar_channel);
   assign item_reload  = i_item.dflags.start || !seen_r[item_channel] || restart_r[item_channel] ||
                         (i_reload_filter[item_channel] && i_item.gen != chan_gen_r[item_channel]);
 
@@ -90,7 +94,9 @@ module yf_kf_input
         in_count_r <= in_count_r + 1'b1;
       end
 
-      // A RESTART in the cycle of an acceptance applies to the next item.
+      // A RESTART or a scalar notice in the cycle of an acceptance applies to
+      // the next item. The two sets are separate, so both land when they name
+      // different channels in one cycle.
       if (item_fire) begin
         seen_r[item_channel]     <= 1'b1;
         chan_gen_r[item_channel] <= i_item.gen;
@@ -98,6 +104,9 @@ module yf_kf_input
       end
       if (i_restart_valid) begin
         restart_r[CHAN_W'(i_restart_channel)] <= 1'b1;
+      end
+      if (i_scalar_valid) begin
+        restart_r[scalar_channel] <= 1'b1;
       end
     end
   end
@@ -156,7 +165,7 @@ module yf_kf_input
   assign o_word_data     = conv_result;
 
   logic unused;
-  assign unused = ^{i_item, i_restart_channel, conv_inexact};
+  assign unused = ^{i_item, i_restart_channel, i_scalar_channel, conv_inexact};
 
   // ASSERTIONS
   a_ready_in_reset :
@@ -164,5 +173,10 @@ module yf_kf_input
 
   a_accept_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) item_fire |-> i_free[alloc_thread]);
+
+  a_scalar_restarts :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_scalar_valid |=> restart_r[$past(
+      scalar_channel
+  )]);
 
 endmodule

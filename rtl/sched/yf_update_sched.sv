@@ -34,6 +34,8 @@ module yf_update_sched
     input  ch_t             i_kf_res_channel,
     input  filter_result_t  i_kf_res,
     output logic            o_kf_res_ready,
+    output logic            o_scalar_valid,     // a scalar item left for the composer
+    output ch_t             o_scalar_channel,
     output logic            o_upd_valid,
     output item_t           o_upd_item,
     output loop_result_t    o_upd_res,
@@ -585,6 +587,23 @@ module yf_update_sched
     end
   end
 
+  // SCALAR NOTICE
+  // Tell the engine of every scalar item so that the channel's next Kalman
+  // item starts from its bank, because its generation may match the last one.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_scalar_valid <= 1'b0;
+    end else begin
+      o_scalar_valid <= scalar_grant;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (scalar_grant) begin
+      o_scalar_channel <= in_r.item.channel;
+    end
+  end
+
   assign o_upd_valid  = upd_valid_r;
   assign o_upd_item   = upd_r.item;
   assign o_upd_res    = upd_r.res;
@@ -809,6 +828,10 @@ module yf_update_sched
   a_filter_inside :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     filter_inside_r == 32'(in_valid_r) + 32'(wait_count) + 32'(upd_valid_r) + 32'(skid_valid_r));
+
+  a_scalar_notice :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    scalar_grant |=> o_scalar_valid && o_scalar_channel == $past(in_r.item.channel));
 `endif
 `endif
 

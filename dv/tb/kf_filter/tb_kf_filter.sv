@@ -47,6 +47,8 @@ module tb_kf_filter;
       .i_reload_filter(reload_filter),
       .i_restart_valid(restart_valid),
       .i_restart_channel(restart_channel),
+      .i_scalar_valid(1'b0),
+      .i_scalar_channel('0),
       .i_item_valid(item_valid),
       .i_item(item),
       .o_item_ready(item_ready),

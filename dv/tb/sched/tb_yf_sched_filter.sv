@@ -39,6 +39,8 @@ module tb_yf_sched_filter #(
   ch_t            kf_res_channel = '0;
   filter_result_t kf_res = '0;
   logic           kf_res_ready;
+  logic           scalar_notice;
+  ch_t            scalar_channel;
   logic           upd_valid;
   item_t          upd_item;
   loop_result_t   upd_res;
@@ -78,6 +80,8 @@ module tb_yf_sched_filter #(
       .i_kf_res_channel(kf_res_channel),
       .i_kf_res(kf_res),
       .o_kf_res_ready(kf_res_ready),
+      .o_scalar_valid(scalar_notice),
+      .o_scalar_channel(scalar_channel),
       .o_upd_valid(upd_valid),
       .o_upd_item(upd_item),
       .o_upd_res(upd_res),
@@ -130,6 +134,7 @@ module tb_yf_sched_filter #(
   longint unsigned scalar_order[$];  // loop results in scalar mode, in arrival order
   longint unsigned engine_order[$];  // loop results in Kalman mode, not yet taken by the engine
   longint unsigned kalman_order[$];  // engine results taken, not yet delivered
+  int unsigned     notice_order[$];  // channels of scalar results, notice not yet seen
   longint unsigned channel_last[N];  // id of the channel's last delivered item
   longint unsigned cycle = 0;
   longint unsigned next_id = 1;
@@ -141,6 +146,7 @@ module tb_yf_sched_filter #(
 
   // coverage of the run
   int unsigned     delivered_scalar = 0;
+  int unsigned     notices = 0;
   int unsigned     delivered_kalman = 0;
   int unsigned     kalman_by_bank[2] = '{0, 0};
   int unsigned     stalled_lres = 0;
@@ -221,6 +227,7 @@ module tb_yf_sched_filter #(
     loop_queue.delete();
     engine_queue.delete();
     scalar_order.delete();
+    notice_order.delete();
     engine_order.delete();
     kalman_order.delete();
     prm_pending = 1'b0;
@@ -267,6 +274,7 @@ module tb_yf_sched_filter #(
       kalman_by_bank[in.gen]++;
     end else begin
       scalar_order.push_back(id);
+      notice_order.push_back(c);
     end
   endfunction
 
@@ -348,6 +356,16 @@ module tb_yf_sched_filter #(
           output_held++;
         end
         if (upd_valid && upd_ready) output_held--;
+      end
+
+      // one notice per scalar result, in order
+      if (scalar_notice) begin
+        `YF_CHECK(notice_order.size() != 0, "scalar notice with no scalar result");
+        if (notice_order.size() != 0) begin
+          `YF_CHECK_EQ(int'(scalar_channel), notice_order[0], "channel of a scalar notice");
+          void'(notice_order.pop_front());
+        end
+        notices++;
       end
 
       // outputs hold until taken
@@ -693,6 +711,7 @@ module tb_yf_sched_filter #(
     drain();
     check_all_delivered("end");
     `YF_CHECK(delivered_scalar > 0, "scalar items delivered");
+    `YF_CHECK(notices > 0 && notice_order.size() == 0, "a scalar notice for every scalar item");
     `YF_CHECK(delivered_kalman > 0, "Kalman items delivered");
     $display("delivered %0d scalar and %0d Kalman items (bank 0 %0d, bank 1 %0d), %0d path changes",
              delivered_scalar, delivered_kalman, kalman_by_bank[0], kalman_by_bank[1], alternations);

@@ -69,6 +69,8 @@ module tb_yf_update_sched #(
       .i_kf_res_channel('0),
       .i_kf_res('0),
       .o_kf_res_ready(),
+      .o_scalar_valid(),
+      .o_scalar_channel(),
       .o_upd_valid(upd_valid),
       .o_upd_item(),
       .o_upd_res(),
