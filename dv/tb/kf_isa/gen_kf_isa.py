@@ -98,6 +98,14 @@ class Model:
         self.restart.add(channel)
         self.cmds.append(f"restart {channel:x}")
 
+    def scalar_notice(self, channel):
+        self.restart.add(channel)
+        self.cmds.append(f"scalar {channel:x}")
+
+    def restart_and_notice(self, restart_channel, scalar_channel):
+        self.restart.update((restart_channel, scalar_channel))
+        self.cmds.append(f"both {restart_channel:x} {scalar_channel:x}")
+
     def item(self, channel, gen=0, start=False, sums=None, samples=None, periods=None, loaded=None):
         rng = self.rng
         if sums is None:
@@ -323,6 +331,48 @@ def reload_scenario(model, rng):
     model.check_regs()
 
 
+def scalar_scenario(model, rng):
+    """A scalar item between two Kalman items of one generation restarts the filter."""
+    for channel in range(6):
+        words = [[rng.getrandbits(32) for _ in range(32)] for _ in range(2)]
+        model.fill_banks(channel, words)
+
+    def step(channel, gen=0):
+        model.item(channel, gen=gen)
+        model.drain()
+
+    for channel in range(6):
+        step(channel)
+        step(channel)
+    # one-bank scalar stint without and with reload filter
+    model.scalar_notice(0)
+    step(0)
+    step(0)
+    model.set_reload_filter(1, 1)
+    model.scalar_notice(1)
+    step(1)
+    step(1)
+    model.set_reload_filter(1, 0)
+    # notice while the channel's item is in the engine applies to the next item
+    model.item(2, gen=1)
+    model.scalar_notice(2)
+    model.drain()
+    step(2, gen=1)
+    step(2, gen=1)
+    # notice of another channel leaves this one running
+    model.scalar_notice(4)
+    step(3)
+    # RESTART and notice in one cycle, for two channels and for one
+    model.restart_and_notice(3, 5)
+    step(3)
+    step(5)
+    step(4)
+    model.restart_and_notice(5, 5)
+    step(5)
+    step(5)
+    model.check_regs()
+
+
 def order_scenario(model, rng):
     """Results leave in acceptance order while the composer and event port stall."""
     channels = list(range(0, 128, 5))
@@ -399,6 +449,7 @@ SCENARIOS = {
     "divide": divide_scenario,
     "memory": memory_scenario,
     "reload": reload_scenario,
+    "scalar": scalar_scenario,
     "order": order_scenario,
     "reset": reset_scenario,
     "registers": registers_scenario,

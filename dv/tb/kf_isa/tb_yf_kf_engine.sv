@@ -19,6 +19,8 @@ module tb_yf_kf_engine;
   logic [8*NUM_LANES-1:0] reload_filter;
   logic                   restart_valid;
   ch_t                    restart_channel;
+  logic                   scalar_valid;
+  ch_t                    scalar_channel;
   logic                   item_valid;
   item_t                  item;
   logic                   item_ready;
@@ -46,6 +48,8 @@ module tb_yf_kf_engine;
       .i_reload_filter(reload_filter),
       .i_restart_valid(restart_valid),
       .i_restart_channel(restart_channel),
+      .i_scalar_valid(scalar_valid),
+      .i_scalar_channel(scalar_channel),
       .i_item_valid(item_valid),
       .i_item(item),
       .o_item_ready(item_ready),
@@ -303,6 +307,8 @@ module tb_yf_kf_engine;
     reload_filter   = '0;
     restart_valid   = 1'b0;
     restart_channel = '0;
+    scalar_valid    = 1'b0;
+    scalar_channel  = '0;
     item_valid      = 1'b0;
     item            = '0;
     res_ready       = 1'b1;
@@ -342,6 +348,23 @@ module tb_yf_kf_engine;
         restart_channel <= ch_t'(a);
         @(posedge clk);
         restart_valid <= 1'b0;
+        @(posedge clk);
+      end else if (tag == "scalar") begin
+        void'($fscanf(fd, "%h", a));
+        scalar_valid   <= 1'b1;
+        scalar_channel <= ch_t'(a);
+        @(posedge clk);
+        scalar_valid <= 1'b0;
+        @(posedge clk);
+      end else if (tag == "both") begin
+        void'($fscanf(fd, "%h %h", a, b));
+        restart_valid   <= 1'b1;
+        restart_channel <= ch_t'(a);
+        scalar_valid    <= 1'b1;
+        scalar_channel  <= ch_t'(b);
+        @(posedge clk);
+        restart_valid <= 1'b0;
+        scalar_valid  <= 1'b0;
         @(posedge clk);
       end else if (tag == "wait") begin
         void'($fscanf(fd, "%h", a));

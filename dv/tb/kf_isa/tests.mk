@@ -51,6 +51,13 @@ kf_isa_reload_FILES     := $(KF_ISA_RTL) $(KF_ISA_PROGRAMS)/reload_pkg.sv $(KF_I
 kf_isa_reload_ARGS      := +seed=6
 kf_isa_reload_GEN       := $(KF_ISA_GEN) --program $(KF_ISA_PROGRAMS)/reload.kasm --scenario reload --seed 6
 
+# a scalar notice between Kalman items of one generation, and with a RESTART
+TESTS                   += kf_isa_scalar
+kf_isa_scalar_TOP       := tb_yf_kf_engine
+kf_isa_scalar_FILES     := $(KF_ISA_RTL) $(KF_ISA_PROGRAMS)/reload_pkg.sv $(KF_ISA_UNITS)
+kf_isa_scalar_ARGS      := +seed=10
+kf_isa_scalar_GEN       := $(KF_ISA_GEN) --program $(KF_ISA_PROGRAMS)/reload.kasm --scenario scalar --seed 10
+
 # acceptance order under result and event backpressure
 TESTS                   += kf_isa_order
 kf_isa_order_TOP        := tb_yf_kf_engine
