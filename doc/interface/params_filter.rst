@@ -137,16 +137,15 @@ The filter starts from its bank (``x = [A_INIT, 0, 0, 0, 0]``, ``P`` diagonal fr
 ``Δφq = Δfq = 0``, count 0, not isolated) at an item that starts the channel, at the first
 item the engine sees for the channel after reset, at an item whose generation differs from that
 of the channel's previous item in the engine when the channel's latest commit set reload filter,
-and at the first item after a ``RESTART`` command for the channel. Otherwise it continues from the
-stored state. A ``RESTART`` that arrives while the channel's item is in the engine applies to the
-next item.
+and at the first Kalman item after a ``RESTART`` command or a scalar update item of the channel.
+Otherwise it continues from the stored state.
 
-The engine sees no scalar item, so a stored state is stale after a scalar stint. The context
-store therefore requires reload filter for a flip from a scalar bank to a Kalman bank (``MODE``).
-When the scalar stint used a single bank, the Kalman items on either side of it have the same
-generation, and the filter then continues from the stored state although the commit set reload
-filter. A host avoids this by sending ``RESTART`` for the channel during the scalar stint, which
-makes the first Kalman item after it start from the bank.
+The engine sees only Kalman items. The update scheduler sends it a notice for every scalar update
+item that it passes to the composer, and the engine marks the channel exactly as it does for a
+``RESTART``. A filter therefore never resumes across a scalar stint, even when the stint used a
+single bank and the Kalman items on either side of it have the same generation. A ``RESTART`` or
+a notice that arrives while the channel's item is in the engine applies to the next item, and a
+``RESTART`` and a notice in the same cycle both take effect, for one channel or for two.
 
 Update
 ^^^^^^

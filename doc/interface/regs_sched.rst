@@ -124,6 +124,14 @@ in that cycle applies from the next result on. Reset clears every Kalman-mode bi
 runs in scalar mode until its bank is written again. Writes for channels that are not built are
 ignored.
 
+In the cycle after a scalar result leaves for the composer, the scheduler raises
+``o_scalar_valid`` for one cycle with the item's channel on ``o_scalar_channel``. The engine then
+starts that channel's filter from its bank at the channel's next Kalman item, as after a
+``RESTART`` (see "State and units" in the filter parameters). A channel has one item in flight,
+so its previous Kalman item has left the engine before the notice arrives. An assertion in the top
+level checks that no Kalman item of the channel is offered to the engine in the cycle of the
+notice.
+
 The engine's result is paired with the oldest waiting item, and an assertion checks that their
 channels match. The scheduler sets ``kalman`` in the filter result that it passes on and leaves the
 other fields as the engine gave them. A scalar result carries a filter result of zero.
