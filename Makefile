@@ -49,8 +49,9 @@ lint:
 	$(PYTHON) rtl/cond/gen_cond_tables.py --check || status=1; \
 	$(PYTHON) rtl/acq/gen_acq_tables.py --check || status=1; \
 	for file in $$(find rtl -name '*.sv' | sort); do \
-	  $(VERIBLE_FORMAT) --column_limit=$(FORMAT_COLUMNS) --failsafe_success=false --verify $$file \
-	    > /dev/null 2>&1 || { echo "not in the formatter's form: $$file"; status=1; }; \
+	  $(VERIBLE_FORMAT) --column_limit=$(FORMAT_COLUMNS) --failsafe_success=false $$file \
+	    > $(BUILD)/lint/form.sv 2> /dev/null && cmp -s $(BUILD)/lint/form.sv $$file \
+	    || { echo "not in the formatter's form: $$file"; status=1; }; \
 	done; \
 	for top in $(LINT_TOPS); do \
 	  for build in $(LINT_BUILDS); do \

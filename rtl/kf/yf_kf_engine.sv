@@ -7,27 +7,27 @@ module yf_kf_engine
     parameter int unsigned NUM_LANES    = 16,
     parameter int unsigned NUM_CHANNELS = SLOTS_PER_LANE * NUM_LANES
 ) (
-    input  logic                   i_clk,
-    input  logic                   i_rst_n,
-    input  reg_req_t               i_reg,
-    output logic           [ 31:0] o_reg_rdata,
-    input  logic                   i_prm_valid,
-    input  prm_write_t             i_prm,
-    input  logic [NUM_CHANNELS-1:0] i_reload_filter,
-    input  logic                   i_restart_valid,
-    input  ch_t                    i_restart_channel,
-    input  logic                   i_scalar_valid,
-    input  ch_t                    i_scalar_channel,
-    input  logic                   i_item_valid,
-    input  item_t                  i_item,
-    output logic                   o_item_ready,
-    output logic                   o_res_valid,
-    output ch_t                    o_res_channel,
-    output filter_result_t         o_res,
-    input  logic                   i_res_ready,
-    output logic                   o_ev_valid,
-    output event_t                 o_ev,
-    input  logic                   i_ev_ready
+    input  logic                              i_clk,
+    input  logic                              i_rst_n,
+    input  reg_req_t                          i_reg,
+    output logic           [            31:0] o_reg_rdata,
+    input  logic                              i_prm_valid,
+    input  prm_write_t                        i_prm,
+    input  logic           [NUM_CHANNELS-1:0] i_reload_filter,
+    input  logic                              i_restart_valid,
+    input  ch_t                               i_restart_channel,
+    input  logic                              i_scalar_valid,
+    input  ch_t                               i_scalar_channel,
+    input  logic                              i_item_valid,
+    input  item_t                             i_item,
+    output logic                              o_item_ready,
+    output logic                              o_res_valid,
+    output ch_t                               o_res_channel,
+    output filter_result_t                    o_res,
+    input  logic                              i_res_ready,
+    output logic                              o_ev_valid,
+    output event_t                            o_ev,
+    input  logic                              i_ev_ready
 );
 
   localparam int unsigned RF_ADDR_W = THREAD_W + REG_W;
@@ -46,75 +46,75 @@ module yf_kf_engine
   end
 
   // THREAD TABLE
-  logic [THREADS-1:0]         free_r;  // no item
-  logic [THREADS-1:0]         run_r;  // inputs written, program not finished
-  logic [THREADS-1:0]         complete_r;  // every OUT of the program is written
-  logic [THREADS-1:0]         done_r;  // every write-back of the program is done
-  pc_t                        pc_r         [THREADS];
-  logic [1:0]                 skip_r       [THREADS];  // turns left to skip after a divide
-  ch_t                        channel_r    [THREADS];
-  logic                       gen_r        [THREADS];
-  rx_time_t                   time_r       [THREADS];
-  logic [31:0]                stamp_r      [THREADS];  // cycle of acceptance
+  logic [THREADS-1:0] free_r;  // no item
+  logic [THREADS-1:0] run_r;  // inputs written, program not finished
+  logic [THREADS-1:0] complete_r;  // every OUT of the program is written
+  logic [THREADS-1:0] done_r;  // every write-back of the program is done
+  pc_t pc_r[THREADS];
+  logic [1:0] skip_r[THREADS];  // turns left to skip after a divide
+  ch_t channel_r[THREADS];
+  logic gen_r[THREADS];
+  rx_time_t time_r[THREADS];
+  logic [31:0] stamp_r[THREADS];  // cycle of acceptance
 
-  logic [31:0]                cycle_r;
+  logic [31:0] cycle_r;
 
   // SEQUENCER
-  logic [THREAD_W-1:0]        slot_r;
-  logic [THREAD_W-1:0]        fetch_thread;
-  logic [THREAD_W-1:0]        select_thread;
-  logic [PC_W-1:0]            rom_addr_r;
-  instr_t                     rom_word;
-  logic                       fetch_go;
-  logic                       fetch_end;
-  logic                       fetch_skip;
+  logic [THREAD_W-1:0] slot_r;
+  logic [THREAD_W-1:0] fetch_thread;
+  logic [THREAD_W-1:0] select_thread;
+  logic [PC_W-1:0] rom_addr_r;
+  instr_t rom_word;
+  logic fetch_go;
+  logic fetch_end;
+  logic fetch_skip;
 
   // ISSUE, READ AND EXECUTE STAGES
-  logic                       issue_valid_r;
-  instr_t                     issue_instr_r;
-  logic [THREAD_W-1:0]        issue_thread_r;
-  logic                       issue_last_r;
-  logic                       read_valid_r;
-  instr_t                     read_instr_r;
-  logic [THREAD_W-1:0]        read_thread_r;
-  logic                       read_last_r;
-  logic                       data_valid_r;  // register file data arrives
-  instr_t                     data_instr_r;
-  logic [THREAD_W-1:0]        data_thread_r;
-  logic                       data_last_r;
-  logic                       ex_valid_r;
-  instr_t                     ex_instr_r;
-  logic [THREAD_W-1:0]        ex_thread_r;
-  logic                       ex_last_r;
-  logic [31:0]                op_a_r;
-  logic [31:0]                op_b_r;
-  logic [31:0]                op_c_r;
-  logic [31:0]                rf_a;
-  logic [31:0]                rf_b;
-  logic [31:0]                rf_c;
+  logic issue_valid_r;
+  instr_t issue_instr_r;
+  logic [THREAD_W-1:0] issue_thread_r;
+  logic issue_last_r;
+  logic read_valid_r;
+  instr_t read_instr_r;
+  logic [THREAD_W-1:0] read_thread_r;
+  logic read_last_r;
+  logic data_valid_r;  // register file data arrives
+  instr_t data_instr_r;
+  logic [THREAD_W-1:0] data_thread_r;
+  logic data_last_r;
+  logic ex_valid_r;
+  instr_t ex_instr_r;
+  logic [THREAD_W-1:0] ex_thread_r;
+  logic ex_last_r;
+  logic [31:0] op_a_r;
+  logic [31:0] op_b_r;
+  logic [31:0] op_c_r;
+  logic [31:0] rf_a;
+  logic [31:0] rf_b;
+  logic [31:0] rf_c;
 
   // INPUT STAGE
-  logic                       item_fire;
-  logic [THREAD_W-1:0]        alloc_thread;
-  logic                       conv_valid;
-  logic [31:0]                conv_result;
+  logic item_fire;
+  logic [THREAD_W-1:0] alloc_thread;
+  logic conv_valid;
+  logic [31:0] conv_result;
   logic [THREAD_W+IN_WORD_W-1:0] conv_tag;
 
   // OUTPUT STAGE
-  logic [THREAD_W-1:0]        order_thread;  // thread of the oldest item
-  logic                       order_pop;
-  logic                       res_fire;
-  logic                       release_thread;
-  filter_result_t             out_res;
-  logic [4:0][31:0]           out_diag;
+  logic [THREAD_W-1:0] order_thread;  // thread of the oldest item
+  logic order_pop;
+  logic res_fire;
+  logic release_thread;
+  filter_result_t out_res;
+  logic [4:0][31:0] out_diag;
 
   // SEQUENCER
   // The ROM address is picked two cycles ahead of the issue and the word is
   // registered one cycle ahead, so the ROM lookup has a cycle of its own.
-  assign fetch_thread  = slot_r + 1'b1;
+  assign fetch_thread = slot_r + 1'b1;
   assign select_thread = slot_r + THREAD_W'(2);
   assign rom_word      = (32'(rom_addr_r) < PROGRAM_LENGTH) ? instr_t'(PROGRAM[rom_addr_r[ROM_INDEX_W-1:0]]) : '0;
-  assign fetch_skip    = run_r[fetch_thread] && skip_r[fetch_thread] != '0;
+  assign fetch_skip = run_r[fetch_thread] && skip_r[fetch_thread] != '0;
   assign fetch_go      = run_r[fetch_thread] && skip_r[fetch_thread] == '0 &&
                          pc_r[fetch_thread] != pc_t'(PROGRAM_END);
   assign fetch_end     = run_r[fetch_thread] && skip_r[fetch_thread] == '0 &&
@@ -241,7 +241,7 @@ module yf_kf_engine
   // REGISTER FILE
   logic                 wb_valid_r;
   logic [RF_ADDR_W-1:0] wb_addr_r;
-  logic [31:0]          wb_data_r;
+  logic [         31:0] wb_data_r;
 
   yf_ram_1r1w #(
       .DEPTH(THREADS * REGS),
@@ -298,12 +298,12 @@ module yf_kf_engine
   end
 
   // MEMORY SPACES
-  logic                    ex_ld;
-  logic                    ex_st;
-  logic                    ex_out;
-  space_e                  ex_space;
-  logic [7:0]              ex_word;
-  logic [31:0]             load_data;
+  logic          ex_ld;
+  logic          ex_st;
+  logic          ex_out;
+  space_e        ex_space;
+  logic   [ 7:0] ex_word;
+  logic   [31:0] load_data;
 
   assign ex_ld    = ex_valid_r && ex_instr_r.op == OP_LD;
   assign ex_st    = ex_valid_r && ex_instr_r.op == OP_ST;
@@ -333,16 +333,16 @@ module yf_kf_engine
   );
 
   // ARITHMETIC UNITS
-  logic        fma_valid;
-  logic [31:0] fma_result;
-  fp_flags_t   fma_flags;
-  logic        div_valid;
-  logic [31:0] div_result;
-  fp_flags_t   div_flags;
-  logic        misc_valid;
-  logic [31:0] misc_result;
-  fp_flags_t   misc_flags;
-  logic        ex_misc;
+  logic             fma_valid;
+  logic      [31:0] fma_result;
+  fp_flags_t        fma_flags;
+  logic             div_valid;
+  logic      [31:0] div_result;
+  fp_flags_t        div_flags;
+  logic             misc_valid;
+  logic      [31:0] misc_result;
+  fp_flags_t        misc_flags;
+  logic             ex_misc;
 
   always_comb begin
     case (ex_instr_r.op)
@@ -393,18 +393,18 @@ module yf_kf_engine
   // Every result but a quotient arrives FMA_LATENCY after the operands, with
   // its destination carried alongside. A quotient waits DIV_HOLD cycles more
   // for the write slot of the thread's last skipped turn.
-  logic                 alu_writes;
-  logic                 alu_wb_valid;
-  logic                 alu_wb_fma;
-  logic [RF_ADDR_W-1:0] alu_wb_addr;
-  logic                 div_meta_valid;
-  logic [RF_ADDR_W-1:0] div_meta_addr;
-  logic                 div_wb_valid;
-  logic [RF_ADDR_W-1:0] div_wb_addr;
-  logic [31:0]          div_wb_result;
-  fp_flags_t            div_wb_flags;
-  logic                 flags_valid_r;
-  fp_flags_t            flags_r;
+  logic                      alu_writes;
+  logic                      alu_wb_valid;
+  logic                      alu_wb_fma;
+  logic      [RF_ADDR_W-1:0] alu_wb_addr;
+  logic                      div_meta_valid;
+  logic      [RF_ADDR_W-1:0] div_meta_addr;
+  logic                      div_wb_valid;
+  logic      [RF_ADDR_W-1:0] div_wb_addr;
+  logic      [         31:0] div_wb_result;
+  fp_flags_t                 div_wb_flags;
+  logic                      flags_valid_r;
+  fp_flags_t                 flags_r;
 
   assign alu_writes = ex_misc || (ex_valid_r && ex_instr_r.op == OP_FMA);
 
@@ -413,20 +413,20 @@ module yf_kf_engine
       .DEPTH(FMA_LATENCY),
       .RESET(1'b1)
   ) u_alu_valid (
-      .i_clk(i_clk),
+      .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_data(alu_writes),
-      .o_data(alu_wb_valid)
+      .i_data (alu_writes),
+      .o_data (alu_wb_valid)
   );
 
   yf_kf_delay #(
       .WIDTH(1 + RF_ADDR_W),
       .DEPTH(FMA_LATENCY)
   ) u_alu_meta (
-      .i_clk(i_clk),
+      .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_data({ex_instr_r.op == OP_FMA, ex_thread_r, ex_instr_r.dst}),
-      .o_data({alu_wb_fma, alu_wb_addr})
+      .i_data ({ex_instr_r.op == OP_FMA, ex_thread_r, ex_instr_r.dst}),
+      .o_data ({alu_wb_fma, alu_wb_addr})
   );
 
   yf_kf_delay #(
@@ -434,20 +434,20 @@ module yf_kf_engine
       .DEPTH(DIV_LATENCY),
       .RESET(1'b1)
   ) u_div_valid (
-      .i_clk(i_clk),
+      .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_data(ex_valid_r && ex_instr_r.op == OP_DIV),
-      .o_data(div_meta_valid)
+      .i_data (ex_valid_r && ex_instr_r.op == OP_DIV),
+      .o_data (div_meta_valid)
   );
 
   yf_kf_delay #(
       .WIDTH(RF_ADDR_W),
       .DEPTH(DIV_LATENCY)
   ) u_div_meta (
-      .i_clk(i_clk),
+      .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_data({ex_thread_r, ex_instr_r.dst}),
-      .o_data(div_meta_addr)
+      .i_data ({ex_thread_r, ex_instr_r.dst}),
+      .o_data (div_meta_addr)
   );
 
   yf_kf_delay #(
@@ -455,20 +455,20 @@ module yf_kf_engine
       .DEPTH(DIV_HOLD),
       .RESET(1'b1)
   ) u_div_hold_valid (
-      .i_clk(i_clk),
+      .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_data(div_meta_valid),
-      .o_data(div_wb_valid)
+      .i_data (div_meta_valid),
+      .o_data (div_wb_valid)
   );
 
   yf_kf_delay #(
       .WIDTH(RF_ADDR_W + 32 + $bits(fp_flags_t)),
       .DEPTH(DIV_HOLD)
   ) u_div_hold (
-      .i_clk(i_clk),
+      .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_data({div_meta_addr, div_result, div_flags}),
-      .o_data({div_wb_addr, div_wb_result, div_wb_flags})
+      .i_data ({div_meta_addr, div_result, div_flags}),
+      .o_data ({div_wb_addr, div_wb_result, div_wb_flags})
   );
 
   always_ff @(posedge i_clk) begin
@@ -553,13 +553,13 @@ module yf_kf_engine
   // Every issue that writes a register is remembered until its write slot.
   logic                 issue_writes;
   logic                 issue_div;
-  logic [DIV_WB:1]      alu_history_r;
-  logic [DIV_WB:1]      div_history_r;
+  logic [     DIV_WB:1] alu_history_r;
+  logic [     DIV_WB:1] div_history_r;
   logic [RF_ADDR_W-1:0] addr_history_r[1:DIV_WB];
 
   assign issue_writes = issue_valid_r && issue_instr_r.op inside {OP_FMA, OP_CLE, OP_CLT, OP_SEL, OP_ABS,
                                                                   OP_I2F, OP_F2I, OP_LDI, OP_LD};
-  assign issue_div    = issue_valid_r && issue_instr_r.op == OP_DIV;
+  assign issue_div = issue_valid_r && issue_instr_r.op == OP_DIV;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -597,6 +597,7 @@ module yf_kf_engine
     wb_valid_r |-> alu_history_r[WB_LATENCY] || div_history_r[DIV_WB]);
 `endif
 
+  // units and handshakes
   a_one_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(alu_wb_valid && div_wb_valid));
 
@@ -614,10 +615,16 @@ module yf_kf_engine
 
   a_res_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_res_valid && !i_res_ready |=> o_res_valid && $stable(o_res) && $stable(o_res_channel));
+    o_res_valid && !i_res_ready |=> o_res_valid && $stable(
+      o_res
+  ) && $stable(
+      o_res_channel
+  ));
 
   a_ev_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ev_valid && !i_ev_ready |=> o_ev_valid && $stable(o_ev));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ev_valid && !i_ev_ready |=> o_ev_valid && $stable(
+      o_ev
+  ));
 
   a_release_done :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) order_pop |-> done_r[order_thread] && complete_r[order_thread]);

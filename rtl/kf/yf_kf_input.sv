@@ -41,7 +41,7 @@ module yf_kf_input
   logic                           in_reload_r;
   logic                           in_loaded_r;
   logic                           in_set_loaded_r;
-  logic [LOAD_AGE_W-1:0] in_load_age_r;
+  logic        [  LOAD_AGE_W-1:0] in_load_age_r;
   logic                           in_last;
   logic signed [      BSUM_W-1:0] in_value;
   logic                           conv_valid;

@@ -2,45 +2,45 @@
 module yf_update_sched
   import yf_pkg::*;
 #(
-    parameter int unsigned NUM_LANES      = 16,
-    parameter int unsigned NUM_CHANNELS   = SLOTS_PER_LANE * NUM_LANES,
+    parameter int unsigned NUM_LANES = 16,
+    parameter int unsigned NUM_CHANNELS = SLOTS_PER_LANE * NUM_LANES,
     parameter int unsigned ENGINE_THREADS = 16  // updates the Kalman engine holds at once
 ) (
-    input  logic            i_clk,
-    input  logic            i_rst_n,
-    input  reg_req_t        i_reg,
-    output logic     [31:0] o_reg_rdata,
-    input  logic            i_prm_valid,
-    input  prm_write_t      i_prm,
-    input  logic            i_item_valid,
-    input  item_t           i_item,
-    output logic            o_item_ready,
-    output logic            o_loop_valid,
-    output item_t           o_loop_item,
-    input  logic            i_loop_ready,
-    output logic            o_epoch_valid,
-    output item_t           o_epoch_item,
-    input  logic            i_epoch_ready,
-    input  logic            i_done_valid,
-    input  ch_t             i_done_channel,
-    input  logic            i_lres_valid,
-    input  item_t           i_lres_item,
-    input  loop_result_t    i_lres,
-    output logic            o_lres_ready,
-    output logic            o_kf_valid,
-    output item_t           o_kf_item,
-    input  logic            i_kf_ready,
-    input  logic            i_kf_res_valid,
-    input  ch_t             i_kf_res_channel,
-    input  filter_result_t  i_kf_res,
-    output logic            o_kf_res_ready,
-    output logic            o_scalar_valid,     // a scalar item left for the composer
-    output ch_t             o_scalar_channel,
-    output logic            o_upd_valid,
-    output item_t           o_upd_item,
-    output loop_result_t    o_upd_res,
-    output filter_result_t  o_upd_filter,
-    input  logic            i_upd_ready
+    input  logic                  i_clk,
+    input  logic                  i_rst_n,
+    input  reg_req_t              i_reg,
+    output logic           [31:0] o_reg_rdata,
+    input  logic                  i_prm_valid,
+    input  prm_write_t            i_prm,
+    input  logic                  i_item_valid,
+    input  item_t                 i_item,
+    output logic                  o_item_ready,
+    output logic                  o_loop_valid,
+    output item_t                 o_loop_item,
+    input  logic                  i_loop_ready,
+    output logic                  o_epoch_valid,
+    output item_t                 o_epoch_item,
+    input  logic                  i_epoch_ready,
+    input  logic                  i_done_valid,
+    input  ch_t                   i_done_channel,
+    input  logic                  i_lres_valid,
+    input  item_t                 i_lres_item,
+    input  loop_result_t          i_lres,
+    output logic                  o_lres_ready,
+    output logic                  o_kf_valid,
+    output item_t                 o_kf_item,
+    input  logic                  i_kf_ready,
+    input  logic                  i_kf_res_valid,
+    input  ch_t                   i_kf_res_channel,
+    input  filter_result_t        i_kf_res,
+    output logic                  o_kf_res_ready,
+    output logic                  o_scalar_valid,    // a scalar item left for the composer
+    output ch_t                   o_scalar_channel,
+    output logic                  o_upd_valid,
+    output item_t                 o_upd_item,
+    output loop_result_t          o_upd_res,
+    output filter_result_t        o_upd_filter,
+    input  logic                  i_upd_ready
 );
 
   // CLASSES
@@ -90,91 +90,91 @@ module yf_update_sched
   logic [NUM_CHANNELS-1:0] held_update_r;  // class of the held item
 
   // ARRIVAL
-  logic              in_fire;
+  logic in_fire;
   logic [CHAN_W-1:0] in_channel;
-  logic              in_done_now;
-  logic              in_held;
-  logic              in_busy;
-  logic              in_merge;
-  logic              merge_load;  // the merge goes straight into the output register
-  logic              in_park;
-  logic              in_queue;
-  entry_t            in_entry;
+  logic in_done_now;
+  logic in_held;
+  logic in_busy;
+  logic in_merge;
+  logic merge_load;  // the merge goes straight into the output register
+  logic in_park;
+  logic in_queue;
+  entry_t in_entry;
 
   // RELEASE OF PARKED ITEMS
-  logic              release_valid_r;
+  logic release_valid_r;
   logic [CHAN_W-1:0] release_channel_r;
-  logic              release_update_r;
+  logic release_update_r;
   logic [CHAN_W-1:0] done_channel;
 
   // QUEUES
-  logic [CLASSES-1:0]                    push;
-  logic [CLASSES-1:0][CHAN_W-1:0]        push_channel;
-  logic [CLASSES-1:0]                    push_ready;
-  logic [CLASSES-1:0]                    head_valid;
-  logic [CLASSES-1:0][CHAN_W-1:0]        head_channel;
+  logic [CLASSES-1:0] push;
+  logic [CLASSES-1:0][CHAN_W-1:0] push_channel;
+  logic [CLASSES-1:0] push_ready;
+  logic [CLASSES-1:0] head_valid;
+  logic [CLASSES-1:0][CHAN_W-1:0] head_channel;
   logic [CLASSES-1:0][COUNT_W-1:0] queue_count;
 
   // DISPATCH
-  logic [CLASSES-1:0]        request;
-  logic [CLASSES-1:0]        grant;
-  logic                      grant_any;
-  logic [CHAN_W-1:0]         grant_channel;
-  logic                      last_class_r;  // class granted last, for round robin
-  logic [CLASSES-1:0]        read_pending_r;
-  logic [CHAN_W-1:0]         read_channel_r;
-  entry_t                    read_entry;
-  logic [CLASSES-1:0]        out_valid_r;
-  item_t [CLASSES-1:0]       out_item_r;
-  logic [CLASSES-1:0]        out_ready;
-  logic [CLASSES-1:0]        out_fire;
+  logic [CLASSES-1:0] request;
+  logic [CLASSES-1:0] grant;
+  logic grant_any;
+  logic [CHAN_W-1:0] grant_channel;
+  logic last_class_r;  // class granted last, for round robin
+  logic [CLASSES-1:0] read_pending_r;
+  logic [CHAN_W-1:0] read_channel_r;
+  entry_t read_entry;
+  logic [CLASSES-1:0] out_valid_r;
+  item_t [CLASSES-1:0] out_item_r;
+  logic [CLASSES-1:0] out_ready;
+  logic [CLASSES-1:0] out_fire;
   logic [CLASSES-1:0][CHAN_W-1:0] out_channel;
 
   // LATENCY
-  logic                      stamp_rd_pending_r;
-  logic [STAMP_W-1:0]        flight_stamp;
-  logic [STAMP_W-1:0]        latency_r;
-  logic                      latency_valid_r;
+  logic stamp_rd_pending_r;
+  logic [STAMP_W-1:0] flight_stamp;
+  logic [STAMP_W-1:0] latency_r;
+  logic latency_valid_r;
 
   // REGISTERS
-  logic [31:0]               late_count_r;
-  logic [31:0]               merge_count_r;
-  logic [31:0]               max_latency_r;
-  logic [COUNT_W-1:0]        held_count_r;
-  logic [COUNT_W-1:0]        flight_count_r;
-  logic                      reg_write;
-  logic [31:0]               reg_value;
+  logic [31:0] late_count_r;
+  logic [31:0] merge_count_r;
+  logic [31:0] max_latency_r;
+  logic [COUNT_W-1:0] held_count_r;
+  logic [COUNT_W-1:0] flight_count_r;
+  logic reg_write;
+  logic [31:0] reg_value;
 
   // FILTER CLASS
   logic [NUM_CHANNELS-1:0][1:0] kalman_r;  // Kalman mode by channel and bank
-  logic                      ctrl_write;
-  logic [CHAN_W-1:0]         lres_channel;
-  logic                      lres_fire;
-  logic                      in_valid_r;
-  update_t                   in_r;
-  logic                      in_kalman_r;  // mode of the result in the input register
-  logic                      kalman_push;
-  logic                      filter_queue_ready;
-  logic                      wait_in_ready;
-  logic [QUEUE_COUNT_W-1:0]  filter_queue_count;
-  logic                      scalar_valid;
-  logic                      wait_valid;
-  update_t                   wait_head;
-  logic [WAIT_COUNT_W-1:0]   wait_count;
-  logic                      upd_free;
-  logic                      scalar_grant;
-  logic                      kalman_grant;
-  logic                      last_kalman_r;  // path granted last, for round robin
-  logic                      upd_valid_r;
-  update_t                   upd_r;
-  filter_result_t            upd_filter_r;
-  logic                      skid_valid_r;  // a later update waits behind the output register
-  update_t                   skid_r;
-  filter_result_t            skid_filter_r;
-  logic                      grant_any_path;
-  update_t                   grant_update;
-  filter_result_t            grant_filter;
-  logic                      to_skid;
+  logic ctrl_write;
+  logic [CHAN_W-1:0] lres_channel;
+  logic lres_fire;
+  logic in_valid_r;
+  update_t in_r;
+  logic in_kalman_r;  // mode of the result in the input register
+  logic kalman_push;
+  logic filter_queue_ready;
+  logic wait_in_ready;
+  logic [QUEUE_COUNT_W-1:0] filter_queue_count;
+  logic scalar_valid;
+  logic wait_valid;
+  update_t wait_head;
+  logic [WAIT_COUNT_W-1:0] wait_count;
+  logic upd_free;
+  logic scalar_grant;
+  logic kalman_grant;
+  logic last_kalman_r;  // path granted last, for round robin
+  logic upd_valid_r;
+  update_t upd_r;
+  filter_result_t upd_filter_r;
+  logic skid_valid_r;  // a later update waits behind the output register
+  update_t skid_r;
+  filter_result_t skid_filter_r;
+  logic grant_any_path;
+  update_t grant_update;
+  filter_result_t grant_filter;
+  logic to_skid;
 
   // ARRIVAL
   // A transfer or a done in the cycle of the arrival comes first.
@@ -192,7 +192,7 @@ module yf_update_sched
   assign in_queue     = in_fire && !in_held && !in_busy;
 
   always_comb begin
-    in_entry                     = '{stamp: cycle_r, item: i_item};
+    in_entry                           = '{stamp: cycle_r, item: i_item};
     in_entry.item.iflags.sched_late    = i_item.iflags.sched_late || in_busy;
     in_entry.item.iflags.sched_dropped = i_item.iflags.sched_dropped;
   end
@@ -232,7 +232,7 @@ module yf_update_sched
   // A class asks for the buffer's read port when its output register is free
   // by the time the word arrives.
   assign out_ready[CLASS_UPDATE] = i_loop_ready;
-  assign out_ready[CLASS_EPOCH]  = i_epoch_ready;
+  assign out_ready[CLASS_EPOCH] = i_epoch_ready;
   assign out_fire = out_valid_r & out_ready;
 
   for (genvar k = 0; k < CLASSES; k++) begin : g_out_channel
@@ -302,9 +302,9 @@ module yf_update_sched
     // neither is taken from the stored word.
     for (int k = 0; k < CLASSES; k++) begin
       if (read_pending_r[k]) begin
-        out_item_r[k]         <= read_entry.item;
+        out_item_r[k] <= read_entry.item;
         out_item_r[k].channel <= ch_t'(read_channel_r);
-        out_item_r[k].kind    <= (k == CLASS_UPDATE) ? ITEM_UPDATE : ITEM_EPOCH;
+        out_item_r[k].kind <= (k == CLASS_UPDATE) ? ITEM_UPDATE : ITEM_EPOCH;
         out_item_r[k].dflags  <= read_entry.item.dflags | merge_flags_r[read_channel_r] |
             (merge_load ? i_item.dflags : '0);
         out_item_r[k].iflags.sched_dropped <= read_entry.item.iflags.sched_dropped ||
@@ -321,15 +321,15 @@ module yf_update_sched
   // CHANNEL STATE
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      held_r          <= '0;
-      sending_r       <= '0;
-      parked_r        <= '0;
-      flight_r        <= '0;
-      merge_mark_r    <= '0;
-      merge_flags_r   <= '0;
-      held_update_r   <= '0;
-      release_valid_r <= 1'b0;
-      release_update_r <= 1'b0;
+      held_r            <= '0;
+      sending_r         <= '0;
+      parked_r          <= '0;
+      flight_r          <= '0;
+      merge_mark_r      <= '0;
+      merge_flags_r     <= '0;
+      held_update_r     <= '0;
+      release_valid_r   <= 1'b0;
+      release_update_r  <= 1'b0;
       release_channel_r <= '0;
     end else begin
       release_valid_r <= 1'b0;
@@ -414,7 +414,7 @@ module yf_update_sched
       held_count_r   <= '0;
       flight_count_r <= '0;
     end else begin
-      held_count_r   <= held_count_r + COUNT_W'(in_fire && !in_held) - COUNT_W'($countones(out_fire));
+      held_count_r <= held_count_r + COUNT_W'(in_fire && !in_held) - COUNT_W'($countones(out_fire));
       flight_count_r <= flight_count_r + COUNT_W'($countones(out_fire)) - COUNT_W'(i_done_valid);
     end
   end
@@ -643,10 +643,14 @@ module yf_update_sched
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (sending_r & flight_r) == '0);
 
   a_loop_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_loop_valid && !i_loop_ready |=> o_loop_valid && $stable(o_loop_item));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_loop_valid && !i_loop_ready |=> o_loop_valid && $stable(
+      o_loop_item
+  ));
 
   a_epoch_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_epoch_valid && !i_epoch_ready |=> o_epoch_valid && $stable(o_epoch_item));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_epoch_valid && !i_epoch_ready |=> o_epoch_valid && $stable(
+      o_epoch_item
+  ));
 
   a_loop_kind :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_loop_valid |-> o_loop_item.kind == ITEM_UPDATE);
@@ -669,18 +673,34 @@ module yf_update_sched
 
   a_lres_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_lres_valid && !o_lres_ready |=> i_lres_valid && $stable(i_lres_item) && $stable(i_lres));
+      i_lres_valid && !o_lres_ready |=> i_lres_valid && $stable(
+      i_lres_item
+  ) && $stable(
+      i_lres
+  ));
 
   a_kf_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_kf_valid && !i_kf_ready |=> o_kf_valid && $stable(o_kf_item));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_kf_valid && !i_kf_ready |=> o_kf_valid && $stable(
+      o_kf_item
+  ));
 
   a_kf_res_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_kf_res_valid && !o_kf_res_ready |=> i_kf_res_valid && $stable(i_kf_res_channel) && $stable(i_kf_res));
+      i_kf_res_valid && !o_kf_res_ready |=> i_kf_res_valid && $stable(
+      i_kf_res_channel
+  ) && $stable(
+      i_kf_res
+  ));
 
   a_upd_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_upd_valid && !i_upd_ready |=> o_upd_valid && $stable(o_upd_item) && $stable(o_upd_res) && $stable(o_upd_filter));
+      o_upd_valid && !i_upd_ready |=> o_upd_valid && $stable(
+      o_upd_item
+  ) && $stable(
+      o_upd_res
+  ) && $stable(
+      o_upd_filter
+  ));
 
   a_wait_covers_queue :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(wait_count) >= 32'(filter_queue_count));
@@ -831,7 +851,9 @@ module yf_update_sched
 
   a_scalar_notice :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    scalar_grant |=> o_scalar_valid && o_scalar_channel == $past(in_r.item.channel));
+    scalar_grant |=> o_scalar_valid && o_scalar_channel == $past(
+      in_r.item.channel
+  ));
 `endif
 `endif
 
