@@ -391,8 +391,12 @@ requirements and without the RTL, to a reviewer who had no part in them.
    * - An interval whose first dump was dropped reports no load, so the filter keeps a phase step
        that the NCO applied (0.052 cycle at 0.05 cycle and 2 Hz).
      - minor
-     - None yet. Listed in the known issues.
-     - not covered
+     - The lane keeps the first load since the last delivered interval end in the slot and repeats
+       it in every dump. Items carry it as ``step_loaded``, ``set_loaded`` and ``load_age``, and the
+       filter subtracts the corrections over the load's distance to the interval end ("Channel
+       filter", step 3).
+     - ``lane_load_report``, ``integ_random``, ``kf_filter_drop_first``, ``kf_filter_late_sets``,
+       ``top_kalman_late``
    * - The scheduler's skid register was described as refilling the update register only when the
        composer takes it, which read as a deadlock when a result meets a take.
      - minor
@@ -402,8 +406,9 @@ requirements and without the RTL, to a reviewer who had no part in them.
    * - With ``RING_COAL_COUNT`` 2 and ``RING_COAL_TIMER`` 100, a record that meets the count rule
        in the cycle the timer fires is claimed by both rules.
      - minor
-     - None yet. Listed in the known issues.
-     - not covered
+     - The record belongs to the interrupt raised in that cycle and starts no count ("Interrupt
+       coalescing"). The RTL already did so.
+     - ``host_regs_same_cycle`` (that cycle at counts 2 and 3)
    * - An abort that takes effect in the cycle of the record's first beat has no stated outcome,
        and the capture-phase drain has no bound.
      - minor
@@ -436,8 +441,9 @@ requirements and without the RTL, to a reviewer who had no part in them.
    * - The code memory's assertion allows 256 cycles per grant, while the start and flip rules rest
        on 128.
      - minor
-     - None yet. Listed in the known issues.
-     - not covered
+     - The assertion checks the stated bound of ``8·NUM_LANES`` cycles, and the grant is now
+       registered, one cycle after the request at the earliest.
+     - ``array_full16`` (worst wait exactly 128 cycles), ``array_cm_load_mix_l2``
 
 Review of the acquisition abort
 -------------------------------
@@ -496,9 +502,9 @@ check and the ``MODE`` rules for Kalman banks found the cases below.
        NCO took long before.
      - serious
      - ``MODE`` rejects a flip from a scalar bank to a Kalman bank with reload filter clear. The
-       engine still misses the start when the scalar stint used one bank, which is listed in the
-       known issues.
-     - ``ctx_kalman_entry``, and for the engine not covered
+       scheduler also sends the engine a notice for every scalar item, and the engine starts the
+       channel's filter from its bank at the next Kalman item, whatever banks the stint used.
+     - ``ctx_kalman_entry``, ``kf_isa_scalar``, ``sched_filter_*``
    * - The Kalman-mode summary said ``Lk`` is 0 in Kalman mode, while epoch items before the first
        Kalman update item keep it, and the filter's code correction lacks the ``−Lk`` step.
      - minor
@@ -517,3 +523,54 @@ check and the ``MODE`` rules for Kalman banks found the cases below.
      - ``NONFINITE`` also refuses a ``TS``, ``R20`` or ``P0_*`` that is zero, subnormal or
        negative, and the text lists the finite banks that can still overflow.
      - ``ctx_filter_range``
+
+Review of the load report and the code memory's grant
+------------------------------------------------------
+
+The same review read the lane's interval load report, the filter's accounting from it, the
+context store's new checks and the registered code-memory grant.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 34 28
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - At ``K = 1`` a set loads at e11 and the e11 dump is dropped. The slot cleared its report at
+       every interval end, so the next item reported no load and the filter kept a 0.2 cycle
+       phase step that the NCO took.
+     - serious
+     - The slot clears its report only when an ``interval_end`` dump enters the dump buffer, at a
+       flip and at a start. ``load_age`` is 9 bits wide (it reaches 199 at ``K = 100``).
+     - ``lane_load_report``, ``integ_random``, ``kf_filter_drop_end``
+   * - With two or more dumps dropped the load time was clamped at 0, so the state correction
+       took ``Δfs·2P`` where the NCO applied ``Δfs·3P``.
+     - minor
+     - The state correction uses the unclamped distance ``load_age·T/K``. Only the measurement
+       model's load time is clamped.
+     - ``kf_filter_drop_many``
+   * - A scheduler merge that folds an update item into a held epoch item loses the update's load
+       report.
+     - minor
+     - The specification states that a merge keeps the held item's kind and load fields, and what
+       the loss costs the filter. Listed in the known issues.
+     - not covered
+   * - The README, the known issues and this table still gave the old program's cost and the
+       fixed faults as open.
+     - minor
+     - Updated with this release.
+     - not applicable
+   * - The code memory's arbiter could pick, in the cycle after a grant, the request it had just
+       granted, because the request bit only has to fall a cycle later.
+     - minor
+     - The RTL masks the granted request in its grant cycle, and "Code memory" in the correlator
+       array registers now says so.
+     - ``array_full16``, ``array_cm_load_mix_l2``
+   * - The known issues presented the lane's parameter banks in flip-flops as open while the lane
+       description states the exception.
+     - minor
+     - The exception stands in the lane description and the array table, and the known issues no
+       longer list it.
+     - not applicable

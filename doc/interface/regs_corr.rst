@@ -111,10 +111,11 @@ The code memory holds 20,480 words of 32 chips in ten banks of 2,048 words. Word
 Each lane shows one request per slot with its word address. The refill arbiter picks one request
 per cycle and shows the grant in the next cycle, so a grant comes one cycle after its request at
 the earliest. The word address is taken in the grant cycle, and the lane's request bit must be low
-in the cycle after its grant. Lanes take turns, and inside a lane the slots take turns, so a request
-waits at most ``8·NUM_LANES`` cycles from its first cycle to its grant (128 at 16 lanes). The read
-data reaches the lane exactly two cycles after the grant. A simulation assertion checks the bound
-for every request.
+in the cycle after its grant. The arbiter does not pick a request in the cycle that shows its
+grant, so a granted request is never granted twice. Lanes take turns, and inside a lane the slots
+take turns, so a request waits at most ``8·NUM_LANES`` cycles from its first cycle to its grant
+(128 at 16 lanes). The read data reaches the lane exactly two cycles after the grant. A simulation
+assertion checks the bound for every request.
 
 This bound holds whatever the other slots ask for, and it sets two rules of the specification. A
 memory-code start waits 64 windows for its first three words ("Channel commit protocol"), and a
