@@ -25,10 +25,17 @@ Targets not met
   runs predate this release's changes of those units. ``yf_composer`` was not laid out again, and
   the array, extended integration, the loop unit, the acquisition engine and the whole block were
   not laid out.
-- ``.ci/run`` took 27 minutes 50 seconds on 8 cores on a fresh clone of 2e07381, above the 25
-  minutes aimed at. It used 207 minutes of CPU time, most of it in the Verilator builds and runs,
-  so a 2-core machine would need about 105 minutes, inside the two-hour limit but with little to
-  spare.
+- ``.ci/run`` is not within its budget of 30 minutes and 150 CPU-minutes on 8 cores. It prints
+  every build and run with its wall and CPU time and both totals at its end (``make times``).
+  CI_FIGURES_HERE The top-level runs dominate: 45 two-lane tests hold 189.3 ms of signal at
+  600,000 cycles a millisecond, and each millisecond costs 35 to 55 CPU-s in either simulator on a
+  shared machine, with 72% of a Verilator run in the design's own evaluation. The budget needs
+  shorter spans or fewer top-level runs, which would drop checks, so the spans were left as they
+  were. A 2-core machine would need about twice the wall time, near the two-hour limit of CI.
+- ``yf_corr_lane.sv`` has 946 lines of logic and ``yf_composer.sv`` 612, above the split rule of
+  about 600. The lane's clean boundaries (the latch snapshots, the slot registers and stage 4)
+  would still leave about 700 lines, and getting near 600 needs the accumulators taken out of the
+  pass record.
 - The minimum input delay is 166 ps (134 ps of fast-corner clock insertion plus 32 ps
   clock-to-q). Flip-flops with more insertion still get hold buffers behind their inputs. The code
   memory's reach 272 ps at BC.
@@ -72,12 +79,6 @@ Weaknesses
   (1.75e-3 chip per 20 ms interval at 5 units), which the filter sees only through its code
   measurements. Up to ``K − 1`` epoch items of the first Kalman interval still carry ``Lk``.
   Found by the review of the Kalman-mode code rate, not tested.
-- The Kalman engine starts the filter from its bank only at an item whose generation differs from
-  that of the channel's previous item in the engine. After a scalar stint on one bank the Kalman
-  items on either side have the same generation, so the filter continues from its stale state
-  although the context store required reload filter for the flip. A host must send ``RESTART``
-  during the scalar stint. Found by reasoning, not tested. The engine cannot see scalar items,
-  so a fix needs a signal from the context store to the engine.
 - ``NONFINITE`` refuses infinities and NaNs in every binary32 filter word, and zero, subnormal
   or negative ``TS``, ``R20`` and ``P0_*``, but bounds no finite value. A finite bank can still
   overflow in the engine, for example ``H0`` of 1e30 at L1, or make ``Q`` indefinite with a
@@ -190,8 +191,6 @@ Weaknesses
   filter, and the hand-over target checks are tested at unit level only (``ctx_bank_checks``,
   ``handover_reject``, ``lane_mem_flip``). No top-level test makes such a flip or reservation,
   and no hand-over target case fails ``MODE`` through Kalman mode.
-- 58 of the 95 RTL files are not in the form that ``verible-verilog-format`` (column limit 100)
-  gives them, and no check runs the formatter.
 - ``lane_mem_flip`` grants after 127 cycles (``+cm_worst=127``), one cycle less than the code
   memory's worst case of 128. A run with ``+cm_worst=128`` passed in both simulators but is not in
   the test list.
@@ -218,3 +217,20 @@ Weaknesses
 - The code share of a Kalman start's first frequency step was below one code word unit in
   ``top_kalman_code_rate``, so the start rule shows in the words only through a scalar start with
   a large first carrier correction.
+- An update item that the scheduler merges into a held epoch item is lost to the channel filter
+  with its load report. The next update accounts its stored corrections from its own interval's
+  report, so the phase that the stored frequency correction ran up in the lost interval is
+  missed, and when that next interval loads no set, the stored frequency correction is carried
+  into the next step although the NCO already took it. No test runs such a merge in Kalman mode,
+  and the block model has no scheduler. Found by reasoning.
+- A dropped flip dump clears the load report, so a load of the old generation in that interval is
+  not reported to the new generation's first item. Found by reasoning, not tested.
+- ``load_age`` is clamped at 511 periods, so after two or more dropped interval ends in a row at
+  long intervals the state correction falls short. Found by reasoning, not tested.
+- No top-level test runs Kalman, then scalar, then Kalman again on one bank. The scheduler's
+  notice that restarts the filter is tested at engine and scheduler level (``kf_isa_scalar``,
+  ``sched_filter_*``).
+- On a loaded machine (load average 20 to 40) Verilator builds of the two-lane top, the hand-over
+  testbench and ``top_code_load`` and the Verilator run of ``top_full_load`` passed the 600 s limit
+  of a test, and passed with a longer limit. ``top_full_load``'s simulator run took 581 s of CPU
+  time.
