@@ -932,6 +932,12 @@ names, and its carrier is the L1 Doppler times 115/154.
        second channel bit-identical to the run of ``top_kalman_isolation_base`` (the generator
        checks the model's records of channel 1 in both runs, and each test checks the block's
        records against the model)
+   * - ``top_kalman_code_rate``
+     - a scalar channel flipped into Kalman mode with its DLL away from zero, a Kalman channel
+       flipped out of it, and a channel started in Kalman mode on a ramp, all aided, with a latch
+       every 0.25 ms. The generator checks every step of the code word against the code share of
+       the carrier word's step and the loop code term, which is 0 in Kalman mode and restarts from
+       a zero DLL on leaving it
    * - ``top_kalman_mixed``
      - scalar and Kalman channels together, and the reload rule across commits
    * - ``top_kalman_keep``
@@ -1007,6 +1013,13 @@ names, and its carrier is the L1 Doppler times 115/154.
        waiting beside them, with no class sending more than its credit while a reject waits
    * - ``top_full_load``
      - the 16-lane build with all 128 channels in Kalman mode and aided (see "Full load")
+   * - ``top_errors_nonfinite``
+     - COMMIT rejects with ``NONFINITE`` for +inf in ``E_OFFSET``, -inf in ``L_OFFSET``, a quiet
+       NaN in ``P0_RATE`` and a signed signalling NaN in ``TS``, a start once the word is
+       rewritten, a scalar bank with an infinity that starts, ``MODE`` ahead of ``NONFINITE``, a
+       hand-over target refused for its bank, and a running Kalman channel refused a
+       reconfiguration. ``CTX_REJECT_NONFINITE`` is read at the end, and the generator checks that
+       the two tracking channels' records equal a run without the rejected commands
 
 Pull-in, closure and convergence take longer than an RTL run can cover. The tests
 ``top_long_one_channel``, ``top_long_pull_in`` and ``top_long_dynamics`` run the block model alone
@@ -1025,28 +1038,37 @@ Full load
 ---------
 
 ``top_full_load`` runs the default build (16 lanes) with every one of its 128 channels in Kalman
-mode, aided and tracking. In every lane, slots 0 to 4 track GPS L1 C/A from the Gold generator,
-slot 5 an E1 pilot from code memory (one of four stand-in codes loaded by ``CODE_LOAD``, with
-BOC(1,1) and CS25) and slots 6 and 7 L5 I or Q. Every channel starts at the same window, so the
-epochs of the 112 channels with 1 ms codes fall within a few windows of each other every
-millisecond, and every fourth millisecond the 16 E1 channels join them, which is the worst case
-for the update path. Each channel gets an aiding entry every code period from its first item on.
-An acquisition search for channel 0's satellite starts before the first epoch and a second one
-1,000 windows after the model's end of the first. A LATCH command and a PPS pulse each latch every
-channel, a quarter of the channels write raw dumps, 30% of write responses are stalled and the
-other AXI4 channels are stalled in 20% of cycles. The block model runs all 128 channels (about 30
-seconds in the generator), so every record of every channel is compared, not a sample.
+mode, aided and tracking at 1 ms. In every lane, slots 0 to 4 track GPS L1 C/A from the Gold
+generator, slot 5 a 1,023-chip BOC(1,1) pilot with the CS25 secondary code from code memory (the
+first 1,023 chips of the lane's stand-in E1 code, loaded by ``CODE_LOAD``) and slots 6 and 7 L5 I
+or Q. Every channel starts at the same window, so all 128 channels dump within a few windows of
+each other every millisecond, which is the worst case for the update path. Each channel gets an
+aiding entry every code period from its first item on. Acquisition searches of 12 bins run back
+to back from the enable of the bands, each posted 1,000 windows after the model's end of the one
+before, so that a search is in progress at every epoch and the FFT passes of a search run
+during each epoch's record burst. A PPS latch falls in the first burst and a LATCH command's
+latch in the second. A quarter of the channels write raw dumps, 30% of write responses are
+stalled and the other AXI4 channels are stalled in 20% of cycles. The block model runs all 128
+channels, so every record of every channel is compared, not a sample.
+
+The span is 2.3 ms, two epochs of every channel. The second epoch's items are the first to load
+an aiding entry, and its records must leave before the run ends, 2,500 windows after the stream,
+so the span leaves about 0.1 ms after the worst record. The generator checks in the model that
+every channel has one record per epoch in Kalman mode with no late, dropped or merged item, that
+a search is in progress at each epoch, that every aiding entry is taken and that both latches
+are written.
 
 The ports do not show the cycle at which a lane loads a pending update, so the testbench times
 the tracking record instead, which the composer writes after the update. A record is complete at
 the write response of the burst with its last beat. Its latency is counted from the acceptance of
 the stream beat of the period's last sample (stream sample ``E − 2`` for epoch time ``E``), which
 the dump cannot precede, and the record must be complete before the beat of the last sample of
-the channel's next period is accepted. The testbench also requires every tracking record's
-``late``, ``dropped``, ``sched_late`` and ``sched_dropped`` flags clear, every channel's
-``LATE_COUNT`` and ``DROP_COUNT`` zero, the scheduler's ``LATE`` and ``MERGED`` zero and every
-``RING_OVERFLOW`` zero, and it prints the scheduler's ``MAX_LATENCY`` and the dump queue's high
-water mark.
+the channel's next period is accepted. For the last epoch that beat lies past the stream, and the
+monitor counts eight cycles a window from the last beat. The testbench also requires every
+tracking record's ``late``, ``dropped``, ``sched_late`` and ``sched_dropped`` flags clear, every
+channel's ``LATE_COUNT`` and ``DROP_COUNT`` zero, the scheduler's ``LATE`` and ``MERGED`` zero and
+every ``RING_OVERFLOW`` zero, and it prints the scheduler's ``MAX_LATENCY`` and the dump queue's
+high water mark.
 
 .. list-table:: Full-load figures
    :header-rows: 1
@@ -1057,24 +1079,22 @@ water mark.
      - Share of the 1 ms code period
      - ``MAX_LATENCY``
    * - ``make test-top_full_load``
-     - 4.5 ms
-     - 128,789 cycles
-     - 0.215
-     - 128,430 cycles
+     - 2.3 ms
+     - 136,226 cycles
+     - 0.227
+     - 135,863 cycles
    * - ``make test-top_full_load_long``
      - 9.5 ms
-     - 128,789 cycles
-     - 0.215
-     - 128,463 cycles
+     - not run in this release
+     - not run
+     - not run
 
-Both simulators give the same figures. The worst record belongs to the epoch at which all 128
-channels dump together (epoch time 300,257), and the dump queue reaches its 16 entries there. The
-E1 channels run 4 ms intervals, the shortest that their code period allows, so only the L1 and
-L5 channels run at 1 ms.
+Both simulators give the same figures. The worst record belongs to the first epoch (epoch time
+75,257), at which every filter also starts, and the dump queue reaches its 16 entries.
 
-``make test-top_full_load_long`` runs the same scenario over 9.5 ms, two cycles of the E1 period,
-and is not in the CI list. Its Verilator run takes about 720 s, past the 600-second limit of a CI
-test, so it sets its own limit of an hour. Both simulators give the same figures for it too.
+``make test-top_full_load_long`` runs the same scenario over 9.5 ms, nine epochs with the eighth
+search still in progress at the ninth, and is not in the CI list. It sets its own limit of an
+hour.
 
 Test plan for the units still to come
 -------------------------------------
