@@ -43,7 +43,11 @@ Targets not met
 Failing tests
 -------------
 
-None at present.
+- ``top_aiding_periods``: its Verilator run needs 652 s of CPU time on c60dca7 when it runs alone
+  (it then passes with 38 checks), past the 600-second limit of a test, so it fails by time-out in
+  ``make test``. The simulator's run passes in 178 s. The same run took 261 to 271 s on the
+  previous release. The two-lane Verilator model is slower per cycle on this release, and the
+  cause was not found (compiling its C++ at ``-O2`` instead of ``-O1`` did not bring it back).
 
 Weaknesses
 ----------
