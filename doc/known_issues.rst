@@ -27,7 +27,10 @@ Targets not met
   not laid out.
 - ``.ci/run`` is not within its budget of 30 minutes and 150 CPU-minutes on 8 cores. It prints
   every build and run with its wall and CPU time and both totals at its end (``make times``).
-  CI_FIGURES_HERE The top-level runs dominate: 45 two-lane tests hold 189.3 ms of signal at
+  On a fresh clone of 633f3d7 the run had not finished after 40 minutes on 8 cores (load
+  about 10), with 88 of its test results written, when it was stopped at the end of the
+  working time, so this release has no whole-run figures. On f92a15f it took 35 minutes
+  12 seconds and 273 CPU-minutes. The top-level runs dominate: 45 two-lane tests hold 189.3 ms of signal at
   600,000 cycles a millisecond, and each millisecond costs 35 to 55 CPU-s in either simulator on a
   shared machine, with 72% of a Verilator run in the design's own evaluation. The budget needs
   shorter spans or fewer top-level runs, which would drop checks, so the spans were left as they
@@ -48,6 +51,21 @@ Failing tests
   ``make test``. The simulator's run passes in 178 s. The same run took 261 to 271 s on the
   previous release. The two-lane Verilator model is slower per cycle on this release, and the
   cause was not found (compiling its C++ at ``-O2`` instead of ``-O1`` did not bring it back).
+- ``top_latch_phase``: its Verilator run took 480 and 566 s of the 600-second limit in two runs of
+  ``.ci/run`` on 8 cores, so a loaded run can end it by time-out. Listed so that such a time-out
+  is reported on its own line.
+- ``top_kalman_pull_in``: its Verilator run took 498 and 537 s of the 600-second limit in two runs
+  of ``.ci/run``, as for ``top_latch_phase``.
+- ``top_kalman_isolation``: its Verilator run took 424 and 487 s in two runs of ``.ci/run``, as
+  for ``top_latch_phase``.
+- ``top_kalman_isolation_base``: its Verilator run took 441 and 470 s in two runs of ``.ci/run``,
+  as for ``top_latch_phase``.
+- ``top_kalman_switch``: its Verilator run took 443 and 469 s in two runs of ``.ci/run``, as for
+  ``top_latch_phase``.
+- ``top_aiding_ahead``: its Verilator run took 568 s of the 600-second limit in ``.ci/run`` on
+  633f3d7, as for ``top_latch_phase``.
+- ``top_aiding_garbage``: its Verilator run took 566 s of the 600-second limit in ``.ci/run`` on
+  633f3d7, as for ``top_latch_phase``.
 
 Weaknesses
 ----------
