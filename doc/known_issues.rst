@@ -27,14 +27,14 @@ Targets not met
   not laid out.
 - ``.ci/run`` is not within its budget of 30 minutes and 150 CPU-minutes on 8 cores. It prints
   every build and run with its wall and CPU time and both totals at its end (``make times``).
-  On a fresh clone of 633f3d7 the run had not finished after 40 minutes on 8 cores (load
-  about 10), with 88 of its test results written, when it was stopped at the end of the
-  working time, so this release has no whole-run figures. On f92a15f it took 35 minutes
-  12 seconds and 273 CPU-minutes. The top-level runs dominate: 45 two-lane tests hold 189.3 ms of signal at
-  600,000 cycles a millisecond, and each millisecond costs 35 to 55 CPU-s in either simulator on a
-  shared machine, with 72% of a Verilator run in the design's own evaluation. The budget needs
-  shorter spans or fewer top-level runs, which would drop checks, so the spans were left as they
-  were. A 2-core machine would need about twice the wall time, near the two-hour limit of CI.
+  On a fresh clone of 633f3d7 the run had not finished after 40 minutes on 8 cores (load about 10),
+  with 88 of its test results written, when it was stopped at the end of the working time, so this
+  release has no whole-run figures. On f92a15f it took 35 minutes 12 seconds and 273 CPU-minutes.
+  The top-level runs dominate: 45 two-lane tests hold 189.3 ms of signal at 600,000 cycles a
+  millisecond, and each millisecond costs about 15 CPU-s in the simulator and 40 to 55 in
+  Verilator on a loaded machine, with 72% of a Verilator run in the design's own evaluation. The budget needs shorter spans or
+  fewer top-level runs, which would drop checks, so the spans were left as they were. On a 2-core
+  machine the run would pass the two-hour limit of CI.
 - ``yf_corr_lane.sv`` has 946 lines of logic and ``yf_composer.sv`` 612, above the split rule of
   about 600. The lane's clean boundaries (the latch snapshots, the slot registers and stage 4)
   would still leave about 700 lines, and getting near 600 needs the accumulators taken out of the
