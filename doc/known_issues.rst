@@ -66,6 +66,10 @@ Failing tests
   633f3d7, as for ``top_latch_phase``.
 - ``top_aiding_garbage``: its Verilator run took 566 s of the 600-second limit in ``.ci/run`` on
   633f3d7, as for ``top_latch_phase``.
+- ``integ_clear``: its Verilator run failed in ``.ci/run`` on 633f3d7 (a dump taken in the
+  clearing cycle counted 0 or 6 where 1 is expected, then an item's sums and the drain differed),
+  while the simulator's run passed. It passed in both simulators on the extended-integration
+  branch before the last change to the testbench's drop rate and the merge. Cause not found.
 
 Weaknesses
 ----------
