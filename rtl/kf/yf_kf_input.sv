@@ -48,7 +48,6 @@ module yf_kf_input
   logic        [            31:0] conv_result;
   logic        [  WORD_TAG_W-1:0] conv_tag;
   logic                           conv_inexact;  // the sums may round
-  logic        [             2:0] sum_index;
 
   logic signed [      BSUM_W-1:0] in_sums_r                                                [6];
 
@@ -129,17 +128,21 @@ module yf_kf_input
     end
   end
 
-  assign sum_index = in_count_r < 4'(IN_SAMPLES) ? in_count_r[2:0] - 3'(IN_SUM_EI) : 3'd0;
-
   always_comb begin
     case (in_count_r)
+      4'(IN_SUM_EI + 0): in_value = in_sums_r[0];
+      4'(IN_SUM_EI + 1): in_value = in_sums_r[1];
+      4'(IN_SUM_EI + 2): in_value = in_sums_r[2];
+      4'(IN_SUM_EI + 3): in_value = in_sums_r[3];
+      4'(IN_SUM_EI + 4): in_value = in_sums_r[4];
+      4'(IN_SUM_EI + 5): in_value = in_sums_r[5];
       4'(IN_SAMPLES): in_value = BSUM_W'(in_samples_r);
       4'(IN_PERIODS): in_value = BSUM_W'(in_periods_r);
       4'(IN_RELOAD): in_value = BSUM_W'(in_reload_r);
       4'(IN_LOADED): in_value = BSUM_W'(in_loaded_r);
       4'(IN_SET_LOADED): in_value = BSUM_W'(in_set_loaded_r);
       4'(IN_LOAD_AGE): in_value = BSUM_W'(in_load_age_r);
-      default: in_value = in_sums_r[sum_index];
+      default: in_value = '0;
     endcase
   end
 
