@@ -1,4 +1,4 @@
-// Pipelined restoring divider for a ratio of magnitude at most one, one quotient bit per stage.
+// Pipelined non-restoring divider for a ratio of magnitude at most one, a quotient bit a stage.
 module yf_loop_div #(
     parameter int unsigned FRAC = 15,
     parameter int unsigned W    = 31
@@ -15,12 +15,13 @@ module yf_loop_div #(
 
   localparam int unsigned STEPS = FRAC + 1;
 
-  logic          valid_r   [STEPS+1];
-  logic [ W-1:0] rest_r    [STEPS+1];
-  logic [ W-1:0] den_r     [STEPS+1];
-  logic [FRAC:0] quot_r    [STEPS+1];
-  logic          negative_r[STEPS+1];
-  logic          zero_r    [STEPS+1];
+  logic                 valid_r   [STEPS+1];
+  logic signed [   W:0] rest_r    [STEPS+1];  // twice the last difference, or the dividend
+  logic                 up_r      [STEPS+1];  // the last difference was not negative
+  logic        [ W-1:0] den_r     [STEPS+1];
+  logic        [FRAC:0] quot_r    [STEPS+1];
+  logic                 negative_r[STEPS+1];
+  logic                 zero_r    [STEPS+1];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -36,9 +37,13 @@ module yf_loop_div #(
   end
 
   // OPERANDS
+  logic [W-1:0] magnitude;
+  assign magnitude = W'(i_num < 0 ? -i_num : i_num);
+
   always_ff @(posedge i_clk) begin
     if (i_valid) begin
-      rest_r[0]     <= W'(i_num < 0 ? -i_num : i_num);
+      rest_r[0]     <= {1'b0, magnitude};
+      up_r[0]       <= 1'b1;
       den_r[0]      <= W'(i_den);
       negative_r[0] <= i_num < 0;
       zero_r[0]     <= i_den == '0;
@@ -46,24 +51,24 @@ module yf_loop_div #(
   end
 
   // QUOTIENT BITS
+  // The divisor is added back in the next stage instead of restoring the remainder, so no
+  // multiplexer follows the subtract. The quotient bits are those of the restoring divider.
   for (genvar j = 0; j < STEPS; j++) begin : g_step
-    logic [W:0] difference;
+    logic signed [W:0] divisor;
+    logic signed [W:0] difference;
     logic [FRAC-1:0] quot_in;
-    assign difference = {1'b0, rest_r[j]} - {1'b0, den_r[j]};
-    assign quot_in    = (j == 0) ? '0 : quot_r[j][FRAC-1:0];
+    assign divisor = $signed({1'b0, den_r[j]});
+    assign difference = up_r[j] ? rest_r[j] - divisor : rest_r[j] + divisor;
+    assign quot_in = (j == 0) ? '0 : quot_r[j][FRAC-1:0];
 
     always_ff @(posedge i_clk) begin
       if (valid_r[j]) begin
         den_r[j+1]      <= den_r[j];
         negative_r[j+1] <= negative_r[j];
         zero_r[j+1]     <= zero_r[j];
-        if (!difference[W]) begin
-          rest_r[j+1] <= W'(difference[W-1:0] << 1);
-          quot_r[j+1] <= {quot_in, 1'b1};
-        end else begin
-          rest_r[j+1] <= rest_r[j] << 1;
-          quot_r[j+1] <= {quot_in, 1'b0};
-        end
+        rest_r[j+1]     <= difference <<< 1;
+        up_r[j+1]       <= !difference[W];
+        quot_r[j+1]     <= {quot_in, !difference[W]};
       end
     end
   end

@@ -90,3 +90,14 @@ loop_kalman_code_TOP   := tb_yf_loop_unit
 loop_kalman_code_FILES := $(LOOP_FILES)
 loop_kalman_code_ARGS  := +seed=12
 loop_kalman_code_GEN   := $(LOOP_GEN) kalman_code --seed 12
+
+# DIVIDER
+TESTS          += loop_div
+loop_div_TOP   := tb_yf_loop_div
+loop_div_FILES := rtl/loop/loop.f rtl/sim_macros.f dv/tb/loop/tb_yf_loop_div.sv
+loop_div_ARGS  := +seed=13
+
+TESTS                 += loop_div_frac14
+loop_div_frac14_TOP   := tb_yf_loop_div
+loop_div_frac14_FILES := rtl/loop/loop.f rtl/sim_macros.f dv/tb/loop/tb_yf_loop_div.sv
+loop_div_frac14_ARGS  := -GFRAC=14 +seed=14
