@@ -9,22 +9,32 @@ section "Failing tests", so a test listed there runs and is reported without fai
 Targets not met
 ---------------
 
-- Timing at 600 MHz is not met. ``make synth`` of the default build misses the 1,667 ps clock by
-  200 ps on f92a15f, from lane 11's ``p3`` to ``p4`` (the saturating accumulators), and that path
-  hides every other, because synthesis relaxes the clock to the worst path. On 293fdad ``make synth
-  SYNTH_TOP=yf_corr_lane`` meets the clock with 8 ps to spare and ``yf_loop_unit`` misses by 8 ps
-  (``u_cn0.sn_2`` to ``dn_3``, a 33-bit subtract). The merged block of this release was not
-  synthesized again.
+- Timing at 600 MHz is not met. ``make synth`` of the default build misses the 1,667 ps clock by 152
+  ps on 55b8532, from extended integration's wiped sums to its block sum (``u_integ.s2_wiped_r`` to
+  ``s3_state_r``), and that path hides every other, because synthesis relaxes the clock to the worst
+  path. It is not known whether the lane's ``p3`` to ``p4`` path, which missed by 200 ps on f92a15f,
+  still misses. Every unit synthesized alone meets the clock (those of this release on 55b8532, the
+  loop unit on 4ab6732, the others on 293fdad), extended integration with 1 ps to spare, so we take
+  the block's misses to come from the wire estimate of 1.7 million cells.
 - Layout (``make pnr``) closes at both corners for ``yf_timebase``, ``yf_sample_cond`` and
   ``yf_host_if`` (``NUM_EVENT_SOURCES=4``), and on 293fdad or 04871cf for ``yf_code_mem``,
   ``yf_dump_collect`` (``CORE_UTILIZATION=18``, pins on every track) and ``yf_corr_lane``.
-  ``yf_update_sched`` leaves 304 router DRC violations on M4 at the die's edge beside its 6,276
-  port bits (2,169 at 25% utilization with pins on every track). ``yf_context_store`` leaves 597
-  (856 with its macros placed by hand) and ``yf_kf_engine`` 13,291, most at the
-  ``fakeregfile_128x64`` pins against the power nets with ``MACRO_PLACE_HALO = 5 5``. These three
-  runs predate this release's changes of those units. ``yf_composer`` was not laid out again, and
-  the array, extended integration, the loop unit, the acquisition engine and the whole block were
-  not laid out.
+  ``yf_update_sched`` leaves 304 router DRC violations on M4 at the die's edge beside its 6,276 port
+  bits (2,169 at 25% utilization with pins on every track). Those runs predate this release's
+  changes of the units. ``yf_acq_engine`` routes clean on 4ab6732 but misses setup at WC by 226 ps,
+  from the capture RAM's row register to ``o_reg_rdata`` behind 513 ps of clock insertion.
+- No layout that holds ``fakeregfile_128x64`` macros passes the router's DRC. ``yf_context_store``
+  leaves 597 violations (856 with its macros placed by hand) and ``yf_kf_engine`` 13,291, most on M4
+  beside the macros, and the loop unit on 4ab6732 had 1,215 after 4 passes, 1,085 of them at those
+  pins, when its routing was stopped. ``yf_ext_integ`` ends with 5,178 after 8 passes, all but 4 of
+  the reported ones at those macros. The platform's abstract puts M4 power rectangles 24 nm from the
+  signal pins and leaves them outside its obstruction. With a copy whose obstruction covers the
+  macro, the context store closes, the loop unit fails only on one slew violation, and the Kalman
+  engine routes clean but misses setup at WC by 136 ps (``doc/synthesis.rst``, "Layout"). That copy
+  is not part of the flow. Adopting it or mapping these arrays to ``fakeregfile_64x64`` in the RAM
+  wrappers is open. The composer, the array and the whole block were not laid out. The composer has
+  no smaller build by lane count, because fewer lanes move arrays to flip-flops (192,584 cells at 4
+  lanes against 115,216 at 16).
 - ``.ci/run`` is not within its budget of 30 minutes and 150 CPU-minutes on 8 cores. It prints
   every build and run with its wall and CPU time and both totals at its end (``make times``).
   On a fresh clone of 633f3d7 the run had not finished after 40 minutes on 8 cores (load about 10),

@@ -55,6 +55,13 @@ Whole block
      - 513,707.7
      - −200
      - lane 11, ``p3`` to ``p4``
+   * - ``make synth``
+     - 55b8532
+     - 1,743,501
+     - 462,856
+     - 516,236.2
+     - −152
+     - extended integration, ``u_integ.s2_wiped_r`` to ``s3_state_r`` (the block sum)
    * - ``make synth SYNTH_PARAMS=NUM_LANES=2``
      - cce1c6d
      - 739,371
@@ -76,6 +83,13 @@ Its latest path is in stage 3 of a lane, from ``p3`` to ``p4`` through the satur
 accumulators, and it hides every other path of the block. The RAM macros are listed under "Arrays
 and the RAM rule".
 
+The run on 55b8532 took 5 minutes 17 seconds with ``SYN_THREADS=3`` and 659 CPU-seconds, most of
+it on one thread. Its latest path is no longer in a lane. It runs through the saturating block sum
+of extended integration, from the wiped sums of stage 2 to the block state of stage 3, and misses
+by 152 ps, where the unit alone meets the clock on the same commit. With the clock relaxed to that
+path, the run cannot show whether the lane's ``p3`` to ``p4`` path still misses. The block holds
+the same 944 macros as on f92a15f.
+
 The notch rotation met the clock alone but missed by 1,370 ps in the two-lane block, with no
 parameter or constant input that differs. Registering the octant a cycle ahead of the table read
 did not help, and reading the table in four blocks of 128 entries, picked in the quadrant stage,
@@ -84,99 +98,131 @@ took the notch off the latest path.
 Units
 -----
 
-Each row is ``make synth SYNTH_TOP=<unit>`` on 293fdad, one unit after the other, at the unit's
-default parameters, which are those of the default build, unless the row names others. Area
-includes the macros.
+Each row is ``make synth SYNTH_TOP=<unit>`` on the commit that it names, one unit after the other,
+at the unit's default parameters, which are those of the default build, unless the row names
+others. Area includes the macros. The runs on 55b8532 used ``SYN_THREADS=3`` and took 4 to 52
+seconds each.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
+     - Commit
      - Cells
      - Area (µm²)
      - Margin (ps)
      - Latest path
    * - ``yf_timebase``
+     - 293fdad
      - 3,975
      - 540.0
      - 31
      - ``next_lo_r[0]`` to ``cmd_step_carry_r``
    * - ``yf_sample_cond``
+     - 293fdad
      - 10,433
      - 1,384.1
      - 25
      - ``notch_step_r[5]`` to ``u_notch.freq_r[1][30]``
    * - ``yf_code_mem``
+     - 293fdad
      - 7,134
      - 28,418.3
      - 16
      - ``i_cm_req[19]`` to ``gnt_slot_r[1]``
    * - ``yf_dump_collect``
-     - 9,848
-     - 3,945.2
-     - 6
-     - ``i_lane_valid[10]`` to ``o_lane_ready[3]``
+     - 55b8532
+     - 10,304
+     - 3,997.3
+     - 20
+     - ``i_lane_valid[14]`` to ``o_lane_ready[6]``
    * - ``yf_corr_latch``
+     - 293fdad
      - 2,280
      - 314.3
      - 104
      - ``i_rec_ready`` to ``o_snap_ready[7]``
    * - ``yf_corr_handover``
+     - 293fdad
      - 6,471
      - 912.8
      - 23
      - ``if_target_r[0]`` to ``car_freq_r[31]``
    * - ``yf_corr_lane``
+     - 293fdad
      - 68,889
      - 15,373.2
      - 8
      - ring macro read data to ``p2[298]``
    * - ``yf_update_sched``
-     - 65,930
-     - 17,584.6
-     - 7
+     - 55b8532
+     - 66,073
+     - 17,637.8
+     - 4
      - ``cycle_r[0]`` to ``latency_r[31]``
    * - ``yf_context_store``
-     - 26,297
-     - 5,231.4
+     - 55b8532
+     - 27,913
+     - 5,440.5
      - 22
-     - ``i_req_channel[5]`` to ``reject_busy_r[29]``
+     - ``i_req_channel[4]`` to ``reject_mode_r[31]``
    * - ``yf_loop_unit``
-     - 69,243
-     - 23,345.3
-     - −8
-     - ``u_cn0.sn_2[0]`` to ``u_cn0.dn_3[31]``
+     - 55b8532
+     - 71,146
+     - 23,575.4
+     - −0
+     - ``u_disc.u_eml_div.den_r[10]`` to ``rest_r[11]``
+   * - ``yf_loop_unit``
+     - 4ab6732
+     - 70,816
+     - 23,565.5
+     - 23
+     - ``u_filter.u_gain_2p.high_r[0]`` to ``o_term[30]``
    * - ``yf_ext_integ``
-     - 59,157
-     - 21,372.1
-     - 21
-     - ``s3_prompt_i_r[2]`` to ``s4_product_r[2][31]``
+     - 55b8532
+     - 59,995
+     - 21,478.7
+     - 1
+     - ``s3_prompt_i_r[2]`` to ``s4_product_r[1][30]``
    * - ``yf_host_if`` (``NUM_EVENT_SOURCES=6``)
+     - 293fdad
      - 44,338
      - 6,338.0
      - 10
      - ``i_ev_valid[1]`` to ``o_ev_ready[1]``
    * - ``yf_composer``
-     - 115,611
-     - 35,201.8
-     - 29
-     - ``u_aid.side_r[17]`` to ``side_r[18]``
+     - 55b8532
+     - 115,216
+     - 35,191.5
+     - 20
+     - ``u_cmd.last_stamp_r[32]`` to ``u_cmd.order_r[63]``
    * - ``yf_kf_engine``
-     - 39,953
-     - 39,915.3
-     - 2
-     - ``op_a_r[4]`` to ``u_fma.pp_low_r[31]``
+     - 55b8532
+     - 39,736
+     - 39,907.8
+     - 5
+     - ``u_fma.pp_cross_r[0]`` to ``u_fma.product_r[47]``
    * - ``yf_acq_engine``
-     - 134,341
-     - 77,029.3
-     - 10
-     - stage 6 of the inverse FFT to the twiddle multiplier of stage 7
+     - 55b8532
+     - 134,357
+     - 77,022.2
+     - 1
+     - ``search_scale_r[6]`` to ``u_xmul.u_rq_p_re.rounded_r[31]``
 
-The lane meets the clock with 8 ps to spare alone and misses by 200 ps in the block on f92a15f.
-We take the difference to come from the wire estimate, which grows with the size of the design.
-The loop unit misses by 8 ps alone, in the C/N0 estimator. The array was not synthesized alone on
-293fdad. Earlier unit runs, on the commits that last changed each unit, are in the history of this
-file.
+Every unit meets the clock alone on 55b8532 but the loop unit, which missed by less than a
+picosecond in its EML divider. A path report of the same synthesis, run apart from make, showed each
+quotient stage's 32-bit subtract built as a ripple chain and followed by the multiplexer that
+restores the remainder. The divider is now non-restoring. The next stage adds the divisor back when
+the last difference was negative, so nothing follows the subtract but the register, and the quotient
+bits are those of the restoring divider for every input that the divider's assertions allow. On
+4ab6732 the unit meets the clock with 23 ps to spare. The C/N0 subtract that missed by 8 ps on
+293fdad met on 55b8532, with no change to its logic.
+
+Synthesis spends every spare picosecond on area, so margins of a few picoseconds are the normal
+outcome and say little about how far a unit is from missing. The lane meets the clock with 8 ps
+alone and missed by 200 ps in the block on f92a15f, and extended integration meets with 1 ps alone
+and misses by 152 ps in the block on 55b8532. We take the difference to come from the wire
+estimate, which grows with the size of the design. The array was not synthesized alone.
 
 Arrays and the RAM rule
 -----------------------
@@ -432,6 +478,10 @@ runs from 934efcd on use the minimum port delays of the fast corner, where earli
 and 50 ps. "Pins on every track" is ``PNR_SETTINGS='PLACE_PINS_ARGS="-min_distance 1
 -min_distance_in_tracks"'``.
 
+The runs on 4ab6732 and 542f760 had at most three threads between them (``PNR_THREADS`` and
+``SYN_THREADS``), on a machine loaded by other work. Extended integration took 11 minutes 33 seconds
+on two threads, and the runs with the copied abstract below took 5 to 13 minutes on one or two.
+
 .. list-table::
    :header-rows: 1
 
@@ -633,6 +683,39 @@ and 50 ps. "Pins on every track" is ``PNR_SETTINGS='PLACE_PINS_ARGS="-min_distan
      - 
      - 13,291
      - fail
+   * - ``yf_acq_engine``
+     - 4ab6732
+     - 216,747
+     - 167
+     - 82,134.5
+     - −225.94
+     - 41.49
+     - 337.37
+     - 15.53
+     - 0
+     - fail
+   * - ``yf_loop_unit``
+     - 4ab6732
+     - 
+     - 50
+     - 
+     - 
+     - 
+     - 
+     - 
+     - 1,215 after 4 passes
+     - stopped
+   * - ``yf_ext_integ`` (``DETAILED_ROUTE_END_ITERATION=8``)
+     - 542f760
+     - 
+     - 45
+     - 
+     - 
+     - 
+     - 
+     - 
+     - 5,178
+     - fail
 
 ``make pnr-eq`` proved the routed netlists of ``yf_timebase``, ``yf_sample_cond``,
 ``yf_context_store``, ``yf_dump_collect`` and ``yf_host_if`` equal to their RTL on the commits of
@@ -679,6 +762,98 @@ after global routing. In both units the wider halo did not clear the violations 
 further.
 
 The lane is laid out alone, because it is the array's largest part and a top of its own, at
-89,200 cells with its ring and dump buffer macros. Its RTL is that of f92a15f. The array, extended
-integration, the loop unit and the acquisition engine were not laid out, and the synthesized
-two-lane netlist did not run ``top_one_channel``.
+89,200 cells with its ring and dump buffer macros. Its RTL is that of f92a15f.
+
+The acquisition engine on 4ab6732 routed every net with no router DRC violation and met hold at
+both corners, but missed setup at WC by 226 ps on 34 endpoints. Its latest path runs from the
+capture RAM's row register (``u_capture.u_ram.g_macros.row_r``) through the read multiplexers to
+``o_reg_rdata``, and that register sits at the end of a clock tree with 513 ps of insertion at WC.
+This is the shape of the code memory's first miss, which registered one-hot selects closed. The
+run took 20 minutes 37 seconds and 1,489 CPU-seconds, and was not checked by ``make pnr-eq``
+because it did not close.
+
+The loop unit on 4ab6732 met setup after global routing with 25 ps to spare, and we stopped its
+detailed routing after the fourth of its 64 passes, with 1,215 violations left. Of these, 1,085
+are M4 spacing violations against fixed shapes of no net at the pin edges of its 36
+``fakeregfile_128x64`` macros, and its 14 ``fakeregfile_64x64`` macros have none. Every layout
+that holds ``fakeregfile_128x64`` macros has failed on router DRC, with most violations on M4
+beside those macros (the context store, the Kalman engine and now the loop unit), with a 2 µm or a
+5 µm halo and with macros placed by hand. The platform's abstract of that macro differs from the
+others in two ways:
+
+- Its M4 power rectangles start 48 nm from the pin edge, 24 nm from the signal pins, and 52 of its
+  210 signal pins lie in their rows. In ``fakeregfile_64x64`` they start at 96 nm.
+- Its M4 obstruction starts at 100 nm and leaves those rectangles bare, where the obstruction of
+  ``fakeram7_256x32``, which has the same power rectangles, covers the whole macro. The code
+  memory's 80 such macros routed clean.
+
+Extended integration on 542f760 met setup after global routing with 96 ps to spare. Its router
+was held to 8 passes, because the loop unit's had shown no sign of converging, and ended with 5,178
+violations. All but 4 of the 5,162 in the report lie within 0.5 µm of its 45 ``fakeregfile_128x64``
+macros, mostly M4 spacing, end-of-line and short violations between signal wires at their pins.
+
+In the loop unit the violations lie in the 24 nm gap between those pins and the power rectangles,
+so we expect no halo, placement or router setting to clear them.
+
+To test that reading, and not as layouts of the design, we ran ``make pnr`` with the platform's
+abstract of ``fakeregfile_128x64`` replaced, through ``ADDITIONAL_LEFS``, by a copy kept outside
+the repository whose M4 obstruction covers the whole macro, as that of ``fakeram7_256x32`` does.
+The router was held to 8 passes (``DETAILED_ROUTE_END_ITERATION=8``). The runs are on 542f760.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit, with the copied abstract
+     - Cells
+     - WC setup
+     - WC hold
+     - BC setup
+     - BC hold
+     - DRC
+     - Result
+   * - ``yf_context_store``
+     - 34,206
+     - 247.86
+     - 32.32
+     - 700.61
+     - 13.77
+     - 0
+     - pass
+   * - ``yf_kf_engine``
+     - 100,255
+     - −136.30
+     - 34.21
+     - 244.22
+     - 10.31
+     - 0
+     - fail
+   * - ``yf_loop_unit``
+     - 120,311
+     - 93.09
+     - 19.51
+     - 316.14
+     - 11.29
+     - 0
+     - fail
+
+All three routed with no violation after their fifth pass. With the platform's abstract the context
+store left 597, the Kalman engine 13,291, and the loop unit 1,215 after its fourth pass (22 here),
+so we take the abstract to be the cause. The context store's routed netlist passed ``make pnr-eq``.
+The loop unit met setup and hold at both corners, and fails only on one slew violation in its final
+report. The Kalman engine still misses setup at WC on 83 endpoints, from the host register input
+``i_reg`` to ``u_regs.isolations_r`` (1,714 ps from the port, which enters at 583 ps), and its final
+report lists 3 slew violations. It had missed by 212 ps after global routing. This was its one
+further attempt. The copied abstract is not part of the flow, and whether to adopt such an abstract
+or to change the wrappers is open.
+
+Arrays that the RAM wrappers now map to ``fakeregfile_128x64`` could go to ``fakeregfile_64x64``
+(two per 128 words), which routes clean in the lane and the dump collector, at about two thirds more
+macro area. That is a change of the wrappers' shape choice and was not made.
+
+The composer was not laid out. It is 115,216 cells at the default build, and a smaller lane count
+makes it larger, because arrays that fall under 4,096 bits move to flip-flops: ``make synth
+SYNTH_TOP=yf_composer SYNTH_PARAMS=NUM_LANES=<n>`` on 542f760 gave 209,095 cells at 2 lanes,
+192,584 at 4 and 274,743 at 8. At the default build it holds 46 ``fakeregfile_128x64`` macros.
+
+The array and the whole block were not laid out, and the synthesized two-lane netlist did not run
+``top_one_channel``.
