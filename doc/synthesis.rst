@@ -478,9 +478,11 @@ runs from 934efcd on use the minimum port delays of the fast corner, where earli
 and 50 ps. "Pins on every track" is ``PNR_SETTINGS='PLACE_PINS_ARGS="-min_distance 1
 -min_distance_in_tracks"'``.
 
-The runs on 4ab6732 and 542f760 had at most three threads between them (``PNR_THREADS`` and
-``SYN_THREADS``), on a machine loaded by other work. Extended integration took 11 minutes 33 seconds
-on two threads, and the runs with the copied abstract below took 5 to 13 minutes on one or two.
+The runs on 4ab6732 and 542f760 had at most three layout threads between them (``PNR_THREADS``),
+on a machine loaded by other work. The acquisition engine's synthesis step ran with the default
+``SYN_THREADS``, the machine's core count, and the others with one or two. Extended integration
+took 11 minutes 33 seconds on two threads, and the runs with the copied abstract below took 5 to 13
+minutes on one or two.
 
 .. list-table::
    :header-rows: 1
