@@ -772,12 +772,15 @@ module tb_yf_ext_integ #(
   phase_t phases[$];
 
   // A clearing write of INTEG_DUMPS placed on a cycle that takes a dump must leave a count of 1.
+  // The take is sampled a quarter period after the falling edge, when the run task's drives have
+  // settled. A half-period delay would wake the probe on the rising edge itself, in an order
+  // against the clock that the language leaves open, and Verilator then loses that edge.
   task automatic clear_probe(output int unsigned hits);
     int unsigned waited = 0;
     hits = 0;
     while (hits < 10 && waited < 30000) begin
       @(negedge clk);
-      #1;
+      #0.5;
       waited++;
       if (!u_dut.dump_take) continue;
       reg_req = '{req: 1'b1, wr: 1'b1, addr: 12'h000, wdata: '0};
