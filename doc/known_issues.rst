@@ -66,10 +66,6 @@ Failing tests
   633f3d7, as for ``top_latch_phase``.
 - ``top_aiding_garbage``: its Verilator run took 566 s of the 600-second limit in ``.ci/run`` on
   633f3d7, as for ``top_latch_phase``.
-- ``integ_clear``: its Verilator run failed in ``.ci/run`` on 633f3d7 (a dump taken in the
-  clearing cycle counted 0 or 6 where 1 is expected, then an item's sums and the drain differed),
-  while the simulator's run passed. It passed in both simulators on the extended-integration
-  branch before the last change to the testbench's drop rate and the merge. Cause not found.
 
 Weaknesses
 ----------
@@ -256,6 +252,14 @@ Weaknesses
 - No top-level test runs Kalman, then scalar, then Kalman again on one bank. The scheduler's
   notice that restarts the filter is tested at engine and scheduler level (``kf_isa_scalar``,
   ``sched_filter_*``).
+- Verilator 5.052 loses a clock edge for every process when a process wakes from a delay in the
+  time step of that edge and then waits for the opposite edge. A 20-line model with a loop of
+  ``@(negedge clk); #1;`` on a 2 ns clock saw 1 of 100 rising edges. ``integ_clear`` failed in
+  this way until its probe moved to a quarter period after the falling edge. We read the other
+  delays that a search of ``dv/tb`` for ``#`` finds. Of those, ``tb_timebase`` places a time mark
+  at an offset of 10 (``one_mark``) on its 20 ns clock, which lands on the falling edge ahead of a
+  wait for the rising edge, so its falling-edge checks can miss that edge. That case was found by
+  reasoning, was not run on its own and was left as it is.
 - On a loaded machine (load average 20 to 40) Verilator builds of the two-lane top, the hand-over
   testbench and ``top_code_load`` and the Verilator run of ``top_full_load`` passed the 600 s limit
   of a test, and passed with a longer limit. ``top_full_load``'s simulator run took 581 s of CPU

@@ -59,6 +59,11 @@ assertion, the cycle watchdog or the wall-clock limit is a failure. The summary 
 ``N passed, N failed``. Tests listed under "Failing tests" in ``doc/known_issues.rst`` still run,
 and their failures are reported on a separate line.
 
+A delay in a testbench never ends on a clock edge. A process that a delay wakes in the time step
+of an edge runs in an order against the clock that the language leaves open, and Verilator 5.052
+also loses that edge for every process when the woken process then waits for the opposite edge
+(see "Weaknesses" in ``doc/known_issues.rst``).
+
 Formal proofs
 -------------
 
