@@ -693,8 +693,9 @@ drops a transfer because of backpressure.
      - one stream per class, a record is 2 to 8 beats
 
 Extended integration copies the load report of each ``interval_end`` dump into the interval's
-update item as ``step_loaded``, ``set_loaded`` and ``load_age`` (see "Extended integration"). The
-channel filter takes the corrections of an update as applied at the load that the report names,
+update item as ``step_loaded``, ``set_loaded`` and ``load_age`` (see "Extended integration"). When
+the scheduler merges an update item into a held item, it folds that item's report into the
+channel's next update item (see "Update scheduler"). The channel filter takes the corrections of an update as applied at the load that the report names,
 and as not applied when the report is not valid.
 
 Records

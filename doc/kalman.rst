@@ -189,6 +189,8 @@ prediction word for word instead of the sum, which costs seven issue slots.
 
 Step 3 forms the load's distance to the interval end from the item alone, as ``load_age·T/K``
 with one divide, so it needs no stored period and is right after a flip that changes the code.
+The item's load fields may name a load in an earlier interval, after a dropped ``interval_end``
+dump or a merge in the scheduler, and the program treats them the same either way.
 The state correction takes that distance as it is, and only the load time of the measurement
 model, ``T`` less the distance, is clamped at 0. When no set was loaded in
 the interval, step 7 reads the stored frequency correction again, before it is overwritten, to

@@ -208,7 +208,9 @@ periods. ``T = n·TS`` and ``R = R20·0.02/T``.
    the next item names the load of the lost interval, with a ``load_age`` that counts back into
    it, and its corrections are still those that the NCO took. The lost interval's own motion of
    the error is missed, as for any dropped period. ``load_age`` is clamped at 511, beyond which
-   ``d`` falls short.
+   ``d`` falls short. An update item that the scheduler merges into a held item gives no update
+   either, and the scheduler folds its report into the channel's next update item in the same
+   way (see "Update scheduler"), so those corrections are also the ones that the NCO took.
 
    The measurement model of step 4 takes the load at ``tf = max(0, T − d)`` after the interval's
    start, because the sums of a load before the item's first period already hold the whole

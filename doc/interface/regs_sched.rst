@@ -14,13 +14,9 @@ An arriving item is handled by the state of its channel in the cycle it is accep
 * With an item already held, it is merged into the held item. Its dump flags are ORed into the
   held item's, the held item is flagged ``sched_dropped`` (it has absorbed a later item), and the
   ``MERGED`` counter increments. The held item keeps its place, its kind, its epoch, its sums and
-  its load fields (``step_loaded``, ``set_loaded`` and ``load_age``), and the arriving item's sums,
-  words and load fields are not used. An update item merged into a held epoch item is thus lost to
-  the channel filter with its load report. The filter's next update then accounts its stored
-  corrections from the report of its own interval, which is not exact: the phase that the stored
-  frequency correction ran up in the lost interval is missed, and when the next interval loads no
-  set, the stored frequency correction is carried into the next step although the NCO has
-  already taken it.
+  its load fields (``step_loaded``, ``set_loaded`` and ``load_age``), and the arriving item's sums
+  and words are not used. The load report of a merged update item is kept for the channel's next
+  update item, as described under "Load reports of merged items" below.
 
 An item is held from its acceptance until it is first offered to the loop unit or the composer
 (its valid rises), and it is offered from then until its transfer. A report of the same channel
@@ -78,6 +74,75 @@ A late item waits in addition until its channel's previous item is done. The pro
 the count of transfers, which does not depend on ``A``.
 
 The scheduler accepts an item in every cycle except the cycle in which it queues a held item.
+
+*Load reports of merged items.* An update item that is merged away never reaches the channel
+filter, although the lane cleared its load report when the item's ``interval_end`` dump entered
+the buffer. The filter's next update must still take off exactly what the NCO took since its last
+one, so we keep the report of merged update items per channel and fold it into the channel's next
+update item that is not merged. Per channel the scheduler holds:
+
+.. list-table:: Merged load report (per channel)
+   :header-rows: 1
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``valid``
+     - 1
+     - an update item was merged since the channel's last accepted update item that was not merged
+   * - ``set_loaded``
+     - 1
+     - one of those items reported a load
+   * - ``step_loaded``
+     - 1
+     - that load was at the first epoch after the last accepted update item
+   * - ``load_seq``
+     - 16
+     - epoch of that load, the item's ``seq − load_age`` modulo 2^16
+
+These are 19 bits per channel, 2,432 flip-flops at 128 channels. The report is updated by every
+accepted item of the channel, in this order:
+
+* An item with ``start`` in its dump flags first clears the report, because a start restarts the
+  lane's epoch count and the filter.
+* A merged update item is kept when the report is not valid. It replaces a valid report that has
+  no load when it reports one, and then with ``step_loaded`` clear. Otherwise it leaves the
+  report as it is, so a second load is never kept.
+* An update item that is not merged takes the report and clears it. When the report has a load,
+  the item's ``step_loaded`` becomes the report's, ``set_loaded`` becomes 1 and ``load_age``
+  becomes ``seq − load_seq`` modulo 2^16, clamped to 511. When the report is valid without a load,
+  the item keeps its own ``set_loaded`` and ``load_age`` and its ``step_loaded`` is cleared.
+* Epoch items leave the report unchanged.
+
+The result is the report that the lane gives when ``interval_end`` dumps are dropped (see "Load
+report" in the lane note and "Extended integration"), so the filter's account of it in step 3 of
+"Channel filter" is exact for the same reasons:
+
+* The lane loads a set at epoch ``s`` only from the pending update composed from the item with
+  sequence number ``s − 1`` (its ``target``). Merged items are never composed, so no set is loaded
+  at the first epoch after a merged update item.
+* The filter has run on no item since the last accepted update item, so every set composed from
+  then until the next one carries the same sum of filter frequency steps, and only the last
+  accepted update item's own set carries a phase step, at the first epoch after that item. The
+  first load after it therefore gives the NCO the filter's whole ``Δfq``, and with it ``Δφq``
+  exactly when ``step_loaded`` is kept. Later loads add nothing.
+* A later load never carries the phase step, which is why a load taken from a later item has
+  ``step_loaded`` clear.
+* ``load_age`` is formed from epoch numbers, so it counts every code period from the load to the
+  next item's interval end, dropped periods included. A kept ``load_age`` that was clamped gives a
+  distance of at least 511, so the clamp acts exactly as in extended integration.
+
+The rule does not depend on the kind of the held item. When an update item is held and absorbs the
+next one, that held item reaches the filter with its own report, and its set comes after its
+target epoch, so the merged interval has no load, and the next item's ``step_loaded`` is cleared.
+The scheduler folds in both modes, because it learns the mode only from the loop result, and the
+loop unit does not read the load fields. A change into or out of Kalman mode starts the filter
+from its bank with ``Δφq = Δfq = 0`` (reload filter, or the scalar notice below), so a folded
+report has no effect there. A flip that keeps the filter does not restart the epoch count, and the sets
+of both generations carry the same sum of frequency steps, so a report folded across it is exact.
+
+The merged interval's own motion of the error is still missed, because the filter predicts over
+the next item's ``T`` only, as after a dropped ``interval_end`` dump.
 
 *Filter class.* Loop results come back to the scheduler. The scheduler keeps one Kalman-mode bit
 per channel and bank, taken from every parameter write of word 0 of the filter bank

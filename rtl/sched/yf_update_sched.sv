@@ -71,6 +71,14 @@ module yf_update_sched
     loop_result_t res;
   } update_t;
 
+  // Load report of the update items merged away since the channel's last accepted update item
+  typedef struct packed {
+    logic valid;
+    logic set_loaded;
+    logic step_loaded;
+    seq_t load_seq;  // epoch of the first load
+  } merged_load_t;
+
   localparam int unsigned UPDATE_W = $bits(update_t);
   localparam logic [PRM_ADDR_W-1:0] PRM_FILTER_CTRL = {PRM_UNIT_FILTER, 8'h00};
   localparam int unsigned FILTER_QUEUE_DEPTH = 2;
@@ -88,6 +96,7 @@ module yf_update_sched
   logic [NUM_CHANNELS-1:0] merge_mark_r;  // later items were merged into the held item
   dump_flags_t [NUM_CHANNELS-1:0] merge_flags_r;  // their dump flags, until the held item is read
   logic [NUM_CHANNELS-1:0] held_update_r;  // class of the held item
+  merged_load_t [NUM_CHANNELS-1:0] merged_load_r;
 
   // ARRIVAL
   logic in_fire;
@@ -100,6 +109,12 @@ module yf_update_sched
   logic in_park;
   logic in_queue;
   entry_t in_entry;
+
+  // MERGED LOAD REPORTS
+  merged_load_t merged_load;
+  merged_load_t merged_load_nxt;
+  seq_t in_load_seq;
+  seq_t fold_distance;
 
   // RELEASE OF PARKED ITEMS
   logic release_valid_r;
@@ -195,6 +210,46 @@ module yf_update_sched
     in_entry                           = '{stamp: cycle_r, item: i_item};
     in_entry.item.iflags.sched_late    = i_item.iflags.sched_late || in_busy;
     in_entry.item.iflags.sched_dropped = i_item.iflags.sched_dropped;
+
+    // A load after the merged intervals carries no phase step, because the only set with the
+    // step targets the first epoch after the channel's last accepted update item.
+    if (i_item.kind == ITEM_UPDATE && merged_load.valid) begin
+      in_entry.item.iflags.step_loaded = merged_load.set_loaded && merged_load.step_loaded;
+      if (merged_load.set_loaded) begin
+        in_entry.item.iflags.set_loaded = 1'b1;
+        in_entry.item.load_age = (fold_distance > seq_t'(LOAD_AGE_MAX)) ?
+            LOAD_AGE_W'(LOAD_AGE_MAX) : fold_distance[LOAD_AGE_W-1:0];
+      end
+    end
+  end
+
+  // MERGED LOAD REPORTS
+  // The first load since the channel's last accepted update item is kept by its epoch, so that
+  // the age folded into the next update item counts every period since, dropped ones included.
+  assign merged_load   = i_item.dflags.start ? '0 : merged_load_r[in_channel];
+  assign in_load_seq   = i_item.seq - seq_t'(i_item.load_age);
+  assign fold_distance = i_item.seq - merged_load.load_seq;
+
+  always_comb begin
+    merged_load_nxt = merged_load;
+    if (i_item.kind == ITEM_UPDATE) begin
+      if (!in_held) begin
+        merged_load_nxt = '0;
+      end else if (!merged_load.valid || (!merged_load.set_loaded && i_item.iflags.set_loaded)) begin
+        merged_load_nxt.valid       = 1'b1;
+        merged_load_nxt.set_loaded  = i_item.iflags.set_loaded;
+        merged_load_nxt.step_loaded = i_item.iflags.step_loaded && !merged_load.valid;
+        merged_load_nxt.load_seq    = in_load_seq;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      merged_load_r <= '0;
+    end else if (in_fire) begin
+      merged_load_r[in_channel] <= merged_load_nxt;
+    end
   end
 
   // QUEUE PUSHES
@@ -831,6 +886,26 @@ module yf_update_sched
 
   a_open_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) in_merge |-> open_count_r[in_channel] != '0);
+
+  // MERGED LOAD REPORTS
+  logic [CHAN_W-1:0] last_channel_r;
+
+  always_ff @(posedge i_clk) begin
+    last_channel_r <= in_channel;
+  end
+
+  a_merged_load_form :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (merged_load_r[in_channel].set_loaded || merged_load_r[in_channel].step_loaded) |->
+        merged_load_r[in_channel].valid);
+
+  a_merged_load_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    in_merge && i_item.kind == ITEM_UPDATE |=> merged_load_r[last_channel_r].valid);
+
+  a_merged_load_taken :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    in_fire && !in_held && i_item.kind == ITEM_UPDATE |=> !merged_load_r[last_channel_r].valid);
 
   // FILTER PATH ACCOUNTING
   // Every loop result taken is in the input register, waits for the engine
