@@ -386,6 +386,16 @@ The engine is checked at three levels, each against a model written apart from t
   interval's load with its age counted back into it. When the lost interval loaded no set, the
   next interval's first load is an epoch item's set with every pending frequency step and no
   phase step, reported with ``step_loaded`` clear even at its first epoch.
+* A merged interval in the generator is one whose update item the scheduler merges into a held
+  item. Its dump reaches extended integration, so the lane clears its report, no set loads at the
+  next interval's first epoch, and the generator forms the next item's report by the rule of the
+  interface specification, section "Update scheduler". In the scenarios with planned misses,
+  drops and merges, the generator also checks every item's account against its own NCO before the
+  item is written: the phase step, the frequency step and the phase that the frequency step ran up
+  to the interval end, as the report makes the model take them off, must equal what the NCO took
+  since the last update. A mismatch stops the generator, so the test fails. The items of
+  ``kf_filter_drop_first``, ``kf_filter_drop_many``, ``kf_filter_drop_end`` and
+  ``kf_filter_late_sets`` did not change when the check was added.
 
 .. list-table:: Filter-level tests
    :header-rows: 1
@@ -441,6 +451,11 @@ The engine is checked at three levels, each against a model written apart from t
        channel per case: at K = 1 once and twice in a row, at K = 4 after loads at the first,
        second and last epoch, with a middle dump dropped too and after an interval without a
        load, at K = 2, and at K = 100, where ``load_age`` reaches 199
+   * - ``kf_filter_merge``
+     - update items merged into a held item during the pull-in, one channel per case: at K = 4
+       after a load at the first or the third epoch of the merged interval and after none, two
+       merged intervals in a row after a load and after none, at K = 2 twice, and at K = 1, where
+       the held item is an update item whose set comes too late to load
    * - ``kf_filter_period_flip``
      - reconfigurations that keep the filter and change the code period during the pull-in, from
        1 ms at K = 1 to 4 ms at K = 2 and back, 4 ms at K = 2 to 1 ms at K = 4 and back, and

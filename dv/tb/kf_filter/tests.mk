@@ -93,6 +93,13 @@ kf_filter_drop_end_FILES        := $(KF_FILTER_FILES)
 kf_filter_drop_end_ARGS         := +seed=17
 kf_filter_drop_end_GEN          := $(KF_FILTER_GEN) drop_end --seed 17
 
+# Update items merged into a held item, with the scheduler's report folded into the next item
+TESTS                           += kf_filter_merge
+kf_filter_merge_TOP             := tb_kf_filter
+kf_filter_merge_FILES           := $(KF_FILTER_FILES)
+kf_filter_merge_ARGS            := +seed=18
+kf_filter_merge_GEN             := $(KF_FILTER_GEN) merge --seed 18
+
 # Flips that keep the filter and change the code period, K = 1 to 2, 2 to 1, 2 to 4 and back
 TESTS                           += kf_filter_period_flip
 kf_filter_period_flip_TOP       := tb_kf_filter

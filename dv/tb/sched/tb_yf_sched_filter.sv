@@ -138,6 +138,8 @@ module tb_yf_sched_filter #(
   longint unsigned channel_last[N];  // id of the channel's last delivered item
   longint unsigned cycle = 0;
   longint unsigned next_id = 1;
+  bit              merges_allowed = 1'b0;
+  int unsigned     merged_items = 0;
   bit              item_taken = 1'b0;
   bit              lres_taken = 1'b0;
   bit              kf_res_taken = 1'b0;
@@ -173,11 +175,14 @@ module tb_yf_sched_filter #(
   bit              last_load_kalman = 1'b0;
 
   // SOURCE
-  // Items are sent only to channels with nothing held, so none is dropped.
+  // Items are sent only to channels with nothing held, so none is dropped, except for the items
+  // of the merge test, which are sent as they are given.
   typedef struct {
     int unsigned channel;
     bit          update;
     int unsigned gap;
+    bit          given;
+    item_t       value;
   } send_t;
 
   send_t           send_queue[$];
@@ -236,7 +241,14 @@ module tb_yf_sched_filter #(
   // TRANSFERS
   function automatic void on_item(item_t in);
     int unsigned c = int'(in.channel);
-    `YF_CHECK(!held[c], $sformatf("item of channel %0d sent with one held", c));
+    if (held[c]) begin
+      `YF_CHECK(merges_allowed, $sformatf("item of channel %0d sent with one held", c));
+      // a merged item is never sent on
+      records[in.epoch_time] = '{channel: c, update: in.kind == ITEM_UPDATE, delivered: 1'b1,
+                                 default: 0};
+      merged_items++;
+      return;
+    end
     held[c] = 1'b1;
     records[in.epoch_time] = '{channel: c, update: in.kind == ITEM_UPDATE, default: 0};
   endfunction
@@ -447,13 +459,21 @@ module tb_yf_sched_filter #(
   always @(negedge clk) begin
     // items
     if (item_taken) item_valid = 1'b0;
-    if (!item_valid && send_queue.size() != 0 && !held[send_queue[0].channel]) begin
+    if (!item_valid && send_queue.size() != 0 &&
+        (!held[send_queue[0].channel] || send_queue[0].given)) begin
       if (gap_left < send_queue[0].gap) begin
         gap_left++;
       end else begin
         automatic send_t next = send_queue.pop_front();
         gap_left = 0;
-        offer_item(next.channel, next.update);
+        if (next.given) begin
+          item = next.value;
+          item.epoch_time = next_id;
+          next_id++;
+          item_valid = 1'b1;
+        end else begin
+          offer_item(next.channel, next.update);
+        end
       end
     end else if (!item_valid && send_queue.size() == 0 && random_left != 0 && $urandom_range(3) != 0) begin
       automatic int c = pick_channel();
@@ -543,7 +563,29 @@ module tb_yf_sched_filter #(
   endtask
 
   task automatic send(int unsigned channel, bit update, int unsigned gap = 0);
-    send_queue.push_back('{channel: channel, update: update, gap: gap});
+    send_queue.push_back('{channel: channel, update: update, gap: gap, given: 1'b0, value: '0});
+  endtask
+
+  // An item with the given sequence number and load fields, and no other fields but its kind's
+  function automatic item_t merge_item(int unsigned channel, bit update, int unsigned seq,
+                                       bit set_loaded = 1'b0, bit step_loaded = 1'b0,
+                                       int unsigned load_age = 0, bit start = 1'b0);
+    item_t value = '0;
+    value.channel = ch_t'(channel);
+    value.gen = gen[channel];
+    value.kind = update ? ITEM_UPDATE : ITEM_EPOCH;
+    value.seq = seq_t'(seq);
+    value.dflags.interval_end = update;
+    value.dflags.start = start;
+    value.iflags.set_loaded = set_loaded;
+    value.iflags.step_loaded = step_loaded;
+    value.load_age = LOAD_AGE_W'(load_age);
+    return value;
+  endfunction
+
+  task automatic send_item(item_t value, int unsigned gap = 2);
+    send_queue.push_back('{channel: int'(value.channel), update: value.kind == ITEM_UPDATE,
+                           gap: gap, given: 1'b1, value: value});
   endtask
 
   function automatic bit idle();
@@ -647,6 +689,135 @@ module tb_yf_sched_filter #(
     `YF_CHECK(stalled_lres > 0, "loop unit held back");
   endtask
 
+  // A held item takes the merged items, and the channel's next update item must carry the first
+  // load since the channel's last accepted update item. The expected fields are those of the
+  // rule in the specification, worked out by hand for each case.
+  typedef struct {
+    string       name;
+    item_t       later[$];  // merged into the held item
+    item_t       next;
+    bit          held_update;  // the held item is an update item
+    bit          set_loaded;  // expected fields of the next item
+    bit          step_loaded;
+    int unsigned load_age;
+    bit          kalman;
+  } merge_case_t;
+
+  merge_case_t merge_cases[$];
+
+  function automatic void add_merge_case(string name, item_t next, bit set_loaded,
+                                         bit step_loaded, int unsigned load_age,
+                                         bit kalman = 1'b1, bit held_update = 1'b0);
+    merge_case_t value;
+    value.name = name;
+    value.next = next;
+    value.held_update = held_update;
+    value.set_loaded = set_loaded;
+    value.step_loaded = step_loaded;
+    value.load_age = load_age;
+    value.kalman = kalman;
+    merge_cases.push_back(value);
+  endfunction
+
+  function automatic void add_later(item_t value);
+    merge_cases[$].later.push_back(value);
+  endfunction
+
+  task automatic run_merge_case(merge_case_t test);
+    longint unsigned id;
+    int unsigned merged_before = merged_items;
+    int unsigned c = int'(test.next.channel);
+    loop_latency = '{400, 400};
+    send(c, 1'b1);
+    while (!flight[c]) @(posedge clk);
+    send_item(merge_item(c, test.held_update, 1 + int'(test.next.seq) % 3, 1'b1, 1'b1, 0), 5);
+    foreach (test.later[i]) send_item(test.later[i]);
+    while (send_queue.size() != 0 || item_valid) @(posedge clk);
+    `YF_CHECK(flight[c] && held[c], {test.name, ": first item in flight and the second held"});
+    `YF_CHECK_EQ(merged_items - merged_before, test.later.size(), {test.name, ": items merged"});
+    drain();
+    loop_latency = '{1, 30};
+    id = next_id;
+    send_item(test.next);
+    drain();
+    `YF_CHECK(records.exists(id) && records[id].looped,
+              {test.name, ": next update item reached the loop unit"});
+    if (!records.exists(id)) return;
+    `YF_CHECK_EQ(records[id].kalman, test.kalman, {test.name, ": mode of the next item"});
+    `YF_CHECK_EQ(records[id].filtered, test.kalman, {test.name, ": taken by the engine"});
+    `YF_CHECK_EQ({records[id].item.iflags.set_loaded, records[id].item.iflags.step_loaded,
+                  32'(records[id].item.load_age)},
+                 {test.set_loaded, test.step_loaded, test.load_age},
+                 {test.name, ": load fields of the next update item"});
+  endtask
+
+  task automatic merge_test();
+    item_t next;
+    write_mode(21, 1'b0, 1'b1);
+    write_mode(21, 1'b1, 1'b1);
+    write_mode(22, 1'b0, 1'b1);
+    write_mode(22, 1'b1, 1'b0);
+
+    // load at the first epoch of the merged interval, none in the next
+    add_merge_case("first epoch", merge_item(21, 1'b1, 108), 1'b1, 1'b1, 7);
+    add_later(merge_item(21, 1'b1, 104, 1'b1, 1'b1, 3));
+
+    // later load, and the next interval's own load ignored
+    add_merge_case("later load", merge_item(21, 1'b1, 208, 1'b1, 1'b0, 2), 1'b1, 1'b0, 5);
+    add_later(merge_item(21, 1'b1, 204, 1'b1, 1'b0, 1));
+
+    // no load in the merged interval: the next interval's load, without the phase step
+    add_merge_case("no load", merge_item(21, 1'b1, 308, 1'b1, 1'b1, 2), 1'b1, 1'b0, 2);
+    add_later(merge_item(21, 1'b1, 304));
+    add_merge_case("no load at all", merge_item(21, 1'b1, 408), 1'b0, 1'b0, 0);
+    add_later(merge_item(21, 1'b1, 404));
+
+    // two merged update items, with an epoch item between them
+    add_merge_case("second load", merge_item(21, 1'b1, 512), 1'b1, 1'b0, 6);
+    add_later(merge_item(21, 1'b1, 504));
+    add_later(merge_item(21, 1'b0, 505));
+    add_later(merge_item(21, 1'b1, 508, 1'b1, 1'b1, 2));
+    add_merge_case("first of two loads", merge_item(21, 1'b1, 612), 1'b1, 1'b1, 11);
+    add_later(merge_item(21, 1'b1, 604, 1'b1, 1'b1, 3));
+    add_later(merge_item(21, 1'b1, 608, 1'b1, 1'b0, 1));
+
+    // the clamp, at 100 periods per interval and after a clamped age
+    add_merge_case("clamp", merge_item(21, 1'b1, 1400), 1'b1, 1'b1, 499);
+    add_later(merge_item(21, 1'b1, 1000, 1'b1, 1'b1, 99));
+    add_merge_case("clamp reached", merge_item(21, 1'b1, 2100), 1'b1, 1'b1, 511);
+    add_later(merge_item(21, 1'b1, 2000, 1'b1, 1'b1, 450));
+    add_merge_case("clamped age", merge_item(21, 1'b1, 3001), 1'b1, 1'b0, 511);
+    add_later(merge_item(21, 1'b1, 3000, 1'b1, 1'b0, 511));
+
+    // sequence numbers wrap at 2^16
+    add_merge_case("wrap", merge_item(21, 1'b1, 2), 1'b1, 1'b1, 7);
+    add_later(merge_item(21, 1'b1, 65534, 1'b1, 1'b1, 3));
+
+    // a start drops the merged report
+    add_merge_case("start", merge_item(21, 1'b1, 3, 1'b1, 1'b1, 0, 1'b1), 1'b1, 1'b1, 0);
+    add_later(merge_item(21, 1'b1, 704, 1'b1, 1'b1, 3));
+
+    // held update item: it keeps its own fields, and the next one takes the merged report
+    add_merge_case("held update", merge_item(21, 1'b1, 806), 1'b1, 1'b0, 1, 1'b1, 1'b1);
+    add_later(merge_item(21, 1'b1, 805, 1'b1, 1'b0, 0));
+
+    // a generation flip between the merge and the next item, into the other Kalman bank
+    next = merge_item(21, 1'b1, 908);
+    next.gen = 1'b1;
+    add_merge_case("flip", next, 1'b1, 1'b1, 7);
+    add_later(merge_item(21, 1'b1, 904, 1'b1, 1'b1, 3));
+
+    // a flip into scalar mode: the item reaches the loop unit with the same fields
+    next = merge_item(22, 1'b1, 108);
+    next.gen = 1'b1;
+    add_merge_case("scalar", next, 1'b1, 1'b1, 7, 1'b0);
+    add_later(merge_item(22, 1'b1, 104, 1'b1, 1'b1, 3));
+
+    merges_allowed = 1'b1;
+    foreach (merge_cases[i]) run_merge_case(merge_cases[i]);
+    merges_allowed = 1'b0;
+  endtask
+
   task automatic reset_test();
     random_modes(50);
     mode_write_percent = 2;
@@ -705,6 +876,7 @@ module tb_yf_sched_filter #(
       "gen":   gen_test();
       "full":  full_test();
       "reset": reset_test();
+      "merge": merge_test();
       default: `YF_CHECK(0, {"unknown test ", test});
     endcase
 

@@ -113,7 +113,18 @@ module tb_yf_update_sched #(
     int unsigned     overtaken;
   } held_t;
 
+  // Load report of the update items merged away since the channel's last accepted update item
+  typedef struct {
+    bit          valid;
+    bit          set_loaded;
+    bit          step_loaded;
+    seq_t        seq;  // of the merged item that reported the load
+    int unsigned load_age;
+  } merged_t;
+
   held_t           held[N];  // accepted, not yet offered
+  merged_t         merged[N];
+  int unsigned     folds = 0;  // update items that took a merged report
   held_t           sending[N];  // offered, not yet transferred
   bit              flight[N];
   longint unsigned flight_arrival[N];
@@ -145,6 +156,7 @@ module tb_yf_update_sched #(
       flight[c] = 1'b0;
       done_due[c] = 0;
       sending[c] = '{default: 0};
+      merged[c] = '{default: 0};
     end
     order[0].delete();
     order[1].delete();
@@ -209,15 +221,38 @@ module tb_yf_update_sched #(
   function automatic void on_arrival(item_t in);
     int unsigned c = int'(in.channel);
     bit busy = flight[c] || sending[c].valid;
+    bit update = in.kind == ITEM_UPDATE;
+    bit step_loaded = in.iflags.step_loaded;
+    bit set_loaded = in.iflags.set_loaded;
+    int unsigned load_age = int'(in.load_age);
+    if (in.dflags.start) merged[c] = '{default: 0};
     if (held[c].valid) begin
       drop_count++;
       held[c].dropped = 1'b1;
       held[c].flags = held[c].flags | in.dflags;
+      // the first load since the last accepted update item is kept
+      if (update && (!merged[c].valid || (!merged[c].set_loaded && set_loaded))) begin
+        merged[c] = '{valid: 1'b1, set_loaded: set_loaded,
+                      step_loaded: step_loaded && !merged[c].valid, seq: in.seq,
+                      load_age: load_age};
+      end
       return;
     end
-    held[c] = '{valid: 1'b1, id: in.epoch_time, update: in.kind == ITEM_UPDATE, late: busy,
-                dropped: 1'b0, flags: in.dflags, step_loaded: in.iflags.step_loaded,
-                set_loaded: in.iflags.set_loaded, load_age: int'(in.load_age), parked: busy,
+    if (update && merged[c].valid) begin
+      folds++;
+      if (merged[c].set_loaded) begin
+        automatic seq_t distance = in.seq - (merged[c].seq - seq_t'(merged[c].load_age));
+        step_loaded = merged[c].step_loaded;
+        set_loaded = 1'b1;
+        load_age = (int'(distance) > LOAD_AGE_MAX) ? LOAD_AGE_MAX : int'(distance);
+      end else begin
+        step_loaded = 1'b0;
+      end
+    end
+    if (update) merged[c] = '{default: 0};
+    held[c] = '{valid: 1'b1, id: in.epoch_time, update: update, late: busy,
+                dropped: 1'b0, flags: in.dflags, step_loaded: step_loaded,
+                set_loaded: set_loaded, load_age: load_age, parked: busy,
                 arrival: cycle, queued: cycle, overtaken: 0};
     if (busy) begin
       late_count++;
@@ -559,6 +594,7 @@ module tb_yf_update_sched #(
              BOUND[UPDATE], BOUND[EPOCH], worst_wait[UPDATE], worst_wait[EPOCH]);
     $display("worst overtaking %0d (bound %0d), late %0d, dropped %0d, worst latency %0d cycles",
              worst_overtaken, N - 1, late_count, drop_count, max_latency);
+    $display("%0d update items took the load report of merged update items", folds);
     `YF_FINISH
   end
 

@@ -61,3 +61,9 @@ TESTS             += sched_clear
 sched_clear_TOP   := tb_yf_update_sched
 sched_clear_FILES := $(SCHED_FILES)
 sched_clear_ARGS  := +test=clear +seed=6
+
+# Update items merged into a held item, and the load fields of the channel's next update item
+TESTS                   += sched_filter_merge
+sched_filter_merge_TOP   := tb_yf_sched_filter
+sched_filter_merge_FILES := $(FILTER_FILES)
+sched_filter_merge_ARGS  := +test=merge +seed=16

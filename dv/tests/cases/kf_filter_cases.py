@@ -108,6 +108,9 @@ class Truth:
         self.carry = 0.0  # frequency steps that no load has taken yet
         self.kept_report = None  # first load and its age, from intervals whose end was dropped
         self.uncleared = False  # an interval end without a load was dropped since the last clear
+        self.merged_report = None  # the scheduler's report of update items merged away
+        self.after_merge = False  # the last interval's update item was merged away
+        self.taken = None  # first load since the last update: phase, frequency, time since
         self.period = 0
         self.bit = 1.0
         qa = imu_rate_density(sc.accel)
@@ -158,7 +161,7 @@ class Truth:
             bits[first:first + SUB_STEPS] = self.bit
         return (normal @ chol.T) * scale, bits
 
-    def interval(self, samples, periods, missed=0, dropped=()):
+    def interval(self, samples, periods, missed=0, dropped=(), merged=False):
         """Integer sums E I, E Q, P I, P Q, L I, L Q of one interval, its sample count and code
         periods without the dropped ones, and its load report. With the last dump dropped the
         interval gives no item, so its sums are None, and the slot keeps its report into the next
@@ -170,14 +173,25 @@ class Truth:
         step. When the first missed epochs have no set, the first set that the lane loads is an
         epoch item's, at the end of period missed, which brings every pending frequency step and
         no phase step. With no load in the interval the frequency steps stay pending. A dropped
-        period still runs on the NCO and the signal but adds nothing to the sums."""
+        period still runs on the NCO and the signal but adds nothing to the sums.
+
+        A merged interval's update item is merged into a held item and never reaches the filter.
+        Its dump was delivered, so the lane cleared its report, and the composer saw none of the
+        merged items, so no set targets the next interval's first epoch. The scheduler keeps the
+        merged item's report and folds it into the next update item as the specification states
+        (section "Update scheduler")."""
         sc = self.sc
         beta = sc.beta
         steps = periods * SUB_STEPS
         dt = samples * TS / steps
         lost = periods - 1 in dropped
         uncleared, self.uncleared = self.uncleared, False
-        if uncleared and self.pending is None:
+        after_merge, self.after_merge = self.after_merge, False
+        if after_merge:
+            missed = max(missed, 1)
+        if self.taken is not None:
+            self.taken[2] += samples * TS
+        if (uncleared or after_merge) and self.pending is None:
             # no update since, so the next load is an epoch item's set, with no phase step
             self.pending = (0.0, 0.0)
         loads = self.pending is not None and missed < periods
@@ -201,6 +215,12 @@ class Truth:
         if loads and load_at < steps:
             dphase = self.pending[0] if missed == 0 else 0.0
             dfreq = self.pending[1] + self.carry
+        if loads and self.taken is None:
+            if load_at < steps:
+                self.taken = [dphase, dfreq, (steps - load_at) * dt]
+            else:
+                self.taken = [self.pending[0] if missed == 0 else 0.0,
+                              self.pending[1] + self.carry, 0.0]
         nco_freq = self.nco[2] + np.where(np.arange(steps) >= load_at, dfreq, 0.0)
         advance = np.concatenate(([0.0], np.cumsum(nco_freq * dt)))
         nco_phase = self.nco[1] + advance
@@ -232,6 +252,8 @@ class Truth:
             self.load(with_phase=missed == 0)
 
         # load report, kept by the slot over a lost interval end
+        if self.merged_report is not None and self.merged_report.set_loaded:
+            self.merged_report.load_age += periods
         first = missed == 0 and not uncleared
         first, age = (first, periods - 1 - missed) if loads else (False, None)
         if self.kept_report is not None:
@@ -246,6 +268,21 @@ class Truth:
             return None, 0, 0, None
         report = kf.LoadReport(first, True, min(age, LOAD_AGE_MAX)) if age is not None \
             else kf.LoadReport(False, False, 0)
+
+        # scheduler: the first load since the last update item that reached it is kept
+        folded = self.merged_report
+        if merged:
+            if folded is None or (not folded.set_loaded and report.set_loaded):
+                self.merged_report = kf.LoadReport(report.step_loaded and folded is None,
+                                                   report.set_loaded, report.load_age)
+            self.after_merge = True
+            return None, 0, 0, None
+        if folded is not None:
+            if folded.set_loaded:
+                report = kf.LoadReport(folded.step_loaded, True, min(folded.load_age, LOAD_AGE_MAX))
+            else:
+                report = kf.LoadReport(False, report.set_loaded, report.load_age)
+            self.merged_report = None
 
         # each period holds its share of the samples, the last one the remainder
         share = samples // periods
@@ -433,25 +470,51 @@ class Channel:
         self.gen = gen
         self.count = 0
         self.phase_errors = []
+        self.audit = False
 
-    def next_sums(self, missed=0, dropped=()):
+    def check_account(self, samples, periods, report):
+        """The corrections that the item's report makes the filter take off must be those that the
+        NCO took since the last update: the phase step, the frequency step and the phase that the
+        frequency step ran up until the interval end. The run-up may differ by a few samples of
+        the frequency step per code period, because the item's T/K is its kept samples' mean,
+        and the frequency steps by one part in 10^6, because the model converts them with the
+        bank's binary32 sample period."""
+        model = self.v.filters[self.channel]
+        lag = report.load_age * samples * TS / periods
+        dphase = model.dphase if report.set_loaded and report.step_loaded else 0.0
+        dfreq = model.dfreq if report.set_loaded else 0.0
+        phase, freq, since = self.truth.taken or (0.0, 0.0, 0.0)
+        slack = abs(freq) * TS * (2 * (report.load_age + periods) + 8) + 1e-6 * abs(freq * since)
+        errors = (abs(dphase - phase), abs(dfreq - freq), abs(dfreq * lag - freq * since))
+        if errors[0] > 1e-15 or errors[1] > 1e-6 * abs(freq) + 1e-12 or errors[2] > slack + 1e-12:
+            sys.exit(f"{self.v.name}: channel {self.channel} item {self.count}: the report "
+                     f"{report} accounts phase step {dphase:.3e}, frequency step {dfreq:.3e} and "
+                     f"run-up {dfreq * lag:.3e}, the NCO took {phase:.3e}, {freq:.3e} and "
+                     f"{freq * since:.3e}")
+
+    def next_sums(self, missed=0, dropped=(), merged=False):
         periods = self.sc.periods
         samples = self.sc.period_samples * periods + int(self.rng.integers(-1, 2))
-        return self.truth.interval(samples, periods, missed, dropped)
+        return self.truth.interval(samples, periods, missed, dropped, merged)
 
     def close(self, result):
         self.truth.pending = (result.phase_step * 2.0 ** -32, result.freq_step * 2.0 ** -48 / TS)
+        self.truth.taken = None
         error = self.truth.errors()[1] - result.state[kf.PHASE]
         self.phase_errors.append(error)
 
-    def update(self, start=None, reload=0, sums=None, corrupt=None, missed=0, dropped=()):
+    def update(self, start=None, reload=0, sums=None, corrupt=None, missed=0, dropped=(),
+               merged=False):
         """One item. sums replaces the true sums, corrupt replaces some of them by tap index.
         missed is the number of the interval's first epochs at which the lane loads no set, and
-        dropped holds the periods whose dumps are dropped. A dropped last dump gives no item."""
+        dropped holds the periods whose dumps are dropped. A dropped last dump gives no item, and
+        neither does a merged interval."""
         start = int(self.count == 0) if start is None else start
-        clean, samples, periods, report = self.next_sums(missed, dropped)
+        clean, samples, periods, report = self.next_sums(missed, dropped, merged)
         if clean is None:
             return None, None
+        if self.audit and not start:
+            self.check_account(samples, periods, report)
         if corrupt:
             sums = [corrupt.get(k, value) for k, value in enumerate(clean)]
         index, result = self.v.item(self.channel, self.gen, sums or clean, samples, periods,
@@ -751,10 +814,11 @@ def planned_run(v, rng, plans, updates):
                       clock=OCXO if periods > 1 else VCTCXO, cn0=45.0 if periods < 20 else 38.0)
         v.params(channel, 0, bank_values(sc))
         channels.append(Channel(v, channel, sc, rng))
+        channels[-1].audit = True
     for step in range(updates):
         for ch, (_, plan) in zip(channels, plans):
-            missed, dropped = plan.get(step, (0, ()))
-            ch.update(missed=missed, dropped=dropped)
+            missed, dropped, *merged = plan.get(step, (0, ()))
+            ch.update(missed=missed, dropped=dropped, merged=bool(merged and merged[0]))
     summary(v, channels)
 
 
@@ -805,6 +869,24 @@ def scenario_drop_end(v, rng):
         (2, {1: (0, (1,))}),
         (100, {2: (0, (99,))}),
         (1, {}),
+    ], 16)
+
+
+def scenario_merge(v, rng):
+    """Update items merged into a held item during the pull-in, so that the next update item
+    carries the scheduler's report of the merged interval. One channel per case: at four periods
+    with the merged interval's load at its first or third epoch or missing, two merged intervals
+    in a row after a load and after none, at two periods, and at one period, where the held item
+    is an update item whose set comes too late to load."""
+    planned_run(v, rng, [
+        (4, {2: (0, (), True)}),
+        (4, {2: (2, (), True)}),
+        (4, {2: (4, (), True)}),
+        (4, {2: (0, (), True), 3: (4, (), True)}),
+        (4, {2: (4, (), True), 3: (4, (), True)}),
+        (2, {2: (0, (), True), 6: (0, (), True)}),
+        (1, {2: (1, (), True)}),
+        (4, {}),
     ], 16)
 
 
@@ -937,6 +1019,7 @@ SCENARIOS = {
     "late_sets": scenario_late_sets,
     "drop_many": scenario_drop_many,
     "drop_end": scenario_drop_end,
+    "merge": scenario_merge,
     "grid": scenario_grid,
 }
 LATENCY_LIMITS = {"load": 600000}
