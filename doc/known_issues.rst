@@ -243,12 +243,17 @@ Weaknesses
 - The code share of a Kalman start's first frequency step was below one code word unit in
   ``top_kalman_code_rate``, so the start rule shows in the words only through a scalar start with
   a large first carrier correction.
-- An update item that the scheduler merges into a held epoch item is lost to the channel filter
-  with its load report. The next update accounts its stored corrections from its own interval's
-  report, so the phase that the stored frequency correction ran up in the lost interval is
-  missed, and when that next interval loads no set, the stored frequency correction is carried
-  into the next step although the NCO already took it. No test runs such a merge in Kalman mode,
-  and the block model has no scheduler. Found by reasoning.
+- An update item that the scheduler merges away gives the filter no update, so the next update
+  predicts over its own interval only and misses the merged interval's own motion of the error
+  (about ``f·T`` of phase per merged interval, 0.04 cycle at 2 Hz and 20 ms). The float64 model
+  shares this, so ``kf_filter_merge`` does not bound it. Found by reasoning.
+- The scheduler's fold of merged load reports is tested at unit level (``sched_filter_merge``,
+  and the request-buffer model of ``sched_random`` and the other ``sched_*`` tests) and at filter
+  level (``kf_filter_merge``). No top-level test merges items in Kalman mode, and the block model
+  has no scheduler.
+- The fold adds a 128-to-1 selection of 19 bits and a 16-bit subtract and compare to the
+  scheduler's arrival path ahead of the request buffer's write, and 2,432 flip-flops. The
+  scheduler was not synthesized or laid out again with it.
 - A dropped flip dump clears the load report, so a load of the old generation in that interval is
   not reported to the new generation's first item. Found by reasoning, not tested.
 - ``load_age`` is clamped at 511 periods, so after two or more dropped interval ends in a row at
