@@ -121,9 +121,9 @@ report" in the lane note and "Extended integration"), so the filter's account of
 * The lane loads a set at epoch ``s`` only from the pending update composed from the item with
   sequence number ``s − 1`` (its ``target``). Merged items are never composed, so no set is loaded
   at the first epoch after a merged update item.
-* The filter has run on no item since the last accepted update item, so every set composed from
-  then until the next one carries the same sum of filter frequency steps, and only the last
-  accepted update item's own set carries a phase step, at the first epoch after that item. The
+* No update item between the last accepted one and the next reaches the filter, so every set
+  composed in between carries the same sum of filter frequency steps, and only the last accepted
+  update item's own set carries a phase step, at the first epoch after that item. The
   first load after it therefore gives the NCO the filter's whole ``Δfq``, and with it ``Δφq``
   exactly when ``step_loaded`` is kept. Later loads add nothing.
 * A later load never carries the phase step, which is why a load taken from a later item has
@@ -138,8 +138,9 @@ target epoch, so the merged interval has no load, and the next item's ``step_loa
 The scheduler folds in both modes, because it learns the mode only from the loop result, and the
 loop unit does not read the load fields. A change into or out of Kalman mode starts the filter
 from its bank with ``Δφq = Δfq = 0`` (reload filter, or the scalar notice below), so a folded
-report has no effect there. A flip that keeps the filter does not restart the epoch count, and the sets
-of both generations carry the same sum of frequency steps, so a report folded across it is exact.
+report has no effect there. A flip that keeps the filter does not restart the epoch count, and
+the sets of both generations carry the same sum of frequency steps, so a report folded across it
+is exact.
 
 The merged interval's own motion of the error is still missed, because the filter predicts over
 the next item's ``T`` only, as after a dropped ``interval_end`` dump.
