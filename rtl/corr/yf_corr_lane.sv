@@ -51,9 +51,12 @@ module yf_corr_lane
   localparam int unsigned NUM_ACC = NUM_CORR * 2;
   localparam logic signed [ACC_WIDTH:0] ACC_MAX = (ACC_WIDTH + 1)'((64'd1 << (ACC_WIDTH - 1)) - 1);
   localparam logic signed [ACC_WIDTH:0] ACC_MIN = -(ACC_WIDTH + 1)'(64'd1 << (ACC_WIDTH - 1));
+  localparam int unsigned ACC_LOW = ACC_WIDTH / 2;
 
   typedef logic signed [ACC_WIDTH-1:0] acc_t;
   typedef logic signed [6:0] wiped_t;  // |x * table| stays below 64
+  typedef logic signed [7:0] term_t;  // wiped value, negated or 0 by the tap
+  typedef logic signed [ACC_WIDTH:0] sum_t;  // accumulator sum before the clamp
 
   // One slot's complete record as it moves through the pipeline.
   typedef struct packed {
@@ -91,6 +94,7 @@ module yf_corr_lane
     rx_time_t etime;  // epoch time, window after the sample
     logic advance;  // chip index steps
     logic epoch;
+    term_t [NUM_ACC-1:0] term;
     // stage 3
     logic flip;
     logic stop;
@@ -245,6 +249,19 @@ module yf_corr_lane
   end
 
   // STAGE 1, WIPE, TAPS AND LOW HALVES
+  // Synthesis builds these sums as ripple adders, which take most of a cycle at 32 bits, so every
+  // 32-bit NCO sum is written as a carry-select adder of two 16-bit halves.
+  function automatic logic [32:0] add_split(input logic [31:0] a, input logic [31:0] b,
+                                            input logic carry);
+    logic [16:0] low;
+    logic [16:0] high;
+    logic [16:0] high_carry;
+    low = 17'(a[15:0]) + 17'(b[15:0]) + 17'(carry);
+    high = 17'(a[31:16]) + 17'(b[31:16]);
+    high_carry = 17'(a[31:16]) + 17'(b[31:16]) + 17'd1;
+    return low[16] ? {high_carry, low[15:0]} : {high, low[15:0]};
+  endfunction
+
   // Stages decode a bank and use a few of its fields.
   /* verilator lint_off UNUSEDSIGNAL */
   slot_cfg_t cfg1;
@@ -307,9 +324,9 @@ module yf_corr_lane
     // low halves
     s1.freq_used = s1.ring.st.freq;
     {s1.carry_time, s1.etime[31:0]} = 33'(p1.wtime[31:0]) + 33'd1;
-    {s1.carry_phase, phase_lo} = 33'(s1.ring.st.phase[31:0]) + 33'(s1.ring.st.freq);
-    {s1.carry_freq, freq_frac} = 33'(s1.ring.st.freq_frac) + 33'(s1.ring.st.rate);
-    {s1.carry_code, code_frac} = 33'(s1.ring.st.code_frac) + 33'(s1.ring.st.code_rate);
+    {s1.carry_phase, phase_lo} = add_split(s1.ring.st.phase[31:0], s1.ring.st.freq, 1'b0);
+    {s1.carry_freq, freq_frac} = add_split(s1.ring.st.freq_frac, s1.ring.st.rate, 1'b0);
+    {s1.carry_code, code_frac} = add_split(s1.ring.st.code_frac, s1.ring.st.code_rate, 1'b0);
     if (s1.ring.st.running) begin
       s1.ring.st.phase[31:0] = phase_lo;
       s1.ring.st.freq_frac   = freq_frac;
@@ -335,6 +352,7 @@ module yf_corr_lane
 
   always_comb begin
     logic [CHIP_W-1:0] next_chip;
+    term_t term;
 
     s2 = p2;
     cfg2 = cfg2_r;
@@ -342,10 +360,24 @@ module yf_corr_lane
     next_chip = p2.ring.st.chip + CHIP_W'(1);
     s2.advance = p2.ring.st.running && p2.carry_code;
     s2.epoch = s2.advance && (next_chip == cfg2.code_len);
+
+    // accumulator terms
+    for (int a = 0; a < NUM_ACC; a++) begin
+      term = (a % 2 == 0) ? term_t'(p2.wi) : term_t'(p2.wq);
+      unique case (p2.tap[a/2])
+        2'b01:   s2.term[a] = term;
+        2'b11:   s2.term[a] = -term;
+        default: s2.term[a] = '0;
+      endcase
+      if (!p2.ring.st.running) begin
+        s2.term[a] = '0;
+      end
+    end
+
     if (p2.ring.st.running) begin
-      s2.ring.st.phase[63:32] = p2.ring.st.phase[63:32] + {32{p2.freq_used[31]}} +
-          32'(p2.carry_phase);
-      s2.ring.st.freq = p2.freq_used + {32{p2.ring.st.rate[31]}} + 32'(p2.carry_freq);
+      s2.ring.st.phase[63:32] =
+          32'(add_split(p2.ring.st.phase[63:32], {32{p2.freq_used[31]}}, p2.carry_phase));
+      s2.ring.st.freq = 32'(add_split(p2.freq_used, {32{p2.ring.st.rate[31]}}, p2.carry_freq));
       if (s2.epoch) begin
         s2.ring.st.chip = '0;
       end else if (s2.advance) begin
@@ -363,18 +395,33 @@ module yf_corr_lane
   end
 
   // STAGE 3, ACCUMULATE, DUMP AND LOAD
+  // carry-select sum of an accumulator and its term, split at ACC_LOW
+  function automatic sum_t add_term(input acc_t acc, input term_t term);
+    sum_t wide_acc;
+    sum_t wide_term;
+    logic [ACC_LOW:0] low;
+    logic [ACC_WIDTH-ACC_LOW:0] high;
+    logic [ACC_WIDTH-ACC_LOW:0] high_carry;
+    wide_acc = sum_t'(acc);
+    wide_term = sum_t'(term);
+    low = (ACC_LOW + 1)'(wide_acc[ACC_LOW-1:0]) + (ACC_LOW + 1)'(wide_term[ACC_LOW-1:0]);
+    high = wide_acc[ACC_WIDTH:ACC_LOW] + wide_term[ACC_WIDTH:ACC_LOW];
+    high_carry = wide_acc[ACC_WIDTH:ACC_LOW] + wide_term[ACC_WIDTH:ACC_LOW] +
+        (ACC_WIDTH - ACC_LOW + 1)'(1);
+    return low[ACC_LOW] ? {high_carry, low[ACC_LOW-1:0]} : {high, low[ACC_LOW-1:0]};
+  endfunction
+
   // The pending update and the commit are sampled here, so a write in this cycle is not seen.
   // A commit that arrives while i_window_time shows W is taken at W, and an untimed start is due
   // at W + 8, or W + 64 for a memory code. The pass of the window before starts the slot.
-  logic  pend_clear3;
-  logic  dump_wr3;
-  logic  dump_accept;
+  logic pend_clear3;
+  logic dump_wr3;
+  logic dump_accept;
   dump_t dump3;
-  logic  sat3;
+  sum_t [NUM_ACC-1:0] sum3;
+  sum_t [NUM_ACC-1:0] sum4_r;
 
   always_comb begin
-    logic signed [ACC_WIDTH:0] sum;
-    logic signed [6:0] term;
     seq_t seq_next;
     logic b_time_ok;
     logic discard;
@@ -388,27 +435,12 @@ module yf_corr_lane
     commit3 = commit3_r;
 
     // accumulators
-    sat3 = 1'b0;
+    // The sums are clamped in stage 4, where the saturation flag is also set, because the clamp
+    // after the add was the longest path of the block.
     for (int a = 0; a < NUM_ACC; a++) begin
-      term = (a % 2 == 0) ? p3.wi : p3.wq;
-      unique case (p3.tap[a/2])
-        2'b01:   sum = (ACC_WIDTH + 1)'(p3.ring.acc[a]) + (ACC_WIDTH + 1)'(term);
-        2'b11:   sum = (ACC_WIDTH + 1)'(p3.ring.acc[a]) - (ACC_WIDTH + 1)'(term);
-        default: sum = (ACC_WIDTH + 1)'(p3.ring.acc[a]);
-      endcase
-      if (sum > ACC_MAX) begin
-        sum  = ACC_MAX;
-        sat3 = 1'b1;
-      end else if (sum < ACC_MIN) begin
-        sum  = ACC_MIN;
-        sat3 = 1'b1;
-      end
-      if (p3.ring.st.running) begin
-        s3.ring.acc[a] = acc_t'(sum);
-      end
+      sum3[a] = add_term(p3.ring.acc[a], p3.term[a]);
     end
     if (p3.ring.st.running) begin
-      s3.ring.st.sat = p3.ring.st.sat || sat3;
       s3.ring.st.samples = p3.ring.st.samples + NSAMP_W'(1);
     end
 
@@ -420,7 +452,7 @@ module yf_corr_lane
     dump3.flags.final_dump = p3.ring.st.flip_armed && p3.ring.st.flip_stop;
     dump3.flags.late = p3.ring.st.late;
     dump3.flags.dropped = p3.ring.st.drop_pending;
-    dump3.flags.sat = s3.ring.st.sat;
+    dump3.flags.sat = p3.ring.st.sat;  // with stage 4's clamps
     dump3.flags.set_b = p3.ring.st.set_b;
     dump3.flags.block_end = (p3.ring.st.frame.period == cfg3.blk_len - 5'd1);
     dump3.flags.interval_end = dump3.flags.block_end &&
@@ -499,6 +531,10 @@ module yf_corr_lane
     end
   end
 
+  always_ff @(posedge i_clk) begin
+    sum4_r <= sum3;
+  end
+
   // STAGE 4, EPOCH STEPS, START AND CODE SOURCE
   slot_cfg_t cfg4_new;
   slot_cfg_t src_cfg;
@@ -514,6 +550,21 @@ module yf_corr_lane
   logic [2:0] src_shift_chips_r;
   logic prefill_on4;
   logic ho_start4;
+  acc_t [NUM_ACC-1:0] acc4;
+  logic sat4;
+
+  // A sum is out of range when its two top bits differ, because a term is far smaller than the
+  // accumulator's range.
+  always_comb begin
+    sat4 = 1'b0;
+    for (int a = 0; a < NUM_ACC; a++) begin
+      acc4[a] = acc_t'(sum4_r[a]);
+      if (sum4_r[a][ACC_WIDTH] != sum4_r[a][ACC_WIDTH-1]) begin
+        acc4[a] = sum4_r[a][ACC_WIDTH] ? acc_t'(ACC_MIN) : acc_t'(ACC_MAX);
+        sat4 = 1'b1;
+      end
+    end
+  end
 
   // A released target forgets its prepared start, so that the next start loads its source again.
   assign prefill_on4 = p4.ring.st.prefill_on && !p4.ho_reset;
@@ -531,7 +582,7 @@ module yf_corr_lane
 
     // The step is added to the phase as it comes from stage 3, and the choice is made after the
     // sum, so the start and load selects stay off the carry chain.
-    step_sum = 33'(p4.ring.st.phase[31:0]) + 33'(p4.words.step);
+    step_sum = add_split(p4.ring.st.phase[31:0], p4.words.step, 1'b0);
     step_load = 1'b0;
 
     s4 = p4;
@@ -550,6 +601,8 @@ module yf_corr_lane
     s4.sec_rem = HO_SEC_W'(st.frame.sec) + HO_SEC_W'(1);
     s4.sec_len = cfg4_new.sec_len;
     s4.started = 1'b0;
+    s4.ring.acc = acc4;
+    s4.ring.st.sat = st.sat || sat4;
 
     // epoch steps
     if (st.running && p4.epoch) begin
@@ -732,7 +785,8 @@ module yf_corr_lane
     if (p5.ring.st.prefill_on) begin
       s5.ring.st.prefill_count = p5.ring.st.prefill_count + src_shift_chips_r;
     end
-    s5.ring.st.phase[63:32] = p5.ring.st.phase[63:32] + {32{p5.step[31]}} + 32'(p5.carry_step);
+    s5.ring.st.phase[63:32] =
+        32'(add_split(p5.ring.st.phase[63:32], {32{p5.step[31]}}, p5.carry_step));
     s5.sec_rem = reduce(p5.sec_rem, p5.sec_len, 8, 4);
   end
 
@@ -872,8 +926,8 @@ module yf_corr_lane
   end
 
   // DUMP BUFFERS
-  // Stage 3 chooses the dump's entry, and the dump is written in the next cycle with the sums from
-  // stage 4's register, so the saturating adds do not run into the buffer RAM's input.
+  // Stage 3 chooses the dump's entry, and the dump is written in the next cycle with the clamped
+  // sums of stage 4, so the accumulator adds do not run into the buffer RAM's input.
   /* verilator lint_off UNUSEDSIGNAL */
   dump_t dump4_r;  // the sums are not read
   /* verilator lint_on UNUSEDSIGNAL */
@@ -885,9 +939,10 @@ module yf_corr_lane
 
   always_comb begin
     dump4 = dump4_r;
+    dump4.flags.sat = dump4_r.flags.sat || sat4;
     for (int t = 0; t < NUM_CORR; t++) begin
-      dump4.sums[t].i = SUM_W'(p4.ring.acc[2*t]);
-      dump4.sums[t].q = SUM_W'(p4.ring.acc[2*t+1]);
+      dump4.sums[t].i = SUM_W'(acc4[2*t]);
+      dump4.sums[t].q = SUM_W'(acc4[2*t+1]);
     end
   end
 
