@@ -10,11 +10,15 @@ Targets not met
 ---------------
 
 - Timing at 600 MHz is not met. ``make synth`` of the default build misses the 1,667 ps clock by
-  200 ps on f92a15f, from lane 11's ``p3`` to ``p4`` (the saturating accumulators), and that path
-  hides every other, because synthesis relaxes the clock to the worst path. On 293fdad ``make synth
-  SYNTH_TOP=yf_corr_lane`` meets the clock with 8 ps to spare and ``yf_loop_unit`` misses by 8 ps
-  (``u_cn0.sn_2`` to ``dn_3``, a 33-bit subtract). The merged block of this release was not
-  synthesized again.
+  138 ps on 708c11d, from the loop unit's lock divider (``u_loop.u_disc.u_lock_div.den_r`` to
+  ``rest_r``), and that path hides every other, because synthesis relaxes the clock to the worst
+  path. On f92a15f the block missed by 200 ps from lane 11's ``p3`` to ``p4`` (the saturating
+  accumulators). The lane now clamps its sums a stage after the add and builds its 32-bit sums as
+  carry-select adders, and ``make synth SYNTH_TOP=yf_corr_lane`` meets the clock with 74 ps to
+  spare on 708c11d (from stage 4 into the memory code source), where it missed by 190 ps on
+  55b8532 in stage 1. The lane's margin inside the block is not known, because the divider's path
+  hides it. On 293fdad ``yf_loop_unit`` misses by 8 ps alone (``u_cn0.sn_2`` to ``dn_3``, a 33-bit
+  subtract).
 - Layout (``make pnr``) closes at both corners for ``yf_timebase``, ``yf_sample_cond`` and
   ``yf_host_if`` (``NUM_EVENT_SOURCES=4``), and on 293fdad or 04871cf for ``yf_code_mem``,
   ``yf_dump_collect`` (``CORE_UTILIZATION=18``, pins on every track) and ``yf_corr_lane``.
@@ -35,10 +39,7 @@ Targets not met
   Verilator on a loaded machine, with 72% of a Verilator run in the design's own evaluation. The budget needs shorter spans or
   fewer top-level runs, which would drop checks, so the spans were left as they were. On a 2-core
   machine the run would pass the two-hour limit of CI.
-- ``yf_corr_lane.sv`` has 946 lines of logic and ``yf_composer.sv`` 612, above the split rule of
-  about 600. The lane's clean boundaries (the latch snapshots, the slot registers and stage 4)
-  would still leave about 700 lines, and getting near 600 needs the accumulators taken out of the
-  pass record.
+- ``yf_composer.sv`` has 612 lines of logic, above the split rule of about 600.
 - The minimum input delay is 166 ps (134 ps of fast-corner clock insertion plus 32 ps
   clock-to-q). Flip-flops with more insertion still get hold buffers behind their inputs. The code
   memory's reach 272 ps at BC.

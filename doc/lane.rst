@@ -18,10 +18,11 @@ time: the two parameter banks, the pending update, the pending commit, the two c
 and the dump buffer. The pipeline samples them at fixed stages, which sets the timing in the table
 further down.
 
-The parameter banks (``prm_r``, 6,656 bits a lane) stay in flip-flops, an exception to the rule
-that arrays over 4,096 bits go into macros. Every cycle reads the active bank of one slot and the
-inactive bank of another, 416 bits each, and CFG_WRITE writes single 32-bit words. The platform's
-macros have neither a second read port nor a write mask, so they cannot serve either access.
+The parameter banks (``u_slots.prm_r``, 6,656 bits a lane) stay in flip-flops, an exception to the
+rule that arrays over 4,096 bits go into macros. Every cycle reads the active bank of one slot and
+the inactive bank of another, 416 bits each, and CFG_WRITE writes single 32-bit words. The
+platform's macros have neither a second read port nor a write mask, so they cannot serve either
+access.
 
 Pipeline
 --------
@@ -30,6 +31,11 @@ We keep every stage to one 32-bit add or compare on its longest path. The 64-bit
 frequency additions are split over stages 1 and 2 with the carries registered between them, and the
 phase step loaded at an epoch is split over stages 4 and 5. The stamp and not-before compares in
 stage 3 are 64 bits wide and are made as two 32-bit compares side by side.
+
+Synthesis builds plain sums as ripple adders, so a 32-bit sum takes most of a cycle. Every 32-bit
+NCO sum is therefore written as a carry-select adder (``add_split`` in ``yf_corr_lane_pkg``), and
+each accumulator sum is split the same way at half of ``ACC_WIDTH``. The ring word reaches stage 1
+about 220 ps after the clock edge, which left no room for a ripple adder behind it.
 
 .. list-table::
    :header-rows: 1
@@ -45,14 +51,16 @@ stage 3 are 64 bits wide and are made as two 32-bit compares side by side.
        chips from the window, BOC and noise signs, low halves of phase + F, fraction + R,
        chip fraction + C and window time + 1
    * - 2
-     - high halves with the carries, chip index step and epoch detect, inactive bank select and
+     - high halves with the carries, chip index step and epoch detect, each accumulator's term
+       (the wiped sample, negated or 0 by its tap, 0 for a stopped slot), inactive bank select and
        decode for stage 3, the slot's pending update and commit registers for stage 3
    * - 3
-     - accumulate with saturation, dump assembly and choice of the dump buffer entry, pending
+     - accumulator adds without a clamp, dump assembly and choice of the dump buffer entry, pending
        update and commit sampled and matched, stamp and not-before compares, word set chosen,
        hand-over source and start compares
    * - 4
-     - epoch steps (word load, late, flags, framing, flip, deciding epoch), start preparation
+     - clamp of the sums and the saturation flag, epoch steps (word load, late, flags, framing,
+       flip, deciding epoch), start preparation
        and start, hand-over start, code source step and window shift, noise sequence, low half of
        phase + step, hand-over bus registered, dump buffer write
    * - 5
@@ -76,15 +84,47 @@ values from a register loaded one stage earlier:
 * The pending update, the commit and their flags are registered in stage 2 as they stand after
   that cycle, with a write of that cycle included. Stage 3 therefore sees exactly what it saw when
   it read the slot registers itself, and the load cycle rules below hold unchanged.
-* The dump is written into its buffer in stage 4, with the sums from stage 4's register, so the
-  saturating adds of stage 3 do not run into the buffer RAM's input. Stage 3 still chooses the
-  entry, so drops are decided and counted as before.
+* The dump is written into its buffer in stage 4, with the sums clamped in stage 4, so the adds of
+  stage 3 do not run into the buffer RAM's input. Stage 3 still chooses the entry, so drops are
+  decided and counted as before.
 * Stage 4 adds the loaded phase step to the phase as it leaves stage 3 and picks the start value
   or the sum afterwards, so the start and load selects stay off the carry chain.
+* Stage 3 only adds each accumulator's term, and stage 4 clamps the sum and sets ``sat``. A sum is
+  out of range when its two top bits differ, because no term exceeds 32 in magnitude. With the
+  add, clamp and flag in stage 3, that stage was the latest path of the block on f92a15f.
 
 After a flip the secondary index is ``(sec + 1) mod L`` for the new length ``L``, and after a
 hand-over start ``(s0 + m) mod L``, which is below 512. We compute both by restoring subtraction of
 ``L·2^b`` for ``b`` from 8 down to 0, spread over stages 5 and 6, so no divider is needed.
+
+Modules
+-------
+
+The lane is split at its pipeline boundaries. The sums travel beside the pass record in
+``yf_corr_lane_acc``, with a register for each stage, and join the slot state again at the ring
+write.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``yf_corr_lane``
+     - window counter, ring RAM, stages 1 to 3, 5 and 6, dump assembly and the dump buffer
+   * - ``yf_corr_lane_slots``
+     - parameter banks, the per-slot registers outside the ring word, the banks decoded a stage
+       early and the slot registers copied for stage 3
+   * - ``yf_corr_lane_stage4``
+     - stage 4, the code source (``yf_code_src``) and the hand-over bus registers
+   * - ``yf_corr_lane_acc``
+     - the twelve accumulators from the ring read to the write-back, with their terms, adds and
+       clamps
+   * - ``yf_corr_lane_snap``
+     - measurement snapshots and the ``cn0`` registers
+   * - ``yf_corr_lane_pkg``
+     - the pass record and ``add_split``
+   * - ``yf_corr_dump_buf``
+     - the two dump entries per slot and the round-robin output
 
 Code source and chip window
 ---------------------------
@@ -148,7 +188,7 @@ window in which the slot reaches its epoch.
      - a buffer that is read out in that cycle takes the dump
    * - dump written into the buffer
      - ``t0 + s + 4``
-     - the sums come from stage 4's register
+     - the sums are clamped in stage 4
    * - earliest ``o_dump_valid``
      - ``t0 + s + 6``
      - one cycle for the round-robin pick and one for the buffer RAM read

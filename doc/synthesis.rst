@@ -55,6 +55,13 @@ Whole block
      - 513,707.7
      - −200
      - lane 11, ``p3`` to ``p4``
+   * - ``make synth``
+     - 708c11d
+     - 1,675,111
+     - 445,736
+     - 505,895.4
+     - −138
+     - ``u_loop.u_disc.u_lock_div.den_r[5][0]`` to ``rest_r[6][21]``
    * - ``make synth SYNTH_PARAMS=NUM_LANES=2``
      - cce1c6d
      - 739,371
@@ -75,6 +82,10 @@ the split adds of the search were merged. It took 18 minutes 11 seconds with ``S
 Its latest path is in stage 3 of a lane, from ``p3`` to ``p4`` through the saturating
 accumulators, and it hides every other path of the block. The RAM macros are listed under "Arrays
 and the RAM rule".
+
+The run on 708c11d has the lane's later clamp and carry-select sums, and took 18 minutes 33
+seconds with ``SYN_THREADS=1``. Its latest path is in the loop unit's lock divider, so the lanes
+no longer set the block's clock, but their own margin in the block is hidden behind that path.
 
 The notch rotation met the clock alone but missed by 1,370 ps in the two-lane block, with no
 parameter or constant input that differs. Registering the octant a cycle ahead of the table read
@@ -126,11 +137,11 @@ includes the macros.
      - 912.8
      - 23
      - ``if_target_r[0]`` to ``car_freq_r[31]``
-   * - ``yf_corr_lane``
-     - 68,889
-     - 15,373.2
-     - 8
-     - ring macro read data to ``p2[298]``
+   * - ``yf_corr_lane`` (on 708c11d)
+     - 67,986
+     - 15,296.9
+     - 74
+     - ``p4[868]`` to ``u_stage4.u_code_src.u_mem.stale_r[1]``
    * - ``yf_update_sched``
      - 65,930
      - 17,584.6
@@ -172,8 +183,17 @@ includes the macros.
      - 10
      - stage 6 of the inverse FFT to the twiddle multiplier of stage 7
 
-The lane meets the clock with 8 ps to spare alone and misses by 200 ps in the block on f92a15f.
-We take the difference to come from the wire estimate, which grows with the size of the design.
+The lane met the clock with 8 ps to spare alone on 293fdad and missed by 200 ps in the block on
+f92a15f, in the accumulators of stage 3. We take the difference to come from the wire estimate,
+which grows with the size of the design. On 55b8532 the lane alone missed by 190 ps, from the ring
+macro's read data to the chip fraction sum of stage 1 (``p2[880]``), because synthesis built the
+32-bit sum as a ripple adder behind the macro's 218 ps read delay. From 59db09a on, stage 3 only
+adds the accumulators' terms and stage 4 clamps the sums, and every 32-bit NCO sum is a
+carry-select adder (``doc/lane.rst``). The run on 708c11d, after the lane was split into modules,
+meets the clock with 74 ps to spare. Its latest path runs from stage 4 into the memory code
+source, and in the timing report of the same run the accumulator adds keep about 200 ps more than
+the latest path. That run used ``SYN_THREADS=2``, and synthesis gives the same netlist at any
+thread count. The lane was not laid out again after these changes.
 The loop unit misses by 8 ps alone, in the C/N0 estimator. The array was not synthesized alone on
 293fdad. Earlier unit runs, on the commits that last changed each unit, are in the history of this
 file.
@@ -398,7 +418,7 @@ Some arrays stay in flip-flops:
    * - Array
      - Bits
      - Note
-   * - ``yf_corr_lane.prm_r`` (each of 16 lanes)
+   * - ``yf_corr_lane_slots.prm_r`` (each of 16 lanes)
      - 6,656
      - flip-flops, an exception to the rule
    * - ``yf_ram_sp``, ``yf_ram_1r1w`` and ``yf_fifo`` arrays
