@@ -190,10 +190,9 @@ macro's read data to the chip fraction sum of stage 1 (``p2[880]``), because syn
 32-bit sum as a ripple adder behind the macro's 218 ps read delay. From 59db09a on, stage 3 only
 adds the accumulators' terms and stage 4 clamps the sums, and every 32-bit NCO sum is a
 carry-select adder (``doc/lane.rst``). The run on 708c11d, after the lane was split into modules,
-meets the clock with 74 ps to spare. Its latest path runs from stage 4 into the memory code
-source, and in the timing report of the same run the accumulator adds keep about 200 ps more than
-the latest path. That run used ``SYN_THREADS=2``, and synthesis gives the same netlist at any
-thread count. The lane was not laid out again after these changes.
+meets the clock with 74 ps to spare (``make synth SYNTH_TOP=yf_corr_lane SYN_THREADS=2``). Its
+latest path runs from stage 4 into the memory code source. The lane was not laid out again after
+these changes.
 The loop unit misses by 8 ps alone, in the C/N0 estimator. The array was not synthesized alone on
 293fdad. Earlier unit runs, on the commits that last changed each unit, are in the history of this
 file.
