@@ -157,6 +157,9 @@ module tb_top #(
   int unsigned reset_on;
   int unsigned hold_from;
   int unsigned hold_to;
+  int unsigned dump_hold_lane[$];
+  int unsigned dump_hold_from[$];
+  int unsigned dump_hold_to[$];
   int unsigned first_cycle_access;
   int unsigned read_error_command;
   int unsigned write_error_record;
@@ -195,11 +198,15 @@ module tb_top #(
     int unsigned value;
     int unsigned k;
     int unsigned window;
+    int unsigned lane;
     windows = 0;
     reset_at = 0;
     reset_on = RESET_ANY;
     hold_from = 0;
     hold_to = 0;
+    dump_hold_lane.delete();
+    dump_hold_from.delete();
+    dump_hold_to.delete();
     first_cycle_access = 0;
     read_error_command = '1;
     write_error_record = '1;
@@ -235,6 +242,12 @@ module tb_top #(
           void'($fscanf(fd, "%d", k));
           hold_from = value;
           hold_to = k;
+        end
+        "hold_dumps": begin
+          void'($fscanf(fd, "%d %d %d", lane, k, window));
+          dump_hold_lane.push_back(lane);
+          dump_hold_from.push_back(k);
+          dump_hold_to.push_back(window);
         end
         "first_cycle_access": first_cycle_access = value;
         "read_error_command": read_error_command = value;
@@ -426,6 +439,35 @@ module tb_top #(
     updates_held <= 1'b0;
   endtask
 
+  // A lane's dump output to the collector is gated in the same way over spans of windows, so the
+  // lane's slot buffers fill and drop dumps. The spans are far from every epoch, so each slot's
+  // buffer is empty when a span starts and takes exactly the span's first dump.
+  bit dump_gate;
+  logic [NUM_LANES-1:0] dumps_held = '0;
+  logic [NUM_LANES-1:0] lane_offers;
+
+  for (genvar l = 0; l < NUM_LANES; l++) begin : g_dump_gate
+    assign lane_offers[l] = dut.u_array.g_lane[l].u_lane.o_dump_valid;
+    initial begin
+      wait (dump_gate);
+      force dut.u_array.g_lane[l].u_lane.i_dump_ready =
+          dut.u_array.u_collect.o_lane_ready[l] && !dumps_held[l];
+    end
+  end
+
+  task automatic hold_dumps();
+    force dut.u_array.u_collect.i_lane_valid = lane_offers & ~dumps_held;
+    dump_gate = 1;
+    foreach (dump_hold_from[i]) begin
+      wait_windows(dump_hold_from[i]);
+      `YF_CHECK(lane_offers[dump_hold_lane[i]] !== 1'b1, $sformatf(
+                "no dump of lane %0d offered when its hold starts", dump_hold_lane[i]));
+      dumps_held[dump_hold_lane[i]] <= 1'b1;
+      wait_windows(dump_hold_to[i]);
+      dumps_held[dump_hold_lane[i]] <= 1'b0;
+    end
+  endtask
+
   task automatic post_command(int unsigned index);
     logic [31:0] data;
     logic [63:0] slot;
@@ -571,6 +613,7 @@ module tb_top #(
       l5_player.play();
       rules_traffic(done);
       if (hold_to != 0) hold_updates();
+      if (dump_hold_from.size() != 0) hold_dumps();
       if (acq_channel != '1) acq_runtime(run);
       foreach (timed_window[i]) begin
         wait_windows(timed_window[i]);

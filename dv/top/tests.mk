@@ -453,3 +453,13 @@ top_kalman_late_FILES     := $(TB_TOP_FILES)
 top_kalman_late_ARGS      := -GNUM_LANES=2 +seed=62 +watchdog=12000000
 top_kalman_late_GEN       := $(TB_TOP_CASES) kalman_late --ms 6.2
 top_kalman_late_VERILATOR := $(TB_TOP_VERILATOR)
+
+# Dropped dumps: lane 0's dump output is held over two spans of two epochs, so that the slot's
+# buffer drops an interval's first dump and an interval end, and the buffered dumps' sets come
+# too late for their epochs.
+TESTS                     += top_kalman_drop
+top_kalman_drop_TOP       := tb_top
+top_kalman_drop_FILES     := $(TB_TOP_FILES)
+top_kalman_drop_ARGS      := -GNUM_LANES=2 +seed=66 +watchdog=6000000
+top_kalman_drop_GEN       := $(TB_TOP_CASES) kalman_drop --ms 3.4
+top_kalman_drop_VERILATOR := $(TB_TOP_VERILATOR)

@@ -7,6 +7,14 @@ from yfmodel import lane  # noqa: E402
 MASK32 = (1 << 32) - 1
 MASK64 = (1 << 64) - 1
 FLAG_DROPPED = lane.FLAG_DROPPED
+REG_LATE_COUNT = 0x4004  # of the channel in CHANNEL_SELECT, reset 0
+REG_DROP_COUNT = 0x4008
+REG_SCHED_LATE = 0x6000
+REG_SCHED_MERGED = 0x6004
+REG_KF_UPDATES = 0xA000
+REG_KF_FAILS = 0xA004
+REG_KF_ISOLATIONS = 0xA008
+REG_KF_DIAG = 0xA010  # DIAG_A to DIAG_RATE, of the channel in DIAG_CHANNEL, reset 0
 
 # DATA CHANNEL THROUGH THE TRANSITION SEARCH
 # A 128-chip cut of the PRN 4 code makes a code period 9,384 windows long. With N = 2 and M = 5
@@ -424,24 +432,39 @@ RESET_TESTS = {
 # KALMAN PHASE STEPS
 # Channel 0 is a Kalman channel at 1 ms codes. The testbench can hold the composer's ready to the
 # scheduler (hold_update, windows from and to), and the model then delays the channel's sets to the
-# end of the hold, in their order.
+# end of the hold, in their order. It can also hold one lane's dump output to the collector
+# (hold_dumps, lane and windows from and to).
 
 
 class HeldPlan(Plan):
     """A plan whose model delays the sets of one channel that fall in a hold of the composer, and
-    drops the dumps that drops names by channel and epoch number."""
+    drops the dumps that drops names by channel and epoch number. In a hold of a lane's dump
+    output, each slot's buffer takes the first dump of the span, later dumps of the span are
+    dropped, and the buffered dump's set and completion wait for the span's end."""
 
     hold = None  # (channel, first window, last window)
     drops = frozenset()
+    dump_holds = ()  # (lane, first window, last window)
 
     def model(self, num_lanes=2):
-        if self.hold is None and not self.drops:
+        if self.hold is None and not self.drops and not self.dump_holds:
             return super().model(num_lanes)
         channel, first, last = self.hold or (None, 0, -1)
         drops = self.drops
+        dump_holds = self.dump_holds
+
+        def held_span(lane_index, window):
+            for index, (lane_held, start, end) in enumerate(dump_holds):
+                if lane_held == lane_index and start <= window <= end:
+                    return index
+            return None
 
         class HeldBlock(block.Block):
+            release = None
+
             def _push(self, window, kind, payload):
+                if self.release is not None and kind in ("update", "done"):
+                    window = max(window, self.release)
                 lane_index, slot = (payload[0], payload[1]) if kind == "update" else (None, None)
                 held = (kind == "update" and 8 * lane_index + slot == channel) or \
                        (kind == "done" and payload[0] == channel)
@@ -454,7 +477,10 @@ class HeldPlan(Plan):
             def _dump(self, lane_index, dump):
                 number = 8 * lane_index + dump.slot
                 flagged = self.__dict__.setdefault("drop_flag", set())
-                if (number, dump.seq) in drops:
+                buffered = self.__dict__.setdefault("buffered", set())
+                span = held_span(lane_index, dump.epoch_time - block.FIRST_WINDOW_TIME)
+                full = span is not None and (number, span) in buffered
+                if (number, dump.seq) in drops or (full and not dump.flags & lane.FLAG_FINAL):
                     self.lanes[lane_index].slots[dump.slot].drop(dump)
                     self.epoch_windows.setdefault(number, []).append(dump.epoch_time)
                     self.dumps.setdefault(number, []).append(dump)
@@ -463,7 +489,13 @@ class HeldPlan(Plan):
                 if number in flagged:
                     dump.flags |= FLAG_DROPPED
                     flagged.discard(number)
-                super()._dump(lane_index, dump)
+                if span is not None:
+                    buffered.add((number, span))
+                    self.release = dump_holds[span][2] + 1
+                try:
+                    super()._dump(lane_index, dump)
+                finally:
+                    self.release = None
 
         original = block.Block
         block.Block = HeldBlock
@@ -547,10 +579,10 @@ def check_kalman_late(plan, model):
     print("  tracking record flags: " + " ".join(f"{value:04x}" for value in flags))
     check_phase_sum(plan, model, 0)
 
-    # The testbench cannot make a lane drop a dump, so the dropped dumps run in the model alone:
-    # the held interval's first dump, which leaves its interval without a load, a later first
-    # dump whose set was loaded, and the interval-end dump 10, whose interval loaded its set at
-    # epoch 9. Item 12 then reports that load, three periods back.
+    # These drops run in the model alone: the held interval's first dump, which leaves its
+    # interval without a load, a later first dump whose set was loaded, and the interval-end dump
+    # 10, whose interval loaded its set at epoch 9. Item 12 then reports that load, three periods
+    # back.
     dropped = kalman_late(plan.windows + 8 * MS)
     dropped.drops = frozenset({(0, 3), (0, 7), (0, 10)})
     result = dropped.model()
@@ -570,6 +602,100 @@ def check_kalman_late(plan, model):
             "dropped dumps leave their periods out of the items")
     scenarios.check_float64(result)
     check_phase_sum(dropped, result, 0)
+
+
+# DROPPED DUMPS
+# Channel 0 runs on a 255-chip cut of its code (about 0.25 ms a period) at N = 2, so that the
+# spans fit a short run. The testbench holds lane 0's dump output over two spans of two epochs
+# each, placed half a period from the epochs. The slot's buffer takes the first dump of a span and
+# the lane drops the second, and the buffered dump leaves at the span's end, after the epoch its
+# set was meant for. So every span gives one drop and two late epochs, the second because the
+# dropped dump gave no set.
+DROP_CHIPS = 255
+DROP_SPANS = ((4, 5), (9, 10))  # buffered and dropped epoch numbers
+HOLD_MARGIN = 2000  # windows between a span edge and an epoch
+RELEASE_MARGIN = 4000  # windows from a span's end to the next epoch, for the buffered item
+
+
+def drop_period(channel):
+    """Windows per code period of the channel's replica."""
+    return DROP_CHIPS * 2 ** 32 / channel.lane[0x0A]
+
+
+def kalman_drop(windows):
+    """Lane 0's dump output is held so that the first dump of the interval of epochs 5 and 6 and
+    the interval end 10 are dropped, both after a buffered dump whose set comes too late."""
+    channel = scenarios.kalman_channel(0, raw=True)
+    generators = codes.ca_generators(channel.prn)
+    channel.source.chips = codes.gold_chips(*generators, DROP_CHIPS)
+    channel.lane[0x00] = codes.code_word(DROP_CHIPS)
+    channel.lane[0x07] = codes.frame_word(2, 1)
+    period = drop_period(channel)
+    channel.loop = loop_bank("pull_in", 10.0, 10.0, 2.0, costas=False, t=2 * period / scenarios.FS)
+    plan = HeldPlan(windows, [channel])
+    plan.dump_holds = tuple((0, round(START + (buffered - 0.5) * period),
+                             round(START + (dropped + 0.5) * period))
+                            for buffered, dropped in DROP_SPANS)
+    for index, (lane_held, first, last) in enumerate(plan.dump_holds):
+        plan.config[f"hold_dumps {index}"] = f"{lane_held} {first} {last}"
+    plan.checks = [check_kalman_drop]
+    plan.trim = expect_drop_registers
+    return plan
+
+
+def check_kalman_drop(plan, model):
+    slot = model.lanes[0].slots[0]
+    epochs = {dump.seq: dump.epoch_time - block.FIRST_WINDOW_TIME for dump in model.dumps[0]}
+    for (_, first, last), (buffered, dropped) in zip(plan.dump_holds, DROP_SPANS):
+        inside = sorted(seq for seq, window in epochs.items() if first <= window <= last)
+        print(f"  dump hold {first} to {last}: epochs {inside}")
+        require(inside == [buffered, dropped], f"the span from {first} holds epochs {buffered} "
+                                               f"and {dropped}")
+        require(all(abs(window - edge) >= HOLD_MARGIN for window in epochs.values()
+                    for edge in (first, last)), "an epoch near the edge of a dump hold")
+        require(epochs[dropped + 1] - last >= RELEASE_MARGIN,
+                f"epoch {dropped + 1} too close to the end of the hold")
+    late = set(slot.late_log)
+    late_seqs = sorted(seq for seq, window in epochs.items() if window in late)
+    print(f"  drops {slot.drop_count}, late epochs {late_seqs}")
+    require(slot.drop_count == len(DROP_SPANS), "one drop in each dump hold")
+    require(late_seqs == [5, 6, 10, 11], "the dropped epoch and the next one are late")
+    flags = {dump.seq: dump.flags for dump in model.dumps[0]}
+    require(all(flags[dropped + 1] & FLAG_DROPPED and flags[dropped + 1] & lane.FLAG_LATE
+                for _, dropped in DROP_SPANS),
+            "the dump after each drop is flagged dropped and late")
+    items = [(item.seq, item.periods) for number, item, _, _ in model.filter_trace if number == 0]
+    print("  update items (epoch, periods): " + " ".join(f"{seq}/{periods}"
+                                                         for seq, periods in items))
+    require([seq for seq, _ in items][:5] == [2, 4, 6, 8, 12],
+            "the dropped interval end gives no item")
+    require([periods for _, periods in items][:5] == [2, 2, 1, 2, 2],
+            "the dropped first dump leaves its period out of its item")
+    fields = load_fields(model, 0)
+    require(fields[2] == (False, False, 0),
+            "the interval whose first dump was dropped loads no set, since both epochs are late")
+    require(fields[3][:2] == (True, True) and fields[4] == (True, True, 3),
+            "the dropped interval end keeps the load of epoch 9 in the report of item 12")
+    check_phase_sum(plan, model, 0)
+
+
+def expect_drop_registers(plan, model):
+    """The lane's counters of channel 0 and the engine's counters and covariance diagonal, which
+    the testbench reads after the last sample."""
+    slot = model.lanes[0].slots[0]
+    # Each item of channel 0 comes at least RELEASE_MARGIN windows after the one before, so the
+    # scheduler never holds one.
+    plan.config.update({f"expect_reg {REG_LATE_COUNT}": slot.late_count,
+                        f"expect_reg {REG_DROP_COUNT}": slot.drop_count,
+                        f"expect_reg {REG_SCHED_LATE}": 0, f"expect_reg {REG_SCHED_MERGED}": 0})
+    results = [filtered for number, _, filtered, _ in model.filter_trace if number == 0]
+    fails = sum(bin(filtered.fail).count("1") for filtered in results)
+    plan.config.update({f"expect_reg {REG_KF_UPDATES}": len(results),
+                        f"expect_reg {REG_KF_FAILS}": fails,
+                        f"expect_reg {REG_KF_ISOLATIONS}": 0})
+    for index, word in enumerate(results[-1].diag):
+        plan.config[f"expect_reg {REG_KF_DIAG + 4 * index}"] = word
+    return {}
 
 
 def load_fields(model, channel):
@@ -716,7 +842,7 @@ SCENARIOS = {"data_search": data_search, "notch_l5": notch_l5,
              "errors_nonfinite": errors_nonfinite,
              "errors_acq": errors_acq, "errors_handover": errors_handover, "nop_train": nop_train, "acq_search": acq_search,
              "kalman_one": kalman_one, "kalman_keep": kalman_keep,
-             "kalman_late": kalman_late,
+             "kalman_late": kalman_late, "kalman_drop": kalman_drop,
              "acquisition_runtime": acquisition_runtime}
 
 TESTS = {name: [(name, {})] for name in SCENARIOS}
