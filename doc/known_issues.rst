@@ -222,10 +222,19 @@ Weaknesses
   the test list.
 - ``make test-top_full_load_long`` (9.5 ms, outside the CI list) sets a wall-clock limit of
   3,600 s for itself.
-- No top-level test drops a dump, because the testbench cannot make a lane drop one.
-  ``top_kalman_late`` runs dropped dumps, an interval end among them, in the block model alone
-  (load fields, carrier phase replay, float64 filter), and the engine sees them only in
-  ``kf_filter_drop_first``, ``kf_filter_drop_many`` and ``kf_filter_drop_end``.
+- ``top_kalman_drop`` makes a lane drop dumps by forcing the handshake between lane 0 and the
+  dump collector low on both sides. In the block a lane waits only behind a full 16-entry dump
+  queue, and the two-lane build has 16 slots, so the testbench holds the port instead. The two
+  spans lie at least 2,000 windows from every epoch, so each drops exactly one dump of one slot.
+  A dropped epoch is always late in the block, because its set is composed from the slot's
+  previous dump, which is still in the buffer when the dump is dropped. So the loads at a dropped
+  epoch that ``kf_filter_drop_first`` and the model-only drops of ``top_kalman_late`` run cannot
+  occur in the block. Found by reasoning.
+  No top-level test has a dump that meets its buffer in the cycle the buffer is read out, two
+  drops in a row, a final dump behind a full buffer or a dropped flip. The lane's tests hold its
+  buffers full (``lane_drop``, ``lane_load_report``, ``lane_stop_held``), and the engine sees
+  longer runs of drops in ``kf_filter_drop_first``, ``kf_filter_drop_many`` and
+  ``kf_filter_drop_end``.
 - No top-level test has two or three late sets in a row, because a hold over more than one epoch
   item makes the scheduler merge items, which the block model does not model. They run at filter
   level in ``kf_filter_late_sets``.

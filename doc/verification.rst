@@ -313,7 +313,10 @@ abort is given as a receiver time, and the model requires it to fall in the capt
 search for every first window of the span. The lane model treats its dump buffer as
 always drained, so the drop counter stays zero. A harness that drops a dump tells the slot, which
 counts it and, for an ``interval_end`` dump that is not a flip, keeps the load report that the
-dump carried.
+dump carried. ``HeldPlan`` in ``dv/tests/cases/top_cases.py`` is such a harness. Over a span in
+which the testbench holds a lane's dump output, it gives each slot's buffer the span's first
+dump, whose set and completion wait for the span's end, and drops the slot's later dumps of the
+span, except a final dump, which waits behind the buffered one.
 
 The self-check ``dv/model/selfcheck.py`` runs as the test ``model_selfcheck``. It checks:
 
@@ -948,11 +951,24 @@ names, and its carrier is the L1 Doppler times 115/154.
      - an update held at the composer past its load epoch at two periods per interval, so the
        next interval's first load is at its last epoch (``set_loaded`` set, ``step_loaded``
        clear, ``load_age`` 0), and every dump's accumulated carrier phase replayed from the start
-       words and the loaded sets. The testbench cannot make a lane drop a dump, so the generator
-       also runs the model alone with the held interval's first dump dropped, which leaves that
-       interval without a load, a later first dump dropped and an ``interval_end`` dump dropped,
-       whose load the next item reports three periods back, and checks the load fields, the
-       replay and the filter program against the float64 filter there
+       words and the loaded sets. The generator also runs the model alone over 8 ms more with
+       the held interval's first dump dropped, which leaves that interval without a load, a later
+       first dump dropped and an ``interval_end`` dump dropped, whose load the next item reports
+       three periods back, and checks the load fields, the replay and the filter program against
+       the float64 filter there
+   * - ``top_kalman_drop``
+     - lane 0's dump output held by the testbench over two spans of two epochs each, on a
+       255-chip cut of the code at two periods per interval. The slot's buffer keeps the first
+       dump of a span and drops the second, an interval's first dump in the first span and an
+       ``interval_end`` dump in the second, and the buffered dump leaves at the span's end, after
+       the epoch its set was meant for, so each span also gives two late epochs. The model
+       predicts the drops from the single buffer entry per slot and the spans, which lie at least
+       2,000 windows from every epoch, so the expected counts are exact, not bounds. The
+       testbench compares every tracking and raw dump record (the ``dropped`` and ``late`` flags
+       and the filter words among them), ``LATE_COUNT`` and ``DROP_COUNT``, the scheduler's
+       ``LATE`` and ``MERGED`` and the engine's ``UPDATES``, ``FAILS``, ``ISOLATIONS`` and
+       ``DIAG_A`` to ``DIAG_RATE``. The generator checks the load fields, the carrier phase
+       replay and the filter program against the float64 filter
    * - ``top_acquisition``
      - an L1 search while channels 0 and 9 track, then channel 10 started from the search's
        record (see "Acquisition against the acquisition model")
