@@ -459,6 +459,8 @@ module tb_top #(
     force dut.u_array.u_collect.i_lane_valid = lane_offers & ~dumps_held;
     dump_gate = 1;
     foreach (dump_hold_from[i]) begin
+      `YF_CHECK(dump_hold_lane[i] < NUM_LANES, $sformatf(
+                "dump hold of lane %0d, which is not built", dump_hold_lane[i]));
       wait_windows(dump_hold_from[i]);
       `YF_CHECK(lane_offers[dump_hold_lane[i]] !== 1'b1, $sformatf(
                 "no dump of lane %0d offered when its hold starts", dump_hold_lane[i]));
