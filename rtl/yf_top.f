@@ -59,6 +59,7 @@ rtl/composer/yf_composer_mul.sv
 rtl/composer/yf_composer_aid.sv
 rtl/composer/yf_composer_cmd.sv
 rtl/composer/yf_composer_words.sv
+rtl/composer/yf_composer_regs.sv
 rtl/composer/yf_composer.sv
 rtl/kf/yf_kf_pkg.sv
 rtl/kf/yf_kf_program_pkg.sv

@@ -6,4 +6,5 @@ rtl/composer/yf_composer_mul.sv
 rtl/composer/yf_composer_aid.sv
 rtl/composer/yf_composer_cmd.sv
 rtl/composer/yf_composer_words.sv
+rtl/composer/yf_composer_regs.sv
 rtl/composer/yf_composer.sv

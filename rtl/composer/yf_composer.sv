@@ -43,17 +43,6 @@ module yf_composer
   localparam int unsigned CREDIT_W = $clog2(CREDITS + 1);
   localparam int unsigned REC_BEATS = 8;
 
-  localparam logic [11:0] REG_ITEMS = 12'h000;
-  localparam logic [11:0] REG_RECORDS = 12'h004;
-  localparam logic [11:0] REG_SATURATED = 12'h008;
-  localparam logic [11:0] REG_REC_WAIT = 12'h00C;
-  localparam logic [11:0] REG_AID_TAKEN = 12'h010;
-  localparam logic [11:0] REG_AID_LATE = 12'h014;
-  localparam logic [11:0] REG_AID_RECOMPOSED = 12'h018;
-  localparam logic [11:0] REG_AID_ORDER = 12'h01C;
-  localparam logic [11:0] REG_AID_FULL = 12'h020;
-  localparam logic [11:0] REG_AID_NOT_RUNNING = 12'h024;
-
   typedef struct packed {
     item_t          item;
     loop_result_t   res;
@@ -581,91 +570,25 @@ module yf_composer
   assign o_rec.data  = words[beat_r*4+:4];
 
   // REGISTERS
-  logic        reg_write;
-  logic [31:0] reg_value;
-  logic [31:0] items_r;
-  logic [31:0] records_r;
-  logic [31:0] saturated_r;
-  logic [31:0] rec_wait_r;
-  logic [31:0] aid_taken_r;
-  logic [31:0] aid_late_r;
-  logic [31:0] aid_recomposed_r;
-  logic [31:0] aid_order_r;
-  logic [31:0] aid_full_r;
-  logic [31:0] aid_not_running_r;
-
-  assign reg_write = i_reg.req && i_reg.wr;
-
-  function automatic logic [31:0] counter_next(logic [31:0] value, logic clear, logic increment);
-    logic [31:0] base;
-    base = clear ? '0 : value;
-    return (increment && base != '1) ? base + 1'b1 : base;
-  endfunction
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      items_r           <= '0;
-      records_r         <= '0;
-      saturated_r       <= '0;
-      rec_wait_r        <= '0;
-      aid_taken_r       <= '0;
-      aid_late_r        <= '0;
-      aid_recomposed_r  <= '0;
-      aid_order_r       <= '0;
-      aid_full_r        <= '0;
-      aid_not_running_r <= '0;
-      o_reg_rdata       <= '0;
-    end else begin
-      items_r <= counter_next(
-          items_r, reg_write && i_reg.addr == REG_ITEMS, state_write && out_item
-      );
-      records_r <= counter_next(
-          records_r, reg_write && i_reg.addr == REG_RECORDS, rec_fire && o_rec.last
-      );
-      saturated_r <= counter_next(
-          saturated_r,
-          reg_write && i_reg.addr == REG_SATURATED,
-          state_write && out_item && o_pend.sat
-      );
-      rec_wait_r <= counter_next(
-          rec_wait_r, reg_write && i_reg.addr == REG_REC_WAIT, o_rec_valid && !i_rec_ready
-      );
-      aid_taken_r <= counter_next(aid_taken_r, reg_write && i_reg.addr == REG_AID_TAKEN, cmd_taken);
-      aid_late_r <= counter_next(aid_late_r, reg_write && i_reg.addr == REG_AID_LATE, cmd_late);
-      aid_recomposed_r <= counter_next(
-          aid_recomposed_r, reg_write && i_reg.addr == REG_AID_RECOMPOSED, cmd_recomposed
-      );
-      aid_order_r <= counter_next(
-          aid_order_r, reg_write && i_reg.addr == REG_AID_ORDER, cmd_reject_order
-      );
-      aid_full_r <= counter_next(
-          aid_full_r, reg_write && i_reg.addr == REG_AID_FULL, cmd_reject_full
-      );
-      aid_not_running_r <= counter_next(
-          aid_not_running_r, reg_write && i_reg.addr == REG_AID_NOT_RUNNING, cmd_reject_not_running
-      );
-      o_reg_rdata <= i_reg.req ? reg_value : '0;
-    end
-  end
-
-  always_comb begin
-    case (i_reg.addr)
-      REG_ITEMS:           reg_value = items_r;
-      REG_RECORDS:         reg_value = records_r;
-      REG_SATURATED:       reg_value = saturated_r;
-      REG_REC_WAIT:        reg_value = rec_wait_r;
-      REG_AID_TAKEN:       reg_value = aid_taken_r;
-      REG_AID_LATE:        reg_value = aid_late_r;
-      REG_AID_RECOMPOSED:  reg_value = aid_recomposed_r;
-      REG_AID_ORDER:       reg_value = aid_order_r;
-      REG_AID_FULL:        reg_value = aid_full_r;
-      REG_AID_NOT_RUNNING: reg_value = aid_not_running_r;
-      default:             reg_value = '0;
-    endcase
-  end
+  yf_composer_regs u_regs (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_reg            (i_reg),
+      .o_reg_rdata      (o_reg_rdata),
+      .i_item           (state_write && out_item),
+      .i_record         (rec_fire && o_rec.last),
+      .i_saturated      (state_write && out_item && o_pend.sat),
+      .i_rec_wait       (o_rec_valid && !i_rec_ready),
+      .i_aid_taken      (cmd_taken),
+      .i_aid_late       (cmd_late),
+      .i_aid_recomposed (cmd_recomposed),
+      .i_aid_order      (cmd_reject_order),
+      .i_aid_full       (cmd_reject_full),
+      .i_aid_not_running(cmd_reject_not_running)
+  );
 
   logic unused;
-  assign unused = ^{i_reg.wdata, work_in_ready, result_in_ready, work_count, result_count};
+  assign unused = ^{work_in_ready, result_in_ready, work_count, result_count};
 
   // ASSERTIONS
 `ifndef FORMAL
