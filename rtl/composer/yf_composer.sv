@@ -192,6 +192,18 @@ module yf_composer
   // The lane's carrier rate is the composer's too, so the host writes it once.
   logic lane_rate_write;
   assign lane_rate_write = i_prm_valid && i_prm.addr == {PRM_UNIT_LANE, LANE_CAR_RATE};
+
+  // Kalman mode of each bank, kept from the filter's CTRL writes as the scheduler keeps it.
+  logic [NUM_CHANNELS-1:0][1:0] kalman_bank_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      kalman_bank_r <= '0;
+    end else if (i_prm_valid && i_prm.addr == {PRM_UNIT_FILTER, 8'h00}) begin
+      kalman_bank_r[CHAN_W'(i_prm.channel)][i_prm.bank] <= i_prm.data[0];
+    end
+  end
+
   assign prm_wr_addr = {CHAN_W'(i_prm.channel), i_prm.bank};
   assign prm_front_addr = {CHAN_W'(in_work.item.channel), in_work.item.gen};
   assign prm_main_addr = {CHAN_W'(main_job.channel), main_job.gen};
@@ -285,28 +297,29 @@ module yf_composer
 
   always_ff @(posedge i_clk) begin
     if (in_fire) begin
-      take_r.recompose      <= in_work.recompose;
-      take_r.start          <= in_work.item.dflags.start;
-      take_r.active         <= active_r[CHAN_W'(in_work.item.channel)];
-      take_r.gen_before     <= gen_r[CHAN_W'(in_work.item.channel)];
-      take_r.recapture      <= i_recapture[CHAN_W'(in_work.item.channel)];
-      take_r.head           <= aid_head_r[CHAN_W'(in_work.item.channel)];
-      take_r.count          <= aid_count_r[CHAN_W'(in_work.item.channel)];
-      take_r.epoch_time     <= in_work.item.epoch_time;
-      take_r.job            <= '0;
-      take_r.job.channel    <= in_work.item.channel;
-      take_r.job.gen        <= in_work.item.gen;
-      take_r.job.update     <= in_work.update;
-      take_r.job.recompose  <= in_work.recompose;
-      take_r.job.kalman     <= in_work.update && in_work.filter.kalman;
-      take_r.job.car_freq   <= in_work.item.car_freq;
-      take_r.job.code_rate  <= in_work.item.code_rate;
-      take_r.job.car_corr   <= in_work.res.car_corr;
-      take_r.job.code_corr  <= in_work.res.code_corr;
-      take_r.job.freq_step  <= in_work.filter.freq_step;
-      take_r.job.phase_step <= in_work.filter.phase_step;
-      take_r.job.cn0        <= in_work.res.cn0;
-      take_r.job.seq        <= in_work.item.seq;
+      take_r.recompose       <= in_work.recompose;
+      take_r.start           <= in_work.item.dflags.start;
+      take_r.active          <= active_r[CHAN_W'(in_work.item.channel)];
+      take_r.gen_before      <= gen_r[CHAN_W'(in_work.item.channel)];
+      take_r.recapture       <= i_recapture[CHAN_W'(in_work.item.channel)];
+      take_r.head            <= aid_head_r[CHAN_W'(in_work.item.channel)];
+      take_r.count           <= aid_count_r[CHAN_W'(in_work.item.channel)];
+      take_r.epoch_time      <= in_work.item.epoch_time;
+      take_r.job             <= '0;
+      take_r.job.channel     <= in_work.item.channel;
+      take_r.job.gen         <= in_work.item.gen;
+      take_r.job.update      <= in_work.update;
+      take_r.job.recompose   <= in_work.recompose;
+      take_r.job.kalman      <= in_work.update && in_work.filter.kalman;
+      take_r.job.kalman_bank <= kalman_bank_r[CHAN_W'(in_work.item.channel)][in_work.item.gen];
+      take_r.job.car_freq    <= in_work.item.car_freq;
+      take_r.job.code_rate   <= in_work.item.code_rate;
+      take_r.job.car_corr    <= in_work.res.car_corr;
+      take_r.job.code_corr   <= in_work.res.code_corr;
+      take_r.job.freq_step   <= in_work.filter.freq_step;
+      take_r.job.phase_step  <= in_work.filter.phase_step;
+      take_r.job.cn0         <= in_work.res.cn0;
+      take_r.job.seq         <= in_work.item.seq;
     end
   end
 

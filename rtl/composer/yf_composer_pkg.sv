@@ -77,6 +77,7 @@ package yf_composer_pkg;
     logic               update;
     logic               recompose;
     logic               kalman;
+    logic               kalman_bank;   // filter CTRL[0] of the item's bank
     logic               starts;
     logic               reconfigures;
     logic               capture;

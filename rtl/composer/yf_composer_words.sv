@@ -164,8 +164,8 @@ module yf_composer_words
 
   // STAGE 1: LOOP OUTPUTS
   // A recomposition acts as an epoch item that keeps everything, starting from
-  // the residues that the latest item found. A Kalman item clears Lk, since no
-  // loop steers the code in Kalman mode and a kept term would drift it.
+  // the residues that the latest item found. Every item of a Kalman bank clears Lk,
+  // because no loop steers the code in Kalman mode and the filter does not see the term.
   logic               p0_scalar;
   logic               p0_kalman_before;
   logic signed [31:0] p0_car_before;
@@ -188,7 +188,8 @@ module yf_composer_words
     pipe_nxt[1].aided = s0_job.aided_code;
     pipe_nxt[1].kalman = s0_job.update ? s0_job.kalman : p0_kalman_before;
     pipe_nxt[1].car_loop = p0_scalar ? s0_job.car_corr : p0_car_before;
-    pipe_nxt[1].code_loop = p0_scalar ? s0_job.code_corr : s0_job.kalman ? '0 : p0_code_before;
+    pipe_nxt[1].code_loop = s0_job.kalman || s0_job.kalman_bank ? '0 :
+        p0_scalar ? s0_job.code_corr : p0_code_before;
     pipe_nxt[1].car_residue_in = s0_job.capture ? '0 : i_state.car_residue;
     pipe_nxt[1].code_residue_in = s0_job.capture ? '0 : i_state.code_residue;
     pipe_nxt[1].filter_in = s0_job.capture ? '0 : i_state.filter_freq;

@@ -164,6 +164,7 @@ module tb_yf_composer #(
   } expect_t;
 
   params_t params[N][2];
+  bit      kalman_bank[N][2];  // filter CTRL[0] of each bank
   chan_t   chans[N];
   entry_t  queue[N][QUEUE];
   int      queue_count[N];
@@ -391,6 +392,7 @@ module tb_yf_composer #(
       s.car_loop = sx32(res.car_corr);
       s.code_loop = sx32(res.code_corr);
     end
+    if (kalman_bank[c][it.gen]) s.code_loop = 0;
     if (update) begin
       s.kalman = kalman;
       s.cn0 = res.cn0;
@@ -666,6 +668,15 @@ module tb_yf_composer #(
     prm_valid = 1'b1;
     prm = '{channel: ch_t'(channel), bank: bank, addr: {8'h00, 8'h09}, data: value};
     params[channel][bank].car_rate = value;
+    @(negedge clk);
+    prm_valid = 1'b0;
+  endtask
+
+  task automatic write_kalman_mode(int unsigned channel, bit bank, bit mode);
+    @(negedge clk);
+    prm_valid = 1'b1;
+    prm = '{channel: ch_t'(channel), bank: bank, addr: {8'h04, 8'h00}, data: {31'd0, mode}};
+    kalman_bank[channel][bank] = mode;
     @(negedge clk);
     prm_valid = 1'b0;
   endtask
@@ -1294,6 +1305,75 @@ module tb_yf_composer #(
     offer(it, '0, 1'b0);
     drain();
     check_words(32'h1000_0000 + 32'd5009, 32'h0380_0000, 32'd0, "epoch item");
+  endtask
+
+  task automatic epoch_of(int unsigned channel, bit gen);
+    item_t it = random_item(channel, 1'b0);
+    it.gen = gen;
+    offer(it, '0, 1'b0);
+    drain();
+  endtask
+
+  // A flip from a scalar bank into a Kalman bank without a capture. The first item of the new
+  // generation already composes without Lk, and a flip between scalar banks keeps it.
+  task automatic kalman_entry_test();
+    localparam logic [31:0] CAR = 32'h1000_0000;
+    localparam logic [31:0] CODE = 32'h0380_0000;
+    params_t p = gps_params(1'b1, 1'b0);
+    p.ratio = 32'h8000_0000;
+    set_params(24, 0, p);
+    write_kalman_mode(24, 0, 1'b0);
+    start_channel(24, CAR, CODE);
+
+    // Lc of 100 gives 50 units of code Doppler
+    scalar_item(24, 1'b0, 100, 5);
+    check_words(CAR + 32'd100, CODE + 32'd55, 32'd0, "scalar");
+    epoch_of(24, 1'b0);
+    check_words(CAR + 32'd100, CODE + 32'd55, 32'd0, "scalar epoch item");
+
+    // into Kalman mode, reload filter alone
+    set_params(24, 1, p);
+    write_kalman_mode(24, 1, 1'b1);
+    epoch_of(24, 1'b1);
+    `YF_CHECK_EQ(last_commit.kind, DONE_COMMIT, "flip completes");
+    check_words(CAR + 32'd100, CODE + 32'd50, 32'd0, "first item of the Kalman bank");
+    epoch_of(24, 1'b1);
+    check_words(CAR + 32'd100, CODE + 32'd50, 32'd0, "second epoch item");
+    kalman_item(24, 1'b1, step_filter(4 * 65536, 0));
+    check_words(CAR + 32'd104, CODE + 32'd52, 32'd0, "first Kalman update");
+    epoch_of(24, 1'b1);
+    check_words(CAR + 32'd104, CODE + 32'd52, 32'd0, "Kalman epoch item");
+
+    // out of Kalman mode, then a flip between scalar banks
+    set_params(24, 0, p);
+    epoch_of(24, 1'b0);
+    check_words(CAR + 32'd104, CODE + 32'd52, 32'd0, "first item of the scalar bank");
+    scalar_item(24, 1'b0, 100, 3);
+    check_words(CAR + 32'd104, CODE + 32'd55, 32'd0, "first scalar update");
+    set_params(24, 1, p);
+    write_kalman_mode(24, 1, 1'b0);
+    epoch_of(24, 1'b1);
+    check_words(CAR + 32'd104, CODE + 32'd55, 32'd0, "scalar flip keeps Lk");
+
+    // random items, each update in the mode of its bank
+    for (int c = 0; c < 4; c++) begin
+      set_params(c, 0, random_params());
+      write_kalman_mode(c, 0, 1'b0);
+    end
+    for (int i = 0; i < 2000; i++) begin
+      automatic int unsigned c = $urandom_range(3);
+      automatic bit update = $urandom_range(2) != 0;
+      automatic item_t it = random_item(c, update);
+      automatic filter_result_t f = '0;
+      it.gen = chans[c].gen;
+      if ($urandom_range(19) == 0) begin
+        set_params(c, !chans[c].gen, random_params());
+        write_kalman_mode(c, !chans[c].gen, 1'($urandom_range(1)));
+        it.gen = !chans[c].gen;
+      end
+      if (update && kalman_bank[c][it.gen]) f = random_filter(32'h0004_0000);
+      offer(it, random_result(32'h0100_0000), update, f);
+    end
   endtask
 
   // Fk driven past 2^49 and back. Each scalar item after a Kalman item moves almost 2^48 into
@@ -1974,6 +2054,7 @@ module tb_yf_composer #(
       "kalman_code": kalman_code_test();
       "kalman_isolated": kalman_isolated_test();
       "kalman_code_rate": kalman_code_rate_test();
+      "kalman_entry": kalman_entry_test();
       "aid_exact": exact_test();
       "aid_ahead": ahead_test();
       "aid_two": two_test();

@@ -71,6 +71,12 @@ composer_kalman_switch_FILES := $(COMPOSER_FILES)
 composer_kalman_switch_VERILATOR := $(COMPOSER_VERILATOR)
 composer_kalman_switch_ARGS  := +test=kalman_switch +seed=11
 
+TESTS                       += composer_kalman_entry
+composer_kalman_entry_TOP   := tb_yf_composer
+composer_kalman_entry_FILES := $(COMPOSER_FILES)
+composer_kalman_entry_VERILATOR := $(COMPOSER_VERILATOR)
+composer_kalman_entry_ARGS  := +test=kalman_entry +seed=16
+
 TESTS                       += composer_kalman_limit
 composer_kalman_limit_TOP   := tb_yf_composer
 composer_kalman_limit_FILES := $(COMPOSER_FILES)
