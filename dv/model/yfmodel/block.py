@@ -535,6 +535,8 @@ class Block:
                 self.composer.write_param(channel, bank, word, value)
             elif unit == 4:
                 self.filter_banks[channel][bank][word] = value & MASK32
+                if word == 0x00:
+                    self.composer.kalman_bank[channel][bank] = bool(value & 1)
         return None
 
     def _bank_field(self, channel, bank, unit, word):

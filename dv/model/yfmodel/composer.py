@@ -89,6 +89,7 @@ class Composer:
         self.counters = AidCounters()
         self.aid_log = []  # (channel, arrival, answer, late, recomposed) of every AIDING
         self.recapture = [False] * channels  # the latest commit reloads the NCO or the loop
+        self.kalman_bank = [[False, False] for _ in range(channels)]  # filter CTRL[0]
 
     def write_param(self, channel, bank, addr, data):
         self.banks[channel][bank][addr & 0xFF] = data & 0xFFFFFFFF
@@ -189,6 +190,8 @@ class Composer:
             if state.kalman:
                 filter_car += (state.loop_car - result.car_corr) * (1 << 16)
             state.loop_car, state.loop_code = result.car_corr, result.code_corr
+        if self.kalman_bank[item.channel][item.gen]:
+            state.loop_code = 0
         state.filter_car = clamp_signed(filter_car, FK_BITS)
         filter_sat = state.filter_car != filter_car
         if item.kind == 1:
