@@ -35,10 +35,9 @@ Targets not met
   Verilator on a loaded machine, with 72% of a Verilator run in the design's own evaluation. The budget needs shorter spans or
   fewer top-level runs, which would drop checks, so the spans were left as they were. On a 2-core
   machine the run would pass the two-hour limit of CI.
-- ``yf_corr_lane.sv`` has 946 lines of logic and ``yf_composer.sv`` 612, above the split rule of
-  about 600. The lane's clean boundaries (the latch snapshots, the slot registers and stage 4)
-  would still leave about 700 lines, and getting near 600 needs the accumulators taken out of the
-  pass record.
+- ``yf_corr_lane.sv`` has 946 lines of logic, above the split rule of about 600. Its clean
+  boundaries (the latch snapshots, the slot registers and stage 4) would still leave about 700
+  lines, and getting near 600 needs the accumulators taken out of the pass record.
 - The minimum input delay is 166 ps (134 ps of fast-corner clock insertion plus 32 ps
   clock-to-q). Flip-flops with more insertion still get hold buffers behind their inputs. The code
   memory's reach 272 ps at BC.
@@ -95,12 +94,12 @@ Weaknesses
 - The accuracy grid (``make test-kf_accuracy_grid``: 1 ms and 20 to 100 ms, both clocks and both
   IMU densities, 1,000 updates each) is outside the CI list because it costs about 230 s of CPU
   time. CI runs two of its pairings in ``kf_filter_accuracy``.
-- A flip into Kalman mode without a capture drops the DLL's last correction ``Lk`` from the code
-  rate at the first Kalman update item, and the filter's code correction takes off only
-  ``β·Δfs``. From then on the code rate differs from the filter's prediction by ``Lk``
-  (1.75e-3 chip per 20 ms interval at 5 units), which the filter sees only through its code
-  measurements. Up to ``K − 1`` epoch items of the first Kalman interval still carry ``Lk``.
-  Found by the review of the Kalman-mode code rate, not tested.
+- After a flip into Kalman mode with reload filter alone, the NCO keeps the set that the lane
+  loaded at the flip, which holds the DLL's last correction ``Lk``, for two code periods, until
+  the first set of the new generation loads. The filter does not predict that term, so it starts
+  with a code error of up to 1.75e-4 chip at 5 units and 1 ms periods (see "Code rate in Kalman
+  mode" with the composer's parameters). Found by reasoning. No test measures its effect on the
+  filter.
 - ``NONFINITE`` refuses infinities and NaNs in every binary32 filter word, and zero, subnormal
   or negative ``TS``, ``R20`` and ``P0_*``, but bounds no finite value. A finite bank can still
   overflow in the engine, for example ``H0`` of 1e30 at L1, or make ``Q`` indefinite with a

@@ -78,7 +78,7 @@ Each channel holds this state:
    * - ``Lk``
      - 32, signed
      - code loop output of the channel's latest scalar update item (``code_corr``), 0 after a
-       capture and after a Kalman update item
+       capture and after every item of a bank in Kalman mode
    * - ``rc``, ``rk``
      - 16, unsigned
      - rounding residues of the carrier and code words, 2^-48
@@ -122,7 +122,11 @@ For each item the composer takes these steps in order:
    old ``Lc``, so that the correction does not step when a channel leaves Kalman mode. A Kalman
    update item keeps ``Lc``, sets ``Lk`` to 0 and adds its frequency step, sign-extended, to
    ``Fk``. An item that captures sets ``Lc``, ``Lk``, ``Fk`` and ``kal`` to 0 before this step.
-   Any other epoch item keeps them. Every update item then sets ``kal`` to its mode and ``cn0``
+   Any other epoch item keeps them. An item of a bank in Kalman mode (filter ``CTRL[0]`` of the
+   bank that its generation bit selects) then sets ``Lk`` to 0, whatever its kind. The composer
+   keeps that bit of each bank from the filter's parameter writes, as the update scheduler does,
+   so the update items of such a bank are Kalman update items. Every update item then sets
+   ``kal`` to its mode and ``cn0``
    to its loop result's ``cn0``. An epoch item that starts the channel sets ``cn0`` to 0. A sum
    that leaves the signed 50-bit range makes ``Fk`` its nearest limit, and the item's ``Fk`` is
    then saturated.
@@ -178,8 +182,8 @@ Code rate in Kalman mode
 
 No loop closes the code in Kalman mode. The channel filter steers the carrier, the code follows
 the carrier through ``CTRL[0]``, which the context store requires in Kalman mode, and the host
-steers what is left through aiding. ``Lk`` is 0 from the first Kalman update item of a Kalman
-stint, or from a capture, until the next scalar update item. The rules above then give
+steers what is left through aiding. ``Lk`` is 0 for every item of a Kalman bank and stays 0
+after a Kalman stint until the next scalar update item. The rules above then give
 
 ``Tk_X = CODE_NOM·2^16 + K_X + Bk + rk`` with ``K_X`` from ``S_X = G_X + Lc·2^16 + Fk``,
 
@@ -190,13 +194,12 @@ only with the carrier and with the host's aiding. At each change of mode:
 
 * *Into Kalman mode.* The context store accepts a flip from a scalar bank to a Kalman bank only
   with reload filter, and with reload loop only when reload NCO is set too (see the ``MODE``
-  check). A flip with reload filter alone does not capture. The epoch items of the new
-  generation before its first update item are not Kalman update items, so they keep ``Lk``, and
-  with ``K`` code periods per interval the words of up to ``K − 1`` epoch items of the first
-  Kalman interval still carry the DLL's last correction. The first Kalman update item clears ``Lk``, and the code word that it composes
-  changes by the negated ``Lk`` and by the code share of the filter's first step. A flip with
-  reload NCO captures from the bank's code rate, so ``Lk`` is 0 from the first item of the new
-  generation.
+  check). A flip with reload NCO captures from the bank's code rate. A flip with reload filter
+  alone does not capture, and its first item sets ``Lk`` to 0 like every item of the Kalman bank,
+  so every word of the new generation is composed without the DLL's last correction. The first
+  of these words load at the second epoch after the flip, because the lane discards the set of
+  the flip dump, which has the old generation. Until then the NCO runs the set that the lane
+  loaded at the flip, which still holds ``Lk``.
 * *Start in Kalman mode.* A capture clears ``Lc``, ``Lk`` and ``Fk``, and ``Bk`` is the captured
   code rate alone, so the first code word is ``code_rate`` plus the code share of the first
   frequency step.
@@ -211,11 +214,16 @@ only with the carrier and with the host's aiding. At each change of mode:
   measures from that item on.
 
 The filter's code correction (step 3 of "Update" of the channel filter) takes off only
-``β·Δfs``. The negated ``Lk`` at the first Kalman update item of a flip without capture is not in
-it, so the code rate then differs from the filter's prediction by ``Lk`` for as long as the
-channel stays in Kalman mode. At 5 units and 75 MS/s this is 0.087 chip/s, or 1.75e-3 chip per
-20 ms interval, which the filter sees only through its code measurements and ``Q_CODE``. A host
-that needs the code rate held across the switch can capture with reload NCO and write the
+``β·Δfs``, so the filter assumes that in Kalman mode the code word moves only by the code share of
+the carrier word's steps. Every set that a Kalman bank composes meets this, because ``Lk`` is 0 in
+all of them and ``Bk`` changes only at a capture, which in Kalman mode always starts the filter
+from its bank (see the ``MODE`` check). The filter's first interval begins at the flip, so the two
+code periods that still run with ``Lk`` fall into that interval, or into the first two intervals
+at one period per interval. With ``n`` samples per period they add a code error of at most
+``2·|Lk|·n·2^-32`` chip (1.75e-4 chip at 5 units and 75,000 samples), which the filter sees
+through its code measurements like any initial code error. From the second epoch after the flip
+the code rate is exactly what the filter predicts.
+A host that needs the code rate held across the switch can capture with reload NCO and write the
 intended code rate into the bank.
 
 Aiding

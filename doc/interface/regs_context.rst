@@ -128,7 +128,7 @@ The two cases of a flip into Kalman mode from scalar mode have other reasons:
   the flip, so the captured code rate holds the DLL's last correction, and in Kalman mode no loop
   takes it out again (see "Code rate in Kalman mode" of the composer). With reload NCO the code
   rate comes from the bank. A host that wants the rates to continue sets reload filter alone, and
-  the composer then drops the DLL's correction at the first Kalman update.
+  the composer then drops the DLL's correction from the first item of the new generation.
 
 The written-word masks, and for each binary32 filter word a bit that says its latest write was
 out of range, are kept in a RAM with one entry per channel, which every parameter write reads and
