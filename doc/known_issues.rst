@@ -100,6 +100,10 @@ Weaknesses
   with a code error of up to 1.75e-4 chip at 5 units and 1 ms periods (see "Code rate in Kalman
   mode" with the composer's parameters). Found by reasoning. No test measures its effect on the
   filter.
+- ``top_kalman_switch`` and ``top_kalman_code_rate`` flip into Kalman mode at one period per
+  interval, where the first item of the new generation is already a Kalman update item. No
+  top-level test flips into Kalman mode with epoch items before the first update, so the rule
+  that every item of a Kalman bank clears ``Lk`` is tested in ``composer_kalman_entry`` only.
 - ``NONFINITE`` refuses infinities and NaNs in every binary32 filter word, and zero, subnormal
   or negative ``TS``, ``R20`` and ``P0_*``, but bounds no finite value. A finite bank can still
   overflow in the engine, for example ``H0`` of 1e30 at L1, or make ``Q`` indefinite with a
