@@ -9,13 +9,17 @@ section "Failing tests", so a test listed there runs and is reported without fai
 Targets not met
 ---------------
 
-- Timing at 600 MHz is not met. ``make synth`` of the default build misses the 1,667 ps clock by 152
-  ps on 55b8532, from extended integration's wiped sums to its block sum (``u_integ.s2_wiped_r`` to
-  ``s3_state_r``), and that path hides every other, because synthesis relaxes the clock to the worst
-  path. It is not known whether the lane's ``p3`` to ``p4`` path, which missed by 200 ps on f92a15f,
-  still misses. Every unit synthesized alone meets the clock (those of this release on 55b8532, the
-  loop unit on 4ab6732, the others on 293fdad), extended integration with 1 ps to spare, so we take
-  the block's misses to come from the wire estimate of 1.7 million cells.
+- Timing at 600 MHz is not met. ``make synth`` of the default build misses the 1,667 ps clock by 297
+  ps on the merge of this release's loop divider with 708c11d, from extended integration's
+  interval state to its saturation flag (``u_integ.s3_state_r`` to ``s4_sat_r``), and that path
+  hides every other, because synthesis relaxes the clock to the worst path. On 55b8532 the block
+  missed by 152 ps in extended integration's block sum, and on 708c11d by 138 ps in the loop unit's
+  lock divider, which is now non-restoring. The lane now clamps its sums a stage after the add and
+  builds its 32-bit sums as carry-select adders, and ``make synth SYNTH_TOP=yf_corr_lane`` meets the
+  clock with 74 ps to spare on 708c11d, where it missed by 190 ps on 55b8532 in stage 1. Every other
+  unit synthesized alone meets the clock (on 55b8532, the loop unit on 4ab6732), extended
+  integration with 1 ps to spare, so we take the block's misses to come from the wire estimate of
+  1.7 million cells. The lane's margin inside the block is not known.
 - Layout (``make pnr``) closes at both corners for ``yf_timebase``, ``yf_sample_cond`` and
   ``yf_host_if`` (``NUM_EVENT_SOURCES=4``), and on 293fdad or 04871cf for ``yf_code_mem``,
   ``yf_dump_collect`` (``CORE_UTILIZATION=18``, pins on every track) and ``yf_corr_lane``.
@@ -45,10 +49,6 @@ Targets not met
   Verilator on a loaded machine, with 72% of a Verilator run in the design's own evaluation. The budget needs shorter spans or
   fewer top-level runs, which would drop checks, so the spans were left as they were. On a 2-core
   machine the run would pass the two-hour limit of CI.
-- ``yf_corr_lane.sv`` has 946 lines of logic and ``yf_composer.sv`` 612, above the split rule of
-  about 600. The lane's clean boundaries (the latch snapshots, the slot registers and stage 4)
-  would still leave about 700 lines, and getting near 600 needs the accumulators taken out of the
-  pass record.
 - The minimum input delay is 166 ps (134 ps of fast-corner clock insertion plus 32 ps
   clock-to-q). Flip-flops with more insertion still get hold buffers behind their inputs. The code
   memory's reach 272 ps at BC.
@@ -76,10 +76,6 @@ Failing tests
   633f3d7, as for ``top_latch_phase``.
 - ``top_aiding_garbage``: its Verilator run took 566 s of the 600-second limit in ``.ci/run`` on
   633f3d7, as for ``top_latch_phase``.
-- ``integ_clear``: its Verilator run failed in ``.ci/run`` on 633f3d7 (a dump taken in the
-  clearing cycle counted 0 or 6 where 1 is expected, then an item's sums and the drain differed),
-  while the simulator's run passed. It passed in both simulators on the extended-integration
-  branch before the last change to the testbench's drop rate and the merge. Cause not found.
 
 Weaknesses
 ----------
@@ -109,12 +105,16 @@ Weaknesses
 - The accuracy grid (``make test-kf_accuracy_grid``: 1 ms and 20 to 100 ms, both clocks and both
   IMU densities, 1,000 updates each) is outside the CI list because it costs about 230 s of CPU
   time. CI runs two of its pairings in ``kf_filter_accuracy``.
-- A flip into Kalman mode without a capture drops the DLL's last correction ``Lk`` from the code
-  rate at the first Kalman update item, and the filter's code correction takes off only
-  ``β·Δfs``. From then on the code rate differs from the filter's prediction by ``Lk``
-  (1.75e-3 chip per 20 ms interval at 5 units), which the filter sees only through its code
-  measurements. Up to ``K − 1`` epoch items of the first Kalman interval still carry ``Lk``.
-  Found by the review of the Kalman-mode code rate, not tested.
+- After a flip into Kalman mode with reload filter alone, the NCO keeps the set that the lane
+  loaded at the flip, which holds the DLL's last correction ``Lk``, for two code periods, until
+  the first set of the new generation loads. The filter does not predict that term, so it starts
+  with a code error of up to 1.75e-4 chip at 5 units and 1 ms periods (see "Code rate in Kalman
+  mode" with the composer's parameters). Found by reasoning. No test measures its effect on the
+  filter.
+- ``top_kalman_switch`` and ``top_kalman_code_rate`` flip into Kalman mode at one period per
+  interval, where the first item of the new generation is already a Kalman update item. No
+  top-level test flips into Kalman mode with epoch items before the first update, so the rule
+  that every item of a Kalman bank clears ``Lk`` is tested in ``composer_kalman_entry`` only.
 - ``NONFINITE`` refuses infinities and NaNs in every binary32 filter word, and zero, subnormal
   or negative ``TS``, ``R20`` and ``P0_*``, but bounds no finite value. A finite bank can still
   overflow in the engine, for example ``H0`` of 1e30 at L1, or make ``Q`` indefinite with a
@@ -232,10 +232,19 @@ Weaknesses
   the test list.
 - ``make test-top_full_load_long`` (9.5 ms, outside the CI list) sets a wall-clock limit of
   3,600 s for itself.
-- No top-level test drops a dump, because the testbench cannot make a lane drop one.
-  ``top_kalman_late`` runs dropped dumps, an interval end among them, in the block model alone
-  (load fields, carrier phase replay, float64 filter), and the engine sees them only in
-  ``kf_filter_drop_first``, ``kf_filter_drop_many`` and ``kf_filter_drop_end``.
+- ``top_kalman_drop`` makes a lane drop dumps by forcing the handshake between lane 0 and the
+  dump collector low on both sides. In the block a lane waits only behind a full 16-entry dump
+  queue, and the two-lane build has 16 slots, so the testbench holds the port instead. The two
+  spans lie at least 2,000 windows from every epoch, so each drops exactly one dump of one slot.
+  A dropped epoch is always late in the block, because its set is composed from the slot's
+  previous dump, which is still in the buffer when the dump is dropped. So the loads at a dropped
+  epoch that ``kf_filter_drop_first`` and the model-only drops of ``top_kalman_late`` run cannot
+  occur in the block. Found by reasoning.
+  No top-level test has a dump that meets its buffer in the cycle the buffer is read out, two
+  drops in a row, a final dump behind a full buffer or a dropped flip. The lane's tests hold its
+  buffers full (``lane_drop``, ``lane_load_report``, ``lane_stop_held``), and the engine sees
+  longer runs of drops in ``kf_filter_drop_first``, ``kf_filter_drop_many`` and
+  ``kf_filter_drop_end``.
 - No top-level test has two or three late sets in a row, because a hold over more than one epoch
   item makes the scheduler merge items, which the block model does not model. They run at filter
   level in ``kf_filter_late_sets``.
@@ -253,12 +262,17 @@ Weaknesses
 - The code share of a Kalman start's first frequency step was below one code word unit in
   ``top_kalman_code_rate``, so the start rule shows in the words only through a scalar start with
   a large first carrier correction.
-- An update item that the scheduler merges into a held epoch item is lost to the channel filter
-  with its load report. The next update accounts its stored corrections from its own interval's
-  report, so the phase that the stored frequency correction ran up in the lost interval is
-  missed, and when that next interval loads no set, the stored frequency correction is carried
-  into the next step although the NCO already took it. No test runs such a merge in Kalman mode,
-  and the block model has no scheduler. Found by reasoning.
+- An update item that the scheduler merges away gives the filter no update, so the next update
+  predicts over its own interval only and misses the merged interval's own motion of the error
+  (about ``f·T`` of phase per merged interval, 0.04 cycle at 2 Hz and 20 ms). The float64 model
+  shares this, so ``kf_filter_merge`` does not bound it. Found by reasoning.
+- The scheduler's fold of merged load reports is tested at unit level (``sched_filter_merge``,
+  and the request-buffer model of ``sched_random`` and the other ``sched_*`` tests) and at filter
+  level (``kf_filter_merge``). No top-level test merges items in Kalman mode, and the block model
+  has no scheduler.
+- The fold adds a 128-to-1 selection of 19 bits and a 16-bit subtract and compare to the
+  scheduler's arrival path ahead of the request buffer's write, and 2,432 flip-flops. The
+  scheduler was not synthesized or laid out again with it.
 - A dropped flip dump clears the load report, so a load of the old generation in that interval is
   not reported to the new generation's first item. Found by reasoning, not tested.
 - ``load_age`` is clamped at 511 periods, so after two or more dropped interval ends in a row at
@@ -266,6 +280,14 @@ Weaknesses
 - No top-level test runs Kalman, then scalar, then Kalman again on one bank. The scheduler's
   notice that restarts the filter is tested at engine and scheduler level (``kf_isa_scalar``,
   ``sched_filter_*``).
+- Verilator 5.052 loses a clock edge for every process when a process wakes from a delay in the
+  time step of that edge and then waits for the opposite edge. A 20-line model with a loop of
+  ``@(negedge clk); #1;`` on a 2 ns clock saw 1 of 100 rising edges. ``integ_clear`` failed in
+  this way until its probe moved to a quarter period after the falling edge. We read the other
+  delays that a search of ``dv/tb`` for ``#`` finds. Of those, ``tb_timebase`` places a time mark
+  at an offset of 10 (``one_mark``) on its 20 ns clock, which lands on the falling edge ahead of a
+  wait for the rising edge, so its falling-edge checks can miss that edge. That case was found by
+  reasoning, was not run on its own and was left as it is.
 - On a loaded machine (load average 20 to 40) Verilator builds of the two-lane top, the hand-over
   testbench and ``top_code_load`` and the Verilator run of ``top_full_load`` passed the 600 s limit
   of a test, and passed with a longer limit. ``top_full_load``'s simulator run took 581 s of CPU

@@ -62,6 +62,13 @@ Whole block
      - 516,236.2
      - −152
      - extended integration, ``u_integ.s2_wiped_r`` to ``s3_state_r`` (the block sum)
+   * - ``make synth``
+     - 708c11d
+     - 1,675,111
+     - 445,736
+     - 505,895.4
+     - −138
+     - ``u_loop.u_disc.u_lock_div.den_r[5][0]`` to ``rest_r[6][21]``
    * - ``make synth SYNTH_PARAMS=NUM_LANES=2``
      - cce1c6d
      - 739,371
@@ -89,6 +96,10 @@ of extended integration, from the wiped sums of stage 2 to the block state of st
 by 152 ps, where the unit alone meets the clock on the same commit. With the clock relaxed to that
 path, the run cannot show whether the lane's ``p3`` to ``p4`` path still misses. The block holds
 the same 944 macros as on f92a15f.
+
+The run on 708c11d has the lane's later clamp and carry-select sums, and took 18 minutes 33
+seconds with ``SYN_THREADS=1``. Its latest path is in the loop unit's lock divider, so the lanes
+no longer set the block's clock, but their own margin in the block is hidden behind that path.
 
 The notch rotation met the clock alone but missed by 1,370 ps in the two-lane block, with no
 parameter or constant input that differs. Registering the octant a cycle ahead of the table read
@@ -149,11 +160,11 @@ seconds each.
      - 23
      - ``if_target_r[0]`` to ``car_freq_r[31]``
    * - ``yf_corr_lane``
-     - 293fdad
-     - 68,889
-     - 15,373.2
-     - 8
-     - ring macro read data to ``p2[298]``
+     - 708c11d
+     - 67,986
+     - 15,296.9
+     - 74
+     - ``p4[868]`` to ``u_stage4.u_code_src.u_mem.stale_r[1]``
    * - ``yf_update_sched``
      - 55b8532
      - 66,073
@@ -209,20 +220,31 @@ seconds each.
      - 1
      - ``search_scale_r[6]`` to ``u_xmul.u_rq_p_re.rounded_r[31]``
 
-Every unit meets the clock alone on 55b8532 but the loop unit, which missed by less than a
-picosecond in its EML divider. A path report of the same synthesis, run apart from make, showed each
-quotient stage's 32-bit subtract built as a ripple chain and followed by the multiplexer that
-restores the remainder. The divider is now non-restoring. The next stage adds the divisor back when
-the last difference was negative, so nothing follows the subtract but the register, and the quotient
-bits are those of the restoring divider for every input that the divider's assertions allow. On
-4ab6732 the unit meets the clock with 23 ps to spare. The C/N0 subtract that missed by 8 ps on
-293fdad met on 55b8532, with no change to its logic.
+Every unit that we synthesized alone on 55b8532 meets the clock but the loop unit, which missed by
+less than a picosecond in its EML divider. A path report of the same synthesis, run apart from make,
+showed each quotient stage's 32-bit subtract built as a ripple chain and followed by the multiplexer
+that restores the remainder. The divider is now non-restoring. The next stage adds the divisor back
+when the last difference was negative, so nothing follows the subtract but the register, and the
+quotient bits are those of the restoring divider for every input that the divider's assertions
+allow. On 4ab6732 the unit meets the clock with 23 ps to spare. The C/N0 subtract that missed by 8
+ps on 293fdad met on 55b8532, with no change to its logic.
 
 Synthesis spends every spare picosecond on area, so margins of a few picoseconds are the normal
-outcome and say little about how far a unit is from missing. The lane meets the clock with 8 ps
-alone and missed by 200 ps in the block on f92a15f, and extended integration meets with 1 ps alone
-and misses by 152 ps in the block on 55b8532. We take the difference to come from the wire
-estimate, which grows with the size of the design. The array was not synthesized alone.
+outcome and say little about how far a unit is from missing. Extended integration meets the clock
+with 1 ps alone and misses by 152 ps in the block on 55b8532, like the lane below. The array was
+not synthesized alone. Earlier unit runs, on the commits that last changed each unit, are in the
+history of this file.
+
+The lane met the clock with 8 ps to spare alone on 293fdad and missed by 200 ps in the block on
+f92a15f, in the accumulators of stage 3. We take the difference to come from the wire estimate,
+which grows with the size of the design. On 55b8532 the lane alone missed by 190 ps, from the ring
+macro's read data to the chip fraction sum of stage 1 (``p2[880]``), because synthesis built the
+32-bit sum as a ripple adder behind the macro's 218 ps read delay. From 59db09a on, stage 3 only
+adds the accumulators' terms and stage 4 clamps the sums, and every 32-bit NCO sum is a
+carry-select adder (``doc/lane.rst``). The run on 708c11d, after the lane was split into modules,
+meets the clock with 74 ps to spare (``make synth SYNTH_TOP=yf_corr_lane SYN_THREADS=2``). Its
+latest path runs from stage 4 into the memory code source. The lane was not laid out again after
+these changes.
 
 Arrays and the RAM rule
 -----------------------
@@ -444,7 +466,7 @@ Some arrays stay in flip-flops:
    * - Array
      - Bits
      - Note
-   * - ``yf_corr_lane.prm_r`` (each of 16 lanes)
+   * - ``yf_corr_lane_slots.prm_r`` (each of 16 lanes)
      - 6,656
      - flip-flops, an exception to the rule
    * - ``yf_ram_sp``, ``yf_ram_1r1w`` and ``yf_fifo`` arrays

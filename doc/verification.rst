@@ -59,6 +59,11 @@ assertion, the cycle watchdog or the wall-clock limit is a failure. The summary 
 ``N passed, N failed``. Tests listed under "Failing tests" in ``doc/known_issues.rst`` still run,
 and their failures are reported on a separate line.
 
+A delay in a testbench never ends on a clock edge. A process that a delay wakes in the time step
+of an edge runs in an order against the clock that the language leaves open, and Verilator 5.052
+also loses that edge for every process when the woken process then waits for the opposite edge
+(see "Weaknesses" in ``doc/known_issues.rst``).
+
 Formal proofs
 -------------
 
@@ -313,7 +318,10 @@ abort is given as a receiver time, and the model requires it to fall in the capt
 search for every first window of the span. The lane model treats its dump buffer as
 always drained, so the drop counter stays zero. A harness that drops a dump tells the slot, which
 counts it and, for an ``interval_end`` dump that is not a flip, keeps the load report that the
-dump carried.
+dump carried. ``HeldPlan`` in ``dv/tests/cases/top_cases.py`` is such a harness. Over a span in
+which the testbench holds a lane's dump output, it gives each slot's buffer the span's first
+dump, whose set and completion wait for the span's end, and drops the slot's later dumps of the
+span, except a final dump, which waits behind the buffered one.
 
 The self-check ``dv/model/selfcheck.py`` runs as the test ``model_selfcheck``. It checks:
 
@@ -386,6 +394,16 @@ The engine is checked at three levels, each against a model written apart from t
   interval's load with its age counted back into it. When the lost interval loaded no set, the
   next interval's first load is an epoch item's set with every pending frequency step and no
   phase step, reported with ``step_loaded`` clear even at its first epoch.
+* A merged interval in the generator is one whose update item the scheduler merges into a held
+  item. Its dump reaches extended integration, so the lane clears its report, no set loads at the
+  next interval's first epoch, and the generator forms the next item's report by the rule of the
+  interface specification, section "Update scheduler". In the scenarios with planned misses,
+  drops and merges, the generator also checks every item's account against its own NCO before the
+  item is written: the phase step, the frequency step and the phase that the frequency step ran up
+  to the interval end, as the report makes the model take them off, must equal what the NCO took
+  since the last update. A mismatch stops the generator, so the test fails. The items of
+  ``kf_filter_drop_first``, ``kf_filter_drop_many``, ``kf_filter_drop_end`` and
+  ``kf_filter_late_sets`` did not change when the check was added.
 
 .. list-table:: Filter-level tests
    :header-rows: 1
@@ -441,6 +459,11 @@ The engine is checked at three levels, each against a model written apart from t
        channel per case: at K = 1 once and twice in a row, at K = 4 after loads at the first,
        second and last epoch, with a middle dump dropped too and after an interval without a
        load, at K = 2, and at K = 100, where ``load_age`` reaches 199
+   * - ``kf_filter_merge``
+     - update items merged into a held item during the pull-in, one channel per case: at K = 4
+       after a load at the first or the third epoch of the merged interval and after none, two
+       merged intervals in a row after a load and after none, at K = 2 twice, and at K = 1, where
+       the held item is an update item whose set comes too late to load
    * - ``kf_filter_period_flip``
      - reconfigurations that keep the filter and change the code period during the pull-in, from
        1 ms at K = 1 to 4 ms at K = 2 and back, 4 ms at K = 2 to 1 ms at K = 4 and back, and
@@ -948,11 +971,24 @@ names, and its carrier is the L1 Doppler times 115/154.
      - an update held at the composer past its load epoch at two periods per interval, so the
        next interval's first load is at its last epoch (``set_loaded`` set, ``step_loaded``
        clear, ``load_age`` 0), and every dump's accumulated carrier phase replayed from the start
-       words and the loaded sets. The testbench cannot make a lane drop a dump, so the generator
-       also runs the model alone with the held interval's first dump dropped, which leaves that
-       interval without a load, a later first dump dropped and an ``interval_end`` dump dropped,
-       whose load the next item reports three periods back, and checks the load fields, the
-       replay and the filter program against the float64 filter there
+       words and the loaded sets. The generator also runs the model alone over 8 ms more with
+       the held interval's first dump dropped, which leaves that interval without a load, a later
+       first dump dropped and an ``interval_end`` dump dropped, whose load the next item reports
+       three periods back, and checks the load fields, the replay and the filter program against
+       the float64 filter there
+   * - ``top_kalman_drop``
+     - lane 0's dump output held by the testbench over two spans of two epochs each, on a
+       255-chip cut of the code at two periods per interval. The slot's buffer keeps the first
+       dump of a span and drops the second, an interval's first dump in the first span and an
+       ``interval_end`` dump in the second, and the buffered dump leaves at the span's end, after
+       the epoch its set was meant for, so each span also gives two late epochs. The model
+       predicts the drops from the single buffer entry per slot and the spans, which lie at least
+       2,000 windows from every epoch, so the expected counts are exact, not bounds. The
+       testbench compares every tracking and raw dump record (the ``dropped`` and ``late`` flags
+       and the filter words among them), ``LATE_COUNT`` and ``DROP_COUNT``, the scheduler's
+       ``LATE`` and ``MERGED`` and the engine's ``UPDATES``, ``FAILS``, ``ISOLATIONS`` and
+       ``DIAG_A`` to ``DIAG_RATE``. The generator checks the load fields, the carrier phase
+       replay and the filter program against the float64 filter
    * - ``top_acquisition``
      - an L1 search while channels 0 and 9 track, then channel 10 started from the search's
        record (see "Acquisition against the acquisition model")

@@ -24,6 +24,11 @@ rtl/corr/yf_gold_gen.sv
 rtl/corr/yf_code_src.sv
 rtl/corr/yf_mem_code_src.sv
 rtl/corr/yf_corr_dump_buf.sv
+rtl/corr/yf_corr_lane_pkg.sv
+rtl/corr/yf_corr_lane_acc.sv
+rtl/corr/yf_corr_lane_slots.sv
+rtl/corr/yf_corr_lane_snap.sv
+rtl/corr/yf_corr_lane_stage4.sv
 rtl/corr/yf_corr_lane.sv
 rtl/corr/yf_code_mem.sv
 rtl/corr/yf_dump_collect.sv
@@ -59,6 +64,7 @@ rtl/composer/yf_composer_mul.sv
 rtl/composer/yf_composer_aid.sv
 rtl/composer/yf_composer_cmd.sv
 rtl/composer/yf_composer_words.sv
+rtl/composer/yf_composer_regs.sv
 rtl/composer/yf_composer.sv
 rtl/kf/yf_kf_pkg.sv
 rtl/kf/yf_kf_program_pkg.sv
