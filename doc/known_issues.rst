@@ -10,7 +10,7 @@ Targets not met
 ---------------
 
 - Timing at 600 MHz is not met. ``make synth`` of the default build misses the 1,667 ps clock by 297
-  ps on the merge of this release's loop divider with 708c11d, from extended integration's
+  ps on b3cdfac, the merge of this release's loop divider with 708c11d, from extended integration's
   interval state to its saturation flag (``u_integ.s3_state_r`` to ``s4_sat_r``), and that path
   hides every other, because synthesis relaxes the clock to the worst path. On 55b8532 the block
   missed by 152 ps in extended integration's block sum, and on 708c11d by 138 ps in the loop unit's

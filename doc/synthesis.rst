@@ -69,6 +69,13 @@ Whole block
      - 505,895.4
      - −138
      - ``u_loop.u_disc.u_lock_div.den_r[5][0]`` to ``rest_r[6][21]``
+   * - ``make synth``
+     - b3cdfac
+     - 1,682,906
+     - 448,191
+     - 506,988.6
+     - −297
+     - extended integration, ``u_integ.s3_state_r`` to ``s4_sat_r`` (the saturation flag)
    * - ``make synth SYNTH_PARAMS=NUM_LANES=2``
      - cce1c6d
      - 739,371
@@ -100,6 +107,13 @@ the same 944 macros as on f92a15f.
 The run on 708c11d has the lane's later clamp and carry-select sums, and took 18 minutes 33
 seconds with ``SYN_THREADS=1``. Its latest path is in the loop unit's lock divider, so the lanes
 no longer set the block's clock, but their own margin in the block is hidden behind that path.
+
+The run on b3cdfac, the merge of the non-restoring divider into 708c11d, took 5 minutes 40 seconds
+with ``SYN_THREADS=3`` and 684 CPU-seconds. The lock divider is off the latest path, which is back
+in extended integration, now from the interval state of stage 3 to the saturation flag of stage 4,
+and misses by 297 ps. Extended integration's RTL is the same as on 55b8532, where it missed by 152
+ps through the block sum, so the block's figure moves by more than a hundred picoseconds with
+changes elsewhere in the design.
 
 The notch rotation met the clock alone but missed by 1,370 ps in the two-lane block, with no
 parameter or constant input that differs. Registering the octant a cycle ahead of the table read
