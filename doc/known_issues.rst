@@ -32,9 +32,24 @@ Targets not met
   release has no whole-run figures. On f92a15f it took 35 minutes 12 seconds and 273 CPU-minutes.
   The top-level runs dominate: 45 two-lane tests hold 189.3 ms of signal at 600,000 cycles a
   millisecond, and each millisecond costs about 15 CPU-s in the simulator and 40 to 55 in
-  Verilator on a loaded machine, with 72% of a Verilator run in the design's own evaluation. The budget needs shorter spans or
-  fewer top-level runs, which would drop checks, so the spans were left as they were. On a 2-core
-  machine the run would pass the two-hour limit of CI.
+  Verilator on a loaded machine, with 72% of a Verilator run in the design's own evaluation. On
+  55b8532 the eight two-lane Verilator runs listed under "Failing tests" took 448 to 747 s of CPU
+  time each, run three at a time (load average 6 to 10) from the model that
+  ``make verilator-top_aiding_periods`` builds. The budget needs shorter spans or fewer top-level
+  runs, which would drop checks, so the spans were left as they were. On a 2-core machine the run
+  would pass the two-hour limit of CI.
+- The two-lane Verilator model is about 1.2 times slower per cycle than on f92a15f. The earlier
+  figures of 261 to 271 s for ``top_aiding_periods`` on f92a15f, against 652 s on c60dca7, were not
+  reproduced. Side by side on the shared machine, ``top_aiding_periods`` took 624 s of CPU time on
+  f92a15f and 755 s on 55b8532, and ``top_one_channel`` 133 and 145 s. Most of the extra cost is in
+  the RTL. For 800,000 cycles of ``top_one_channel`` (the model of
+  ``make verilator-top_one_channel`` stopped by ``+watchdog=800000``), three runs side by side took
+  72 s on f92a15f (built with its own options), 88 s on 55b8532 and 89 s with 55b8532's RTL and
+  f92a15f's testbench. In a second set, f92a15f took 69 s, 55b8532 81 s and f92a15f's RTL with
+  55b8532's testbench and build options 73 s. The code memory's one-macro parts (293fdad) cost
+  about 4 s of 76 s, and the RAM wrapper's assertions nothing measurable. The rest is spread over
+  the units and was not traced to one change. The same 800,000 cycles of 55b8532 took 76 to 88 s,
+  more at higher load.
 - ``yf_corr_lane.sv`` has 946 lines of logic and ``yf_composer.sv`` 612, above the split rule of
   about 600. The lane's clean boundaries (the latch snapshots, the slot registers and stage 4)
   would still leave about 700 lines, and getting near 600 needs the accumulators taken out of the
@@ -46,26 +61,27 @@ Targets not met
 Failing tests
 -------------
 
-- ``top_aiding_periods``: its Verilator run needs 652 s of CPU time on c60dca7 when it runs alone
-  (it then passes with 38 checks), past the 600-second limit of a test, so it fails by time-out in
-  ``make test``. The simulator's run passes in 178 s. The same run took 261 to 271 s on the
-  previous release. The two-lane Verilator model is slower per cycle on this release, and the
-  cause was not found (compiling its C++ at ``-O2`` instead of ``-O1`` did not bring it back).
-- ``top_latch_phase``: its Verilator run took 480 and 566 s of the 600-second limit in two runs of
-  ``.ci/run`` on 8 cores, so a loaded run can end it by time-out. Listed so that such a time-out
+- ``top_aiding_periods``: its Verilator run took 747 s of CPU time on 55b8532 and passed with 38
+  checks (the model of ``make verilator-top_aiding_periods``, three runs at a time), past the
+  600-second limit of a test, so it fails by time-out in ``make test``. The simulator's run passes
+  in 178 s. On f92a15f the same run took 624 s beside 755 s of 55b8532, so it was near the limit
+  on the previous release too (see the item on the two-lane model under "Targets not met").
+- ``top_latch_phase``: its Verilator run took 503 s of CPU time on 55b8532, run as
+  ``top_aiding_periods`` was, and 480 and 566 s of the 600-second limit in two runs of ``.ci/run``
+  on 8 cores, so a loaded run can end it by time-out. Listed so that such a time-out
   is reported on its own line.
-- ``top_kalman_pull_in``: its Verilator run took 498 and 537 s of the 600-second limit in two runs
-  of ``.ci/run``, as for ``top_latch_phase``.
-- ``top_kalman_isolation``: its Verilator run took 424 and 487 s in two runs of ``.ci/run``, as
-  for ``top_latch_phase``.
-- ``top_kalman_isolation_base``: its Verilator run took 441 and 470 s in two runs of ``.ci/run``,
-  as for ``top_latch_phase``.
-- ``top_kalman_switch``: its Verilator run took 443 and 469 s in two runs of ``.ci/run``, as for
-  ``top_latch_phase``.
-- ``top_aiding_ahead``: its Verilator run took 568 s of the 600-second limit in ``.ci/run`` on
-  633f3d7, as for ``top_latch_phase``.
-- ``top_aiding_garbage``: its Verilator run took 566 s of the 600-second limit in ``.ci/run`` on
-  633f3d7, as for ``top_latch_phase``.
+- ``top_kalman_pull_in``: its Verilator run took 482 s of CPU time on 55b8532, and 498 and 537 s
+  of the 600-second limit in two runs of ``.ci/run``, as for ``top_latch_phase``.
+- ``top_kalman_isolation``: its Verilator run took 454 s of CPU time on 55b8532, and 424 and
+  487 s in two runs of ``.ci/run``, as for ``top_latch_phase``.
+- ``top_kalman_isolation_base``: its Verilator run took 451 s of CPU time on 55b8532, and 441 and
+  470 s in two runs of ``.ci/run``, as for ``top_latch_phase``.
+- ``top_kalman_switch``: its Verilator run took 448 s of CPU time on 55b8532, and 443 and 469 s
+  in two runs of ``.ci/run``, as for ``top_latch_phase``.
+- ``top_aiding_ahead``: its Verilator run took 536 s of CPU time on 55b8532, and 568 s of the
+  600-second limit in ``.ci/run`` on 633f3d7, as for ``top_latch_phase``.
+- ``top_aiding_garbage``: its Verilator run took 515 s of CPU time on 55b8532, and 566 s of the
+  600-second limit in ``.ci/run`` on 633f3d7, as for ``top_latch_phase``.
 - ``integ_clear``: its Verilator run failed in ``.ci/run`` on 633f3d7 (a dump taken in the
   clearing cycle counted 0 or 6 where 1 is expected, then an item's sums and the drain differed),
   while the simulator's run passed. It passed in both simulators on the extended-integration
@@ -80,7 +96,7 @@ Weaknesses
   not as late. The gap between its two searches falls inside the first epoch's record burst. The
   ports do not show the cycle at which a lane loads its update, so the test times the tracking
   record. ``make test-top_full_load_long`` (9.5 ms) was not run on this release.
-- ``top_aiding_periods`` is the longest two-lane Verilator run, 261 to 271 s of CPU time. Its
+- ``top_aiding_periods`` is the longest two-lane Verilator run (see "Failing tests"). Its
   12.3 ms cannot be shortened without losing its second aided epoch.
 - A notch filter's sign-sign frequency update finds a tone slowly when the tone is far from the
   notch's frequency. In runs of the model in ``dv/tb/cond/gen_notch_cases.py`` from ``w = 0``
