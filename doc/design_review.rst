@@ -508,9 +508,10 @@ check and the ``MODE`` rules for Kalman banks found the cases below.
    * - The Kalman-mode summary said ``Lk`` is 0 in Kalman mode, while epoch items before the first
        Kalman update item keep it, and the filter's code correction lacks the ``−Lk`` step.
      - minor
-     - The composer's text now says when ``Lk`` is 0 and which words still carry it. The
-       ``τ`` effect is stated as a limit and listed in the known issues.
-     - not covered
+     - The composer clears ``Lk`` at every item of a Kalman bank, so every word of a flip into
+       Kalman mode is composed without the DLL term. The lane still runs the flip's set for two
+       code periods, which is listed in the known issues.
+     - ``composer_kalman_entry``
    * - The known issues listed the Kalman-mode code loop as open while the review of the channel
        filter marked it fixed.
      - minor
@@ -554,9 +555,10 @@ context store's new checks and the registered code-memory grant.
    * - A scheduler merge that folds an update item into a held epoch item loses the update's load
        report.
      - minor
-     - The specification states that a merge keeps the held item's kind and load fields, and what
-       the loss costs the filter. Listed in the known issues.
-     - not covered
+     - The scheduler keeps the load report of every update item that it merges away and folds it
+       into the channel's next update item, with ``load_age`` counted from the load's epoch
+       (interface specification, "Load reports of merged items").
+     - ``sched_filter_merge``, ``sched_random``, ``kf_filter_merge``
    * - The README, the known issues and this table still gave the old program's cost and the
        fixed faults as open.
      - minor
