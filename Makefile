@@ -25,12 +25,15 @@ MUTANT_TIMEOUT ?= 300
 VERILATOR_JOBS ?= 2
 VERILATOR_OPT  ?= -O3 -MAKEFLAGS "OPT_FAST=-O1 OPT_GLOBAL=-O2"
 TEST_TIMESCALE := 1ns/1ps
+COVERAGE       ?=
+COVER_BUILD    := $(if $(COVERAGE),--coverage-line --coverage-user)
+COVER_RUN      := $(if $(COVERAGE),+verilator+coverage+file+coverage.dat)
 
 include tools/tools.mk
 include dv/tests.mk
 include formal/formal.mk
 
-.PHONY: all lint test elab synth pnr pnr-eq gate-reset mutants times clean FORCE
+.PHONY: all lint test coverage elab synth pnr pnr-eq gate-reset mutants times clean FORCE
 .SECONDARY:
 .DEFAULT_GOAL := all
 
@@ -203,7 +206,7 @@ $(BUILD)/vbuild/%/status: FORCE
 	{ time env -u MAKEFLAGS -u MFLAGS CCACHE_DIR=$(abspath $(BUILD))/ccache timeout -k 10 $(TEST_TIMEOUT) \
 	  $(VERILATOR) --binary --timing --assert -j $(VERILATOR_JOBS) \
 	  $(VERILATOR_OPT) $(if $(VERILATOR_CCACHE),-MAKEFLAGS OBJCACHE=$(VERILATOR_CCACHE)) \
-	  --x-assign unique --x-initial unique --timescale $(TEST_TIMESCALE) $($*_VERILATOR) \
+	  --x-assign unique --x-initial unique --timescale $(TEST_TIMESCALE) $(COVER_BUILD) $($*_VERILATOR) \
 	  --Mdir $(abspath $(VBUILD))/obj -o sim --top-module $($*_TOP) \
 	  $(filter-out +%,$($*_ARGS)) -f $(abspath $(VBUILD))/files.f >> $(VBUILD)/build.log 2>&1; } \
 	  2> $(VBUILD)/build.time; rc=$$?; \
@@ -218,7 +221,7 @@ $(BUILD)/test/%/verilator/status: $(BUILD)/test/%/prep.status FORCE
 	build=$(BUILD)/vbuild/$($*_VBUILD); \
 	if [ "$$(cat $$build/status)" != PASS ]; then cp $$build/status $@; cp $$build/build.log $(@D)/; exit 0; fi; \
 	cd $(@D) && { time timeout -k 10 $(TEST_TIMEOUT) $(abspath $(BUILD))/vbuild/$($*_VBUILD)/obj/sim \
-	  +verilator+rand+reset+2 +verilator+seed+1 $(PLUSARGS) > run.log 2>&1; } 2> run.time; \
+	  +verilator+rand+reset+2 +verilator+seed+1 $(COVER_RUN) $(PLUSARGS) > run.log 2>&1; } 2> run.time; \
 	rc=$$?; cd $(CURDIR); \
 	$(judge_run)
 
@@ -272,6 +275,18 @@ verilator-%: $(BUILD)/test/%/verilator/status
 # Wall and CPU time of every build and run in $(BUILD), the longest first.
 times:
 	@$(PYTHON) dv/time_table.py $(BUILD)
+
+# COVERAGE
+# Line and branch coverage of rtl/ from the Verilator runs of a make test with COVERAGE=1,
+# which writes a coverage file into every test's folder. Exclusions, each with its reason, are
+# in dv/coverage_exclusions.txt, and every point of COVER_POINTS must be hit.
+COVERAGE_TESTS ?= $(TESTS)
+COVER_POINTS   := c_integ_last_period_bit c_loop_false_lock_25hz_20ms c_lane_late_update \
+                  c_lane_dropped_dump
+
+coverage:
+	@$(PYTHON) dv/coverage_report.py --build $(BUILD) --exclude dv/coverage_exclusions.txt \
+	  --points "$(COVER_POINTS)" $(COVERAGE_TESTS)
 
 # MUTANTS
 mutants:
