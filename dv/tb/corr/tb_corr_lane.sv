@@ -290,6 +290,13 @@ module tb_corr_lane #(
   assign cm_rsp_slot = rsp_pipe_slot[CM_LATENCY-1];
   assign cm_rsp_data = cm_mem[rsp_pipe_addr[CM_LATENCY-1]];
 
+  // COVER POINTS
+  c_lane_late_update :
+  cover property (@(posedge clk) rst_n && dump_valid && dump_ready && dump.flags.late);
+
+  c_lane_dropped_dump :
+  cover property (@(posedge clk) rst_n && dump_valid && dump_ready && dump.flags.dropped);
+
   // DUMP CHECKER
   function automatic string dump_diff(dump_t got, dump_t exp);
     if (got.channel !== exp.channel) return $sformatf("channel %0h/%0h", got.channel, exp.channel);

@@ -526,6 +526,13 @@ module tb_yf_ext_integ #(
     return d;
   endfunction
 
+  // COVER POINTS
+  // Five blocks of one code period each, with the sign change only at the last block (h = 8).
+  c_integ_last_period_bit :
+  cover property (@(posedge clk) rst_n && item_valid && item_ready && item.kind == ITEM_UPDATE &&
+                  item.periods == 7'd5 && item.frame.block == 3'd4 &&
+                  item.iflags.hypothesis == 4'd8);
+
   // CYCLE
   // The dump is taken at the rising edge that sees valid and ready.
   bit dump_ready_seen;

@@ -295,6 +295,21 @@ module tb_yf_loop_unit;
     ev_ready  = ($urandom_range(99) >= stall_percent);
   end
 
+  // COVER POINTS
+  logic [15:0] two_t_written[128];
+
+  always @(posedge clk) begin
+    if (prm_valid && prm.addr == {PRM_UNIT_LOOP, 8'(yf_loop_pkg::W_FALSE_CFG)}) begin
+      two_t_written[prm.channel] <= prm.data[15:0];
+    end
+  end
+
+  // 2T = 40 ms is 2621 in units of 2^-16 s, and 25 Hz is then the first false-lock multiple
+  c_loop_false_lock_25hz_20ms :
+  cover property (@(posedge clk) rst_n && res_valid && res_ready &&
+                  two_t_written[res_item.channel] == 16'd2621 &&
+                  (res.false_k == 8'sd1 || res.false_k == -8'sd1));
+
   // FLOAT CHECKS
   function automatic longint field_value(loop_result_t r, int field);
     case (field)
