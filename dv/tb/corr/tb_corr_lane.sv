@@ -297,6 +297,24 @@ module tb_corr_lane #(
   c_lane_dropped_dump :
   cover property (@(posedge clk) rst_n && dump_valid && dump_ready && dump.flags.dropped);
 
+  // set B of a pending update whose stamp is exactly the epoch time of its target epoch
+  rx_time_t aid_stamp [128];
+  seq_t     aid_target[128];
+  bit       aid_valid [128];
+
+  always @(posedge clk) begin
+    if (pend_valid) begin
+      aid_stamp[pend.channel]  <= pend.b_stamp;
+      aid_target[pend.channel] <= pend.target;
+      aid_valid[pend.channel]  <= pend.b_valid;
+    end
+  end
+
+  c_lane_aid_stamp_at_epoch :
+  cover property (@(posedge clk) rst_n && dump_valid && dump_ready && dump.flags.loaded &&
+                  aid_valid[dump.channel] && aid_target[dump.channel] == dump.seq &&
+                  aid_stamp[dump.channel] == dump.epoch_time);
+
   // DUMP CHECKER
   function automatic string dump_diff(dump_t got, dump_t exp);
     if (got.channel !== exp.channel) return $sformatf("channel %0h/%0h", got.channel, exp.channel);

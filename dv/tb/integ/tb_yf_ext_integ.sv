@@ -527,11 +527,33 @@ module tb_yf_ext_integ #(
   endfunction
 
   // COVER POINTS
-  // Five blocks of one code period each, with the sign change only at the last block (h = 8).
+  // The prompt turning against that of the channel's previous dump, with no secondary chip step
+  // between them, is a bit transition in that code period.
+  longint last_prompt_i[128];
+  longint last_prompt_q[128];
+  logic   [6:0] last_sec[128];
+  bit     last_known[128];
+  logic   prompt_turned;
+
+  always_comb begin
+    prompt_turned = last_known[dump.channel] && dump.frame.sec == last_sec[dump.channel] &&
+        ((longint'(dump.sums[CORR_P].i) * last_prompt_i[dump.channel]) >>> 1) +
+        ((longint'(dump.sums[CORR_P].q) * last_prompt_q[dump.channel]) >>> 1) < 0;
+  end
+
+  always @(posedge clk) begin
+    if (dump_valid && dump_ready) begin
+      last_prompt_i[dump.channel] <= longint'(dump.sums[CORR_P].i);
+      last_prompt_q[dump.channel] <= longint'(dump.sums[CORR_P].q);
+      last_sec[dump.channel]      <= dump.frame.sec;
+      last_known[dump.channel]    <= 1'b1;
+    end
+  end
+
+  // interval_end in block 4 closes an interval of M = 5
   c_integ_last_period_bit :
-  cover property (@(posedge clk) rst_n && item_valid && item_ready && item.kind == ITEM_UPDATE &&
-                  item.periods == 7'd5 && item.frame.block == 3'd4 &&
-                  item.iflags.hypothesis == 4'd8);
+  cover property (@(posedge clk) rst_n && dump_valid && dump_ready && dump.flags.interval_end &&
+                  dump.frame.block == 3'd4 && prompt_turned);
 
   // CYCLE
   // The dump is taken at the rising edge that sees valid and ready.
