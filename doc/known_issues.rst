@@ -39,6 +39,13 @@ Targets not met
   Verilator on a loaded machine, with 72% of a Verilator run in the design's own evaluation. The budget needs shorter spans or
   fewer top-level runs, which would drop checks, so the spans were left as they were. On a 2-core
   machine the run would pass the two-hour limit of CI.
+- The coverage target of ``make coverage`` (90% of lines and of branches in every unit and in
+  total, and every cover point of the test plan hit) is not shown. Only the unit tests of the loop
+  unit, extended integration and the correlator were run with ``COVERAGE=1`` (see "Coverage runs"
+  in ``doc/verification.rst``), so ``make coverage`` over the whole test list has not run. Five
+  cover points of the test plan are not written: a reconfiguration in the cycle that a slot dumps,
+  a measurement latch on a code-epoch rollover, a full ring, a stalled write response at every
+  record class and each error code.
 - ``yf_composer.sv`` has 612 lines of logic, above the split rule of about 600.
 - The minimum input delay is 166 ps (134 ps of fast-corner clock insertion plus 32 ps
   clock-to-q). Flip-flops with more insertion still get hold buffers behind their inputs. The code
@@ -71,6 +78,11 @@ Failing tests
 Weaknesses
 ----------
 
+- With ``COVERAGE=1`` the Verilator run of ``top_one_channel`` takes half as much CPU time again.
+  The top-level runs that take more than 400 s of the 600-second ``TEST_TIMEOUT`` would then end
+  by time-out and leave no coverage file, so a coverage run of the whole list needs a longer limit.
+- ``make coverage`` fails on an exclusion that matches no point, so a ``COVERAGE_TESTS`` list that
+  builds no instance of the excluded memory models fails for that reason alone.
 - ``top_full_load`` times two epochs of every channel over 2.3 ms. The first starts every filter
   and the second is the first to load aiding. Its last records must leave within 2,500 windows of
   the stream's end, about 0.33 of the period after their dump, so a later record shows as missing,

@@ -207,6 +207,162 @@ follows. Properties without a twin are listed in ``doc/known_issues.rst``.
      - ``a_outstanding_bound``, ``a_out_count``, ``a_one_outcome``, ``a_b_expected``,
        ``a_b_always_ready``
 
+Coverage
+--------
+
+Line and branch coverage of ``rtl/`` comes from the Verilator runs of the tests themselves, so it
+costs no run of its own. With ``COVERAGE=1`` the Verilator builds add ``--coverage-line`` and
+``--coverage-user``, and every run writes ``coverage.dat`` into its folder
+(``build/test/NAME/verilator/``). In Verilator 5.052 line coverage also gives a point for each
+side of an ``if`` and of a ``?:``, and these points are the branches. A ``case`` item counts as a
+line. ``make coverage``
+then merges the files of every test of ``COVERAGE_TESTS`` (the whole test list unless it is set)
+with ``verilator_coverage``, keeps the points in ``rtl/``, applies the exclusions and prints line
+and branch figures per unit (a folder of ``rtl/``) and in total, and every cover point as hit or
+missed. A line counts as hit when a block that contains it was entered in any instance of any
+build.
+
+The target is 90% of lines and 90% of branches in every unit and in total, and every cover point
+of ``COVER_POINTS`` in the Makefile hit. ``make coverage`` fails below either figure, on a missed
+cover point, when a test's coverage file is missing and when an exclusion matches no point.
+Every exclusion is a line of ``dv/coverage_exclusions.txt`` with its reason, in the form
+``rtl/FILE.sv:LINE[-LINE] KIND REASON``, where the kind is ``line``, one side of a branch (``if``,
+``else``, ``cond_then``, ``cond_else``) or ``branch`` for both. The only exclusions are the
+branches of the memory macro models that handle unknown enables and masks, which Verilator's
+two-state values never take. A unit below 90% gets tests, not exclusions.
+
+Coverage is off by default, because it slows every Verilator build and run and CI is already over
+its time budget. We measured the cost on the shared machine in CPU seconds (user and system), with the
+plain and coverage steps of ``top_one_channel`` and ``loop_disc`` run side by side and those of
+``integ_random_acc32`` one after the other:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Plain
+     - ``COVERAGE=1``
+     - Increase
+   * - Verilator build of ``top_one_channel`` (two lanes)
+     - 221.9
+     - 288.0
+     - 30%
+   * - Verilator run of ``top_one_channel``
+     - 153.4
+     - 232.8
+     - 52%
+   * - Verilator build of ``loop_disc``
+     - 56.2
+     - 70.9
+     - 26%
+   * - Verilator build of ``integ_random_acc32``
+     - 50.8
+     - 59.4
+     - 17%
+   * - Verilator run of ``integ_random_acc32``
+     - 0.72
+     - 0.89
+     - 25%
+
+The unit runs are short, so their figures are rough. Several top-level Verilator runs already take
+more than 400 of the 600 seconds of ``TEST_TIMEOUT`` (see "Failing tests" in
+``doc/known_issues.rst``), and half as much again would end them by time-out and leave no coverage
+file.
+
+Cover points
+~~~~~~~~~~~~
+
+Each corner case of the requirements has a cover property where its condition can be seen, named
+so that the report can list it. The ones not yet written make the target unmet.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Corner case
+     - Cover property
+     - Testbench
+   * - a bit transition in the last code period of an ``M = 5`` interval
+     - ``c_integ_last_period_bit``: an ``interval_end`` dump of block 4 whose prompt points
+       against that of the channel's previous dump, with no secondary chip step between them
+     - ``tb_yf_ext_integ``
+   * - a 25 Hz false lock at 20 ms
+     - ``c_loop_false_lock_25hz_20ms``: a loop result with ``false_k`` of 1 or −1 on a channel
+       whose ``2T`` word is 2621 (40 ms)
+     - ``tb_yf_loop_unit``
+   * - a late pending update
+     - ``c_lane_late_update``: a dump flagged ``late``
+     - ``tb_corr_lane``
+   * - a dropped dump
+     - ``c_lane_dropped_dump``: a dump flagged ``dropped``
+     - ``tb_corr_lane``
+   * - a reconfiguration in the cycle that a slot dumps
+     - not written
+     -
+   * - aiding stamped exactly at an epoch
+     - ``c_lane_aid_stamp_at_epoch``: a dump flagged ``loaded`` at the target epoch of a pending
+       update whose set B stamp equals the dump's epoch time
+     - ``tb_corr_lane``
+   * - a measurement latch on a code-epoch rollover
+     - not written
+     -
+   * - a full ring
+     - not written
+     -
+   * - a stalled write response at every record class
+     - not written
+     -
+   * - each error code
+     - not written
+     -
+
+Other cover properties of the RTL (``c_same_word`` of ``yf_ram_1r1w``) are listed in the report
+without counting against the target. ``c_integ_last_period_bit`` looks at the dumps, so the
+random-sum tests of the integration unit hit it as well. ``integ_bts_last_ms``, whose bit edges
+lie one code period ahead of the block edges, is the test meant to hit it.
+
+Coverage runs
+~~~~~~~~~~~~~
+
+We ran the unit tests of three units with ``COVERAGE=1`` in Verilator, with ``make -j1`` for each
+list and two lists at a time, on d4736de (its RTL is that of 12061a1): the loop unit (13 tests),
+extended integration (22) and the correlator (47, from ``lane_gold_ca`` to
+``corr_latch_backpressure_l4``). All 82 passed. The 22 Verilator builds took 917 s of CPU time,
+the runs 66 s and the generators 83 s. ``make coverage`` with ``COVERAGE_TESTS`` set to the three
+lists then gave these figures:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Lines
+     - Branches
+   * - ``common``
+     - 35 of 35, 100.0%
+     - 30 of 32, 93.8%
+   * - ``context``
+     - 128 of 158, 81.0%
+     - 66 of 78, 84.6%
+   * - ``corr``
+     - 540 of 555, 97.3%
+     - 357 of 378, 94.4%
+   * - ``integ``
+     - 356 of 359, 99.2%
+     - 144 of 152, 94.7%
+   * - ``loop``
+     - 341 of 347, 98.3%
+     - 196 of 206, 95.1%
+   * - ``macros``
+     - 4 of 6, 66.7%
+     - 6 of 7, 85.7%
+   * - total
+     - 1,404 of 1,460, 96.2%
+     - 799 of 853, 93.7%
+
+The five cover points that are written were hit. The run fails on ``context`` and ``macros``,
+which only the correlator's hand-over tests reached, because their own tests were not in the
+lists. The other units' tests, the top-level tests and the other simulator's runs were not run
+with coverage, and no unit was given tests for coverage yet.
+
 Mutants
 -------
 

@@ -7,7 +7,8 @@ from collections import defaultdict
 from pathlib import Path
 
 LIMIT = 90.0  # percent, of lines and of branches, per unit and in total
-EXCLUSION = re.compile(r"^(rtl/\S+\.sv):(\d+)(?:-(\d+))? (line|branch) (\S.*)$")
+EXCLUSION = re.compile(r"^(rtl/\S+\.sv):(\d+)(?:-(\d+))? (line|branch|if|else|cond_then|cond_else) (\S.*)$")
+BRANCH_SIDES = ("if", "else", "cond_then", "cond_else")
 
 
 # A point of a Verilator coverage file is a quoted key of \x01name\x02value fields and a count.
@@ -39,15 +40,18 @@ def read_exclusions(path):
             continue
         match = EXCLUSION.match(text)
         if not match:
-            sys.exit(f"FAIL {path}:{number} is not 'file:line[-line] line|branch reason'")
+            sys.exit(f"FAIL {path}:{number} is not 'file:line[-line] kind reason'")
         file, first, last, kind, _ = match.groups()
         exclusions.append([file, int(first), int(last or first), kind, number, 0])
     return exclusions
 
 
+# A branch exclusion names one side, or both with the word branch.
 def excluded(exclusions, file, line, kind):
     for entry in exclusions:
-        if entry[0] == file and entry[1] <= line <= entry[2] and entry[3] == kind:
+        if entry[0] != file or not entry[1] <= line <= entry[2]:
+            continue
+        if entry[3] == kind or (entry[3] == "branch" and kind in BRANCH_SIDES):
             entry[5] += 1
             return True
     return False
@@ -101,7 +105,7 @@ def main():
                     lines[file, line] += count
         elif kind == "branch":
             line = int(fields["l"])
-            if not excluded(exclusions, file, line, "branch"):
+            if not excluded(exclusions, file, line, fields.get("o", "")):
                 branches[file, line, fields.get("o", "")] += count
         else:
             print(f"FAIL unknown point type {kind} in {file}")
