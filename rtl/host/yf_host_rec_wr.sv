@@ -417,4 +417,9 @@ module yf_host_rec_wr
       {|o_advance, b_stale, b_error}
   ));
 
+  c_ring_full :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    take && ring_on_pad[grant_class] && enable_pad[grant_class] && !error_pad[grant_class] &&
+    alloc_next_pad[grant_class] == rd_pad[grant_class]);
+
 endmodule
