@@ -282,7 +282,7 @@ times:
 # in dv/coverage_exclusions.txt, and every point of COVER_POINTS must be hit.
 COVERAGE_TESTS ?= $(TESTS)
 COVER_POINTS   := c_integ_last_period_bit c_loop_false_lock_25hz_20ms c_lane_late_update \
-                  c_lane_dropped_dump c_lane_aid_stamp_at_epoch
+                  c_lane_dropped_dump c_lane_aid_stamp_at_epoch c_ring_full
 
 coverage:
 	@$(PYTHON) dv/coverage_report.py --build $(BUILD) --exclude dv/coverage_exclusions.txt \

@@ -42,10 +42,10 @@ Targets not met
 - The coverage target of ``make coverage`` (90% of lines and of branches in every unit and in
   total, and every cover point of the test plan hit) is not shown. Only the unit tests of the loop
   unit, extended integration and the correlator were run with ``COVERAGE=1`` (see "Coverage runs"
-  in ``doc/verification.rst``), so ``make coverage`` over the whole test list has not run. Five
+  in ``doc/verification.rst``), so ``make coverage`` over the whole test list has not run. Four
   cover points of the test plan are not written: a reconfiguration in the cycle that a slot dumps,
-  a measurement latch on a code-epoch rollover, a full ring, a stalled write response at every
-  record class and each error code.
+  a measurement latch on a code-epoch rollover, a stalled write response at every record class and
+  each error code.
 - ``yf_composer.sv`` has 612 lines of logic, above the split rule of about 600.
 - The minimum input delay is 166 ps (134 ps of fast-corner clock insertion plus 32 ps
   clock-to-q). Flip-flops with more insertion still get hold buffers behind their inputs. The code

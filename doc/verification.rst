@@ -306,8 +306,8 @@ so that the report can list it. The ones not yet written make the target unmet.
      - not written
      -
    * - a full ring
-     - not written
-     -
+     - ``c_ring_full``: a record of an enabled ring taken while the ring has no room
+     - ``yf_host_rec_wr`` (assertions)
    * - a stalled write response at every record class
      - not written
      -
@@ -358,7 +358,8 @@ lists then gave these figures:
      - 1,404 of 1,460, 96.2%
      - 799 of 853, 93.7%
 
-The five cover points that are written were hit. The run fails on ``context`` and ``macros``,
+The five cover points in these testbenches were hit. ``c_ring_full`` was added later and
+hit 7 times in ``make verilator-host_ring_full COVERAGE=1``, the only host test run with coverage. The run fails on ``context`` and ``macros``,
 which only the correlator's hand-over tests reached, because their own tests were not in the
 lists. The other units' tests, the top-level tests and the other simulator's runs were not run
 with coverage, and no unit was given tests for coverage yet.
