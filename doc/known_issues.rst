@@ -64,6 +64,13 @@ Targets not met
   about 4 s of 76 s, and the RAM wrapper's assertions nothing measurable. The rest is spread over
   the units and was not traced to one change. The same 800,000 cycles of 55b8532 took 76 to 88 s,
   more at higher load.
+- The coverage target of ``make coverage`` (90% of lines and of branches in every unit and in
+  total, and every cover point of the test plan hit) is not shown. Only the unit tests of the loop
+  unit, extended integration and the correlator were run with ``COVERAGE=1`` (see "Coverage runs"
+  in ``doc/verification.rst``), so ``make coverage`` over the whole test list has not run. Four
+  cover points of the test plan are not written: a reconfiguration in the cycle that a slot dumps,
+  a measurement latch on a code-epoch rollover, a stalled write response at every record class and
+  each error code.
 - The minimum input delay is 166 ps (134 ps of fast-corner clock insertion plus 32 ps
   clock-to-q). Flip-flops with more insertion still get hold buffers behind their inputs. The code
   memory's reach 272 ps at BC.
@@ -96,6 +103,11 @@ Failing tests
 Weaknesses
 ----------
 
+- With ``COVERAGE=1`` the Verilator run of ``top_one_channel`` takes half as much CPU time again.
+  The top-level runs that take more than 400 s of the 600-second ``TEST_TIMEOUT`` would then end
+  by time-out and leave no coverage file, so a coverage run of the whole list needs a longer limit.
+- ``make coverage`` fails on an exclusion that matches no point, so a ``COVERAGE_TESTS`` list that
+  builds no instance of the excluded memory models fails for that reason alone.
 - ``top_full_load`` times two epochs of every channel over 2.3 ms. The first starts every filter
   and the second is the first to load aiding. Its last records must leave within 2,500 windows of
   the stream's end, about 0.33 of the period after their dump, so a later record shows as missing,
