@@ -40,7 +40,7 @@ block's AXI4 master.
   softfloatpy), 16 hardware threads and a fixed microprogram that runs the five-state channel
   filter with its normalized-innovation test, isolation and restart, corrections predicted to
   their load epoch, and accounting of the corrections from the lane's interval load report, which
-  a dropped dump does not lose.
+  neither a dropped dump nor a merge in the scheduler loses.
 - The loop unit: Costas and pure-PLL discriminators, FLL cross-dot, normalized early-minus-late,
   bilinear-transform loop filters, the closure sequence FLL, FLL-assisted PLL, PLL, lock detectors,
   C/N0 and the false-lock detector.
@@ -80,7 +80,9 @@ make lint test elab mutants
 the core count. Outside CI, `make formal` runs the SymbiYosys proofs, `make synth` synthesizes the
 full design, `make pnr PNR_TOP=<unit>` lays out one unit, `make pnr-eq` proves the routed netlist
 equal to its RTL, `make gate-reset GATE_TOP=<unit>` runs a synthesized netlist through reset, and
-`make test-top_full_load_long` runs the full-load test over 9.5 ms.
+`make test-top_full_load_long` runs the full-load test over 9.5 ms. `make test COVERAGE=1` builds every
+Verilator model with line and branch coverage, and `make coverage` then reports it by unit with
+its cover points (`doc/verification.rst`, "Coverage"). Coverage is not in CI yet.
 
 ## Measured results
 
@@ -106,8 +108,8 @@ Every figure below names the make target that produced it, run on this repositor
 
 | Run | Commit | Result |
 |---|---|---|
-| `make synth` (default build: 16 lanes, `MAX_M` 5, `ACC_WIDTH` 24) | f92a15f | 1,722,402 cells, 459,142 registers, 513,708 µm² with 944 RAM macros; misses the 1,667 ps clock by 200 ps, from lane 11's `p3` to `p4` |
-| `make synth SYNTH_TOP=<unit>` | 293fdad | every unit meets the clock alone except `yf_loop_unit` (−8 ps) |
-| `make pnr PNR_TOP=<unit>` | 2bc8f3a to 293fdad | `yf_timebase`, `yf_sample_cond`, `yf_dump_collect`, `yf_host_if`, `yf_code_mem` and `yf_corr_lane` route with no DRC violation and no negative slack at either corner; `yf_update_sched`, `yf_context_store`, `yf_composer` and `yf_kf_engine` do not (`doc/known_issues.rst`) |
+| `make synth` (default build: 16 lanes, `MAX_M` 5, `ACC_WIDTH` 24) | b3cdfac | 1,682,906 cells, 448,191 registers, 506,989 µm² with 944 RAM macros; misses the 1,667 ps clock by 297 ps, from extended integration's interval state to its saturation flag (`u_integ.s3_state_r` to `s4_sat_r`) |
+| `make synth SYNTH_TOP=<unit>` | 55b8532, 4ab6732, 708c11d | every unit meets the clock alone: the lane with 74 ps to spare (708c11d), the loop unit with 23 ps (4ab6732) and extended integration with 1 ps (55b8532) |
+| `make pnr PNR_TOP=<unit>` | 2bc8f3a to 542f760 | `yf_timebase`, `yf_sample_cond`, `yf_dump_collect`, `yf_host_if`, `yf_code_mem` and `yf_corr_lane` route with no DRC violation and no negative slack at either corner (all laid out whole). `yf_acq_engine` routes clean but misses setup at WC by 226 ps. `yf_update_sched` and every unit with `fakeregfile_128x64` macros (`yf_context_store`, `yf_kf_engine`, `yf_loop_unit`, `yf_ext_integ`) leave router DRC violations, and `yf_composer`, the array and the whole block were not laid out (`doc/known_issues.rst`) |
 
 The lane's parameter banks stay in flip-flops, a stated exception to the 4,096-bit rule for arrays (`doc/lane.rst`).
