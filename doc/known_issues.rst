@@ -41,9 +41,9 @@ Targets not met
   lanes against 115,216 at 16).
 - ``.ci/run`` is not within its budget of 30 minutes and 150 CPU-minutes on 8 cores. It prints
   every build and run with its wall and CPU time and both totals at its end (``make times``).
-  On a fresh clone of 633f3d7 the run had not finished after 40 minutes on 8 cores (load about 10),
-  with 88 of its test results written, when it was stopped at the end of the working time, so this
-  release has no whole-run figures. On f92a15f it took 35 minutes 12 seconds and 273 CPU-minutes.
+  On a fresh clone of 4b5b246 it passed in 57 minutes 59 seconds and 429.2 CPU-minutes on 8 cores
+  (load 9 to 12, with two processes of another job beside it for its first quarter hour), with 25
+  steps over 300 s of wall time. On f92a15f it took 35 minutes 12 seconds and 273 CPU-minutes.
   The top-level runs dominate: 45 two-lane tests hold 189.3 ms of signal at 600,000 cycles a
   millisecond, and each millisecond costs about 15 CPU-s in the simulator and 40 to 55 in
   Verilator on a loaded machine, with 72% of a Verilator run in the design's own evaluation. On
