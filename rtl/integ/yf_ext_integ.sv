@@ -25,6 +25,7 @@ module yf_ext_integ
 
   localparam int unsigned SUM_WIDTH = ACC_WIDTH + 7;  // block and interval sums
   localparam int unsigned WIPE_WIDTH = ACC_WIDTH + 1;  // a dump sum after the wipe-off
+  localparam int unsigned LOW_WIDTH = (SUM_WIDTH + 1) / 2;  // low half of a carry-select add
   localparam int unsigned TERM_WIDTH = 2 * PROMPT_W + 1;  // one FLL pair
   localparam int unsigned NUM_SUMS = 2 * NUM_CORR;
   localparam int unsigned NUM_CH = MAX_CHANNELS;
@@ -35,6 +36,7 @@ module yf_ext_integ
   localparam int unsigned PERIODS_MAX = (1 << COUNT_PERIODS_W) - 1;
 
   typedef logic signed [SUM_WIDTH-1:0] sum_t;
+  typedef logic signed [SUM_WIDTH:0] wide_t;  // a sum ahead of its clamp
   typedef logic signed [WIPE_WIDTH-1:0] wipe_t;
   typedef logic signed [PROMPT_W-1:0] prompt_t;
 
@@ -59,10 +61,21 @@ module yf_ext_integ
   localparam int unsigned STATE_W = $bits(state_t);
 
   // SATURATION
-  function automatic sum_t sat_sum(logic signed [SUM_WIDTH:0] value, output logic clamped);
+  function automatic sum_t sat_sum(wide_t value, output logic clamped);
     clamped = value[SUM_WIDTH] != value[SUM_WIDTH-1];
     if (!clamped) return value[SUM_WIDTH-1:0];
     return value[SUM_WIDTH] ? {1'b1, {(SUM_WIDTH - 1) {1'b0}}} : {1'b0, {(SUM_WIDTH - 1) {1'b1}}};
+  endfunction
+
+  // Carry-select add of two halves
+  function automatic wide_t add_split(wide_t left, wide_t right);
+    logic [LOW_WIDTH:0] low;
+    logic [SUM_WIDTH-LOW_WIDTH:0] high;
+    logic [SUM_WIDTH-LOW_WIDTH:0] high_carry;
+    low = (LOW_WIDTH + 1)'(left[LOW_WIDTH-1:0]) + (LOW_WIDTH + 1)'(right[LOW_WIDTH-1:0]);
+    high = left[SUM_WIDTH:LOW_WIDTH] + right[SUM_WIDTH:LOW_WIDTH];
+    high_carry = left[SUM_WIDTH:LOW_WIDTH] + right[SUM_WIDTH:LOW_WIDTH] + 1'b1;
+    return low[LOW_WIDTH] ? {high_carry, low[LOW_WIDTH-1:0]} : {high, low[LOW_WIDTH-1:0]};
   endfunction
 
   function automatic logic signed [BSUM_W-1:0] sat_fll(logic signed [BSUM_W:0] value,
@@ -281,8 +294,8 @@ module yf_ext_integ
 
   always_comb begin
     for (int k = 0; k < NUM_SUMS; k++) begin
-      block_sum[k] = sat_sum((SUM_WIDTH + 1)'(s2_state_r.block[k]) +
-                             (SUM_WIDTH + 1)'(s2_wiped_r[k]), block_clamped[k]);
+      block_sum[k] = sat_sum(add_split(wide_t'(s2_state_r.block[k]), wide_t'(s2_wiped_r[k])),
+                             block_clamped[k]);
     end
     prompt_i = scale_prompt(s2_wiped_r[2*CORR_P]);
     prompt_q = scale_prompt(s2_wiped_r[2*CORR_P+1]);
@@ -322,8 +335,7 @@ module yf_ext_integ
   logic                         block_close;
   logic                         keep_block;  // a data-channel block goes to its record
   logic        [  CLOSED_W-1:0] closed_next;
-  sum_t                         interval_sum                                           [NUM_SUMS];
-  logic        [  NUM_SUMS-1:0] interval_clamped;
+  wide_t                        interval_wide                                          [NUM_SUMS];
   logic signed [2*PROMPT_W-1:0] product                                                [       4];
   logic        [     ISAMP_W:0] samples_sum;
 
@@ -340,13 +352,9 @@ module yf_ext_integ
       closed_next = s3_state_r.closed + 1'b1;
     end
     for (int k = 0; k < NUM_SUMS; k++) begin
-      interval_sum[k] = s3_state_r.interval[k];
-      interval_clamped[k] = 1'b0;
+      interval_wide[k] = wide_t'(s3_state_r.interval[k]);
       if (block_close && !keep_block) begin
-        interval_sum[k] = sat_sum(
-          (SUM_WIDTH + 1)'(s3_state_r.interval[k]) + (SUM_WIDTH + 1)'(s3_state_r.block[k]),
-          interval_clamped[k]
-        );
+        interval_wide[k] = add_split(wide_t'(s3_state_r.interval[k]), wide_t'(s3_state_r.block[k]));
       end
     end
     product[0]  = s3_state_r.prev_i * s3_prompt_q_r;
@@ -356,16 +364,17 @@ module yf_ext_integ
     samples_sum = (ISAMP_W + 1)'(s3_state_r.samples) + (ISAMP_W + 1)'(s3_dump_r.samples);
   end
 
-  // STAGE 4: FLL PAIR TERMS
+  // STAGE 4: INTERVAL CLAMP AND FLL PAIR TERMS
   logic                         s4_valid_r;
   logic                         s4_search_r;
   dump_head_t                   s4_dump_r;
   logic                         s4_pair_r;
   state_t                       s4_state_r;
   logic                         s4_sat_r;
-  logic signed [2*PROMPT_W-1:0] s4_product_r  [4];
+  logic signed [2*PROMPT_W-1:0] s4_product_r  [       4];
   prompt_t                      s4_prompt_i_r;
   prompt_t                      s4_prompt_q_r;
+  wide_t                        s4_interval_r [NUM_SUMS];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -375,11 +384,11 @@ module yf_ext_integ
       s4_valid_r  <= s3_valid_r;
       s4_search_r <= s3_search_r;
     end
-    s4_dump_r  <= s3_dump_r;
-    s4_pair_r  <= s3_pair_r;
+    s4_dump_r <= s3_dump_r;
+    s4_pair_r <= s3_pair_r;
     s4_state_r <= s3_state_r;
+    s4_interval_r <= interval_wide;
     for (int k = 0; k < NUM_SUMS; k++) begin
-      s4_state_r.interval[k] <= interval_sum[k];
       if (block_close) begin
         s4_state_r.block[k] <= '0;
       end
@@ -388,10 +397,21 @@ module yf_ext_integ
     s4_state_r.samples <= samples_sum[ISAMP_W] ? ISAMP_W'(SAMPLES_MAX) : samples_sum[ISAMP_W-1:0];
     s4_state_r.periods <= (32'(s3_state_r.periods) == PERIODS_MAX) ?
         s3_state_r.periods : s3_state_r.periods + 1'b1;
-    s4_sat_r <= s3_sat_r || |interval_clamped;
+    s4_sat_r <= s3_sat_r;
     s4_product_r <= product;
     s4_prompt_i_r <= s3_prompt_i_r;
     s4_prompt_q_r <= s3_prompt_q_r;
+  end
+
+  // Clamp the interval sums a stage after their add, to keep the 40-bit add (at ACC_WIDTH 32)
+  // and its clamp out of one stage.
+  sum_t                interval_sum     [NUM_SUMS];
+  logic [NUM_SUMS-1:0] interval_clamped;
+
+  always_comb begin
+    for (int k = 0; k < NUM_SUMS; k++) begin
+      interval_sum[k] = sat_sum(s4_interval_r[k], interval_clamped[k]);
+    end
   end
 
   logic signed [TERM_WIDTH-1:0] cross_term;
@@ -418,9 +438,12 @@ module yf_ext_integ
       s5_valid_r  <= s4_valid_r;
       s5_search_r <= s4_search_r;
     end
-    s5_dump_r <= s4_dump_r;
-    s5_pair_r <= s4_pair_r;
+    s5_dump_r  <= s4_dump_r;
+    s5_pair_r  <= s4_pair_r;
     s5_state_r <= s4_state_r;
+    for (int k = 0; k < NUM_SUMS; k++) begin
+      s5_state_r.interval[k] <= interval_sum[k];
+    end
     s5_state_r.prev_i <= s4_prompt_i_r;
     s5_state_r.prev_q <= s4_prompt_q_r;
     s5_state_r.prev_gen <= s4_dump_r.gen;
@@ -428,7 +451,7 @@ module yf_ext_integ
     s5_state_r.prev_edge <= (s4_dump_r.flags.block_end || s4_dump_r.flags.interval_end) &&
         s4_dump_r.frame.period != '0;
     s5_state_r.prev_stepped <= s4_dump_r.flags.stepped;
-    s5_sat_r <= s4_sat_r;
+    s5_sat_r <= s4_sat_r || |interval_clamped;
     s5_cross_r <= cross_term;
     s5_dot_r <= dot_term;
   end
@@ -566,8 +589,8 @@ module yf_ext_integ
         .i_load         (s1_search_r),
         .i_blocks       (s1_state.closed + 1'b1),
         .i_hand_valid   (s4_search_r),
-        .i_hand_i       (s4_state_r.interval[2*CORR_P]),
-        .i_hand_q       (s4_state_r.interval[2*CORR_P+1]),
+        .i_hand_i       (interval_sum[2*CORR_P]),
+        .i_hand_q       (interval_sum[2*CORR_P+1]),
         .i_head_valid   (s6_search_r),
         .i_head         (item),
         .o_busy         (search_busy),
