@@ -14,6 +14,7 @@ module yf_loop_div #(
 );
 
   localparam int unsigned STEPS = FRAC + 1;
+  localparam int unsigned LOW = (W + 1) / 2;  // low half of a carry-select add
 
   logic                 valid_r   [STEPS+1];
   logic signed [   W:0] rest_r    [STEPS+1];  // twice the last difference, or the dividend
@@ -50,15 +51,32 @@ module yf_loop_div #(
     end
   end
 
+  // Carry-select add of two halves
+  function automatic logic [W:0] add_split(logic [W:0] left, logic [W:0] right, logic carry);
+    logic [  LOW:0] low;
+    logic [W-LOW:0] high;
+    logic [W-LOW:0] high_carry;
+    low = (LOW + 1)'(left[LOW-1:0]) + (LOW + 1)'(right[LOW-1:0]) + (LOW + 1)'(carry);
+    high = left[W:LOW] + right[W:LOW];
+    high_carry = left[W:LOW] + right[W:LOW] + 1'b1;
+    return low[LOW] ? {high_carry, low[LOW-1:0]} : {high, low[LOW-1:0]};
+  endfunction
+
   // QUOTIENT BITS
   // The divisor is added back in the next stage instead of restoring the remainder, so no
   // multiplexer follows the subtract. The quotient bits are those of the restoring divider.
+  // Both the difference and the sum are formed as carry-select adds and the last sign only picks
+  // one, so that the sign and its fan-out stay off the head of a 32-bit carry chain.
   for (genvar j = 0; j < STEPS; j++) begin : g_step
-    logic signed [W:0] divisor;
+    logic [W:0] divisor;
+    logic [W:0] minus;
+    logic [W:0] plus;
     logic signed [W:0] difference;
     logic [FRAC-1:0] quot_in;
-    assign divisor = $signed({1'b0, den_r[j]});
-    assign difference = up_r[j] ? rest_r[j] - divisor : rest_r[j] + divisor;
+    assign divisor = {1'b0, den_r[j]};
+    assign minus = add_split(rest_r[j], ~divisor, 1'b1);
+    assign plus = add_split(rest_r[j], divisor, 1'b0);
+    assign difference = up_r[j] ? minus : plus;
     assign quot_in = (j == 0) ? '0 : quot_r[j][FRAC-1:0];
 
     always_ff @(posedge i_clk) begin
