@@ -168,10 +168,11 @@ Weaknesses
   so the channel's FLL sums are zero, tracking word 17 carries no measurement and the FLL lock
   detector holds its state.
 - The engine's integer-to-float conversion now rounds over two stages (``make synth
-  SYNTH_TOP=yf_kf_engine`` meets the clock with 3 ps on 2f23c2c). The search's combine and stage 3
-  of extended integration still add ``ACC_WIDTH + 8`` bits (40 at an ``ACC_WIDTH`` of 32) with a
-  clamp in one stage, and ``make synth SYNTH_TOP=yf_ext_integ SYNTH_PARAMS=ACC_WIDTH=32`` meets
-  the clock with 26 ps on ff92c27.
+  SYNTH_TOP=yf_kf_engine`` meets the clock with 3 ps on 2f23c2c). The search's combine still adds
+  ``ACC_WIDTH + 8`` bits (40 at an ``ACC_WIDTH`` of 32) with a clamp in one stage. Stage 3 of
+  extended integration only adds from a5136ab on, and ``make synth SYNTH_TOP=yf_ext_integ
+  SYNTH_PARAMS=ACC_WIDTH=32`` meets the clock with 5 ps on a5136ab, with its latest path in the
+  search's square.
 - A data channel with ``N = 1``, ``M = 1`` and Costas set keeps the FLL pair across every block
   edge, and only the Costas fold corrects a flipped pair. ``MODE`` rejects the other ``N = 1``
   data settings.

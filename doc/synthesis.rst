@@ -209,6 +209,18 @@ seconds each.
      - 21,478.7
      - 1
      - ``s3_prompt_i_r[2]`` to ``s4_product_r[1][30]``
+   * - ``yf_ext_integ``
+     - a5136ab
+     - 59,128
+     - 21,411.6
+     - 3
+     - ``s4_product_r[3][0]`` to ``s5_dot_r[31]``
+   * - ``yf_ext_integ`` (``ACC_WIDTH=32``)
+     - a5136ab
+     - 67,668
+     - 25,746.3
+     - 5
+     - ``g_search.u_search.m_mag_i_r[21]`` to ``g_search.u_search.b_pp_i_r[24]``
    * - ``yf_host_if`` (``NUM_EVENT_SOURCES=6``)
      - 293fdad
      - 44,338
@@ -248,6 +260,23 @@ outcome and say little about how far a unit is from missing. Extended integratio
 with 1 ps alone and misses by 152 ps in the block on 55b8532, like the lane below. The array was
 not synthesized alone. Earlier unit runs, on the commits that last changed each unit, are in the
 history of this file.
+
+From a5136ab on, stage 3 of extended integration only adds each block into its interval sum, and
+stage 4 clamps the sum from its top bits and sets the saturation flag. The block sums of stage 2 and
+the interval sums of stage 3 are carry-select adds of two halves, as in the lane. The unit's 22
+tests pass in both simulators on b283726, as do ``top_one_channel`` and ``top_data_search`` on
+0956226, and the mutants of the unit (m026, m027) are still killed. The two runs of ``make synth
+SYNTH_TOP=yf_ext_integ SYN_THREADS=2`` on a5136ab, at the default width and with
+``SYNTH_PARAMS=ACC_WIDTH=32``, took 10 and 12 seconds (15 and 17 CPU-seconds). Repeated on 0956226,
+whose extended integration is that of a5136ab, they gave the same cells, area, margin and latest
+path in 22 and 18 seconds (16 CPU-seconds each) on a loaded machine. We printed the four latest
+paths between registers with ``tools/synth_paths.tcl``, and at 32 bits with a copy of it that sets
+``ACC_WIDTH`` (``tools/logs/integ_paths_a5136ab.txt``). That report uses ideal clocks and wires by
+fan-out alone, so its slacks differ from the margin above. At the default width the four paths are
+the FLL dot term of stage 4 and the search's partial products (2.6 to 11.0 ps). At 32 bits they are
+the search's square, its hypothesis walk, the FLL product of stage 3 and the FLL cross term (4.6 to
+14.3 ps). No path of the block or interval sums is among them, so in that report those sums have at
+least 10.9 ps and 14.2 ps of slack. Their own slack was not printed.
 
 The lane met the clock with 8 ps to spare alone on 293fdad and missed by 200 ps in the block on
 f92a15f, in the accumulators of stage 3. We take the difference to come from the wire estimate,
