@@ -9,17 +9,24 @@ section "Failing tests", so a test listed there runs and is reported without fai
 Targets not met
 ---------------
 
-- Timing at 600 MHz is not met. ``make synth`` of the default build misses the 1,667 ps clock by 297
-  ps on b3cdfac, the merge of this release's loop divider with 708c11d, from extended integration's
-  interval state to its saturation flag (``u_integ.s3_state_r`` to ``s4_sat_r``), and that path
-  hides every other, because synthesis relaxes the clock to the worst path. On 55b8532 the block
-  missed by 152 ps in extended integration's block sum, and on 708c11d by 138 ps in the loop unit's
-  lock divider, which is now non-restoring. The lane now clamps its sums a stage after the add and
-  builds its 32-bit sums as carry-select adders, and ``make synth SYNTH_TOP=yf_corr_lane`` meets the
-  clock with 74 ps to spare on 708c11d, where it missed by 190 ps on 55b8532 in stage 1. Every other
-  unit synthesized alone meets the clock (on 55b8532, the loop unit on 4ab6732), extended
-  integration with 1 ps to spare, so we take the block's misses to come from the wire estimate of
-  1.7 million cells. The lane's margin inside the block is not known.
+- Timing at 600 MHz is not met. ``make synth`` of the default build misses the 1,667 ps clock by 172
+  ps on b283726, whose RTL is that of a5136ab, in the loop unit's EML divider
+  (``u_loop.u_disc.u_eml_div.quot_r[1][0]`` to ``quot_r[2][0]``). On 0956226, where each divider
+  stage picks between two carry-select adds, it misses by 204 ps in the code loop filter
+  (``u_loop.u_filter.u_gain_1c.o_term[1]`` to ``code_half_3[30]``, a saturating 32-bit add in one
+  stage), which was not changed. Synthesis relaxes the clock to the worst path, so each run hides
+  every other. Extended integration set the worst path on 55b8532 (152 ps, its block sum) and on
+  b3cdfac (297 ps, from its interval state to its saturation flag), and has been off it since stage
+  4 clamps the interval sums (a5136ab). On 708c11d the block missed by 138 ps in the loop unit's
+  lock divider. The lane now clamps its sums a stage after the add and builds its 32-bit sums as
+  carry-select adders, and ``make synth SYNTH_TOP=yf_corr_lane`` meets the clock with 74 ps to spare
+  on 708c11d, where it missed by 190 ps on 55b8532 in stage 1. Every unit synthesized alone meets
+  the clock (on 55b8532, extended integration on a5136ab with 3 ps and the loop unit on 0956226 with
+  3 ps). A path report of the block on 0956226 shows its latest path as a ripple chain of 26 full
+  adders with small loads, where the same add has at least 8.8 ps of slack in the loop unit alone,
+  so that miss comes from the adder that synthesis builds in the block and not from the wire
+  estimate. The filter's saturating adds are not split like the lane's. The lane's margin inside the
+  block is not known.
 - Layout (``make pnr``) closes at both corners for ``yf_timebase``, ``yf_sample_cond`` and
   ``yf_host_if`` (``NUM_EVENT_SOURCES=4``), and on 293fdad or 04871cf for ``yf_code_mem``,
   ``yf_dump_collect`` (``CORE_UTILIZATION=18``, pins on every track) and ``yf_corr_lane``.

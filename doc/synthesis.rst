@@ -76,6 +76,20 @@ Whole block
      - 506,988.6
      - −297
      - extended integration, ``u_integ.s3_state_r`` to ``s4_sat_r`` (the saturation flag)
+   * - ``make synth``
+     - b283726
+     - 1,688,056
+     - 448,203
+     - 507,407.3
+     - −172
+     - ``u_loop.u_disc.u_eml_div.quot_r[1][0]`` to ``quot_r[2][0]`` (the EML divider)
+   * - ``make synth``
+     - 0956226
+     - 1,685,254
+     - 448,203
+     - 507,311.3
+     - −204
+     - ``u_loop.u_filter.u_gain_1c.o_term[1]`` to ``code_half_3[30]`` (the code loop filter)
    * - ``make synth SYNTH_PARAMS=NUM_LANES=2``
      - cce1c6d
      - 739,371
@@ -114,6 +128,33 @@ in extended integration, now from the interval state of stage 3 to the saturatio
 and misses by 297 ps. Extended integration's RTL is the same as on 55b8532, where it missed by 152
 ps through the block sum, so the block's figure moves by more than a hundred picoseconds with
 changes elsewhere in the design.
+
+The run on b283726, whose RTL is that of a5136ab, took 10 minutes 9 seconds with
+``SYN_THREADS=2`` and 529 CPU-seconds. Extended integration is off the latest path, and the block
+misses by 172 ps in the loop unit's EML divider, from the quotient bit of one stage to that of the
+next. That bit is the sign that chose between subtract and add in the next stage, so the path ran
+from the sign's fan-out through a 32-bit add. From 0956226 on, every stage of the divider forms
+both the difference and the sum as carry-select adds of two halves, and the sign only picks one of
+them. The quotient, the remainder and the stage count are unchanged, and the loop unit's 15 tests
+pass in both simulators, among them ``loop_div`` and ``loop_div_frac14`` against integer division.
+
+The run on 0956226 took 10 minutes 22 seconds with ``SYN_THREADS=2`` and 489 CPU-seconds. The
+divider is off the latest path, which now runs from the code filter's first gain term to its half
+sum (``code_half_3``), a saturating 32-bit add in one stage, and misses by 204 ps. The block's best
+figure on this branch is therefore the miss of 172 ps on b283726. The filter's saturating adds were
+not changed on this branch. Alone, the loop unit meets the clock with 3 ps to spare on 0956226
+(``make synth SYNTH_TOP=yf_loop_unit SYN_THREADS=2``, 15 seconds and 17 CPU-seconds). In its path
+report (``tools/logs/loop_unit_paths_0956226.txt``) the four latest paths are in the phase and code
+gains, with 2.8 to 8.8 ps of slack, and neither the divider nor the filter's sums are among them.
+
+A path report of the whole block on 0956226 (``tools/synth_paths.tcl`` with ``yf_top``, which gave
+the same cells, area and margin as ``make synth``) is kept in ``tools/logs/top_paths_0956226.txt``.
+It took 6 minutes 56 seconds and 410 CPU-seconds. Its four latest paths all end in ``code_half_3``,
+with −204 to −181 ps of slack in that report. The latest runs through a chain of 26 full adders and
+2 majority cells of about 55 ps each, every one loaded by less than 3 fF, into the clamp's select.
+The same add has at least 8.8 ps of slack in the loop unit's own report. So in the block, synthesis
+built this 32-bit add as a ripple adder, and the miss comes from that and not from the wire
+estimate. The earlier block misses were not examined in this way.
 
 The notch rotation met the clock alone but missed by 1,370 ps in the two-lane block, with no
 parameter or constant input that differs. Registering the octant a cycle ahead of the table read
@@ -203,6 +244,12 @@ seconds each.
      - 23,565.5
      - 23
      - ``u_filter.u_gain_2p.high_r[0]`` to ``o_term[30]``
+   * - ``yf_loop_unit``
+     - 0956226
+     - 71,059
+     - 23,591.7
+     - 3
+     - ``post_ep_r[1]`` to ``u_filter.u_gain_3p.high_r[30]``
    * - ``yf_ext_integ``
      - 55b8532
      - 59,995

@@ -108,8 +108,8 @@ Every figure below names the make target that produced it, run on this repositor
 
 | Run | Commit | Result |
 |---|---|---|
-| `make synth` (default build: 16 lanes, `MAX_M` 5, `ACC_WIDTH` 24) | b3cdfac | 1,682,906 cells, 448,191 registers, 506,989 µm² with 944 RAM macros; misses the 1,667 ps clock by 297 ps, from extended integration's interval state to its saturation flag (`u_integ.s3_state_r` to `s4_sat_r`) |
-| `make synth SYNTH_TOP=<unit>` | 55b8532, 4ab6732, 708c11d | every unit meets the clock alone: the lane with 74 ps to spare (708c11d), the loop unit with 23 ps (4ab6732) and extended integration with 1 ps (55b8532) |
+| `make synth` (default build: 16 lanes, `MAX_M` 5, `ACC_WIDTH` 24) | b283726, 0956226 | 1,688,056 cells, 448,203 registers, 507,407 µm² with 944 RAM macros on b283726; misses the 1,667 ps clock by 172 ps in the loop unit's EML divider (`u_loop.u_disc.u_eml_div.quot_r[1][0]` to `quot_r[2][0]`). On 0956226, with the divider's adds split, it misses by 204 ps in the code loop filter (`u_loop.u_filter.u_gain_1c.o_term[1]` to `code_half_3[30]`) |
+| `make synth SYNTH_TOP=<unit>` | 55b8532, 708c11d, a5136ab, 0956226 | every unit meets the clock alone: the lane with 74 ps to spare (708c11d), extended integration with 3 ps (a5136ab) and the loop unit with 3 ps (0956226) |
 | `make pnr PNR_TOP=<unit>` | 2bc8f3a to 542f760 | `yf_timebase`, `yf_sample_cond`, `yf_dump_collect`, `yf_host_if`, `yf_code_mem` and `yf_corr_lane` route with no DRC violation and no negative slack at either corner (all laid out whole). `yf_acq_engine` routes clean but misses setup at WC by 226 ps. `yf_update_sched` and every unit with `fakeregfile_128x64` macros (`yf_context_store`, `yf_kf_engine`, `yf_loop_unit`, `yf_ext_integ`) leave router DRC violations, and `yf_composer`, the array and the whole block were not laid out (`doc/known_issues.rst`) |
 
 The lane's parameter banks stay in flip-flops, a stated exception to the 4,096-bit rule for arrays (`doc/lane.rst`).
