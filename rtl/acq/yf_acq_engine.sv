@@ -182,6 +182,7 @@ module yf_acq_engine
   logic                      feed_cap_valid;
   logic     [CAP_ADDR_W-1:0] feed_cap_addr;
   logic                      reg_cap_read;
+  logic                      feed_running;
 
   yf_acq_capture u_capture (
       .i_clk         (i_clk),
@@ -202,11 +203,47 @@ module yf_acq_engine
       .o_rd_data     (cap_rd_data)
   );
 
+  // CAPTURE READ-AHEAD
+  // The word at ACQ_CAPTURE_INDEX is read from the RAM as soon as the index is written or the RAM
+  // is free again, and held, so that a register read never waits on the RAM's output. A read
+  // straight from the RAM to o_reg_rdata missed setup behind the RAM's clock insertion.
+  logic                  index_write;
+  logic [CAP_ADDR_W-1:0] fetch_index;
+  logic                  fetch;
+  logic                  fetch_r;  // the RAM shows the word at the index
+  logic                  fetch_due_r;  // the held word may be stale
+  logic [          31:0] capture_word_r;
+  logic [          31:0] capture_word;
+
+  assign index_write = reg_write && i_reg.addr == REG_CAPTURE_INDEX;
+  assign fetch_index = index_write ? i_reg.wdata[CAP_ADDR_W-1:0] : capture_index_r;
+  assign fetch = (index_write || fetch_due_r) && !capture_busy && !feed_running &&
+                 32'(fetch_index) < CAP_WORDS;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fetch_r     <= 1'b0;
+      fetch_due_r <= 1'b1;
+    end else begin
+      fetch_r <= fetch;
+      if (capture_busy || feed_running) begin
+        fetch_due_r <= 1'b1;
+      end else if (fetch) begin
+        fetch_due_r <= 1'b0;
+      end
+    end
+    if (fetch_r) begin
+      capture_word_r <= cap_rd_data;
+    end
+  end
+
+  assign capture_word = fetch_r ? cap_rd_data : capture_word_r;
+
   // Register reads of the capture happen only while the engine is idle.
   assign reg_cap_read = i_reg.req && !i_reg.wr && i_reg.addr == REG_CAPTURE_DATA && !busy &&
                         32'(capture_index_r) < CAP_WORDS;
-  assign cap_rd_valid = feed_cap_valid || reg_cap_read;
-  assign cap_rd_addr = feed_cap_valid ? feed_cap_addr : capture_index_r;
+  assign cap_rd_valid = feed_cap_valid || fetch;
+  assign cap_rd_addr = feed_cap_valid ? feed_cap_addr : fetch_index;
 
   // REPLICA
   logic                     replica_loaded;
@@ -239,7 +276,6 @@ module yf_acq_engine
   logic                     captured_r;
   logic                     feed_start;
   logic                     feed_stop_r;
-  logic                     feed_running;
   logic                     fwd_in_valid;
   logic signed [WIPE_W-1:0] fwd_in_re;
   logic signed [WIPE_W-1:0] fwd_in_im;
@@ -625,7 +661,6 @@ module yf_acq_engine
   // REGISTER READS
   logic [31:0] read_value;
   logic [31:0] read_value_r;
-  logic        cap_read_r;
 
   always_comb begin
     case (i_reg.addr)
@@ -645,6 +680,7 @@ module yf_acq_engine
       REG_G2_CTRL:       read_value = {14'd0, g2_r.length, g2_r.mask};
       REG_G2_STATE:      read_value = {4'd0, g2_r.reload, g2_r.init};
       REG_CAPTURE_INDEX: read_value = 32'(capture_index_r);
+      REG_CAPTURE_DATA:  read_value = reg_cap_read ? capture_word : '0;
       default:           read_value = '0;
     endcase
   end
@@ -652,15 +688,12 @@ module yf_acq_engine
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       read_value_r <= '0;
-      cap_read_r   <= 1'b0;
     end else begin
       read_value_r <= i_reg.req ? read_value : '0;
-      cap_read_r   <= reg_cap_read;
     end
   end
 
-  // The capture word comes straight from the capture RAM in the cycle after the request.
-  assign o_reg_rdata = cap_read_r ? cap_rd_data : read_value_r;
+  assign o_reg_rdata = read_value_r;
 
   // The code fields and the capture shift are taken at the acceptance, and the
   // product stage needs only the kind of a forward frame.
@@ -678,6 +711,13 @@ module yf_acq_engine
 
   a_inverse_tagged :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) inv_valid |-> inv_tag_valid);
+
+  a_capture_word_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      reg_cap_read |-> fetch_r || !fetch_due_r);
+
+  a_fetch_apart_from_feed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(fetch && feed_cap_valid));
 
   a_capture_before_feed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) feed_start |-> !capture_busy);
