@@ -58,13 +58,13 @@ stops. Sample ``m`` is stored in byte ``m mod 4`` of capture word ``m div 4``, w
 samples or 10 ms. The host can read it back through ``ACQ_CAPTURE_INDEX`` and
 ``ACQ_CAPTURE_DATA`` while the engine is idle.
 
-The read data of ``ACQ_CAPTURE_DATA`` comes from a register, like that of every other register of
-the engine, so a read returns in the cycle after its request as the register bus requires. The
-engine reads the word at ``ACQ_CAPTURE_INDEX`` from the RAM in the cycle the index is written (at
-the written value) and in the first cycle that the capture and the feed both leave the RAM free,
-and holds it. In the cycle after such a RAM read the word is taken from the RAM's output, so a read
-of ``ACQ_CAPTURE_DATA`` in the cycle right after the index write returns the new word. The RAM is
-free again before the engine clears busy, so a read while the engine is idle never meets a stale
+The read data of ``ACQ_CAPTURE_DATA`` comes from a register, as that of every other register of
+the engine does. To keep the one-cycle read of the register bus, the engine reads the word at
+``ACQ_CAPTURE_INDEX`` from the RAM ahead of the register read and holds it. The RAM is read in the
+cycle that the index is written, at the new index, and in the first cycle that the capture and the
+feed both leave the RAM free, at the kept index. In the cycle after such a RAM read the RAM's
+output stands in for the held word, so a read right after the index write returns the new word.
+The RAM is free at least one cycle before busy clears, so a read while idle never meets a stale
 word (assertion ``a_capture_word_ready``).
 
 Replica

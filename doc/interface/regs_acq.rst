@@ -81,7 +81,8 @@ a search affects only later searches.
      - 0
      - capture word ``ACQ_CAPTURE_INDEX``, samples ``4i`` to ``4i + 3`` in bytes 0 to 3, I in
        ``[3:0]`` and Q in ``[7:4]`` of each byte. Reads zero while busy and for an index above
-       10,239.
+       10,239. A read in the cycle after a write of ``ACQ_CAPTURE_INDEX`` returns the word at the
+       new index. An index written while busy is kept, and a read once idle returns its word.
 
 The generator registers use the fields of the lane's ``G1_CTRL`` and ``G1_STATE`` parameters, and
 a length above 14 acts as 14. Unused bits read zero. The capture words hold what the last

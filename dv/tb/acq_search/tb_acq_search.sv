@@ -16,6 +16,7 @@ module tb_acq_search;
   localparam logic [11:0] REG_G2_STATE = 12'h02C;
   localparam logic [11:0] REG_CAPTURE_INDEX = 12'h030;
   localparam logic [11:0] REG_CAPTURE_DATA = 12'h034;
+  localparam int unsigned CAPTURE_WORDS = 10240;
 
   logic        clk = 1'b0;
   logic        rst_n = 1'b0;
@@ -41,6 +42,7 @@ module tb_acq_search;
   string       dir;
   int unsigned ready_percent = 70;
   bit          idle_check = 1'b0;  // busy must clear by its bound after the record
+  bit          back_to_back = 1'b0;  // read each capture word right after its index write
 
   always #1 clk = !clk;
 
@@ -154,6 +156,17 @@ module tb_acq_search;
     reg_access(1'b0, addr, '0, rdata);
   endtask
 
+  // an index write and a capture data read in consecutive cycles
+  task automatic capture_read_next(logic [31:0] index, output logic [31:0] rdata);
+    @(negedge clk);
+    reg_req = '{req: 1'b1, wr: 1'b1, addr: REG_CAPTURE_INDEX, wdata: index};
+    @(negedge clk);
+    reg_req = '{req: 1'b1, wr: 1'b0, addr: REG_CAPTURE_DATA, wdata: '0};
+    @(negedge clk);
+    reg_req = '0;
+    rdata = reg_rdata;
+  endtask
+
   // FILES
   function automatic bit load_stream(string path);
     int fd;
@@ -224,7 +237,9 @@ module tb_acq_search;
     int unsigned waited;
     int capture_fd;
     logic [31:0] capture_word;
+    logic [31:0] capture_words[$];
     int unsigned capture_errors;
+    int unsigned probe;
     bit same_phase;
     bit same_bin;
 
@@ -255,6 +270,12 @@ module tb_acq_search;
     searches++;
     reg_read(REG_STATUS, value);
     `YF_CHECK_EQ(value[0], 1'b1, "busy after the command");
+    probe = 0;
+    if (back_to_back && capture_count != 0) begin
+      probe = $urandom_range(capture_count - 1);
+      capture_read_next(probe, value);
+      `YF_CHECK_EQ(value, 32'd0, $sformatf("%s: capture word %0d read while busy", name, probe));
+    end
     if (index == 0) begin
       // a second search while the first is busy
       command(cmd, ok, reason);
@@ -302,18 +323,45 @@ module tb_acq_search;
     // the capture is bit-exact
     capture_fd = $fopen($sformatf("%s/capture_%0d.hex", dir, index), "r");
     `YF_CHECK(capture_fd != 0, "capture file");
-    capture_errors = 0;
     for (int unsigned word = 0; word < capture_count && capture_fd != 0; word++) begin
       void'($fscanf(capture_fd, "%h", capture_word));
-      reg_write(REG_CAPTURE_INDEX, word);
-      reg_read(REG_CAPTURE_DATA, value);
-      if (value !== capture_word) begin
-        capture_errors++;
-        `YF_CHECK_EQ(value, capture_word, $sformatf("%s: capture word %0d", name, word));
-      end
+      capture_words.push_back(capture_word);
     end
     if (capture_fd != 0) $fclose(capture_fd);
+    `YF_CHECK_EQ(capture_words.size(), capture_count, $sformatf("%s: capture file words", name));
+    capture_errors = 0;
+
+    // The index written during the search holds, so the first read needs no index write.
+    if (back_to_back && probe < capture_words.size()) begin
+      reg_read(REG_CAPTURE_DATA, value);
+      `YF_CHECK_EQ(value, capture_words[probe], $sformatf(
+                   "%s: capture word %0d, indexed while busy, read once idle", name, probe));
+    end
+
+    foreach (capture_words[word]) begin
+      if (back_to_back) begin
+        capture_read_next(word, value);
+        if (value !== capture_words[word]) begin
+          capture_errors++;
+          `YF_CHECK_EQ(value, capture_words[word], $sformatf(
+                       "%s: capture word %0d after its index", name, word));
+        end
+      end else begin
+        reg_write(REG_CAPTURE_INDEX, word);
+      end
+      reg_read(REG_CAPTURE_DATA, value);
+      if (value !== capture_words[word]) begin
+        capture_errors++;
+        `YF_CHECK_EQ(value, capture_words[word], $sformatf("%s: capture word %0d", name, word));
+      end
+    end
     `YF_CHECK_EQ(capture_errors, 0, $sformatf("%s: capture words that differ", name));
+
+    if (back_to_back) begin
+      capture_read_next(CAPTURE_WORDS, value);
+      `YF_CHECK_EQ(value, 32'd0, $sformatf("%s: capture word %0d past the end", name,
+                                           CAPTURE_WORDS));
+    end
 
     // header, search number and capture time are exact
     `YF_CHECK_EQ(record_words[0] & 32'h0003_FFFF, expect_words[0] & 32'h0003_FFFF,
@@ -410,6 +458,7 @@ module tb_acq_search;
     target = 95;
     void'($value$plusargs("target=%d", target));
     void'($value$plusargs("idle_check=%d", idle_check));
+    void'($value$plusargs("back_to_back=%d", back_to_back));
     load_memory({dir, "/memory.txt"});
     repeat (4) @(negedge clk);
     rst_n = 1'b1;

@@ -28,3 +28,12 @@ acq_busy_TOP           := tb_acq_search
 acq_busy_FILES         := $(ACQ_SEARCH_FILES)
 acq_busy_ARGS          := +seed=43 +target=100 +idle_check=1
 acq_busy_GEN           := $(ACQ_SEARCH_GEN) busy
+
+# Each capture word is read in the cycle after its index write and again from the word the
+# engine holds. An index written during the search reads zero while busy and its word once idle,
+# and an index past the end reads zero.
+TESTS                  += acq_capture_next
+acq_capture_next_TOP   := tb_acq_search
+acq_capture_next_FILES := $(ACQ_SEARCH_FILES)
+acq_capture_next_ARGS  := +seed=43 +target=100 +back_to_back=1
+acq_capture_next_GEN   := $(ACQ_SEARCH_GEN) busy
