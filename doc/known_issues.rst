@@ -25,8 +25,10 @@ Targets not met
   ``yf_dump_collect`` (``CORE_UTILIZATION=18``, pins on every track) and ``yf_corr_lane``.
   ``yf_update_sched`` leaves 304 router DRC violations on M4 at the die's edge beside its 6,276 port
   bits (2,169 at 25% utilization with pins on every track). Those runs predate this release's
-  changes of the units. ``yf_acq_engine`` routes clean on 4ab6732 but misses setup at WC by 226 ps,
-  from the capture RAM's row register to ``o_reg_rdata`` behind 513 ps of clock insertion.
+  changes of the units. ``yf_acq_engine`` closes at both corners on cdcc889, with no router DRC
+  violation, 49 ps of setup slack at WC and its routed netlist proved equal to the RTL. On 4ab6732
+  it had missed setup at WC by 226 ps, from the capture RAM to ``o_reg_rdata``, and the capture
+  word is now read ahead into a register.
 - No layout that holds ``fakeregfile_128x64`` macros passes the router's DRC. ``yf_context_store``
   leaves 597 violations (856 with its macros placed by hand) and ``yf_kf_engine`` 13,291, most on M4
   beside the macros, and the loop unit on 4ab6732 had 1,215 after 4 passes, 1,085 of them at those

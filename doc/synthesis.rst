@@ -233,6 +233,12 @@ seconds each.
      - 77,022.2
      - 1
      - ``search_scale_r[6]`` to ``u_xmul.u_rq_p_re.rounded_r[31]``
+   * - ``yf_acq_engine``
+     - cdcc889
+     - 134,897
+     - 77,062.2
+     - 10
+     - ``u_xmul.u_replica_ram.g_macros.row_r[2]`` to ``u_xmul.ri_4_r[31]``
 
 Every unit that we synthesized alone on 55b8532 meets the clock but the loop unit, which missed by
 less than a picosecond in its EML divider. A path report of the same synthesis, run apart from make,
@@ -242,6 +248,11 @@ when the last difference was negative, so nothing follows the subtract but the r
 quotient bits are those of the restoring divider for every input that the divider's assertions
 allow. On 4ab6732 the unit meets the clock with 23 ps to spare. The C/N0 subtract that missed by 8
 ps on 293fdad met on 55b8532, with no change to its logic.
+
+The acquisition engine on cdcc889 reads the capture word ahead of the register read, and
+``o_reg_rdata`` comes straight from ``read_value_r`` (``doc/acquisition.rst``, "Capture"). It meets
+the clock with 10 ps to spare, and the synthesis step of its ``make pnr`` run gave the same cells,
+area, margin and latest path. Its layout closes ("Layout" below).
 
 Synthesis spends every spare picosecond on area, so margins of a few picoseconds are the normal
 outcome and say little about how far a unit is from missing. Extended integration meets the clock
@@ -732,6 +743,17 @@ minutes on one or two.
      - 15.53
      - 0
      - fail
+   * - ``yf_acq_engine``, capture word read ahead
+     - cdcc889
+     - 206,691
+     - 167
+     - 81,698.6
+     - 49.29
+     - 43.95
+     - 580.14
+     - 16.31
+     - 0
+     - pass
    * - ``yf_loop_unit``
      - 4ab6732
      - 
@@ -757,8 +779,8 @@ minutes on one or two.
 
 ``make pnr-eq`` proved the routed netlists of ``yf_timebase``, ``yf_sample_cond``,
 ``yf_context_store``, ``yf_dump_collect`` and ``yf_host_if`` equal to their RTL on the commits of
-their rows above, those of ``yf_code_mem`` and ``yf_dump_collect`` on 293fdad, and that of
-``yf_corr_lane`` on 04871cf.
+their rows above, those of ``yf_code_mem`` and ``yf_dump_collect`` on 293fdad, that of
+``yf_corr_lane`` on 04871cf and that of ``yf_acq_engine`` on cdcc889.
 
 ``make gate-reset`` starts a synthesized netlist from unknown values. On the runs before 6c1b01f
 every one-bit output had to be known after reset. It passed for ``yf_timebase``, ``yf_sample_cond``,
@@ -809,6 +831,16 @@ capture RAM's row register (``u_capture.u_ram.g_macros.row_r``) through the read
 This is the shape of the code memory's first miss, which registered one-hot selects closed. The
 run took 20 minutes 37 seconds and 1,489 CPU-seconds, and was not checked by ``make pnr-eq``
 because it did not close.
+
+On cdcc889 the engine reads the capture word ahead and registers it in ``read_value_r``, so no path
+runs from the RAM to a port. That layout routed with no router DRC violation and met setup and hold
+at both corners. The worst setup path at WC, with 49 ps to spare, now runs from the sample input
+``i_sample`` to the capture's dump register (``u_capture.dump_q_r``). The clock tree is no shorter
+than on 4ab6732, with 247 ps to 520 ps of insertion at WC (rising edges). The run took 14 minutes 30
+seconds and 1,109 CPU-seconds with ``SYN_THREADS=2`` and ``PNR_THREADS=2``, on a commit that changed
+only the testbench and the documents after cdcc889. ``make pnr-eq`` then proved the routed netlist
+equal to the RTL in 9 minutes 42 seconds and 943 CPU-seconds. The reference's findings name one x
+constant in the engine, so the check let an x in the RTL take any value.
 
 The loop unit on 4ab6732 met setup after global routing with 25 ps to spare, and we stopped its
 detailed routing after the fourth of its 64 passes, with 1,215 violations left. Of these, 1,085

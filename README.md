@@ -110,6 +110,6 @@ Every figure below names the make target that produced it, run on this repositor
 |---|---|---|
 | `make synth` (default build: 16 lanes, `MAX_M` 5, `ACC_WIDTH` 24) | b3cdfac | 1,682,906 cells, 448,191 registers, 506,989 µm² with 944 RAM macros; misses the 1,667 ps clock by 297 ps, from extended integration's interval state to its saturation flag (`u_integ.s3_state_r` to `s4_sat_r`) |
 | `make synth SYNTH_TOP=<unit>` | 55b8532, 4ab6732, 708c11d | every unit meets the clock alone: the lane with 74 ps to spare (708c11d), the loop unit with 23 ps (4ab6732) and extended integration with 1 ps (55b8532) |
-| `make pnr PNR_TOP=<unit>` | 2bc8f3a to 542f760 | `yf_timebase`, `yf_sample_cond`, `yf_dump_collect`, `yf_host_if`, `yf_code_mem` and `yf_corr_lane` route with no DRC violation and no negative slack at either corner (all laid out whole). `yf_acq_engine` routes clean but misses setup at WC by 226 ps. `yf_update_sched` and every unit with `fakeregfile_128x64` macros (`yf_context_store`, `yf_kf_engine`, `yf_loop_unit`, `yf_ext_integ`) leave router DRC violations, and `yf_composer`, the array and the whole block were not laid out (`doc/known_issues.rst`) |
+| `make pnr PNR_TOP=<unit>` | 2bc8f3a to cdcc889 | `yf_timebase`, `yf_sample_cond`, `yf_dump_collect`, `yf_host_if`, `yf_code_mem`, `yf_corr_lane` and `yf_acq_engine` (cdcc889, 49 ps of setup slack at WC) route with no DRC violation and no negative slack at either corner (all laid out whole). `yf_update_sched` and every unit with `fakeregfile_128x64` macros (`yf_context_store`, `yf_kf_engine`, `yf_loop_unit`, `yf_ext_integ`) leave router DRC violations, and `yf_composer`, the array and the whole block were not laid out (`doc/known_issues.rst`) |
 
 The lane's parameter banks stay in flip-flops, a stated exception to the 4,096-bit rule for arrays (`doc/lane.rst`).
