@@ -482,12 +482,14 @@ module tb_host_if #(
         restart_log.push_back(restart_channel);
         restart_cycle_log.push_back(cycle);
       end
+      // Ready is drawn before the handshake is judged, as for the AXI channels, because valid,
+      // address and data already show the coming edge's values here.
+      cm_ready = !chance(cm_stall);
       if (cm_valid && cm_ready) begin
         cm_mem[int'(cm_addr)] = cm_data;
         cm_writes++;
         cm_last_cycle = cycle;
       end
-      cm_ready = !chance(cm_stall);
     end
   end
 
