@@ -282,7 +282,14 @@ times:
 # in dv/coverage_exclusions.txt, and every point of COVER_POINTS must be hit.
 COVERAGE_TESTS ?= $(TESTS)
 COVER_POINTS   := c_integ_last_period_bit c_loop_false_lock_25hz_20ms c_lane_late_update \
-                  c_lane_dropped_dump c_lane_aid_stamp_at_epoch c_ring_full
+                  c_lane_dropped_dump c_lane_aid_stamp_at_epoch c_ring_full \
+                  c_lane_commit_at_dump c_lane_latch_at_epoch \
+                  c_b_stall_tracking c_b_stall_raw_dump c_b_stall_measurement \
+                  c_b_stall_acquisition c_b_stall_event c_r_stall_command \
+                  c_reject_opcode c_reject_channel c_reject_busy c_reject_param c_reject_range \
+                  c_reject_aid_order c_reject_aid_full c_reject_ho_armed c_reject_ho_source \
+                  c_reject_ho_target c_reject_not_running c_reject_acq_busy c_reject_incomplete \
+                  c_reject_short_code c_reject_mode c_reject_nonfinite
 
 coverage:
 	@$(PYTHON) dv/coverage_report.py --build $(BUILD) --exclude dv/coverage_exclusions.txt \

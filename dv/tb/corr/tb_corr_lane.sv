@@ -315,6 +315,72 @@ module tb_corr_lane #(
                   aid_valid[dump.channel] && aid_target[dump.channel] == dump.seq &&
                   aid_stamp[dump.channel] == dump.epoch_time);
 
+  // reconfiguration taken in the slot's load cycle at a deciding epoch
+  int strobe_cycle = 0;
+  rx_time_t strobe_time;
+  rx_time_t commit_epoch[8];  // epoch time of the window whose load cycle took the commit
+  bit commit_in_load[8];
+  bit [31:0] frame_word[8][2];  // lane FRAME word by slot and bank
+  logic commit_at_dump;
+
+  always @(posedge clk) begin
+    if (rst_n && window_start) begin
+      strobe_cycle <= cycle_count;
+      strobe_time  <= window_time;
+    end
+    if (rst_n && prm_valid && prm.addr == {PRM_UNIT_LANE, LANE_FRAME}) begin
+      frame_word[prm.channel[2:0]][prm.bank] <= prm.data;
+    end
+    if (rst_n && commit_valid && !window_start) begin
+      automatic int slot = int'(commit.channel[2:0]);
+      if (cycle_count - strobe_cycle == slot + 3 && commit.flags.enable && running[slot]) begin
+        commit_in_load[slot] <= 1'b1;
+        commit_epoch[slot]   <= strobe_time + 64'd1;
+      end
+    end
+  end
+
+  // The dump's frame is the period that ended, so the epoch decides when the next period is the
+  // interval's last.
+  always_comb begin
+    automatic int slot = int'(dump.channel[2:0]);
+    automatic bit [31:0] frame = frame_word[slot][dump.gen];
+    automatic int periods = int'(frame[4:0]) * int'(frame[7:5]);
+    automatic int index = int'(dump.frame.block) * int'(frame[4:0]) + int'(dump.frame.period);
+    commit_at_dump = periods > 0 && (index + 2) % periods == 0 && commit_in_load[slot] &&
+        commit_epoch[slot] == dump.epoch_time;
+  end
+
+  c_lane_commit_at_dump :
+  cover property (@(posedge clk) rst_n && dump_valid && dump_ready && commit_at_dump);
+
+  // latch whose window is the epoch time of one of the slot's dumps
+  rx_time_t latch_time;
+  rx_time_t dump_epoch[8];
+  bit dump_seen[8];
+  rx_time_t snap_time[8];
+  bit snap_seen[8];
+
+  always @(posedge clk) begin
+    if (rst_n && window_start && latch) latch_time <= window_time;
+    if (rst_n && dump_valid && dump_ready) begin
+      dump_seen[dump.channel[2:0]]  <= 1'b1;
+      dump_epoch[dump.channel[2:0]] <= dump.epoch_time;
+    end
+    if (rst_n && snap_valid && snap_ready) begin
+      snap_seen[snap.slot] <= 1'b1;
+      snap_time[snap.slot] <= latch_time;
+    end
+  end
+
+  // The dump of that epoch can leave before or after the snapshot, behind a full buffer.
+  c_lane_latch_at_epoch :
+  cover property (@(posedge clk) rst_n &&
+                  ((snap_valid && snap_ready && dump_seen[snap.slot] &&
+                    dump_epoch[snap.slot] == latch_time) ||
+                   (dump_valid && dump_ready && snap_seen[dump.channel[2:0]] &&
+                    snap_time[dump.channel[2:0]] == dump.epoch_time)));
+
   // DUMP CHECKER
   function automatic string dump_diff(dump_t got, dump_t exp);
     if (got.channel !== exp.channel) return $sformatf("channel %0h/%0h", got.channel, exp.channel);

@@ -296,6 +296,8 @@ module tb_host_if #(
   } rburst_t;
 
   rburst_t rq[$];
+  longint unsigned cmd_base = 64'h0000_0001_2000_0000;
+  int cmd_size_log2 = 4;
   longint unsigned ar_log[$];  // addresses of accepted read bursts
   logic [3:0] ar_id_log[$];
   longint unsigned ar_cycle_log[$];
@@ -315,11 +317,14 @@ module tb_host_if #(
     logic [1:0] resp;
     longint unsigned ready_at;
     longint unsigned due;  // latest cycle under b_within
+    int ring;
   } b_t;
 
   aw_t awq[$];
   w_t wq[$];
   b_t bq[$];
+  logic [4:0] b_held = '0;  // by ring, the oldest owed response is held back this cycle
+  logic r_held_command = 1'b0;  // a command read waits for its data this cycle
 
   // WRITTEN RECORDS
   typedef struct {
@@ -517,6 +522,8 @@ module tb_host_if #(
       rq[0].sent++;
       if (rq[0].sent == rq[0].beats) void'(rq.pop_front());
     end
+    r_held_command = rq.size() != 0 && !m_rvalid && rq[0].addr >= cmd_base &&
+        rq[0].addr < cmd_base + (64'd32 << cmd_size_log2);
   endtask
 
   task automatic model_write();
@@ -559,7 +566,7 @@ module tb_host_if #(
         written[ring].push_back(record);
       end
       bq.push_back('{resp: error ? 2'b10 : 2'b00, ready_at: cycle + 64'(1 + int'($urandom % 6)),
-                     due: cycle + 64'(b_within)});
+                     due: cycle + 64'(b_within), ring: ring});
     end
     m_bvalid = 1'b0;
     if (b_hold && b_start_ring >= 0 && bq.size() != 0 && u_dut.ring_start[b_start_ring]) begin
@@ -579,6 +586,8 @@ module tb_host_if #(
       aw_outstanding--;
       last_b_cycle = cycle;
     end
+    b_held = '0;
+    if (bq.size() != 0 && !m_bvalid && bq[0].ring >= 0) b_held[bq[0].ring] = 1'b1;
   endtask
 
   // The unit behind a unit command answers AID_FULL in the next cycle.
@@ -676,6 +685,80 @@ module tb_host_if #(
       end
     end
   end
+
+  // COVER POINTS
+  // write responses held back by the memory while a record of the class waits for its own
+  c_b_stall_tracking : cover property (@(posedge clk) rst_n && m_bready && b_held[0]);
+  c_b_stall_raw_dump : cover property (@(posedge clk) rst_n && m_bready && b_held[1]);
+  c_b_stall_measurement : cover property (@(posedge clk) rst_n && m_bready && b_held[2]);
+  c_b_stall_acquisition : cover property (@(posedge clk) rst_n && m_bready && b_held[3]);
+  c_b_stall_event : cover property (@(posedge clk) rst_n && m_bready && b_held[4]);
+  c_r_stall_command : cover property (@(posedge clk) rst_n && m_rready && r_held_command);
+
+  // reject reasons in the first beat of an event record on its way to the ring
+  logic w_first = 1'b1;
+  logic reject_beat;
+  logic [15:0] reject_reason;
+
+  always @(posedge clk) begin
+    if (!rst_n) w_first <= 1'b1;
+    else if (m_wvalid && m_wready) w_first <= m_wlast;
+  end
+
+  assign reject_beat = rst_n && m_wvalid && m_wready && w_first && m_wdata[2:0] == 3'd4 &&
+      m_wdata[23:16] == 8'h01;
+  assign reject_reason = m_wdata[47:32];
+
+  c_reject_opcode :
+  cover property (@(posedge clk) reject_beat && reject_reason == 16'(REJ_OPCODE));
+
+  c_reject_channel :
+  cover property (@(posedge clk) reject_beat && reject_reason == 16'(REJ_CHANNEL));
+
+  c_reject_busy :
+  cover property (@(posedge clk) reject_beat && reject_reason == 16'(REJ_BUSY));
+
+  c_reject_param :
+  cover property (@(posedge clk) reject_beat && reject_reason == 16'(REJ_PARAM));
+
+  c_reject_not_built :
+  cover property (@(posedge clk) reject_beat && reject_reason == 16'(REJ_NOT_BUILT));
+
+  c_reject_range :
+  cover property (@(posedge clk) reject_beat && reject_reason == 16'(REJ_RANGE));
+
+  c_reject_aid_order :
+  cover property (@(posedge clk) reject_beat && reject_reason == 16'(REJ_AID_ORDER));
+
+  c_reject_aid_full :
+  cover property (@(posedge clk) reject_beat && reject_reason == 16'(REJ_AID_FULL));
+
+  c_reject_ho_armed :
+  cover property (@(posedge clk) reject_beat && reject_reason == 16'(REJ_HO_ARMED));
+
+  c_reject_ho_source :
+  cover property (@(posedge clk) reject_beat && reject_reason == 16'(REJ_HO_SOURCE));
+
+  c_reject_ho_target :
+  cover property (@(posedge clk) reject_beat && reject_reason == 16'(REJ_HO_TARGET));
+
+  c_reject_not_running :
+  cover property (@(posedge clk) reject_beat && reject_reason == 16'(REJ_NOT_RUNNING));
+
+  c_reject_acq_busy :
+  cover property (@(posedge clk) reject_beat && reject_reason == 16'(REJ_ACQ_BUSY));
+
+  c_reject_incomplete :
+  cover property (@(posedge clk) reject_beat && reject_reason == 16'(REJ_INCOMPLETE));
+
+  c_reject_short_code :
+  cover property (@(posedge clk) reject_beat && reject_reason == 16'(REJ_SHORT_CODE));
+
+  c_reject_mode :
+  cover property (@(posedge clk) reject_beat && reject_reason == 16'(REJ_MODE));
+
+  c_reject_nonfinite :
+  cover property (@(posedge clk) reject_beat && reject_reason == 16'(REJ_NONFINITE));
 
   // AXI4-LITE HOST
   // One driver process performs every access, and the tasks below only post a
@@ -891,8 +974,6 @@ module tb_host_if #(
   endtask
 
   // COMMANDS
-  longint unsigned cmd_base = 64'h0000_0001_2000_0000;
-  int cmd_size_log2 = 4;
   int cmd_tail = 0;
 
   function automatic void put_command(int index, logic [31:0] words[8]);
@@ -1262,6 +1343,7 @@ module tb_host_if #(
       "sizes": test_sizes();
       "latency": test_latency();
       "lock_burst": test_lock_burst();
+      "reject_reasons": test_reject_reasons();
       default: `YF_CHECK(0, {"unknown test ", test_name});
     endcase
     `YF_FINISH
@@ -1414,14 +1496,6 @@ module tb_host_if #(
 
   task automatic test_cmd_exec();
     cmd_case_t cases[$];
-    int expected_prm = 0;
-    int expected_ctx = 0;
-    ev_rec_t events[$];
-    int ev_index = 0;
-    prm_write_t expected_prm_q[$];
-    ctx_req_t expected_ctx_q[$];
-    ch_t expected_restart_q[$];
-    cmd_words_t expected_unit_q[$];
     logic [31:0] frame_ok;
     frame_ok = 32'd5 | (32'd2 << 5) | (32'd10 << 8) | (32'd4 << 15) | (32'd1 << 20) | (32'd9 << 23);
 
@@ -1505,6 +1579,27 @@ module tb_host_if #(
     cases.push_back(make_case(header(8'h06, 8'd0, 16'd0), 32'd0, 32'd20481, 0, 32'h1000, 0, 0, 0, 1, 0, 0));
     cases.push_back(make_case(header(8'h06, 8'd0, 16'd0), 32'd0, 32'd4, 0, 32'h1008, 0, 0, 0, 1, 0, 0));
     cases.push_back(make_case(header(8'h00, 8'd0, 16'd0), 0, 0, 0, 0, 0, 0, 0, 1, 0, 0));
+    run_cmd_cases(cases);
+
+    // ring wrap of the command queue: more commands than slots
+    for (int round = 0; round < 40; round++) begin
+      push_command('{header(8'h09, 8'd1, 16'd0), 0, 0, 0, 0, 0, 0, 0});
+    end
+    written[4].delete();
+    ring_doorbell();
+    wait_head(cmd_tail, 2000);
+    wait_sent(5000);
+    `YF_CHECK(written[4].size() >= 8, "events after wrap");
+  endtask
+
+  // Executes the cases from an empty queue and checks every event, context request, parameter
+  // write, restart and unit command against the reference rules.
+  task automatic run_cmd_cases(cmd_case_t cases[$]);
+    ev_rec_t events[$];
+    prm_write_t expected_prm_q[$];
+    ctx_req_t expected_ctx_q[$];
+    ch_t expected_restart_q[$];
+    cmd_words_t expected_unit_q[$];
 
     // expected outcomes from the reference rules
     foreach (cases[index]) begin
@@ -1594,16 +1689,56 @@ module tb_host_if #(
       `YF_CHECK_EQ(unit_log[index], expected_unit_q[index], $sformatf("unit command %0d words", index));
     end
     expect_reg(A_CMD_CTRL, 32'h1, "queue enabled, not halted");
+  endtask
 
-    // ring wrap of the command queue: more commands than slots
-    for (int round = 0; round < 40; round++) begin
-      push_command('{header(8'h09, 8'd1, 16'd0), 0, 0, 0, 0, 0, 0, 0});
+  // REJECTS OF THE CONTEXT STORE AND THE UNITS
+  // Every reason that a COMMIT check or a unit gives, answered by the stand-ins, each group after
+  // an accepted command of its kind.
+  task automatic test_reject_reasons();
+    cmd_case_t cases[$];
+    logic [7:0] commit_reasons[5];
+    logic [7:0] handover_reasons[5];
+    logic [7:0] aiding_reasons[2];
+    logic [7:0] acq_reasons[3];
+    commit_reasons = '{REJ_BUSY, REJ_INCOMPLETE, REJ_SHORT_CODE, REJ_MODE, REJ_NONFINITE};
+    handover_reasons = '{REJ_HO_ARMED, REJ_RANGE, REJ_HO_SOURCE, REJ_HO_TARGET, REJ_BUSY};
+    aiding_reasons = '{REJ_AID_ORDER, REJ_AID_FULL};
+    acq_reasons = '{REJ_NOT_RUNNING, REJ_ACQ_BUSY, REJ_RANGE};
+
+    ring_setup(4, 64'h0000_000a_0000_0000, 16, 1, 1, 0);
+    cmd_size_log2 = 5;
+    cmd_queue_setup();
+
+    // COMMIT, started, then refused by each bank check
+    cases.push_back(make_case(header(8'h02, 8'd20, 16'h0001), 0, 0, 0, 0, 0, 0, 0, 1, 0, 1));
+    foreach (commit_reasons[index]) begin
+      cases.push_back(make_case(header(8'h02, 8'(21 + index), 16'h0003), 0, 32'(index), 0, 0, 0,
+                                0, 0, 0, commit_reasons[index], 0));
     end
-    written[4].delete();
-    ring_doorbell();
-    wait_head(cmd_tail, 2000);
-    wait_sent(5000);
-    `YF_CHECK(written[4].size() >= 8, "events after wrap");
+
+    // HANDOVER from channel 5 to channel 70
+    cases.push_back(make_case(header(8'h03, 8'd5, 16'd0), 32'd70, 0, 0, 32'h1234, 0, 0, 0, 1, 0, 0));
+    foreach (handover_reasons[index]) begin
+      cases.push_back(make_case(header(8'h03, 8'd5, 16'd0), 32'd70, 0, 0, 32'h1234, 0, 0, 0, 0,
+                                handover_reasons[index], 0));
+    end
+
+    // AIDING of channel 44
+    cases.push_back(make_case(header(8'h04, 8'd44, 16'd0), 32'd2000, 32'hffff_fc00, 0, 32'd900, 0,
+                              0, 0, 1, 0, 0));
+    foreach (aiding_reasons[index]) begin
+      cases.push_back(make_case(header(8'h04, 8'd44, 16'd0), 32'd2000, 32'hffff_fc00, 0,
+                                32'(800 - index), 0, 0, 0, 0, aiding_reasons[index], 0));
+    end
+
+    // ACQ_START
+    cases.push_back(make_case(header(8'h05, 8'd0, 16'd0), 32'h0000_0041, 32'hffff_d8f0, 32'd500,
+                              32'd41, 32'd10, 0, 0, 1, 0, 0));
+    foreach (acq_reasons[index]) begin
+      cases.push_back(make_case(header(8'h05, 8'd0, 16'd0), 32'h0000_0041, 32'hffff_d8f0, 32'd500,
+                                32'd41, 32'd10, 0, 0, 0, acq_reasons[index], 0));
+    end
+    run_cmd_cases(cases);
   endtask
 
   // COMMAND READ ERROR

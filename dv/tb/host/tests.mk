@@ -4,7 +4,7 @@ HOST_FILES := rtl/host/host.f rtl/sim_macros.f dv/tb/host/tb_host_if.sv
 HOST_TESTS := regs cmd_exec cmd_read_error code_load ring_full write_error credit coalesce events \
   lock_burst \
   backpressure reset restart ring_restart overflow_episode \
-  sizes latency
+  sizes latency reject_reasons
 
 define host_test
 TESTS += host_$(1)
