@@ -75,11 +75,12 @@ Targets not met
   more at higher load.
 - The coverage target of ``make coverage`` (90% of lines and of branches in every unit and in
   total, and every cover point of the test plan hit) is not shown. Only the unit tests of the loop
-  unit, extended integration and the correlator were run with ``COVERAGE=1`` (see "Coverage runs"
-  in ``doc/verification.rst``), so ``make coverage`` over the whole test list has not run. Four
-  cover points of the test plan are not written: a reconfiguration in the cycle that a slot dumps,
-  a measurement latch on a code-epoch rollover, a stalled write response at every record class and
-  each error code.
+  unit, extended integration, the correlator and ``tb_host_if`` were run with ``COVERAGE=1``
+  (see "Coverage runs" in ``doc/verification.rst``), so ``make coverage`` over the whole test list
+  has not run. Every point of ``COVER_POINTS`` was hit in those runs. The reject-reason points are
+  hit in ``tb_host_if``, where the stand-ins of the context store and the units give the reasons,
+  so they do not show that each owning unit gives its reason at the block's port. ``NOT_BUILT``,
+  which this build never gives, has a cover point that is not in ``COVER_POINTS``.
 - The minimum input delay is 166 ps (134 ps of fast-corner clock insertion plus 32 ps
   clock-to-q). Flip-flops with more insertion still get hold buffers behind their inputs. The code
   memory's reach 272 ps at BC.

@@ -273,47 +273,93 @@ Cover points
 ~~~~~~~~~~~~
 
 Each corner case of the requirements has a cover property where its condition can be seen, named
-so that the report can list it. The ones not yet written make the target unmet.
+so that the report can list it. Most of them are written in a unit testbench, from the ports of
+the unit, and the tests named below are the ones that hit them in the runs of "Coverage runs".
 
 .. list-table::
    :header-rows: 1
 
    * - Corner case
      - Cover property
-     - Testbench
+     - Written in
+     - Hit by
    * - a bit transition in the last code period of an ``M = 5`` interval
      - ``c_integ_last_period_bit``: an ``interval_end`` dump of block 4 whose prompt points
        against that of the channel's previous dump, with no secondary chip step between them
      - ``tb_yf_ext_integ``
+     - ``integ_bts_last_ms``
    * - a 25 Hz false lock at 20 ms
      - ``c_loop_false_lock_25hz_20ms``: a loop result with ``false_k`` of 1 or −1 on a channel
        whose ``2T`` word is 2621 (40 ms)
      - ``tb_yf_loop_unit``
+     - ``loop_false_lock_20ms``
    * - a late pending update
      - ``c_lane_late_update``: a dump flagged ``late``
      - ``tb_corr_lane``
+     - ``lane_load_cycle``
    * - a dropped dump
      - ``c_lane_dropped_dump``: a dump flagged ``dropped``
      - ``tb_corr_lane``
+     - ``lane_drop``
    * - a reconfiguration in the cycle that a slot dumps
-     - not written
-     -
+     - ``c_lane_commit_at_dump``: a dump at a deciding epoch of a slot that took a COMMIT with
+       enable set, while running, in its load cycle of that epoch's window
+     - ``tb_corr_lane``
+     - ``lane_load_cycle``
    * - aiding stamped exactly at an epoch
      - ``c_lane_aid_stamp_at_epoch``: a dump flagged ``loaded`` at the target epoch of a pending
        update whose set B stamp equals the dump's epoch time
      - ``tb_corr_lane``
+     - ``lane_stamp``
    * - a measurement latch on a code-epoch rollover
-     - not written
-     -
+     - ``c_lane_latch_at_epoch``: a snapshot whose latch time is the epoch time of a dump of the
+       same slot
+     - ``tb_corr_lane``
+     - ``lane_latch_commit``, ``lane_latch_gaps``, ``lane_latch_gold``
    * - a full ring
      - ``c_ring_full``: a record of an enabled ring taken while the ring has no room
      - ``yf_host_rec_wr`` (assertions)
+     - ``host_ring_full``
    * - a stalled write response at every record class
-     - not written
-     -
+     - ``c_b_stall_tracking``, ``c_b_stall_raw_dump``, ``c_b_stall_measurement``,
+       ``c_b_stall_acquisition``, ``c_b_stall_event``: ``m_bvalid`` held low by the memory
+       model while ``m_bready`` is high and the oldest response it owes is for a record of that
+       class. ``c_r_stall_command``: ``m_rvalid`` held low while ``m_rready`` is high and the
+       oldest read burst is a command read
+     - ``tb_host_if``
+     - ``host_credit`` (classes 0 to 3), ``host_cmd_exec`` and ``host_reject_reasons`` (events
+       and command reads)
    * - each error code
-     - not written
-     -
+     - ``c_reject_opcode`` to ``c_reject_nonfinite``, one for each reject reason of "Records" in
+       ``doc/interface.rst`` (named after the reason in lower case): the first beat of a
+       ``CMD_REJECT`` event record with that reason on the AXI master's write data channel
+     - ``tb_host_if``
+     - ``host_cmd_exec`` (``OPCODE``, ``CHANNEL``, ``BUSY``, ``PARAM``, ``RANGE``,
+       ``ACQ_BUSY``), ``host_reject_reasons`` (the other ten)
+
+``c_lane_commit_at_dump`` is the case of "Channel commit protocol" in ``doc/interface.rst`` in
+which the lane takes a COMMIT in the cycle that its slot dumps at the deciding epoch, so the flip
+moves to the next interval end. The lane points follow the timing of ``doc/lane.rst``. The load
+cycle of slot ``s`` is ``s + 3`` cycles after the strobe of the window whose sample ends the slot's
+period, and the epoch time of that dump is the window's time plus one. The testbench keeps the
+``FRAME`` word that it wrote to each bank, and an epoch decides when the period after it is the
+last of the interval (every epoch at ``N·M = 1``). ``lane_load_cycle`` takes one reconfiguration
+per slot at ``N·M = 1``, in the load cycle on the even slots and a cycle earlier on the odd ones,
+so it hits ``c_lane_commit_at_dump`` four times. ``c_lane_latch_at_epoch`` is the case "Latch at an
+epoch" of ``doc/interface/latch.rst``, and its count in the three latch tests equals the
+testbench's own count of snapshots at epoch times.
+
+For the host points, a write response is owed once the memory model has taken the last beat of its
+burst, and a command read is a read burst inside the command ring. The reasons that the context
+store and the units give reach ``tb_host_if`` from its stand-ins, which answer each command with
+the outcome that the test scripts. ``host_reject_reasons`` scripts every COMMIT check and every
+reason of the hand-over, composer and acquisition units, next to an accepted command of each kind,
+and checks each event record's reason, channel, ring index and opcode as ``host_cmd_exec`` does.
+These points therefore show that the host interface writes every reason into the event ring, not
+that the unit that owns a check gives it. The top-level testbench has none of the points, so a
+top-level run such as ``top_errors`` adds nothing to them. ``c_reject_not_built`` is written as
+well but is not in ``COVER_POINTS``, because this build never gives ``NOT_BUILT``, and the report
+lists it as missed and not required.
 
 Other cover properties of the RTL (``c_same_word`` of ``yf_ram_1r1w``) are listed in the report
 without counting against the target. ``c_integ_last_period_bit`` looks at the dumps, so the
@@ -359,10 +405,47 @@ lists then gave these figures:
      - 799 of 853, 93.7%
 
 The five cover points in these testbenches were hit. ``c_ring_full`` was added later and
-hit 7 times in ``make verilator-host_ring_full COVERAGE=1``, the only host test run with coverage. The run fails on ``context`` and ``macros``,
-which only the correlator's hand-over tests reached, because their own tests were not in the
-lists. The other units' tests, the top-level tests and the other simulator's runs were not run
-with coverage, and no unit was given tests for coverage yet.
+hit 7 times in ``make verilator-host_ring_full COVERAGE=1``. The run fails on ``context`` and
+``macros``, which only the correlator's hand-over tests reached, because their own tests were not
+in the lists. The other units' tests and the top-level tests were not part of that run.
+
+For the cover points we ran, with the testbenches of d4f8de9 and ``make -j2``, the 36 tests of
+``tb_corr_lane`` and the 20 of ``tb_host_if`` as ``make test-NAME COVERAGE=1`` in both simulators,
+and ``integ_bts_last_ms`` and ``loop_false_lock_20ms`` as ``make verilator-NAME COVERAGE=1``. All
+58 passed. The nine Verilator builds took 454 s of CPU time (two of them came mostly from the
+compiler cache), the Verilator runs 17 s and the simulator's runs 67 s. ``make coverage`` with
+``COVERAGE_TESTS`` set to the 58 tests reported every point of ``COVER_POINTS`` hit:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Hits
+   * - ``c_integ_last_period_bit``, ``c_loop_false_lock_25hz_20ms``
+     - 25, 36
+   * - ``c_lane_late_update``, ``c_lane_dropped_dump``, ``c_lane_aid_stamp_at_epoch``
+     - 2,915, 158, 190
+   * - ``c_lane_commit_at_dump``, ``c_lane_latch_at_epoch``
+     - 4, 205
+   * - ``c_ring_full``
+     - 14
+   * - ``c_b_stall_tracking``, ``_raw_dump``, ``_measurement``, ``_acquisition``, ``_event``
+     - 2,119, 2,741, 1,114, 2,500, 2,223
+   * - ``c_r_stall_command``
+     - 1,023
+   * - ``c_reject_opcode``, ``_channel``, ``_busy``, ``_param``, ``_range``, ``_acq_busy``
+     - 88, 11, 6, 53, 12, 3
+   * - the other ten ``c_reject_`` points
+     - 1 each
+
+The target still fails for this list, on the two exclusions of ``yf_fakeram_model.sv``, which no
+test of the list builds, and on the branches of ``integ`` (138 of 154, 89.6%) and ``loop`` (184
+of 208, 88.5%), of which the list holds one test each. Lines were 98.1% and branches 93.5% in
+total, with ``corr`` at 99.2% and 97.1% and ``host`` at 97.7% and 96.7%.
+
+Before e1b5808, ``host_code_load`` failed in the coverage build and with testbench seeds 2, 3, 5,
+6, 8 and 9, because its memory model judged the code memory's handshake with the ready of the
+previous edge. After the fix it passed with ten seeds in the coverage build.
 
 Mutants
 -------
