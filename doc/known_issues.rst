@@ -239,7 +239,8 @@ Weaknesses
   composer. The block model has no scheduler, so it would not model a held item that makes
   another wait.
 - No top-level test places a reconfiguration in the cycle a slot dumps, because the host cannot
-  choose the cycle in which the lane takes a COMMIT. ``lane_commit`` covers it at unit level.
+  choose the cycle in which the lane takes a COMMIT. ``lane_load_cycle`` covers it at unit level
+  (cover point ``c_lane_commit_at_dump``).
 - ``top_credits`` checks the credit rule only in the spans where a reject's event is certainly
   staged (18 record bursts of other classes in its run), because the staging FIFOs cannot be seen
   at the ports. The rules monitor checks ``o_irq`` exactly two cycles after the write response or
