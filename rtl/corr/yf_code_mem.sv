@@ -191,9 +191,22 @@ module yf_code_mem #(
   // its way to the ports.
   typedef logic [PART_ADDR_W-1:0] row_t;
 
+  localparam int unsigned PART_COUNT = NUM_BANKS * PARTS;
+  localparam int unsigned PART_SPAN = 2 ** (CM_ADDR_W - PART_ADDR_W);  // bank and part fields
+
   logic [NUM_BANKS-1:0][PARTS-1:0][31:0] part_rdata;
   logic [NUM_BANKS-1:0][PARTS-1:0]       lane_read;
+  logic [NUM_BANKS-1:0][PARTS-1:0]       load_write;
   logic [NUM_BANKS-1:0][PARTS-1:0]       acq_read;
+
+  // PART DECODE
+  // Each access picks its part with one shift of the bank and part fields. A bank number past
+  // the last bank shifts the bit out, as it matches no bank.
+  assign lane_read = rd_valid_r ?
+      PART_COUNT'(PART_SPAN'(1) << {rd_bank_r, rd_word_r[BANK_ADDR_W-1:PART_ADDR_W]}) : '0;
+  assign load_write = load_go ?
+      PART_COUNT'(PART_SPAN'(1) << i_load_addr[CM_ADDR_W-1:PART_ADDR_W]) : '0;
+  assign acq_read = acq_go ? PART_COUNT'(PART_SPAN'(1) << i_acq_addr[CM_ADDR_W-1:PART_ADDR_W]) : '0;
 
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
     for (genvar part = 0; part < PARTS; part++) begin : g_part
@@ -203,18 +216,12 @@ module yf_code_mem #(
       logic req;
       row_t addr;
 
-      assign lane_hit = rd_valid_r && rd_bank_r == bank_t'(bank) &&
-          rd_word_r[BANK_ADDR_W-1:PART_ADDR_W] == (BANK_ADDR_W - PART_ADDR_W)'(part);
-      assign load_hit = load_go && load_bank == bank_t'(bank) &&
-          i_load_addr[BANK_ADDR_W-1:PART_ADDR_W] == (BANK_ADDR_W - PART_ADDR_W)'(part);
-      assign acq_hit = acq_go && acq_bank == bank_t'(bank) &&
-          i_acq_addr[BANK_ADDR_W-1:PART_ADDR_W] == (BANK_ADDR_W - PART_ADDR_W)'(part);
+      assign lane_hit = lane_read[bank][part];
+      assign load_hit = load_write[bank][part];
+      assign acq_hit = acq_read[bank][part];
       assign req = lane_hit || load_hit || acq_hit;
       assign addr     = lane_hit ? rd_word_r[PART_ADDR_W-1:0] :
                         load_hit ? i_load_addr[PART_ADDR_W-1:0] : i_acq_addr[PART_ADDR_W-1:0];
-
-      assign lane_read[bank][part] = lane_hit;
-      assign acq_read[bank][part] = acq_hit;
 
       yf_ram_sp #(
           .DEPTH(PART_WORDS),
