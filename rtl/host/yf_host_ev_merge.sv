@@ -89,11 +89,9 @@ module yf_host_ev_merge
       if (candidate >= NUM_INPUTS) begin
         candidate = candidate - NUM_INPUTS;
       end
-      for (int input_index = 0; input_index < NUM_INPUTS; input_index++) begin
-        if (!found && candidate == input_index && in_valid[input_index]) begin
-          found = 1'b1;
-          pick  = SEL_W'(input_index);
-        end
+      if (!found && candidate < NUM_INPUTS && in_valid[SEL_W'(candidate)]) begin
+        found = 1'b1;
+        pick  = SEL_W'(candidate);
       end
     end
   end
