@@ -8,7 +8,10 @@ TB_TOP_CASES     := $(PYTHON) dv/tests/cases/top_cases.py --num-lanes 2 --out $$
 # The testbench's bookkeeping mixes int counters with narrow fields. Its computed delays are
 # never zero, and saying so keeps the design's clocked logic out of Verilator's active region,
 # where the run took a quarter longer.
-TB_TOP_VERILATOR := -Wno-WIDTHEXPAND -Wno-WIDTHTRUNC --no-sched-zero-delay
+# The two-lane tests share one build, so its per-cycle C++ is compiled at -O2. Side by side, 800,000
+# cycles of top_one_channel took 46.2 and 46.2 s of CPU time at -O2 against 51.8 and 52.9 s at -O1.
+TB_TOP_VERILATOR := -Wno-WIDTHEXPAND -Wno-WIDTHTRUNC --no-sched-zero-delay \
+                    -MAKEFLAGS "OPT_FAST=-O2 OPT_GLOBAL=-O2"
 
 TESTS                     += top_one_channel
 top_one_channel_TOP       := tb_top
