@@ -25,10 +25,10 @@ half the per-test limit, and ``.ci/run`` prints that table and then its own wall
 We keep the cost of a run down in these ways:
 
 - Verilator builds run with ``-O3`` and compile the C++ of the per-cycle code at ``-O1``
-  (``VERILATOR_OPT`` in the Makefile). On the shared machine the C++ of the two-lane top-level
-  build took 220 s of CPU time at ``-O1`` and 360 s at ``-O2``, and in two pairs of runs side by
-  side 400,000 cycles of ``top_one_channel`` took 34.2 and 31.9 s at ``-O1`` against 30.2 and
-  32.0 s at ``-O2``.
+  (``VERILATOR_OPT`` in the Makefile). The two-lane top-level build, which every two-lane test
+  runs, compiles it at ``-O2`` (``TB_TOP_VERILATOR`` in ``dv/top/tests.mk``), which costs about
+  85 s of CPU time once per run and gains about a tenth on every two-lane run (see the table
+  below). Earlier pairs of 400,000 cycles had shown no clear difference.
 - Where ccache is installed (``.ci/run`` installs it), the Verilator runtime, which every build
   compiles the same way, is compiled once in a run (``build/ccache``).
 - The simulator runs on one thread unless the test sets ``THREADS``, and keeps its compiled designs
@@ -42,6 +42,11 @@ We keep the cost of a run down in these ways:
   is told that the testbench's computed delays are never zero (``--no-sched-zero-delay``), without
   which Verilator moves the design's clocked logic into its active region and the run takes a
   quarter longer.
+- A profile of the two-lane model by source line (``perf`` over 800,000 cycles of
+  ``top_one_channel``, built with ``-g``) spreads the design's evaluation over its units, the
+  largest being the correlator lanes at 7.1%, with 7.6% in the sampling of assertions and 4.0% in
+  the assertion control calls of multi-cycle properties. The code memory's part selects and the event merge's round-robin pick
+  are written in cheaper forms of the same logic for that reason.
 - ``make test`` starts the top-level Verilator builds first, then the top-level tests with the
   longest spans and then the unit tests. Under ``-j`` make starts every job whose prerequisites
   are done as it walks its list and comes back to a waiting run only after the whole walk, so in
@@ -53,6 +58,28 @@ We keep the cost of a run down in these ways:
   back when the time limit kills it, which left a run of ``.ci/run`` with three of its eight
   slots. The mutant rows take job slots from the jobserver, so under ``make -j`` they share the
   cores with the tests.
+
+The figures below were taken on the shared machine at a load average of 8 to 13. Each pair of
+models ran side by side on the inputs of one test, twice unless one figure is given: 800,000
+cycles of the model of ``make verilator-top_one_channel`` (stopped by ``+watchdog=800000``), or the
+whole run of the model of ``make verilator-top_kalman_switch``, which passed with 23 checks in
+both. The reference is 58f55ec, and "new forms" are the code memory's part selects and the event
+merge's pick.
+
+=============================================  ======================  ============  ============
+Pair (first against second)                    Run                     First (s)     Second (s)
+=============================================  ======================  ============  ============
+Verilator build, ``-O1`` against ``-O2``       build without ccache    131           215
+58f55ec against new forms, ``-O1``             800,000 cycles          75.7, 65.7    72.6, 61.8
+new forms, ``-O1`` against ``-O2``             800,000 cycles          51.8, 52.9    46.2, 46.2
+new forms, ``-O2`` against ``-O3``             800,000 cycles          44.7, 44.1    51.3, 44.7
+58f55ec, ``--x-assign`` unique against fast    800,000 cycles          81.3, 51.9    80.1, 50.1
+58f55ec against new forms and ``-O2``          800,000 cycles          53.4, 52.1    46.3, 47.9
+58f55ec against new forms and ``-O2``          ``top_kalman_switch``   316           272
+=============================================  ======================  ============  ============
+
+``-O3`` and ``--x-assign fast`` gained less than the spread between pairs, so neither was taken.
+``--x-assign fast`` would also give every explicit X one fixed value in place of a random one.
 
 A test passes only when it exits with 0 and prints ``YF_TB PASS``. A build error, a failed check or
 assertion, the cycle watchdog or the wall-clock limit is a failure. The summary ends with the line
