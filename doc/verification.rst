@@ -45,8 +45,8 @@ We keep the cost of a run down in these ways:
 - A profile of the two-lane model by source line (``perf`` over 800,000 cycles of
   ``top_one_channel``, built with ``-g``) spreads the design's evaluation over its units, the
   largest being the correlator lanes at 7.1%, with 7.6% in the sampling of assertions and 4.0% in
-  the assertion control calls of multi-cycle properties. The code memory's part selects and the event merge's round-robin pick
-  are written in cheaper forms of the same logic for that reason.
+  the assertion control calls of multi-cycle properties. The code memory's part selects and the
+  event merge's round-robin pick are written in cheaper forms of the same logic for that reason.
 - ``make test`` starts the top-level Verilator builds first, then the top-level tests with the
   longest spans and then the unit tests. Under ``-j`` make starts every job whose prerequisites
   are done as it walks its list and comes back to a waiting run only after the whole walk, so in
@@ -66,20 +66,23 @@ whole run of the model of ``make verilator-top_kalman_switch``, which passed wit
 both. The reference is 58f55ec, and "new forms" are the code memory's part selects and the event
 merge's pick.
 
-=============================================  ======================  ============  ============
-Pair (first against second)                    Run                     First (s)     Second (s)
-=============================================  ======================  ============  ============
-Verilator build, ``-O1`` against ``-O2``       build without ccache    131           215
-58f55ec against new forms, ``-O1``             800,000 cycles          75.7, 65.7    72.6, 61.8
-new forms, ``-O1`` against ``-O2``             800,000 cycles          51.8, 52.9    46.2, 46.2
-new forms, ``-O2`` against ``-O3``             800,000 cycles          44.7, 44.1    51.3, 44.7
-58f55ec, ``--x-assign`` unique against fast    800,000 cycles          81.3, 51.9    80.1, 50.1
-58f55ec against new forms and ``-O2``          800,000 cycles          53.4, 52.1    46.3, 47.9
-58f55ec against new forms and ``-O2``          ``top_kalman_switch``   316           272
-=============================================  ======================  ============  ============
+===============================================  =====================  ============  ============
+Pair (first against second)                      Run                    First (s)     Second (s)
+===============================================  =====================  ============  ============
+Verilator build, ``-O1`` against ``-O2``         build, no ccache       131           215
+58f55ec against new forms, ``-O1``               800,000 cycles         75.7, 65.7    72.6, 61.8
+new forms, ``-O1`` against ``-O2``               800,000 cycles         51.8, 52.9    46.2, 46.2
+new forms, ``-O2`` against ``-O3``               800,000 cycles         44.7, 44.1    51.3, 44.7
+``-O2`` against ``--output-split-cfuncs 1000``   800,000 cycles         45.4, 44.0    57.1, 50.5
+``-O2`` against ``-fno-reloop``                  800,000 cycles         55.6, 48.8    61.0, 51.5
+58f55ec, ``--x-assign`` unique against fast      800,000 cycles         81.3, 51.9    80.1, 50.1
+58f55ec against new forms and ``-O2``            800,000 cycles         53.4, 52.1    46.3, 47.9
+58f55ec against new forms and ``-O2``            ``top_kalman_switch``  316           272
+===============================================  =====================  ============  ============
 
-``-O3`` and ``--x-assign fast`` gained less than the spread between pairs, so neither was taken.
-``--x-assign fast`` would also give every explicit X one fixed value in place of a random one.
+``-O3`` and ``--x-assign fast`` gained less than the spread between pairs, and the split functions
+and ``-fno-reloop`` lost, so none of them was taken. ``--x-assign fast`` would also give every
+explicit X one fixed value in place of a random one.
 
 A test passes only when it exits with 0 and prints ``YF_TB PASS``. A build error, a failed check or
 assertion, the cycle watchdog or the wall-clock limit is a failure. The summary ends with the line
