@@ -74,6 +74,11 @@ GATE_MODELS    := $(wildcard $(GATE_MODEL_DIR)/asap7sc7p5t_*_RVT_TT_*.v) $(GATE_
 gate_sim = $(SIM) sim --timescale $(TEST_TIMESCALE) -nospecify $(GATE_MODELS) -f $(SIM_MACROS) \
   $(1) $(2) --top $(3)
 
+# $(1) netlist and wrapper, $(2) flat file list of the testbench with the macro models, $(3) top,
+# $(4) compile options, $(5) plusargs, $(6) threads
+gate_run = $(SIM) sim --timescale $(TEST_TIMESCALE) -nospecify $(GATE_MODELS) $(1) -f $(2) --top $(3) $(4) \
+  --seed 1 --threads $(6) $(5)
+
 # EQUIVALENCE
 # eqcheck refuses inputs in its working folder and paths through links, so it runs in the
 # real folder with the reference and the netlist one folder below.
