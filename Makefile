@@ -119,22 +119,67 @@ pnr-eq:
 	rc=$$?; echo "pnr-eq $(PNR_TOP): $$([ $$rc = 0 ] && echo PASS || echo FAIL exit $$rc)"; exit $$rc
 
 # GATE-LEVEL RESET
-# The netlist of the last make pnr of GATE_TOP starts from unknown values, and every
-# single-bit output must be known after reset.
-GATE_DIR     = $(BUILD)/gate/$(GATE_TOP)
-GATE_NETLIST = $(BUILD)/pnr/$(GATE_TOP)/synth/$(GATE_TOP).v
+# A netlist of GATE_TOP starts from unknown values, and every control output must be known after
+# reset. The netlist is that of the last make pnr of GATE_TOP unless GATE_NETLIST names another,
+# such as $(BUILD)/synth/yf_top.v from make synth.
+GATE_DIR      = $(BUILD)/gate/$(GATE_TOP)
+GATE_NETLIST ?= $(BUILD)/pnr/$(GATE_TOP)/synth/$(GATE_TOP).v
 
 gate-reset:
 	@rm -rf $(GATE_DIR); mkdir -p $(GATE_DIR)
-	@if [ ! -f $(GATE_NETLIST) ]; then echo "FAIL no netlist, run make pnr PNR_TOP=$(GATE_TOP)"; exit 1; fi
+	@if [ ! -f $(GATE_NETLIST) ]; then \
+	  echo "FAIL no netlist $(GATE_NETLIST), run make pnr PNR_TOP=$(GATE_TOP) or make synth"; exit 1; fi
 	@$(PYTHON) dv/gate/gen_reset_tb.py $(GATE_NETLIST) $(GATE_TOP) $(GATE_DIR)/tb_reset_x.sv
-	@$(call gate_sim,$(GATE_NETLIST),$(GATE_DIR)/tb_reset_x.sv,tb_reset_x) > $(GATE_DIR)/run.log 2>&1; \
+	@{ time $(call gate_sim,$(GATE_NETLIST),$(GATE_DIR)/tb_reset_x.sv,tb_reset_x) > $(GATE_DIR)/run.log 2>&1; } \
+	  2> $(GATE_DIR)/run.time; \
 	rc=$$?; \
 	if [ $$rc != 0 ]; then echo "FAIL exit $$rc"; \
 	elif grep -q '^YF_TB PASS' $(GATE_DIR)/run.log; then echo "PASS"; \
 	else echo "FAIL checks"; fi > $(GATE_DIR)/status
 	@grep -h "^data outputs" $(GATE_DIR)/run.log || true
+	@echo "time: $$(cat $(GATE_DIR)/run.time)"
 	@echo "gate-reset $(GATE_TOP): $$(cat $(GATE_DIR)/status)"; [ "$$(cat $(GATE_DIR)/status)" = PASS ]
+
+# GATE-LEVEL TEST
+# One top-level test against the netlist of make synth of yf_top, outside make test. The netlist
+# stands under a wrapper with the RTL's name and parameters (dv/gate/gen_gate_top.py). It is flat,
+# so a test that holds the update or dump handshake inside the block cannot run on it and fails.
+# The run prints its cycle count every 10,000 cycles, and run.time holds its wall, user and
+# system seconds.
+GATE_TEST          ?= top_one_channel
+GATE_TEST_NETLIST  ?= $(BUILD)/synth/yf_top.v
+GATE_TEST_PARAMS   ?= NUM_LANES=2
+GATE_TEST_TIMEOUT  ?= 2400
+GATE_TEST_THREADS  ?= 1
+GATE_TEST_DIR       = $(BUILD)/gate_test/$(GATE_TEST)
+GATE_TEST_PLUSARGS  = $(filter +%,$($(GATE_TEST)_ARGS)) +test_dir=$(abspath $(GATE_TEST_DIR))
+
+.PHONY: gate-test
+gate-test:
+	@rm -rf $(GATE_TEST_DIR); mkdir -p $(GATE_TEST_DIR)
+	@if [ "$($(GATE_TEST)_TOP)" != tb_top ]; then echo "FAIL $(GATE_TEST) is not a top-level test"; exit 1; fi
+	@if [ ! -f $(GATE_TEST_NETLIST) ]; then \
+	  echo "FAIL no netlist $(GATE_TEST_NETLIST), run make synth SYNTH_PARAMS=$(GATE_TEST_PARAMS)"; exit 1; fi
+	@$(PYTHON) dv/flist.py +incdir+dv/tb/common $(filter-out $(TOP_FILES),$($(GATE_TEST)_FILES)) \
+	  > $(GATE_TEST_DIR)/files.f
+	@(export TEST_DIR=$(abspath $(GATE_TEST_DIR)); $($(GATE_TEST)_GEN)) > $(GATE_TEST_DIR)/prep.log 2>&1 || \
+	  { echo "gate-test $(GATE_TEST): FAIL generator"; exit 1; }
+	@if grep -Eq '^(hold_update|hold_dumps|reset_on 3) ' $(GATE_TEST_DIR)/config_*.txt; then \
+	  echo "gate-test $(GATE_TEST): FAIL the test reaches inside the block"; exit 1; fi
+	@$(PYTHON) dv/gate/gen_gate_top.py $(GATE_TEST_NETLIST) rtl/yf_top.sv $(GATE_TEST_DIR) $(GATE_TEST_PARAMS)
+	@cd $(GATE_TEST_DIR) && { time timeout -k 10 $(GATE_TEST_TIMEOUT) $(call gate_run,netlist.v yf_top.sv,files.f,\
+	  $($(GATE_TEST)_TOP),$(filter-out +%,$($(GATE_TEST)_ARGS)),$(GATE_TEST_PLUSARGS),$(GATE_TEST_THREADS)) \
+	  > run.log 2>&1; } 2> run.time; \
+	rc=$$?; \
+	if [ $$rc = 124 ] || [ $$rc = 137 ]; then echo "FAIL timeout"; \
+	elif grep -q WATCHDOG run.log; then echo "FAIL watchdog"; \
+	elif [ $$rc != 0 ]; then echo "FAIL exit $$rc"; \
+	elif grep -q '^YF_TB FAIL' run.log; then echo "FAIL checks"; \
+	elif grep -q '^YF_TB PASS' run.log; then echo "PASS"; \
+	else echo "FAIL no result line"; fi > status
+	@grep -h "^gate cycles" $(GATE_TEST_DIR)/run.log | tail -1 || true
+	@echo "time: $$(cat $(GATE_TEST_DIR)/run.time)"
+	@echo "gate-test $(GATE_TEST): $$(cat $(GATE_TEST_DIR)/status)"; [ "$$(cat $(GATE_TEST_DIR)/status)" = PASS ]
 
 # TESTS
 # Each test runs in the simulator and in Verilator, from its own folder.
