@@ -30,24 +30,33 @@ Targets not met
 - Layout (``make pnr``) closes at both corners for ``yf_timebase``, ``yf_sample_cond`` and
   ``yf_host_if`` (``NUM_EVENT_SOURCES=4``), and on 293fdad or 04871cf for ``yf_code_mem``,
   ``yf_dump_collect`` (``CORE_UTILIZATION=18``, pins on every track) and ``yf_corr_lane``.
-  ``yf_update_sched`` leaves 304 router DRC violations on M4 at the die's edge beside its 6,276 port
-  bits (2,169 at 25% utilization with pins on every track). Those runs predate this release's
-  changes of the units. ``yf_acq_engine`` closes at both corners on cdcc889, with no router DRC
-  violation, 49 ps of setup slack at WC and its routed netlist proved equal to the RTL. On 4ab6732
-  it had missed setup at WC by 226 ps, from the capture RAM to ``o_reg_rdata``, and the capture
-  word is now read ahead into a register.
+  ``yf_update_sched`` left 304 router DRC violations on M4 at the die's edge beside its 6,276 port
+  bits on 293fdad (2,169 at 25% utilization with pins on every track). On 4a1220a, on a die of
+  361 µm square (``CORE_UTILIZATION=15``) with the default pin spacing, none lie at the edge, and
+  all 1,010 lie beside its 15 ``fakeregfile_128x64`` macros (next item). With the copied abstract of
+  that item it routes clean and its routed netlist passes ``make pnr-eq``, but it misses setup at WC
+  by 12 ps from ``i_item`` into the request buffer's macros. ``yf_acq_engine`` closes at both
+  corners on cdcc889, with no router DRC violation, 49 ps of setup slack at WC and its routed
+  netlist proved equal to the RTL. On 4ab6732 it had missed setup at WC by 226 ps, from the capture
+  RAM to ``o_reg_rdata``, and the capture word is now read ahead into a register.
 - No layout that holds ``fakeregfile_128x64`` macros passes the router's DRC. ``yf_context_store``
   leaves 597 violations (856 with its macros placed by hand) and ``yf_kf_engine`` 13,291, most on M4
   beside the macros, and the loop unit on 4ab6732 had 1,215 after 4 passes, 1,085 of them at those
   pins, when its routing was stopped. ``yf_ext_integ`` ends with 5,178 after 8 passes, all but 4 of
-  the reported ones at those macros. The platform's abstract puts M4 power rectangles 24 nm from the
-  signal pins and leaves them outside its obstruction. With a copy whose obstruction covers the
-  macro, the context store closes, the loop unit fails only on one slew violation, and the Kalman
-  engine routes clean but misses setup at WC by 136 ps (``doc/synthesis.rst``, "Layout"). That copy
-  is not part of the flow. Adopting it or mapping these arrays to ``fakeregfile_64x64`` in the RAM
-  wrappers is open. The composer, the array and the whole block were not laid out. The composer has
-  no smaller build by lane count, because fewer lanes move arrays to flip-flops (192,584 cells at 4
+  the reported ones at those macros, and ``yf_update_sched`` on 4a1220a with 1,010, all at them. The
+  platform's abstract puts M4 power rectangles 24 nm from the signal pins and leaves them outside
+  its obstruction. With a copy whose obstruction covers the macro, the context store closes, the
+  loop unit fails only on one slew violation, and the Kalman engine routes clean but misses setup at
+  WC by 136 ps, as the scheduler does by 12 ps (``doc/synthesis.rst``, "Layout"). That copy is not
+  part of the flow. Adopting it or mapping these arrays to ``fakeregfile_64x64`` in the RAM wrappers
+  is open. The composer, the array and the whole block were not laid out. The composer has no
+  smaller build by lane count, because fewer lanes move arrays to flip-flops (192,584 cells at 4
   lanes against 115,216 at 16).
+- The synthesized two-lane netlist is not shown to pass ``top_one_channel``. ``make gate-test`` on
+  the netlist of 4a1220a reached 570,000 of the at least 1.5 million cycles of the test in its
+  2,400 s limit, at about 240 cycles a second, where the RTL run takes 62 s. The whole test would
+  take about 1.8 hours on the netlist, and was not run that long. ``make gate-reset`` passes on the
+  same netlist (``doc/synthesis.rst``, "Gate-level simulation").
 - ``.ci/run`` is not within its budget of 30 minutes and 150 CPU-minutes on 8 cores. It prints
   every build and run with its wall and CPU time and both totals at its end (``make times``).
   On a fresh clone of 4b5b246 it passed in 57 minutes 59 seconds and 429.2 CPU-minutes on 8 cores
@@ -112,6 +121,13 @@ Failing tests
 Weaknesses
 ----------
 
+- Synthesis turns a register bit that holds a constant into that constant, and takes one that no
+  reset sets to power up at that value (18,378 bits of the two-lane block on 4a1220a). The
+  gate-level runs therefore start those bits known, where the RTL starts them at x.
+- The netlist of ``make gate-test`` is flat. Its wrapper declares the names inside the block that
+  ``tb_top`` reaches (the update and dump handshakes and the Kalman item strobes) and leaves them
+  undriven, and the rule refuses a test whose configuration holds one of those handshakes or resets
+  during a filter update. Only top-level tests without such holds or resets can run on the netlist.
 - With ``COVERAGE=1`` the Verilator run of ``top_one_channel`` takes half as much CPU time again.
   The top-level runs that take more than 400 s of the 600-second ``TEST_TIMEOUT`` would then end
   by time-out and leave no coverage file, so a coverage run of the whole list needs a longer limit.

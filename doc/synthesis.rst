@@ -104,6 +104,13 @@ Whole block
      - 251,398.7
      - −507
      - lane 0, ``p1`` to ``p2``
+   * - ``make synth SYNTH_PARAMS=NUM_LANES=2``
+     - 4a1220a
+     - 781,115
+     - 202,289
+     - 255,991.9
+     - −327
+     - ``u_composer.u_words.pipe_r[3]`` to ``pipe_r[4]``
 
 The run on f92a15f is the first after the lane's stage changes, the scheduler's skid register and
 the split adds of the search were merged. It took 18 minutes 11 seconds with ``SYN_THREADS=4``.
@@ -155,6 +162,11 @@ with −204 to −181 ps of slack in that report. The latest runs through a chai
 The same add has at least 8.8 ps of slack in the loop unit's own report. So in the block, synthesis
 built this 32-bit add as a ripple adder, and the miss comes from that and not from the wire
 estimate. The earlier block misses were not examined in this way.
+
+The two-lane run on 4a1220a took 3 minutes 35 seconds with ``SYN_THREADS=2`` and 250
+CPU-seconds. It holds 464 macros, and its netlist is the one that the gate-level runs below take.
+Its latest path is in the composer's word pipeline, the path that the default build missed by
+1,382 ps on 9157ffb. Lane 0, which set the two-lane figure on 3a1f4e3, is hidden behind it.
 
 The notch rotation met the clock alone but missed by 1,370 ps in the two-lane block, with no
 parameter or constant input that differs. Registering the octant a cycle ahead of the table read
@@ -226,6 +238,12 @@ seconds each.
      - 17,637.8
      - 4
      - ``cycle_r[0]`` to ``latency_r[31]``
+   * - ``yf_update_sched``
+     - 4a1220a
+     - 74,869
+     - 18,945.7
+     - 1
+     - ``i_item[880]`` to ``merge_count_r[31]``
    * - ``yf_context_store``
      - 55b8532
      - 27,913
@@ -298,6 +316,11 @@ seconds each.
      - 77,062.2
      - 10
      - ``u_xmul.u_replica_ram.g_macros.row_r[2]`` to ``u_xmul.ri_4_r[31]``
+
+The scheduler's row on 4a1220a is the synthesis step of its ``make pnr`` runs below, which is the
+same synthesis. It is the first run with the fold of merged load reports, the only commit to the
+scheduler's own files since 55b8532, and has 8,796 cells and 1,307.9 µm² more. It meets the clock with 1 ps to
+spare, and its latest path now runs from the item input into the merge counter.
 
 Every unit that we synthesized alone on 55b8532 meets the clock but the loop unit, which missed by
 less than a picosecond in its EML divider. A path report of the same synthesis, run apart from make,
@@ -753,6 +776,17 @@ minutes on one or two.
      - 
      - 2,169
      - fail
+   * - ``yf_update_sched`` (``CORE_UTILIZATION=15``)
+     - 4a1220a
+     - 
+     - 32
+     - 
+     - 
+     - 
+     - 
+     - 
+     - 1,010
+     - fail
    * - ``yf_context_store``
      - 4866266
      - 
@@ -877,11 +911,22 @@ end of a clock tree with up to 484 ps of insertion at WC, against 134 ps at the 
 Building each bank of one-macro parts and selecting the read data with registered one-hot selects
 closed it on 293fdad.
 
-``yf_update_sched`` fails on router DRC. At 40 % utilization its 6,276 port bits crowd the die's
-edge, and 283 of the 304 violations lie on M4 within 10 µm of the left edge. The second run, at 25
-% with pins on every track, left 2,169 violations, 2,102 of them within 40 µm of the bottom edge.
-Setup was met after global routing, with 216 ps and 154 ps to spare in the two runs. A larger die
-with the default pin spacing was not tried.
+``yf_update_sched`` fails on router DRC. On 293fdad, at 40 % utilization, its 6,276 port bits
+crowded the die's edge, and 283 of the 304 violations lay on M4 within 10 µm of the left edge. The
+second run, at 25 % with pins on every track, left 2,169 violations, 2,102 of them within 40 µm of
+the bottom edge. Setup was met after global routing, with 216 ps and 154 ps to spare in the two
+runs. Where the macros of those runs stood was not recorded.
+
+On 4a1220a the scheduler has 6,344 port bits and 32 macros, 15 of them ``fakeregfile_128x64`` for
+the request buffer (``u_buffer``) and 17 ``fakeregfile_64x64`` (``u_wait``). We laid it out on a larger die with the default
+pin spacing, at 15 % utilization, which gives a die of 361 µm square, about 1.6 times the side that 40 % gives.
+No violation is left at the die's edge or the pins. All 1,010 lie within 1 µm of the 15
+``fakeregfile_128x64`` macros, most of them M4 spacing, end-of-line and short violations, and the
+final report stopped on the shorts, so the run has no cell count or slack. Thirteen of those
+macros stand against the bottom edge, which the macro placer chose. Setup was met after global
+routing with 27 ps to spare. The run took 9 minutes 29 seconds and 718 CPU-seconds with
+``SYN_THREADS=2`` and ``PNR_THREADS=2``. Its second attempt is the run with the copied abstract at
+the end of this section.
 
 The context store now has six ``fakeregfile_128x64`` macros, and with the 5 µm halo its layout
 left 597 router DRC violations, 591 of them on M4 beside the macros, where a run of 2bc8f3a with
@@ -992,6 +1037,48 @@ report lists 3 slew violations. It had missed by 212 ps after global routing. Th
 further attempt. The copied abstract is not part of the flow, and whether to adopt such an abstract
 or to change the wrappers is open.
 
+The scheduler's second attempt on 4a1220a took the same copy of the abstract, at 15 % utilization
+and with the router not held (``make pnr PNR_TOP=yf_update_sched`` with ``CORE_UTILIZATION=15``
+and ``ADDITIONAL_LEFS`` in ``PNR_SETTINGS``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit, with the copied abstract
+     - Commit
+     - Cells
+     - Macros
+     - Area (µm²)
+     - WC setup
+     - WC hold
+     - BC setup
+     - BC hold
+     - DRC
+     - Result
+   * - ``yf_update_sched`` (``CORE_UTILIZATION=15``)
+     - 4a1220a
+     - 140,305
+     - 32
+     - 23,693.1
+     - −11.76
+     - 15.10
+     - 329.06
+     - 30.22
+     - 0
+     - fail
+
+It routed with no violation, so the 1,010 violations of the first attempt come from the abstract
+and not from the die or the pins. It misses setup at WC on 7 endpoints, from the item input
+``i_item[880]`` into the write data of the request buffer's macros. That path enters at 583 ps
+and runs through a chain of full adders and seven hold buffers (234 ps) that the hold repair of
+the fast corner put in. The fold puts a 16-bit subtract and compare on this arrival path, but the
+path's cells were not traced to RTL names. Setup was met after global routing with 9 ps to spare. The
+run took 8 minutes 24 seconds and 516 CPU-seconds. ``make pnr-eq PNR_TOP=yf_update_sched`` then
+proved its routed netlist equal to the RTL in 44 seconds and 69 CPU-seconds, with an x constant of
+the RTL free to take any value, as the reference's findings name one. This is the best figure of
+the two attempts, but it is not a layout of the design, because the copied abstract is not part of
+the flow.
+
 Arrays that the RAM wrappers now map to ``fakeregfile_128x64`` could go to ``fakeregfile_64x64``
 (two per 128 words), which routes clean in the lane and the dump collector, at about two thirds more
 macro area. That is a change of the wrappers' shape choice and was not made.
@@ -1001,5 +1088,65 @@ makes it larger, because arrays that fall under 4,096 bits move to flip-flops: `
 SYNTH_TOP=yf_composer SYNTH_PARAMS=NUM_LANES=<n>`` on 542f760 gave 209,095 cells at 2 lanes,
 192,584 at 4 and 274,743 at 8. At the default build it holds 46 ``fakeregfile_128x64`` macros.
 
-The array and the whole block were not laid out, and the synthesized two-lane netlist did not run
-``top_one_channel``.
+The array and the whole block were not laid out.
+
+Gate-level simulation
+---------------------
+
+The simulator runs a netlist with the platform's cell models, without their timing, and every
+register starts at x. ``make gate-reset`` holds every input but the clock at zero, releases reset
+after 16 cycles and checks the outputs for 64 cycles from two cycles after the release, by the
+rules given under "Layout". ``GATE_NETLIST`` names the netlist where it is not that of the last ``make pnr`` of
+``GATE_TOP``. ``make gate-test`` runs one top-level test of ``dv/top`` against the netlist of
+``make synth`` (``GATE_TEST_NETLIST``), with the test's own generator, plusargs and checks. A
+wrapper gives the netlist the RTL's name and parameters, and stops the run if the testbench asks
+for another build. The netlist is flat, so a test whose configuration holds the update or dump
+handshake inside the block, or resets during a filter update, fails before it starts. The run is
+limited to 2,400 s (``GATE_TEST_TIMEOUT``) and prints its cycle count every 10,000 cycles.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Command
+     - Commit
+     - Netlist
+     - Result
+     - Wall (s)
+     - CPU (s)
+   * - ``make gate-reset GATE_TOP=yf_top GATE_NETLIST=build/synth/yf_top.v``
+     - 079f8bd
+     - ``make synth SYNTH_PARAMS=NUM_LANES=2`` on 4a1220a
+     - pass
+     - 7.5
+     - 10.2
+   * - ``make gate-reset GATE_TOP=yf_update_sched`` with ``GATE_NETLIST`` set
+     - 079f8bd
+     - the synthesis step of the scheduler's first ``make pnr`` on 4a1220a
+     - pass
+     - 1.7
+     - 1.1
+   * - ``make gate-test GATE_TEST=top_one_channel GATE_TEST_THREADS=2``
+     - 079f8bd
+     - ``make synth SYNTH_PARAMS=NUM_LANES=2`` on 4a1220a
+     - stopped by the time limit after 570,000 cycles
+     - 2,400
+     - 2,446
+
+In the two-lane block every valid, ready and request strobe, the interrupt, PPS and every AXI
+valid and ready is known in each of the 64 cycles after reset, and no data field is unknown while
+its valid is high. The gate-level runs found no control output unknown after reset, so they found
+no fault in the RTL.
+
+The run of ``top_one_channel`` on the netlist reached 570,000 cycles in the 2,400 s limit, about
+240 cycles a second on average. Its CPU time was about its wall time, so the second thread did not
+help. It ran beside the scheduler's layouts and other work on the shared machine (load average 7 to
+13), and its rate rose from about 160 to 270 cycles a second as the load fell. The test plays
+187,500 windows of the L1 stream at one beat in eight cycles, so it needs at least 1.5 million
+cycles, which the RTL run covers in 62 seconds and 62 CPU-seconds (``make sim-top_one_channel`` on
+079f8bd, pass). At the average rate the netlist run would take about 1.8 hours. No check failed in
+the cycles that it reached, but the run ended before its result line, so the netlist has neither
+passed nor failed the test.
+
+Synthesis turned 18,378 register bits of the two-lane block into constants, and took those that no
+reset sets to power up at that value (``tools/logs/synth_4a1220a.txt``). They start known in the
+netlist, where the RTL starts them at x, so no gate-level run sees them start unknown.
