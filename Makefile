@@ -23,7 +23,10 @@ GATE_TOP       ?= yf_timebase
 TEST_TIMEOUT   ?= 600
 MUTANT_TIMEOUT ?= 300
 VERILATOR_JOBS ?= 2
+VERILATOR_TOP_JOBS ?= $(VERILATOR_JOBS)
 VERILATOR_OPT  ?= -O3 -MAKEFLAGS "OPT_FAST=-O1 OPT_GLOBAL=-O2"
+VERILATOR_UNIT_OPT  ?= -MAKEFLAGS VM_PARALLEL_BUILDS=0
+VERILATOR_QUICK_OPT ?= -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0"
 TEST_TIMESCALE := 1ns/1ps
 COVERAGE       ?=
 COVER_BUILD    := $(if $(COVERAGE),--coverage-line --coverage-user)
@@ -199,13 +202,23 @@ $(foreach test,$(TESTS) $(LONG_TESTS),$(eval $(test)_VBUILD := $($(call vsig,$(t
 VERILATOR_CCACHE ?= $(if $(shell command -v ccache),ccache)
 VBUILD = $(BUILD)/vbuild/$*
 
+# A unit model is compiled as one C++ file (VM_PARALLEL_BUILDS=0). Split into parts, each part
+# and the two precompiled headers parse the runtime's headers again, which took up to half of the
+# CPU time of a unit build. The builds in VERILATOR_QUICK_BUILDS (dv/tests.mk) are compiled
+# without optimization, because their tests run for a few seconds. The top-level builds keep
+# their parts and take VERILATOR_TOP_JOBS jobs, because the longest runs wait for them.
+top_build = $(filter tb_top,$($(1)_TOP))
+vjobs = $(if $(call top_build,$(1)),$(VERILATOR_TOP_JOBS),$(VERILATOR_JOBS))
+vopt  = $(VERILATOR_OPT) $(if $(call top_build,$(1)),,$(VERILATOR_UNIT_OPT) \
+  $(if $(filter $(1),$(VERILATOR_QUICK_BUILDS)),$(VERILATOR_QUICK_OPT)))
+
 $(BUILD)/vbuild/%/status: FORCE
 	@rm -rf $(VBUILD); mkdir -p $(VBUILD); echo "verilator build for $*"
 	@if ! $(PYTHON) dv/flist.py +incdir+dv/tb/common $($*_FILES) > $(VBUILD)/files.f 2> $(VBUILD)/build.log; then \
 	  echo "FAIL file list" > $@; exit 0; fi; \
 	{ time env -u MAKEFLAGS -u MFLAGS CCACHE_DIR=$(abspath $(BUILD))/ccache timeout -k 10 $(TEST_TIMEOUT) \
-	  $(VERILATOR) --binary --timing --assert -j $(VERILATOR_JOBS) \
-	  $(VERILATOR_OPT) $(if $(VERILATOR_CCACHE),-MAKEFLAGS OBJCACHE=$(VERILATOR_CCACHE)) \
+	  $(VERILATOR) --binary --timing --assert -j $(call vjobs,$*) \
+	  $(call vopt,$*) $(if $(VERILATOR_CCACHE),-MAKEFLAGS OBJCACHE=$(VERILATOR_CCACHE)) \
 	  --x-assign unique --x-initial unique --timescale $(TEST_TIMESCALE) $(COVER_BUILD) $($*_VERILATOR) \
 	  --Mdir $(abspath $(VBUILD))/obj -o sim --top-module $($*_TOP) \
 	  $(filter-out +%,$($*_ARGS)) -f $(abspath $(VBUILD))/files.f >> $(VBUILD)/build.log 2>&1; } \

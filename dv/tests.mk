@@ -28,3 +28,8 @@
 
 TESTS :=
 include $(sort $(wildcard dv/tb/*/tests.mk dv/top/tests.mk))
+
+# Unit builds compiled without C++ optimization (the name of a build is that of its first
+# test). Their tests run for a few seconds in all, so the build and the runs together take less
+# CPU time than at -O1.
+VERILATOR_QUICK_BUILDS := ctx_restart host_regs integ_random kf_isa_memory loop_disc sched_burst
