@@ -246,17 +246,31 @@ $(foreach test,$(TESTS) $(LONG_TESTS),\
 
 SUMMARY = $(PYTHON) dv/test_summary.py --build $(BUILD)/test --known doc/known_issues.rst
 
-# The top-level tests are the longest, so their Verilator builds start first, then the tests,
-# the longest spans (--ms of the generator) first, and the unit tests fill the cores at the end
-# of a parallel run.
-TOP_TESTS  := $(filter-out top_full_load%,$(filter top_%,$(TESTS)))
-TOP_ORDER  := $(shell printf '%s\n' $(foreach test,$(TOP_TESTS),'$(test) $($(test)_GEN)') | \
-                awk '{ms = 0; for (i = 2; i < NF; i++) if ($$i == "--ms") ms = $$(i + 1); print ms, $$1}' | \
-                sort -s -k1,1 -rn | cut -d ' ' -f 2)
-TEST_ORDER := $(filter top_full_load%,$(TESTS)) $(TOP_ORDER) $(filter-out top_%,$(TESTS))
+# RUN ORDER
+# The top-level builds start first. The 16-lane runs follow, then one two-lane run in the
+# simulator, which fills the simulator's cache of the two-lane design, then the other top-level
+# runs, longest first by their span (--ms of the generator) with a Verilator millisecond counted
+# as VERILATOR_WEIGHT of the simulator's. The unit tests come last, where their short runs fill
+# the cores at the end of a parallel run.
+VERILATOR_WEIGHT := 3
+SIM_FIRST  := top_one_channel
+FULL_TESTS := $(filter top_full_load%,$(TESTS))
+TOP_TESTS  := $(filter-out $(FULL_TESTS),$(filter top_%,$(TESTS)))
+TOP_SPANS  := printf '%s\n' $(foreach test,$(TOP_TESTS),'$(test) $($(test)_GEN)') | \
+                awk '{ms = 0; for (i = 2; i < NF; i++) if ($$i == "--ms") ms = $$(i + 1); print ms, $$1}'
+TOP_ORDER  := $(shell $(TOP_SPANS) | sort -s -k1,1 -rn | cut -d ' ' -f 2)
+TOP_RUNS   := $(shell $(TOP_SPANS) | \
+                awk '{print $$1 * $(VERILATOR_WEIGHT), $$2, "verilator"; print $$1, $$2, "$(SIM_TAG)"}' | \
+                sort -s -k1,1 -rn | awk '{print "$(BUILD)/test/" $$2 "/" $$3 "/status"}')
+UNIT_TESTS := $(filter-out top_%,$(TESTS))
+TEST_ORDER := $(FULL_TESTS) $(SIM_FIRST) $(filter-out $(SIM_FIRST),$(TOP_ORDER)) $(UNIT_TESTS)
 $(if $(filter-out $(TEST_ORDER),$(TESTS)),$(error tests missing from the run order: $(filter-out $(TEST_ORDER),$(TESTS))))
+$(if $(filter $(SIM_FIRST),$(TOP_TESTS)),,$(error SIM_FIRST is not a top-level test: $(SIM_FIRST)))
 TOP_BUILDS := $(sort $(foreach test,$(filter top_%,$(TESTS)),$(BUILD)/vbuild/$($(test)_VBUILD)/status))
-test: $(TOP_BUILDS) $(foreach test,$(TEST_ORDER),$(foreach sim,$(TEST_SIMS),$(BUILD)/test/$(test)/$(sim)/status))
+SIM_FIRST_RUN := $(BUILD)/test/$(SIM_FIRST)/$(SIM_TAG)/status
+test: $(TOP_BUILDS) $(foreach test,$(FULL_TESTS),$(foreach sim,$(TEST_SIMS),$(BUILD)/test/$(test)/$(sim)/status)) \
+  $(SIM_FIRST_RUN) $(filter-out $(SIM_FIRST_RUN),$(TOP_RUNS)) \
+  $(foreach test,$(UNIT_TESTS),$(foreach sim,$(TEST_SIMS),$(BUILD)/test/$(test)/$(sim)/status))
 
 	@$(SUMMARY) --sims "$(TEST_SIMS)" $(TESTS)
 
@@ -265,6 +279,11 @@ test: $(TOP_BUILDS) $(foreach test,$(TEST_ORDER),$(foreach sim,$(TEST_SIMS),$(BU
 # would start ahead of the first run. In make test the generator of each test therefore waits for
 # that of the test PREP_WINDOW places earlier, and a unit's Verilator build for the generator of
 # its first test, which keeps the runs flowing in the order of the list.
+# For the same reason, the other two-lane runs in the simulator and the unit tests' generators
+# wait for the two-lane Verilator build, so that make reaches the long top-level runs in the
+# order of the list once that build is done. A two-lane run in the simulator that starts before
+# the cache is filled compiles the design again, at about 30 CPU-s more, so those runs also wait
+# for the first.
 PREP_WINDOW := 8
 ifneq ($(filter test,$(MAKECMDGOALS)),)
 prep_pad   := $(wordlist 1,$(PREP_WINDOW),- - - - - - - - - - - - - - - -)
@@ -274,6 +293,11 @@ $(foreach pair,$(filter-out %/-,$(prep_pairs)),$(eval \
 $(foreach build,$(sort $(foreach test,$(TESTS),$($(test)_VBUILD))),\
   $(if $(filter $(BUILD)/vbuild/$(build)/status,$(TOP_BUILDS)),,\
     $(eval $(BUILD)/vbuild/$(build)/status: | $(BUILD)/test/$(build)/prep.status)))
+TWO_LANE_BUILD := $(BUILD)/vbuild/$($(SIM_FIRST)_VBUILD)/status
+$(foreach test,$(filter-out $(SIM_FIRST),$(TOP_TESTS)),\
+  $(if $(filter $($(SIM_FIRST)_VBUILD),$($(test)_VBUILD)),\
+    $(eval $(BUILD)/test/$(test)/$(SIM_TAG)/status: | $(SIM_FIRST_RUN) $(TWO_LANE_BUILD))))
+$(foreach test,$(UNIT_TESTS),$(eval $(BUILD)/test/$(test)/prep.status: | $(TWO_LANE_BUILD)))
 endif
 
 test-%: $(foreach sim,$(TEST_SIMS),$(BUILD)/test/%/$(sim)/status)
