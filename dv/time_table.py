@@ -34,6 +34,22 @@ def step_name(build, path):
     return " ".join(parts[:-1] + (kind,))
 
 
+# Groups of the summary: lint, elab, mutants, and the builds, generators and runs of the
+# top-level tests (named top_*) apart from those of the unit tests.
+def group_name(name):
+    words = name.split()
+    if words[0] in ("lint", "elab", "mutant"):
+        return {"lint": "lint", "elab": "elab", "mutant": "mutants"}[words[0]]
+    level = "top-level" if words[0].startswith("top_") else "unit"
+    if words[-2:] == ["verilator", "build"]:
+        return f"{level} Verilator builds"
+    if words[-1] == "generator":
+        return f"{level} generators"
+    if len(words) == 3:
+        return f"{level} runs in {words[1]}"
+    return "other"
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("build", type=Path)
@@ -56,6 +72,17 @@ def main():
         print(f"{wall:9.1f} {cpu:9.1f}  {name}")
     for path in unreadable:
         print(f"{'?':>9} {'?':>9}  {path} cannot be read")
+    groups = {}
+    for cpu, wall, name in rows:
+        group = groups.setdefault(group_name(name), [0.0, 0.0, 0])
+        group[0] += wall
+        group[1] += cpu
+        group[2] += 1
+    print()
+    print(f"{'wall s':>9} {'CPU s':>9} {'steps':>6}  group")
+    for name, (wall, cpu, count) in sorted(groups.items(), key=lambda item: -item[1][1]):
+        print(f"{wall:9.1f} {cpu:9.1f} {count:6d}  {name}")
+    print()
     total_wall = sum(row[1] for row in rows)
     total_cpu = sum(row[0] for row in rows)
     print(f"{len(rows)} steps: {total_wall / 60:.1f} min of wall and {total_cpu / 60:.1f} min of CPU "
