@@ -211,6 +211,8 @@ top_build = $(filter tb_top,$($(1)_TOP))
 vjobs = $(if $(call top_build,$(1)),$(VERILATOR_TOP_JOBS),$(VERILATOR_JOBS))
 vopt  = $(VERILATOR_OPT) $(if $(call top_build,$(1)),,$(VERILATOR_UNIT_OPT) \
   $(if $(filter $(1),$(VERILATOR_QUICK_BUILDS)),$(VERILATOR_QUICK_OPT)))
+quick_unknown := $(filter-out $(foreach test,$(TESTS) $(LONG_TESTS),$($(test)_VBUILD)),$(VERILATOR_QUICK_BUILDS))
+$(if $(quick_unknown),$(error VERILATOR_QUICK_BUILDS names no build: $(quick_unknown)))
 
 $(BUILD)/vbuild/%/status: FORCE
 	@rm -rf $(VBUILD); mkdir -p $(VBUILD); echo "verilator build for $*"

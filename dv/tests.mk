@@ -32,4 +32,6 @@ include $(sort $(wildcard dv/tb/*/tests.mk dv/top/tests.mk))
 # Unit builds compiled without C++ optimization (the name of a build is that of its first
 # test). Their tests run for a few seconds in all, so the build and the runs together take less
 # CPU time than at -O1.
-VERILATOR_QUICK_BUILDS := ctx_restart host_regs integ_random kf_isa_memory loop_disc sched_burst
+VERILATOR_QUICK_BUILDS := cond_arith ctx_restart fft_fwd_wide fft_inv_width16 fft_round_trip \
+  host_cmd_exec_lanes2 host_regs host_regs_lanes4 integ_random kf_isa_memory lane_frame_w32 \
+  loop_disc sched_burst timebase_window
