@@ -29,11 +29,22 @@ We keep the cost of a run down in these ways:
   build took 220 s of CPU time at ``-O1`` and 360 s at ``-O2``, and in two pairs of runs side by
   side 400,000 cycles of ``top_one_channel`` took 34.2 and 31.9 s at ``-O1`` against 30.2 and
   32.0 s at ``-O2``.
+- A unit model is compiled as one C++ file (``VERILATOR_UNIT_OPT`` in the Makefile). Split into
+  parts, every part and both precompiled headers parse the runtime's headers again. The builds
+  named in ``VERILATOR_QUICK_BUILDS`` (``dv/tests.mk``) are compiled at ``-O0`` as well, because
+  their tests run for a few seconds in all. Each of them took less CPU time at ``-O0`` than at
+  ``-O1``, build and runs together. Units with longer tests lose more in their runs than the build
+  saves: ``acq_engine_gold`` and ``acq_engine_e1`` ran about eight times longer at ``-O0``.
 - Where ccache is installed (``.ci/run`` installs it), the Verilator runtime, which every build
-  compiles the same way, is compiled once in a run (``build/ccache``).
+  compiles the same way, is compiled once in a run (``build/ccache``), which saves about 14 s of
+  CPU time in every build after the first. In the stopped run below, 24 of 75 compiles were hits.
+  ``.ci/run`` prints the cache's hits and misses.
 - The simulator runs on one thread unless the test sets ``THREADS``, and keeps its compiled designs
   in ``build/simcache``, so the top-level tests compile the design once. For 400,000 cycles of
-  ``top_one_channel`` one thread took 29.5 s of CPU time and the default 35.1 s.
+  ``top_one_channel`` one thread took 29.5 s of CPU time and the default 35.1 s. A run that starts
+  before the cache holds its design compiles it again on threads of its own: side by side, the
+  simulator's run of ``top_dynamics`` took 95 s of CPU time with an empty cache and 67 s after a
+  run of ``top_one_channel`` had filled it.
 - A profile of the Verilator run of ``top_one_channel`` (``perf``, 45 s of a run) puts 72% of the
   time in the evaluation of the design, 11% in the sampling and control of its assertions and
   about 11% in the testbench's processes and the timing runtime that resumes them. The top-level
@@ -42,17 +53,82 @@ We keep the cost of a run down in these ways:
   is told that the testbench's computed delays are never zero (``--no-sched-zero-delay``), without
   which Verilator moves the design's clocked logic into its active region and the run takes a
   quarter longer.
-- ``make test`` starts the top-level Verilator builds first, then the top-level tests with the
-  longest spans and then the unit tests. Under ``-j`` make starts every job whose prerequisites
-  are done as it walks its list and comes back to a waiting run only after the whole walk, so in
-  ``make test`` each test's generator waits for the one eight places earlier and a unit's
-  Verilator build for its first test's generator. Without that, every generator and every build
-  ran ahead of the first test run.
-- A Verilator build splits its C++ into as many parts as it has jobs (``VERILATOR_JOBS``) and
-  runs without make's jobserver. Verilator takes slots from the jobserver and does not give them
+- ``make test`` starts the top-level Verilator builds first, then the 16-lane tests and the run of
+  ``top_one_channel`` in the simulator (``SIM_FIRST``), then the other top-level runs of both
+  simulators, longest first by their span with a Verilator millisecond counted as three of the
+  simulator's, and the unit tests last. Under ``-j`` make starts every job whose prerequisites are
+  done as it walks its list and comes back to a waiting run only after the whole walk. In
+  ``make test`` each test's generator therefore waits for the one eight places earlier, a unit's
+  Verilator build for its first test's generator, and the other two-lane runs in the simulator
+  and the unit tests' generators for the two-lane Verilator build and the first run. Without
+  that, make passed over the long runs for the whole list, and in a stopped run of ``.ci/run`` on
+  a loaded machine the simulator's run of ``top_full_load`` started after 5.8 minutes, behind unit
+  builds and the mutants.
+- A Verilator build splits its C++ into as many parts as it has jobs (``VERILATOR_JOBS``, and
+  ``VERILATOR_TOP_JOBS`` for the top-level builds, which ``.ci/run`` sets to two) and runs without
+  make's jobserver. Verilator takes slots from the jobserver and does not give them
   back when the time limit kills it, which left a run of ``.ci/run`` with three of its eight
   slots. The mutant rows take job slots from the jobserver, so under ``make -j`` they share the
   cores with the tests.
+
+We measured where the time of a CI run goes outside the top-level runs on 58f55ec. A run of
+``.ci/run`` on a fresh clone was stopped after 27 minutes, on a machine loaded by other jobs to a
+load average of 9 to 24, before any unit test had run, and its ``make times`` gives the figures
+of lint, elab, the mutants and the two-lane build. The unit tests were run at ``-j1`` in a copy of
+58f55ec and on this branch side by side: the Verilator run of every unit test with its build
+(what ``make verilator-NAME`` runs), and after that the simulator's runs (``make sim-NAME``) on
+this branch alone. The two-lane build was run alone at one and at two jobs
+(``build/vbuild/top_one_channel/status``). All 283 unit tests passed in both
+simulators. ``make times`` sums its steps by these groups.
+
+.. list-table:: CPU time of a CI run outside the top-level runs
+   :header-rows: 1
+
+   * - Group
+     - Steps
+     - 58f55ec, CPU s
+     - This branch, CPU s
+   * - Unit Verilator builds
+     - 89
+     - 1,952
+     - 1,183
+   * - Unit runs in Verilator
+     - 283
+     - 504
+     - 515
+   * - Unit runs in the simulator
+     - 283
+     - not run
+     - 598
+   * - Generators of the unit tests and of ``top_long_*``
+     - 283
+     - 508
+     - not changed
+   * - Two-lane top-level Verilator build
+     - 1
+     - 176 in the stopped run, 179 in 182 s of wall at one job
+     - 174 in 99 s of wall at two jobs
+   * - Lint
+     - 1
+     - 84
+     - not changed
+   * - Mutants
+     - 44 rows
+     - 75
+     - not changed
+   * - Elab
+     - 1
+     - 1.6
+     - not changed
+
+The unit builds at ``-O0`` were chosen in two steps. Six were measured in the side-by-side run,
+and eight more were then built and run at ``-O0`` alone, and those figures replace their ``-O1``
+figures in the column of this branch. The 16-lane build was not measured at two jobs. In the stopped run it
+passed the 600 s limit at one job, and the comment in ``dv/top/tests.mk`` gives 398 s of CPU time
+for it. Lint, elab and the mutants are unchanged and run beside the tests from the start of a run.
+The 44 mutant rows took 75 s of CPU time in all, 63 s of it in the simulator's runs. The dearest
+row, m043 at 12 s, runs until the testbench's watchdog ends it, and no other took more than 4 s,
+so we left the runner as it was.
 
 A test passes only when it exits with 0 and prints ``YF_TB PASS``. A build error, a failed check or
 assertion, the cycle watchdog or the wall-clock limit is a failure. The summary ends with the line
