@@ -189,6 +189,38 @@ module tb_top #(
   logic [31:0] commands[$][CMD_WORDS];
   int unsigned command_windows[$];
 
+  // MEMORY
+  axi_sample_t memory_bus;
+  axi_drive_t memory_drive;
+
+  always @(posedge clk) begin
+    if (memory != null) begin
+      memory_bus = '{rst_n: rst_n, awid: m_if.awid, awaddr: m_if.awaddr, awlen: m_if.awlen,
+                     awsize: m_if.awsize, awburst: m_if.awburst, awvalid: m_if.awvalid,
+                     awready: m_if.awready, wdata: m_if.wdata, wstrb: m_if.wstrb,
+                     wlast: m_if.wlast, wvalid: m_if.wvalid, wready: m_if.wready,
+                     bvalid: m_if.bvalid, bready: m_if.bready, arid: m_if.arid,
+                     araddr: m_if.araddr, arlen: m_if.arlen, arvalid: m_if.arvalid,
+                     arready: m_if.arready, rvalid: m_if.rvalid, rready: m_if.rready};
+      memory_drive = '{awready: m_if.awready, wready: m_if.wready, bvalid: m_if.bvalid,
+                       bid: m_if.bid, bresp: m_if.bresp, arready: m_if.arready,
+                       rvalid: m_if.rvalid, rid: m_if.rid, rdata: m_if.rdata,
+                       rresp: m_if.rresp, rlast: m_if.rlast};
+      memory_drive = memory.step(memory_bus, memory_drive);
+      m_if.awready <= memory_drive.awready;
+      m_if.wready <= memory_drive.wready;
+      m_if.bvalid <= memory_drive.bvalid;
+      m_if.bid <= memory_drive.bid;
+      m_if.bresp <= memory_drive.bresp;
+      m_if.arready <= memory_drive.arready;
+      m_if.rvalid <= memory_drive.rvalid;
+      m_if.rid <= memory_drive.rid;
+      m_if.rdata <= memory_drive.rdata;
+      m_if.rresp <= memory_drive.rresp;
+      m_if.rlast <= memory_drive.rlast;
+    end
+  end
+
   `include "tb_top_rules.svh"
   `include "tb_top_load.svh"
 
@@ -796,9 +828,6 @@ module tb_top #(
     memory = new(m_if, stall_percent, b_stall_percent, seed);
     host = new(axil, memory, null);
     memory.reset_state();
-    fork
-      memory.run();
-    join_none
 
     for (int unsigned run = 0; run < runs && run < MAX_RUNS; run++) do_run(run);
     if ((touched_mask != 0 || compare != 0) && runs == 2) compare_runs();

@@ -88,12 +88,23 @@ package tb_top_pkg;
       sent++;
     endtask
 
+    // From just after a rising edge, a delay to a quarter period past the edge before the n-th
+    // one and a wait for that edge stand in for n waits, so the player is resumed twice a window.
+    task automatic wait_edges(int unsigned n);
+      if (n > 1 && vif.clk === 1'b1 && $time % CLOCK_PERIOD == CLOCK_PERIOD / 2) begin
+        #((n - 1) * CLOCK_PERIOD + CLOCK_PERIOD / 4);
+        @(posedge vif.clk);
+      end else begin
+        repeat (n) @(posedge vif.clk);
+      end
+    endtask
+
     task automatic play();
       while (sent < samples.size()) begin
         while (hold) @(posedge vif.clk);
         play_one();
-        repeat (7) @(posedge vif.clk);
-        while (gaps.stall()) repeat (8) @(posedge vif.clk);
+        wait_edges(WINDOW_EDGES - 1);
+        while (gaps.stall()) wait_edges(WINDOW_EDGES);
       end
     endtask
   endclass
@@ -178,6 +189,45 @@ package tb_top_pkg;
   // Sparse 128-bit memory with random stalls on every channel and error ranges. Write data
   // may lead its address, bursts are taken in address order, and responses return in order.
   typedef struct {
+    logic         rst_n;
+    logic [3:0]   awid;
+    logic [63:0]  awaddr;
+    logic [7:0]   awlen;
+    logic [2:0]   awsize;
+    logic [1:0]   awburst;
+    logic         awvalid;
+    logic         awready;
+    logic [127:0] wdata;
+    logic [15:0]  wstrb;
+    logic         wlast;
+    logic         wvalid;
+    logic         wready;
+    logic         bvalid;
+    logic         bready;
+    logic [3:0]   arid;
+    logic [63:0]  araddr;
+    logic [7:0]   arlen;
+    logic         arvalid;
+    logic         arready;
+    logic         rvalid;
+    logic         rready;
+  } axi_sample_t;
+
+  typedef struct {
+    logic         awready;
+    logic         wready;
+    logic         bvalid;
+    logic [3:0]   bid;
+    logic [1:0]   bresp;
+    logic         arready;
+    logic         rvalid;
+    logic [3:0]   rid;
+    logic [127:0] rdata;
+    logic [1:0]   rresp;
+    logic         rlast;
+  } axi_drive_t;
+
+  typedef struct {
     logic [3:0]  id;
     logic [63:0] addr;
     int unsigned beats;
@@ -210,6 +260,8 @@ package tb_top_pkg;
     int unsigned read_bursts;
     int unsigned protocol_errors;
     int unsigned max_outstanding;
+    int unsigned w_beat;  // beats taken of the oldest write burst
+    int unsigned r_beat;  // beats sent of the oldest read burst
 
     function new(virtual tb_axi_if vif, int unsigned stall_percent, int unsigned b_percent,
                  int unsigned seed);
@@ -230,6 +282,8 @@ package tb_top_pkg;
       aw_queue.delete();
       b_queue.delete();
       r_queue.delete();
+      w_beat = 0;
+      r_beat = 0;
       vif.awready = 1'b0;
       vif.wready = 1'b0;
       vif.bvalid = 1'b0;
@@ -274,97 +328,98 @@ package tb_top_pkg;
       return addr >= low && addr <= high;
     endfunction
 
-    // One clock edge of every channel, called from the testbench after each posedge.
-    task automatic run();
+    // One clock edge of every channel, from the bus as sampled at the edge, and what the memory
+    // drives next. The testbench calls it from an always block and drives the result, because a
+    // class process resumed every cycle, with its assignments through the virtual interface, cost
+    // a compiled simulator far more.
+    function automatic axi_drive_t step(axi_sample_t bus, axi_drive_t drive);
       burst_t burst;
       write_beat_t beat;
-      int unsigned w_beat;
-      int unsigned r_beat;
-      w_beat = 0;
-      r_beat = 0;
-      forever begin
-        @(posedge vif.clk);
-        if (!vif.rst_n) begin
-          reset_state();
-          w_beat = 0;
-          r_beat = 0;
-          continue;
-        end
-
-        // write address
-        if (vif.awvalid && vif.awready) begin
-          burst.id = vif.awid;
-          burst.addr = vif.awaddr;
-          burst.beats = vif.awlen + 1;
-          burst.error = in_range(vif.awaddr, write_error_low, write_error_high);
-          if (vif.awsize != 3'd4 || vif.awburst != 2'b01
-              || vif.awaddr[11:0] + 16 * (vif.awlen + 1) > 4096) protocol_errors++;
-          aw_queue.push_back(burst);
-        end
-
-        // write data, which may come ahead of its address
-        if (vif.wvalid && vif.wready) begin
-          w_queue.push_back('{data: vif.wdata, strb: vif.wstrb, last: vif.wlast});
-        end
-        while (aw_queue.size() != 0 && w_queue.size() != 0) begin
-          beat = w_queue.pop_front();
-          if (!aw_queue[0].error) write_beat(aw_queue[0].addr + 16 * w_beat, beat.data, beat.strb);
-          if (beat.strb != '1) protocol_errors++;
-          w_beat++;
-          if (beat.last != (w_beat == aw_queue[0].beats)) protocol_errors++;
-          if (w_beat == aw_queue[0].beats) begin
-            b_queue.push_back(aw_queue.pop_front());
-            write_bursts++;
-            w_beat = 0;
-          end
-        end
-
-        // write response
-        if (vif.bvalid && vif.bready) void'(b_queue.pop_front());
-        if (aw_queue.size() + b_queue.size() > max_outstanding) begin
-          max_outstanding = aw_queue.size() + b_queue.size();
-        end
-        if (b_queue.size() != 0 && !(vif.bvalid && !vif.bready) && !b_stall.stall()) begin
-          vif.bvalid <= 1'b1;
-          vif.bid <= b_queue[0].id;
-          vif.bresp <= b_queue[0].error ? 2'b10 : 2'b00;
-        end else if (!(vif.bvalid && !vif.bready)) begin
-          vif.bvalid <= 1'b0;
-        end
-
-        // read address
-        if (vif.arvalid && vif.arready) begin
-          burst.id = vif.arid;
-          burst.addr = vif.araddr;
-          burst.beats = vif.arlen + 1;
-          burst.error = in_range(vif.araddr, read_error_low, read_error_high);
-          r_queue.push_back(burst);
-          read_bursts++;
-        end
-
-        // read data
-        if (vif.rvalid && vif.rready) begin
-          r_beat++;
-          if (r_beat == r_queue[0].beats) begin
-            void'(r_queue.pop_front());
-            r_beat = 0;
-          end
-        end
-        if (r_queue.size() != 0 && !(vif.rvalid && !vif.rready) && !r_stall.stall()) begin
-          vif.rvalid <= 1'b1;
-          vif.rid <= r_queue[0].id;
-          vif.rdata <= read_beat(r_queue[0].addr + 16 * r_beat);
-          vif.rresp <= r_queue[0].error ? 2'b10 : 2'b00;
-          vif.rlast <= r_beat + 1 == r_queue[0].beats;
-        end else if (!(vif.rvalid && !vif.rready)) begin
-          vif.rvalid <= 1'b0;
-        end
-
-        vif.awready <= !aw_stall.stall() && aw_queue.size() < 16;
-        vif.wready <= !w_stall.stall() && w_queue.size() < 64;
-        vif.arready <= !ar_stall.stall() && r_queue.size() < 8;
+      if (!bus.rst_n) begin
+        w_queue.delete();
+        aw_queue.delete();
+        b_queue.delete();
+        r_queue.delete();
+        w_beat = 0;
+        r_beat = 0;
+        drive = '{default: '0};
+        return drive;
       end
-    endtask
+
+      // write address
+      if (bus.awvalid && bus.awready) begin
+        burst.id = bus.awid;
+        burst.addr = bus.awaddr;
+        burst.beats = bus.awlen + 1;
+        burst.error = in_range(bus.awaddr, write_error_low, write_error_high);
+        if (bus.awsize != 3'd4 || bus.awburst != 2'b01
+            || bus.awaddr[11:0] + 16 * (bus.awlen + 1) > 4096) protocol_errors++;
+        aw_queue.push_back(burst);
+      end
+
+      // write data, which may come ahead of its address
+      if (bus.wvalid && bus.wready) begin
+        w_queue.push_back('{data: bus.wdata, strb: bus.wstrb, last: bus.wlast});
+      end
+      while (aw_queue.size() != 0 && w_queue.size() != 0) begin
+        beat = w_queue.pop_front();
+        if (!aw_queue[0].error) write_beat(aw_queue[0].addr + 16 * w_beat, beat.data, beat.strb);
+        if (beat.strb != '1) protocol_errors++;
+        w_beat++;
+        if (beat.last != (w_beat == aw_queue[0].beats)) protocol_errors++;
+        if (w_beat == aw_queue[0].beats) begin
+          b_queue.push_back(aw_queue.pop_front());
+          write_bursts++;
+          w_beat = 0;
+        end
+      end
+
+      // write response
+      if (bus.bvalid && bus.bready) void'(b_queue.pop_front());
+      if (aw_queue.size() + b_queue.size() > max_outstanding) begin
+        max_outstanding = aw_queue.size() + b_queue.size();
+      end
+      if (b_queue.size() != 0 && !(bus.bvalid && !bus.bready) && !b_stall.stall()) begin
+        drive.bvalid = 1'b1;
+        drive.bid = b_queue[0].id;
+        drive.bresp = b_queue[0].error ? 2'b10 : 2'b00;
+      end else if (!(bus.bvalid && !bus.bready)) begin
+        drive.bvalid = 1'b0;
+      end
+
+      // read address
+      if (bus.arvalid && bus.arready) begin
+        burst.id = bus.arid;
+        burst.addr = bus.araddr;
+        burst.beats = bus.arlen + 1;
+        burst.error = in_range(bus.araddr, read_error_low, read_error_high);
+        r_queue.push_back(burst);
+        read_bursts++;
+      end
+
+      // read data
+      if (bus.rvalid && bus.rready) begin
+        r_beat++;
+        if (r_beat == r_queue[0].beats) begin
+          void'(r_queue.pop_front());
+          r_beat = 0;
+        end
+      end
+      if (r_queue.size() != 0 && !(bus.rvalid && !bus.rready) && !r_stall.stall()) begin
+        drive.rvalid = 1'b1;
+        drive.rid = r_queue[0].id;
+        drive.rdata = read_beat(r_queue[0].addr + 16 * r_beat);
+        drive.rresp = r_queue[0].error ? 2'b10 : 2'b00;
+        drive.rlast = r_beat + 1 == r_queue[0].beats;
+      end else if (!(bus.rvalid && !bus.rready)) begin
+        drive.rvalid = 1'b0;
+      end
+
+      drive.awready = !aw_stall.stall() && aw_queue.size() < 16;
+      drive.wready = !w_stall.stall() && w_queue.size() < 64;
+      drive.arready = !ar_stall.stall() && r_queue.size() < 8;
+      return drive;
+    endfunction
   endclass
 
   // RECORD CHECKER
