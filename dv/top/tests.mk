@@ -14,56 +14,56 @@ TESTS                     += top_one_channel
 top_one_channel_TOP       := tb_top
 top_one_channel_FILES     := $(TB_TOP_FILES)
 top_one_channel_ARGS      := -GNUM_LANES=2 +seed=1 +gap=2 +watchdog=6000000
-top_one_channel_GEN       := $(TB_TOP_GEN) one_channel --ms 2.5
+top_one_channel_GEN       := $(TB_TOP_GEN) one_channel --ms 2.1 --noise-ms 2.5
 top_one_channel_VERILATOR := $(TB_TOP_VERILATOR)
 
 TESTS                      += top_conditioning
 top_conditioning_TOP       := tb_top
 top_conditioning_FILES     := $(TB_TOP_FILES)
 top_conditioning_ARGS      := -GNUM_LANES=2 +seed=8 +watchdog=6000000
-top_conditioning_GEN       := $(TB_TOP_GEN) conditioning --ms 2.5
+top_conditioning_GEN       := $(TB_TOP_GEN) conditioning --ms 2.1 --noise-ms 2.5
 top_conditioning_VERILATOR := $(TB_TOP_VERILATOR)
 
 TESTS                 += top_pull_in
 top_pull_in_TOP       := tb_top
 top_pull_in_FILES     := $(TB_TOP_FILES)
 top_pull_in_ARGS      := -GNUM_LANES=2 +seed=2 +watchdog=12000000
-top_pull_in_GEN       := $(TB_TOP_GEN) pull_in --ms 5.2
+top_pull_in_GEN       := $(TB_TOP_GEN) pull_in --ms 5.1 --noise-ms 5.2
 top_pull_in_VERILATOR := $(TB_TOP_VERILATOR)
 
 TESTS                  += top_dynamics
 top_dynamics_TOP       := tb_top
 top_dynamics_FILES     := $(TB_TOP_FILES)
 top_dynamics_ARGS      := -GNUM_LANES=2 +seed=3 +watchdog=12000000
-top_dynamics_GEN       := $(TB_TOP_GEN) dynamics --ms 2.5
+top_dynamics_GEN       := $(TB_TOP_GEN) dynamics --ms 2.1 --noise-ms 2.5
 top_dynamics_VERILATOR := $(TB_TOP_VERILATOR)
 
 TESTS                      += top_all_channels
 top_all_channels_TOP       := tb_top
 top_all_channels_FILES     := $(TB_TOP_FILES)
 top_all_channels_ARGS      := -GNUM_LANES=2 +seed=4 +gap=2 +watchdog=8000000
-top_all_channels_GEN       := $(TB_TOP_GEN) all_channels --ms 2.5
+top_all_channels_GEN       := $(TB_TOP_GEN) all_channels --ms 2.1 --noise-ms 2.5
 top_all_channels_VERILATOR := $(TB_TOP_VERILATOR)
 
 TESTS                   += top_isolation
 top_isolation_TOP       := tb_top
 top_isolation_FILES     := $(TB_TOP_FILES)
 top_isolation_ARGS      := -GNUM_LANES=2 +seed=5 +watchdog=10000000
-top_isolation_GEN       := $(TB_TOP_GEN) isolation --ms 3.2
+top_isolation_GEN       := $(TB_TOP_GEN) isolation --ms 3.1 --noise-ms 3.2
 top_isolation_VERILATOR := $(TB_TOP_VERILATOR)
 
 TESTS               += top_reset
 top_reset_TOP       := tb_top
 top_reset_FILES     := $(TB_TOP_FILES)
 top_reset_ARGS      := -GNUM_LANES=2 +seed=6 +watchdog=12000000
-top_reset_GEN       := $(TB_TOP_GEN) reset --ms 2.5
+top_reset_GEN       := $(TB_TOP_GEN) reset --ms 2.1 --noise-ms 2.5
 top_reset_VERILATOR := $(TB_TOP_VERILATOR)
 
 TESTS                += top_errors
 top_errors_TOP       := tb_top
 top_errors_FILES     := $(TB_TOP_FILES)
 top_errors_ARGS      := -GNUM_LANES=2 +seed=7 +b_stall=30 +watchdog=8000000
-top_errors_GEN       := $(TB_TOP_GEN) errors --ms 3
+top_errors_GEN       := $(TB_TOP_GEN) errors --ms 2.4 --noise-ms 3
 top_errors_VERILATOR := $(TB_TOP_VERILATOR)
 
 # LONG SPANS IN THE BLOCK MODEL
@@ -104,7 +104,7 @@ TESTS                       += top_kalman_switch
 top_kalman_switch_TOP       := tb_top
 top_kalman_switch_FILES     := $(TB_TOP_FILES)
 top_kalman_switch_ARGS      := -GNUM_LANES=2 +seed=12 +watchdog=14000000
-top_kalman_switch_GEN       := $(TB_TOP_GEN) kalman_switch --ms 7.5
+top_kalman_switch_GEN       := $(TB_TOP_GEN) kalman_switch --ms 7.2 --noise-ms 7.5
 top_kalman_switch_VERILATOR := $(TB_TOP_VERILATOR)
 
 # The isolation scenario and the run without channel 0 are separate tests, each one run, so
@@ -114,14 +114,14 @@ TESTS                               += top_kalman_isolation_base
 top_kalman_isolation_base_TOP       := tb_top
 top_kalman_isolation_base_FILES     := $(TB_TOP_FILES)
 top_kalman_isolation_base_ARGS      := -GNUM_LANES=2 +seed=13 +watchdog=14000000
-top_kalman_isolation_base_GEN       := $(TB_TOP_GEN) kalman_isolation_base --ms 7.5
+top_kalman_isolation_base_GEN       := $(TB_TOP_GEN) kalman_isolation_base --ms 7.2 --noise-ms 7.5
 top_kalman_isolation_base_VERILATOR := $(TB_TOP_VERILATOR)
 
 TESTS                          += top_kalman_isolation
 top_kalman_isolation_TOP       := tb_top
 top_kalman_isolation_FILES     := $(TB_TOP_FILES)
 top_kalman_isolation_ARGS      := -GNUM_LANES=2 +seed=13 +watchdog=14000000
-top_kalman_isolation_GEN       := $(TB_TOP_GEN) kalman_isolation --ms 7.5
+top_kalman_isolation_GEN       := $(TB_TOP_GEN) kalman_isolation --ms 7.2 --noise-ms 7.5
 top_kalman_isolation_VERILATOR := $(TB_TOP_VERILATOR)
 
 # Channel 0 flips into Kalman mode and channel 1 out of it, both with a second-order DLL behind a
@@ -199,7 +199,7 @@ TESTS                        += top_aiding_periods
 top_aiding_periods_TOP       := tb_top
 top_aiding_periods_FILES     := $(TB_TOP_FILES)
 top_aiding_periods_ARGS      := -GNUM_LANES=2 +seed=23 +watchdog=24000000
-top_aiding_periods_GEN       := $(TB_TOP_AIDING) aiding_periods --ms 12.3
+top_aiding_periods_GEN       := $(TB_TOP_AIDING) aiding_periods --ms 12.2 --noise-ms 12.3
 top_aiding_periods_VERILATOR := $(TB_TOP_VERILATOR)
 
 TESTS                        += top_aiding_garbage
@@ -270,14 +270,14 @@ TESTS                   += top_ring_wrap
 top_ring_wrap_TOP       := tb_top
 top_ring_wrap_FILES     := $(TB_TOP_FILES)
 top_ring_wrap_ARGS      := -GNUM_LANES=2 +seed=21 +watchdog=8000000
-top_ring_wrap_GEN       := $(TB_TOP_RECORDS) ring_wrap --ms 2.5
+top_ring_wrap_GEN       := $(TB_TOP_RECORDS) ring_wrap --ms 2.4 --noise-ms 2.5
 top_ring_wrap_VERILATOR := $(TB_TOP_VERILATOR)
 
 TESTS                    += top_coalescing
 top_coalescing_TOP       := tb_top
 top_coalescing_FILES     := $(TB_TOP_FILES)
 top_coalescing_ARGS      := -GNUM_LANES=2 +seed=22 +watchdog=8000000
-top_coalescing_GEN       := $(TB_TOP_RECORDS) coalescing --ms 2.5
+top_coalescing_GEN       := $(TB_TOP_RECORDS) coalescing --ms 2.4 --noise-ms 2.5
 top_coalescing_VERILATOR := $(TB_TOP_VERILATOR)
 
 # The streams play without gaps, so every window is eight cycles long and o_pps can be timed
@@ -286,21 +286,21 @@ TESTS                   += top_pps_marks
 top_pps_marks_TOP       := tb_top
 top_pps_marks_FILES     := $(TB_TOP_FILES)
 top_pps_marks_ARGS      := -GNUM_LANES=2 +seed=23 +gap=0 +watchdog=8000000
-top_pps_marks_GEN       := $(TB_TOP_RECORDS) pps_marks --ms 2.5
+top_pps_marks_GEN       := $(TB_TOP_RECORDS) pps_marks --ms 2.4 --noise-ms 2.5
 top_pps_marks_VERILATOR := $(TB_TOP_VERILATOR)
 
 TESTS                   += top_code_load
 top_code_load_TOP       := tb_top
 top_code_load_FILES     := $(TB_TOP_FILES)
 top_code_load_ARGS      := -GNUM_LANES=2 +seed=24 +watchdog=8000000
-top_code_load_GEN       := $(TB_TOP_RECORDS) code_load --ms 4.5
+top_code_load_GEN       := $(TB_TOP_RECORDS) code_load --ms 4.1 --noise-ms 4.5
 top_code_load_VERILATOR := $(TB_TOP_VERILATOR)
 
 TESTS                  += top_overflow
 top_overflow_TOP       := tb_top
 top_overflow_FILES     := $(TB_TOP_FILES)
 top_overflow_ARGS      := -GNUM_LANES=2 +seed=25 +gap=0 +watchdog=8000000
-top_overflow_GEN       := $(TB_TOP_RECORDS) overflow --ms 2.5
+top_overflow_GEN       := $(TB_TOP_RECORDS) overflow --ms 2.1 --noise-ms 2.5
 top_overflow_VERILATOR := $(TB_TOP_VERILATOR)
 
 # Write responses are stalled in 97% of cycles, so the record classes queue up behind the writer.
@@ -308,7 +308,7 @@ TESTS                 += top_credits
 top_credits_TOP       := tb_top
 top_credits_FILES     := $(TB_TOP_FILES)
 top_credits_ARGS      := -GNUM_LANES=2 +seed=26 +b_stall=97 +watchdog=8000000
-top_credits_GEN       := $(TB_TOP_RECORDS) credits --ms 2.5
+top_credits_GEN       := $(TB_TOP_RECORDS) credits --ms 2.4 --noise-ms 2.5
 top_credits_VERILATOR := $(TB_TOP_VERILATOR)
 
 # FULL LOAD
@@ -366,7 +366,7 @@ TESTS                     += top_mark_missed
 top_mark_missed_TOP       := tb_top
 top_mark_missed_FILES     := $(TB_TOP_FILES)
 top_mark_missed_ARGS      := -GNUM_LANES=2 +seed=53 +gap=0 +watchdog=8000000
-top_mark_missed_GEN       := $(TB_TOP_CASES) mark_missed --ms 2.5
+top_mark_missed_GEN       := $(TB_TOP_CASES) mark_missed --ms 2.4 --noise-ms 2.5
 top_mark_missed_VERILATOR := $(TB_TOP_VERILATOR)
 
 # Command rejects beside a running channel, in tests of their own so that top_errors keeps
@@ -376,21 +376,21 @@ TESTS                      += top_errors_param
 top_errors_param_TOP       := tb_top
 top_errors_param_FILES     := $(TB_TOP_FILES)
 top_errors_param_ARGS      := -GNUM_LANES=2 +seed=54 +watchdog=8000000
-top_errors_param_GEN       := $(TB_TOP_CASES) errors_param --ms 2.5
+top_errors_param_GEN       := $(TB_TOP_CASES) errors_param --ms 2.1 --noise-ms 2.5
 top_errors_param_VERILATOR := $(TB_TOP_VERILATOR)
 
 TESTS                       += top_errors_commit
 top_errors_commit_TOP       := tb_top
 top_errors_commit_FILES     := $(TB_TOP_FILES)
 top_errors_commit_ARGS      := -GNUM_LANES=2 +seed=55 +watchdog=8000000
-top_errors_commit_GEN       := $(TB_TOP_CASES) errors_commit --ms 2.5
+top_errors_commit_GEN       := $(TB_TOP_CASES) errors_commit --ms 2.1 --noise-ms 2.5
 top_errors_commit_VERILATOR := $(TB_TOP_VERILATOR)
 
 TESTS                    += top_errors_acq
 top_errors_acq_TOP       := tb_top
 top_errors_acq_FILES     := $(TB_TOP_FILES)
 top_errors_acq_ARGS      := -GNUM_LANES=2 +seed=56 +watchdog=8000000
-top_errors_acq_GEN       := $(TB_TOP_CASES) errors_acq --ms 2.6
+top_errors_acq_GEN       := $(TB_TOP_CASES) errors_acq --ms 2.1 --noise-ms 2.6
 top_errors_acq_VERILATOR := $(TB_TOP_VERILATOR)
 
 TESTS                         += top_errors_handover
@@ -404,7 +404,7 @@ TESTS                          += top_errors_nonfinite
 top_errors_nonfinite_TOP       := tb_top
 top_errors_nonfinite_FILES     := $(TB_TOP_FILES)
 top_errors_nonfinite_ARGS      := -GNUM_LANES=2 +seed=64 +watchdog=8000000
-top_errors_nonfinite_GEN       := $(TB_TOP_CASES) errors_nonfinite --ms 2.5
+top_errors_nonfinite_GEN       := $(TB_TOP_CASES) errors_nonfinite --ms 2.1 --noise-ms 2.5
 top_errors_nonfinite_VERILATOR := $(TB_TOP_VERILATOR)
 
 # Reset under traffic. The first run is cut by a reset in a record burst, a command read, an
@@ -414,28 +414,28 @@ TESTS                     += top_reset_burst
 top_reset_burst_TOP       := tb_top
 top_reset_burst_FILES     := $(TB_TOP_FILES)
 top_reset_burst_ARGS      := -GNUM_LANES=2 +seed=57 +watchdog=8000000
-top_reset_burst_GEN       := $(TB_TOP_CASES) reset_burst --ms 2.6
+top_reset_burst_GEN       := $(TB_TOP_CASES) reset_burst --ms 2.1 --noise-ms 2.6
 top_reset_burst_VERILATOR := $(TB_TOP_VERILATOR)
 
 TESTS                     += top_reset_fetch
 top_reset_fetch_TOP       := tb_top
 top_reset_fetch_FILES     := $(TB_TOP_FILES)
 top_reset_fetch_ARGS      := -GNUM_LANES=2 +seed=58 +watchdog=8000000
-top_reset_fetch_GEN       := $(TB_TOP_CASES) reset_fetch --ms 2.6
+top_reset_fetch_GEN       := $(TB_TOP_CASES) reset_fetch --ms 2.1 --noise-ms 2.6
 top_reset_fetch_VERILATOR := $(TB_TOP_VERILATOR)
 
 TESTS                   += top_reset_acq
 top_reset_acq_TOP       := tb_top
 top_reset_acq_FILES     := $(TB_TOP_FILES)
 top_reset_acq_ARGS      := -GNUM_LANES=2 +seed=59 +watchdog=8000000
-top_reset_acq_GEN       := $(TB_TOP_CASES) reset_acq --ms 2.6
+top_reset_acq_GEN       := $(TB_TOP_CASES) reset_acq --ms 2.1 --noise-ms 2.6
 top_reset_acq_VERILATOR := $(TB_TOP_VERILATOR)
 
 TESTS                      += top_reset_filter
 top_reset_filter_TOP       := tb_top
 top_reset_filter_FILES     := $(TB_TOP_FILES)
 top_reset_filter_ARGS      := -GNUM_LANES=2 +seed=60 +watchdog=8000000
-top_reset_filter_GEN       := $(TB_TOP_CASES) reset_filter --ms 2.6
+top_reset_filter_GEN       := $(TB_TOP_CASES) reset_filter --ms 2.1 --noise-ms 2.6
 top_reset_filter_VERILATOR := $(TB_TOP_VERILATOR)
 
 # Kalman phase steps: a reconfiguration with reload NCO that keeps the filter, and an update held

@@ -144,6 +144,11 @@ def loop_bank(kind, bn_pll, bn_fll, bn_dll, costas, t):
     return words
 
 
+# Noise is drawn for at least this many windows, I rail before Q, so that a test cut to a shorter
+# span keeps exactly the samples of its longer one.
+NOISE_WINDOWS = 0
+
+
 def band_stream(channels, band, windows, seed, tones=()):
     """Signals of the band's channels, CW tones (hertz, amplitude in steps) and noise."""
     sources = []
@@ -160,11 +165,15 @@ def band_stream(channels, band, windows, seed, tones=()):
     out = np.empty(windows, dtype=np.uint8)
     chunk = 1 << 20
     rng = np.random.default_rng(seed + band)
+    noise_windows = max(windows, NOISE_WINDOWS)
     for first in range(0, windows, chunk):
         count = min(chunk, windows - first)
+        drawn = min(chunk, noise_windows - first)
         samples = signal.complex_samples(sources, first, count) if sources else \
             np.zeros(count, dtype=np.complex128)
-        samples = samples + rng.normal(0.0, SIGMA, count) + 1j * rng.normal(0.0, SIGMA, count)
+        noise_i = rng.normal(0.0, SIGMA, drawn)[:count]
+        noise_q = rng.normal(0.0, SIGMA, drawn)[:count]
+        samples = samples + noise_i + 1j * noise_q
         n = np.arange(first, first + count, dtype=np.float64)
         for hertz, amplitude in tones:
             samples = samples + amplitude * np.exp(2j * np.pi * hertz / FS * n)
@@ -821,9 +830,13 @@ def main():
     parser.add_argument("--test", required=True, choices=sorted(TESTS))
     parser.add_argument("--ms", type=float, default=4.0)
     parser.add_argument("--num-lanes", type=int, default=2)
+    parser.add_argument("--noise-ms", type=float, default=0.0,
+                        help="span the noise is drawn for, when longer than --ms")
     args = parser.parse_args()
     os.makedirs(args.out, exist_ok=True)
     windows = int(args.ms * MS)
+    global NOISE_WINDOWS
+    NOISE_WINDOWS = int(args.noise_ms * MS)
     runs = TESTS[args.test]
     models = []
     for run, (name, extra) in enumerate(runs):
