@@ -6,6 +6,12 @@ import numpy as np
 from .lane import sample_rails
 
 STAT_MAX_SHIFT = 24
+
+# power and full-scale flag of a sample, by tdata byte
+_RAILS = sample_rails(np.arange(256, dtype=np.uint8))
+POWER_BY_BYTE = _RAILS[0] * _RAILS[0] + _RAILS[1] * _RAILS[1]
+FULL_SCALE_BY_BYTE = ((_RAILS[0] == -8) | (_RAILS[0] == 7) | (_RAILS[1] == -8)
+                      | (_RAILS[1] == 7)).astype(np.int64)
 DC_MAX_SHIFT = 12
 MASK32 = 0xFFFFFFFF
 NOTCH_BASE = (0x040, 0x050)
@@ -226,11 +232,10 @@ class Cond:
         return out
 
     def _fast_stats(self, tdata):
-        rail_i, rail_q = sample_rails(tdata)
         state = self.state
         size = 1 << min(self.regs.stat_ctrl & 0x1F, STAT_MAX_SHIFT)
-        power = rail_i * rail_i + rail_q * rail_q
-        full = ((rail_i == -8) | (rail_i == 7) | (rail_q == -8) | (rail_q == 7)).astype(np.int64)
+        power = POWER_BY_BYTE[tdata]
+        full = FULL_SCALE_BY_BYTE[tdata]
         position = 0
         while position < len(tdata):
             take = min(size - state.window_count, len(tdata) - position)

@@ -65,12 +65,17 @@ def sext(value, bits):
     return value - (1 << bits) if value >> (bits - 1) else value
 
 
+_NIBBLE = np.arange(16, dtype=np.int64)
+RAIL_I = np.tile(np.where(_NIBBLE > 7, _NIBBLE - 16, _NIBBLE), 16)  # by tdata byte
+RAIL_Q = np.repeat(np.where(_NIBBLE > 7, _NIBBLE - 16, _NIBBLE), 16)
+
+
 def sample_rails(tdata):
     """I and Q of tdata bytes ([3:0] I, [7:4] Q, two's complement)."""
-    tdata = np.asarray(tdata, dtype=np.int64)
-    rail_i = tdata & 0xF
-    rail_q = (tdata >> 4) & 0xF
-    return np.where(rail_i > 7, rail_i - 16, rail_i), np.where(rail_q > 7, rail_q - 16, rail_q)
+    tdata = np.asarray(tdata)
+    if tdata.dtype != np.uint8:
+        tdata = (np.asarray(tdata, dtype=np.int64) & 0xFF).astype(np.uint8)
+    return RAIL_I[tdata], RAIL_Q[tdata]
 
 
 # SLOT CONFIG

@@ -57,8 +57,9 @@ def code_samples(source, start, count):
 def complex_samples(sources, start, count):
     n = np.arange(start, start + count, dtype=np.float64)
     total = np.zeros(count, dtype=np.complex128)
+    square = 0.5 * n * n
     for source in sources:
-        phase = source.carrier_phase + n * source.carrier_freq + 0.5 * n * n * source.carrier_rate
+        phase = source.carrier_phase + n * source.carrier_freq + square * source.carrier_rate
         carrier = np.exp(2j * np.pi * phase)
         for part in [source] + list(source.extra):
             value = code_samples(part, start, count) * part.amplitude

@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
 import argparse
+import dataclasses
 import math
 import os
 import pathlib
@@ -149,6 +150,23 @@ def loop_bank(kind, bn_pll, bn_fll, bn_dll, costas, t):
 NOISE_WINDOWS = 0
 
 
+# Streams already made in this run, by everything that goes into them, so that the runs of a test
+# and the reference runs of its checks share them. They are read-only.
+_STREAMS = {}
+
+
+def source_key(source):
+    values = []
+    for item in dataclasses.fields(source):
+        value = getattr(source, item.name)
+        if isinstance(value, np.ndarray):
+            value = (value.dtype.str, value.tobytes())
+        elif item.name == "extra":
+            value = tuple(source_key(part) for part in value)
+        values.append(value)
+    return tuple(values)
+
+
 def band_stream(channels, band, windows, seed, tones=()):
     """Signals of the band's channels, CW tones (hertz, amplitude in steps) and noise."""
     sources = []
@@ -162,22 +180,28 @@ def band_stream(channels, band, windows, seed, tones=()):
         else:
             source.amplitude = signal.snr_amplitude(channel.cn0 or 50.0, SIGMA)
         sources.append(source)
+    noise_windows = max(windows, NOISE_WINDOWS)
+    key = (band, windows, seed, tuple(tones), noise_windows,
+           tuple(source_key(source) for source in sources))
+    if key in _STREAMS:
+        return _STREAMS[key]
+
     out = np.empty(windows, dtype=np.uint8)
     chunk = 1 << 20
     rng = np.random.default_rng(seed + band)
-    noise_windows = max(windows, NOISE_WINDOWS)
     for first in range(0, windows, chunk):
         count = min(chunk, windows - first)
         drawn = min(chunk, noise_windows - first)
         samples = signal.complex_samples(sources, first, count) if sources else \
             np.zeros(count, dtype=np.complex128)
-        noise_i = rng.normal(0.0, SIGMA, drawn)[:count]
-        noise_q = rng.normal(0.0, SIGMA, drawn)[:count]
-        samples = samples + noise_i + 1j * noise_q
+        samples.real += rng.normal(0.0, SIGMA, drawn)[:count]
+        samples.imag += rng.normal(0.0, SIGMA, drawn)[:count]
         n = np.arange(first, first + count, dtype=np.float64)
         for hertz, amplitude in tones:
-            samples = samples + amplitude * np.exp(2j * np.pi * hertz / FS * n)
+            samples += amplitude * np.exp(2j * np.pi * hertz / FS * n)
         out[first:first + count] = signal.tdata(*signal.quantize(samples, 1.0))
+    out.flags.writeable = False
+    _STREAMS[key] = out
     return out
 
 
