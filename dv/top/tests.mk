@@ -1,7 +1,10 @@
 # TOP-LEVEL SCENARIOS
 # The generator runs the block model over each scenario and writes the sample
 # files, the commands and the expected records into the test folder. NUM_LANES
-# is 2 in every run, and the spans are a few milliseconds of signal.
+# is 2 in every run, and the spans are a few milliseconds of signal. A span ends
+# after the last checked event and the drain ("Spans of the top-level tests" in
+# doc/verification.rst). A test whose span was cut draws its noise for the former
+# span (--noise-ms), so its samples and expected records are those of the longer run.
 TB_TOP_FILES     := rtl/yf_top.f rtl/sim_macros.f dv/top/tb_top.f
 TB_TOP_GEN       := $(PYTHON) dv/tests/cases/top_scenarios.py --num-lanes 2 --out $$TEST_DIR --test
 TB_TOP_CASES     := $(PYTHON) dv/tests/cases/top_cases.py --num-lanes 2 --out $$TEST_DIR --test
@@ -225,7 +228,7 @@ TESTS                  += top_handover
 top_handover_TOP       := tb_top
 top_handover_FILES     := $(TB_TOP_FILES)
 top_handover_ARGS      := -GNUM_LANES=2 +seed=31 +watchdog=12000000
-top_handover_GEN       := $(TB_TOP_HANDOVER) handover --ms 5.3
+top_handover_GEN       := $(TB_TOP_HANDOVER) handover --ms 5.2 --noise-ms 5.3
 top_handover_VERILATOR := $(TB_TOP_VERILATOR)
 
 TESTS                       += top_handover_stop
