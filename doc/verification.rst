@@ -42,6 +42,30 @@ We keep the cost of a run down in these ways:
   is told that the testbench's computed delays are never zero (``--no-sched-zero-delay``), without
   which Verilator moves the design's clocked logic into its active region and the run takes a
   quarter longer.
+- The memory model of the top-level testbench steps in an always block, which samples the bus at
+  the clock edge, calls the model's ``step`` function and drives what it returns. As a class
+  process the model was resumed in every cycle, and Verilator forks a process for each assignment
+  through a virtual interface. The stream players wait out a window with one delay and one edge
+  wait in place of seven edge waits. The stall draws keep their order, and the records and the log
+  of ``top_one_channel`` stayed the same. In a ``perf`` profile of its Verilator run, the
+  testbench's class functions, the coroutine and trigger runtime and the allocator fell from about
+  10% of the samples to about 6%. Run in turn on the shared machine with the binaries of
+  ``make test-top_one_channel``, 900,000 cycles took 12.9 and 13.1 s of CPU time in the simulator
+  against 14.2 and 14.1 s before, and 600,000 cycles took 37.8 and 40.6 s in Verilator against
+  38.8 and 40.0 s, a difference within the spread of the machine.
+- The same profile puts about 10% of the time in the design's combinational logic that Verilator
+  evaluates in its active region, at every time step, because testbench processes read the
+  design's outputs there. Verilated with those reads replaced by constants, the testbench left no
+  such logic in the active region. The testbench still reads them this way.
+- The scenario generators and the block model map tdata bytes to rails and to the conditioning
+  statistics through tables of 256 entries, form the carrier's square term once for all sources
+  and add the noise in place. A run reuses a band stream that it has already made for the same
+  sources, which the two runs of ``top_dynamics``, ``top_reset`` and ``top_long_dynamics`` and the
+  reference runs of the notch and Kalman isolation checks share. Every file and log of the 77
+  generators of the model-based tests (``lane_model_*``, ``model_selfcheck``, ``acq_*``,
+  ``notch_model_*`` and ``top_*``) stayed the same byte for byte. Run one after the other on the
+  shared machine, as ``make test-NAME`` runs them, they took 422 s of CPU time against 585 s
+  before, ``top_long_dynamics`` 68 s against 119 s and ``top_long_aiding`` 58 s against 68 s.
 - ``make test`` starts the top-level Verilator builds first, then the top-level tests with the
   longest spans and then the unit tests. Under ``-j`` make starts every job whose prerequisites
   are done as it walks its list and comes back to a waiting run only after the whole walk, so in
@@ -1226,6 +1250,72 @@ closed form from the words each epoch loaded. ``top_long_aiding`` runs 100 perio
 with an entry every 2 ms, each loaded at the first epoch at or after its stamp with no reject,
 and 400 aided items under a ramp whose carrier words stay within one unit of the exact sum of the
 aiding terms.
+
+Spans of the top-level tests
+----------------------------
+
+A top-level run costs in proportion to its span, the ``--ms`` of its generator, at 600,000
+cycles per millisecond. A span needs to reach the last event that the test checks (a record's
+epoch, a command, a PPS pulse) and then leave room for the drain. We leave at least 0.1 ms after
+that event for channels in the scalar loops and 0.2 ms for Kalman or aided channels, as the Kalman
+tests already did, ahead of the testbench's 20,000 settling cycles, and cut the tests below to
+that length in steps of 0.1 ms. A cut test draws its noise for its former span
+(``--noise-ms``), because the generator draws the I noise of the whole span ahead of the Q noise.
+Its sample files are therefore the first part of the former ones, and its commands, configuration
+and expected records are the same bytes, which we compared with the former generator's output for
+every test in the table.
+
+.. list-table:: Cut spans
+   :header-rows: 1
+
+   * - Tests
+     - Span (ms)
+     - Last checked event
+   * - ``top_one_channel``, ``top_conditioning``, ``top_dynamics``, ``top_all_channels``,
+       ``top_reset``, ``top_overflow``, ``top_errors_commit``, ``top_errors_nonfinite``,
+       ``top_errors_param``
+     - 2.5 to 2.1
+     - records of the epoch at window 150,256 (2.003 ms)
+   * - ``top_errors_acq``, ``top_reset_burst``, ``top_reset_fetch``, ``top_reset_acq``,
+       ``top_reset_filter``
+     - 2.6 to 2.1
+     - records of the epoch at 2.003 ms
+   * - ``top_errors``
+     - 3.0 to 2.4
+     - the busy-staging commands, posted up to window 170,400 (2.272 ms)
+   * - ``top_pps_marks``, ``top_mark_missed``
+     - 2.5 to 2.4
+     - the seventh PPS pulse at window 170,000 and its time mark
+   * - ``top_coalescing``, ``top_ring_wrap``, ``top_credits``
+     - 2.5 to 2.4
+     - records of the quarter-period epoch at 2.256 ms
+   * - ``top_isolation``
+     - 3.2 to 3.1
+     - records at 3.003 ms
+   * - ``top_code_load``
+     - 4.5 to 4.1
+     - records of the 4 ms code at 4.003 ms
+   * - ``top_pull_in``
+     - 5.2 to 5.1
+     - records at 5.003 ms
+   * - ``top_handover``
+     - 5.3 to 5.2
+     - the rejects of the commands posted up to window 381,056 (5.081 ms)
+   * - ``top_kalman_switch``, ``top_kalman_isolation``, ``top_kalman_isolation_base``
+     - 7.5 to 7.2
+     - records at 7.003 ms
+   * - ``top_aiding_periods``
+     - 12.3 to 12.2
+     - records at 12.003 ms
+
+The other two-lane tests keep their spans, because a cut of 0.1 ms would leave less than that
+room after their last checked record, latch or hand-over event (``top_latch_phase`` has a
+measurement record at 8.187 ms of 8.2). ``top_notch`` and ``top_notch_l5`` end with the notches
+still moving towards their tones, and the generator checks the notch frequencies and the
+testbench the L5 notch registers at the end of the run, so a shorter span would check other
+values. ``top_acquisition`` starts channel 10 at run time from the search's record, and its
+latest start gives records up to 3.553 ms of 3.8. The 47 two-lane tests now hold 187.0 ms of
+signal, against 195.9 ms before.
 
 Full load
 ---------
