@@ -330,8 +330,8 @@ package tb_top_pkg;
 
     // One clock edge of every channel, from the bus as sampled at the edge, and what the memory
     // drives next. The testbench calls it from an always block and drives the result, because a
-    // class process resumed every cycle, with its assignments through the virtual interface, cost
-    // a compiled simulator far more.
+    // class process that assigns through a virtual interface costs Verilator a forked process for
+    // every assignment.
     function automatic axi_drive_t step(axi_sample_t bus, axi_drive_t drive);
       burst_t burst;
       write_beat_t beat;
