@@ -1315,7 +1315,9 @@ still moving towards their tones, and the generator checks the notch frequencies
 testbench the L5 notch registers at the end of the run, so a shorter span would check other
 values. ``top_acquisition`` starts channel 10 at run time from the search's record, and its
 latest start gives records up to 3.553 ms of 3.8. The 47 two-lane tests now hold 187.0 ms of
-signal, against 195.9 ms before.
+signal, against 195.9 ms before. Every cut test passed in both simulators with
+``make test-NAME`` after the cut, ``top_aiding_periods`` in Verilator with 491 s of CPU time and
+499 s of wall time on the shared machine.
 
 Full load
 ---------
