@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
 import argparse
+import dataclasses
 import math
 import os
 import pathlib
@@ -144,6 +145,28 @@ def loop_bank(kind, bn_pll, bn_fll, bn_dll, costas, t):
     return words
 
 
+# Noise is drawn for at least this many windows, I rail before Q, so that a test cut to a shorter
+# span keeps exactly the samples of its longer one.
+NOISE_WINDOWS = 0
+
+
+# Streams already made in this run, by everything that goes into them, so that the runs of a test
+# and the reference runs of its checks share them. They are read-only.
+_STREAMS = {}
+
+
+def source_key(source):
+    values = []
+    for item in dataclasses.fields(source):
+        value = getattr(source, item.name)
+        if isinstance(value, np.ndarray):
+            value = (value.dtype.str, value.tobytes())
+        elif item.name == "extra":
+            value = tuple(source_key(part) for part in value)
+        values.append(value)
+    return tuple(values)
+
+
 def band_stream(channels, band, windows, seed, tones=()):
     """Signals of the band's channels, CW tones (hertz, amplitude in steps) and noise."""
     sources = []
@@ -157,18 +180,28 @@ def band_stream(channels, band, windows, seed, tones=()):
         else:
             source.amplitude = signal.snr_amplitude(channel.cn0 or 50.0, SIGMA)
         sources.append(source)
+    noise_windows = max(windows, NOISE_WINDOWS)
+    key = (band, windows, seed, tuple(tones), noise_windows,
+           tuple(source_key(source) for source in sources))
+    if key in _STREAMS:
+        return _STREAMS[key]
+
     out = np.empty(windows, dtype=np.uint8)
     chunk = 1 << 20
     rng = np.random.default_rng(seed + band)
     for first in range(0, windows, chunk):
         count = min(chunk, windows - first)
+        drawn = min(chunk, noise_windows - first)
         samples = signal.complex_samples(sources, first, count) if sources else \
             np.zeros(count, dtype=np.complex128)
-        samples = samples + rng.normal(0.0, SIGMA, count) + 1j * rng.normal(0.0, SIGMA, count)
+        samples.real += rng.normal(0.0, SIGMA, drawn)[:count]
+        samples.imag += rng.normal(0.0, SIGMA, drawn)[:count]
         n = np.arange(first, first + count, dtype=np.float64)
         for hertz, amplitude in tones:
-            samples = samples + amplitude * np.exp(2j * np.pi * hertz / FS * n)
+            samples += amplitude * np.exp(2j * np.pi * hertz / FS * n)
         out[first:first + count] = signal.tdata(*signal.quantize(samples, 1.0))
+    out.flags.writeable = False
+    _STREAMS[key] = out
     return out
 
 
@@ -821,9 +854,13 @@ def main():
     parser.add_argument("--test", required=True, choices=sorted(TESTS))
     parser.add_argument("--ms", type=float, default=4.0)
     parser.add_argument("--num-lanes", type=int, default=2)
+    parser.add_argument("--noise-ms", type=float, default=0.0,
+                        help="span the noise is drawn for, when longer than --ms")
     args = parser.parse_args()
     os.makedirs(args.out, exist_ok=True)
     windows = int(args.ms * MS)
+    global NOISE_WINDOWS
+    NOISE_WINDOWS = int(args.noise_ms * MS)
     runs = TESTS[args.test]
     models = []
     for run, (name, extra) in enumerate(runs):
