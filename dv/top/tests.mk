@@ -335,6 +335,10 @@ top_full_load_ARGS       := -GNUM_LANES=16 +seed=51 +b_stall=30 +watchdog=400000
 top_full_load_GEN        := $(TB_TOP_FULL) full_load --ms 2.3
 top_full_load_VERILATOR  := $(TB_TOP_FULL_VERILATOR)
 
+# The simulator's run takes four threads. On one it needed 581 s of CPU time against the 600 s
+# limit of a test; on four it passed in 81 s of wall time and 408 s of CPU time.
+top_full_load_THREADS    := 4
+
 # The same test over 9.5 ms (nine epochs), outside the CI list:
 # make test-top_full_load_long.
 LONG_TESTS                    += top_full_load_long
@@ -343,6 +347,7 @@ top_full_load_long_FILES      := $(TB_TOP_FILES)
 top_full_load_long_ARGS       := -GNUM_LANES=16 +seed=51 +b_stall=30 +watchdog=12000000
 top_full_load_long_GEN        := $(TB_TOP_FULL) full_load --ms 9.5
 top_full_load_long_VERILATOR  := $(TB_TOP_FULL_VERILATOR)
+top_full_load_long_THREADS    := 4
 $(BUILD)/test/top_full_load_long/%: TEST_TIMEOUT := 3600
 
 # REMAINING TOP-LEVEL CASES
