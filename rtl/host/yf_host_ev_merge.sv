@@ -72,13 +72,16 @@ module yf_host_ev_merge
   end
 
   // ROUND ROBIN
-  logic   [SEL_W-1:0] next_r;  // first input to look at
-  logic               found;
-  logic   [SEL_W-1:0] pick;
-  logic               hold_valid_r;
-  logic               second_r;  // second beat is on the output
-  event_t             hold_r;
-  logic               take;
+  logic   [   SEL_W-1:0] next_r;  // first input to look at
+  logic                  found;
+  logic   [   SEL_W-1:0] pick;
+  logic                  hold_valid_r;
+  logic                  second_r;  // second beat is on the output
+  event_t                hold_r;
+  logic                  take;
+  logic   [2**SEL_W-1:0] valid_wide;  // padded to the index range of the pick
+
+  assign valid_wide = (2 ** SEL_W)'(in_valid);
 
   always_comb begin
     found = 1'b0;
@@ -89,7 +92,7 @@ module yf_host_ev_merge
       if (candidate >= NUM_INPUTS) begin
         candidate = candidate - NUM_INPUTS;
       end
-      if (!found && candidate < NUM_INPUTS && in_valid[SEL_W'(candidate)]) begin
+      if (!found && valid_wide[SEL_W'(candidate)]) begin
         found = 1'b1;
         pick  = SEL_W'(candidate);
       end
