@@ -58,18 +58,22 @@ Targets not met
   take about 1.8 hours on the netlist, and was not run that long. ``make gate-reset`` passes on the
   same netlist (``doc/synthesis.rst``, "Gate-level simulation").
 - ``.ci/run`` is not within its budget of 30 minutes and 150 CPU-minutes on 8 cores. It prints
-  every build and run with its wall and CPU time and both totals at its end (``make times``).
-  On a fresh clone of 4b5b246 it passed in 57 minutes 59 seconds and 429.2 CPU-minutes on 8 cores
-  (load 9 to 12, with two processes of another job beside it for its first quarter hour), with 25
-  steps over 300 s of wall time. On f92a15f it took 35 minutes 12 seconds and 273 CPU-minutes.
-  The top-level runs dominate: 45 two-lane tests hold 189.3 ms of signal at 600,000 cycles a
-  millisecond, and each millisecond costs about 15 CPU-s in the simulator and 40 to 55 in
-  Verilator on a loaded machine, with 72% of a Verilator run in the design's own evaluation. On
-  55b8532 the eight two-lane Verilator runs listed under "Failing tests" took 448 to 747 s of CPU
-  time each, run three at a time (load average 6 to 10) from the model that
-  ``make verilator-top_aiding_periods`` builds. The budget needs shorter spans or fewer top-level
-  runs, which would drop checks, so the spans were left as they were. On a 2-core machine the run
-  would pass the two-hour limit of CI.
+  every build and run with its wall and CPU time, sums by group and both totals at its end
+  (``make times``). On a fresh clone of 2e9c00a it took 47 minutes 52 seconds and 318.9
+  CPU-minutes on 8 cores, against 57 minutes 59 seconds and 429.2 CPU-minutes on 4b5b246. Its 333
+  tests passed in both simulators, lint passed and the mutants gave 42 killed and 2 equivalent,
+  but elab failed on a read past the end of the event merge's valid vector. 8f6b640 fixes that
+  read, and ``make elab``, the 22 unit tests of the host interface, ``top_errors`` and
+  ``top_coalescing`` passed on it. The whole run was not repeated on 8f6b640. By group, in CPU
+  seconds: the top-level runs 7,315 in Verilator and 6,473 in the simulator, the unit builds
+  1,963, the unit runs 827 in the simulator and 786 in Verilator, the two top-level builds 691,
+  the generators 740, the mutants 95 and lint 87. The top-level runs alone take 230 CPU-minutes.
+  Their spans now end 0.1 to 0.2 ms after the last checked record (``doc/verification.rst``,
+  "Spans of the top-level tests"), so the budget needs fewer top-level runs or a faster model.
+  Seven steps took more than half the 600 s limit of a test, all Verilator runs: ``top_full_load``
+  (498 s), ``top_aiding_periods`` (471 s), ``top_latch_phase`` (333 s), ``top_kalman_pull_in``
+  (331 s), ``top_aiding_ahead`` (326 s), ``top_aiding_garbage`` (324 s) and ``top_reset_acq``
+  (316 s). On a 2-core machine the run would take about 2.7 hours, past the two-hour limit of CI.
 - The two-lane Verilator model is about 1.2 times slower per cycle than on f92a15f. The earlier
   figures of 261 to 271 s for ``top_aiding_periods`` on f92a15f, against 652 s on c60dca7, were not
   reproduced. Side by side on the shared machine, ``top_aiding_periods`` took 624 s of CPU time on
@@ -97,27 +101,17 @@ Targets not met
 Failing tests
 -------------
 
-- ``top_aiding_periods``: its Verilator run took 747 s of CPU time on 55b8532 and passed with 38
-  checks (the model of ``make verilator-top_aiding_periods``, three runs at a time), past the
-  600-second limit of a test, so it fails by time-out in ``make test``. The simulator's run passes
-  in 178 s. On f92a15f the same run took 624 s beside 755 s of 55b8532, so it was near the limit
-  on the previous release too (see the item on the two-lane model under "Targets not met").
-- ``top_latch_phase``: its Verilator run took 503 s of CPU time on 55b8532, run as
-  ``top_aiding_periods`` was, and 480 and 566 s of the 600-second limit in two runs of ``.ci/run``
-  on 8 cores, so a loaded run can end it by time-out. Listed so that such a time-out
-  is reported on its own line.
-- ``top_kalman_pull_in``: its Verilator run took 482 s of CPU time on 55b8532, and 498 and 537 s
-  of the 600-second limit in two runs of ``.ci/run``, as for ``top_latch_phase``.
-- ``top_kalman_isolation``: its Verilator run took 454 s of CPU time on 55b8532, and 424 and
-  487 s in two runs of ``.ci/run``, as for ``top_latch_phase``.
-- ``top_kalman_isolation_base``: its Verilator run took 451 s of CPU time on 55b8532, and 441 and
-  470 s in two runs of ``.ci/run``, as for ``top_latch_phase``.
-- ``top_kalman_switch``: its Verilator run took 448 s of CPU time on 55b8532, and 443 and 469 s
-  in two runs of ``.ci/run``, as for ``top_latch_phase``.
-- ``top_aiding_ahead``: its Verilator run took 536 s of CPU time on 55b8532, and 568 s of the
-  600-second limit in ``.ci/run`` on 633f3d7, as for ``top_latch_phase``.
-- ``top_aiding_garbage``: its Verilator run took 515 s of CPU time on 55b8532, and 566 s of the
-  600-second limit in ``.ci/run`` on 633f3d7, as for ``top_latch_phase``.
+Each test below passed on 2e9c00a, but its Verilator run took more than half the 600 s limit of
+a test in ``.ci/run`` on 8 cores, so a more loaded run can end it by time-out. They are listed so
+that such a time-out is reported on its own line.
+
+- ``top_aiding_periods``: 471 s of wall time and 408 s of CPU time. It took 747 s of CPU time on
+  55b8532, when it failed by time-out, and its 12.2 ms cannot be shortened without losing its
+  second aided epoch.
+- ``top_latch_phase``: 333 s of wall time and 284 s of CPU time.
+- ``top_kalman_pull_in``: 331 s of wall time and 278 s of CPU time.
+- ``top_aiding_ahead``: 326 s of wall time and 262 s of CPU time.
+- ``top_aiding_garbage``: 324 s of wall time and 254 s of CPU time.
 
 Weaknesses
 ----------
@@ -140,8 +134,6 @@ Weaknesses
   not as late. The gap between its two searches falls inside the first epoch's record burst. The
   ports do not show the cycle at which a lane loads its update, so the test times the tracking
   record. ``make test-top_full_load_long`` (9.5 ms) was not run on this release.
-- ``top_aiding_periods`` is the longest two-lane Verilator run (see "Failing tests"). Its
-  12.3 ms cannot be shortened without losing its second aided epoch.
 - A notch filter's sign-sign frequency update finds a tone slowly when the tone is far from the
   notch's frequency. In runs of the model in ``dv/tb/cond/gen_notch_cases.py`` from ``w = 0``
   with ``u`` of 20 and ``p`` of 2 or 3, a tone of 3 steps in noise of 1.5 steps per rail came
@@ -222,7 +214,7 @@ Weaknesses
   not caught.
 - The dump-queue invariants read the FIFO's registers by hierarchical name, so a rename in
   ``yf_fifo`` stops the proof from building and ``formal-dump-queue`` fails.
-- Top-level spans are 2.5 to 12.3 ms, so each channel gives a few tracking records. Long
+- Top-level spans are 2.1 to 12.2 ms, so each channel gives a few tracking records. Long
   behaviour is shown by the block model alone (``top_long_*``).
 - The acquisition engine stays busy for up to 4,018 cycles after its record, because its FFT
   pipelines are fed in whole frames. A search right after a record gets ``ACQ_BUSY``.
