@@ -97,9 +97,9 @@ Every figure below names the make target that produced it, run on this repositor
 | `make test-acq_search` | 40 searches of GPS L1 C/A at -21 dB per sample, 1 ms over 21 bins of 500 Hz: the peak code phase and Doppler bin match the float64 numpy.fft model in 40 of 40 trials (the target is 95%) |
 | `make test-acq_engine_gold` | an acquisition search of 7 bins and 2 blocks takes 69,710 cycles from the end of its capture to its record, as the formula `4096·(N·B + 3) + 78` of `doc/acquisition.rst` gives |
 | `make lint` | Verilator `-Wall` and slang clean on five builds (`NUM_LANES` 2, 4 and 16, and two builds with `MAX_M` 1 and 3 and `ACC_WIDTH` 20 and 32), every RTL file in `verible-verilog-format`'s form at 100 columns, and the generated tables equal to their generators' output |
-| `make test` | 331 tests, each in the simulator and in Verilator; the tests listed under "Failing tests" in `doc/known_issues.rst` (eight top-level Verilator runs at or near the 600-second limit of a test) are reported without failing it. `.ci/run` prints every build and run with its wall and CPU time and both totals at its end. On a fresh clone of 4b5b246 `.ci/run` passed on 8 cores in 57 min 59 s and 429.2 CPU-minutes: 330 tests passed in both simulators and `top_aiding_periods` timed out in Verilator, as listed. The budget of 30 minutes and 150 CPU-minutes is not met (`doc/known_issues.rst`) |
+| `make test` | 333 tests, each in the simulator and in Verilator; the tests listed under "Failing tests" in `doc/known_issues.rst` (five top-level Verilator runs that take more than half the 600-second limit of a test) are reported without failing it. `.ci/run` prints every build and run with its wall and CPU time, sums by group and both totals at its end. On a fresh clone of 2e9c00a on 8 cores it took 47 min 52 s and 318.9 CPU-minutes, against 57 min 59 s and 429.2 on 4b5b246: all 333 tests passed in both simulators, and elab failed on a read that 8f6b640 fixes (`make elab` and the host-interface tests rerun on it). The budget of 30 minutes and 150 CPU-minutes is not met (`doc/known_issues.rst`) |
 | `make elab` | the full design passes the synthesis lint with no latch, combinational loop, undriven or multiply driven net |
-| `make mutants` | the 44 rows of the thirteen units in `dv/mutants/units.txt`. On f92a15f's RTL 42 were killed and 2 proved equivalent (m012 and m014, `make formal-equiv`). In `.ci/run` on 4b5b246, 42 were killed and the same 2 stayed equivalent. These rows are deliberate test bugs, applied to a copy of the RTL |
+| `make mutants` | the 44 rows of the thirteen units in `dv/mutants/units.txt`. On f92a15f's RTL 42 were killed and 2 proved equivalent (m012 and m014, `make formal-equiv`). In `.ci/run` on 2e9c00a, 42 were killed and the same 2 stayed equivalent. These rows are deliberate test bugs, applied to a copy of the RTL |
 | `make formal` | one line per proof with its time, failing on any proof that does not pass or a missing tool: context-store isolation and the dump queue proved unbounded by k-induction (depth 2); the scheduler's service bound with every accepted item transferred once in order or merged (bounded, depth 16), its filter path (depth 14), record-ring pointers (depth 16) and the equivalence of mutants m012 and m014. At the shorter depths of 12 and 11 the whole target took 861 s of wall time and 620 s of CPU time on ffac576 on a shared machine; at depth 16 the service-bound and ring tasks take most of an hour. `make formal` is not in CI |
 
 ## Synthesis and layout
