@@ -52,11 +52,9 @@ Targets not met
   is open. The composer, the array and the whole block were not laid out. The composer has no
   smaller build by lane count, because fewer lanes move arrays to flip-flops (192,584 cells at 4
   lanes against 115,216 at 16).
-- The synthesized two-lane netlist is not shown to pass ``top_one_channel``. ``make gate-test`` on
-  the netlist of 4a1220a reached 570,000 of the at least 1.5 million cycles of the test in its
-  2,400 s limit, at about 240 cycles a second, where the RTL run takes 62 s. The whole test would
-  take about 1.8 hours on the netlist, and was not run that long. ``make gate-reset`` passes on the
-  same netlist (``doc/synthesis.rst``, "Gate-level simulation").
+- ``make gate-test`` needs about two hours for ``top_one_channel`` on the two-lane netlist (7,136 s
+  on the netlist of 4a1220a, against 62 s for the RTL), past its default limit of 2,400 s, so it
+  passes only with ``GATE_TEST_TIMEOUT`` raised (``doc/synthesis.rst``, "Gate-level simulation").
 - ``.ci/run`` is not within its budget of 30 minutes and 150 CPU-minutes on 8 cores. It prints
   every build and run with its wall and CPU time, sums by group and both totals at its end
   (``make times``). On a fresh clone of 2e9c00a it took 47 minutes 52 seconds and 318.9

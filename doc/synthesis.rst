@@ -1096,8 +1096,8 @@ Gate-level simulation
 The simulator runs a netlist with the platform's cell models, without their timing, and every
 register starts at x. ``make gate-reset`` holds every input but the clock at zero, releases reset
 after 16 cycles and checks the outputs for 64 cycles from two cycles after the release, by the
-rules given under "Layout". ``GATE_NETLIST`` names the netlist where it is not that of the last ``make pnr`` of
-``GATE_TOP``. ``make gate-test`` runs one top-level test of ``dv/top`` against the netlist of
+rules given under "Layout". ``GATE_NETLIST`` names the netlist where it is not that of the last
+``make pnr`` of ``GATE_TOP``. ``make gate-test`` runs one top-level test of ``dv/top`` against the netlist of
 ``make synth`` (``GATE_TEST_NETLIST``), with the test's own generator, plusargs and checks. A
 wrapper gives the netlist the RTL's name and parameters, and stops the run if the testbench asks
 for another build. The netlist is flat, so a test whose configuration holds the update or dump
@@ -1131,6 +1131,12 @@ limited to 2,400 s (``GATE_TEST_TIMEOUT``) and prints its cycle count every 10,0
      - stopped by the time limit after 570,000 cycles
      - 2,400
      - 2,446
+   * - ``make gate-test GATE_TEST=top_one_channel GATE_TEST_TIMEOUT=9000``
+     - 079f8bd
+     - ``make synth SYNTH_PARAMS=NUM_LANES=2`` on 4a1220a
+     - pass, 19 checks, 1.55 million cycles
+     - 7,136
+     - 6,387
 
 In the two-lane block every valid, ready and request strobe, the interrupt, PPS and every AXI
 valid and ready is known in each of the 64 cycles after reset, and no data field is unknown while
@@ -1144,8 +1150,9 @@ help. It ran beside the scheduler's layouts and other work on the shared machine
 187,500 windows of the L1 stream at one beat in eight cycles, so it needs at least 1.5 million
 cycles, which the RTL run covers in 62 seconds and 62 CPU-seconds (``make sim-top_one_channel`` on
 079f8bd, pass). At the average rate the netlist run would take about 1.8 hours. No check failed in
-the cycles that it reached, but the run ended before its result line, so the netlist has neither
-passed nor failed the test.
+the cycles that it reached, but the run ended before its result line. A second run with a limit of
+9,000 s passed with all 19 checks of the test in 7,136 s (about 220 cycles a second), beside a run
+of ``.ci/run`` for most of its time.
 
 Synthesis turned 18,378 register bits of the two-lane block into constants, and took those that no
 reset sets to power up at that value (``tools/logs/synth_4a1220a.txt``). They start known in the

@@ -112,6 +112,6 @@ Every figure below names the make target that produced it, run on this repositor
 | `make synth SYNTH_PARAMS=NUM_LANES=2` | 4a1220a | 781,115 cells, 202,289 registers, 255,992 µm² with 464 RAM macros; misses the clock by 327 ps in the composer's word pipeline (`u_composer.u_words.pipe_r[3]` to `pipe_r[4]`) |
 | `make synth SYNTH_TOP=<unit>` | 55b8532, 708c11d, a5136ab, 0956226 | every unit meets the clock alone: the lane with 74 ps to spare (708c11d), extended integration with 3 ps (a5136ab) and the loop unit with 3 ps (0956226) |
 | `make pnr PNR_TOP=<unit>` | 2bc8f3a to 4a1220a | `yf_timebase`, `yf_sample_cond`, `yf_dump_collect`, `yf_host_if`, `yf_code_mem`, `yf_corr_lane` and `yf_acq_engine` (cdcc889, 49 ps of setup slack at WC) route with no DRC violation and no negative slack at either corner (all laid out whole). `yf_update_sched` and every unit with `fakeregfile_128x64` macros (`yf_context_store`, `yf_kf_engine`, `yf_loop_unit`, `yf_ext_integ`) leave router DRC violations. On a larger die (`CORE_UTILIZATION=15`, 4a1220a) the scheduler has none at the die's edge and 1,010 beside those macros, and with a copy of their abstract that is not part of the flow it routes clean and misses setup at WC by 12 ps. `yf_composer`, the array and the whole block were not laid out (`doc/known_issues.rst`) |
-| `make gate-reset GATE_TOP=yf_top GATE_NETLIST=build/synth/yf_top.v`, `make gate-test GATE_TEST=top_one_channel` | 079f8bd | on the two-lane netlist of 4a1220a: every control output is known after reset (pass, 7.5 s). `top_one_channel` reached 570,000 of the at least 1.5 million cycles it needs in the 2,400 s limit of `make gate-test` (about 240 cycles a second) and has no result, so the netlist is not shown to pass it |
+| `make gate-reset GATE_TOP=yf_top GATE_NETLIST=build/synth/yf_top.v`, `make gate-test GATE_TEST=top_one_channel` | 079f8bd | on the two-lane netlist of 4a1220a: every control output is known after reset (pass, 7.5 s). `top_one_channel` passes on the netlist with all 19 checks in 7,136 s (`make gate-test` with `GATE_TEST_TIMEOUT=9000`; the default limit of 2,400 s is too short) |
 
 The lane's parameter banks stay in flip-flops, a stated exception to the 4,096-bit rule for arrays (`doc/lane.rst`).
