@@ -174,12 +174,7 @@ gate-test:
 	  $($(GATE_TEST)_TOP),$(filter-out +%,$($(GATE_TEST)_ARGS)),$(GATE_TEST_PLUSARGS),$(GATE_TEST_THREADS)) \
 	  > run.log 2>&1; } 2> run.time; \
 	rc=$$?; \
-	if [ $$rc = 124 ] || [ $$rc = 137 ]; then echo "FAIL timeout"; \
-	elif grep -q WATCHDOG run.log; then echo "FAIL watchdog"; \
-	elif [ $$rc != 0 ]; then echo "FAIL exit $$rc"; \
-	elif grep -q '^YF_TB FAIL' run.log; then echo "FAIL checks"; \
-	elif grep -q '^YF_TB PASS' run.log; then echo "PASS"; \
-	else echo "FAIL no result line"; fi > status
+	$(call judge_log,run.log) > status
 	@grep -h "^gate cycles" $(GATE_TEST_DIR)/run.log | tail -1 || true
 	@echo "time: $$(cat $(GATE_TEST_DIR)/run.time)"
 	@echo "gate-test $(GATE_TEST): $$(cat $(GATE_TEST_DIR)/status)"; [ "$$(cat $(GATE_TEST_DIR)/status)" = PASS ]
@@ -200,14 +195,17 @@ define judge_build
 if [ $$rc = 124 ] || [ $$rc = 137 ]; then echo "FAIL timeout"; else echo "FAIL build"; fi > $@
 endef
 
-define judge_run
+# The verdict of a run from its exit code and the log named by the argument.
+define judge_log
 if [ $$rc = 124 ] || [ $$rc = 137 ]; then echo "FAIL timeout"; \
-elif grep -q WATCHDOG $(@D)/run.log; then echo "FAIL watchdog"; \
+elif grep -q WATCHDOG $(1); then echo "FAIL watchdog"; \
 elif [ $$rc != 0 ]; then echo "FAIL exit $$rc"; \
-elif grep -q '^YF_TB FAIL' $(@D)/run.log; then echo "FAIL checks"; \
-elif grep -q '^YF_TB PASS' $(@D)/run.log; then echo "PASS"; \
-else echo "FAIL no result line"; fi > $@
+elif grep -q '^YF_TB FAIL' $(1); then echo "FAIL checks"; \
+elif grep -q '^YF_TB PASS' $(1); then echo "PASS"; \
+else echo "FAIL no result line"; fi
 endef
+
+judge_run = $(call judge_log,$(@D)/run.log) > $@
 
 $(BUILD)/test/%/prep.status: FORCE
 	@rm -rf $(TEST_DIR); mkdir -p $(TEST_DIR)

@@ -277,13 +277,17 @@ package tb_top_pkg;
       read_error_high = '0;
     endfunction
 
-    function void reset_state();
+    function void clear_queues();
       w_queue.delete();
       aw_queue.delete();
       b_queue.delete();
       r_queue.delete();
       w_beat = 0;
       r_beat = 0;
+    endfunction
+
+    function void reset_state();
+      clear_queues();
       vif.awready = 1'b0;
       vif.wready = 1'b0;
       vif.bvalid = 1'b0;
@@ -336,12 +340,7 @@ package tb_top_pkg;
       burst_t burst;
       write_beat_t beat;
       if (!bus.rst_n) begin
-        w_queue.delete();
-        aw_queue.delete();
-        b_queue.delete();
-        r_queue.delete();
-        w_beat = 0;
-        r_beat = 0;
+        clear_queues();
         drive = '{default: '0};
         return drive;
       end
