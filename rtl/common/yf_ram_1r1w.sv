@@ -100,31 +100,17 @@ module yf_ram_1r1w
       assign wr_select = i_wr_en && (wr_row == ROW_WIDTH'(r));
 
       for (genvar c = 0; c < COLUMNS; c++) begin : g_column
-        if (SHAPE == RF_64X64) begin : g_64x64
-          fakeregfile_64x64 u_macro (
-              .rclk(i_clk),
-              .ren_in(rd_select),
-              .raddr_in(rd_full_addr[MACRO_ADDR_WIDTH-1:0]),
-              .rdata_out(row_rd_data[r][c*MACRO_WIDTH+:MACRO_WIDTH]),
-              .wclk(i_clk),
-              .wen_in(wr_select),
-              .waddr_in(wr_full_addr[MACRO_ADDR_WIDTH-1:0]),
-              .wdata_in(padded_wr_data[c*MACRO_WIDTH+:MACRO_WIDTH]),
-              .wmask_in({MACRO_WIDTH{1'b1}})
-          );
-        end else begin : g_128x64
-          fakeregfile_128x64 u_macro (
-              .rclk(i_clk),
-              .ren_in(rd_select),
-              .raddr_in(rd_full_addr[MACRO_ADDR_WIDTH-1:0]),
-              .rdata_out(row_rd_data[r][c*MACRO_WIDTH+:MACRO_WIDTH]),
-              .wclk(i_clk),
-              .wen_in(wr_select),
-              .waddr_in(wr_full_addr[MACRO_ADDR_WIDTH-1:0]),
-              .wdata_in(padded_wr_data[c*MACRO_WIDTH+:MACRO_WIDTH]),
-              .wmask_in({MACRO_WIDTH{1'b1}})
-          );
-        end
+        fakeregfile_64x64 u_macro (
+            .rclk(i_clk),
+            .ren_in(rd_select),
+            .raddr_in(rd_full_addr[MACRO_ADDR_WIDTH-1:0]),
+            .rdata_out(row_rd_data[r][c*MACRO_WIDTH+:MACRO_WIDTH]),
+            .wclk(i_clk),
+            .wen_in(wr_select),
+            .waddr_in(wr_full_addr[MACRO_ADDR_WIDTH-1:0]),
+            .wdata_in(padded_wr_data[c*MACRO_WIDTH+:MACRO_WIDTH]),
+            .wmask_in({MACRO_WIDTH{1'b1}})
+        );
       end
     end
 

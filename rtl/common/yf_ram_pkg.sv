@@ -15,12 +15,13 @@ package yf_ram_pkg;
   localparam int unsigned SP_AREA[SP_SHAPES] = '{344, 344, 3354};
 
   // ONE-READ ONE-WRITE SHAPES
-  localparam int unsigned RF_SHAPES = 2;
+  // fakeregfile_128x64 is not used. Its abstract leaves M4 power rectangles 24 nm from its
+  // signal pins outside the obstruction, and the router left violations beside every one.
+  localparam int unsigned RF_SHAPES = 1;
   localparam int unsigned RF_64X64 = 0;
-  localparam int unsigned RF_128X64 = 1;
-  localparam int unsigned RF_DEPTH[RF_SHAPES] = '{64, 128};
-  localparam int unsigned RF_WIDTH[RF_SHAPES] = '{64, 64};
-  localparam int unsigned RF_AREA[RF_SHAPES] = '{229, 275};
+  localparam int unsigned RF_DEPTH[RF_SHAPES] = '{64};
+  localparam int unsigned RF_WIDTH[RF_SHAPES] = '{64};
+  localparam int unsigned RF_AREA[RF_SHAPES] = '{229};
 
   // SHAPE CHOICE
   // The smallest total macro area wins, and a tie goes to fewer macros.

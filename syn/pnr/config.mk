@@ -14,7 +14,7 @@ export BC_LIB_FILES  = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # RAM MACROS
 # The macros have a single liberty view, which serves both corners.
-PNR_MACROS            = fakeram7_128x64 fakeram7_256x32 fakeregfile_128x64 fakeregfile_64x64
+PNR_MACROS            = fakeram7_128x64 fakeram7_256x32 fakeregfile_64x64
 export ADDITIONAL_LEFS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 # The router left thousands of violations on M4 beside the macros' pins with a 2 um halo, so
