@@ -84,9 +84,19 @@ def mutate(code, operator):
     return None
 
 
+# A file may be given as path:first-last, so a draw can keep to one block of a file. A file
+# given without a range is read whole, as in the draws made before ranges existed.
+def split_range(name):
+    match = re.fullmatch(r"(.+):(\d+)-(\d+)", name)
+    if not match:
+        return name, 1, None
+    return match.group(1), int(match.group(2)), int(match.group(3))
+
+
 def candidates(root, files, taken):
     control, data = [], []
-    for path in files:
+    for name in files:
+        path, first, last = split_range(name)
         in_sim_only = False
         in_assertion = False
         for number, line in enumerate((root / path).read_text().splitlines(), 1):
@@ -100,7 +110,7 @@ def candidates(root, files, taken):
             skip = in_sim_only or in_assertion or SKIP.search(code) or (str(path), number) in taken
             if in_assertion and code.endswith(";"):
                 in_assertion = False
-            if skip:
+            if skip or number < first or (last is not None and number > last):
                 continue
             if any(mutate(code, operator) for operator in OPERATORS):
                 (control if CONTROL.search(code) else data).append(f"{path}:{number}")
