@@ -237,6 +237,30 @@ module tb_acq_engine;
     @(posedge clk);
   endtask
 
+  // CAPTURE READS PAST THE RAM
+  // A non-zero word is read first, so that the held word would show if an index past the RAM
+  // read it.
+  logic [31:0] edges[2] = '{32'(CAP_WORDS), 32'h3FFF};
+
+  task automatic capture_index_edges();
+    logic [31:0] value;
+    int          word = 0;
+    while (captured[word] == 0 && word < 1024 * block_count - 1) word++;
+    `YF_CHECK(captured[word] != 0, "a non-zero capture word");
+    foreach (edges[index]) begin
+      reg_write(REG_CAPTURE_INDEX, 32'(word));
+      reg_read(REG_CAPTURE_DATA, value);
+      `YF_CHECK_EQ(value, captured[word], $sformatf("capture word %0d", word));
+      reg_write(REG_CAPTURE_INDEX, edges[index]);
+      reg_read(REG_CAPTURE_INDEX, value);
+      `YF_CHECK_EQ(value, edges[index], "capture index read back");
+      reg_read(REG_CAPTURE_DATA, value);
+      `YF_CHECK_EQ(value, 32'd0, $sformatf("capture data at index %0d", edges[index]));
+      reg_read(REG_CAPTURE_DATA, value);
+      `YF_CHECK_EQ(value, 32'd0, $sformatf("capture data at index %0d, read again", edges[index]));
+    end
+  endtask
+
   // COMMANDS
   task automatic command(int bin_number, int blocks, output logic ok, output logic [7:0] reason);
     cmd_words <= '0;
@@ -719,6 +743,11 @@ module tb_acq_engine;
     `YF_CHECK(ok, "search accepted");
     command(bin_count, block_count, ok, reason);
     `YF_CHECK_EQ(reason, REJ_ACQ_BUSY, "second search while busy");
+    if ($test$plusargs("capture_regs")) begin
+      command(bin_count, block_count == 1 ? 2 : 1, ok, reason);
+      `YF_CHECK_EQ(reason, REJ_ACQ_BUSY, "other block count while busy");
+      reg_write(REG_SCALE, 32'(scale) ^ 32'h1);
+    end
     reg_read(REG_STATUS, value);
     `YF_CHECK_EQ(value, 32'h3, "busy in the capture phase");
     reg_write(REG_CAPTURE_INDEX, 32'd0);
@@ -782,6 +811,8 @@ module tb_acq_engine;
       reg_read(REG_CAPTURE_DATA, value);
       `YF_CHECK_EQ(value, captured[word], $sformatf("capture word %0d", word));
     end
+
+    if ($test$plusargs("capture_regs")) capture_index_edges();
 
     if ($test$plusargs("abort")) abort_scenario();
     if ($test$plusargs("first_beat_abort")) abort_record_scenario();

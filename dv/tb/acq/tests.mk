@@ -48,6 +48,14 @@ acq_engine_gold_GEN := $(PYTHON) rtl/acq/gen_acq_tables.py --check && \
   $(PYTHON) dv/tb/acq/gen_acq_engine_case.py --out $$TEST_DIR --seed 1 --second-lead 180000
 acq_engine_gold_VERILATOR := $(ACQ_VERILATOR)
 
+# one search of the gold case with a capture shift written and a block count refused while it
+# captures, then capture reads at indices past the RAM
+TESTS += acq_engine_capture_regs
+acq_engine_capture_regs_TOP := tb_acq_engine
+acq_engine_capture_regs_FILES := $(ACQ_FILES) dv/tb/acq/tb_acq_engine.sv
+acq_engine_capture_regs_ARGS := +seed=1 +capture_regs
+acq_engine_capture_regs_GEN := $(PYTHON) dv/tb/acq/gen_acq_engine_case.py --out $$TEST_DIR --seed 1
+acq_engine_capture_regs_VERILATOR := $(ACQ_VERILATOR)
 # a 4 ms memory code with BOC in quarter 2, four blocks, the four sums at the peak
 TESTS += acq_engine_e1
 acq_engine_e1_TOP := tb_acq_engine

@@ -1944,6 +1944,26 @@ module tb_yf_composer #(
     want_answer(1'b1, 0, "queue emptied by a start");
   endtask
 
+  // A PERIOD of 50 windows puts the cut-off P - 64 fourteen windows before the epoch, so an entry
+  // that arrives ten windows before an epoch is seen one composition later. The epochs cross
+  // 2^32 windows, where P - a borrows from the high word.
+  task automatic wrap_test();
+    logic [63:0] wrap = 64'h1_0000_0000;
+    set_params(37, 0, aid_params(50));
+    item(37, wrap - 100, 0, 1'b0, 1'b1);
+    command_step(37, 400, -3 * 65536, wrap - 200, wrap - 60);
+    want_answer(1'b1, 0, "entry after the cut-off");
+    want_counts(0, 1, "not visible, late");
+    item(37, wrap - 50, 1);
+    want_a(CAR_START, 32'h1234, "P - a = 60 across 2^32, not seen");
+    want_b(1'b0);
+    item(37, wrap, 2);
+    want_a(CAR_START, 32'd196608, "P - a = 110, first activation");
+    want_b(1'b0);
+    item(37, wrap + 50, 3);
+    want_a(CAR_START, 32'd196608, "set A kept after 2^32");
+  endtask
+
   // Random entries, items and commands over eight channels. Receiver time
   // only moves forward: each step either offers the item of the channel with
   // the earliest epoch or sends a command before that epoch, often while
@@ -2062,6 +2082,7 @@ module tb_yf_composer #(
       "aid_recompose": recompose_test();
       "aid_first": first_test();
       "aid_clear": clear_test();
+      "aid_wrap": wrap_test();
       "aid_random": aid_random_test();
       default:   `YF_CHECK(0, {"unknown test ", test});
     endcase

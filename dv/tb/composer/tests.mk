@@ -95,7 +95,7 @@ composer_kalman_isolated_FILES := $(COMPOSER_FILES)
 composer_kalman_isolated_VERILATOR := $(COMPOSER_VERILATOR)
 composer_kalman_isolated_ARGS  := +test=kalman_isolated +seed=13
 
-COMPOSER_AID_TESTS := exact ahead two reject recompose first clear random
+COMPOSER_AID_TESTS := exact ahead two reject recompose first clear random wrap
 
 define composer_aid_test
 TESTS += composer_aid_$(1)
@@ -113,6 +113,7 @@ $(eval $(call composer_aid_test,recompose,25))
 $(eval $(call composer_aid_test,first,26))
 $(eval $(call composer_aid_test,clear,27))
 $(eval $(call composer_aid_test,random,28))
+$(eval $(call composer_aid_test,wrap,29))
 
 TESTS                            += composer_kalman_code_rate
 composer_kalman_code_rate_TOP   := tb_yf_composer
