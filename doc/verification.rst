@@ -583,40 +583,206 @@ Mutants
 ``dv/mutants/mutants.tsv`` holds deliberate test bugs: one-line RTL faults, each with the test that
 must catch it. ``dv/mutants/draw.py`` draws the lines with ``shuf`` from a fixed random source and
 picks the fault from a fixed list of operators, preferring half of the lines in control logic.
-Rows are only added. ``make mutants`` applies each row of the units listed in
-``dv/mutants/units.txt`` to a copy of the tree under ``build/mutants/`` and runs its test in the
-simulator. A mutant is killed by a failed check, an assertion or the cycle watchdog. A build error
-or a wall-clock time-out is not a kill.
+A file can be given as ``path:first-last`` to keep a draw to one block of it. A file given without
+a range is read whole, and such draws give the same rows as before ranges were added. Rows are only
+added, and a row leaves the table only when its mutant does not build or its line is gone.
+``make mutants`` applies each row of the units listed in ``dv/mutants/units.txt``, the units whose
+own tests all pass, to a copy of the tree under ``build/mutants/`` and runs its test in the
+simulator. A mutant is killed by a failed check, an assertion or the cycle watchdog. A build
+error or a wall-clock time-out is not a kill.
 
 A survivor passes only when ``dv/mutants/equivalent.tsv`` lists it as proved equivalent, with its
-proof target, or as one of at most two waived rows, with the reason. Of the 30 rows drawn, m018
-(composer) and m025 (extended integration) left the table when the lines they changed were
-rewritten, and eight rows follow lines that moved. Of the 28 left, 26 are killed and m012 and m014
-are proved equivalent by ``make formal-equiv``, which was run again after the context store
-changed. eqy's ``sat`` strategy was seen to prove a register fed by ``a`` equal to one fed by
-``!a``, so the proofs use its ``sby`` strategy. Four rows (m031 to m034) were drawn for the
-Kalman engine after its tests first ran, from its hand-written files, with the generated program
-table left out. Four more (m035 to m038) were drawn for the notch filters, and eight (m039 to m046) for
-the acquisition engine and its FFT pipelines, the composer's aiding path, the hand-over unit and
-the measurement collector, one draw per file with its own seed and test. All twelve were killed
-when run by ``dv/mutants/run.py`` before they joined CI, and m012 and m014 were proved equivalent
-again by ``make formal-equiv`` after the timebase and the context store changed.
+proof target, or as one of at most two waived rows, with the reason. ``make formal-equiv`` proves
+m012 and m014 equivalent with eqy. eqy's ``sat`` strategy was seen to prove a register fed by
+``a`` equal to one fed by ``!a``, so the proofs use its ``sby`` strategy.
 
-The test column was first filled with one test per unit at the draw. Where the first run showed that
-another existing test catches a row, the row names that test, and rows m008, m017 and m029 name the
-tests written to catch them. Row m027 falls in the integration unit's assertion bookkeeping, which
-the first draw did not yet treat as simulation-only.
+Row m014 was drawn on the reset loop of the context store's channel registers, and the reflow of
+06299d0 moved it to the load loop four lines below, which holds the same text. There eqy fails on
+the partitions of ``state_r`` and ``flags_r``. The row is back on the reset loop (line 365), and
+``make formal-equiv`` then passed for m014 on bee0ef5 in 243 s and for m012 on fffb9a8 in 102 s
+of wall time.
 
-CI runs the rows of the units whose own tests all pass. The correlator unit's rows (m001 to m008)
-run in CI since ``lane_mem_busy`` passes. Rows m001, m003 and m004 point at the lines where their
-statements moved when the dump buffer and the code source changed. The Kalman engine's rows
-(m031 to m034) run in CI since ``kf_filter_steps`` passes, and row m034 points at the line where
-its statement moved when the input stage took the ``step_loaded`` word. Rows m002, m005, m026,
+Results
+~~~~~~~
+
+``make -j2 mutants`` on bee0ef5 ran all 62 rows, because every unit is listed in
+``dv/mutants/units.txt``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Rows
+     - Killed
+     - Equivalent
+     - Waived
+   * - ``corr``
+     - 8
+     - 8
+     - 0
+     - 0
+   * - ``cond`` (conditioning and notch filters)
+     - 9
+     - 8
+     - 0
+     - 1
+   * - ``timebase``
+     - 2
+     - 1
+     - 1
+     - 0
+   * - ``context``
+     - 2
+     - 1
+     - 1
+     - 0
+   * - ``sched``
+     - 2
+     - 2
+     - 0
+     - 0
+   * - ``composer`` (with aiding)
+     - 7
+     - 7
+     - 0
+     - 0
+   * - ``host``
+     - 5
+     - 5
+     - 0
+     - 0
+   * - ``integ``
+     - 2
+     - 2
+     - 0
+     - 0
+   * - ``loop``
+     - 3
+     - 3
+     - 0
+     - 0
+   * - ``kf``
+     - 4
+     - 4
+     - 0
+     - 0
+   * - ``acq``
+     - 10
+     - 10
+     - 0
+     - 0
+   * - ``handover``
+     - 4
+     - 4
+     - 0
+     - 0
+   * - ``latch``
+     - 4
+     - 3
+     - 0
+     - 1
+   * - Total
+     - 62
+     - 58
+     - 2
+     - 2
+
+The run took 190 s of CPU time and 172 s of wall time, 136 s of it in the simulator's builds
+and runs, on the shared machine at a load average of about 15. The first run of the same 62 rows,
+on 7b325ab before the new tests, took 219 s of CPU time and 167 s of wall time and left six
+survivors. The 44 rows before these draws took 75 s of CPU time. The dearest rows are those of
+the acquisition engine whose tests run a whole search (m051 at 18 s, m047 at 11 s, m048 and m052
+at 7 s to 8 s), and m043 at 15 s, which runs until the testbench's watchdog ends it.
+
+The two waived rows are:
+
+* m053 takes notch 2's leak in phase 4 instead of phase 1. The leak's inputs change between those
+  phases only through a ``NOTCH2_CTRL`` write, and a sample already in the datapath may then use
+  the old or the new value ("Sample conditioning registers"), so no test can expect either.
+* m063 ends the capture when any lane's ``i_snap_done`` is set instead of all. The lanes raise it
+  together, which ``a_lanes_in_step`` checks in every simulation that builds the collector. The
+  collector alone is not equivalent without that condition, and no proof of the array with its
+  lanes was run.
+
+Rows and their tests
+~~~~~~~~~~~~~~~~~~~~
+
+Of the 30 rows drawn first, m018 (composer) and m025 (extended integration) left the table when
+the lines they changed were rewritten. Four rows (m031 to m034) were drawn for the Kalman engine
+from its hand-written files, with the generated program table left out. Four more (m035 to m038)
+were drawn for the notch filters, and eight (m039 to m046) for the acquisition engine and its FFT
+pipelines, the composer's aiding path, the hand-over unit and the measurement collector.
+
+Rows m047 to m064 were drawn for the units that had few, one draw per file or block with its own
+seed, and committed before they first ran:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rows
+     - Unit
+     - Files
+     - Seed
+   * - m047, m048
+     - ``acq``
+     - ``yf_acq_engine.sv`` lines 206 to 246 and 661 to 696 (capture read-ahead and register reads)
+     - 47
+   * - m049, m050
+     - ``acq``
+     - ``yf_acq_cmd.sv``
+     - 49
+   * - m051, m052
+     - ``acq``
+     - ``rtl/acq/*.sv`` without the two generated table packages
+     - 51
+   * - m053 to m055
+     - ``cond``
+     - ``yf_cond_notch.sv``
+     - 53
+   * - m056 to m058
+     - ``composer``
+     - ``yf_composer_aid.sv``
+     - 56
+   * - m059 to m061
+     - ``handover``
+     - ``yf_corr_handover.sv``
+     - 59
+   * - m062 to m064
+     - ``latch``
+     - ``yf_corr_latch.sv``
+     - 62
+
+Every row's text stood at its line on f243249, and no row lies in ``yf_ram_1r1w.sv`` or
+``yf_ram_pkg.sv``, which that commit changed. The first run left m048, m051, m052, m053, m058 and
+m063. We handled them as follows:
+
+* m048 lets a read at index 10,240 return the held word. ``acq_engine_capture_regs`` reads a
+  non-zero word and then indices 10,240 and 16,383, which must read zero.
+* m051 lets the capture follow ``ACQ_SCALE`` and the command unit's latest block count after its
+  start. ``acq_engine_capture_regs`` writes another capture shift and sends a refused ACQ_START
+  with another block count during the capture, and the record and the capture words must still
+  match the model of the accepted search.
+* m052 subtracts the carry of the low halves in the accumulator's total instead of adding it.
+  ``acq_engine_gold`` and ``acq_engine_sat`` let it pass, and ``acq_engine_e1`` (four blocks of a
+  4 ms code) catches it.
+* m058 drops the borrow from the high word of ``P - a``. ``composer_aid_wrap`` uses a ``PERIOD``
+  of 50 windows and epochs across 2^32 windows, so an entry arriving 60 windows before ``P`` must
+  stay unseen.
+
+Both new tests passed in both simulators on the unmodified RTL.
+
+The test column was first filled with one test per unit at the draw. Where a run showed that
+another existing test catches a row, the row names that test, and rows m008, m017, m029, m048,
+m051 and m058 name the tests written to catch them. Row m027 falls in the integration unit's
+assertion bookkeeping, which the first draw did not yet treat as simulation-only.
+
+Rows whose lines moved follow their text. Rows m001, m003 and m004 point at the lines where their
+statements moved when the dump buffer and the code source changed, and m034 where its statement
+moved when the Kalman engine's input stage took the ``step_loaded`` word. Rows m002, m005, m026,
 m027 and m034 moved with the load report in the lane, extended integration and the engine, and
 m026 and m027 again when the integration unit's banks, records and counters became modules of
-their own. The rows moved in
-this release were placed by following each row's line through the changes of its file since the
-draw, so a row stays on the statement it was drawn on where the same text occurs twice.
+their own. A moved row was placed by following its line through the changes of its file since
+the draw, so it stays on the statement it was drawn on where the same text occurs twice.
 
 Reference model
 ---------------
