@@ -57,6 +57,7 @@ rtl/loop/yf_loop_false.sv
 rtl/loop/yf_loop_lock.sv
 rtl/loop/yf_loop_regs.sv
 rtl/loop/yf_loop_disc.sv
+rtl/loop/yf_loop_prm_ram.sv
 rtl/loop/yf_loop_unit.sv
 rtl/composer/yf_composer_pkg.sv
 rtl/composer/yf_composer_record.sv

@@ -12,4 +12,5 @@ rtl/loop/yf_loop_false.sv
 rtl/loop/yf_loop_lock.sv
 rtl/loop/yf_loop_regs.sv
 rtl/loop/yf_loop_disc.sv
+rtl/loop/yf_loop_prm_ram.sv
 rtl/loop/yf_loop_unit.sv

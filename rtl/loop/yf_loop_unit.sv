@@ -210,7 +210,7 @@ module yf_loop_unit
   assign prm_wr_en   = i_prm_valid && i_prm.addr[15:8] == PRM_UNIT_LOOP && i_prm.addr[7:4] == 4'h0;
   assign prm_wr_addr = {i_prm.bank, i_prm.channel, i_prm.addr[3:0]};
 
-  yf_ram_1r1w #(
+  yf_loop_prm_ram #(
       .DEPTH(2 * MAX_CHANNELS * PRM_WORDS),
       .WIDTH(32)
   ) u_prm_ram (
