@@ -28,8 +28,10 @@ Targets not met
   estimate. The filter's saturating adds are not split like the lane's. The lane's margin inside the
   block is not known.
 - Layout (``make pnr``) closes at both corners for ``yf_timebase``, ``yf_sample_cond`` and
-  ``yf_host_if`` (``NUM_EVENT_SOURCES=4``), and on 293fdad or 04871cf for ``yf_code_mem``,
-  ``yf_dump_collect`` (``CORE_UTILIZATION=18``, pins on every track) and ``yf_corr_lane``.
+  ``yf_host_if`` (``NUM_EVENT_SOURCES=4``), on 293fdad or 04871cf for ``yf_code_mem``,
+  ``yf_dump_collect`` (``CORE_UTILIZATION=18``, pins on every track) and ``yf_corr_lane``, on
+  f243249 for ``yf_context_store`` and on d525fca for ``yf_loop_unit``. The routed netlists of
+  both pass ``make pnr-eq``.
   ``yf_update_sched`` left 304 router DRC violations on M4 at the die's edge beside its 6,276 port
   bits on 293fdad (2,169 at 25% utilization with pins on every track). On 4a1220a, on a die of
   361 µm square (``CORE_UTILIZATION=15``) with the default pin spacing, none lie at the edge, and
@@ -39,19 +41,28 @@ Targets not met
   corners on cdcc889, with no router DRC violation, 49 ps of setup slack at WC and its routed
   netlist proved equal to the RTL. On 4ab6732 it had missed setup at WC by 226 ps, from the capture
   RAM to ``o_reg_rdata``, and the capture word is now read ahead into a register.
-- No layout that holds ``fakeregfile_128x64`` macros passes the router's DRC. ``yf_context_store``
-  leaves 597 violations (856 with its macros placed by hand) and ``yf_kf_engine`` 13,291, most on M4
-  beside the macros, and the loop unit on 4ab6732 had 1,215 after 4 passes, 1,085 of them at those
-  pins, when its routing was stopped. ``yf_ext_integ`` ends with 5,178 after 8 passes, all but 4 of
-  the reported ones at those macros, and ``yf_update_sched`` on 4a1220a with 1,010, all at them. The
-  platform's abstract puts M4 power rectangles 24 nm from the signal pins and leaves them outside
-  its obstruction. With a copy whose obstruction covers the macro, the context store closes, the
-  loop unit fails only on one slew violation, and the Kalman engine routes clean but misses setup at
-  WC by 136 ps, as the scheduler does by 12 ps (``doc/synthesis.rst``, "Layout"). That copy is not
-  part of the flow. Adopting it or mapping these arrays to ``fakeregfile_64x64`` in the RAM wrappers
-  is open. The composer, the array and the whole block were not laid out. The composer has no
-  smaller build by lane count, because fewer lanes move arrays to flip-flops (192,584 cells at 4
-  lanes against 115,216 at 16).
+- No layout that holds ``fakeregfile_128x64`` macros passes the router's DRC. ``yf_kf_engine``
+  leaves 13,291 violations, most on M4 beside the macros, and ``yf_update_sched`` on 4a1220a 1,010,
+  all at them. The context store, the loop unit and extended integration failed in the same way
+  until the RAM wrappers stopped using that macro. The platform's abstract puts M4 power rectangles
+  24 nm from the signal pins and leaves them outside its obstruction. With a copy whose obstruction
+  covers the macro, the Kalman engine routes clean but misses setup at WC by 136 ps, as the
+  scheduler does by 12 ps (``doc/synthesis.rst``, "Layout"). That copy is not part of the flow.
+  From f243249 on, the RAM wrappers tile these arrays with ``fakeregfile_64x64`` only (the next
+  item covers the units laid out on it). The composer, the array and the whole block were not laid
+  out. The composer has no smaller build by lane count, because fewer lanes move arrays to
+  flip-flops (192,584 cells at 4 lanes against 115,216 at 16).
+- ``yf_ext_integ`` does not close in layout on ``fakeregfile_64x64`` macros. It routes with no
+  violation and meets setup and hold at both corners, but its final report lists slew violations
+  at hold buffers that drive a port's fan-out to macros. On f243249 there are 7, on the parameter
+  data of ``i_prm``. On c7a9d6e, which registers the parameter write, 1 is left, of 528 ps against
+  320 ps, on the dump's channel field into the read address of ten state macros. After those two
+  attempts the unit was left there. Registering the channel would add a stage to the pipeline and
+  its hazard check. The loop unit failed in the same way on f243249 and closes on d525fca, which
+  registers its parameter write. The hold repair builds long buffer chains on port inputs, because
+  the minimum input delay of 166 ps is less than the clock insertion at BC of the flip-flops late in
+  the tree (up to 276 ps in extended integration) and of the macros plus their hold time, and the
+  last buffer of a chain can drive the whole fan-out (``doc/synthesis.rst``, "Layout").
 - ``make gate-test`` needs about two hours for ``top_one_channel`` on the two-lane netlist (7,136 s
   on the netlist of 4a1220a, against 62 s for the RTL), past its default limit of 2,400 s, so it
   passes only with ``GATE_TEST_TIMEOUT`` raised (``doc/synthesis.rst``, "Gate-level simulation").
@@ -207,6 +218,10 @@ Weaknesses
   destinations' pacing that the harness assumes), the filter path's order of results by tag at
   the engine and the composer port, and in the ring writer the drop count, the fill against
   ``RING_RD`` and the completion in record order.
+- Extended integration (from c7a9d6e) and the loop unit (from d525fca) write a parameter word a
+  cycle after it arrives and forward it to a read in that cycle. With the forward removed in a copy
+  of the RTL, the 22 tests of extended integration and the 15 of the loop unit still passed in the
+  simulator, so no unit test checks a read in the cycle after a write. Found by a probe.
 - The context store's ``a_only_touched`` takes a touch from the store's own hit signals, and the
   proof takes it from the ports, so in simulation a hit signal that fires for the wrong channel is
   not caught.
@@ -303,8 +318,8 @@ Weaknesses
   a load. Two lost ends in a row without a load and a lost flip are not generated.
 - ``NONFINITE`` and its ``HO_TARGET`` case are tested at unit level (``ctx_nonfinite``,
   ``ctx_filter_range``) and at the top level for two infinities and two NaNs
-  (``top_errors_nonfinite``). The context store was not synthesized or laid out again after its
-  shadow entry grew from 130 to 166 bits.
+  (``top_errors_nonfinite``). The context store, with the wider shadow entry, closes in layout
+  on f243249.
 - The code share of a Kalman start's first frequency step was below one code word unit in
   ``top_kalman_code_rate``, so the start rule shows in the words only through a scalar start with
   a large first carrier correction.

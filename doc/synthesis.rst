@@ -886,6 +886,61 @@ minutes on one or two.
      - 
      - 5,178
      - fail
+   * - ``yf_context_store``
+     - f243249
+     - 35,808
+     - 12
+     - 7,134.0
+     - 204.52
+     - 32.30
+     - 656.36
+     - 17.40
+     - 0
+     - pass
+   * - ``yf_ext_integ``
+     - f243249
+     - 106,329
+     - 90
+     - 33,114.6
+     - 22.88
+     - 27.86
+     - 281.86
+     - 14.38
+     - 0
+     - fail, 7 slew violations
+   * - ``yf_ext_integ``, parameter write registered
+     - c7a9d6e
+     - 105,564
+     - 90
+     - 33,081.8
+     - 11.85
+     - 32.18
+     - 289.14
+     - 16.28
+     - 0
+     - fail, 1 slew violation
+   * - ``yf_loop_unit``
+     - f243249
+     - 121,684
+     - 86
+     - 33,568.8
+     - 84.00
+     - 38.85
+     - 333.82
+     - 13.82
+     - 0
+     - fail, 2 slew violations
+   * - ``yf_loop_unit``, parameter write registered
+     - d525fca
+     - 121,741
+     - 86
+     - 33,627.5
+     - 52.38
+     - 28.68
+     - 317.52
+     - 13.26
+     - 0
+     - pass
 
 ``make pnr-eq`` proved the routed netlists of ``yf_timebase``, ``yf_sample_cond``,
 ``yf_context_store``, ``yf_dump_collect`` and ``yf_host_if`` equal to their RTL on the commits of
@@ -928,13 +983,9 @@ routing with 27 ps to spare. The run took 9 minutes 29 seconds and 718 CPU-secon
 ``SYN_THREADS=2`` and ``PNR_THREADS=2``. Its second attempt is the run with the copied abstract at
 the end of this section.
 
-The context store now has six ``fakeregfile_128x64`` macros, and with the 5 µm halo its layout
-left 597 router DRC violations, 591 of them on M4 beside the macros, where a run of 2bc8f3a with
-three macros and a 2 µm halo left 3. The macro placer had put two macros with their pin sides
-0.75 µm apart. A second run with the six macros placed in one row, all turned the same way and
-8.6 µm apart, through ``MACRO_PLACEMENT_TCL``, left 856, most of them at the macros' pin edges
-and against the power grid. That placement script is not kept. The second run met setup after
-global routing with 205 ps to spare.
+On 4866266 the context store held six ``fakeregfile_128x64`` macros, and with the 5 µm halo its
+layout left 597 router DRC violations, 591 of them on M4 beside the macros, where a run of 2bc8f3a
+with three macros and a 2 µm halo left 3. With the six macros placed by hand in one row it left 856.
 
 The Kalman engine with the 5 µm halo left 13,291 router DRC violations, 11,397 of them on M4 and
 most against the power nets, against 13,404 with 2 µm on cce1c6d. It also missed setup by 111 ps
@@ -963,79 +1014,18 @@ only the testbench and the documents after cdcc889. ``make pnr-eq`` then proved 
 equal to the RTL in 9 minutes 42 seconds and 943 CPU-seconds. The reference's findings name one x
 constant in the engine, so the check let an x in the RTL take any value.
 
-The loop unit on 4ab6732 met setup after global routing with 25 ps to spare, and we stopped its
-detailed routing after the fourth of its 64 passes, with 1,215 violations left. Of these, 1,085
-are M4 spacing violations against fixed shapes of no net at the pin edges of its 36
-``fakeregfile_128x64`` macros, and its 14 ``fakeregfile_64x64`` macros have none. Every layout
-that holds ``fakeregfile_128x64`` macros has failed on router DRC, with most violations on M4
-beside those macros (the context store, the Kalman engine and now the loop unit), with a 2 µm or a
-5 µm halo and with macros placed by hand. The platform's abstract of that macro differs from the
-others in two ways:
-
-- Its M4 power rectangles start 48 nm from the pin edge, 24 nm from the signal pins, and 52 of its
-  210 signal pins lie in their rows. In ``fakeregfile_64x64`` they start at 96 nm.
-- Its M4 obstruction starts at 100 nm and leaves those rectangles bare, where the obstruction of
-  ``fakeram7_256x32``, which has the same power rectangles, covers the whole macro. The code
-  memory's 80 such macros routed clean.
-
-Extended integration on 542f760 met setup after global routing with 96 ps to spare. Its router
-was held to 8 passes, because the loop unit's had shown no sign of converging, and ended with 5,178
-violations. All but 4 of the 5,162 in the report lie within 0.5 µm of its 45 ``fakeregfile_128x64``
-macros, mostly M4 spacing, end-of-line and short violations between signal wires at their pins.
-
-In the loop unit the violations lie in the 24 nm gap between those pins and the power rectangles,
-so we expect no halo, placement or router setting to clear them.
-
-To test that reading, and not as layouts of the design, we ran ``make pnr`` with the platform's
-abstract of ``fakeregfile_128x64`` replaced, through ``ADDITIONAL_LEFS``, by a copy kept outside
-the repository whose M4 obstruction covers the whole macro, as that of ``fakeram7_256x32`` does.
-The router was held to 8 passes (``DETAILED_ROUTE_END_ITERATION=8``). The runs are on 542f760.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Unit, with the copied abstract
-     - Cells
-     - WC setup
-     - WC hold
-     - BC setup
-     - BC hold
-     - DRC
-     - Result
-   * - ``yf_context_store``
-     - 34,206
-     - 247.86
-     - 32.32
-     - 700.61
-     - 13.77
-     - 0
-     - pass
-   * - ``yf_kf_engine``
-     - 100,255
-     - −136.30
-     - 34.21
-     - 244.22
-     - 10.31
-     - 0
-     - fail
-   * - ``yf_loop_unit``
-     - 120,311
-     - 93.09
-     - 19.51
-     - 316.14
-     - 11.29
-     - 0
-     - fail
-
-All three routed with no violation after their fifth pass. With the platform's abstract the context
-store left 597, the Kalman engine 13,291, and the loop unit 1,215 after its fourth pass (22 here),
-so we take the abstract to be the cause. The context store's routed netlist passed ``make pnr-eq``.
-The loop unit met setup and hold at both corners, and fails only on one slew violation in its final
-report. The Kalman engine still misses setup at WC on 83 endpoints, from the host register input
-``i_reg`` to ``u_regs.isolations_r`` (1,714 ps from the port, which enters at 583 ps), and its final
-report lists 3 slew violations. It had missed by 212 ps after global routing. This was its one
-further attempt. The copied abstract is not part of the flow, and whether to adopt such an abstract
-or to change the wrappers is open.
+The loop unit on 4ab6732 (36 ``fakeregfile_128x64`` macros) was stopped after four router passes
+with 1,215 violations, and extended integration on 542f760 (45 such macros) ended with 5,178 after
+eight. Most lay on M4 at the pins of those macros. The platform's abstract of that macro
+starts its M4 power rectangles 24 nm from the signal pins and leaves them outside its M4
+obstruction, where ``fakeregfile_64x64`` starts them at 96 nm and ``fakeram7_256x32`` covers them.
+As a test of that reading, and not as layouts of the design, we ran ``make pnr`` on 542f760 with
+a copy of the abstract, kept outside the repository and given through ``ADDITIONAL_LEFS``, whose
+obstruction covers the whole macro, and with the router held to 8 passes. The context store, the
+Kalman engine and the loop unit then routed with no violation. The context store met timing
+(34,206 cells, 247.86 ps of setup slack at WC) and passed ``make pnr-eq``. The loop unit failed on
+one slew violation, and the Kalman engine missed setup at WC by 136.30 ps from ``i_reg`` to
+``u_regs.isolations_r``.
 
 The scheduler's second attempt on 4a1220a took the same copy of the abstract, at 15 % utilization
 and with the router not held (``make pnr PNR_TOP=yf_update_sched`` with ``CORE_UTILIZATION=15``
@@ -1079,9 +1069,57 @@ the RTL free to take any value, as the reference's findings name one. This is th
 the two attempts, but it is not a layout of the design, because the copied abstract is not part of
 the flow.
 
-Arrays that the RAM wrappers now map to ``fakeregfile_128x64`` could go to ``fakeregfile_64x64``
-(two per 128 words), which routes clean in the lane and the dump collector, at about two thirds more
-macro area. That is a change of the wrappers' shape choice and was not made.
+From f243249 on, the one-read one-write wrapper tiles every array that it puts in macros with
+``fakeregfile_64x64`` alone, two macros per 128 words, at about two thirds more macro area. The
+runs below use ``make pnr PNR_TOP=<unit> SYN_THREADS=2 PNR_THREADS=2`` at the default parameters
+and settings, one at a time on a machine loaded by other work (load average 13 to 20).
+
+The context store on f243249 holds 12 macros, six for the event buffer and six for the bank
+shadow. It closes at both corners, and the router cleared its last violation in the sixth pass.
+The worst setup path at WC, with 204.52 ps to spare, runs from the hand-over input
+``i_ho_req_target[5]`` to ``state_r[22][8]``. The run took 4 minutes 2 seconds and 305
+CPU-seconds. ``make pnr-eq PNR_TOP=yf_context_store`` proved the routed netlist equal to the RTL in
+10 minutes 42 seconds and 1,081 CPU-seconds, and the reference's findings name no x constant.
+``make gate-reset GATE_TOP=yf_context_store`` passed on the netlist of the run's synthesis step.
+
+Extended integration on f243249 holds 90 macros (60,687 cells after synthesis). It routed with no
+violation and met setup and hold at both corners, but its final report lists 7 slew violations
+of up to 498 ps against the limit of 320 ps. All lie at the outputs of hold buffers, and the four
+that we traced drive the write data of several parameter macros (``u_prm``) from the port
+``i_prm``, nine on the worst of them. The minimum port delay of 166 ps is less than the clock
+insertion at BC of the flip-flops late in the tree (up to 276 ps) and of the macros (from 134 ps)
+plus their 50 ps hold time. The hold repair after clock tree synthesis and after global routing
+put in 8,793 and 2,996 buffers, and on these nets the last buffer of a chain drives the whole
+fan-out. The worst setup path at WC, with 22.88 ps to spare, runs from ``i_dump[695]`` into the
+read address of a search record macro (``g_search.u_search.g_record[2]``). The run took 8 minutes
+47 seconds and 594 CPU-seconds.
+
+On c7a9d6e ``yf_integ_prm`` registers the parameter write ahead of the banks, and a read in the
+cycle after a write takes the registered word, so the unit's ports behave as before. The unit's 22
+tests pass in both simulators, and ``make lint`` passes. That layout leaves 1 slew violation, of
+528 ps, at a hold buffer on the dump's channel field (``i_dump[693]``) that drives the read
+address of ten of the 30 state macros (``u_state``). Setup slack at WC fell to 11.85 ps, from
+``i_reg[35]`` to ``u_regs.dump_waits_r[10]``. The run took 7 minutes 57 seconds and 565
+CPU-seconds. This was the second attempt, so the unit stops here, and ``make pnr-eq`` was not run.
+Registering the channel ahead of the state read would add a stage to the pipeline and to its
+hazard check, and was not tried. ``make gate-reset GATE_TOP=yf_ext_integ`` passed on the netlist
+of this run's synthesis step.
+
+The loop unit on f243249 holds 86 macros, 64 of them for its parameter RAM of 4,096 words. It
+routed with no violation and met setup and hold at both corners, but failed on 2 slew violations
+(664 ps and 327 ps) at hold buffers on the parameter data of ``i_prm``, as in extended
+integration. Its worst setup path at WC, with 84.00 ps to spare, runs from ``i_res_ready`` to
+``u_item_fifo.not_full_r``. The run took 10 minutes 38 seconds and 605 CPU-seconds.
+
+On d525fca the loop unit takes its parameter RAM through ``yf_loop_prm_ram``, which registers the
+write and forwards it to a read in the next cycle. The unit's 15 tests pass in both simulators,
+and ``make lint`` passes. That layout closes at both corners with no slew violation. The worst
+setup path at WC, with 52.38 ps to spare, runs from ``post_ef_r[2]`` into the FLL gain term
+``u_filter.u_gain_1f.low_r[31]``. The hold repair still put in 10,918 and 2,385 buffers. The run
+took 9 minutes 35 seconds and 655 CPU-seconds. ``make pnr-eq PNR_TOP=yf_loop_unit`` proved the
+routed netlist equal to the RTL in 4 minutes 29 seconds and 406 CPU-seconds. The reference's
+findings name one x constant in the unit, so the check let an x in the RTL take any value.
+``make gate-reset GATE_TOP=yf_loop_unit`` passed on the netlist of the run's synthesis step.
 
 The composer was not laid out. It is 115,216 cells at the default build, and a smaller lane count
 makes it larger, because arrays that fall under 4,096 bits move to flip-flops: ``make synth
