@@ -1113,7 +1113,8 @@ integration. Its worst setup path at WC, with 84.00 ps to spare, runs from ``i_r
 
 On d525fca the loop unit takes its parameter RAM through ``yf_loop_prm_ram``, which registers the
 write and forwards it to a read in the next cycle. The unit's 15 tests pass in both simulators,
-and ``make lint`` passes. That layout closes at both corners with no slew violation. The worst
+``make lint`` and ``make elab`` pass, and ``make sim-top_one_channel`` passes on this commit, which
+holds both parameter changes. That layout closes at both corners with no slew violation. The worst
 setup path at WC, with 52.38 ps to spare, runs from ``post_ef_r[2]`` into the FLL gain term
 ``u_filter.u_gain_1f.low_r[31]``. The hold repair still put in 10,918 and 2,385 buffers. The run
 took 9 minutes 35 seconds and 655 CPU-seconds. ``make pnr-eq PNR_TOP=yf_loop_unit`` proved the
