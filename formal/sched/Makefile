@@ -2,7 +2,7 @@
 OUT    ?= build/formal/sched
 PYTHON ?= python3
 SBY    ?= sby
-TASKS  := bound bound_cover filter filter_cover
+TASKS  := bound order bound_cover filter filter_cover
 
 COMMON  := rtl/common/yf_ram_pkg.sv rtl/common/yf_ram_1r1w.sv rtl/common/yf_fifo.sv
 SOURCES := rtl/pkg/yf_pkg.sv rtl/sched/yf_update_sched.sv formal/sched/yf_update_sched_formal.sv \
@@ -20,7 +20,7 @@ $(OUT)/status: FORCE
 	@$(PYTHON) formal/strip_sva.py $(OUT)/src $(COMMON)
 	@cp $(SOURCES) formal/sched/yf_update_sched.sby $(OUT)/src/
 	@mv $(OUT)/src/yf_update_sched.sby $(OUT)/
-	@cd $(OUT) && $(SBY) -f yf_update_sched.sby $(TASKS) > sby.log 2>&1 || true
+	@cd $(OUT) && $(SBY) --sequential -f yf_update_sched.sby $(TASKS) > sby.log 2>&1 || true
 	@for task in $(TASKS); do \
 	  status=$$(cat $(OUT)/yf_update_sched_$$task/status 2>/dev/null || echo 'FAIL no status'); \
 	  echo "$$task $$status"; \

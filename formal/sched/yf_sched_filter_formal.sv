@@ -20,13 +20,14 @@ module yf_sched_filter_formal
     input logic       i_upd_ready
 );
 
-  // Each loop result carries its arrival number in the item's sequence field,
-  // in the loop result's C/N0 and, through the engine, in the filter state.
-  localparam int unsigned TAG_W = 4;
-  localparam int unsigned TAGS = 2 ** TAG_W;
+  // Each loop result carries a tag in the item's sequence field, in the loop result's C/N0 and,
+  // through the engine, in the filter state. The tag is the result's path and its arrival count
+  // on that path. The count wraps, which is safe because a path never holds more than 7 results.
+  localparam int unsigned COUNT_W = 4;
   localparam int unsigned ENGINE_W = $clog2(ENGINE_THREADS + 1);
 
-  typedef logic [TAG_W-1:0] tag_t;
+  typedef logic [COUNT_W-1:0] count_t;
+  typedef logic [COUNT_W:0] tag_t;  // path, 1 for Kalman, and count
 
   logic           init_r = 1'b1;
   prm_write_t     prm;
@@ -48,7 +49,8 @@ module yf_sched_filter_formal
   logic           kf_fire;
   logic           kf_res_fire;
   logic           upd_fire;
-  tag_t           next_tag_r;  // tag of the next loop result
+  logic           lres_route;  // path of the offered loop result
+  tag_t           lres_tag;
   tag_t           upd_tag;
   tag_t           kf_tag;
 
@@ -63,9 +65,9 @@ module yf_sched_filter_formal
     lres_item.channel = ch_t'(i_lres_channel);
     lres_item.gen     = i_lres_gen;
     lres_item.kind    = ITEM_UPDATE;
-    lres_item.seq     = seq_t'(next_tag_r);
+    lres_item.seq     = seq_t'(lres_tag);
     lres              = '0;
-    lres.cn0          = 16'(next_tag_r);
+    lres.cn0          = 16'(lres_tag);
   end
 
   yf_update_sched #(
@@ -151,16 +153,18 @@ module yf_sched_filter_formal
   end
 
   // SCOREBOARD
-  // The harness keeps its own copy of the Kalman-mode bits and records the
-  // route of every loop result by its tag.
+  // The harness keeps its own copy of the Kalman-mode bits and counts the
+  // results of each path as they arrive, reach the engine and leave.
   logic [NUM_CHANNELS-1:0][1:0] mode_r;
-  logic [TAGS-1:0]     accepted_r;
-  logic [TAGS-1:0]     route_r;  // 1 for the Kalman path
-  logic [TAGS-1:0]     delivered_r;
-  logic [TAGS-1:0]     engine_taken_r;
+  count_t              arrived_r[2];
+  count_t              delivered_r[2];
+  count_t              engine_taken_r;
+  count_t              inside_r[2];  // arrived and not yet delivered
   logic                lres_wait_r;  // an offered loop result was not taken
   logic                kf_res_wait_r;
-  logic [TAG_W:0]      inside_r;  // accepted and not yet delivered
+
+  assign lres_route = mode_r[i_lres_channel][i_lres_gen];
+  assign lres_tag   = {lres_route, arrived_r[lres_route]};
 
   always_ff @(posedge i_clk) begin
     init_r <= 1'b0;
@@ -168,41 +172,37 @@ module yf_sched_filter_formal
     kf_res_wait_r <= i_rst_n && i_kf_res_valid && !kf_res_ready;
     if (!i_rst_n) begin
       mode_r         <= '0;
-      next_tag_r     <= '0;
-      accepted_r     <= '0;
-      route_r        <= '0;
-      delivered_r    <= '0;
+      arrived_r      <= '{default: '0};
+      delivered_r    <= '{default: '0};
       engine_taken_r <= '0;
-      inside_r       <= '0;
+      inside_r       <= '{default: '0};
     end else begin
       if (i_prm_valid && !i_prm_other) begin
         mode_r[i_prm_channel][i_prm_bank] <= i_prm_kalman;
       end
-      if (lres_fire) begin
-        next_tag_r             <= next_tag_r + 1'b1;
-        accepted_r[next_tag_r] <= 1'b1;
-        route_r[next_tag_r]    <= mode_r[i_lres_channel][i_lres_gen];
-      end
       if (kf_fire) begin
-        engine_taken_r[kf_tag] <= 1'b1;
+        engine_taken_r <= engine_taken_r + 1'b1;
       end
-      if (upd_fire) begin
-        delivered_r[upd_tag] <= 1'b1;
+      for (int path = 0; path < 2; path++) begin
+        logic arrive;
+        logic leave;
+        arrive = lres_fire && lres_route == 1'(path);
+        leave  = upd_fire && upd_tag[COUNT_W] == 1'(path);
+        if (arrive) arrived_r[path] <= arrived_r[path] + 1'b1;
+        if (leave) delivered_r[path] <= delivered_r[path] + 1'b1;
+        inside_r[path] <= inside_r[path] + count_t'(arrive) - count_t'(leave);
       end
-      inside_r <= inside_r + (TAG_W + 1)'(lres_fire) - (TAG_W + 1)'(upd_fire);
     end
   end
 
   // ENVIRONMENT
-  // Tags do not wrap inside the depth of the proof. The loop unit and the
-  // engine hold valid until the transfer.
+  // The loop unit and the engine hold valid until the transfer.
   always_comb begin
     if (init_r) begin
       assume (!i_rst_n);
     end
     assume (32'(i_prm_channel) < NUM_CHANNELS);
     assume (32'(i_lres_channel) < NUM_CHANNELS);
-    assume (next_tag_r != '1);
     if (i_kf_res_valid) begin
       assume (engine_count_r != '0);
     end
@@ -235,37 +235,31 @@ module yf_sched_filter_formal
     if (i_rst_n && !init_r) begin
       // the engine sees exactly the Kalman results, once each and in order
       if (kf_fire) begin
-        assert (accepted_r[kf_tag] && route_r[kf_tag]);
-        assert (!engine_taken_r[kf_tag]);
-        for (int t = 0; t < TAGS; t++) begin
-          if (t < int'(kf_tag) && accepted_r[t] && route_r[t]) begin
-            assert (engine_taken_r[t]);
-          end
-        end
+        assert (kf_tag == {1'b1, engine_taken_r});
+        assert (count_t'(arrived_r[1] - engine_taken_r) != '0);
       end
+      assert (count_t'(arrived_r[1] - engine_taken_r) <= inside_r[1]);
 
       // every result reaches the composer once, in order on its path, with
       // its own loop and filter results
       if (upd_valid) begin
-        assert (accepted_r[upd_tag]);
-        assert (!delivered_r[upd_tag]);
+        assert (upd_tag[COUNT_W-1:0] == delivered_r[upd_tag[COUNT_W]]);
+        assert (inside_r[upd_tag[COUNT_W]] != '0);
         assert (tag_t'(upd_res.cn0) == upd_tag);
-        assert (upd_filter.kalman == route_r[upd_tag]);
-        if (route_r[upd_tag]) begin
+        assert (upd_filter.kalman == upd_tag[COUNT_W]);
+        if (upd_tag[COUNT_W]) begin
           assert (tag_t'(upd_filter.state[0]) == upd_tag);
         end else begin
           assert (upd_filter == '0);
         end
-        for (int t = 0; t < TAGS; t++) begin
-          if (t < int'(upd_tag) && accepted_r[t] && route_r[t] == route_r[upd_tag]) begin
-            assert (delivered_r[t]);
-          end
-        end
+      end
+      for (int path = 0; path < 2; path++) begin
+        assert (count_t'(arrived_r[path] - delivered_r[path]) == inside_r[path]);
       end
 
       // nothing leaves the scheduler except through the composer's port
-      assert (32'(inside_r) == 32'(u_dut.in_valid_r) + 32'(u_dut.wait_count) + 32'(upd_valid) +
-              32'(u_dut.skid_valid_r));
+      assert (32'(inside_r[0]) + 32'(inside_r[1]) == 32'(u_dut.in_valid_r) + 32'(u_dut.wait_count) +
+              32'(upd_valid) + 32'(u_dut.skid_valid_r));
       assert (32'(u_dut.wait_count) == 32'(u_dut.filter_queue_count) + 32'(engine_count_r));
     end
   end

@@ -1,24 +1,26 @@
 [tasks]
-bound bmc bound_top
+bound bound_top prove
+order bound_top prove
 bound_cover bound_top
-filter filter_top bmc
+filter filter_top prove
 filter_cover filter_top
 
 [options]
-bmc: mode bmc
+prove: mode prove
 bound_cover: mode cover
-filter_cover: mode cover
-bound: depth 16
 bound_cover: depth 12
-filter_top: depth 14
+filter_cover: mode cover
+filter_cover: depth 14
 
 [engines]
-bmc: abc bmc3
+prove: abc pdr
 bound_cover: smtbmc yices
 filter_cover: smtbmc yices
 
 [script]
-bound_top: read_slang -DFORMAL -DSYNTHESIS yf_pkg.sv yf_ram_pkg.sv yf_ram_1r1w.sv fakeregfile_64x64.sv yf_fifo.sv yf_update_sched.sv yf_update_sched_formal.sv --top yf_update_sched_formal -G NUM_CHANNELS=2 -G ACCEPT=3
+bound: read_slang -DFORMAL -DSYNTHESIS yf_pkg.sv yf_ram_pkg.sv yf_ram_1r1w.sv fakeregfile_64x64.sv yf_fifo.sv yf_update_sched.sv yf_update_sched_formal.sv --top yf_update_sched_formal -G NUM_CHANNELS=2 -G ACCEPT=3 -G CHECK_ORDER=0
+order: read_slang -DFORMAL -DSYNTHESIS yf_pkg.sv yf_ram_pkg.sv yf_ram_1r1w.sv fakeregfile_64x64.sv yf_fifo.sv yf_update_sched.sv yf_update_sched_formal.sv --top yf_update_sched_formal -G NUM_CHANNELS=2 -G ACCEPT=3 -G CHECK_WAITS=0
+bound_cover: read_slang -DFORMAL -DSYNTHESIS yf_pkg.sv yf_ram_pkg.sv yf_ram_1r1w.sv fakeregfile_64x64.sv yf_fifo.sv yf_update_sched.sv yf_update_sched_formal.sv --top yf_update_sched_formal -G NUM_CHANNELS=2 -G ACCEPT=3
 bound_top: prep -top yf_update_sched_formal
 filter_top: read_slang -DFORMAL -DSYNTHESIS yf_pkg.sv yf_ram_pkg.sv yf_ram_1r1w.sv fakeregfile_64x64.sv yf_fifo.sv yf_update_sched.sv yf_sched_filter_formal.sv --top yf_sched_filter_formal -G NUM_CHANNELS=2 -G ENGINE_THREADS=2
 filter_top: prep -top yf_sched_filter_formal

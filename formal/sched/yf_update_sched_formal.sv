@@ -4,7 +4,9 @@ module yf_update_sched_formal
 #(
     parameter int unsigned NUM_CHANNELS = 2,
     parameter int unsigned ACCEPT       = 3,  // most cycles between two transfers of a destination
-    parameter bit          PACED        = 1   // destinations take an item exactly when allowed
+    parameter bit          PACED        = 1,  // destinations take an item exactly when allowed, else free
+    parameter bit          CHECK_WAITS  = 1,  // service bound, flight and kinds
+    parameter bit          CHECK_ORDER  = 1   // item accounting
 ) (
     input logic       i_clk,
     input logic       i_rst_n,
@@ -28,6 +30,7 @@ module yf_update_sched_formal
 );
 
   localparam int unsigned BOUND = ACCEPT * NUM_CHANNELS;
+  localparam int unsigned SERVICE_CYCLES = 2 * NUM_CHANNELS - 1;  // wait without stalled cycles
   localparam int unsigned WAIT_W = 8;
 
   item_t item;
@@ -113,8 +116,8 @@ module yf_update_sched_formal
   assign epoch_fire = epoch_valid && epoch_ready;
 
   // ENVIRONMENT
-  // Each destination takes an offered item at most ACCEPT cycles after its
-  // previous transfer. The composer reports only channels in flight.
+  // A paced destination takes an offered item ACCEPT cycles after its previous
+  // transfer. The composer reports only channels in flight.
   logic [NUM_CHANNELS-1:0] flight_r;
   logic [WAIT_W-1:0] loop_since_r;
   logic [WAIT_W-1:0] epoch_since_r;
@@ -152,12 +155,6 @@ module yf_update_sched_formal
     if (i_rst_n && i_done_valid) begin
       assume (flight_r[i_done_channel]);
     end
-    if (i_rst_n && loop_valid && loop_since_r >= WAIT_W'(ACCEPT)) begin
-      assume (loop_ready);
-    end
-    if (i_rst_n && epoch_valid && epoch_since_r >= WAIT_W'(ACCEPT)) begin
-      assume (epoch_ready);
-    end
   end
 
   // WAITING ITEMS
@@ -166,6 +163,12 @@ module yf_update_sched_formal
   logic [NUM_CHANNELS-1:0] waiting_update_r;
   logic [WAIT_W-1:0] wait_r[NUM_CHANNELS];
   logic [WAIT_W-1:0] overtaken_r[NUM_CHANNELS];
+  logic [WAIT_W-1:0] unstalled_r[NUM_CHANNELS];  // cycles of the wait in which the destination did not stall
+  logic              loop_stall;
+  logic              epoch_stall;
+
+  assign loop_stall  = loop_valid && !loop_ready;
+  assign epoch_stall = epoch_valid && !epoch_ready;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -173,11 +176,15 @@ module yf_update_sched_formal
       for (int c = 0; c < NUM_CHANNELS; c++) begin
         wait_r[c]      <= '0;
         overtaken_r[c] <= '0;
+        unstalled_r[c] <= '0;
       end
     end else begin
       for (int c = 0; c < NUM_CHANNELS; c++) begin
         if (waiting_r[c]) begin
           wait_r[c] <= (wait_r[c] != '1) ? wait_r[c] + 1'b1 : wait_r[c];
+          if (!(waiting_update_r[c] ? loop_stall : epoch_stall) && unstalled_r[c] != '1) begin
+            unstalled_r[c] <= unstalled_r[c] + 1'b1;
+          end
           if ((loop_fire && waiting_update_r[c] && loop_item.channel[1:0] != c[1:0]) ||
               (epoch_fire && !waiting_update_r[c] && epoch_item.channel[1:0] != c[1:0])) begin
             overtaken_r[c] <= overtaken_r[c] + 1'b1;
@@ -196,6 +203,7 @@ module yf_update_sched_formal
           waiting_update_r[u_dut.push_channel[k]] <= k == 0;
           wait_r[u_dut.push_channel[k]]           <= WAIT_W'(1);
           overtaken_r[u_dut.push_channel[k]]      <= '0;
+          unstalled_r[u_dut.push_channel[k]]      <= '0;
         end
       end
     end
@@ -256,10 +264,12 @@ module yf_update_sched_formal
   end
 
   // PROPERTIES
+  // Each group is proved on its own, so that the solver keeps only the logic that the group reads.
   always_comb begin
-    if (i_rst_n && !init_r) begin
+    if (i_rst_n && !init_r && CHECK_WAITS) begin
       for (int c = 0; c < NUM_CHANNELS; c++) begin
-        assert (!waiting_r[c] || wait_r[c] <= WAIT_W'(BOUND));
+        if (PACED) assert (!waiting_r[c] || wait_r[c] <= WAIT_W'(BOUND));
+        assert (!waiting_r[c] || unstalled_r[c] <= WAIT_W'(SERVICE_CYCLES));
         assert (!waiting_r[c] || overtaken_r[c] <= WAIT_W'(NUM_CHANNELS - 1));
       end
       assert (!(loop_fire && flight_r[loop_item.channel[1:0]]));
@@ -267,9 +277,13 @@ module yf_update_sched_formal
       assert (!(loop_fire && epoch_fire && loop_item.channel == epoch_item.channel));
       assert (!loop_valid || loop_item.kind == ITEM_UPDATE);
       assert (!epoch_valid || epoch_item.kind == ITEM_EPOCH);
+    end
+  end
 
-      // nothing lost or duplicated, and each channel's order kept: a transfer is the oldest open
-      // item of its channel, with every flag merged into it
+  // nothing lost or duplicated, and each channel's order kept: a transfer is the oldest open
+  // item of its channel, with every flag merged into it
+  always_comb begin
+    if (i_rst_n && !init_r && CHECK_ORDER) begin
       for (int c = 0; c < NUM_CHANNELS; c++) begin
         assert (open_count_r[c] <= 2'd2);
         assert (!(item_fire && i_item_channel[0] == c[0] && u_dut.in_merge) ||
