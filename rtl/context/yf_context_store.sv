@@ -638,6 +638,37 @@ module yf_context_store
       !touched[c] |-> flags_nxt[c] == flags_r[c]);
   end
 
+  // The same check with the touch taken from the ports, as the proof takes it, so that a hit
+  // signal that fires for the wrong channel is caught. A parameter write touches its channel
+  // again in the next cycle, when its merged entry lands in the check flags.
+  logic prm_last_valid_r;
+  ch_t prm_last_channel_r;
+  logic [NUM_CH-1:0] port_touched;
+
+  always_ff @(posedge i_clk) begin
+    prm_last_valid_r   <= i_rst_n && i_prm_valid;
+    prm_last_channel_r <= i_prm.channel;
+  end
+
+  always_comb begin
+    for (int c = 0; c < NUM_CH; c++) begin
+      port_touched[c] = (i_req_valid && 32'(i_req_channel) == c) ||
+          (i_done_valid && 32'(i_done.channel) == c) || (i_prm_valid && 32'(i_prm.channel) == c) ||
+          (i_ho_req_valid && 32'(i_ho_req_target) == c) ||
+          (i_ho_release_valid && 32'(i_ho_release_channel) == c) ||
+          (prm_last_valid_r && 32'(prm_last_channel_r) == c);
+    end
+  end
+
+  for (genvar c = 0; c < NUM_CH; c++) begin : g_port_assert
+    a_only_port_touched :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !port_touched[c] |-> state_nxt[c] == state_r[c] && flags_nxt[c] == flags_r[c]);
+  end
+
+  a_prm_channel_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_prm_valid |-> 32'(i_prm.channel) < NUM_CH);
+
   a_ho_channel_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_ho_req_valid |-> 32'(i_ho_req_source) < NUM_CH && 32'(i_ho_req_target) < NUM_CH);

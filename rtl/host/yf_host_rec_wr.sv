@@ -422,4 +422,184 @@ module yf_host_rec_wr
     take && ring_on_pad[grant_class] && enable_pad[grant_class] && !error_pad[grant_class] &&
     alloc_next_pad[grant_class] == rd_pad[grant_class]);
 
+`ifndef SYNTHESIS
+`ifndef FORMAL
+  // RECORD ACCOUNTING
+  // Every record taken is written, dropped or failed exactly once, so the records of a class
+  // taken and not yet counted are its entries in the outstanding table.
+  int unsigned open_records_r[NUM_CLASSES];
+  int unsigned table_records [NUM_CLASSES];
+
+  always_comb begin
+    for (int rec_class = 0; rec_class < NUM_CLASSES; rec_class++) begin
+      table_records[rec_class] = 0;
+      for (int entry = 0; entry < MAX_OUTSTANDING; entry++) begin
+        if (OUT_W'(entry) - out_head_r < OUT_W'(out_count_r) || 32'(out_count_r) == MAX_OUTSTANDING) begin
+          if (out_class_r[entry] == 3'(rec_class)) begin
+            table_records[rec_class] = table_records[rec_class] + 1;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int rec_class = 0; rec_class < NUM_CLASSES; rec_class++) begin
+      if (!i_rst_n) begin
+        open_records_r[rec_class] <= 0;
+      end else begin
+        open_records_r[rec_class] <= open_records_r[rec_class] +
+            32'(take && grant_class == 3'(rec_class)) - 32'(o_advance[rec_class]) -
+            32'(o_drops[rec_class]) - 32'(o_write_error[rec_class]);
+      end
+    end
+  end
+
+  for (genvar rec_class = 0; rec_class < NUM_CLASSES; rec_class++) begin : g_count_check
+    a_records_counted :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      open_records_r[rec_class] == table_records[rec_class]);
+  end
+
+  // COMPLETION IN RECORD ORDER
+  // A response answers the oldest record issued. It advances RING_WR from that record when it is
+  // OKAY and fails the ring otherwise, unless the ring has started again or failed since the
+  // issue, and then it only counts as a drop.
+  logic [7:0] run_r[8];  // bumped at every start and write error of the ring
+  logic [2:0] issue_class_r[MAX_OUTSTANDING];
+  logic [RING_OFFSET_W-1:0] issue_offset_r[MAX_OUTSTANDING];
+  logic [7:0] issue_run_r[MAX_OUTSTANDING];
+  logic [OUT_W-1:0] issue_head_r;
+  logic [OUT_W-1:0] issue_tail_r;
+  logic [2:0] answer_class;
+  logic answer_live;
+  logic [7:0] advance_pad;
+  logic [7:0] drops_pad;
+  logic [RING_OFFSET_W-1:0] wr_pad[8];
+
+  always_comb begin
+    advance_pad = '0;
+    drops_pad   = '0;
+    for (int slot = 0; slot < 8; slot++) begin
+      wr_pad[slot] = '0;
+    end
+    for (int rec_class = 0; rec_class < NUM_CLASSES; rec_class++) begin
+      advance_pad[rec_class] = o_advance[rec_class];
+      drops_pad[rec_class] = o_drops[rec_class] != '0;
+      wr_pad[rec_class] = wr_r[rec_class];
+    end
+  end
+
+  assign answer_class = issue_class_r[issue_head_r];
+  assign answer_live = issue_run_r[issue_head_r] == run_r[answer_class] && !start_pad[answer_class];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      issue_head_r <= '0;
+      issue_tail_r <= '0;
+      for (int slot = 0; slot < 8; slot++) begin
+        run_r[slot] <= '0;
+      end
+    end else begin
+      for (int slot = 0; slot < 8; slot++) begin
+        if (start_pad[slot] || error_pad[slot]) begin
+          run_r[slot] <= run_r[slot] + 1'b1;
+        end
+      end
+      if (take && keep) begin
+        issue_class_r[issue_tail_r] <= grant_class;
+        issue_offset_r[issue_tail_r] <= alloc_pad[grant_class];
+        issue_run_r[issue_tail_r] <= run_r[grant_class];
+        issue_tail_r <= issue_tail_r + 1'b1;
+      end
+      if (b_take) begin
+        issue_head_r <= issue_head_r + 1'b1;
+      end
+    end
+  end
+
+  a_answer_advances :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    b_take |-> (o_advance != '0) == (answer_live && i_m_bresp == AXI_OKAY) &&
+               advance_pad[answer_class] == (answer_live && i_m_bresp == AXI_OKAY));
+
+  a_answer_fails :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    b_take |-> (o_write_error != '0) == (answer_live && i_m_bresp != AXI_OKAY) &&
+               error_pad[answer_class] == (answer_live && i_m_bresp != AXI_OKAY));
+
+  a_answer_drops :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    b_take && !answer_live |-> drops_pad[answer_class]);
+
+  a_answer_in_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    b_take && answer_live && i_m_bresp == AXI_OKAY |->
+        wr_pad[answer_class] == issue_offset_r[issue_head_r]);
+
+  a_no_answer_no_step :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !b_take |-> o_advance == '0 && o_write_error == '0);
+
+  // RING OCCUPANCY
+  // While RING_RD stays aligned and passes written records only, the records issued since the
+  // start and not yet passed fit in the ring less one record, reach from RING_RD to the next
+  // allocation, and include every record written.
+  for (genvar rec_class = 0; rec_class < NUM_CLASSES; rec_class++) begin : g_fill_check
+    localparam int unsigned SHIFT = $clog2(16 * record_beats(rec_class));
+    localparam logic [RING_OFFSET_W-1:0] LOW_BITS = RING_OFFSET_W'(16 * record_beats(
+        rec_class
+    ) - 1);
+
+    logic [RING_OFFSET_W-1:0] rd_last_r;
+    logic [RING_OFFSET_W-1:0] fill_r;  // records issued and not yet passed by RING_RD
+    logic [RING_OFFSET_W-1:0] fill;
+    logic [RING_OFFSET_W-1:0] consumed;
+    logic [RING_OFFSET_W-1:0] written;
+    logic host_sane_r;
+    logic host_sane;
+    logic issued_here;
+
+    assign consumed = (i_ring_rd[rec_class] - rd_last_r) & mask_r[rec_class];
+    assign written = (wr_r[rec_class] - rd_last_r) & mask_r[rec_class];
+    assign fill = fill_r - (consumed >> SHIFT);
+    assign host_sane = host_sane_r && consumed <= written && (i_ring_rd[rec_class] & LOW_BITS) == '0 &&
+        (i_ring_rd[rec_class] & ~mask_r[rec_class]) == '0;
+    assign issued_here = take && keep && grant_class == 3'(rec_class);
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        rd_last_r <= '0;
+        fill_r <= '0;
+        host_sane_r <= 1'b1;
+      end else begin
+        rd_last_r <= i_ring_rd[rec_class];
+        if (i_ring_start[rec_class]) begin
+          fill_r <= '0;
+          host_sane_r <= i_ring_rd[rec_class] == '0;
+        end else begin
+          fill_r <= fill + RING_OFFSET_W'(issued_here);
+          host_sane_r <= host_sane;
+        end
+      end
+    end
+
+    a_fill_room :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      host_sane |-> fill <= (mask_r[rec_class] >> SHIFT));
+
+    a_fill_to_alloc :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      host_sane |-> ((alloc_r[rec_class] - i_ring_rd[rec_class]) & mask_r[rec_class]) ==
+          ((fill << SHIFT) & mask_r[rec_class]));
+
+    a_fill_written :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      host_sane |-> (((wr_r[rec_class] - i_ring_rd[rec_class]) & mask_r[rec_class]) >> SHIFT) <= fill);
+
+    c_fill_checked :
+    cover property (@(posedge i_clk) disable iff (!i_rst_n) host_sane && fill > 1 && consumed != '0);
+  end
+`endif
+`endif
+
 endmodule

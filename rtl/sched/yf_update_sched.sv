@@ -787,17 +787,35 @@ module yf_update_sched
 `ifndef SYNTHESIS
   // SERVICE BOUND
   // A queued item is transferred after at most NUM_CHANNELS - 1 transfers of
-  // other items of its class. The count restarts when the item is queued.
+  // other items of its class, and within 2 * NUM_CHANNELS - 1 cycles in which
+  // its destination does not hold off an offered item. The counts restart when
+  // the item is queued.
   int unsigned overtaken[NUM_CHANNELS];
+  int unsigned unstalled[NUM_CHANNELS];
   logic [NUM_CHANNELS-1:0] queued_r;
   logic [NUM_CHANNELS-1:0] queued_update_r;
+  logic [CLASSES-1:0] out_stall;
   int unsigned worst_overtaken;
+  int unsigned worst_unstalled;
+
+  assign out_stall = out_valid_r & ~out_ready;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       queued_r <= '0;
       worst_overtaken <= 0;
+      worst_unstalled <= 0;
     end else begin
+      for (int c = 0; c < NUM_CHANNELS; c++) begin
+        if (queued_r[c]) begin
+          if (unstalled[c] > worst_unstalled) begin
+            worst_unstalled <= unstalled[c];
+          end
+          if (!(queued_update_r[c] ? out_stall[CLASS_UPDATE] : out_stall[CLASS_EPOCH])) begin
+            unstalled[c] <= unstalled[c] + 1;
+          end
+        end
+      end
       for (int k = 0; k < CLASSES; k++) begin
         if (out_fire[k]) begin
           queued_r[out_channel[k]] <= 1'b0;
@@ -814,6 +832,7 @@ module yf_update_sched
           queued_r[push_channel[k]] <= 1'b1;
           queued_update_r[push_channel[k]] <= k == CLASS_UPDATE;
           overtaken[push_channel[k]] <= 0;
+          unstalled[push_channel[k]] <= 0;
         end
       end
     end
@@ -821,6 +840,9 @@ module yf_update_sched
 
   a_service_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) worst_overtaken <= NUM_CHANNELS - 1);
+
+  a_service_cycles :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) worst_unstalled <= 2 * NUM_CHANNELS - 1);
 
   a_one_transfer_per_channel :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -929,6 +951,93 @@ module yf_update_sched
     scalar_grant |=> o_scalar_valid && o_scalar_channel == $past(
       in_r.item.channel
   ));
+
+  // FILTER PATH ORDER
+  // Each path hands its results to the composer in the order the scheduler took them, the
+  // engine takes the Kalman results in that order, and a Kalman result leaves with the engine's
+  // result that came back for it. The route follows CTRL[0] as written at the ports.
+  localparam int unsigned TRACK_DEPTH = 32;  // more than a path can hold
+  localparam int unsigned TRACK_W = $clog2(TRACK_DEPTH);
+
+  logic [NUM_CHANNELS-1:0][1:0] route_mode_r;
+  logic route_kalman;
+  update_t track_update[2][TRACK_DEPTH];  // taken and not yet delivered, by path
+  logic [TRACK_W-1:0] track_head_r[2];
+  logic [TRACK_W-1:0] track_tail_r[2];
+  item_t track_engine[TRACK_DEPTH];  // Kalman items not yet taken by the engine
+  logic [TRACK_W-1:0] engine_head_r;
+  logic [TRACK_W-1:0] engine_tail_r;
+  filter_result_t track_result[TRACK_DEPTH];  // engine results not yet delivered
+  logic [TRACK_W-1:0] result_head_r;
+  logic [TRACK_W-1:0] result_tail_r;
+  logic kf_fire;
+  logic upd_fire;
+  logic upd_path;
+  filter_result_t upd_expected;
+
+  assign route_kalman = route_mode_r[lres_channel][i_lres_item.gen];
+  assign kf_fire      = o_kf_valid && i_kf_ready;
+  assign upd_fire     = o_upd_valid && i_upd_ready;
+  assign upd_path     = o_upd_filter.kalman;
+
+  always_comb begin
+    upd_expected        = track_result[result_head_r];
+    upd_expected.kalman = 1'b1;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      route_mode_r  <= '0;
+      track_head_r  <= '{default: '0};
+      track_tail_r  <= '{default: '0};
+      engine_head_r <= '0;
+      engine_tail_r <= '0;
+      result_head_r <= '0;
+      result_tail_r <= '0;
+    end else begin
+      if (ctrl_write) begin
+        route_mode_r[CHAN_W'(i_prm.channel)][i_prm.bank] <= i_prm.data[0];
+      end
+      if (lres_fire) begin
+        track_update[route_kalman][track_tail_r[route_kalman]] <= '{
+            item: i_lres_item,
+            res: i_lres
+        };
+        track_tail_r[route_kalman] <= track_tail_r[route_kalman] + 1'b1;
+        if (route_kalman) begin
+          track_engine[engine_tail_r] <= i_lres_item;
+          engine_tail_r <= engine_tail_r + 1'b1;
+        end
+      end
+      if (kf_fire) begin
+        engine_head_r <= engine_head_r + 1'b1;
+      end
+      if (kalman_grant) begin
+        track_result[result_tail_r] <= i_kf_res;
+        result_tail_r <= result_tail_r + 1'b1;
+      end
+      if (upd_fire) begin
+        track_head_r[upd_path] <= track_head_r[upd_path] + 1'b1;
+        if (upd_path) begin
+          result_head_r <= result_head_r + 1'b1;
+        end
+      end
+    end
+  end
+
+  a_kf_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    kf_fire |-> engine_head_r != engine_tail_r && o_kf_item == track_engine[engine_head_r]);
+
+  a_upd_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    upd_fire |-> track_head_r[upd_path] != track_tail_r[upd_path] &&
+                 o_upd_item == track_update[upd_path][track_head_r[upd_path]].item &&
+                 o_upd_res == track_update[upd_path][track_head_r[upd_path]].res);
+
+  a_upd_own_filter :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    upd_fire && upd_path |-> result_head_r != result_tail_r && o_upd_filter == upd_expected);
 `endif
 `endif
 
