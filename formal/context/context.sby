@@ -4,7 +4,7 @@ cover
 
 [options]
 prove: mode prove
-prove: depth 2
+prove: depth 3
 cover: mode cover
 cover: depth 12
 

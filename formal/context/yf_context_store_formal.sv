@@ -66,8 +66,8 @@ module yf_context_store_formal
   );
 
   // ENVIRONMENT
-  // The decoder checks channel numbers before it asks, and the composer
-  // completes only channels it knows. Parameter writes may name any channel.
+  // The decoder checks channel numbers before it asks or writes parameters,
+  // and the composer completes only channels it knows.
   logic first_r = 1'b1;
 
   always_ff @(posedge i_clk) begin
@@ -77,6 +77,7 @@ module yf_context_store_formal
   always_comb begin
     if (first_r) assume (!i_rst_n);
     if (i_req_valid) assume (32'(i_req_channel) < NUM_CH);
+    if (i_prm_valid) assume (32'(i_prm.channel) < NUM_CH);
     if (i_done_valid) assume (32'(i_done.channel) < NUM_CH);
     if (i_ho_req_valid) assume (32'(i_ho_req_source) < NUM_CH && 32'(i_ho_req_target) < NUM_CH);
     if (i_ho_release_valid) assume (32'(i_ho_release_channel) < NUM_CH);
@@ -85,6 +86,8 @@ module yf_context_store_formal
   // PROPERTY
   // The shadow RAM is cut, so its read data is free. The merged entry of a parameter write lands
   // in the check fields one cycle after the write, which counts as a touch of that channel.
+  logic                       prm_last_valid_r = 1'b0;
+  ch_t                        prm_last_channel_r;
   logic                       past_active_r = 1'b0;
   yf_context_pkg::channel_state_t past_state_r[NUM_CH];
   yf_context_pkg::bank_flags_t    past_flags_r[NUM_CH];
@@ -98,11 +101,13 @@ module yf_context_store_formal
                    (i_prm_valid && i_prm.channel == CH_W'(c)) ||
                    (i_ho_req_valid && i_ho_req_target == CH_W'(c)) ||
                    (i_ho_release_valid && i_ho_release_channel == CH_W'(c)) ||
-                   u_dut.shadow_hit[c];
+                   (prm_last_valid_r && prm_last_channel_r == CH_W'(c));
     end
   end
 
   always_ff @(posedge i_clk) begin
+    prm_last_valid_r   <= i_rst_n && i_prm_valid;
+    prm_last_channel_r <= i_prm.channel;
     past_active_r  <= i_rst_n && !first_r;
     past_touched_r <= touched;
     for (int c = 0; c < NUM_CH; c++) begin
