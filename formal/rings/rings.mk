@@ -4,7 +4,7 @@ BUILD       ?= build
 PYTHON      ?= python3
 SBY         ?= sby
 RINGS_OUT   := $(BUILD)/formal/rings
-RINGS_TASKS ?= bound_tiny cover_tiny bound bound_full
+RINGS_TASKS ?= prove_tiny prove bound_full cover_tiny
 RINGS_SRC   := rtl/pkg/yf_pkg.sv rtl/host/yf_host_pkg.sv formal/rings/yf_rings_formal.sv
 
 .PHONY: formal-rings

@@ -115,20 +115,23 @@ module yf_rings_formal
     live_r <= i_rst_n;
   end
 
-  assign check = i_rst_n && live_r && !init_r;
+  assign check = i_rst_n && !init_r;
 
   // RING REGISTERS
   // Enable, start and RING_RD follow the register file. A write error clears
   // enable and wins over a RING_CTRL write in the same cycle.
   logic [NUM_CLASSES-1:0] enabling;
+  logic [NUM_CLASSES-1:0] start_last_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      enable_r <= '0;
-      start_r  <= '0;
+      enable_r     <= '0;
+      start_r      <= '0;
+      start_last_r <= '0;
       for (int k = 0; k < NUM_CLASSES; k++) ring_rd[k] <= '0;
     end else begin
-      start_r <= '0;
+      start_r      <= '0;
+      start_last_r <= start_r;
       for (int k = 0; k < NUM_CLASSES; k++) begin
         if (write_error[k]) begin
           enable_r[k] <= 1'b0;
@@ -355,6 +358,63 @@ module yf_rings_formal
       end
     end
 
+    // INVARIANTS OF THIS RING
+    // They tie the writer's registers to the shadow ring by hierarchical name, so that
+    // induction starts from reachable states only. The live records of the ring in the
+    // outstanding table follow each other from RING_WR up to the next allocation. They hold
+    // from the first cycle after reset.
+    offset_t          walk       [DEPTH+1];  // offset that the next live record must have
+    logic [DEPTH-1:0] walk_live;
+    logic [PTR_W-1:0] walk_entry [DEPTH];
+    logic [31:0]      walk_span  [DEPTH+1];  // bytes of the live records, without the wrap
+
+    always_comb begin
+      walk[0]      = wr_s[k];
+      walk_span[0] = '0;
+      for (int i = 0; i < DEPTH; i++) begin
+        walk_entry[i] = PTR_W'(32'(q_head_r) + i);
+        walk_live[i]  = i < 32'(q_count_r) && q_class[walk_entry[i]] == 3'(k) && !q_stale[walk_entry[i]];
+        walk[i+1]     = walk_live[i] ? ((walk[i] + BYTES) & mask_s[k]) : walk[i];
+        walk_span[i+1] = walk_span[i] + (walk_live[i] ? 32'(BYTES) : 32'd0);
+      end
+    end
+
+    always_comb begin
+      if (i_rst_n && !init_r) begin
+        for (int i = 0; i < DEPTH; i++) begin
+          if (walk_live[i]) begin
+            assert (!failed_s[k]);
+            assert (q_offset[walk_entry[i]] == walk[i]);
+          end
+        end
+        if (!failed_s[k]) assert (walk[DEPTH] == alloc_s[k]);
+        if (kept_here) assert (!failed_s[k]);
+        if (sane_s[k]) begin
+          assert (32'(written >> SHIFT) + 32'(((alloc_s[k] - wr_s[k]) & mask_s[k]) >> SHIFT) ==
+                  32'(fill_s[k]));
+          if (!failed_s[k]) assert (walk_span[DEPTH] == 32'((alloc_s[k] - wr_s[k]) & mask_s[k]));
+        end
+
+        assert ((mask_s[k] & (mask_s[k] + 1'b1)) == '0);
+        assert (mask_s[k] == '0 || (32'(mask_s[k]) >= (1 << SIZE_MIN) - 1 &&
+                                    32'(mask_s[k]) <= (1 << SIZE_MAX) - 1));
+        assert ((base_s[k][31:0] & 32'(mask_s[k])) == '0);
+        assert ((alloc_s[k] & (BYTES - 1'b1)) == '0);
+        assert ((alloc_s[k] & ~mask_s[k]) == '0);
+        assert ((ring_rd[k] & (BYTES - 1'b1)) == '0);
+        assert ((ring_rd[k] & ~mask_s[k]) == '0);
+
+        assert (u_dut.mask_r[k] == mask_s[k]);
+        assert (u_dut.base_r[k] == base_s[k]);
+        assert (u_dut.settle_r[k] == start_last_r[k]);
+        assert (u_dut.alloc_r[k] == (kept_here ? ((take_offset_r + BYTES) & mask_s[k]) : alloc_s[k]));
+        if (!u_dut.settle_r[k] && !kept_here) begin
+          assert (u_dut.alloc_next_r[k] == ((alloc_s[k] + BYTES) & mask_s[k]));
+        end
+        if (u_dut.ring_on_r[k]) assert (!failed_s[k] && !start_r[k] && !u_dut.settle_r[k]);
+      end
+    end
+
     // REACHABILITY OF THIS RING
     // A record that takes RING_WR back to the start of the ring.
     always_comb begin
@@ -480,6 +540,69 @@ module yf_rings_formal
         assert (wlast == (w_beats + 1'b1 == 4'(record_beats(32'(w_class)))));
       end
       assert (!(w_due_r && kept));
+    end
+  end
+
+  // SHARED INVARIANTS
+  // The writer's outstanding table holds the shadow's entries and, for one cycle, the record
+  // just kept. Its current record and AW register follow the shadow's record and burst.
+  always_comb begin
+    if (i_rst_n && !init_r) begin
+      assert (u_dut.out_head_r == q_head_r);
+      assert (u_dut.out_tail_r == q_tail_r + PTR_W'(kept));
+      assert (u_dut.out_count_r == q_count_r + (PTR_W + 1)'(kept));
+      assert (PTR_W'(q_tail_r - q_head_r) == PTR_W'(q_count_r));
+      assert (q_count_r <= (PTR_W + 1)'(DEPTH));
+      for (int i = 0; i < DEPTH; i++) begin
+        logic [PTR_W-1:0] entry;
+        entry = PTR_W'(32'(q_head_r) + i);
+        if (i < 32'(q_count_r)) begin
+          assert (32'(q_class[entry]) < NUM_CLASSES);
+          assert (u_dut.out_class_r[entry] == q_class[entry]);
+          assert (u_dut.out_offset_r[entry] == q_offset[entry]);
+          assert (u_dut.out_stale_r[entry] == q_stale[entry]);
+        end
+      end
+      if (kept) begin
+        assert (u_dut.out_class_r[q_tail_r] == take_class_r);
+        assert (u_dut.out_offset_r[q_tail_r] == take_offset_r);
+        assert (!u_dut.out_stale_r[q_tail_r]);
+        assert (take_base_r == base_s[take_class_r]);
+        assert (take_mask_r == mask_s[take_class_r]);
+      end
+
+      if (take_r) begin
+        assert (32'(take_class_r) < NUM_CLASSES);
+        assert (u_dut.cur_valid_r && u_dut.cur_class_r == take_class_r);
+        assert (32'(u_dut.cur_left_r) == record_beats(32'(take_class_r)));
+        assert (u_dut.cur_drop_r == !u_dut.aw_valid_r);
+      end
+      if (w_due_r) begin
+        assert (32'(w_class_r) < NUM_CLASSES);
+        assert (u_dut.cur_valid_r && !u_dut.cur_drop_r && u_dut.cur_class_r == w_class_r);
+        assert (32'(u_dut.cur_left_r) + 32'(w_beats_r) == record_beats(32'(w_class_r)));
+      end
+      if (!w_due_r && !take_r) assert (!(u_dut.cur_valid_r && !u_dut.cur_drop_r));
+      if (u_dut.cur_valid_r) begin
+        assert (32'(u_dut.cur_class_r) < NUM_CLASSES);
+        assert (u_dut.cur_left_r != '0);
+        assert (32'(u_dut.cur_left_r) <= record_beats(32'(u_dut.cur_class_r)));
+      end
+
+      assert (u_dut.aw_valid_r == (kept || pend_valid_r));
+      if (pend_valid_r) begin
+        assert (q_count_r != '0);
+        assert (q_class[q_tail_r-1'b1] == pend_class_r);
+        assert (q_offset[q_tail_r-1'b1] == pend_offset_r);
+        assert (32'(pend_class_r) < NUM_CLASSES);
+        assert ((pend_mask_r & (pend_mask_r + 1'b1)) == '0);
+        assert (32'(pend_mask_r) >= (1 << SIZE_MIN) - 1 && 32'(pend_mask_r) <= (1 << SIZE_MAX) - 1);
+        assert ((pend_base_r[31:0] & 32'(pend_mask_r)) == '0);
+        assert ((pend_offset_r & ~pend_mask_r) == '0);
+        assert ((pend_offset_r & (rec_bytes(32'(pend_class_r)) - 1'b1)) == '0);
+      end
+      assert (aw_out_r == CNT_W'(q_count_r) - CNT_W'(pend_valid_r));
+      assert (wlast_out_r == CNT_W'(q_count_r) - CNT_W'(w_due_r));
     end
   end
 

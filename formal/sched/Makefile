@@ -2,7 +2,7 @@
 OUT    ?= build/formal/sched
 PYTHON ?= python3
 SBY    ?= sby
-TASKS  := bound order bound_cover filter filter_cover
+TASKS  := bound service order bound_cover filter filter_cover
 
 COMMON  := rtl/common/yf_ram_pkg.sv rtl/common/yf_ram_1r1w.sv rtl/common/yf_fifo.sv
 SOURCES := rtl/pkg/yf_pkg.sv rtl/sched/yf_update_sched.sv formal/sched/yf_update_sched_formal.sv \

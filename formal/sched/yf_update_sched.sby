@@ -1,5 +1,6 @@
 [tasks]
 bound bound_top prove
+service bound_top prove
 order bound_top prove
 bound_cover bound_top
 filter filter_top prove
@@ -19,6 +20,7 @@ filter_cover: smtbmc yices
 
 [script]
 bound: read_slang -DFORMAL -DSYNTHESIS yf_pkg.sv yf_ram_pkg.sv yf_ram_1r1w.sv fakeregfile_64x64.sv yf_fifo.sv yf_update_sched.sv yf_update_sched_formal.sv --top yf_update_sched_formal -G NUM_CHANNELS=2 -G ACCEPT=3 -G CHECK_ORDER=0
+service: read_slang -DFORMAL -DSYNTHESIS yf_pkg.sv yf_ram_pkg.sv yf_ram_1r1w.sv fakeregfile_64x64.sv yf_fifo.sv yf_update_sched.sv yf_update_sched_formal.sv --top yf_update_sched_formal -G NUM_CHANNELS=2 -G PACED=0 -G CHECK_ORDER=0
 order: read_slang -DFORMAL -DSYNTHESIS yf_pkg.sv yf_ram_pkg.sv yf_ram_1r1w.sv fakeregfile_64x64.sv yf_fifo.sv yf_update_sched.sv yf_update_sched_formal.sv --top yf_update_sched_formal -G NUM_CHANNELS=2 -G ACCEPT=3 -G CHECK_WAITS=0
 bound_cover: read_slang -DFORMAL -DSYNTHESIS yf_pkg.sv yf_ram_pkg.sv yf_ram_1r1w.sv fakeregfile_64x64.sv yf_fifo.sv yf_update_sched.sv yf_update_sched_formal.sv --top yf_update_sched_formal -G NUM_CHANNELS=2 -G ACCEPT=3
 bound_top: prep -top yf_update_sched_formal
