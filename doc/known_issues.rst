@@ -95,6 +95,9 @@ Targets not met
 - The minimum input delay is 166 ps (134 ps of fast-corner clock insertion plus 32 ps
   clock-to-q). Flip-flops with more insertion still get hold buffers behind their inputs. The code
   memory's reach 272 ps at BC.
+- ``make formal`` took 1,469 s of CPU time on 38a145f, against CI's budget of 600 s. The ring
+  proofs took 871 s, ``formal-equiv`` 316 s and ``formal-sched`` 270 s. ``make formal`` is not in
+  ``.ci/run`` yet.
 
 Failing tests
 -------------
@@ -194,24 +197,29 @@ Weaknesses
   data settings.
 - The 25 Hz false lock at 20 ms is tested in the loop unit only (``loop_false_lock_20ms``), and
   there is no proof of the transition search.
-- The scheduler's and the record rings' proofs are bounded. The service bound and item accounting
-  run at depth 16, where a cover reaches the longest wait found (5 cycles, against a bound of 6)
-  at step 7. The filter path runs at depth 14, and its harness assumes that its 4-bit result tags
-  do not wrap, so it cannot be made inductive as written. The ring proofs run at depth 16, which
-  reaches a wrap of ``RING_WR`` only in the 64 B and 128 B rings, and a full 8-entry outstanding
-  table is not reached within 16 steps. None of these depths is shown to be the reachability
-  diameter. An ``abc pdr`` run of the service-bound task was stopped at frame 8 with 103
-  properties open. ``make formal`` is not in CI.
-- Proof properties without a concurrent twin in simulation: the scheduler's wait in cycles
-  (``a_service_bound`` counts overtaking transfers only, because the wait in cycles depends on the
-  destinations' pacing that the harness assumes), the filter path's order of results by tag at
-  the engine and the composer port, and in the ring writer the drop count, the fill against
-  ``RING_RD`` and the completion in record order.
-- The context store's ``a_only_touched`` takes a touch from the store's own hit signals, and the
-  proof takes it from the ports, so in simulation a hit signal that fires for the wrong channel is
-  not caught.
-- The dump-queue invariants read the FIFO's registers by hierarchical name, so a rename in
-  ``yf_fifo`` stops the proof from building and ``formal-dump-queue`` fails.
+- The ring proof of 4 KB to 16 MB rings is bounded at depth 16, which reaches no wrap of
+  ``RING_WR`` and no full outstanding table (see "Depths and covers" in
+  ``doc/verification.rst``). Its k-induction had not finished after 15 minutes. Rings of 64 B to
+  512 B are proved by k-induction.
+- The scheduler's proofs run at 2 channels, where the service bound in unstalled cycles is 3. The
+  same bound, ``2 * NUM_CHANNELS - 1``, was proved once at 3 channels (PDR, 126 s). For larger
+  builds it stands only as ``a_service_cycles`` in simulation, and the paced harness's 6-cycle wait
+  has no simulation twin because the tests do not pace the destinations.
+- ``formal-equiv`` fails on m014. The proof front end (Yosys 0.69 with ``read_slang``) turns a loop
+  whose last pass writes one element past an array's end into an x for element 0 of the array, so
+  eqy finds ``state_r[0]`` and ``flags_r[0]`` of the mutated context store unequal in the base
+  case. A simulator ignores that write. A six-line module with such a loop gives the same x. The
+  proof passed on ffac576. The proof tools on this machine were installed after that run, and
+  ffac576 was not run again with them. No test kills the mutant.
+- The context store indexes its parameter shadow by the low bits of the channel number, so a
+  parameter write that named a channel beyond ``NUM_CHANNELS`` would change the check flags of
+  another channel. The decoder refuses such channel numbers, the proof assumes it, and
+  ``a_prm_channel_range`` checks it in simulation. Found when the proof took its touch from the
+  ports.
+- The dump-queue and ring invariants read the RTL's registers by hierarchical name, so a rename in
+  ``yf_fifo`` or ``yf_host_rec_wr`` stops the proof from building and its target fails.
+- The simulation twins added for the scheduler, the ring writer and the context store were checked
+  only by passing runs, not against planted bugs.
 - Top-level spans are 2.1 to 12.2 ms, so each channel gives a few tracking records. Long
   behaviour is shown by the block model alone (``top_long_*``).
 - The acquisition engine stays busy for up to 4,018 cycles after its record, because its FFT

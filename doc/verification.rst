@@ -200,55 +200,91 @@ Formal proofs
 ``make formal`` runs every proof target in turn (``formal/run_all.sh``) and prints a line for each
 with its result, wall time and CPU time, and then the total. It fails when a tool is missing or
 when any task ends other than PASS, which includes an induction that does not close (UNKNOWN), a
-missing status file and a target that runs past ``FORMAL_TIMEOUT`` (1,200 s). Each proof also has
-its own target. The proof front end does
-not read concurrent assertions, so the proofs read copies of the RTL with them removed
+missing status file and a target that runs past ``FORMAL_TIMEOUT`` (3,600 s). Each proof also has
+its own target, and the tasks of one target run one after another. The proof front end does not
+read concurrent assertions, so the proofs read copies of the RTL with them removed
 (``formal/strip_sva.py``).
 
 .. list-table::
    :header-rows: 1
 
-   * - Target
+   * - Target (tasks)
      - Property
      - Size
      - Method
    * - ``formal-context``
-     - a request or completion for channel c changes only c's state
+     - a request, completion, hand-over or parameter write for channel c changes only c's state
+       and check flags, with the touch taken from the ports
      - 8 channels
-     - k-induction, closes at depth 2
+     - k-induction, closes at depth 3
    * - ``formal-dump-queue``
      - the dump queue loses and duplicates nothing and keeps per-channel order
      - 2 lanes, 4-entry queue
      - k-induction, closes at depth 2, and a cover of a full wrapped queue
-   * - ``formal-sched``
-     - every item is dispatched within the stated bound, one item in flight per channel; every
-       accepted item is transferred exactly once in its channel's arrival order or merged into
-       the item accepted before it, and a transfer carries every flag merged into it
+   * - ``formal-sched`` (``bound``, ``service``)
+     - a queued item is transferred after at most ``NUM_CHANNELS - 1`` transfers of other items
+       of its class and within ``2 * NUM_CHANNELS - 1`` cycles in which its destination does not
+       stall, and within 6 cycles when each destination takes an item every 3 cycles; no transfer
+       to a channel in flight, one transfer per channel a cycle, kinds by class
      - 2 channels, queues of 2
-     - bounded, depth 16, and a cover of the longest wait
-   * - ``formal-sched``
-     - on the filter path every result reaches the engine and the composer port exactly once, in
-       order, with its own loop and filter results
+     - PDR with paced (``bound``) and free (``service``) destinations, and a cover of the longest
+       paced wait
+   * - ``formal-sched`` (``order``)
+     - every accepted item is transferred exactly once in its channel's arrival order or merged
+       into the item accepted before it, and a transfer carries every flag merged into it
+     - 2 channels, queues of 2
+     - PDR
+   * - ``formal-sched`` (``filter``)
+     - on the filter path the engine takes exactly the Kalman results, once each and in order, and
+       every result reaches the composer port exactly once, in order on its path, with its own
+       loop and filter results
      - 2 channels, 2 engine threads
-     - bounded, depth 14, and four covers
-   * - ``formal-rings``
-     - ring pointers stay aligned, inside the ring and behind ``RING_RD``, bursts stay inside one
-       4 KB page, every record is written once or counted once
-     - rings of 64 B to 16 MB
-     - bounded, depth 16, and a cover of a wrap
+     - PDR, and four covers
+   * - ``formal-rings`` (``prove_tiny``, ``prove``)
+     - ring pointers stay aligned, inside the ring and behind ``RING_RD``, bursts stay inside their
+       ring and one 4 KB page, every record is written, dropped or failed exactly once, and
+       responses complete records in issue order
+     - rings of 64 B to 128 B and of 256 B to 512 B
+     - k-induction, closes at depth 2, and a cover of a wrap
+   * - ``formal-rings`` (``bound_full``)
+     - the same
+     - rings of 4 KB to 16 MB
+     - bounded, depth 16
    * - ``formal-equiv``
      - mutants m012 and m014 change nothing observable from reset
      - timebase, context store at 8 channels
      - eqy, k-induction and PDR
 
-The dump-queue harness holds the invariants that let induction close: the FIFO's count, flags and
-pointers agree, every stored word is well formed, and the watched channel's dumps in the queue and
-in its lane register carry consecutive indices and a valid epoch chain between the popped and the
-pushed counts. They read the FIFO's registers by hierarchical name, so a rename in ``yf_fifo``
-breaks the proof's build and fails the target.
+PDR is ``abc pdr``. The ring proofs use bitwuzla as their solver, because yices had not finished
+the induction step of the smallest rings after 7 minutes, where bitwuzla took about 2 minutes.
 
-``make formal`` on ffac576 passed in 861 s of wall time and 620 s of CPU time on the shared
-8-core machine while other jobs ran. The targets took:
+The scheduler's properties are split over three tasks on one harness, so that each task keeps
+only the logic that its properties read. An earlier PDR run with every property in one task had
+103 properties open at frame 8 after about 2 minutes.
+
+The filter-path harness tags each loop result with its path and a 4-bit count of the results on
+that path. The count wraps, which is safe because a path never holds more than 7 results, and the
+harness checks that. One count over both paths would not do, because scalar results can overtake
+a Kalman result that the engine holds for any time, and its tag would then be reused.
+
+Invariants let induction start from reachable states only:
+
+- The dump-queue harness holds the FIFO's count, flags and pointers in agreement, every stored
+  word well formed, and the watched channel's dumps in the queue and in its lane register with
+  consecutive indices and a valid epoch chain between the popped and the pushed counts.
+- The ring harness ties the writer's masks, bases, allocation pointers, outstanding table, current
+  record and AW register to its shadow rings, from the first cycle after reset. The live records
+  of a ring in the table follow each other from ``RING_WR`` to the next allocation, and while the
+  host reads only written records, the records not yet read are the written ones and the live
+  ones together.
+
+Both read the RTL's registers by hierarchical name (``u_dut.u_queue.g_flops``, ``u_dut.alloc_r``
+and others), so a rename stops the proof from building and the target fails.
+
+``make formal`` on 38a145f took 1,486 s of wall time and 1,469 s of CPU time on the shared 8-core
+machine while other jobs ran, and failed on m014 of ``formal-equiv`` (see ``doc/known_issues.rst``).
+Every other task passed. CI's budget for the whole target is 10 CPU minutes (600 s), so the run is
+869 s over it. The targets and tasks took:
 
 .. list-table::
    :header-rows: 1
@@ -256,54 +292,65 @@ breaks the proof's build and fails the target.
    * - Target
      - Wall (s)
      - CPU (s)
+     - Tasks (s)
    * - ``formal-context``
-     - 11
+     - 5
      - 6
+     - prove 5
    * - ``formal-dump-queue``
-     - 17
-     - 9
+     - 5
+     - 6
+     - prove 4, cover 1
    * - ``formal-sched``
-     - 125
-     - 79
+     - 313
+     - 270
+     - bound 19, service 5, order 119, bound_cover 4, filter 110, filter_cover 9
    * - ``formal-rings``
-     - 305
-     - 188
+     - 885
+     - 871
+     - prove_tiny 172, prove 347, bound_full 340, cover_tiny 8
    * - ``formal-equiv``
-     - 403
-     - 338
+     - 278
+     - 316
+     - m012 68, m014 208 (FAIL)
 
-Bounded depths
-~~~~~~~~~~~~~~
+The task times are those that each task reports. On f243249, before these changes, the same
+target took 1,954 s of wall time and 1,673 s of CPU time and failed on m014 the same way, with the
+scheduler's bounded tasks at 469 s and the bounded ring tasks at 875 s of CPU time. The ring tasks
+alone are over the budget. Dropping ``bound_full`` would save 340 s but leave 4 KB to 16 MB rings
+without a check of their own, and a shorter depth would check less, so we kept it at 16.
 
-The scheduler and ring proofs stay bounded. We give each depth with the behaviour it is known to
-reach, and no more:
+Depths and covers
+~~~~~~~~~~~~~~~~~
 
-* Service bound, depth 16. With 2 channels and destinations that take an item every 3 cycles the
-  bound is 6 cycles. A cover reaches the longest wait found, 5 cycles behind a transfer of the
-  other channel, at step 7, and no wait of 6 cycles was reached within 16 steps. Depth 16 lets a
-  wait that breaks the bound (7 cycles) show for an item queued up to step 8, and the longest
-  wait starts at step 2. It is not shown to be the reachability diameter. On the shared machine
-  the engine's 13th, 14th and 15th frames took 100 s, 240 s and 340 s, so this task is the
-  longest proof.
-* Filter path, depth 14. The harness tags each loop result and assumes that tags do not wrap, so
-  this proof cannot be made inductive as written. Its covers reach a full waiting FIFO (the 2 engine
-  threads and the 2-entry filter queue) with a scalar result taken at the same time, a change of
-  path in both directions and a Kalman result after a reset that followed traffic.
-* Ring pointers, depth 16, in three tasks of ring sizes 64 B to 128 B, 256 B to 512 B and 4 KB to
-  16 MB. In the smallest rings a cover reaches a 32-byte record that takes ``RING_WR`` back to the
-  start at step 9, and the depth checks seven cycles after it. The larger rings do not wrap within
-  the depth, and a full 8-entry outstanding table was not reached within 16 steps. The three
-  tasks took 28 minutes of wall time and 15 of CPU time (``make formal-rings`` on the shared
-  machine).
+Only the ring proof of 4 KB to 16 MB rings stays bounded. Its k-induction had not finished after
+15 minutes, nor had one task over every size from 64 B to 16 MB after 9 minutes. We keep depth 16,
+which checks every property for 16 cycles from reset with the wide offsets and base bits of those
+rings. It reaches no wrap, because a 4 KB ring holds at least 32 records, and no full 8-entry
+outstanding table, which we estimate to need about 20 steps (the first record can be issued at
+step 4 and one more every 2 cycles). The writer's logic is the same at every size apart from the
+width of its offsets, and the induction at 64 B to 512 B covers every reachable state at those
+sizes, wraps, full rings and a full table included.
 
-An ``abc pdr`` run of the service-bound task proved one property and had 103 open at frame 8
-after about 2 minutes, and was stopped.
+The covers show that the harnesses reach the behaviour that the properties are about:
+
+* ``bound_cover`` reaches the longest paced wait, 5 cycles behind a transfer of the other channel,
+  at step 7.
+* ``filter_cover`` reaches a full waiting FIFO (2 engine threads and the 2-entry filter queue)
+  with a scalar result taken in the same cycle and a change of path to Kalman at step 7, a change
+  back to scalar while the engine holds a result at step 8, and a Kalman result after a reset that
+  followed traffic at step 11.
+* ``cover_tiny`` reaches a 32-byte record that takes ``RING_WR`` back to the start of a ring at
+  step 9.
+* The dump queue's cover reaches a full queue behind a wrapped read pointer, with both lanes
+  waiting and a dropped epoch of the watched channel leaving it, at step 7.
 
 Assertions in simulation
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 Every proved property also stands as a concurrent assertion that the unit tests compile, as
-follows. Properties without a twin are listed in ``doc/known_issues.rst``.
+follows. The new ones passed in both simulators in every test of ``dv/tb/sched``,
+``dv/tb/host`` and ``dv/tb/context`` and in ``top_one_channel``.
 
 .. list-table::
    :header-rows: 1
@@ -311,7 +358,9 @@ follows. Properties without a twin are listed in ``doc/known_issues.rst``.
    * - Proof property
      - Concurrent assertion
    * - context: untouched channel unchanged
-     - ``a_only_touched``, ``a_flags_only_touched`` (``yf_context_store``)
+     - ``a_only_touched``, ``a_flags_only_touched`` (touch from the hit signals),
+       ``a_only_port_touched`` (touch from the ports), ``a_prm_channel_range``
+       (``yf_context_store``)
    * - dump queue: per-channel order, nothing lost or duplicated
      - ``a_lane_order``, ``a_queue_order`` (``yf_dump_collect``), ``a_order`` (``yf_fifo``)
    * - dump queue: content kept
@@ -321,6 +370,8 @@ follows. Properties without a twin are listed in ``doc/known_issues.rst``.
        ``a_no_idle_refusal`` (``yf_dump_collect``)
    * - scheduler: overtaken at most ``NUM_CHANNELS - 1`` times
      - ``a_service_bound``
+   * - scheduler: wait within ``2 * NUM_CHANNELS - 1`` unstalled cycles
+     - ``a_service_cycles``
    * - scheduler: no transfer to a channel in flight, one per channel a cycle, kinds
      - ``a_sent_not_in_flight``, ``a_sent_not_in_flight_epoch``, ``a_one_transfer_per_channel``,
        ``a_loop_kind``, ``a_epoch_kind``
@@ -328,6 +379,9 @@ follows. Properties without a twin are listed in ``doc/known_issues.rst``.
      - ``a_transfer_oldest``, ``a_open_bound``
    * - filter path: every result taken is inside until the composer takes it
      - ``a_filter_inside``, ``a_wait_covers_queue``, ``a_kf_res_channel``, ``a_order`` (``yf_fifo``)
+   * - filter path: engine and composer port in order on each path, with the result's own loop
+       and filter results
+     - ``a_kf_order``, ``a_upd_order``, ``a_upd_own_filter``
    * - ring writer: ``RING_WR`` aligned, inside the ring, one record a step
      - ``a_wr_in_ring``, ``a_wr_one_record``
    * - ring writer: bursts inside the ring and one 4 KB page, held while stalled
@@ -336,6 +390,19 @@ follows. Properties without a twin are listed in ``doc/known_issues.rst``.
    * - ring writer: outstanding bound, one outcome per response
      - ``a_outstanding_bound``, ``a_out_count``, ``a_one_outcome``, ``a_b_expected``,
        ``a_b_always_ready``
+   * - ring writer: every record written, dropped or failed exactly once
+     - ``a_records_counted``
+   * - ring writer: completion in record order, OKAY only, an error fails the ring
+     - ``a_answer_advances``, ``a_answer_fails``, ``a_answer_drops``, ``a_answer_in_order``,
+       ``a_no_answer_no_step``
+   * - ring writer: fill against ``RING_RD`` while the host reads only written records
+     - ``a_fill_room``, ``a_fill_to_alloc``, ``a_fill_written``
+
+The 6-cycle wait of the paced harness has no twin of its own, because the tests do not pace the
+destinations. ``a_service_cycles`` states the wait without the cycles in which a destination
+stalls. The simulation twins of the scheduler keep their own copies of the queue state and the
+Kalman mode, and those of the ring writer count runs of each ring instead of reading the table's
+stale flags.
 
 Coverage
 --------
