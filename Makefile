@@ -29,8 +29,12 @@ VERILATOR_UNIT_OPT  ?= -MAKEFLAGS VM_PARALLEL_BUILDS=0
 VERILATOR_QUICK_OPT ?= -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0"
 TEST_TIMESCALE := 1ns/1ps
 COVERAGE       ?=
-COVER_BUILD    := $(if $(COVERAGE),--coverage-line --coverage-user)
+COVER_CONFIG   := dv/coverage.vlt
+COVER_BUILD    := $(if $(COVERAGE),--coverage-line --coverage-user $(COVER_CONFIG))
 COVER_RUN      := $(if $(COVERAGE),+verilator+coverage+file+coverage.dat)
+# A coverage run that passes but leaves no coverage file fails.
+COVER_CHECK     = $(if $(COVERAGE),if [ "$$(cat $@)" = PASS ] && [ ! -s $(@D)/coverage.dat ]; then \
+                    echo "FAIL no coverage file" > $@; echo "$*: FAIL no coverage file" >&2; fi)
 
 include tools/tools.mk
 include dv/tests.mk
@@ -281,7 +285,7 @@ $(BUILD)/test/%/verilator/status: $(BUILD)/test/%/prep.status FORCE
 	cd $(@D) && { time timeout -k 10 $(TEST_TIMEOUT) $(abspath $(BUILD))/vbuild/$($*_VBUILD)/obj/sim \
 	  +verilator+rand+reset+2 +verilator+seed+1 $(COVER_RUN) $(PLUSARGS) > run.log 2>&1; } 2> run.time; \
 	rc=$$?; cd $(CURDIR); \
-	$(judge_run)
+	$(judge_run); $(COVER_CHECK)
 
 # Each test's run needs its build. The rules are written out per test, because a
 # pattern prerequisite of second expansion made make start every build ahead of
@@ -362,7 +366,11 @@ times:
 # Line and branch coverage of rtl/ from the Verilator runs of a make test with COVERAGE=1,
 # which writes a coverage file into every test's folder. Exclusions, each with its reason, are
 # in dv/coverage_exclusions.txt, and every point of COVER_POINTS must be hit.
+# With COVERAGE set, make coverage waits for the Verilator run of every test of its list, so it can
+# share one make call with make test under -j. Without it, the report reads the files as they are.
 COVERAGE_TESTS ?= $(TESTS)
+COVER_RUNS     := $(foreach test,$(filter $(COVERAGE_TESTS),$(TEST_ORDER)) \
+                    $(filter-out $(TEST_ORDER),$(COVERAGE_TESTS)),$(BUILD)/test/$(test)/verilator/status)
 COVER_POINTS   := c_integ_last_period_bit c_loop_false_lock_25hz_20ms c_lane_late_update \
                   c_lane_dropped_dump c_lane_aid_stamp_at_epoch c_ring_full \
                   c_lane_commit_at_dump c_lane_latch_at_epoch \
@@ -373,7 +381,7 @@ COVER_POINTS   := c_integ_last_period_bit c_loop_false_lock_25hz_20ms c_lane_lat
                   c_reject_ho_target c_reject_not_running c_reject_acq_busy c_reject_incomplete \
                   c_reject_short_code c_reject_mode c_reject_nonfinite
 
-coverage:
+coverage: $(if $(COVERAGE),$(COVER_RUNS))
 	@$(PYTHON) dv/coverage_report.py --build $(BUILD) --exclude dv/coverage_exclusions.txt \
 	  --points "$(COVER_POINTS)" $(COVERAGE_TESTS)
 
