@@ -111,6 +111,19 @@ def main():
             print(f"FAIL unknown point type {kind} in {file}")
             return 1
 
+    # missed points and annotated sources, for reading the gaps
+    with open(out / "missed.txt", "w") as missed:
+        for file, line in sorted(key for key, count in lines.items() if not count):
+            missed.write(f"{file}:{line} line\n")
+        for file, line, side in sorted(key for key, count in branches.items() if not count):
+            missed.write(f"{file}:{line} {side}\n")
+    annotated = out / "annotated"
+    result = subprocess.run(["verilator_coverage", "--annotate", str(annotated), str(merged)],
+                            capture_output=True, text=True)
+    if result.returncode != 0:
+        print("FAIL verilator_coverage --annotate:\n" + result.stdout + result.stderr)
+        return 1
+
     status = 0
     for file, first, _, kind, number, used in exclusions:
         if not used:
