@@ -153,7 +153,7 @@ def main():
     for name in required + sorted(set(covers) - set(required)):
         state = "hit" if covers.get(name, 0) else "missed" if name in covers else "missed, in no file"
         if name in required:
-            status |= state == "missed"
+            status |= state != "hit"
         print(f"cover {name:32} {covers.get(name, 0):8} {state}{'' if name in required else '  (not required)'}")
     if not total[1]:
         print("FAIL no RTL lines in the coverage files")
