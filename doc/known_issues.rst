@@ -84,11 +84,11 @@ Targets not met
   about 4 s of 76 s, and the RAM wrapper's assertions nothing measurable. The rest is spread over
   the units and was not traced to one change. The same 800,000 cycles of 55b8532 took 76 to 88 s,
   more at higher load.
-- The coverage target of ``make coverage`` (90% of lines and of branches in every unit and in
-  total, and every cover point of the test plan hit) is not shown. Only the unit tests of the loop
-  unit, extended integration, the correlator and ``tb_host_if`` were run with ``COVERAGE=1``
-  (see "Coverage runs" in ``doc/verification.rst``), so ``make coverage`` over the whole test list
-  has not run. Every point of ``COVER_POINTS`` was hit in those runs. The reject-reason points are
+- ``make coverage`` over the whole test list has not finished. The Verilator runs of the 280 unit
+  tests and 15 of the 53 top-level tests passed with ``COVERAGE=1`` and ``TEST_TIMEOUT=1500``,
+  and the run was stopped before the other top-level runs (see "Coverage runs" in
+  ``doc/verification.rst``). Over the tests that finished, every unit was above 90% of
+  lines and of branches and every point of ``COVER_POINTS`` was hit. The reject-reason points are
   hit in ``tb_host_if``, where the stand-ins of the context store and the units give the reasons,
   so they do not show that each owning unit gives its reason at the block's port. ``NOT_BUILT``,
   which this build never gives, has a cover point that is not in ``COVER_POINTS``.
@@ -121,9 +121,18 @@ Weaknesses
   ``tb_top`` reaches (the update and dump handshakes and the Kalman item strobes) and leaves them
   undriven, and the rule refuses a test whose configuration holds one of those handshakes or resets
   during a filter update. Only top-level tests without such holds or resets can run on the netlist.
-- With ``COVERAGE=1`` the Verilator run of ``top_one_channel`` takes half as much CPU time again.
-  The top-level runs that take more than 400 s of the 600-second ``TEST_TIMEOUT`` would then end
-  by time-out and leave no coverage file, so a coverage run of the whole list needs a longer limit.
+- With ``COVERAGE=1`` the Verilator run of ``top_one_channel`` took 1.6 times the CPU time of a
+  plain run beside it, although the testbench is built without points. The points in ``rtl/``
+  carry the cost, a fifth of their counts in the memory macro models. In the coverage run,
+  ``top_full_load`` took 716 s of wall time and 545 s of CPU time, ``top_kalman_pull_in`` 909 and
+  714 s, and ``top_aiding_periods`` 1,292 and 1,068 s, close to the 1,500 s limit of that run. A
+  ``make test`` with ``COVERAGE=1`` and the 600-second ``TEST_TIMEOUT`` would therefore end these
+  runs by time-out, so CI cannot yet take its coverage from its own test run.
+- ``make coverage`` with ``COVERAGE`` set runs the Verilator half of the list, but the run order
+  of ``make test`` applies only when ``test`` is a goal. Alone, it starts every generator and
+  every build ahead of the first run. In our run, whose goals put the unit runs first, the last
+  build and generator ended 43 minutes after the call and the first top-level run started at 50
+  minutes.
 - ``make coverage`` fails on an exclusion that matches no point, so a ``COVERAGE_TESTS`` list that
   builds no instance of the excluded memory models fails for that reason alone.
 - ``top_full_load`` times two epochs of every channel over 2.3 ms. The first starts every filter

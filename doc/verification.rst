@@ -350,7 +350,14 @@ then merges the files of every test of ``COVERAGE_TESTS`` (the whole test list u
 with ``verilator_coverage``, keeps the points in ``rtl/``, applies the exclusions and prints line
 and branch figures per unit (a folder of ``rtl/``) and in total, and every cover point as hit or
 missed. A line counts as hit when a block that contains it was entered in any instance of any
-build.
+build. The report also writes every missed point to ``build/coverage/missed.txt`` and the
+annotated sources to ``build/coverage/annotated/``.
+
+With ``COVERAGE`` set, ``make coverage`` waits for the Verilator run of every test of
+``COVERAGE_TESTS``, so CI can run ``make test coverage COVERAGE=1`` in one call under ``-j`` and
+the report starts after the last of those runs. Without ``COVERAGE`` it reads the files as they
+are. A Verilator run of a coverage build that passes but leaves no ``coverage.dat`` fails with
+``FAIL no coverage file``.
 
 The target is 90% of lines and 90% of branches in every unit and in total, and every cover point
 of ``COVER_POINTS`` in the Makefile hit. ``make coverage`` fails below either figure, on a missed
@@ -362,9 +369,14 @@ branches of the memory macro models that handle unknown enables and masks, which
 two-state values never take. A unit below 90% gets tests, not exclusions.
 
 Coverage is off by default, because it slows every Verilator build and run and CI is already over
-its time budget. We measured the cost on the shared machine in CPU seconds (user and system), with the
-plain and coverage steps of ``top_one_channel`` and ``loop_disc`` run side by side and those of
-``integ_random_acc32`` one after the other:
+its time budget. Only ``rtl/`` is counted, so a coverage build reads ``dv/coverage.vlt`` as well,
+which turns line and branch points off for every file under ``dv/``. The cover properties of the
+testbenches keep their points. With ``integ_bts_last_ms`` built both ways, the points in ``rtl/``
+and their counts were the same and the report gave the same figures, while the coverage file
+shrank from 626 to 352 points.
+
+We measured the cost on the shared machine at a load average of 12 to 20, in CPU seconds (user and
+system), with each pair run side by side in separate build folders with their own compiler caches:
 
 .. list-table::
    :header-rows: 1
@@ -374,30 +386,34 @@ plain and coverage steps of ``top_one_channel`` and ``loop_disc`` run side by si
      - ``COVERAGE=1``
      - Increase
    * - Verilator build of ``top_one_channel`` (two lanes)
-     - 221.9
-     - 288.0
-     - 30%
+     - 545.4
+     - 605.5
+     - 11%
    * - Verilator run of ``top_one_channel``
-     - 153.4
-     - 232.8
-     - 52%
-   * - Verilator build of ``loop_disc``
-     - 56.2
-     - 70.9
-     - 26%
-   * - Verilator build of ``integ_random_acc32``
-     - 50.8
-     - 59.4
-     - 17%
-   * - Verilator run of ``integ_random_acc32``
-     - 0.72
-     - 0.89
-     - 25%
+     - 112.9
+     - 181.9
+     - 61%
+   * - Verilator build of ``integ_bts_last_ms``
+     - 49.1
+     - 45.4
+     - none
+   * - Verilator run of ``integ_bts_last_ms``
+     - 0.45
+     - 0.67
+     - about 50%
 
-The unit runs are short, so their figures are rough. Several top-level Verilator runs already take
-more than 400 of the 600 seconds of ``TEST_TIMEOUT`` (see "Failing tests" in
-``doc/known_issues.rst``), and half as much again would end them by time-out and leave no coverage
-file.
+The build of ``integ_bts_last_ms`` with coverage found the runtime's objects in its compiler cache
+and the plain one did not, so that pair shows no increase. An earlier pair of the same test, with
+and without ``dv/coverage.vlt``, took 97.9 and 90.1 s to build and 0.78 and 0.87 s to run. The
+machine was more loaded than when the first figures of this section were taken (153.4 and 232.8 s
+for the run of ``top_one_channel``), so the two sets do not compare.
+
+Turning off the testbench's points did not make the top-level run cheaper. All 5,402 points of
+that run are in ``rtl/``, and they were counted 14.6 billion times over its 13 ms, a fifth of that in
+the memory macro models (``rtl/macros/``), which are counted as a unit of their own. In the coverage run of the whole list
+below, ``top_full_load`` took 716 s of wall time and ``top_aiding_periods`` 1,292 s, against 498
+and 471 s in CI without coverage, so a coverage run of the whole list needs a longer limit than
+the 600 s of ``TEST_TIMEOUT``.
 
 Cover points
 ~~~~~~~~~~~~
@@ -499,12 +515,47 @@ lie one code period ahead of the block edges, is the test meant to hit it.
 Coverage runs
 ~~~~~~~~~~~~~
 
-We ran the unit tests of three units with ``COVERAGE=1`` in Verilator, with ``make -j1`` for each
-list and two lists at a time, on d4736de (its RTL is that of 12061a1): the loop unit (13 tests),
-extended integration (22) and the correlator (47, from ``lane_gold_ca`` to
-``corr_latch_backpressure_l4``). All 82 passed. The 22 Verilator builds took 917 s of CPU time,
-the runs 66 s and the generators 83 s. ``make coverage`` with ``COVERAGE_TESTS`` set to the three
-lists then gave these figures:
+We ran the Verilator half of the whole test list with ``COVERAGE=1`` on e3a3921, on the shared
+machine at a load average of 6 to 20, with ``VERILATOR_JOBS=1``, ``VERILATOR_TOP_JOBS=2`` and
+``TEST_TIMEOUT=1500``. The run was one ``make -k -j3`` call whose goals were the Verilator runs of
+the 280 unit tests and then ``coverage``, so the unit runs came first. The simulator's half was
+not run, because it adds nothing to the coverage.
+
+All 280 unit tests and 15 of the 53 top-level tests passed (the five model checks named
+``top_long_*`` and ten runs of ``tb_top``). We stopped the call after 91 minutes, with three
+top-level runs under way and 35 not started, so ``make coverage`` over the whole list was not
+reached and fails on their 38 missing coverage files. The ten ``tb_top`` runs took 463 to 1,068 s
+of CPU time each, except ``top_one_channel`` at 186 s. ``make times`` gave these sums of CPU
+time:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Group
+     - Steps
+     - CPU s
+   * - unit Verilator builds
+     - 89
+     - 3,033.7
+   * - unit runs in Verilator
+     - 280
+     - 1,026.6
+   * - unit generators
+     - 280
+     - 240.0
+   * - top-level Verilator builds
+     - 2
+     - 1,053.3
+   * - top-level generators
+     - 53
+     - 471.0
+   * - top-level runs in Verilator
+     - 15
+     - 5,991.8
+
+The unit figures include a second build and run of ``ctx_all_l16``, made afterwards to check
+``make coverage`` with ``COVERAGE`` set. ``dv/coverage_report.py`` over the 295 tests that finished
+gave these figures:
 
 .. list-table::
    :header-rows: 1
@@ -512,66 +563,69 @@ lists then gave these figures:
    * - Unit
      - Lines
      - Branches
+   * - ``acq``
+     - 420 of 420, 100.0%
+     - 298 of 302, 98.7%
    * - ``common``
-     - 35 of 35, 100.0%
-     - 30 of 32, 93.8%
+     - 42 of 42, 100.0%
+     - 40 of 42, 95.2%
+   * - ``composer``
+     - 469 of 476, 98.5%
+     - 154 of 160, 96.2%
+   * - ``cond``
+     - 191 of 197, 97.0%
+     - 127 of 134, 94.8%
    * - ``context``
-     - 128 of 158, 81.0%
-     - 66 of 78, 84.6%
+     - 156 of 158, 98.7%
+     - 76 of 78, 97.4%
    * - ``corr``
-     - 540 of 555, 97.3%
-     - 357 of 378, 94.4%
+     - 547 of 555, 98.6%
+     - 377 of 384, 98.2%
+   * - ``host``
+     - 299 of 306, 97.7%
+     - 235 of 242, 97.1%
    * - ``integ``
-     - 356 of 359, 99.2%
-     - 144 of 152, 94.7%
+     - 371 of 371, 100.0%
+     - 146 of 154, 94.8%
+   * - ``kf``
+     - 383 of 384, 99.7%
+     - 214 of 216, 99.1%
    * - ``loop``
-     - 341 of 347, 98.3%
-     - 196 of 206, 95.1%
+     - 349 of 355, 98.3%
+     - 198 of 208, 95.2%
    * - ``macros``
-     - 4 of 6, 66.7%
-     - 6 of 7, 85.7%
+     - 6 of 6, 100.0%
+     - 7 of 7, 100.0%
+   * - ``sched``
+     - 92 of 92, 100.0%
+     - 109 of 110, 99.1%
+   * - ``timebase``
+     - 117 of 117, 100.0%
+     - 66 of 66, 100.0%
    * - total
-     - 1,404 of 1,460, 96.2%
-     - 799 of 853, 93.7%
+     - 3,442 of 3,479, 98.9%
+     - 2,047 of 2,103, 97.3%
 
-The five cover points in these testbenches were hit. ``c_ring_full`` was added later and
-hit 7 times in ``make verilator-host_ring_full COVERAGE=1``. The run fails on ``context`` and
-``macros``, which only the correlator's hand-over tests reached, because their own tests were not
-in the lists. The other units' tests and the top-level tests were not part of that run.
+Every point of ``COVER_POINTS`` was hit. ``c_integ_last_period_bit`` was hit 117 times,
+``c_loop_false_lock_25hz_20ms`` 48, ``c_ring_full`` 14, ``c_lane_late_update`` 2,915,
+``c_lane_dropped_dump`` 158, ``c_lane_aid_stamp_at_epoch`` 190, ``c_lane_commit_at_dump`` 4 and
+``c_lane_latch_at_epoch`` 205. The stall points were hit 1,037 to 2,727 times. ``c_reject_opcode``,
+``_channel``, ``_busy``, ``_param``, ``_range`` and ``_acq_busy`` were hit 88, 11, 6, 53, 12 and
+3 times and the other ten reject points once each. ``c_reject_not_built`` was missed and is not
+required.
 
-For the cover points we ran, with the testbenches of d4f8de9 and ``make -j2``, the 36 tests of
-``tb_corr_lane`` and the 20 of ``tb_host_if`` as ``make test-NAME COVERAGE=1`` in both simulators,
-and ``integ_bts_last_ms`` and ``loop_false_lock_20ms`` as ``make verilator-NAME COVERAGE=1``. All
-58 passed. The nine Verilator builds took 454 s of CPU time (two of them came mostly from the
-compiler cache), the Verilator runs 17 s and the simulator's runs 67 s. ``make coverage`` with
-``COVERAGE_TESTS`` set to the 58 tests reported every point of ``COVER_POINTS`` hit:
+The 280 unit tests and the five model checks alone gave 98.8% of lines and 97.2% of branches,
+with no unit below 94.8%, and every point of ``COVER_POINTS`` hit. No unit was below 90%, so no
+test was added, and ``dv/coverage_exclusions.txt`` holds only the memory models' lines for unknown
+values.
 
-.. list-table::
-   :header-rows: 1
+The 37 missed lines and 56 missed branches are spread over 37 files, with at most 7 points in
+one file (``yf_host_decoder.sv``), and ``make coverage`` lists them in
+``build/coverage/missed.txt``. We did not study them one by one, and none is excluded.
 
-   * - Cover point
-     - Hits
-   * - ``c_integ_last_period_bit``, ``c_loop_false_lock_25hz_20ms``
-     - 25, 36
-   * - ``c_lane_late_update``, ``c_lane_dropped_dump``, ``c_lane_aid_stamp_at_epoch``
-     - 2,915, 158, 190
-   * - ``c_lane_commit_at_dump``, ``c_lane_latch_at_epoch``
-     - 4, 205
-   * - ``c_ring_full``
-     - 14
-   * - ``c_b_stall_tracking``, ``_raw_dump``, ``_measurement``, ``_acquisition``, ``_event``
-     - 2,119, 2,741, 1,114, 2,500, 2,223
-   * - ``c_r_stall_command``
-     - 1,023
-   * - ``c_reject_opcode``, ``_channel``, ``_busy``, ``_param``, ``_range``, ``_acq_busy``
-     - 88, 11, 6, 53, 12, 3
-   * - the other ten ``c_reject_`` points
-     - 1 each
-
-The target still fails for this list, on the two exclusions of ``yf_fakeram_model.sv``, which no
-test of the list builds, and on the branches of ``integ`` (138 of 154, 89.6%) and ``loop`` (184
-of 208, 88.5%), of which the list holds one test each. Lines were 98.1% and branches 93.5% in
-total, with ``corr`` at 99.2% and 97.1% and ``host`` at 97.7% and 96.7%.
+Before this run, the unit tests of the loop unit, extended integration, the correlator and
+``tb_host_if`` had been run with ``COVERAGE=1`` in lists of their own, on d4736de and d4f8de9. Those
+lists failed the target on the units whose own tests were not in them.
 
 Before e1b5808, ``host_code_load`` failed in the coverage build and with testbench seeds 2, 3, 5,
 6, 8 and 9, because its memory model judged the code memory's handshake with the ready of the
