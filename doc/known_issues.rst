@@ -9,24 +9,28 @@ section "Failing tests", so a test listed there runs and is reported without fai
 Targets not met
 ---------------
 
-- Timing at 600 MHz is not met. ``make synth`` of the default build misses the 1,667 ps clock by 172
-  ps on b283726, whose RTL is that of a5136ab, in the loop unit's EML divider
-  (``u_loop.u_disc.u_eml_div.quot_r[1][0]`` to ``quot_r[2][0]``). On 0956226, where each divider
-  stage picks between two carry-select adds, it misses by 204 ps in the code loop filter
-  (``u_loop.u_filter.u_gain_1c.o_term[1]`` to ``code_half_3[30]``, a saturating 32-bit add in one
-  stage), which was not changed. Synthesis relaxes the clock to the worst path, so each run hides
-  every other. Extended integration set the worst path on 55b8532 (152 ps, its block sum) and on
-  b3cdfac (297 ps, from its interval state to its saturation flag), and has been off it since stage
-  4 clamps the interval sums (a5136ab). On 708c11d the block missed by 138 ps in the loop unit's
-  lock divider. The lane now clamps its sums a stage after the add and builds its 32-bit sums as
-  carry-select adders, and ``make synth SYNTH_TOP=yf_corr_lane`` meets the clock with 74 ps to spare
-  on 708c11d, where it missed by 190 ps on 55b8532 in stage 1. Every unit synthesized alone meets
-  the clock (on 55b8532, extended integration on a5136ab with 3 ps and the loop unit on 0956226 with
-  3 ps). A path report of the block on 0956226 shows its latest path as a ripple chain of 26 full
-  adders with small loads, where the same add has at least 8.8 ps of slack in the loop unit alone,
-  so that miss comes from the adder that synthesis builds in the block and not from the wire
-  estimate. The filter's saturating adds are not split like the lane's. The lane's margin inside the
-  block is not known.
+- Timing at 600 MHz is not met. ``make synth`` of the default build on f243249, the first with every
+  one-read one-write array on ``fakeregfile_64x64``, misses the 1,667 ps clock by 38 ps from stage 2
+  to stage 3 of the composer's aiding select (``u_composer.u_aid.select_r[2][992]`` to
+  ``select_r[3][695]``). With ``SYNTH_PARAMS=ACC_WIDTH=32`` it misses by 74 ps in the code loop
+  filter's half sum (``u_loop.u_filter.accc_2[0]`` to ``code_half_3[27]``). On 0956226 the default
+  build missed by 204 ps in that half sum (``u_loop.u_filter.u_gain_1c.o_term[1]`` to
+  ``code_half_3[30]``, a saturating 32-bit add in one stage), and on b283726 by 172 ps in the loop
+  unit's EML divider. The composer's and the filter's own RTL did not change in between, so the
+  figure moves by more than a hundred picoseconds with changes elsewhere. Synthesis relaxes the
+  clock to the worst path, so each run hides every other. Extended integration set the worst path on
+  55b8532 (152 ps, its block sum) and on b3cdfac (297 ps, from its interval state to its saturation
+  flag), and has been off it since stage 4 clamps the interval sums (a5136ab). On 708c11d the block
+  missed by 138 ps in the loop unit's lock divider. The lane now clamps its sums a stage after the
+  add and builds its 32-bit sums as carry-select adders, and ``make synth SYNTH_TOP=yf_corr_lane``
+  meets the clock with 74 ps to spare on 708c11d, where it missed by 190 ps on 55b8532 in stage 1. A
+  path report of the block on 0956226 shows its latest path as a ripple chain of 26 full adders with
+  small loads, where the same add has at least 8.8 ps of slack in the loop unit alone, so that miss
+  comes from the adder that synthesis builds in the block and not from the wire estimate. The
+  filter's saturating adds are not split like the lane's. The lane's margin inside the block is not
+  known. Alone on d25b15e (``make synth SYNTH_TOP=<unit>``, the RTL of f243249), every unit meets
+  the clock but the Kalman engine, which misses by 5 ps, and the host interface with six event
+  sources, which misses by less than a picosecond. The loop unit meets it with 0 ps to spare.
 - Layout (``make pnr``) closes at both corners for ``yf_timebase``, ``yf_sample_cond`` and
   ``yf_host_if`` (``NUM_EVENT_SOURCES=4``), and on 293fdad or 04871cf for ``yf_code_mem``,
   ``yf_dump_collect`` (``CORE_UTILIZATION=18``, pins on every track) and ``yf_corr_lane``.
@@ -48,10 +52,25 @@ Targets not met
   its obstruction. With a copy whose obstruction covers the macro, the context store closes, the
   loop unit fails only on one slew violation, and the Kalman engine routes clean but misses setup at
   WC by 136 ps, as the scheduler does by 12 ps (``doc/synthesis.rst``, "Layout"). That copy is not
-  part of the flow. Adopting it or mapping these arrays to ``fakeregfile_64x64`` in the RAM wrappers
-  is open. The composer, the array and the whole block were not laid out. The composer has no
-  smaller build by lane count, because fewer lanes move arrays to flip-flops (192,584 cells at 4
-  lanes against 115,216 at 16).
+  part of the flow. From f243249 the RAM wrappers tile these arrays with ``fakeregfile_64x64`` only,
+  and the layouts above predate that change. The composer and the whole block were not laid out, and
+  the array only at two lanes (next item). The composer has no smaller build by lane count, because
+  fewer lanes move arrays to flip-flops (192,584 cells at 4 lanes against 115,216 at 16).
+- The correlator array (``make pnr PNR_TOP=yf_corr_array PNR_PARAMS=NUM_LANES=2``, f243249, 283,587
+  cells and 137 macros) routes every net with no router DRC violation and meets hold at both
+  corners, but misses setup at WC by 78.56 ps on 47 endpoints. The 32 bits of ``o_acq_rdata`` miss
+  by up to 78.56 ps, from the code memory's acquisition select registers, which sit at 583 ps of
+  clock insertion, through the AND-OR of the parts' read data. The others are ``o_load_ready`` from
+  ``i_load_addr`` (8.76 ps), the hand-over unit's registers fed from ``i_unit_words`` (46.10 ps),
+  the lanes' parameter banks fed from ``i_prm`` (up to 10.87 ps) and the lane's 64-bit compare of
+  the epoch time with the hand-over's start time (11.02 ps). Closing the code memory's read port
+  needs its read data registered. An acquisition read then takes two cycles, where
+  ``doc/interface/regs_corr.rst`` gives one, and the replica loads that ``doc/acquisition.rst``
+  bounds grow longer, so the change waits for a decision on the interface. With that register added
+  in an uncommitted copy of the code memory, the same layout misses setup at WC by 19.86 ps on 5
+  endpoints, all from the array's inputs: ``i_reg`` into the hand-over unit's ``transfers_r`` and
+  ``i_rst_n`` into lane 1's dump buffer read address. ``make pnr-eq`` and ``make gate-reset`` were
+  not run on the array, because its layout does not close.
 - ``make gate-test`` needs about two hours for ``top_one_channel`` on the two-lane netlist (7,136 s
   on the netlist of 4a1220a, against 62 s for the RTL), past its default limit of 2,400 s, so it
   passes only with ``GATE_TEST_TIMEOUT`` raised (``doc/synthesis.rst``, "Gate-level simulation").

@@ -90,6 +90,20 @@ Whole block
      - 507,311.3
      - −204
      - ``u_loop.u_filter.u_gain_1c.o_term[1]`` to ``code_half_3[30]`` (the code loop filter)
+   * - ``make synth``
+     - f243249
+     - 1,689,106
+     - 448,245
+     - 557,960.1
+     - −38
+     - ``u_composer.u_aid.select_r[2][992]`` to ``select_r[3][695]`` (the aiding select)
+   * - ``make synth SYNTH_PARAMS=ACC_WIDTH=32``
+     - f243249
+     - 1,724,059
+     - 459,420
+     - 572,278.1
+     - −74
+     - ``u_loop.u_filter.accc_2[0]`` to ``code_half_3[27]`` (the code loop filter)
    * - ``make synth SYNTH_PARAMS=NUM_LANES=2``
      - cce1c6d
      - 739,371
@@ -163,6 +177,26 @@ The same add has at least 8.8 ps of slack in the loop unit's own report. So in t
 built this 32-bit add as a ripple adder, and the miss comes from that and not from the wire
 estimate. The earlier block misses were not examined in this way.
 
+On f243249 the RAM wrappers tile every one-read one-write array with ``fakeregfile_64x64``. The run
+took 9 minutes 31 seconds with ``SYN_THREADS=2`` and 702 CPU-seconds, on a machine with a load
+average of 14 to 20. The block now holds 1,216 macros, and its area grew by 50,649 µm² over
+0956226, almost all of it in the 969 ``fakeregfile_64x64`` macros ("Arrays and the RAM rule"). It
+misses the clock by 38 ps, and its latest path runs from stage 2 to stage 3 of the composer's
+aiding select, where each queued entry's stamp and arrival are subtracted from the predicted epoch
+time in 33-bit halves. Since 0956226 the RTL changed only in the RAM wrappers, the code memory's
+part selects, the event merge of the host interface and the acquisition engine's read-ahead, and
+not in the composer or the loop unit. The code filter's half sum, which missed by 204 ps there,
+misses by no more than 38 ps in this netlist, so the block's figure again moved by more than a
+hundred picoseconds with changes that leave the path's own logic alone. A path report of this run
+was not made.
+
+The run with ``SYNTH_PARAMS=ACC_WIDTH=32`` on f243249 is the first synthesis of the whole block at
+that width. It took 8 minutes 48 seconds with ``SYN_THREADS=2`` and 646 CPU-seconds. The wider
+accumulators add 34,953 cells, 11,175 registers and 38 macros: one more in each lane's ring, four
+more in each of the search's four record arrays and six more in the interval state of extended
+integration. The latest path is back in the code loop filter's half sum, from the code accumulator
+(``accc_2``) into ``code_half_3``, and misses by 74 ps.
+
 The two-lane run on 4a1220a took 3 minutes 35 seconds with ``SYN_THREADS=2`` and 250
 CPU-seconds. It holds 464 macros, and its netlist is the one that the gate-level runs below take.
 Its latest path is in the composer's word pipeline, the path that the default build missed by
@@ -176,10 +210,11 @@ took the notch off the latest path.
 Units
 -----
 
-Each row is ``make synth SYNTH_TOP=<unit>`` on the commit that it names, one unit after the other,
-at the unit's default parameters, which are those of the default build, unless the row names
-others. Area includes the macros. The runs on 55b8532 used ``SYN_THREADS=3`` and took 4 to 52
-seconds each.
+Each row is ``make synth SYNTH_TOP=<unit> SYN_THREADS=2`` on d25b15e, whose RTL is that of
+f243249, run one unit after the other at the unit's default parameters, which are those of the
+default build, unless the row names others. Area includes the macros. The runs took 1 to 40 seconds
+each and 1 to 45 CPU-seconds. Earlier unit runs, on the commits that last changed each unit, are in
+the history of this file.
 
 .. list-table::
    :header-rows: 1
@@ -191,136 +226,114 @@ seconds each.
      - Margin (ps)
      - Latest path
    * - ``yf_timebase``
-     - 293fdad
+     - d25b15e
      - 3,975
      - 540.0
      - 31
      - ``next_lo_r[0]`` to ``cmd_step_carry_r``
    * - ``yf_sample_cond``
-     - 293fdad
+     - d25b15e
      - 10,433
      - 1,384.1
      - 25
      - ``notch_step_r[5]`` to ``u_notch.freq_r[1][30]``
    * - ``yf_code_mem``
-     - 293fdad
-     - 7,134
-     - 28,418.3
-     - 16
-     - ``i_cm_req[19]`` to ``gnt_slot_r[1]``
+     - d25b15e
+     - 6,365
+     - 28,364.2
+     - 90
+     - ``i_cm_req[23]`` to ``gnt_slot_r[2]``
    * - ``yf_dump_collect``
-     - 55b8532
+     - d25b15e
      - 10,304
      - 3,997.3
      - 20
      - ``i_lane_valid[14]`` to ``o_lane_ready[6]``
    * - ``yf_corr_latch``
-     - 293fdad
+     - d25b15e
      - 2,280
      - 314.3
      - 104
      - ``i_rec_ready`` to ``o_snap_ready[7]``
    * - ``yf_corr_handover``
-     - 293fdad
+     - d25b15e
      - 6,471
      - 912.8
      - 23
      - ``if_target_r[0]`` to ``car_freq_r[31]``
    * - ``yf_corr_lane``
-     - 708c11d
+     - d25b15e
      - 67,986
      - 15,296.9
      - 74
      - ``p4[868]`` to ``u_stage4.u_code_src.u_mem.stale_r[1]``
    * - ``yf_update_sched``
-     - 55b8532
-     - 66,073
-     - 17,637.8
-     - 4
-     - ``cycle_r[0]`` to ``latency_r[31]``
-   * - ``yf_update_sched``
-     - 4a1220a
-     - 74,869
-     - 18,945.7
-     - 1
-     - ``i_item[880]`` to ``merge_count_r[31]``
+     - d25b15e
+     - 77,353
+     - 21,995.6
+     - 36
+     - ``i_rst_n`` to ``o_item_ready``
    * - ``yf_context_store``
-     - 55b8532
-     - 27,913
-     - 5,440.5
-     - 22
-     - ``i_req_channel[4]`` to ``reject_mode_r[31]``
+     - d25b15e
+     - 27,215
+     - 6,546.2
+     - 14
+     - ``i_req_channel[5]`` to ``commits_r[30]``
    * - ``yf_loop_unit``
-     - 55b8532
-     - 71,146
-     - 23,575.4
-     - −0
-     - ``u_disc.u_eml_div.den_r[10]`` to ``rest_r[11]``
-   * - ``yf_loop_unit``
-     - 4ab6732
-     - 70,816
-     - 23,565.5
-     - 23
-     - ``u_filter.u_gain_2p.high_r[0]`` to ``o_term[30]``
-   * - ``yf_loop_unit``
-     - 0956226
-     - 71,059
-     - 23,591.7
-     - 3
-     - ``post_ep_r[1]`` to ``u_filter.u_gain_3p.high_r[30]``
+     - d25b15e
+     - 71,694
+     - 30,302.5
+     - 0
+     - ``u_filter.u_gain_1c.low_r[15]`` to ``u_filter.u_gain_1c.o_term[31]``
    * - ``yf_ext_integ``
-     - 55b8532
-     - 59,995
-     - 21,478.7
-     - 1
-     - ``s3_prompt_i_r[2]`` to ``s4_product_r[1][30]``
-   * - ``yf_ext_integ``
-     - a5136ab
-     - 59,128
-     - 21,411.6
-     - 3
-     - ``s4_product_r[3][0]`` to ``s5_dot_r[31]``
+     - d25b15e
+     - 60,687
+     - 29,884.6
+     - 5
+     - ``s3_state_r[36]`` to ``s4_product_r[0][30]``
    * - ``yf_ext_integ`` (``ACC_WIDTH=32``)
-     - a5136ab
-     - 67,668
-     - 25,746.3
+     - d25b15e
+     - 68,566
+     - 36,222.2
      - 5
-     - ``g_search.u_search.m_mag_i_r[21]`` to ``g_search.u_search.b_pp_i_r[24]``
+     - ``g_search.u_search.b_pp_i_r[162]`` to ``g_search.u_search.c_column_r[0][32]``
    * - ``yf_host_if`` (``NUM_EVENT_SOURCES=6``)
-     - 293fdad
-     - 44,338
-     - 6,338.0
-     - 10
-     - ``i_ev_valid[1]`` to ``o_ev_ready[1]``
+     - d25b15e
+     - 44,016
+     - 6,342.3
+     - −0
+     - ``i_ev_valid[5]`` to ``o_ev_ready[0]``
    * - ``yf_composer``
-     - 55b8532
-     - 115,216
-     - 35,191.5
-     - 20
-     - ``u_cmd.last_stamp_r[32]`` to ``u_cmd.order_r[63]``
+     - d25b15e
+     - 117,074
+     - 43,986.4
+     - 18
+     - ``u_aid.side_r[6][698]`` to ``u_aid.g_mul[1].u_rate.pp_hl_r[32]``
    * - ``yf_kf_engine``
-     - 55b8532
-     - 39,736
-     - 39,907.8
-     - 5
-     - ``u_fma.pp_cross_r[0]`` to ``u_fma.product_r[47]``
+     - d25b15e
+     - 41,944
+     - 62,958.4
+     - −5
+     - ``op_b_r[2]`` to ``u_fma.pp_low_r[31]``
    * - ``yf_acq_engine``
-     - 55b8532
-     - 134,357
-     - 77,022.2
-     - 1
-     - ``search_scale_r[6]`` to ``u_xmul.u_rq_p_re.rounded_r[31]``
-   * - ``yf_acq_engine``
-     - cdcc889
+     - d25b15e
      - 134,897
      - 77,062.2
      - 10
      - ``u_xmul.u_replica_ram.g_macros.row_r[2]`` to ``u_xmul.ri_4_r[31]``
 
-The scheduler's row on 4a1220a is the synthesis step of its ``make pnr`` runs below, which is the
-same synthesis. It is the first run with the fold of merged load reports, the only commit to the
-scheduler's own files since 55b8532, and has 8,796 cells and 1,307.9 µm² more. It meets the clock with 1 ps to
-spare, and its latest path now runs from the item input into the merge counter.
+The host interface (``NUM_EVENT_SOURCES=6``) misses the clock by less than a picosecond from an
+event valid to an event ready, a path through the event merge, which changed on 66c9b11 and
+8f6b640. It met the clock with 10 ps to spare on 293fdad. The Kalman engine misses by 5 ps in the
+partial products of its fused multiply-add, where it met with 5 ps on 55b8532. Neither miss was
+examined further.
+
+The wrappers' change moves 6 to 124 ``fakeregfile_128x64`` macros of each of the scheduler, the
+context store, the loop unit, extended integration, the composer and the Kalman engine to twice as
+many ``fakeregfile_64x64``, and their areas grow by 1,106 to 23,051 µm² against their last rows.
+The scheduler's latest path now runs from the reset input to ``o_item_ready`` and meets with 36 ps,
+where on 4a1220a it met with 1 ps from the item input into the merge counter. That run was the
+synthesis step of its ``make pnr`` runs below and the first with the fold of merged load reports.
 
 Every unit that we synthesized alone on 55b8532 meets the clock but the loop unit, which missed by
 less than a picosecond in its EML divider. A path report of the same synthesis, run apart from make,
@@ -339,8 +352,7 @@ area, margin and latest path. Its layout closes ("Layout" below).
 Synthesis spends every spare picosecond on area, so margins of a few picoseconds are the normal
 outcome and say little about how far a unit is from missing. Extended integration meets the clock
 with 1 ps alone and misses by 152 ps in the block on 55b8532, like the lane below. The array was
-not synthesized alone. Earlier unit runs, on the commits that last changed each unit, are in the
-history of this file.
+synthesized alone only at two lanes, as the synthesis step of its layout ("Layout" below).
 
 From a5136ab on, stage 3 of extended integration only adds each block into its interval sum, and
 stage 4 clamps the sum from its top bits and sets the saturation flag. The block sums of stage 2 and
@@ -374,11 +386,15 @@ Arrays and the RAM rule
 -----------------------
 
 Arrays over 4,096 bits must sit behind the RAM wrappers, which map them to the platform's macros.
-The table lists every array of the default ``yf_top`` that became macros in ``make synth`` on
-f92a15f, with the macro instances counted in its netlist. The shapes come from the RTL's parameters
-at the default build, and the fill is the array's bits over the bits of its macros. The code memory
-is shown as it is built from 293fdad on, as 80 parts of one macro, where f92a15f has ten banks of
-2,048 words on the same 80 macros.
+A single-port array takes the macro shape with the least total area, and from f243249 on every
+one-read one-write array is tiled with ``fakeregfile_64x64``, so it needs ⌈words / 64⌉ ·
+⌈bits / 64⌉ macros. The table lists every array of the default ``yf_top`` that became macros in
+``make synth`` on f243249. The shapes were read off an elaboration of the RTL at the default
+parameters by slang, with a module kept outside the repository and bound into both wrappers that
+prints each instance's depth and width. The macros were counted in the netlist
+(``build/synth/yf_top.v``) as instances by cell name, each assigned to the wrapper instance whose
+name begins its own. Every instance fell to exactly one array and had the macro that the rule
+gives. The fill is the array's bits over the bits of the macros in the netlist.
 
 .. list-table::
    :header-rows: 1
@@ -438,49 +454,49 @@ is shown as it is built from 293fdad on, as 80 parts of one macro, where f92a15f
      - 4
      - 60 %
    * - lane ring (``u_ring``)
-     - 8 × 710
+     - 8 × 728
      - 16
      - ``fakeregfile_64x64``
      - 192
      - 12 %
    * - lane dump buffer
-     - 16 × 678
+     - 16 × 696
      - 16
      - ``fakeregfile_64x64``
      - 176
-     - 24 %
+     - 25 %
    * - dump queue
-     - 16 × 678
+     - 16 × 696
      - 1
      - ``fakeregfile_64x64``
      - 11
-     - 24 %
+     - 25 %
    * - composer parameter banks
      - 256 × 32
      - 12
-     - ``fakeregfile_128x64``
-     - 24
+     - ``fakeregfile_64x64``
+     - 48
      - 50 %
    * - composer aiding slots
      - 128 × 192
      - 4
-     - ``fakeregfile_128x64``
-     - 12
+     - ``fakeregfile_64x64``
+     - 24
      - 100 %
    * - composer aiding state
      - 128 × 226
      - 1
-     - ``fakeregfile_128x64``
-     - 4
+     - ``fakeregfile_64x64``
+     - 8
      - 88 %
    * - composer channel state
      - 128 × 345
      - 1
-     - ``fakeregfile_128x64``
-     - 6
+     - ``fakeregfile_64x64``
+     - 12
      - 90 %
    * - composer work queue
-     - 5 × 1,307
+     - 5 × 1,317
      - 1
      - ``fakeregfile_64x64``
      - 17
@@ -488,83 +504,83 @@ is shown as it is built from 293fdad on, as 80 parts of one macro, where f92a15f
    * - context store event buffer
      - 128 × 159
      - 1
-     - ``fakeregfile_128x64``
-     - 3
+     - ``fakeregfile_64x64``
+     - 6
      - 83 %
    * - context store shadow
-     - 128 × 130
+     - 128 × 166
      - 1
-     - ``fakeregfile_128x64``
-     - 3
-     - 68 %
+     - ``fakeregfile_64x64``
+     - 6
+     - 86 %
    * - extended integration parameters
      - 256 × 32
      - 3
-     - ``fakeregfile_128x64``
-     - 6
+     - ``fakeregfile_64x64``
+     - 12
      - 50 %
    * - extended integration search records
      - 128 × 372
      - 4
-     - ``fakeregfile_128x64``
-     - 24
+     - ``fakeregfile_64x64``
+     - 48
      - 97 %
    * - extended integration state
-     - 128 × 911
+     - 128 × 910
      - 1
-     - ``fakeregfile_128x64``
-     - 15
+     - ``fakeregfile_64x64``
+     - 30
      - 95 %
    * - Kalman parameter banks
      - 8,192 × 32
      - 1
-     - ``fakeregfile_128x64``
-     - 64
+     - ``fakeregfile_64x64``
+     - 128
      - 50 %
    * - Kalman channel state
      - 4,096 × 32
      - 1
-     - ``fakeregfile_128x64``
-     - 32
+     - ``fakeregfile_64x64``
+     - 64
      - 50 %
    * - Kalman register files
      - 1,024 × 32
      - 3
-     - ``fakeregfile_128x64``
-     - 24
+     - ``fakeregfile_64x64``
+     - 48
      - 50 %
    * - Kalman inputs and results
      - 256 × 32
      - 2
-     - ``fakeregfile_128x64``
-     - 4
+     - ``fakeregfile_64x64``
+     - 8
      - 50 %
    * - loop unit parameters
      - 4,096 × 32
      - 1
-     - ``fakeregfile_128x64``
-     - 32
+     - ``fakeregfile_64x64``
+     - 64
      - 50 %
    * - loop unit state
      - 128 × 206
      - 1
-     - ``fakeregfile_128x64``
-     - 4
+     - ``fakeregfile_64x64``
+     - 8
      - 80 %
    * - loop unit item FIFO
-     - 8 × 875
+     - 8 × 885
      - 1
      - ``fakeregfile_64x64``
      - 14
      - 12 %
    * - scheduler buffer
-     - 128 × 907
+     - 128 × 917
      - 1
-     - ``fakeregfile_128x64``
-     - 15
-     - 94 %
+     - ``fakeregfile_64x64``
+     - 30
+     - 96 %
    * - scheduler wait FIFO
-     - 18 × 1,064
+     - 18 × 1,074
      - 1
      - ``fakeregfile_64x64``
      - 15
@@ -573,14 +589,22 @@ is shown as it is built from 293fdad on, as 80 parts of one macro, where f92a15f
      - 
      - 
      - 
-     - 944
+     - 1,216
      - 
 
-By macro the block holds 5 ``fakeram7_128x64``, 242 ``fakeram7_256x32``, 272
-``fakeregfile_128x64`` and 425 ``fakeregfile_64x64``, 944 in all, where b55f7e3 held 941 with 269
-``fakeregfile_128x64``. The wait FIFO and the work queue get fewer macros than their width needs
-(17 and 21), because synthesis removes the macros whose read data is never used. The wide lane and
-queue arrays fill their macros poorly, because they are only 8 or 16 words deep.
+By macro the block holds 5 ``fakeram7_128x64``, 242 ``fakeram7_256x32`` and 969
+``fakeregfile_64x64``, 1,216 in all, which is also the cell report of ``make synth``. The rule gives
+1,222. The difference is the scheduler's wait FIFO and the composer's work queue, which get 15 and 17
+macros where their width needs 17 and 21, because synthesis removes the macros whose read data is
+never used. On f92a15f the block held 944, 272 of them ``fakeregfile_128x64``. Each such macro of
+128 words became two ``fakeregfile_64x64``, so the one-read one-write arrays now take 969 macros
+where they took 697. The wide lane and queue arrays fill their macros poorly, because they are only
+8 or 16 words deep.
+
+With ``SYNTH_PARAMS=ACC_WIDTH=32`` on f243249 the netlist holds 1,254 macros, 1,007 of them
+``fakeregfile_64x64``, counted the same way and equal to the rule less the same six. The lane ring
+is 8 × 824 (13 macros), each search record array 128 × 468 (16) and the interval state 128 × 1,102
+(36). Every other shape is that of the default build.
 
 Some arrays stay in flip-flops:
 
@@ -886,6 +910,17 @@ minutes on one or two.
      - 
      - 5,178
      - fail
+   * - ``yf_corr_array`` (``PNR_PARAMS=NUM_LANES=2``)
+     - f243249
+     - 283,587
+     - 137
+     - 72,602
+     - −78.56
+     - 0.44
+     - 254.36
+     - 16.95
+     - 0
+     - fail
 
 ``make pnr-eq`` proved the routed netlists of ``yf_timebase``, ``yf_sample_cond``,
 ``yf_context_store``, ``yf_dump_collect`` and ``yf_host_if`` equal to their RTL on the commits of
@@ -1079,16 +1114,68 @@ the RTL free to take any value, as the reference's findings name one. This is th
 the two attempts, but it is not a layout of the design, because the copied abstract is not part of
 the flow.
 
-Arrays that the RAM wrappers now map to ``fakeregfile_128x64`` could go to ``fakeregfile_64x64``
-(two per 128 words), which routes clean in the lane and the dump collector, at about two thirds more
-macro area. That is a change of the wrappers' shape choice and was not made.
+The runs above with ``fakeregfile_128x64`` macros predate f243249. From that commit the RAM
+wrappers tile every one-read one-write array with ``fakeregfile_64x64``, two per 128 words, which
+routes clean in the lane and the dump collector ("Arrays and the RAM rule").
 
 The composer was not laid out. It is 115,216 cells at the default build, and a smaller lane count
 makes it larger, because arrays that fall under 4,096 bits move to flip-flops: ``make synth
 SYNTH_TOP=yf_composer SYNTH_PARAMS=NUM_LANES=<n>`` on 542f760 gave 209,095 cells at 2 lanes,
 192,584 at 4 and 274,743 at 8. At the default build it holds 46 ``fakeregfile_128x64`` macros.
 
-The array and the whole block were not laid out.
+The correlator array (``yf_corr_array``) was laid out at two lanes with ``make pnr
+PNR_TOP=yf_corr_array PNR_PARAMS=NUM_LANES=2 SYN_THREADS=2 PNR_THREADS=2`` on f243249. Its synthesis
+step gave 153,769 cells, 41,502 registers and 63,252.5 µm² with 137 macros: the 80 parts of the code
+memory, 12 for each lane's ring, 11 for each lane's dump buffer and 11 for the dump queue. It missed
+the clock by 155 ps from lane 1's ``p4[784]`` to ``u_stage4.u_code_src.u_mem.need_addr_r[43]``. The
+layout has 283,587 cells on a die of 404 µm square. It routed every net with no router DRC violation
+and met hold at both corners and setup at BC, but missed setup at WC by 78.56 ps on 47 endpoints
+(−1,887.63 ps in all), and its final report lists one slew violation (547 ps against a limit of 320
+ps, at the output of a hold buffer). Setup after global routing had missed by 203 ps. The run took
+18 minutes 29 seconds and 1,482 CPU-seconds.
+
+We listed the failing endpoints from the routed database with the flow's own timing commands,
+outside make:
+
+- the 32 bits of ``o_acq_rdata`` (−22.54 to −78.56 ps), from the code memory's acquisition select
+  registers (``u_code_mem.acq_select_r``) through the AND-OR of the 80 parts' read data to the port,
+- ``o_load_ready`` (−8.76 ps), from ``i_load_addr`` through the code memory's compare of the load's
+  bank with the bank of the lane read,
+- two registers of the hand-over unit, ``not_before_r[49]`` (−46.10 ps) and ``target_r[5]`` (−1.29
+  ps), from the command input ``i_unit_words``,
+- ``p4[2]`` of both lanes (−11.02 and −5.53 ps), the end of the 64-bit compare of the epoch time
+  with the hand-over's start time (``from_r``) in stage 3 of the lane, which synthesis built as a
+  chain of about twenty ``OA332x1`` cells,
+- ten bits of the lanes' parameter banks (``u_slots.prm_r``, −4.01 to −10.87 ps), from the parameter
+  write input ``i_prm``.
+
+The select registers of the worst path sit at the end of a clock tree 18 buffers deep, with 583 ps
+of insertion at WC against 324 ps at the earliest clock pin, that of a code-memory macro. This is
+the shape of the code memory's first miss on a3a091a, but the registered one-hot selects that closed
+the unit alone on 293fdad are not enough on the array's larger die. No path from ``i_cm_req`` to
+``o_cm_gnt_slot`` is among the endpoints. The grant has been registered since a3a091a, and in ``make
+synth SYNTH_TOP=yf_code_mem`` the request input ends at ``gnt_slot_r`` with 90 ps to spare.
+
+Every failing path but the hand-over compare starts or ends at a port of the array. Registering the
+acquisition read data would add a cycle to every acquisition read, where the port returns its word
+one cycle after it was taken ("Code memory" in ``doc/interface/regs_corr.rst``), and would lengthen
+the replica load and its drain bounds in ``doc/acquisition.rst``. ``o_load_ready`` depends on the
+load's own address in the same cycle, and the other paths lie in the lane and the hand-over unit.
+Those changes were left to a decision on the interface, so the first run stands as the array's
+figure, and ``make pnr-eq`` and ``make gate-reset`` were not run on it.
+
+As a second attempt, and not as a layout of the design, we registered the acquisition read data in a
+copy of ``yf_code_mem.sv`` that was never committed (``o_acq_rdata`` and ``o_acq_rvalid`` a cycle
+later) and ran the same ``make pnr`` on it. That layout has 278,048 cells and 72,213.1 µm² with the
+same 137 macros, routes every net with no router DRC violation and has no slew violation. It meets
+hold at both corners (9.39 ps at WC, 12.38 ps at BC) and setup at BC (248.29 ps), and misses setup
+at WC by 19.86 ps on 5 endpoints (−51.30 ps in all). None of them is in the code memory. Three are
+the hand-over unit's ``transfers_r`` from the register input ``i_reg`` (−8.29 to −19.86 ps), and two
+are read address pins of lane 1's dump buffer macros from ``i_rst_n`` (−3.96 and −6.42 ps). The
+paths that failed in the first run from ``i_unit_words``, ``i_prm`` and the hand-over compare met in
+this one, so those input paths move by tens of picoseconds between two placements of nearly the same
+netlist. Setup after global routing was met with 5.7 ps to spare. The run took 16 minutes 11 seconds
+and 1,286 CPU-seconds. The copy was not simulated.
 
 Gate-level simulation
 ---------------------
