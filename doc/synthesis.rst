@@ -179,16 +179,24 @@ estimate. The earlier block misses were not examined in this way.
 
 On f243249 the RAM wrappers tile every one-read one-write array with ``fakeregfile_64x64``. The run
 took 9 minutes 31 seconds with ``SYN_THREADS=2`` and 702 CPU-seconds, on a machine with a load
-average of 14 to 20. The block now holds 1,216 macros, and its area grew by 50,649 µm² over
-0956226, almost all of it in the 969 ``fakeregfile_64x64`` macros ("Arrays and the RAM rule"). It
-misses the clock by 38 ps, and its latest path runs from stage 2 to stage 3 of the composer's
-aiding select, where each queued entry's stamp and arrival are subtracted from the predicted epoch
-time in 33-bit halves. Since 0956226 the RTL changed only in the RAM wrappers, the code memory's
-part selects, the event merge of the host interface and the acquisition engine's read-ahead, and
-not in the composer or the loop unit. The code filter's half sum, which missed by 204 ps there,
-misses by no more than 38 ps in this netlist, so the block's figure again moved by more than a
-hundred picoseconds with changes that leave the path's own logic alone. A path report of this run
-was not made.
+average of 14 to 20. The block now holds 1,216 macros, and its area grew by 50,649 µm² over 0956226,
+almost all of it in the 969 ``fakeregfile_64x64`` macros ("Arrays and the RAM rule"). It misses the
+clock by 38 ps, and its latest path runs from stage 2 to stage 3 of the composer's aiding select,
+where each queued entry's stamp and arrival are subtracted from the predicted epoch time in 33-bit
+halves. Since 0956226 the RTL changed only in the RAM wrappers, the code memory's part selects, the
+event merge of the host interface and the acquisition engine's read-ahead, and not in the composer
+or the loop unit. The code filter's half sum, which missed by 204 ps there, misses by no more than
+38 ps in this netlist, so the block's figure again moved by more than a hundred picoseconds with
+changes that leave the path's own logic alone.
+
+A path report of this run (``tools/synth_paths.tcl`` with ``yf_top``, one thread, 10 minutes 26
+seconds and 609 CPU-seconds) gave the same cells, area and margin. Its four latest paths all lie in
+the composer, with −38.1 to −18.7 ps of slack: two from ``select_r[2][992]`` into ``select_r[3]`` of
+the aiding select and two from ``u_cmd.arrival_r[33]`` into ``u_cmd.visible_r``, the high half of
+the AIDING command's check against the predicted time. The latest runs through 16 full adders in a
+row, then a further carry chain of full adders, majority and AOI cells, every one loaded by less
+than 4 fF, so synthesis again built a 33-bit subtract as a ripple adder. The report was not kept in
+``tools/logs``.
 
 The run with ``SYNTH_PARAMS=ACC_WIDTH=32`` on f243249 is the first synthesis of the whole block at
 that width. It took 8 minutes 48 seconds with ``SYN_THREADS=2`` and 646 CPU-seconds. The wider
