@@ -218,11 +218,12 @@ took the notch off the latest path.
 Units
 -----
 
-Each row is ``make synth SYNTH_TOP=<unit> SYN_THREADS=2`` on d25b15e, whose RTL is that of
-f243249, run one unit after the other at the unit's default parameters, which are those of the
-default build, unless the row names others. Area includes the macros. The runs took 1 to 40 seconds
-each and 1 to 45 CPU-seconds. Earlier unit runs, on the commits that last changed each unit, are in
-the history of this file.
+Each row is ``make synth SYNTH_TOP=<unit> SYN_THREADS=2`` on 6a2718e, the merge of e234a5a, whose
+RTL is that of f243249 with the parameter writes of the loop unit and extended integration
+registered (d525fca, c7a9d6e). The units ran one after the other at their default parameters, which
+are those of the default build, unless the row names others. Area includes the macros. The runs took
+1 to 37 seconds each and 1 to 42 CPU-seconds. Earlier unit runs, on the commits that last changed
+each unit, are in the history of this file.
 
 .. list-table::
    :header-rows: 1
@@ -234,97 +235,97 @@ the history of this file.
      - Margin (ps)
      - Latest path
    * - ``yf_timebase``
-     - d25b15e
+     - 6a2718e
      - 3,975
      - 540.0
      - 31
      - ``next_lo_r[0]`` to ``cmd_step_carry_r``
    * - ``yf_sample_cond``
-     - d25b15e
+     - 6a2718e
      - 10,433
      - 1,384.1
      - 25
      - ``notch_step_r[5]`` to ``u_notch.freq_r[1][30]``
    * - ``yf_code_mem``
-     - d25b15e
+     - 6a2718e
      - 6,365
      - 28,364.2
      - 90
      - ``i_cm_req[23]`` to ``gnt_slot_r[2]``
    * - ``yf_dump_collect``
-     - d25b15e
+     - 6a2718e
      - 10,304
      - 3,997.3
      - 20
      - ``i_lane_valid[14]`` to ``o_lane_ready[6]``
    * - ``yf_corr_latch``
-     - d25b15e
+     - 6a2718e
      - 2,280
      - 314.3
      - 104
      - ``i_rec_ready`` to ``o_snap_ready[7]``
    * - ``yf_corr_handover``
-     - d25b15e
+     - 6a2718e
      - 6,471
      - 912.8
      - 23
      - ``if_target_r[0]`` to ``car_freq_r[31]``
    * - ``yf_corr_lane``
-     - d25b15e
+     - 6a2718e
      - 67,986
      - 15,296.9
      - 74
      - ``p4[868]`` to ``u_stage4.u_code_src.u_mem.stale_r[1]``
    * - ``yf_update_sched``
-     - d25b15e
+     - 6a2718e
      - 77,353
      - 21,995.6
      - 36
      - ``i_rst_n`` to ``o_item_ready``
    * - ``yf_context_store``
-     - d25b15e
+     - 6a2718e
      - 27,215
      - 6,546.2
      - 14
      - ``i_req_channel[5]`` to ``commits_r[30]``
    * - ``yf_loop_unit``
-     - d25b15e
-     - 71,694
-     - 30,302.5
-     - 0
-     - ``u_filter.u_gain_1c.low_r[15]`` to ``u_filter.u_gain_1c.o_term[31]``
+     - 6a2718e
+     - 72,347
+     - 30,350.5
+     - 29
+     - ``post_ec_r[1]`` to ``u_filter.u_gain_2c.low_r[31]``
    * - ``yf_ext_integ``
-     - d25b15e
-     - 60,687
-     - 29,884.6
-     - 5
-     - ``s3_state_r[36]`` to ``s4_product_r[0][30]``
+     - 6a2718e
+     - 61,059
+     - 29,938.8
+     - 4
+     - ``s3_state_r[20]`` to ``s4_product_r[3][30]``
    * - ``yf_ext_integ`` (``ACC_WIDTH=32``)
-     - d25b15e
-     - 68,566
-     - 36,222.2
+     - 6a2718e
+     - 69,407
+     - 36,307.1
      - 5
      - ``g_search.u_search.b_pp_i_r[162]`` to ``g_search.u_search.c_column_r[0][32]``
    * - ``yf_host_if`` (``NUM_EVENT_SOURCES=6``)
-     - d25b15e
+     - 6a2718e
      - 44,016
      - 6,342.3
      - −0
      - ``i_ev_valid[5]`` to ``o_ev_ready[0]``
    * - ``yf_composer``
-     - d25b15e
+     - 6a2718e
      - 117,074
      - 43,986.4
      - 18
      - ``u_aid.side_r[6][698]`` to ``u_aid.g_mul[1].u_rate.pp_hl_r[32]``
    * - ``yf_kf_engine``
-     - d25b15e
+     - 6a2718e
      - 41,944
      - 62,958.4
      - −5
      - ``op_b_r[2]`` to ``u_fma.pp_low_r[31]``
    * - ``yf_acq_engine``
-     - d25b15e
+     - 6a2718e
      - 134,897
      - 77,062.2
      - 10
@@ -338,8 +339,9 @@ examined further.
 
 The wrappers' change moves 6 to 124 ``fakeregfile_128x64`` macros of each of the scheduler, the
 context store, the loop unit, extended integration, the composer and the Kalman engine to twice as
-many ``fakeregfile_64x64``, and their areas grow by 1,106 to 23,051 µm² against their last rows.
-The scheduler's latest path now runs from the reset input to ``o_item_ready`` and meets with 36 ps,
+many ``fakeregfile_64x64``, and their areas grow by 1,106 to 23,051 µm² against their last rows,
+with the registered parameter writes of the loop unit and extended integration included. The
+scheduler's latest path now runs from the reset input to ``o_item_ready`` and meets with 36 ps,
 where on 4a1220a it met with 1 ps from the item input into the merge counter. That run was the
 synthesis step of its ``make pnr`` runs below and the first with the fold of merged load reports.
 
