@@ -218,12 +218,13 @@ took the notch off the latest path.
 Units
 -----
 
-Each row is ``make synth SYNTH_TOP=<unit> SYN_THREADS=2`` on 6a2718e, the merge of e234a5a, whose
+Each row is ``make synth SYNTH_TOP=<unit> SYN_THREADS=2`` on a8545f5, the merge of 38c29c5, whose
 RTL is that of f243249 with the parameter writes of the loop unit and extended integration
 registered (d525fca, c7a9d6e). The units ran one after the other at their default parameters, which
 are those of the default build, unless the row names others. Area includes the macros. The runs took
-1 to 37 seconds each and 1 to 42 CPU-seconds. Earlier unit runs, on the commits that last changed
-each unit, are in the history of this file.
+1 to 26 seconds each and 2 to 37 CPU-seconds. The same runs on 6a2718e, the merge of e234a5a, gave
+the same cells, area, margin and latest path for every unit. Earlier unit runs, on the commits that
+last changed each unit, are in the history of this file.
 
 .. list-table::
    :header-rows: 1
@@ -235,97 +236,97 @@ each unit, are in the history of this file.
      - Margin (ps)
      - Latest path
    * - ``yf_timebase``
-     - 6a2718e
+     - a8545f5
      - 3,975
      - 540.0
      - 31
      - ``next_lo_r[0]`` to ``cmd_step_carry_r``
    * - ``yf_sample_cond``
-     - 6a2718e
+     - a8545f5
      - 10,433
      - 1,384.1
      - 25
      - ``notch_step_r[5]`` to ``u_notch.freq_r[1][30]``
    * - ``yf_code_mem``
-     - 6a2718e
+     - a8545f5
      - 6,365
      - 28,364.2
      - 90
      - ``i_cm_req[23]`` to ``gnt_slot_r[2]``
    * - ``yf_dump_collect``
-     - 6a2718e
+     - a8545f5
      - 10,304
      - 3,997.3
      - 20
      - ``i_lane_valid[14]`` to ``o_lane_ready[6]``
    * - ``yf_corr_latch``
-     - 6a2718e
+     - a8545f5
      - 2,280
      - 314.3
      - 104
      - ``i_rec_ready`` to ``o_snap_ready[7]``
    * - ``yf_corr_handover``
-     - 6a2718e
+     - a8545f5
      - 6,471
      - 912.8
      - 23
      - ``if_target_r[0]`` to ``car_freq_r[31]``
    * - ``yf_corr_lane``
-     - 6a2718e
+     - a8545f5
      - 67,986
      - 15,296.9
      - 74
      - ``p4[868]`` to ``u_stage4.u_code_src.u_mem.stale_r[1]``
    * - ``yf_update_sched``
-     - 6a2718e
+     - a8545f5
      - 77,353
      - 21,995.6
      - 36
      - ``i_rst_n`` to ``o_item_ready``
    * - ``yf_context_store``
-     - 6a2718e
+     - a8545f5
      - 27,215
      - 6,546.2
      - 14
      - ``i_req_channel[5]`` to ``commits_r[30]``
    * - ``yf_loop_unit``
-     - 6a2718e
+     - a8545f5
      - 72,347
      - 30,350.5
      - 29
      - ``post_ec_r[1]`` to ``u_filter.u_gain_2c.low_r[31]``
    * - ``yf_ext_integ``
-     - 6a2718e
+     - a8545f5
      - 61,059
      - 29,938.8
      - 4
      - ``s3_state_r[20]`` to ``s4_product_r[3][30]``
    * - ``yf_ext_integ`` (``ACC_WIDTH=32``)
-     - 6a2718e
+     - a8545f5
      - 69,407
      - 36,307.1
      - 5
      - ``g_search.u_search.b_pp_i_r[162]`` to ``g_search.u_search.c_column_r[0][32]``
    * - ``yf_host_if`` (``NUM_EVENT_SOURCES=6``)
-     - 6a2718e
+     - a8545f5
      - 44,016
      - 6,342.3
      - −0
      - ``i_ev_valid[5]`` to ``o_ev_ready[0]``
    * - ``yf_composer``
-     - 6a2718e
+     - a8545f5
      - 117,074
      - 43,986.4
      - 18
      - ``u_aid.side_r[6][698]`` to ``u_aid.g_mul[1].u_rate.pp_hl_r[32]``
    * - ``yf_kf_engine``
-     - 6a2718e
+     - a8545f5
      - 41,944
      - 62,958.4
      - −5
      - ``op_b_r[2]`` to ``u_fma.pp_low_r[31]``
    * - ``yf_acq_engine``
-     - 6a2718e
+     - a8545f5
      - 134,897
      - 77,062.2
      - 10

@@ -111,7 +111,7 @@ Every figure below names the make target that produced it, run on this repositor
 | `make synth` (default build: 16 lanes, `MAX_M` 5, `ACC_WIDTH` 24) | f243249 | 1,689,106 cells, 448,245 registers, 557,960 µm² with 1,216 RAM macros, every one-read one-write array on `fakeregfile_64x64`; misses the 1,667 ps clock by 38 ps in the composer's aiding select (`u_composer.u_aid.select_r[2][992]` to `select_r[3][695]`). On 0956226, before the wrappers' change, it missed by 204 ps in the code loop filter (`u_loop.u_filter.u_gain_1c.o_term[1]` to `code_half_3[30]`) |
 | `make synth SYNTH_PARAMS=ACC_WIDTH=32` | f243249 | 1,724,059 cells, 459,420 registers, 572,278 µm² with 1,254 RAM macros; misses the clock by 74 ps in the code loop filter (`u_loop.u_filter.accc_2[0]` to `code_half_3[27]`) |
 | `make synth SYNTH_PARAMS=NUM_LANES=2` | 4a1220a | 781,115 cells, 202,289 registers, 255,992 µm² with 464 RAM macros; misses the clock by 327 ps in the composer's word pipeline (`u_composer.u_words.pipe_r[3]` to `pipe_r[4]`) |
-| `make synth SYNTH_TOP=<unit>` | 6a2718e | every unit meets the clock alone but the Kalman engine, 5 ps short, and the host interface with six event sources, less than 1 ps short. The lane has 74 ps to spare, extended integration 4 ps and the loop unit 29 ps |
+| `make synth SYNTH_TOP=<unit>` | a8545f5 | every unit meets the clock alone but the Kalman engine, 5 ps short, and the host interface with six event sources, less than 1 ps short. The lane has 74 ps to spare, extended integration 4 ps and the loop unit 29 ps |
 | `make pnr PNR_TOP=<unit>` | 2bc8f3a to f243249 | `yf_timebase`, `yf_sample_cond`, `yf_dump_collect`, `yf_host_if`, `yf_code_mem`, `yf_corr_lane` and `yf_acq_engine` (cdcc889, 49 ps of setup slack at WC) route with no DRC violation and no negative slack at either corner (all laid out whole). `yf_update_sched` and every unit with `fakeregfile_128x64` macros (`yf_context_store`, `yf_kf_engine`, `yf_loop_unit`, `yf_ext_integ`) leave router DRC violations. On a larger die (`CORE_UTILIZATION=15`, 4a1220a) the scheduler has none at the die's edge and 1,010 beside those macros, and with a copy of their abstract that is not part of the flow it routes clean and misses setup at WC by 12 ps. The array at two lanes (`yf_corr_array`, `PNR_PARAMS=NUM_LANES=2`, f243249) routes with no DRC violation but misses setup at WC by 79 ps, most of it from the code memory's acquisition read data to `o_acq_rdata`. `yf_composer` and the whole block were not laid out (`doc/known_issues.rst`) |
 | `make gate-reset GATE_TOP=yf_top GATE_NETLIST=build/synth/yf_top.v`, `make gate-test GATE_TEST=top_one_channel` | 079f8bd | on the two-lane netlist of 4a1220a: every control output is known after reset (pass, 7.5 s). `top_one_channel` passes on the netlist with all 19 checks in 7,136 s (`make gate-test` with `GATE_TEST_TIMEOUT=9000`; the default limit of 2,400 s is too short) |
 
