@@ -68,13 +68,15 @@ module yf_kf_regs
     done_latency_r   <= i_done_latency;
   end
 
+  // The clear selects after the saturating add and never feeds it, because the write decode
+  // arrives late from the register bus and missed the clock through the adder.
   function automatic logic [31:0] counter_next(logic [31:0] value, logic clear,
                                                logic [31:0] increment);
-    logic [31:0] base;
     logic [32:0] sum;
-    base = clear ? '0 : value;
-    sum  = {1'b0, base} + {1'b0, increment};
-    return sum[32] ? '1 : sum[31:0];
+    logic [31:0] counted;
+    sum     = {1'b0, value} + {1'b0, increment};
+    counted = sum[32] ? '1 : sum[31:0];
+    return clear ? increment : counted;
   endfunction
 
   // COUNTERS AND CAPTURE
