@@ -79,6 +79,13 @@ module yf_update_sched
     seq_t load_seq;  // epoch of the first load
   } merged_load_t;
 
+  // Load fields of an item after the fold of the merged report
+  typedef struct packed {
+    logic step_loaded;
+    logic set_loaded;
+    logic [LOAD_AGE_W-1:0] load_age;
+  } fold_t;
+
   localparam int unsigned UPDATE_W = $bits(update_t);
   localparam logic [PRM_ADDR_W-1:0] PRM_FILTER_CTRL = {PRM_UNIT_FILTER, 8'h00};
   localparam int unsigned FILTER_QUEUE_DEPTH = 2;
@@ -115,6 +122,7 @@ module yf_update_sched
   merged_load_t merged_load_nxt;
   seq_t in_load_seq;
   seq_t fold_distance;
+  fold_t [NUM_CHANNELS-1:0] fold_r;  // folded load fields of each buffered item
 
   // RELEASE OF PARKED ITEMS
   logic release_valid_r;
@@ -210,25 +218,13 @@ module yf_update_sched
     in_entry                           = '{stamp: cycle_r, item: i_item};
     in_entry.item.iflags.sched_late    = i_item.iflags.sched_late || in_busy;
     in_entry.item.iflags.sched_dropped = i_item.iflags.sched_dropped;
-
-    // A load after the merged intervals carries no phase step, because the only set with the
-    // step targets the first epoch after the channel's last accepted update item.
-    if (i_item.kind == ITEM_UPDATE && merged_load.valid) begin
-      in_entry.item.iflags.step_loaded = merged_load.set_loaded && merged_load.step_loaded;
-      if (merged_load.set_loaded) begin
-        in_entry.item.iflags.set_loaded = 1'b1;
-        in_entry.item.load_age = (fold_distance > seq_t'(LOAD_AGE_MAX)) ?
-            LOAD_AGE_W'(LOAD_AGE_MAX) : fold_distance[LOAD_AGE_W-1:0];
-      end
-    end
   end
 
   // MERGED LOAD REPORTS
   // The first load since the channel's last accepted update item is kept by its epoch, so that
   // the age folded into the next update item counts every period since, dropped ones included.
-  assign merged_load   = i_item.dflags.start ? '0 : merged_load_r[in_channel];
-  assign in_load_seq   = i_item.seq - seq_t'(i_item.load_age);
-  assign fold_distance = i_item.seq - merged_load.load_seq;
+  assign merged_load = i_item.dflags.start ? '0 : merged_load_r[in_channel];
+  assign in_load_seq = i_item.seq - seq_t'(i_item.load_age);
 
   always_comb begin
     merged_load_nxt = merged_load;
@@ -353,11 +349,15 @@ module yf_update_sched
     if (grant_any) begin
       read_channel_r <= grant_channel;
     end
+
     // The channel is the buffer address and the class is the queue, so
-    // neither is taken from the stored word.
+    // neither is taken from the stored word, nor are the folded load fields.
     for (int k = 0; k < CLASSES; k++) begin
       if (read_pending_r[k]) begin
         out_item_r[k] <= read_entry.item;
+        out_item_r[k].iflags.step_loaded <= fold_r[read_channel_r].step_loaded;
+        out_item_r[k].iflags.set_loaded <= fold_r[read_channel_r].set_loaded;
+        out_item_r[k].load_age <= fold_r[read_channel_r].load_age;
         out_item_r[k].channel <= ch_t'(read_channel_r);
         out_item_r[k].kind <= (k == CLASS_UPDATE) ? ITEM_UPDATE : ITEM_EPOCH;
         out_item_r[k].dflags  <= read_entry.item.dflags | merge_flags_r[read_channel_r] |
@@ -430,6 +430,61 @@ module yf_update_sched
           parked_r[in_channel] <= 1'b1;
         end
       end
+    end
+  end
+
+  // LOAD FOLD
+  // The merged load report is folded into a buffered item one cycle after its arrival and kept
+  // by channel, because the subtract and compare missed the clock on the buffer's write data. An
+  // item is read two cycles after its arrival at the earliest, so the folded fields are ready.
+  logic fold_valid_r;
+  logic [CHAN_W-1:0] fold_channel_r;
+  logic fold_update_r;
+  seq_t fold_seq_r;
+  fold_t fold_item_r;  // fields as they arrived
+  merged_load_t fold_load_r;
+  fold_t fold_next;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fold_valid_r <= 1'b0;
+    end else begin
+      fold_valid_r <= in_fire && !in_held;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    fold_channel_r <= in_channel;
+    fold_update_r <= i_item.kind == ITEM_UPDATE;
+    fold_seq_r <= i_item.seq;
+    fold_item_r <= '{
+        step_loaded: i_item.iflags.step_loaded,
+        set_loaded: i_item.iflags.set_loaded,
+        load_age: i_item.load_age
+    };
+    fold_load_r <= merged_load;
+  end
+
+  assign fold_distance = fold_seq_r - fold_load_r.load_seq;
+
+  always_comb begin
+    fold_next = fold_item_r;
+
+    // A load after the merged intervals carries no phase step, because the only set with the
+    // step targets the first epoch after the channel's last accepted update item.
+    if (fold_update_r && fold_load_r.valid) begin
+      fold_next.step_loaded = fold_load_r.set_loaded && fold_load_r.step_loaded;
+      if (fold_load_r.set_loaded) begin
+        fold_next.set_loaded = 1'b1;
+        fold_next.load_age = (fold_distance > seq_t'(LOAD_AGE_MAX)) ?
+            LOAD_AGE_W'(LOAD_AGE_MAX) : fold_distance[LOAD_AGE_W-1:0];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (fold_valid_r) begin
+      fold_r[fold_channel_r] <= fold_next;
     end
   end
 
