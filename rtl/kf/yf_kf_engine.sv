@@ -102,6 +102,9 @@ module yf_kf_engine
 
   // OUTPUT STAGE
   logic [THREAD_W-1:0] order_thread;  // thread of the oldest item
+  ch_t head_channel_r;  // channel of the oldest item, a cycle late
+  rx_time_t head_time_r;  // its epoch time, a cycle late
+  logic [31:0] head_stamp_r;  // its cycle of acceptance, a cycle late
   logic order_pop;
   logic res_fire;
   logic release_thread;
@@ -516,15 +519,24 @@ module yf_kf_engine
       .o_diag(out_diag)
   );
 
+  // The oldest item's channel and epoch time are registered on their way to the ports, because
+  // the read through the order FIFO missed the output budget. The head stays for at least the
+  // sixteen cycles of its result read before it is offered, so the copies are current then.
+  always_ff @(posedge i_clk) begin
+    head_channel_r <= channel_r[order_thread];
+    head_time_r    <= time_r[order_thread];
+    head_stamp_r   <= stamp_r[order_thread];
+  end
+
   assign o_res         = out_res;
-  assign o_res_channel = channel_r[order_thread];
+  assign o_res_channel = head_channel_r;
 
   always_comb begin
     o_ev            = '0;
     o_ev.code       = EV_ISOLATED;
-    o_ev.channel    = channel_r[order_thread];
+    o_ev.channel    = head_channel_r;
     o_ev.arg        = 16'(out_res.fail_run);
-    o_ev.time_stamp = time_r[order_thread];
+    o_ev.time_stamp = head_time_r;
   end
 
   // REGISTERS
@@ -538,7 +550,7 @@ module yf_kf_engine
       .i_done_fail(out_res.fail),
       .i_done_isolation(out_res.new_isolation),
       .i_done_diag(out_diag),
-      .i_done_latency(cycle_r - stamp_r[order_thread]),
+      .i_done_latency(cycle_r - head_stamp_r),
       .i_flags_valid(flags_valid_r),
       .i_flags(flags_r)
   );
@@ -625,6 +637,11 @@ module yf_kf_engine
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ev_valid && !i_ev_ready |=> o_ev_valid && $stable(
       o_ev
   ));
+
+  a_head_current :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_res_valid || o_ev_valid) |->
+    head_channel_r == channel_r[order_thread] && head_time_r == time_r[order_thread] &&
+    head_stamp_r == stamp_r[order_thread]);
 
   a_release_done :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) order_pop |-> done_r[order_thread] && complete_r[order_thread]);

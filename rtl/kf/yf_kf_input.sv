@@ -51,6 +51,16 @@ module yf_kf_input
 
   logic signed [      BSUM_W-1:0] in_sums_r                                                [6];
 
+  // PORT REGISTERS
+  logic                           fire_r;
+  logic signed [      BSUM_W-1:0] item_sums_r                                              [6];
+  logic        [     ISAMP_W-1:0] item_samples_r;
+  logic        [             6:0] item_periods_r;
+  logic                           item_reload_r;
+  logic                           item_loaded_r;
+  logic                           item_set_loaded_r;
+  logic        [  LOAD_AGE_W-1:0] item_load_age_r;
+
   // CHANNELS
   logic        [NUM_CHANNELS-1:0] seen_r;  // an item since reset
   logic        [NUM_CHANNELS-1:0] chan_gen_r;  // generation of the previous item
@@ -110,27 +120,51 @@ module yf_kf_input
     end
   end
 
+  // The item's words are registered from the ports every cycle and copied into the input words a
+  // cycle after the acceptance. The hold buffers of the port paths then sit on those registers
+  // alone, where they had slowed the acceptance's enable into the input words past the clock.
+  // The first word is converted straight from its port register, in the cycle of the copy.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fire_r <= 1'b0;
+    end else begin
+      fire_r <= item_fire;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    item_sums_r[0]    <= i_item.sums[CORR_E].i;
+    item_sums_r[1]    <= i_item.sums[CORR_E].q;
+    item_sums_r[2]    <= i_item.sums[CORR_P].i;
+    item_sums_r[3]    <= i_item.sums[CORR_P].q;
+    item_sums_r[4]    <= i_item.sums[CORR_L].i;
+    item_sums_r[5]    <= i_item.sums[CORR_L].q;
+    item_samples_r    <= i_item.samples;
+    item_periods_r    <= i_item.periods;
+    item_reload_r     <= item_reload;
+    item_loaded_r     <= i_item.iflags.step_loaded;
+    item_set_loaded_r <= i_item.iflags.set_loaded;
+    item_load_age_r   <= i_item.load_age;
+  end
+
   always_ff @(posedge i_clk) begin
     if (item_fire) begin
       in_thread_r <= alloc_thread;
-      in_sums_r[0] <= i_item.sums[CORR_E].i;
-      in_sums_r[1] <= i_item.sums[CORR_E].q;
-      in_sums_r[2] <= i_item.sums[CORR_P].i;
-      in_sums_r[3] <= i_item.sums[CORR_P].q;
-      in_sums_r[4] <= i_item.sums[CORR_L].i;
-      in_sums_r[5] <= i_item.sums[CORR_L].q;
-      in_samples_r <= i_item.samples;
-      in_periods_r <= i_item.periods;
-      in_reload_r <= item_reload;
-      in_loaded_r <= i_item.iflags.step_loaded;
-      in_set_loaded_r <= i_item.iflags.set_loaded;
-      in_load_age_r <= i_item.load_age;
+    end
+    if (fire_r) begin
+      in_sums_r       <= item_sums_r;
+      in_samples_r    <= item_samples_r;
+      in_periods_r    <= item_periods_r;
+      in_reload_r     <= item_reload_r;
+      in_loaded_r     <= item_loaded_r;
+      in_set_loaded_r <= item_set_loaded_r;
+      in_load_age_r   <= item_load_age_r;
     end
   end
 
   always_comb begin
     case (in_count_r)
-      4'(IN_SUM_EI + 0): in_value = in_sums_r[0];
+      4'(IN_SUM_EI + 0): in_value = item_sums_r[0];
       4'(IN_SUM_EI + 1): in_value = in_sums_r[1];
       4'(IN_SUM_EI + 2): in_value = in_sums_r[2];
       4'(IN_SUM_EI + 3): in_value = in_sums_r[3];
@@ -173,6 +207,9 @@ module yf_kf_input
   // ASSERTIONS
   a_ready_in_reset :
   assert property (@(posedge i_clk) !i_rst_n |-> !o_item_ready);
+
+  a_first_word :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) in_busy_r && in_count_r == '0 |-> fire_r);
 
   a_accept_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) item_fire |-> i_free[alloc_thread]);
