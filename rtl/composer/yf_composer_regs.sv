@@ -49,10 +49,12 @@ module yf_composer_regs
     return i_reg.req && i_reg.wr && i_reg.addr == offset;
   endfunction
 
+  // The clear selects after the increment, as in the Kalman engine, where a write decode that
+  // fed the add missed setup in layout.
   function automatic logic [31:0] counter_next(logic [31:0] value, logic clear, logic increment);
-    logic [31:0] base;
-    base = clear ? '0 : value;
-    return (increment && base != '1) ? base + 1'b1 : base;
+    logic [31:0] counted;
+    counted = (increment && value != '1) ? value + 1'b1 : value;
+    return clear ? 32'(increment) : counted;
   endfunction
 
   // COUNTERS
