@@ -58,8 +58,17 @@ module yf_composer_regs
   endfunction
 
   // COUNTERS
+  // The counters take their reset through a register of their own, because the reset port with
+  // its hold buffers missed setup into their clear in layout. No counted event can come in the
+  // first cycle after reset, so the late release is not seen.
+  logic counter_rst_n_r;
+
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    counter_rst_n_r <= i_rst_n;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!counter_rst_n_r) begin
       items_r           <= '0;
       records_r         <= '0;
       saturated_r       <= '0;
