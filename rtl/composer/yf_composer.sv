@@ -295,32 +295,33 @@ module yf_composer
     end
   end
 
+  // The front inputs are taken every cycle and used only in the cycle that take_valid_r marks.
+  // An enable from in_fire had missed setup through the hold buffers of the item ports' paths,
+  // which share the D pins.
   always_ff @(posedge i_clk) begin
-    if (in_fire) begin
-      take_r.recompose       <= in_work.recompose;
-      take_r.start           <= in_work.item.dflags.start;
-      take_r.active          <= active_r[CHAN_W'(in_work.item.channel)];
-      take_r.gen_before      <= gen_r[CHAN_W'(in_work.item.channel)];
-      take_r.recapture       <= i_recapture[CHAN_W'(in_work.item.channel)];
-      take_r.head            <= aid_head_r[CHAN_W'(in_work.item.channel)];
-      take_r.count           <= aid_count_r[CHAN_W'(in_work.item.channel)];
-      take_r.epoch_time      <= in_work.item.epoch_time;
-      take_r.job             <= '0;
-      take_r.job.channel     <= in_work.item.channel;
-      take_r.job.gen         <= in_work.item.gen;
-      take_r.job.update      <= in_work.update;
-      take_r.job.recompose   <= in_work.recompose;
-      take_r.job.kalman      <= in_work.update && in_work.filter.kalman;
-      take_r.job.kalman_bank <= kalman_bank_r[CHAN_W'(in_work.item.channel)][in_work.item.gen];
-      take_r.job.car_freq    <= in_work.item.car_freq;
-      take_r.job.code_rate   <= in_work.item.code_rate;
-      take_r.job.car_corr    <= in_work.res.car_corr;
-      take_r.job.code_corr   <= in_work.res.code_corr;
-      take_r.job.freq_step   <= in_work.filter.freq_step;
-      take_r.job.phase_step  <= in_work.filter.phase_step;
-      take_r.job.cn0         <= in_work.res.cn0;
-      take_r.job.seq         <= in_work.item.seq;
-    end
+    take_r.recompose       <= in_work.recompose;
+    take_r.start           <= in_work.item.dflags.start;
+    take_r.active          <= active_r[CHAN_W'(in_work.item.channel)];
+    take_r.gen_before      <= gen_r[CHAN_W'(in_work.item.channel)];
+    take_r.recapture       <= i_recapture[CHAN_W'(in_work.item.channel)];
+    take_r.head            <= aid_head_r[CHAN_W'(in_work.item.channel)];
+    take_r.count           <= aid_count_r[CHAN_W'(in_work.item.channel)];
+    take_r.epoch_time      <= in_work.item.epoch_time;
+    take_r.job             <= '0;
+    take_r.job.channel     <= in_work.item.channel;
+    take_r.job.gen         <= in_work.item.gen;
+    take_r.job.update      <= in_work.update;
+    take_r.job.recompose   <= in_work.recompose;
+    take_r.job.kalman      <= in_work.update && in_work.filter.kalman;
+    take_r.job.kalman_bank <= kalman_bank_r[CHAN_W'(in_work.item.channel)][in_work.item.gen];
+    take_r.job.car_freq    <= in_work.item.car_freq;
+    take_r.job.code_rate   <= in_work.item.code_rate;
+    take_r.job.car_corr    <= in_work.res.car_corr;
+    take_r.job.code_corr   <= in_work.res.code_corr;
+    take_r.job.freq_step   <= in_work.filter.freq_step;
+    take_r.job.phase_step  <= in_work.filter.phase_step;
+    take_r.job.cn0         <= in_work.res.cn0;
+    take_r.job.seq         <= in_work.item.seq;
   end
 
   // A recomposition finds its channel active and of its own generation, so it
