@@ -30,12 +30,14 @@ Targets not met
 - Layout (``make pnr``) closes at both corners for ``yf_timebase``, ``yf_sample_cond`` and
   ``yf_host_if`` (``NUM_EVENT_SOURCES=4``), and on 293fdad or 04871cf for ``yf_code_mem``,
   ``yf_dump_collect`` (``CORE_UTILIZATION=18``, pins on every track) and ``yf_corr_lane``.
-  ``yf_update_sched`` left 304 router DRC violations on M4 at the die's edge beside its 6,276 port
-  bits on 293fdad (2,169 at 25% utilization with pins on every track). On 4a1220a, on a die of
-  361 µm square (``CORE_UTILIZATION=15``) with the default pin spacing, none lie at the edge, and
-  all 1,010 lie beside its 15 ``fakeregfile_128x64`` macros (next item). With the copied abstract of
-  that item it routes clean and its routed netlist passes ``make pnr-eq``, but it misses setup at WC
-  by 12 ps from ``i_item`` into the request buffer's macros. ``yf_acq_engine`` closes at both
+  ``yf_update_sched`` (``CORE_UTILIZATION=15``, for its 6,344 port bits) closes on 9751f71, with
+  31 ps of setup slack at WC, and its routed netlist passes ``make pnr-eq``. It needed its arrays
+  on ``fakeregfile_64x64`` (next item) and the merge fold a cycle behind the request buffer's
+  write data. ``yf_kf_engine`` routes clean on c6e9a0d but misses setup at WC by 6 ps on one
+  endpoint, from the channel field of ``i_item`` through 13 hold buffers at the port to
+  ``u_input.item_reload_r``, and its final report lists one slew violation. Those were its two
+  attempts. On 685ada7 it had missed by 128 ps on the result and event ports and the input words.
+  ``yf_acq_engine`` closes at both
   corners on cdcc889, with no router DRC violation, 49 ps of setup slack at WC and its routed
   netlist proved equal to the RTL. On 4ab6732 it had missed setup at WC by 226 ps, from the capture
   RAM to ``o_reg_rdata``, and the capture word is now read ahead into a register.
@@ -45,13 +47,16 @@ Targets not met
   pins, when its routing was stopped. ``yf_ext_integ`` ends with 5,178 after 8 passes, all but 4 of
   the reported ones at those macros, and ``yf_update_sched`` on 4a1220a with 1,010, all at them. The
   platform's abstract puts M4 power rectangles 24 nm from the signal pins and leaves them outside
-  its obstruction. With a copy whose obstruction covers the macro, the context store closes, the
-  loop unit fails only on one slew violation, and the Kalman engine routes clean but misses setup at
-  WC by 136 ps, as the scheduler does by 12 ps (``doc/synthesis.rst``, "Layout"). That copy is not
-  part of the flow. Adopting it or mapping these arrays to ``fakeregfile_64x64`` in the RAM wrappers
-  is open. The composer, the array and the whole block were not laid out. The composer has no
-  smaller build by lane count, because fewer lanes move arrays to flip-flops (192,584 cells at 4
-  lanes against 115,216 at 16).
+  its obstruction. With a copy whose obstruction covers the macro, the context store closes and the
+  loop unit fails only on one slew violation (``doc/synthesis.rst``, "Layout"). That copy is not
+  part of the flow, and whether to adopt it is open. From f243249 on the RAM wrappers tile with
+  ``fakeregfile_64x64`` only, and the Kalman engine, the scheduler and the composer route with no
+  router DRC violation.
+- ``yf_composer`` is laid out whole, because fewer lanes move arrays to flip-flops (192,584 cells at
+  4 lanes against 115,216 at 16). On 35d1de1 it meets setup and hold at both corners (24 ps of
+  setup slack at WC) with no router DRC violation, but its final report lists 4 slew violations,
+  all on hold buffers, the worst 475 ps against a limit of 320 ps on a read address net shared by
+  macros of two arrays. Those were its two attempts. The array and the whole block were not laid out.
 - ``make gate-test`` needs about two hours for ``top_one_channel`` on the two-lane netlist (7,136 s
   on the netlist of 4a1220a, against 62 s for the RTL), past its default limit of 2,400 s, so it
   passes only with ``GATE_TEST_TIMEOUT`` raised (``doc/synthesis.rst``, "Gate-level simulation").

@@ -787,6 +787,17 @@ minutes on one or two.
      - 
      - 1,010
      - fail
+   * - ``yf_update_sched`` (``CORE_UTILIZATION=15``)
+     - 9751f71
+     - 155,508
+     - 47
+     - 28,292.6
+     - 31.29
+     - 7.57
+     - 330.96
+     - 23.10
+     - 0
+     - pass
    * - ``yf_context_store``
      - 4866266
      - 
@@ -820,6 +831,28 @@ minutes on one or two.
      - 
      - 2,291
      - fail
+   * - ``yf_composer``
+     - 5b41d97
+     - 185,637
+     - 109
+     - 48,707.7
+     - −24.98
+     - 23.13
+     - 351.88
+     - 10.45
+     - 0
+     - fail
+   * - ``yf_composer``, counter reset and front inputs registered
+     - 35d1de1
+     - 186,665
+     - 109
+     - 48,689
+     - 23.88
+     - 33.90
+     - 347.39
+     - 14.16
+     - 0
+     - fail
    * - ``yf_kf_engine``
      - cce1c6d
      - 
@@ -841,6 +874,28 @@ minutes on one or two.
      - 
      - 
      - 13,291
+     - fail
+   * - ``yf_kf_engine``
+     - 685ada7
+     - 142,290
+     - 248
+     - 69,021.8
+     - −127.70
+     - 39.75
+     - 274.43
+     - 11.99
+     - 0
+     - fail
+   * - ``yf_kf_engine``, result ports and item words registered
+     - c6e9a0d
+     - 140,075
+     - 248
+     - 69,120.6
+     - −6.36
+     - 39.30
+     - 301.00
+     - 11.90
+     - 0
      - fail
    * - ``yf_acq_engine``
      - 4ab6732
@@ -925,8 +980,21 @@ No violation is left at the die's edge or the pins. All 1,010 lie within 1 µm o
 final report stopped on the shorts, so the run has no cell count or slack. Thirteen of those
 macros stand against the bottom edge, which the macro placer chose. Setup was met after global
 routing with 27 ps to spare. The run took 9 minutes 29 seconds and 718 CPU-seconds with
-``SYN_THREADS=2`` and ``PNR_THREADS=2``. Its second attempt is the run with the copied abstract at
-the end of this section.
+``SYN_THREADS=2`` and ``PNR_THREADS=2``. Its second attempt took the copied abstract at the end of
+this section.
+
+From f243249 on the request buffer is 30 ``fakeregfile_64x64`` macros and the wait list 17. On
+13ef736 the merged load report is folded into a buffered item a cycle after its arrival and kept by
+channel (``fold_r``), so no subtract or compare lies between ``i_item`` and the buffer's write data,
+and 9751f71 selects the counters' clear after their increment, as in the Kalman engine. We kept 15 %
+utilization for the 6,344 port bits, which crowded the die's edge at 40 % and 25 %. The layout on
+9751f71 routed every net with no router DRC violation and met setup and hold at both corners. Its
+latest path at WC, with 31 ps to spare, runs from ``i_done_channel[3]`` to ``release_channel_r``.
+Setup had been met after global routing with 81 ps to spare. The run took 14 minutes 5 seconds and
+854 CPU-seconds with ``SYN_THREADS=2`` and ``PNR_THREADS=2``. ``make pnr-eq
+PNR_TOP=yf_update_sched`` then proved the routed netlist equal to the RTL in 66 seconds and 111
+CPU-seconds, with an x of the RTL free to take any value, as the reference's findings name one, and
+``make gate-reset GATE_TOP=yf_update_sched`` passed on the netlist of that run.
 
 The context store now has six ``fakeregfile_128x64`` macros, and with the 5 µm halo its layout
 left 597 router DRC violations, 591 of them on M4 beside the macros, where a run of 2bc8f3a with
@@ -941,6 +1009,31 @@ most against the power nets, against 13,404 with 2 µm on cce1c6d. It also misse
 after global routing. In both units the wider halo did not clear the violations at the
 ``fakeregfile_128x64`` pins. We suspect the power grid beside those pins, which was not examined
 further.
+
+From f243249 on the RAM wrappers tile with ``fakeregfile_64x64`` only, and the Kalman engine holds
+248 of them. Both of its layouts since routed every net with no router DRC violation and met hold
+at both corners. On 685ada7 the register counters select their clear after the saturating add,
+and no path from ``i_reg`` fails any more. The run missed setup at WC by 128 ps on 91 endpoints:
+
+- 78 on the ports ``o_ev`` and ``o_res_channel``, read from ``channel_r`` and ``time_r`` through
+  the head of the order FIFO (``u_output.u_order.g_flops.rd_addr_r``). Those flip-flops see up to
+  532 ps of clock insertion at WC, and with the 583 ps output budget that leaves 552 ps.
+- 13 on the input words (``u_input.in_sums_r``, ``in_samples_r`` and ``in_reload_r``). Their
+  enable from the acceptance ran through 21 hold buffers (about 700 ps) that the hold repair had put
+  on the paths from ``i_item`` and ``i_item_valid``, which share those D pins.
+
+On c6e9a0d the oldest item's channel, epoch time and stamp are registered ahead of the ports, and
+the item's words are registered from ``i_item`` every cycle and copied into the input words a cycle
+after the acceptance. That run missed setup at WC by 6 ps on one endpoint, from the channel field
+``i_item[878]`` to ``u_input.item_reload_r``. The path enters at 583 ps, passes 13 hold buffers at
+the port (440 ps) and decodes the channel into ``seen_r``, ``restart_r``, ``chan_gen_r`` and
+``i_reload_filter``. Its final report also lists one slew violation, on a hold buffer (337 ps
+against a limit of 320 ps). Setup had been met after global routing with 70 ps to spare. The two
+runs took 17 minutes 36 seconds and 887 CPU-seconds, and 16 minutes 24 seconds and 840
+CPU-seconds, with ``SYN_THREADS=2`` and ``PNR_THREADS=2``. They are the unit's two attempts, so we
+stopped there, and ``make pnr-eq`` and ``make gate-reset`` were not run on them. The reload
+decision is converted as the ninth input word, so it could be taken a cycle after the acceptance
+from a registered channel, which would leave the port's hold buffers alone on that path.
 
 The lane is laid out alone, because it is the array's largest part and a top of its own, at
 89,200 cells with its ring and dump buffer macros. Its RTL is that of f92a15f.
@@ -1010,14 +1103,6 @@ The router was held to 8 passes (``DETAILED_ROUTE_END_ITERATION=8``). The runs a
      - 13.77
      - 0
      - pass
-   * - ``yf_kf_engine``
-     - 100,255
-     - −136.30
-     - 34.21
-     - 244.22
-     - 10.31
-     - 0
-     - fail
    * - ``yf_loop_unit``
      - 120,311
      - 93.09
@@ -1031,62 +1116,47 @@ All three routed with no violation after their fifth pass. With the platform's a
 store left 597, the Kalman engine 13,291, and the loop unit 1,215 after its fourth pass (22 here),
 so we take the abstract to be the cause. The context store's routed netlist passed ``make pnr-eq``.
 The loop unit met setup and hold at both corners, and fails only on one slew violation in its final
-report. The Kalman engine still misses setup at WC on 83 endpoints, from the host register input
-``i_reg`` to ``u_regs.isolations_r`` (1,714 ps from the port, which enters at 583 ps), and its final
-report lists 3 slew violations. It had missed by 212 ps after global routing. This was its one
-further attempt. The copied abstract is not part of the flow, and whether to adopt such an abstract
-or to change the wrappers is open.
+report. The Kalman engine's run with the copy (100,255 cells) missed setup at WC by 136 ps from
+``i_reg`` to ``u_regs.isolations_r``, a path that its layouts above no longer fail. The copied
+abstract is not part of the flow, and whether to adopt such an abstract or to change the wrappers
+is open.
 
-The scheduler's second attempt on 4a1220a took the same copy of the abstract, at 15 % utilization
-and with the router not held (``make pnr PNR_TOP=yf_update_sched`` with ``CORE_UTILIZATION=15``
-and ``ADDITIONAL_LEFS`` in ``PNR_SETTINGS``).
-
-.. list-table::
-   :header-rows: 1
-
-   * - Unit, with the copied abstract
-     - Commit
-     - Cells
-     - Macros
-     - Area (µm²)
-     - WC setup
-     - WC hold
-     - BC setup
-     - BC hold
-     - DRC
-     - Result
-   * - ``yf_update_sched`` (``CORE_UTILIZATION=15``)
-     - 4a1220a
-     - 140,305
-     - 32
-     - 23,693.1
-     - −11.76
-     - 15.10
-     - 329.06
-     - 30.22
-     - 0
-     - fail
-
-It routed with no violation, so the 1,010 violations of the first attempt come from the abstract
-and not from the die or the pins. It misses setup at WC on 7 endpoints, from the item input
-``i_item[880]`` into the write data of the request buffer's macros. That path enters at 583 ps
-and runs through a chain of full adders and seven hold buffers (234 ps) that the hold repair of
-the fast corner put in. The fold puts a 16-bit subtract and compare on this arrival path, but the
-path's cells were not traced to RTL names. Setup was met after global routing with 9 ps to spare. The
-run took 8 minutes 24 seconds and 516 CPU-seconds. ``make pnr-eq PNR_TOP=yf_update_sched`` then
-proved its routed netlist equal to the RTL in 44 seconds and 69 CPU-seconds, with an x constant of
-the RTL free to take any value, as the reference's findings name one. This is the best figure of
-the two attempts, but it is not a layout of the design, because the copied abstract is not part of
-the flow.
+The scheduler's second attempt on 4a1220a took the same copy at 15 % utilization (140,305 cells),
+routed clean and missed setup at WC by 12 ps from ``i_item[880]`` through the merge fold into the
+request buffer's write data, the path that 13ef736 takes out.
 
 Arrays that the RAM wrappers now map to ``fakeregfile_128x64`` could go to ``fakeregfile_64x64``
 (two per 128 words), which routes clean in the lane and the dump collector, at about two thirds more
 macro area. That is a change of the wrappers' shape choice and was not made.
 
-The composer was not laid out. It is 115,216 cells at the default build, and a smaller lane count
-makes it larger, because arrays that fall under 4,096 bits move to flip-flops: ``make synth
-SYNTH_TOP=yf_composer SYNTH_PARAMS=NUM_LANES=<n>`` on 542f760 gave 209,095 cells at 2 lanes,
-192,584 at 4 and 274,743 at 8. At the default build it holds 46 ``fakeregfile_128x64`` macros.
+The composer is laid out whole at its default parameters, because a smaller lane count makes it
+larger. Arrays that fall under 4,096 bits move to flip-flops, and ``make synth SYNTH_TOP=yf_composer
+SYNTH_PARAMS=NUM_LANES=<n>`` on 542f760 gave 209,095 cells at 2 lanes, 192,584 at 4 and 274,743 at
+8, against 115,216 at the default build. Its 46 ``fakeregfile_128x64`` macros are 92
+``fakeregfile_64x64`` from f243249 on, 109 macros in all.
+
+On 5b41d97, where the composer's counters select their clear after the increment as in the Kalman
+engine, its layout routed every net with no router DRC violation and met hold at both corners. It
+missed setup at WC by 25 ps on two endpoints, the worst from ``i_rst_n`` to the counter
+``u_regs.aid_not_running_r[0]``. That path enters at 583 ps and runs through 34 hold buffers, 9 of
+them at the port, into the counter's reset and clear logic. Its final report also lists 7 slew violations, all on hold buffers (up to 490 ps against a
+limit of 320 ps). The worst drives a write data bit of both macros of one parameter bank
+(``g_prm[1].u_bank``), which the tiling now shares between two 64-word macros. Setup had missed by
+2 ps after global routing, from ``beat_r`` to ``o_rec``. The run took 19 minutes 49 seconds and
+1,486 CPU-seconds with ``SYN_THREADS=2`` and ``PNR_THREADS=2``.
+
+The other failing endpoint was ``take_r[309]``, whose enable from ``in_fire`` shared its D pin with
+the hold buffers of the item ports' paths, as in the Kalman engine's input words. On 35d1de1 the
+counters take their reset through a register of their own (``counter_rst_n_r``), and ``take_r`` is
+loaded every cycle without an enable, because it is read only in the cycle that ``take_valid_r``
+marks. That layout routed with no router DRC violation and met setup and hold at both corners, with
+24 ps to spare at WC from ``i_epoch_valid`` to ``take_r``. It still fails on 4 slew violations in its
+final report, all on hold buffers (up to 475 ps against 320 ps). The worst drives a read address
+bit shared by both macros of ``g_slot[3].u_slot`` and one of ``u_aid_state``. The run took 10 minutes 36 seconds and 1,059
+CPU-seconds. These are the unit's two attempts. ``make pnr-eq`` and ``make gate-reset`` were not run
+on them, because neither closed. The slew violations lie on nets to macro pins that the hold
+repair buffered, not on a failing timing path. A layout setting for that repair or a separate
+address register per array could clear them, and neither was tried.
 
 The array and the whole block were not laid out.
 
@@ -1125,6 +1195,12 @@ limited to 2,400 s (``GATE_TEST_TIMEOUT``) and prints its cycle count every 10,0
      - pass
      - 1.7
      - 1.1
+   * - ``make gate-reset GATE_TOP=yf_update_sched``
+     - 9751f71
+     - the synthesis step of the scheduler's ``make pnr`` on 9751f71
+     - pass
+     - 2.7
+     - 2.2
    * - ``make gate-test GATE_TEST=top_one_channel GATE_TEST_THREADS=2``
      - 079f8bd
      - ``make synth SYNTH_PARAMS=NUM_LANES=2`` on 4a1220a
