@@ -1153,7 +1153,8 @@ marks. That layout routed with no router DRC violation and met setup and hold at
 24 ps to spare at WC from ``i_epoch_valid`` to ``take_r``. It still fails on 4 slew violations in its
 final report, all on hold buffers (up to 475 ps against 320 ps). The worst drives a read address
 bit shared by both macros of ``g_slot[3].u_slot`` and one of ``u_aid_state``. The run took 10 minutes 36 seconds and 1,059
-CPU-seconds. These are the unit's two attempts. ``make pnr-eq`` and ``make gate-reset`` were not run
+CPU-seconds. A run on 38db445, with the reset register alone, was stopped during clock tree
+synthesis to make way for it. These are the unit's two attempts. ``make pnr-eq`` and ``make gate-reset`` were not run
 on them, because neither closed. The slew violations lie on nets to macro pins that the hold
 repair buffered, not on a failing timing path. A layout setting for that repair or a separate
 address register per array could clear them, and neither was tried.
