@@ -34,28 +34,28 @@ Targets not met
 - Layout (``make pnr``) closes at both corners for ``yf_timebase``, ``yf_sample_cond`` and
   ``yf_host_if`` (``NUM_EVENT_SOURCES=4``), on 293fdad or 04871cf for ``yf_code_mem``,
   ``yf_dump_collect`` (``CORE_UTILIZATION=18``, pins on every track) and ``yf_corr_lane``, on
-  f243249 for ``yf_context_store`` and on d525fca for ``yf_loop_unit``. The routed netlists of
-  both pass ``make pnr-eq``.
-  ``yf_update_sched`` left 304 router DRC violations on M4 at the die's edge beside its 6,276 port
-  bits on 293fdad (2,169 at 25% utilization with pins on every track). On 4a1220a, on a die of
-  361 µm square (``CORE_UTILIZATION=15``) with the default pin spacing, none lie at the edge, and
-  all 1,010 lie beside its 15 ``fakeregfile_128x64`` macros (next item). With the copied abstract of
-  that item it routes clean and its routed netlist passes ``make pnr-eq``, but it misses setup at WC
-  by 12 ps from ``i_item`` into the request buffer's macros. ``yf_acq_engine`` closes at both
-  corners on cdcc889, with no router DRC violation, 49 ps of setup slack at WC and its routed
-  netlist proved equal to the RTL. On 4ab6732 it had missed setup at WC by 226 ps, from the capture
+  cdcc889 for ``yf_acq_engine``, on f243249 for ``yf_context_store``, on d525fca for
+  ``yf_loop_unit`` and on 9751f71 for ``yf_update_sched`` (``CORE_UTILIZATION=15``, for its 6,344
+  port bits). The routed netlists of the last five pass ``make pnr-eq``. The scheduler needed its
+  arrays on ``fakeregfile_64x64`` (next item) and the merge fold a cycle behind the request buffer's
+  write data. The acquisition engine had missed setup at WC by 226 ps on 4ab6732, from the capture
   RAM to ``o_reg_rdata``, and the capture word is now read ahead into a register.
-- No layout that holds ``fakeregfile_128x64`` macros passes the router's DRC. ``yf_kf_engine``
-  leaves 13,291 violations, most on M4 beside the macros, and ``yf_update_sched`` on 4a1220a 1,010,
-  all at them. The context store, the loop unit and extended integration failed in the same way
-  until the RAM wrappers stopped using that macro. The platform's abstract puts M4 power rectangles
-  24 nm from the signal pins and leaves them outside its obstruction. With a copy whose obstruction
-  covers the macro, the Kalman engine routes clean but misses setup at WC by 136 ps, as the
-  scheduler does by 12 ps (``doc/synthesis.rst``, "Layout"). That copy is not part of the flow. From
-  f243249 on, the RAM wrappers tile these arrays with ``fakeregfile_64x64`` only (the next item
-  covers the units laid out on it). The composer and the whole block were not laid out, and the
-  array only at two lanes (the array's item below). The composer has no smaller build by lane count,
-  because fewer lanes move arrays to flip-flops (192,584 cells at 4 lanes against 115,216 at 16).
+- Every layout that held ``fakeregfile_128x64`` macros failed on router DRC beside those macros
+  (the context store, the Kalman engine, the loop unit, extended integration and the scheduler),
+  with up to 13,291 violations. The platform's abstract puts M4 power rectangles 24 nm from the
+  signal pins and leaves them outside its obstruction. From f243249 on, the RAM wrappers tile these
+  arrays with ``fakeregfile_64x64`` only, and every layout run since then routed with no router DRC
+  violation. The whole block was not laid out.
+- ``yf_kf_engine`` routes with no violation on c6e9a0d but misses setup at WC by 6 ps on one
+  endpoint, from the channel field of ``i_item`` through 13 hold buffers at the port to
+  ``u_input.item_reload_r``, and its final report lists one slew violation. Those were its two
+  attempts. On 685ada7 it had missed by 128 ps on the result and event ports and the input words.
+  Taking the reload decision a cycle after acceptance, from a registered channel, was not tried.
+- ``yf_composer`` is laid out whole, because fewer lanes move arrays to flip-flops (192,584 cells at
+  4 lanes against 115,216 at 16). On 35d1de1 it meets setup and hold at both corners (24 ps of
+  setup slack at WC) with no router DRC violation, but its final report lists 4 slew violations,
+  all on hold buffers, the worst 475 ps against a limit of 320 ps on a read address net shared by
+  macros of two arrays. Those were its two attempts.
 - ``yf_ext_integ`` does not close in layout on ``fakeregfile_64x64`` macros. It routes with no
   violation and meets setup and hold at both corners, but its final report lists slew violations
   at hold buffers that drive a port's fan-out to macros. On f243249 there are 7, on the parameter

@@ -49,15 +49,26 @@ module yf_composer_regs
     return i_reg.req && i_reg.wr && i_reg.addr == offset;
   endfunction
 
+  // The clear selects after the increment, as in the Kalman engine, where a write decode that
+  // fed the add missed setup in layout.
   function automatic logic [31:0] counter_next(logic [31:0] value, logic clear, logic increment);
-    logic [31:0] base;
-    base = clear ? '0 : value;
-    return (increment && base != '1) ? base + 1'b1 : base;
+    logic [31:0] counted;
+    counted = (increment && value != '1) ? value + 1'b1 : value;
+    return clear ? 32'(increment) : counted;
   endfunction
 
   // COUNTERS
+  // The counters take their reset through a register of their own, because the reset port with
+  // its hold buffers missed setup into their clear in layout. No counted event can come in the
+  // first cycle after reset, so the late release is not seen.
+  logic counter_rst_n_r;
+
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    counter_rst_n_r <= i_rst_n;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!counter_rst_n_r) begin
       items_r           <= '0;
       records_r         <= '0;
       saturated_r       <= '0;
