@@ -73,46 +73,60 @@ block's AXI4 master.
 The test command is
 
 ```
-make lint test elab mutants
+make lint test elab mutants formal
 ```
 
 `.ci/run` installs what the checks need and runs exactly that, with the parallelism taken from
-the core count. Outside CI, `make formal` runs the SymbiYosys proofs, `make synth` synthesizes the
-full design, `make pnr PNR_TOP=<unit>` lays out one unit, `make pnr-eq` proves the routed netlist
-equal to its RTL, `make gate-reset GATE_TOP=<unit>` runs a synthesized netlist through reset, and
-`make test-top_full_load_long` runs the full-load test over 9.5 ms. `make test COVERAGE=1` builds every
-Verilator model with line and branch coverage, and `make coverage` then reports it by unit with
-its cover points (`doc/verification.rst`, "Coverage"). Coverage is not in CI yet.
+the core count, and prints the wall and CPU time of every step and of the whole run. Outside CI,
+`make synth` synthesizes the full design, `make pnr PNR_TOP=<unit>` lays out one unit, `make
+pnr-eq` proves its routed netlist equal to the RTL, `make gate-reset GATE_TOP=<unit>` runs a
+netlist through reset from unknown values and `make gate-test` runs a top-level test on the
+two-lane netlist. `make test COVERAGE=1 coverage` builds the Verilator models with line and branch
+coverage and reports it by unit with the cover points of the test plan. Coverage is not in CI
+(`doc/known_issues.rst`). The tools behind each target are listed in `tools/README.rst`.
 
 ## Measured results
 
-Every figure below names the make target that produced it, run on this repository.
+Every figure names the make target that produced it, run on this repository.
 
 | Target | Result |
 |---|---|
-| `make test-top_full_load` | 128 channels on the default build, all in Kalman mode and aided and all at 1 ms (GPS L1 C/A and L5 from the Gold generator, a 1,023-chip BOC(1,1) pilot with a secondary code from the code memory on one slot of each lane), acquisition searches back to back so that one is in progress at every epoch, a command latch, a PPS latch and 30% of write responses stalled, over 2.3 ms: every tracking record is complete before its channel's next dump, with no late, dropped or merged item and no ring overflow. The worst latency is 136,226 cycles from a period's last sample to its record's write response, 0.227 of the 1 ms code period. `make test-top_full_load_long` (9.5 ms, outside CI) was not run on this release |
-| `make test-kf_filter_accuracy` | 1,000 filter updates at 1 ms (VCTCXO, IMU 5 cm/s²/√Hz) and 1,000 at 100 ms (OCXO, IMU 20): the engine's states stay within 5.2e-8 cycle of phase and 8.0e-6 Hz of frequency of the float64 model (the target is 1e-3 cycle and 0.01 Hz) |
-| `make test-kf_accuracy_grid` | outside CI: 1,000 updates at 1 ms and at 20 to 100 ms in 20 ms steps, with each clock (VCTCXO, OCXO) and each IMU density (5, 20 cm/s²/√Hz), 24 pairings: worst 5.7e-8 cycle and 7.0e-6 Hz (table in `doc/verification.rst`) |
-| `make test-kf_filter_load` | 128 filter updates offered at once, 30% of result cycles stalled: worst latency 135,224 cycles, against 600,000 cycles in 1 ms; one update costs 16·1,052 + 32 = 16,864 cycles |
-| `make test-acq_search` | 40 searches of GPS L1 C/A at -21 dB per sample, 1 ms over 21 bins of 500 Hz: the peak code phase and Doppler bin match the float64 numpy.fft model in 40 of 40 trials (the target is 95%) |
-| `make test-acq_engine_gold` | an acquisition search of 7 bins and 2 blocks takes 69,710 cycles from the end of its capture to its record, as the formula `4096·(N·B + 3) + 78` of `doc/acquisition.rst` gives |
-| `make lint` | Verilator `-Wall` and slang clean on five builds (`NUM_LANES` 2, 4 and 16, and two builds with `MAX_M` 1 and 3 and `ACC_WIDTH` 20 and 32), every RTL file in `verible-verilog-format`'s form at 100 columns, and the generated tables equal to their generators' output |
-| `make test` | 333 tests, each in the simulator and in Verilator; the tests listed under "Failing tests" in `doc/known_issues.rst` (five top-level Verilator runs that take more than half the 600-second limit of a test) are reported without failing it. `.ci/run` prints every build and run with its wall and CPU time, sums by group and both totals at its end. On a fresh clone of 2e9c00a on 8 cores it took 47 min 52 s and 318.9 CPU-minutes, against 57 min 59 s and 429.2 on 4b5b246: all 333 tests passed in both simulators, and elab failed on a read that 8f6b640 fixes (`make elab` and the host-interface tests rerun on it). The budget of 30 minutes and 150 CPU-minutes is not met (`doc/known_issues.rst`) |
-| `make elab` | the full design passes the synthesis lint with no latch, combinational loop, undriven or multiply driven net |
-| `make mutants` | the 44 rows of the thirteen units in `dv/mutants/units.txt`. On f92a15f's RTL 42 were killed and 2 proved equivalent (m012 and m014, `make formal-equiv`). In `.ci/run` on 2e9c00a, 42 were killed and the same 2 stayed equivalent. These rows are deliberate test bugs, applied to a copy of the RTL |
-| `make formal` | one line per proof with its time, failing on any proof that does not pass or a missing tool: context-store isolation and the dump queue proved unbounded by k-induction (depth 2); the scheduler's service bound with every accepted item transferred once in order or merged (bounded, depth 16), its filter path (depth 14), record-ring pointers (depth 16) and the equivalence of mutants m012 and m014. At the shorter depths of 12 and 11 the whole target took 861 s of wall time and 620 s of CPU time on ffac576 on a shared machine; at depth 16 the service-bound and ring tasks take most of an hour. `make formal` is not in CI |
+| `make test-top_full_load` | 128 channels, all in Kalman mode, aided and at 1 ms, with acquisition searches back to back, a command and a PPS latch and 30% of write responses stalled, over 2.3 ms: every tracking record is complete before its channel's next dump, with no late, dropped or merged item and no ring overflow. Worst latency 136,226 cycles from a period's last sample to its record's write response, 0.227 of the 1 ms period |
+| `make test-kf_filter_accuracy` | 1,000 updates at 1 ms (VCTCXO, IMU 5 cm/s²/√Hz) and 1,000 at 100 ms (OCXO, IMU 20): within 5.2e-8 cycle of phase and 8.0e-6 Hz of the float64 model (target 1e-3 cycle and 0.01 Hz) |
+| `make test-kf_accuracy_grid` | outside CI: 1 ms and 20 to 100 ms, both clocks and both IMU densities, 24 pairings of 1,000 updates: worst 5.7e-8 cycle and 7.0e-6 Hz |
+| `make test-kf_filter_load` | 128 updates offered at once with 30% of result cycles stalled: worst latency 135,224 cycles against 600,000 in 1 ms |
+| `make test-acq_search` | 40 searches of GPS L1 C/A at -21 dB: peak code phase and Doppler bin match numpy.fft in 40 of 40 trials (target 95%) |
+| `make lint` | Verilator `-Wall` and slang clean on five builds (`NUM_LANES` 2, 4 and 16, `MAX_M` 1 and 3, `ACC_WIDTH` 20 and 32), Verible's format, generated tables equal to their generators' output |
+| `make elab` | no latch, combinational loop, undriven or multiply driven net in the full design |
+| `make test` | 335 tests, each in the simulator and in Verilator. Five long top-level Verilator runs are listed under "Failing tests" in `doc/known_issues.rst`, because they take more than half the 600 s limit of a test |
+| `make mutants` | 62 rows (deliberate test bugs, applied to a copy of the RTL) over thirteen units: on bee0ef5, 58 killed, 2 proved equivalent (`make formal-equiv`) and 2 waived with their reasons in `dv/mutants/equivalent.tsv` |
+| `make formal` | context-store isolation, the dump queue and the record rings of 64 B to 512 B by k-induction, the scheduler's service bound, item order and filter path by PDR at any depth, rings of 4 KB to 16 MB bounded at depth 16, and the equivalence of mutants m012 and m014 (`doc/verification.rst`, "Formal proofs") |
+| `make coverage` | over the 295 tests that finished with `COVERAGE=1`, 98.9% of lines and 97.3% of branches, every unit above 90% and every cover point hit. The other 38 top-level runs did not finish, so the target over the whole list has not passed |
+| `.ci/run` | on a fresh clone of 2e9c00a on 8 cores: 47 min 52 s and 318.9 CPU-minutes, against a budget of 30 minutes and 150 CPU-minutes (`doc/known_issues.rst`) |
 
 ## Synthesis and layout
 
-`doc/synthesis.rst` holds every figure with its command and commit. In short:
+`doc/synthesis.rst` holds every run with its command and commit. Synthesis of the default build
+(16 lanes, `MAX_M` 5, `ACC_WIDTH` 24) on f243249 gives 1,689,106 cells, 557,960 µm² and 1,216 RAM
+macros, and misses the 1,667 ps clock by 38 ps in the composer's aiding select. At `ACC_WIDTH` 32
+it misses by 74 ps in the code loop filter. Alone (`make synth SYNTH_TOP=<unit>`, a8545f5) every
+unit meets the clock but the Kalman engine (5 ps short) and the host interface with six event
+sources (under 1 ps short). Every unit was laid out whole except the array, which was laid out at
+two lanes. The whole block was not laid out.
 
-| Run | Commit | Result |
+| `make pnr PNR_TOP=` | Commit | Result |
 |---|---|---|
-| `make synth` (default build: 16 lanes, `MAX_M` 5, `ACC_WIDTH` 24) | f243249 | 1,689,106 cells, 448,245 registers, 557,960 µm² with 1,216 RAM macros, every one-read one-write array on `fakeregfile_64x64`; misses the 1,667 ps clock by 38 ps in the composer's aiding select (`u_composer.u_aid.select_r[2][992]` to `select_r[3][695]`). On 0956226, before the wrappers' change, it missed by 204 ps in the code loop filter (`u_loop.u_filter.u_gain_1c.o_term[1]` to `code_half_3[30]`) |
-| `make synth SYNTH_PARAMS=ACC_WIDTH=32` | f243249 | 1,724,059 cells, 459,420 registers, 572,278 µm² with 1,254 RAM macros; misses the clock by 74 ps in the code loop filter (`u_loop.u_filter.accc_2[0]` to `code_half_3[27]`) |
-| `make synth SYNTH_PARAMS=NUM_LANES=2` | 4a1220a | 781,115 cells, 202,289 registers, 255,992 µm² with 464 RAM macros; misses the clock by 327 ps in the composer's word pipeline (`u_composer.u_words.pipe_r[3]` to `pipe_r[4]`) |
-| `make synth SYNTH_TOP=<unit>` | a8545f5 | every unit meets the clock alone but the Kalman engine, 5 ps short, and the host interface with six event sources, less than 1 ps short. The lane has 74 ps to spare, extended integration 4 ps and the loop unit 29 ps |
-| `make pnr PNR_TOP=<unit>` | 2bc8f3a to f243249 | `yf_timebase`, `yf_sample_cond`, `yf_dump_collect`, `yf_host_if`, `yf_code_mem`, `yf_corr_lane` and `yf_acq_engine` (cdcc889, 49 ps of setup slack at WC) route with no DRC violation and no negative slack at either corner (all laid out whole). `yf_update_sched` and every unit with `fakeregfile_128x64` macros (`yf_context_store`, `yf_kf_engine`, `yf_loop_unit`, `yf_ext_integ`) leave router DRC violations. On a larger die (`CORE_UTILIZATION=15`, 4a1220a) the scheduler has none at the die's edge and 1,010 beside those macros, and with a copy of their abstract that is not part of the flow it routes clean and misses setup at WC by 12 ps. The array at two lanes (`yf_corr_array`, `PNR_PARAMS=NUM_LANES=2`, f243249) routes with no DRC violation but misses setup at WC by 79 ps, most of it from the code memory's acquisition read data to `o_acq_rdata`. `yf_composer` and the whole block were not laid out (`doc/known_issues.rst`) |
-| `make gate-reset GATE_TOP=yf_top GATE_NETLIST=build/synth/yf_top.v`, `make gate-test GATE_TEST=top_one_channel` | 079f8bd | on the two-lane netlist of 4a1220a: every control output is known after reset (pass, 7.5 s). `top_one_channel` passes on the netlist with all 19 checks in 7,136 s (`make gate-test` with `GATE_TEST_TIMEOUT=9000`; the default limit of 2,400 s is too short) |
+| `yf_timebase`, `yf_sample_cond`, `yf_host_if` (4 event sources) | 2bc8f3a, b55f7e3, 4db1e09 | pass |
+| `yf_code_mem`, `yf_dump_collect`, `yf_corr_lane` | 293fdad, 293fdad, 04871cf | pass |
+| `yf_acq_engine` | cdcc889 | pass, `make pnr-eq` pass |
+| `yf_context_store` | f243249 | pass, `make pnr-eq` pass |
+| `yf_loop_unit` | d525fca | pass, `make pnr-eq` pass |
+| `yf_update_sched` (`CORE_UTILIZATION=15`) | 9751f71 | pass, `make pnr-eq` pass |
+| `yf_kf_engine` | c6e9a0d | fail: WC setup -6 ps on one endpoint, one slew violation |
+| `yf_composer` | 35d1de1 | fail: timing met, 4 slew violations on hold buffers |
+| `yf_ext_integ` | c7a9d6e | fail: timing met, 1 slew violation on a hold buffer |
+| `yf_corr_array` (`NUM_LANES=2`) | f243249 | fail: WC setup -79 ps on the code memory's acquisition read |
 
-The lane's parameter banks stay in flip-flops, a stated exception to the 4,096-bit rule for arrays (`doc/lane.rst`).
+Every run routed every net with no router DRC violation. On the two-lane netlist of 4a1220a, `make
+gate-reset` leaves every control output known and `make gate-test GATE_TEST=top_one_channel` passes
+all 19 checks in 7,136 s with `GATE_TEST_TIMEOUT=9000`.
