@@ -125,9 +125,8 @@ Targets not met
 - The minimum input delay is 166 ps (134 ps of fast-corner clock insertion plus 32 ps
   clock-to-q). Flip-flops with more insertion still get hold buffers behind their inputs. The code
   memory's reach 272 ps at BC.
-- ``make formal`` took 1,469 s of CPU time on 38a145f, against CI's budget of 600 s. The ring
-  proofs took 871 s, ``formal-equiv`` 316 s and ``formal-sched`` 270 s. ``make formal`` is not in
-  ``.ci/run`` yet.
+- ``make formal`` runs in ``.ci/run`` and adds to its time. It took 1,469 s of CPU time on
+  38a145f, of which the ring proofs took 871 s, ``formal-equiv`` 316 s and ``formal-sched`` 270 s.
 
 Failing tests
 -------------
