@@ -243,12 +243,6 @@ Weaknesses
   same bound, ``2 * NUM_CHANNELS - 1``, was proved once at 3 channels (PDR, 126 s). For larger
   builds it stands only as ``a_service_cycles`` in simulation, and the paced harness's 6-cycle wait
   has no simulation twin because the tests do not pace the destinations.
-- ``formal-equiv`` fails on m014. The proof front end (Yosys 0.69 with ``read_slang``) turns a loop
-  whose last pass writes one element past an array's end into an x for element 0 of the array, so
-  eqy finds ``state_r[0]`` and ``flags_r[0]`` of the mutated context store unequal in the base
-  case. A simulator ignores that write. A six-line module with such a loop gives the same x. The
-  proof passed on ffac576. The proof tools on this machine were installed after that run, and
-  ffac576 was not run again with them. No test kills the mutant.
 - The context store indexes its parameter shadow by the low bits of the channel number, so a
   parameter write that named a channel beyond ``NUM_CHANNELS`` would change the check flags of
   another channel. The decoder refuses such channel numbers, the proof assumes it, and

@@ -281,9 +281,11 @@ Invariants let induction start from reachable states only:
 Both read the RTL's registers by hierarchical name (``u_dut.u_queue.g_flops``, ``u_dut.alloc_r``
 and others), so a rename stops the proof from building and the target fails.
 
-``make formal`` on 38a145f took 1,486 s of wall time and 1,469 s of CPU time on the shared 8-core
-machine while other jobs ran, and failed on m014 of ``formal-equiv`` (see ``doc/known_issues.rst``).
-Every other task passed. The targets and tasks took:
+``make formal`` on 38c29c5, with mutant m014 back on its own line, passed in 1,280 s of wall
+time and 1,330 s of CPU time on the shared 8-core machine while other jobs ran. Its ring and
+equivalence targets ran on the tree of 256510f, whose scheduler folds merged load reports a cycle
+later, and ``make formal-sched`` passed again on 256510f (bound 20 s, service 7 s, order 113 s,
+filter 84 s). The targets and tasks took:
 
 .. list-table::
    :header-rows: 1
@@ -294,30 +296,38 @@ Every other task passed. The targets and tasks took:
      - Tasks (s)
    * - ``formal-context``
      - 5
-     - 6
-     - prove 5
+     - 7
+     - prove 6
    * - ``formal-dump-queue``
      - 5
      - 6
-     - prove 4, cover 1
+     - prove 5, cover 1
    * - ``formal-sched``
-     - 313
-     - 270
-     - bound 19, service 5, order 119, bound_cover 4, filter 110, filter_cover 9
+     - 212
+     - 212
+     - bound 12, service 6, order 76, bound_cover 3, filter 100, filter_cover 10
    * - ``formal-rings``
-     - 885
-     - 871
-     - prove_tiny 172, prove 347, bound_full 340, cover_tiny 8
+     - 737
+     - 742
+     - prove_tiny 91, prove 268, bound_full 370, cover_tiny 9
    * - ``formal-equiv``
-     - 278
-     - 316
-     - m012 68, m014 208 (FAIL)
+     - 321
+     - 363
+     - m012 84, m014 237
 
 The task times are those that each task reports. On f243249, before these changes, the same
-target took 1,954 s of wall time and 1,673 s of CPU time and failed on m014 the same way, with the
-scheduler's bounded tasks at 469 s and the bounded ring tasks at 875 s of CPU time. The ring tasks
-alone are over the budget. Dropping ``bound_full`` would save 340 s but leave 4 KB to 16 MB rings
-without a check of their own, and a shorter depth would check less, so we kept it at 16.
+target took 1,954 s of wall time and 1,673 s of CPU time, with the scheduler's bounded tasks at
+469 s and the bounded ring tasks at 875 s of CPU time. On 38a145f, with m014 drawn on the wrong
+loop, ``formal-equiv`` failed (next paragraph). The ring tasks take most of the target. Dropping
+``bound_full`` would save about 370 s but leave 4 KB to 16 MB rings without a check of their own,
+and a shorter depth would check less, so we kept it at 16.
+
+The proof front end (Yosys 0.69 with ``read_slang``) turns a loop whose last pass writes one
+element past an array's end into an x for element 0 of the array, where a simulator ignores the
+write. A six-line module with such a loop shows it. m014 adds such a pass to the reset loop of the
+context store's channel registers, and there the proof passes. With the row on the loop below it,
+as the reflow of 06299d0 had left it, eqy found ``state_r[0]`` and ``flags_r[0]`` unequal in the
+base case. Why the reset loop is spared was not examined.
 
 Depths and covers
 ~~~~~~~~~~~~~~~~~
