@@ -28,9 +28,9 @@ Targets not met
   small loads, where the same add has at least 8.8 ps of slack in the loop unit alone, so that miss
   comes from the adder that synthesis builds in the block and not from the wire estimate. The
   filter's saturating adds are not split like the lane's. The lane's margin inside the block is not
-  known. Alone on a8545f5 (``make synth SYNTH_TOP=<unit>``), every unit meets the clock but the
-  Kalman engine, which misses by 5 ps, and the host interface with six event sources, which misses
-  by less than a picosecond.
+  known. Alone (``make synth SYNTH_TOP=<unit>`` on a8545f5, and on db2b16e for the scheduler, the
+  composer and the Kalman engine), every unit meets the clock but the host interface with six event
+  sources, which misses by less than a picosecond.
 - Layout (``make pnr``) closes at both corners for ``yf_timebase``, ``yf_sample_cond`` and
   ``yf_host_if`` (``NUM_EVENT_SOURCES=4``), on 293fdad or 04871cf for ``yf_code_mem``,
   ``yf_dump_collect`` (``CORE_UTILIZATION=18``, pins on every track) and ``yf_corr_lane``, on

@@ -223,8 +223,10 @@ RTL is that of f243249 with the parameter writes of the loop unit and extended i
 registered (d525fca, c7a9d6e). The units ran one after the other at their default parameters, which
 are those of the default build, unless the row names others. Area includes the macros. The runs took
 1 to 26 seconds each and 2 to 37 CPU-seconds. The same runs on 6a2718e, the merge of e234a5a, gave
-the same cells, area, margin and latest path for every unit. Earlier unit runs, on the commits that
-last changed each unit, are in the history of this file.
+the same cells, area, margin and latest path for every unit. The scheduler, the composer and the
+Kalman engine were run again on db2b16e with ``SYN_THREADS=1``, after their layouts changed their
+RTL (21 to 42 seconds each). Earlier unit runs, on the commits that last changed each unit, are in
+the history of this file.
 
 .. list-table::
    :header-rows: 1
@@ -278,11 +280,11 @@ last changed each unit, are in the history of this file.
      - 74
      - ``p4[868]`` to ``u_stage4.u_code_src.u_mem.stale_r[1]``
    * - ``yf_update_sched``
-     - a8545f5
-     - 77,353
-     - 21,995.6
-     - 36
-     - ``i_rst_n`` to ``o_item_ready``
+     - db2b16e
+     - 81,256
+     - 22,722.4
+     - 8
+     - ``cycle_r[0]`` to ``latency_r[31]``
    * - ``yf_context_store``
      - a8545f5
      - 27,215
@@ -314,17 +316,17 @@ last changed each unit, are in the history of this file.
      - −0
      - ``i_ev_valid[5]`` to ``o_ev_ready[0]``
    * - ``yf_composer``
-     - a8545f5
-     - 117,074
-     - 43,986.4
-     - 18
-     - ``u_aid.side_r[6][698]`` to ``u_aid.g_mul[1].u_rate.pp_hl_r[32]``
+     - db2b16e
+     - 117,737
+     - 43,960.6
+     - 28
+     - ``u_aid.side_r[11][664]`` to ``u_aid.g_mul[1].u_ramp.pp_hl_r[31]``
    * - ``yf_kf_engine``
-     - a8545f5
-     - 41,944
-     - 62,958.4
-     - −5
-     - ``op_b_r[2]`` to ``u_fma.pp_low_r[31]``
+     - db2b16e
+     - 42,105
+     - 63,049.7
+     - 7
+     - ``rom_addr_r[4]`` to ``issue_instr_r[56]``
    * - ``yf_acq_engine``
      - a8545f5
      - 134,897
@@ -334,9 +336,9 @@ last changed each unit, are in the history of this file.
 
 The host interface (``NUM_EVENT_SOURCES=6``) misses the clock by less than a picosecond from an
 event valid to an event ready, a path through the event merge, which changed on 66c9b11 and
-8f6b640. It met the clock with 10 ps to spare on 293fdad. The Kalman engine misses by 5 ps in the
-partial products of its fused multiply-add, where it met with 5 ps on 55b8532. Neither miss was
-examined further.
+8f6b640. It met the clock with 10 ps to spare on 293fdad, and the miss was not examined further.
+The Kalman engine missed by 5 ps on a8545f5 in the partial products of its fused multiply-add, and
+met the clock with 7 ps to spare on db2b16e, whose engine registers its port paths (c6e9a0d).
 
 The wrappers' change moves 6 to 124 ``fakeregfile_128x64`` macros of each of the scheduler, the
 context store, the loop unit, extended integration, the composer and the Kalman engine to twice as

@@ -109,9 +109,9 @@ Every figure names the make target that produced it, run on this repository.
 `doc/synthesis.rst` holds every run with its command and commit. Synthesis of the default build
 (16 lanes, `MAX_M` 5, `ACC_WIDTH` 24) on f243249 gives 1,689,106 cells, 557,960 µm² and 1,216 RAM
 macros, and misses the 1,667 ps clock by 38 ps in the composer's aiding select. At `ACC_WIDTH` 32
-it misses by 74 ps in the code loop filter. Alone (`make synth SYNTH_TOP=<unit>`, a8545f5) every
-unit meets the clock but the Kalman engine (5 ps short) and the host interface with six event
-sources (under 1 ps short). Every unit was laid out whole except the array, which was laid out at
+it misses by 74 ps in the code loop filter. Alone (`make synth SYNTH_TOP=<unit>`, a8545f5 and
+db2b16e) every unit meets the clock but the host interface with six event sources (under 1 ps
+short). Every unit was laid out whole except the array, which was laid out at
 two lanes. The whole block was not laid out.
 
 | `make pnr PNR_TOP=` | Commit | Result |
