@@ -823,6 +823,129 @@ module tb_yf_ext_integ #(
     end
   endtask
 
+  // PARAMETER WRITE BEFORE A DUMP
+  // Each write lands in the cycle before a dump of its channel and bank is taken. The channel's
+  // earlier dumps saw the word from before the write. The next write waits for the item, because
+  // the specification does not fix which word a dump in flight uses.
+  int unsigned next_cycle_takes = 0;
+  int unsigned prm_cases = 0;
+
+  function automatic prm_write_t bank_word(int unsigned c, bit b, int w);
+    prm_write_t write;
+    logic [127:0] code = 128'(lanes[c].bank[b].code);
+    write.channel = CH_W'(c);
+    write.bank = b;
+    write.addr = {PRM_UNIT_INTEG, 8'(w)};
+    write.data = (w == 0) ? {30'd0, lanes[c].bank[b].raw, lanes[c].bank[b].data}
+                          : code[32*(w-1)+:32];
+    return write;
+  endfunction
+
+  function automatic void change_word(int unsigned c, bit b, int w, int unsigned sec);
+    if (w == 0) begin
+      lanes[c].bank[b].raw = !lanes[c].bank[b].raw;
+    end else begin
+      for (int i = 32 * (w - 1); i < 32 * w && i < 100; i++) begin
+        lanes[c].bank[b].code[i] = $urandom_range(1);
+      end
+      lanes[c].bank[b].code[sec] = !lanes[c].bank[b].code[sec];
+    end
+  endfunction
+
+  task automatic settle();
+    int unsigned limit = 2000;
+    while ((expected_items.size() != 0 || expected_records.size() != 0) && limit != 0) begin
+      @(negedge clk);
+      check_outputs(1, 1);
+      item_ready <= 1'b1;
+      rec_ready <= 1'b1;
+      limit--;
+    end
+    `YF_CHECK(limit != 0, "outputs drain");
+    repeat (4) begin
+      @(negedge clk);
+      check_outputs(1, 1);
+    end
+  endtask
+
+  task automatic prm_next_cycle();
+    int unsigned channels[5] = '{0, 1, 37, 64, 127};
+    item_ready <= 1'b1;
+    rec_ready <= 1'b1;
+    foreach (channels[k]) begin
+      int unsigned c = channels[k];
+      lanes[c] = '{default: 0};
+      model[c] = '{default: 0};
+      for (int b = 0; b < 2; b++) begin
+        lanes[c].bank[b] = random_bank();
+        lanes[c].bank[b].data = 0;
+        queue_bank(c, b);
+      end
+    end
+    while (prm_queue.size() != 0) begin
+      @(negedge clk);
+      prm_valid <= 1'b1;
+      prm <= prm_queue.pop_front();
+    end
+    @(negedge clk);
+    prm_valid <= 1'b0;
+
+    for (int round = 0; round < 4; round++) begin
+      foreach (channels[k]) begin
+        for (int w = 0; w < 5; w++) begin
+          int unsigned c = channels[k];
+          bit b = (round + w) % 2;
+          int unsigned sec = (w == 0) ? $urandom_range(99)
+                                      : 32 * (w - 1) + $urandom_range(w == 4 ? 3 : 31);
+          dump_t d = '0;
+          int unsigned waited = 0;
+          settle();
+
+          // write, then the dump in the next cycle
+          change_word(c, b, w, sec);
+          @(negedge clk);
+          check_outputs(1, 1);
+          prm_valid <= 1'b1;
+          prm <= bank_word(c, b, w);
+          d.channel = CH_W'(c);
+          d.gen = b;
+          d.seq = 16'(lanes[c].seq++);
+          d.flags.start = 1'b1;
+          d.flags.block_end = 1'b1;
+          d.flags.interval_end = 1'b1;
+          d.frame.sec = 7'(sec);
+          d.samples = NSAMP_W'($urandom_range(20000, 1));
+          d.epoch_time = {$urandom, $urandom};
+          d.car_freq = $urandom;
+          d.code_rate = $urandom;
+          d.car_phase = {$urandom, $urandom};
+          d.code_frac = $urandom;
+          for (int j = 0; j < 6; j++) begin
+            d.sums[j].i = SUM_W'(random_sum(c));
+            d.sums[j].q = SUM_W'(random_sum(c));
+          end
+          model_dump(d);
+          dumps_sent++;
+          @(negedge clk);
+          check_outputs(1, 1);
+          prm_valid <= 1'b0;
+          dump_valid <= 1'b1;
+          dump <= d;
+          do begin
+            @(negedge clk);
+            check_outputs(1, 1);
+            waited++;
+          end while (!dump_ready_seen);
+          if (waited == 1) next_cycle_takes++;
+          dump_valid <= 1'b0;
+          dump <= dump_t'($urandom);
+          prm_cases++;
+        end
+      end
+    end
+    settle();
+  endtask
+
   initial begin
     string name;
     int unsigned start_cycle;
@@ -855,6 +978,15 @@ module tb_yf_ext_integ #(
       join
       drain();
       `YF_CHECK_EQ(hits, 10, "clears placed on a dump");
+      `YF_FINISH
+    end
+
+    if (name == "prm_next_cycle") begin
+      prm_next_cycle();
+      $display("%0d writes before a dump, %0d dumps taken in the cycle after the write",
+               prm_cases, next_cycle_takes);
+      `YF_CHECK_EQ(next_cycle_takes, prm_cases, "dumps taken in the cycle after the write");
+      `YF_CHECK_EQ(items_seen, dumps_sent, "one item per dump");
       `YF_FINISH
     end
 

@@ -164,3 +164,10 @@ integ_clear_TOP := tb_yf_ext_integ
 integ_clear_FILES := $(INTEG_FILES)
 integ_clear_ARGS := -GACC_WIDTH=24 +scenario=clear +seed=9
 integ_clear_VERILATOR := $(INTEG_VERILATOR)
+
+# a parameter word written in the cycle before a dump of its channel and bank is taken
+TESTS += integ_prm_next_cycle
+integ_prm_next_cycle_TOP := tb_yf_ext_integ
+integ_prm_next_cycle_FILES := $(INTEG_FILES)
+integ_prm_next_cycle_ARGS := -GACC_WIDTH=24 +scenario=prm_next_cycle +seed=40
+integ_prm_next_cycle_VERILATOR := $(INTEG_VERILATOR)

@@ -53,6 +53,7 @@ class Vectors:
         self.results = []
         self.epoch = 1000
         self.counters = {0x004: 0, 0x008: 0, 0x00C: 0, 0x010: 0}
+        self.next_cycle = None
 
     def param(self, channel, bank, word, value):
         value = int(value) & 0xFFFFFFFF
@@ -101,6 +102,9 @@ class Vectors:
         self.unit = KalmanLoopUnit()
         self.counters = dict.fromkeys(self.counters, 0)
 
+    def drain(self):
+        self.stim.append("D")
+
     def reg_write(self, addr, data):
         if addr == 0x000:
             self.unit.events_enabled = data & 1
@@ -123,7 +127,10 @@ class Vectors:
     def write(self, out):
         out.mkdir(parents=True, exist_ok=True)
         (out / "stim.txt").write_text("\n".join(self.stim + ["E"]) + "\n")
-        lines = self.expect + self.floats + self.events + ["E"]
+        lines = self.expect + self.floats + self.events
+        if self.next_cycle is not None:
+            lines.append(f"N {self.next_cycle}")
+        lines.append("E")
         (out / "expect.txt").write_text("\n".join(lines) + "\n")
         print(f"loop vectors: {len(self.expect)} requests, {len(self.floats)} float checks, "
               f"{len(self.events)} events in {out}")
@@ -631,10 +638,65 @@ def scenario_no_pair(v, rng):
     assert res.fll_lock
 
 
+def scenario_prm_next_cycle(v, rng):
+    # Every word of the bank is rewritten before each request. The word written last, in the cycle
+    # before the take, moves through all 16. The next rewrite waits for the result, because the
+    # specification does not fix which word a request in the unit uses.
+    def word_set():
+        ctrl = ref.make_ctrl(costas=rng.randrange(2), pll=1, fll=1, dll=1,
+                             sequence=rng.randrange(2), init_closure=rng.randrange(3),
+                             lm_shift=rng.randrange(1, 4), pw_shift=rng.randrange(1, 5))
+        gains = ref.pll2_fll1_gains(rng.uniform(5, 20), rng.uniform(2, 10), 1e-3)
+        gains.update(ref.dll_gains(rng.uniform(0.5, 3), 1e-3, 2))
+        t = 1e-3
+        return words(ctrl, gains=gains, car_init=rng.randrange(-2**24, 2**24),
+                     code_init=rng.randrange(-2**20, 2**20), fll_gain=rng.randrange(15000, 17000),
+                     eml_gain=rng.randrange(12000, 16384), two_t=round(2 * t * 65536),
+                     false_tol=rng.randrange(3000, 9000),
+                     false_step=round(2**42 / (2 * t * ref.FS)),
+                     pll_lock=(rng.randrange(4000, 9000), 1, 1),
+                     fll_lock=(rng.randrange(64, 256), 1, 1),
+                     cn0_offset=rng.randrange(2500, 3500))
+
+    def item(ch, gen):
+        return make_item(ch, gen=gen, start=1, phase=rng.uniform(-0.2, 0.2),
+                         freq=rng.uniform(-5, 5), tau=rng.uniform(-0.3, 0.3),
+                         amp=rng.uniform(1e6, 5e8), rng=rng, noise=rng.uniform(1e3, 1e6))
+
+    current = {}
+    for ch in (3, 64, 127):
+        for gen in (0, 1):
+            current[(ch, gen)] = word_set()
+            v.params(ch, gen, current[(ch, gen)])
+    cases = sensitive = 0
+    for last in range(16):
+        for ch in (3, 64, 127):
+            for gen in ((0, 1) if last % 2 else (1, 0)):
+                old, new = current[(ch, gen)], word_set()
+                it = item(ch, gen)
+                outcomes = []
+                for stale in (old, new[:last] + old[last:last + 1] + new[last + 1:]):
+                    unit = copy.deepcopy(v.unit)
+                    for word, value in enumerate(stale):
+                        unit.write_param(ch, gen, word, value)
+                    outcomes.append(unit.update(copy.deepcopy(it), 0)[0])
+                v.drain()
+                for word in list(range(last)) + list(range(last + 1, 16)) + [last]:
+                    v.param(ch, gen, word, new[word])
+                current[(ch, gen)] = new
+                _, res, _ = v.request(it, gap=0)
+                assert res != outcomes[0], (ch, gen, last)
+                sensitive += res != outcomes[1]
+                cases += 1
+    v.next_cycle = cases
+    print(f"loop prm_next_cycle: {cases} requests after a write, {sensitive} of them changed by "
+          "the last word alone")
+
+
 SCENARIOS = dict(registers=scenario_registers, no_pair=scenario_no_pair, disc=scenario_disc, filter=scenario_filter, closure=scenario_closure,
                  cn0=scenario_cn0, false_lock=scenario_false_lock, throughput=scenario_throughput,
                  first_item=scenario_first_item, false_lock_20ms=scenario_false_lock_20ms,
-                 kalman_code=scenario_kalman_code)
+                 kalman_code=scenario_kalman_code, prm_next_cycle=scenario_prm_next_cycle)
 
 
 def main():

@@ -75,6 +75,9 @@ module tb_yf_loop_unit;
   bit           registers_written = 1'b0;
   int unsigned  requests_at_reset = 0;  // counters restart at a reset
   int unsigned  events_at_reset = 0;
+  longint       last_prm_edge = -10;  // rising edge that took the latest parameter write
+  int unsigned  next_cycle_requests = 0;  // requests taken in the cycle after a parameter write
+  int           next_cycle_expected = -1;
 
   task automatic load_expected();
     int fd;
@@ -131,6 +134,8 @@ module tb_yf_loop_unit;
         float_field.push_back(int'(closure));
         float_value.push_back(value);
         float_tolerance.push_back(tolerance);
+      end else if (tag == "N") begin
+        void'($fscanf(fd, "%d", next_cycle_expected));
       end else if (tag == "V") begin
         void'($fscanf(fd, "%h %h %h %h %h", channel, arg, epoch, data0, data1));
         expected_event[event_count]            = '0;
@@ -170,6 +175,7 @@ module tb_yf_loop_unit;
         prm.bank    = bank[0];
         prm.addr    = {PRM_UNIT_LOOP, 8'(word)};
         prm.data    = 32'(data);
+        last_prm_edge = $time + 1;
         last_accept = -1;
       end else if (tag == "K") begin
         void'($fscanf(fd, "%h %h %h", channel, bank, data));
@@ -180,6 +186,7 @@ module tb_yf_loop_unit;
         prm.bank    = bank[0];
         prm.addr    = {PRM_UNIT_FILTER, 8'h00};
         prm.data    = 32'(data);
+        last_prm_edge = $time + 1;
         last_accept = -1;
       end else if (tag == "R") begin
         item_t item;
@@ -222,6 +229,7 @@ module tb_yf_loop_unit;
           `YF_CHECK_EQ(longint'($time / 2) - last_accept, longint'(SPACING), "request spacing");
         end
         last_accept = $time / 2;
+        if ($time == last_prm_edge + 2) next_cycle_requests++;
         requests++;
       end else if (tag == "W" || tag == "Q") begin
         logic [31:0] value;
@@ -238,6 +246,12 @@ module tb_yf_loop_unit;
           reg_read(12'(word), value);
           `YF_CHECK_EQ(value, 32'(data), $sformatf("register 'h%03h", word));
         end
+        last_accept = -1;
+      end else if (tag == "D") begin
+        @(negedge clk);
+        prm_valid = 1'b0;
+        req_valid = 1'b0;
+        while (result_count < requests) @(negedge clk);
         last_accept = -1;
       end else if (tag == "Z") begin
         int unsigned events_before;
@@ -387,6 +401,10 @@ module tb_yf_loop_unit;
     `YF_CHECK_EQ(result_count, expected_count, "result count");
     `YF_CHECK_EQ(seen_events, event_count, "event count");
     float_checks();
+    if (next_cycle_expected >= 0) begin
+      `YF_CHECK_EQ(next_cycle_requests, next_cycle_expected,
+                   "requests taken in the cycle after a parameter write");
+    end
     if (!registers_written) begin
       reg_read(12'h004, value);
       `YF_CHECK_EQ(value, requests - requests_at_reset, "LOOP_REQUESTS");
@@ -395,6 +413,9 @@ module tb_yf_loop_unit;
     end
     $display("loop unit: %0d requests, %0d results, %0d events, %0d float checks", requests,
              result_count, seen_events, float_index.size());
+    if (next_cycle_expected >= 0) begin
+      $display("%0d requests taken in the cycle after a parameter write", next_cycle_requests);
+    end
     `YF_FINISH
   end
 

@@ -101,3 +101,10 @@ TESTS                 += loop_div_frac14
 loop_div_frac14_TOP   := tb_yf_loop_div
 loop_div_frac14_FILES := rtl/loop/loop.f rtl/sim_macros.f dv/tb/loop/tb_yf_loop_div.sv
 loop_div_frac14_ARGS  := -GFRAC=14 +seed=14
+
+# A REQUEST IN THE CYCLE AFTER A PARAMETER WRITE
+TESTS                      += loop_prm_next_cycle
+loop_prm_next_cycle_TOP   := tb_yf_loop_unit
+loop_prm_next_cycle_FILES := $(LOOP_FILES)
+loop_prm_next_cycle_ARGS  := +seed=15
+loop_prm_next_cycle_GEN   := $(LOOP_GEN) prm_next_cycle --seed 15
