@@ -252,10 +252,15 @@ Weaknesses
   ``yf_fifo`` or ``yf_host_rec_wr`` stops the proof from building and its target fails.
 - The simulation twins added for the scheduler, the ring writer and the context store were checked
   only by passing runs, not against planted bugs.
-- Extended integration (from c7a9d6e) and the loop unit (from d525fca) write a parameter word a
-  cycle after it arrives and forward it to a read in that cycle. With the forward removed in a copy
-  of the RTL, the 22 tests of extended integration and the 15 of the loop unit still passed in the
-  simulator, so no unit test checks a read in the cycle after a write. Found by a probe.
+- The loop unit (from d525fca) writes a parameter word a cycle after it arrives and forwards it to
+  a read in that cycle. The unit reads part of its bank in the cycles after it takes a request, so
+  the forward matters only for a write that arrives while the request is in the unit, and the
+  specification does not say which word such a request uses. ``loop_prm_next_cycle`` rewrites a
+  whole bank and presents a request of that bank in the next cycle. It still passed in both
+  simulators with the forward removed in a copy of the RTL, so no unit test covers the forward. A
+  probe that rewrote the bank from the cycle after the take, one request per starting word, changed
+  3 of 16 results on the RTL and 4 with the forward removed. Extended integration's forward (from
+  c7a9d6e) is covered by ``integ_prm_next_cycle``, which failed in both simulators without it.
 - Top-level spans are 2.1 to 12.2 ms, so each channel gives a few tracking records. Long
   behaviour is shown by the block model alone (``top_long_*``).
 - The acquisition engine stays busy for up to 4,018 cycles after its record, because its FFT
