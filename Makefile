@@ -58,6 +58,7 @@ lint:
 	$(PYTHON) rtl/acq/gen_twiddle.py --check || status=1; \
 	$(PYTHON) rtl/cond/gen_cond_tables.py --check || status=1; \
 	$(PYTHON) rtl/acq/gen_acq_tables.py --check || status=1; \
+	$(PYTHON) sw/check_header.py || status=1; \
 	for file in $$(find rtl -name '*.sv' | sort); do \
 	  $(VERIBLE_FORMAT) --column_limit=$(FORMAT_COLUMNS) --failsafe_success=false $$file \
 	    > $(BUILD)/lint/form.sv 2> /dev/null && cmp -s $(BUILD)/lint/form.sv $$file \

@@ -17,6 +17,12 @@ first of them. ``make test-NAME`` runs one test in both, and ``make sim-NAME`` o
 ``make verilator-NAME`` in one. A unit registers its tests in ``dv/tb/UNIT/tests.mk`` in the format
 described at the top of ``dv/tests.mk``.
 
+``make lint`` also compares the register header ``sw/yf_regs.h`` with the register and parameter
+tables of ``doc/interface.rst`` and ``doc/interface/`` (``sw/check_header.py``). It fails on a
+documented offset without a define of that offset, on a define in a register section whose offset
+no table gives, on a table row it cannot parse, and when the header does not compile with the C
+compiler at ``-Wall -Werror`` or no compiler is found.
+
 Every build and run leaves a ``.time`` file beside its log with its wall and CPU seconds.
 ``make times`` lists them, the most CPU first, with their sums and the steps that took more than
 half the per-test limit, and ``.ci/run`` prints that table and then its own wall clock and CPU time

@@ -81,6 +81,32 @@
 #define YF_RING_COAL_COUNT_MASK 0xffffu
 #define YF_RING_CREDIT_MASK 0xfu
 
+/* CONDITIONING REGISTERS (windows 0x2000 and 0x3000) */
+#define YF_COND_BLANK_CTRL 0x000u
+#define YF_COND_DC_CTRL 0x004u
+#define YF_COND_REQ_CTRL 0x008u
+#define YF_COND_STAT_CTRL 0x00cu
+#define YF_COND_STATUS 0x010u
+#define YF_COND_OVERFLOW_COUNT 0x014u
+#define YF_COND_BLANK_COUNT 0x018u
+#define YF_COND_STAT_POWER 0x020u
+#define YF_COND_STAT_FULL_SCALE 0x024u
+#define YF_COND_STAT_WINDOWS 0x028u
+#define YF_COND_DC_I 0x030u
+#define YF_COND_DC_Q 0x034u
+#define YF_COND_FIFO_LEVEL 0x038u
+
+#define YF_COND_BLANK_THRESHOLD_MASK 0x0000000fu /* 0 disables blanking */
+#define YF_COND_BLANK_HOLD_SHIFT 16u
+#define YF_COND_BLANK_HOLD_MASK 0xffff0000u
+#define YF_COND_DC_SHIFT_MASK 0xfu /* 0 disables DC removal, 13 to 15 act as 12 */
+#define YF_COND_REQ_SHIFT_MASK 0xfu
+#define YF_COND_REQ_CTRL_RESET 12u
+#define YF_COND_STAT_SIZE_MASK 0x1fu /* log2 of the window in samples, 25 to 31 act as 24 */
+#define YF_COND_STAT_CTRL_RESET 16u
+#define YF_COND_STATUS_OVERFLOW 0x1u
+#define YF_COND_FIFO_LEVEL_MASK 0xfu
+
 /* CONDITIONING NOTCH FILTERS, offsets in YF_WIN_COND_L1 and YF_WIN_COND_L5, notch n of 1 and 2 */
 #define YF_NOTCH_CTRL(n) (0x040u + 0x10u * ((n) - 1u))
 #define YF_NOTCH_FREQ(n) (0x044u + 0x10u * ((n) - 1u))
@@ -144,6 +170,22 @@
 #define YF_HANDOVER_REFUSED_RANGE 2u /* source code rate above 2^32/60 */
 #define YF_HANDOVER_RATE_MAX 71582788u
 
+/* CORRELATOR ARRAY REGISTERS (window 0x4000) */
+#define YF_CORR_CHANNEL_SELECT 0x000u
+#define YF_CORR_LATE_COUNT 0x004u
+#define YF_CORR_DROP_COUNT 0x008u
+#define YF_CORR_QUEUE_LEVEL 0x00cu
+#define YF_CORR_QUEUE_HIGH_WATER 0x010u
+#define YF_CORR_LANE_STATUS(n) (0x100u + 4u * (n))
+
+#define YF_CORR_CHANNEL_SELECT_MASK 0x7fu
+#define YF_CORR_COUNT_MASK 0xffffu /* LATE_COUNT and DROP_COUNT */
+#define YF_CORR_QUEUE_MASK 0x1fu /* QUEUE_LEVEL and QUEUE_HIGH_WATER */
+#define YF_CORR_LANE_RUNNING_MASK 0x000000ffu /* one bit per slot */
+#define YF_CORR_LANE_GEN_SHIFT 8u
+#define YF_CORR_LANE_GEN_MASK 0x0000ff00u
+#define YF_CORR_LANES_MAX 16u
+
 /* CORRELATOR ARRAY HAND-OVER REGISTERS (window 0x4000) */
 #define YF_CORR_HO_RATIO 0x020u
 #define YF_CORR_HO_IF_SOURCE 0x024u
@@ -154,10 +196,13 @@
 #define YF_CORR_HO_REJECT_RANGE 0x038u
 #define YF_CORR_HO_REJECT_SOURCE 0x03cu
 #define YF_CORR_HO_REJECT_TARGET 0x040u
+
 #define YF_CORR_HO_RATIO_RESET 0xbf2b3885u /* round(115/154 * 2^32) */
 #define YF_CORR_HO_STATUS_ARMED 0x1u
 #define YF_CORR_HO_STATUS_SOURCE_SHIFT 8u
+#define YF_CORR_HO_STATUS_SOURCE_MASK 0x00007f00u
 #define YF_CORR_HO_STATUS_TARGET_SHIFT 16u
+#define YF_CORR_HO_STATUS_TARGET_MASK 0x007f0000u
 
 /* ACQ_START word 1 */
 #define YF_ACQ_CODE_NUM_MASK 0x03fu
@@ -178,6 +223,25 @@
 /* LATCH: argument [0] enable, words 2 and 3 first time, word 4 period */
 #define YF_LATCH_ENABLE 0x1u
 
+/* TIMEBASE REGISTERS (window 0x1000) */
+#define YF_TB_TIME_LO 0x000u /* a read latches TIME_HI and TIME_PHASE */
+#define YF_TB_TIME_HI 0x004u
+#define YF_TB_TIME_PHASE 0x008u
+#define YF_TB_PPS_CTRL 0x010u
+#define YF_TB_PPS_CMP_LO 0x014u
+#define YF_TB_PPS_CMP_HI 0x018u /* a write commits both words */
+#define YF_TB_PPS_WIDTH 0x01cu
+#define YF_TB_PPS_PERIOD 0x020u
+#define YF_TB_MARK_CTRL 0x030u
+#define YF_TB_MARK_COUNT 0x034u
+#define YF_TB_MARK_MISSED 0x038u
+
+#define YF_TB_TIME_PHASE_MASK 0x7u
+#define YF_TB_PPS_CTRL_ENABLE 0x1u
+#define YF_TB_PPS_WIDTH_RESET 7500000u
+#define YF_TB_PPS_PERIOD_RESET 75000000u
+#define YF_TB_MARK_CTRL_ENABLE 0x1u
+
 /* TIMEBASE LATCH REGISTERS (window 0x1000) */
 #define YF_TB_LATCH_CTRL 0x040u
 #define YF_TB_LATCH_NOW 0x044u
@@ -185,6 +249,7 @@
 #define YF_TB_LATCH_OVERRUN 0x04cu
 #define YF_TB_LATCH_TIME_LO 0x050u
 #define YF_TB_LATCH_TIME_HI 0x054u
+
 #define YF_LATCH_CTRL_PPS 0x001u
 #define YF_LATCH_CTRL_MARK 0x002u
 #define YF_LATCH_CTRL_ARMED 0x100u
@@ -213,8 +278,8 @@
 #define YF_FILTER_P0_PHASE 0x13u
 #define YF_FILTER_P0_FREQ 0x14u
 #define YF_FILTER_P0_RATE 0x15u
-#define YF_FILTER_WORDS 22u /* 0x16 to 0x1f are reserved */
 
+#define YF_FILTER_WORDS 22u /* 0x16 to 0x1f are reserved */
 #define YF_FILTER_CTRL_KALMAN 0x1u
 #define YF_FILTER_SHAPE_BPSK 0u
 #define YF_FILTER_SHAPE_BOC11 1u
@@ -259,6 +324,16 @@
 #define YF_CTX_REJECT_MODE 0x01cu
 #define YF_CTX_REJECT_NONFINITE 0x020u
 #define YF_CTX_STATUS(c) (0x400u + 4u * (c))
+
+#define YF_CTX_STATUS_RUNNING 0x001u
+#define YF_CTX_STATUS_GEN 0x002u
+#define YF_CTX_STATUS_BUSY 0x004u
+#define YF_CTX_STATUS_PENDING_SHIFT 3u /* 0 none, 1 start, 2 reconfiguration, 3 stop */
+#define YF_CTX_STATUS_PENDING_MASK 0x018u
+#define YF_CTX_STATUS_RELOAD_LOOP 0x020u
+#define YF_CTX_STATUS_RELOAD_FILTER 0x040u
+#define YF_CTX_STATUS_DATA(b) (0x080u << (b))
+#define YF_CTX_STATUS_MULTI_BLOCK(b) (0x200u << (b))
 #define YF_CTX_SHORT_CODE_MIN 8u /* chips, either bank of a running channel */
 #define YF_CTX_MEMORY_FLIP_MIN 22u /* chips, active bank before a flip to a memory code */
 
@@ -281,6 +356,33 @@
 #define YF_KF_FP_OVERFLOW 0x4u
 #define YF_KF_FP_UNDERFLOW 0x8u
 
+/* EXTENDED INTEGRATION REGISTERS (window 0x5000) */
+#define YF_INTEG_DUMPS 0x000u
+#define YF_INTEG_UPDATES 0x004u
+#define YF_INTEG_RAW_RECORDS 0x008u
+#define YF_INTEG_SUM_SAT 0x00cu
+#define YF_INTEG_DUMP_WAITS 0x010u
+#define YF_INTEG_RECORD_WAITS 0x014u
+
+/* SCHEDULER REGISTERS (window 0x6000) */
+#define YF_SCHED_LATE 0x000u
+#define YF_SCHED_MERGED 0x004u
+#define YF_SCHED_MAX_LATENCY 0x008u
+#define YF_SCHED_OCCUPANCY 0x00cu
+
+#define YF_SCHED_HELD_MASK 0x000000ffu /* items held or offered */
+#define YF_SCHED_FLIGHT_SHIFT 8u
+#define YF_SCHED_FLIGHT_MASK 0x0000ff00u
+
+/* LOOP UNIT REGISTERS (window 0x7000) */
+#define YF_LOOP_EVENTS 0x000u
+#define YF_LOOP_REQUESTS 0x004u
+#define YF_LOOP_LOCK_EVENTS 0x008u
+#define YF_LOOP_FALSE_LOCKS 0x00cu
+#define YF_LOOP_RELOADS 0x010u
+
+#define YF_LOOP_EVENTS_LOCK 0x1u /* reset value 1 */
+
 /* ACQUISITION REGISTERS (window 0xb000) */
 #define YF_ACQ_STATUS 0x000u
 #define YF_ACQ_SEARCHES 0x004u
@@ -288,7 +390,6 @@
 #define YF_ACQ_TOTAL_CYCLES 0x00cu
 #define YF_ACQ_SCALE 0x010u
 #define YF_ACQ_CTRL 0x014u
-#define YF_ACQ_CTRL_ABORT 0x1u
 #define YF_ACQ_G1_CTRL 0x020u
 #define YF_ACQ_G1_STATE 0x024u
 #define YF_ACQ_G2_CTRL 0x028u
@@ -296,6 +397,8 @@
 #define YF_ACQ_CAPTURE_INDEX 0x030u
 #define YF_ACQ_CAPTURE_DATA 0x034u
 
+#define YF_ACQ_CTRL_ABORT 0x1u
+#define YF_ACQ_CAPTURE_INDEX_MASK 0x3fffu
 #define YF_ACQ_STATUS_BUSY 0x1u
 #define YF_ACQ_STATUS_PHASE_SHIFT 1u
 #define YF_ACQ_STATUS_PHASE_MASK 0x6u
@@ -334,8 +437,8 @@
 #define YF_LANE_CODE_RATE 0x0au
 #define YF_LANE_CODE_FRAC 0x0bu
 #define YF_LANE_CAR_PHASE 0x0cu
-#define YF_LANE_WORDS 13u
 
+#define YF_LANE_WORDS 13u
 #define YF_CODE_LEN_MASK 0x00003fffu
 #define YF_CODE_NUM_SHIFT 14u
 #define YF_CODE_NUM_MASK 0x000fc000u
@@ -366,6 +469,62 @@
 #define YF_FRAME_BLOCK0_MASK 0x00700000u
 #define YF_FRAME_SEC0_SHIFT 23u
 #define YF_FRAME_SEC0_MASK 0x3f800000u
+
+/* EXTENDED INTEGRATION PARAMETERS (unit 1) */
+#define YF_INTEG_CTRL 0x00u
+#define YF_INTEG_SEC_CODE_0 0x01u
+#define YF_INTEG_SEC_CODE_1 0x02u
+#define YF_INTEG_SEC_CODE_2 0x03u
+#define YF_INTEG_SEC_CODE_3 0x04u
+
+#define YF_INTEG_WORDS 5u
+#define YF_INTEG_CTRL_DATA 0x1u
+#define YF_INTEG_CTRL_RAW_DUMP 0x2u
+#define YF_INTEG_SEC_CODE_3_MASK 0xfu /* chips 96 to 99 */
+
+/* LOOP PARAMETERS (unit 2) */
+#define YF_LOOP_CTRL 0x00u
+#define YF_LOOP_C1P 0x01u
+#define YF_LOOP_C1F 0x02u
+#define YF_LOOP_C2P 0x03u
+#define YF_LOOP_C2F 0x04u
+#define YF_LOOP_C3P 0x05u
+#define YF_LOOP_C1C 0x06u
+#define YF_LOOP_C2C 0x07u
+#define YF_LOOP_CAR_INIT 0x08u
+#define YF_LOOP_CODE_INIT 0x09u
+#define YF_LOOP_SCALE 0x0au
+#define YF_LOOP_FALSE_CFG 0x0bu
+#define YF_LOOP_FALSE_STEP 0x0cu
+#define YF_LOOP_PLL_LOCK 0x0du
+#define YF_LOOP_FLL_LOCK 0x0eu
+#define YF_LOOP_CN0_CFG 0x0fu
+
+#define YF_LOOP_WORDS 16u
+#define YF_LOOP_CTRL_COSTAS 0x0001u
+#define YF_LOOP_CTRL_PLL 0x0002u
+#define YF_LOOP_CTRL_FLL 0x0004u
+#define YF_LOOP_CTRL_DLL 0x0008u
+#define YF_LOOP_CTRL_CLOSURE 0x0010u
+#define YF_LOOP_CTRL_STATE_SHIFT 5u /* 0 FLL, 1 FLL-assisted PLL, 2 PLL, 3 acts as 2 */
+#define YF_LOOP_CTRL_STATE_MASK 0x0060u
+#define YF_LOOP_CTRL_FALSE_LOCK 0x0080u
+#define YF_LOOP_CTRL_LM_SHIFT_SHIFT 8u
+#define YF_LOOP_CTRL_LM_SHIFT_MASK 0x0f00u
+#define YF_LOOP_CTRL_PW_SHIFT_SHIFT 12u
+#define YF_LOOP_CTRL_PW_SHIFT_MASK 0xf000u
+#define YF_LOOP_FLL_GAIN_MASK 0x0000ffffu /* SCALE */
+#define YF_LOOP_EML_GAIN_SHIFT 16u
+#define YF_LOOP_EML_GAIN_MASK 0xffff0000u
+#define YF_LOOP_TWO_T_MASK 0x0000ffffu /* FALSE_CFG, 0 turns the check off */
+#define YF_LOOP_FALSE_TOL_SHIFT 16u
+#define YF_LOOP_FALSE_TOL_MASK 0xffff0000u
+#define YF_LOOP_THR_MASK 0x0000ffffu /* PLL_LOCK and FLL_LOCK */
+#define YF_LOOP_LOCK_COUNT_SHIFT 16u
+#define YF_LOOP_LOCK_COUNT_MASK 0x00ff0000u
+#define YF_LOOP_LOSS_COUNT_SHIFT 24u
+#define YF_LOOP_LOSS_COUNT_MASK 0xff000000u
+#define YF_LOOP_CN0_OFFSET_MASK 0x0000ffffu
 
 /* RECORDS */
 #define YF_CLASS_TRACKING 0u
