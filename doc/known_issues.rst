@@ -87,21 +87,27 @@ Targets not met
   passes only with ``GATE_TEST_TIMEOUT`` raised (``doc/synthesis.rst``, "Gate-level simulation").
 - ``.ci/run`` is not within its budget of 30 minutes and 150 CPU-minutes on 8 cores. It prints
   every build and run with its wall and CPU time, sums by group and both totals at its end
-  (``make times``). On a fresh clone of 2e9c00a it took 47 minutes 52 seconds and 318.9
-  CPU-minutes on 8 cores, against 57 minutes 59 seconds and 429.2 CPU-minutes on 4b5b246. Its 333
-  tests passed in both simulators, lint passed and the mutants gave 42 killed and 2 equivalent,
-  but elab failed on a read past the end of the event merge's valid vector. 8f6b640 fixes that
-  read, and ``make elab``, the 22 unit tests of the host interface, ``top_errors`` and
-  ``top_coalescing`` passed on it. The whole run was not repeated on 8f6b640. By group, in CPU
-  seconds: the top-level runs 7,315 in Verilator and 6,473 in the simulator, the unit builds
-  1,963, the unit runs 827 in the simulator and 786 in Verilator, the two top-level builds 691,
-  the generators 740, the mutants 95 and lint 87. The top-level runs alone take 230 CPU-minutes.
-  Their spans now end 0.1 to 0.2 ms after the last checked record (``doc/verification.rst``,
-  "Spans of the top-level tests"), so the budget needs fewer top-level runs or a faster model.
-  Seven steps took more than half the 600 s limit of a test, all Verilator runs: ``top_full_load``
-  (498 s), ``top_aiding_periods`` (471 s), ``top_latch_phase`` (333 s), ``top_kalman_pull_in``
-  (331 s), ``top_aiding_ahead`` (326 s), ``top_aiding_garbage`` (324 s) and ``top_reset_acq``
-  (316 s). On a 2-core machine the run would take about 2.7 hours, past the two-hour limit of CI.
+  (``make times``). On a fresh clone of 6afba16, the first run with ``make formal``, it took 49
+  minutes 15 seconds and 368.7 CPU-minutes on 8 cores, against 47 minutes 52 seconds and 318.9
+  CPU-minutes on 2e9c00a. Lint, elab, the proofs and all 334 tests of that commit passed, and the
+  62 mutant rows gave 58 killed, 2 equivalent and 2 waived. ``top_aiding_periods`` ended by
+  time-out in Verilator (listed under "Failing tests"). By group, in CPU seconds: the top-level
+  runs 10,345 in Verilator and 5,811 in the simulator, the proofs 1,469, the unit builds 1,476,
+  the unit runs 597 in the simulator and 623 in Verilator, the two top-level builds 704, the
+  generators 689, the mutants 169 and lint 89. Against 2e9c00a the top-level runs in Verilator
+  took 41% more CPU time and those in the simulator 10% less. On the machine after that run, the
+  Verilator run of ``top_one_channel`` took 82.6 s of CPU time on 76f0ab4, 94.9 s on f243249 (the
+  arrays on ``fakeregfile_64x64``, twice as many macro models) and 88.8 s on 6fabcb4, the last
+  two side by side, so the tiling costs that test about 7% to 15%. The rest of the increase in CI
+  was not traced. Fifteen steps
+  took more than half the 600 s limit of a test: the ring proofs (890 s, a target that has no such
+  limit) and the proofs' equivalence target, and the Verilator runs of ``top_aiding_periods``
+  (600 s), ``top_aiding_garbage`` (480 s), ``top_latch_phase`` (473 s), ``top_aiding_ahead``
+  (462 s), ``top_kalman_pull_in`` (445 s), ``top_kalman_isolation_base`` (409 s),
+  ``top_kalman_switch`` (408 s), ``top_kalman_isolation`` (405 s), ``top_full_load`` (391 s),
+  ``top_isolation`` (370 s), ``top_kalman_late`` (351 s), ``top_handover_stop`` (311 s) and
+  ``top_handover`` (308 s). On a 2-core machine the run would take about three hours, past the
+  two-hour limit of CI.
 - The two-lane Verilator model is about 1.2 times slower per cycle than on f92a15f. The earlier
   figures of 261 to 271 s for ``top_aiding_periods`` on f92a15f, against 652 s on c60dca7, were not
   reproduced. Side by side on the shared machine, ``top_aiding_periods`` took 624 s of CPU time on
@@ -133,15 +139,15 @@ Failing tests
 
 Each test below passed on 2e9c00a, but its Verilator run took more than half the 600 s limit of
 a test in ``.ci/run`` on 8 cores, so a more loaded run can end it by time-out. They are listed so
-that such a time-out is reported on its own line.
+that such a time-out is reported on its own line. The figures are those of the run on 6afba16.
 
-- ``top_aiding_periods``: 471 s of wall time and 408 s of CPU time. It took 747 s of CPU time on
-  55b8532, when it failed by time-out, and its 12.2 ms cannot be shortened without losing its
-  second aided epoch.
-- ``top_latch_phase``: 333 s of wall time and 284 s of CPU time.
-- ``top_kalman_pull_in``: 331 s of wall time and 278 s of CPU time.
-- ``top_aiding_ahead``: 326 s of wall time and 262 s of CPU time.
-- ``top_aiding_garbage``: 324 s of wall time and 254 s of CPU time.
+- ``top_aiding_periods``: ended by time-out at 600 s of wall time, after 546 s of CPU time. It
+  took 471 s of wall time and 408 s of CPU time on 2e9c00a, and its 12.2 ms cannot be shortened
+  without losing its second aided epoch.
+- ``top_latch_phase``: 473 s of wall time and 423 s of CPU time.
+- ``top_kalman_pull_in``: 445 s of wall time and 396 s of CPU time.
+- ``top_aiding_ahead``: 462 s of wall time and 435 s of CPU time.
+- ``top_aiding_garbage``: 480 s of wall time and 448 s of CPU time.
 
 Weaknesses
 ----------

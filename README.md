@@ -96,13 +96,13 @@ Every figure names the make target that produced it, run on this repository.
 | `make test-kf_accuracy_grid` | outside CI: 1 ms and 20 to 100 ms, both clocks and both IMU densities, 24 pairings of 1,000 updates: worst 5.7e-8 cycle and 7.0e-6 Hz |
 | `make test-kf_filter_load` | 128 updates offered at once with 30% of result cycles stalled: worst latency 135,224 cycles against 600,000 in 1 ms |
 | `make test-acq_search` | 40 searches of GPS L1 C/A at -21 dB: peak code phase and Doppler bin match numpy.fft in 40 of 40 trials (target 95%) |
-| `make lint` | Verilator `-Wall` and slang clean on five builds (`NUM_LANES` 2, 4 and 16, `MAX_M` 1 and 3, `ACC_WIDTH` 20 and 32), Verible's format, generated tables equal to their generators' output |
+| `make lint` | Verilator `-Wall` and slang clean on five builds (`NUM_LANES` 2, 4 and 16, `MAX_M` 1 and 3, `ACC_WIDTH` 20 and 32), Verible's format, generated tables equal to their generators' output, and the register header's offsets equal to the interface tables |
 | `make elab` | no latch, combinational loop, undriven or multiply driven net in the full design |
 | `make test` | 337 tests, each in the simulator and in Verilator. Five long top-level Verilator runs are listed under "Failing tests" in `doc/known_issues.rst`, because they take more than half the 600 s limit of a test |
-| `make mutants` | 62 rows (deliberate test bugs, applied to a copy of the RTL) over thirteen units: on bee0ef5, 58 killed, 2 proved equivalent (`make formal-equiv`) and 2 waived with their reasons in `dv/mutants/equivalent.tsv` |
+| `make mutants` | 62 rows (deliberate test bugs, applied to a copy of the RTL) over thirteen units: on bee0ef5 and in `.ci/run` on 6afba16, 58 killed, 2 proved equivalent (`make formal-equiv`) and 2 waived with their reasons in `dv/mutants/equivalent.tsv` |
 | `make formal` | context-store isolation, the dump queue and the record rings of 64 B to 512 B by k-induction, the scheduler's service bound, item order and filter path by PDR at any depth, rings of 4 KB to 16 MB bounded at depth 16, and the equivalence of mutants m012 and m014 (`doc/verification.rst`, "Formal proofs") |
 | `make coverage` | over the 295 tests that finished with `COVERAGE=1`, 98.9% of lines and 97.3% of branches, every unit above 90% and every cover point hit. The other 38 top-level runs did not finish, so the target over the whole list has not passed |
-| `.ci/run` | on a fresh clone of 2e9c00a on 8 cores: 47 min 52 s and 318.9 CPU-minutes, against a budget of 30 minutes and 150 CPU-minutes (`doc/known_issues.rst`) |
+| `.ci/run` | on a fresh clone of 6afba16 on 8 cores: lint, elab, the proofs, the mutants and all 334 tests of that commit passed (one listed Verilator run ended by time-out) in 49 min 15 s and 368.7 CPU-minutes, against a budget of 30 minutes and 150 CPU-minutes (`doc/known_issues.rst`) |
 
 ## Synthesis and layout
 
