@@ -89,9 +89,9 @@ Targets not met
   every build and run with its wall and CPU time, sums by group and both totals at its end
   (``make times``). On a fresh clone of 6afba16, the first run with ``make formal``, it took 49
   minutes 15 seconds and 368.7 CPU-minutes on 8 cores, against 47 minutes 52 seconds and 318.9
-  CPU-minutes on 2e9c00a. Lint, elab, the proofs and all 334 tests of that commit passed, and the
-  62 mutant rows gave 58 killed, 2 equivalent and 2 waived. ``top_aiding_periods`` ended by
-  time-out in Verilator (listed under "Failing tests"). By group, in CPU seconds: the top-level
+  CPU-minutes on 2e9c00a. Lint, elab and the proofs passed, 334 of its 335 tests passed in both
+  simulators, and the 62 mutant rows gave 58 killed, 2 equivalent and 2 waived.
+  ``top_aiding_periods`` ended by time-out in Verilator (listed under "Failing tests"). By group, in CPU seconds: the top-level
   runs 10,345 in Verilator and 5,811 in the simulator, the proofs 1,469, the unit builds 1,476,
   the unit runs 597 in the simulator and 623 in Verilator, the two top-level builds 704, the
   generators 689, the mutants 169 and lint 89. Against 2e9c00a the top-level runs in Verilator

@@ -102,7 +102,7 @@ Every figure names the make target that produced it, run on this repository.
 | `make mutants` | 62 rows (deliberate test bugs, applied to a copy of the RTL) over thirteen units: on bee0ef5 and in `.ci/run` on 6afba16, 58 killed, 2 proved equivalent (`make formal-equiv`) and 2 waived with their reasons in `dv/mutants/equivalent.tsv` |
 | `make formal` | context-store isolation, the dump queue and the record rings of 64 B to 512 B by k-induction, the scheduler's service bound, item order and filter path by PDR at any depth, rings of 4 KB to 16 MB bounded at depth 16, and the equivalence of mutants m012 and m014 (`doc/verification.rst`, "Formal proofs") |
 | `make coverage` | over the 295 tests that finished with `COVERAGE=1`, 98.9% of lines and 97.3% of branches, every unit above 90% and every cover point hit. The other 38 top-level runs did not finish, so the target over the whole list has not passed |
-| `.ci/run` | on a fresh clone of 6afba16 on 8 cores: lint, elab, the proofs, the mutants and all 334 tests of that commit passed (one listed Verilator run ended by time-out) in 49 min 15 s and 368.7 CPU-minutes, against a budget of 30 minutes and 150 CPU-minutes (`doc/known_issues.rst`) |
+| `.ci/run` | on a fresh clone of 6afba16 on 8 cores: lint, elab, the proofs and the mutants passed, and 334 of its 335 tests passed in both simulators (the listed `top_aiding_periods` ended by time-out in Verilator) in 49 min 15 s and 368.7 CPU-minutes, against a budget of 30 minutes and 150 CPU-minutes (`doc/known_issues.rst`) |
 
 ## Synthesis and layout
 
