@@ -49,11 +49,12 @@ module yf_kf_input
   logic        [  WORD_TAG_W-1:0] conv_tag;
   logic                           conv_inexact;  // the sums may round
 
-  logic signed [      BSUM_W-1:0] in_sums_r                                                [6];
+  // The first sum is converted from its port register, so it has no input word.
+  logic signed [      BSUM_W-1:0] in_sums_r                                                [1:5];
 
   // PORT REGISTERS
   logic                           fire_r;
-  logic signed [      BSUM_W-1:0] item_sums_r                                              [6];
+  logic signed [      BSUM_W-1:0] item_sums_r                                              [  6];
   logic        [     ISAMP_W-1:0] item_samples_r;
   logic        [             6:0] item_periods_r;
   logic                           item_reload_r;
@@ -152,7 +153,9 @@ module yf_kf_input
       in_thread_r <= alloc_thread;
     end
     if (fire_r) begin
-      in_sums_r       <= item_sums_r;
+      for (int s = 1; s < 6; s++) begin
+        in_sums_r[s] <= item_sums_r[s];
+      end
       in_samples_r    <= item_samples_r;
       in_periods_r    <= item_periods_r;
       in_reload_r     <= item_reload_r;
