@@ -21,7 +21,8 @@ While ``i_rst_n`` is low:
 After reset every channel is stopped, the command queue and all record rings are disabled, all
 counters are zero and all RAM contents are treated as invalid until written. Every register holds
 its reset value. A transfer offered in the first cycle after ``i_rst_n`` rises is accepted and
-handled normally. A reset in mid-transfer abandons the transfer, and the host model must not expect
+handled normally: ``o_s_awready``, ``o_s_wready``, ``o_s_arready``, ``o_l1_tready`` and
+``o_l5_tready`` are high in that cycle, so the transfer is accepted in it. A reset in mid-transfer abandons the transfer, and the host model must not expect
 a response for it.
 
 .. list-table:: Build parameters
@@ -134,8 +135,10 @@ inside a unit window reads zero, ignores writes and gets ``OKAY``.
 The slave handles one access at a time. Write address and write data may arrive in either order or
 together. A write whose address and data have both arrived takes priority over a read offered in the
 same cycle, and the read then returns the value after the write. A read offered while only one half
-of a write has arrived goes first. Write side effects take place in the cycle the write
-response is issued, and a read issued after the write response sees them.
+of a write has arrived goes first. Write side effects take place in the cycle before the write
+response is issued, so an output that follows a register by one cycle (``o_irq``, ``o_pps``)
+changes in the response cycle, and a read issued after the write response sees them. Bits outside
+a register's fields are written as zero, and their read value is undefined.
 
 .. list-table:: Unit windows
    :header-rows: 1
@@ -311,8 +314,10 @@ Command ring
 The host writes 32-byte commands into a ring in its memory and then writes ``CMD_TAIL``. While
 ``CMD_CTRL.enable`` is set, not halted, and ``CMD_HEAD`` differs from ``CMD_TAIL``, the block reads
 the command at ``CMD_HEAD`` (one two-beat burst), executes it, and advances ``CMD_HEAD`` modulo the
-ring size. Enabling the queue sets ``CMD_HEAD`` to zero, and the host sets ``CMD_TAIL`` to zero
-before it enables it. Commands are executed in ring order. A command never waits on the state of a
+ring size. Enabling the queue sets ``CMD_HEAD`` to zero and clears ``CMD_CTRL.halted``, and the
+host sets ``CMD_TAIL`` to zero before it enables it. A command whose read was issued before
+``CMD_CTRL.enable`` clears is still executed, and ``CMD_HEAD`` advances past it unless the queue is
+enabled again first. Commands are executed in ring order. A command never waits on the state of a
 channel. A command that cannot be executed is skipped and reported by an event record.
 
 A read response other than ``OKAY`` halts the queue. ``CMD_HEAD`` stays at the failed command,

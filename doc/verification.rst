@@ -1365,8 +1365,9 @@ compared, because the model has no bits for them.
    * - Test
      - What it shows
    * - ``acq_search``
-     - 40 searches of GPS L1 C/A at −21 dB per sample, fixed seeds, 1 ms over 21 bins of 500 Hz
-       at random Doppler and code phase, and the range rejects and an ACQ_START while busy. It
+     - 40 searches of GPS L1 C/A at −21 dB, the signal power over the noise power of both rails
+       per complex input sample at 75 MS/s, fixed seeds, 1 ms over 21 bins of 500 Hz at random
+       Doppler and code phase, and the range rejects and an ACQ_START while busy. It
        prints the share of trials whose peak code phase and Doppler bin match the float64 model
        and fails below 95%. The Doppler window is not reduced, because the 1 ms capture at one
        window per eight cycles, not the search, sets the run time (about two minutes per

@@ -60,7 +60,7 @@ for the FLL sums) and reports whether it clamped. Let ``s`` be the dump's second
    channel the block is instead stored as block ``k`` of the interval, where ``k`` counts the
    blocks closed since the interval opened (0 for the first), and the interval sums are left
    alone. A data channel that closes more than ``MAX_M`` blocks in one interval adds the extra
-   blocks into block ``MAX_M − 1`` with ``sat``.
+   blocks into block ``MAX_M − 1`` with the saturating addition, whose flag only a clamp sets.
 #. *Counts.* The interval sample count gains the dump's ``samples`` and saturates at
    ``2^24 − 1``. The period count gains 1 and saturates at 127.
 #. *Prompt.* The scaled prompt is ``p = clamp16(w_P >>> (A − 16))`` for I and for Q, where ``w_P``

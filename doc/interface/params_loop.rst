@@ -268,7 +268,9 @@ lock bits of this update:
 * PLL goes back to FLL-assisted PLL when the PLL is out of lock.
 
 With the sequence disabled, the state is the initial closure state of ``LOOP_CTRL``. The filters of an
-update use the closure state from before the update, and the result reports the new state.
+update use the closure state from before the update, and the result reports the new state. After a
+flip without reload loop, the first update's filters use the carried closure state, and its result
+reports the bank's initial state.
 
 C/N0
 ^^^^

@@ -85,5 +85,5 @@ a search affects only later searches.
        new index. An index written while busy is kept, and a read once idle returns its word.
 
 The generator registers use the fields of the lane's ``G1_CTRL`` and ``G1_STATE`` parameters, and
-a length above 14 acts as 14. Unused bits read zero. The capture words hold what the last
+a length above 14 acts as 14 and reads back as 14. Unused bits read zero. The capture words hold what the last
 capture wrote, and words past its end hold older data.

@@ -95,7 +95,7 @@ Every figure names the make target that produced it, run on this repository.
 | `make test-kf_filter_accuracy` | 1,000 updates at 1 ms (VCTCXO, IMU 5 cm/s²/√Hz) and 1,000 at 100 ms (OCXO, IMU 20): within 5.2e-8 cycle of phase and 8.0e-6 Hz of the float64 model (target 1e-3 cycle and 0.01 Hz) |
 | `make test-kf_accuracy_grid` | outside CI: 1 ms and 20 to 100 ms, both clocks and both IMU densities, 24 pairings of 1,000 updates: worst 5.7e-8 cycle and 7.0e-6 Hz |
 | `make test-kf_filter_load` | 128 updates offered at once with 30% of result cycles stalled: worst latency 135,224 cycles against 600,000 in 1 ms |
-| `make test-acq_search` | 40 searches of GPS L1 C/A at -21 dB: peak code phase and Doppler bin match numpy.fft in 40 of 40 trials (target 95%) |
+| `make test-acq_search` | 40 searches of GPS L1 C/A at −21 dB, the signal power over the noise power of both rails per complex input sample at 75 MS/s: peak code phase and Doppler bin match numpy.fft in 40 of 40 trials (target 95%) |
 | `make lint` | Verilator `-Wall` and slang clean on five builds (`NUM_LANES` 2, 4 and 16, `MAX_M` 1 and 3, `ACC_WIDTH` 20 and 32), Verible's format, generated tables equal to their generators' output, and the register header's offsets equal to the interface tables |
 | `make elab` | no latch, combinational loop, undriven or multiply driven net in the full design |
 | `make test` | 337 tests, each in the simulator and in Verilator. Five long top-level Verilator runs are listed under "Failing tests" in `doc/known_issues.rst`, because they take more than half the 600 s limit of a test |
