@@ -31,15 +31,18 @@ Targets not met
   known. Alone (``make synth SYNTH_TOP=<unit>`` on a8545f5, and on db2b16e for the scheduler, the
   composer and the Kalman engine), every unit meets the clock but the host interface with six event
   sources, which misses by less than a picosecond.
-- Layout (``make pnr``) closes at both corners for ``yf_timebase``, ``yf_sample_cond`` and
-  ``yf_host_if`` (``NUM_EVENT_SOURCES=4``), on 293fdad or 04871cf for ``yf_code_mem``,
-  ``yf_dump_collect`` (``CORE_UTILIZATION=18``, pins on every track) and ``yf_corr_lane``, on
-  cdcc889 for ``yf_acq_engine``, on f243249 for ``yf_context_store``, on d525fca for
-  ``yf_loop_unit`` and on 9751f71 for ``yf_update_sched`` (``CORE_UTILIZATION=15``, for its 6,344
-  port bits). The routed netlists of the last five pass ``make pnr-eq``. The scheduler needed its
-  arrays on ``fakeregfile_64x64`` (next item) and the merge fold a cycle behind the request buffer's
-  write data. The acquisition engine had missed setup at WC by 226 ps on 4ab6732, from the capture
-  RAM to ``o_reg_rdata``, and the capture word is now read ahead into a register.
+- Layout (``make pnr``) closes at both corners on c957486 for ``yf_timebase``, ``yf_sample_cond``
+  and ``yf_host_if`` (``NUM_EVENT_SOURCES=6``, as the block builds it), on 293fdad or 04871cf for
+  ``yf_code_mem``, ``yf_dump_collect`` (``CORE_UTILIZATION=18``, pins on every track) and
+  ``yf_corr_lane``, on cdcc889 for ``yf_acq_engine``, on f243249 for ``yf_context_store``, on
+  d525fca for ``yf_loop_unit`` and on 9751f71 for ``yf_update_sched`` (``CORE_UTILIZATION=15``, for
+  its 6,344 port bits). The routed netlists of the first three and the last five pass
+  ``make pnr-eq``. The worst hold slack at BC of the timebase (8.81 ps) and the host interface
+  (5.80 ps) lie at output ports behind chains of hold buffers and under the hold repair's 10 ps
+  margin. The scheduler needed its arrays on ``fakeregfile_64x64`` (next item) and the merge fold
+  a cycle behind the request buffer's write data. The acquisition engine had missed setup at WC by
+  226 ps on 4ab6732, from the capture RAM to ``o_reg_rdata``, and the capture word is now read
+  ahead into a register.
 - Every layout that held ``fakeregfile_128x64`` macros failed on router DRC beside those macros
   (the context store, the Kalman engine, the loop unit, extended integration and the scheduler),
   with up to 13,291 violations. The platform's abstract puts M4 power rectangles 24 nm from the

@@ -1044,6 +1044,39 @@ minutes on one or two.
      - 16.95
      - 0
      - fail, 1 slew violation
+   * - ``yf_timebase``
+     - c957486
+     - 5,903
+     - 0
+     - 681.08
+     - 151.54
+     - 73.20
+     - 332.37
+     - 8.81
+     - 0
+     - pass
+   * - ``yf_sample_cond``
+     - c957486
+     - 11,791
+     - 0
+     - 1,466.4
+     - 137.62
+     - 61.83
+     - 457.44
+     - 10.65
+     - 0
+     - pass
+   * - ``yf_host_if`` (``PNR_PARAMS=NUM_EVENT_SOURCES=6``)
+     - c957486
+     - 53,100
+     - 0
+     - 7,025.8
+     - 41.97
+     - 27.76
+     - 274.59
+     - 5.80
+     - 0
+     - pass
 
 ``make pnr-eq`` proved the routed netlists of ``yf_timebase``, ``yf_sample_cond``,
 ``yf_context_store``, ``yf_dump_collect`` and ``yf_host_if`` equal to their RTL on the commits of
@@ -1308,6 +1341,48 @@ paths that failed in the first run from ``i_unit_words``, ``i_prm`` and the hand
 this one, so those input paths move by tens of picoseconds between two placements of nearly the same
 netlist. Setup after global routing was met with 5.7 ps to spare. The run took 16 minutes 11 seconds
 and 1,286 CPU-seconds. The copy was not simulated.
+
+The first rows of ``yf_timebase``, ``yf_sample_cond`` and ``yf_host_if`` (2bc8f3a, b55f7e3 and
+4db1e09) come before 934efcd, so their outputs were held to a minimum output delay of +50 ps and
+never to the 166 ps that the neighbours' input checks assume. The host interface was also laid out
+with four event sources there, and its event merge has changed since. We laid the three out again
+on c957486 with ``make pnr PNR_TOP=<unit> SYN_THREADS=2 PNR_THREADS=2`` at the default settings, as
+their first runs were, and the host interface with ``PNR_PARAMS=NUM_EVENT_SOURCES=6``. The block
+passes its own ``NUM_LANES``, ``MAX_M`` and ``ACC_WIDTH`` to the host interface, whose defaults are
+those of the default build, and leaves ``UNIT_WINDOWS`` at its default, so this is the host
+interface that the default build holds. The timebase and the host interface ran at the same time,
+and the signal conditioner started when the timebase had finished, on a machine with a load average
+under 2.
+
+All three close at both corners, with no router DRC violation and no slew, capacitance or fanout
+violation in the final report. The worst hold path at BC of each unit now ends at an output port,
+where data must not change before 166 ps. The units' own clock trees reach their flip-flops in 44 to
+55 ps at BC in the timebase, 64 to 72 ps in the signal conditioner and 106 to 131 ps in the host
+interface, so a register that drives a port directly needs a chain of hold buffers. The hold
+repair after clock tree synthesis and after global routing put in 959 and 128 buffers in the
+timebase, 205 and 122 in the signal conditioner and 1,141 and 511 in the host interface. The timebase
+grew from 3,975 cells after synthesis to 5,903. Its first hold repair stopped at the flow's buffer
+limit of 963, and the second found 19 endpoints still under the margin.
+
+The worst hold slack at BC is under the repair's margin of 10 ps (``HOLD_SLACK_MARGIN``) in the
+timebase, 8.81 ps at ``o_event[108]``, and in the host interface, 5.80 ps at ``o_m_araddr[50]``.
+The layout check asks only for no negative slack, so both runs pass.
+
+The host interface's latest path at WC, with 41.97 ps to spare, runs from ``i_ev_valid[3]`` through
+the event merge to ``o_ev_ready[0]``, a path from port to port that has the 500 ps left between the
+two maximum port delays. Its synthesis step estimated a miss of under 1 ps on the same path, from
+``i_ev_valid[5]``, as on a8545f5 ("Units" above), and setup after global routing was met with 32.49
+ps to spare. The latest paths at WC of the timebase (``next_lo_r[0]`` to ``cmd_step_carry_r``) and
+the signal conditioner (``stat_removed_r[0]`` to ``notch_detect_r[0]``) run between registers.
+
+The three runs took 34 seconds and 37 CPU-seconds, 41 seconds and 51 CPU-seconds, and 85 seconds and
+127 CPU-seconds. ``make pnr-eq PNR_TOP=<unit>``, with the same ``PNR_PARAMS`` for the host interface,
+proved each routed netlist equal to the RTL in 1, 3 and 8 seconds. The reference's findings name an
+x constant in the timebase and the host interface, so there an x of the RTL could take any value.
+``make gate-reset GATE_TOP=<unit>`` passed on the netlist of each run's synthesis step. A copy of the
+timebase's netlist, kept outside the repository, with ``o_pps`` driven from an undriven net failed
+it, with ``o_pps`` unknown at each of the 64 checked cycles. The log excerpts are in
+``tools/logs/pnr_c957486.txt``.
 
 Gate-level simulation
 ---------------------

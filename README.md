@@ -116,7 +116,7 @@ two lanes. The whole block was not laid out.
 
 | `make pnr PNR_TOP=` | Commit | Result |
 |---|---|---|
-| `yf_timebase`, `yf_sample_cond`, `yf_host_if` (4 event sources) | 2bc8f3a, b55f7e3, 4db1e09 | pass |
+| `yf_timebase`, `yf_sample_cond`, `yf_host_if` (`NUM_EVENT_SOURCES=6`) | c957486 | pass, `make pnr-eq` pass |
 | `yf_code_mem`, `yf_dump_collect`, `yf_corr_lane` | 293fdad, 293fdad, 04871cf | pass |
 | `yf_acq_engine` | cdcc889 | pass, `make pnr-eq` pass |
 | `yf_context_store` | f243249 | pass, `make pnr-eq` pass |
