@@ -208,8 +208,13 @@ fall in the first cycles of the next window.
 A window's receiver time counts the window itself, so a commit that arrives while
 ``i_window_time`` shows ``W``, during that window or while the next one waits, is taken at ``W``.
 The pass of window ``W + 7`` (``W + 63`` for a memory code) starts the slot, so its write-back
-holds the loaded NCOs when the start window is read. The lane keeps the low six bits of ``W`` per
-slot and compares them with each pass's window time, so the count needs no counter of its own.
+holds the loaded NCOs when the start window is read. The lane keeps the low seven bits of ``W``
+per slot and compares them with each pass's window time, so the count needs no counter of its own.
+Six bits would not do. With back-to-back windows, slot 6 in the first cycle of window ``W`` and
+slot 7 in its first two cycles can take a commit before their pass of window ``W − 1`` reaches
+stage 3. That pass is one window older than the take, and in six bits its difference of −1 would
+equal 63, the start pass of a memory code. The assertions ``a_start_not_early`` and
+``a_start_untimed_on_time`` compare every start with the whole receiver time of the take.
 
 Load report
 -----------

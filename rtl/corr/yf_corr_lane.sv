@@ -652,6 +652,31 @@ module yf_corr_lane
   a_prefill_done :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     p5.valid && p5.started |-> s5.ring.st.win_valid == 8'hfc);
+
+  // The start window is checked against the whole receiver time of the take, which the design
+  // keeps only in part.
+  rx_time_t [SLOTS_PER_LANE-1:0] shadow_take_r;
+  logic [64:0] p4_first_window;  // window after the pass in stage 4
+  logic [64:0] p4_start_due;  // earliest start window of that slot
+
+  always_ff @(posedge i_clk) begin
+    if (i_commit_valid) begin
+      shadow_take_r[i_commit.channel[SLOT_W-1:0]] <= i_window_time;
+    end
+  end
+
+  assign p4_first_window = 65'(p4.wtime) + 65'd1;
+  assign p4_start_due = 65'(shadow_take_r[p4.slot]) +
+      65'(cfg4_new_r.mem_src ? START_DELAY_MEM : START_DELAY);
+
+  a_start_not_early :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    p4.valid && s4.started |-> p4_first_window >= p4_start_due);
+
+  a_start_untimed_on_time :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    p4.valid && p4.start_wait && !p4.commit_flags.timed && p4_first_window == p4_start_due
+        |-> s4.started);
 `endif
 
 endmodule

@@ -12,7 +12,10 @@ package yf_corr_pkg;
   localparam int unsigned MEM_ENTRIES = 3;  // code-memory words buffered per slot
   localparam int unsigned START_DELAY = 8;  // windows from taking a start to the start window
   localparam int unsigned START_DELAY_MEM = 64;  // the same for a memory code
-  localparam int unsigned TAKE_W = 6;  // window time bits kept at a commit
+  // Window time bits kept at a commit, one more than the longest delay needs. The passes of slots 6
+  // and 7 from the window before the take can reach stage 3 after it, and their difference of -1
+  // must not read as the memory-code start pass.
+  localparam int unsigned TAKE_W = $clog2(START_DELAY_MEM) + 1;
 
   // GOLD GENERATOR STATE
   typedef struct packed {
