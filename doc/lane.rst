@@ -346,6 +346,13 @@ case is not skipped silently.
      - set B stamped exactly at, one window after and one before the epoch time
    * - ``lane_load_cycle``
      - updates and commits in the load cycle and one cycle earlier
+   * - ``lane_start_phase``
+     - untimed starts taken in each of the eight cycles of a window by every slot, for memory codes
+       and for the Gold source, and timed starts with the not-before time before and after the
+       earliest start window. Every window before a start commit follows the one before it
+       directly. Each start window is compared with ``W + 64`` or ``W + 8`` (or the not-before
+       time) from the window in which the testbench drove the commit, and the test needs all 128
+       pairs of slot and cycle for both sources to start on time.
    * - ``lane_drop``
      - dump buffers held full with ``i_dump_ready`` low
    * - ``lane_load_report``

@@ -419,6 +419,28 @@ module tb_corr_lane #(
     return "";
   endfunction
 
+  // START WINDOWS
+  // A scenario can queue the start window of each start it commits, worked out from the window
+  // in which it drove the commit, with the code kind and cycle of that commit. The first dump of
+  // the start shows the window of its first sample as its epoch time less its sample count.
+  bit [63:0] start_due[8][$];
+  bit [3:0] start_point[8][$];  // memory code, then the cycle in the window
+  bit [15:0] start_point_seen[8];  // by slot, starts on time by code kind and cycle
+  int start_points_needed = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && dump_valid && dump_ready && dump.flags.start &&
+        start_due[dump.channel[2:0]].size() > 0) begin
+      automatic int slot = int'(dump.channel[2:0]);
+      automatic bit [63:0] due = start_due[slot].pop_front();
+      automatic bit [3:0] point = start_point[slot].pop_front();
+      automatic bit [63:0] first = dump.epoch_time - 64'(dump.samples);
+      `YF_CHECK_EQ(first, due, $sformatf("slot %0d start window, %s code taken in cycle %0d", slot,
+                                         point[3] ? "memory" : "Gold", point[2:0]));
+      if (first == due) start_point_seen[slot][point] = 1'b1;
+    end
+  end
+
   always @(posedge clk) begin
     if (rst_n && dump_valid && dump_ready) begin
       automatic int slot = int'(dump.channel[2:0]);
@@ -961,6 +983,18 @@ module tb_corr_lane #(
       `YF_CHECK_EQ(int'(drop_count[s]), expected_drop[s], $sformatf("slot %0d drop count", s));
     end
     `YF_CHECK(dumps_checked > 0, "no dump was checked");
+    if (start_points_needed > 0) begin
+      automatic int points = 0;
+      for (int s = 0; s < 8; s++) begin
+        `YF_CHECK(start_due[s].size() == 0, $sformatf("slot %0d: %0d starts never dumped", s,
+                                                      start_due[s].size()));
+        points += $countones(start_point_seen[s]);
+      end
+      `YF_CHECK(points >= start_points_needed,
+                $sformatf("%0d of %0d slot, code and cycle points started on time", points,
+                          start_points_needed));
+      $display("start windows: %0d slot, code and cycle points started on time", points);
+    end
     if (latch_every > 0) begin
       `YF_CHECK(expected_snap.size() == 0, $sformatf("%0d snapshots missing", expected_snap.size()));
       `YF_CHECK_EQ(done_pulses, latches, "one done pulse per latch");

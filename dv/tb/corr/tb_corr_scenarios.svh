@@ -343,6 +343,46 @@
         end
       end
 
+      // Starts taken in every cycle of a window by every slot, with memory codes in rounds 0 to
+      // 7, Gold codes in rounds 8 to 15, and both timed in rounds 16 and 17, with the not-before
+      // time before and then after the earliest start window. Every window before a start commit
+      // follows the one before it directly, so the passes of slots 6 and 7 from that window are
+      // still in the pipeline when a commit in the first cycles is taken.
+      "start_phase": begin
+        int rounds = 18;
+        int round_windows = 500;
+        flag_needed[8] = 8 * rounds;
+        flag_needed[6] = 8 * (rounds - 1);
+        start_points_needed = 8 * 8 * 2;
+        random_samples(round_windows * rounds + 100);
+        for (int round = 0; round < rounds; round++) begin
+          automatic int base = 1 + round_windows * round;
+          automatic int take = base + 210;
+          for (int s = 0; s < 8; s++) begin
+            automatic bit mem = round < 8 || (round >= 16 && s % 2 == 0);
+            automatic bit timed = round >= 16;
+            automatic int offset = (s + round) % 8;
+            automatic bit [63:0] due = time_base + 64'(take) + (mem ? 64'd64 : 64'd8);
+            automatic bit [63:0] not_before = '0;
+            if (round > 0) stop_slot(base, s);
+            if (mem) mem_words(w, (8 * round + s) % 64, 40 + (3 * s + round) % 25, 1'b0);
+            else short_gold(w, 40 + (3 * s + round) % 25, 1 + (8 * round + s) % 32);
+            random_nco(w);
+            w[int'(LANE_CODE_RATE)] = 32'hf0000000 + $urandom_range(32'h0fffffff);
+            if (timed) begin
+              not_before = time_base + 64'(take) + ((round == 16) ? 64'(mem ? 40 : 4) :
+                                                    64'(mem ? 70 : 13));
+              if (not_before > due) due = not_before;
+            end
+            add_words(base + 200, s, !tb_gen[s], w);
+            add_commit(take, s, 1'b1, 1'b0, timed, not_before, offset);
+            tb_gen[s] = !tb_gen[s];
+            start_due[s].push_back(due);
+            start_point[s].push_back({mem, 3'(offset)});
+          end
+        end
+      end
+
       default: `YF_CHECK(0, {"unknown test ", name});
     endcase
   endfunction

@@ -3,7 +3,7 @@ LANE_FILES := +incdir+dv/tb/corr rtl/corr/corr_lane.f rtl/sim_macros.f dv/tb/cor
 
 # DIRECTED, EXPECTED VALUES FROM THE TESTBENCH MODEL
 LANE_DIRECTED := gold_ca l5 mem taps_boc sat frame commit stamp load_cycle drop \
-  stop_held load_report
+  stop_held load_report start_phase
 
 define lane_directed
 TESTS            += lane_$(1)
