@@ -32,11 +32,12 @@ Targets not met
   composer and the Kalman engine), every unit meets the clock but the host interface with six event
   sources, which misses by less than a picosecond.
 - Layout (``make pnr``) closes at both corners for ``yf_timebase``, ``yf_sample_cond`` and
-  ``yf_host_if`` (``NUM_EVENT_SOURCES=4``), on 293fdad or 04871cf for ``yf_code_mem``,
-  ``yf_dump_collect`` (``CORE_UTILIZATION=18``, pins on every track) and ``yf_corr_lane``, on
-  cdcc889 for ``yf_acq_engine``, on f243249 for ``yf_context_store``, on d525fca for
-  ``yf_loop_unit`` and on 9751f71 for ``yf_update_sched`` (``CORE_UTILIZATION=15``, for its 6,344
-  port bits). The routed netlists of the last five pass ``make pnr-eq``. The scheduler needed its
+  ``yf_host_if`` (``NUM_EVENT_SOURCES=4``), on 293fdad for ``yf_code_mem`` and
+  ``yf_dump_collect`` (``CORE_UTILIZATION=18``, pins on every track), on 63e751f for
+  ``yf_corr_lane``, on cdcc889 for ``yf_acq_engine``, on f243249 for ``yf_context_store``, on
+  d525fca for ``yf_loop_unit`` and on 9751f71 for ``yf_update_sched`` (``CORE_UTILIZATION=15``, for
+  its 6,344 port bits). The routed netlists of the last five and that of ``yf_corr_lane`` pass
+  ``make pnr-eq``. The scheduler needed its
   arrays on ``fakeregfile_64x64`` (next item) and the merge fold a cycle behind the request buffer's
   write data. The acquisition engine had missed setup at WC by 226 ps on 4ab6732, from the capture
   RAM to ``o_reg_rdata``, and the capture word is now read ahead into a register.

@@ -665,7 +665,8 @@ The runs on 4ab6732 and 542f760 had at most three layout threads between them (`
 on a machine loaded by other work. The acquisition engine's synthesis step ran with the default
 ``SYN_THREADS``, the machine's core count, and the others with one or two. Extended integration
 took 11 minutes 33 seconds on two threads, and the runs with the copied abstract below took 5 to 13
-minutes on one or two.
+minutes on one or two. The lane's run on 63e751f took 2 minutes 22 seconds with two threads for
+each step.
 
 .. list-table::
    :header-rows: 1
@@ -789,6 +790,17 @@ minutes on one or two.
      - 42.78
      - 602.92
      - 15.09
+     - 0
+     - pass
+   * - ``yf_corr_lane``
+     - 63e751f
+     - 87,172
+     - 23
+     - 16,625.9
+     - 137.31
+     - 37.12
+     - 632.88
+     - 7.07
      - 0
      - pass
    * - ``yf_update_sched``
@@ -1048,7 +1060,7 @@ minutes on one or two.
 ``make pnr-eq`` proved the routed netlists of ``yf_timebase``, ``yf_sample_cond``,
 ``yf_context_store``, ``yf_dump_collect`` and ``yf_host_if`` equal to their RTL on the commits of
 their rows above, those of ``yf_code_mem`` and ``yf_dump_collect`` on 293fdad, that of
-``yf_corr_lane`` on 04871cf and that of ``yf_acq_engine`` on cdcc889.
+``yf_corr_lane`` on 04871cf and on 63e751f and that of ``yf_acq_engine`` on cdcc889.
 
 ``make gate-reset`` starts a synthesized netlist from unknown values. On the runs before 6c1b01f
 every one-bit output had to be known after reset. It passed for ``yf_timebase``, ``yf_sample_cond``,

@@ -98,7 +98,7 @@ Every figure names the make target that produced it, run on this repository.
 | `make test-acq_search` | 40 searches of GPS L1 C/A at -21 dB: peak code phase and Doppler bin match numpy.fft in 40 of 40 trials (target 95%) |
 | `make lint` | Verilator `-Wall` and slang clean on five builds (`NUM_LANES` 2, 4 and 16, `MAX_M` 1 and 3, `ACC_WIDTH` 20 and 32), Verible's format, generated tables equal to their generators' output, and the register header's offsets equal to the interface tables |
 | `make elab` | no latch, combinational loop, undriven or multiply driven net in the full design |
-| `make test` | 337 tests, each in the simulator and in Verilator. Five long top-level Verilator runs are listed under "Failing tests" in `doc/known_issues.rst`, because they take more than half the 600 s limit of a test |
+| `make test` | 338 tests, each in the simulator and in Verilator. Five long top-level Verilator runs are listed under "Failing tests" in `doc/known_issues.rst`, because they take more than half the 600 s limit of a test |
 | `make mutants` | 62 rows (deliberate test bugs, applied to a copy of the RTL) over thirteen units: on bee0ef5 and in `.ci/run` on 6afba16, 58 killed, 2 proved equivalent (`make formal-equiv`) and 2 waived with their reasons in `dv/mutants/equivalent.tsv` |
 | `make formal` | context-store isolation, the dump queue and the record rings of 64 B to 512 B by k-induction, the scheduler's service bound, item order and filter path by PDR at any depth, rings of 4 KB to 16 MB bounded at depth 16, and the equivalence of mutants m012 and m014 (`doc/verification.rst`, "Formal proofs") |
 | `make coverage` | over the 295 tests that finished with `COVERAGE=1`, 98.9% of lines and 97.3% of branches, every unit above 90% and every cover point hit. The other 38 top-level runs did not finish, so the target over the whole list has not passed |
@@ -117,7 +117,8 @@ two lanes. The whole block was not laid out.
 | `make pnr PNR_TOP=` | Commit | Result |
 |---|---|---|
 | `yf_timebase`, `yf_sample_cond`, `yf_host_if` (4 event sources) | 2bc8f3a, b55f7e3, 4db1e09 | pass |
-| `yf_code_mem`, `yf_dump_collect`, `yf_corr_lane` | 293fdad, 293fdad, 04871cf | pass |
+| `yf_code_mem`, `yf_dump_collect` | 293fdad, 293fdad | pass |
+| `yf_corr_lane` | 63e751f | pass, `make pnr-eq` pass |
 | `yf_acq_engine` | cdcc889 | pass, `make pnr-eq` pass |
 | `yf_context_store` | f243249 | pass, `make pnr-eq` pass |
 | `yf_loop_unit` | d525fca | pass, `make pnr-eq` pass |
