@@ -443,6 +443,11 @@ code rate from the bank at the flip, in place of a pending update. Carrier phase
 always continue. Reload loop and reload filter tell the loop unit and filter to start their state
 from the bank instead of carrying it over.
 
+The reload flags belong to the generation that the commit makes. The first update item of a
+generation uses the flags of the commit that made that generation, even when the next commit of the
+channel is accepted before that item reaches the loop unit, which happens when ``N·M`` is above 1.
+A later commit's flags apply only to the generation that it makes.
+
 To flip at a chosen interval end ``F``, the host places the not-before time after the time of the
 previous deciding epoch and at or before the time of ``F``'s deciding epoch, and commits before that
 epoch. For example, a data channel at ``N·M = 1`` whose bit edge is at epoch ``Eb`` is moved to
@@ -457,8 +462,9 @@ and ``M = 1`` at 75,000 windows per period, an interval end at 1,500,000 has its
 is also flagged ``final``. No dump follows it. A COMMIT with enable clear to a stopped channel
 completes at once. It changes neither the generation bit nor the running state, and the staging
 does not become busy. The context store writes a ``STOP_DONE`` event with time 0 and keeps the
-commit's reload flags, as for every accepted commit. The store refuses it with ``BUSY`` while an
-earlier immediate stop still waits for a cycle without a completion to write its event.
+commit's reload flags for the inactive generation, where the next commit replaces them. The store
+refuses it with ``BUSY`` while an earlier immediate stop still waits for a cycle without a
+completion to write its event.
 
 *Completion.* The composer completes a start or reconfiguration when it finishes the channel's
 first item of the new generation, and a stop when it finishes the final item. Completion

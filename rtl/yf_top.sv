@@ -119,9 +119,9 @@ module yf_top
   logic                                   ctx_rsp_bank;
   logic                                   commit_valid;
   commit_req_t                            commit;
-  logic           [      8*NUM_LANES-1:0] reload_loop;
-  logic           [      8*NUM_LANES-1:0] reload_filter;
-  logic           [      8*NUM_LANES-1:0] reload_nco;
+  logic           [    2*8*NUM_LANES-1:0] reload_loop;
+  logic           [    2*8*NUM_LANES-1:0] reload_filter;
+  logic           [    2*8*NUM_LANES-1:0] reload_nco;
   logic                                   restart_valid;
   ch_t                                    restart_channel;
   logic                                   unit_valid;

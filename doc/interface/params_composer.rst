@@ -114,9 +114,8 @@ For each item the composer takes these steps in order:
    inactive. It is a reconfiguration when it does not start the channel and its generation bit
    differs from ``gen``. It captures when it starts the channel, or when it is a reconfiguration
    whose commit reloads the NCO or the loop state (COMMIT argument ``[1]`` or ``[2]``). The
-   context store keeps the flags of each channel's latest commit, and no other commit to the
-   channel can be taken before the reconfiguration completes, so the flags that the composer
-   reads belong to the commit that flipped. An item that starts the channel empties ``Q``.
+   context store keeps these flags for each generation of a channel, and the composer reads those
+   of the item's generation. An item that starts the channel empties ``Q``.
 #. *Loop outputs.* A scalar update item sets ``Lc = car_corr`` and ``Lk = code_corr`` from its
    loop result. When ``kal`` is set, it first adds ``(Lc − car_corr)·2^16`` to ``Fk``, with the
    old ``Lc``, so that the correction does not step when a channel leaves Kalman mode. A Kalman

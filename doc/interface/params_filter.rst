@@ -136,9 +136,9 @@ that no load has taken yet.
 The filter starts from its bank (``x = [A_INIT, 0, 0, 0, 0]``, ``P`` diagonal from ``P0_*``,
 ``Δφq = Δfq = 0``, count 0, not isolated) at an item that starts the channel, at the first
 item the engine sees for the channel after reset, at an item whose generation differs from that
-of the channel's previous item in the engine when the channel's latest commit set reload filter,
-and at the first Kalman item after a ``RESTART`` command or a scalar update item of the channel.
-Otherwise it continues from the stored state.
+of the channel's previous item in the engine when the commit that made the item's generation set
+reload filter, and at the first Kalman item after a ``RESTART`` command or a scalar update item of
+the channel. Otherwise it continues from the stored state.
 
 The engine sees only Kalman items. The update scheduler sends it a notice for every scalar update
 item that it passes to the composer, and the engine marks the channel exactly as it does for a

@@ -366,7 +366,8 @@ Reload and generations
 
 The unit keeps the generation bit of each channel's last item. A channel's state is reloaded before
 the item is processed when the item has the ``start`` flag, when the channel has had no item since
-reset, or when ``i_reload_loop`` of the channel is set and the item's generation differs from the
+reset, or when the commit that made the item's generation set reload loop (bit ``2c + g`` of
+``i_reload_loop`` for channel ``c`` and generation ``g``) and the item's generation differs from the
 kept one. A reload sets ``ACC1`` = 0, ``ACC2`` = ``CAR_INIT``, ``ACCC`` = ``CODE_INIT``, ``LMF`` = 0,
 both lock bits and counters to 0, the closure state to the initial state, and restarts the power
 filter. Without a reload, a new generation carries the state over and uses its new bank.

@@ -2,7 +2,8 @@ Channel context store
 ~~~~~~~~~~~~~~~~~~~~~
 
 The context store keeps, for each channel, the generation bit, the running state, the staging
-state and the flags of the latest accepted commit, in flops. It answers every decoder request in
+state, the reload flags of the commit that made each generation and those of the latest accepted
+commit, in flops. It answers every decoder request in
 the next cycle, sends accepted commits to the correlator array and turns completions from the
 composer into events. It also follows every parameter write to keep, for each bank, the data flag
 (``INTEG_CTRL[0]``) and whether ``M`` (``FRAME[7:5]``) is above 1, which ``CTX_STATUS`` reports.

@@ -13,7 +13,7 @@ module yf_composer
     input rx_time_t i_window_time,
     input logic i_prm_valid,
     input prm_write_t i_prm,
-    input logic [NUM_CHANNELS-1:0] i_recapture,  // the channel's latest commit reloads NCO or loop
+    input logic [2*NUM_CHANNELS-1:0] i_recapture,  // bit 2c+g: generation g of channel c
     input logic i_unit_valid,
     input cmd_words_t i_unit_words,
     output logic o_unit_rsp_valid,
@@ -303,7 +303,7 @@ module yf_composer
     take_r.start           <= in_work.item.dflags.start;
     take_r.active          <= active_r[CHAN_W'(in_work.item.channel)];
     take_r.gen_before      <= gen_r[CHAN_W'(in_work.item.channel)];
-    take_r.recapture       <= i_recapture[CHAN_W'(in_work.item.channel)];
+    take_r.recapture       <= i_recapture[{CHAN_W'(in_work.item.channel), in_work.item.gen}];
     take_r.head            <= aid_head_r[CHAN_W'(in_work.item.channel)];
     take_r.count           <= aid_count_r[CHAN_W'(in_work.item.channel)];
     take_r.epoch_time      <= in_work.item.epoch_time;

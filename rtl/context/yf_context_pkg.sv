@@ -11,15 +11,21 @@ package yf_context_pkg;
   } pending_e;
 
   typedef struct packed {
-    logic       running;
-    logic       gen;
-    logic       busy;           // staging busy, a commit is pending
-    pending_e   pending;
-    logic       reload_loop;    // flags of the latest commit
-    logic       reload_filter;
-    logic       reload_nco;
-    logic [1:0] data_flag;      // per bank, INTEG_CTRL[0]
-    logic [1:0] multi_block;    // per bank, M above 1
+    logic loop;
+    logic filter;
+    logic nco;
+  } reload_t;
+
+  typedef struct packed {
+    logic          running;
+    logic          gen;
+    logic          busy;           // staging busy, a commit is pending
+    pending_e      pending;
+    logic          reload_loop;    // flags of the latest commit
+    logic          reload_filter;
+    reload_t [1:0] reload;         // per generation, of the commit that makes it
+    logic [1:0]    data_flag;      // per bank, INTEG_CTRL[0]
+    logic [1:0]    multi_block;    // per bank, M above 1
   } channel_state_t;
 
   // BANK SHADOW

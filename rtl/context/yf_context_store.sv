@@ -5,40 +5,40 @@ module yf_context_store
 #(
     parameter int unsigned NUM_LANES = 16
 ) (
-    input  logic                            i_clk,
-    input  logic                            i_rst_n,
-    input  reg_req_t                        i_reg,
-    output logic          [           31:0] o_reg_rdata,
-    input  logic                            i_prm_valid,
-    input  prm_write_t                      i_prm,
-    input  logic                            i_req_valid,
-    input  logic                            i_req_commit,
-    input  ch_t                             i_req_channel,
-    input  commit_flags_t                   i_req_flags,
-    input  rx_time_t                        i_req_not_before,
-    output logic                            o_rsp_valid,
-    output logic                            o_rsp_ok,
-    output logic          [            7:0] o_rsp_reason,
-    output logic                            o_rsp_bank,
-    input  logic                            i_ho_req_valid,
-    input  ch_t                             i_ho_req_source,
-    input  ch_t                             i_ho_req_target,
-    output logic                            o_ho_rsp_valid,
-    output logic                            o_ho_rsp_ok,
-    output logic          [            7:0] o_ho_rsp_reason,
-    input  logic                            i_ho_release_valid,
-    input  ch_t                             i_ho_release_channel,
-    output logic                            o_commit_valid,
-    output commit_req_t                     o_commit,
-    input  logic                            i_done_valid,
-    input  commit_done_t                    i_done,
-    output logic                            o_ev_valid,
-    output event_t                          o_ev,
-    input  logic                            i_ev_ready,
-    output logic          [8*NUM_LANES-1:0] o_reload_loop,
-    output logic          [8*NUM_LANES-1:0] o_reload_filter,
-    output logic          [8*NUM_LANES-1:0] o_reload_nco,
-    output logic          [8*NUM_LANES-1:0] o_running
+    input  logic                              i_clk,
+    input  logic                              i_rst_n,
+    input  reg_req_t                          i_reg,
+    output logic          [             31:0] o_reg_rdata,
+    input  logic                              i_prm_valid,
+    input  prm_write_t                        i_prm,
+    input  logic                              i_req_valid,
+    input  logic                              i_req_commit,
+    input  ch_t                               i_req_channel,
+    input  commit_flags_t                     i_req_flags,
+    input  rx_time_t                          i_req_not_before,
+    output logic                              o_rsp_valid,
+    output logic                              o_rsp_ok,
+    output logic          [              7:0] o_rsp_reason,
+    output logic                              o_rsp_bank,
+    input  logic                              i_ho_req_valid,
+    input  ch_t                               i_ho_req_source,
+    input  ch_t                               i_ho_req_target,
+    output logic                              o_ho_rsp_valid,
+    output logic                              o_ho_rsp_ok,
+    output logic          [              7:0] o_ho_rsp_reason,
+    input  logic                              i_ho_release_valid,
+    input  ch_t                               i_ho_release_channel,
+    output logic                              o_commit_valid,
+    output commit_req_t                       o_commit,
+    input  logic                              i_done_valid,
+    input  commit_done_t                      i_done,
+    output logic                              o_ev_valid,
+    output event_t                            o_ev,
+    input  logic                              i_ev_ready,
+    output logic          [2*8*NUM_LANES-1:0] o_reload_loop,
+    output logic          [2*8*NUM_LANES-1:0] o_reload_filter,
+    output logic          [2*8*NUM_LANES-1:0] o_reload_nco,
+    output logic          [  8*NUM_LANES-1:0] o_running
 );
 
   localparam int unsigned NUM_CH = SLOTS_PER_LANE * NUM_LANES;
@@ -326,10 +326,16 @@ module yf_context_store
     for (int c = 0; c < NUM_CH; c++) begin
       state_nxt[c] = after_done[c];
 
+      // The flags go to the generation that the commit makes. An immediate stop makes none, and
+      // its flags land in the inactive generation, which the next commit overwrites.
       if (req_hit[c] && i_req_commit && accept) begin
         state_nxt[c].reload_loop = i_req_flags.reload_loop;
         state_nxt[c].reload_filter = i_req_flags.reload_filter;
-        state_nxt[c].reload_nco = i_req_flags.reload_nco;
+        state_nxt[c].reload[!after_done[c].gen] = '{
+            loop: i_req_flags.reload_loop,
+            filter: i_req_flags.reload_filter,
+            nco: i_req_flags.reload_nco
+        };
         if (!immediate_stop) begin
           state_nxt[c].busy = 1'b1;
           if (!i_req_flags.enable) begin
@@ -347,7 +353,7 @@ module yf_context_store
         state_nxt[c].pending = PEND_START;
         state_nxt[c].reload_loop = 1'b0;
         state_nxt[c].reload_filter = 1'b0;
-        state_nxt[c].reload_nco = 1'b0;
+        state_nxt[c].reload[!after_done[c].gen] = '0;
       end
 
       if (prm_hit[c] && frame_write) begin
@@ -380,10 +386,12 @@ module yf_context_store
     o_reload_filter = '0;
     o_reload_nco    = '0;
     for (int c = 0; c < NUM_CH; c++) begin
-      o_running[c]       = state_r[c].running;
-      o_reload_loop[c]   = state_r[c].reload_loop;
-      o_reload_filter[c] = state_r[c].reload_filter;
-      o_reload_nco[c]    = state_r[c].reload_nco;
+      o_running[c] = state_r[c].running;
+      for (int g = 0; g < 2; g++) begin
+        o_reload_loop[2*c+g]   = state_r[c].reload[g].loop;
+        o_reload_filter[2*c+g] = state_r[c].reload[g].filter;
+        o_reload_nco[2*c+g]    = state_r[c].reload[g].nco;
+      end
     end
   end
 

@@ -7,22 +7,22 @@ module yf_kf_input
     localparam int unsigned IN_WORD_W    = $clog2(IN_WORDS),
     localparam int unsigned WORD_TAG_W   = THREAD_W + IN_WORD_W
 ) (
-    input  logic                     i_clk,
-    input  logic                     i_rst_n,
-    input  logic                     i_item_valid,
-    input  item_t                    i_item,
-    output logic                     o_item_ready,
-    input  logic  [NUM_CHANNELS-1:0] i_reload_filter,
-    input  logic                     i_restart_valid,
-    input  ch_t                      i_restart_channel,
-    input  logic                     i_scalar_valid,     // a scalar item of the channel passed
-    input  ch_t                      i_scalar_channel,
-    input  logic  [     THREADS-1:0] i_free,             // threads with no item
-    output logic                     o_accept,           // an item takes a thread
-    output logic  [    THREAD_W-1:0] o_accept_thread,
-    output logic                     o_word_valid,       // one input word as binary32
-    output logic  [  WORD_TAG_W-1:0] o_word_tag,         // thread and word
-    output logic  [            31:0] o_word_data
+    input  logic                       i_clk,
+    input  logic                       i_rst_n,
+    input  logic                       i_item_valid,
+    input  item_t                      i_item,
+    output logic                       o_item_ready,
+    input  logic  [2*NUM_CHANNELS-1:0] i_reload_filter,    // bit 2c+g: channel c, generation g
+    input  logic                       i_restart_valid,
+    input  ch_t                        i_restart_channel,
+    input  logic                       i_scalar_valid,     // a scalar item of the channel passed
+    input  ch_t                        i_scalar_channel,
+    input  logic  [       THREADS-1:0] i_free,             // threads with no item
+    output logic                       o_accept,           // an item takes a thread
+    output logic  [      THREAD_W-1:0] o_accept_thread,
+    output logic                       o_word_valid,       // one input word as binary32
+    output logic  [    WORD_TAG_W-1:0] o_word_tag,         // thread and word
+    output logic  [              31:0] o_word_data
 );
 
   localparam int unsigned CHAN_W = (NUM_CHANNELS > 1) ? $clog2(NUM_CHANNELS) : 1;
@@ -85,7 +85,7 @@ module yf_kf_input
   assign item_channel = CHAN_W'(i_item.channel);
   assign scalar_channel = CHAN_W'(i_scalar_channel);
   assign item_reload  = i_item.dflags.start || !seen_r[item_channel] || restart_r[item_channel] ||
-                        (i_reload_filter[item_channel] && i_item.gen != chan_gen_r[item_channel]);
+                        (i_reload_filter[{item_channel, i_item.gen}] && i_item.gen != chan_gen_r[item_channel]);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

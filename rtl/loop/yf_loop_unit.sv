@@ -6,23 +6,23 @@ module yf_loop_unit
     parameter int unsigned ACC_WIDTH = 24,
     parameter int unsigned NUM_LANES = 16
 ) (
-    input  logic                           i_clk,
-    input  logic                           i_rst_n,
-    input  reg_req_t                       i_reg,
-    output logic         [           31:0] o_reg_rdata,
-    input  logic                           i_prm_valid,
-    input  prm_write_t                     i_prm,
-    input  logic                           i_req_valid,
-    input  item_t                          i_req,
-    output logic                           o_req_ready,
-    output logic                           o_res_valid,
-    output item_t                          o_res_item,
-    output loop_result_t                   o_res,
-    input  logic                           i_res_ready,
-    input  logic         [8*NUM_LANES-1:0] i_reload_loop,
-    output logic                           o_ev_valid,
-    output event_t                         o_ev,
-    input  logic                           i_ev_ready
+    input  logic                             i_clk,
+    input  logic                             i_rst_n,
+    input  reg_req_t                         i_reg,
+    output logic         [             31:0] o_reg_rdata,
+    input  logic                             i_prm_valid,
+    input  prm_write_t                       i_prm,
+    input  logic                             i_req_valid,
+    input  item_t                            i_req,
+    output logic                             o_req_ready,
+    output logic                             o_res_valid,
+    output item_t                            o_res_item,
+    output loop_result_t                     o_res,
+    input  logic                             i_res_ready,
+    input  logic         [2*8*NUM_LANES-1:0] i_reload_loop,  // bit 2c+g: channel c, generation g
+    output logic                             o_ev_valid,
+    output event_t                           o_ev,
+    input  logic                             i_ev_ready
 );
 
   localparam int unsigned NUM_CHANNELS = SLOTS_PER_LANE * NUM_LANES;
@@ -177,7 +177,7 @@ module yf_loop_unit
       ctx0_r.channel     <= i_req.channel;
       ctx0_r.gen         <= i_req.gen;
       ctx0_r.start       <= i_req.dflags.start;
-      ctx0_r.reload_loop <= i_reload_loop[CHAN_W'(i_req.channel)];
+      ctx0_r.reload_loop <= i_reload_loop[{CHAN_W'(i_req.channel), i_req.gen}];
       ctx0_r.kalman      <= kalman_r[CHAN_W'(i_req.channel)][i_req.gen];
       ctx0_r.no_pairs    <= (i_req.fll_cross == '0) && (i_req.fll_dot == '0);
       ctx0_r.epoch_time  <= i_req.epoch_time;

@@ -31,7 +31,7 @@ module tb_yf_composer #(
   logic [31:0]  reg_rdata;
   logic         prm_valid = 1'b0;
   prm_write_t   prm = '0;
-  logic [8*NUM_LANES-1:0] recapture = '0;  // the latest commit of each channel reloads
+  logic [2*8*NUM_LANES-1:0] recapture = '0;  // bit 2c+g: the commit that made generation g reloads
   logic         upd_valid = 1'b0;
   item_t        upd_item = '0;
   loop_result_t upd_res = '0;
@@ -368,7 +368,7 @@ module tb_yf_composer #(
     s = chans[c];
     starts = it.dflags.start || !s.active;
     reconfigures = s.active && !starts && it.gen != s.gen;
-    capture = starts || (reconfigures && recapture[c]);
+    capture = starts || (reconfigures && recapture[2*c+it.gen]);
     kalman = update && filt.kalman;
     if (starts && !repeat_latest) count = 0;
     if (!repeat_latest) begin
@@ -685,8 +685,9 @@ module tb_yf_composer #(
     logic [31:0] words[PRM_WORDS] = '{p.ctrl, p.car_if, p.code_nom, p.ratio, p.car_min, p.car_max, p.code_min,
                                       p.code_max, p.car_rate, p.aid_scale, p.aid_acc_scale, p.period};
     params[channel][bank] = p;
-    // The next commit flips to the bank that is not active, so its flags are this bank's.
-    if (!chans[channel].active || bank != chans[channel].gen) recapture[channel] = p.ctrl[1];
+    // The next commit flips to the bank that is not active and makes the generation of that
+    // bank, so its flags are this bank's.
+    if (!chans[channel].active || bank != chans[channel].gen) recapture[2*channel+bank] = p.ctrl[1];
     for (int word = 0; word < PRM_WORDS; word++) write_param(channel, bank, word, words[word]);
   endtask
 

@@ -34,8 +34,9 @@ module tb_yf_context_store #(
   logic          ev_valid;
   event_t        ev;
   logic          ev_ready;
-  logic [NUM_CH-1:0] reload_loop;
-  logic [NUM_CH-1:0] reload_filter;
+  logic [2*NUM_CH-1:0] reload_loop;  // bit 2c+g: channel c, generation g
+  logic [2*NUM_CH-1:0] reload_filter;
+  logic [2*NUM_CH-1:0] reload_nco;
   logic [NUM_CH-1:0] running;
   logic          ho_req_valid;
   ch_t           ho_source;
@@ -83,7 +84,7 @@ module tb_yf_context_store #(
       .i_ev_ready(ev_ready),
       .o_reload_loop(reload_loop),
       .o_reload_filter(reload_filter),
-      .o_reload_nco(),
+      .o_reload_nco(reload_nco),
       .o_running(running)
   );
 
@@ -102,8 +103,11 @@ module tb_yf_context_store #(
     bit    gen;
     bit    busy;
     kind_e pending;
-    bit    reload_loop;
+    bit    reload_loop;  // latest commit, for the status
     bit    reload_filter;
+    bit    gen_reload_loop[2];  // of the commit that made each generation
+    bit    gen_reload_filter[2];
+    bit    gen_reload_nco[2];
     bit    data_flag[2];
     bit    multi_block[2];
   } model_t;
@@ -392,8 +396,14 @@ module tb_yf_context_store #(
     end
     for (int c = 0; c < NUM_CH; c++) begin
       `YF_CHECK_EQ(running[c], model[c].running, $sformatf("running %0d", c));
-      `YF_CHECK_EQ(reload_loop[c], model[c].reload_loop, "reload loop");
-      `YF_CHECK_EQ(reload_filter[c], model[c].reload_filter, "reload filter");
+      for (int g = 0; g < 2; g++) begin
+        `YF_CHECK_EQ(reload_loop[2*c+g], model[c].gen_reload_loop[g],
+                     $sformatf("reload loop %0d generation %0d", c, g));
+        `YF_CHECK_EQ(reload_filter[2*c+g], model[c].gen_reload_filter[g],
+                     $sformatf("reload filter %0d generation %0d", c, g));
+        `YF_CHECK_EQ(reload_nco[2*c+g], model[c].gen_reload_nco[g],
+                     $sformatf("reload NCO %0d generation %0d", c, g));
+      end
     end
     `YF_CHECK_EQ(running >> NUM_CH, 128'd0, "running outside the build");
 
@@ -519,6 +529,10 @@ module tb_yf_context_store #(
         commits_accepted++;
         model[d_channel].reload_loop = d_flags.reload_loop;
         model[d_channel].reload_filter = d_flags.reload_filter;
+        // the generation that the commit makes, the inactive one for an immediate stop
+        model[d_channel].gen_reload_loop[inactive] = d_flags.reload_loop;
+        model[d_channel].gen_reload_filter[inactive] = d_flags.reload_filter;
+        model[d_channel].gen_reload_nco[inactive] = d_flags.reload_nco;
         if (immediate) begin
           event_t item = '0;
           item.code = EV_STOP_DONE;
@@ -558,6 +572,9 @@ module tb_yf_context_store #(
         model[d_ho_target].pending = KIND_START;
         model[d_ho_target].reload_loop = 0;
         model[d_ho_target].reload_filter = 0;
+        model[d_ho_target].gen_reload_loop[!target.gen] = 0;
+        model[d_ho_target].gen_reload_filter[!target.gen] = 0;
+        model[d_ho_target].gen_reload_nco[!target.gen] = 0;
         busy_count++;
         expect_commit = 1;
         expect_commit_req.channel = CH_W'(d_ho_target);

@@ -79,8 +79,8 @@ module tb_corr_handover;
   logic acq_ready;
   logic acq_rvalid;
   logic [31:0] acq_rdata;
-  logic [CHANNELS-1:0] reload_loop;
-  logic [CHANNELS-1:0] reload_filter;
+  logic [2*CHANNELS-1:0] reload_loop;
+  logic [2*CHANNELS-1:0] reload_filter;
   logic [CHANNELS-1:0] running;
   /* verilator lint_on UNUSEDSIGNAL */
 

@@ -17,7 +17,7 @@ module tb_kf_filter;
   logic           [ 31:0] reg_rdata;
   logic                   prm_valid;
   prm_write_t             prm;
-  logic [NUM_CHANNELS-1:0] reload_filter;
+  logic [2*NUM_CHANNELS-1:0] reload_filter;  // bit 2c+g: channel c, generation g
   logic                   restart_valid;
   ch_t                    restart_channel;
   logic                   item_valid;
@@ -291,7 +291,10 @@ module tb_kf_filter;
         item.sums[CORR_L].q      = sums[5];
         item.sums[CORR_VE].i     = BSUM_W'($urandom);
         item.sums[CORR_N].q      = BSUM_W'($urandom);
-        reload_filter[channel] = reload[0];
+        // The other generation holds the flags of another commit, here the opposite ones, so
+        // that a read of the wrong bit shows.
+        reload_filter[2*channel+gen[0]] = reload[0];
+        reload_filter[2*channel+!gen[0]] = !reload[0];
         item_valid               = 1'b1;
         offer_cycle[index]       = arrival >= 0 ? arrival : cycle;
         do @(posedge clk); while (!item_ready);

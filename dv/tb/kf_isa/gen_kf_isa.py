@@ -87,12 +87,14 @@ class Model:
                 value = words[bank][word] if words else operand(self.rng)
                 self.prm(channel, bank, word, value)
 
-    def set_reload_filter(self, channel, value):
-        if value:
-            self.reload_filter.add(channel)
-        else:
-            self.reload_filter.discard(channel)
-        self.cmds.append(f"reloadf {channel:x} {int(value)}")
+    def set_reload_filter(self, channel, value, gens=(0, 1)):
+        """Reload filter of the commits that made the given generations of the channel."""
+        for gen in gens:
+            if value:
+                self.reload_filter.add((channel, gen))
+            else:
+                self.reload_filter.discard((channel, gen))
+            self.cmds.append(f"reloadf {channel:x} {gen:x} {int(value)}")
 
     def do_restart(self, channel):
         self.restart.add(channel)
@@ -120,7 +122,7 @@ class Model:
             loaded |= (rng.randrange(0, 512) if set_loaded else 0) << 2
         loaded = int(loaded)
         reload = (start or channel not in self.seen or channel in self.restart
-                  or (channel in self.reload_filter and gen != self.gen.get(channel)))
+                  or ((channel, gen) in self.reload_filter and gen != self.gen.get(channel)))
         self.seen.add(channel)
         self.gen[channel] = gen
         self.restart.discard(channel)
@@ -309,6 +311,18 @@ def reload_scenario(model, rng):
     step(4, gen=1)
     step(4, gen=0)
     model.set_reload_filter(4, 0)
+    step(4, gen=1)
+    # Each generation's first item follows the commit that made that generation, also when a
+    # later commit with other flags was taken before the item.
+    model.set_reload_filter(4, 0, gens=(0,))
+    model.set_reload_filter(4, 1, gens=(1,))
+    step(4, gen=0)
+    model.set_reload_filter(4, 1, gens=(0,))
+    model.set_reload_filter(4, 0, gens=(1,))
+    step(4, gen=1)
+    step(4, gen=0)
+    model.set_reload_filter(4, 0, gens=(0,))
+    model.set_reload_filter(4, 1, gens=(1,))
     step(4, gen=1)
     # RESTART between items
     model.do_restart(5)

@@ -16,7 +16,7 @@ module tb_yf_kf_engine;
   logic           [ 31:0] reg_rdata;
   logic                   prm_valid;
   prm_write_t             prm;
-  logic [8*NUM_LANES-1:0] reload_filter;
+  logic [2*8*NUM_LANES-1:0] reload_filter;  // bit 2c+g: channel c, generation g
   logic                   restart_valid;
   ch_t                    restart_channel;
   logic                   scalar_valid;
@@ -339,8 +339,8 @@ module tb_yf_kf_engine;
         void'($fscanf(fd, "%h %h %h", d, e, f));
         send_item(a, b, c, epoch_time, sums, d, e, f);
       end else if (tag == "reloadf") begin
-        void'($fscanf(fd, "%h %h", a, b));
-        reload_filter[a[6:0]] <= b[0];
+        void'($fscanf(fd, "%h %h %h", a, b, c));
+        reload_filter[{a[6:0], b[0]}] <= c[0];
         @(posedge clk);
       end else if (tag == "restart") begin
         void'($fscanf(fd, "%h", a));

@@ -22,7 +22,7 @@ module tb_yf_loop_unit;
   item_t                res_item;
   loop_result_t         res;
   logic                 res_ready;
-  logic         [127:0] reload_loop;
+  logic         [255:0] reload_loop;  // bit 2c+g: channel c, generation g
   logic                 ev_valid;
   event_t               ev;
   logic                 ev_ready;
@@ -221,8 +221,10 @@ module tb_yf_loop_unit;
         item.fll_dot             = sums[9];
         req_valid                = 1'b1;
         req                      = item;
-        reload_loop              = '0;
-        reload_loop[channel]     = reload[0];
+        // The other generation holds the flags of another commit, here the opposite ones, so
+        // that a read of the wrong bit shows.
+        reload_loop[2*channel+gen[0]]  = reload[0];
+        reload_loop[2*channel+!gen[0]] = !reload[0];
         do @(posedge clk); while (!req_ready);
         sent.push_back(item);
         if (gap == 0 && last_accept >= 0 && check_spacing) begin
