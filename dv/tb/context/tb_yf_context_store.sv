@@ -237,6 +237,8 @@ module tb_yf_context_store #(
       4: if (word < 22) banks[c][b].filter_written[word] = 1;
       default: ;
     endcase
+    // the lane's CAR_RATE writes the composer's too
+    if (unit == 0 && word == 9) banks[c][b].composer_written[8] = 1;
     if (unit == 0 && word == 0) begin
       banks[c][b].code_length = data[13:0];
       banks[c][b].code_number = data[19:14];
@@ -677,12 +679,15 @@ module tb_yf_context_store #(
   endtask
 
   // Every word that every mode requires, for a Gold code of the given length, Costas set and
-  // carrier-aided code set. The checks see the writes from the second cycle on.
-  task automatic fill_bank(int unsigned c, bit bank, int unsigned length, bit band);
+  // carrier-aided code set. The checks see the writes from the second cycle on. The carrier rate
+  // can be left out of the lane words or the composer words.
+  task automatic fill_bank(int unsigned c, bit bank, int unsigned length, bit band,
+                           bit lane_rate = 1, bit composer_rate = 1);
     for (int w = 0; w < 13; w++) begin
       logic [31:0] data = '0;
       if (w == 0) data = {9'd0, band, 8'd0, 14'(length)};
       if (w == 7) data = {24'd0, 3'd1, 5'd4};
+      if (w == 9 && !lane_rate) continue;
       param(c, bank, {PRM_UNIT_LANE, 8'(w)}, data);
       tick();
     end
@@ -695,6 +700,7 @@ module tb_yf_context_store #(
       tick();
     end
     for (int w = 0; w < 9; w++) begin
+      if (w == 8 && !composer_rate) continue;
       param(c, bank, {PRM_UNIT_COMPOSER, 8'(w)}, w == 0 ? 32'h1 : $urandom);
       tick();
     end
@@ -1069,13 +1075,17 @@ module tb_yf_context_store #(
     d_reset = 1;
     tick();
     idle(2);
-    for (int unsigned w = 0; w < 13; w++) set_word(1, PRM_UNIT_LANE, 8'(w), w == 7 ? 32'h24 : 32'd1023);
+    for (int unsigned w = 0; w < 13; w++) begin
+      if (w != 9) set_word(1, PRM_UNIT_LANE, 8'(w), w == 7 ? 32'h24 : 32'd1023);
+    end
     for (int unsigned w = 0; w < 5; w++) set_word(1, PRM_UNIT_INTEG, 8'(w), 0);
     for (int unsigned w = 0; w < 16; w++) set_word(1, PRM_UNIT_LOOP, 8'(w), 1);
     for (int unsigned w = 0; w < 8; w++) set_word(1, PRM_UNIT_COMPOSER, 8'(w), 1);
     for (int unsigned w = 9; w < 12; w++) set_word(1, PRM_UNIT_COMPOSER, 8'(w), 1);
     run_commit(1, 0, REJ_INCOMPLETE);
     set_word(1, PRM_UNIT_COMPOSER, 8'h08, 0);
+    run_commit(1, 0, REJ_INCOMPLETE);
+    set_word(1, PRM_UNIT_LANE, LANE_CAR_RATE, 0);
 
     // Kalman mode needs the filter words and carrier-aided code
     set_word(1, PRM_UNIT_FILTER, 8'h00, 1);
@@ -1167,7 +1177,7 @@ module tb_yf_context_store #(
       tick();
     end
     tick();
-    `YF_CHECK_EQ(rejects_incomplete, 3, "incomplete rejects since the second reset");
+    `YF_CHECK_EQ(rejects_incomplete, 4, "incomplete rejects since the second reset");
     `YF_CHECK_EQ(rejects_short_code, 6, "short-code rejects counted by the model");
     `YF_CHECK_EQ(rejects_mode, 7, "mode rejects counted by the model");
 
@@ -1323,6 +1333,64 @@ module tb_yf_context_store #(
     tick();
   endtask
 
+  // The lane's CAR_RATE is written once for both units, from reset on channels 6 to 9.
+  task automatic scenario_car_rate();
+    d_reset = 1;
+    tick();
+    idle(2);
+    fill_bank(6, 1, 1023, 0);
+    run_commit(1, 1, 0);
+    `YF_CHECK(model[6].running && model[6].gen, "source started from bank 1");
+
+    // hand-over targets on L5, from channel 6 on L1
+    fill_bank(7, 1, 1023, 1, 1, 0);
+    reserve(6, 7);
+    `YF_CHECK(ho_rsp_ok, "reservation of a target whose rate came through the lane word");
+    release_target(7);
+    fill_bank(8, 1, 1023, 1, 0, 0);
+    param(8, 0, {PRM_UNIT_LANE, LANE_CAR_RATE}, 32'h0000_1234);
+    tick();
+    tick();
+    reserve(6, 8);
+    `YF_CHECK(!ho_rsp_ok && ho_rsp_reason == REJ_HO_TARGET, "target without a rate refused");
+    param(8, 1, {PRM_UNIT_LANE, LANE_CAR_RATE}, 32'h0000_1234);
+    tick();
+    tick();
+    reserve(6, 8);
+    `YF_CHECK(ho_rsp_ok, "reservation after the lane's rate");
+    release_target(8);
+
+    // a reconfiguration and a start whose composer rate came through the lane word
+    fill_bank(6, 0, 1023, 0, 0, 0);
+    run_commit(1, 0, REJ_INCOMPLETE);
+    set_word(1, PRM_UNIT_LANE, LANE_CAR_RATE, 32'h0000_1234);
+    run_commit(1, 0, REJ_INCOMPLETE);
+    set_word(0, PRM_UNIT_LANE, LANE_CAR_RATE, 32'h0000_1234);
+    run_commit(1, 1, 0);
+    `YF_CHECK(model[6].running && !model[6].gen, "reconfigured to bank 0");
+    fill_bank(9, 1, 1023, 0, 1, 0);
+    request(1, 9, 1);
+    expect_response(1, 0);
+    wait_idle(9);
+    `YF_CHECK(model[9].running, "started from a bank whose rate came through the lane word");
+
+    d_reg = 1;
+    d_reg_addr = 12'h014;
+    tick();
+    tick();
+    `YF_CHECK_EQ(rejects_incomplete, 2, "incomplete rejects counted by the model");
+    `YF_CHECK_EQ(reg_rdata, 2, "CTX_REJECT_INCOMPLETE");
+  endtask
+
+  task automatic release_target(int unsigned c);
+    tick();
+    if (!ho_rsp_ok) return;
+    d_release = 1;
+    d_release_channel = c;
+    tick();
+    idle(2);
+  endtask
+
   task automatic scenario_nonfinite();
     bit bank;
     d_reset = 1;
@@ -1460,7 +1528,7 @@ module tb_yf_context_store #(
     started = 1;
 
     if (name != "bank_checks" && name != "nonfinite" && name != "kalman_entry" &&
-        name != "filter_range") fill_all();
+        name != "filter_range" && name != "car_rate") fill_all();
     if (name == "all" || name == "restart") scenario_restart();
     if (name == "all" || name == "two_commits") scenario_two_commits();
     if (name == "all" || name == "busy_cfg") scenario_busy_cfg();
@@ -1476,6 +1544,7 @@ module tb_yf_context_store #(
     if (name == "all" || name == "clear_same_cycle") scenario_clear_same_cycle();
     if (name == "all" || name == "bank_checks") scenario_bank_checks();
     if (name == "all" || name == "nonfinite") scenario_nonfinite();
+    if (name == "all" || name == "car_rate") scenario_car_rate();
     if (name == "all" || name == "kalman_entry") scenario_kalman_entry();
     if (name == "all" || name == "filter_range") scenario_filter_range();
     read_status_all();

@@ -86,3 +86,10 @@ ctx_filter_range_TOP := tb_yf_context_store
 ctx_filter_range_FILES := $(CONTEXT_FILES)
 ctx_filter_range_ARGS := -GNUM_LANES=2 +scenario=filter_range +seed=13
 ctx_filter_range_VERILATOR := $(CONTEXT_VERILATOR)
+
+# the lane's CAR_RATE standing for the composer's in a start, a reconfiguration and a hand-over
+TESTS += ctx_car_rate
+ctx_car_rate_TOP := tb_yf_context_store
+ctx_car_rate_FILES := $(CONTEXT_FILES)
+ctx_car_rate_ARGS := -GNUM_LANES=2 +scenario=car_rate +seed=14
+ctx_car_rate_VERILATOR := $(CONTEXT_VERILATOR)
