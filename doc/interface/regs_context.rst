@@ -79,7 +79,9 @@ checks are made in this order, after the staging check and before the event-room
        one of ``TS`` (``0x04``), ``R20`` (``0x0C``) and ``P0_A`` to ``P0_RATE`` (``0x11`` to
        ``0x15``) is not a positive normal number (sign bit set, or bits ``[30:23]`` all zeros)
 
-Composer words ``0x09`` to ``0x0B`` are used only by aiding and are not required. A COMMIT with
+Composer word ``0x08`` counts as written after a write of the lane's ``CAR_RATE`` to the same
+bank, which writes that word too (``CAR_RATE`` in ``doc/interface/params_composer.rst``). Composer
+words ``0x09`` to ``0x0B`` are used only by aiding and are not required. A COMMIT with
 enable clear is not checked against its banks, because a stop keeps the old code and a stopped
 channel reads no bank.
 

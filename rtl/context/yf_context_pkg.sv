@@ -32,6 +32,7 @@ package yf_context_pkg;
   // Written-word mask bits: lane words, then extended integration, loop, composer words 0x00 to
   // 0x08 and filter words.
   localparam int unsigned REQUIRED_COMPOSER_WORDS = 9;
+  localparam int unsigned COMPOSER_CAR_RATE = 8;  // also written by the lane's CAR_RATE
   localparam int unsigned MASK_INTEG = LANE_WORDS;
   localparam int unsigned MASK_LOOP = MASK_INTEG + PRM_INTEG_WORDS;
   localparam int unsigned MASK_COMPOSER = MASK_LOOP + PRM_LOOP_WORDS;

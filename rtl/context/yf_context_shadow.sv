@@ -48,6 +48,9 @@ module yf_context_shadow
     case (i_prm.addr[15:8])
       PRM_UNIT_LANE: begin
         if (32'(i_prm.addr[7:0]) < LANE_WORDS) mask_bit = MASK_W'(1) << i_prm.addr[7:0];
+        if (i_prm.addr[7:0] == LANE_CAR_RATE) begin
+          mask_bit[MASK_COMPOSER+COMPOSER_CAR_RATE] = 1'b1;
+        end
       end
       PRM_UNIT_INTEG: begin
         if (32'(i_prm.addr[7:0]) < PRM_INTEG_WORDS) begin
