@@ -693,10 +693,46 @@ def scenario_prm_next_cycle(v, rng):
           "the last word alone")
 
 
+def scenario_reload_generation(v, rng):
+    # A reconfiguration of a running channel is followed by the next commit before the first
+    # update item of the new generation arrives. The item follows the reload loop flag of the
+    # commit that made its generation. The testbench holds the opposite flag in the other
+    # generation, as that next commit leaves it.
+    ctrl = ref.make_ctrl(pll=1, fll=1, dll=1, sequence=1, init_closure=0, lm_shift=1)
+    gains = ref.pll2_fll1_gains(15.0, 10.0, 1e-3)
+    gains.update(ref.dll_gains(2.0, 1e-3, 1))
+    for ch in (20, 21):
+        for bank in (0, 1):
+            v.params(ch, bank, words(ctrl, gains=gains, car_init=rng.randrange(2**20, 2**24),
+                                     code_init=rng.randrange(2**16, 2**20),
+                                     pll_lock=(8192, 2, 2), fll_lock=(128, 2, 2)))
+
+    def item(ch, gen, start=0):
+        return make_item(ch, gen=gen, start=start, phase=rng.uniform(-0.05, 0.05), freq=0.3,
+                         tau=rng.uniform(-0.1, 0.1), rng=rng)
+
+    cases = 0
+    for ch, first in ((20, 0), (21, 1)):
+        for k in range(12):
+            v.request(item(ch, 0, start=int(k == 0)))
+        for gen, reload_loop in ((1, first), (0, 1 - first), (1, first)):
+            it = item(ch, gen)
+            other = copy.deepcopy(v.unit).update(copy.deepcopy(it), 1 - reload_loop)[0]
+            _, res, info = v.request(it, reload_loop=reload_loop)
+            assert info["reload"] == bool(reload_loop), (ch, gen)
+            assert (res.car_corr, res.closure, res.lock_metric) != \
+                (other.car_corr, other.closure, other.lock_metric), (ch, gen)
+            cases += 1
+            for _ in range(3):
+                v.request(item(ch, gen))
+    print(f"loop reload_generation: {cases} first items of a generation")
+
+
 SCENARIOS = dict(registers=scenario_registers, no_pair=scenario_no_pair, disc=scenario_disc, filter=scenario_filter, closure=scenario_closure,
                  cn0=scenario_cn0, false_lock=scenario_false_lock, throughput=scenario_throughput,
                  first_item=scenario_first_item, false_lock_20ms=scenario_false_lock_20ms,
-                 kalman_code=scenario_kalman_code, prm_next_cycle=scenario_prm_next_cycle)
+                 kalman_code=scenario_kalman_code, prm_next_cycle=scenario_prm_next_cycle,
+                 reload_generation=scenario_reload_generation)
 
 
 def main():

@@ -108,3 +108,10 @@ loop_prm_next_cycle_TOP   := tb_yf_loop_unit
 loop_prm_next_cycle_FILES := $(LOOP_FILES)
 loop_prm_next_cycle_ARGS  := +seed=15
 loop_prm_next_cycle_GEN   := $(LOOP_GEN) prm_next_cycle --seed 15
+
+# FIRST ITEM OF A GENERATION AFTER THE NEXT COMMIT
+TESTS                        += loop_reload_generation
+loop_reload_generation_TOP   := tb_yf_loop_unit
+loop_reload_generation_FILES := $(LOOP_FILES)
+loop_reload_generation_ARGS  := +seed=16
+loop_reload_generation_GEN   := $(LOOP_GEN) reload_generation --seed 16
