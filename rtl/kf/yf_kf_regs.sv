@@ -80,8 +80,17 @@ module yf_kf_regs
   endfunction
 
   // COUNTERS AND CAPTURE
+  // These registers take their reset through a register of their own, because the reset port
+  // with its hold buffers missed setup into their load in layout. No result and no register
+  // request can reach them in the first cycle after reset, so the late release is not seen.
+  logic regs_rst_n_r;
+
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    regs_rst_n_r <= i_rst_n;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!regs_rst_n_r) begin
       updates_r      <= '0;
       fails_r        <= '0;
       isolations_r   <= '0;
