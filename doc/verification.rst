@@ -734,9 +734,10 @@ m012 and m014 equivalent with eqy. eqy's ``sat`` strategy was seen to prove a re
 
 Row m014 was drawn on the reset loop of the context store's channel registers, and the reflow of
 06299d0 moved it to the load loop four lines below, which holds the same text. There eqy fails on
-the partitions of ``state_r`` and ``flags_r``. The row is back on the reset loop (line 365), and
-``make formal-equiv`` then passed for m014 on bee0ef5 in 243 s and for m012 on fffb9a8 in 102 s
-of wall time.
+the partitions of ``state_r`` and ``flags_r``. The row is back on the reset loop, and ``make
+formal-equiv`` then passed for m014 on bee0ef5 in 243 s and for m012 on fffb9a8 in 102 s of wall
+time. The per-generation reload flags of ad393a2 moved that loop to line 371, where ``make
+formal-equiv EQUIV_MUTANTS=m014`` passed on 27cdd0d in 83 s.
 
 Results
 ~~~~~~~
