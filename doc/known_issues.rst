@@ -46,11 +46,12 @@ Targets not met
   signal pins and leaves them outside its obstruction. From f243249 on, the RAM wrappers tile these
   arrays with ``fakeregfile_64x64`` only, and every layout run since then routed with no router DRC
   violation. The whole block was not laid out.
-- ``yf_kf_engine`` routes with no violation on c6e9a0d but misses setup at WC by 6 ps on one
-  endpoint, from the channel field of ``i_item`` through 13 hold buffers at the port to
-  ``u_input.item_reload_r``, and its final report lists one slew violation. Those were its two
-  attempts. On 685ada7 it had missed by 128 ps on the result and event ports and the input words.
-  Taking the reload decision a cycle after acceptance, from a registered channel, was not tried.
+- ``yf_kf_engine`` routes with no router DRC or slew violation on 27cdd0d and meets hold, but
+  misses setup at WC by 10.46 ps on one endpoint, from the channel field of ``i_item`` through 12
+  hold buffers at the port and the decode of the channel and generation to
+  ``u_input.item_reload_r``. On c6e9a0d, before the reload flags were kept per generation, the same
+  endpoint had missed by 6 ps. Taking the reload decision a cycle after acceptance, from a
+  registered channel and generation, was not tried.
 - ``yf_composer`` is laid out whole, because fewer lanes move arrays to flip-flops (192,584 cells at
   4 lanes against 115,216 at 16). On 35d1de1 it meets setup and hold at both corners (24 ps of
   setup slack at WC) with no router DRC violation, but its final report lists 4 slew violations,

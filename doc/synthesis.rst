@@ -1044,6 +1044,50 @@ minutes on one or two.
      - 16.95
      - 0
      - fail, 1 slew violation
+   * - ``yf_context_store``, reload flags per generation
+     - 471195d
+     - 38,957
+     - 12
+     - 7,549.05
+     - 172.03
+     - 37.50
+     - 657.34
+     - 28.58
+     - 0
+     - pass
+   * - ``yf_loop_unit``, reload flags per generation
+     - 471195d
+     - 127,882
+     - 86
+     - 34,159.6
+     - 48.72
+     - 40.54
+     - 313.50
+     - 11.52
+     - 0
+     - pass
+   * - ``yf_kf_engine``, reload flags per generation
+     - 471195d
+     - 138,881
+     - 248
+     - 68,928.1
+     - −28.54
+     - 32.41
+     - 353.99
+     - −0.43
+     - 0
+     - fail
+   * - ``yf_kf_engine``, register reset registered
+     - 27cdd0d
+     - 140,797
+     - 248
+     - 68,996
+     - −10.46
+     - 30.37
+     - 292.45
+     - 13.69
+     - 0
+     - fail
 
 ``make pnr-eq`` proved the routed netlists of ``yf_timebase``, ``yf_sample_cond``,
 ``yf_context_store``, ``yf_dump_collect`` and ``yf_host_if`` equal to their RTL on the commits of
@@ -1133,6 +1177,24 @@ CPU-seconds, with ``SYN_THREADS=2`` and ``PNR_THREADS=2``. They are the unit's t
 stopped there, and ``make pnr-eq`` and ``make gate-reset`` were not run on them. The reload
 decision is converted as the ninth input word, so it could be taken a cycle after the acceptance
 from a registered channel, which would leave the port's hold buffers alone on that path.
+
+On 471195d the input stage selects the reload filter flag with the item's channel and generation
+(bit ``2c + g`` of ``i_reload_filter``). That layout routed with no router DRC violation and no
+slew violation, but missed setup at WC by 28.54 ps on three endpoints (−70.78 ps in all) and hold at
+BC by 0.43 ps on one. The worst setup path runs from ``i_rst_n`` through 17 hold buffers at the port
+and the reset's fan-out into ``u_regs.diag_channel_r[5]``, and then through 24 hold buffers that
+the hold repair put at that D pin for the path from ``i_reg``. The hold miss lies between
+``op_a_r[1]`` and the write port of a result macro (``u_output.u_results``). The run took 8 minutes
+41 seconds and 405 CPU-seconds.
+
+On 27cdd0d the registers of ``yf_kf_regs`` take their reset from a register of their own
+(``regs_rst_n_r``), as the composer's counters do. That layout met hold at both corners with no
+router DRC or slew violation, but missed setup at WC by 10.46 ps on one endpoint, from the channel
+field ``i_item[878]`` to ``u_input.item_reload_r``, the endpoint of c6e9a0d. The path passes 12 hold
+buffers at the port, the decode of the channel and generation, and 12 hold buffers at the D pin.
+The run took 5 minutes 12 seconds and 353 CPU-seconds. Both runs used ``SYN_THREADS=2`` and
+``PNR_THREADS=2``, and they are the two attempts of this change, so ``make pnr-eq`` and ``make
+gate-reset`` were not run on them.
 
 The lane is laid out alone, because it is the array's largest part and a top of its own, at
 89,200 cells with its ring and dump buffer macros. Its RTL is that of f92a15f.
@@ -1224,6 +1286,21 @@ took 9 minutes 35 seconds and 655 CPU-seconds. ``make pnr-eq PNR_TOP=yf_loop_uni
 routed netlist equal to the RTL in 4 minutes 29 seconds and 406 CPU-seconds. The reference's
 findings name one x constant in the unit, so the check let an x in the RTL take any value.
 ``make gate-reset GATE_TOP=yf_loop_unit`` passed on the netlist of the run's synthesis step.
+
+On 471195d the context store keeps the reload flags per channel and generation, and the loop
+unit selects its flag with the item's channel and generation. Both layouts ran two at a time with
+other work on the machine (load average 10 to 16), at the default settings. The context store
+closes at both corners with no router DRC or slew violation. Its worst setup path at WC, with
+172.03 ps to spare, runs from ``i_req_channel[4]`` to ``o_commit[58]``. The run took 2 minutes 20
+seconds and 122 CPU-seconds. ``make pnr-eq PNR_TOP=yf_context_store`` proved the routed netlist
+equal to the RTL in 54 seconds and 104 CPU-seconds, and the reference's findings name no x
+constant. The loop unit closes too, with its
+worst setup path at WC from ``i_rst_n`` to the counter ``u_regs.lock_events_r[28]`` and 48.72 ps
+to spare. That run took 7 minutes 28 seconds and 278 CPU-seconds, and ``make pnr-eq
+PNR_TOP=yf_loop_unit`` proved its routed netlist equal to the RTL in 3 minutes and 300
+CPU-seconds, with one x constant in the reference's findings, so the check let an x in the RTL take
+any value. ``make gate-reset`` passed for both units on the netlists of these runs' synthesis
+steps.
 
 The composer is laid out whole at its default parameters, because a smaller lane count makes it
 larger. Arrays that fall under 4,096 bits move to flip-flops, and ``make synth SYNTH_TOP=yf_composer
