@@ -6,7 +6,7 @@ from dataclasses import dataclass, field
 import numpy as np
 
 from . import acq, records
-from .composer import AID_OK, AID_WINDOW, DONE_COMMIT, DONE_START, DONE_STOP, Composer
+from .composer import AID_DROP, AID_OK, AID_WINDOW, DONE_COMMIT, DONE_START, DONE_STOP, Composer
 from .cond import Cond
 from .integ import Integ
 from .lane import COMMIT_ENABLE, COMMIT_RELOAD_FILTER, COMMIT_RELOAD_LOOP, COMMIT_RELOAD_NCO, \
@@ -326,8 +326,9 @@ class Block:
         self.gen = [0] * self.channels
         self.running = [False] * self.channels
         self.busy = [False] * self.channels
-        self.reload_loop = [False] * self.channels
-        self.reload_filter = [False] * self.channels
+        # reload flags of the commit that made each bank's generation
+        self.reload_loop = [[False, False] for _ in range(self.channels)]
+        self.reload_filter = [[False, False] for _ in range(self.channels)]
         self.written = [[set(), set()] for _ in range(self.channels)]  # (unit, word) per bank
         self.reject_counts = {REJ_INCOMPLETE: 0, REJ_SHORT_CODE: 0, REJ_MODE: 0,
                               REJ_NONFINITE: 0}
@@ -621,9 +622,11 @@ class Block:
             self._event(EV_STOP_DONE, channel, 0, 0)
             return None
         self.busy[channel] = True
-        self.reload_loop[channel] = bool(flags & COMMIT_RELOAD_LOOP)
-        self.reload_filter[channel] = bool(flags & COMMIT_RELOAD_FILTER)
-        self.composer.recapture[channel] = bool(flags & (COMMIT_RELOAD_NCO | COMMIT_RELOAD_LOOP))
+        bank = self.gen[channel] ^ 1
+        self.reload_loop[channel][bank] = bool(flags & COMMIT_RELOAD_LOOP)
+        self.reload_filter[channel][bank] = bool(flags & COMMIT_RELOAD_FILTER)
+        self.composer.recapture[channel][bank] = \
+            bool(flags & (COMMIT_RELOAD_NCO | COMMIT_RELOAD_LOOP))
         not_before = words[2] | words[3] << 32
         lane, slot = divmod(channel, 8)
         self.lanes[lane].commit(slot, flags, not_before)
@@ -662,8 +665,8 @@ class Block:
             self.ho_rejects[REJ_HO_TARGET] += 1
             return self._reject(index, words, REJ_HO_TARGET, window)
         self.busy[target] = True
-        self.reload_loop[target] = self.reload_filter[target] = False
-        self.composer.recapture[target] = False
+        self.reload_loop[target][target_bank] = self.reload_filter[target][target_bank] = False
+        self.composer.recapture[target][target_bank] = False
         self.armed = dict(source=source, target=target, armed_at=window,
                           not_before=words[2] | words[3] << 32, offset=words[4] & 0x7FFF,
                           periods=4 if words[1] >> 8 & 1 else 1)
@@ -806,7 +809,7 @@ class Block:
         result = None
         bank = self.filter_banks[channel][item.gen]
         if item.kind == 1:
-            result = self.loop.update(item, reload_loop=self.reload_loop[channel],
+            result = self.loop.update(item, reload_loop=self.reload_loop[channel][item.gen],
                                       kalman=bool(bank.get(0x00, 0) & 1))
             if result.lock_changed and self.loop_events:
                 argument = result.closure | int(result.pll_lock) << 2 | int(result.fll_lock) << 3
@@ -814,7 +817,8 @@ class Block:
                             result.cn0 | result.lock_metric << 16, result.freq_err)
         filtered = None
         if item.kind == 1 and bank.get(0x00, 0) & 1:
-            filtered = self._filter_engine().update(item, bank, self.reload_filter[channel])
+            filtered = self._filter_engine().update(item, bank,
+                                                    self.reload_filter[channel][item.gen])
             if filtered.new_isolation:
                 self._event(EV_ISOLATED, channel, filtered.fail_run, epoch)
         composed = self.composer.item(item, result, filtered)
@@ -957,6 +961,13 @@ class Block:
             for predicted in self.compositions.get(channel, []):
                 assert abs(predicted - AID_WINDOW - window) > AID_MARGIN, \
                     f"AIDING of channel {channel} at {window} near the cut-off of {predicted}"
+        for channel, window, queue in self.composer.drop_log:
+            limit = window - AID_DROP
+            for stamp, arrival in queue:
+                kept = max(stamp, arrival) > limit + AID_MARGIN
+                dropped = max(stamp, arrival) < limit - AID_MARGIN
+                assert kept or dropped, f"AIDING of channel {channel} at {window} near the " \
+                    f"drop of the entry stamped {stamp} and taken at {arrival}"
         times = sorted(self.latch_times)
         for time, window in times:
             assert window == 0 or time - window > LATCH_MARGIN, \

@@ -8,6 +8,7 @@ DONE_START = 1
 DONE_STOP = 2
 
 AID_WINDOW = 64  # prediction error of the epoch time, windows
+AID_DROP = 128  # age of stamp and arrival past which a take drops older entries
 FK_BITS = 50  # width of the sum of filter frequency steps
 AID_DEPTH = 4
 
@@ -36,6 +37,8 @@ class AidEntry:
     accel: int  # acc, signed, 2^-16 m/s^2
     stamp: int
     arrival: int
+    counted: bool = False  # seen by a composition, which decided whether it is late
+    log: list = None  # its row of the aiding log
 
 
 @dataclass
@@ -87,8 +90,10 @@ class Composer:
         self.state = [ComposerState() for _ in range(channels)]
         self.latest = [None] * channels  # (state found, item, result, filtered)
         self.counters = AidCounters()
-        self.aid_log = []  # (channel, arrival, answer, late, recomposed) of every AIDING
-        self.recapture = [False] * channels  # the latest commit reloads the NCO or the loop
+        self.aid_log = []  # [channel, arrival, answer, late, recomposed] of every AIDING
+        self.drop_log = []  # (channel, arrival, [(stamp, arrival) of Q]) at every take
+        # the commit that made the bank's generation reloads the NCO or the loop
+        self.recapture = [[False, False] for _ in range(channels)]
         self.kalman_bank = [[False, False] for _ in range(channels)]  # filter CTRL[0]
 
     def write_param(self, channel, bank, addr, data):
@@ -98,7 +103,10 @@ class Composer:
         state = self.state[item.channel]
         if bool(item.dflags & FLAG_START) or not state.active:
             state.queue = []
+        # a recomposition takes Q as it is then, so the state it starts from keeps none
+        queue, state.queue = state.queue, []
         self.latest[item.channel] = (copy.deepcopy(state), item, result, filtered)
+        state.queue = queue
         return self._compose(state, item, result, filtered)
 
     # AIDING
@@ -108,35 +116,44 @@ class Composer:
         of a recomposition or None."""
         state = self.state[channel]
         counters = self.counters
+
+        # drop the entries older than the newest one that is old by stamp and by arrival
+        self.drop_log.append((channel, arrival,
+                              [(entry.stamp, entry.arrival) for entry in state.queue]))
+        old = [index for index, entry in enumerate(state.queue)
+               if entry.stamp < arrival - AID_DROP and entry.arrival < arrival - AID_DROP]
+        if old:
+            state.queue = state.queue[old[-1]:]
+
+        # checks
         if not state.active:
             counters.not_running += 1
-            self.aid_log.append((channel, arrival, AID_NOT_RUNNING, False, False))
+            self.aid_log.append([channel, arrival, AID_NOT_RUNNING, False, False])
             return AID_NOT_RUNNING, None
         if state.queue and stamp <= state.queue[-1].stamp + AID_WINDOW:
             counters.order += 1
-            self.aid_log.append((channel, arrival, AID_ORDER, False, False))
+            self.aid_log.append([channel, arrival, AID_ORDER, False, False])
             return AID_ORDER, None
         if len(state.queue) >= AID_DEPTH:
             counters.full += 1
-            self.aid_log.append((channel, arrival, AID_FULL, False, False))
+            self.aid_log.append([channel, arrival, AID_FULL, False, False])
             return AID_FULL, None
-        entry = AidEntry(rate, accel, stamp, arrival)
-        counters.taken += 1
+
+        # append, and recompose the latest item when the entry is visible to it
         visible = state.predicted - arrival > AID_WINDOW
-        late = stamp <= state.predicted and (not visible or stamp <= state.epoch)
-        counters.late += int(late)
+        row = [channel, arrival, AID_OK, False, visible]
+        self.aid_log.append(row)
+        entry = AidEntry(rate, accel, stamp, arrival, log=row)
+        counters.taken += 1
+        state.queue.append(entry)
+        if not visible:
+            return AID_OK, None
+        counters.recomposed += 1
         found, item, result, filtered = self.latest[channel]
-        found.queue.append(entry)
-        pending = None
-        if visible:
-            # the recomposition replaces the item's own composition, record aside
-            counters.recomposed += 1
-            state = copy.deepcopy(found)
-            pending = self._compose(state, item, result, filtered).pending
-            self.state[channel] = state
-        else:
-            state.queue.append(entry)
-        self.aid_log.append((channel, arrival, AID_OK, late, visible))
+        recomposed = copy.deepcopy(found)
+        recomposed.queue = list(state.queue)
+        pending = self._compose(recomposed, item, result, filtered).pending
+        self.state[channel] = recomposed
         return AID_OK, pending
 
     @staticmethod
@@ -175,7 +192,7 @@ class Composer:
         # completion
         start = bool(item.dflags & FLAG_START) or not state.active
         reconfigure = state.active and item.gen != state.gen
-        capture = start or (reconfigure and self.recapture[item.channel])
+        capture = start or (reconfigure and self.recapture[item.channel][item.gen])
 
         # loop outputs
         if capture:
@@ -212,11 +229,19 @@ class Composer:
             if capture or not state.aided:
                 state.ref = doppler_a
             doppler_a -= state.ref
-            state.queue = state.queue[index_a:]
         if entry_b is not None:
             doppler_b, rate_b = self._doppler(entry_b, words, predicted)
             doppler_b -= state.ref
         state.aided = entry_a is not None
+
+        # late count, at the first composition that sees the entry
+        for entry in state.queue:
+            if not entry.counted and predicted - entry.arrival > AID_WINDOW:
+                entry.counted = True
+                if entry.stamp <= item.epoch_time:
+                    self.counters.late += 1
+                    if entry.log is not None:
+                        entry.log[3] = True
 
         # code Doppler
         def code_doppler(aid):
