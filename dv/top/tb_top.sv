@@ -826,6 +826,7 @@ module tb_top #(
     l5_player = new(l5_if);
     axil = new(s_if, seed);
     memory = new(m_if, stall_percent, b_stall_percent, seed);
+    void'($value$plusargs("b_delay=%d", memory.b_delay));
     host = new(axil, memory, null);
     memory.reset_state();
 

@@ -262,6 +262,9 @@ package tb_top_pkg;
     int unsigned max_outstanding;
     int unsigned w_beat;  // beats taken of the oldest write burst
     int unsigned r_beat;  // beats sent of the oldest read burst
+    int unsigned b_delay;  // cycles from a burst's last beat to its response, at least
+    longint unsigned cycle;
+    longint unsigned b_due[$];  // first cycle of each queued response
 
     function new(virtual tb_axi_if vif, int unsigned stall_percent, int unsigned b_percent,
                  int unsigned seed);
@@ -275,12 +278,15 @@ package tb_top_pkg;
       write_error_high = '0;
       read_error_low = '1;
       read_error_high = '0;
+      b_delay = 0;
+      cycle = 0;
     endfunction
 
     function void clear_queues();
       w_queue.delete();
       aw_queue.delete();
       b_queue.delete();
+      b_due.delete();
       r_queue.delete();
       w_beat = 0;
       r_beat = 0;
@@ -339,6 +345,7 @@ package tb_top_pkg;
     function automatic axi_drive_t step(axi_sample_t bus, axi_drive_t drive);
       burst_t burst;
       write_beat_t beat;
+      cycle++;
       if (!bus.rst_n) begin
         clear_queues();
         drive = '{default: '0};
@@ -368,17 +375,22 @@ package tb_top_pkg;
         if (beat.last != (w_beat == aw_queue[0].beats)) protocol_errors++;
         if (w_beat == aw_queue[0].beats) begin
           b_queue.push_back(aw_queue.pop_front());
+          b_due.push_back(cycle + b_delay);
           write_bursts++;
           w_beat = 0;
         end
       end
 
       // write response
-      if (bus.bvalid && bus.bready) void'(b_queue.pop_front());
+      if (bus.bvalid && bus.bready) begin
+        void'(b_queue.pop_front());
+        void'(b_due.pop_front());
+      end
       if (aw_queue.size() + b_queue.size() > max_outstanding) begin
         max_outstanding = aw_queue.size() + b_queue.size();
       end
-      if (b_queue.size() != 0 && !(bus.bvalid && !bus.bready) && !b_stall.stall()) begin
+      if (b_queue.size() != 0 && !(bus.bvalid && !bus.bready) && cycle >= b_due[0]
+          && !b_stall.stall()) begin
         drive.bvalid = 1'b1;
         drive.bid = b_queue[0].id;
         drive.bresp = b_queue[0].error ? 2'b10 : 2'b00;
