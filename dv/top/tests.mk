@@ -474,3 +474,37 @@ top_kalman_drop_FILES     := $(TB_TOP_FILES)
 top_kalman_drop_ARGS      := -GNUM_LANES=2 +seed=66 +watchdog=6000000
 top_kalman_drop_GEN       := $(TB_TOP_CASES) kalman_drop --ms 3.4
 top_kalman_drop_VERILATOR := $(TB_TOP_VERILATOR)
+
+# COMMIT AND AIDING RULES
+# Three rules of the interface specification in short spans, on codes cut to 64 chips so that a
+# code period lasts 2,048 or 4,096 windows. Each generator checks in the model that the records
+# tell the rule apart from the behaviour the block was seen to have.
+
+# Channels 0 and 2 start, and channel 9 is accepted as a hand-over target, from banks whose
+# composer CAR_RATE came through the lane's CAR_RATE alone.
+TESTS                     += top_commit_rate
+top_commit_rate_TOP       := tb_top
+top_commit_rate_FILES     := $(TB_TOP_FILES)
+top_commit_rate_ARGS      := -GNUM_LANES=2 +seed=71 +watchdog=1500000
+top_commit_rate_GEN       := $(PYTHON) dv/tests/cases/top_commit.py --num-lanes 2 --out $$TEST_DIR --test commit_rate --ms 0.12
+top_commit_rate_VERILATOR := $(TB_TOP_VERILATOR)
+
+# Two scalar and two Kalman channels at N = 4, each reconfigured and then stopped by a commit
+# taken after the reconfiguration completed, with opposite reload flags. The first update item
+# of the reconfiguration's generation must follow its own commit's flags.
+TESTS                           += top_reload_generation
+top_reload_generation_TOP       := tb_top
+top_reload_generation_FILES     := $(TB_TOP_FILES)
+top_reload_generation_ARGS      := -GNUM_LANES=2 +seed=72 +watchdog=2500000
+top_reload_generation_GEN       := $(PYTHON) dv/tests/cases/top_commit.py --num-lanes 2 --out $$TEST_DIR --test reload_generation --ms 0.4
+top_reload_generation_VERILATOR := $(TB_TOP_VERILATOR)
+
+# Channel 0 takes five entries, the fifth after the drop has made room, alone and beside 15
+# channels whose items come just before its own, with write responses held for 4,000 cycles.
+# The testbench compares channel 0's records of the two runs, and each run with the model.
+TESTS                     += top_aiding_drop
+top_aiding_drop_TOP       := tb_top
+top_aiding_drop_FILES     := $(TB_TOP_FILES)
+top_aiding_drop_ARGS      := -GNUM_LANES=2 +seed=73 +b_delay=4000 +watchdog=4000000
+top_aiding_drop_GEN       := $(TB_TOP_AIDING) aiding_drop --ms 0.29
+top_aiding_drop_VERILATOR := $(TB_TOP_VERILATOR)

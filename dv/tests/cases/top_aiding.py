@@ -248,7 +248,9 @@ def aiding_garbage(windows, garbage):
 def check_garbage(plan, model):
     counters = model.composer.counters
     print(f"  aiding counters: {counters}")
-    require(counters.order == 2 and counters.full == 1 and counters.not_running == 1,
+    # The entry stamped first + 10,000 is not old enough to drop older ones at any take, so the
+    # queue holds it with the two far-future entries and the last two commands find it full.
+    require(counters.order == 2 and counters.full == 2 and counters.not_running == 1,
             "garbage rejects")
     rows = [record.words for record in model.records
             if record.record_class == records.CLASS_TRACKING and record.channel == 2]
@@ -329,7 +331,127 @@ def check_accel(plan, model):
               f"exact aiding sum")
 
 
+# AIDING UNDER LOAD
+# Channel 0 runs a 64-chip code at 2^26 per sample (4,096 windows a period) from window 4,000,
+# with N = M = 1. Four entries are posted 3,500 windows after its first epoch E1 and a fifth
+# 800 windows after E2, when the drop makes room for it. In the loaded run the other 15 channels
+# start 5 to 33 windows earlier on the same code period, so their items and records come just
+# before channel 0's, and write responses are held for 4,000 cycles in both runs.
+DROP_CHIPS = 64
+DROP_RATE = 1 << 26
+DROP_PERIOD = 4096
+DROP_START = 4000
+DROP_FIRST = 3500  # four entries, windows after E1
+DROP_STAMPS = (-500, 100, 1300, 2500)  # windows after E2
+DROP_FIFTH = 800  # the fifth entry, windows after E2
+DROP_FIFTH_STAMP = 3500
+
+
+def drop_channels():
+    channels = []
+    for number in range(16):
+        channel = Channel(number, prn=number + 1, doppler=300.0 + 150.0 * number, doppler_rate=80.0,
+                          replica_doppler=300.0 + 150.0 * number, cn0=50.0, raw=True, loop="dll")
+        scenarios.short_code(channel, DROP_CHIPS, DROP_RATE, start=DROP_START)
+        aided(channel, DROP_PERIOD)
+        channels.append(channel)
+    return channels
+
+
+def drop_entry(channel, stamp, index):
+    """An entry whose range rate is off by 8 Hz more than the one before and whose acceleration
+    tells it apart in the rate word, so the records show which entry is set A."""
+    words = entry(channel, stamp, 8.0 * index)
+    words[2] = (words[2] + 64 * index) & 0xFFFFFFFF
+    return words
+
+
+def aiding_drop(windows, loaded):
+    channels = drop_channels()
+    plan = Plan(windows, channels)
+    plan.commands = [command for command in plan.commands
+                     if command.words[0] & 0xFF != block.OP_COMMIT]
+    running = channels if loaded else channels[:1]
+    if not loaded:
+        plan.commands = [command for command in plan.commands
+                         if (command.words[0] >> 8) & 0x7F == 0]
+    for channel in running:
+        lead = 0 if channel.number == 0 else 3 + 2 * channel.number
+        plan.command(0, block.commit(channel.number, not_before=DROP_START - lead))
+
+    # the epochs come from the run without entries, which the entries cannot move
+    times = epochs(plan.model(), 0)
+    first, second = times[0], times[1]
+    target = channels[0]
+    plan.entries = []
+    for index, offset in enumerate(DROP_STAMPS):
+        plan.command(first + DROP_FIRST, drop_entry(target, second + offset, index))
+        plan.entries.append(second + offset)
+    plan.command(second + DROP_FIFTH, drop_entry(target, second + DROP_FIFTH_STAMP,
+                                                 len(DROP_STAMPS)))
+    plan.entries.append(second + DROP_FIFTH_STAMP)
+    plan.units = block.ALL_UNITS
+    plan.loaded = loaded
+    plan.trim = expect_drop_registers
+    plan.checks = [check_drop]
+    return plan
+
+
+def expect_drop_registers(plan, model):
+    """Counters that do not depend on the load. Whether an entry needs a recomposition depends on
+    whether the composer had reached the channel's item when it took the command, so
+    AID_RECOMPOSED is checked in the run of channel 0 alone."""
+    registers = model.register_values()
+    kept = [block.REG_AID_TAKEN, block.REG_AID_LATE, block.REG_AID_ORDER, block.REG_AID_FULL,
+            block.REG_AID_NOT_RUNNING]
+    if not plan.loaded:
+        kept.append(block.REG_AID_RECOMPOSED)
+    for address in kept:
+        plan.config[f"expect_reg {address}"] = registers[address]
+    return {}
+
+
+def check_drop(plan, model):
+    times = epochs(model, 0)
+    counters = model.composer.counters
+    print(f"  channel 0 epochs {times[:4]}, aiding counters {counters}")
+    require(counters.taken == 5 and counters.full == counters.order == counters.not_running == 0,
+            "every entry is taken")
+    fifth = [queue for channel, arrival, queue in model.composer.drop_log
+             if channel == 0 and arrival > times[1]]
+    require(len(fifth) == 1 and len(fifth[0]) == 4,
+            "four entries are queued when the fifth is taken, as under the former rule when the "
+            "item of E2 was not yet composed")
+    queue = model.composer.state[0].queue
+    require([entry.stamp for entry in queue][:1] == [plan.entries[1]],
+            "the drop at the fifth entry removes the entry stamped before E2 alone")
+    rates = {}
+    for index, stamp in enumerate(plan.entries):
+        bank = model.composer.banks[0][model.gen[0]]
+        command = [c.words for c in plan.commands if c.words[0] & 0xFF == block.OP_AIDING][index]
+        rates[stamp] = model.composer._doppler(AidEntry(command[1], command[2], stamp, 0), bank,
+                                               0)[1] & 0xFFFFFFFF
+    written = {}
+    for window, update in updates(model, 0):
+        written[update.target] = update
+    dumps = [dump for dump in model.dumps[0]]
+    third = next(dump for dump in dumps if dump.epoch_time == times[2])
+    require(written[(third.seq + 1) & 0xFFFF].set_a[1] == rates[plan.entries[-1]],
+            "the fifth entry is set A from E3 on")
+
+    # the records from E3 on are not those of a run whose fifth entry is refused
+    refused = aiding_drop(plan.windows, plan.loaded)
+    refused.commands = [command for command in refused.commands
+                        if command.words[0] & 0xFF != block.OP_AIDING or command.window < times[1]]
+    rows = scenarios.tracking_words(model, 0)
+    other = scenarios.tracking_words(refused.model(), 0)
+    require(rows[:2] == other[:2] and rows[2][23] != other[2][23],
+            "the fifth entry changes the set A carrier word of the record of E3")
+
+
 SCENARIOS = {
+    "aiding_drop_alone": lambda windows: aiding_drop(windows, False),
+    "aiding_drop_loaded": lambda windows: aiding_drop(windows, True),
     "aiding_epoch": aiding_epoch,
     "aiding_ahead_alone": lambda windows: aiding_ahead(windows, False),
     "aiding_ahead_loaded": lambda windows: aiding_ahead(windows, True),
@@ -346,9 +468,11 @@ TESTS = {
     "aiding_garbage": [("aiding_garbage_base", {}),
                        ("aiding_garbage", {"touched_mask": 1 << 2})],
     "aiding_accel": [("aiding_accel", {})],
+    "aiding_drop": [("aiding_drop_alone", {}), ("aiding_drop_loaded", {"compare": 1})],
 }
 
 RUN_CHECKS = {
+    "aiding_drop": [lambda models: scenarios.check_same_channel(models[0], models[1], 0)],
     "aiding_ahead": [lambda models: scenarios.check_same_channel(models[0], models[1], 0)],
     "aiding_garbage": [lambda models: [scenarios.check_same_channel(models[0], models[1], channel)
                                        for channel in range(16) if channel != 2]],

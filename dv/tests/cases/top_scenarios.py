@@ -108,6 +108,25 @@ class Channel:
         return out
 
 
+def short_code(channel, chips, rate_word, start=START, loop="dll", periods=1):
+    """Cut the channel's Gold code to its first chips and run the replica at rate_word (2^-32 chip
+    per sample), with the signal's code aligned to the replica at the start window."""
+    band = channel.band
+    generators = codes.ca_generators(channel.prn) if band == 0 else codes.l5_generators(channel.prn)
+    carrier = signal.L1_CARRIER if band == 0 else signal.L5_CARRIER
+    freq = channel.source.carrier_freq
+    doppler = (freq - 1.0 if freq >= 0.5 else freq) * FS
+    channel.source.chips = codes.gold_chips(*generators, chips)
+    channel.source.code_rate = rate_word / 2 ** 32 * (1 + doppler / carrier)
+    channel.source.code_phase = -start * channel.source.code_rate
+    channel.lane[0x00] = codes.code_word(chips, band=band)
+    channel.lane[0x0A] = rate_word
+    channel.composer[0x02] = rate_word
+    interval = periods * chips * 2 ** 32 / rate_word / FS
+    channel.loop = loop_bank(loop, 10.0, 10.0, 2.0, costas=False, t=interval)
+    return channel
+
+
 def loop_bank(kind, bn_pll, bn_fll, bn_dll, costas, t):
     """Loop words from noise bandwidths and the gain table for a coherent interval of t."""
     w3 = bn_pll / 0.7845
