@@ -147,7 +147,23 @@ that such a time-out is reported on its own line. The figures are those of the r
 - ``top_latch_phase``: 473 s of wall time and 423 s of CPU time.
 - ``top_kalman_pull_in``: 445 s of wall time and 396 s of CPU time.
 - ``top_aiding_ahead``: 462 s of wall time and 435 s of CPU time.
-- ``top_aiding_garbage``: 480 s of wall time and 448 s of CPU time.
+- ``top_aiding_garbage``: 480 s of wall time and 448 s of CPU time. Since the model drops aiding
+  entries at the take instead of retiring them at compositions, it also expects the last garbage
+  command to be refused with ``AID_FULL`` (``AID_TAKEN`` and ``AID_RECOMPOSED`` 7, ``AID_FULL``
+  2), which the RTL of c957486 does not do.
+
+The tests below check rules of the interface specification whose mends in the RTL are made on
+other branches. They fail on the RTL of c957486 as described, in both simulators.
+
+- ``top_commit_rate``: the block refuses the COMMITs of channels 0 and 2 with ``INCOMPLETE`` and
+  the HANDOVER to channel 9 with ``HO_TARGET``, because it does not record a write of the lane's
+  ``CAR_RATE`` as a write of the composer's ``CAR_RATE``.
+- ``top_reload_generation``: the first update item of C1's generation takes the reload flags of
+  C2, the channel's latest commit, in the loop unit and in the filter. The tracking records of all
+  four channels equal those of the model run under that rule.
+- ``top_aiding_drop``: in the loaded run the composer takes the fifth entry before it has composed
+  channel 0's item of E2 and refuses it with ``AID_FULL``, so the channel's records from E3 on
+  differ from the first run's and from the model's.
 
 Weaknesses
 ----------

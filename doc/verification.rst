@@ -1533,8 +1533,9 @@ The testbench contains:
   the same gaps on both bands,
 * an AXI4-Lite driver, which offers address and data together or in either order,
 * an AXI4 memory slave with a sparse 128-bit memory, random stalls on every channel, a B channel
-  that can be stalled in a set share of its cycles (``+b_stall``), read and write error ranges and
-  a check of the record burst rules,
+  that can be stalled in a set share of its cycles (``+b_stall``) and can hold every response for
+  a set number of cycles after the burst's last beat (``+b_delay``), read and write error ranges
+  and a check of the record burst rules,
 * a host model, which sets up the command ring and the record rings, posts each command when the
   players have played its window, drains the rings and writes ``RING_RD``,
 * a rules monitor (``dv/top/tb_top_rules.svh``), which counts ring wraps from the burst
@@ -1579,9 +1580,11 @@ We compare the records as follows.
 Timing that the specification leaves free is kept out of the scenarios. Commits are timed,
 commands stay more than 64 windows away from their channel's epochs and completions, and no epoch
 falls within four windows of the end of the stream. An AIDING command also stays 32 windows away
-from the cut-off ``P − 64`` of every composition of its channel, a LATCH command is executed more
-than 64 windows before its first latch, and latches are at least 64 windows apart, so none is
-skipped. The model checks these margins and refuses a scenario that breaks them.
+from the cut-off ``P − 64`` of every composition of its channel, and at every take each queued
+entry whose stamp or arrival time decides the drop keeps it 32 windows away from ``a − 128``. A
+LATCH command is executed more than 64 windows before its first latch, and latches are at least
+64 windows apart, so none is skipped. The model checks these margins and refuses a scenario that
+breaks them.
 
 The aiding, hand-over and latch scenarios are in ``top_aiding.py``, ``top_handover.py`` and
 ``top_latch.py`` next to ``top_scenarios.py``. Their tests also read the unit's counters
@@ -1678,9 +1681,9 @@ names, and its carrier is the L1 Doppler times 115/154.
      - a 4 ms code with an entry every 2 ms for three periods, each loaded at the first epoch at
        or after its stamp, with no reject
    * - ``top_aiding_garbage``
-     - extreme rates, out-of-order and crowded stamps, a full queue, far-future stamps and an entry
-       before the first item on channel 2, with every other channel's records identical to a run
-       without them
+     - extreme rates, out-of-order and crowded stamps, a full queue met twice, far-future stamps and
+       an entry before the first item on channel 2, with every other channel's records identical to
+       a run without them
    * - ``top_aiding_accel``
      - L1 and L5 channels under 500 and 380 Hz/s ramps aided every millisecond, the rate word from
        the acceleration and the carrier words within one unit of the exact sum of the aiding terms
@@ -1721,6 +1724,30 @@ names, and its carrier is the L1 Doppler times 115/154.
        waiting beside them, with no class sending more than its credit while a reject waits
    * - ``top_full_load``
      - the 16-lane build with all 128 channels in Kalman mode and aided (see "Full load")
+   * - ``top_commit_rate``
+     - channels 0 and 2 started, at setup and at run time, from banks whose composer ``CAR_RATE``
+       was never written and whose lane ``CAR_RATE`` was, with every set A rate word equal to it,
+       and an L5 hand-over target configured the same way that is armed and then disarmed by its
+       source's reconfiguration. The generator checks that the same commands give two
+       ``INCOMPLETE`` rejects and an ``HO_TARGET`` reject when the lane's write is not recorded
+       as a write of the composer's word
+   * - ``top_reload_generation``
+     - two scalar channels at N = 4 and two Kalman channels at N = 2, each reconfigured by a
+       commit C1 and stopped by a commit C2 taken after C1's completion and before the first
+       update item of C1's generation, with opposite reload flags (C1 clear and C2 set, and the
+       reverse). The loop state and the filter start of that item follow C1. The generator checks
+       that the item's record differs under C2's flags, and that the filter starts only after a
+       C1 with reload filter
+   * - ``top_aiding_drop``
+     - an aided channel on a 64-chip code at 4,096 windows a period, given four entries after its
+       first epoch E1 and a fifth 800 windows after E2, which the drop at the take admits. It runs
+       alone and beside 15 channels started 5 to 33 windows earlier on the same period, with every
+       write response held for 4,000 cycles, and its records must be identical in the two runs
+       and equal to the model's. ``AID_TAKEN``, ``AID_LATE``, ``AID_ORDER``, ``AID_FULL`` and
+       ``AID_NOT_RUNNING`` are read in both runs and ``AID_RECOMPOSED`` only in the first, because
+       whether an entry needs a recomposition depends on the load. The generator checks that four
+       entries are queued at the fifth's take, that the fifth is set A from E3 on, and that the
+       record of E3 differs from a run that refuses it
    * - ``top_errors_nonfinite``
      - COMMIT rejects with ``NONFINITE`` for +inf in ``E_OFFSET``, -inf in ``L_OFFSET``, a quiet
        NaN in ``P0_RATE`` and a signed signalling NaN in ``TS``, a start once the word is
@@ -1809,6 +1836,13 @@ latest start gives records up to 3.553 ms of 3.8. The 47 two-lane tests now hold
 signal, against 195.9 ms before. Every cut test passed in both simulators with
 ``make test-NAME`` after the cut, ``top_aiding_periods`` in Verilator with 491 s of CPU time and
 499 s of wall time on the shared machine.
+
+``top_commit_rate``, ``top_reload_generation`` and ``top_aiding_drop`` run codes cut to 64
+chips, so their spans are 0.12, 0.4 and 0.29 ms. Their last records are at windows 8,596, 28,928
+and 20,385, from 404 to 1,365 windows before the end, and they drain in the testbench's settling
+cycles, not in 0.1 ms of signal. Every expected record of the three tests arrived in both
+simulators with ``make test-NAME`` on the RTL of c957486, also under the 4,000-cycle response
+delay of ``top_aiding_drop``.
 
 Full load
 ---------
