@@ -1106,12 +1106,15 @@ land.
 * *Aiding timing.* An aiding entry takes effect at the first code epoch at or after its stamp,
   whatever the load from other channels. The composer recomposes a channel's pending words when an
   aiding entry arrives, up to a cut-off of 64 windows before the predicted epoch time. An entry
-  that arrives later takes effect one epoch later and is counted as late aiding. The exact
-  rules are under "Aiding" with the composer's parameters.
+  that arrives later takes effect one epoch later and is counted as late aiding. Whether a command
+  is accepted depends only on the channel's own entries and the command's arrival time. The exact
+  rules, and the cases in which a counter or an answer still follows the load, are under "Aiding"
+  with the composer's parameters.
 * *Several entries in one code period.* For epoch ``k+1`` the composer offers, as set A, the newest
   entry stamped before the predicted epoch time by more than the prediction error (64 windows),
-  and as set B its successor. Older entries are retired. Stamps of consecutive entries must be
-  more than 64 windows apart, or the command is rejected with ``AID_ORDER``.
+  and as set B its successor. An entry is dropped when a later command arrives more than 128
+  windows after both the stamp and the arrival of a newer entry. Stamps of consecutive entries
+  must be more than 64 windows apart, or the command is rejected with ``AID_ORDER``.
 * *E1 acquisition.* For a 4 ms code the search keeps four non-coherent sums, selected by block
   number modulo 4, finds the peak on their total and reports the four values at the peak's code
   phase, so the host can tell which millisecond of the code it found.

@@ -232,11 +232,14 @@ Aiding
 An AIDING command gives a channel an entry: range rate ``rr`` (word 1), range acceleration
 ``acc`` (word 2) and stamp ``s`` (words 4 and 5). The composer keeps up to four entries per
 channel in ``Q``, in stamp order, each with its arrival time ``a``, the receiver time in the cycle
-the composer takes the command. The entry that set A used last stays in ``Q`` as the active entry
-until a newer one replaces it.
+in which the decoder presents the command to the composer. Every decision about a command depends
+only on ``Q``, on ``a`` and on whether the channel is active, and ``Q`` changes only with the
+channel's commands, its start and its final item.
 
-*Taking a command.* The composer checks, in this order, and answers the decoder with the first
-reason that applies:
+*Taking a command.* The composer first drops from ``Q`` every entry older than the newest entry
+whose stamp and arrival time are both more than 128 windows before ``a`` (``s' < a − 128`` and
+``a' < a − 128``). It then checks, in this order, and answers the decoder with the first reason
+that applies:
 
 .. list-table::
    :header-rows: 1
@@ -247,25 +250,51 @@ reason that applies:
      - ``NOT_RUNNING``
    * - ``Q`` is not empty and ``s ≤ s_last + 64``, where ``s_last`` is the newest stamp in ``Q``
      - ``AID_ORDER``
-   * - ``Q`` holds four entries
+   * - ``Q`` holds four entries after the drop
      - ``AID_FULL``
    * - otherwise
      - ok, the entry is appended
 
-Each reject increments its counter. An accepted entry is *visible* to the channel's latest
-composition when ``P − a > 64``. If it is, the composer recomposes (below). It counts the entry as
-late when ``s ≤ P`` and either it is not visible or ``s ≤ E``, because such an entry takes effect
-one or more epochs after the first epoch at or after its stamp. The composer executes one command
-at a time and takes no item while it does. It first finishes the items it took before the command
-(an item taken in the cycle of the command counts as earlier), so the checks and ``P`` see them,
-and it answers after any recomposition has written its pending update.
+The drop never removes the newest entry, so ``s_last`` does not depend on it. Each reject
+increments its counter. An accepted entry is *visible* to the channel's latest composition when
+``P − a > 64``, and the composer then recomposes (below). The composer executes one command at a
+time and takes no item while it does. It first finishes the items it took before the command (an
+item taken in the cycle of the command counts as earlier), and it answers after any recomposition
+has written its pending update.
+
+The drop changes no word when these two conditions hold:
+
+* every item of the channel is composed before the channel's next epoch, which the full-load
+  target gives,
+* ``PERIOD`` is within 64 windows of the true code period (see *Range*).
+
+Every composition after the take then has ``P > a − 64``, so it sees the newest entry that the
+drop keeps and takes that entry or a newer one as set A. A dropped entry would never have been set
+A or set B again.
+
+*Capacity.* After the drop, ``Q`` holds at most one entry whose stamp and arrival time are both
+more than 128 windows before ``a``, and every entry newer than that one. A command therefore finds
+room when at most two entries of the channel have a stamp or an arrival time of ``a − 128`` or
+later. A host that posts a channel's entries at least ``T`` windows apart, stamps each at most
+``L`` windows after posting it, with ``L + 128 < 3·T``, and whose commands reach the composer less
+than ``3·T − 128`` windows after posting, never meets ``AID_FULL``. For example, entries posted
+every millisecond and stamped 2.7 ms ahead at 75 MS/s (``T`` = 75,000, ``L`` = 202,500) leave three
+entries in ``Q`` at each take, and each takes effect at the first epoch at or after its stamp.
 
 *Selection.* A composition with predicted epoch time ``P`` sees the entries of ``Q`` with
 ``P − a > 64``. Set A is the newest seen entry with ``P − s > 64``. Set B is the entry after set
-A, when there is one and it is seen. With no set A entry there is no set B either. The entries
-older than set A are retired from ``Q``. The first entry after a start is therefore used first as
-set A, and so an entry stamped within 64 windows before ``P``, or after it, takes effect at a
-later epoch when it is the channel's first.
+A, when there is one and it is seen. With no set A entry there is no set B either. A composition
+leaves ``Q`` as it is, except that an item that starts the channel empties it before the
+selection and a final item empties it after. The first entry after a start is therefore used
+first as set A, and so an entry stamped within 64 windows before ``P``, or after it, takes effect
+at a later epoch when it is the channel's first.
+
+*Late entries.* The first composition or recomposition that sees an entry counts it in
+``AID_LATE`` when ``s ≤ E``, the epoch time of its item, because the entry then takes effect one
+or more epochs after the first epoch at or after its stamp. An entry that the drop removes before
+any composition saw it is not counted. When the channel's item that would have seen it first has
+its epoch before the take but was not yet composed, whether it was composed in time depends on the
+other channels' load, so in that one case the count can differ with load.
 
 *Doppler.* For the entry of set X, with the scales of the item's bank:
 
@@ -285,15 +314,22 @@ capture, set A's words are those of the unaided formula and do not step, and fro
 words follow the change of the aiding Doppler. ``aided`` is then set when set A had an entry and
 cleared otherwise.
 
-*Recomposition.* A recomposition repeats the composition of the channel's latest item with the
-entry added to ``Q``. It starts from the state that the item found (``rc``, ``rk``, ``Dr``,
-``aided``, and the same loop outputs, filter step, bases and capture), uses the same ``P`` and
-bank, and replaces what the item wrote: residues, ``Dr``, ``aided``, the retirement of ``Q``, and
-the pending update with the same target, generation, phase step and ``cn0``. The words are
-therefore exactly those that the item would have given with the entry already queued, whatever
-the order in which the item and the command reached the composer. A recomposition writes no
-record, no completion and no report to the scheduler, and the tracking record of the item keeps
-the words of its first composition.
+*Recomposition.* A recomposition repeats the composition of the channel's latest item with ``Q``
+as the command left it. It starts from the state that the item found (``rc``, ``rk``, ``Dr``,
+``aided``, and the same loop outputs, filter step, bases and capture), uses the same ``P``, ``E``
+and bank, and replaces what the item wrote: residues, ``Dr``, ``aided``, and the pending update
+with the same target, generation, phase step and ``cn0``. The words are therefore exactly those
+that the item would have given with the entry already queued, whatever the order in which the
+item and the command reached the composer. A recomposition writes no record, no completion and no
+report to the scheduler, and the tracking record of the item keeps the words of its first
+composition. Whether an entry needs a recomposition depends on whether the composer had reached
+the channel's item when it took the command, so ``AID_RECOMPOSED`` and the number of pending
+updates written can differ with load. The words that the lane loads do not.
+
+*Activity.* The channel is active from the composition of its first item to that of its final
+item. Both follow the other channels' load, so a command that arrives between the channel's start
+epoch and its first composition, or between its final epoch and the final item's composition, can
+be answered ``NOT_RUNNING`` or not depending on that load.
 
 *Range.* The recomposition's pending update reaches the lane in time when the command is taken
 more than 64 windows before the epoch and the composer finishes its items in flight within that
