@@ -57,11 +57,12 @@ module yf_composer
   logic                          cmd_hold;
   logic                          cmd_read;
   logic       [      CHAN_W-1:0] cmd_channel;
+  logic                          cmd_decide;
+  logic       [  AID_SLOT_W-1:0] cmd_drop;
   logic                          cmd_insert;
   aid_entry_t                    cmd_entry;
   logic                          cmd_recompose;
   logic                          cmd_taken;
-  logic                          cmd_late;
   logic                          cmd_recomposed;
   logic                          cmd_reject_order;
   logic                          cmd_reject_full;
@@ -72,6 +73,7 @@ module yf_composer
   logic       [NUM_CHANNELS-1:0] gen_r;
   logic       [  AID_SLOT_W-1:0] aid_head_r             [NUM_CHANNELS];
   logic       [ AID_COUNT_W-1:0] aid_count_r            [NUM_CHANNELS];
+  logic       [ AID_COUNT_W-1:0] aid_noted_r            [NUM_CHANNELS];  // seen by a composition
   aid_entry_t [ AID_ENTRIES-1:0] slot_rd;
   aid_state_t                    aid_state_rd;
   aid_state_t                    aid_state_new;
@@ -96,12 +98,13 @@ module yf_composer
       .i_count             (aid_count_r[cmd_channel]),
       .i_slots             (slot_rd),
       .i_state             (aid_state_rd),
+      .o_decide            (cmd_decide),
+      .o_drop              (cmd_drop),
       .o_insert            (cmd_insert),
       .o_entry             (cmd_entry),
       .o_recompose         (cmd_recompose),
       .i_recompose_taken   (cmd_recompose && credit_ok),
       .o_taken             (cmd_taken),
-      .o_late              (cmd_late),
       .o_recomposed        (cmd_recomposed),
       .o_reject_order      (cmd_reject_order),
       .o_reject_full       (cmd_reject_full),
@@ -277,6 +280,7 @@ module yf_composer
     logic                   recapture;
     logic [AID_SLOT_W-1:0]  head;
     logic [AID_COUNT_W-1:0] count;
+    logic [AID_COUNT_W-1:0] noted;
     rx_time_t               epoch_time;
     job_t                   job;
   } take_t;
@@ -306,6 +310,7 @@ module yf_composer
     take_r.recapture       <= i_recapture[CHAN_W'(in_work.item.channel)];
     take_r.head            <= aid_head_r[CHAN_W'(in_work.item.channel)];
     take_r.count           <= aid_count_r[CHAN_W'(in_work.item.channel)];
+    take_r.noted           <= aid_noted_r[CHAN_W'(in_work.item.channel)];
     take_r.epoch_time      <= in_work.item.epoch_time;
     take_r.job             <= '0;
     take_r.job.channel     <= in_work.item.channel;
@@ -340,15 +345,16 @@ module yf_composer
   end
 
   // AIDING FRONT
-  logic                         aid_valid;
-  logic                         aid_a_valid;
-  logic                         aid_b_valid;
-  logic signed [    BASE_W-1:0] aid_term_a;
-  logic signed [    BASE_W-1:0] aid_term_b;
-  logic        [          31:0] aid_rate_a;
-  logic        [          31:0] aid_rate_b;
-  rx_time_t                     aid_b_stamp;
-  logic        [AID_SLOT_W-1:0] aid_retire;
+  logic                          aid_valid;
+  logic                          aid_a_valid;
+  logic                          aid_b_valid;
+  logic signed [     BASE_W-1:0] aid_term_a;
+  logic signed [     BASE_W-1:0] aid_term_b;
+  logic        [           31:0] aid_rate_a;
+  logic        [           31:0] aid_rate_b;
+  rx_time_t                      aid_b_stamp;
+  logic        [AID_COUNT_W-1:0] aid_noted;
+  logic        [AID_COUNT_W-1:0] aid_late;
 
   yf_composer_aid u_aid (
       .i_clk       (i_clk),
@@ -357,6 +363,7 @@ module yf_composer
       .i_recompose (take_r.recompose),
       .i_capture   (front_job.capture),
       .i_count     (front_starts ? '0 : take_r.count),
+      .i_noted     (front_starts ? '0 : take_r.noted),
       .i_entries   (front_entries),
       .i_state     (aid_state_rd),
       .i_epoch_time(take_r.epoch_time),
@@ -371,7 +378,8 @@ module yf_composer
       .o_rate_a    (aid_rate_a),
       .o_rate_b    (aid_rate_b),
       .o_b_stamp   (aid_b_stamp),
-      .o_retire    (aid_retire),
+      .o_noted     (aid_noted),
+      .o_late      (aid_late),
       .o_state     (aid_state_new)
   );
 
@@ -418,7 +426,8 @@ module yf_composer
     aid_result.rate_a  = aid_rate_a;
     aid_result.rate_b  = aid_rate_b;
     aid_result.b_stamp = aid_b_stamp;
-    aid_result.retire  = aid_retire;
+    aid_result.noted   = aid_noted;
+    aid_result.late    = aid_late;
   end
 
   yf_composer_words u_words (
@@ -483,6 +492,7 @@ module yf_composer
       for (int c = 0; c < NUM_CHANNELS; c++) begin
         aid_head_r[c]  <= '0;
         aid_count_r[c] <= '0;
+        aid_noted_r[c] <= '0;
       end
     end else begin
       out_first_r <= out_load;
@@ -494,20 +504,25 @@ module yf_composer
       end else if (rec_fire) begin
         beat_r <= beat_r + 1'b1;
       end
-      // A start or stop empties the queue, and a composition retires the
-      // entries older than set A.
+      // A start or stop empties the queue, and a composition marks the entries it saw.
       if (state_write) begin
         active_r[out_channel] <= !out_final;
         gen_r[out_channel]    <= out_work_r.item.gen;
         if (out_final || out_result_r.starts) begin
           aid_count_r[out_channel] <= '0;
+          aid_noted_r[out_channel] <= '0;
         end else begin
-          aid_head_r[out_channel]  <= aid_head_r[out_channel] + out_result_r.retire;
-          aid_count_r[out_channel] <= aid_count_r[out_channel] - AID_COUNT_W'(out_result_r.retire);
+          aid_noted_r[out_channel] <= out_result_r.noted;
         end
       end
-      if (cmd_insert) begin
-        aid_count_r[cmd_channel] <= aid_count_r[cmd_channel] + 1'b1;
+
+      // A command drops the oldest entries and appends its own.
+      if (cmd_decide) begin
+        aid_head_r[cmd_channel] <= aid_head_r[cmd_channel] + cmd_drop;
+        aid_count_r[cmd_channel] <= aid_count_r[cmd_channel] - AID_COUNT_W'(cmd_drop) +
+                                    AID_COUNT_W'(cmd_insert);
+        aid_noted_r[cmd_channel] <= (aid_noted_r[cmd_channel] > AID_COUNT_W'(cmd_drop)) ?
+            aid_noted_r[cmd_channel] - AID_COUNT_W'(cmd_drop) : '0;
       end
     end
   end
@@ -594,7 +609,7 @@ module yf_composer
       .i_saturated      (state_write && out_item && o_pend.sat),
       .i_rec_wait       (o_rec_valid && !i_rec_ready),
       .i_aid_taken      (cmd_taken),
-      .i_aid_late       (cmd_late),
+      .i_aid_late       (state_write ? out_result_r.late : '0),
       .i_aid_recomposed (cmd_recomposed),
       .i_aid_order      (cmd_reject_order),
       .i_aid_full       (cmd_reject_full),
@@ -611,8 +626,14 @@ module yf_composer
 
   a_queue_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    state_write && !out_final && !out_result_r.starts |-> AID_COUNT_W'(out_result_r.retire) < aid_count_r[out_channel] ||
-                                                          out_result_r.retire == '0);
+    state_write && !out_final && !out_result_r.starts |-> out_result_r.noted <= aid_count_r[out_channel]);
+
+  a_decide_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cmd_decide |-> drained && !state_write);
+
+  a_queue_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    cmd_insert |-> aid_count_r[cmd_channel] - AID_COUNT_W'(cmd_drop) < AID_COUNT_W'(AID_ENTRIES));
 
   a_work_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) in_fire |-> work_in_ready);

@@ -9,6 +9,7 @@ module yf_composer_aid
     input  logic                          i_recompose,
     input  logic                          i_capture,
     input  logic        [AID_COUNT_W-1:0] i_count,       // 0 for an item that starts the channel
+    input  logic        [AID_COUNT_W-1:0] i_noted,       // entries seen by an earlier composition
     input  aid_entry_t  [AID_ENTRIES-1:0] i_entries,     // oldest first
     input  aid_state_t                    i_state,
     input  rx_time_t                      i_epoch_time,
@@ -23,7 +24,8 @@ module yf_composer_aid
     output logic        [           31:0] o_rate_a,
     output logic        [           31:0] o_rate_b,
     output rx_time_t                      o_b_stamp,
-    output logic        [ AID_SLOT_W-1:0] o_retire,
+    output logic        [AID_COUNT_W-1:0] o_noted,
+    output logic        [AID_COUNT_W-1:0] o_late,
     output aid_state_t                    o_state
 );
 
@@ -72,6 +74,7 @@ module yf_composer_aid
     logic                         first;
     logic signed [AID_W-1:0]      ref_in;
     logic [AID_COUNT_W-1:0]       count;
+    logic [AID_COUNT_W-1:0]       noted;
     aid_entry_t [AID_ENTRIES-1:0] entries;
     logic                         recompose;
     rx_time_t                     stored_predicted;
@@ -88,9 +91,13 @@ module yf_composer_aid
     logic [AID_ENTRIES-1:0][32:0] stamp_high_borrow;    // and with it
     logic [AID_ENTRIES-1:0][32:0] arrival_high;
     logic [AID_ENTRIES-1:0][32:0] arrival_high_borrow;
+    logic [AID_ENTRIES-1:0][32:0] past_low;             // E - stamp
+    logic [AID_ENTRIES-1:0][32:0] past_high;
+    logic [AID_ENTRIES-1:0][32:0] past_high_borrow;
     logic [AID_ENTRIES-1:0]       stamp_lead;           // P - stamp > AID_LEAD
     logic [AID_ENTRIES-1:0]       arrival_lead;
     word_t [AID_ENTRIES-1:0]      stamp_dt;             // P - stamp, clamped to 32 bits
+    logic [AID_ENTRIES-1:0]       past;                 // stamp at or before E
   } select_t;
 
   select_t select_r  [1:4];
@@ -111,6 +118,7 @@ module yf_composer_aid
       select_nxt[1].ref_in = '0;
     end
     select_nxt[1].count            = i_count;
+    select_nxt[1].noted            = i_noted;
     select_nxt[1].entries          = i_entries;
     select_nxt[1].stored_predicted = i_state.predicted;
     select_nxt[1].stored_epoch     = i_state.epoch;
@@ -153,6 +161,12 @@ module yf_composer_aid
                                                  33'(select_r[2].entries[index].arrival[63:32]);
       select_nxt[3].arrival_high_borrow[index] = 33'(select_r[2].predicted[63:32]) +
                                                  ~33'(select_r[2].entries[index].arrival[63:32]);
+      select_nxt[3].past_low[index]            = 33'(select_r[2].epoch[31:0]) -
+                                                 33'(select_r[2].entries[index].stamp[31:0]);
+      select_nxt[3].past_high[index]           = 33'(select_r[2].epoch[63:32]) -
+                                                 33'(select_r[2].entries[index].stamp[63:32]);
+      select_nxt[3].past_high_borrow[index]    = 33'(select_r[2].epoch[63:32]) +
+                                                 ~33'(select_r[2].entries[index].stamp[63:32]);
     end
   end
 
@@ -170,6 +184,8 @@ module yf_composer_aid
       select_nxt[4].arrival_lead[index] =
           above_lead(arrival_high, select_r[3].arrival_low[index][31:0]);
       select_nxt[4].stamp_dt[index] = clamp_diff(stamp_high, select_r[3].stamp_low[index][31:0]);
+      select_nxt[4].past[index] = select_r[3].past_low[index][32] ?
+          !select_r[3].past_high_borrow[index][32] : !select_r[3].past_high[index][32];
     end
   end
 
@@ -181,7 +197,8 @@ module yf_composer_aid
     rx_time_t                epoch;
     logic                    a_valid;
     logic                    b_valid;
-    logic [AID_SLOT_W-1:0]   retire;
+    logic [AID_COUNT_W-1:0]  noted;
+    logic [AID_COUNT_W-1:0]  late;
     rx_time_t                b_stamp;
     word_t [SETS-1:0]        range_rate;
     word_t [SETS-1:0]        range_acc;
@@ -211,16 +228,29 @@ module yf_composer_aid
     end
   end
 
-  // STAGE 5: SET SELECTION
+  // STAGE 5: SET SELECTION AND LATE COUNT
+  // Arrivals are in queue order, so the seen entries are the first ones, and the entries that an
+  // earlier composition saw are a count too.
   logic [AID_ENTRIES-1:0] seen;
   logic [AID_ENTRIES-1:0] eligible;
+  logic [AID_ENTRIES-1:0] late;
   logic [ AID_SLOT_W-1:0] a_index;
   logic [ AID_SLOT_W-1:0] b_index;
+  logic [AID_COUNT_W-1:0] seen_count;
+  logic [AID_COUNT_W-1:0] late_count;
 
   always_comb begin
+    seen_count = '0;
+    late_count = '0;
     for (int index = 0; index < AID_ENTRIES; index++) begin
-      seen[index]     = AID_COUNT_W'(index) < select_r[4].count && select_r[4].arrival_lead[index];
+      seen[index] = AID_COUNT_W'(index) < select_r[4].count && select_r[4].arrival_lead[index];
       eligible[index] = seen[index] && select_r[4].stamp_lead[index];
+      late[index]     = seen[index] && AID_COUNT_W'(index) >= select_r[4].noted &&
+                        select_r[4].past[index];
+      if (seen[index]) begin
+        seen_count = AID_COUNT_W'(index + 1);
+      end
+      late_count = late_count + AID_COUNT_W'(late[index]);
     end
     a_index = '0;
     for (int index = 0; index < AID_ENTRIES; index++) begin
@@ -239,7 +269,8 @@ module yf_composer_aid
     side_nxt[5].acc_scale = select_r[4].acc_scale;
     side_nxt[5].a_valid = |eligible;
     side_nxt[5].b_valid = |eligible && a_index != AID_SLOT_W'(AID_ENTRIES - 1) && seen[b_index];
-    side_nxt[5].retire = a_index;
+    side_nxt[5].noted = (seen_count > select_r[4].noted) ? seen_count : select_r[4].noted;
+    side_nxt[5].late = late_count;
     side_nxt[5].b_stamp = select_r[4].entries[b_index].stamp;
     side_nxt[5].range_rate[0] = select_r[4].entries[a_index].range_rate;
     side_nxt[5].range_rate[1] = select_r[4].entries[b_index].range_rate;
@@ -355,7 +386,8 @@ module yf_composer_aid
   assign o_rate_a  = last.rate[0];
   assign o_rate_b  = last.rate[1];
   assign o_b_stamp = last.b_stamp;
-  assign o_retire  = last.a_valid ? last.retire : '0;
+  assign o_noted   = last.noted;
+  assign o_late    = last.late;
 
   always_comb begin
     o_state.predicted   = last.predicted;
@@ -378,6 +410,32 @@ module yf_composer_aid
   a_queue_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     valid_r[3] |-> !(eligible[1] && !eligible[0]) && !(eligible[2] && !eligible[1]) && !(eligible[3] && !eligible[2]));
+
+  a_seen_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    valid_r[3] |-> !(seen[1] && !seen[0]) && !(seen[2] && !seen[1]) && !(seen[3] && !seen[2]));
+
+  a_noted_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> i_noted <= i_count);
+
+`ifndef SYNTHESIS
+  // Stamps more than AID_LEAD apart and arrivals in order
+  logic [AID_ENTRIES-1:0] in_order;
+
+  always_comb begin
+    in_order = '1;
+    for (int index = 1; index < AID_ENTRIES; index++) begin
+      if (AID_COUNT_W'(index) < select_r[4].count) begin
+        in_order[index] = 65'(select_r[4].entries[index].stamp) >
+                          65'(select_r[4].entries[index-1].stamp) + 65'(AID_LEAD) &&
+                          select_r[4].entries[index].arrival >= select_r[4].entries[index-1].arrival;
+      end
+    end
+  end
+
+  a_stamp_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_r[3] |-> &in_order);
+`endif
 `endif
 
 endmodule

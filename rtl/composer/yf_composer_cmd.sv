@@ -1,4 +1,4 @@
-// AIDING command checks, queue insertion and the recomposition request.
+// AIDING command checks, queue drop and insertion, and the recomposition request.
 module yf_composer_cmd
   import yf_pkg::*;
   import yf_composer_pkg::*;
@@ -23,12 +23,13 @@ module yf_composer_cmd
     input logic [AID_COUNT_W-1:0] i_count,
     input aid_entry_t [AID_ENTRIES-1:0] i_slots,  // the cycle after o_read
     input aid_state_t i_state,
+    output logic o_decide,  // drop the oldest entries and insert
+    output logic [AID_SLOT_W-1:0] o_drop,
     output logic o_insert,
     output aid_entry_t o_entry,
     output logic o_recompose,
     input logic i_recompose_taken,
     output logic o_taken,
-    output logic o_late,
     output logic o_recomposed,
     output logic o_reject_order,
     output logic o_reject_full,
@@ -42,6 +43,7 @@ module yf_composer_cmd
     C_LATCH,
     C_LOW,
     C_HIGH,
+    C_DROP,
     C_DECIDE,
     C_INJECT,
     C_WAIT,
@@ -50,32 +52,37 @@ module yf_composer_cmd
 
   typedef logic signed [64:0] diff_t;
 
-  cmd_state_e        state_r;
-  cmd_words_t        words_r;
-  rx_time_t          arrival_r;
-  rx_time_t          last_stamp_r;
-  rx_time_t          predicted_r;
-  rx_time_t          epoch_r;
-  logic       [32:0] order_low_r;  // s - s_last
-  logic       [32:0] visible_low_r;  // P - a
-  logic       [32:0] due_low_r;  // P - s
-  logic       [32:0] past_low_r;  // E - s
-  diff_t             order_r;
-  diff_t             visible_r;
-  diff_t             due_r;
-  diff_t             past_r;
+  cmd_state_e                         state_r;
+  cmd_words_t                         words_r;
+  rx_time_t                           arrival_r;
+  rx_time_t                           last_stamp_r;
+  rx_time_t                           predicted_r;
+  logic       [           32:0]       order_low_r;  // s - s_last
+  logic       [           32:0]       visible_low_r;  // P - a
+  diff_t                              order_r;
+  diff_t                              visible_r;
+  rx_time_t   [AID_ENTRIES-1:0]       queued_stamp_r;  // by slot
+  rx_time_t   [AID_ENTRIES-1:0]       queued_arrival_r;
+  logic       [AID_ENTRIES-1:0][32:0] stamp_age_low_r;  // a - s'
+  logic       [AID_ENTRIES-1:0][32:0] arrival_age_low_r;  // a - a'
+  diff_t      [AID_ENTRIES-1:0]       stamp_age_r;
+  diff_t      [AID_ENTRIES-1:0]       arrival_age_r;
+  logic       [ AID_SLOT_W-1:0]       drop_r;
 
-  rx_time_t          stamp;
-  logic              accept;
-  logic       [ 7:0] reason;
-  logic              above_order;
-  logic              visible;
-  logic              late;
+  rx_time_t                           stamp;
+  logic                               accept;
+  logic       [            7:0]       reason;
+  logic                               above_order;
+  logic                               visible;
 
   assign stamp = {words_r[5], words_r[4]};
 
   function automatic logic above_lead(diff_t value);
     return !value[64] && (|value[63:7] || value[6:0] > 7'(AID_LEAD));
+  endfunction
+
+  function automatic logic above_age(diff_t value);
+    return !value[64] && (|value[63:8] || value[7:0] > 8'(AID_AGE));
   endfunction
 
   function automatic diff_t high_half(logic [31:0] left, logic [31:0] right, logic [32:0] low);
@@ -84,7 +91,6 @@ module yf_composer_cmd
 
   assign above_order = above_lead(order_r);
   assign visible     = above_lead(visible_r);
-  assign late        = !due_r[64] && (!visible || !past_r[64]);
 
   // SEQUENCE
   always_ff @(posedge i_clk) begin
@@ -105,7 +111,8 @@ module yf_composer_cmd
         C_READ: state_r <= C_LATCH;
         C_LATCH: state_r <= C_LOW;
         C_LOW: state_r <= C_HIGH;
-        C_HIGH: state_r <= C_DECIDE;
+        C_HIGH: state_r <= C_DROP;
+        C_DROP: state_r <= C_DECIDE;
         C_DECIDE: begin
           if (!accept) begin
             state_r <= C_ANSWER;
@@ -144,19 +151,56 @@ module yf_composer_cmd
     if (state_r == C_LATCH) begin
       last_stamp_r <= i_slots[last_slot].stamp;
       predicted_r  <= i_state.predicted;
-      epoch_r      <= i_state.epoch;
+      for (int slot = 0; slot < AID_ENTRIES; slot++) begin
+        queued_stamp_r[slot]   <= i_slots[slot].stamp;
+        queued_arrival_r[slot] <= i_slots[slot].arrival;
+      end
     end
     if (state_r == C_LOW) begin
       order_low_r   <= 33'(stamp[31:0]) - 33'(last_stamp_r[31:0]);
       visible_low_r <= 33'(predicted_r[31:0]) - 33'(arrival_r[31:0]);
-      due_low_r     <= 33'(predicted_r[31:0]) - 33'(stamp[31:0]);
-      past_low_r    <= 33'(epoch_r[31:0]) - 33'(stamp[31:0]);
+      for (int slot = 0; slot < AID_ENTRIES; slot++) begin
+        stamp_age_low_r[slot]   <= 33'(arrival_r[31:0]) - 33'(queued_stamp_r[slot][31:0]);
+        arrival_age_low_r[slot] <= 33'(arrival_r[31:0]) - 33'(queued_arrival_r[slot][31:0]);
+      end
     end
     if (state_r == C_HIGH) begin
       order_r   <= high_half(stamp[63:32], last_stamp_r[63:32], order_low_r);
       visible_r <= high_half(predicted_r[63:32], arrival_r[63:32], visible_low_r);
-      due_r     <= high_half(predicted_r[63:32], stamp[63:32], due_low_r);
-      past_r    <= high_half(epoch_r[63:32], stamp[63:32], past_low_r);
+      for (int slot = 0; slot < AID_ENTRIES; slot++) begin
+        stamp_age_r[slot] <= high_half(
+            arrival_r[63:32], queued_stamp_r[slot][63:32], stamp_age_low_r[slot]
+        );
+        arrival_age_r[slot] <= high_half(
+            arrival_r[63:32], queued_arrival_r[slot][63:32], arrival_age_low_r[slot]
+        );
+      end
+    end
+  end
+
+  // DROP
+  // The entries old enough to drop come first in the queue, because stamps and arrivals are both
+  // in queue order. Every one of them but the newest is dropped.
+  logic [AID_ENTRIES-1:0] old_slot;
+  logic [AID_ENTRIES-1:0] old_entry;
+  logic [ AID_SLOT_W-1:0] drop;
+
+  always_comb begin
+    for (int slot = 0; slot < AID_ENTRIES; slot++) begin
+      old_slot[slot] = above_age(stamp_age_r[slot]) && above_age(arrival_age_r[slot]);
+    end
+    drop = '0;
+    for (int index = 0; index < AID_ENTRIES; index++) begin
+      old_entry[index] = AID_COUNT_W'(index) < i_count && old_slot[i_head+AID_SLOT_W'(index)];
+      if (old_entry[index]) begin
+        drop = AID_SLOT_W'(index);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (state_r == C_DROP) begin
+      drop_r <= drop;
     end
   end
 
@@ -169,7 +213,7 @@ module yf_composer_cmd
       reason = REJ_NOT_RUNNING;
     end else if (i_count != '0 && !above_order) begin
       reason = REJ_AID_ORDER;
-    end else if (i_count == AID_COUNT_W'(AID_ENTRIES)) begin
+    end else if (i_count == AID_COUNT_W'(AID_ENTRIES) && drop_r == '0) begin
       reason = REJ_AID_FULL;
     end else begin
       accept = 1'b1;
@@ -190,6 +234,8 @@ module yf_composer_cmd
   assign o_hold               = state_r != C_IDLE;
   assign o_read               = state_r == C_READ;
   assign o_channel            = CHAN_W'(words_r[0][15:8]);
+  assign o_decide             = state_r == C_DECIDE;
+  assign o_drop               = drop_r;
   assign o_insert             = state_r == C_DECIDE && accept;
   assign o_entry.stamp        = stamp;
   assign o_entry.arrival      = arrival_r;
@@ -203,14 +249,13 @@ module yf_composer_cmd
   assign o_unit_rsp_reason    = (o_unit_rsp_valid && !answer_ok_r) ? answer_reason_r : 8'd0;
 
   assign o_taken              = o_insert;
-  assign o_late               = o_insert && late;
   assign o_recomposed         = o_insert && visible;
   assign o_reject_order       = state_r == C_DECIDE && reason == REJ_AID_ORDER;
   assign o_reject_full        = state_r == C_DECIDE && reason == REJ_AID_FULL;
   assign o_reject_not_running = state_r == C_DECIDE && reason == REJ_NOT_RUNNING;
 
   logic unused;
-  assign unused = ^{words_r[3], words_r[6], words_r[7], words_r[0][31:16], i_state, due_r, past_r};
+  assign unused = ^{words_r[3], words_r[6], words_r[7], words_r[0][31:16], i_state};
 
   // ASSERTIONS
 `ifndef FORMAL
@@ -219,6 +264,15 @@ module yf_composer_cmd
 
   a_one_command :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_unit_valid |-> state_r == C_IDLE);
+
+  a_drop_keeps_newest :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_decide |-> AID_COUNT_W'(drop_r) < i_count || drop_r == '0);
+
+  a_old_entries_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    state_r == C_DROP |-> !(old_entry[1] && !old_entry[0]) && !(old_entry[2] && !old_entry[1]) &&
+                          !(old_entry[3] && !old_entry[2]));
 `endif
 
 endmodule

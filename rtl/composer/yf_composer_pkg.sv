@@ -31,6 +31,7 @@ package yf_composer_pkg;
   localparam int unsigned AID_SLOT_W = 2;
   localparam int unsigned AID_COUNT_W = 3;
   localparam int unsigned AID_LEAD = 64;  // windows between the cut-off and the predicted epoch
+  localparam int unsigned AID_AGE = 128;  // windows after which a command drops older entries
   localparam int unsigned AID_STAGES = 19;  // latency of the aiding front
 
   // CHANNEL STATE
@@ -100,28 +101,30 @@ package yf_composer_pkg;
     logic [31:0]                   rate_a;
     logic [31:0]                   rate_b;
     rx_time_t                      b_stamp;
-    logic [AID_SLOT_W-1:0]         retire;
+    logic [AID_COUNT_W-1:0]        noted;    // entries seen by a composition
+    logic [AID_COUNT_W-1:0]        late;     // entries counted as late
   } aid_result_t;
 
   // ONE COMPOSED ITEM
   typedef struct packed {
-    chan_state_t           state;         // written back
-    logic [AID_SLOT_W-1:0] retire;        // aiding entries retired
-    logic [31:0]           car_word;
-    logic [31:0]           code_word;
-    logic [31:0]           car_rate;
-    logic                  car_sat;
-    logic                  code_sat;
-    logic                  b_valid;
-    rx_time_t              b_stamp;
-    logic [31:0]           car_word_b;
-    logic [31:0]           code_word_b;
-    logic [31:0]           car_rate_b;
-    logic                  car_sat_b;
-    logic                  code_sat_b;
-    logic                  filter_sat;    // Fk clamped
-    logic                  starts;
-    logic                  reconfigures;
+    chan_state_t            state;         // written back
+    logic [AID_COUNT_W-1:0] noted;         // aiding entries seen by a composition
+    logic [AID_COUNT_W-1:0] late;          // aiding entries counted as late
+    logic [31:0]            car_word;
+    logic [31:0]            code_word;
+    logic [31:0]            car_rate;
+    logic                   car_sat;
+    logic                   code_sat;
+    logic                   b_valid;
+    rx_time_t               b_stamp;
+    logic [31:0]            car_word_b;
+    logic [31:0]            code_word_b;
+    logic [31:0]            car_rate_b;
+    logic                   car_sat_b;
+    logic                   code_sat_b;
+    logic                   filter_sat;    // Fk clamped
+    logic                   starts;
+    logic                   reconfigures;
   } composed_t;
 
 endpackage

@@ -11,7 +11,7 @@ module yf_composer_regs
     input  logic            i_saturated,
     input  logic            i_rec_wait,
     input  logic            i_aid_taken,
-    input  logic            i_aid_late,
+    input  logic     [ 2:0] i_aid_late,        // entries counted in this cycle
     input  logic            i_aid_recomposed,
     input  logic            i_aid_order,
     input  logic            i_aid_full,
@@ -57,6 +57,15 @@ module yf_composer_regs
     return clear ? 32'(increment) : counted;
   endfunction
 
+  function automatic logic [31:0] counter_add(logic [31:0] value, logic clear, logic [2:0] amount);
+    logic [32:0] counted;
+    counted = 33'(value) + 33'(amount);
+    if (clear) begin
+      return 32'(amount);
+    end
+    return counted[32] ? '1 : counted[31:0];
+  endfunction
+
   // COUNTERS
   // The counters take their reset through a register of their own, because the reset port with
   // its hold buffers missed setup into their clear in layout. No counted event can come in the
@@ -85,7 +94,7 @@ module yf_composer_regs
       saturated_r <= counter_next(saturated_r, reg_write(REG_SATURATED), i_saturated);
       rec_wait_r <= counter_next(rec_wait_r, reg_write(REG_REC_WAIT), i_rec_wait);
       aid_taken_r <= counter_next(aid_taken_r, reg_write(REG_AID_TAKEN), i_aid_taken);
-      aid_late_r <= counter_next(aid_late_r, reg_write(REG_AID_LATE), i_aid_late);
+      aid_late_r <= counter_add(aid_late_r, reg_write(REG_AID_LATE), i_aid_late);
       aid_recomposed_r <= counter_next(
           aid_recomposed_r, reg_write(REG_AID_RECOMPOSED), i_aid_recomposed
       );

@@ -37,14 +37,15 @@ module yf_composer_words
   end
 
   // STAGE 0: JOB FIELDS AND AIDING RESULTS
-  job_t                      s0_job;
-  logic                      s0_a_valid;
-  logic                      s0_b_valid;
-  term_t    [      SETS-1:0] s0_term;
-  logic     [          31:0] s0_rate_a;
-  logic     [          31:0] s0_rate_b;
-  rx_time_t                  s0_b_stamp;
-  logic     [AID_SLOT_W-1:0] s0_retire;
+  job_t                       s0_job;
+  logic                       s0_a_valid;
+  logic                       s0_b_valid;
+  term_t    [       SETS-1:0] s0_term;
+  logic     [           31:0] s0_rate_a;
+  logic     [           31:0] s0_rate_b;
+  rx_time_t                   s0_b_stamp;
+  logic     [AID_COUNT_W-1:0] s0_noted;
+  logic     [AID_COUNT_W-1:0] s0_late;
 
   always_ff @(posedge i_clk) begin
     if (i_fire) begin
@@ -56,7 +57,8 @@ module yf_composer_words
       s0_rate_a  <= i_aid.rate_a;
       s0_rate_b  <= i_aid.rate_b;
       s0_b_stamp <= i_aid.b_stamp;
-      s0_retire  <= i_aid.retire;
+      s0_noted   <= i_aid.noted;
+      s0_late    <= i_aid.late;
     end
   end
 
@@ -127,10 +129,11 @@ module yf_composer_words
 
   // Aiding results that no stage changes pass beside the pipeline.
   typedef struct packed {
-    logic [31:0]           rate_a;
-    logic [31:0]           rate_b;
-    rx_time_t              b_stamp;
-    logic [AID_SLOT_W-1:0] retire;
+    logic [31:0]            rate_a;
+    logic [31:0]            rate_b;
+    rx_time_t               b_stamp;
+    logic [AID_COUNT_W-1:0] noted;
+    logic [AID_COUNT_W-1:0] late;
   } aside_t;
 
   aside_t aside_r[1:STAGES-1];
@@ -144,7 +147,8 @@ module yf_composer_words
               rate_a: s0_rate_a,
               rate_b: s0_rate_b,
               b_stamp: s0_b_stamp,
-              retire: s0_retire
+              noted: s0_noted,
+              late: s0_late
           };
         end else begin
           aside_r[k] <= aside_r[k-1];
@@ -418,7 +422,8 @@ module yf_composer_words
     o_result.state.phase_step        = last.phase_step;
     o_result.state.target            = last.target;
     o_result.state.cn0               = last.cn0;
-    o_result.retire                  = aside_r[STAGES-1].retire;
+    o_result.noted                   = aside_r[STAGES-1].noted;
+    o_result.late                    = aside_r[STAGES-1].late;
     o_result.car_word                = last.car_word[0];
     o_result.code_word               = code_word[0];
     o_result.car_rate                = last.a_valid ? aside_r[STAGES-1].rate_a : last.car_rate;
