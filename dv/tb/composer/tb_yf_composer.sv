@@ -11,6 +11,7 @@ module tb_yf_composer #(
   localparam int unsigned PRM_WORDS = 12;
   localparam int unsigned LEAD = 64;  // windows between the cut-off and the predicted epoch
   localparam int unsigned QUEUE = 4;
+  localparam int unsigned AGE = 128;  // a command drops entries older than this behind a newer one
 
   localparam logic [11:0] REG_ITEMS = 12'h000;
   localparam logic [11:0] REG_RECORDS = 12'h004;
@@ -135,13 +136,12 @@ module tb_yf_composer #(
     logic [63:0] arrival;
     logic [31:0] range_rate;
     logic [31:0] range_acc;
+    bit          seen;  // by a composition
   } entry_t;
 
   // The latest item of a channel and what it found, kept to repeat it.
   typedef struct {
     chan_t          state;
-    entry_t         queue[2*QUEUE];
-    int             count;
     item_t          it;
     loop_result_t   res;
     filter_result_t filt;
@@ -188,6 +188,7 @@ module tb_yf_composer #(
   expect_t expected_pend[$];
   expect_t expected_commit[$];
   expect_t last_accepted;
+  pending_t final_pend[int];  // last pending update by channel * 65536 + target
   bit      busy[N];
   int unsigned items_in = 0;
   int unsigned items_out = 0;
@@ -343,7 +344,7 @@ module tb_yf_composer #(
     logic [31:0] code_word;
     logic [31:0] car_word_b = '0;
     logic [31:0] code_word_b = '0;
-    entry_t work[2*QUEUE];
+    entry_t work[QUEUE];
     int count;
 
     if (repeat_latest) begin
@@ -352,16 +353,12 @@ module tb_yf_composer #(
       filt = latest[c].filt;
       update = latest[c].update;
       chans[c] = latest[c].state;
-      work = latest[c].queue;
-      count = latest[c].count;
     end else begin
       latest[c].state = chans[c];
       latest[c].it = it;
       latest[c].res = res;
       latest[c].filt = filt;
       latest[c].update = update;
-      for (int i = 0; i < QUEUE; i++) work[i] = queue[c][i];
-      count = queue_count[c];
     end
 
     p = params[c][it.gen];
@@ -370,11 +367,10 @@ module tb_yf_composer #(
     reconfigures = s.active && !starts && it.gen != s.gen;
     capture = starts || (reconfigures && recapture[c]);
     kalman = update && filt.kalman;
-    if (starts && !repeat_latest) count = 0;
-    if (!repeat_latest) begin
-      for (int i = 0; i < 2 * QUEUE; i++) latest[c].queue[i] = work[i];
-      latest[c].count = count;
-    end
+    // A repeat composes with the queue as the command left it.
+    if (starts && !repeat_latest) queue_count[c] = 0;
+    work = queue[c];
+    count = queue_count[c];
 
     if (capture) begin
       s.car_loop = 0;
@@ -410,10 +406,14 @@ module tb_yf_composer #(
     end
     if (filter_sat) fk_clamps++;
 
-    // aiding sets
+    // aiding sets, and the late count of the entries seen for the first time
     predicted = time_of(it.epoch_time) + wide_t'(p.period);
     for (int i = 0; i < count; i++) begin
-      if (predicted - time_of(work[i].arrival) > wide_t'(LEAD) && predicted - time_of(work[i].stamp) > wide_t'(LEAD)) a_index = i;
+      if (predicted - time_of(work[i].arrival) > wide_t'(LEAD)) begin
+        if (!work[i].seen && time_of(work[i].stamp) <= time_of(it.epoch_time)) aid_late++;
+        queue[c][i].seen = 1'b1;
+        if (predicted - time_of(work[i].stamp) > wide_t'(LEAD)) a_index = i;
+      end
     end
     first = capture || !s.aided;
     if (a_index >= 0) begin
@@ -426,14 +426,9 @@ module tb_yf_composer #(
         term_b = doppler_b - s.aid_ref;
       end
       s.aided = 1'b1;
-      count -= a_index;
-      for (int i = 0; i < count; i++) work[i] = work[i+a_index];
     end else begin
       s.aided = 1'b0;
     end
-    `YF_CHECK(count <= QUEUE, "reference queue within four entries");
-    for (int i = 0; i < QUEUE; i++) queue[c][i] = work[i];
-    queue_count[c] = count;
 
     code_words(p, s, term_a, code_doppler, e.car_value, e.code_value);
     if (capture) begin
@@ -470,7 +465,7 @@ module tb_yf_composer #(
     e.pend.cn0 = s.cn0;
     if (b_valid) begin
       e.pend.b_valid = 1'b1;
-      e.pend.b_stamp = work[1].stamp;
+      e.pend.b_stamp = work[a_index+1].stamp;
       e.pend.set_b.car_freq = car_word_b;
       e.pend.set_b.car_rate = rate_b;
       e.pend.set_b.code_rate = code_word_b;
@@ -498,12 +493,23 @@ module tb_yf_composer #(
     int unsigned c = int'(w[0][14:8]);
     entry_t en;
     bit visible;
+    int drop = 0;
     en.stamp = {w[5], w[4]};
     en.arrival = now;
     en.range_rate = w[1];
     en.range_acc = w[2];
+    en.seen = 1'b0;
     rsp_expected = 1'b1;
     rsp_ok = 1'b0;
+    // drop what is older than the newest entry stamped and taken more than AGE windows ago
+    for (int i = 0; i < queue_count[c]; i++) begin
+      if (time_of(now) - time_of(queue[c][i].stamp) > wide_t'(AGE) &&
+          time_of(now) - time_of(queue[c][i].arrival) > wide_t'(AGE)) begin
+        drop = i;
+      end
+    end
+    for (int i = 0; i + drop < queue_count[c]; i++) queue[c][i] = queue[c][i+drop];
+    queue_count[c] -= drop;
     if (!chans[c].active) begin
       rsp_reason = REJ_NOT_RUNNING;
       aid_not_running++;
@@ -519,10 +525,7 @@ module tb_yf_composer #(
       aid_taken++;
       queue[c][queue_count[c]] = en;
       queue_count[c]++;
-      latest[c].queue[latest[c].count] = en;
-      latest[c].count++;
       visible = chans[c].predicted - time_of(now) > wide_t'(LEAD);
-      if (time_of(en.stamp) <= chans[c].predicted && (!visible || time_of(en.stamp) <= chans[c].epoch)) aid_late++;
       if (visible) begin
         aid_recomposed++;
         repeat_channel = int'(c);
@@ -533,10 +536,10 @@ module tb_yf_composer #(
   // SCOREBOARD
   always @(posedge clk) begin
     if (rst_n) begin
-      // An item taken in the cycle of a command is composed before it. One
-      // call of the reference keeps the simulation build small.
+      // An item taken in the cycle of a command is composed before it, and
+      // the command's recomposition after both. One call of the reference
+      // keeps the simulation build small.
       repeat_channel = -1;
-      if (unit_valid) command(unit_words, window_time);
       for (int job = 0; job < 2; job++) begin
         automatic bit upd_take = upd_valid && upd_ready;
         automatic bit take = job == 0 ? upd_take || (epoch_valid && epoch_ready) : repeat_channel >= 0;
@@ -547,6 +550,7 @@ module tb_yf_composer #(
           accept(it, (job == 0 && upd_take) ? upd_res : '0, (job == 0 && upd_take) ? upd_filter : '0,
                  job == 0 && upd_take, job == 1);
         end
+        if (job == 0 && unit_valid) command(unit_words, window_time);
       end
       if (unit_rsp_valid) begin
         `YF_CHECK(rsp_expected, "answer with no command");
@@ -575,6 +579,7 @@ module tb_yf_composer #(
         end else begin
           automatic expect_t e = expected_pend.pop_front();
           `YF_CHECK_EQ(pend, e.pend, $sformatf("pending update of channel %0d", e.channel));
+          final_pend[int'(pend.channel) * 65536 + int'(pend.target)] = pend;
           if (pend.b_valid) b_sets++;
           if (e.a_aided) a_sets++;
           sum_car_words += sx32(pend.set_a.car_freq) * 65536;
@@ -1888,10 +1893,11 @@ module tb_yf_composer #(
     item(34, 42_000, 2);
     want_a(CAR_START - 32'd100, 32'd0, "residue carried");
     command_step(34, 1200, 0, 42_500, 42_936);
-    want_counts(2, 1, "not recomposed 64 windows before P, late");
+    want_counts(2, 0, "not recomposed 64 windows before P, not yet seen");
     want_target(16'd3);
     item(34, 43_000, 3);
     want_a(CAR_START - 32'd200, 32'd0, "late entry one epoch later");
+    want_counts(2, 1, "late when the next item sees it");
     // stamped before the latest epoch and sent early: recomposed and late
     command_step(34, 1600, 0, 42_900, 43_100);
     want_counts(3, 2, "late, stamped before the latest epoch");
@@ -1953,15 +1959,173 @@ module tb_yf_composer #(
     item(37, wrap - 100, 0, 1'b0, 1'b1);
     command_step(37, 400, -3 * 65536, wrap - 200, wrap - 60);
     want_answer(1'b1, 0, "entry after the cut-off");
-    want_counts(0, 1, "not visible, late");
+    want_counts(0, 0, "not visible");
     item(37, wrap - 50, 1);
     want_a(CAR_START, 32'h1234, "P - a = 60 across 2^32, not seen");
     want_b(1'b0);
+    want_counts(0, 0, "not seen, not counted");
     item(37, wrap, 2);
     want_a(CAR_START, 32'd196608, "P - a = 110, first activation");
     want_b(1'b0);
+    want_counts(0, 1, "late when first seen");
     item(37, wrap + 50, 3);
     want_a(CAR_START, 32'd196608, "set A kept after 2^32");
+  endtask
+
+  // The stream of the design review, scaled to 1,000 windows per period: an entry every period,
+  // posted 300 windows after an epoch and stamped 2,700 windows after that, exactly at the third
+  // epoch on. Every entry must be taken and be set B of the item before its epoch.
+  task automatic stream_test();
+    set_params(38, 0, aid_params(1000));
+    for (int k = 0; k < 30; k++) begin
+      item(38, 64'(10_000 + 1_000 * k), k, 1'b0, k == 0);
+      if (k >= 3) want_b(1'b1, 64'(10_000 + 1_000 * (k + 1)));
+      command_step(38, 100 * k, 0, 64'(13_000 + 1_000 * k), 64'(10_300 + 1_000 * k));
+      want_answer(1'b1, 0, "stream entry");
+    end
+    run_steps();
+    `YF_CHECK(aid_taken == 30 && aid_full == 0 && aid_order == 0, "every stream entry taken");
+  endtask
+
+  // LOAD
+  // One channel's sequence run twice, the second time 100,000 windows later on another channel
+  // with 15 channels whose epochs fall just before its own. There, its item of the second epoch
+  // waits behind their items, whose records are held, until after the fifth command. The
+  // answers, the aiding counters other than AID_RECOMPOSED and the last pending update of every
+  // target must not differ.
+  localparam int LOAD_EPOCHS = 6;
+
+  task automatic load_item(int unsigned channel, logic [63:0] epoch_time, int seq);
+    item_t it = random_item(channel, 1'b1);
+    loop_result_t res = '0;
+    it.gen = 1'b0;
+    it.epoch_time = epoch_time;
+    it.seq = 16'(seq);
+    it.dflags.start = seq == 0;
+    it.car_freq = CAR_START;
+    it.code_rate = CODE_START;
+    res.car_corr = 10 * seq;
+    res.code_corr = seq;
+    res.cn0 = 16'd1000;
+    offer(it, res, 1'b1);
+  endtask
+
+  task automatic load_command(int unsigned channel, int range_rate, logic [63:0] stamp, logic [63:0] now);
+    @(negedge clk);
+    window_time = now;
+    unit_words = '0;
+    unit_words[0] = {16'd0, 8'(channel), OP_AIDING};
+    unit_words[1] = range_rate;
+    unit_words[4] = stamp[31:0];
+    unit_words[5] = stamp[63:32];
+    unit_valid = 1'b1;
+    @(negedge clk);
+    unit_valid = 1'b0;
+  endtask
+
+  task automatic read_aid_counts(output logic [31:0] counts[6]);
+    read_reg(REG_AID_TAKEN, counts[0]);
+    read_reg(REG_AID_LATE, counts[1]);
+    read_reg(REG_AID_RECOMPOSED, counts[2]);
+    read_reg(REG_AID_ORDER, counts[3]);
+    read_reg(REG_AID_FULL, counts[4]);
+    read_reg(REG_AID_NOT_RUNNING, counts[5]);
+  endtask
+
+  task automatic load_test();
+    logic [63:0] epochs[LOAD_EPOCHS] = '{8_096, 12_192, 16_289, 20_385, 24_481, 28_577};
+    logic [63:0] stamps[5] = '{11_692, 12_292, 13_492, 14_692, 15_692};
+    logic [63:0] offset[2] = '{0, 100_000};
+    int unsigned channel[2] = '{80, 81};
+    bit          ok[2][5];
+    logic [7:0]  reason[2][5];
+    logic [31:0] first_counts[6];
+    logic [31:0] last_counts[6];
+    logic [31:0] counts[2][6];
+    for (int c = 80; c < 97; c++) set_params(c, 0, aid_params(4096));
+    for (int run = 0; run < 2; run++) begin
+      automatic logic [63:0] base = offset[run];
+      automatic int unsigned model_before[6] = '{aid_taken, aid_late, aid_recomposed, aid_order, aid_full,
+                                                 aid_not_running};
+      read_aid_counts(first_counts);
+      for (int k = 0; k < LOAD_EPOCHS; k++) begin
+        @(negedge clk);
+        window_time = epochs[k] + base;
+        // the four entries after the first item
+        if (k == 1) begin
+          for (int i = 0; i < 4; i++) begin
+            load_command(channel[run], 400 * (i + 1), stamps[i] + base, 64'(11_596 + 4 * i) + base);
+            while (rsp_expected) @(negedge clk);
+            ok[run][i] = last_rsp_ok;
+            reason[run][i] = last_rsp_reason;
+          end
+          @(negedge clk);
+          window_time = epochs[k] + base;
+        end
+        // the other channels, and at the second epoch the fifth command while they wait
+        if (run == 1) begin
+          rec_ready = k != 1;
+          fork
+            for (int other = 0; other < 15; other++) begin
+              load_item(82 + other, epochs[k] + base - 64'(5 + 2 * other), k);
+            end
+            if (k == 1) begin
+              repeat (40) @(negedge clk);
+              load_command(channel[run], 2000, stamps[4] + base, 64'd13_667 + base);
+              repeat (300) @(negedge clk);
+              rec_ready = 1'b1;
+            end
+          join
+          if (k == 1) begin
+            while (rsp_expected) @(negedge clk);
+            ok[run][4] = last_rsp_ok;
+            reason[run][4] = last_rsp_reason;
+          end
+        end
+        load_item(channel[run], epochs[k] + base, k);
+        if (run == 0 && k == 1) begin
+          drain();
+          load_command(channel[run], 2000, stamps[4] + base, 64'd13_667 + base);
+          while (rsp_expected) @(negedge clk);
+          ok[run][4] = last_rsp_ok;
+          reason[run][4] = last_rsp_reason;
+        end
+        drain();
+      end
+      read_aid_counts(last_counts);
+      foreach (last_counts[i]) counts[run][i] = last_counts[i] - first_counts[i];
+      `YF_CHECK_EQ(counts[run][0], aid_taken - model_before[0], "AID_TAKEN of the run");
+      `YF_CHECK_EQ(counts[run][1], aid_late - model_before[1], "AID_LATE of the run");
+      `YF_CHECK_EQ(counts[run][2], aid_recomposed - model_before[2], "AID_RECOMPOSED of the run");
+      `YF_CHECK_EQ(counts[run][3], aid_order - model_before[3], "AID_ORDER of the run");
+      `YF_CHECK_EQ(counts[run][4], aid_full - model_before[4], "AID_FULL of the run");
+      `YF_CHECK_EQ(counts[run][5], aid_not_running - model_before[5], "AID_NOT_RUNNING of the run");
+    end
+
+    for (int i = 0; i < 5; i++) begin
+      `YF_CHECK(ok[0][i], $sformatf("entry %0d taken alone", i));
+      `YF_CHECK_EQ(ok[1][i], ok[0][i], $sformatf("answer to entry %0d under load", i));
+      `YF_CHECK_EQ(reason[1][i], reason[0][i], $sformatf("reason of entry %0d under load", i));
+    end
+    $display("AID_RECOMPOSED %0d alone and %0d under load", counts[0][2], counts[1][2]);
+    for (int i = 0; i < 6; i++) begin
+      if (i != 2) `YF_CHECK_EQ(counts[1][i], counts[0][i], $sformatf("aiding counter %0d under load", i));
+    end
+    for (int target = 1; target <= LOAD_EPOCHS; target++) begin
+      automatic int alone = int'(channel[0]) * 65536 + target;
+      automatic int loaded = int'(channel[1]) * 65536 + target;
+      automatic pending_t moved;
+      `YF_CHECK(final_pend.exists(alone) && final_pend.exists(loaded), $sformatf("pending update %0d", target));
+      if (final_pend.exists(alone) && final_pend.exists(loaded)) begin
+        moved = final_pend[loaded];
+        moved.channel = ch_t'(channel[0]);
+        if (moved.b_valid) moved.b_stamp -= offset[1];
+        `YF_CHECK_EQ(moved, final_pend[alone], $sformatf("pending update %0d under load", target));
+      end
+    end
+    // the fifth entry, 1,600 m/s above the reference, is set A from the second epoch's item on
+    `YF_CHECK_EQ(final_pend[int'(channel[0]) * 65536 + 2].set_a.car_freq, CAR_START + 32'd10 - 32'd400,
+                 "fifth entry as set A");
   endtask
 
   // Random entries, items and commands over eight channels. Receiver time
@@ -2084,6 +2248,8 @@ module tb_yf_composer #(
       "aid_clear": clear_test();
       "aid_wrap": wrap_test();
       "aid_random": aid_random_test();
+      "aid_stream": stream_test();
+      "aid_load": load_test();
       default:   `YF_CHECK(0, {"unknown test ", test});
     endcase
     run_steps();
