@@ -1979,7 +1979,7 @@ module tb_yf_composer #(
     set_params(38, 0, aid_params(1000));
     for (int k = 0; k < 30; k++) begin
       item(38, 64'(10_000 + 1_000 * k), k, 1'b0, k == 0);
-      if (k >= 3) want_b(1'b1, 64'(10_000 + 1_000 * (k + 1)));
+      if (k >= 3) want_b(1'b1, 64'(11_000 + 1_000 * k));
       command_step(38, 100 * k, 0, 64'(13_000 + 1_000 * k), 64'(10_300 + 1_000 * k));
       want_answer(1'b1, 0, "stream entry");
     end
