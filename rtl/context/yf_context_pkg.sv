@@ -11,21 +11,28 @@ package yf_context_pkg;
   } pending_e;
 
   typedef struct packed {
-    logic       running;
-    logic       gen;
-    logic       busy;           // staging busy, a commit is pending
-    pending_e   pending;
-    logic       reload_loop;    // flags of the latest commit
-    logic       reload_filter;
-    logic       reload_nco;
-    logic [1:0] data_flag;      // per bank, INTEG_CTRL[0]
-    logic [1:0] multi_block;    // per bank, M above 1
+    logic loop;
+    logic filter;
+    logic nco;
+  } reload_t;
+
+  typedef struct packed {
+    logic          running;
+    logic          gen;
+    logic          busy;           // staging busy, a commit is pending
+    pending_e      pending;
+    logic          reload_loop;    // flags of the latest commit
+    logic          reload_filter;
+    reload_t [1:0] reload;         // per generation, of the commit that makes it
+    logic [1:0]    data_flag;      // per bank, INTEG_CTRL[0]
+    logic [1:0]    multi_block;    // per bank, M above 1
   } channel_state_t;
 
   // BANK SHADOW
   // Written-word mask bits: lane words, then extended integration, loop, composer words 0x00 to
   // 0x08 and filter words.
   localparam int unsigned REQUIRED_COMPOSER_WORDS = 9;
+  localparam int unsigned COMPOSER_CAR_RATE = 8;  // also written by the lane's CAR_RATE
   localparam int unsigned MASK_INTEG = LANE_WORDS;
   localparam int unsigned MASK_LOOP = MASK_INTEG + PRM_INTEG_WORDS;
   localparam int unsigned MASK_COMPOSER = MASK_LOOP + PRM_LOOP_WORDS;
