@@ -147,7 +147,12 @@ that such a time-out is reported on its own line. The figures are those of the r
 - ``top_latch_phase``: 473 s of wall time and 423 s of CPU time.
 - ``top_kalman_pull_in``: 445 s of wall time and 396 s of CPU time.
 - ``top_aiding_ahead``: 462 s of wall time and 435 s of CPU time.
-- ``top_aiding_garbage``: 480 s of wall time and 448 s of CPU time.
+- ``top_aiding_garbage``: 480 s of wall time and 448 s of CPU time. It also fails in both
+  simulators against the block model of c957486, whose composer retires entries at composition.
+  Under the take-time drop, channel 2's seventh command finds four entries, because only the
+  oldest is stamped more than 128 windows before it and the drop keeps the newest such entry, so
+  the block answers ``AID_FULL`` twice where that model expects once (``AID_TAKEN`` 7 against 8
+  and one event record different), and the scenario's own check still requires one ``AID_FULL``.
 
 Weaknesses
 ----------
@@ -320,6 +325,28 @@ Weaknesses
 - An AIDING command holds the composer's input until the items in flight and the recomposition
   have left, a few tens of cycles per command. ``top_full_load`` posts aiding to every channel
   and meets its target, but the effect is not measured on its own.
+- The aiding decisions follow the load from other channels in three cases that the take-time drop
+  leaves (see "Aiding" with the composer parameters). ``AID_RECOMPOSED``, and the number of pending
+  updates written, depend on whether the composer had composed the channel's item when it took the
+  command (5 against 4 in ``composer_aid_load``). An entry that a command drops before any
+  composition saw it is never counted in ``AID_LATE``, and whether a composition saw it can depend
+  on the load. ``NOT_RUNNING`` still follows the composition of the channel's first and final items,
+  which wait behind other channels' items. Reading the activity from the lanes' own start and stop
+  was not built. The late-count and activity cases were found by reasoning and are not tested.
+- The arrival time of an AIDING command is the receiver time when the decoder presents it, and the
+  decoder takes one command at a time. A command queued behind another whose answer waits for the
+  composer's drain, or behind a rejected command whose event waits for the event path, is
+  presented later when other channels' records hold the composer's output or the ring writer's
+  eight outstanding bursts. Its drop and checks then see a later arrival time. By reading the host
+  interface, this is the only way other channels' records reach a command's arrival, because the
+  command fetch uses the read channels only. The 675 windows between posting and taking in the
+  case that led to the drop (a command posted 800 windows after an epoch with write responses held
+  4,000 cycles) were not reproduced, because the top-level testbench's memory has no fixed
+  write-response delay, so their cause in that case is not known.
+- The take-time drop changes no word only while every item of a channel is composed before its
+  next epoch and ``PERIOD`` is within 64 windows of the true period. No assertion checks that a
+  dropped entry would never again have been set A or set B. The composer testbench's reference
+  applies the same drop, so it would not notice a case outside those conditions.
 - The composer testbench is built by Verilator without C++ optimization, because its optimized
   build passed the 10-minute limit of a test on a loaded machine (``dv/tb/composer/tests.mk``).
 - The context store accepts a flip to a memory code from an active code of 22 chips or more, the

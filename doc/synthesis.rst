@@ -890,6 +890,17 @@ minutes on one or two.
      - 14.16
      - 0
      - fail
+   * - ``yf_composer``, aiding entries dropped at the command
+     - 0001526
+     - 196,499
+     - 109
+     - 49,907.9
+     - 60.32
+     - 26.36
+     - 307.16
+     - 13.66
+     - 0
+     - fail
    * - ``yf_kf_engine``
      - cce1c6d
      - 
@@ -1254,6 +1265,17 @@ synthesis to make way for it. These are the unit's two attempts. ``make pnr-eq``
 on them, because neither closed. The slew violations lie on nets to macro pins that the hold
 repair buffered, not on a failing timing path. A layout setting for that repair or a separate
 address register per array could clear them, and neither was tried.
+
+On 0001526 the composer drops aiding entries when it takes a command, which adds the command's
+age differences of the four queued entries, their registers and a count of seen entries per
+channel. ``make pnr PNR_TOP=yf_composer SYN_THREADS=2 PNR_THREADS=2`` gave 9,834 cells and
+1,219 µm² more than on 35d1de1. The layout routed with no router DRC violation and met setup and
+hold at both corners, with 60.32 ps to spare at WC from ``i_epoch_valid`` to a macro of the work
+queue (``u_work``). It fails on 3 slew violations in its final report, all on hold buffers (622,
+405 and 388 ps against 320 ps), each behind a bit of the parameter write port ``i_prm`` that
+drives pins of the parameter bank macros. The hold repair put in 19,568 buffers. The run took
+7 minutes 15 seconds and 431 CPU-seconds. ``make pnr-eq`` and ``make gate-reset`` were not run on
+it, because it did not close.
 
 The correlator array (``yf_corr_array``) was laid out at two lanes with ``make pnr
 PNR_TOP=yf_corr_array PNR_PARAMS=NUM_LANES=2 SYN_THREADS=2 PNR_THREADS=2`` on f243249. Its synthesis

@@ -1437,6 +1437,30 @@ The host testbench answers unit commands with scripted answers, among them two P
 malformed LATCH commands (``host_cmd_exec``), and ``top_errors`` sends those two commands to the
 block.
 
+Composer aiding
+---------------
+
+The composer testbench (``dv/tb/composer``) keeps a reference of the composer written from the
+composer parameters of the interface specification. It composes each item when the composer
+takes it and each AIDING command after any item taken in the same cycle, and it compares every
+pending update, completion, record beat and command answer, and the counters at the end. The
+aiding tests are ``composer_aid_*``. Two of them check that a command's fate does not follow the
+load from other channels:
+
+* ``composer_aid_load`` runs one channel's sequence twice, on two channels 100,000 windows apart.
+  Four entries follow the first item, and a fifth is taken 1,475 windows after the second epoch.
+  In the first run the channel's item of the second epoch is composed before the fifth command. In
+  the second, 15 other channels have items just before each of its epochs, and at the second epoch
+  their records are held, so the fifth command is taken while their items are in flight and the
+  channel's own item comes after it. Both runs must accept every command and give the same aiding
+  counters, except ``AID_RECOMPOSED``, and the same last pending update for every target, with the
+  fifth entry as set A from the second epoch's item on. With the composer RTL of c957486, which
+  retired entries at composition, the second run refused the fifth command with ``AID_FULL`` and
+  its pending words differed from the second epoch on.
+* ``composer_aid_stream`` sends the design review's stream at 1,000 windows per period, an entry
+  every period stamped 2,700 windows after it is posted, and requires every entry to be taken and
+  to be set B of the item before its epoch.
+
 Notch filters
 -------------
 

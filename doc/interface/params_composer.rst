@@ -231,7 +231,7 @@ Aiding
 An AIDING command gives a channel an entry: range rate ``rr`` (word 1), range acceleration
 ``acc`` (word 2) and stamp ``s`` (words 4 and 5). The composer keeps up to four entries per
 channel in ``Q``, in stamp order, each with its arrival time ``a``, the receiver time in the cycle
-in which the decoder presents the command to the composer. Every decision about a command depends
+in which the decoder presents the command to the composer. Whether a command is accepted depends
 only on ``Q``, on ``a`` and on whether the channel is active, and ``Q`` changes only with the
 channel's commands, its start and its final item.
 
