@@ -151,8 +151,8 @@ that such a time-out is reported on its own line. The figures are those of the r
   simulators against the block model of c957486, whose composer retires entries at composition.
   Under the take-time drop, channel 2's seventh command finds four entries, because only the
   oldest is stamped more than 128 windows before it and the drop keeps the newest such entry, so
-  the block answers ``AID_FULL`` twice where that model expects once (``AID_TAKEN`` 7 against 8
-  and one event record different), and the scenario's own check still requires one ``AID_FULL``.
+  the block answers ``AID_FULL`` twice where that model expects once (``AID_TAKEN`` and
+  ``AID_RECOMPOSED`` 7 against 8, and an extra reject event for the seventh command), and the scenario's own check still requires one ``AID_FULL``.
 
 Weaknesses
 ----------
