@@ -267,9 +267,10 @@ The drop changes no word when these two conditions hold:
   target gives,
 * ``PERIOD`` is within 64 windows of the true code period (see *Range*).
 
-Every composition after the take then has ``P > a − 64``, so it sees the newest entry that the
-drop keeps and takes that entry or a newer one as set A. A dropped entry would never have been set
-A or set B again.
+Every composition after the take then has ``P > a − 64``. The newest entry whose stamp and
+arrival time are both more than 128 windows before ``a`` is therefore seen by it with
+``P − s > 64``, so set A is that entry or a newer one, and a dropped entry would never have been
+set A or set B again.
 
 *Capacity.* After the drop, ``Q`` holds at most one entry whose stamp and arrival time are both
 more than 128 windows before ``a``, and every entry newer than that one. A command therefore finds
@@ -278,7 +279,8 @@ later. A host that posts a channel's entries at least ``T`` windows apart, stamp
 ``L`` windows after posting it, with ``L + 128 < 3·T``, and whose commands reach the composer less
 than ``3·T − 128`` windows after posting, never meets ``AID_FULL``. For example, entries posted
 every millisecond and stamped 2.7 ms ahead at 75 MS/s (``T`` = 75,000, ``L`` = 202,500) leave three
-entries in ``Q`` at each take, and each takes effect at the first epoch at or after its stamp.
+entries in ``Q`` at each take, and each takes effect at the first epoch at or after its stamp
+(``composer_aid_stream`` sends this stream at 1,000 windows per period).
 
 *Selection.* A composition with predicted epoch time ``P`` sees the entries of ``Q`` with
 ``P − a > 64``. Set A is the newest seen entry with ``P − s > 64``. Set B is the entry after set
