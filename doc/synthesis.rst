@@ -1274,8 +1274,10 @@ hold at both corners, with 60.32 ps to spare at WC from ``i_epoch_valid`` to a m
 queue (``u_work``). It fails on 3 slew violations in its final report, all on hold buffers (622,
 405 and 388 ps against 320 ps), each behind a bit of the parameter write port ``i_prm`` that
 drives pins of the parameter bank macros. The hold repair put in 19,568 buffers. The run took
-7 minutes 15 seconds and 431 CPU-seconds. ``make pnr-eq`` and ``make gate-reset`` were not run on
-it, because it did not close.
+7 minutes 15 seconds and 431 CPU-seconds. ``make pnr-eq PNR_TOP=yf_composer`` was run on it and
+ended undecided, which counts as a failure, because the check found no partner in the RTL for a
+macro of the work queue (``u_work``), so the routed netlist is not shown equal to the RTL.
+``make gate-reset`` was not run, because the layout did not close.
 
 The correlator array (``yf_corr_array``) was laid out at two lanes with ``make pnr
 PNR_TOP=yf_corr_array PNR_PARAMS=NUM_LANES=2 SYN_THREADS=2 PNR_THREADS=2`` on f243249. Its synthesis
