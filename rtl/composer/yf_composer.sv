@@ -183,7 +183,6 @@ module yf_composer
   // CTRL and the aiding words are read when the job is taken, the others when
   // it leaves the aiding front.
   logic                       prm_write;
-  logic [     CHAN_W:0]       prm_wr_addr;
   logic [     CHAN_W:0]       prm_front_addr;
   logic [     CHAN_W:0]       prm_main_addr;
   logic                       main_fire;
@@ -196,23 +195,62 @@ module yf_composer
   logic lane_rate_write;
   assign lane_rate_write = i_prm_valid && i_prm.addr == {PRM_UNIT_LANE, LANE_CAR_RATE};
 
+  // Every data bit of the parameter port fans out to every bank macro, and on the port's own
+  // timing the hold buffers in front of those pins left slew violations. The write is registered
+  // first, and a read in the cycle of the delayed write takes the registered word instead.
+  logic [PRM_WORDS-1:0] prm_wr_word_r;
+  logic                 kalman_wr_r;
+  logic [     CHAN_W:0] prm_wr_addr_r;  // channel and bank
+  logic [         31:0] prm_wr_data_r;
+  logic [         31:0] prm_forward_data_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      prm_wr_word_r <= '0;
+      kalman_wr_r   <= 1'b0;
+    end else begin
+      for (int w = 0; w < PRM_WORDS; w++) begin
+        prm_wr_word_r[w] <= prm_write && i_prm.addr[7:0] == 8'(w) || w == PRM_CAR_RATE && lane_rate_write;
+      end
+      kalman_wr_r <= i_prm_valid && i_prm.addr == {PRM_UNIT_FILTER, 8'h00};
+    end
+    prm_wr_addr_r      <= {CHAN_W'(i_prm.channel), i_prm.bank};
+    prm_wr_data_r      <= i_prm.data;
+    prm_forward_data_r <= prm_wr_data_r;
+  end
+
   // Kalman mode of each bank, kept from the filter's CTRL writes as the scheduler keeps it.
   logic [NUM_CHANNELS-1:0][1:0] kalman_bank_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       kalman_bank_r <= '0;
-    end else if (i_prm_valid && i_prm.addr == {PRM_UNIT_FILTER, 8'h00}) begin
-      kalman_bank_r[CHAN_W'(i_prm.channel)][i_prm.bank] <= i_prm.data[0];
+    end else if (kalman_wr_r) begin
+      kalman_bank_r[prm_wr_addr_r[CHAN_W:1]][prm_wr_addr_r[0]] <= prm_wr_data_r[0];
     end
   end
 
-  assign prm_wr_addr = {CHAN_W'(i_prm.channel), i_prm.bank};
   assign prm_front_addr = {CHAN_W'(in_work.item.channel), in_work.item.gen};
-  assign prm_main_addr = {CHAN_W'(main_job.channel), main_job.gen};
+  assign prm_main_addr  = {CHAN_W'(main_job.channel), main_job.gen};
 
   for (genvar w = 0; w < PRM_WORDS; w++) begin : g_prm
     localparam bit FRONT = w == PRM_CTRL || w >= PRM_AID_SCALE;
+
+    logic            rd_en;
+    logic [CHAN_W:0] rd_addr;
+    logic [    31:0] rd_data;
+    logic            forward_r;
+
+    assign rd_en   = FRONT ? in_fire : main_fire;
+    assign rd_addr = FRONT ? prm_front_addr : prm_main_addr;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        forward_r <= 1'b0;
+      end else begin
+        forward_r <= rd_en && prm_wr_word_r[w] && prm_wr_addr_r == rd_addr;
+      end
+    end
 
     yf_ram_1r1w #(
         .DEPTH(2 * NUM_CHANNELS),
@@ -220,13 +258,15 @@ module yf_composer
     ) u_bank (
         .i_clk(i_clk),
         .i_rst_n(i_rst_n),
-        .i_rd_en(FRONT ? in_fire : main_fire),
-        .i_rd_addr(FRONT ? prm_front_addr : prm_main_addr),
-        .o_rd_data(prm[w]),
-        .i_wr_en(prm_write && i_prm.addr[7:0] == 8'(w) || w == PRM_CAR_RATE && lane_rate_write),
-        .i_wr_addr(prm_wr_addr),
-        .i_wr_data(i_prm.data)
+        .i_rd_en(rd_en),
+        .i_rd_addr(rd_addr),
+        .o_rd_data(rd_data),
+        .i_wr_en(prm_wr_word_r[w]),
+        .i_wr_addr(prm_wr_addr_r),
+        .i_wr_data(prm_wr_data_r)
     );
+
+    assign prm[w] = forward_r ? prm_forward_data_r : rd_data;
   end
 
   // AIDING QUEUE AND STATE
@@ -278,6 +318,7 @@ module yf_composer
     logic                   active;
     logic                   gen_before;
     logic                   recapture;
+    logic                   kalman_forward;  // the bank's Kalman bit is being written
     logic [AID_SLOT_W-1:0]  head;
     logic [AID_COUNT_W-1:0] count;
     logic [AID_COUNT_W-1:0] noted;
@@ -308,6 +349,7 @@ module yf_composer
     take_r.active          <= active_r[CHAN_W'(in_work.item.channel)];
     take_r.gen_before      <= gen_r[CHAN_W'(in_work.item.channel)];
     take_r.recapture       <= i_recapture[{CHAN_W'(in_work.item.channel), in_work.item.gen}];
+    take_r.kalman_forward  <= kalman_wr_r && prm_wr_addr_r == prm_front_addr;
     take_r.head            <= aid_head_r[CHAN_W'(in_work.item.channel)];
     take_r.count           <= aid_count_r[CHAN_W'(in_work.item.channel)];
     take_r.noted           <= aid_noted_r[CHAN_W'(in_work.item.channel)];
@@ -339,6 +381,7 @@ module yf_composer
     front_job.reconfigures = !front_starts && take_r.job.gen != take_r.gen_before;
     front_job.capture      = front_starts || (front_job.reconfigures && take_r.recapture);
     front_job.aided_code   = prm[PRM_CTRL][CTRL_CARRIER_AIDED];
+    front_job.kalman_bank  = take_r.kalman_forward ? prm_forward_data_r[0] : take_r.job.kalman_bank;
     for (int index = 0; index < AID_ENTRIES; index++) begin
       front_entries[index] = slot_rd[take_r.head+AID_SLOT_W'(index)];
     end
@@ -657,6 +700,9 @@ module yf_composer
 
   a_update_kind :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_upd_valid |-> i_upd_item.kind == ITEM_UPDATE);
+
+  a_one_prm_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0({prm_wr_word_r, kalman_wr_r}));
 
   a_channel_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
