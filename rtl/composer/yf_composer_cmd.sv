@@ -143,8 +143,10 @@ module yf_composer_cmd
 
   assign last_slot = i_head + AID_SLOT_W'(i_count) - 1'b1;
 
+  // The command is taken in every idle cycle and used only after the state leaves C_IDLE. An
+  // enable from i_unit_valid had missed setup through the hold buffers on the D pins.
   always_ff @(posedge i_clk) begin
-    if (state_r == C_IDLE && i_unit_valid) begin
+    if (state_r == C_IDLE) begin
       words_r   <= i_unit_words;
       arrival_r <= i_time;
     end
