@@ -271,6 +271,20 @@ Weaknesses
   probe that rewrote the bank from the cycle after the take, one request per starting word, changed
   3 of 16 results on the RTL and 4 with the forward removed. Extended integration's forward (from
   c7a9d6e) is covered by ``integ_prm_next_cycle``, which failed in both simulators without it.
+- The composer (from 2192dc0) registers its parameter write and forwards it to a read in the next
+  cycle at both of its read ports. ``composer_prm_next_cycle`` failed in both simulators with the
+  forwards removed in a copy of the RTL, but it reaches only the port that reads CTRL and the
+  aiding words when a job is taken, and the Kalman bit. The other words are read when the job
+  leaves the aiding front, so their forward matters only for a write to a bank while a job of that
+  bank is in the front, and the testbench's reference takes every word when the job is taken. A
+  command's recomposition reads the active bank, which the host does not write. Neither forward is
+  covered by a test.
+- A probe of ``composer_prm_next_cycle`` that mostly wrote the active bank of a running channel,
+  which the interface does not allow, failed in both simulators on the RTL before the write was
+  registered as well as after it. Run in Verilator on the earlier RTL with one kind of write at a
+  time, it failed for ``CAR_IF``, ``CODE_NOM`` and the Kalman bit, passed its comparisons for the
+  other words, and with ``PERIOD`` alone did not finish in 120 s. The reference does not model
+  such writes, and the probe is not kept as a test.
 - Top-level spans are 2.1 to 12.2 ms, so each channel gives a few tracking records. Long
   behaviour is shown by the block model alone (``top_long_*``).
 - The acquisition engine stays busy for up to 4,018 cycles after its record, because its FFT

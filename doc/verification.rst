@@ -1463,6 +1463,15 @@ load from other channels:
   every period stamped 2,700 windows after it is posted, and requires every entry to be taken and
   to be set B of the item before its epoch.
 
+The composer registers a parameter write a cycle ahead of its banks and forwards the written word
+to a read of the same channel and bank in the next cycle. ``composer_prm_next_cycle`` runs 1,500
+steps over eight channels, each an item or an AIDING command in the cycle after a write of one word
+to the channel's inactive bank: one of the 12 composer words, the lane's ``CAR_RATE`` or the
+filter's CTRL bit 0. Every write changes its word. About a third of the steps are items that start
+the channel or reconfigure it to the bank just written, so they read the new word in the cycle
+after the write, and the test requires at least 300 of them and at least 20 writes of each kind.
+The composer must be idle before each step, so an item not taken in that cycle fails the test.
+
 Notch filters
 -------------
 

@@ -2214,6 +2214,159 @@ module tb_yf_composer #(
     `YF_CHECK(b_sets > 20 && a_sets > 100, "sets A and B seen");
   endtask
 
+  // PARAMETER WRITE BEFORE A READ
+  // Writes one word of a bank, always changing it, and returns in the cycle after the write.
+  // The reference takes the word at once.
+  int unsigned prm_kinds[14];
+
+  task automatic write_before(int unsigned channel, bit bank);
+    int unsigned kind = $urandom_range(13);
+    logic [31:0] value = $urandom;
+    params_t p = params[channel][bank];
+    @(negedge clk);
+    prm_kinds[kind]++;
+    case (kind)
+      0: value = p.ctrl ^ 32'd1;
+      1: p.car_if = value;
+      2: value = $urandom_range(32'h7000_0000);
+      3: p.ratio = value;
+      4: value = p.car_if - $urandom_range(32'h0100_0000);
+      5: value = p.car_if + $urandom_range(32'h0100_0000);
+      6: value = p.code_nom - $urandom_range(32'h0010_0000);
+      7: value = p.code_nom + $urandom_range(32'h0010_0000);
+      9: value = $urandom_range(32'hA000_0000, 32'h6000_0000);
+      10: value = $urandom_range(32'h0200_0000, 32'h0080_0000);
+      11: value = $urandom_range(2000, 300);
+      default: ;
+    endcase
+    case (kind)
+      0: p.ctrl = value;
+      2: p.code_nom = value;
+      4: p.car_min = value;
+      5: p.car_max = value;
+      6: p.code_min = value;
+      7: p.code_max = value;
+      8: p.car_rate = value;
+      9: p.aid_scale = value;
+      10: p.aid_acc_scale = value;
+      11: p.period = value;
+      default: ;
+    endcase
+    prm_valid = 1'b1;
+    if (kind < PRM_WORDS) begin
+      prm = '{channel: ch_t'(channel), bank: bank, addr: {8'h03, 8'(kind)}, data: value};
+      params[channel][bank] = p;
+    end else if (kind == PRM_WORDS) begin
+      prm = '{channel: ch_t'(channel), bank: bank, addr: {8'h00, 8'h09}, data: value};
+      params[channel][bank].car_rate = value;
+    end else begin
+      prm = '{channel: ch_t'(channel), bank: bank, addr: {8'h04, 8'h00}, data: {31'd0, !kalman_bank[channel][bank]}};
+      kalman_bank[channel][bank] = !kalman_bank[channel][bank];
+    end
+    @(negedge clk);
+    prm_valid = 1'b0;
+  endtask
+
+  // Random items and commands over eight channels, as in aid_random, each in the cycle after a
+  // write to the channel's inactive bank, the only bank that the host writes. Half of the items
+  // start the channel or reconfigure it to that bank, so they read the word just written. The
+  // composer is idle before each, so an item is taken in the cycle after the write.
+  task automatic prm_next_cycle_test();
+    logic [63:0] epoch[8];
+    int          seq[8];
+    bit          running[8];
+    logic [63:0] now = 64'd1_000_000;
+    int unsigned commands = 0;
+    int unsigned new_bank = 0;  // items that read the bank just written
+    for (int c = 0; c < 8; c++) begin
+      params_t p = random_params();
+      p.period = $urandom_range(2000, 300);
+      p.aid_scale = $urandom_range(32'hA000_0000, 32'h6000_0000);
+      p.aid_acc_scale = $urandom_range(32'h0200_0000, 32'h0080_0000);
+      set_params(48 + c, 0, p);
+      set_params(48 + c, 1, p);
+      epoch[c] = now + 64'($urandom_range(2000));
+      seq[c] = $urandom_range(65535);
+      running[c] = 1'b0;
+    end
+    for (int i = 0; i < 1500; i++) begin
+      automatic int unsigned next = 0;
+      for (int c = 1; c < 8; c++) begin
+        if (epoch[c] < epoch[next]) next = c;
+      end
+      drain();
+      if ($urandom_range(99) < 65) begin
+        automatic int unsigned c = next;
+        automatic int unsigned ch = 48 + c;
+        automatic bit update = $urandom_range(2) == 0;
+        automatic item_t it = random_item(ch, update);
+        automatic filter_result_t f = '0;
+        now = epoch[c];
+        window_time = now;
+        it.gen = chans[ch].gen;
+        it.epoch_time = epoch[c];
+        it.seq = 16'(seq[c]);
+        if (!running[c] || $urandom_range(99) < 15) begin
+          it.dflags.start = 1'b1;
+          it.gen = !chans[ch].gen;
+          running[c] = 1'b1;
+          new_bank++;
+        end else if ($urandom_range(99) < 40) begin
+          it.gen = !chans[ch].gen;
+          new_bank++;
+        end else if ($urandom_range(99) < 5) begin
+          it.dflags.final_dump = 1'b1;
+          running[c] = 1'b0;
+        end
+        if (update && $urandom_range(3) == 0) f = random_filter(32'h0004_0000);
+        write_before(ch, !chans[ch].gen);
+        if (update) begin
+          upd_item = it;
+          upd_res = random_result(32'h0010_0000);
+          upd_filter = f;
+          upd_valid = 1'b1;
+        end else begin
+          epoch_item = it;
+          epoch_valid = 1'b1;
+        end
+        @(posedge clk);
+        `YF_CHECK(update ? upd_ready : epoch_ready, "item taken in the cycle after the write");
+        @(negedge clk);
+        upd_valid = 1'b0;
+        epoch_valid = 1'b0;
+        epoch[c] += 64'(params[ch][it.gen].period) + 64'($urandom_range(6)) - 64'd3;
+        seq[c]++;
+      end else begin
+        automatic int unsigned c = $urandom_range(7);
+        automatic int unsigned ch = 48 + c;
+        automatic int period = int'(params[ch][chans[ch].gen].period);
+        automatic logic [63:0] stamp;
+        now += 64'($urandom_range(int'(epoch[next] - now)));
+        stamp = now + 64'($urandom_range(3 * period)) - 64'(period / 2);
+        write_before(ch, !chans[ch].gen);
+        window_time = now;
+        unit_words = '0;
+        unit_words[0] = {16'd0, 8'(ch), OP_AIDING};
+        unit_words[1] = int'($urandom_range(2_000_000)) - 1_000_000;
+        unit_words[2] = int'($urandom_range(2_000_000)) - 1_000_000;
+        unit_words[4] = stamp[31:0];
+        unit_words[5] = stamp[63:32];
+        unit_valid = 1'b1;
+        @(negedge clk);
+        unit_valid = 1'b0;
+        while (rsp_expected) @(negedge clk);
+        commands++;
+      end
+    end
+    drain();
+    $display("writes by word: %p", prm_kinds);
+    $display("%0d items on the bank just written, %0d commands, %0d recomposed, %0d late", new_bank, commands,
+             aid_recomposed, aid_late);
+    foreach (prm_kinds[k]) `YF_CHECK(prm_kinds[k] > 20, $sformatf("writes of kind %0d", k));
+    `YF_CHECK(new_bank > 300, "items on the bank just written");
+    `YF_CHECK(aid_recomposed > 20, "recompositions seen");
+  endtask
+
   initial begin
     automatic string test = "formula";
     automatic int unsigned seed;
@@ -2251,6 +2404,7 @@ module tb_yf_composer #(
       "aid_random": aid_random_test();
       "aid_stream": stream_test();
       "aid_load": load_test();
+      "prm_next_cycle": prm_next_cycle_test();
       default:   `YF_CHECK(0, {"unknown test ", test});
     endcase
     run_steps();

@@ -122,3 +122,9 @@ composer_kalman_code_rate_TOP   := tb_yf_composer
 composer_kalman_code_rate_FILES := $(COMPOSER_FILES)
 composer_kalman_code_rate_VERILATOR := $(COMPOSER_VERILATOR)
 composer_kalman_code_rate_ARGS  := +test=kalman_code_rate +seed=15
+
+TESTS                          += composer_prm_next_cycle
+composer_prm_next_cycle_TOP   := tb_yf_composer
+composer_prm_next_cycle_FILES := $(COMPOSER_FILES)
+composer_prm_next_cycle_VERILATOR := $(COMPOSER_VERILATOR)
+composer_prm_next_cycle_ARGS  := +test=prm_next_cycle +seed=32
