@@ -56,10 +56,11 @@ Targets not met
   endpoint had missed by 6 ps. Taking the reload decision a cycle after acceptance, from a
   registered channel and generation, was not tried.
 - ``yf_composer`` is laid out whole, because fewer lanes move arrays to flip-flops (192,584 cells at
-  4 lanes against 115,216 at 16). On 35d1de1 it meets setup and hold at both corners (24 ps of
-  setup slack at WC) with no router DRC violation, but its final report lists 4 slew violations,
-  all on hold buffers, the worst 475 ps against a limit of 320 ps on a read address net shared by
-  macros of two arrays. Those were its two attempts.
+  4 lanes against 115,216 at 16). On be964f4, which registers its parameter write, its layout
+  closes at both corners with no router DRC or slew violation, but with only 2.33 ps of setup slack
+  at WC. ``make pnr-eq`` on it ended undecided, because synthesis leaves out four macros of the
+  work queue that the reference keeps (``doc/synthesis.rst``, "Layout"), so the routed netlist is
+  not shown equal to the RTL.
 - ``yf_ext_integ`` does not close in layout on ``fakeregfile_64x64`` macros. It routes with no
   violation and meets setup and hold at both corners, but its final report lists slew violations
   at hold buffers that drive a port's fan-out to macros. On f243249 there are 7, on the parameter

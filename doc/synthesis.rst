@@ -913,6 +913,28 @@ each step.
      - 13.66
      - 0
      - fail
+   * - ``yf_composer``, parameter write registered
+     - 2192dc0
+     - 197,963
+     - 109
+     - 49,883.9
+     - −28.76
+     - 27.65
+     - 293.30
+     - 14.43
+     - 0
+     - fail
+   * - ``yf_composer``, command words loaded while idle
+     - be964f4
+     - 204,069
+     - 109
+     - 50,421.6
+     - 2.33
+     - 22.38
+     - 272.83
+     - 11.30
+     - 0
+     - pass
    * - ``yf_kf_engine``
      - cce1c6d
      - 
@@ -1400,6 +1422,31 @@ drives pins of the parameter bank macros. The hold repair put in 19,568 buffers.
 ended undecided, which counts as a failure, because the check found no partner in the RTL for a
 macro of the work queue (``u_work``), so the routed netlist is not shown equal to the RTL.
 ``make gate-reset`` was not run, because the layout did not close.
+
+On 2192dc0 the composer registers its parameter write ahead of the banks, with the lane's
+``CAR_RATE`` write and the Kalman bit of each bank, and a read of the same channel and bank in the
+next cycle takes the registered word. ``composer_prm_next_cycle`` passes in both simulators, and
+``make lint`` and ``make elab`` pass. ``make pnr PNR_TOP=yf_composer SYN_THREADS=2 PNR_THREADS=2`` routed
+with no router DRC violation, and the final report lists no slew violation. Hold was met at both
+corners, but setup at WC was missed by 28.76 ps on one endpoint, from ``i_unit_valid`` to the
+command's arrival time ``u_cmd.arrival_r[18]``. That path runs through 8 hold buffers at the port
+and 19 after the load enable's multiplexer, in front of the D pin that the data from
+``i_window_time`` shares, as on ``take_r`` on 5b41d97. The run took 4 minutes 50 seconds.
+
+On be964f4 the command unit loads its words and arrival time in every idle cycle, because they are
+read only after the command leaves ``C_IDLE``. The composer's 28 tests pass in both simulators on
+this commit, and ``make lint`` and ``make elab`` pass. The layout closes at both corners with no router DRC or slew violation. The worst
+setup path at WC, with 2.33 ps to spare, runs from ``i_epoch_valid`` to ``take_r[228]``. The hold
+repair put in 23,991, 676 and 3,990 buffers. The run took 8 minutes 7 seconds and 641
+CPU-seconds. ``make gate-reset GATE_TOP=yf_composer`` passed on the netlist of the run's synthesis
+step. ``make pnr-eq PNR_TOP=yf_composer`` ended undecided, which counts as a failure, as on
+0001526. The reference holds 113 macros and the routed netlist 109. Synthesis left out the four
+macros of the work queue that hold bits 448 to 575 and 832 to 959 of the queued job, which are parts
+of the item's correlator and FLL sums, and the check stops before any comparison because it finds
+no partner for the first of them (``u_work.g_ram.u_ram.g_macros.g_row[0].g_column[7].u_macro``).
+Why synthesis drops those macros was not traced. Queuing only the fields that are read after the
+queue, or a reference without the macros that synthesis drops, would give both sides the same
+macros. Neither was tried.
 
 The correlator array (``yf_corr_array``) was laid out at two lanes with ``make pnr
 PNR_TOP=yf_corr_array PNR_PARAMS=NUM_LANES=2 SYN_THREADS=2 PNR_THREADS=2`` on f243249. Its synthesis
