@@ -258,8 +258,8 @@ The drop never removes the newest entry, so ``s_last`` does not depend on it. Ea
 increments its counter. An accepted entry is *visible* to the channel's latest composition when
 ``P − a > 64``, and the composer then recomposes (below). The composer executes one command at a
 time and takes no item while it does. It first finishes the items it took before the command (an
-item taken in the cycle of the command counts as earlier), and it answers after any recomposition
-has written its pending update.
+item taken in the cycle of the command counts as earlier) and the recompositions that they need,
+and it answers after any recomposition has written its pending update.
 
 The drop changes no word when these two conditions hold:
 
@@ -282,20 +282,19 @@ every millisecond and stamped 2.7 ms ahead at 75 MS/s (``T`` = 75,000, ``L`` = 2
 entries in ``Q`` at each take, and each takes effect at the first epoch at or after its stamp
 (``composer_aid_stream`` sends this stream at 1,000 windows per period).
 
-*Selection.* A composition with predicted epoch time ``P`` sees the entries of ``Q`` with
-``P − a > 64``. Set A is the newest seen entry with ``P − s > 64``. Set B is the entry after set
-A, when there is one and it is seen. With no set A entry there is no set B either. A composition
-leaves ``Q`` as it is, except that an item that starts the channel empties it before the
-selection and a final item empties it after. The first entry after a start is therefore used
-first as set A, and so an entry stamped within 64 windows before ``P``, or after it, takes effect
-at a later epoch when it is the channel's first.
+*Selection.* The composition of an item with epoch time ``E`` and predicted epoch time ``P`` sees
+the entries of ``Q`` that arrived by its epoch (``a ≤ E``) with ``P − a > 64``. A recomposition
+sees every entry with ``P − a > 64``. Set A is the newest seen entry with ``P − s > 64``. Set B is
+the entry after set A, when there is one and it is seen. With no set A entry there is no set B
+either. A composition leaves ``Q`` as it is, except that an item that starts the channel empties
+it before the selection and a final item empties it after. The first entry after a start is
+therefore used first as set A, and so an entry stamped within 64 windows before ``P``, or after
+it, takes effect at a later epoch when it is the channel's first.
 
 *Late entries.* The first composition or recomposition that sees an entry counts it in
 ``AID_LATE`` when ``s ≤ E``, the epoch time of its item, because the entry then takes effect one
 or more epochs after the first epoch at or after its stamp. An entry that the drop removes before
-any composition saw it is not counted. When the channel's item that would have seen it first has
-its epoch before the take but was not yet composed, whether it was composed in time depends on the
-other channels' load, so in that one case the count can differ with load.
+any composition saw it is not counted.
 
 *Doppler.* For the entry of set X, with the scales of the item's bank:
 
@@ -316,16 +315,21 @@ words follow the change of the aiding Doppler. ``aided`` is then set when set A 
 cleared otherwise.
 
 *Recomposition.* A recomposition repeats the composition of the channel's latest item with ``Q``
-as the command left it. It starts from the state that the item found (``rc``, ``rk``, ``Dr``,
-``aided``, and the same loop outputs, filter step, bases and capture), uses the same ``P``, ``E``
-and bank, and replaces what the item wrote: residues, ``Dr``, ``aided``, and the pending update
-with the same target, generation, phase step and ``cn0``. The words are therefore exactly those
-that the item would have given with the entry already queued, whatever the order in which the
-item and the command reached the composer. A recomposition writes no record, no completion and no
-report to the scheduler, and the tracking record of the item keeps the words of its first
-composition. Whether an entry needs a recomposition depends on whether the composer had reached
-the channel's item when it took the command, so ``AID_RECOMPOSED`` and the number of pending
-updates written can differ with load. The words that the lane loads do not.
+as it is then. It starts from the state that the item found (``rc``, ``rk``, ``Dr``, ``aided``,
+and the same loop outputs, filter step, bases and capture), uses the same ``P``, ``E`` and bank,
+and replaces what the item wrote: residues, ``Dr``, ``aided``, and the pending update with the
+same target, generation, phase step and ``cn0``. A command makes one when its entry is visible.
+An item makes one right after its own composition when ``Q`` then holds an entry that arrived
+after ``E`` and is visible to it, before the composer takes another item or executes a command,
+and one recomposition covers every such entry. A final item makes none, because it empties
+``Q``. The words are therefore exactly those that the item would have given with the entries
+already queued, whatever the order in which the item and the commands reached the composer. A
+recomposition writes no record, no completion and no report to the scheduler. The tracking
+record of the item therefore holds the words of a composition from the entries that had arrived
+by its epoch, whatever the load. Whether an entry needs a recomposition from its command depends
+on whether the composer had reached the channel's item when it took the command, so
+``AID_RECOMPOSED``, which counts only these, and the number of pending updates written can differ
+with load. The words that the lane loads do not.
 
 *Activity.* The channel is active from the composition of its first item to that of its final
 item. Both follow the other channels' load, so a command that arrives between the channel's start
