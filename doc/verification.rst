@@ -1445,7 +1445,10 @@ Composer aiding
 The composer testbench (``dv/tb/composer``) keeps a reference of the composer written from the
 composer parameters of the interface specification. It composes each item when the composer
 takes it and each AIDING command after any item taken in the same cycle, and it compares every
-pending update, completion, record beat and command answer, and the counters at the end. The
+pending update, completion, record beat and command answer, and the counters at the end. When an
+item's composition leaves out a visible entry that arrived after its epoch, the reference makes
+the recomposition at once and expects its pending update after the item's report and ahead of
+any later command's. The
 aiding tests are ``composer_aid_*``. Two of them check that a command's fate does not follow the
 load from other channels:
 
@@ -1455,13 +1458,23 @@ load from other channels:
   the second, 15 other channels have items just before each of its epochs, and at the second epoch
   their records are held, so the fifth command is taken while their items are in flight and the
   channel's own item comes after it. Both runs must accept every command and give the same aiding
-  counters, except ``AID_RECOMPOSED``, and the same last pending update for every target, with the
-  fifth entry as set A from the second epoch's item on. With the composer RTL of c957486, which
+  counters, except ``AID_RECOMPOSED``, the same last pending update for every target, with the
+  fifth entry as set A from the second epoch's item on, and the same set A words (23 to 25) in
+  every tracking record. With the composer RTL of c957486, which
   retired entries at composition, the second run refused the fifth command with ``AID_FULL`` and
-  its pending words differed from the second epoch on.
+  its pending words differed from the second epoch on. With that of 7eff83d, whose compositions
+  saw entries that arrived after the item's epoch, the second run's record of the second epoch's
+  item took the fifth entry as set A (word 23 ``ffffe7a0`` against ``ffffede0`` from the
+  reference), and the run ended at the cycle watchdog, because that RTL makes no recomposition for
+  the late entry.
 * ``composer_aid_stream`` sends the design review's stream at 1,000 windows per period, an entry
   every period stamped 2,700 windows after it is posted, and requires every entry to be taken and
   to be set B of the item before its epoch.
+
+``composer_aid_late`` is ``composer_aid_random`` with commands that also come up to half a period
+after the earliest pending epoch and before its item, so that items are composed after entries
+that arrived past their epoch. It requires more than 20 such recompositions, and
+``make test-composer_aid_late`` made 440 with the simulator and 400 with Verilator.
 
 Notch filters
 -------------

@@ -68,6 +68,8 @@ module yf_composer
   logic                          cmd_reject_full;
   logic                          cmd_reject_not_running;
   logic                          drained;
+  logic                          late_valid;
+  logic                          late_drain_r;
   logic                          credit_ok;
   logic       [NUM_CHANNELS-1:0] active_r;
   logic       [NUM_CHANNELS-1:0] gen_r;
@@ -89,7 +91,7 @@ module yf_composer
       .o_unit_rsp_ok       (o_unit_rsp_ok),
       .o_unit_rsp_reason   (o_unit_rsp_reason),
       .i_time              (i_window_time),
-      .i_drained           (drained),
+      .i_drained           (drained && !late_valid && !late_drain_r),
       .o_hold              (cmd_hold),
       .o_read              (cmd_read),
       .o_channel           (cmd_channel),
@@ -114,6 +116,9 @@ module yf_composer
   // INPUT ARBITER
   // A command holds the items back until it has finished, its recomposition
   // included, so that no two jobs of one channel are in flight.
+  logic                 late_hold;
+  logic                 late_fire;
+  logic  [  CHAN_W-1:0] late_channel;
   logic                 items_ok;
   logic                 pick_update;
   logic                 last_update_r;  // the previous accepted item was an update
@@ -124,11 +129,13 @@ module yf_composer
   logic                 out_valid_r;
 
   assign credit_ok = i_rst_n && (credit_r < CREDIT_W'(CREDITS));
-  assign items_ok = credit_ok && !cmd_hold;
+  assign items_ok = credit_ok && !cmd_hold && !late_hold;
   assign pick_update = i_upd_valid && (!i_epoch_valid || !last_update_r);
   assign o_upd_ready = items_ok && pick_update;
   assign o_epoch_ready = items_ok && !pick_update;
-  assign in_fire = (items_ok && (i_upd_valid || i_epoch_valid)) || (credit_ok && cmd_recompose);
+  assign late_fire = credit_ok && late_valid;
+  assign in_fire = (items_ok && (i_upd_valid || i_epoch_valid)) || (credit_ok && cmd_recompose) ||
+                   late_fire;
   assign drained = credit_r == '0 && !out_valid_r;
 
   always_comb begin
@@ -142,6 +149,11 @@ module yf_composer
       in_work.recompose    = 1'b1;
       in_work.item.channel = ch_t'(cmd_channel);
       in_work.item.gen     = gen_r[cmd_channel];
+    end else if (late_valid) begin
+      in_work              = '0;
+      in_work.recompose    = 1'b1;
+      in_work.item.channel = ch_t'(late_channel);
+      in_work.item.gen     = gen_r[late_channel];
     end
   end
 
@@ -151,7 +163,7 @@ module yf_composer
       last_update_r <= 1'b0;
     end else begin
       credit_r <= credit_r + CREDIT_W'(in_fire) - CREDIT_W'(out_load);
-      if (in_fire && !cmd_recompose) begin
+      if (in_fire && !in_work.recompose) begin
         last_update_r <= pick_update;
       end
     end
@@ -355,6 +367,7 @@ module yf_composer
   rx_time_t                      aid_b_stamp;
   logic        [AID_COUNT_W-1:0] aid_noted;
   logic        [AID_COUNT_W-1:0] aid_late;
+  logic                          aid_hidden;
 
   yf_composer_aid u_aid (
       .i_clk       (i_clk),
@@ -380,6 +393,7 @@ module yf_composer
       .o_b_stamp   (aid_b_stamp),
       .o_noted     (aid_noted),
       .o_late      (aid_late),
+      .o_hidden    (aid_hidden),
       .o_state     (aid_state_new)
   );
 
@@ -428,6 +442,7 @@ module yf_composer
     aid_result.b_stamp = aid_b_stamp;
     aid_result.noted   = aid_noted;
     aid_result.late    = aid_late;
+    aid_result.hidden  = aid_hidden;
   end
 
   yf_composer_words u_words (
@@ -481,6 +496,43 @@ module yf_composer
   assign rec_fire = o_rec_valid && i_rec_ready;
   assign out_leave   = out_valid_r && (out_work_r.update ? rec_fire && beat_r == 3'(REC_BEATS - 1) : out_first_r);
   assign out_load = result_valid && work_valid && (!out_valid_r || out_leave);
+
+  // LATE ENTRY RECOMPOSITIONS
+  // An item whose composition left out a visible entry holds the items from its output stage until
+  // its recomposition has left, so the recomposition comes before the channel's next job and before
+  // any command. The items in flight behind it can need one too, hence one slot per credit.
+  logic late_push;
+  logic late_in_ready;
+  logic [$clog2(CREDITS + 2)-1:0] late_count;
+
+  assign late_push = state_write && out_item && !out_final && out_result_r.hidden;
+  assign late_hold = late_valid || late_drain_r ||
+                     (out_valid_r && out_item && !out_final && out_result_r.hidden);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      late_drain_r <= 1'b0;
+    end else if (late_fire) begin
+      late_drain_r <= 1'b1;
+    end else if (drained) begin
+      late_drain_r <= 1'b0;
+    end
+  end
+
+  yf_fifo #(
+      .DEPTH(CREDITS + 1),
+      .WIDTH(CHAN_W)
+  ) u_late (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_in_valid(late_push),
+      .o_in_ready(late_in_ready),
+      .i_in_data(out_channel),
+      .o_out_valid(late_valid),
+      .i_out_ready(late_fire),
+      .o_out_data(late_channel),
+      .o_count(late_count)
+  );
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -617,7 +669,7 @@ module yf_composer
   );
 
   logic unused;
-  assign unused = ^{work_in_ready, result_in_ready, work_count, result_count};
+  assign unused = ^{work_in_ready, result_in_ready, work_count, result_count, late_count};
 
   // ASSERTIONS
 `ifndef FORMAL
@@ -627,6 +679,12 @@ module yf_composer
   a_queue_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     state_write && !out_final && !out_result_r.starts |-> out_result_r.noted <= aid_count_r[out_channel]);
+
+  a_late_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) late_valid |-> !cmd_recompose && !cmd_decide);
+
+  a_late_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) late_push |-> late_in_ready);
 
   a_decide_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) cmd_decide |-> drained && !state_write);

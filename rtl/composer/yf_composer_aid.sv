@@ -26,6 +26,7 @@ module yf_composer_aid
     output rx_time_t                      o_b_stamp,
     output logic        [AID_COUNT_W-1:0] o_noted,
     output logic        [AID_COUNT_W-1:0] o_late,
+    output logic                          o_hidden,      // a visible entry arrived after E
     output aid_state_t                    o_state
 );
 
@@ -94,10 +95,14 @@ module yf_composer_aid
     logic [AID_ENTRIES-1:0][32:0] past_low;             // E - stamp
     logic [AID_ENTRIES-1:0][32:0] past_high;
     logic [AID_ENTRIES-1:0][32:0] past_high_borrow;
+    logic [AID_ENTRIES-1:0][32:0] arrived_low;          // E - arrival
+    logic [AID_ENTRIES-1:0][32:0] arrived_high;
+    logic [AID_ENTRIES-1:0][32:0] arrived_high_borrow;
     logic [AID_ENTRIES-1:0]       stamp_lead;           // P - stamp > AID_LEAD
     logic [AID_ENTRIES-1:0]       arrival_lead;
     word_t [AID_ENTRIES-1:0]      stamp_dt;             // P - stamp, clamped to 32 bits
     logic [AID_ENTRIES-1:0]       past;                 // stamp at or before E
+    logic [AID_ENTRIES-1:0]       arrived;              // arrival at or before E
   } select_t;
 
   select_t select_r  [1:4];
@@ -167,6 +172,12 @@ module yf_composer_aid
                                                  33'(select_r[2].entries[index].stamp[63:32]);
       select_nxt[3].past_high_borrow[index]    = 33'(select_r[2].epoch[63:32]) +
                                                  ~33'(select_r[2].entries[index].stamp[63:32]);
+      select_nxt[3].arrived_low[index]         = 33'(select_r[2].epoch[31:0]) -
+                                                 33'(select_r[2].entries[index].arrival[31:0]);
+      select_nxt[3].arrived_high[index]        = 33'(select_r[2].epoch[63:32]) -
+                                                 33'(select_r[2].entries[index].arrival[63:32]);
+      select_nxt[3].arrived_high_borrow[index] = 33'(select_r[2].epoch[63:32]) +
+                                                 ~33'(select_r[2].entries[index].arrival[63:32]);
     end
   end
 
@@ -186,6 +197,8 @@ module yf_composer_aid
       select_nxt[4].stamp_dt[index] = clamp_diff(stamp_high, select_r[3].stamp_low[index][31:0]);
       select_nxt[4].past[index] = select_r[3].past_low[index][32] ?
           !select_r[3].past_high_borrow[index][32] : !select_r[3].past_high[index][32];
+      select_nxt[4].arrived[index] = select_r[3].arrived_low[index][32] ?
+          !select_r[3].arrived_high_borrow[index][32] : !select_r[3].arrived_high[index][32];
     end
   end
 
@@ -199,6 +212,7 @@ module yf_composer_aid
     logic                    b_valid;
     logic [AID_COUNT_W-1:0]  noted;
     logic [AID_COUNT_W-1:0]  late;
+    logic                    hidden;
     rx_time_t                b_stamp;
     word_t [SETS-1:0]        range_rate;
     word_t [SETS-1:0]        range_acc;
@@ -230,7 +244,10 @@ module yf_composer_aid
 
   // STAGE 5: SET SELECTION AND LATE COUNT
   // Arrivals are in queue order, so the seen entries are the first ones, and the entries that an
-  // earlier composition saw are a count too.
+  // earlier composition saw are a count too. An item's own composition leaves out the entries that
+  // arrived after its epoch, so its record does not depend on when the composer reached it. The
+  // recomposition that follows sees them.
+  logic [AID_ENTRIES-1:0] visible;
   logic [AID_ENTRIES-1:0] seen;
   logic [AID_ENTRIES-1:0] eligible;
   logic [AID_ENTRIES-1:0] late;
@@ -243,7 +260,8 @@ module yf_composer_aid
     seen_count = '0;
     late_count = '0;
     for (int index = 0; index < AID_ENTRIES; index++) begin
-      seen[index] = AID_COUNT_W'(index) < select_r[4].count && select_r[4].arrival_lead[index];
+      visible[index] = AID_COUNT_W'(index) < select_r[4].count && select_r[4].arrival_lead[index];
+      seen[index] = visible[index] && (select_r[4].recompose || select_r[4].arrived[index]);
       eligible[index] = seen[index] && select_r[4].stamp_lead[index];
       late[index]     = seen[index] && AID_COUNT_W'(index) >= select_r[4].noted &&
                         select_r[4].past[index];
@@ -271,6 +289,7 @@ module yf_composer_aid
     side_nxt[5].b_valid = |eligible && a_index != AID_SLOT_W'(AID_ENTRIES - 1) && seen[b_index];
     side_nxt[5].noted = (seen_count > select_r[4].noted) ? seen_count : select_r[4].noted;
     side_nxt[5].late = late_count;
+    side_nxt[5].hidden = visible != seen;
     side_nxt[5].b_stamp = select_r[4].entries[b_index].stamp;
     side_nxt[5].range_rate[0] = select_r[4].entries[a_index].range_rate;
     side_nxt[5].range_rate[1] = select_r[4].entries[b_index].range_rate;
@@ -388,6 +407,7 @@ module yf_composer_aid
   assign o_b_stamp = last.b_stamp;
   assign o_noted   = last.noted;
   assign o_late    = last.late;
+  assign o_hidden  = last.hidden;
 
   always_comb begin
     o_state.predicted   = last.predicted;
@@ -414,6 +434,10 @@ module yf_composer_aid
   a_seen_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     valid_r[3] |-> !(seen[1] && !seen[0]) && !(seen[2] && !seen[1]) && !(seen[3] && !seen[2]));
+
+  a_set_a_arrived :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    valid_r[3] && !select_r[4].recompose && |eligible |-> select_r[4].arrived[a_index]);
 
   a_noted_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> i_noted <= i_count);

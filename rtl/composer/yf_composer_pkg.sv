@@ -103,6 +103,7 @@ package yf_composer_pkg;
     rx_time_t                      b_stamp;
     logic [AID_COUNT_W-1:0]        noted;    // entries seen by a composition
     logic [AID_COUNT_W-1:0]        late;     // entries counted as late
+    logic                          hidden;   // a visible entry arrived after the epoch
   } aid_result_t;
 
   // ONE COMPOSED ITEM
@@ -110,6 +111,7 @@ package yf_composer_pkg;
     chan_state_t            state;         // written back
     logic [AID_COUNT_W-1:0] noted;         // aiding entries seen by a composition
     logic [AID_COUNT_W-1:0] late;          // aiding entries counted as late
+    logic                   hidden;        // recompose for entries that arrived after the epoch
     logic [31:0]            car_word;
     logic [31:0]            code_word;
     logic [31:0]            car_rate;

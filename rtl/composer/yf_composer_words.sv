@@ -46,6 +46,7 @@ module yf_composer_words
   rx_time_t                   s0_b_stamp;
   logic     [AID_COUNT_W-1:0] s0_noted;
   logic     [AID_COUNT_W-1:0] s0_late;
+  logic                       s0_hidden;
 
   always_ff @(posedge i_clk) begin
     if (i_fire) begin
@@ -59,6 +60,7 @@ module yf_composer_words
       s0_b_stamp <= i_aid.b_stamp;
       s0_noted   <= i_aid.noted;
       s0_late    <= i_aid.late;
+      s0_hidden  <= i_aid.hidden;
     end
   end
 
@@ -134,6 +136,7 @@ module yf_composer_words
     rx_time_t               b_stamp;
     logic [AID_COUNT_W-1:0] noted;
     logic [AID_COUNT_W-1:0] late;
+    logic                   hidden;
   } aside_t;
 
   aside_t aside_r[1:STAGES-1];
@@ -148,7 +151,8 @@ module yf_composer_words
               rate_b: s0_rate_b,
               b_stamp: s0_b_stamp,
               noted: s0_noted,
-              late: s0_late
+              late: s0_late,
+              hidden: s0_hidden
           };
         end else begin
           aside_r[k] <= aside_r[k-1];
@@ -424,6 +428,7 @@ module yf_composer_words
     o_result.state.cn0               = last.cn0;
     o_result.noted                   = aside_r[STAGES-1].noted;
     o_result.late                    = aside_r[STAGES-1].late;
+    o_result.hidden                  = aside_r[STAGES-1].hidden;
     o_result.car_word                = last.car_word[0];
     o_result.code_word               = code_word[0];
     o_result.car_rate                = last.a_valid ? aside_r[STAGES-1].rate_a : last.car_rate;

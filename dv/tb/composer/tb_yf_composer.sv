@@ -179,6 +179,11 @@ module tb_yf_composer #(
   int unsigned a_sets = 0;  // pending updates with an aided set A
   bit          rsp_expected = 1'b0;
   int          repeat_channel;  // channel whose latest item is composed again
+  bit          late_repeat;  // the latest composition left a visible entry that arrived after its epoch
+  expect_t     late_repeats[$];  // recompositions waiting for their item's report, in item order
+  int unsigned late_repeats_made = 0;
+  logic [1023:0] rec_seen[int];  // record words by channel * 65536 + target
+  logic [1023:0] rec_flat;
   bit          last_rsp_ok;
   logic [7:0]  last_rsp_reason;
   bit          rsp_ok;
@@ -346,7 +351,9 @@ module tb_yf_composer #(
     logic [31:0] code_word_b = '0;
     entry_t work[QUEUE];
     int count;
+    bit seen[QUEUE];
 
+    late_repeat = 1'b0;
     if (repeat_latest) begin
       it = latest[c].it;
       res = latest[c].res;
@@ -407,9 +414,18 @@ module tb_yf_composer #(
     if (filter_sat) fk_clamps++;
 
     // aiding sets, and the late count of the entries seen for the first time
+    // The first composition sees only the entries that arrived by the epoch, so its record does not
+    // depend on when the composer reached the item.
     predicted = time_of(it.epoch_time) + wide_t'(p.period);
     for (int i = 0; i < count; i++) begin
-      if (predicted - time_of(work[i].arrival) > wide_t'(LEAD)) begin
+      seen[i] = predicted - time_of(work[i].arrival) > wide_t'(LEAD) &&
+                (repeat_latest || time_of(work[i].arrival) <= time_of(it.epoch_time));
+      if (!seen[i] && predicted - time_of(work[i].arrival) > wide_t'(LEAD) && !it.dflags.final_dump) begin
+        late_repeat = 1'b1;
+      end
+    end
+    for (int i = 0; i < count; i++) begin
+      if (seen[i]) begin
         if (!work[i].seen && time_of(work[i].stamp) <= time_of(it.epoch_time)) aid_late++;
         queue[c][i].seen = 1'b1;
         if (predicted - time_of(work[i].stamp) > wide_t'(LEAD)) a_index = i;
@@ -420,7 +436,7 @@ module tb_yf_composer #(
       entry_doppler(work[a_index], p, predicted, doppler_a, rate_a);
       if (first) s.aid_ref = doppler_a;
       term_a = doppler_a - s.aid_ref;
-      if (a_index + 1 < count && predicted - time_of(work[a_index+1].arrival) > wide_t'(LEAD)) begin
+      if (a_index + 1 < count && seen[a_index+1]) begin
         b_valid = 1'b1;
         entry_doppler(work[a_index+1], p, predicted, doppler_b, rate_b);
         term_b = doppler_b - s.aid_ref;
@@ -494,6 +510,7 @@ module tb_yf_composer #(
     entry_t en;
     bit visible;
     int drop = 0;
+    release_late(-1);
     en.stamp = {w[5], w[4]};
     en.arrival = now;
     en.range_rate = w[1];
@@ -569,6 +586,7 @@ module tb_yf_composer #(
           automatic expect_t e = expected.pop_front();
           `YF_CHECK_EQ(int'(done_channel), e.channel, "done channel in item order");
           busy[e.channel] = 1'b0;
+          release_late(int'(e.channel));
           items_out++;
           if (e.pend.sat) sat_items++;
         end
@@ -605,7 +623,9 @@ module tb_yf_composer #(
           `YF_CHECK_EQ(rec.data, expected_rec[0].words[beat*128+:128],
                        $sformatf("record beat %0d of channel %0d", beat, expected_rec[0].channel));
           `YF_CHECK_EQ(rec.last, beat == 7, "last beat");
+          rec_flat[beat*128+:128] = rec.data;
           if (beat == 7) begin
+            rec_seen[expected_rec[0].channel * 65536 + int'(expected_rec[0].pend.target)] = rec_flat;
             void'(expected_rec.pop_front());
             records_out++;
             beat = 0;
@@ -633,6 +653,18 @@ module tb_yf_composer #(
     if (e.record) expected_rec.push_back(e);
     last_accepted = e;
     items_in++;
+    // The recomposition for the entries that arrived after the epoch follows the item's report.
+    if (late_repeat) begin
+      late_repeats.push_back(compose(it, res, filt, update, 1'b1));
+      late_repeats_made++;
+    end
+  endfunction
+
+  // Items report in the order taken, and a command waits for every recomposition before it.
+  function automatic void release_late(int c);
+    while (late_repeats.size() > 0 && (c < 0 || late_repeats[0].channel == c)) begin
+      expected_pend.push_back(late_repeats.pop_front());
+    end
   endfunction
 
   // LAST OUTPUTS AND CYCLES
@@ -795,7 +827,8 @@ module tb_yf_composer #(
   endtask
 
   task automatic drain();
-    while (expected.size() != 0 || expected_rec.size() != 0 || expected_pend.size() != 0 || rsp_expected) begin
+    while (expected.size() != 0 || expected_rec.size() != 0 || expected_pend.size() != 0 ||
+           late_repeats.size() != 0 || rsp_expected) begin
       @(posedge clk);
     end
     repeat (4) @(posedge clk);
@@ -2124,6 +2157,16 @@ module tb_yf_composer #(
         `YF_CHECK_EQ(moved, final_pend[alone], $sformatf("pending update %0d under load", target));
       end
     end
+    // the record's set A, words 23 to 25, in both orders
+    for (int target = 1; target <= LOAD_EPOCHS; target++) begin
+      automatic int alone = int'(channel[0]) * 65536 + target;
+      automatic int loaded = int'(channel[1]) * 65536 + target;
+      `YF_CHECK(rec_seen.exists(alone) && rec_seen.exists(loaded), $sformatf("record %0d", target));
+      if (rec_seen.exists(alone) && rec_seen.exists(loaded)) begin
+        `YF_CHECK_EQ(rec_seen[loaded][32*23+:96], rec_seen[alone][32*23+:96],
+                     $sformatf("set A of record %0d under load", target));
+      end
+    end
     // the fifth entry, 1,600 m/s above the reference, is set A from the second epoch's item on
     `YF_CHECK_EQ(final_pend[int'(channel[0]) * 65536 + 2].set_a.car_freq, CAR_START + 32'd10 - 32'd400,
                  "fifth entry as set A");
@@ -2133,7 +2176,9 @@ module tb_yf_composer #(
   // only moves forward: each step either offers the item of the channel with
   // the earliest epoch or sends a command before that epoch, often while
   // items are still in flight.
-  task automatic aid_random_test();
+  // With late set, commands also come after the earliest epoch and before its item, so items are
+  // composed after entries that arrived past their epoch.
+  task automatic aid_random_test(bit late = 1'b0);
     logic [63:0] epoch[8];
     int          seq[8];
     bit          running[8];
@@ -2160,7 +2205,7 @@ module tb_yf_composer #(
         automatic bit update = $urandom_range(2) == 0;
         automatic item_t it = random_item(ch, update);
         automatic filter_result_t f = '0;
-        now = epoch[c];
+        if (!late || epoch[c] > now) now = epoch[c];
         window_time = now;
         it.gen = chans[ch].gen;
         it.epoch_time = epoch[c];
@@ -2185,7 +2230,12 @@ module tb_yf_composer #(
         automatic logic [63:0] stamp;
         automatic int rate = int'($urandom_range(2_000_000)) - 1_000_000;
         automatic int acc = int'($urandom_range(2_000_000)) - 1_000_000;
-        now += 64'($urandom_range(int'(epoch[next] - now)));
+        if (late) begin
+          automatic logic [63:0] limit = epoch[next] + 64'(period / 2);
+          if (limit > now) now += 64'($urandom_range(int'(limit - now)));
+        end else begin
+          now += 64'($urandom_range(int'(epoch[next] - now)));
+        end
         stamp = now + 64'($urandom_range(3 * period)) - 64'(period / 2);
         // closely spaced entries fill the queue
         if ($urandom_range(4) == 0 && queue_count[ch] > 0) begin
@@ -2209,8 +2259,12 @@ module tb_yf_composer #(
     $display("aiding: %0d taken, %0d late, %0d recomposed, %0d order, %0d full, %0d not running",
              aid_taken, aid_late, aid_recomposed, aid_order, aid_full, aid_not_running);
     $display("pending updates: %0d with an aided set A, %0d with set B", a_sets, b_sets);
-    `YF_CHECK(aid_recomposed > 20 && aid_late > 5 && aid_order > 5 && aid_full > 5 && aid_not_running > 0,
-              "every aiding case seen");
+    if (late) begin
+      `YF_CHECK(late_repeats_made > 20 && aid_recomposed > 20, "recompositions for late entries seen");
+    end else begin
+      `YF_CHECK(aid_recomposed > 20 && aid_late > 5 && aid_order > 5 && aid_full > 5 && aid_not_running > 0,
+                "every aiding case seen");
+    end
     `YF_CHECK(b_sets > 20 && a_sets > 100, "sets A and B seen");
   endtask
 
@@ -2249,6 +2303,7 @@ module tb_yf_composer #(
       "aid_clear": clear_test();
       "aid_wrap": wrap_test();
       "aid_random": aid_random_test();
+      "aid_late": aid_random_test(1'b1);
       "aid_stream": stream_test();
       "aid_load": load_test();
       default:   `YF_CHECK(0, {"unknown test ", test});
@@ -2258,7 +2313,8 @@ module tb_yf_composer #(
     drain();
     check_registers();
     `YF_CHECK(items_out == items_in && items_in > 0, "every item reported");
-    $display("%0d items, %0d records, %0d saturated", items_out, records_out, sat_items);
+    $display("%0d items, %0d records, %0d saturated, %0d recomposed for late entries", items_out,
+             records_out, sat_items, late_repeats_made);
     `YF_FINISH
   end
 
