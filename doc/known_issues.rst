@@ -346,6 +346,19 @@ Weaknesses
   next epoch and ``PERIOD`` is within 64 windows of the true period. No assertion checks that a
   dropped entry would never again have been set A or set B. The composer testbench's reference
   applies the same drop, so it would not notice a case outside those conditions.
+- A record can still follow the load when a command's drop removes the entry that the item's
+  own composition would select. Found by reasoning and not tested: with entry ``x`` set A for the
+  item of epoch ``E``, a command at ``E + 100`` stamped ``E + 50`` and a second at ``E + 300``, the
+  second command's drop removes ``x``. Composed at ``E``, the item's record has ``x``, and composed
+  after the second command it has no set A. The drop would have to keep the newest entry that
+  arrived by the epoch of every item not yet composed, for example by requiring
+  ``a' < a − PERIOD − 128`` for the kept entry, which changes the capacity rule and was not built.
+- Only ``composer_aid_load`` and ``composer_aid_late`` make recompositions for entries that
+  arrived after an item's epoch. Whether more than one such recomposition ever waited at once in
+  the composer's queue for them was not measured, and no cover point counts it.
+- An item that restarts an active channel (dump flag ``start``) empties ``Q``, so an entry taken
+  between its epoch and its composition is lost under load and kept when the item is composed
+  first. Found by reasoning and not tested.
 - The composer testbench is built by Verilator without C++ optimization, because its optimized
   build passed the 10-minute limit of a test on a loaded machine (``dv/tb/composer/tests.mk``).
 - The context store accepts a flip to a memory code from an active code of 22 chips or more, the
