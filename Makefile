@@ -200,10 +200,12 @@ define judge_build
 if [ $$rc = 124 ] || [ $$rc = 137 ]; then echo "FAIL timeout"; else echo "FAIL build"; fi > $@
 endef
 
-# The verdict of a run from its exit code and the log named by the argument.
+# The verdict of a run from its exit code and the log named by the argument. A testbench that
+# counted a failed check prints YF_TB FAIL and ends with $$fatal, so its exit code is 1.
 define judge_log
 if [ $$rc = 124 ] || [ $$rc = 137 ]; then echo "FAIL timeout"; \
 elif grep -q WATCHDOG $(1); then echo "FAIL watchdog"; \
+elif [ $$rc = 1 ] && grep -q '^YF_TB FAIL' $(1); then echo "FAIL checks"; \
 elif [ $$rc != 0 ]; then echo "FAIL exit $$rc"; \
 elif grep -q '^YF_TB FAIL' $(1); then echo "FAIL checks"; \
 elif grep -q '^YF_TB PASS' $(1); then echo "PASS"; \
@@ -211,6 +213,15 @@ else echo "FAIL no result line"; fi
 endef
 
 judge_run = $(call judge_log,$(@D)/run.log) > $@
+
+# The wall-clock limit of a test's runs in seconds: its own TIMEOUT setting (dv/tests.mk) where
+# that is larger than TEST_TIMEOUT, so a longer TEST_TIMEOUT on the command line raises them all.
+# Builds keep TEST_TIMEOUT, because tests share them.
+run_limit = $$(( $(or $($(1)_TIMEOUT),0) > $(TEST_TIMEOUT) ? $(or $($(1)_TIMEOUT),0) : $(TEST_TIMEOUT) ))
+strip_digits = $(foreach digit,0 1 2 3 4 5 6 7 8 9,$(eval stripped := $(subst $(digit),,$(stripped))))
+not_number = $(eval stripped := $(1))$(strip $(call strip_digits)$(stripped))
+bad_limits := $(strip $(foreach test,$(TESTS) $(LONG_TESTS),$(if $(call not_number,$($(test)_TIMEOUT)),$(test))))
+$(if $(bad_limits),$(error TIMEOUT is not a whole number of seconds: $(bad_limits)))
 
 $(BUILD)/test/%/prep.status: FORCE
 	@rm -rf $(TEST_DIR); mkdir -p $(TEST_DIR)
@@ -228,7 +239,7 @@ $(BUILD)/test/%/$(SIM_TAG)/status: $(BUILD)/test/%/prep.status FORCE
 	{ time timeout -k 10 $(TEST_TIMEOUT) $(call sim_build,$(FLAT_LIST),$($*_TOP),$(COMPILE)) \
 	  > $(@D)/build.log 2>&1; } 2> $(@D)/build.time; rc=$$?; \
 	if [ $$rc != 0 ]; then $(judge_build); exit 0; fi; \
-	cd $(@D) && { time timeout -k 10 $(TEST_TIMEOUT) \
+	cd $(@D) && { time timeout -k 10 $(call run_limit,$*) \
 	  $(call sim_run,$(FLAT_LIST),$($*_TOP),$(COMPILE),$(PLUSARGS),$($*_THREADS)) > run.log 2>&1; } 2> run.time; \
 	rc=$$?; cd $(CURDIR); \
 	$(judge_run)
@@ -283,7 +294,7 @@ $(BUILD)/test/%/verilator/status: $(BUILD)/test/%/prep.status FORCE
 	@if [ "$$(cat $<)" != PASS ]; then cp $< $@; exit 0; fi; \
 	build=$(BUILD)/vbuild/$($*_VBUILD); \
 	if [ "$$(cat $$build/status)" != PASS ]; then cp $$build/status $@; cp $$build/build.log $(@D)/; exit 0; fi; \
-	cd $(@D) && { time timeout -k 10 $(TEST_TIMEOUT) $(abspath $(BUILD))/vbuild/$($*_VBUILD)/obj/sim \
+	cd $(@D) && { time timeout -k 10 $(call run_limit,$*) $(abspath $(BUILD))/vbuild/$($*_VBUILD)/obj/sim \
 	  +verilator+rand+reset+2 +verilator+seed+1 $(COVER_RUN) $(PLUSARGS) > run.log 2>&1; } 2> run.time; \
 	rc=$$?; cd $(CURDIR); \
 	$(judge_run); $(COVER_CHECK)
@@ -294,6 +305,9 @@ $(BUILD)/test/%/verilator/status: $(BUILD)/test/%/prep.status FORCE
 $(foreach test,$(TESTS) $(LONG_TESTS),\
   $(eval $(BUILD)/test/$(test)/verilator/status: $(BUILD)/vbuild/$($(test)_VBUILD)/status))
 
+# The summary prints a verdict per test and ends with "N passed, N failed". A test listed under
+# "Failing tests" in doc/known_issues.rst whose runs failed only on the checks that its entry names
+# is KNOWN, counted in neither figure and named on a line of its own. Every other failure fails.
 SUMMARY = $(PYTHON) dv/test_summary.py --build $(BUILD)/test --known doc/known_issues.rst
 
 # RUN ORDER
@@ -361,7 +375,8 @@ verilator-%: $(BUILD)/test/%/verilator/status
 
 # Wall and CPU time of every build and run in $(BUILD), the longest first.
 times:
-	@$(PYTHON) dv/time_table.py $(BUILD)
+	@$(PYTHON) dv/time_table.py $(BUILD) --limit $(TEST_TIMEOUT) \
+	  --limits "$(foreach test,$(TESTS) $(LONG_TESTS),$(if $($(test)_TIMEOUT),$(test)=$($(test)_TIMEOUT)))"
 
 # COVERAGE
 # Line and branch coverage of rtl/ from the Verilator runs of a make test with COVERAGE=1,

@@ -3,8 +3,8 @@ Known issues
 
 This is the one list of what does not work yet: features not built, targets not met or not
 measured, tests that fail, and weaknesses found by probes or by reasoning. The test flow reads the
-section "Failing tests", so a test listed there runs and is reported without failing
-``make test``.
+section "Failing tests", so a test listed there runs, and a failure of the checks that its entry
+names is reported without failing ``make test``.
 
 Targets not met
 ---------------
@@ -91,7 +91,7 @@ Targets not met
   minutes 15 seconds and 368.7 CPU-minutes on 8 cores, against 47 minutes 52 seconds and 318.9
   CPU-minutes on 2e9c00a. Lint, elab and the proofs passed, 334 of its 335 tests passed in both
   simulators, and the 62 mutant rows gave 58 killed, 2 equivalent and 2 waived.
-  ``top_aiding_periods`` ended by time-out in Verilator (listed under "Failing tests"). By group, in CPU seconds: the top-level
+  ``top_aiding_periods`` ended by time-out in Verilator. By group, in CPU seconds: the top-level
   runs 10,345 in Verilator and 5,811 in the simulator, the proofs 1,469, the unit builds 1,476,
   the unit runs 597 in the simulator and 623 in Verilator, the two top-level builds 704, the
   generators 689, the mutants 169 and lint 89. Against 2e9c00a the top-level runs in Verilator
@@ -137,17 +137,19 @@ Targets not met
 Failing tests
 -------------
 
-Each test below passed on 2e9c00a, but its Verilator run took more than half the 600 s limit of
-a test in ``.ci/run`` on 8 cores, so a more loaded run can end it by time-out. They are listed so
-that such a time-out is reported on its own line. The figures are those of the run on 6afba16.
+A test listed here still runs. Its entry names the test and, in parentheses, the checks that it
+is known to fail, each as text that the message of the failing check line contains::
 
-- ``top_aiding_periods``: ended by time-out at 600 s of wall time, after 546 s of CPU time. It
-  took 471 s of wall time and 408 s of CPU time on 2e9c00a, and its 12.2 ms cannot be shortened
-  without losing its second aided epoch.
-- ``top_latch_phase``: 473 s of wall time and 423 s of CPU time.
-- ``top_kalman_pull_in``: 445 s of wall time and 396 s of CPU time.
-- ``top_aiding_ahead``: 462 s of wall time and 435 s of CPU time.
-- ``top_aiding_garbage``: 480 s of wall time and 448 s of CPU time.
+  - ``name`` (``check text``, ``other check text``): reason
+
+The summary of ``make test`` reports such a test as KNOWN only when a run failed on its checks
+alone and every failing check line of the run log names one of the listed checks. A time-out, the
+watchdog, an assertion, another non-zero exit, a failed build, file list or generator, a missing
+result line or a check that the entry does not name is a failure, listed or not. KNOWN counts
+neither as passed nor as failed in the closing line, and has a line of its own. A listed test that
+passes is reported, so that its entry can be removed.
+
+No test is listed.
 
 Weaknesses
 ----------

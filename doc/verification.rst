@@ -25,7 +25,7 @@ compiler at ``-Wall -Werror`` or no compiler is found.
 
 Every build and run leaves a ``.time`` file beside its log with its wall and CPU seconds.
 ``make times`` lists them, the most CPU first, with their sums and the steps that took more than
-half the per-test limit, and ``.ci/run`` prints that table and then its own wall clock and CPU time
+half their time limit, and ``.ci/run`` prints that table and then its own wall clock and CPU time
 (user and system, of every process it waited for).
 
 We keep the cost of a run down in these ways:
@@ -192,8 +192,68 @@ so we left the runner as it was.
 
 A test passes only when it exits with 0 and prints ``YF_TB PASS``. A build error, a failed check or
 assertion, the cycle watchdog or the wall-clock limit is a failure. The summary ends with the line
-``N passed, N failed``. Tests listed under "Failing tests" in ``doc/known_issues.rst`` still run,
-and their failures are reported on a separate line.
+``N passed, N failed``. Tests listed under "Failing tests" in ``doc/known_issues.rst`` still run.
+Such a test is reported as KNOWN, on a line of its own and in neither figure of the closing line,
+only when its runs failed on the checks that its entry names and on nothing else. The summary
+reads the failing check lines that the testbench prints (``ERROR file:line at time: message``)
+and the count of its ``YF_TB FAIL`` line, so a run with more failed checks than it printed, an
+assertion or any other error in its log fails, as does a listed test that ends by time-out.
+
+Every run of a test has a wall-clock limit of ``TEST_TIMEOUT`` (600 s), or the test's own
+``NAME_TIMEOUT`` from its ``tests.mk`` where that is larger, in both simulators. Builds keep
+``TEST_TIMEOUT``, because tests share them. A larger ``TEST_TIMEOUT`` on the command line, as
+for a coverage run, raises every limit. The Verilator runs of the tests below took more than half
+of 600 s in ``.ci/run`` on 6afba16 on 8 cores, and ``top_aiding_periods`` was ended there by the
+limit after 546 s of CPU time. A loaded machine stretches wall time well beyond CPU time, so each
+of them has a limit of about twice its wall time in that run, rounded up to 100 s.
+
+.. list-table:: Tests with their own time limit
+   :header-rows: 1
+
+   * - Test
+     - Verilator run on 6afba16, wall s
+     - Limit, s
+   * - ``top_aiding_periods``
+     - 600 (ended by the limit)
+     - 1,200
+   * - ``top_aiding_garbage``
+     - 480
+     - 1,000
+   * - ``top_latch_phase``
+     - 473
+     - 1,000
+   * - ``top_aiding_ahead``
+     - 462
+     - 1,000
+   * - ``top_kalman_pull_in``
+     - 445
+     - 900
+   * - ``top_kalman_isolation_base``
+     - 409
+     - 900
+   * - ``top_kalman_switch``
+     - 408
+     - 900
+   * - ``top_kalman_isolation``
+     - 405
+     - 900
+   * - ``top_full_load``
+     - 391
+     - 800
+   * - ``top_isolation``
+     - 370
+     - 800
+   * - ``top_kalman_late``
+     - 351
+     - 800
+   * - ``top_handover_stop``
+     - 311
+     - 700
+   * - ``top_handover``
+     - 308
+     - 700
+
+``top_full_load_long``, outside the CI list, sets ``TEST_TIMEOUT`` to 3,600 s for its own targets.
 
 A delay in a testbench never ends on a clock edge. A process that a delay wakes in the time step
 of an edge runs in an order against the clock that the language leaves open, and Verilator 5.052

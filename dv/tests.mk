@@ -7,6 +7,7 @@
 #   fifo_flop_GEN   := python3 dv/model/make_vectors.py --out $$TEST_DIR   (optional)
 #   fifo_flop_VERILATOR := -Wno-WIDTHEXPAND   (optional, with a comment giving the reason)
 #   fifo_flop_THREADS   := 4   (optional, for a simulator run that would not fit the time limit on one)
+#   fifo_flop_TIMEOUT   := 900   (optional, seconds, with a comment giving the reason)
 #
 # FILES are sources and .f lists, with paths from the repository root.
 # dv/tb/common is always on the include path. ARGS words that start with +
@@ -17,13 +18,16 @@
 # THREADS is the thread count of the simulator's run, one if it is not set.
 # Verilator runs on one thread, because its threads wait by spinning and a
 # threaded run stalled on the loaded machine.
-# A test passes when its run exits with 0 and prints "YF_TB PASS" within
-# TEST_TIMEOUT seconds of wall clock. make test-<name> runs one test in both
-# simulators, sim-<name> and verilator-<name> in one of them.
+# A test passes when its run exits with 0 and prints "YF_TB PASS" within its
+# time limit of wall clock: TIMEOUT where it is set and larger than
+# TEST_TIMEOUT (600 s), TEST_TIMEOUT otherwise. Builds have TEST_TIMEOUT.
+# make test-<name> runs one test in both simulators, sim-<name> and
+# verilator-<name> in one of them.
 #
-# Tests known to fail are listed, each with its reason, in the section
-# "Failing tests" of doc/known_issues.rst. They still run, and a failure among
-# them is reported on its own line without failing make test. Tests that share
+# Tests known to fail are listed, each with its reason and the checks that it
+# fails, in the section "Failing tests" of doc/known_issues.rst. They still run.
+# A run that failed on those checks alone is reported as KNOWN on its own line
+# without failing make test, and any other failure fails. Tests that share
 # their top, build options and files share one Verilator build.
 
 TESTS :=

@@ -3,8 +3,6 @@ import argparse
 import sys
 from pathlib import Path
 
-HALF_LIMIT = 300  # seconds, half the per-test limit of the Makefile
-
 
 # A .time file holds "wall user system" in seconds, as bash's time keyword
 # writes it with TIMEFORMAT="%R %U %S".
@@ -53,7 +51,10 @@ def group_name(name):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("build", type=Path)
+    parser.add_argument("--limit", type=float, required=True, help="seconds, TEST_TIMEOUT")
+    parser.add_argument("--limits", default="", help="name=seconds of the tests with their own")
     args = parser.parse_args()
+    limits = dict((name, float(value)) for name, value in (word.split("=") for word in args.limits.split()))
 
     rows = []
     unreadable = []
@@ -87,8 +88,11 @@ def main():
     total_cpu = sum(row[0] for row in rows)
     print(f"{len(rows)} steps: {total_wall / 60:.1f} min of wall and {total_cpu / 60:.1f} min of CPU "
           f"(user and system) in all")
-    over = [row[2] for row in rows if row[1] > HALF_LIMIT]
-    print(f"{len(over)} steps over {HALF_LIMIT} s of wall" + (f": {', '.join(over)}" if over else ""))
+    # A run counts against its test's own limit, every other step against TEST_TIMEOUT.
+    over = [f"{name} ({wall:.0f} of {limit:.0f} s)" for cpu, wall, name in rows
+            for limit in [limits.get(name.split()[0], args.limit) if name.endswith(" run") else args.limit]
+            if wall > limit / 2]
+    print(f"{len(over)} steps over half their time limit" + (f": {', '.join(over)}" if over else ""))
     sys.exit(1 if unreadable or not rows else 0)
 
 

@@ -474,3 +474,19 @@ top_kalman_drop_FILES     := $(TB_TOP_FILES)
 top_kalman_drop_ARGS      := -GNUM_LANES=2 +seed=66 +watchdog=6000000
 top_kalman_drop_GEN       := $(TB_TOP_CASES) kalman_drop --ms 3.4
 top_kalman_drop_VERILATOR := $(TB_TOP_VERILATOR)
+
+# TIME LIMITS
+# Runs that took more than half of TEST_TIMEOUT in CI ("Running tests" in doc/verification.rst).
+top_aiding_periods_TIMEOUT        := 1200
+top_aiding_garbage_TIMEOUT        := 1000
+top_latch_phase_TIMEOUT           := 1000
+top_aiding_ahead_TIMEOUT          := 1000
+top_kalman_pull_in_TIMEOUT        := 900
+top_kalman_isolation_base_TIMEOUT := 900
+top_kalman_switch_TIMEOUT         := 900
+top_kalman_isolation_TIMEOUT      := 900
+top_full_load_TIMEOUT             := 800
+top_isolation_TIMEOUT             := 800
+top_kalman_late_TIMEOUT           := 800
+top_handover_stop_TIMEOUT         := 700
+top_handover_TIMEOUT              := 700
