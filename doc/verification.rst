@@ -75,10 +75,15 @@ We keep the cost of a run down in these ways:
   ``make test-top_one_channel``, 900,000 cycles took 12.9 and 13.1 s of CPU time in the simulator
   against 14.2 and 14.1 s before, and 600,000 cycles took 37.8 and 40.6 s in Verilator against
   38.8 and 40.0 s, a difference within the spread of the machine.
-- The same profile puts about 10% of the time in the design's combinational logic that Verilator
-  evaluates in its active region, at every time step, because testbench processes read the
-  design's outputs there. Verilated with those reads replaced by constants, the testbench left no
-  such logic in the active region. The testbench still reads them this way.
+- Verilator evaluates every piece of logic that reads a signal written by a process with delays or
+  waits whenever such a process resumes, which in the top-level testbench is at least twice a
+  cycle. The testbench's run steps drove ``rst_n`` themselves, and the design's reset reaches
+  about 6,700 lines of generated combinational code, which ran in the active and in the NBA region
+  at every time step (8.7% and 7.5% of a ``perf`` profile of ``top_one_channel``). The run steps
+  now drive ``reset_drive``, and an event-controlled block copies it to ``rst_n`` by a
+  non-blocking assignment in the same time step, so the design sees every change of its reset at
+  the same edge as before. The forces of the update and dump holds still put about 1% of that
+  code in the active region.
 - The scenario generators and the block model map tdata bytes to rails and to the conditioning
   statistics through tables of 256 entries, form the carrier's square term once for all sources
   and add the noise in place. A run reuses a band stream that it has already made for the same

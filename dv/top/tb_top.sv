@@ -16,11 +16,17 @@ module tb_top #(
 
   logic clk = 1'b0;
   logic rst_n;
+  logic reset_drive = 1'b1;
   logic irq;
   logic pps;
   logic time_mark;
 
   always #(CLOCK_PERIOD / 2) clk = ~clk;
+
+  // The run steps drive reset_drive, and rst_n follows it within the time step. Verilator
+  // evaluates all logic that reads a signal written by a process with delays or waits at every
+  // time step, and the design's reset reaches thousands of lines of combinational logic.
+  always @(reset_drive) rst_n <= reset_drive;
 
   tb_stream_if l1_if (
     .clk  (clk),
@@ -421,14 +427,14 @@ module tb_top #(
 
   // RUN STEPS
   task automatic apply_reset();
-    rst_n <= 1'b0;
+    reset_drive <= 1'b0;
     l1_player.reset_state();
     l5_player.reset_state();
     axil.reset_state();
     host.reset_state();
     time_mark = 1'b0;
     repeat (16) @(posedge clk);
-    rst_n <= 1'b1;
+    reset_drive <= 1'b1;
   endtask
 
   // An AXI4-Lite write and a stream beat are offered in the first cycle after reset.
@@ -800,7 +806,7 @@ module tb_top #(
 
   initial begin
     int fd;
-    rst_n = 1'b0;
+    reset_drive <= 1'b0;
     time_mark = 1'b0;
     reset_cycles = 0;
     reset_violations = 0;
