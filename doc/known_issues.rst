@@ -108,6 +108,74 @@ Targets not met
   ``top_isolation`` (370 s), ``top_kalman_late`` (351 s), ``top_handover_stop`` (311 s) and
   ``top_handover`` (308 s). On a 2-core machine the run would take about three hours, past the
   two-hour limit of CI.
+
+  Since then the top-level testbench drives its reset through an event-controlled block (2a653f0,
+  "Running tests" in ``doc/verification.rst``), and the runs over half the 600 s limit have
+  limits of their own. We measured the two-lane Verilator model of 0ef4fdb against that of 2a653f0
+  side by side on the shared machine, on the same inputs, and every pair gave the same log and
+  records apart from source line numbers and times:
+
+  .. list-table:: CPU time of the two-lane Verilator model, reset driven by the run steps and
+     through the event-controlled block
+     :header-rows: 1
+
+     * - Run
+       - Load average
+       - 0ef4fdb, s
+       - 2a653f0, s
+     * - 800,000 cycles of ``top_one_channel``, two pairs
+       - 13 to 16
+       - 39.3, 41.3
+       - 32.5, 30.9
+     * - 800,000 cycles of ``top_one_channel``, two pairs
+       - 3 to 5
+       - 46.0, 47.7
+       - 40.3, 41.2
+     * - ``top_aiding_garbage``, whole run
+       - 8 to 12
+       - 245.1
+       - 204.0
+     * - ``top_aiding_periods``, whole run
+       - 3 to 7
+       - 390.2
+       - 335.1
+
+  The saving is 12% to 25%, more on a loaded machine. The simulator's run of ``top_reset`` gave
+  the same log and records with both testbenches. A whole ``.ci/run`` was not run on 2a653f0, so
+  its time is not known. Under ``make test-NAME`` on 2a653f0, at a load average of 5 to 16, the
+  Verilator runs of ``top_aiding_periods``, ``top_aiding_garbage``, ``top_kalman_pull_in``,
+  ``top_aiding_ahead`` and ``top_latch_phase`` took 300, 212, 215, 211 and 204 s of CPU time and
+  the simulator's 86 to 94 s, and all passed.
+
+  In a ``perf`` profile of 300,000 cycles of ``top_one_channel`` on 2a653f0, the design's clocked
+  logic takes 68% of the samples, the sampled values of the assertions 8.3%, the design's
+  combinational logic in the NBA region 5.7%, the assertion control calls 3.6% and the
+  combinational logic that the update and dump forces leave in the active region 1.2%. A
+  profile by source block (``--prof-cfuncs`` with gprof, before the reset change, with 35% of
+  the time in shared code that it does not attribute) puts the memory macro models at 7.6% (their
+  read ports 5.1%), ``yf_fifo`` at 4.2% (mostly its assertions and its order tracker), the
+  acquisition FFT at 5.4% in a run without a search, ``yf_context_store`` at 3.4% (the
+  check-field loop over all channels, line 296) and the RAM wrappers at 3.2%. No other unit took
+  more than 2.6%.
+  These were measured and not changed:
+
+  - The one-port macro model clears the whole array on a write with an unknown control. Verilator
+    cannot reach that branch in two states, but it still makes Verilator queue every write of 247
+    of the one-port macros. Without the branch, 800,000 cycles took 44.4 s against 44.0 s (one pair),
+    so the model was left as it is.
+  - Without the update and dump forces, 800,000 cycles took 29.5, 29.3, 40.2 and 37.6 s against
+    32.5, 30.9, 40.3 and 41.2 s with them (four pairs). Building the two tests that hold those
+    handshakes (``top_kalman_late`` and ``top_kalman_drop``) apart would cost a third top-level
+    build of about 150 CPU seconds, so it was not done.
+  - The check fields of ``yf_context_store`` could be updated for the written channel alone, by
+    index, where the loop compares every channel with the write. The FFT stages of the
+    acquisition engine are evaluated in every cycle, although their registers load only on a
+    beat, and a clock gate while no frame is in flight would let Verilator skip them. Both are
+    changes of the RTL and were not made.
+  - The generators of the five top-level tests above took 1.1 to 2.2 s of CPU time each. Two
+    pairs of unit tests run the same generator command (``acq_busy`` and ``acq_capture_next``,
+    ``acq_engine_abort_capture`` and ``acq_engine_abort_record``), at about 0.6 s each, and no
+    two tests with the same top, build options and files have separate Verilator builds.
 - The two-lane Verilator model is about 1.2 times slower per cycle than on f92a15f. The earlier
   figures of 261 to 271 s for ``top_aiding_periods`` on f92a15f, against 652 s on c60dca7, were not
   reproduced. Side by side on the shared machine, ``top_aiding_periods`` took 624 s of CPU time on
