@@ -215,13 +215,19 @@ alone and every failing check line of the run log names one of the listed checks
 watchdog, an assertion, another non-zero exit, a failed build, file list or generator, a missing
 result line or a check that the entry does not name is a failure, listed or not. KNOWN counts
 neither as passed nor as failed in the closing line, and has a line of its own. A listed test that
-passes is reported, so that its entry can be removed.
+passes is reported, so that its entry can be removed. A check text is matched as part of the
+message, so it must be specific enough to name one check, and a log line outside the checks that
+contains "error" or "fatal" makes the run a failure even where it reports no error.
 
 No test is listed.
 
 Weaknesses
 ----------
 
+- The top-level testbench writes its received records (``records_RUN_CLASS.txt``) into the test's
+  folder, which the runs of both simulators share. The files left are those of the later run, and
+  runs of the two simulators at the same time, as under ``make -j``, write into the same files. No
+  check reads them.
 - Synthesis turns a register bit that holds a constant into that constant, and takes one that no
   reset sets to power up at that value (18,378 bits of the two-lane block on 4a1220a). The
   gate-level runs therefore start those bits known, where the RTL starts them at x.
