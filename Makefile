@@ -201,7 +201,7 @@ if [ $$rc = 124 ] || [ $$rc = 137 ]; then echo "FAIL timeout"; else echo "FAIL b
 endef
 
 # The verdict of a run from its exit code and the log named by the argument. A testbench that
-# counted a failed check prints YF_TB FAIL and ends with $$fatal, so its exit code is 1.
+# counted a failed check prints YF_TB FAIL and ends with $fatal, so its exit code is 1.
 define judge_log
 if [ $$rc = 124 ] || [ $$rc = 137 ]; then echo "FAIL timeout"; \
 elif grep -q WATCHDOG $(1); then echo "FAIL watchdog"; \
