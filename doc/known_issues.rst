@@ -163,10 +163,11 @@ Targets not met
     cannot reach that branch in two states, but it still makes Verilator queue every write of 247
     of the one-port macros. Without the branch, 800,000 cycles took 44.4 s against 44.0 s (one pair),
     so the model was left as it is.
-  - Without the update and dump forces, 800,000 cycles took 29.5, 29.3, 40.2 and 37.6 s against
-    32.5, 30.9, 40.3 and 41.2 s with them (four pairs). Building the two tests that hold those
-    handshakes (``top_kalman_late`` and ``top_kalman_drop``) apart would cost a third top-level
-    build of about 150 CPU seconds, so it was not done.
+  - Without the update and dump forces, 800,000 cycles took 29.5, 29.3, 40.2, 37.6, 36.5, 33.9
+    and 35.5 s against 32.5, 30.9, 40.3, 41.2, 37.1, 33.8 and 36.7 s with them (seven pairs, the
+    last three at a load average of 5 to 6), 0% to 10% less. Building the two tests that hold
+    those handshakes (``top_kalman_late`` and ``top_kalman_drop``) apart would cost a third
+    top-level build of about 150 CPU seconds, so it was not done.
   - The check fields of ``yf_context_store`` could be updated for the written channel alone, by
     index, where the loop compares every channel with the write. The FFT stages of the
     acquisition engine are evaluated in every cycle, although their registers load only on a
