@@ -145,7 +145,9 @@ Targets not met
   its time is not known. Under ``make test-NAME`` on 2a653f0, at a load average of 5 to 16, the
   Verilator runs of ``top_aiding_periods``, ``top_aiding_garbage``, ``top_kalman_pull_in``,
   ``top_aiding_ahead`` and ``top_latch_phase`` took 300, 212, 215, 211 and 204 s of CPU time and
-  the simulator's 86 to 94 s, and all passed.
+  the simulator's 86 to 94 s, and all passed. ``top_one_channel``, ``top_full_load``, the five
+  ``top_reset*`` tests, ``top_kalman_late`` and ``top_kalman_drop`` also passed in both
+  simulators there. The other top-level tests were not run on 2a653f0.
 
   In a ``perf`` profile of 300,000 cycles of ``top_one_channel`` on 2a653f0, the design's clocked
   logic takes 68% of the samples, the sampled values of the assertions 8.3%, the design's
