@@ -113,7 +113,8 @@ Targets not met
   "Running tests" in ``doc/verification.rst``), and the runs over half the 600 s limit have
   limits of their own. We measured the two-lane Verilator model of 0ef4fdb against that of 2a653f0
   side by side on the shared machine, on the same inputs, and every pair gave the same log and
-  records apart from source line numbers and times:
+  records apart from source line numbers and times. The first two pairs ran a build of a copy of
+  2a653f0's testbench without its comment:
 
   .. list-table:: CPU time of the two-lane Verilator model, reset driven by the run steps and
      through the event-controlled block
@@ -145,7 +146,7 @@ Targets not met
   its time is not known. Under ``make test-NAME`` on 2a653f0, at a load average of 5 to 16, the
   Verilator runs of ``top_aiding_periods``, ``top_aiding_garbage``, ``top_kalman_pull_in``,
   ``top_aiding_ahead`` and ``top_latch_phase`` took 300, 212, 215, 211 and 204 s of CPU time and
-  the simulator's 86 to 94 s, and all passed. ``top_one_channel``, ``top_full_load``, the five
+  the simulator's 86 to 98 s, and all passed. ``top_one_channel``, ``top_full_load``, the five
   ``top_reset*`` tests, ``top_kalman_late`` and ``top_kalman_drop`` also passed in both
   simulators there. The other top-level tests were not run on 2a653f0.
 
@@ -158,16 +159,15 @@ Targets not met
   read ports 5.1%), ``yf_fifo`` at 4.2% (mostly its assertions and its order tracker), the
   acquisition FFT at 5.4% in a run without a search, ``yf_context_store`` at 3.4% (the
   check-field loop over all channels, line 296) and the RAM wrappers at 3.2%. No other unit took
-  more than 2.6%.
-  These were measured and not changed:
+  more than 2.6%. These were measured and not changed:
 
   - The one-port macro model clears the whole array on a write with an unknown control. Verilator
     cannot reach that branch in two states, but it still makes Verilator queue every write of 247
-    of the one-port macros. Without the branch, 800,000 cycles took 44.4 s against 44.0 s (one pair),
-    so the model was left as it is.
+    of the one-port macros. Without the branch, 800,000 cycles took 44.4 s against 44.0 s (one
+    pair), so the model was left as it is.
   - Without the update and dump forces, 800,000 cycles took 29.5, 29.3, 40.2, 37.6, 36.5, 33.9
     and 35.5 s against 32.5, 30.9, 40.3, 41.2, 37.1, 33.8 and 36.7 s with them (seven pairs, the
-    last three at a load average of 5 to 6), 0% to 10% less. Building the two tests that hold
+    last three at a load average of 5 to 6), between 0% and 10% less. Building the two tests that hold
     those handshakes (``top_kalman_late`` and ``top_kalman_drop``) apart would cost a third
     top-level build of about 150 CPU seconds, so it was not done.
   - The check fields of ``yf_context_store`` could be updated for the written channel alone, by
