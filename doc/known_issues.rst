@@ -113,8 +113,8 @@ Targets not met
   "Running tests" in ``doc/verification.rst``), and the runs over half the 600 s limit have
   limits of their own. We measured the two-lane Verilator model of 0ef4fdb against that of 2a653f0
   side by side on the shared machine, on the same inputs, and every pair gave the same log and
-  records apart from source line numbers and times. The pairs of the first row ran a build of a copy of
-  2a653f0's testbench without its comment:
+  records apart from source line numbers and times. The pairs of the first row ran a build of a
+  copy of 2a653f0's testbench without its comment:
 
   .. list-table:: CPU time of the two-lane Verilator model, reset driven by the run steps and
      through the event-controlled block
