@@ -147,8 +147,13 @@ Targets not met
   Verilator runs of ``top_aiding_periods``, ``top_aiding_garbage``, ``top_kalman_pull_in``,
   ``top_aiding_ahead`` and ``top_latch_phase`` took 300, 212, 215, 211 and 204 s of CPU time and
   the simulator's 86 to 98 s, and all passed. ``top_one_channel``, ``top_full_load``, the five
-  ``top_reset*`` tests, ``top_kalman_late`` and ``top_kalman_drop`` also passed in both
-  simulators there. The other top-level tests were not run on 2a653f0.
+  ``top_reset*`` tests, ``top_kalman_late``, ``top_kalman_drop``, the 17 other tests with spans
+  of 2.1 to 2.6 ms and the other six tests with limits of their own also passed in both
+  simulators there. The Verilator runs of those six took 140 to 191 s of CPU time. These eleven
+  top-level tests were not run on 2a653f0: ``top_pull_in``, ``top_kalman_code_rate``,
+  ``top_kalman_mixed``, ``top_kalman_keep``, ``top_acquisition``, ``top_aiding_epoch``,
+  ``top_aiding_accel``, ``top_latch_epoch``, ``top_latch_start_stop``, ``top_code_load`` and
+  ``top_data_search``.
 
   In a ``perf`` profile of 300,000 cycles of ``top_one_channel`` on 2a653f0, the design's clocked
   logic takes 68% of the samples, the sampled values of the assertions 8.3%, the design's
