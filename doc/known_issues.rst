@@ -172,8 +172,8 @@ Targets not met
     pair), so the model was left as it is.
   - Without the update and dump forces, 800,000 cycles took 29.5, 29.3, 40.2, 37.6, 36.5, 33.9
     and 35.5 s against 32.5, 30.9, 40.3, 41.2, 37.1, 33.8 and 36.7 s with them (seven pairs, the
-    last three at a load average of 5 to 6), between 0% and 10% less. Building the two tests that hold
-    those handshakes (``top_kalman_late`` and ``top_kalman_drop``) apart would cost a third
+    last three at a load average of 5 to 6), between 0% and 10% less. Building the two tests that
+    hold those handshakes (``top_kalman_late`` and ``top_kalman_drop``) apart would cost a third
     top-level build of about 150 CPU seconds, so it was not done.
   - The check fields of ``yf_context_store`` could be updated for the written channel alone, by
     index, where the loop compares every channel with the write. The FFT stages of the
