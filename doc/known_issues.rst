@@ -3,8 +3,8 @@ Known issues
 
 This is the one list of what does not work yet: features not built, targets not met or not
 measured, tests that fail, and weaknesses found by probes or by reasoning. The test flow reads the
-section "Failing tests", so a test listed there runs and is reported without failing
-``make test``.
+section "Failing tests", so a test listed there runs, and a failure of the checks that its entry
+names is reported without failing ``make test``.
 
 Targets not met
 ---------------
@@ -96,7 +96,7 @@ Targets not met
   minutes 15 seconds and 368.7 CPU-minutes on 8 cores, against 47 minutes 52 seconds and 318.9
   CPU-minutes on 2e9c00a. Lint, elab and the proofs passed, 334 of its 335 tests passed in both
   simulators, and the 62 mutant rows gave 58 killed, 2 equivalent and 2 waived.
-  ``top_aiding_periods`` ended by time-out in Verilator (listed under "Failing tests"). By group, in CPU seconds: the top-level
+  ``top_aiding_periods`` ended by time-out in Verilator. By group, in CPU seconds: the top-level
   runs 10,345 in Verilator and 5,811 in the simulator, the proofs 1,469, the unit builds 1,476,
   the unit runs 597 in the simulator and 623 in Verilator, the two top-level builds 704, the
   generators 689, the mutants 169 and lint 89. Against 2e9c00a the top-level runs in Verilator
@@ -113,6 +113,82 @@ Targets not met
   ``top_isolation`` (370 s), ``top_kalman_late`` (351 s), ``top_handover_stop`` (311 s) and
   ``top_handover`` (308 s). On a 2-core machine the run would take about three hours, past the
   two-hour limit of CI.
+
+  Since then the top-level testbench drives its reset through an event-controlled block (2a653f0,
+  "Running tests" in ``doc/verification.rst``), and the runs over half the 600 s limit have
+  limits of their own. We measured the two-lane Verilator model of 0ef4fdb against that of 2a653f0
+  side by side on the shared machine, on the same inputs, and every pair gave the same log and
+  records apart from source line numbers and times. The pairs of the first row ran a build of a
+  copy of 2a653f0's testbench without its comment:
+
+  .. list-table:: CPU time of the two-lane Verilator model, reset driven by the run steps and
+     through the event-controlled block
+     :header-rows: 1
+
+     * - Run
+       - Load average
+       - 0ef4fdb, s
+       - 2a653f0, s
+     * - 800,000 cycles of ``top_one_channel``, two pairs
+       - 13 to 16
+       - 39.3, 41.3
+       - 32.5, 30.9
+     * - 800,000 cycles of ``top_one_channel``, two pairs
+       - 3 to 5
+       - 46.0, 47.7
+       - 40.3, 41.2
+     * - ``top_aiding_garbage``, whole run
+       - 8 to 12
+       - 245.1
+       - 204.0
+     * - ``top_aiding_periods``, whole run
+       - 3 to 7
+       - 390.2
+       - 335.1
+
+  The saving is 12% to 25%, more on a loaded machine. The simulator's run of ``top_reset`` gave
+  the same log and records with both testbenches. A whole ``.ci/run`` was not run on 2a653f0, so
+  its time is not known. Under ``make test-NAME`` on 2a653f0, at a load average of 5 to 16, the
+  Verilator runs of ``top_aiding_periods``, ``top_aiding_garbage``, ``top_kalman_pull_in``,
+  ``top_aiding_ahead`` and ``top_latch_phase`` took 300, 212, 215, 211 and 204 s of CPU time and
+  the simulator's 86 to 98 s, and all passed. ``top_one_channel``, ``top_full_load``, the five
+  ``top_reset*`` tests, ``top_kalman_late``, ``top_kalman_drop``, the 17 other tests with spans
+  of 2.1 to 2.6 ms and the other six tests with limits of their own also passed in both
+  simulators there. The Verilator runs of those six took 140 to 191 s of CPU time. These eleven
+  top-level tests were not run on 2a653f0: ``top_pull_in``, ``top_kalman_code_rate``,
+  ``top_kalman_mixed``, ``top_kalman_keep``, ``top_acquisition``, ``top_aiding_epoch``,
+  ``top_aiding_accel``, ``top_latch_epoch``, ``top_latch_start_stop``, ``top_code_load`` and
+  ``top_data_search``.
+
+  In a ``perf`` profile of 300,000 cycles of ``top_one_channel`` on 2a653f0, the design's clocked
+  logic takes 68% of the samples, the sampled values of the assertions 8.3%, the design's
+  combinational logic in the NBA region 5.7%, the assertion control calls 3.6% and the
+  combinational logic that the update and dump forces leave in the active region 1.2%. A
+  profile by source block (``--prof-cfuncs`` with gprof, before the reset change, with 35% of
+  the time in shared code that it does not attribute) puts the memory macro models at 7.6% (their
+  read ports 5.1%), ``yf_fifo`` at 4.2% (mostly its assertions and its order tracker), the
+  acquisition FFT at 5.4% in a run without a search, ``yf_context_store`` at 3.4% (the
+  check-field loop over all channels, line 296) and the RAM wrappers at 3.2%. No other unit took
+  more than 2.6%. These were measured and not changed:
+
+  - The one-port macro model clears the whole array on a write with an unknown control. Verilator
+    cannot reach that branch in two states, but it still makes Verilator queue every write of 247
+    of the one-port macros. Without the branch, 800,000 cycles took 44.4 s against 44.0 s (one
+    pair), so the model was left as it is.
+  - Without the update and dump forces, 800,000 cycles took 29.5, 29.3, 40.2, 37.6, 36.5, 33.9
+    and 35.5 s against 32.5, 30.9, 40.3, 41.2, 37.1, 33.8 and 36.7 s with them (seven pairs, the
+    last three at a load average of 5 to 6), between 0% and 10% less. Building the two tests that
+    hold those handshakes (``top_kalman_late`` and ``top_kalman_drop``) apart would cost a third
+    top-level build of about 150 CPU seconds, so it was not done.
+  - The check fields of ``yf_context_store`` could be updated for the written channel alone, by
+    index, where the loop compares every channel with the write. The FFT stages of the
+    acquisition engine are evaluated in every cycle, although their registers load only on a
+    beat, and a clock gate while no frame is in flight would let Verilator skip them. Both are
+    changes of the RTL and were not made.
+  - The generators of the five top-level tests above took 1.1 to 2.2 s of CPU time each. Two
+    pairs of unit tests run the same generator command (``acq_busy`` and ``acq_capture_next``,
+    ``acq_engine_abort_capture`` and ``acq_engine_abort_record``), at about 0.6 s each, and no
+    two tests with the same top, build options and files have separate Verilator builds.
 - The two-lane Verilator model is about 1.2 times slower per cycle than on f92a15f. The earlier
   figures of 261 to 271 s for ``top_aiding_periods`` on f92a15f, against 652 s on c60dca7, were not
   reproduced. Side by side on the shared machine, ``top_aiding_periods`` took 624 s of CPU time on
@@ -142,21 +218,29 @@ Targets not met
 Failing tests
 -------------
 
-Each test below passed on 2e9c00a, but its Verilator run took more than half the 600 s limit of
-a test in ``.ci/run`` on 8 cores, so a more loaded run can end it by time-out. They are listed so
-that such a time-out is reported on its own line. The figures are those of the run on 6afba16.
+A test listed here still runs. Its entry names the test and, in parentheses, the checks that it
+is known to fail, each as text that the message of the failing check line contains::
 
-- ``top_aiding_periods``: ended by time-out at 600 s of wall time, after 546 s of CPU time. It
-  took 471 s of wall time and 408 s of CPU time on 2e9c00a, and its 12.2 ms cannot be shortened
-  without losing its second aided epoch.
-- ``top_latch_phase``: 473 s of wall time and 423 s of CPU time.
-- ``top_kalman_pull_in``: 445 s of wall time and 396 s of CPU time.
-- ``top_aiding_ahead``: 462 s of wall time and 435 s of CPU time.
-- ``top_aiding_garbage``: 480 s of wall time and 448 s of CPU time.
+  - ``name`` (``check text``, ``other check text``): reason
+
+The summary of ``make test`` reports such a test as KNOWN only when a run failed on its checks
+alone and every failing check line of the run log names one of the listed checks. A time-out, the
+watchdog, an assertion, another non-zero exit, a failed build, file list or generator, a missing
+result line or a check that the entry does not name is a failure, listed or not. KNOWN counts
+neither as passed nor as failed in the closing line, and has a line of its own. A listed test that
+passes is reported, so that its entry can be removed. A check text is matched as part of the
+message, so it must be specific enough to name one check, and a log line outside the checks that
+contains "error" or "fatal" makes the run a failure even where it reports no error.
+
+No test is listed.
 
 Weaknesses
 ----------
 
+- The top-level testbench writes its received records (``records_RUN_CLASS.txt``) into the test's
+  folder, which the runs of both simulators share. The files left are those of the later run, and
+  runs of the two simulators at the same time, as under ``make -j``, write into the same files. No
+  check reads them.
 - Synthesis turns a register bit that holds a constant into that constant, and takes one that no
   reset sets to power up at that value (18,378 bits of the two-lane block on 4a1220a). The
   gate-level runs therefore start those bits known, where the RTL starts them at x.
