@@ -1,8 +1,9 @@
 # The mutant changes only the reset value of mark_prev_r, so that flop, the
 # mark synchronizer and mark_enable_r are left unmatched and start from their
 # reset values. Every matched flop stays a free cut point, equal on both sides.
-# Their partition is not k-inductive (the two copies of mark_enable_r may
-# differ in an unreachable state), so it falls back to PDR from those values.
+# Every partition is proved by PDR. The partition of those flops is not
+# k-inductive, because the two copies of mark_enable_r may differ in an
+# unreachable state, and PDR starts from their reset values.
 [gold]
 read_slang -DSYNTHESIS -F gold/files.f --top yf_timebase
 prep -flatten -top yf_timebase
@@ -25,11 +26,6 @@ join *
 
 # The sat strategy is not used because it proved a flop fed by a equal to one
 # fed by !a in this eqy version.
-[strategy induction]
-use sby
-engine smtbmc yices
-depth 5
-
 [strategy pdr]
 use sby
 engine abc pdr

@@ -13,7 +13,6 @@ join *
 
 # The sat strategy is not used because it proved a flop fed by a equal to one
 # fed by !a in this eqy version.
-[strategy induction]
+[strategy pdr]
 use sby
-engine smtbmc yices
-depth 5
+engine abc pdr
