@@ -136,6 +136,13 @@ Targets not met
   memory's reach 272 ps at BC.
 - ``make formal`` runs in ``.ci/run`` and adds to its time. It took 1,469 s of CPU time on
   38a145f, of which the ring proofs took 871 s, ``formal-equiv`` 316 s and ``formal-sched`` 270 s.
+  On 73fcbf4, side by side with and without the equivalence proofs on PDR alone, on the shared
+  machine at a load average of 5 to 14, it took 725 s of CPU time before and 658 s after.
+  ``formal-equiv`` took 159 s and 128 s of that, and the rest of the difference was noise, most
+  of it in the scheduler's PDR. In a later pair, ``formal-sched`` without the anytime schedule
+  took 67 s against 97 s (see "Run time" in ``doc/verification.rst``). The ring proofs, at 419 to
+  443 s, take most of the time, and no other engine, solver or search option that was tried
+  proved them in less. The proofs were not run in ``.ci/run`` after these changes.
 
 Failing tests
 -------------
@@ -257,6 +264,12 @@ Weaknesses
   another channel. The decoder refuses such channel numbers, the proof assumes it, and
   ``a_prm_channel_range`` checks it in simulation. Found when the proof took its touch from the
   ports.
+- ``make formal-context`` runs only the ``prove`` task of ``formal/context/context.sby``. Its
+  ``cover`` task, which shows that a touched channel's state can change, is not run, so
+  ``make formal`` does not show that the isolation check is not vacuous.
+- The scheduler's PDR runs without the anytime schedule, which reports UNKNOWN when every
+  property of a task folds to a constant. A change that made a task's properties trivial would
+  fail the target rather than pass it.
 - The dump-queue and ring invariants read the RTL's registers by hierarchical name, so a rename in
   ``yf_fifo`` or ``yf_host_rec_wr`` stops the proof from building and its target fails.
 - The simulation twins added for the scheduler, the ring writer and the context store were checked

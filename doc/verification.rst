@@ -259,10 +259,11 @@ read concurrent assertions, so the proofs read copies of the RTL with them remov
    * - ``formal-equiv``
      - mutants m012 and m014 change nothing observable from reset
      - timebase, context store at 8 channels
-     - eqy, k-induction and PDR
+     - eqy, PDR on every partition
 
-PDR is ``abc pdr``. The ring proofs use bitwuzla as their solver, because yices had not finished
-the induction step of the smallest rings after 7 minutes, where bitwuzla took about 2 minutes.
+PDR is ``abc pdr``, and the scheduler's tasks run it without its anytime schedule (see "Run
+time"). The ring proofs use bitwuzla as their solver, because yices had not finished the induction
+step of the smallest rings after 7 minutes, where bitwuzla took about 2 minutes.
 
 The scheduler's properties are split over three tasks on one harness, so that each task keeps
 only the logic that its properties read. An earlier PDR run with every property in one task had
@@ -287,46 +288,70 @@ Invariants let induction start from reachable states only:
 Both read the RTL's registers by hierarchical name (``u_dut.u_queue.g_flops``, ``u_dut.alloc_r``
 and others), so a rename stops the proof from building and the target fails.
 
-``make formal`` on 38c29c5, with mutant m014 back on its own line, passed in 1,280 s of wall
-time and 1,330 s of CPU time on the shared 8-core machine while other jobs ran. Its ring and
-equivalence targets ran on the tree of 256510f, whose scheduler folds merged load reports a cycle
-later, and ``make formal-sched`` passed again on 256510f (bound 20 s, service 7 s, order 113 s,
-filter 84 s). The targets and tasks took:
+``make formal`` was run twice on 73fcbf4, side by side on the shared 8-core machine at a load
+average of 5 to 14 while other jobs ran: once as it stood and once with the equivalence proofs on
+PDR alone (b9915b6). Both passed. The targets took, before and after that change:
 
 .. list-table::
    :header-rows: 1
 
    * - Target
-     - Wall (s)
-     - CPU (s)
-     - Tasks (s)
+     - Wall before (s)
+     - Wall after (s)
+     - CPU before (s)
+     - CPU after (s)
+     - Tasks before (s)
+     - Tasks after (s)
    * - ``formal-context``
-     - 5
-     - 7
-     - prove 6
+     - 2
+     - 3
+     - 3
+     - 3
+     - prove 2
+     - prove 3
    * - ``formal-dump-queue``
-     - 5
-     - 6
-     - prove 5, cover 1
+     - 2
+     - 2
+     - 3
+     - 3
+     - prove 2, cover 0
+     - prove 2, cover 0
    * - ``formal-sched``
-     - 212
-     - 212
-     - bound 12, service 6, order 76, bound_cover 3, filter 100, filter_cover 10
+     - 143
+     - 82
+     - 141
+     - 81
+     - bound 6, service 2, order 88, bound_cover 1, filter 38, filter_cover 3
+     - bound 5, service 2, order 19, bound_cover 1, filter 46, filter_cover 4
    * - ``formal-rings``
-     - 737
-     - 742
-     - prove_tiny 91, prove 268, bound_full 370, cover_tiny 9
+     - 426
+     - 448
+     - 419
+     - 443
+     - prove_tiny 62, prove 140, bound_full 211, cover_tiny 3
+     - prove_tiny 63, prove 138, bound_full 236, cover_tiny 3
    * - ``formal-equiv``
-     - 321
-     - 363
-     - m012 84, m014 237
+     - 175
+     - 166
+     - 159
+     - 128
+     - m012 51, m014 124
+     - m012 44, m014 122
+   * - ``make formal``
+     - 748
+     - 701
+     - 725
+     - 658
+     -
+     -
 
-The task times are those that each task reports. On f243249, before these changes, the same
-target took 1,954 s of wall time and 1,673 s of CPU time, with the scheduler's bounded tasks at
-469 s and the bounded ring tasks at 875 s of CPU time. On 38a145f, with m014 drawn on the wrong
-loop, ``formal-equiv`` failed (next paragraph). The ring tasks take most of the target. Dropping
-``bound_full`` would save about 370 s but leave 4 KB to 16 MB rings without a check of their own,
-and a shorter depth would check less, so we kept it at 16.
+The task times are those that each task reports. Only ``formal-equiv`` changed between the two
+runs, and the other differences are noise. The scheduler's files were the same in both, yet
+``order`` took 19 s in one and 88 s in the other, which led to the change of its PDR schedule
+(c5bab46, see "Run time" below) after these runs. In ``.ci/run`` on 38a145f the proofs took
+1,469 s of CPU time, about twice these figures, because more jobs ran beside them. The ring tasks
+take most of the target. Dropping ``bound_full`` would save about 200 s but leave 4 KB to 16 MB
+rings without a check of their own, and a shorter depth would check less, so we kept it at 16.
 
 The proof front end (Yosys 0.69 with ``read_slang``) turns a loop whose last pass writes one
 element past an array's end into an x for element 0 of the array, where a simulator ignores the
@@ -334,6 +359,103 @@ write. A six-line module with such a loop shows it. m014 adds such a pass to the
 context store's channel registers, and there the proof passes. With the row on the loop below it,
 as the reflow of 06299d0 had left it, eqy found ``state_r[0]`` and ``flags_r[0]`` unequal in the
 base case. Why the reset loop is spared was not examined.
+
+Run time
+~~~~~~~~
+
+The proofs spend almost all of their time in the engines. Reading and preparing a design takes
+about 4 s for a ring task and 1 s or less for the others, too little to be worth sharing between
+a proof and its cover. We tried other engines, solvers and search options that prove the same
+properties at the same sizes and depths, and kept two:
+
+- The equivalence proofs run PDR on every partition, where they ran k-induction at depth 5 with
+  yices and fell back to PDR. Side by side, m012 took 42 s of CPU time against 53 s and m014
+  123 s against 156 s, with every partition proved in both. Most of the time of a partition is
+  the start of the proof tool and its solver processes, and the smtbmc engine starts two.
+- The scheduler's PDR tasks run without the anytime schedule (``abc pdr -l``, because the engine
+  always passes one ``-l`` and a second one turns the schedule off). That schedule sets a
+  property aside after a time limit and returns to it later, so a task's time followed the load.
+  ``order`` took 19 s and 88 s in the two runs of the table above. Side by side,
+  ``make formal-sched`` then took 67 s of CPU time against 97 s (``order`` 23 s against 47 s,
+  ``filter`` 30 s against 32 s). On a small design with two properties, the plain schedule
+  failed on whichever of them was false and passed when both held, as the anytime schedule did.
+  It reports UNKNOWN, a failure, when every property folds to a constant, so the equivalence
+  proofs, many of whose partitions do, keep the anytime schedule.
+
+The variants below were tried and not kept. The figures are the CPU time of one task. A pair
+marked side by side was started together, and the other runs shared the machine with one other
+proof, so they are a screen only. The ring tasks were screened on ``prove_tiny`` and
+``bound_full``, and ``prove`` was not run on the other engines.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Variant
+     - Result
+   * - rings ``prove_tiny``
+     - smtbmc bitwuzla (kept)
+     - 51 to 64 s
+   * - rings ``prove_tiny``
+     - smtbmc boolector
+     - no result after 31 minutes, stopped
+   * - rings ``prove_tiny``
+     - abc pdr
+     - 58 of 312 properties proved after 110 s, stopped
+   * - rings ``prove_tiny``
+     - abc pdr without the anytime schedule
+     - frame 6 after 105 s, stopped
+   * - rings ``prove_tiny``
+     - smtbmc ``--stbv`` bitwuzla
+     - 60 s
+   * - rings ``prove_tiny``
+     - smtbmc ``--syn`` bitwuzla
+     - 79 s
+   * - rings ``prove_tiny``
+     - bitwuzla without its abstraction module
+     - 55 s against 52 s, side by side
+   * - rings ``prove_tiny``
+     - k-induction at depth 1
+     - UNKNOWN, the induction does not close
+   * - rings ``bound_full``
+     - abc bmc3 (kept)
+     - 186 to 236 s
+   * - rings ``bound_full``
+     - smtbmc bitwuzla
+     - step 15 of 16 reached after 203 s, stopped
+   * - rings ``bound_full``
+     - smtbmc yices
+     - step 11 after 73 s, where bmc3 took 51 s, stopped
+   * - rings ``bound_full``
+     - btor btormc
+     - bound 7 after 110 s, stopped
+   * - rings ``bound_full``
+     - bmc3 on Glucose (``-g``)
+     - frame 9 after 39 s, where bmc3 took 29 s, stopped
+   * - rings ``bound_full``
+     - bmc3 on CaDiCaL (``-c``)
+     - frame 5 after 48 s, stopped
+   * - rings ``bound_full``
+     - ``dc2`` before bmc3
+     - frame 10 after 55 s, where bmc3 took 43 s, stopped
+   * - rings ``bound_full``
+     - ``scorr`` and ``dc2`` before bmc3
+     - 29 s in ``scorr``, then frame 11 after 57 s against 51 s side by side, stopped
+   * - ``formal-equiv`` m014
+     - PDR without the anytime schedule
+     - FAIL, 95 of 172 partitions UNKNOWN because their properties fold to constants
+   * - sched ``order``
+     - ``scorr`` and ``dc2`` before PDR, anytime schedule
+     - 53 s against 52 s, side by side
+   * - sched ``order``
+     - PDR with ``-c``, anytime schedule
+     - 49 s
+   * - sched ``order``
+     - PDR with ``-g``, anytime schedule
+     - frame 8 after 50 s, stopped
+
+The tasks of a target still run one after another. Running them in parallel would shorten a
+target's wall time but not its CPU time, and it was not done.
 
 Depths and covers
 ~~~~~~~~~~~~~~~~~
