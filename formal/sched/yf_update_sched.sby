@@ -14,9 +14,9 @@ filter_cover: mode cover
 filter_cover: depth 14
 
 [engines]
-# The engine always passes -l, and the second one turns the anytime schedule off again. That
+# The engine always passes -l, and a second one turns the anytime schedule off again. That
 # schedule sets a property aside after a time limit and comes back to it later, so the run time
-# followed the load, and without it the proof took about half the CPU time.
+# followed the load. Without it, the order task took half the CPU time.
 prove: abc pdr -l
 bound_cover: smtbmc yices
 filter_cover: smtbmc yices
