@@ -136,13 +136,13 @@ Targets not met
   memory's reach 272 ps at BC.
 - ``make formal`` runs in ``.ci/run`` and adds to its time. It took 1,469 s of CPU time on
   38a145f, of which the ring proofs took 871 s, ``formal-equiv`` 316 s and ``formal-sched`` 270 s.
-  On 73fcbf4, side by side with and without the equivalence proofs on PDR alone, on the shared
-  machine at a load average of 5 to 14, it took 725 s of CPU time before and 658 s after.
-  ``formal-equiv`` took 159 s and 128 s of that, and the rest of the difference was noise, most
-  of it in the scheduler's PDR. In a later pair, ``formal-sched`` without the anytime schedule
-  took 67 s against 97 s (see "Run time" in ``doc/verification.rst``). The ring proofs, at 419 to
-  443 s, take most of the time, and no other engine, solver or search option that was tried
-  proved them in less. The proofs were not run in ``.ci/run`` after these changes.
+  Side by side on the shared machine at a load average of 5 to 12, it took 635 s of CPU time
+  on 73fcbf4 and 578 s on ac88a7a, whose equivalence proofs run PDR alone and whose scheduler
+  proofs run PDR without the anytime schedule (``make formal``, "Run time" in
+  ``doc/verification.rst``). ``formal-equiv`` took 166 s and 133 s, ``formal-sched`` 99 s and
+  73 s, and the ring proofs 366 s in both. The ring proofs take most of the time, and no other
+  engine, solver or search option that was tried proved them in less. The proofs were not run in
+  ``.ci/run`` after these changes.
 
 Failing tests
 -------------
@@ -272,6 +272,11 @@ Weaknesses
   fail the target rather than pass it.
 - The dump-queue and ring invariants read the RTL's registers by hierarchical name, so a rename in
   ``yf_fifo`` or ``yf_host_rec_wr`` stops the proof from building and its target fails.
+- The context harness connects every port of ``yf_context_store`` by name, reads ``state_r`` and
+  ``flags_r`` by hierarchical name and lists the unit's files in ``context.sby``. The equivalence
+  proof of m014 reads the unit through ``rtl/context/context.f`` and needs the text of line 365
+  of ``yf_context_store.sv`` that the mutant table gives. A renamed port, register or file, or a
+  moved line, stops ``formal-context`` or ``formal-equiv`` and fails it.
 - The simulation twins added for the scheduler, the ring writer and the context store were checked
   only by passing runs, not against planted bugs.
 - The loop unit (from d525fca) writes a parameter word a cycle after it arrives and forwards it to

@@ -288,70 +288,68 @@ Invariants let induction start from reachable states only:
 Both read the RTL's registers by hierarchical name (``u_dut.u_queue.g_flops``, ``u_dut.alloc_r``
 and others), so a rename stops the proof from building and the target fails.
 
-``make formal`` was run twice on 73fcbf4, side by side on the shared 8-core machine at a load
-average of 5 to 14 while other jobs ran: once as it stood and once with the equivalence proofs on
-PDR alone (b9915b6). Both passed. The targets took, before and after that change:
+``make formal`` was run on 73fcbf4 and on ac88a7a, which differs from it only in the engines of
+the equivalence and scheduler proofs, side by side on the shared 8-core machine at a load average
+of 5 to 12 while other jobs ran. Both passed. The targets took:
 
 .. list-table::
    :header-rows: 1
 
    * - Target
-     - Wall before (s)
-     - Wall after (s)
-     - CPU before (s)
-     - CPU after (s)
-     - Tasks before (s)
-     - Tasks after (s)
+     - Wall, 73fcbf4 (s)
+     - Wall, ac88a7a (s)
+     - CPU, 73fcbf4 (s)
+     - CPU, ac88a7a (s)
+     - Tasks, 73fcbf4 (s)
+     - Tasks, ac88a7a (s)
    * - ``formal-context``
      - 2
      - 3
-     - 3
+     - 2
      - 3
      - prove 2
-     - prove 3
+     - prove 2
    * - ``formal-dump-queue``
      - 2
-     - 2
      - 3
+     - 2
      - 3
      - prove 2, cover 0
      - prove 2, cover 0
    * - ``formal-sched``
-     - 143
-     - 82
-     - 141
-     - 81
-     - bound 6, service 2, order 88, bound_cover 1, filter 38, filter_cover 3
-     - bound 5, service 2, order 19, bound_cover 1, filter 46, filter_cover 4
+     - 99
+     - 74
+     - 99
+     - 73
+     - bound 5, service 2, order 51, bound_cover 1, filter 32, filter_cover 3
+     - bound 6, service 2, order 24, bound_cover 1, filter 32, filter_cover 4
    * - ``formal-rings``
-     - 426
-     - 448
-     - 419
-     - 443
-     - prove_tiny 62, prove 140, bound_full 211, cover_tiny 3
-     - prove_tiny 63, prove 138, bound_full 236, cover_tiny 3
+     - 361
+     - 361
+     - 366
+     - 366
+     - prove_tiny 60, prove 131, bound_full 169, cover_tiny 3
+     - prove_tiny 57, prove 128, bound_full 175, cover_tiny 3
    * - ``formal-equiv``
-     - 175
+     - 134
+     - 132
      - 166
-     - 159
-     - 128
-     - m012 51, m014 124
-     - m012 44, m014 122
+     - 133
+     - m012 33, m014 101
+     - m012 33, m014 99
    * - ``make formal``
-     - 748
-     - 701
-     - 725
-     - 658
+     - 598
+     - 573
+     - 635
+     - 578
      -
      -
 
-The task times are those that each task reports. Only ``formal-equiv`` changed between the two
-runs, and the other differences are noise. The scheduler's files were the same in both, yet
-``order`` took 19 s in one and 88 s in the other, which led to the change of its PDR schedule
-(c5bab46, see "Run time" below) after these runs. In ``.ci/run`` on 38a145f the proofs took
-1,469 s of CPU time, about twice these figures, because more jobs ran beside them. The ring tasks
-take most of the target. Dropping ``bound_full`` would save about 200 s but leave 4 KB to 16 MB
-rings without a check of their own, and a shorter depth would check less, so we kept it at 16.
+The task times are those that each task reports. The ring tasks were unchanged and take most of
+the time. In ``.ci/run`` on 38a145f the proofs took 1,469 s of CPU time, more than twice these
+figures, because more jobs ran beside them. Dropping ``bound_full`` would save about 170 s but
+leave 4 KB to 16 MB rings without a check of their own, and a shorter depth would check less, so
+we kept it at 16.
 
 The proof front end (Yosys 0.69 with ``read_slang``) turns a loop whose last pass writes one
 element past an array's end into an x for element 0 of the array, where a simulator ignores the
@@ -375,7 +373,8 @@ properties at the same sizes and depths, and kept two:
 - The scheduler's PDR tasks run without the anytime schedule (``abc pdr -l``, because the engine
   always passes one ``-l`` and a second one turns the schedule off). That schedule sets a
   property aside after a time limit and returns to it later, so a task's time followed the load.
-  ``order`` took 19 s and 88 s in the two runs of the table above. Side by side,
+  In two runs of ``make formal`` started together on 73fcbf4 and b9915b6, whose scheduler files
+  are the same, ``order`` took 88 s and 19 s. Side by side,
   ``make formal-sched`` then took 67 s of CPU time against 97 s (``order`` 23 s against 47 s,
   ``filter`` 30 s against 32 s). On a small design with two properties, the plain schedule
   failed on whichever of them was false and passed when both held, as the anytime schedule did.
