@@ -264,9 +264,6 @@ Weaknesses
   another channel. The decoder refuses such channel numbers, the proof assumes it, and
   ``a_prm_channel_range`` checks it in simulation. Found when the proof took its touch from the
   ports.
-- ``make formal-context`` runs only the ``prove`` task of ``formal/context/context.sby``. Its
-  ``cover`` task, which shows that a touched channel's state can change, is not run, so
-  ``make formal`` does not show that the isolation check is not vacuous.
 - The scheduler's PDR runs without the anytime schedule, which reports UNKNOWN when every
   property of a task folds to a constant. A change that made a task's properties trivial would
   fail the target rather than pass it.

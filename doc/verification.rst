@@ -222,7 +222,7 @@ read concurrent assertions, so the proofs read copies of the RTL with them remov
      - a request, completion, hand-over or parameter write for channel c changes only c's state
        and check flags, with the touch taken from the ports
      - 8 channels
-     - k-induction, closes at depth 3
+     - k-induction, closes at depth 3, and a cover of a touched channel that changes
    * - ``formal-dump-queue``
      - the dump queue loses and duplicates nothing and keeps per-channel order
      - 2 lanes, 4-entry queue
@@ -478,6 +478,8 @@ The covers show that the harnesses reach the behaviour that the properties are a
   followed traffic at step 11.
 * ``cover_tiny`` reaches a 32-byte record that takes ``RING_WR`` back to the start of a ring at
   step 9.
+* The context proof's cover reaches a touched channel whose state changes at step 2. It took
+  about 1 s of CPU time, and ``make formal-context`` runs it after the proof.
 * The dump queue's cover reaches a full queue behind a wrapped read pointer, with both lanes
   waiting and a dropped epoch of the watched channel leaving it, at step 7.
 

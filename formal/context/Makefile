@@ -5,9 +5,15 @@ SBY ?= sby
 
 .PHONY: formal-context
 
+# The cover shows that a touched channel's state can change, so the proof is not vacuous. A task
+# passes only on a PASS status.
 formal-context:
 	@rm -rf $(OUT); mkdir -p $(OUT)
-	@cd formal/context && $(SBY) -f -d $(abspath $(OUT))/prove context.sby prove > $(abspath $(OUT))/sby.log 2>&1 || true
-	@cp $(OUT)/prove/status $(OUT)/status 2>/dev/null || echo 'FAIL no status' > $(OUT)/status
-	@cat $(OUT)/status
-	@grep -q '^PASS' $(OUT)/status
+	@status=0; \
+	for task in prove cover; do \
+	  (cd formal/context && $(SBY) -f -d $(abspath $(OUT))/$$task context.sby $$task > $(abspath $(OUT))/$$task.log 2>&1); \
+	  result=$$(cat $(OUT)/$$task/status 2>/dev/null || echo "ERROR no status"); \
+	  echo "context $$task: $$result"; \
+	  [ "$${result%% *}" = PASS ] || status=1; \
+	done; \
+	exit $$status
