@@ -56,9 +56,9 @@ Targets not met
   endpoint had missed by 6 ps. Taking the reload decision a cycle after acceptance, from a
   registered channel and generation, was not tried.
 - ``yf_composer`` is laid out whole, because fewer lanes move arrays to flip-flops (192,584 cells at
-  4 lanes against 115,216 at 16). On be964f4, which registers its parameter write, its layout
-  closes at both corners with no router DRC or slew violation, but with only 2.33 ps of setup slack
-  at WC. ``make pnr-eq`` on it ended undecided, because synthesis leaves out four macros of the
+  4 lanes against 115,216 at 16). On 8c4d706, which registers its parameter write, its layout
+  closes at both corners with no router DRC or slew violation (33.07 ps of setup slack at WC, 2.33
+  ps on be964f4). ``make pnr-eq`` on both ended undecided, because synthesis leaves out four macros of the
   work queue that the reference keeps (``doc/synthesis.rst``, "Layout"), so the routed netlist is
   not shown equal to the RTL.
 - ``yf_ext_integ`` does not close in layout on ``fakeregfile_64x64`` macros. It routes with no
@@ -473,6 +473,18 @@ Weaknesses
 - An item that restarts an active channel (dump flag ``start``) empties ``Q``, so an entry taken
   between its epoch and its composition is lost under load and kept when the item is composed
   first. Found by reasoning and not tested.
+- ``top_commit_rate`` checks only that a hand-over target configured through the lane's
+  ``CAR_RATE`` is accepted when armed. No transfer follows, so such a target is never seen
+  tracking. In ``top_reload_generation`` the second commit is always a stop, and neither a second
+  reconfiguration that keeps the channel running nor a generation that flips back before any
+  update item is run. ``top_aiding_drop`` compares only tracking and raw-dump records between its
+  two runs, and it passes on the mended RTL whether or not the loaded run still delays the
+  composer past the fifth command. That the delay happens was shown only by the RTL of c957486,
+  which refused the command.
+- The block model composes every item before the channel's next epoch, and its margin checks do
+  not refuse a Kalman scenario whose code period is shorter than the engine's hold (about 2,050
+  windows at two lanes). A first version of ``top_reload_generation`` at 2,048 windows a period got
+  late dumps that the model did not predict.
 - The composer testbench is built by Verilator without C++ optimization, because its optimized
   build passed the 10-minute limit of a test on a loaded machine (``dv/tb/composer/tests.mk``).
 - The context store accepts a flip to a memory code from an active code of 22 chips or more, the
@@ -481,6 +493,17 @@ Weaknesses
   filter, and the hand-over target checks are tested at unit level only (``ctx_bank_checks``,
   ``handover_reject``, ``lane_mem_flip``). No top-level test makes such a flip or reservation,
   and no hand-over target case fails ``MODE`` through Kalman mode.
+- A hand-over target on a memory code can start eight windows after arming, before its first
+  three code words are read, so it would track with wrong chips and fire ``a_ho_start_window``,
+  ``a_prefill_done`` and ``a_start_not_early`` ("Limits" in ``doc/lane.rst``). No test runs a
+  memory-code target.
+- The lane testbench's model counts a commit or update that slot 6 takes in cycle 0 of a window,
+  or slot 7 in cycle 0 or 1, from the current window, while the lane counts it for the slot's pass
+  of the previous window, which is still in the pipeline. For a start this only moves the prefill
+  earlier, and ``lane_start_phase`` passes, but a reconfiguration, stop or pending update taken in
+  those cycles would be predicted one window late. No test places one there. ``lane_start_phase``
+  takes its starts in cycles 0 to 7 of back-to-back windows only, and not in the load cycles 8 to
+  10 of slots 5 to 7 or after a gap between windows.
 - ``lane_mem_flip`` grants after 127 cycles (``+cm_worst=127``), one cycle less than the code
   memory's worst case of 128. A run with ``+cm_worst=128`` passed in both simulators but is not in
   the test list.

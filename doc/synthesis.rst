@@ -935,6 +935,17 @@ each step.
      - 11.30
      - 0
      - pass
+   * - ``yf_composer``, entries that arrive after an item's epoch recomposed
+     - 8c4d706
+     - 192,753
+     - 109
+     - 49,652.9
+     - 33.07
+     - 26.50
+     - 321.78
+     - 11.24
+     - 0
+     - pass
    * - ``yf_kf_engine``
      - cce1c6d
      - 
@@ -1447,6 +1458,14 @@ no partner for the first of them (``u_work.g_ram.u_ram.g_macros.g_row[0].g_colum
 Why synthesis drops those macros was not traced. Queuing only the fields that are read after the
 queue, or a reference without the macros that synthesis drops, would give both sides the same
 macros. Neither was tried.
+
+On 8c4d706 the composer holds both the registered parameter write of be964f4 and the
+recomposition of an item for the aiding entries that arrived after its epoch. The composer's 29
+tests pass there in both simulators. ``make pnr PNR_TOP=yf_composer SYN_THREADS=2
+PNR_THREADS=2`` closes at both corners with no router DRC or slew violation, with 33.07 ps of setup
+slack at WC, on ``i_epoch_valid`` to ``take_r[313]``. The hold repair put in 12,139 and 3,643
+buffers, and the flow took 211 s. ``make gate-reset GATE_TOP=yf_composer`` passed on the netlist of
+its synthesis step. ``make pnr-eq`` is given in the known-issues list.
 
 The correlator array (``yf_corr_array``) was laid out at two lanes with ``make pnr
 PNR_TOP=yf_corr_array PNR_PARAMS=NUM_LANES=2 SYN_THREADS=2 PNR_THREADS=2`` on f243249. Its synthesis

@@ -120,11 +120,10 @@ two lanes. The whole block was not laid out.
 | `yf_code_mem`, `yf_dump_collect` | 293fdad, 293fdad | pass |
 | `yf_corr_lane` | 63e751f | pass, `make pnr-eq` pass |
 | `yf_acq_engine` | cdcc889 | pass, `make pnr-eq` pass |
-| `yf_context_store` | f243249 | pass, `make pnr-eq` pass |
-| `yf_loop_unit` | d525fca | pass, `make pnr-eq` pass |
+| `yf_context_store`, `yf_loop_unit` | 471195d | pass, `make pnr-eq` pass |
 | `yf_update_sched` (`CORE_UTILIZATION=15`) | 9751f71 | pass, `make pnr-eq` pass |
-| `yf_kf_engine` | c6e9a0d | fail: WC setup -6 ps on one endpoint, one slew violation |
-| `yf_composer` | 35d1de1 | fail: timing met, 4 slew violations on hold buffers |
+| `yf_kf_engine` | 27cdd0d | fail: WC setup −10.46 ps on one endpoint |
+| `yf_composer` | 8c4d706 | pass, `make pnr-eq` undecided (four work-queue macros left out by synthesis) |
 | `yf_ext_integ` | c7a9d6e | fail: timing met, 1 slew violation on a hold buffer |
 | `yf_corr_array` (`NUM_LANES=2`) | f243249 | fail: WC setup -79 ps on the code memory's acquisition read |
 
