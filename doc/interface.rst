@@ -1118,9 +1118,9 @@ land.
   whatever the load from other channels. The composer recomposes a channel's pending words when an
   aiding entry arrives, up to a cut-off of 64 windows before the predicted epoch time. An entry
   that arrives later takes effect one epoch later and is counted as late aiding. Whether a command
-  is accepted depends only on the channel's own entries and the command's arrival time. The exact
-  rules, and the cases in which a counter or an answer still follows the load, are under "Aiding"
-  with the composer's parameters.
+  to a running channel finds room and order depends only on the channel's own entries and the
+  command's arrival time. The exact rules, and the cases in which a counter, an answer or a
+  record's words still follow the load, are under "Aiding" with the composer's parameters.
 * *Several entries in one code period.* For epoch ``k+1`` the composer offers, as set A, the newest
   entry stamped before the predicted epoch time by more than the prediction error (64 windows),
   and as set B its successor. An entry is dropped when a later command arrives more than 128

@@ -261,16 +261,19 @@ time and takes no item while it does. It first finishes the items it took before
 item taken in the cycle of the command counts as earlier) and the recompositions that they need,
 and it answers after any recomposition has written its pending update.
 
-The drop changes no word when these two conditions hold:
+The drop changes no pending word when these two conditions hold:
 
 * every item of the channel is composed before the channel's next epoch, which the full-load
   target gives,
 * ``PERIOD`` is within 64 windows of the true code period (see *Range*).
 
 Every composition after the take then has ``P > a − 64``. The newest entry whose stamp and
-arrival time are both more than 128 windows before ``a`` is therefore seen by it with
-``P − s > 64``, so set A is that entry or a newer one, and a dropped entry would never have been
-set A or set B again.
+arrival time are both more than 128 windows before ``a`` is therefore seen by every recomposition
+after the take with ``P − s > 64``, so the pending words take that entry or a newer one as set A,
+and a dropped entry would never have been set A or set B of them again. The first composition of
+an item whose epoch came before that entry's arrival does not see the entry. When such an item is
+still waiting at the take, the drop can therefore change its record's words, which then depend on
+whether the item was composed before the command.
 
 *Capacity.* After the drop, ``Q`` holds at most one entry whose stamp and arrival time are both
 more than 128 windows before ``a``, and every entry newer than that one. A command therefore finds
@@ -326,7 +329,8 @@ and one recomposition covers every such entry. A final item makes none, because 
 already queued, whatever the order in which the item and the commands reached the composer. A
 recomposition writes no record, no completion and no report to the scheduler. The tracking
 record of the item therefore holds the words of a composition from the entries that had arrived
-by its epoch, whatever the load. Whether an entry needs a recomposition from its command depends
+by its epoch, whatever the load, unless a drop removed one of them first (see the drop's
+conditions above). Whether an entry needs a recomposition from its command depends
 on whether the composer had reached the channel's item when it took the command, so
 ``AID_RECOMPOSED``, which counts only these, and the number of pending updates written can differ
 with load. The words that the lane loads do not.
