@@ -90,105 +90,42 @@ Targets not met
 - ``make gate-test`` needs about two hours for ``top_one_channel`` on the two-lane netlist (7,136 s
   on the netlist of 4a1220a, against 62 s for the RTL), past its default limit of 2,400 s, so it
   passes only with ``GATE_TEST_TIMEOUT`` raised (``doc/synthesis.rst``, "Gate-level simulation").
-- ``.ci/run`` is not within its budget of 30 minutes and 150 CPU-minutes on 8 cores. It prints
-  every build and run with its wall and CPU time, sums by group and both totals at its end
-  (``make times``). On a fresh clone of 6afba16, the first run with ``make formal``, it took 49
-  minutes 15 seconds and 368.7 CPU-minutes on 8 cores, against 47 minutes 52 seconds and 318.9
-  CPU-minutes on 2e9c00a. Lint, elab and the proofs passed, 334 of its 335 tests passed in both
-  simulators, and the 62 mutant rows gave 58 killed, 2 equivalent and 2 waived.
-  ``top_aiding_periods`` ended by time-out in Verilator. By group, in CPU seconds: the top-level
-  runs 10,345 in Verilator and 5,811 in the simulator, the proofs 1,469, the unit builds 1,476,
-  the unit runs 597 in the simulator and 623 in Verilator, the two top-level builds 704, the
-  generators 689, the mutants 169 and lint 89. Against 2e9c00a the top-level runs in Verilator
-  took 41% more CPU time and those in the simulator 10% less. On the machine after that run, the
-  Verilator run of ``top_one_channel`` took 82.6 s of CPU time on 76f0ab4, 94.9 s on f243249 (the
-  arrays on ``fakeregfile_64x64``, twice as many macro models) and 88.8 s on 6fabcb4, the last
-  two side by side, so the tiling costs that test about 7% to 15%. The rest of the increase in CI
-  was not traced. Fifteen steps
-  took more than half the 600 s limit of a test: the ring proofs (890 s, a target that has no such
-  limit) and the proofs' equivalence target, and the Verilator runs of ``top_aiding_periods``
-  (600 s), ``top_aiding_garbage`` (480 s), ``top_latch_phase`` (473 s), ``top_aiding_ahead``
-  (462 s), ``top_kalman_pull_in`` (445 s), ``top_kalman_isolation_base`` (409 s),
-  ``top_kalman_switch`` (408 s), ``top_kalman_isolation`` (405 s), ``top_full_load`` (391 s),
-  ``top_isolation`` (370 s), ``top_kalman_late`` (351 s), ``top_handover_stop`` (311 s) and
-  ``top_handover`` (308 s). On a 2-core machine the run would take about three hours, past the
-  two-hour limit of CI.
+- ``.ci/run`` meets its wall-clock budget of 30 minutes but not its 150 CPU-minutes on 8 cores.
+  It prints every build and run with its wall and CPU time, sums by group and both totals at its
+  end (``make times``). On a fresh clone of 0dda20b it took 27 minutes 56 seconds and 215.4
+  CPU-minutes, against 49 minutes 15 seconds and 368.7 CPU-minutes on 6afba16. Lint, elab, the
+  proofs and the mutants passed, and all 347 tests passed in both simulators. By group, in CPU
+  seconds (6afba16 in brackets): top-level runs 5,912 in Verilator (10,345) and 3,430 in the
+  simulator (5,811), unit builds 1,050 (1,476), proofs 727 (1,469), unit runs 438 in Verilator
+  and 414 in the simulator, the two top-level builds 344 (704), generators 356 (689), mutants 85
+  and lint 62. Only the ring proofs took more than half of their limit (478 of 600 s). The
+  machine was otherwise idle during the run on 0dda20b, and the load during the run on 6afba16
+  was not recorded, so the two totals are not a side-by-side comparison. On a 2-core machine the
+  run would take about two hours.
 
-  Since then the top-level testbench drives its reset through an event-controlled block (2a653f0,
-  "Running tests" in ``doc/verification.rst``), and the runs over half the 600 s limit have
-  limits of their own. We measured the two-lane Verilator model of 0ef4fdb against that of 2a653f0
-  side by side on the shared machine, on the same inputs, and every pair gave the same log and
-  records apart from source line numbers and times. The pairs of the first row ran a build of a
-  copy of 2a653f0's testbench without its comment:
+  Two changes lowered the cost in side-by-side runs. The top-level testbench drives its reset
+  through an event-controlled block (2a653f0), which took 12% to 25% off the two-lane Verilator
+  model (800,000 cycles of ``top_one_channel`` in 32.5 and 30.9 s against 39.3 and 41.3 s at a
+  load average of 13 to 16, and 40.3 and 41.2 against 46.0 and 47.7 s at 3 to 5), with the same
+  logs and records. The scheduler's PDR tasks run without the anytime schedule and the equivalence
+  partitions by PDR alone, which took ``make formal`` from 635 to 578 CPU seconds side by side
+  ("Formal proofs" in ``doc/verification.rst``).
 
-  .. list-table:: CPU time of the two-lane Verilator model, reset driven by the run steps and
-     through the event-controlled block
-     :header-rows: 1
+  A ``perf`` profile of 300,000 cycles of ``top_one_channel`` on 2a653f0 puts 68% of the samples
+  in the design's clocked logic, 8.3% in the sampled values of the assertions, 5.7% in the
+  design's combinational logic and 3.6% in assertion control. By source block (``--prof-cfuncs``,
+  before the reset change, with 35% in shared code it does not attribute), the memory macro models
+  take 7.6%, the acquisition FFT 5.4% in a run without a search, ``yf_fifo`` 4.2%,
+  ``yf_context_store`` 3.4% (its check-field loop over every channel) and the RAM wrappers 3.2%.
+  These were measured and not changed:
 
-     * - Run
-       - Load average
-       - 0ef4fdb, s
-       - 2a653f0, s
-     * - 800,000 cycles of ``top_one_channel``, two pairs
-       - 13 to 16
-       - 39.3, 41.3
-       - 32.5, 30.9
-     * - 800,000 cycles of ``top_one_channel``, two pairs
-       - 3 to 5
-       - 46.0, 47.7
-       - 40.3, 41.2
-     * - ``top_aiding_garbage``, whole run
-       - 8 to 12
-       - 245.1
-       - 204.0
-     * - ``top_aiding_periods``, whole run
-       - 3 to 7
-       - 390.2
-       - 335.1
-
-  The saving is 12% to 25%, more on a loaded machine. The simulator's run of ``top_reset`` gave
-  the same log and records with both testbenches. A whole ``.ci/run`` was not run on 2a653f0, so
-  its time is not known. Under ``make test-NAME`` on 2a653f0, at a load average of 5 to 16, the
-  Verilator runs of ``top_aiding_periods``, ``top_aiding_garbage``, ``top_kalman_pull_in``,
-  ``top_aiding_ahead`` and ``top_latch_phase`` took 300, 212, 215, 211 and 204 s of CPU time and
-  the simulator's 86 to 98 s, and all passed. ``top_one_channel``, ``top_full_load``, the five
-  ``top_reset*`` tests, ``top_kalman_late``, ``top_kalman_drop``, the 17 other tests with spans
-  of 2.1 to 2.6 ms and the other six tests with limits of their own also passed in both
-  simulators there. The Verilator runs of those six took 140 to 191 s of CPU time. These eleven
-  top-level tests were not run on 2a653f0: ``top_pull_in``, ``top_kalman_code_rate``,
-  ``top_kalman_mixed``, ``top_kalman_keep``, ``top_acquisition``, ``top_aiding_epoch``,
-  ``top_aiding_accel``, ``top_latch_epoch``, ``top_latch_start_stop``, ``top_code_load`` and
-  ``top_data_search``.
-
-  In a ``perf`` profile of 300,000 cycles of ``top_one_channel`` on 2a653f0, the design's clocked
-  logic takes 68% of the samples, the sampled values of the assertions 8.3%, the design's
-  combinational logic in the NBA region 5.7%, the assertion control calls 3.6% and the
-  combinational logic that the update and dump forces leave in the active region 1.2%. A
-  profile by source block (``--prof-cfuncs`` with gprof, before the reset change, with 35% of
-  the time in shared code that it does not attribute) puts the memory macro models at 7.6% (their
-  read ports 5.1%), ``yf_fifo`` at 4.2% (mostly its assertions and its order tracker), the
-  acquisition FFT at 5.4% in a run without a search, ``yf_context_store`` at 3.4% (the
-  check-field loop over all channels, line 296) and the RAM wrappers at 3.2%. No other unit took
-  more than 2.6%. These were measured and not changed:
-
-  - The one-port macro model clears the whole array on a write with an unknown control. Verilator
-    cannot reach that branch in two states, but it still makes Verilator queue every write of 247
-    of the one-port macros. Without the branch, 800,000 cycles took 44.4 s against 44.0 s (one
-    pair), so the model was left as it is.
-  - Without the update and dump forces, 800,000 cycles took 29.5, 29.3, 40.2, 37.6, 36.5, 33.9
-    and 35.5 s against 32.5, 30.9, 40.3, 41.2, 37.1, 33.8 and 36.7 s with them (seven pairs, the
-    last three at a load average of 5 to 6), between 0% and 10% less. Building the two tests that
-    hold those handshakes (``top_kalman_late`` and ``top_kalman_drop``) apart would cost a third
-    top-level build of about 150 CPU seconds, so it was not done.
-  - The check fields of ``yf_context_store`` could be updated for the written channel alone, by
-    index, where the loop compares every channel with the write. The FFT stages of the
-    acquisition engine are evaluated in every cycle, although their registers load only on a
-    beat, and a clock gate while no frame is in flight would let Verilator skip them. Both are
-    changes of the RTL and were not made.
-  - The generators of the five top-level tests above took 1.1 to 2.2 s of CPU time each. Two
-    pairs of unit tests run the same generator command (``acq_busy`` and ``acq_capture_next``,
-    ``acq_engine_abort_capture`` and ``acq_engine_abort_record``), at about 0.6 s each, and no
-    two tests with the same top, build options and files have separate Verilator builds.
+  - Removing the one-port macro model's clear on an unknown write control gave 44.4 s against
+    44.0 s for 800,000 cycles (one pair).
+  - Without the update and dump forces, 800,000 cycles took 0% to 10% less (seven pairs).
+    Building ``top_kalman_late`` and ``top_kalman_drop``, which need them, apart would add a third
+    top-level build of about 150 CPU seconds.
+  - Updating the context store's check fields for the written channel alone, and gating the FFT
+    stages while no frame is in flight, are changes of the RTL and were not made.
 - The two-lane Verilator model is about 1.2 times slower per cycle than on f92a15f. The earlier
   figures of 261 to 271 s for ``top_aiding_periods`` on f92a15f, against 652 s on c60dca7, were not
   reproduced. Side by side on the shared machine, ``top_aiding_periods`` took 624 s of CPU time on
@@ -219,8 +156,8 @@ Targets not met
   proofs run PDR without the anytime schedule (``make formal``, "Run time" in
   ``doc/verification.rst``). ``formal-equiv`` took 166 s and 133 s, ``formal-sched`` 99 s and
   73 s, and the ring proofs 366 s in both. The ring proofs take most of the time, and no other
-  engine, solver or search option that was tried proved them in less. The proofs were not run in
-  ``.ci/run`` after these changes.
+  engine, solver or search option that was tried proved them in less. In ``.ci/run`` on 0dda20b
+  the proofs took 727 s of CPU time, the ring proofs 473 s of it (478 s of their 600 s limit).
 
 Failing tests
 -------------
