@@ -1181,7 +1181,9 @@ each step.
 ``make pnr-eq`` proved the routed netlists of ``yf_timebase``, ``yf_sample_cond``,
 ``yf_context_store``, ``yf_dump_collect`` and ``yf_host_if`` equal to their RTL on the commits of
 their rows above, those of ``yf_code_mem`` and ``yf_dump_collect`` on 293fdad, that of
-``yf_corr_lane`` on 04871cf and on 63e751f and that of ``yf_acq_engine`` on cdcc889.
+``yf_corr_lane`` on 04871cf and on 63e751f and that of ``yf_acq_engine`` on cdcc889. A second
+``make pnr PNR_TOP=yf_corr_lane`` on c2f68e1, whose lane RTL is that of 63e751f, gave the same
+slacks and cells, and ``make gate-reset GATE_TOP=yf_corr_lane`` passed on its netlist.
 
 ``make gate-reset`` starts a synthesized netlist from unknown values. On the runs before 6c1b01f
 every one-bit output had to be known after reset. It passed for ``yf_timebase``, ``yf_sample_cond``,
