@@ -273,8 +273,7 @@ module yf_composer_cmd
 
   a_old_entries_first :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    state_r == C_DROP |-> !(old_entry[1] && !old_entry[0]) && !(old_entry[2] && !old_entry[1]) &&
-                          !(old_entry[3] && !old_entry[2]));
+    state_r == C_DROP |-> ((old_entry + 1'b1) & old_entry) == '0);
 `endif
 
 endmodule
