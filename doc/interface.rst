@@ -1124,7 +1124,8 @@ land.
 * *Several entries in one code period.* For epoch ``k+1`` the composer offers, as set A, the newest
   entry stamped before the predicted epoch time by more than the prediction error (64 windows),
   and as set B its successor. An entry is dropped when a later command arrives more than 128
-  windows after both the stamp and the arrival of a newer entry. Stamps of consecutive entries
+  windows after the stamp and more than ``PERIOD + 128`` windows after the arrival of a newer
+  entry. Stamps of consecutive entries
   must be more than 64 windows apart, or the command is rejected with ``AID_ORDER``.
 * *E1 acquisition.* For a 4 ms code the search keeps four non-coherent sums, selected by block
   number modulo 4, finds the peak on their total and reports the four values at the peak's code

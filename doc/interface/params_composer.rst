@@ -232,20 +232,30 @@ An AIDING command gives a channel an entry: range rate ``rr`` (word 1), range ac
 ``acc`` (word 2) and stamp ``s`` (words 4 and 5). The composer keeps up to four entries per
 channel in ``Q``, in stamp order, each with its arrival time ``a``, the receiver time in the cycle
 in which the decoder presents the command to the composer. Whether a command is accepted depends
-only on ``Q``, on ``a`` and on whether the channel is active, and ``Q`` changes only with the
-channel's commands, its start and its final item.
+only on ``Q``, on ``a``, on the channel's ``PERIOD`` and on whether the lane runs the channel at
+``a``, and ``Q`` changes only with the channel's commands and its final item. None of these
+depends on how far the composer has got with other channels' items.
+
+*Running.* A channel is running for a command when the lane's running flag of its slot is set in the
+cycle in which the command is presented (``LANE_STATUS`` of the array shows the same flags). The
+slot's pass of the start window ``T`` sets the flag and its pass of the final epoch ``E_f`` clears
+it, within 16 cycles after that window starts. A command with ``T + 2 ≤ a < E_f`` therefore finds
+the channel running, one with ``a < T`` or ``a > E_f + 1`` finds it not running, and one with ``a``
+in ``T``, ``T + 1``, ``E_f`` or ``E_f + 1`` can find either, depending on its cycle and on the
+sample stream. The ``PERIOD`` of a command is that of the bank that the slot's generation bit
+selects in the same cycle.
 
 *Taking a command.* The composer first drops from ``Q`` every entry older than the newest entry
-whose stamp and arrival time are both more than 128 windows before ``a`` (``s' < a − 128`` and
-``a' < a − 128``). It then checks, in this order, and answers the decoder with the first reason
-that applies:
+whose stamp is more than 128 windows and whose arrival time is more than ``PERIOD + 128`` windows
+before ``a`` (``s' < a − 128`` and ``a' < a − PERIOD − 128``). It then checks, in this order, and
+answers the decoder with the first reason that applies:
 
 .. list-table::
    :header-rows: 1
 
    * - Condition
      - Answer
-   * - the channel is not active (no item since its start, or stopped)
+   * - the channel is not running at ``a``
      - ``NOT_RUNNING``
    * - ``Q`` is not empty and ``s ≤ s_last + 64``, where ``s_last`` is the newest stamp in ``Q``
      - ``AID_ORDER``
@@ -261,43 +271,45 @@ time and takes no item while it does. It first finishes the items it took before
 item taken in the cycle of the command counts as earlier) and the recompositions that they need,
 and it answers after any recomposition has written its pending update.
 
-The drop changes no pending word when these two conditions hold:
+The drop changes no word, of a record or of a pending update, when these two conditions hold:
 
 * every item of the channel is composed before the channel's next epoch, which the full-load
   target gives,
 * ``PERIOD`` is within 64 windows of the true code period (see *Range*).
 
-Every composition after the take then has ``P > a − 64``. The newest entry whose stamp and
-arrival time are both more than 128 windows before ``a`` is therefore seen by every recomposition
-after the take with ``P − s > 64``, so the pending words take that entry or a newer one as set A,
-and a dropped entry would never have been set A or set B of them again. The first composition of
-an item whose epoch came before that entry's arrival does not see the entry. When such an item is
-still waiting at the take, the drop can therefore change its record's words, which then depend on
-whether the item was composed before the command.
+An item that is still waiting when the command is taken then has ``E > a − PERIOD − 64``, and
+every later item a later epoch. Each of them sees the newest entry whose stamp is more than 128
+windows and whose arrival time is more than ``PERIOD + 128`` windows before ``a``, with
+``P − s > 64``, so it takes that entry or a newer one as set A, and a dropped entry would never
+have been its set A or set B.
 
-*Capacity.* After the drop, ``Q`` holds at most one entry whose stamp and arrival time are both
-more than 128 windows before ``a``, and every entry newer than that one. A command therefore finds
-room when at most two entries of the channel have a stamp or an arrival time of ``a − 128`` or
-later. A host that posts a channel's entries at least ``T`` windows apart, stamps each at most
-``L`` windows after posting it, with ``L + 128 < 3·T``, and whose commands reach the composer less
-than ``3·T − 128`` windows after posting, never meets ``AID_FULL``. For example, entries posted
-every millisecond and stamped 2.7 ms ahead at 75 MS/s (``T`` = 75,000, ``L`` = 202,500) leave three
-entries in ``Q`` at each take, and each takes effect at the first epoch at or after its stamp
-(``composer_aid_stream`` sends this stream at 1,000 windows per period).
+*Capacity.* After the drop, ``Q`` holds at most one entry whose stamp is more than 128 windows and
+whose arrival time is more than ``PERIOD + 128`` windows before ``a``, and every entry newer than
+that one. A command therefore finds room when at most two entries of the channel have a stamp of
+``a − 128`` or later or an arrival time of ``a − PERIOD − 128`` or later. A host that posts a
+channel's entries at least ``T`` windows apart, stamps each at most ``L`` windows after posting
+it, with ``L + 128 < 3·T``, and whose commands reach the composer less than
+``3·T − PERIOD − 128`` windows after posting, never meets ``AID_FULL``. For example, entries
+posted every millisecond and stamped 2.7 ms ahead at 75 MS/s (``T`` = ``PERIOD`` = 75,000, ``L``
+= 202,500) leave three entries in ``Q`` at each take, and each takes effect at the first epoch at
+or after its stamp (``composer_aid_stream`` sends this stream at 1,000 windows per period).
 
 *Selection.* The composition of an item with epoch time ``E`` and predicted epoch time ``P`` sees
 the entries of ``Q`` that arrived by its epoch (``a ≤ E``) with ``P − a > 64``. A recomposition
 sees every entry with ``P − a > 64``. Set A is the newest seen entry with ``P − s > 64``. Set B is
 the entry after set A, when there is one and it is seen. With no set A entry there is no set B
-either. A composition leaves ``Q`` as it is, except that an item that starts the channel empties
-it before the selection and a final item empties it after. The first entry after a start is
-therefore used first as set A, and so an entry stamped within 64 windows before ``P``, or after
-it, takes effect at a later epoch when it is the channel's first.
+either. A composition leaves ``Q`` as it is, except that a final item empties it after the
+selection. A command for the channel that is accepted is presented before the lane's final epoch,
+and so before the final item reaches the composer, so the final item empties exactly the entries
+accepted while the channel ran. The next start window comes after the stop completes, so every
+entry in ``Q`` at a start item was accepted after that start. An entry stamped within 64 windows
+before ``P``, or after it, takes effect at a later epoch.
 
 *Late entries.* The first composition or recomposition that sees an entry counts it in
 ``AID_LATE`` when ``s ≤ E``, the epoch time of its item, because the entry then takes effect one
 or more epochs after the first epoch at or after its stamp. An entry that the drop removes before
-any composition saw it is not counted.
+any composition saw it is not counted. Under the drop's two conditions, a composition has seen
+every entry that the drop removes and that arrived by the epoch of a composed item.
 
 *Doppler.* For the entry of set X, with the scales of the item's bank:
 
@@ -321,24 +333,22 @@ cleared otherwise.
 as it is then. It starts from the state that the item found (``rc``, ``rk``, ``Dr``, ``aided``,
 and the same loop outputs, filter step, bases and capture), uses the same ``P``, ``E`` and bank,
 and replaces what the item wrote: residues, ``Dr``, ``aided``, and the pending update with the
-same target, generation, phase step and ``cn0``. A command makes one when its entry is visible.
-An item makes one right after its own composition when ``Q`` then holds an entry that arrived
-after ``E`` and is visible to it, before the composer takes another item or executes a command,
-and one recomposition covers every such entry. A final item makes none, because it empties
-``Q``. The words are therefore exactly those that the item would have given with the entries
-already queued, whatever the order in which the item and the commands reached the composer. A
-recomposition writes no record, no completion and no report to the scheduler. The tracking
-record of the item therefore holds the words of a composition from the entries that had arrived
-by its epoch, whatever the load, unless a drop removed one of them first (see the drop's
-conditions above). Whether an entry needs a recomposition from its command depends
-on whether the composer had reached the channel's item when it took the command, so
-``AID_RECOMPOSED``, which counts only these, and the number of pending updates written can differ
-with load. The words that the lane loads do not.
-
-*Activity.* The channel is active from the composition of its first item to that of its final
-item. Both follow the other channels' load, so a command that arrives between the channel's start
-epoch and its first composition, or between its final epoch and the final item's composition, can
-be answered ``NOT_RUNNING`` or not depending on that load.
+same target, generation, phase step and ``cn0``. A command makes one when its entry is visible and
+the channel's latest composed item is an item of its present run, that is, the composer has
+composed an item since the channel's start and it was not the final item. An item makes one right
+after its own composition when ``Q`` then holds an entry that arrived after ``E`` and is visible to
+it, before the composer takes another item or executes a command, and one recomposition covers
+every such entry. A final item makes none, because it empties ``Q``. An entry accepted after the
+start and before the composer reaches the channel's first item is therefore taken by that item's
+composition when it arrived by its epoch, and by the recomposition right after it otherwise. The
+words are therefore exactly those that the item would have given with the entries already
+queued, whatever the order in which the item and the commands reached the composer. A
+recomposition writes no record, no completion and no report to the scheduler. The tracking record
+of the item therefore holds the words of a composition from the entries that had arrived by its
+epoch, whatever the load, under the drop's two conditions. Whether an entry needs a
+recomposition from its command depends on whether the composer had reached the channel's item
+when it took the command, so ``AID_RECOMPOSED``, which counts only these, and the number of
+pending updates written can differ with load. The words that the lane loads do not.
 
 *Range.* The recomposition's pending update reaches the lane in time when the command is taken
 more than 64 windows before the epoch and the composer finishes its items in flight within that
