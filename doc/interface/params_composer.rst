@@ -308,8 +308,8 @@ before ``P``, or after it, takes effect at a later epoch.
 *Late entries.* The first composition or recomposition that sees an entry counts it in
 ``AID_LATE`` when ``s ≤ E``, the epoch time of its item, because the entry then takes effect one
 or more epochs after the first epoch at or after its stamp. An entry that the drop removes before
-any composition saw it is not counted. Under the drop's two conditions, a composition has seen
-every entry that the drop removes and that arrived by the epoch of a composed item.
+any composition saw it is not counted. Under the drop's two conditions, a composition or
+recomposition has seen every entry before a drop removes it, so the count does not follow the load.
 
 *Doppler.* For the entry of set X, with the scales of the item's bank:
 
