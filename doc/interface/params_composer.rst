@@ -308,8 +308,13 @@ before ``P``, or after it, takes effect at a later epoch.
 *Late entries.* The first composition or recomposition that sees an entry counts it in
 ``AID_LATE`` when ``s ≤ E``, the epoch time of its item, because the entry then takes effect one
 or more epochs after the first epoch at or after its stamp. An entry that the drop removes before
-any composition saw it is not counted. Under the drop's two conditions, a composition or
-recomposition has seen every entry before a drop removes it, so the count does not follow the load.
+any composition saw it is not counted. Under the drop's two conditions, an entry that arrived
+while the channel had a composed item of its present run was seen by a composition or
+recomposition before any drop, so its count does not follow the load. An entry that arrived
+before the channel's first item was composed is seen first by that item, and a drop can remove
+it before the item is composed when the load holds the item back, so then the count follows the
+load (for example entries at windows 5,759 and 6,458 after a start at 4,000, a first epoch at
+8,096 and a command at 10,830 with ``PERIOD`` 4,096). The records do not.
 
 *Doppler.* For the entry of set X, with the scales of the item's bank:
 
