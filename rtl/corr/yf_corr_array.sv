@@ -10,61 +10,64 @@ module yf_corr_array
     localparam int unsigned QUEUE_DEPTH = 16,
     localparam int unsigned CM_ADDR_W   = 15
 ) (
-    input  logic                          i_clk,
-    input  logic                          i_rst_n,
+    input  logic                            i_clk,
+    input  logic                            i_rst_n,
     // window and samples
-    input  logic                          i_window_start,
-    input  band_samples_t                 i_samples,
-    input  rx_time_t                      i_window_time,
+    input  logic                            i_window_start,
+    input  band_samples_t                   i_samples,
+    input  rx_time_t                        i_window_time,
     // configuration
-    input  logic                          i_prm_valid,
-    input  prm_write_t                    i_prm,
-    input  logic                          i_commit_valid,
-    input  commit_req_t                   i_commit,
-    input  logic                          i_pend_valid,
-    input  pending_t                      i_pend,
+    input  logic                            i_prm_valid,
+    input  prm_write_t                      i_prm,
+    input  logic                            i_commit_valid,
+    input  commit_req_t                     i_commit,
+    input  logic                            i_pend_valid,
+    input  pending_t                        i_pend,
     // dump queue
-    output logic                          o_dump_valid,
-    output dump_t                         o_dump,
-    input  logic                          i_dump_ready,
+    output logic                            o_dump_valid,
+    output dump_t                           o_dump,
+    input  logic                            i_dump_ready,
     // code memory load
-    input  logic                          i_load_valid,
-    output logic                          o_load_ready,
-    input  logic          [CM_ADDR_W-1:0] i_load_addr,
-    input  logic          [         31:0] i_load_data,
+    input  logic                            i_load_valid,
+    output logic                            o_load_ready,
+    input  logic          [  CM_ADDR_W-1:0] i_load_addr,
+    input  logic          [           31:0] i_load_data,
     // acquisition replica reads
-    input  logic                          i_acq_valid,
-    output logic                          o_acq_ready,
-    input  logic          [CM_ADDR_W-1:0] i_acq_addr,
-    output logic                          o_acq_rvalid,
-    output logic          [         31:0] o_acq_rdata,
+    input  logic                            i_acq_valid,
+    output logic                            o_acq_ready,
+    input  logic          [  CM_ADDR_W-1:0] i_acq_addr,
+    output logic                            o_acq_rvalid,
+    output logic          [           31:0] o_acq_rdata,
     // measurement latch and records
-    input  logic                          i_latch,
-    input  logic          [          3:0] i_latch_trigger,
-    output logic                          o_latch_busy,
-    output logic                          o_rec_valid,
-    output rec_beat_t                     o_rec,
-    input  logic                          i_rec_ready,
+    input  logic                            i_latch,
+    input  logic          [            3:0] i_latch_trigger,
+    output logic                            o_latch_busy,
+    output logic                            o_rec_valid,
+    output rec_beat_t                       o_rec,
+    input  logic                            i_rec_ready,
     // registers
-    input  reg_req_t                      i_reg,
-    output logic          [         31:0] o_reg_rdata,
+    input  reg_req_t                        i_reg,
+    output logic          [           31:0] o_reg_rdata,
     // hand-over command, reservation and events
-    input  logic                          i_unit_valid,
-    input  cmd_words_t                    i_unit_words,
-    output logic                          o_unit_rsp_valid,
-    output logic                          o_unit_rsp_ok,
-    output logic          [          7:0] o_unit_rsp_reason,
-    output logic                          o_ho_reserve_valid,
-    output ch_t                           o_ho_reserve_source,
-    output ch_t                           o_ho_reserve_target,
-    input  logic                          i_ho_reserve_rsp_valid,
-    input  logic                          i_ho_reserve_rsp_ok,
-    input  logic          [          7:0] i_ho_reserve_rsp_reason,
-    output logic                          o_ho_release_valid,
-    output ch_t                           o_ho_release_channel,
-    output logic                          o_ev_valid,
-    output event_t                        o_ev,
-    input  logic                          i_ev_ready
+    input  logic                            i_unit_valid,
+    input  cmd_words_t                      i_unit_words,
+    output logic                            o_unit_rsp_valid,
+    output logic                            o_unit_rsp_ok,
+    output logic          [            7:0] o_unit_rsp_reason,
+    output logic                            o_ho_reserve_valid,
+    output ch_t                             o_ho_reserve_source,
+    output ch_t                             o_ho_reserve_target,
+    input  logic                            i_ho_reserve_rsp_valid,
+    input  logic                            i_ho_reserve_rsp_ok,
+    input  logic          [            7:0] i_ho_reserve_rsp_reason,
+    output logic                            o_ho_release_valid,
+    output ch_t                             o_ho_release_channel,
+    output logic                            o_ev_valid,
+    output event_t                          o_ev,
+    input  logic                            i_ev_ready,
+    // slot flags, channel c in bit c
+    output logic          [8*NUM_LANES-1:0] o_running,
+    output logic          [8*NUM_LANES-1:0] o_gen
 );
 
   localparam int unsigned COUNT_W = $clog2(QUEUE_DEPTH + 1);
@@ -181,6 +184,10 @@ module yf_corr_array
         .o_snap_done       (snap_done[lane])
     );
   end
+
+  // The flags leave straight from the lanes' slot registers.
+  assign o_running = lane_running;
+  assign o_gen     = lane_gen;
 
   // HAND-OVER
   // Only the source's lane is watching, so at most one lane drives the bus.

@@ -102,7 +102,9 @@ module tb_corr_array
       .o_ho_release_channel   (),
       .o_ev_valid             (),
       .o_ev                   (),
-      .i_ev_ready             (1'b1)
+      .i_ev_ready             (1'b1),
+      .o_running              (),
+      .o_gen                  ()
   );
 
   // Nothing latches here, so no measurement record may appear.

@@ -136,7 +136,9 @@ module tb_corr_handover;
       .o_ho_release_channel   (release_channel),
       .o_ev_valid             (ho_ev_valid),
       .o_ev                   (ho_ev),
-      .i_ev_ready             (ho_ev_ready)
+      .i_ev_ready             (ho_ev_ready),
+      .o_running              (),
+      .o_gen                  ()
   );
 
   yf_context_store #(
