@@ -1637,24 +1637,43 @@ pending update, completion, record beat and command answer, and the counters at 
 item's composition leaves out a visible entry that arrived after its epoch, the reference makes
 the recomposition at once and expects its pending update after the item's report and ahead of
 any later command's. The
-aiding tests are ``composer_aid_*``. Two of them check that a command's fate does not follow the
+aiding tests are ``composer_aid_*``. Five of them check that a command's fate does not follow the
 load from other channels:
 
 * ``composer_aid_load`` runs one channel's sequence twice, on two channels 100,000 windows apart.
-  Four entries follow the first item, and a fifth is taken 1,475 windows after the second epoch.
+  Four entries follow the first item, and a fifth is taken 3,708 windows after the second epoch,
+  when the drop has made room for it.
   In the first run the channel's item of the second epoch is composed before the fifth command. In
   the second, 15 other channels have items just before each of its epochs, and at the second epoch
   their records are held, so the fifth command is taken while their items are in flight and the
   channel's own item comes after it. Both runs must accept every command and give the same aiding
   counters, except ``AID_RECOMPOSED``, the same last pending update for every target, with the
   fifth entry as set A from the second epoch's item on, and the same set A words (23 to 25) in
-  every tracking record. With the composer RTL of c957486, which
-  retired entries at composition, the second run refused the fifth command with ``AID_FULL`` and
+  every tracking record. Up to 501a482 the drop did not wait a period for the arrival, and the
+  fifth command came 1,475 windows after the second epoch. With that timing and the composer RTL
+  of c957486, which retired entries at composition, the second run refused the fifth command with ``AID_FULL`` and
   its pending words differed from the second epoch on. With that of 7eff83d, whose compositions
   saw entries that arrived after the item's epoch, the second run's record of the second epoch's
   item took the fifth entry as set A (word 23 ``ffffe7a0`` against ``ffffede0`` from the
   reference), and the run ended at the cycle watchdog, because that RTL makes no recomposition for
   the late entry.
+* ``composer_aid_running``, ``composer_aid_early`` and ``composer_aid_waiting`` each run one
+  sequence on two channels. On the first every item is offered at its epoch, and on the second one
+  item is held until after the commands that follow its epoch. The testbench's flags of the lanes
+  rise at the start pass and fall at the final pass, as the lane's do. Both runs must give the same
+  answers and the same words in every tracking record, the channel field aside, and both are
+  checked against the reference and against words worked out by hand.
+  ``composer_aid_running`` takes a command after the start pass and before the start item's
+  composition, and refuses one after the final pass and before the final item's composition with
+  ``NOT_RUNNING``. ``composer_aid_early`` takes an entry before the start item's composition and
+  then uses it as the reference of the next entry. In ``composer_aid_waiting`` the held item
+  selects the entry of 11,100, and a command at 12,300 finds the entry of 12,100 stamped and taken
+  more than 128 windows before it, which under the drop of 501a482 would have removed the
+  entry of 11,100. On the composer RTL of 501a482, with the two flag inputs added and left unused,
+  all three failed in both simulators: the held runs of the first two answered ``NOT_RUNNING``
+  where the other runs accepted, the held run of the first accepted the command after the final
+  pass, the second's records 2 and 3 differed between the runs, and the third's held record of
+  epoch 12,000 had no set A (word 23 ``10000000`` against ``0fffff9c``).
 * ``composer_aid_stream`` sends the design review's stream at 1,000 windows per period, an entry
   every period stamped 2,700 windows after it is posted, and requires every entry to be taken and
   to be set B of the item before its epoch.

@@ -61,6 +61,7 @@ rtl/loop/yf_loop_prm_ram.sv
 rtl/loop/yf_loop_unit.sv
 rtl/composer/yf_composer_pkg.sv
 rtl/composer/yf_composer_record.sv
+rtl/composer/yf_composer_out.sv
 rtl/composer/yf_composer_mul.sv
 rtl/composer/yf_composer_aid.sv
 rtl/composer/yf_composer_cmd.sv

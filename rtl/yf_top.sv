@@ -143,7 +143,10 @@ module yf_top
   logic                                   latch_rsp_valid;
   logic                                   latch_rsp_ok;
   logic           [                  7:0] latch_rsp_reason;
-  // The running flags wait for the hand-over bus.
+  // The lanes' own flags tell the composer which channels run.
+  logic           [      8*NUM_LANES-1:0] slot_running;
+  logic           [      8*NUM_LANES-1:0] slot_gen;
+  // The context store's running flags wait for the hand-over bus.
   /* verilator lint_off UNUSEDSIGNAL */
   logic           [      8*NUM_LANES-1:0] running;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -441,7 +444,9 @@ module yf_top
       .o_ho_release_channel   (ho_release_channel),
       .o_ev_valid             (ev_valid[EV_HANDOVER_UNIT]),
       .o_ev                   (ev[EV_HANDOVER_UNIT]),
-      .i_ev_ready             (ev_ready[EV_HANDOVER_UNIT])
+      .i_ev_ready             (ev_ready[EV_HANDOVER_UNIT]),
+      .o_running              (slot_running),
+      .o_gen                  (slot_gen)
   );
 
   // CONTEXT STORE
@@ -610,6 +615,8 @@ module yf_top
       .i_prm_valid        (prm_valid),
       .i_prm              (prm),
       .i_recapture        (reload_nco | reload_loop),
+      .i_running          (slot_running),
+      .i_lane_gen         (slot_gen),
       .i_unit_valid       (unit_valid),
       .i_unit_words       (unit_words),
       .o_unit_rsp_valid   (aid_rsp_valid),

@@ -115,7 +115,7 @@ For each item the composer takes these steps in order:
    differs from ``gen``. It captures when it starts the channel, or when it is a reconfiguration
    whose commit reloads the NCO or the loop state (COMMIT argument ``[1]`` or ``[2]``). The
    context store keeps these flags for each generation of a channel, and the composer reads those
-   of the item's generation. An item that starts the channel empties ``Q``.
+   of the item's generation.
 #. *Loop outputs.* A scalar update item sets ``Lc = car_corr`` and ``Lk = code_corr`` from its
    loop result. When ``kal`` is set, it first adds ``(Lc − car_corr)·2^16`` to ``Fk``, with the
    old ``Lc``, so that the correction does not step when a channel leaves Kalman mode. A Kalman
@@ -238,12 +238,15 @@ depends on how far the composer has got with other channels' items.
 
 *Running.* A channel is running for a command when the lane's running flag of its slot is set in the
 cycle in which the command is presented (``LANE_STATUS`` of the array shows the same flags). The
-slot's pass of the start window ``T`` sets the flag and its pass of the final epoch ``E_f`` clears
-it, within 16 cycles after that window starts. A command with ``T + 2 ≤ a < E_f`` therefore finds
-the channel running, one with ``a < T`` or ``a > E_f + 1`` finds it not running, and one with ``a``
-in ``T``, ``T + 1``, ``E_f`` or ``E_f + 1`` can find either, depending on its cycle and on the
-sample stream. The ``PERIOD`` of a command is that of the bank that the slot's generation bit
-selects in the same cycle.
+slot's pass of window ``T − 1``, which loads the NCOs for the start window ``T``, sets the flag, and
+its pass of window ``E_f − 1``, whose sample ends the final period, clears it. Either pass changes
+the flag ``8 + s`` cycles after the strobe of its window, where ``s`` is the slot, so within 16
+cycles. A command with ``T + 1 ≤ a ≤ E_f − 2`` therefore finds the channel running, one with
+``a ≤ T − 2`` or ``a ≥ E_f + 1`` finds it not running, and one with ``a`` in ``T − 1``, ``T``,
+``E_f − 1`` or ``E_f`` can find either, depending on its cycle, on the slot and on the sample
+stream. With back-to-back windows, ``a = T − 1`` finds the flag clear and ``a = E_f − 1`` finds it
+set. The ``PERIOD`` of a command is that of the bank that the slot's generation bit selects in the
+same cycle.
 
 *Taking a command.* The composer first drops from ``Q`` every entry older than the newest entry
 whose stamp is more than 128 windows and whose arrival time is more than ``PERIOD + 128`` windows
@@ -299,11 +302,11 @@ the entries of ``Q`` that arrived by its epoch (``a ≤ E``) with ``P − a > 64
 sees every entry with ``P − a > 64``. Set A is the newest seen entry with ``P − s > 64``. Set B is
 the entry after set A, when there is one and it is seen. With no set A entry there is no set B
 either. A composition leaves ``Q`` as it is, except that a final item empties it after the
-selection. A command for the channel that is accepted is presented before the lane's final epoch,
-and so before the final item reaches the composer, so the final item empties exactly the entries
-accepted while the channel ran. The next start window comes after the stop completes, so every
-entry in ``Q`` at a start item was accepted after that start. An entry stamped within 64 windows
-before ``P``, or after it, takes effect at a later epoch.
+selection. A command for the channel that is accepted is presented before the lane's final pass
+clears the flag, and so before the final item reaches the composer, so the final item empties
+exactly the entries accepted while the channel ran. The next start window comes after the stop
+completes, so every entry in ``Q`` at a start item was accepted after that start. An entry stamped
+within 64 windows before ``P``, or after it, takes effect at a later epoch.
 
 *Late entries.* The first composition or recomposition that sees an entry counts it in
 ``AID_LATE`` when ``s ≤ E``, the epoch time of its item, because the entry then takes effect one

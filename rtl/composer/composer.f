@@ -2,6 +2,7 @@ rtl/pkg/yf_pkg.sv
 -f rtl/common/common.f
 rtl/composer/yf_composer_pkg.sv
 rtl/composer/yf_composer_record.sv
+rtl/composer/yf_composer_out.sv
 rtl/composer/yf_composer_mul.sv
 rtl/composer/yf_composer_aid.sv
 rtl/composer/yf_composer_cmd.sv

@@ -14,6 +14,8 @@ module yf_composer
     input logic i_prm_valid,
     input prm_write_t i_prm,
     input logic [2*NUM_CHANNELS-1:0] i_recapture,  // bit 2c+g: generation g of channel c
+    input logic [NUM_CHANNELS-1:0] i_running,  // lanes' running flag of channel c in bit c
+    input logic [NUM_CHANNELS-1:0] i_lane_gen,  // and its generation bit
     input logic i_unit_valid,
     input cmd_words_t i_unit_words,
     output logic o_unit_rsp_valid,
@@ -41,22 +43,13 @@ module yf_composer
   localparam int unsigned CHAN_W = (NUM_CHANNELS > 1) ? $clog2(NUM_CHANNELS) : 1;
   localparam int unsigned CREDITS = 5;  // items between acceptance and the output stage
   localparam int unsigned CREDIT_W = $clog2(CREDITS + 1);
-  localparam int unsigned REC_BEATS = 8;
-
-  typedef struct packed {
-    item_t          item;
-    loop_result_t   res;
-    filter_result_t filter;
-    logic           update;
-    logic           recompose;  // repeat the channel's latest composition
-  } work_t;
-
-
 
   // AIDING COMMANDS
   logic                          cmd_hold;
   logic                          cmd_read;
   logic       [      CHAN_W-1:0] cmd_channel;
+  logic                          cmd_bank;
+  logic       [            31:0] cmd_period;
   logic                          cmd_decide;
   logic       [  AID_SLOT_W-1:0] cmd_drop;
   logic                          cmd_insert;
@@ -92,9 +85,13 @@ module yf_composer
       .o_unit_rsp_reason   (o_unit_rsp_reason),
       .i_time              (i_window_time),
       .i_drained           (drained && !late_valid && !late_drain_r),
+      .i_running           (i_running),
+      .i_lane_gen          (i_lane_gen),
       .o_hold              (cmd_hold),
       .o_read              (cmd_read),
       .o_channel           (cmd_channel),
+      .o_bank              (cmd_bank),
+      .i_period            (cmd_period),
       .i_active            (active_r[cmd_channel]),
       .i_head              (aid_head_r[cmd_channel]),
       .i_count             (aid_count_r[cmd_channel]),
@@ -116,17 +113,22 @@ module yf_composer
   // INPUT ARBITER
   // A command holds the items back until it has finished, its recomposition
   // included, so that no two jobs of one channel are in flight.
-  logic                 late_hold;
-  logic                 late_fire;
-  logic  [  CHAN_W-1:0] late_channel;
-  logic                 items_ok;
-  logic                 pick_update;
-  logic                 last_update_r;  // the previous accepted item was an update
-  logic                 in_fire;
-  work_t                in_work;
-  logic  [CREDIT_W-1:0] credit_r;
-  logic                 out_load;
-  logic                 out_valid_r;
+  logic                          late_hold;
+  logic                          late_fire;
+  logic           [  CHAN_W-1:0] late_channel;
+  logic                          items_ok;
+  logic                          pick_update;
+  logic                          last_update_r;  // the previous accepted item was an update
+  logic                          in_fire;
+  item_t                         in_item;
+  loop_result_t                  in_res;
+  filter_result_t                in_filter;
+  logic                          in_update;
+  logic                          in_recompose;
+  work_t                         in_work;
+  logic           [CREDIT_W-1:0] credit_r;
+  logic                          out_load;
+  logic                          out_busy;
 
   assign credit_ok = i_rst_n && (credit_r < CREDIT_W'(CREDITS));
   assign items_ok = credit_ok && !cmd_hold && !late_hold;
@@ -136,26 +138,36 @@ module yf_composer
   assign late_fire = credit_ok && late_valid;
   assign in_fire = (items_ok && (i_upd_valid || i_epoch_valid)) || (credit_ok && cmd_recompose) ||
                    late_fire;
-  assign drained = credit_r == '0 && !out_valid_r;
+  assign drained = credit_r == '0 && !out_busy;
 
+  // A command's read of PERIOD takes the front port as a job would, because no job is taken while
+  // the command holds the composer.
   always_comb begin
-    in_work        = '0;
-    in_work.update = pick_update;
-    in_work.item   = pick_update ? i_upd_item : i_epoch_item;
-    in_work.res    = pick_update ? i_upd_res : '0;
-    in_work.filter = pick_update ? i_upd_filter : '0;
-    if (cmd_recompose) begin
-      in_work              = '0;
-      in_work.recompose    = 1'b1;
-      in_work.item.channel = ch_t'(cmd_channel);
-      in_work.item.gen     = gen_r[cmd_channel];
+    in_update    = pick_update;
+    in_recompose = 1'b0;
+    in_item      = pick_update ? i_upd_item : i_epoch_item;
+    in_res       = pick_update ? i_upd_res : '0;
+    in_filter    = pick_update ? i_upd_filter : '0;
+    if (cmd_recompose || cmd_read) begin
+      in_update       = 1'b0;
+      in_recompose    = 1'b1;
+      in_item         = '0;
+      in_res          = '0;
+      in_filter       = '0;
+      in_item.channel = ch_t'(cmd_channel);
+      in_item.gen     = cmd_read ? cmd_bank : gen_r[cmd_channel];
     end else if (late_valid) begin
-      in_work              = '0;
-      in_work.recompose    = 1'b1;
-      in_work.item.channel = ch_t'(late_channel);
-      in_work.item.gen     = gen_r[late_channel];
+      in_update       = 1'b0;
+      in_recompose    = 1'b1;
+      in_item         = '0;
+      in_res          = '0;
+      in_filter       = '0;
+      in_item.channel = ch_t'(late_channel);
+      in_item.gen     = gen_r[late_channel];
     end
   end
+
+  assign in_work = work_of(in_item, in_res, in_filter, in_update, in_recompose);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -163,14 +175,14 @@ module yf_composer
       last_update_r <= 1'b0;
     end else begin
       credit_r <= credit_r + CREDIT_W'(in_fire) - CREDIT_W'(out_load);
-      if (in_fire && !in_work.recompose) begin
+      if (in_fire && !in_recompose) begin
         last_update_r <= pick_update;
       end
     end
   end
 
   // WORK QUEUE
-  // The whole item waits here while its words are composed.
+  // The item's recorded fields wait here while its words are composed.
   work_t                work_head;
   logic                 work_valid;
   logic                 work_in_ready;
@@ -242,7 +254,7 @@ module yf_composer
     end
   end
 
-  assign prm_front_addr = {CHAN_W'(in_work.item.channel), in_work.item.gen};
+  assign prm_front_addr = {CHAN_W'(in_item.channel), in_item.gen};
   assign prm_main_addr  = {CHAN_W'(main_job.channel), main_job.gen};
 
   for (genvar w = 0; w < PRM_WORDS; w++) begin : g_prm
@@ -253,7 +265,7 @@ module yf_composer
     logic [    31:0] rd_data;
     logic            forward_r;
 
-    assign rd_en   = FRONT ? in_fire : main_fire;
+    assign rd_en   = FRONT ? in_fire || cmd_read : main_fire;
     assign rd_addr = FRONT ? prm_front_addr : prm_main_addr;
 
     always_ff @(posedge i_clk) begin
@@ -281,15 +293,20 @@ module yf_composer
     assign prm[w] = forward_r ? prm_forward_data_r : rd_data;
   end
 
+  assign cmd_period = prm[PRM_PERIOD];
+
   // AIDING QUEUE AND STATE
-  logic                   aid_rd_en;
-  logic      [CHAN_W-1:0] aid_rd_addr;
-  logic                   state_write;
-  logic      [CHAN_W-1:0] state_wr_addr;
-  composed_t              out_result_r;
+  logic                          aid_rd_en;
+  logic        [     CHAN_W-1:0] aid_rd_addr;
+  logic                          state_write;
+  logic        [     CHAN_W-1:0] state_wr_addr;
+  chan_state_t                   out_state;
+  logic        [AID_COUNT_W-1:0] out_noted;
+  logic        [AID_COUNT_W-1:0] out_late;
+  logic                          out_hidden;
 
   assign aid_rd_en   = in_fire || cmd_read;
-  assign aid_rd_addr = cmd_read ? cmd_channel : CHAN_W'(in_work.item.channel);
+  assign aid_rd_addr = CHAN_W'(in_item.channel);
 
   for (genvar slot = 0; slot < AID_ENTRIES; slot++) begin : g_slot
     yf_ram_1r1w #(
@@ -356,35 +373,36 @@ module yf_composer
   // An enable from in_fire had missed setup through the hold buffers of the item ports' paths,
   // which share the D pins.
   always_ff @(posedge i_clk) begin
-    take_r.recompose       <= in_work.recompose;
-    take_r.start           <= in_work.item.dflags.start;
-    take_r.active          <= active_r[CHAN_W'(in_work.item.channel)];
-    take_r.gen_before      <= gen_r[CHAN_W'(in_work.item.channel)];
-    take_r.recapture       <= i_recapture[{CHAN_W'(in_work.item.channel), in_work.item.gen}];
+    take_r.recompose       <= in_recompose;
+    take_r.start           <= in_item.dflags.start;
+    take_r.active          <= active_r[CHAN_W'(in_item.channel)];
+    take_r.gen_before      <= gen_r[CHAN_W'(in_item.channel)];
+    take_r.recapture       <= i_recapture[{CHAN_W'(in_item.channel), in_item.gen}];
     take_r.kalman_forward  <= kalman_wr_r && prm_wr_addr_r == prm_front_addr;
-    take_r.head            <= aid_head_r[CHAN_W'(in_work.item.channel)];
-    take_r.count           <= aid_count_r[CHAN_W'(in_work.item.channel)];
-    take_r.noted           <= aid_noted_r[CHAN_W'(in_work.item.channel)];
-    take_r.epoch_time      <= in_work.item.epoch_time;
+    take_r.head            <= aid_head_r[CHAN_W'(in_item.channel)];
+    take_r.count           <= aid_count_r[CHAN_W'(in_item.channel)];
+    take_r.noted           <= aid_noted_r[CHAN_W'(in_item.channel)];
+    take_r.epoch_time      <= in_item.epoch_time;
     take_r.job             <= '0;
-    take_r.job.channel     <= in_work.item.channel;
-    take_r.job.gen         <= in_work.item.gen;
-    take_r.job.update      <= in_work.update;
-    take_r.job.recompose   <= in_work.recompose;
-    take_r.job.kalman      <= in_work.update && in_work.filter.kalman;
-    take_r.job.kalman_bank <= kalman_bank_r[CHAN_W'(in_work.item.channel)][in_work.item.gen];
-    take_r.job.car_freq    <= in_work.item.car_freq;
-    take_r.job.code_rate   <= in_work.item.code_rate;
-    take_r.job.car_corr    <= in_work.res.car_corr;
-    take_r.job.code_corr   <= in_work.res.code_corr;
-    take_r.job.freq_step   <= in_work.filter.freq_step;
-    take_r.job.phase_step  <= in_work.filter.phase_step;
-    take_r.job.cn0         <= in_work.res.cn0;
-    take_r.job.seq         <= in_work.item.seq;
+    take_r.job.channel     <= in_item.channel;
+    take_r.job.gen         <= in_item.gen;
+    take_r.job.update      <= in_update;
+    take_r.job.recompose   <= in_recompose;
+    take_r.job.kalman      <= in_update && in_filter.kalman;
+    take_r.job.kalman_bank <= kalman_bank_r[CHAN_W'(in_item.channel)][in_item.gen];
+    take_r.job.car_freq    <= in_item.car_freq;
+    take_r.job.code_rate   <= in_item.code_rate;
+    take_r.job.car_corr    <= in_res.car_corr;
+    take_r.job.code_corr   <= in_res.code_corr;
+    take_r.job.freq_step   <= in_filter.freq_step;
+    take_r.job.phase_step  <= in_filter.phase_step;
+    take_r.job.cn0         <= in_res.cn0;
+    take_r.job.seq         <= in_item.seq;
   end
 
   // A recomposition finds its channel active and of its own generation, so it
-  // never starts, reconfigures or captures.
+  // never starts, reconfigures or captures. A start keeps the queue, because every entry in it was
+  // accepted after the start.
   assign front_starts = take_r.start || !take_r.active;
 
   always_comb begin
@@ -418,8 +436,8 @@ module yf_composer
       .i_valid     (take_valid_r),
       .i_recompose (take_r.recompose),
       .i_capture   (front_job.capture),
-      .i_count     (front_starts ? '0 : take_r.count),
-      .i_noted     (front_starts ? '0 : take_r.noted),
+      .i_count     (take_r.count),
+      .i_noted     (take_r.noted),
       .i_entries   (front_entries),
       .i_state     (aid_state_rd),
       .i_epoch_time(take_r.epoch_time),
@@ -522,23 +540,46 @@ module yf_composer
   );
 
   // OUTPUT STAGE
-  // The first cycle of a job writes its state and reports it. An update item
-  // then stays until its last record beat is taken.
-  logic               out_first_r;
-  work_t              out_work_r;
-  logic  [       2:0] beat_r;
-  logic               out_final;
-  logic               out_item;
-  logic               rec_fire;
-  logic               out_leave;
-  logic  [CHAN_W-1:0] out_channel;
+  logic              out_final;
+  logic              out_item;
+  logic              out_gen;
+  logic [CHAN_W-1:0] out_channel;
+  logic              rec_fire;
 
-  assign out_final = out_work_r.item.dflags.final_dump;
-  assign out_item = !out_work_r.recompose;
-  assign out_channel = CHAN_W'(out_work_r.item.channel);
-  assign rec_fire = o_rec_valid && i_rec_ready;
-  assign out_leave   = out_valid_r && (out_work_r.update ? rec_fire && beat_r == 3'(REC_BEATS - 1) : out_first_r);
-  assign out_load = result_valid && work_valid && (!out_valid_r || out_leave);
+  yf_composer_out #(
+      .NUM_CHANNELS(NUM_CHANNELS)
+  ) u_out (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_work_valid       (work_valid),
+      .i_work             (work_head),
+      .i_result_valid     (result_valid),
+      .i_result           (result_head),
+      .o_load             (out_load),
+      .o_busy             (out_busy),
+      .o_state_write      (state_write),
+      .o_channel          (out_channel),
+      .o_gen              (out_gen),
+      .o_final            (out_final),
+      .o_item             (out_item),
+      .o_state            (out_state),
+      .o_noted            (out_noted),
+      .o_late             (out_late),
+      .o_hidden           (out_hidden),
+      .o_pend_valid       (o_pend_valid),
+      .o_pend             (o_pend),
+      .o_done_valid       (o_done_valid),
+      .o_done_channel     (o_done_channel),
+      .o_commit_done_valid(o_commit_done_valid),
+      .o_commit_done      (o_commit_done),
+      .o_rec_valid        (o_rec_valid),
+      .o_rec              (o_rec),
+      .i_rec_ready        (i_rec_ready)
+  );
+
+  assign rec_fire      = o_rec_valid && i_rec_ready;
+  assign state_wr_addr = out_channel;
+  assign state_wr_data = out_state;
 
   // LATE ENTRY RECOMPOSITIONS
   // An item whose composition left out a visible entry holds the items from its output stage until
@@ -548,9 +589,9 @@ module yf_composer
   logic late_in_ready;
   logic [$clog2(CREDITS + 2)-1:0] late_count;
 
-  assign late_push = state_write && out_item && !out_final && out_result_r.hidden;
+  assign late_push = state_write && out_item && !out_final && out_hidden;
   assign late_hold = late_valid || late_drain_r ||
-                     (out_valid_r && out_item && !out_final && out_result_r.hidden);
+                     (out_busy && out_item && !out_final && out_hidden);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -577,37 +618,26 @@ module yf_composer
       .o_count(late_count)
   );
 
+  // CHANNEL BOOKKEEPING
+  // Only a final item empties the queue, and a composition marks the entries it saw.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      out_valid_r <= 1'b0;
-      out_first_r <= 1'b0;
-      beat_r      <= '0;
-      active_r    <= '0;
-      gen_r       <= '0;
+      active_r <= '0;
+      gen_r    <= '0;
       for (int c = 0; c < NUM_CHANNELS; c++) begin
         aid_head_r[c]  <= '0;
         aid_count_r[c] <= '0;
         aid_noted_r[c] <= '0;
       end
     end else begin
-      out_first_r <= out_load;
-      if (out_load) begin
-        out_valid_r <= 1'b1;
-        beat_r      <= '0;
-      end else if (out_leave) begin
-        out_valid_r <= 1'b0;
-      end else if (rec_fire) begin
-        beat_r <= beat_r + 1'b1;
-      end
-      // A start or stop empties the queue, and a composition marks the entries it saw.
       if (state_write) begin
         active_r[out_channel] <= !out_final;
-        gen_r[out_channel]    <= out_work_r.item.gen;
-        if (out_final || out_result_r.starts) begin
+        gen_r[out_channel]    <= out_gen;
+        if (out_final) begin
           aid_count_r[out_channel] <= '0;
           aid_noted_r[out_channel] <= '0;
         end else begin
-          aid_noted_r[out_channel] <= out_result_r.noted;
+          aid_noted_r[out_channel] <= out_noted;
         end
       end
 
@@ -622,89 +652,18 @@ module yf_composer
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (out_load) begin
-      out_work_r   <= work_head;
-      out_result_r <= result_head;
-    end
-  end
-
-  assign state_write   = out_valid_r && out_first_r;
-  assign state_wr_addr = out_channel;
-  assign state_wr_data = out_result_r.state;
-
-  // REPORTS
-  always_comb begin
-    o_pend_valid = state_write && !out_final;
-    o_pend = '0;
-    o_pend.channel = out_work_r.item.channel;
-    o_pend.gen = out_work_r.item.gen;
-    o_pend.target = out_result_r.state.target;
-    o_pend.set_a.car_freq = out_result_r.car_word;
-    o_pend.set_a.car_rate = out_result_r.car_rate;
-    o_pend.set_a.code_rate = out_result_r.code_word;
-    o_pend.set_a.phase_step = out_result_r.state.phase_step;
-    o_pend.cn0 = out_result_r.state.cn0;
-    o_pend.sat = out_result_r.car_sat || out_result_r.code_sat || out_result_r.filter_sat;
-    if (out_result_r.b_valid) begin
-      o_pend.b_valid          = 1'b1;
-      o_pend.b_stamp          = out_result_r.b_stamp;
-      o_pend.set_b.car_freq   = out_result_r.car_word_b;
-      o_pend.set_b.car_rate   = out_result_r.car_rate_b;
-      o_pend.set_b.code_rate  = out_result_r.code_word_b;
-      o_pend.set_b.phase_step = out_result_r.state.phase_step;
-      o_pend.sat              = o_pend.sat || out_result_r.car_sat_b || out_result_r.code_sat_b;
-    end
-
-    o_done_valid = state_write && out_item;
-    o_done_channel = out_work_r.item.channel;
-
-    o_commit_done_valid       = state_write && out_item &&
-                                (out_final || out_result_r.starts || out_result_r.reconfigures);
-    o_commit_done.channel = out_work_r.item.channel;
-    o_commit_done.epoch_time = out_work_r.item.epoch_time;
-    if (out_final) begin
-      o_commit_done.kind = DONE_STOP;
-    end else if (out_result_r.starts) begin
-      o_commit_done.kind = DONE_START;
-    end else begin
-      o_commit_done.kind = DONE_COMMIT;
-    end
-  end
-
-  // TRACKING RECORD
-  logic [REC_WORDS-1:0][31:0] words;
-
-  yf_composer_record u_record (
-      .i_clk(i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(o_rec_valid),
-      .i_item(out_work_r.item),
-      .i_res(out_work_r.res),
-      .i_filter(out_work_r.filter),
-      .i_car_word(out_result_r.car_word),
-      .i_code_word(out_result_r.code_word),
-      .i_phase_step(o_pend.set_a.phase_step),
-      .i_sat(o_pend.sat),
-      .o_words(words)
-  );
-
-  assign o_rec_valid = out_valid_r && out_work_r.update;
-  assign o_rec.last  = beat_r == 3'(REC_BEATS - 1);
-  assign o_rec.data  = words[beat_r*4+:4];
-
   // REGISTERS
   yf_composer_regs u_regs (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
       .i_reg            (i_reg),
       .o_reg_rdata      (o_reg_rdata),
-      .i_item           (state_write && out_item),
+      .i_item           (o_done_valid),
       .i_record         (rec_fire && o_rec.last),
-      .i_saturated      (state_write && out_item && o_pend.sat),
+      .i_saturated      (o_done_valid && o_pend.sat),
       .i_rec_wait       (o_rec_valid && !i_rec_ready),
       .i_aid_taken      (cmd_taken),
-      .i_aid_late       (state_write ? out_result_r.late : '0),
+      .i_aid_late       (state_write ? out_late : '0),
       .i_aid_recomposed (cmd_recomposed),
       .i_aid_order      (cmd_reject_order),
       .i_aid_full       (cmd_reject_full),
@@ -721,7 +680,19 @@ module yf_composer
 
   a_queue_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    state_write && !out_final && !out_result_r.starts |-> out_result_r.noted <= aid_count_r[out_channel]);
+    state_write && !out_final |-> out_noted <= aid_count_r[out_channel]);
+
+  // The final item then empties exactly the entries accepted while the lane ran the channel.
+  a_final_stopped :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    in_fire && !in_recompose && in_item.dflags.final_dump |-> !i_running[CHAN_W'(in_item.channel)]);
+
+  a_period_read_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cmd_read |-> !in_fire);
+
+  a_late_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    32'(late_count) + 32'(credit_r) <= CREDITS);
 
   a_late_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) late_valid |-> !cmd_recompose && !cmd_decide);
@@ -748,11 +719,6 @@ module yf_composer
   a_result_with_work :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) result_valid |-> work_valid);
 
-  a_rec_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rec_valid && !i_rec_ready |=> o_rec_valid && $stable(
-      o_rec
-  ));
-
   a_one_input :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_upd_ready && o_epoch_ready && i_upd_valid && i_epoch_valid));
 
@@ -764,7 +730,7 @@ module yf_composer
 
   a_channel_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    in_fire |-> 32'(in_work.item.channel) < NUM_CHANNELS);
+    in_fire |-> 32'(in_item.channel) < NUM_CHANNELS);
 
 `ifndef SYNTHESIS
   // One item per channel at a time, from acceptance to its report.
@@ -778,14 +744,14 @@ module yf_composer
         busy_r[out_channel] <= 1'b0;
       end
       if (in_fire) begin
-        busy_r[CHAN_W'(in_work.item.channel)] <= 1'b1;
+        busy_r[CHAN_W'(in_item.channel)] <= 1'b1;
       end
     end
   end
 
   a_one_item_per_channel :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    in_fire |-> !busy_r[CHAN_W'(in_work.item.channel)]);
+    in_fire |-> !busy_r[CHAN_W'(in_item.channel)]);
 `endif
 `endif
 

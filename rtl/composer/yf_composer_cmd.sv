@@ -15,10 +15,14 @@ module yf_composer_cmd
     output logic [7:0] o_unit_rsp_reason,
     input rx_time_t i_time,
     input logic i_drained,  // no item between acceptance and report
+    input logic [NUM_CHANNELS-1:0] i_running,  // lanes' flags
+    input logic [NUM_CHANNELS-1:0] i_lane_gen,
     output logic o_hold,  // the composer takes no item
-    output logic o_read,  // read the channel's aiding RAMs
+    output logic o_read,  // read the channel's aiding RAMs and PERIOD
     output logic [CHAN_W-1:0] o_channel,
-    input logic i_active,
+    output logic o_bank,  // selects the PERIOD word
+    input logic [31:0] i_period,  // the cycle after o_read
+    input logic i_active,  // the latest composed item is of the present run
     input logic [AID_SLOT_W-1:0] i_head,
     input logic [AID_COUNT_W-1:0] i_count,
     input aid_entry_t [AID_ENTRIES-1:0] i_slots,  // the cycle after o_read
@@ -43,6 +47,7 @@ module yf_composer_cmd
     C_LATCH,
     C_LOW,
     C_HIGH,
+    C_AGE,
     C_DROP,
     C_DECIDE,
     C_INJECT,
@@ -52,28 +57,35 @@ module yf_composer_cmd
 
   typedef logic signed [64:0] diff_t;
 
-  cmd_state_e                         state_r;
-  cmd_words_t                         words_r;
-  rx_time_t                           arrival_r;
-  rx_time_t                           last_stamp_r;
-  rx_time_t                           predicted_r;
-  logic       [           32:0]       order_low_r;  // s - s_last
-  logic       [           32:0]       visible_low_r;  // P - a
-  diff_t                              order_r;
-  diff_t                              visible_r;
-  rx_time_t   [AID_ENTRIES-1:0]       queued_stamp_r;  // by slot
-  rx_time_t   [AID_ENTRIES-1:0]       queued_arrival_r;
-  logic       [AID_ENTRIES-1:0][32:0] stamp_age_low_r;  // a - s'
-  logic       [AID_ENTRIES-1:0][32:0] arrival_age_low_r;  // a - a'
-  diff_t      [AID_ENTRIES-1:0]       stamp_age_r;
-  diff_t      [AID_ENTRIES-1:0]       arrival_age_r;
-  logic       [ AID_SLOT_W-1:0]       drop_r;
+  cmd_state_e                          state_r;
+  cmd_words_t                          words_r;
+  rx_time_t                            arrival_r;
+  logic       [NUM_CHANNELS-1:0]       running_all_r;  // at the command's arrival
+  logic       [NUM_CHANNELS-1:0]       gen_all_r;
+  logic                                running_r;  // of the command's channel
+  logic                                bank_r;
+  logic       [            31:0]       period_r;
+  logic       [            32:0]       limit_r;  // PERIOD + AID_AGE
+  logic       [ AID_ENTRIES-1:0]       old_r;
+  rx_time_t                            last_stamp_r;
+  rx_time_t                            predicted_r;
+  logic       [            32:0]       order_low_r;  // s - s_last
+  logic       [            32:0]       visible_low_r;  // P - a
+  diff_t                               order_r;
+  diff_t                               visible_r;
+  rx_time_t   [ AID_ENTRIES-1:0]       queued_stamp_r;  // by slot
+  rx_time_t   [ AID_ENTRIES-1:0]       queued_arrival_r;
+  logic       [ AID_ENTRIES-1:0][32:0] stamp_age_low_r;  // a - s'
+  logic       [ AID_ENTRIES-1:0][32:0] arrival_age_low_r;  // a - a'
+  diff_t      [ AID_ENTRIES-1:0]       stamp_age_r;
+  diff_t      [ AID_ENTRIES-1:0]       arrival_age_r;
+  logic       [  AID_SLOT_W-1:0]       drop_r;
 
-  rx_time_t                           stamp;
-  logic                               accept;
-  logic       [            7:0]       reason;
-  logic                               above_order;
-  logic                               visible;
+  rx_time_t                            stamp;
+  logic                                accept;
+  logic       [             7:0]       reason;
+  logic                                above_order;
+  logic                                visible;
 
   assign stamp = {words_r[5], words_r[4]};
 
@@ -83,6 +95,10 @@ module yf_composer_cmd
 
   function automatic logic above_age(diff_t value);
     return !value[64] && (|value[63:8] || value[7:0] > 8'(AID_AGE));
+  endfunction
+
+  function automatic logic above_limit(diff_t value, logic [32:0] limit);
+    return !value[64] && (|value[63:33] || value[32:0] > limit);
   endfunction
 
   function automatic diff_t high_half(logic [31:0] left, logic [31:0] right, logic [32:0] low);
@@ -111,12 +127,13 @@ module yf_composer_cmd
         C_READ: state_r <= C_LATCH;
         C_LATCH: state_r <= C_LOW;
         C_LOW: state_r <= C_HIGH;
-        C_HIGH: state_r <= C_DROP;
+        C_HIGH: state_r <= C_AGE;
+        C_AGE: state_r <= C_DROP;
         C_DROP: state_r <= C_DECIDE;
         C_DECIDE: begin
           if (!accept) begin
             state_r <= C_ANSWER;
-          end else if (visible) begin
+          end else if (visible && i_active) begin
             state_r <= C_INJECT;
           end else begin
             state_r <= C_ANSWER;
@@ -144,13 +161,21 @@ module yf_composer_cmd
   assign last_slot = i_head + AID_SLOT_W'(i_count) - 1'b1;
 
   // The command is taken in every idle cycle and used only after the state leaves C_IDLE. An
-  // enable from i_unit_valid had missed setup through the hold buffers on the D pins.
+  // enable from i_unit_valid had missed setup through the hold buffers on the D pins. The lanes'
+  // flags are taken whole for the same reason, and the channel's are picked while draining.
   always_ff @(posedge i_clk) begin
     if (state_r == C_IDLE) begin
-      words_r   <= i_unit_words;
-      arrival_r <= i_time;
+      words_r       <= i_unit_words;
+      arrival_r     <= i_time;
+      running_all_r <= i_running;
+      gen_all_r     <= i_lane_gen;
+    end
+    if (state_r == C_DRAIN) begin
+      running_r <= running_all_r[o_channel];
+      bank_r    <= gen_all_r[o_channel];
     end
     if (state_r == C_LATCH) begin
+      period_r     <= i_period;
       last_stamp_r <= i_slots[last_slot].stamp;
       predicted_r  <= i_state.predicted;
       for (int slot = 0; slot < AID_ENTRIES; slot++) begin
@@ -159,6 +184,7 @@ module yf_composer_cmd
       end
     end
     if (state_r == C_LOW) begin
+      limit_r       <= 33'(period_r) + 33'(AID_AGE);
       order_low_r   <= 33'(stamp[31:0]) - 33'(last_stamp_r[31:0]);
       visible_low_r <= 33'(predicted_r[31:0]) - 33'(arrival_r[31:0]);
       for (int slot = 0; slot < AID_ENTRIES; slot++) begin
@@ -181,19 +207,24 @@ module yf_composer_cmd
   end
 
   // DROP
-  // The entries old enough to drop come first in the queue, because stamps and arrivals are both
-  // in queue order. Every one of them but the newest is dropped.
-  logic [AID_ENTRIES-1:0] old_slot;
+  // An entry is old when its stamp is more than AID_AGE and its arrival more than PERIOD + AID_AGE
+  // windows before the command's. The old entries come first in the queue, because stamps and
+  // arrivals are both in queue order. Every one of them but the newest is dropped.
   logic [AID_ENTRIES-1:0] old_entry;
   logic [ AID_SLOT_W-1:0] drop;
 
-  always_comb begin
-    for (int slot = 0; slot < AID_ENTRIES; slot++) begin
-      old_slot[slot] = above_age(stamp_age_r[slot]) && above_age(arrival_age_r[slot]);
+  always_ff @(posedge i_clk) begin
+    if (state_r == C_AGE) begin
+      for (int slot = 0; slot < AID_ENTRIES; slot++) begin
+        old_r[slot] <= above_age(stamp_age_r[slot]) && above_limit(arrival_age_r[slot], limit_r);
+      end
     end
+  end
+
+  always_comb begin
     drop = '0;
     for (int index = 0; index < AID_ENTRIES; index++) begin
-      old_entry[index] = AID_COUNT_W'(index) < i_count && old_slot[i_head+AID_SLOT_W'(index)];
+      old_entry[index] = AID_COUNT_W'(index) < i_count && old_r[i_head+AID_SLOT_W'(index)];
       if (old_entry[index]) begin
         drop = AID_SLOT_W'(index);
       end
@@ -206,12 +237,11 @@ module yf_composer_cmd
     end
   end
 
-  // The activity and the queue count are flops that no item changes while
-  // the command holds the composer.
+  // The queue count is a flop that no item changes while the command holds the composer.
   always_comb begin
     accept = 1'b0;
     reason = '0;
-    if (!i_active) begin
+    if (!running_r) begin
       reason = REJ_NOT_RUNNING;
     end else if (i_count != '0 && !above_order) begin
       reason = REJ_AID_ORDER;
@@ -236,6 +266,7 @@ module yf_composer_cmd
   assign o_hold               = state_r != C_IDLE;
   assign o_read               = state_r == C_READ;
   assign o_channel            = CHAN_W'(words_r[0][15:8]);
+  assign o_bank               = bank_r;
   assign o_decide             = state_r == C_DECIDE;
   assign o_drop               = drop_r;
   assign o_insert             = state_r == C_DECIDE && accept;
@@ -251,7 +282,7 @@ module yf_composer_cmd
   assign o_unit_rsp_reason    = (o_unit_rsp_valid && !answer_ok_r) ? answer_reason_r : 8'd0;
 
   assign o_taken              = o_insert;
-  assign o_recomposed         = o_insert && visible;
+  assign o_recomposed         = o_insert && visible && i_active;
   assign o_reject_order       = state_r == C_DECIDE && reason == REJ_AID_ORDER;
   assign o_reject_full        = state_r == C_DECIDE && reason == REJ_AID_FULL;
   assign o_reject_not_running = state_r == C_DECIDE && reason == REJ_NOT_RUNNING;
@@ -266,6 +297,12 @@ module yf_composer_cmd
 
   a_one_command :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_unit_valid |-> state_r == C_IDLE);
+
+  a_recompose_active :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_recompose |-> i_active);
+
+  a_accept_running :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_insert |-> running_r);
 
   a_drop_keeps_newest :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

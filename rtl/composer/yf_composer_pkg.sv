@@ -106,6 +106,130 @@ package yf_composer_pkg;
     logic                          hidden;   // a visible entry arrived after the epoch
   } aid_result_t;
 
+  // RECORDED FIELDS OF AN ITEM
+  typedef struct packed {
+    logic start;
+    logic flip;
+    logic final_dump;
+    logic late;
+    logic dropped;
+    logic sat;
+    logic set_b;
+    logic block_end;
+    logic interval_end;
+  } work_dflags_t;
+
+  typedef struct packed {
+    logic       sum_sat;
+    logic       sched_late;
+    logic       sched_dropped;
+    logic [3:0] hypothesis;
+    logic       negated;
+  } work_iflags_t;
+
+  typedef struct packed {
+    logic signed [15:0] phase_err;
+    logic signed [31:0] freq_err;
+    logic signed [15:0] code_err;
+    logic signed [31:0] car_corr;
+    logic signed [31:0] code_corr;
+    closure_e           closure;
+    logic               pll_lock;
+    logic               fll_lock;
+    logic [15:0]        cn0;
+    logic [15:0]        lock_metric;
+    logic signed [7:0]  false_k;
+    logic [15:0]        false_atten;
+  } work_res_t;
+
+  typedef struct packed {
+    logic               kalman;
+    logic               isolated;
+    logic [5:0]         fail;
+    logic [7:0]         fail_run;
+    logic signed [31:0] freq_step;
+    logic [4:0][31:0]   state;
+  } work_filter_t;
+
+  // A JOB IN THE WORK QUEUE
+  // The queue holds only what the output stage reads, because synthesis removes the queue's
+  // macros whose data is never read, and the equivalence check then finds no partner for them.
+  typedef struct packed {
+    ch_t                channel;
+    logic               gen;
+    logic               update;
+    logic               recompose;   // repeat the channel's latest composition
+    work_dflags_t       dflags;
+    work_iflags_t       iflags;
+    seq_t               seq;
+    rx_time_t           epoch_time;
+    frame_t             frame;
+    logic [31:0]        car_freq;
+    logic [31:0]        code_rate;
+    logic [63:0]        car_phase;
+    logic [31:0]        code_frac;
+    logic [ISAMP_W-1:0] samples;
+    logic [6:0]         periods;
+    cplx_bsum_t [3:1]   sums;        // E, P and L
+    work_res_t          res;
+    work_filter_t       filter;
+  } work_t;
+
+  // The fields that no stage after the queue reads are left out.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic work_t work_of(item_t item, loop_result_t res, filter_result_t filter,
+                                    logic update, logic recompose);
+    work_t work;
+    work.channel              = item.channel;
+    work.gen                  = item.gen;
+    work.update               = update;
+    work.recompose            = recompose;
+    work.dflags.start         = item.dflags.start;
+    work.dflags.flip          = item.dflags.flip;
+    work.dflags.final_dump    = item.dflags.final_dump;
+    work.dflags.late          = item.dflags.late;
+    work.dflags.dropped       = item.dflags.dropped;
+    work.dflags.sat           = item.dflags.sat;
+    work.dflags.set_b         = item.dflags.set_b;
+    work.dflags.block_end     = item.dflags.block_end;
+    work.dflags.interval_end  = item.dflags.interval_end;
+    work.iflags.sum_sat       = item.iflags.sum_sat;
+    work.iflags.sched_late    = item.iflags.sched_late;
+    work.iflags.sched_dropped = item.iflags.sched_dropped;
+    work.iflags.hypothesis    = item.iflags.hypothesis;
+    work.iflags.negated       = item.iflags.negated;
+    work.seq                  = item.seq;
+    work.epoch_time           = item.epoch_time;
+    work.frame                = item.frame;
+    work.car_freq             = item.car_freq;
+    work.code_rate            = item.code_rate;
+    work.car_phase            = item.car_phase;
+    work.code_frac            = item.code_frac;
+    work.samples              = item.samples;
+    work.periods              = item.periods;
+    work.sums                 = item.sums[3:1];
+    work.res.phase_err        = res.phase_err;
+    work.res.freq_err         = res.freq_err;
+    work.res.code_err         = res.code_err;
+    work.res.car_corr         = res.car_corr;
+    work.res.code_corr        = res.code_corr;
+    work.res.closure          = res.closure;
+    work.res.pll_lock         = res.pll_lock;
+    work.res.fll_lock         = res.fll_lock;
+    work.res.cn0              = res.cn0;
+    work.res.lock_metric      = res.lock_metric;
+    work.res.false_k          = res.false_k;
+    work.res.false_atten      = res.false_atten;
+    work.filter.kalman        = filter.kalman;
+    work.filter.isolated      = filter.isolated;
+    work.filter.fail          = filter.fail;
+    work.filter.fail_run      = filter.fail_run;
+    work.filter.freq_step     = filter.freq_step;
+    work.filter.state         = filter.state;
+    return work;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // ONE COMPOSED ITEM
   typedef struct packed {
     chan_state_t            state;         // written back

@@ -33,6 +33,9 @@ module tb_yf_composer #(
   logic         prm_valid = 1'b0;
   prm_write_t   prm = '0;
   logic [2*8*NUM_LANES-1:0] recapture = '0;  // bit 2c+g: the commit that made generation g reloads
+  logic [N-1:0] lane_running = '0;  // the lanes' flags of each channel
+  logic [N-1:0] lane_gen = '0;
+  bit           lane_auto = 1'b1;  // the flags follow the items offered
   logic         upd_valid = 1'b0;
   item_t        upd_item = '0;
   loop_result_t upd_res = '0;
@@ -70,6 +73,8 @@ module tb_yf_composer #(
       .i_prm_valid(prm_valid),
       .i_prm(prm),
       .i_recapture(recapture),
+      .i_running(lane_running),
+      .i_lane_gen(lane_gen),
       .i_unit_valid(unit_valid),
       .i_unit_words(unit_words),
       .o_unit_rsp_valid(unit_rsp_valid),
@@ -374,8 +379,7 @@ module tb_yf_composer #(
     reconfigures = s.active && !starts && it.gen != s.gen;
     capture = starts || (reconfigures && recapture[2*c+it.gen]);
     kalman = update && filt.kalman;
-    // A repeat composes with the queue as the command left it.
-    if (starts && !repeat_latest) queue_count[c] = 0;
+    // A start keeps the queue, and a repeat composes with the queue as the command left it.
     work = queue[c];
     count = queue_count[c];
 
@@ -504,12 +508,14 @@ module tb_yf_composer #(
   endfunction
 
   // The reference for one AIDING command, taken after any item accepted in the
-  // same cycle.
+  // same cycle. The lanes' flags are those of the command's cycle.
   function automatic void command(cmd_words_t w, logic [63:0] now);
     int unsigned c = int'(w[0][14:8]);
     entry_t en;
     bit visible;
     int drop = 0;
+    bit running = lane_running[c];
+    wide_t period = wide_t'(params[c][lane_gen[c]].period);
     release_late(-1);
     en.stamp = {w[5], w[4]};
     en.arrival = now;
@@ -518,16 +524,17 @@ module tb_yf_composer #(
     en.seen = 1'b0;
     rsp_expected = 1'b1;
     rsp_ok = 1'b0;
-    // drop what is older than the newest entry stamped and taken more than AGE windows ago
+    // drop what is older than the newest entry stamped more than AGE and taken more than
+    // PERIOD + AGE windows ago
     for (int i = 0; i < queue_count[c]; i++) begin
       if (time_of(now) - time_of(queue[c][i].stamp) > wide_t'(AGE) &&
-          time_of(now) - time_of(queue[c][i].arrival) > wide_t'(AGE)) begin
+          time_of(now) - time_of(queue[c][i].arrival) > period + wide_t'(AGE)) begin
         drop = i;
       end
     end
     for (int i = 0; i + drop < queue_count[c]; i++) queue[c][i] = queue[c][i+drop];
     queue_count[c] -= drop;
-    if (!chans[c].active) begin
+    if (!running) begin
       rsp_reason = REJ_NOT_RUNNING;
       aid_not_running++;
     end else if (queue_count[c] > 0 && time_of(en.stamp) <= time_of(queue[c][queue_count[c]-1].stamp) + wide_t'(LEAD)) begin
@@ -542,7 +549,8 @@ module tb_yf_composer #(
       aid_taken++;
       queue[c][queue_count[c]] = en;
       queue_count[c]++;
-      visible = chans[c].predicted - time_of(now) > wide_t'(LEAD);
+      // Only an item of the present run is recomposed.
+      visible = chans[c].active && chans[c].predicted - time_of(now) > wide_t'(LEAD);
       if (visible) begin
         aid_recomposed++;
         repeat_channel = int'(c);
@@ -804,11 +812,21 @@ module tb_yf_composer #(
     return r;
   endfunction
 
+  // A lane sets the running flag at a start and clears it at the final epoch, before either item
+  // reaches the composer, and its generation bit is that of its items.
+  function automatic void lane_sees(item_t it);
+    if (!lane_auto) return;
+    if (it.dflags.final_dump) lane_running[int'(it.channel)] = 1'b0;
+    else if (it.dflags.start) lane_running[int'(it.channel)] = 1'b1;
+    lane_gen[int'(it.channel)] = it.gen;
+  endfunction
+
   // Offers one item and waits for its acceptance. The composer never holds two
   // items of one channel, as the scheduler guarantees.
   task automatic offer(item_t it, loop_result_t res, bit update, filter_result_t filt = '0);
     while (busy[int'(it.channel)]) @(negedge clk);
     @(negedge clk);
+    lane_sees(it);
     if (update) begin
       upd_item = it;
       upd_res = res;
@@ -1076,6 +1094,7 @@ module tb_yf_composer #(
 
   task automatic offer_epoch_fast(item_t it);
     while (busy[int'(it.channel)]) @(negedge clk);
+    lane_sees(it);
     epoch_item = it;
     epoch_valid = 1'b1;
     do @(posedge clk); while (!epoch_ready);
@@ -1532,6 +1551,9 @@ module tb_yf_composer #(
 
   typedef struct {
     bit          command;
+    bit          lane;  // the lane's flags change
+    bit          running;
+    bit          held;  // an item offered after the commands that followed its epoch
     int unsigned channel;
     logic [63:0] time_stamp;  // epoch time of an item, receiver time of a command
     int          seq;
@@ -1566,6 +1588,8 @@ module tb_yf_composer #(
   step_t steps[$];
   step_t step;
   bit    step_open = 1'b0;
+  bit    steady = 1'b0;  // items without random fields, so that the records of two runs compare
+  logic [8:0] answers[$];  // ok and reason of each command step
 
   function automatic void close_step();
     if (step_open) steps.push_back(step);
@@ -1612,6 +1636,22 @@ module tb_yf_composer #(
     step.range_acc = range_acc;
     step.stamp = stamp;
     step_open = 1'b1;
+  endfunction
+
+  // The lane's start pass sets the running flag, and its final pass clears it.
+  function automatic void lane_step(int unsigned channel, bit running, bit gen, logic [63:0] now);
+    close_step();
+    step = '{default: 0, what: ""};
+    step.lane = 1'b1;
+    step.channel = channel;
+    step.running = running;
+    step.gen = gen;
+    step.time_stamp = now;
+    step_open = 1'b1;
+  endfunction
+
+  function automatic void hold_item();
+    step.held = 1'b1;
   endfunction
 
   function automatic void want_answer(bit ok, logic [7:0] reason, string what);
@@ -1693,7 +1733,12 @@ module tb_yf_composer #(
     close_step();
     foreach (steps[index]) begin
       automatic step_t st = steps[index];
-      if (st.command) begin
+      if (st.lane) begin
+        @(negedge clk);
+        window_time = st.time_stamp;
+        lane_running[st.channel] = st.running;
+        lane_gen[st.channel] = st.gen;
+      end else if (st.command) begin
         @(negedge clk);
         window_time = st.time_stamp;
         unit_words = '0;
@@ -1706,10 +1751,13 @@ module tb_yf_composer #(
         @(negedge clk);
         unit_valid = 1'b0;
         while (rsp_expected) @(negedge clk);
+        answers.push_back({last_rsp_ok, last_rsp_reason});
       end else begin
-        automatic item_t it = random_item(st.channel, st.update);
-        automatic loop_result_t res = random_result(0);
+        automatic item_t it = steady ? '0 : random_item(st.channel, st.update);
+        automatic loop_result_t res = steady ? '0 : random_result(0);
         automatic filter_result_t filt = st.kalman ? step_filter(st.freq_step * 65536, 0) : '0;
+        it.channel = ch_t'(st.channel);
+        it.kind = st.update ? ITEM_UPDATE : ITEM_EPOCH;
         it.gen = st.gen;
         it.epoch_time = st.time_stamp;
         it.seq = 16'(st.seq);
@@ -1719,7 +1767,7 @@ module tb_yf_composer #(
         it.code_rate = CODE_START;
         res.car_corr = st.car_corr;
         res.code_corr = st.code_corr;
-        window_time = st.time_stamp;
+        if (!st.held) window_time = st.time_stamp;
         offer(it, res, st.update, filt);
       end
       drain();
@@ -1966,7 +2014,7 @@ module tb_yf_composer #(
     want_b_rate(32'h7FFF_FFFF);
   endtask
 
-  // Stop completion and a start empty the queue, so a smaller stamp is taken.
+  // Stop completion empties the queue, so a smaller stamp is taken, and a start keeps it.
   task automatic clear_test();
     set_params(36, 0, aid_params(1000));
     item(36, 70_000, 0, 1'b0, 1'b1);
@@ -1981,7 +2029,7 @@ module tb_yf_composer #(
     command_step(36, 0, 0, 3_000_000, 80_020);
     item(36, 90_000, 0, 1'b0, 1'b1);
     command_step(36, 0, 0, 600, 90_010);
-    want_answer(1'b1, 0, "queue emptied by a start");
+    want_answer(1'b0, REJ_AID_ORDER, "queue kept by a start");
   endtask
 
   // A PERIOD of 50 windows puts the cut-off P - 64 fourteen windows before the epoch, so an entry
@@ -2021,12 +2069,159 @@ module tb_yf_composer #(
     `YF_CHECK(aid_taken == 30 && aid_full == 0 && aid_order == 0, "every stream entry taken");
   endtask
 
+  // TWO LOADS
+  // One sequence on two channels. On the first every item is offered at its epoch, and on the
+  // second the held items come after the commands that follow their epochs, as when other
+  // channels' items hold them back. The answers and every record word but the channel field must
+  // be equal, and each run is checked against the reference and by hand as well.
+  logic [8:0] load_answers[2][$];
+
+  task automatic run_load(int load);
+    steady = 1'b1;
+    answers.delete();
+    run_steps();
+    load_answers[load] = answers;
+    steady = 1'b0;
+  endtask
+
+  task automatic compare_loads(int unsigned first, int records);
+    `YF_CHECK_EQ(load_answers[1].size(), load_answers[0].size(), "commands of both loads");
+    foreach (load_answers[0][index]) begin
+      if (index < load_answers[1].size()) begin
+        `YF_CHECK_EQ(load_answers[1][index], load_answers[0][index], $sformatf("answer %0d of both loads", index));
+      end
+    end
+    for (int target = 1; target <= records; target++) begin
+      automatic int early = int'(first) * 65536 + target;
+      automatic int held = int'(first + 1) * 65536 + target;
+      `YF_CHECK(rec_seen.exists(early) && rec_seen.exists(held), $sformatf("record %0d of both loads", target));
+      if (rec_seen.exists(early) && rec_seen.exists(held)) begin
+        automatic logic [1023:0] moved = rec_seen[held];
+        moved[14:8] = 7'(first);
+        `YF_CHECK_EQ(moved, rec_seen[early], $sformatf("record %0d of both loads", target));
+      end
+    end
+  endtask
+
+  // A command after the start pass and before the first item's composition is taken, and one
+  // after the final pass and before the final item's composition is refused.
+  task automatic running_test();
+    for (int load = 0; load < 2; load++) begin
+      automatic int unsigned c = 60 + load;
+      automatic bit held = load == 1;
+      set_params(c, 0, aid_params(1000));
+      lane_auto = 1'b0;
+      lane_step(c, 1'b1, 1'b0, 8_999);
+      if (!held) loop_step(c, 10_000, 0, 0, 0, 1'b1);
+      command_step(c, 400, 0, 10_500, 9_500);
+      want_answer(1'b1, 0, "entry after the start pass");
+      if (held) begin
+        loop_step(c, 10_000, 0, 0, 0, 1'b1);
+        hold_item();
+      end
+      want_a(CAR_START, 32'd0, "start item with the entry");
+      want_code(CODE_START);
+      loop_step(c, 11_000, 1, 0, 0);
+      want_a(CAR_START, 32'd0, "entry kept as set A");
+      loop_step(c, 12_000, 2, 0, 0);
+      lane_step(c, 1'b0, 1'b0, 12_999);
+      if (!held) item(c, 13_000, 3, 1'b1, 1'b0, 1'b1);
+      command_step(c, 800, 0, 14_000, 13_050);
+      want_answer(1'b0, REJ_NOT_RUNNING, "entry after the final pass");
+      if (held) begin
+        item(c, 13_000, 3, 1'b1, 1'b0, 1'b1);
+        hold_item();
+      end
+      run_load(load);
+      lane_auto = 1'b1;
+    end
+    compare_loads(60, 4);
+  endtask
+
+  // An entry taken before the start item's composition is kept, and the start item or its
+  // recomposition takes it as the reference of later entries.
+  task automatic early_test();
+    for (int load = 0; load < 2; load++) begin
+      automatic int unsigned c = 62 + load;
+      automatic bit held = load == 1;
+      set_params(c, 0, aid_params(1000));
+      lane_auto = 1'b0;
+      lane_step(c, 1'b1, 1'b0, 8_999);
+      if (!held) loop_step(c, 10_000, 0, 0, 0, 1'b1);
+      command_step(c, 400, 0, 10_500, 9_500);
+      want_answer(1'b1, 0, "entry before the start item's composition");
+      if (held) begin
+        loop_step(c, 10_000, 0, 0, 0, 1'b1);
+        hold_item();
+      end
+      want_a(CAR_START, 32'd0, "first activation keeps the words");
+      want_code(CODE_START);
+      command_step(c, 800, 0, 11_500, 10_100);
+      want_answer(1'b1, 0, "second entry");
+      want_a(CAR_START, 32'd0, "the early entry is set A");
+      want_b(1'b1, 11_500);
+      loop_step(c, 11_000, 1, 0, 0);
+      want_a(CAR_START - 32'd100, 32'd0, "the second entry against the early one");
+      want_code(CODE_START - 32'd1);
+      loop_step(c, 12_000, 2, 0, 0);
+      want_a(CAR_START - 32'd100, 32'd0, "code residue carried");
+      want_code(CODE_START);
+      run_load(load);
+      lane_auto = 1'b1;
+    end
+    compare_loads(62, 3);
+  endtask
+
+  // The item of epoch 12,000 waits while two commands are taken. The second, at 12,300, finds the
+  // entry of 12,100 stamped and taken more than 128 windows earlier, so the old drop would remove
+  // the entry of 11,100, which the waiting item selects. That entry arrived 1,200 windows before
+  // the command, less than PERIOD + 128 windows, so it is kept.
+  task automatic waiting_test();
+    for (int load = 0; load < 2; load++) begin
+      automatic int unsigned c = 64 + load;
+      automatic bit held = load == 1;
+      set_params(c, 0, aid_params(1000));
+      lane_auto = 1'b0;
+      lane_step(c, 1'b1, 1'b0, 8_999);
+      loop_step(c, 10_000, 0, 0, 0, 1'b1);
+      command_step(c, 400, 0, 10_500, 10_100);
+      want_answer(1'b1, 0, "reference entry");
+      loop_step(c, 11_000, 1, 0, 0);
+      want_a(CAR_START, 32'd0, "reference entry as set A");
+      command_step(c, 800, 0, 11_500, 11_100);
+      want_answer(1'b1, 0, "entry for the waiting item");
+      want_a(CAR_START - 32'd100, 32'd0, "recomposed with the entry");
+      if (!held) begin
+        loop_step(c, 12_000, 2, 0, 0);
+        want_a(CAR_START - 32'd100, 32'd0, "item's own set A");
+      end
+      command_step(c, 1200, 0, 12_050, 12_100);
+      want_answer(1'b1, 0, "entry after the epoch");
+      command_step(c, 1600, 0, 13_500, 12_300);
+      want_answer(1'b1, 0, "entry whose take drops");
+      if (held) begin
+        loop_step(c, 12_000, 2, 0, 0);
+        hold_item();
+      end
+      want_a(CAR_START - 32'd200, 32'd0, "recomposed with the entry after the epoch");
+      want_b(1'b1, 13_500);
+      loop_step(c, 13_000, 3, 0, 0);
+      want_a(CAR_START - 32'd300, 32'd0, "next item");
+      run_load(load);
+      lane_auto = 1'b1;
+    end
+    compare_loads(64, 4);
+    `YF_CHECK_EQ(rec_seen[65*65536+3][23*32+:32], CAR_START - 32'd100,
+                 "record of the waiting item with its own set A");
+  endtask
+
   // LOAD
   // One channel's sequence run twice, the second time 100,000 windows later on another channel
   // with 15 channels whose epochs fall just before its own. There, its item of the second epoch
   // waits behind their items, whose records are held, until after the fifth command. The
   // answers, the aiding counters other than AID_RECOMPOSED and the last pending update of every
-  // target must not differ.
+  // target must not differ. The fifth command comes late enough after the first four that the
+  // drop makes room for it.
   localparam int LOAD_EPOCHS = 6;
 
   task automatic load_item(int unsigned channel, logic [63:0] epoch_time, int seq);
@@ -2105,7 +2300,7 @@ module tb_yf_composer #(
             end
             if (k == 1) begin
               repeat (40) @(negedge clk);
-              load_command(channel[run], 2000, stamps[4] + base, 64'd13_667 + base);
+              load_command(channel[run], 2000, stamps[4] + base, 64'd15_900 + base);
               repeat (300) @(negedge clk);
               rec_ready = 1'b1;
             end
@@ -2119,7 +2314,7 @@ module tb_yf_composer #(
         load_item(channel[run], epochs[k] + base, k);
         if (run == 0 && k == 1) begin
           drain();
-          load_command(channel[run], 2000, stamps[4] + base, 64'd13_667 + base);
+          load_command(channel[run], 2000, stamps[4] + base, 64'd15_900 + base);
           while (rsp_expected) @(negedge clk);
           ok[run][4] = last_rsp_ok;
           reason[run][4] = last_rsp_reason;
@@ -2172,6 +2367,22 @@ module tb_yf_composer #(
                  "fifth entry as set A");
   endtask
 
+  // Eight channels from the first on with random banks, both alike, and their first epochs.
+  task automatic random_channels(int unsigned first, logic [63:0] now, output logic [63:0] epoch[8],
+                                 output int seq[8], output bit running[8]);
+    for (int c = 0; c < 8; c++) begin
+      params_t p = random_params();
+      p.period = $urandom_range(2000, 300);
+      p.aid_scale = $urandom_range(32'hA000_0000, 32'h6000_0000);
+      p.aid_acc_scale = $urandom_range(32'h0200_0000, 32'h0080_0000);
+      set_params(first + c, 0, p);
+      set_params(first + c, 1, p);
+      epoch[c] = now + 64'($urandom_range(2000));
+      seq[c] = $urandom_range(65535);
+      running[c] = 1'b0;
+    end
+  endtask
+
   // Random entries, items and commands over eight channels. Receiver time
   // only moves forward: each step either offers the item of the channel with
   // the earliest epoch or sends a command before that epoch, often while
@@ -2183,17 +2394,7 @@ module tb_yf_composer #(
     int          seq[8];
     bit          running[8];
     logic [63:0] now = 64'd1_000_000;
-    for (int c = 0; c < 8; c++) begin
-      params_t p = random_params();
-      p.period = $urandom_range(2000, 300);
-      p.aid_scale = $urandom_range(32'hA000_0000, 32'h6000_0000);
-      p.aid_acc_scale = $urandom_range(32'h0200_0000, 32'h0080_0000);
-      set_params(40 + c, 0, p);
-      set_params(40 + c, 1, p);
-      epoch[c] = now + 64'($urandom_range(2000));
-      seq[c] = $urandom_range(65535);
-      running[c] = 1'b0;
-    end
+    random_channels(40, now, epoch, seq, running);
     for (int i = 0; i < 3000; i++) begin
       automatic int unsigned next = 0;
       for (int c = 1; c < 8; c++) begin
@@ -2332,17 +2533,7 @@ module tb_yf_composer #(
     logic [63:0] now = 64'd1_000_000;
     int unsigned commands = 0;
     int unsigned new_bank = 0;  // items that read the bank just written
-    for (int c = 0; c < 8; c++) begin
-      params_t p = random_params();
-      p.period = $urandom_range(2000, 300);
-      p.aid_scale = $urandom_range(32'hA000_0000, 32'h6000_0000);
-      p.aid_acc_scale = $urandom_range(32'h0200_0000, 32'h0080_0000);
-      set_params(48 + c, 0, p);
-      set_params(48 + c, 1, p);
-      epoch[c] = now + 64'($urandom_range(2000));
-      seq[c] = $urandom_range(65535);
-      running[c] = 1'b0;
-    end
+    random_channels(48, now, epoch, seq, running);
     for (int i = 0; i < 1500; i++) begin
       automatic int unsigned next = 0;
       for (int c = 1; c < 8; c++) begin
@@ -2374,6 +2565,7 @@ module tb_yf_composer #(
         end
         if (update && $urandom_range(3) == 0) f = random_filter(32'h0004_0000);
         write_before(ch, !chans[ch].gen);
+        lane_sees(it);
         if (update) begin
           upd_item = it;
           upd_res = random_result(32'h0010_0000);
@@ -2459,6 +2651,9 @@ module tb_yf_composer #(
       "aid_late": aid_random_test(1'b1);
       "aid_stream": stream_test();
       "aid_load": load_test();
+      "aid_running": running_test();
+      "aid_early": early_test();
+      "aid_waiting": waiting_test();
       "prm_next_cycle": prm_next_cycle_test();
       default:   `YF_CHECK(0, {"unknown test ", test});
     endcase

@@ -95,7 +95,8 @@ composer_kalman_isolated_FILES := $(COMPOSER_FILES)
 composer_kalman_isolated_VERILATOR := $(COMPOSER_VERILATOR)
 composer_kalman_isolated_ARGS  := +test=kalman_isolated +seed=13
 
-COMPOSER_AID_TESTS := exact ahead two reject recompose first clear random wrap stream load late
+COMPOSER_AID_TESTS := exact ahead two reject recompose first clear random wrap stream load late \
+  running early waiting
 
 define composer_aid_test
 TESTS += composer_aid_$(1)
@@ -117,6 +118,9 @@ $(eval $(call composer_aid_test,wrap,29))
 $(eval $(call composer_aid_test,stream,30))
 $(eval $(call composer_aid_test,load,31))
 $(eval $(call composer_aid_test,late,32))
+$(eval $(call composer_aid_test,running,33))
+$(eval $(call composer_aid_test,early,34))
+$(eval $(call composer_aid_test,waiting,35))
 
 TESTS                            += composer_kalman_code_rate
 composer_kalman_code_rate_TOP   := tb_yf_composer
