@@ -946,6 +946,17 @@ each step.
      - 11.24
      - 0
      - pass
+   * - ``yf_composer``, lanes' flags, work queue of read fields only
+     - 5fb66d3
+     - 197,177
+     - 107
+     - 49,611
+     - 44.34
+     - 22.81
+     - 327.48
+     - 11.77
+     - 0
+     - pass
    * - ``yf_kf_engine``
      - cce1c6d
      - 
@@ -1468,6 +1479,17 @@ PNR_THREADS=2`` closes at both corners with no router DRC or slew violation, wit
 slack at WC, on ``i_epoch_valid`` to ``take_r[313]``. The hold repair put in 12,139 and 3,643
 buffers, and the flow took 211 s. ``make gate-reset GATE_TOP=yf_composer`` passed on the netlist of
 its synthesis step. ``make pnr-eq`` is given in the known-issues list.
+
+On 5fb66d3 the composer takes its aiding activity from the lanes' flags, reads ``PERIOD`` for the
+drop, and queues only the 948 bits of a job that the output stage reads, where it queued 1,317.
+Synthesis then keeps all 15 macros of the work queue, and the unit holds 107 macros.
+``make pnr PNR_TOP=yf_composer SYN_THREADS=2 PNR_THREADS=2`` closes at both corners with no router
+DRC or slew violation, with 44.34 ps of setup slack at WC from ``u_aid.side_r[11]`` into the ramp
+multiplier of set B. The hold repair put in 16,069 and 44 buffers, and the run took 5 minutes 50
+seconds. ``make pnr-eq PNR_TOP=yf_composer`` proved the routed netlist equal to the RTL in 31 s,
+with the 107 macros compared at their pins and, for the reference's one x finding (a RAM read),
+an x in the RTL free to take any value. ``make gate-reset GATE_TOP=yf_composer`` passed on the
+netlist of the run's synthesis step (``tools/logs/pnr_5fb66d3.txt``).
 
 The correlator array (``yf_corr_array``) was laid out at two lanes with ``make pnr
 PNR_TOP=yf_corr_array PNR_PARAMS=NUM_LANES=2 SYN_THREADS=2 PNR_THREADS=2`` on f243249. Its synthesis
