@@ -9,7 +9,7 @@ module tb_top #(
 );
   import tb_top_pkg::*;
 
-  localparam int unsigned MAX_RUNS = 2;
+  localparam int unsigned MAX_RUNS = 6;
   localparam int unsigned DRAIN_INTERVAL = 4096;
   localparam int unsigned SETTLE_CYCLES = 20000;
   localparam int unsigned VARIANT_CLASSES[3] = '{0, 1, 4};
@@ -176,6 +176,9 @@ module tb_top #(
   int unsigned compare;
   int unsigned check_addr[$];
   int unsigned check_data[$];
+  int unsigned range_addr[$];  // registers read at the end that may lie in a span
+  int unsigned range_low[$];
+  int unsigned range_high[$];
   int unsigned setup_addr[$];
   int unsigned setup_data[$];
   int unsigned acq_channel;  // channel started from the search's record, '1 for none
@@ -254,6 +257,9 @@ module tb_top #(
     compare = 0;
     check_addr.delete();
     check_data.delete();
+    range_addr.delete();
+    range_low.delete();
+    range_high.delete();
     setup_addr.delete();
     setup_data.delete();
     timed_window.delete();
@@ -298,6 +304,12 @@ module tb_top #(
           void'($fscanf(fd, "%d", k));
           check_addr.push_back(value);
           check_data.push_back(k);
+        end
+        "expect_reg_range": begin
+          void'($fscanf(fd, "%d %d", k, window));
+          range_addr.push_back(value);
+          range_low.push_back(k);
+          range_high.push_back(window);
         end
         "expect_overflow": begin
           void'($fscanf(fd, "%d", k));
@@ -717,6 +729,12 @@ module tb_top #(
       `YF_CHECK_EQ(data, check_data[i], $sformatf("register 0x%04h at the end of the run",
                                                  check_addr[i]));
     end
+    foreach (range_addr[i]) begin
+      host.read_reg(16'(range_addr[i]), data);
+      `YF_CHECK(data >= range_low[i] && data <= range_high[i], $sformatf(
+                "register 0x%04h at the end of the run is %0d, expected %0d to %0d",
+                range_addr[i], data, range_low[i], range_high[i]));
+    end
     for (int k = 0; k < NUM_CLASSES; k++) begin
       if (expect_overflow[k] == '1) continue;
       host.read_reg(ring_reg(k, RING_OVERFLOW), data);
@@ -778,30 +796,36 @@ module tb_top #(
   endtask
 
   // ISOLATION
-  // Channels that the second run leaves alone must give the first run's records exactly.
-  task automatic compare_runs();
+  // Channels that the second run of a pair leaves alone must give the first run's records
+  // exactly. Runs pair up in order, and the configuration of the second run of a pair asks for
+  // the comparison.
+  task automatic compare_runs(int unsigned base);
     int unsigned compared;
     record_queue_t first;
     record_queue_t second;
     compared = 0;
     for (int k = 0; k < 2; k++) begin
       for (int channel = 0; channel < 8 * NUM_LANES; channel++) begin
-        if (touched_mask[channel] || !checkers[0].received[k].exists(channel)) continue;
-        first = checkers[0].received[k][channel];
+        if (touched_mask[channel] || !checkers[base].received[k].exists(channel)) continue;
+        first = checkers[base].received[k][channel];
         second.delete();
-        if (checkers[1].received[k].exists(channel)) second = checkers[1].received[k][channel];
+        if (checkers[base+1].received[k].exists(channel)) begin
+          second = checkers[base+1].received[k][channel];
+        end
         `YF_CHECK_EQ(second.size(), first.size(), $sformatf(
-                     "isolation: class %0d channel %0d record count", k, channel));
+                     "isolation: runs %0d and %0d class %0d channel %0d record count", base,
+                     base + 1, k, channel));
         for (int i = 0; i < first.size() && i < second.size(); i++) begin
           `YF_CHECK(same_words(first[i], second[i]), $sformatf(
-                    "isolation: class %0d channel %0d record %0d differs between the runs", k,
-                    channel, i));
+                    "isolation: class %0d channel %0d record %0d differs between runs %0d and %0d",
+                    k, channel, i, base, base + 1));
           compared++;
         end
       end
     end
     `YF_CHECK(compared > 0, "isolation: no records compared");
-    $display("isolation: %0d records of untouched channels compared", compared);
+    $display("isolation: %0d records of untouched channels compared between runs %0d and %0d",
+             compared, base, base + 1);
   endtask
 
   initial begin
@@ -836,8 +860,10 @@ module tb_top #(
     host = new(axil, memory, null);
     memory.reset_state();
 
-    for (int unsigned run = 0; run < runs && run < MAX_RUNS; run++) do_run(run);
-    if ((touched_mask != 0 || compare != 0) && runs == 2) compare_runs();
+    for (int unsigned run = 0; run < runs && run < MAX_RUNS; run++) begin
+      do_run(run);
+      if ((touched_mask != 0 || compare != 0) && run % 2 == 1) compare_runs(run - 1);
+    end
     `YF_CHECK(reset_checked > 0, "outputs checked during reset");
     `YF_CHECK_EQ(reset_violations, 0, "outputs that were not low during reset");
     `YF_FINISH

@@ -499,15 +499,43 @@ top_reload_generation_ARGS      := -GNUM_LANES=2 +seed=72 +watchdog=2500000
 top_reload_generation_GEN       := $(PYTHON) dv/tests/cases/top_commit.py --num-lanes 2 --out $$TEST_DIR --test reload_generation --ms 0.4
 top_reload_generation_VERILATOR := $(TB_TOP_VERILATOR)
 
-# Channel 0 takes five entries, the fifth after the drop has made room, alone and beside 15
-# channels whose items come just before its own, with write responses held for 4,000 cycles.
-# The testbench compares channel 0's records of the two runs, and each run with the model.
+# Channel 0 takes four entries after E1, and a fifth 800 windows after E2 finds the queue full,
+# alone and beside 15 channels whose items come just before its own, with write responses held
+# for 4,000 cycles. The testbench compares channel 0's records of the two runs, and each run with
+# the model.
 TESTS                     += top_aiding_drop
 top_aiding_drop_TOP       := tb_top
 top_aiding_drop_FILES     := $(TB_TOP_FILES)
 top_aiding_drop_ARGS      := -GNUM_LANES=2 +seed=73 +b_delay=4000 +watchdog=4000000
 top_aiding_drop_GEN       := $(TB_TOP_AIDING) aiding_drop --ms 0.29
 top_aiding_drop_VERILATOR := $(TB_TOP_VERILATOR)
+
+# The same two runs, with channel 0's commands placed where the composer of the loaded run has
+# not yet reached its item: after its start and after its final epoch, under a drop that would
+# remove the entry of a waiting item, and in random streams at three seeds (three pairs of runs).
+# The generator checks channel 0's answers, counters and records against composition at any
+# delay up to the next epoch, and the testbench reads AID_RECOMPOSED of the loaded run as a span
+# that leaves out the count of the run alone.
+TESTS                         += top_aiding_activity
+top_aiding_activity_TOP       := tb_top
+top_aiding_activity_FILES     := $(TB_TOP_FILES)
+top_aiding_activity_ARGS      := -GNUM_LANES=2 +seed=74 +b_delay=4000 +watchdog=4000000
+top_aiding_activity_GEN       := $(TB_TOP_AIDING) aiding_activity --ms 0.29
+top_aiding_activity_VERILATOR := $(TB_TOP_VERILATOR)
+
+TESTS                          += top_aiding_wait_drop
+top_aiding_wait_drop_TOP       := tb_top
+top_aiding_wait_drop_FILES     := $(TB_TOP_FILES)
+top_aiding_wait_drop_ARGS      := -GNUM_LANES=2 +seed=75 +b_delay=4000 +watchdog=4000000
+top_aiding_wait_drop_GEN       := $(TB_TOP_AIDING) aiding_wait_drop --ms 0.29
+top_aiding_wait_drop_VERILATOR := $(TB_TOP_VERILATOR)
+
+TESTS                            += top_aiding_random_load
+top_aiding_random_load_TOP       := tb_top
+top_aiding_random_load_FILES     := $(TB_TOP_FILES)
+top_aiding_random_load_ARGS      := -GNUM_LANES=2 +seed=76 +b_delay=4000 +watchdog=12000000
+top_aiding_random_load_GEN       := $(TB_TOP_AIDING) aiding_random_load --ms 0.55
+top_aiding_random_load_VERILATOR := $(TB_TOP_VERILATOR)
 
 # TIME LIMITS
 # Runs that took more than half of TEST_TIMEOUT in CI ("Running tests" in doc/verification.rst).

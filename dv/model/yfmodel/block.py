@@ -292,6 +292,9 @@ class Scenario:
     acq_writes: list = field(default_factory=list)  # (offset, data) in the acquisition window
     reg_writes: list = field(default_factory=list)  # (address, data) before the first window
     acq_aborts: list = field(default_factory=list)  # receiver times of ACQ_CTRL[0] writes
+    # channel to the windows from each of its epochs to the composition of its item, which
+    # stands for other channels' items ahead of it at the composer
+    compose_delay: dict = field(default_factory=dict)
 
 
 @dataclass
@@ -635,7 +638,10 @@ class Block:
     def _aiding(self, index, words, channel, window):
         self.aid_windows.append((channel, window))
         stamp = words[4] | words[5] << 32
-        answer, pending = self.composer.aiding(channel, words[1], words[2], stamp, window)
+        slot = self.lanes[channel // 8].slots[channel % 8]
+        period = self.composer.banks[channel][slot.gen].get(0x0B, 0)
+        answer, pending = self.composer.aiding(channel, words[1], words[2], stamp, window,
+                                               slot.running, period)
         if answer != AID_OK:
             return self._reject(index, words, answer, window)
         if pending is not None:
@@ -821,9 +827,19 @@ class Block:
                                                     self.reload_filter[channel][item.gen])
             if filtered.new_isolation:
                 self._event(EV_ISOLATED, channel, filtered.fail_run, epoch)
+        self._handover_epoch(dump, channel, epoch, epoch - FIRST_WINDOW_TIME)
+        delay = self.compose_delay.get(channel, 0)
+        if delay:
+            self._push(epoch + delay, "compose",
+                       (lane_index, dump, item, result, filtered, bank))
+        else:
+            self._compose(lane_index, dump, item, result, filtered, bank)
+
+    def _compose(self, lane_index, dump, item, result, filtered, bank):
+        channel = 8 * lane_index + dump.slot
+        epoch = dump.epoch_time
         composed = self.composer.item(item, result, filtered)
         self.compositions.setdefault(channel, []).append(self.composer.state[channel].predicted)
-        self._handover_epoch(dump, channel, epoch, epoch - FIRST_WINDOW_TIME)
         if item.kind == 1:
             self._record(records.CLASS_TRACKING, channel,
                          records.tracking(item, result, composed.words, composed.sat, filtered),
@@ -831,10 +847,11 @@ class Block:
             self.trace.append((channel, item, result, composed))
             if filtered is not None:
                 self.filter_trace.append((channel, item, filtered, dict(bank)))
+        window = max(epoch, self.now) + 1
         if composed.pending is not None:
-            self._push(epoch + 1, "update", (lane_index, dump.slot, composed.pending))
+            self._push(window, "update", (lane_index, dump.slot, composed.pending))
         if composed.done is not None:
-            self._push(epoch + 1, "done", (channel, composed.done, epoch))
+            self._push(window, "done", (channel, composed.done, epoch))
 
     def _filter_engine(self):
         if self.engine is None:
@@ -890,8 +907,10 @@ class Block:
         if "latch" in self.units:
             self._pps_latches(total)
 
+        self.compose_delay = dict(scenario.compose_delay)
         now = 0
         while now < total:
+            self.now = now
             while self.events and self.events[0][0] <= now:
                 window, _, kind, payload = heapq.heappop(self.events)
                 if kind == "command":
@@ -902,6 +921,8 @@ class Block:
                     self.updates.append((8 * lane_index + slot, now, update))
                 elif kind == "done":
                     self._done(*payload)
+                elif kind == "compose":
+                    self._compose(*payload)
                 elif kind == "latch":
                     self._latch_event(*payload)
                 elif kind == "pps":
@@ -931,6 +952,11 @@ class Block:
             for lane_index, dump in sorted(found, key=lambda pair: (pair[0], pair[1].slot)):
                 self._dump(lane_index, dump)
             now = stop
+
+        # items that still wait at the composer when the stream ends
+        for _, _, kind, payload in sorted(self.events, key=lambda event: event[:2]):
+            if kind == "compose":
+                self._compose(*payload)
         self.total = total
         self._check_margins(total)
         if self.acq_searches:
@@ -961,12 +987,20 @@ class Block:
             for predicted in self.compositions.get(channel, []):
                 assert abs(predicted - AID_WINDOW - window) > AID_MARGIN, \
                     f"AIDING of channel {channel} at {window} near the cut-off of {predicted}"
-        for channel, window, queue in self.composer.drop_log:
-            limit = window - AID_DROP
+        for lane_index, lane in enumerate(self.lanes):
+            for slot in lane.slots:
+                channel = 8 * lane_index + slot.index
+                for start in slot.start_phases:
+                    for aided, window in self.aid_windows:
+                        assert aided != channel or abs(window - start) > COMMAND_MARGIN, \
+                            f"AIDING of channel {channel} at {window} near its start {start}"
+        for channel, window, period, queue in self.composer.drop_log:
             for stamp, arrival in queue:
-                kept = max(stamp, arrival) > limit + AID_MARGIN
-                dropped = max(stamp, arrival) < limit - AID_MARGIN
-                assert kept or dropped, f"AIDING of channel {channel} at {window} near the " \
+                stamp_age = window - AID_DROP - stamp
+                arrival_age = window - period - AID_DROP - arrival
+                old = min(stamp_age, arrival_age) > AID_MARGIN
+                young = min(stamp_age, arrival_age) < -AID_MARGIN
+                assert old or young, f"AIDING of channel {channel} at {window} near the " \
                     f"drop of the entry stamped {stamp} and taken at {arrival}"
         times = sorted(self.latch_times)
         for time, window in times:

@@ -8,7 +8,7 @@ DONE_START = 1
 DONE_STOP = 2
 
 AID_WINDOW = 64  # prediction error of the epoch time, windows
-AID_DROP = 128  # age of stamp and arrival past which a take drops older entries
+AID_DROP = 128  # age of the stamp, and of the arrival beyond PERIOD, for a take to drop behind it
 FK_BITS = 50  # width of the sum of filter frequency steps
 AID_DEPTH = 4
 
@@ -91,7 +91,7 @@ class Composer:
         self.latest = [None] * channels  # (state found, item, result, filtered)
         self.counters = AidCounters()
         self.aid_log = []  # [channel, arrival, answer, late, recomposed] of every AIDING
-        self.drop_log = []  # (channel, arrival, [(stamp, arrival) of Q]) at every take
+        self.drop_log = []  # (channel, arrival, PERIOD, [(stamp, arrival) of Q]) at every take
         # the commit that made the bank's generation reloads the NCO or the loop
         self.recapture = [[False, False] for _ in range(channels)]
         self.kalman_bank = [[False, False] for _ in range(channels)]  # filter CTRL[0]
@@ -100,33 +100,49 @@ class Composer:
         self.banks[channel][bank][addr & 0xFF] = data & 0xFFFFFFFF
 
     def item(self, item, result=None, filtered=None):
-        state = self.state[item.channel]
-        if bool(item.dflags & FLAG_START) or not state.active:
-            state.queue = []
+        """Compose an item from the entries that arrived by its epoch. Entries that arrived after
+        the epoch and are visible to it then recompose it, and the item's pending update is the
+        recomposition's, while its record keeps the composition's words."""
+        channel = item.channel
+        state = self.state[channel]
         # a recomposition takes Q as it is then, so the state it starts from keeps none
         queue, state.queue = state.queue, []
-        self.latest[item.channel] = (copy.deepcopy(state), item, result, filtered)
+        self.latest[channel] = (copy.deepcopy(state), item, result, filtered)
         state.queue = queue
-        return self._compose(state, item, result, filtered)
+        composed = self._compose(state, item, result, filtered)
+        if any(entry.arrival > state.epoch and state.predicted - entry.arrival > AID_WINDOW
+               for entry in state.queue):
+            composed.pending = self._recompose(channel)
+        return composed
+
+    def _recompose(self, channel):
+        found, item, result, filtered = self.latest[channel]
+        recomposed = copy.deepcopy(found)
+        recomposed.queue = list(self.state[channel].queue)
+        pending = self._compose(recomposed, item, result, filtered, every=True).pending
+        self.state[channel] = recomposed
+        return pending
 
     # AIDING
 
-    def aiding(self, channel, rate, accel, stamp, arrival):
-        """An AIDING command taken at receiver time arrival: the answer, and the pending update
-        of a recomposition or None."""
+    def aiding(self, channel, rate, accel, stamp, arrival, running, period):
+        """An AIDING command taken at receiver time arrival, with the lane's running flag of the
+        channel's slot and the PERIOD that its generation bit selects then: the answer, and the
+        pending update of a recomposition or None."""
         state = self.state[channel]
         counters = self.counters
 
         # drop the entries older than the newest one that is old by stamp and by arrival
-        self.drop_log.append((channel, arrival,
+        self.drop_log.append((channel, arrival, period,
                               [(entry.stamp, entry.arrival) for entry in state.queue]))
         old = [index for index, entry in enumerate(state.queue)
-               if entry.stamp < arrival - AID_DROP and entry.arrival < arrival - AID_DROP]
+               if entry.stamp < arrival - AID_DROP
+               and entry.arrival < arrival - period - AID_DROP]
         if old:
             state.queue = state.queue[old[-1]:]
 
         # checks
-        if not state.active:
+        if not running:
             counters.not_running += 1
             self.aid_log.append([channel, arrival, AID_NOT_RUNNING, False, False])
             return AID_NOT_RUNNING, None
@@ -139,27 +155,26 @@ class Composer:
             self.aid_log.append([channel, arrival, AID_FULL, False, False])
             return AID_FULL, None
 
-        # append, and recompose the latest item when the entry is visible to it
-        visible = state.predicted - arrival > AID_WINDOW
-        row = [channel, arrival, AID_OK, False, visible]
+        # append, and recompose the latest item when it is of the present run and the entry is
+        # visible to it
+        recompose = state.active and state.predicted - arrival > AID_WINDOW
+        row = [channel, arrival, AID_OK, False, recompose]
         self.aid_log.append(row)
         entry = AidEntry(rate, accel, stamp, arrival, log=row)
         counters.taken += 1
         state.queue.append(entry)
-        if not visible:
+        if not recompose:
             return AID_OK, None
         counters.recomposed += 1
-        found, item, result, filtered = self.latest[channel]
-        recomposed = copy.deepcopy(found)
-        recomposed.queue = list(state.queue)
-        pending = self._compose(recomposed, item, result, filtered).pending
-        self.state[channel] = recomposed
-        return AID_OK, pending
+        return AID_OK, self._recompose(channel)
 
     @staticmethod
-    def _select(queue, predicted):
+    def _seen(entry, predicted, epoch, every):
+        return predicted - entry.arrival > AID_WINDOW and (every or entry.arrival <= epoch)
+
+    def _select(self, queue, predicted, epoch, every):
         seen = [index for index, entry in enumerate(queue)
-                if predicted - entry.arrival > AID_WINDOW]
+                if self._seen(entry, predicted, epoch, every)]
         set_a = None
         for index in seen:
             if predicted - queue[index].stamp > AID_WINDOW:
@@ -179,7 +194,9 @@ class Composer:
 
     # COMPOSITION
 
-    def _compose(self, state, item, result, filtered):
+    def _compose(self, state, item, result, filtered, every=False):
+        """A composition, or with every set a recomposition, which sees the entries that arrived
+        after the epoch too."""
         words = self.banks[item.channel][item.gen]
 
         def word(addr):
@@ -219,7 +236,7 @@ class Composer:
 
         # aiding
         predicted = item.epoch_time + word(0x0B)
-        index_a, index_b = self._select(state.queue, predicted)
+        index_a, index_b = self._select(state.queue, predicted, item.epoch_time, every)
         entry_a = state.queue[index_a] if index_a is not None else None
         entry_b = state.queue[index_b] if index_b is not None else None
         doppler_a = doppler_b = 0
@@ -236,7 +253,7 @@ class Composer:
 
         # late count, at the first composition that sees the entry
         for entry in state.queue:
-            if not entry.counted and predicted - entry.arrival > AID_WINDOW:
+            if not entry.counted and self._seen(entry, predicted, item.epoch_time, every):
                 entry.counted = True
                 if entry.stamp <= item.epoch_time:
                     self.counters.late += 1

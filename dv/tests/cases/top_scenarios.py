@@ -272,7 +272,8 @@ class Plan:
                                  reg_writes=getattr(self, "reg_writes", []),
                                  acq_writes=getattr(self, "acq_writes", []),
                                  code_memory=getattr(self, "code_memory", {}),
-                                 acq_aborts=aborts))
+                                 acq_aborts=aborts,
+                                 compose_delay=getattr(self, "compose_delay", {})))
         return model
 
 
