@@ -1815,9 +1815,11 @@ We compare the records as follows.
 
 Timing that the specification leaves free is kept out of the scenarios. Commits are timed,
 commands stay more than 64 windows away from their channel's epochs and completions, and no epoch
-falls within four windows of the end of the stream. An AIDING command also stays 32 windows away
-from the cut-off ``P − 64`` of every composition of its channel, and at every take each queued
-entry whose stamp or arrival time decides the drop keeps it 32 windows away from ``a − 128``. A
+falls within four windows of the end of the stream. An AIDING command also stays more than 64
+windows away from its channel's start windows and 32 windows away from the cut-off ``P − 64`` of
+every composition of its channel, and at every take each queued entry keeps its stamp 32 windows
+away from ``a − 128`` or its arrival time 32 windows away from ``a − PERIOD − 128``, whichever
+decides the drop. A
 LATCH command is executed more than 64 windows before its first latch, and latches are at least
 64 windows apart, so none is skipped. The model checks these margins and refuses a scenario that
 breaks them.
@@ -1917,9 +1919,9 @@ names, and its carrier is the L1 Doppler times 115/154.
      - a 4 ms code with an entry every 2 ms for three periods, each loaded at the first epoch at
        or after its stamp, with no reject
    * - ``top_aiding_garbage``
-     - extreme rates, out-of-order and crowded stamps, a full queue met twice, far-future stamps and
-       an entry before the first item on channel 2, with every other channel's records identical to
-       a run without them
+     - extreme rates, out-of-order and crowded stamps, a full queue met three times, far-future
+       stamps and an entry taken before the first item on channel 2, with every other channel's
+       records identical to a run without them
    * - ``top_aiding_accel``
      - L1 and L5 channels under 500 and 380 Hz/s ramps aided every millisecond, the rate word from
        the acceleration and the carrier words within one unit of the exact sum of the aiding terms
@@ -1976,14 +1978,47 @@ names, and its carrier is the L1 Doppler times 115/154.
        C1 with reload filter
    * - ``top_aiding_drop``
      - an aided channel on a 64-chip code at 4,096 windows a period, given four entries after its
-       first epoch E1 and a fifth 800 windows after E2, which the drop at the take admits. It runs
-       alone and beside 15 channels started 5 to 33 windows earlier on the same period, with every
-       write response held for 4,000 cycles, and its records must be identical in the two runs
-       and equal to the model's. ``AID_TAKEN``, ``AID_LATE``, ``AID_ORDER``, ``AID_FULL`` and
+       first epoch E1 and a fifth 800 windows after E2, which finds the queue full because the drop
+       keeps every entry that arrived less than ``PERIOD + 128`` windows before. It runs alone and
+       beside 15 channels started 5 to 33 windows earlier on the same period, with every write
+       response held for 4,000 cycles, and its records must be identical in the two runs and equal
+       to the model's. ``AID_TAKEN``, ``AID_LATE``, ``AID_ORDER``, ``AID_FULL`` and
        ``AID_NOT_RUNNING`` are read in both runs and ``AID_RECOMPOSED`` only in the first, because
        whether an entry needs a recomposition depends on the load. The generator checks that four
-       entries are queued at the fifth's take, that the fifth is set A from E3 on, and that the
-       record of E3 differs from a run that refuses it
+       entries are queued at the fifth's take and stay queued, and that the records equal those of
+       a run without the fifth command
+   * - ``top_aiding_activity``
+     - the two runs of ``top_aiding_drop`` with channel 0 stopped so that E4 is its final epoch.
+       Its commands arrive 1,500 windows before its start window T (``NOT_RUNNING``), 1,500 windows
+       after T, 300 windows after E1 and after E3 (taken), and 300 windows after E4
+       (``NOT_RUNNING``), so that in the loaded run three of them come before the composition of
+       the item that they follow. The answers, the counters but ``AID_RECOMPOSED`` and channel 0's
+       records must be the same in both runs and equal to the model's
+   * - ``top_aiding_wait_drop``
+     - the two runs of ``top_aiding_drop`` with entries w and x taken 2,500 windows after E1 and E2,
+       y 100 windows after E3 and stamped 50 windows after it, and z 300 windows after E3. At z's
+       take y is more than 128 windows old by stamp and by arrival, so a drop by those two ages
+       would remove x, which is set A of the item of E3 that still waits in the loaded run. The
+       drop keeps x, and channel 0's records must be the same in both runs and equal to the
+       model's. The generator checks that x changes the set A carrier word of E3's record
+   * - ``top_aiding_random_load``
+     - three pairs of the two runs of ``top_aiding_drop``, each with a random stream for channel 0
+       from a fixed seed: random stamps (ahead, late, crowded), spacing and count, a stop after E2
+       or E3, a restart four periods after the final epoch, a command in each span where the
+       channel does not run and before and after each first epoch, and a burst that fills the
+       queue. Answers, counters but ``AID_RECOMPOSED`` and channel 0's records must be the same in
+       both runs of a pair and equal to the model's
+
+In ``top_aiding_activity``, ``top_aiding_wait_drop`` and ``top_aiding_random_load`` the model of the
+loaded run composes channel 0's items 400 windows after their epochs, and the generator checks
+that channel 0's answers, counters and records are the same with each item composed at its epoch
+and 3,896 windows after it. ``AID_RECOMPOSED`` of the loaded run must lie between the counts of
+the model at 3,896 and at 400 windows, and the generator checks that this span leaves out the
+count of the run alone. A test therefore fails when a command that arrives less than 400 windows
+after one of channel 0's epochs finds that epoch's item already composed in the loaded run, that is
+when the load did not take effect as planned. The random streams are drawn again, from the same seed, until a stream meets a stopped channel, a full
+queue, an out-of-order stamp and a late entry, and until its ``AID_LATE`` stays the same at both
+delays.
    * - ``top_errors_nonfinite``
      - COMMIT rejects with ``NONFINITE`` for +inf in ``E_OFFSET``, -inf in ``L_OFFSET``, a quiet
        NaN in ``P0_RATE`` and a signed signalling NaN in ``TS``, a start once the word is
@@ -2078,7 +2113,9 @@ chips, so their spans are 0.12, 0.4 and 0.29 ms. Their last records are at windo
 and 20,385, from 404 to 1,365 windows before the end, and they drain in the testbench's settling
 cycles, not in 0.1 ms of signal. Every expected record of the three tests arrived in both
 simulators with ``make test-NAME`` on the RTL of c957486, also under the 4,000-cycle response
-delay of ``top_aiding_drop``.
+delay of ``top_aiding_drop``. ``top_aiding_activity`` and ``top_aiding_wait_drop`` run the same
+code over 0.29 ms, and ``top_aiding_random_load`` over 0.55 ms in each of its six runs, whose
+last records of channel 0 are at window 40,864.
 
 Full load
 ---------
