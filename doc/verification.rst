@@ -1801,7 +1801,9 @@ its own burst. In that span no other class may send more than its credit between
 A scenario is built by ``dv/tests/cases/top_scenarios.py`` at test time. It generates the band
 streams with ``signal.py`` (4-bit samples with noise), writes the channel setup as ``CFG_WRITE``
 commands followed by timed ``COMMIT`` commands, runs the block model over the whole stream and
-writes the expected records per class. A test can hold two runs with a reset between them.
+writes the expected records per class. A test can hold up to six runs with a reset between
+them. The runs pair up in order, and the second run of a pair can ask for its records to be
+compared with the first's.
 
 We compare the records as follows.
 
@@ -2008,17 +2010,6 @@ names, and its carrier is the L1 Doppler times 115/154.
        channel does not run and before and after each first epoch, and a burst that fills the
        queue. Answers, counters but ``AID_RECOMPOSED`` and channel 0's records must be the same in
        both runs of a pair and equal to the model's
-
-In ``top_aiding_activity``, ``top_aiding_wait_drop`` and ``top_aiding_random_load`` the model of the
-loaded run composes channel 0's items 400 windows after their epochs, and the generator checks
-that channel 0's answers, counters and records are the same with each item composed at its epoch
-and 3,896 windows after it. ``AID_RECOMPOSED`` of the loaded run must lie between the counts of
-the model at 3,896 and at 400 windows, and the generator checks that this span leaves out the
-count of the run alone. A test therefore fails when a command that arrives less than 400 windows
-after one of channel 0's epochs finds that epoch's item already composed in the loaded run, that is
-when the load did not take effect as planned. The random streams are drawn again, from the same seed, until a stream meets a stopped channel, a full
-queue, an out-of-order stamp and a late entry, and until its ``AID_LATE`` stays the same at both
-delays.
    * - ``top_errors_nonfinite``
      - COMMIT rejects with ``NONFINITE`` for +inf in ``E_OFFSET``, -inf in ``L_OFFSET``, a quiet
        NaN in ``P0_RATE`` and a signed signalling NaN in ``TS``, a start once the word is
@@ -2026,6 +2017,20 @@ delays.
        hand-over target refused for its bank, and a running Kalman channel refused a
        reconfiguration. ``CTX_REJECT_NONFINITE`` is read at the end, and the generator checks that
        the two tracking channels' records equal a run without the rejected commands
+
+In ``top_aiding_activity``, ``top_aiding_wait_drop`` and ``top_aiding_random_load`` the model of
+the loaded run composes channel 0's items 400 windows after their epochs, and the generator checks
+that channel 0's answers, counters and records are the same with each item composed at its epoch
+and 3,896 windows after it. ``AID_RECOMPOSED`` of the loaded run must lie between the counts of
+the model at 3,896 and at 400 windows, and the generator checks that this span leaves out the
+count of the run alone. A test therefore fails when a command that arrives less than 400 windows
+after one of channel 0's epochs finds that epoch's item already composed in the loaded run, that
+is when the load did not take effect as planned. A random stream is drawn again from the same seed
+until it meets a stopped channel, a full queue, an out-of-order stamp and a late entry, and until
+channel 0's answers, counters and records are the same at both delays. The second condition
+leaves out streams in which ``AID_LATE`` follows the delay, which the specification allows when a
+command taken before the first item's composition drops an entry that arrived before the first
+epoch.
 
 Pull-in, closure and convergence take longer than an RTL run can cover. The tests
 ``top_long_one_channel``, ``top_long_pull_in`` and ``top_long_dynamics`` run the block model alone

@@ -843,6 +843,7 @@ module tb_top #(
     void'($value$plusargs("stall=%d", stall_percent));
     void'($value$plusargs("b_stall=%d", b_stall_percent));
     void'($value$plusargs("gap=%d", gap_percent));
+    void'($value$plusargs("max_reported=%d", yf_tb_pkg::max_reported));
     runs = 0;
     fd = $fopen({dir, "/runs.txt"}, "r");
     `YF_CHECK(fd != 0, "runs.txt missing");

@@ -515,25 +515,29 @@ top_aiding_drop_VERILATOR := $(TB_TOP_VERILATOR)
 # remove the entry of a waiting item, and in random streams at three seeds (three pairs of runs).
 # The generator checks channel 0's answers, counters and records against composition at any
 # delay up to the next epoch, and the testbench reads AID_RECOMPOSED of the loaded run as a span
-# that leaves out the count of the run alone.
+# that leaves out the count of the run alone. Every failed check is printed, because a run of
+# these tests on a composer that keeps the former rules fails on many.
 TESTS                         += top_aiding_activity
 top_aiding_activity_TOP       := tb_top
 top_aiding_activity_FILES     := $(TB_TOP_FILES)
-top_aiding_activity_ARGS      := -GNUM_LANES=2 +seed=74 +b_delay=4000 +watchdog=4000000
+top_aiding_activity_ARGS      := -GNUM_LANES=2 +seed=74 +b_delay=4000 +watchdog=4000000 \
+                            +max_reported=200
 top_aiding_activity_GEN       := $(TB_TOP_AIDING) aiding_activity --ms 0.29
 top_aiding_activity_VERILATOR := $(TB_TOP_VERILATOR)
 
 TESTS                          += top_aiding_wait_drop
 top_aiding_wait_drop_TOP       := tb_top
 top_aiding_wait_drop_FILES     := $(TB_TOP_FILES)
-top_aiding_wait_drop_ARGS      := -GNUM_LANES=2 +seed=75 +b_delay=4000 +watchdog=4000000
+top_aiding_wait_drop_ARGS      := -GNUM_LANES=2 +seed=75 +b_delay=4000 +watchdog=4000000 \
+                             +max_reported=200
 top_aiding_wait_drop_GEN       := $(TB_TOP_AIDING) aiding_wait_drop --ms 0.29
 top_aiding_wait_drop_VERILATOR := $(TB_TOP_VERILATOR)
 
 TESTS                            += top_aiding_random_load
 top_aiding_random_load_TOP       := tb_top
 top_aiding_random_load_FILES     := $(TB_TOP_FILES)
-top_aiding_random_load_ARGS      := -GNUM_LANES=2 +seed=76 +b_delay=4000 +watchdog=12000000
+top_aiding_random_load_ARGS      := -GNUM_LANES=2 +seed=76 +b_delay=4000 +watchdog=12000000 \
+                               +max_reported=200
 top_aiding_random_load_GEN       := $(TB_TOP_AIDING) aiding_random_load --ms 0.55
 top_aiding_random_load_VERILATOR := $(TB_TOP_VERILATOR)
 
