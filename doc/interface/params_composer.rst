@@ -248,10 +248,10 @@ stream. With back-to-back windows, ``a = T − 1`` finds the flag clear and ``a 
 set. The ``PERIOD`` of a command is that of the bank that the slot's generation bit selects in the
 same cycle.
 
-*Taking a command.* The composer first drops from ``Q`` every entry older than the newest entry
-whose stamp is more than 128 windows and whose arrival time is more than ``PERIOD + 128`` windows
-before ``a`` (``s' < a − 128`` and ``a' < a − PERIOD − 128``). It then checks, in this order, and
-answers the decoder with the first reason that applies:
+*Taking a command.* When the channel is running, the composer first drops from ``Q`` every entry
+older than the newest entry whose stamp is more than 128 windows and whose arrival time is more than
+``PERIOD + 128`` windows before ``a`` (``s' < a − 128`` and ``a' < a − PERIOD − 128``). It then
+checks, in this order, and answers the decoder with the first reason that applies:
 
 .. list-table::
    :header-rows: 1

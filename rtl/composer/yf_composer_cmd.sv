@@ -209,14 +209,17 @@ module yf_composer_cmd
   // DROP
   // An entry is old when its stamp is more than AID_AGE and its arrival more than PERIOD + AID_AGE
   // windows before the command's. The old entries come first in the queue, because stamps and
-  // arrivals are both in queue order. Every one of them but the newest is dropped.
+  // arrivals are both in queue order. Every one of them but the newest is dropped. A command to a
+  // channel that is not running drops nothing, because the bank that its generation bit selects
+  // can be one the host never wrote, and the final item may still have to compose from the queue.
   logic [AID_ENTRIES-1:0] old_entry;
   logic [ AID_SLOT_W-1:0] drop;
 
   always_ff @(posedge i_clk) begin
     if (state_r == C_AGE) begin
       for (int slot = 0; slot < AID_ENTRIES; slot++) begin
-        old_r[slot] <= above_age(stamp_age_r[slot]) && above_limit(arrival_age_r[slot], limit_r);
+        old_r[slot] <= running_r && above_age(stamp_age_r[slot]) &&
+            above_limit(arrival_age_r[slot], limit_r);
       end
     end
   end

@@ -91,7 +91,7 @@ class Composer:
         self.latest = [None] * channels  # (state found, item, result, filtered)
         self.counters = AidCounters()
         self.aid_log = []  # [channel, arrival, answer, late, recomposed] of every AIDING
-        self.drop_log = []  # (channel, arrival, PERIOD, [(stamp, arrival) of Q]) at every take
+        self.drop_log = []  # (channel, arrival, PERIOD, [(stamp, arrival) of Q]) at every take of a running channel
         # the commit that made the bank's generation reloads the NCO or the loop
         self.recapture = [[False, False] for _ in range(channels)]
         self.kalman_bank = [[False, False] for _ in range(channels)]  # filter CTRL[0]
@@ -132,14 +132,16 @@ class Composer:
         state = self.state[channel]
         counters = self.counters
 
-        # drop the entries older than the newest one that is old by stamp and by arrival
-        self.drop_log.append((channel, arrival, period,
-                              [(entry.stamp, entry.arrival) for entry in state.queue]))
-        old = [index for index, entry in enumerate(state.queue)
-               if entry.stamp < arrival - AID_DROP
-               and entry.arrival < arrival - period - AID_DROP]
-        if old:
-            state.queue = state.queue[old[-1]:]
+        # drop the entries older than the newest one that is old by stamp and by arrival, for a
+        # running channel only
+        if running:
+            self.drop_log.append((channel, arrival, period,
+                                  [(entry.stamp, entry.arrival) for entry in state.queue]))
+            old = [index for index, entry in enumerate(state.queue)
+                   if entry.stamp < arrival - AID_DROP
+                   and entry.arrival < arrival - period - AID_DROP]
+            if old:
+                state.queue = state.queue[old[-1]:]
 
         # checks
         if not running:

@@ -525,8 +525,8 @@ module tb_yf_composer #(
     rsp_expected = 1'b1;
     rsp_ok = 1'b0;
     // drop what is older than the newest entry stamped more than AGE and taken more than
-    // PERIOD + AGE windows ago
-    for (int i = 0; i < queue_count[c]; i++) begin
+    // PERIOD + AGE windows ago, for a running channel only
+    for (int i = 0; running && i < queue_count[c]; i++) begin
       if (time_of(now) - time_of(queue[c][i].stamp) > wide_t'(AGE) &&
           time_of(now) - time_of(queue[c][i].arrival) > period + wide_t'(AGE)) begin
         drop = i;
