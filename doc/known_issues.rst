@@ -55,12 +55,6 @@ Targets not met
   ``u_input.item_reload_r``. On c6e9a0d, before the reload flags were kept per generation, the same
   endpoint had missed by 6 ps. Taking the reload decision a cycle after acceptance, from a
   registered channel and generation, was not tried.
-- ``yf_composer`` is laid out whole, because fewer lanes move arrays to flip-flops (192,584 cells at
-  4 lanes against 115,216 at 16). On 8c4d706, which registers its parameter write, its layout
-  closes at both corners with no router DRC or slew violation (33.07 ps of setup slack at WC, 2.33
-  ps on be964f4). ``make pnr-eq`` on both ended undecided, because synthesis leaves out four macros of the
-  work queue that the reference keeps (``doc/synthesis.rst``, "Layout"), so the routed netlist is
-  not shown equal to the RTL.
 - ``yf_ext_integ`` does not close in layout on ``fakeregfile_64x64`` macros. It routes with no
   violation and meets setup and hold at both corners, but its final report lists slew violations
   at hold buffers that drive a port's fan-out to macros. On f243249 there are 7, on the parameter
@@ -375,14 +369,18 @@ Weaknesses
 - An AIDING command holds the composer's input until the items in flight and the recomposition
   have left, a few tens of cycles per command. ``top_full_load`` posts aiding to every channel
   and meets its target, but the effect is not measured on its own.
-- The aiding decisions follow the load from other channels in three cases that the take-time drop
-  leaves (see "Aiding" with the composer parameters). ``AID_RECOMPOSED``, and the number of pending
-  updates written, depend on whether the composer had composed the channel's item when it took the
-  command (5 against 4 in ``composer_aid_load``). An entry that a command drops before any
-  composition saw it is never counted in ``AID_LATE``, and whether a composition saw it can depend
-  on the load. ``NOT_RUNNING`` still follows the composition of the channel's first and final items,
-  which wait behind other channels' items. Reading the activity from the lanes' own start and stop
-  was not built. The late-count and activity cases were found by reasoning and are not tested.
+- ``AID_RECOMPOSED``, and the number of pending updates written, depend on whether the composer
+  had composed the channel's item when it took the command (``composer_aid_load``). ``AID_LATE``
+  follows the load in one case: an entry that arrived before the channel's first item was composed
+  and that a drop removes before that item is composed when the load holds it back (see "Aiding"
+  with the composer parameters). Found by the block model and not tested at the block's ports.
+- A command's ``PERIOD`` is read from the composer's bank a few cycles after the command is
+  presented, so a parameter write to that bank in between would be seen. The host writes only the
+  inactive bank, and no test writes one then.
+- The lane's running flag changes ``8 + s`` cycles after the strobe of its window (``s`` the slot),
+  by reading of the lane's RTL. The composer testbench drives the flags as a model of the lane,
+  and the top-level tests keep their commands more than 64 windows from a start window or final
+  epoch, so no test shows the exact windows in which the answer can go either way.
 - The arrival time of an AIDING command is the receiver time when the decoder presents it, and the
   decoder takes one command at a time. A command queued behind another whose answer waits for the
   composer's drain, or behind a rejected command whose event waits for the event path, is
@@ -396,28 +394,23 @@ Weaknesses
 - The take-time drop changes no word only while every item of a channel is composed before its
   next epoch and ``PERIOD`` is within 64 windows of the true period. No assertion checks that a
   dropped entry would never again have been set A or set B. The composer testbench's reference
-  applies the same drop, so it would not notice a case outside those conditions.
-- A record can still follow the load when a command's drop removes the entry that the item's
-  own composition would select. Found by reasoning and not tested: with entry ``x`` set A for the
-  item of epoch ``E``, a command at ``E + 100`` stamped ``E + 50`` and a second at ``E + 300``, the
-  second command's drop removes ``x``. Composed at ``E``, the item's record has ``x``, and composed
-  after the second command it has no set A. The drop would have to keep the newest entry that
-  arrived by the epoch of every item not yet composed, for example by requiring
-  ``a' < a − PERIOD − 128`` for the kept entry, which changes the capacity rule and was not built.
+  applies the same drop, so it would not notice a case outside those conditions. The drop keeps an
+  entry until its arrival is ``PERIOD + 128`` windows old, so a host that posts several entries of
+  a channel within one code period finds ``AID_FULL`` sooner than with a drop that knew the
+  channel's epochs (``top_aiding_drop``: four entries posted at once, then a fifth 1,396 windows
+  later at ``PERIOD`` 4,096). Keeping each channel's latest epoch time from the lanes would let the
+  drop keep the newest entry that arrived by that epoch instead, and was not built.
 - Only ``composer_aid_load`` and ``composer_aid_late`` make recompositions for entries that
   arrived after an item's epoch. Whether more than one such recomposition ever waited at once in
   the composer's queue for them was not measured, and no cover point counts it.
-- An item that restarts an active channel (dump flag ``start``) empties ``Q``, so an entry taken
-  between its epoch and its composition is lost under load and kept when the item is composed
-  first. Found by reasoning and not tested.
 - ``top_commit_rate`` checks only that a hand-over target configured through the lane's
   ``CAR_RATE`` is accepted when armed. No transfer follows, so such a target is never seen
   tracking. In ``top_reload_generation`` the second commit is always a stop, and neither a second
   reconfiguration that keeps the channel running nor a generation that flips back before any
   update item is run. ``top_aiding_drop`` compares only tracking and raw-dump records between its
-  two runs, and it passes on the mended RTL whether or not the loaded run still delays the
-  composer past the fifth command. That the delay happens was shown only by the RTL of c957486,
-  which refused the command.
+  two runs, and it would pass whether or not the loaded run still delays the composer past the
+  fifth command, which both runs now refuse with ``AID_FULL``. The new aiding load tests check that
+  the delay happens through ``AID_RECOMPOSED``.
 - The block model composes every item before the channel's next epoch, and its margin checks do
   not refuse a Kalman scenario whose code period is shorter than the engine's hold (about 2,050
   windows at two lanes). A first version of ``top_reload_generation`` at 2,048 windows a period got
