@@ -273,16 +273,44 @@ vopt  = $(VERILATOR_OPT) $(if $(call top_build,$(1)),,$(VERILATOR_UNIT_OPT) \
 quick_unknown := $(filter-out $(foreach test,$(TESTS) $(LONG_TESTS),$($(test)_VBUILD)),$(VERILATOR_QUICK_BUILDS))
 $(if $(quick_unknown),$(error VERILATOR_QUICK_BUILDS names no build: $(quick_unknown)))
 
+# $(1) build, $(2) further options
+verilate = env -u MAKEFLAGS -u MFLAGS CCACHE_DIR=$(abspath $(BUILD))/ccache timeout -k 10 $(TEST_TIMEOUT) \
+  $(VERILATOR) --binary --timing --assert -j $(call vjobs,$(1)) \
+  $(call vopt,$(1)) $(if $(VERILATOR_CCACHE),-MAKEFLAGS OBJCACHE=$(VERILATOR_CCACHE)) \
+  --x-assign unique --x-initial unique --timescale $(TEST_TIMESCALE) $(COVER_BUILD) $($(1)_VERILATOR) \
+  --Mdir $(abspath $(VBUILD))/obj -o sim --top-module $($(1)_TOP) \
+  $(filter-out +%,$($(1)_ARGS)) -f $(abspath $(VBUILD))/files.f $(2) >> $(VBUILD)/build.log 2>&1
+
+# A build in VERILATOR_PROFILE_BUILDS (dv/tests.mk) is compiled twice. The first model counts its
+# branches and calls while it runs the build's first test for VERILATOR_PROFILE_CYCLES cycles,
+# from its own generator output in the build folder, and the C++ is then compiled again with those
+# counts. The profile run ends on the watchdog. A profile run that neither reaches its cycle count
+# nor passes leaves a model without the profile, which is slower but the same, and says so.
+PROFILE_DIR   = $(abspath $(VBUILD))/profile
+profile_args  = $(filter-out +watchdog=%,$(filter +%,$($(1)_ARGS))) +watchdog=$(VERILATOR_PROFILE_CYCLES)
+define profile_build
+mkdir -p $(PROFILE_DIR) && \
+$(call verilate,$*,-MAKEFLAGS USER_CPPFLAGS=-fprofile-generate -MAKEFLAGS USER_LDFLAGS=-fprofile-generate) && \
+(export TEST_DIR=$(PROFILE_DIR); $(or $($*_GEN),true)) > $(PROFILE_DIR)/prep.log 2>&1 && \
+{ (cd $(PROFILE_DIR) && timeout -k 10 $(TEST_TIMEOUT) $(abspath $(VBUILD))/obj/sim +verilator+rand+reset+2 \
+    +verilator+seed+1 $(call profile_args,$*) +test_dir=$(PROFILE_DIR) > run.log 2>&1); \
+  if grep -Eq 'WATCHDOG|^YF_TB PASS' $(PROFILE_DIR)/run.log && ls $(VBUILD)/obj/*.gcda > /dev/null 2>&1; then \
+    profile='USER_CPPFLAGS=-fprofile-use\ -fprofile-partial-training\ -Wno-missing-profile'; \
+  else \
+    profile=; echo "verilator build for $*: the profile run ended early, the model is built without it" \
+      | tee -a $(VBUILD)/build.log; \
+  fi; \
+  rm -f $(VBUILD)/obj/*.o $(VBUILD)/obj/*.a $(VBUILD)/obj/*.gch $(VBUILD)/obj/sim; \
+  $(call verilate,$*,$${profile:+-MAKEFLAGS "$$profile"}); }
+endef
+profile_unknown := $(filter-out $(foreach test,$(TESTS) $(LONG_TESTS),$($(test)_VBUILD)),$(VERILATOR_PROFILE_BUILDS))
+$(if $(profile_unknown),$(error VERILATOR_PROFILE_BUILDS names no build: $(profile_unknown)))
+
 $(BUILD)/vbuild/%/status: FORCE
 	@rm -rf $(VBUILD); mkdir -p $(VBUILD); echo "verilator build for $*"
 	@if ! $(PYTHON) dv/flist.py +incdir+dv/tb/common $($*_FILES) > $(VBUILD)/files.f 2> $(VBUILD)/build.log; then \
 	  echo "FAIL file list" > $@; exit 0; fi; \
-	{ time env -u MAKEFLAGS -u MFLAGS CCACHE_DIR=$(abspath $(BUILD))/ccache timeout -k 10 $(TEST_TIMEOUT) \
-	  $(VERILATOR) --binary --timing --assert -j $(call vjobs,$*) \
-	  $(call vopt,$*) $(if $(VERILATOR_CCACHE),-MAKEFLAGS OBJCACHE=$(VERILATOR_CCACHE)) \
-	  --x-assign unique --x-initial unique --timescale $(TEST_TIMESCALE) $(COVER_BUILD) $($*_VERILATOR) \
-	  --Mdir $(abspath $(VBUILD))/obj -o sim --top-module $($*_TOP) \
-	  $(filter-out +%,$($*_ARGS)) -f $(abspath $(VBUILD))/files.f >> $(VBUILD)/build.log 2>&1; } \
+	{ time { $(if $(filter $*,$(VERILATOR_PROFILE_BUILDS)),$(profile_build),$(call verilate,$*)); }; } \
 	  2> $(VBUILD)/build.time; rc=$$?; \
 	if [ $$rc != 0 ]; then $(judge_build); exit 0; fi; \
 	echo PASS > $@

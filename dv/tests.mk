@@ -39,3 +39,9 @@ include $(sort $(wildcard dv/tb/*/tests.mk dv/top/tests.mk))
 VERILATOR_QUICK_BUILDS := cond_arith ctx_restart fft_fwd_wide fft_inv_width16 fft_round_trip \
   host_cmd_exec_lanes2 host_regs host_regs_lanes4 integ_random kf_isa_memory lane_frame_w32 \
   loop_disc sched_burst timebase_window
+
+# Builds compiled a second time with a profile of their first test (VERILATOR_PROFILE_CYCLES
+# cycles of it). The two-lane top-level model serves about fifty runs, which then take about half
+# the CPU time, for about 250 CPU-s more in its build.
+VERILATOR_PROFILE_BUILDS := top_one_channel
+VERILATOR_PROFILE_CYCLES := 300000
