@@ -5,17 +5,18 @@ SIM     := poppy
 # $(1) flat file list, $(2) top, $(3) compile options, $(4) plusargs, $(5) threads of the run
 # A run takes one thread unless the test asks for more, because further threads cost CPU time and
 # gain no wall time while make keeps every core busy. Runs keep their compiled designs in a cache
-# of the build folder, so tests of one design compile it once.
+# of the build folder.
 SIM_CACHE = $(abspath $(BUILD))/simcache
-sim_build = $(SIM) sim --lint-only --timescale $(TEST_TIMESCALE) -f $(call sim_list,$(1)) --top $(2) $(3)
-sim_run   = $(SIM) sim --timescale $(TEST_TIMESCALE) -f $(call sim_list,$(1)) --top $(2) $(3) --seed 1 \
+sim_build = $(SIM) sim --lint-only --timescale $(TEST_TIMESCALE) -f $(1) --top $(2) $(3)
+sim_run   = $(SIM) sim --timescale $(TEST_TIMESCALE) -f $(1) --top $(2) $(3) --seed 1 \
   --threads $(or $(5),1) --cache $(SIM_CACHE) $(4)
 
-# Poppy keys its cache by the command line, so every test's own list path compiled the design
-# again (about 20 CPU-s for the two-lane top). The runs therefore read one copy per list content.
-# The copy is dated a minute back and never rewritten, because a design compiled from a list that
-# changed within the last second or so is kept in a form that compiles most of it again on every
-# later run, even once the list is older.
+# Poppy keys its cache by the command line, so a test's own list path compiles the design again.
+# The unit tests therefore read one copy per list content (sim_list). The copy is dated a minute
+# back and never rewritten, because a design compiled from a list that changed within the last
+# second or so is kept in a form that compiles most of it again on every later run. The cached
+# form follows the last run that used it, so runs of different tests on one entry can still
+# compile much of it again, which is why the top-level runs keep their own lists.
 # $(1) flat file list: prints the path of the shared copy
 sim_list = $$(list=$(SIM_CACHE)/lists/$$(md5sum < $(1) | cut -c 1-16).f; \
   [ -f $$list ] || { mkdir -p $(SIM_CACHE)/lists && cp $(1) $$list.$$$$ && \
