@@ -233,14 +233,18 @@ $(BUILD)/test/%/prep.status: FORCE
 	    2> $(TEST_DIR)/prep.time; \
 	  if [ $$? = 0 ]; then echo PASS; else echo "FAIL generator"; fi > $@; fi
 
+# Unit tests read the simulator's shared copy of their file list (sim_list, tools/tools.mk), so
+# tests of one unit design reuse its compiled form. The top-level tests keep their own list.
+SIM_LIST = $(if $(call top_build,$*),$(FLAT_LIST),$(call sim_list,$(FLAT_LIST)))
+
 $(BUILD)/test/%/$(SIM_TAG)/status: $(BUILD)/test/%/prep.status FORCE
 	@mkdir -p $(@D); echo "$*: $(SIM_TAG)"
 	@if [ "$$(cat $<)" != PASS ]; then cp $< $@; exit 0; fi; \
-	{ time timeout -k 10 $(TEST_TIMEOUT) $(call sim_build,$(FLAT_LIST),$($*_TOP),$(COMPILE)) \
+	{ time timeout -k 10 $(TEST_TIMEOUT) $(call sim_build,$(SIM_LIST),$($*_TOP),$(COMPILE)) \
 	  > $(@D)/build.log 2>&1; } 2> $(@D)/build.time; rc=$$?; \
 	if [ $$rc != 0 ]; then $(judge_build); exit 0; fi; \
 	cd $(@D) && { time timeout -k 10 $(call run_limit,$*) \
-	  $(call sim_run,$(FLAT_LIST),$($*_TOP),$(COMPILE),$(PLUSARGS),$($*_THREADS)) > run.log 2>&1; } 2> run.time; \
+	  $(call sim_run,$(SIM_LIST),$($*_TOP),$(COMPILE),$(PLUSARGS),$($*_THREADS)) > run.log 2>&1; } 2> run.time; \
 	rc=$$?; cd $(CURDIR); \
 	$(judge_run)
 
