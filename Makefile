@@ -25,7 +25,8 @@ MUTANT_TIMEOUT ?= 300
 VERILATOR_JOBS ?= 2
 VERILATOR_TOP_JOBS ?= $(VERILATOR_JOBS)
 VERILATOR_OPT  ?= -O3 -MAKEFLAGS "OPT_FAST=-O1 OPT_GLOBAL=-O2"
-VERILATOR_UNIT_OPT  ?= -MAKEFLAGS VM_PARALLEL_BUILDS=0
+VERILATOR_UNIT_OPT  ?= -MAKEFLAGS VM_PARALLEL_BUILDS=0 -MAKEFLAGS OPT_FAST=-Og
+VERILATOR_SPEED_OPT ?= -MAKEFLAGS OPT_FAST=-O1
 VERILATOR_QUICK_OPT ?= -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0"
 TEST_TIMESCALE := 1ns/1ps
 COVERAGE       ?=
@@ -267,13 +268,18 @@ VBUILD = $(BUILD)/vbuild/$*
 
 # A unit model is compiled as one C++ file (VM_PARALLEL_BUILDS=0). Split into parts, each part
 # and the two precompiled headers parse the runtime's headers again, which took up to half of the
-# CPU time of a unit build. The builds in VERILATOR_QUICK_BUILDS (dv/tests.mk) are compiled
-# without optimization, because their tests run for a few seconds. The top-level builds keep
-# their parts and take VERILATOR_TOP_JOBS jobs, because the longest runs wait for them.
+# CPU time of a unit build. Unit models are compiled at -Og, the builds in VERILATOR_SPEED_BUILDS
+# (dv/tests.mk) at -O1 and those in VERILATOR_QUICK_BUILDS without optimization. The top-level
+# builds keep their parts and take VERILATOR_TOP_JOBS jobs, because the longest runs wait for them.
 top_build = $(filter tb_top,$($(1)_TOP))
 vjobs = $(if $(call top_build,$(1)),$(VERILATOR_TOP_JOBS),$(VERILATOR_JOBS))
 vopt  = $(VERILATOR_OPT) $(if $(call top_build,$(1)),,$(VERILATOR_UNIT_OPT) \
+  $(if $(filter $(1),$(VERILATOR_SPEED_BUILDS)),$(VERILATOR_SPEED_OPT)) \
   $(if $(filter $(1),$(VERILATOR_QUICK_BUILDS)),$(VERILATOR_QUICK_OPT)))
+speed_unknown := $(filter-out $(foreach test,$(TESTS) $(LONG_TESTS),$($(test)_VBUILD)),$(VERILATOR_SPEED_BUILDS))
+$(if $(speed_unknown),$(error VERILATOR_SPEED_BUILDS names no build: $(speed_unknown)))
+$(if $(filter $(VERILATOR_QUICK_BUILDS),$(VERILATOR_SPEED_BUILDS)),\
+  $(error builds both quick and speed: $(filter $(VERILATOR_QUICK_BUILDS),$(VERILATOR_SPEED_BUILDS))))
 quick_unknown := $(filter-out $(foreach test,$(TESTS) $(LONG_TESTS),$($(test)_VBUILD)),$(VERILATOR_QUICK_BUILDS))
 $(if $(quick_unknown),$(error VERILATOR_QUICK_BUILDS names no build: $(quick_unknown)))
 

@@ -35,10 +35,14 @@ include $(sort $(wildcard dv/tb/*/tests.mk dv/top/tests.mk))
 
 # Unit builds compiled without C++ optimization (the name of a build is that of its first
 # test). Their tests run for a few seconds in all, so the build and the runs together take less
-# CPU time than at -O1.
+# CPU time than with optimization.
 VERILATOR_QUICK_BUILDS := cond_arith ctx_restart fft_fwd_wide fft_inv_width16 fft_round_trip \
   host_cmd_exec_lanes2 host_regs host_regs_lanes4 integ_random kf_isa_memory lane_frame_w32 \
   loop_disc sched_burst timebase_window
+
+# Unit builds whose tests take more CPU time than the build itself, compiled at -O1 instead of
+# -Og. At -Og, acq_search took 13.8 CPU-s to build and 118.5 to run against 21.3 and 89.7 at -O1.
+VERILATOR_SPEED_BUILDS := acq_engine_gold acq_search kf_filter_accuracy kf_filter_interleave
 
 # Builds compiled a second time with a profile of their first test (VERILATOR_PROFILE_CYCLES
 # cycles of it). The two-lane top-level model serves about fifty runs, which then take about half
