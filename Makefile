@@ -25,7 +25,8 @@ MUTANT_TIMEOUT ?= 300
 VERILATOR_JOBS ?= 2
 VERILATOR_TOP_JOBS ?= $(VERILATOR_JOBS)
 VERILATOR_OPT  ?= -O3 -MAKEFLAGS "OPT_FAST=-O1 OPT_GLOBAL=-O2"
-VERILATOR_UNIT_OPT  ?= -MAKEFLAGS VM_PARALLEL_BUILDS=0
+VERILATOR_UNIT_OPT  ?= -MAKEFLAGS VM_PARALLEL_BUILDS=0 -MAKEFLAGS OPT_FAST=-Og
+VERILATOR_SPEED_OPT ?= -MAKEFLAGS OPT_FAST=-O1
 VERILATOR_QUICK_OPT ?= -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0"
 TEST_TIMESCALE := 1ns/1ps
 COVERAGE       ?=
@@ -233,14 +234,18 @@ $(BUILD)/test/%/prep.status: FORCE
 	    2> $(TEST_DIR)/prep.time; \
 	  if [ $$? = 0 ]; then echo PASS; else echo "FAIL generator"; fi > $@; fi
 
+# Unit tests read the simulator's shared copy of their file list (sim_list, tools/tools.mk), so
+# tests of one unit design reuse its compiled form. The top-level tests keep their own list.
+SIM_LIST = $(if $(call top_build,$*),$(FLAT_LIST),$(call sim_list,$(FLAT_LIST)))
+
 $(BUILD)/test/%/$(SIM_TAG)/status: $(BUILD)/test/%/prep.status FORCE
 	@mkdir -p $(@D); echo "$*: $(SIM_TAG)"
 	@if [ "$$(cat $<)" != PASS ]; then cp $< $@; exit 0; fi; \
-	{ time timeout -k 10 $(TEST_TIMEOUT) $(call sim_build,$(FLAT_LIST),$($*_TOP),$(COMPILE)) \
+	{ time timeout -k 10 $(TEST_TIMEOUT) $(call sim_build,$(SIM_LIST),$($*_TOP),$(COMPILE)) \
 	  > $(@D)/build.log 2>&1; } 2> $(@D)/build.time; rc=$$?; \
 	if [ $$rc != 0 ]; then $(judge_build); exit 0; fi; \
 	cd $(@D) && { time timeout -k 10 $(call run_limit,$*) \
-	  $(call sim_run,$(FLAT_LIST),$($*_TOP),$(COMPILE),$(PLUSARGS),$($*_THREADS)) > run.log 2>&1; } 2> run.time; \
+	  $(call sim_run,$(SIM_LIST),$($*_TOP),$(COMPILE),$(PLUSARGS),$($*_THREADS)) > run.log 2>&1; } 2> run.time; \
 	rc=$$?; cd $(CURDIR); \
 	$(judge_run)
 
@@ -263,26 +268,59 @@ VBUILD = $(BUILD)/vbuild/$*
 
 # A unit model is compiled as one C++ file (VM_PARALLEL_BUILDS=0). Split into parts, each part
 # and the two precompiled headers parse the runtime's headers again, which took up to half of the
-# CPU time of a unit build. The builds in VERILATOR_QUICK_BUILDS (dv/tests.mk) are compiled
-# without optimization, because their tests run for a few seconds. The top-level builds keep
-# their parts and take VERILATOR_TOP_JOBS jobs, because the longest runs wait for them.
+# CPU time of a unit build. Unit models are compiled at -Og, the builds in VERILATOR_SPEED_BUILDS
+# (dv/tests.mk) at -O1 and those in VERILATOR_QUICK_BUILDS without optimization. The top-level
+# builds keep their parts and take VERILATOR_TOP_JOBS jobs, because the longest runs wait for them.
 top_build = $(filter tb_top,$($(1)_TOP))
 vjobs = $(if $(call top_build,$(1)),$(VERILATOR_TOP_JOBS),$(VERILATOR_JOBS))
 vopt  = $(VERILATOR_OPT) $(if $(call top_build,$(1)),,$(VERILATOR_UNIT_OPT) \
+  $(if $(filter $(1),$(VERILATOR_SPEED_BUILDS)),$(VERILATOR_SPEED_OPT)) \
   $(if $(filter $(1),$(VERILATOR_QUICK_BUILDS)),$(VERILATOR_QUICK_OPT)))
+speed_unknown := $(filter-out $(foreach test,$(TESTS) $(LONG_TESTS),$($(test)_VBUILD)),$(VERILATOR_SPEED_BUILDS))
+$(if $(speed_unknown),$(error VERILATOR_SPEED_BUILDS names no build: $(speed_unknown)))
+$(if $(filter $(VERILATOR_QUICK_BUILDS),$(VERILATOR_SPEED_BUILDS)),\
+  $(error builds both quick and speed: $(filter $(VERILATOR_QUICK_BUILDS),$(VERILATOR_SPEED_BUILDS))))
 quick_unknown := $(filter-out $(foreach test,$(TESTS) $(LONG_TESTS),$($(test)_VBUILD)),$(VERILATOR_QUICK_BUILDS))
 $(if $(quick_unknown),$(error VERILATOR_QUICK_BUILDS names no build: $(quick_unknown)))
+
+# $(1) build, $(2) further options
+verilate = env -u MAKEFLAGS -u MFLAGS CCACHE_DIR=$(abspath $(BUILD))/ccache timeout -k 10 $(TEST_TIMEOUT) \
+  $(VERILATOR) --binary --timing --assert -j $(call vjobs,$(1)) \
+  $(call vopt,$(1)) $(if $(VERILATOR_CCACHE),-MAKEFLAGS OBJCACHE=$(VERILATOR_CCACHE)) \
+  --x-assign unique --x-initial unique --timescale $(TEST_TIMESCALE) $(COVER_BUILD) $($(1)_VERILATOR) \
+  --Mdir $(abspath $(VBUILD))/obj -o sim --top-module $($(1)_TOP) \
+  $(filter-out +%,$($(1)_ARGS)) -f $(abspath $(VBUILD))/files.f $(2) >> $(VBUILD)/build.log 2>&1
+
+# A build in VERILATOR_PROFILE_BUILDS (dv/tests.mk) is compiled twice. The first model counts its
+# branches and calls while it runs the build's first test for VERILATOR_PROFILE_CYCLES cycles,
+# from its own generator output in the build folder, and the C++ is then compiled again with those
+# counts. The profile run ends on the watchdog. A profile run that neither reaches its cycle count
+# nor passes leaves a model without the profile, which is slower but the same, and says so.
+PROFILE_DIR   = $(abspath $(VBUILD))/profile
+profile_args  = $(filter-out +watchdog=%,$(filter +%,$($(1)_ARGS))) +watchdog=$(VERILATOR_PROFILE_CYCLES)
+define profile_build
+mkdir -p $(PROFILE_DIR) && \
+$(call verilate,$*,-MAKEFLAGS USER_CPPFLAGS=-fprofile-generate -MAKEFLAGS USER_LDFLAGS=-fprofile-generate) && \
+(export TEST_DIR=$(PROFILE_DIR); $(or $($*_GEN),true)) > $(PROFILE_DIR)/prep.log 2>&1 && \
+{ (cd $(PROFILE_DIR) && timeout -k 10 $(TEST_TIMEOUT) $(abspath $(VBUILD))/obj/sim +verilator+rand+reset+2 \
+    +verilator+seed+1 $(call profile_args,$*) +test_dir=$(PROFILE_DIR) > run.log 2>&1); \
+  if grep -Eq 'WATCHDOG|^YF_TB PASS' $(PROFILE_DIR)/run.log && ls $(VBUILD)/obj/*.gcda > /dev/null 2>&1; then \
+    profile='USER_CPPFLAGS=-fprofile-use\ -fprofile-partial-training\ -Wno-missing-profile'; \
+  else \
+    profile=; echo "verilator build for $*: the profile run ended early, the model is built without it" \
+      | tee -a $(VBUILD)/build.log; \
+  fi; \
+  rm -f $(VBUILD)/obj/*.o $(VBUILD)/obj/*.a $(VBUILD)/obj/*.gch $(VBUILD)/obj/sim; \
+  $(call verilate,$*,$${profile:+-MAKEFLAGS "$$profile"}); }
+endef
+profile_unknown := $(filter-out $(foreach test,$(TESTS) $(LONG_TESTS),$($(test)_VBUILD)),$(VERILATOR_PROFILE_BUILDS))
+$(if $(profile_unknown),$(error VERILATOR_PROFILE_BUILDS names no build: $(profile_unknown)))
 
 $(BUILD)/vbuild/%/status: FORCE
 	@rm -rf $(VBUILD); mkdir -p $(VBUILD); echo "verilator build for $*"
 	@if ! $(PYTHON) dv/flist.py +incdir+dv/tb/common $($*_FILES) > $(VBUILD)/files.f 2> $(VBUILD)/build.log; then \
 	  echo "FAIL file list" > $@; exit 0; fi; \
-	{ time env -u MAKEFLAGS -u MFLAGS CCACHE_DIR=$(abspath $(BUILD))/ccache timeout -k 10 $(TEST_TIMEOUT) \
-	  $(VERILATOR) --binary --timing --assert -j $(call vjobs,$*) \
-	  $(call vopt,$*) $(if $(VERILATOR_CCACHE),-MAKEFLAGS OBJCACHE=$(VERILATOR_CCACHE)) \
-	  --x-assign unique --x-initial unique --timescale $(TEST_TIMESCALE) $(COVER_BUILD) $($*_VERILATOR) \
-	  --Mdir $(abspath $(VBUILD))/obj -o sim --top-module $($*_TOP) \
-	  $(filter-out +%,$($*_ARGS)) -f $(abspath $(VBUILD))/files.f >> $(VBUILD)/build.log 2>&1; } \
+	{ time { $(if $(filter $*,$(VERILATOR_PROFILE_BUILDS)),$(profile_build),$(call verilate,$*)); }; } \
 	  2> $(VBUILD)/build.time; rc=$$?; \
 	if [ $$rc != 0 ]; then $(judge_build); exit 0; fi; \
 	echo PASS > $@
