@@ -34,10 +34,12 @@ Targets not met
 - Layout (``make pnr``) closes at both corners on c957486 for ``yf_timebase``, ``yf_sample_cond``
   and ``yf_host_if`` (``NUM_EVENT_SOURCES=6``, as the block builds it), on 293fdad for
   ``yf_code_mem`` and ``yf_dump_collect`` (``CORE_UTILIZATION=18``, pins on every track), on
-  63e751f for ``yf_corr_lane``, on cdcc889 for ``yf_acq_engine``, on f243249 for
-  ``yf_context_store``, on d525fca for ``yf_loop_unit`` and on 9751f71 for ``yf_update_sched``
-  (``CORE_UTILIZATION=15``, for its 6,344 port bits). The routed netlists of all of these but the
-  code memory and the dump collector pass ``make pnr-eq``. The worst hold slack at BC of the
+  63e751f for ``yf_corr_lane``, on cdcc889 for ``yf_acq_engine``, on 471195d for
+  ``yf_context_store`` and ``yf_loop_unit``, on 9751f71 for ``yf_update_sched``
+  (``CORE_UTILIZATION=15``, for its 6,344 port bits) and on dcea7e2 for ``yf_composer``
+  (``PLACE_DENSITY=0.56``, because the default 0.60 left one slew violation on a hold buffer). The
+  routed netlists of all of these but the code memory and the dump collector pass ``make
+  pnr-eq``. The worst hold slack at BC of the
   timebase (8.81 ps), the host interface (5.80 ps) and the lane (7.07 ps) is under the hold
   repair's 10 ps margin. The scheduler needed its arrays on ``fakeregfile_64x64`` (next item) and
   the merge fold a cycle behind the request buffer's write data. The acquisition engine had missed

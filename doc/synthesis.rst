@@ -957,6 +957,28 @@ each step.
      - 11.77
      - 0
      - pass
+   * - ``yf_composer``, no drop for a stopped channel
+     - dcea7e2
+     - 194,525
+     - 107
+     - 49,439
+     - 46.77
+     - 24.14
+     - 321.38
+     - 12.40
+     - 1
+     - fail
+   * - ``yf_composer``, same, ``PLACE_DENSITY=0.56``
+     - dcea7e2
+     - 193,285
+     - 107
+     - 49,452
+     - 61.73
+     - 30.54
+     - 311.37
+     - 14.20
+     - 0
+     - pass
    * - ``yf_kf_engine``
      - cce1c6d
      - 
@@ -1490,6 +1512,16 @@ seconds. ``make pnr-eq PNR_TOP=yf_composer`` proved the routed netlist equal to 
 with the 107 macros compared at their pins and, for the reference's one x finding (a RAM read),
 an x in the RTL free to take any value. ``make gate-reset GATE_TOP=yf_composer`` passed on the
 netlist of the run's synthesis step (``tools/logs/pnr_5fb66d3.txt``).
+
+On dcea7e2 a command to a channel that is not running drops no entry, which adds an AND to each of
+the four old-entry flags. With the default settings, the layout then met setup and hold at both
+corners but ended with one slew violation, 345.54 ps against 320 ps on a hold buffer that drives
+the write data of six aiding macros, and a second run with ``OR_SEED=2`` gave the same netlist
+and the same violation. With ``PNR_SETTINGS="PLACE_DENSITY=0.56"`` in place of 0.60 the layout
+closes at both corners with no router DRC or slew violation (61.73 ps of setup slack at WC), the
+hold repair put in 14,883 and 3,581 buffers, ``make pnr-eq PNR_TOP=yf_composer`` proved the routed
+netlist equal to the RTL, and ``make gate-reset GATE_TOP=yf_composer`` passed
+(``tools/logs/pnr_dcea7e2.txt``).
 
 The correlator array (``yf_corr_array``) was laid out at two lanes with ``make pnr
 PNR_TOP=yf_corr_array PNR_PARAMS=NUM_LANES=2 SYN_THREADS=2 PNR_THREADS=2`` on f243249. Its synthesis

@@ -123,7 +123,7 @@ two lanes. The whole block was not laid out.
 | `yf_context_store`, `yf_loop_unit` | 471195d | pass, `make pnr-eq` pass |
 | `yf_update_sched` (`CORE_UTILIZATION=15`) | 9751f71 | pass, `make pnr-eq` pass |
 | `yf_kf_engine` | 27cdd0d | fail: WC setup −10.46 ps on one endpoint |
-| `yf_composer` | 8c4d706 | pass, `make pnr-eq` undecided (four work-queue macros left out by synthesis) |
+| `yf_composer` (`PNR_SETTINGS="PLACE_DENSITY=0.56"`) | dcea7e2 | pass, `make pnr-eq` pass |
 | `yf_ext_integ` | c7a9d6e | fail: timing met, 1 slew violation on a hold buffer |
 | `yf_corr_array` (`NUM_LANES=2`) | f243249 | fail: WC setup -79 ps on the code memory's acquisition read |
 
