@@ -81,8 +81,12 @@ Targets not met
   bounds grow longer, so the change waits for a decision on the interface. With that register added
   in an uncommitted copy of the code memory, the same layout misses setup at WC by 19.86 ps on 5
   endpoints, all from the array's inputs: ``i_reg`` into the hand-over unit's ``transfers_r`` and
-  ``i_rst_n`` into lane 1's dump buffer read address. ``make pnr-eq`` and ``make gate-reset`` were
-  not run on the array, because its layout does not close.
+  ``i_rst_n`` into lane 1's dump buffer read address. On dcea7e2, which exports the lanes' running
+  flags and generation bits to the composer, the same layout (277,072 cells) misses setup at WC by
+  37.91 ps on 7 endpoints, again from ``u_code_mem.acq_select_r`` to ``o_acq_rdata``, and ends
+  with two slew violations on hold buffers (569.02 ps and 320.36 ps against 320 ps), with no
+  router DRC violation. The endpoints were not listed one by one on this run. ``make pnr-eq`` and
+  ``make gate-reset`` were not run on the array, because its layout does not close.
 - ``make gate-test`` needs about two hours for ``top_one_channel`` on the two-lane netlist (7,136 s
   on the netlist of 4a1220a, against 62 s for the RTL), past its default limit of 2,400 s, so it
   passes only with ``GATE_TEST_TIMEOUT`` raised (``doc/synthesis.rst``, "Gate-level simulation").

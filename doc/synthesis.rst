@@ -1564,6 +1564,14 @@ load's own address in the same cycle, and the other paths lie in the lane and th
 Those changes were left to a decision on the interface, so the first run stands as the array's
 figure, and ``make pnr-eq`` and ``make gate-reset`` were not run on it.
 
+On dcea7e2 the array also exports each slot's running flag and generation bit to the composer,
+straight from the lanes' registers. ``make pnr PNR_TOP=yf_corr_array PNR_PARAMS=NUM_LANES=2
+SYN_THREADS=3 PNR_THREADS=3`` gave 277,072 cells and routed with no router DRC violation. It met
+hold at both corners and setup at BC, but missed setup at WC by 37.91 ps on 7 endpoints (−106.11
+ps in all), worst from ``u_code_mem.acq_select_r[49]`` to ``o_acq_rdata[18]``, and its final
+report lists two slew violations at hold buffers (569.02 ps and 320.36 ps against 320 ps). The run
+took about 10 minutes (``tools/logs/pnr_array_dcea7e2.txt``).
+
 As a second attempt, and not as a layout of the design, we registered the acquisition read data in a
 copy of ``yf_code_mem.sv`` that was never committed (``o_acq_rdata`` and ``o_acq_rvalid`` a cycle
 later) and ran the same ``make pnr`` on it. That layout has 278,048 cells and 72,213.1 µm² with the

@@ -125,7 +125,7 @@ two lanes. The whole block was not laid out.
 | `yf_kf_engine` | 27cdd0d | fail: WC setup −10.46 ps on one endpoint |
 | `yf_composer` (`PNR_SETTINGS="PLACE_DENSITY=0.56"`) | dcea7e2 | pass, `make pnr-eq` pass |
 | `yf_ext_integ` | c7a9d6e | fail: timing met, 1 slew violation on a hold buffer |
-| `yf_corr_array` (`NUM_LANES=2`) | f243249 | fail: WC setup -79 ps on the code memory's acquisition read |
+| `yf_corr_array` (`NUM_LANES=2`) | dcea7e2 | fail: WC setup −37.91 ps on the code memory's acquisition read, 2 slew violations on hold buffers |
 
 Every run routed every net with no router DRC violation. On the two-lane netlist of 4a1220a, `make
 gate-reset` leaves every control output known and `make gate-test GATE_TEST=top_one_channel` passes
