@@ -3,8 +3,20 @@ import numpy as np
 # LANE GENERATOR
 
 
+# Sequences already stepped in this run. A 128-channel scenario asks for the same generators
+# thousands of times, and the bit loop below is slow.
+_SEQUENCES = {}
+
+
 def lfsr_sequence(mask, length, init, reload, count):
     """Output bits of one lane generator for chips 0 to count-1 of a period."""
+    key = (mask, length, init, reload, count)
+    if key not in _SEQUENCES:
+        _SEQUENCES[key] = _step_lfsr(*key)
+    return _SEQUENCES[key].copy()
+
+
+def _step_lfsr(mask, length, init, reload, count):
     out = np.zeros(count, dtype=np.uint8)
     if length == 0:
         return out

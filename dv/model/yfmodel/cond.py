@@ -234,13 +234,12 @@ class Cond:
     def _fast_stats(self, tdata):
         state = self.state
         size = 1 << min(self.regs.stat_ctrl & 0x1F, STAT_MAX_SHIFT)
-        power = POWER_BY_BYTE[tdata]
-        full = FULL_SCALE_BY_BYTE[tdata]
         position = 0
         while position < len(tdata):
             take = min(size - state.window_count, len(tdata) - position)
-            state.window_power += int(power[position:position + take].sum())
-            state.window_full_scale += int(full[position:position + take].sum())
+            counts = np.bincount(tdata[position:position + take], minlength=256)
+            state.window_power += int(counts @ POWER_BY_BYTE)
+            state.window_full_scale += int(counts @ FULL_SCALE_BY_BYTE)
             state.window_count += take
             position += take
             if state.window_count >= size:
