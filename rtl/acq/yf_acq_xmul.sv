@@ -208,7 +208,28 @@ module yf_acq_xmul
   assign o_sat   = sat_late_r[7] || (search_late_r[7] && (p_re_sat || p_im_sat));
 
   // ASSERTIONS
+`ifndef SYNTHESIS
+`ifdef VERILATOR
+  // Under Verilator the check reads a shift register of the input valids instead of a delay in a
+  // sequence, which it runs as a state machine at a high cost every cycle. Like its own sequences,
+  // the register takes the reset as sampled at the clock edge.
+  logic [6:0] valid_history_r;  // input valids of the last seven cycles
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      valid_history_r <= '0;
+    end else begin
+      valid_history_r <= {valid_history_r[5:0], i_valid};
+    end
+  end
+
+  a_gap_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_rst_n && valid_history_r[6] |-> o_valid);
+`else
   a_gap_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> ##7 o_valid);
+`endif
+`endif
 
 endmodule

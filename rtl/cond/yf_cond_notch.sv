@@ -305,9 +305,6 @@ module yf_cond_notch #(
   end
 
   // ASSERTIONS
-  a_accept_spacing :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) accept |=> !accept [* 7]);
-
   a_output_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_valid && !i_take |=> o_valid && $stable(
@@ -326,7 +323,52 @@ module yf_cond_notch #(
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !i_enable[1] |=> est_i_r[1] == '0 && est_q_r[1] == '0);
 
+`ifndef SYNTHESIS
+`ifdef VERILATOR
+  // Under Verilator the check reads a count of the cycles since the last accepted sample instead of
+  // a repetition, which it runs as a state machine at a high cost every cycle. Like its own
+  // sequences, the count takes the reset as sampled at the clock edge.
+  logic [3:0] since_accept_r;  // cycles since a sample was accepted, 8 for none in reach
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      since_accept_r <= 4'd8;
+    end else if (accept) begin
+      since_accept_r <= 4'd1;
+    end else if (since_accept_r != 4'd8) begin
+      since_accept_r <= since_accept_r + 4'd1;
+    end
+  end
+
+  a_accept_spacing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_rst_n && since_accept_r <= 4'd7 |-> !accept);
+`else
+  a_accept_spacing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) accept |=> !accept [* 7]);
+`endif
+
+`ifdef VERILATOR
+  // Under Verilator the check reads a shift register of the accepted samples instead of a delay in
+  // a sequence, which it runs as a state machine at a high cost every cycle. Like its own
+  // sequences, the register takes the reset as sampled at the clock edge.
+  logic [2:0] accepted_r;  // samples accepted in the last three cycles
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      accepted_r <= '0;
+    end else begin
+      accepted_r <= {accepted_r[1:0], accept};
+    end
+  end
+
+  a_result_before_next :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(i_rst_n && ((accepted_r[1] && o_valid) || (accepted_r[2] && !o_valid))));
+`else
   a_result_before_next :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) accept |=> ##1 !o_valid ##1 o_valid);
+`endif
+`endif
 
 endmodule

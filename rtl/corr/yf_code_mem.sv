@@ -323,13 +323,6 @@ module yf_code_mem #(
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     gnt_any |-> i_cm_req[gnt_lane_r][gnt_slot_r]);
 
-  a_response_latency :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) gnt_any |-> ##2 o_cm_rsp_valid[$past(
-      gnt_lane_r, 2
-  )] && o_cm_rsp_slot == $past(
-      gnt_slot_r, 2
-  ));
-
   a_load_addr_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_load_valid |-> 32'(i_load_addr) < CM_WORDS);
@@ -347,5 +340,37 @@ module yf_code_mem #(
 
   a_no_shared_bank :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(load_go && acq_go && same_bank));
+
+`ifndef SYNTHESIS
+`ifdef VERILATOR
+  // Under Verilator the check reads a shift register of the grants instead of a delay in a
+  // sequence, which it runs as a state machine at a high cost every cycle. Like its own sequences,
+  // the register takes the reset as sampled at the clock edge.
+  logic [1:0] grant_history_r;  // grants of the last two cycles
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      grant_history_r <= '0;
+    end else begin
+      grant_history_r <= {grant_history_r[0:0], gnt_any};
+    end
+  end
+
+  a_response_latency :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_rst_n && grant_history_r[1] |-> o_cm_rsp_valid[$past(
+      gnt_lane_r, 2
+  )] && o_cm_rsp_slot == $past(
+      gnt_slot_r, 2
+  ));
+`else
+  a_response_latency :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) gnt_any |-> ##2 o_cm_rsp_valid[$past(
+      gnt_lane_r, 2
+  )] && o_cm_rsp_slot == $past(
+      gnt_slot_r, 2
+  ));
+`endif
+`endif
 
 endmodule

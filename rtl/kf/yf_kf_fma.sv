@@ -496,17 +496,52 @@ module yf_kf_fma
   a_valid_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(i_valid));
 
-  a_latency :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> ##FMA_LATENCY o_valid);
-
-  a_no_spurious_result :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_valid |-> ##FMA_LATENCY !o_valid);
-
   a_no_divide_by_zero :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> !o_flags.div_zero);
 
   a_nan_canonical :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_valid && (o_result[30:23] == '1) && (o_result[22:0] != '0) |-> o_result == CANONICAL_NAN);
+
+`ifndef SYNTHESIS
+`ifdef VERILATOR
+  // Under Verilator the check reads a shift register of the inputs instead of a delay in a
+  // sequence, which it runs as a state machine at a high cost every cycle. Like its own sequences,
+  // the register takes the reset as sampled at the clock edge.
+  logic [FMA_LATENCY-1:0] valid_history_r;  // inputs of the last FMA_LATENCY cycles
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      valid_history_r <= '0;
+    end else begin
+      valid_history_r <= {valid_history_r[FMA_LATENCY-2:0], i_valid};
+    end
+  end
+
+  logic [FMA_LATENCY-1:0] idle_history_r;  // idle inputs of the last FMA_LATENCY cycles
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      idle_history_r <= '0;
+    end else begin
+      idle_history_r <= {idle_history_r[FMA_LATENCY-2:0], !i_valid};
+    end
+  end
+
+  a_latency :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_rst_n && valid_history_r[FMA_LATENCY-1] |-> o_valid);
+
+  a_no_spurious_result :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_rst_n && idle_history_r[FMA_LATENCY-1] |-> !o_valid);
+`else
+  a_latency :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> ##FMA_LATENCY o_valid);
+
+  a_no_spurious_result :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_valid |-> ##FMA_LATENCY !o_valid);
+`endif
+`endif
 
 endmodule

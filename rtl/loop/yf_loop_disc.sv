@@ -333,7 +333,7 @@ module yf_loop_disc
 
   a_dividers_in_time :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (i_live[A_EML_DIV_OUT] |-> eml_div_valid) and (i_live[A_LOCK_DIV+16] |-> lock_div_valid));
+    (!i_live[A_EML_DIV_OUT] || eml_div_valid) && (!i_live[A_LOCK_DIV+16] || lock_div_valid));
 
   a_normalized_in_time :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

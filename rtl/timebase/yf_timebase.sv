@@ -494,9 +494,6 @@ module yf_timebase
   end
 
   // ASSERTIONS
-  a_window_spacing :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_window_start |=> !o_window_start [* 7]);
-
   a_next_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) start |-> time_next == time_r + 64'd1);
 
@@ -517,5 +514,31 @@ module yf_timebase
 
   a_pps_low_in_reset :
   assert property (@(posedge i_clk) !i_rst_n |=> !o_pps);
+
+`ifndef SYNTHESIS
+`ifdef VERILATOR
+  // Under Verilator the check reads a count of the cycles since the last window start instead of a
+  // repetition, which it runs as a state machine at a high cost every cycle. Like its own
+  // sequences, the count takes the reset as sampled at the clock edge.
+  logic [3:0] since_start_r;  // cycles since a window start, 8 for none in reach
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      since_start_r <= 4'd8;
+    end else if (o_window_start) begin
+      since_start_r <= 4'd1;
+    end else if (since_start_r != 4'd8) begin
+      since_start_r <= since_start_r + 4'd1;
+    end
+  end
+
+  a_window_spacing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_rst_n && since_start_r <= 4'd7 |-> !o_window_start);
+`else
+  a_window_spacing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_window_start |=> !o_window_start [* 7]);
+`endif
+`endif
 
 endmodule
