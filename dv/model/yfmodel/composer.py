@@ -91,7 +91,8 @@ class Composer:
         self.latest = [None] * channels  # (state found, item, result, filtered)
         self.counters = AidCounters()
         self.aid_log = []  # [channel, arrival, answer, late, recomposed] of every AIDING
-        self.drop_log = []  # (channel, arrival, PERIOD, [(stamp, arrival) of Q]) at every take of a running channel
+        # (channel, arrival, PERIOD, [(stamp, arrival) of Q]) at every take of a running channel
+        self.drop_log = []
         # the commit that made the bank's generation reloads the NCO or the loop
         self.recapture = [[False, False] for _ in range(channels)]
         self.kalman_bank = [[False, False] for _ in range(channels)]  # filter CTRL[0]
