@@ -92,24 +92,46 @@ Targets not met
   passes only with ``GATE_TEST_TIMEOUT`` raised (``doc/synthesis.rst``, "Gate-level simulation").
 - ``.ci/run`` meets its wall-clock budget of 30 minutes but not its 150 CPU-minutes on 8 cores.
   It prints every build and run with its wall and CPU time, sums by group and both totals at its
-  end (``make times``). On a fresh clone of 0dda20b it took 27 minutes 56 seconds and 215.4
-  CPU-minutes, against 49 minutes 15 seconds and 368.7 CPU-minutes on 6afba16. Lint, elab, the
-  proofs and the mutants passed, and all 347 tests passed in both simulators. By group, in CPU
-  seconds (6afba16 in brackets): top-level runs 5,912 in Verilator (10,345) and 3,430 in the
-  simulator (5,811), unit builds 1,050 (1,476), proofs 727 (1,469), unit runs 438 in Verilator
-  and 414 in the simulator, the two top-level builds 344 (704), generators 356 (689), mutants 85
-  and lint 62. Only the ring proofs took more than half of their limit (478 of 600 s). The
-  machine was otherwise idle during the run on 0dda20b, and the load during the run on 6afba16
-  was not recorded, so the two totals are not a side-by-side comparison. On a 2-core machine the
-  run would take about two hours.
+  end (``make times``). On a fresh clone of 77e1dc3 it took 26 minutes 8 seconds and 187.2
+  CPU-minutes, against 27 minutes 56 seconds and 215.4 CPU-minutes on 0dda20b. Lint, elab, the
+  proofs and the mutants passed, and all 353 tests passed in both simulators. By group, in CPU
+  seconds (0dda20b in brackets): top-level runs 3,603 in Verilator (5,912) and 3,900 in the
+  simulator (3,430), unit builds 815 (1,050), proofs 756 (727), unit runs 409 in Verilator
+  (438) and 327 in the simulator (414), the two top-level builds 762 (344), generators 377 (356),
+  mutants 106 and lint 71. The load average reached 21 during the run on 77e1dc3, where the
+  machine had been idle on 0dda20b, and CPU time grew by up to half under such load in
+  side-by-side runs, so the two totals are not a side-by-side comparison. Two steps took more
+  than half of their limit: the ring proofs (459 of 600 s) and the profiled build of the two-lane
+  model (372 of 600 s of wall clock, 550 CPU seconds). On a 2-core machine the run would take
+  about two hours, and that build could pass its limit.
 
-  Two changes lowered the cost in side-by-side runs. The top-level testbench drives its reset
-  through an event-controlled block (2a653f0), which took 12% to 25% off the two-lane Verilator
-  model (800,000 cycles of ``top_one_channel`` in 32.5 and 30.9 s against 39.3 and 41.3 s at a
-  load average of 13 to 16, and 40.3 and 41.2 against 46.0 and 47.7 s at 3 to 5), with the same
-  logs and records. The scheduler's PDR tasks run without the anytime schedule and the equivalence
-  partitions by PDR alone, which took ``make formal`` from 635 to 578 CPU seconds side by side
-  ("Formal proofs" in ``doc/verification.rst``).
+  These changes lowered the cost in side-by-side runs (CPU seconds):
+
+  - The two-lane Verilator model is compiled a second time with a profile of 300,000 cycles of
+    ``top_one_channel`` (cf991eb). 800,000 cycles of ``top_one_channel`` took 17.0, 19.3 and 16.0
+    against 33.6, 34.4 and 32.6, and ``top_aiding_periods`` 152.6 against 331.7. The build costs
+    about 230 more.
+  - The unit models are compiled at ``-Og``, and four whose runs outweigh their build at ``-O1``
+    (1d71542), for example ``handover_transfer`` in 61.4 + 6.6 against 105.2 + 5.7.
+  - The unit tests share one copy of each file list in the simulator's cache (882bc01, 80db6b0),
+    so tests of one unit design reuse its compiled form (51 unit tests in 20.9 to 22.1 against
+    31.1 and 34.3). The top-level runs keep their own lists, because the shared copy gave no
+    clear gain there in two pairs of ten tests, so each still compiles the design (about 20 each).
+  - Under Verilator, the 17 assertions with a delay or a repetition read a count or a shift
+    register of their trigger in place of the sequence (0c87bdb), 8.2% less over eight pairs of
+    800,000 cycles of ``top_one_channel`` (293.9 against 320.2 in all). The simulator still runs
+    the sequence forms, so each of these properties is written twice. The two forms gave the same
+    first failing cycle in a random bench of 4,000 episodes, which is not in the repository.
+  - Earlier: the top-level testbench drives its reset through an event-controlled block
+    (2a653f0), 12% to 25% off the two-lane Verilator model, and the scheduler's PDR tasks run
+    without the anytime schedule, which took ``make formal`` from 635 to 578.
+
+  These were measured and did not pay: ``OPT_FAST=-O3`` and ``-march=x86-64-v2`` or ``-v3`` (within
+  noise), ``-O0`` for more unit builds (runs up to twenty times longer), a macro model that tests
+  for unknown values first (5% slower), exposing only the scheduler queues' heads to its
+  assertions (0 to 1%), and other solvers for the ring proofs (abc pdr and boolector did not
+  finish the small induction in 900 s, and bitwuzla took 251 s against 252 s for the bounded
+  task). Line profiles of the generators left them within noise (470.9 against 460.1 for all 182).
 
   A ``perf`` profile of 300,000 cycles of ``top_one_channel`` on 2a653f0 puts 68% of the samples
   in the design's clocked logic, 8.3% in the sampled values of the assertions, 5.7% in the
@@ -117,7 +139,10 @@ Targets not met
   before the reset change, with 35% in shared code it does not attribute), the memory macro models
   take 7.6%, the acquisition FFT 5.4% in a run without a search, ``yf_fifo`` 4.2%,
   ``yf_context_store`` 3.4% (its check-field loop over every channel) and the RAM wrappers 3.2%.
-  These were measured and not changed:
+  On 501a482, a build without assertions ran 800,000 cycles of ``top_one_channel`` in 22.8
+  against 33.1 s (one pair), and copying sampled values took 11% to 13% of a run, about 35 KB a
+  cycle, of which 7.8 KB is in the composer (``u_words.pipe_r``, ``u_aid.side_r``,
+  ``select_r``). These were measured and not changed:
 
   - Removing the one-port macro model's clear on an unknown write control gave 44.4 s against
     44.0 s for 800,000 cycles (one pair).
@@ -421,6 +446,10 @@ Weaknesses
   not refuse a Kalman scenario whose code period is shorter than the engine's hold (about 2,050
   windows at two lanes). A first version of ``top_reload_generation`` at 2,048 windows a period got
   late dumps that the model did not predict.
+- Verilator takes the reset of a sequence assertion as sampled at the clock edge, where the
+  standard uses its value after the edge, so in Verilator an attempt that starts at the edge where
+  a reset ends is not checked, while the simulator checks it. The Verilator forms of the 17
+  assertions with a delay or a repetition keep that behaviour.
 - The composer testbench is built by Verilator without C++ optimization, because its optimized
   build passed the 10-minute limit of a test on a loaded machine (``dv/tb/composer/tests.mk``).
 - The context store accepts a flip to a memory code from an active code of 22 chips or more, the
