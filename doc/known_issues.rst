@@ -120,8 +120,11 @@ Targets not met
   - Under Verilator, the 17 assertions with a delay or a repetition read a count or a shift
     register of their trigger in place of the sequence (0c87bdb), 8.2% less over eight pairs of
     800,000 cycles of ``top_one_channel`` (293.9 against 320.2 in all). The simulator still runs
-    the sequence forms, so each of these properties is written twice. The two forms gave the same
-    first failing cycle in a random bench of 4,000 episodes, which is not in the repository.
+    the sequence forms, so each of these properties is written twice. Fifteen of them are
+    instances of two checkers that hold both forms (``yf_gap_check`` and ``yf_delay_check``),
+    and the notch's result sequence and the code memory's response latency keep both forms in
+    place. The two forms gave the same first failing cycle in a random bench of 4,000 episodes,
+    which is not in the repository.
   - Earlier: the top-level testbench drives its reset through an event-controlled block
     (2a653f0), 12% to 25% off the two-lane Verilator model, and the scheduler's PDR tasks run
     without the anytime schedule, which took ``make formal`` from 635 to 578.

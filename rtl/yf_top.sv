@@ -688,32 +688,14 @@ module yf_top
       scalar_valid |-> !(kf_valid && kf_item.channel == scalar_channel))
   else $error("scalar notice while a Kalman item of the channel waits");
 
-`ifdef VERILATOR
-  // Under Verilator the check reads a count of the cycles since the last window start instead of a
-  // repetition, which it runs as a state machine at a high cost every cycle. Like its own
-  // sequences, the count takes the reset as sampled at the clock edge.
-  logic [3:0] since_start_r;  // cycles since a window start, WINDOW_CYCLES for none in reach
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      since_start_r <= 4'(WINDOW_CYCLES);
-    end else if (window_start) begin
-      since_start_r <= 4'd1;
-    end else if (since_start_r != 4'(WINDOW_CYCLES)) begin
-      since_start_r <= since_start_r + 4'd1;
-    end
-  end
-
-  a_window_spacing :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_rst_n && since_start_r <= 4'(WINDOW_CYCLES - 1) |-> !window_start)
-  else $error("windows closer than eight cycles");
-`else
-  a_window_spacing :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      window_start |=> !window_start [* (WINDOW_CYCLES - 1)])
-  else $error("windows closer than eight cycles");
-`endif
+  yf_gap_check #(
+      .CYCLES(WINDOW_CYCLES - 1)
+  ) u_window_spacing (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_trigger(window_start),
+      .i_event  (window_start)
+  );
 `endif
 
 endmodule

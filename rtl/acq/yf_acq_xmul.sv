@@ -209,27 +209,14 @@ module yf_acq_xmul
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-`ifdef VERILATOR
-  // Under Verilator the check reads a shift register of the input valids instead of a delay in a
-  // sequence, which it runs as a state machine at a high cost every cycle. Like its own sequences,
-  // the register takes the reset as sampled at the clock edge.
-  logic [6:0] valid_history_r;  // input valids of the last seven cycles
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      valid_history_r <= '0;
-    end else begin
-      valid_history_r <= {valid_history_r[5:0], i_valid};
-    end
-  end
-
-  a_gap_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_rst_n && valid_history_r[6] |-> o_valid);
-`else
-  a_gap_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> ##7 o_valid);
-`endif
+  yf_delay_check #(
+      .CYCLES(7)
+  ) u_gap_free (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_cause (i_valid),
+      .i_effect(o_valid)
+  );
 `endif
 
 endmodule

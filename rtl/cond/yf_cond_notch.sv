@@ -324,29 +324,14 @@ module yf_cond_notch #(
     !i_enable[1] |=> est_i_r[1] == '0 && est_q_r[1] == '0);
 
 `ifndef SYNTHESIS
-`ifdef VERILATOR
-  // Under Verilator the check reads a count of the cycles since the last accepted sample instead of
-  // a repetition, which it runs as a state machine at a high cost every cycle. Like its own
-  // sequences, the count takes the reset as sampled at the clock edge.
-  logic [3:0] since_accept_r;  // cycles since a sample was accepted, 8 for none in reach
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      since_accept_r <= 4'd8;
-    end else if (accept) begin
-      since_accept_r <= 4'd1;
-    end else if (since_accept_r != 4'd8) begin
-      since_accept_r <= since_accept_r + 4'd1;
-    end
-  end
-
-  a_accept_spacing :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_rst_n && since_accept_r <= 4'd7 |-> !accept);
-`else
-  a_accept_spacing :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) accept |=> !accept [* 7]);
-`endif
+  yf_gap_check #(
+      .CYCLES(7)
+  ) u_accept_spacing (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_trigger(accept),
+      .i_event  (accept)
+  );
 
 `ifdef VERILATOR
   // Under Verilator the check reads a shift register of the accepted samples instead of a delay in

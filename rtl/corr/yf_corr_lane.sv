@@ -674,30 +674,14 @@ module yf_corr_lane
     p4.valid && p4.start_wait && !p4.commit_flags.timed && p4_first_window == p4_start_due
         |-> s4.started);
 
-`ifdef VERILATOR
-  // Under Verilator the check reads a count of the cycles since the last window start instead of a
-  // repetition, which it runs as a state machine at a high cost every cycle. Like its own
-  // sequences, the count takes the reset as sampled at the clock edge.
-  logic [3:0] since_start_r;  // cycles since a window start, 8 for none in reach
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      since_start_r <= 4'd8;
-    end else if (i_window_start) begin
-      since_start_r <= 4'd1;
-    end else if (since_start_r != 4'd8) begin
-      since_start_r <= since_start_r + 4'd1;
-    end
-  end
-
-  a_window_spacing :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_rst_n && since_start_r <= 4'd7 |-> !i_window_start);
-`else
-  a_window_spacing :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_window_start |=> !i_window_start [* 7]);
-`endif
+  yf_gap_check #(
+      .CYCLES(7)
+  ) u_window_spacing (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_trigger(i_window_start),
+      .i_event  (i_window_start)
+  );
 `endif
 
 endmodule

@@ -748,26 +748,15 @@ module yf_ext_integ
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     dump_take |-> 32'(i_dump.frame.block) < MAX_M);
 
-`ifdef VERILATOR
-  // Under Verilator the check reads a shift register of the dumps taken instead of a delay in a
-  // sequence, which it runs as a state machine at a high cost every cycle. Like its own sequences,
-  // the register takes the reset as sampled at the clock edge.
-  logic [STAGES-1:0] take_history_r;  // dumps taken in the last STAGES cycles
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      take_history_r <= '0;
-    end else begin
-      take_history_r <= {take_history_r[STAGES-2:0], dump_take};
-    end
-  end
-
-  a_write_follows_read :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_rst_n && take_history_r[STAGES-1] |-> state_wr_en);
-`else
-  a_write_follows_read :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) dump_take |-> ##STAGES state_wr_en);
+`ifndef SYNTHESIS
+  yf_delay_check #(
+      .CYCLES(STAGES)
+  ) u_write_follows_read (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_cause (dump_take),
+      .i_effect(state_wr_en)
+  );
 `endif
 `endif
 

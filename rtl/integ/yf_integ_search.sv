@@ -651,43 +651,24 @@ module yf_integ_search
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     busy_r && i_wr_en |-> i_wr_channel != channel_r);
 
-`ifdef VERILATOR
-  // Under Verilator the check reads a shift register of the loads and hands instead of a delay in a
-  // sequence, which it runs as a state machine at a high cost every cycle. Like its own sequences,
-  // the register takes the reset as sampled at the clock edge.
-  logic [2:0] load_history_r;  // loads of the last three cycles
+`ifndef SYNTHESIS
+  yf_delay_check #(
+      .CYCLES(3)
+  ) u_hand_follows_load (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_cause (i_load),
+      .i_effect(i_hand_valid)
+  );
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      load_history_r <= '0;
-    end else begin
-      load_history_r <= {load_history_r[1:0], i_load};
-    end
-  end
-
-  logic [1:0] hand_history_r;  // hands of the last two cycles
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      hand_history_r <= '0;
-    end else begin
-      hand_history_r <= {hand_history_r[0:0], i_hand_valid};
-    end
-  end
-
-  a_hand_follows_load :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_rst_n && load_history_r[2] |-> i_hand_valid);
-
-  a_head_follows_hand :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_rst_n && hand_history_r[1] |-> i_head_valid);
-`else
-  a_hand_follows_load :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_load |-> ##3 i_hand_valid);
-
-  a_head_follows_hand :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_hand_valid |-> ##2 i_head_valid);
+  yf_delay_check #(
+      .CYCLES(2)
+  ) u_head_follows_hand (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_cause (i_hand_valid),
+      .i_effect(i_head_valid)
+  );
 `endif
 `endif
 

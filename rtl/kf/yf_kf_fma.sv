@@ -504,44 +504,23 @@ module yf_kf_fma
     o_valid && (o_result[30:23] == '1) && (o_result[22:0] != '0) |-> o_result == CANONICAL_NAN);
 
 `ifndef SYNTHESIS
-`ifdef VERILATOR
-  // Under Verilator the check reads a shift register of the inputs instead of a delay in a
-  // sequence, which it runs as a state machine at a high cost every cycle. Like its own sequences,
-  // the register takes the reset as sampled at the clock edge.
-  logic [FMA_LATENCY-1:0] valid_history_r;  // inputs of the last FMA_LATENCY cycles
+  yf_delay_check #(
+      .CYCLES(FMA_LATENCY)
+  ) u_latency (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_cause (i_valid),
+      .i_effect(o_valid)
+  );
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      valid_history_r <= '0;
-    end else begin
-      valid_history_r <= {valid_history_r[FMA_LATENCY-2:0], i_valid};
-    end
-  end
-
-  logic [FMA_LATENCY-1:0] idle_history_r;  // idle inputs of the last FMA_LATENCY cycles
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      idle_history_r <= '0;
-    end else begin
-      idle_history_r <= {idle_history_r[FMA_LATENCY-2:0], !i_valid};
-    end
-  end
-
-  a_latency :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_rst_n && valid_history_r[FMA_LATENCY-1] |-> o_valid);
-
-  a_no_spurious_result :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_rst_n && idle_history_r[FMA_LATENCY-1] |-> !o_valid);
-`else
-  a_latency :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> ##FMA_LATENCY o_valid);
-
-  a_no_spurious_result :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_valid |-> ##FMA_LATENCY !o_valid);
-`endif
+  yf_delay_check #(
+      .CYCLES(FMA_LATENCY)
+  ) u_no_spurious_result (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_cause (!i_valid),
+      .i_effect(!o_valid)
+  );
 `endif
 
 endmodule

@@ -77,29 +77,14 @@ module yf_loop_false
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(i_valid));
 
 `ifndef SYNTHESIS
-`ifdef VERILATOR
-  // Under Verilator the check reads a count of the cycles since the last input instead of a
-  // repetition, which it runs as a state machine at a high cost every cycle. Like its own
-  // sequences, the count takes the reset as sampled at the clock edge.
-  logic [2:0] since_valid_r;  // cycles since an input, 5 for none in reach
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      since_valid_r <= 3'd5;
-    end else if (i_valid) begin
-      since_valid_r <= 3'd1;
-    end else if (since_valid_r != 3'd5) begin
-      since_valid_r <= since_valid_r + 3'd1;
-    end
-  end
-
-  a_spacing :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_rst_n && since_valid_r <= 3'd4 |-> !i_valid);
-`else
-  a_spacing :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |=> !i_valid [* 4]);
-`endif
+  yf_gap_check #(
+      .CYCLES(4)
+  ) u_spacing (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_trigger(i_valid),
+      .i_event  (i_valid)
+  );
 `endif
 
 endmodule

@@ -599,31 +599,14 @@ module yf_loop_unit
     live[A_END] && ctx3_r.kalman |-> new_accc_r == '0 && code_corr_r == '0);
 
 `ifndef SYNTHESIS
-`ifdef VERILATOR
-  // Under Verilator the check reads a count of the cycles since the last request instead of a
-  // repetition, which it runs as a state machine at a high cost every cycle. Like its own
-  // sequences, the count takes the reset as sampled at the clock edge.
-  localparam int unsigned SINCE_W = $clog2(SPACING + 1);
-
-  logic [SINCE_W-1:0] since_req_r;  // cycles since a request, SPACING for none in reach
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      since_req_r <= SINCE_W'(SPACING);
-    end else if (req_fire) begin
-      since_req_r <= SINCE_W'(1);
-    end else if (since_req_r != SINCE_W'(SPACING)) begin
-      since_req_r <= since_req_r + SINCE_W'(1);
-    end
-  end
-
-  a_spacing :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_rst_n && since_req_r <= SINCE_W'(SPACING - 1) |-> !o_req_ready);
-`else
-  a_spacing :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) req_fire |=> !o_req_ready [* (SPACING - 1)]);
-`endif
+  yf_gap_check #(
+      .CYCLES(SPACING - 1)
+  ) u_spacing (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_trigger(req_fire),
+      .i_event  (o_req_ready)
+  );
 `endif
 
 endmodule

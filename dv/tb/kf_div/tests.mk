@@ -1,4 +1,4 @@
-KF_DIV_FILES := rtl/kf/yf_kf_pkg.sv rtl/kf/yf_kf_div.sv dv/tb/kf_div/tb_yf_kf_div.sv
+KF_DIV_FILES := rtl/kf/yf_kf_pkg.sv rtl/common/yf_delay_check.sv rtl/kf/yf_kf_div.sv dv/tb/kf_div/tb_yf_kf_div.sv
 KF_DIV_GEN   := $(PYTHON) dv/tb/kf_div/gen_div_vectors.py --out $$TEST_DIR
 
 # SPECIAL OPERANDS AND BOUNDARIES

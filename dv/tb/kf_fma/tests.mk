@@ -1,5 +1,5 @@
 # BINARY32 FUSED MULTIPLY-ADD
-KF_FMA_FILES := rtl/kf/yf_kf_pkg.sv rtl/kf/yf_kf_fma.sv rtl/sim_macros.f dv/tb/kf_fma/tb_yf_kf_fma.sv
+KF_FMA_FILES := rtl/kf/yf_kf_pkg.sv rtl/common/yf_delay_check.sv rtl/kf/yf_kf_fma.sv rtl/sim_macros.f dv/tb/kf_fma/tb_yf_kf_fma.sv
 KF_FMA_GEN   := $(PYTHON) dv/tb/kf_fma/gen_fma_vectors.py --out $$TEST_DIR
 
 # special classes and boundaries
