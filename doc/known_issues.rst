@@ -92,18 +92,19 @@ Targets not met
   passes only with ``GATE_TEST_TIMEOUT`` raised (``doc/synthesis.rst``, "Gate-level simulation").
 - ``.ci/run`` meets its wall-clock budget of 30 minutes but not its 150 CPU-minutes on 8 cores.
   It prints every build and run with its wall and CPU time, sums by group and both totals at its
-  end (``make times``). On a fresh clone of 77e1dc3 it took 26 minutes 8 seconds and 187.2
+  end (``make times``). On a fresh clone of 37ebcde it took 24 minutes 6 seconds and 171.7
   CPU-minutes, against 27 minutes 56 seconds and 215.4 CPU-minutes on 0dda20b. Lint, elab, the
   proofs and the mutants passed, and all 353 tests passed in both simulators. By group, in CPU
-  seconds (0dda20b in brackets): top-level runs 3,603 in Verilator (5,912) and 3,900 in the
-  simulator (3,430), unit builds 815 (1,050), proofs 756 (727), unit runs 409 in Verilator
-  (438) and 327 in the simulator (414), the two top-level builds 762 (344), generators 377 (356),
-  mutants 106 and lint 71. The load average reached 21 during the run on 77e1dc3, where the
+  seconds (0dda20b in brackets): top-level runs 3,027 in Verilator (5,912) and 3,714 in the
+  simulator (3,430), unit builds 830 (1,050), proofs 633 (727), unit runs 459 in Verilator
+  (438) and 353 in the simulator (414), the two top-level builds 666 (344), generators 358 (356),
+  mutants 89 and lint 68. The load average reached 17 during the run on 37ebcde, where the
   machine had been idle on 0dda20b, and CPU time grew by up to half under such load in
-  side-by-side runs, so the two totals are not a side-by-side comparison. Two steps took more
-  than half of their limit: the ring proofs (459 of 600 s) and the profiled build of the two-lane
-  model (372 of 600 s of wall clock, 550 CPU seconds). On a 2-core machine the run would take
-  about two hours, and that build could pass its limit.
+  side-by-side runs, so the two totals are not a side-by-side comparison. A run on 77e1dc3, before
+  the two assertion checkers, took 187.2 CPU-minutes at a load of up to 21. Two steps took more
+  than half of their limit: the ring proofs (393 of 600 s) and the profiled build of the two-lane
+  model (325 of 600 s of wall clock). On a 2-core machine the run would take about two hours, and
+  that build could pass its limit.
 
   These changes lowered the cost in side-by-side runs (CPU seconds):
 

@@ -99,10 +99,10 @@ Every figure names the make target that produced it, run on this repository.
 | `make lint` | Verilator `-Wall` and slang clean on five builds (`NUM_LANES` 2, 4 and 16, `MAX_M` 1 and 3, `ACC_WIDTH` 20 and 32), Verible's format, generated tables equal to their generators' output, and the register header's offsets equal to the interface tables |
 | `make elab` | no latch, combinational loop, undriven or multiply driven net in the full design |
 | `make test` | 353 tests, each in the simulator and in Verilator. Thirteen long top-level tests have time limits of their own, 700 to 1,200 s in place of 600 s (`doc/verification.rst`, "Running tests"), and no test is listed as failing |
-| `make mutants` | 62 rows (deliberate test bugs, applied to a copy of the RTL) over thirteen units: in `.ci/run` on 77e1dc3, 58 killed, 2 proved equivalent (`make formal-equiv`) and 2 waived with their reasons in `dv/mutants/equivalent.tsv` |
+| `make mutants` | 62 rows (deliberate test bugs, applied to a copy of the RTL) over thirteen units: in `.ci/run` on 37ebcde, 58 killed, 2 proved equivalent (`make formal-equiv`) and 2 waived with their reasons in `dv/mutants/equivalent.tsv` |
 | `make formal` | context-store isolation, the dump queue and the record rings of 64 B to 512 B by k-induction, the scheduler's service bound, item order and filter path by PDR at any depth, rings of 4 KB to 16 MB bounded at depth 16, and the equivalence of mutants m012 and m014 (`doc/verification.rst`, "Formal proofs") |
 | `make coverage` | over the 295 tests that finished with `COVERAGE=1`, 98.9% of lines and 97.3% of branches, every unit above 90% and every cover point hit. The other 38 top-level runs did not finish, so the target over the whole list has not passed |
-| `.ci/run` | on a fresh clone of 77e1dc3 on 8 cores: lint, elab, the proofs and the mutants (58 killed, 2 equivalent, 2 waived) passed, and all 353 tests passed in both simulators, in 26 min 8 s and 187.2 CPU-minutes, against a budget of 30 minutes and 150 CPU-minutes (`doc/known_issues.rst`) |
+| `.ci/run` | on a fresh clone of 37ebcde on 8 cores: lint, elab, the proofs and the mutants (58 killed, 2 equivalent, 2 waived) passed, and all 353 tests passed in both simulators, in 24 min 6 s and 171.7 CPU-minutes, against a budget of 30 minutes and 150 CPU-minutes (`doc/known_issues.rst`) |
 
 ## Synthesis and layout
 
