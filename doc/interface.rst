@@ -287,7 +287,8 @@ Host interface registers
      - ``RING_OVERFLOW``
      - RC
      - 0
-     - records dropped because the ring was full or disabled (saturates)
+     - records dropped because the ring was full or disabled, and for the event ring also events
+       dropped by a full source queue (saturates)
    * - ``0x11C + 0x40·k``
      - ``RING_COAL_COUNT``
      - RW
@@ -319,6 +320,21 @@ host sets ``CMD_TAIL`` to zero before it enables it. A command whose read was is
 ``CMD_CTRL.enable`` clears is still executed, and ``CMD_HEAD`` advances past it unless the queue is
 enabled again first. Commands are executed in ring order. A command never waits on the state of a
 channel. A command that cannot be executed is skipped and reported by an event record.
+
+The decoder executes one command at a time, and the cycles it spends on a command depend only on
+the command's words, on the host memory's read latency and on the state of the command's own
+channel or unit. Other channels' items, records and events therefore never move the cycle in which
+a later command is presented, so neither an AIDING command's arrival time nor a COMMIT's take
+window depends on them. No unit that executes a command waits for the event path, the record path
+or the composer's output, and none refuses a command because events of other channels are waiting:
+
+* A unit command is answered a fixed number of cycles after it is presented. The composer answers
+  AIDING after exactly 128 cycles (see "Aiding" with the composer's parameters).
+* The events of rejected commands and ``CODE_LOADED`` enter the host interface's command event
+  queue in the cycle the decoder makes them, and the decoder goes on in the next cycle (see
+  "Record rings").
+* CODE_LOAD writes the code memory at a pace that no lane or acquisition read can slow down, and
+  it ends a fixed number of cycles after the last beat of its data (below).
 
 A read response other than ``OKAY`` halts the queue. ``CMD_HEAD`` stays at the failed command,
 ``CMD_CTRL.halted`` and ``IRQ_STATUS[16]`` are set, and no command is executed until the host
@@ -405,9 +421,12 @@ Command outcomes, checked in this order:
    * - CODE_LOAD whose data read fails
      - the queue halts as for a command read error
 
-CODE_LOAD reads the host data in bursts and writes the code memory in idle cycles. The next
-command is executed only after the last word is written, and an event ``CODE_LOADED`` then
-reports the count. Code memory that a running channel reads while it is loaded gives that channel
+CODE_LOAD reads the host data in bursts, each no sooner than ``LOAD_SPACING`` cycles after the
+one before, and writes the code memory in cycles that no lane or acquisition read uses. The
+spacing is chosen so that, whatever the lanes and the acquisition engine read, every word of a
+burst is written within ``LOAD_SPACING`` cycles of the burst's last beat. The load ends exactly
+``LOAD_SPACING`` cycles after the last beat of its last burst. The next command is executed only
+then, and an event ``CODE_LOADED`` reports the count. Code memory that a running channel reads while it is loaded gives that channel
 a mix of old and new chips, so the host loads a code only while no channel uses it.
 
 Channel commit protocol
@@ -467,9 +486,9 @@ and ``M = 1`` at 75,000 windows per period, an interval end at 1,500,000 has its
 is also flagged ``final``. No dump follows it. A COMMIT with enable clear to a stopped channel
 completes at once. It changes neither the generation bit nor the running state, and the staging
 does not become busy. The context store writes a ``STOP_DONE`` event with time 0 and keeps the
-commit's reload flags for the inactive generation, where the next commit replaces them. The store
-refuses it with ``BUSY`` while an earlier immediate stop still waits for a cycle without a
-completion to write its event.
+commit's reload flags for the inactive generation, where the next commit replaces them. Neither
+the completions of other channels nor the events waiting in the store make it refuse an immediate
+stop.
 
 *Completion.* The composer completes a start or reconfiguration when it finishes the channel's
 first item of the new generation, and a stop when it finishes the final item. Completion
@@ -680,8 +699,8 @@ drops a transfer because of backpressure.
      - composer, correlator array, timebase, acquisition
      - ``cmd_words_t``
      - AIDING, HANDOVER, LATCH and ACQ_START, one command at a time. A one-cycle request, and the
-       unit that owns the opcode answers ``ok`` or a reject reason in a later cycle. The decoder
-       waits for the answer.
+       unit that owns the opcode answers ``ok`` or a reject reason a fixed number of cycles later
+       (AIDING 128). The decoder waits for the answer.
    * - context store
      - correlator array
      - ``commit_req_t``
@@ -1012,6 +1031,14 @@ context store, the timebase, the loop unit, the Kalman engine, the hand-over uni
 engine and the two bands' overflow events. After it takes an input, the search starts at the next
 one, so an input with an event waiting is taken within nine records. Each source's events keep their order, and
 the order between sources is not defined.
+
+The decoder, the hand-over unit and the acquisition engine never wait for the merge. Each offers
+its events to a queue in the host interface, which takes an event in the cycle it is offered: the
+command event queue holds eight events, and the queues of the hand-over unit and the acquisition
+engine two each. The context store keeps its own queue, with one entry per channel. An event that
+finds its queue full is dropped and counted in the event ring's ``RING_OVERFLOW``, so whether an
+event is dropped can follow the load of the event path, while no command's answer or timing does.
+The other sources wait until the merge takes their event.
 Each class has a staging FIFO of at least two records. When it is full its producer waits. The
 ring writer takes whole records from the classes by credit: the classes are visited in order 0 to
 4, and a class that has a whole record staged may send up to ``RING_CREDIT`` records in its turn,

@@ -416,16 +416,6 @@ Weaknesses
   by reading of the lane's RTL. The composer testbench drives the flags as a model of the lane,
   and the top-level tests keep their commands more than 64 windows from a start window or final
   epoch, so no test shows the exact windows in which the answer can go either way.
-- The arrival time of an AIDING command is the receiver time when the decoder presents it, and the
-  decoder takes one command at a time. A command queued behind another whose answer waits for the
-  composer's drain, or behind a rejected command whose event waits for the event path, is
-  presented later when other channels' records hold the composer's output or the ring writer's
-  eight outstanding bursts. Its drop and checks then see a later arrival time. By reading the host
-  interface, this is the only way other channels' records reach a command's arrival, because the
-  command fetch uses the read channels only. The 675 windows between posting and taking in the
-  case that led to the drop (a command posted 800 windows after an epoch with write responses held
-  4,000 cycles) were not reproduced, because the top-level testbench's memory has no fixed
-  write-response delay, so their cause in that case is not known.
 - The take-time drop changes no word only while every item of a channel is composed before its
   next epoch and ``PERIOD`` is within 64 windows of the true period. No assertion checks that a
   dropped entry would never again have been set A or set B. The composer testbench's reference

@@ -269,10 +269,16 @@ checks, in this order, and answers the decoder with the first reason that applie
 
 The drop never removes the newest entry, so ``s_last`` does not depend on it. Each reject
 increments its counter. An accepted entry is *visible* to the channel's latest composition when
-``P − a > 64``, and the composer then recomposes (below). The composer executes one command at a
-time and takes no item while it does. It first finishes the items it took before the command (an
-item taken in the cycle of the command counts as earlier) and the recompositions that they need,
-and it answers after any recomposition has written its pending update.
+``P − a > 64``, and the composer then recomposes (below).
+
+The composer answers exactly 128 cycles after the command is presented, whatever the answer and
+whatever it has in flight, and takes no item in that time. It first finishes composing the jobs
+it took before the command (an item taken in the cycle of the command counts as earlier) and the
+recompositions that they need, then decides, and any recomposition of its own has written its
+pending update before the answer. A job's pending update, its channel state and the queue
+bookkeeping are written when its composition ends, a fixed number of cycles after the job is
+taken. Only the tracking record and the item's reports to the scheduler and the context store
+wait for the record path.
 
 The drop changes no word, of a record or of a pending update, when these two conditions hold:
 
