@@ -64,6 +64,15 @@ the thread, and words 10 and 11 are written in the next two cycles, long before 
 reads them in step 3, so the two load words add nothing to the cost of an update. A channel has at
 most one item in the engine, so two threads never touch one channel's state.
 
+The reload decision of word 8 is taken in the cycle after the acceptance, from the item's
+channel, generation and start flag as registered at the port. It follows the reload filter flags,
+the RESTARTs and the scalar notices as they stood in the cycle of the acceptance. A flag change in
+that cycle therefore counts for the item, and a RESTART or notice in it applies to the next item.
+The per-channel tables (an item seen, the previous item's generation, a pending restart) are
+written from registered copies of the item, RESTART and notice ports, so they run a cycle behind
+those ports and still hold the acceptance's values when the decision is taken. The flag of each
+channel's other generation is sampled in every cycle for the same reason.
+
 Instruction set
 ---------------
 

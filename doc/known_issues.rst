@@ -516,6 +516,10 @@ Weaknesses
 - No top-level test runs Kalman, then scalar, then Kalman again on one bank. The scheduler's
   notice that restarts the filter is tested at engine and scheduler level (``kf_isa_scalar``,
   ``sched_filter_*``).
+- Verilator 5.052 drops the earlier of two nonblocking writes to bits of one vector, with indices
+  from a queue of structures, in one time step of a task (a 35-line model cleared one bit and set
+  another, and only the set landed). The Kalman engine testbench therefore builds each time step's
+  reload flags in a variable and writes the vector once.
 - Verilator 5.052 loses a clock edge for every process when a process wakes from a delay in the
   time step of that edge and then waits for the opposite edge. A 20-line model with a loop of
   ``@(negedge clk); #1;`` on a 2 ns clock saw 1 of 100 rising edges. ``integ_clear`` failed in

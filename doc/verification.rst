@@ -1238,7 +1238,9 @@ The engine is checked at three levels, each against a model written apart from t
   its source. These tests cover every opcode with special operands, a dependent chain on all 16
   threads with the write-back latency assertion on, divides on every thread in one round, memory
   spaces and banks, the reload rule, result order under backpressure, reset in mid-traffic and the
-  registers.
+  registers. ``kf_isa_reload_timing`` places reload flag changes, RESTARTs and scalar notices of
+  the item's channel and of another channel in the cycle before an acceptance, the cycle of it and
+  the cycle after, and follows each with items of both channels.
 * The filter-level testbench (``kf_filter_*``) feeds update items directly and compares every
   result with the float64 model ``dv/model/yfmodel/kalman.py``, written from the interface
   specification, section "Channel filter". The generator ``dv/tests/cases/kf_filter_cases.py``

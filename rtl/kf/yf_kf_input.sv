@@ -30,8 +30,6 @@ module yf_kf_input
 
   logic                           item_fire;
   logic        [    THREAD_W-1:0] alloc_thread;
-  logic        [      CHAN_W-1:0] item_channel;
-  logic        [      CHAN_W-1:0] scalar_channel;
   logic                           item_reload;
   logic                           in_busy_r;
   logic        [             3:0] in_count_r;
@@ -57,15 +55,25 @@ module yf_kf_input
   logic signed [      BSUM_W-1:0] item_sums_r                                              [  6];
   logic        [     ISAMP_W-1:0] item_samples_r;
   logic        [             6:0] item_periods_r;
-  logic                           item_reload_r;
   logic                           item_loaded_r;
   logic                           item_set_loaded_r;
   logic        [  LOAD_AGE_W-1:0] item_load_age_r;
+  logic        [      CHAN_W-1:0] item_channel_r;
+  logic                           item_gen_r;
+  logic                           item_start_r;
+  logic                           restart_valid_r;
+  logic        [      CHAN_W-1:0] restart_channel_r;
+  logic                           scalar_valid_r;
+  logic        [      CHAN_W-1:0] scalar_channel_r;
+  logic        [NUM_CHANNELS-1:0] reload_other_r;  // reload filter of the other generation
 
   // CHANNELS
   logic        [NUM_CHANNELS-1:0] seen_r;  // an item since reset
   logic        [NUM_CHANNELS-1:0] chan_gen_r;  // generation of the previous item
   logic        [NUM_CHANNELS-1:0] restart_r;  // RESTART or scalar item since the last item
+  logic        [NUM_CHANNELS-1:0] seen_nxt;
+  logic        [NUM_CHANNELS-1:0] chan_gen_nxt;
+  logic        [NUM_CHANNELS-1:0] restart_nxt;
 
   // INPUT STAGE
   // The lowest free thread takes the item. The item's twelve input words go
@@ -82,18 +90,11 @@ module yf_kf_input
   assign in_last = in_busy_r && in_count_r == 4'(INPUT_WORDS - 1);
   assign o_item_ready = i_rst_n && (!in_busy_r || in_last) && |i_free;
   assign item_fire = i_item_valid && o_item_ready;
-  assign item_channel = CHAN_W'(i_item.channel);
-  assign scalar_channel = CHAN_W'(i_scalar_channel);
-  assign item_reload  = i_item.dflags.start || !seen_r[item_channel] || restart_r[item_channel] ||
-                        (i_reload_filter[{item_channel, i_item.gen}] && i_item.gen != chan_gen_r[item_channel]);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       in_busy_r  <= 1'b0;
       in_count_r <= '0;
-      seen_r     <= '0;
-      chan_gen_r <= '0;
-      restart_r  <= '0;
     end else begin
       if (item_fire) begin
         in_busy_r  <= 1'b1;
@@ -103,23 +104,66 @@ module yf_kf_input
       end else if (in_busy_r) begin
         in_count_r <= in_count_r + 1'b1;
       end
-
-      // A RESTART or a scalar notice in the cycle of an acceptance applies to
-      // the next item. The two sets are separate, so both land when they name
-      // different channels in one cycle.
-      if (item_fire) begin
-        seen_r[item_channel]     <= 1'b1;
-        chan_gen_r[item_channel] <= i_item.gen;
-        restart_r[item_channel]  <= 1'b0;
-      end
-      if (i_restart_valid) begin
-        restart_r[CHAN_W'(i_restart_channel)] <= 1'b1;
-      end
-      if (i_scalar_valid) begin
-        restart_r[scalar_channel] <= 1'b1;
-      end
     end
   end
+
+  // CHANNEL BOOKKEEPING
+  // The channel tables are written from the port registers, so they run a cycle behind the ports
+  // and in the cycle after an acceptance show the channels as they stood at the acceptance. A
+  // RESTART or a scalar notice in the cycle of an acceptance applies to the next item. The two
+  // sets are separate, so both land when they name different channels in one cycle.
+  always_comb begin
+    seen_nxt     = seen_r;
+    chan_gen_nxt = chan_gen_r;
+    restart_nxt  = restart_r;
+    if (fire_r) begin
+      seen_nxt[item_channel_r]     = 1'b1;
+      chan_gen_nxt[item_channel_r] = item_gen_r;
+      restart_nxt[item_channel_r]  = 1'b0;
+    end
+    if (restart_valid_r) begin
+      restart_nxt[restart_channel_r] = 1'b1;
+    end
+    if (scalar_valid_r) begin
+      restart_nxt[scalar_channel_r] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      seen_r          <= '0;
+      chan_gen_r      <= '0;
+      restart_r       <= '0;
+      restart_valid_r <= 1'b0;
+      scalar_valid_r  <= 1'b0;
+    end else begin
+      seen_r          <= seen_nxt;
+      chan_gen_r      <= chan_gen_nxt;
+      restart_r       <= restart_nxt;
+      restart_valid_r <= i_restart_valid;
+      scalar_valid_r  <= i_scalar_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    restart_channel_r <= CHAN_W'(i_restart_channel);
+    scalar_channel_r  <= CHAN_W'(i_scalar_channel);
+  end
+
+  // RELOAD DECISION
+  // The decision is taken a cycle after the acceptance from the registered channel and
+  // generation, so the hold buffers of the port paths end at registers. A generation change
+  // reloads with the flag of the item's generation, which is then the other one of the channel's
+  // previous item. That flag is sampled for every channel in each cycle, selected by the
+  // generation that the table holds in the next.
+  always_ff @(posedge i_clk) begin
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      reload_other_r[c] <= chan_gen_nxt[c] ? i_reload_filter[2*c] : i_reload_filter[2*c+1];
+    end
+  end
+
+  assign item_reload = item_start_r || !seen_r[item_channel_r] || restart_r[item_channel_r] ||
+                       (item_gen_r != chan_gen_r[item_channel_r] && reload_other_r[item_channel_r]);
 
   // The item's words are registered from the ports every cycle and copied into the input words a
   // cycle after the acceptance. The hold buffers of the port paths then sit on those registers
@@ -142,10 +186,12 @@ module yf_kf_input
     item_sums_r[5]    <= i_item.sums[CORR_L].q;
     item_samples_r    <= i_item.samples;
     item_periods_r    <= i_item.periods;
-    item_reload_r     <= item_reload;
     item_loaded_r     <= i_item.iflags.step_loaded;
     item_set_loaded_r <= i_item.iflags.set_loaded;
     item_load_age_r   <= i_item.load_age;
+    item_channel_r    <= CHAN_W'(i_item.channel);
+    item_gen_r        <= i_item.gen;
+    item_start_r      <= i_item.dflags.start;
   end
 
   always_ff @(posedge i_clk) begin
@@ -158,7 +204,7 @@ module yf_kf_input
       end
       in_samples_r    <= item_samples_r;
       in_periods_r    <= item_periods_r;
-      in_reload_r     <= item_reload_r;
+      in_reload_r     <= item_reload;
       in_loaded_r     <= item_loaded_r;
       in_set_loaded_r <= item_set_loaded_r;
       in_load_age_r   <= item_load_age_r;
@@ -217,9 +263,14 @@ module yf_kf_input
   a_accept_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) item_fire |-> i_free[alloc_thread]);
 
+  a_restart_marks :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_restart_valid |=> ##1 restart_r[$past(
+      CHAN_W'(i_restart_channel), 2
+  )]);
+
   a_scalar_restarts :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_scalar_valid |=> restart_r[$past(
-      scalar_channel
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_scalar_valid |=> ##1 restart_r[$past(
+      CHAN_W'(i_scalar_channel), 2
   )]);
 
 endmodule

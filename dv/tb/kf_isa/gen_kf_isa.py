@@ -151,6 +151,42 @@ class Model:
             f"{state_text} {res['fail']:x} {res['fail_run']:x} {res['isolated']:x} "
             f"{res['new_isolation']:x} {time:016x}")
 
+    def apply_event(self, event):
+        kind, channel = event[0], event[1]
+        if kind == "reloadf":
+            if event[3]:
+                self.reload_filter.add((channel, event[2]))
+            else:
+                self.reload_filter.discard((channel, event[2]))
+        else:
+            self.restart.add(channel)
+
+    def timed_item(self, channel, gen=0, start=False, before=(), accept=(), after=()):
+        """An item with reload flag changes, RESTARTs and scalar notices in the cycle before its
+        acceptance, the cycle of the acceptance and the cycle after it. Events are ("reloadf",
+        channel, gen, value), ("restart", channel) and ("scalar", channel), with at most one
+        RESTART and one notice per cycle. The item takes the reload flags as they stand in the
+        cycle of its acceptance, and a RESTART or notice from that cycle on applies to the next
+        item of its channel."""
+        for when, events in (("before", before), ("accept", accept), ("after", after)):
+            for kind in ("restart", "scalar"):
+                if sum(1 for event in events if event[0] == kind) > 1:
+                    raise ValueError(f"two {kind} events in one cycle")
+            for event in events:
+                channel_arg, gen_arg, value = (tuple(event[1:]) + (0, 0))[:3]
+                self.cmds.append(f"side {when} {event[0]} {channel_arg:x} {gen_arg:x} {int(value):x}")
+        for event in before:
+            self.apply_event(event)
+        for event in accept:
+            if event[0] == "reloadf":
+                self.apply_event(event)
+        self.item(channel, gen=gen, start=start)
+        for event in accept:
+            if event[0] != "reloadf":
+                self.apply_event(event)
+        for event in after:
+            self.apply_event(event)
+
     def wait(self, cycles):
         self.cmds.append(f"wait {cycles:x}")
 
@@ -387,6 +423,79 @@ def scalar_scenario(model, rng):
     model.check_regs()
 
 
+def reload_timing_scenario(model, rng):
+    """Reload flag changes, RESTARTs and notices of the item's channel and of another channel in
+    the cycles around the acceptance, each followed by items of both channels."""
+    channels = range(6)
+    for channel in channels:
+        words = [[rng.getrandbits(32) for _ in range(32)] for _ in range(2)]
+        model.fill_banks(channel, words)
+    for channel in channels:
+        model.item(channel)
+        model.item(channel)
+    model.drain()
+
+    def follow(*pairs):
+        for channel, gen in pairs:
+            model.item(channel, gen=gen)
+        model.drain()
+
+    # RESTART and notice of the item's channel before, at and after the acceptance
+    for when in ("before", "accept", "after"):
+        for kind in ("restart", "scalar"):
+            model.timed_item(1, **{when: [(kind, 1)]})
+            model.drain()
+            follow((1, 0), (1, 0))
+    # of another channel, with the item's channel continuing
+    for when in ("before", "accept", "after"):
+        model.timed_item(1, **{when: [("restart", 2), ("scalar", 3)]})
+        model.drain()
+        follow((1, 0), (2, 0), (3, 0), (2, 0), (3, 0))
+    # both at once for one channel, and an item of another channel between
+    model.timed_item(4, accept=[("restart", 4), ("scalar", 4)], after=[("restart", 5)])
+    follow((5, 0), (4, 0), (4, 0), (5, 0))
+
+    # Reload filter of the item's generation set or cleared around a generation change
+    for when in ("before", "accept", "after"):
+        for value in (1, 0):
+            model.set_reload_filter(1, 1 - value, gens=(1,))
+            model.timed_item(1, gen=1, **{when: [("reloadf", 1, 1, value)]})
+            model.drain()
+            model.set_reload_filter(1, 0)
+            follow((1, 0))
+    # the other generation's flag and another channel's flag change, the item's own stays clear
+    model.set_reload_filter(1, 1, gens=(0,))
+    model.timed_item(1, gen=1, accept=[("reloadf", 1, 0, 0), ("reloadf", 2, 1, 1)],
+                     after=[("reloadf", 1, 1, 1)])
+    follow((2, 1), (1, 0), (2, 0))
+    model.set_reload_filter(1, 0)
+    model.set_reload_filter(2, 0)
+    # a flag and a RESTART of one channel at the acceptance of another channel's item
+    model.timed_item(3, gen=1, accept=[("reloadf", 4, 1, 1), ("restart", 4)],
+                     after=[("reloadf", 4, 1, 0), ("scalar", 3)])
+    follow((4, 1), (3, 1), (4, 1), (3, 1))
+
+    # Random events around items on six channels, without draining
+    for _ in range(120):
+        timing = {}
+        for when in ("before", "accept", "after"):
+            events = []
+            for _ in range(rng.randrange(0, 3)):
+                events.append(("reloadf", rng.choice(channels), rng.getrandbits(1),
+                               rng.getrandbits(1)))
+            if rng.random() < 0.3:
+                events.append(("restart", rng.choice(channels)))
+            if rng.random() < 0.3:
+                events.append(("scalar", rng.choice(channels)))
+            timing[when] = events
+        channel = rng.choice(channels)
+        model.timed_item(channel, gen=rng.getrandbits(1), start=rng.random() < 0.05, **timing)
+        if rng.random() < 0.3:
+            model.item(rng.choice(channels), gen=rng.getrandbits(1))
+    model.drain()
+    model.check_regs()
+
+
 def order_scenario(model, rng):
     """Results leave in acceptance order while the composer and event port stall."""
     channels = list(range(0, 128, 5))
@@ -464,6 +573,7 @@ SCENARIOS = {
     "memory": memory_scenario,
     "reload": reload_scenario,
     "scalar": scalar_scenario,
+    "reload_timing": reload_timing_scenario,
     "order": order_scenario,
     "reset": reset_scenario,
     "registers": registers_scenario,

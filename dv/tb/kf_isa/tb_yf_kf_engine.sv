@@ -225,10 +225,10 @@ module tb_yf_kf_engine;
   // DRIVER
   // Each pulse is cleared one edge before the next can start, so a signal never
   // takes two nonblocking writes in one time step.
-  task automatic send_item(input logic [31:0] channel, input logic [31:0] gen, input logic [31:0] start,
-                           input logic [63:0] epoch_time, input logic [39:0] sums[6],
-                           input logic [31:0] samples, input logic [31:0] periods,
-                           input logic [31:0] loaded);
+  function automatic item_t item_value(input logic [31:0] channel, input logic [31:0] gen,
+                                       input logic [31:0] start, input logic [63:0] epoch_time,
+                                       input logic [39:0] sums[6], input logic [31:0] samples,
+                                       input logic [31:0] periods, input logic [31:0] loaded);
     item_t value;
     value = '0;
     value.channel = ch_t'(channel);
@@ -252,6 +252,15 @@ module tb_yf_kf_engine;
     value.sums[CORR_VE] = cplx_bsum_t'({$urandom, $urandom, $urandom});
     value.sums[CORR_N] = cplx_bsum_t'({$urandom, $urandom, $urandom});
     value.car_freq = $urandom;
+    return value;
+  endfunction
+
+  task automatic send_item(input logic [31:0] channel, input logic [31:0] gen, input logic [31:0] start,
+                           input logic [63:0] epoch_time, input logic [39:0] sums[6],
+                           input logic [31:0] samples, input logic [31:0] periods,
+                           input logic [31:0] loaded);
+    item_t value;
+    value = item_value(channel, gen, start, epoch_time, sums, samples, periods, loaded);
     // a channel has at most one item in the engine
     while (in_flight[value.channel]) @(posedge clk);
     item_valid <= 1'b1;
@@ -262,6 +271,84 @@ module tb_yf_kf_engine;
     item <= item_t'({$urandom, $urandom, $urandom});
     in_flight[value.channel] = 1'b1;
     accept_cycles.push_back(cycle);
+    @(posedge clk);
+  endtask
+
+  // SIDE EVENTS
+  // Reload flag changes, RESTARTs and scalar notices queued for the cycle before the next item's
+  // acceptance, the cycle of the acceptance or the cycle after it.
+  typedef struct {
+    string       when;
+    string       kind;
+    logic [31:0] channel;
+    logic [31:0] gen;
+    logic [31:0] value;
+  } side_t;
+
+  side_t sides[$];
+
+  // Each signal takes one nonblocking write, because Verilator dropped the earlier of two
+  // nonblocking writes to bits of one vector in a time step.
+  task automatic drive_sides(input string when);
+    logic [2*8*NUM_LANES-1:0] flags;
+    logic restart, scalar;
+    ch_t restart_to, scalar_to;
+    flags      = reload_filter;
+    restart    = 1'b0;
+    scalar     = 1'b0;
+    restart_to = restart_channel;
+    scalar_to  = scalar_channel;
+    foreach (sides[k]) begin
+      if (sides[k].when == when) begin
+        case (sides[k].kind)
+          "reloadf": flags[{sides[k].channel[6:0], sides[k].gen[0]}] = sides[k].value[0];
+          "restart": begin
+            restart    = 1'b1;
+            restart_to = ch_t'(sides[k].channel);
+          end
+          "scalar": begin
+            scalar    = 1'b1;
+            scalar_to = ch_t'(sides[k].channel);
+          end
+          default:   $fatal(1, "cmds.txt: unknown side event '%s'", sides[k].kind);
+        endcase
+      end
+    end
+    reload_filter   <= flags;
+    restart_valid   <= restart;
+    restart_channel <= restart_to;
+    scalar_valid    <= scalar;
+    scalar_channel  <= scalar_to;
+  endtask
+
+  // The item is offered once the engine is ready, which it stays until it takes an item, so the
+  // acceptance falls in the cycle of the offer.
+  task automatic send_item_timed(input logic [31:0] channel, input logic [31:0] gen,
+                                 input logic [31:0] start, input logic [63:0] epoch_time,
+                                 input logic [39:0] sums[6], input logic [31:0] samples,
+                                 input logic [31:0] periods, input logic [31:0] loaded);
+    item_t value;
+    value = item_value(channel, gen, start, epoch_time, sums, samples, periods, loaded);
+    while (in_flight[value.channel]) @(posedge clk);
+    @(negedge clk);
+    while (!item_ready) @(negedge clk);
+    @(posedge clk);
+    drive_sides("before");
+    @(posedge clk);
+    item_valid <= 1'b1;
+    item <= value;
+    drive_sides("accept");
+    @(posedge clk);
+    `YF_CHECK(item_ready, "item taken in the cycle of its offer");
+    item_valid <= 1'b0;
+    item <= item_t'({$urandom, $urandom, $urandom});
+    in_flight[value.channel] = 1'b1;
+    accept_cycles.push_back(cycle);
+    drive_sides("after");
+    @(posedge clk);
+    restart_valid <= 1'b0;
+    scalar_valid  <= 1'b0;
+    sides.delete();
     @(posedge clk);
   endtask
 
@@ -337,7 +424,14 @@ module tb_yf_kf_engine;
         void'($fscanf(fd, "%h %h %h %h", a, b, c, epoch_time));
         for (int k = 0; k < 6; k++) void'($fscanf(fd, "%h", sums[k]));
         void'($fscanf(fd, "%h %h %h", d, e, f));
-        send_item(a, b, c, epoch_time, sums, d, e, f);
+        if (sides.size() > 0) send_item_timed(a, b, c, epoch_time, sums, d, e, f);
+        else send_item(a, b, c, epoch_time, sums, d, e, f);
+      end else if (tag == "side") begin
+        side_t side;
+        void'($fscanf(
+            fd, "%s %s %h %h %h", side.when, side.kind, side.channel, side.gen, side.value
+        ));
+        sides.push_back(side);
       end else if (tag == "reloadf") begin
         void'($fscanf(fd, "%h %h %h", a, b, c));
         reload_filter[{a[6:0], b[0]}] <= c[0];

@@ -58,6 +58,14 @@ kf_isa_scalar_FILES     := $(KF_ISA_RTL) $(KF_ISA_PROGRAMS)/reload_pkg.sv $(KF_I
 kf_isa_scalar_ARGS      := +seed=10
 kf_isa_scalar_GEN       := $(KF_ISA_GEN) --program $(KF_ISA_PROGRAMS)/reload.kasm --scenario scalar --seed 10
 
+# reload flags, RESTARTs and notices in the cycle before an acceptance, the cycle of it and the
+# cycle after, for the item's channel and another
+TESTS                        += kf_isa_reload_timing
+kf_isa_reload_timing_TOP     := tb_yf_kf_engine
+kf_isa_reload_timing_FILES   := $(KF_ISA_RTL) $(KF_ISA_PROGRAMS)/reload_pkg.sv $(KF_ISA_UNITS)
+kf_isa_reload_timing_ARGS    := +seed=11
+kf_isa_reload_timing_GEN     := $(KF_ISA_GEN) --program $(KF_ISA_PROGRAMS)/reload.kasm --scenario reload_timing --seed 11
+
 # acceptance order under result and event backpressure
 TESTS                   += kf_isa_order
 kf_isa_order_TOP        := tb_yf_kf_engine
