@@ -51,12 +51,6 @@ Targets not met
   signal pins and leaves them outside its obstruction. From f243249 on, the RAM wrappers tile these
   arrays with ``fakeregfile_64x64`` only, and every layout run since then routed with no router DRC
   violation. The whole block was not laid out.
-- ``yf_kf_engine`` routes with no router DRC or slew violation on 27cdd0d and meets hold, but
-  misses setup at WC by 10.46 ps on one endpoint, from the channel field of ``i_item`` through 12
-  hold buffers at the port and the decode of the channel and generation to
-  ``u_input.item_reload_r``. On c6e9a0d, before the reload flags were kept per generation, the same
-  endpoint had missed by 6 ps. Taking the reload decision a cycle after acceptance, from a
-  registered channel and generation, was not tried.
 - ``yf_ext_integ`` does not close in layout on ``fakeregfile_64x64`` macros. It routes with no
   violation and meets setup and hold at both corners, but its final report lists slew violations
   at hold buffers that drive a port's fan-out to macros. On f243249 there are 7, on the parameter
@@ -217,6 +211,12 @@ Weaknesses
 - Synthesis turns a register bit that holds a constant into that constant, and takes one that no
   reset sets to power up at that value (18,378 bits of the two-lane block on 4a1220a). The
   gate-level runs therefore start those bits known, where the RTL starts them at x.
+- The layout of ``yf_kf_engine`` on 66a97ba meets setup at WC with 16.47 ps to spare. Its latest
+  path runs from ``i_item_valid`` through 23 hold buffers at the port, the acceptance and 8 more
+  hold buffers, the decode of the thread and 7 hold buffers at a D pin of the thread table
+  (``time_r``), whose writes take the acceptance as their enable. That is the shape that had
+  failed on the input words before they were registered from the port in every cycle. The thread
+  table's channel, generation and time are still written in the cycle of the acceptance.
 - The netlist of ``make gate-test`` is flat. Its wrapper declares the names inside the block that
   ``tb_top`` reaches (the update and dump handshakes and the Kalman item strobes) and leaves them
   undriven, and the rule refuses a test whose configuration holds one of those handshakes or resets
