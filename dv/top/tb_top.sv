@@ -11,6 +11,7 @@ module tb_top #(
 
   localparam int unsigned MAX_RUNS = 6;
   localparam int unsigned DRAIN_INTERVAL = 4096;
+  localparam int unsigned POST_QUIET = 16;  // windows kept free of drains before a post
   localparam int unsigned SETTLE_CYCLES = 20000;
   localparam int unsigned VARIANT_CLASSES[3] = '{0, 1, 4};
 
@@ -174,6 +175,9 @@ module tb_top #(
   int unsigned expect_overflow[NUM_CLASSES];
   int unsigned touched_mask;
   int unsigned compare;
+  int unsigned compare_events;  // channels whose CMD_REJECT events the pair must share
+  bit steady_posts;
+  bit reject_ledger;
   int unsigned check_addr[$];
   int unsigned check_data[$];
   int unsigned range_addr[$];  // registers read at the end that may lie in a span
@@ -255,6 +259,9 @@ module tb_top #(
     ring_full_rd = 0;
     touched_mask = 0;
     compare = 0;
+    compare_events = 0;
+    steady_posts = 0;
+    reject_ledger = 0;
     check_addr.delete();
     check_data.delete();
     range_addr.delete();
@@ -300,6 +307,9 @@ module tb_top #(
         "ring_full_rd": ring_full_rd = value;
         "touched_mask": touched_mask = value;
         "compare": compare = value;
+        "compare_events": compare_events = value;
+        "steady_posts": steady_posts = value != 0;
+        "reject_ledger": reject_ledger = value != 0;
         "expect_reg": begin
           void'($fscanf(fd, "%d", k));
           check_addr.push_back(value);
@@ -681,6 +691,12 @@ module tb_top #(
       begin
         while (!done) begin
           wait_edges(DRAIN_INTERVAL);
+          // With steady posts no drain holds the register bus when a command is due, so each
+          // doorbell falls in the same cycle of its window whatever the other channels wrote.
+          while (steady_posts && next < commands.size()
+                 && command_windows[next] <= windows_played() + POST_QUIET) begin
+            @(posedge clk);
+          end
           host.drain();
         end
       end
@@ -748,12 +764,47 @@ module tb_top #(
         `YF_CHECK_EQ(data, expect_overflow[k], $sformatf("RING_OVERFLOW[%0d]", k));
       end
     end
+    if (reject_ledger) reject_ledger_check();
     rules_checks();
     load_checks();
   endtask
 
+  // REJECT LEDGER
+  // A CMD_REJECT event that finds its source queue full is dropped and counted in the event
+  // ring's RING_OVERFLOW. Every expected reject that never arrived must be one of that count,
+  // and the count must hold nothing else.
+  task automatic reject_ledger_check();
+    logic [31:0] data;
+    int unsigned missing;
+    int unsigned written;
+    record_queue_t queue;
+    missing = 0;
+    written = 0;
+    for (int channel = 0; channel < 128; channel++) begin
+      if (host.records.received[4].exists(channel)) begin
+        queue = host.records.received[4][channel];
+        foreach (queue[i]) if (queue[i].words[0][23:16] == 8'h01) written++;
+      end
+      if (!host.records.expected[4].exists(channel)) continue;
+      queue = host.records.expected[4][channel];
+      for (int i = queue.size() - 1; i >= 0; i--) begin
+        if (queue[i].words[0][23:16] == 8'h01) begin
+          queue.delete(i);
+          missing++;
+        end
+      end
+      host.records.expected[4][channel] = queue;
+    end
+    host.records.expected_count[4] -= missing;
+    host.read_reg(ring_reg(4, RING_OVERFLOW), data);
+    `YF_CHECK_EQ(data, missing, "reject ledger: RING_OVERFLOW[4] against the rejects missing");
+    $display("reject ledger: %0d CMD_REJECT events written, %0d missing, RING_OVERFLOW[4] %0d",
+             written, missing, data);
+  endtask
+
   task automatic do_run(int unsigned run);
     read_config(run);
+    axil.fixed_order = steady_posts ? 0 : -1;
     read_commands(run);
     read_acq_setup(run);
     checkers[run] = new();
@@ -826,6 +877,42 @@ module tb_top #(
     `YF_CHECK(compared > 0, "isolation: no records compared");
     $display("isolation: %0d records of untouched channels compared between runs %0d and %0d",
              compared, base, base + 1);
+    if (compare_events != 0) compare_rejects(base);
+  endtask
+
+  // The CMD_REJECT events of the listed channels must be the same in both runs, time included,
+  // but for the ring index, which counts every command that each run posted. A channel may have
+  // none, and then it must have none in both.
+  function automatic void reject_events(int unsigned run, int channel, ref record_queue_t out);
+    record_queue_t queue;
+    out.delete();
+    if (!checkers[run].received[4].exists(channel)) return;
+    queue = checkers[run].received[4][channel];
+    foreach (queue[i]) if (queue[i].words[0][23:16] == 8'h01) out.push_back(queue[i]);
+  endfunction
+
+  task automatic compare_rejects(int unsigned base);
+    record_queue_t first;
+    record_queue_t second;
+    int compared;
+    compared = 0;
+    for (int channel = 0; channel < 32; channel++) begin
+      if (!compare_events[channel]) continue;
+      reject_events(base, channel, first);
+      reject_events(base + 1, channel, second);
+      `YF_CHECK_EQ(second.size(), first.size(), $sformatf(
+                   "rejects: channel %0d CMD_REJECT count between the runs", channel));
+      for (int i = 0; i < first.size() && i < second.size(); i++) begin
+        for (int w = 0; w < 8; w++) begin
+          if (w == 4) continue;
+          `YF_CHECK_EQ(second[i].words[w], first[i].words[w], $sformatf(
+                       "rejects: channel %0d reject %0d word %0d between the runs", channel, i, w));
+        end
+        compared++;
+      end
+    end
+    $display("rejects: %0d CMD_REJECT events compared between runs %0d and %0d", compared, base,
+             base + 1);
   endtask
 
   initial begin

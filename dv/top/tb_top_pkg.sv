@@ -113,10 +113,12 @@ package tb_top_pkg;
   class axil_driver;
     virtual tb_axil_if vif;
     stall_gen order;
+    int fixed_order;  // 0 to 2 to offer every write in that order, -1 for a random one
 
     function new(virtual tb_axil_if vif, int unsigned seed);
       this.vif = vif;
       order = new(50, seed);
+      fixed_order = -1;
     endfunction
 
     function void reset_state();
@@ -140,6 +142,7 @@ package tb_top_pkg;
       bit w_done;
       int unsigned pick;
       pick = order.next() % 3;
+      if (fixed_order >= 0) pick = fixed_order;
       aw_done = 0;
       w_done = 0;
       vif.awaddr <= addr;

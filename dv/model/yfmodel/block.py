@@ -86,6 +86,10 @@ COMMAND_DELAY = 4
 COMMAND_MARGIN = 64
 END_MARGIN = 4
 
+# The composer answers AIDING exactly 128 cycles, 16 windows, after the decoder presents it, and
+# the decoder presents the next command no sooner ("Aiding" with the composer's parameters).
+AID_ANSWER = 16
+
 # A RESTART must also miss the channel's item in the engine, which holds it for up to
 # 16 * 1,024 + 32 cycles (about 2,050 windows) in a build of at most 16 channels.
 RESTART_MARGIN = 4096
@@ -295,6 +299,14 @@ class Scenario:
     # channel to the windows from each of its epochs to the composition of its item, which
     # stands for other channels' items ahead of it at the composer
     compose_delay: dict = field(default_factory=dict)
+    # With answer_time set, the decoder presents a command no sooner than it has answered the one
+    # before: an AIDING aid_answer windows after its presentation, and any command command_cost
+    # windows after it. The doorbell delay command_delay stays free.
+    answer_time: bool = False
+    command_delay: int = COMMAND_DELAY
+    command_cost: int = 0
+    aid_answer: int = AID_ANSWER
+    drop_margin: int = AID_MARGIN  # windows between an entry's drop age and the boundary
 
 
 @dataclass
@@ -901,8 +913,15 @@ class Block:
             lane.windows = total
         self.events = []
         self.order = 0
+        self.drop_margin = scenario.drop_margin
+        answered = 0
         for index, command in enumerate(scenario.commands):
-            window = command.window + COMMAND_DELAY if command.window > 0 else 0
+            window = command.window + scenario.command_delay if command.window > 0 else 0
+            if scenario.answer_time and window > 0:
+                window = max(window, answered)
+                answered = window + scenario.command_cost
+                if command.words[0] & 0xFF == OP_AIDING:
+                    answered += scenario.aid_answer
             self._push(window, "command", (index, command.words))
         if "latch" in self.units:
             self._pps_latches(total)
@@ -998,8 +1017,8 @@ class Block:
             for stamp, arrival in queue:
                 stamp_age = window - AID_DROP - stamp
                 arrival_age = window - period - AID_DROP - arrival
-                old = min(stamp_age, arrival_age) > AID_MARGIN
-                young = min(stamp_age, arrival_age) < -AID_MARGIN
+                old = min(stamp_age, arrival_age) > self.drop_margin
+                young = min(stamp_age, arrival_age) < -self.drop_margin
                 assert old or young, f"AIDING of channel {channel} at {window} near the " \
                     f"drop of the entry stamped {stamp} and taken at {arrival}"
         times = sorted(self.latch_times)

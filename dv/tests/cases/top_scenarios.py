@@ -273,7 +273,8 @@ class Plan:
                                  acq_writes=getattr(self, "acq_writes", []),
                                  code_memory=getattr(self, "code_memory", {}),
                                  acq_aborts=aborts,
-                                 compose_delay=getattr(self, "compose_delay", {})))
+                                 compose_delay=getattr(self, "compose_delay", {}),
+                                 **getattr(self, "command_timing", {})))
         return model
 
 
