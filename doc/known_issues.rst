@@ -205,7 +205,25 @@ passes is reported, so that its entry can be removed. A check text is matched as
 message, so it must be specific enough to name one check, and a log line outside the checks that
 contains "error" or "fatal" makes the run a failure even where it reports no error.
 
-No test is listed.
+- ``top_cmd_after_aiding`` (``class 0 channel 0 record 2: word 23``, ``class 0 channel 0 record 3: word 4``, ``register 0x8010``, ``register 0x8018``, ``register 0x8020``, ``run 1 class 4 channel 0: 1 expected records never arrived``, ``isolation: class 0 channel 0 record``, ``rejects: channel 0 CMD_REJECT count``, ``rejects: channel 15 reject 0 word 2``): in the loaded
+  run the present RTL gives channel 15's reject the time 13,697 against 12,568 alone, and
+  presents channel 0's command after it so late that the drop makes room. The command is taken
+  (``AID_TAKEN`` 5, ``AID_FULL`` 0) and is set A at E3, whose record has carrier word
+  ``0x0000487b`` where the model and the run alone have ``0x000046b1``.
+- ``top_commit_after_aiding`` (``class 0 channel 0 record 2: word 0``, ``class 1 channel 0 record 2: word 0``, ``class 0 channel 0 record 3: word 0``, ``class 1 channel 0 record 3: word 0``, ``run 1 class 4 channel 0: 1 expected records never arrived``, ``isolation: class 0 channel 0 record``, ``isolation: class 1 channel 0 record``, ``rejects: channel 15 reject 0 word 2``): in
+  the loaded run the present RTL gives channel 15's reject the time 12,877 against 11,994 alone,
+  and the lane takes the COMMIT behind it after E2. The dump of E3 lacks the ``flip`` flag, the
+  flip is at E4, and ``COMMIT_DONE`` comes after the span.
+- ``top_cmd_after_reject`` (``class 0 channel 0 record 2: word 0``, ``class 1 channel 0 record 2: word 0``, ``class 0 channel 0 record 3: word 0``, ``class 1 channel 0 record 3: word 0``, ``run 1 class 4 channel 0: 1 expected records never arrived``, ``isolation: class 0 channel 0 record``, ``isolation: class 1 channel 0 record``): in the loaded run of the present RTL the COMMIT
+  behind the two rejected commands is taken after E2, so the flip is at E4 and ``COMMIT_DONE``
+  comes after the span. Every ``CMD_REJECT`` event is written in both runs, and
+  ``RING_OVERFLOW[4]`` is 0.
+- ``top_aiding_answer_time`` (``class 4 channel 0: unexpected record``, ``class 0 channel 0 record 2: word 23``, ``class 0 channel 0 record 3: word 4``, ``register 0x8010``, ``register 0x8014``, ``register 0x8018``, ``register 0x8020``, ``isolation: class 0 channel 0 record``, ``rejects: channel 0 CMD_REJECT count``): alone, the present RTL
+  answers the three AIDING commands of the chain so soon that c2 is taken before e2's stamp is
+  128 windows old and is refused with ``AID_FULL`` (its reject has the time 15,705, 16 windows
+  after the chain is posted). In the loaded run c1 and c2 come after E3 and are counted late
+  (``AID_LATE`` 2). E3's record has carrier word ``0x0000487b`` alone and ``0x000046b0`` loaded,
+  where the model has ``0x00004a45``.
 
 Weaknesses
 ----------

@@ -1830,7 +1830,8 @@ We compare the records as follows.
 * Events are compared per channel, each against any expected event of its channel, because the
   order of events from different sources is left free.
 * The time of a ``CMD_REJECT`` or ``CODE_LOADED`` event (words 2 and 3) is masked, because it
-  depends on the fetch latency. The generation bit of every event header is masked, because
+  depends on the fetch latency. The four tests of commands behind a wait compare it between
+  their two runs. The generation bit of every event header is masked, because
   ``event_t`` carries none.
 * Every expected record must arrive, so a lost record fails the test.
 
@@ -2029,6 +2030,34 @@ names, and its carrier is the L1 Doppler times 115/154.
        channel does not run and before and after each first epoch, and a burst that fills the
        queue. Answers, counters but ``AID_RECOMPOSED`` and channel 0's records must be the same in
        both runs of a pair and equal to the model's
+   * - ``top_cmd_after_aiding``
+     - channel 0 of ``top_aiding_drop`` given four entries 300 windows after E1, and 4,170 windows
+       later an AIDING command for the stopped channel 15 with one for channel 0 right behind it.
+       The second is presented 128 cycles after the first, while the second entry's arrival is
+       still 54 windows short of ``PERIOD + 128`` windows old, so the queue is full and it is
+       refused with ``AID_FULL``. It runs alone and beside 14 channels whose epochs come 100 to
+       126 windows before the pair
+   * - ``top_commit_after_aiding``
+     - channel 0's inactive bank rewritten 2,000 windows after E1, and 200 windows before E2 an
+       AIDING command for channel 15 with an untimed COMMIT for channel 0 right behind it, which
+       the lane takes before E2, so the flip is at E3 and ``COMMIT_DONE`` has the time of E4. It
+       runs alone and beside 14 channels whose second epochs come 100 to 126 windows before the
+       pair
+   * - ``top_cmd_after_reject``
+     - the commit of ``top_commit_after_aiding`` behind two commands that the decoder rejects (an
+       unknown opcode and a channel that is not built), alone and beside 15 channels whose
+       ``START_DONE`` events and first records come 100 to 128 windows before, and a burst of
+       twelve such commands 100 windows after the other channels' second epochs. Every
+       ``CMD_REJECT`` event of the model must be in the event ring or counted in the event ring's
+       ``RING_OVERFLOW``, which must count nothing else
+   * - ``top_aiding_answer_time``
+     - entries e1, e2 and e3 of channel 0, and 4,400 windows later an AIDING command for channel 1,
+       which runs in both runs and whose epoch is 80 windows before it, followed by c1 and c2 for
+       channel 0. The queue holds e1 to c1 when c2 is taken. Two answers of 128 cycles make c2
+       arrive after e2's stamp is 128 windows old, so the drop removes e1 and c2 is taken and
+       becomes set A at E3. In the loaded run 14 channels have their epochs 102 to 128 windows
+       before the chain, ahead of channel 1's. The generator checks that a composer answering in
+       64 cycles would leave c2 refused
    * - ``top_errors_nonfinite``
      - COMMIT rejects with ``NONFINITE`` for +inf in ``E_OFFSET``, -inf in ``L_OFFSET``, a quiet
        NaN in ``P0_RATE`` and a signed signalling NaN in ``TS``, a start once the word is
@@ -2036,6 +2065,26 @@ names, and its carrier is the L1 Doppler times 115/154.
        hand-over target refused for its bank, and a running Kalman channel refused a
        reconfiguration. ``CTX_REJECT_NONFINITE`` is read at the end, and the generator checks that
        the two tracking channels' records equal a run without the rejected commands
+
+In ``top_cmd_after_aiding``, ``top_commit_after_aiding``, ``top_cmd_after_reject`` and
+``top_aiding_answer_time`` the write responses are held for exactly 4,000 cycles in both runs and
+no other channel of the memory stalls. Channel 0's records, answers, aiding counters and
+``CMD_REJECT`` events (with channel 15's or channel 1's) must be equal to the model's in each run
+and the same in both. The events are compared between the runs with their time, which the model
+masks, and without the ring index, which counts the other channels' setup commands. For that
+the host keeps its ring drains out of the 16 windows before each post (``steady_posts``) and
+offers every register write with address and data together, so each doorbell falls in the same
+cycle of its window in both runs. The model of these tests presents a command only after the
+decoder has answered the one before it, an AIDING command 16 windows (128 cycles) after its
+presentation, and the generator checks that the answers, counters and records stay the same for
+doorbell delays of 1 to 6 windows and decoder costs of 0 to 2 windows per command. The chain of
+``top_aiding_answer_time`` keeps c1's and c2's takes 12 and 4 windows from the drop of e2, so its
+model keeps a margin of 4 windows there in place of 32, and the range of delays stands for the
+margin. Each generator also checks that channel 0's records change when the command under test
+comes 1,104 windows (an AIDING command) or 888 windows (a COMMIT) later, as a decoder that waits
+for the composer's output or the event path was seen to present it in the loaded run, and in
+``top_aiding_answer_time`` when the chain comes 700 windows later or the composer answers in 64
+cycles.
 
 In ``top_aiding_activity``, ``top_aiding_wait_drop`` and ``top_aiding_random_load`` the model of
 the loaded run composes channel 0's items 400 windows after their epochs, and the generator checks
@@ -2139,7 +2188,9 @@ cycles, not in 0.1 ms of signal. Every expected record of the three tests arrive
 simulators with ``make test-NAME`` on the RTL of c957486, also under the 4,000-cycle response
 delay of ``top_aiding_drop``. ``top_aiding_activity`` and ``top_aiding_wait_drop`` run the same
 code over 0.29 ms, and ``top_aiding_random_load`` over 0.55 ms in each of its six runs, whose
-last records of channel 0 are at window 40,864.
+last records of channel 0 are at window 40,864. The four tests of commands behind a wait run it
+over 0.29 ms too, and their last checked records and ``COMMIT_DONE`` events are those of E4 at
+window 20,385.
 
 Full load
 ---------

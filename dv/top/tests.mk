@@ -541,6 +541,43 @@ top_aiding_random_load_ARGS      := -GNUM_LANES=2 +seed=76 +b_delay=4000 +watchd
 top_aiding_random_load_GEN       := $(TB_TOP_AIDING) aiding_random_load --ms 0.55
 top_aiding_random_load_VERILATOR := $(TB_TOP_VERILATOR)
 
+# Commands behind an AIDING command or a rejected command, alone and beside channels whose records
+# and events back up the event path, with write responses held for exactly 4,000 cycles and no
+# other stall. The model presents each command after the answer of the one before, and channel
+# 0's answers, rejects (with their time) and records must be the same in both runs and equal to
+# the model's. The host keeps its drains clear of each post, so that every doorbell falls in the
+# same cycle of its window in both runs.
+TB_TOP_COMMANDS := $(PYTHON) dv/tests/cases/top_command_time.py --num-lanes 2 --out $$TEST_DIR --test
+TB_TOP_STEADY   := +b_delay=4000 +stall=0 +b_stall=0 +watchdog=4000000 +max_reported=200
+
+TESTS                          += top_cmd_after_aiding
+top_cmd_after_aiding_TOP       := tb_top
+top_cmd_after_aiding_FILES     := $(TB_TOP_FILES)
+top_cmd_after_aiding_ARGS      := -GNUM_LANES=2 +seed=77 $(TB_TOP_STEADY)
+top_cmd_after_aiding_GEN       := $(TB_TOP_COMMANDS) cmd_after_aiding --ms 0.29
+top_cmd_after_aiding_VERILATOR := $(TB_TOP_VERILATOR)
+
+TESTS                             += top_commit_after_aiding
+top_commit_after_aiding_TOP       := tb_top
+top_commit_after_aiding_FILES     := $(TB_TOP_FILES)
+top_commit_after_aiding_ARGS      := -GNUM_LANES=2 +seed=78 $(TB_TOP_STEADY)
+top_commit_after_aiding_GEN       := $(TB_TOP_COMMANDS) commit_after_aiding --ms 0.29
+top_commit_after_aiding_VERILATOR := $(TB_TOP_VERILATOR)
+
+TESTS                          += top_cmd_after_reject
+top_cmd_after_reject_TOP       := tb_top
+top_cmd_after_reject_FILES     := $(TB_TOP_FILES)
+top_cmd_after_reject_ARGS      := -GNUM_LANES=2 +seed=79 $(TB_TOP_STEADY)
+top_cmd_after_reject_GEN       := $(TB_TOP_COMMANDS) cmd_after_reject --ms 0.29
+top_cmd_after_reject_VERILATOR := $(TB_TOP_VERILATOR)
+
+TESTS                            += top_aiding_answer_time
+top_aiding_answer_time_TOP       := tb_top
+top_aiding_answer_time_FILES     := $(TB_TOP_FILES)
+top_aiding_answer_time_ARGS      := -GNUM_LANES=2 +seed=80 $(TB_TOP_STEADY)
+top_aiding_answer_time_GEN       := $(TB_TOP_COMMANDS) aiding_answer_time --ms 0.29
+top_aiding_answer_time_VERILATOR := $(TB_TOP_VERILATOR)
+
 # TIME LIMITS
 # Runs that took more than half of TEST_TIMEOUT in CI ("Running tests" in doc/verification.rst).
 top_aiding_periods_TIMEOUT        := 1200
