@@ -9,7 +9,11 @@ module tb_host_if #(
 
   import yf_pkg::*;
 
-  localparam int unsigned NEV = 4;  // context store, timebase, loop unit and Kalman engine
+  // context store, timebase, loop unit, Kalman engine, hand-over unit and acquisition engine
+  localparam int unsigned NEV = 6;
+  localparam int unsigned WAITING_SOURCES = 4;  // the first four wait for the merge
+  localparam int HANDOVER_SOURCE = 4;
+  localparam int ACQUISITION_SOURCE = 5;
   localparam int unsigned NUM_CHANNELS = 8 * NUM_LANES;
 
   // register offsets, written out from the specification tables
@@ -252,6 +256,7 @@ module tb_host_if #(
   int b_start_ring = -1;  // release one held response in the cycle this ring starts
   int unsigned cm_stall = 30;
   int unsigned rec_stall = 0;
+  int unsigned r_latency = 0;  // read data this many cycles after the address, 0 for 2 to 5
 
   // HOST MEMORY
   typedef struct {
@@ -301,6 +306,7 @@ module tb_host_if #(
   longint unsigned ar_log[$];  // addresses of accepted read bursts
   logic [3:0] ar_id_log[$];
   longint unsigned ar_cycle_log[$];
+  longint unsigned load_last_beat_log[$];  // cycles of the last beat of each code-load burst
 
   // WRITE SLAVE
   typedef struct {
@@ -432,6 +438,84 @@ module tb_host_if #(
     end
   endtask
 
+  // CODE MEMORY USERS
+  // The lanes and the acquisition port as the code memory's rules allow them, every read on the
+  // load's bank. Each slot has one request waiting at most, starts with three reads in a row and
+  // then asks at most once every 256 cycles. One request is picked per cycle, the oldest first, and
+  // its read takes the bank two cycles later. The acquisition port reads 33 words, each with a
+  // request and a data cycle, and takes turns with the load when both want the free bank.
+  localparam int NUM_SLOTS = 8 * NUM_LANES;
+  localparam int GRANT_BOUND = 8 * NUM_LANES;
+  localparam int REFILL_SPACING = 256;
+  localparam int ACQ_WORDS = 33;
+
+  bit cm_users = 1'b0;
+  longint unsigned slot_raised[NUM_SLOTS];
+  bit slot_pending[NUM_SLOTS];
+  int slot_starts[NUM_SLOTS];  // start reads still to ask after the waiting one
+  longint unsigned slot_due[NUM_SLOTS];  // earliest cycle of the next refill request
+  bit [1:0] lane_reads = '0;  // picks of the last two cycles
+  int acq_left = 0;
+  bit acq_data = 1'b0;
+  bit acq_first = 1'b0;
+  int cm_low_cycles = 0;
+
+  function automatic void cm_users_start();
+    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+      slot_pending[slot] = 1'b1;
+      slot_raised[slot] = cycle;
+      slot_starts[slot] = 2;
+      slot_due[slot] = cycle;
+    end
+    lane_reads = '0;
+    acq_left = ACQ_WORDS;
+    acq_data = 1'b0;
+    acq_first = 1'b0;
+    cm_low_cycles = 0;
+    cm_users = 1'b1;
+  endfunction
+
+  function automatic bit cm_users_ready();
+    bit bank_free;
+    bit acq_valid;
+    bit ready;
+    int pick;
+    bank_free = !lane_reads[1];
+    pick = -1;
+    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+      if (!slot_pending[slot] && slot_starts[slot] == 0 && cycle >= slot_due[slot]) begin
+        slot_pending[slot] = 1'b1;
+        slot_raised[slot] = cycle;
+        slot_due[slot] = cycle + 64'(REFILL_SPACING);
+      end
+      if (slot_pending[slot] && slot_raised[slot] <= cycle &&
+          (pick < 0 || slot_raised[slot] < slot_raised[pick])) begin
+        pick = slot;
+      end
+    end
+    if (pick >= 0) begin
+      `YF_CHECK(cycle + 1 - slot_raised[pick] <= 64'(GRANT_BOUND), "lane model within the grant bound");
+      slot_pending[pick] = 1'b0;
+      if (slot_starts[pick] != 0) begin
+        slot_starts[pick]--;
+        slot_pending[pick] = 1'b1;
+        slot_raised[pick] = cycle + 2;
+      end
+    end
+    lane_reads = {lane_reads[0], pick >= 0};
+
+    acq_valid = acq_left != 0 && !acq_data;
+    ready = bank_free && !(acq_valid && acq_first);
+    acq_data = 1'b0;
+    if (acq_valid && bank_free && !(cm_valid && !acq_first)) begin
+      acq_left--;
+      acq_data = 1'b1;
+    end
+    if (acq_valid && bank_free && cm_valid) acq_first = !acq_first;
+    if (!ready) cm_low_cycles++;
+    return ready;
+  endfunction
+
   // MODEL PROCESS
   // Every model acts at the falling edge. DUT valids and readies only change at
   // the rising edge, so a handshake decided here completes at the next one.
@@ -489,7 +573,7 @@ module tb_host_if #(
       end
       // Ready is drawn before the handshake is judged, as for the AXI channels, because valid,
       // address and data already show the coming edge's values here.
-      cm_ready = !chance(cm_stall);
+      cm_ready = cm_users ? cm_users_ready() : !chance(cm_stall);
       if (cm_valid && cm_ready) begin
         cm_mem[int'(cm_addr)] = cm_data;
         cm_writes++;
@@ -501,11 +585,14 @@ module tb_host_if #(
   task automatic model_read();
     m_arready = !chance(ar_stall);
     if (m_arvalid && m_arready) begin
+      int latency;
+      latency = 2 + int'($urandom % 4);
+      if (r_latency != 0) latency = int'(r_latency);
       `YF_CHECK_EQ(m_arsize, 3'b100, "arsize");
       `YF_CHECK_EQ(m_arburst, 2'b01, "arburst");
       `YF_CHECK((m_araddr & 64'hfff) + (64'(m_arlen) + 1) * 16 <= 64'h1000, "read burst crosses 4 KB");
       rq.push_back('{id: m_arid, addr: m_araddr, beats: int'(m_arlen) + 1, sent: 0,
-                     ready_at: cycle + 64'(2 + int'($urandom % 4))});
+                     ready_at: cycle + 64'(latency)});
       ar_log.push_back(m_araddr);
       ar_id_log.push_back(m_arid);
       ar_cycle_log.push_back(cycle);
@@ -519,6 +606,7 @@ module tb_host_if #(
       m_rdata = mem.exists(addr >> 4) ? mem[addr>>4] : '0;
       m_rresp = in_ranges(addr, read_errors) ? 2'b10 : 2'b00;
       m_rlast = rq[0].sent == rq[0].beats - 1;
+      if (m_rlast && m_rid == 4'd1) load_last_beat_log.push_back(cycle);
       rq[0].sent++;
       if (rq[0].sent == rq[0].beats) void'(rq.pop_front());
     end
@@ -1313,6 +1401,318 @@ module tb_host_if #(
     expect_reg(ring_reg(4, R_OVERFLOW), 32'd0, "no event dropped");
   endtask
 
+  // COMMAND TIMING
+  // Cycles of the command reads and of the decoder's requests at the ports, from which the two
+  // runs of a test are compared.
+  longint unsigned mark_at[$];
+  string mark_what[$];
+  int queued_ready_low = 0;  // cycles out of reset with the ready of a queued source low
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (ctx_req_valid) begin
+        mark_at.push_back(cycle);
+        mark_what.push_back("context request");
+      end
+      if (prm_valid) begin
+        mark_at.push_back(cycle);
+        mark_what.push_back("parameter write");
+      end
+      if (unit_valid) begin
+        mark_at.push_back(cycle);
+        mark_what.push_back("unit command");
+      end
+      if (restart_valid) begin
+        mark_at.push_back(cycle);
+        mark_what.push_back("restart");
+      end
+      if (!ev_ready[HANDOVER_SOURCE] || !ev_ready[ACQUISITION_SOURCE]) queued_ready_low++;
+    end
+  end
+
+  task automatic timing_setup(int cmd_log2);
+    apply_reset(5);
+    written[4].delete();
+    ar_log.delete();
+    ar_id_log.delete();
+    ar_cycle_log.delete();
+    load_last_beat_log.delete();
+    ctx_log.delete();
+    unit_log.delete();
+    prm_log.delete();
+    restart_log.delete();
+    mark_at.delete();
+    mark_what.delete();
+    queued_ready_low = 0;
+    ar_stall = 0;
+    r_stall = 0;
+    r_latency = 4;
+    cmd_size_log2 = cmd_log2;
+    cmd_queue_setup();
+  endtask
+
+  // Marks and command reads after the first command read, in cycles from it.
+  task automatic timing_marks(int first_read, output longint unsigned marks[$],
+                              output string whats[$]);
+    longint unsigned start;
+    marks.delete();
+    whats.delete();
+    start = ar_cycle_log[first_read];
+    for (int index = first_read + 1; index < ar_cycle_log.size(); index++) begin
+      marks.push_back(ar_cycle_log[index] - start);
+      whats.push_back($sformatf("read of burst %0d", index - first_read));
+    end
+    foreach (mark_at[index]) begin
+      if (mark_at[index] < start) continue;
+      marks.push_back(mark_at[index] - start);
+      whats.push_back(mark_what[index]);
+    end
+  endtask
+
+  function automatic void compare_marks(longint unsigned quiet[$], longint unsigned busy[$],
+                                        string whats[$]);
+    `YF_CHECK_EQ(busy.size(), quiet.size(), "command marks in both runs");
+    foreach (quiet[index]) begin
+      if (index >= busy.size()) break;
+      `YF_CHECK_EQ(busy[index], quiet[index], $sformatf("cycle of mark %0d (%s)", index, whats[index]));
+    end
+  endfunction
+
+  // REJECTS AGAINST A BACKED-UP EVENT PATH
+  // The same commands run twice, once with the event path free and once with every write
+  // response held and classes 0 to 3 and the timebase filling the ring writer. Every command after
+  // a reject must be presented in the same cycle in both runs, and the command event queue keeps
+  // the first eight rejects and counts the others as dropped.
+  localparam int TIMING_COMMANDS = 19;
+  localparam int QUEUE_KEPT = 8;
+
+  task automatic timing_commands();
+    logic [31:0] frame_ok;
+    push_command('{header(8'h09, 8'd1, 16'd0), 0, 0, 0, 0, 0, 0, 0});
+    push_command('{header(8'h01, 8'd9, 16'd2), 32'h0008, 32'h11, 32'h22, 0, 0, 0, 0});
+    push_command('{header(8'h07, 8'd0, 16'd1), 0, 32'h55, 32'h1, 32'h1234, 0, 0, 0});
+    push_command('{header(8'h08, 8'd3, 16'd0), 0, 0, 0, 0, 0, 0, 0});
+    for (int index = 0; index < 10; index++) begin
+      if (index % 2 == 0) push_command('{header(8'(8'h0a + index), 8'd2, 16'd0), 0, 0, 0, 0, 0, 0, 0});
+      else push_command('{header(8'h01, 8'd200, 16'd1), 32'h0008, 32'h1, 0, 0, 0, 0, 0});
+    end
+    push_command('{header(8'h02, 8'd12, 16'h0011), 0, 32'h100, 32'h0, 0, 0, 0, 0});
+    push_command('{header(8'h04, 8'd44, 16'd0), 32'd2000, 32'hffff_fc00, 0, 32'd900, 0, 0, 0});
+    push_command('{header(8'h02, 8'd13, 16'h0001), 0, 0, 0, 0, 0, 0, 0});
+    push_command('{header(8'h08, 8'd5, 16'd0), 0, 0, 0, 0, 0, 0, 0});
+    push_command('{header(8'h00, 8'd0, 16'd0), 0, 0, 0, 0, 0, 0, 0});
+  endtask
+
+  task automatic timing_run(bit backed_up, output longint unsigned marks[$], output string whats[$],
+                            output longint unsigned stamps[$]);
+    int first_read;
+    timing_setup(5);
+    aw_stall = 0;
+    w_stall = 0;
+    b_stall = 0;
+    for (int ring = 0; ring < 5; ring++) begin
+      ring_setup(ring, 64'h0000_0010_0000_0000 + 64'(ring) * 64'h100_0000, 16, 1, 0, 0);
+      written[ring].delete();
+    end
+
+    if (backed_up) begin
+      b_hold = 1'b1;
+      for (int rec_class = 0; rec_class < 4; rec_class++) send_records(rec_class, 0, 4);
+      for (int index = 0; index < 12; index++) begin
+        ev_q[1].push_back('{code: 8'h07, channel: '0, arg: 16'(index), time_stamp: 64'(index),
+                            data0: '0, data1: '0});
+      end
+      while (aw_outstanding != 8) @(negedge clk);
+      wait_cycles(50);
+      `YF_CHECK(ev_q[1].size() != 0, "timebase events wait for the event path");
+    end
+
+    ctx_script = '{'{ok: 1'b1, reason: 8'h00, bank: 1'b1}, '{ok: 1'b0, reason: REJ_BUSY, bank: 1'b0},
+                   '{ok: 1'b1, reason: 8'h00, bank: 1'b0}};
+    unit_script = '{'{ok: 1'b1, reason: 8'h00, bank: 1'b0},
+                    '{ok: 1'b0, reason: REJ_AID_FULL, bank: 1'b0}};
+    timing_commands();
+    first_read = ar_cycle_log.size();
+    ring_doorbell();
+    wait_head(TIMING_COMMANDS, 2000);
+    wait_cycles(20);
+
+    // three events from each queued source in three cycles in a row, the third finding its
+    // queue full
+    if (backed_up) begin
+      for (int index = 0; index < 3; index++) begin
+        ev_q[HANDOVER_SOURCE].push_back('{code: EV_HANDOVER, channel: 7'(index), arg: 16'd0,
+                                          time_stamp: 64'(100 + index), data0: 32'(index),
+                                          data1: 32'd9});
+        ev_q[ACQUISITION_SOURCE].push_back('{code: EV_ACQ_ABORTED, channel: '0,
+                                             arg: 16'(index), time_stamp: 64'(200 + index),
+                                             data0: 32'd1, data1: '0});
+      end
+      wait_cycles(20);
+      `YF_CHECK_EQ(aw_outstanding, 8, "write path still held");
+      b_hold = 1'b0;
+    end
+    wait_sent(40000);
+    timing_marks(first_read, marks, whats);
+
+    stamps.delete();
+    for (int index = 0; index < written[4].size(); index++) begin
+      ev_rec_t got;
+      got = decode_event(written[4][index]);
+      if (got.code == 8'h01) stamps.push_back(got.stamp - ar_cycle_log[first_read]);
+    end
+  endtask
+
+  task automatic test_cmd_event_queue();
+    longint unsigned quiet[$];
+    longint unsigned busy[$];
+    string whats[$];
+    string busy_whats[$];
+    longint unsigned quiet_stamps[$];
+    longint unsigned busy_stamps[$];
+    int rejected[$];
+    int kept_handover;
+    int kept_acquisition;
+
+    rejected = '{0, 4, 5, 6, 7, 8, 9, 10, 11, 12, 13, 14, 15};
+
+    timing_run(1'b0, quiet, whats, quiet_stamps);
+    `YF_CHECK_EQ(quiet_stamps.size(), rejected.size(), "every reject written with a free path");
+    expect_reg(ring_reg(4, R_OVERFLOW), 32'd0, "no event dropped with a free path");
+    `YF_CHECK_EQ(queued_ready_low, 0, "queued sources ready in every cycle");
+
+    timing_run(1'b1, busy, busy_whats, busy_stamps);
+    $display("%0d marks, the last %0d cycles after the first command read", quiet.size(),
+             quiet.size() != 0 ? quiet[quiet.size()-1] : 0);
+    compare_marks(quiet, busy, whats);
+    `YF_CHECK_EQ(queued_ready_low, 0, "queued sources ready in every cycle");
+
+    // the queue keeps the first eight rejects, with their times, and drops the other five
+    `YF_CHECK_EQ(busy_stamps.size(), QUEUE_KEPT, "rejects kept by the command event queue");
+    foreach (busy_stamps[index]) begin
+      if (index >= quiet_stamps.size()) break;
+      `YF_CHECK_EQ(busy_stamps[index], quiet_stamps[index], $sformatf("time of reject %0d", index));
+    end
+    kept_handover = 0;
+    kept_acquisition = 0;
+    for (int index = 0, reject = 0; index < written[4].size(); index++) begin
+      ev_rec_t got;
+      got = decode_event(written[4][index]);
+      if (got.code == 8'h01) begin
+        if (reject < rejected.size()) begin
+          `YF_CHECK_EQ(got.data0, 32'(rejected[reject]), $sformatf("ring index of kept reject %0d", reject));
+        end
+        reject++;
+      end
+      if (got.code == EV_HANDOVER) begin
+        `YF_CHECK_EQ(got.data0, 32'(kept_handover), "hand-over events kept in order");
+        kept_handover++;
+      end
+      if (got.code == EV_ACQ_ABORTED) begin
+        `YF_CHECK_EQ(got.arg, 16'(kept_acquisition), "acquisition events kept in order");
+        kept_acquisition++;
+      end
+    end
+    `YF_CHECK_EQ(kept_handover, 2, "hand-over queue keeps two");
+    `YF_CHECK_EQ(kept_acquisition, 2, "acquisition queue keeps two");
+    expect_reg(ring_reg(4, R_OVERFLOW), 32'(rejected.size() - QUEUE_KEPT + 2),
+               "dropped events counted");
+  endtask
+
+  // CODE LOAD AGAINST BUSY CODE MEMORY
+  // One CODE_LOAD and two commands behind it, run once with the code memory always ready and once
+  // with the lane and acquisition model above on the load's bank. The bursts, the end of the load,
+  // CODE_LOADED and the commands behind it must come in the same cycles in both runs.
+  localparam int LOAD_SPACING = 1282;
+
+  task automatic pace_run(bit busy, output longint unsigned marks[$], output string whats[$]);
+    longint unsigned source;
+    longint unsigned stamp;
+    longint unsigned load_start;
+    int first_read;
+    int count;
+    int first;
+    int load_bursts;
+    ev_rec_t got;
+    timing_setup(4);
+    ring_setup(4, 64'h0000_0011_0000_0000, 12, 1, 0, 0);
+    cm_mem.delete();
+    cm_writes = 0;
+    cm_stall = 0;
+    source = 64'h0000_0003_0004_0040;
+    count = 150;
+    first = 1000;
+    for (int word = 0; word < count; word++) begin
+      mem_set_word(source + 64'(4 * word), 32'h7a5e_0000 ^ (32'(word) * 32'h3c6f));
+    end
+    push_command('{header(8'h06, 8'd0, 16'd0), 32'(first), 32'(count), 0, source[31:0], source[63:32], 0, 0});
+    push_command('{header(8'h08, 8'd7, 16'd0), 0, 0, 0, 0, 0, 0, 0});
+    push_command('{header(8'h00, 8'd0, 16'd0), 0, 0, 0, 0, 0, 0, 0});
+    first_read = ar_cycle_log.size();
+    ring_doorbell();
+    if (busy) begin
+      while (ar_cycle_log.size() < first_read + 2) @(negedge clk);
+      load_start = cycle;
+      cm_users_start();
+    end
+    wait_head(3, 20000);
+    wait_sent(2000);
+    cm_users = 1'b0;
+
+    `YF_CHECK_EQ(cm_writes, count, "code words written");
+    for (int word = 0; word < count; word++) begin
+      if (cm_mem.exists(first + word)) begin
+        `YF_CHECK_EQ(cm_mem[first+word], 32'h7a5e_0000 ^ (32'(word) * 32'h3c6f), "code word");
+      end else begin
+        `YF_CHECK(0, $sformatf("code word %0d missing", word));
+      end
+    end
+    `YF_CHECK_EQ(written[4].size(), 1, "CODE_LOADED event");
+    if (written[4].size() != 1) return;
+    got = decode_event(written[4][0]);
+    `YF_CHECK_EQ(got.code, 8'h08, "CODE_LOADED code");
+    stamp = got.stamp;
+
+    // bursts spaced by LOAD_SPACING, and the end LOAD_SPACING after the last beat
+    load_bursts = 0;
+    foreach (ar_id_log[index]) begin
+      if (ar_id_log[index] != 4'd1) continue;
+      if (load_bursts > 0 && load_bursts <= load_last_beat_log.size()) begin
+        `YF_CHECK(ar_cycle_log[index] >= load_last_beat_log[load_bursts-1] + 64'(LOAD_SPACING),
+                  $sformatf("burst %0d read %0d cycles after the last beat before it", load_bursts,
+                            ar_cycle_log[index] - load_last_beat_log[load_bursts-1]));
+      end
+      load_bursts++;
+    end
+    `YF_CHECK_EQ(load_bursts, 3, "three bursts for 150 words from byte 0x40 of a 256-byte block");
+    `YF_CHECK_EQ(load_last_beat_log.size(), load_bursts, "a last beat for every burst");
+    if (load_last_beat_log.size() != 0) begin
+      `YF_CHECK_EQ(stamp, load_last_beat_log[load_last_beat_log.size()-1] + 64'(LOAD_SPACING),
+                   "CODE_LOADED time LOAD_SPACING after the last beat");
+    end
+    `YF_CHECK(cm_last_cycle < stamp, "every word written before the end of the load");
+    if (busy) begin
+      $display("code memory refused the load in %0d of %0d cycles", cm_low_cycles,
+               stamp - load_start);
+      `YF_CHECK(64'(cm_low_cycles) * 2 > stamp - load_start,
+                "code memory refused the load in most cycles");
+    end
+
+    timing_marks(first_read, marks, whats);
+    marks.push_back(stamp - ar_cycle_log[first_read]);
+    whats.push_back("CODE_LOADED time");
+  endtask
+
+  task automatic test_code_load_pace();
+    longint unsigned quiet[$];
+    longint unsigned busy[$];
+    string whats[$];
+    string busy_whats[$];
+    pace_run(1'b0, quiet, whats);
+    pace_run(1'b1, busy, busy_whats);
+    compare_marks(quiet, busy, whats);
+  endtask
+
   // TESTS
   string test_name;
 
@@ -1344,6 +1744,8 @@ module tb_host_if #(
       "latency": test_latency();
       "lock_burst": test_lock_burst();
       "reject_reasons": test_reject_reasons();
+      "cmd_event_queue": test_cmd_event_queue();
+      "code_load_pace": test_code_load_pace();
       default: `YF_CHECK(0, {"unknown test ", test_name});
     endcase
     `YF_FINISH
@@ -2066,10 +2468,10 @@ module tb_host_if #(
   // EVENT MERGING
   task automatic test_events();
     int per_source = 30;
-    int seen[NEV + 2];
-    int last_arg[NEV];
+    int seen[WAITING_SOURCES + 2];
+    int last_arg[WAITING_SOURCES];
     ring_setup(4, 64'h0000_000a_0000_0000, 16, 1, 1, 0);
-    for (int source = 0; source < NEV; source++) begin
+    for (int source = 0; source < WAITING_SOURCES; source++) begin
       for (int index = 0; index < per_source; index++) begin
         ev_q[source].push_back('{code: 8'(8'h02 + source), channel: 7'(index), arg: 16'(index),
                                  time_stamp: 64'h1234_0000_0000 + 64'(index),
@@ -2088,7 +2490,7 @@ module tb_host_if #(
     wait_sent(20000);
     foreach (seen[index]) seen[index] = 0;
     foreach (last_arg[index]) last_arg[index] = -1;
-    `YF_CHECK_EQ(written[4].size(), NEV * per_source + 2, "event records");
+    `YF_CHECK_EQ(written[4].size(), WAITING_SOURCES * per_source + 2, "event records");
     for (int index = 0; index < written[4].size(); index++) begin
       ev_rec_t got;
       check_event_format(written[4][index]);
@@ -2096,8 +2498,8 @@ module tb_host_if #(
       if (got.code == 8'h0a) begin
         `YF_CHECK(got.arg == 16'd1 || got.arg == 16'd2, "overflow event source");
         `YF_CHECK_EQ(got.channel, 7'd0, "overflow event channel");
-        seen[NEV + int'(got.arg) - 1]++;
-      end else if (int'(got.code) >= 2 && int'(got.code) < 2 + NEV) begin
+        seen[WAITING_SOURCES + int'(got.arg) - 1]++;
+      end else if (int'(got.code) >= 2 && int'(got.code) < 2 + WAITING_SOURCES) begin
         int source;
         source = int'(got.code) - 2;
         `YF_CHECK_EQ(int'(got.arg), last_arg[source] + 1, "events of one source in order");
@@ -2111,9 +2513,11 @@ module tb_host_if #(
         `YF_CHECK(0, $sformatf("unexpected event code %0h", got.code));
       end
     end
-    for (int source = 0; source < NEV; source++) `YF_CHECK_EQ(seen[source], per_source, "events per source");
-    `YF_CHECK_EQ(seen[NEV], 1, "one L1 overflow event");
-    `YF_CHECK_EQ(seen[NEV+1], 1, "one L5 overflow event");
+    for (int source = 0; source < WAITING_SOURCES; source++) begin
+      `YF_CHECK_EQ(seen[source], per_source, "events per source");
+    end
+    `YF_CHECK_EQ(seen[WAITING_SOURCES], 1, "one L1 overflow event");
+    `YF_CHECK_EQ(seen[WAITING_SOURCES+1], 1, "one L5 overflow event");
     expect_bits(A_IRQ_STATUS, 32'h6_0000, 32'h6_0000, "overflow status bits");
   endtask
 

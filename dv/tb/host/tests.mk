@@ -38,3 +38,14 @@ TESTS += host_ev_merge_bound
 host_ev_merge_bound_TOP := tb_host_ev_merge
 host_ev_merge_bound_FILES := rtl/host/host.f rtl/sim_macros.f dv/tb/host/tb_host_ev_merge.sv
 host_ev_merge_bound_ARGS := +seed=1
+
+# command timing that no event backlog or code-memory reader moves, each in two runs
+TESTS += host_cmd_event_queue
+host_cmd_event_queue_TOP := tb_host_if
+host_cmd_event_queue_FILES := $(HOST_FILES)
+host_cmd_event_queue_ARGS := +test=cmd_event_queue +seed=1
+
+TESTS += host_code_load_pace
+host_code_load_pace_TOP := tb_host_if
+host_code_load_pace_FILES := $(HOST_FILES)
+host_code_load_pace_ARGS := +test=code_load_pace +seed=1
