@@ -82,6 +82,7 @@ module yf_top
   localparam int unsigned EV_KALMAN = 3;
   localparam int unsigned EV_HANDOVER_UNIT = 4;
   localparam int unsigned EV_ACQUISITION = 5;
+  localparam int unsigned NUM_QUEUED_SOURCES = 2;  // the hand-over unit and the acquisition engine
   localparam int unsigned CM_ADDR_W = 15;
 
   // REGISTER BUS
@@ -215,13 +216,15 @@ module yf_top
   logic           [NUM_EVENT_SOURCES-1:0] ev_valid;
   logic           [NUM_EVENT_SOURCES-1:0] ev_ready;
   event_t                                 ev                    [NUM_EVENT_SOURCES];
+  logic                                   ctx_ev_dropped;
 
   // HOST INTERFACE
   yf_host_if #(
-      .NUM_LANES        (NUM_LANES),
-      .MAX_M            (MAX_M),
-      .ACC_WIDTH        (ACC_WIDTH),
-      .NUM_EVENT_SOURCES(NUM_EVENT_SOURCES)
+      .NUM_LANES         (NUM_LANES),
+      .MAX_M             (MAX_M),
+      .ACC_WIDTH         (ACC_WIDTH),
+      .NUM_EVENT_SOURCES (NUM_EVENT_SOURCES),
+      .NUM_QUEUED_SOURCES(NUM_QUEUED_SOURCES)
   ) u_host (
       .i_clk                (i_clk),
       .i_rst_n              (i_rst_n),
@@ -310,7 +313,8 @@ module yf_top
       .o_rec_ready          (rec_ready),
       .i_ev_valid           (ev_valid),
       .i_ev                 (ev),
-      .o_ev_ready           (ev_ready)
+      .o_ev_ready           (ev_ready),
+      .i_ctx_ev_dropped     (ctx_ev_dropped)
   );
 
   // UNIT COMMAND RESPONSES
@@ -450,6 +454,9 @@ module yf_top
   );
 
   // CONTEXT STORE
+  // This context store refuses a commit while its event queue could fill, so it drops no event.
+  assign ctx_ev_dropped = 1'b0;
+
   yf_context_store #(
       .NUM_LANES(NUM_LANES)
   ) u_context (

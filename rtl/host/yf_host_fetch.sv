@@ -55,7 +55,8 @@ module yf_host_fetch
   localparam logic [AXI_ID_W-1:0] ID_CMD = 4'd0;
   localparam logic [AXI_ID_W-1:0] ID_LOAD = 4'd1;
   localparam int unsigned LOAD_FIFO_BEATS = 16;
-  localparam int unsigned LOAD_BURST_BEATS = 8;  // bursts stay inside aligned 128-byte blocks
+  localparam int unsigned LOAD_BURST_BEATS = 16;  // bursts stay inside aligned 256-byte blocks
+  localparam int unsigned GAP_W = $clog2(LOAD_SPACING + 1);
 
   // READ ADDRESS STAGE
   logic [AXI_ADDR_W-1:0] load_addr_r;  // next code-load burst address
@@ -67,7 +68,7 @@ module yf_host_fetch
   logic                  cmd_ar_req;
   logic [AXI_ADDR_W-1:0] cmd_ar_addr;
   logic                  load_ar_req;
-  logic [           3:0] load_ar_beats;
+  logic [           4:0] load_ar_beats;
   logic                  cmd_ar_grant;
   logic                  load_ar_grant;
 
@@ -89,7 +90,7 @@ module yf_host_fetch
     if (load_ar_grant) begin
       ar_id_r   <= ID_LOAD;
       ar_addr_r <= load_addr_r;
-      ar_len_r  <= 8'(load_ar_beats - 4'd1);
+      ar_len_r  <= 8'(load_ar_beats - 5'd1);
     end else if (cmd_ar_grant) begin
       ar_id_r   <= ID_CMD;
       ar_addr_r <= cmd_ar_addr;
@@ -221,18 +222,28 @@ module yf_host_fetch
   assign o_cmd_read_error = read_error_r;
 
   // CODE LOAD
+  // One burst at a time. The next burst, or the end of the load, comes LOAD_SPACING cycles after
+  // the last beat of a burst, by which time the code memory has taken every word of it whatever
+  // the lanes and the acquisition engine read. The FIFO check before a burst and the late end
+  // only act when those readers break their bounds, and an assertion reports it.
   logic                  loading_r;
   logic                  load_error_r;
   logic [          15:0] beats_left_r;  // beats not yet requested
   logic [          15:0] words_left_r;  // words not yet written to code memory
   logic [ CM_ADDR_W-1:0] cm_addr_r;
   logic [           1:0] word_index_r;
-  logic [           4:0] reserved_r;  // FIFO entries promised to requested beats
-  logic [           4:0] bursts_r;  // bursts requested and not yet complete
+  logic                  burst_open_r;  // a burst is requested and its last beat not yet in
+  logic [     GAP_W-1:0] gap_r;  // cycles left of the spacing after a burst
+  logic                  late_r;  // the end is due and words are still waiting
   logic                  carry_r;  // upper address word still to take the carry
   logic                  load_done_r;
-  logic [           3:0] beats_to_block;
+  logic [           4:0] beats_to_block;
   logic [          32:0] addr_low_sum;
+  logic                  gap_over;
+  logic                  last_burst_done;
+  logic                  end_due;
+  logic [          15:0] words_left_next;
+  logic                  fifo_empty_next;
 
   logic                  fifo_push;
   logic                  fifo_in_ready;
@@ -243,10 +254,8 @@ module yf_host_fetch
   logic                  load_r_beat;
   logic                  cm_take;
 
-  assign beats_to_block = 4'(LOAD_BURST_BEATS) - 4'(load_addr_r[6:4]);
-  assign load_ar_beats = (beats_left_r < 16'(beats_to_block)) ? beats_left_r[3:0] : beats_to_block;
-  assign load_ar_req = loading_r && !load_error_r && !carry_r && beats_left_r != '0 &&
-      !(ar_valid_r && ar_id_r == ID_LOAD) && 5'(reserved_r) + 5'(load_ar_beats) <= 5'(LOAD_FIFO_BEATS);
+  assign beats_to_block = 5'(LOAD_BURST_BEATS) - 5'(load_addr_r[7:4]);
+  assign load_ar_beats = (beats_left_r < 16'(beats_to_block)) ? beats_left_r[4:0] : beats_to_block;
   assign addr_low_sum = {1'b0, load_addr_r[31:0]} + 33'({load_ar_beats, 4'd0});
 
   assign load_r_beat = i_m_rvalid && o_m_rready && i_m_rid == ID_LOAD;
@@ -254,6 +263,16 @@ module yf_host_fetch
   assign cm_take = o_cm_load_valid && i_cm_load_ready;
   assign fifo_pop = fifo_out_valid && (load_error_r ||
                                        (cm_take && (word_index_r == 2'd3 || words_left_r == 16'd1)));
+
+  // SPACING
+  assign gap_over = gap_r <= GAP_W'(1);
+  assign last_burst_done = beats_left_r == '0 && !burst_open_r;
+  assign end_due = (last_burst_done && gap_r == GAP_W'(1)) || late_r;
+  assign words_left_next = words_left_r - 16'(cm_take);
+  assign fifo_empty_next = fifo_count == '0 || (fifo_count == 5'd1 && fifo_pop);
+
+  assign load_ar_req = loading_r && !load_error_r && !carry_r && beats_left_r != '0 &&
+      !burst_open_r && gap_over && fifo_empty_next;
 
   assign o_load_ready = !loading_r && !load_done_r;
 
@@ -266,8 +285,9 @@ module yf_host_fetch
       load_done_r  <= 1'b0;
       beats_left_r <= '0;
       words_left_r <= '0;
-      reserved_r   <= '0;
-      bursts_r     <= '0;
+      burst_open_r <= 1'b0;
+      gap_r        <= '0;
+      late_r       <= 1'b0;
       carry_r      <= 1'b0;
       word_index_r <= '0;
     end else begin
@@ -278,33 +298,45 @@ module yf_host_fetch
         beats_left_r <= 16'((17'(i_load_count) + 17'd3) >> 2);
         words_left_r <= i_load_count;
         word_index_r <= '0;
-        reserved_r   <= '0;
+        burst_open_r <= 1'b0;
+        gap_r        <= '0;
+        late_r       <= 1'b0;
       end else if (loading_r) begin
         if (load_ar_grant) begin
           beats_left_r <= beats_left_r - 16'(load_ar_beats);
+          burst_open_r <= 1'b1;
           carry_r      <= addr_low_sum[32];
         end else begin
           carry_r <= 1'b0;
         end
-        reserved_r <= reserved_r + (load_ar_grant ? 5'(load_ar_beats) : 5'd0) - 5'(fifo_pop);
-        bursts_r   <= bursts_r + 5'(load_ar_grant) - 5'(load_r_beat && i_m_rlast);
+        if (load_r_beat && i_m_rlast) begin
+          burst_open_r <= 1'b0;
+          gap_r        <= GAP_W'(LOAD_SPACING - 1);
+        end else if (gap_r != '0) begin
+          gap_r <= gap_r - 1'b1;
+        end
         if (load_r_beat && i_m_rresp != AXI_OKAY) begin
           load_error_r <= 1'b1;
         end
         if (cm_take) begin
-          words_left_r <= words_left_r - 16'd1;
+          words_left_r <= words_left_next;
           word_index_r <= word_index_r + 2'd1;
         end
         if (fifo_pop) begin
           word_index_r <= '0;
         end
 
-        if (load_error_r && bursts_r == '0 && fifo_count == '0 && !carry_r) begin
-          loading_r   <= 1'b0;
-          load_done_r <= 1'b1;
-        end else if (!load_error_r && words_left_r == '0) begin
-          loading_r   <= 1'b0;
-          load_done_r <= 1'b1;
+        if (load_error_r) begin
+          if (!burst_open_r && fifo_count == '0 && !carry_r) begin
+            loading_r   <= 1'b0;
+            load_done_r <= 1'b1;
+          end
+        end else if (end_due) begin
+          late_r <= words_left_next != '0;
+          if (words_left_next == '0) begin
+            loading_r   <= 1'b0;
+            load_done_r <= 1'b1;
+          end
         end
       end
     end
@@ -371,11 +403,17 @@ module yf_host_fetch
   a_load_fifo_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) fifo_push |-> fifo_in_ready);
 
-  a_reserved_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(reserved_r) <= LOAD_FIFO_BEATS);
+  // Every word of a burst is written by the cycle before the next burst or the end of the load.
+  a_burst_written :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    loading_r && !load_error_r && !burst_open_r && gap_r == GAP_W'(1) |-> fifo_empty_next);
 
-  a_bursts_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(bursts_r) <= LOAD_FIFO_BEATS);
+  a_load_on_time :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    loading_r && !load_error_r && last_burst_done && gap_r == GAP_W'(1) |-> words_left_next == '0);
+
+  a_load_beat_open :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) load_r_beat |-> burst_open_r);
 
   a_cmd_rid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -65,6 +65,12 @@ package yf_host_pkg;
   // CODE MEMORY
   localparam int unsigned CM_WORDS = 20480;
   localparam int unsigned CM_ADDR_W = 15;
+  localparam int unsigned LOAD_SPACING = 1282;  // cycles from a load burst's last beat
+
+  // EVENT QUEUES
+  localparam int unsigned CMD_EVENT_DEPTH = 8;
+  localparam int unsigned SOURCE_EVENT_DEPTH = 2;
+  localparam int unsigned RING_DROPS_W = 3;  // drops of one ring in one cycle
 
   // LANE PARAMETER RANGE CHECK
   // True when a data word is legal for the lane parameter at word index.

@@ -146,6 +146,7 @@ module tb_host_if #(
   logic [NEV-1:0] ev_valid = '0;
   event_t ev[NEV];
   logic [NEV-1:0] ev_ready;
+  logic ctx_ev_dropped = 1'b0;
 
   assign rx_time = rx_time_t'(cycle);
 
@@ -242,7 +243,8 @@ module tb_host_if #(
       .o_rec_ready(rec_ready),
       .i_ev_valid(ev_valid),
       .i_ev(ev),
-      .o_ev_ready(ev_ready)
+      .o_ev_ready(ev_ready),
+      .i_ctx_ev_dropped(ctx_ev_dropped)
   );
 
   // MODEL SETTINGS
@@ -761,11 +763,18 @@ module tb_host_if #(
 
   // The merger's ready follows its valid inputs within the cycle, so event
   // sources look at ready only after the inputs have settled.
+  bit ctx_drop_with_last = 1'b0;  // the context store drops an event with the hand-over unit's last
+
   always @(negedge clk) begin
+    ctx_ev_dropped = 1'b0;
     if (rst_n) begin
       for (int source = 0; source < NEV; source++) begin
         ev_valid[source] = ev_q[source].size() != 0;
         if (ev_valid[source]) ev[source] = ev_q[source][0];
+      end
+      if (ctx_drop_with_last && ev_q[HANDOVER_SOURCE].size() == 1) begin
+        ctx_ev_dropped = 1'b1;
+        ctx_drop_with_last = 1'b0;
       end
       #1;
       for (int source = 0; source < NEV; source++) begin
@@ -1210,10 +1219,11 @@ module tb_host_if #(
   longint unsigned probe_status = 0;
   longint unsigned probe_irq = 0;
   bit              probe_on = 0;
+  int              probe_source = 0;
 
   always @(posedge clk) begin
     if (probe_on) begin
-      if (ev_valid[0] && ev_ready[0] && probe_take == 0) probe_take = cycle;
+      if (ev_valid[probe_source] && ev_ready[probe_source] && probe_take == 0) probe_take = cycle;
       if (m_awvalid && probe_aw == 0) probe_aw = cycle;
       if (m_wvalid && probe_w == 0) probe_w = cycle;
       if (m_bvalid && m_bready && probe_b == 0) probe_b = cycle;
@@ -1230,8 +1240,8 @@ module tb_host_if #(
     probe_status = 0;
     probe_irq = 0;
     probe_on = 1;
-    ev_q[0].push_back('{code: 8'h02, channel: 7'd3, arg: 16'd7, time_stamp: 64'h42,
-                        data0: 32'h1, data1: 32'h2});
+    ev_q[probe_source].push_back('{code: 8'h02, channel: 7'd3, arg: 16'd7, time_stamp: 64'h42,
+                                   data0: 32'h1, data1: 32'h2});
     wait_cycles(200 + timer);
     probe_on = 0;
     `YF_CHECK(probe_take != 0 && probe_aw != 0 && probe_b != 0 && probe_irq != 0,
@@ -1261,6 +1271,16 @@ module tb_host_if #(
       rd(A_IRQ_STATUS, value);
       `YF_CHECK_EQ(value & 32'h10, 32'h0, "IRQ_STATUS[4] cleared");
     end
+
+    // a source behind a queue, whose event the merge takes one cycle after the offer
+    probe_source = HANDOVER_SOURCE;
+    probe_event(0);
+    $display("queued event offered %0d, AW +%0d, W +%0d", probe_take, probe_aw - probe_take,
+             probe_w - probe_take);
+    `YF_CHECK_EQ(probe_aw - probe_take, 64'd5, "AW of a queued event 5 cycles after the offer");
+    `YF_CHECK_EQ(probe_w - probe_take, 64'd5, "first W beat of a queued event 5 cycles after the offer");
+    wr(A_IRQ_STATUS, 32'h10);
+    probe_source = 0;
 
     // timer rule alone
     for (int round = 0; round < 3; round++) begin
@@ -1538,8 +1558,9 @@ module tb_host_if #(
     wait_cycles(20);
 
     // three events from each queued source in three cycles in a row, the third finding its
-    // queue full
+    // queue full, and a drop of the context store in the same cycle
     if (backed_up) begin
+      ctx_drop_with_last = 1'b1;
       for (int index = 0; index < 3; index++) begin
         ev_q[HANDOVER_SOURCE].push_back('{code: EV_HANDOVER, channel: 7'(index), arg: 16'd0,
                                           time_stamp: 64'(100 + index), data0: 32'(index),
@@ -1615,7 +1636,7 @@ module tb_host_if #(
     end
     `YF_CHECK_EQ(kept_handover, 2, "hand-over queue keeps two");
     `YF_CHECK_EQ(kept_acquisition, 2, "acquisition queue keeps two");
-    expect_reg(ring_reg(4, R_OVERFLOW), 32'(rejected.size() - QUEUE_KEPT + 2),
+    expect_reg(ring_reg(4, R_OVERFLOW), 32'(rejected.size() - QUEUE_KEPT + 3),
                "dropped events counted");
   endtask
 
