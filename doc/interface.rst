@@ -421,13 +421,26 @@ Command outcomes, checked in this order:
    * - CODE_LOAD whose data read fails
      - the queue halts as for a command read error
 
-CODE_LOAD reads the host data in bursts, each no sooner than ``LOAD_SPACING`` cycles after the
-one before, and writes the code memory in cycles that no lane or acquisition read uses. The
-spacing is chosen so that, whatever the lanes and the acquisition engine read, every word of a
-burst is written within ``LOAD_SPACING`` cycles of the burst's last beat. The load ends exactly
-``LOAD_SPACING`` cycles after the last beat of its last burst. The next command is executed only
-then, and an event ``CODE_LOADED`` reports the count. Code memory that a running channel reads while it is loaded gives that channel
-a mix of old and new chips, so the host loads a code only while no channel uses it.
+CODE_LOAD reads the host data one burst at a time, in bursts of up to 16 beats (64 words) that do
+not cross a 256-byte boundary, and writes the code memory in cycles that no lane or acquisition
+read uses. A burst is requested no sooner than ``LOAD_SPACING`` cycles after the last beat of the
+burst before it, and the load ends exactly ``LOAD_SPACING`` cycles after the last beat of its last
+burst (cycle ``e + LOAD_SPACING`` for a last beat in cycle ``e``). The next command is executed
+only then, and an event ``CODE_LOADED`` reports the count. Every word of a burst is written by the
+cycle before the next burst or the end, whatever the lanes and the acquisition engine read, and a
+simulation assertion checks it. So the duration of a load follows only its count, its address and
+the host memory's read latency.
+
+``LOAD_SPACING`` is 1,282 cycles in every build. In the 1,281 cycles after a burst's last beat the
+16-lane array reads at most ``128·(ceil(1,409/256) + 3) = 1,152`` times, because each of its 128
+slots asks at most once every 256 cycles and is granted within 128 cycles ("Code memory" in
+``doc/interface/regs_corr.rst``), and a start or flip to a memory code adds at most three reads
+of a slot, which no slot does twice in a load because no command runs during it. The acquisition
+port wins at most one more of its conflicts with the load than the load wins, at most 65, which
+leaves the 64 cycles that the burst's words need, and smaller builds read less.
+
+Code memory that a running channel reads while it is loaded gives that channel a mix of old and new
+chips, so the host loads a code only while no channel uses it.
 
 Channel commit protocol
 -----------------------
@@ -716,7 +729,12 @@ drops a transfer because of backpressure.
    * - any unit
      - host interface
      - ``event_t``
-     - one stream per source
+     - one stream per source. The hand-over unit and the acquisition engine see ready high in
+       every cycle out of reset (see "Record rings").
+   * - context store
+     - host interface
+     - one bit
+     - high for one cycle per event that the store's queue dropped, no ready
    * - record producers
      - host interface
      - ``rec_beat_t``
@@ -945,7 +963,7 @@ table below does not give is zero.
      - ``CODE_LOADED``
      - 0
      - 0
-     - receiver time when the last word has been written
+     - receiver time in the cycle the load ends
      - first word
      - count
    * - ``0x09``
@@ -1026,19 +1044,23 @@ disable the new ring and sets neither ``RING_CTRL`` bit 8 nor ``IRQ_STATUS[8+k]`
 to an enabled ring has no effect.
 
 Event records (class 4) are formed inside the host interface from the event streams of the units.
-The event merge takes one event at a time, round robin over its inputs: the command decoder, the
-context store, the timebase, the loop unit, the Kalman engine, the hand-over unit, the acquisition
-engine and the two bands' overflow events. After it takes an input, the search starts at the next
-one, so an input with an event waiting is taken within nine records. Each source's events keep their order, and
-the order between sources is not defined.
+The event merge takes one event at a time, round robin over its inputs: the command event queue,
+the context store, the timebase, the loop unit, the Kalman engine, the hand-over unit's queue, the
+acquisition engine's queue and the two bands' overflow events. After it takes an input, the
+search starts at the next one, so an input with an event waiting is taken within nine records.
+Each source's events keep their order, and the order between sources is not defined.
 
 The decoder, the hand-over unit and the acquisition engine never wait for the merge. Each offers
 its events to a queue in the host interface, which takes an event in the cycle it is offered: the
 command event queue holds eight events, and the queues of the hand-over unit and the acquisition
-engine two each. The context store keeps its own queue, with one entry per channel. An event that
-finds its queue full is dropped and counted in the event ring's ``RING_OVERFLOW``, so whether an
-event is dropped can follow the load of the event path, while no command's answer or timing does.
-The other sources wait until the merge takes their event.
+engine two each. The ready of the hand-over unit and the acquisition engine is therefore high in
+every cycle out of reset. The context store keeps its own queue, with one entry per channel, and
+signals each event that it drops to the host interface. An event that finds its queue full is
+dropped and counted in the event ring's ``RING_OVERFLOW``, so whether an event is dropped can
+follow the load of the event path, while no command's answer or timing does. Drops of several
+queues and of the ring in one cycle are all counted. The other sources wait until the merge takes
+their event.
+
 Each class has a staging FIFO of at least two records. When it is full its producer waits. The
 ring writer takes whole records from the classes by credit: the classes are visited in order 0 to
 4, and a class that has a whole record staged may send up to ``RING_CREDIT`` records in its turn,
@@ -1052,7 +1074,10 @@ staged, the ring writer has no record in progress and fewer than eight bursts ar
 the event ring is enabled and has room, and ``awready`` is high, the ring writer takes the record in cycle ``t + 3``, and ``o_m_awvalid``
 and ``o_m_wvalid`` with the record's first beat are high in cycle ``t + 4``. Every other event,
 record or stall in the way adds to this. A source whose valid is high while the merge is idle is
-taken in that same cycle.
+taken in that same cycle. An event of the decoder, the hand-over unit or the acquisition engine
+that enters an empty queue in cycle ``t`` is offered to the merge from cycle ``t + 1``, so under
+the same conditions in ``t + 1`` its record is taken in cycle ``t + 4`` and its first beat is out
+in cycle ``t + 5``.
 
 Interrupt coalescing
 --------------------

@@ -516,6 +516,21 @@ Weaknesses
 - No top-level test runs Kalman, then scalar, then Kalman again on one bank. The scheduler's
   notice that restarts the filter is tested at engine and scheduler level (``kf_isa_scalar``,
   ``sched_filter_*``).
+- ``LOAD_SPACING`` rests on the bounds that the documents give for the code memory's other
+  readers: each slot asks at most once every 256 cycles and is granted within ``8·NUM_LANES``
+  cycles, a start or flip to a memory code adds at most three reads of a slot, and no slot starts
+  or flips twice in one load. ``host_code_load_pace`` drives the load port from a model of these
+  rules with every read on the load's bank, and the load was refused in 60% of its cycles, but the
+  model does not reach the bound and no test loads beside the real lanes at their worst. A run that
+  breaks the bound fails the assertions ``a_burst_written`` and ``a_load_on_time`` of
+  ``yf_host_fetch``, and the load then ends late rather than lose a word.
+- CODE_LOAD of all 20,480 words takes 320 bursts of about 1,300 cycles, about 420,000 cycles in
+  all, by reckoning from ``LOAD_SPACING``, against about 22,000 for the load port alone. The block
+  model executes CODE_LOAD at once, so a command that a scenario posts within that time after a
+  load runs later in the block than in the model.
+- ``host_cmd_event_queue`` drops events of three sources in one cycle at the host interface's
+  ports, and ``host_regs_same_cycle`` counts six drops in one cycle at the register file, but no
+  test drops a record of the event ring in the same cycle as a queue drops an event.
 - Verilator 5.052 loses a clock edge for every process when a process wakes from a delay in the
   time step of that edge and then waits for the opposite edge. A 20-line model with a loop of
   ``@(negedge clk); #1;`` on a 2 ns clock saw 1 of 100 rising edges. ``integ_clear`` failed in

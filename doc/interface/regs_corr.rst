@@ -137,8 +137,10 @@ request is granted within 128 cycles, so the grants in any run of ``L`` cycles a
 in ``L + 128`` cycles, which is at most ``128 · ceil((L + 128)/256)`` grants. A run of cycles in which
 every grant blocks the load's bank is therefore at most 256 cycles long, and that only when every
 lane reads that one bank. At the real chip rates the lanes use at most 41 M of the 600 M reads per
-second, so a load of 20,480 words takes at most about 22,000 cycles in the worst bank pattern. The
-bound of 256 cycles was derived, not measured. The test ``array_full16`` (``make test-array_full16``)
+second, so a load of 20,480 words takes at most about 22,000 cycles in the worst bank pattern.
+This is the pace of the load port. CODE_LOAD spaces its bursts further, so that its duration does
+not follow these reads ("Command ring" in ``doc/interface.rst``).
+The bound of 256 cycles was derived, not measured. The test ``array_full16`` (``make test-array_full16``)
 loads 10,240 words while all 128 slots read at about 0.6 reads per cycle and prints the cycles
 the load took.
 
