@@ -522,6 +522,6 @@ module yf_host_if
 
   a_queued_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (o_ev_ready & QUEUED_MASK) == QUEUED_MASK);
+    i_rst_n |-> (o_ev_ready & QUEUED_MASK) == QUEUED_MASK);
 
 endmodule
