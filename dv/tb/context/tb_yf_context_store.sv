@@ -143,11 +143,22 @@ module tb_yf_context_store #(
 
   model_t          model[NUM_CH];
   event_t          expected_events[NUM_CH][$];
+  event_t          expected_order[$];  // every channel's events, in the order they leave
   completion_t     completions[$];
-  int unsigned     busy_count;
   int unsigned     queued_events;  // events in the DUT's FIFO
-  bit              stop_waiting;  // an immediate stop event not yet in the FIFO
+  bit              stop_waiting;  // an immediate stop accepted in the last cycle
+  event_t          waiting_stop;
+  int unsigned     dropped_events;  // events that found the FIFO full
+  int unsigned     double_drops;  // cycles in which two events were dropped
   longint unsigned cycle = 0;
+
+  // answers of a scenario, kept to compare two runs of it
+  bit              logging = 0;
+  logic [63:0]     answer_log[$];
+  event_t          event_log[$];  // events taken from the DUT while logging
+  event_t          happened[$];  // completions and immediate stops while logging, as they come
+  bit              drove_request;  // what the last cycle drove
+  bit              drove_done;
 
   // expectations for the next cycle
   bit              expect_rsp;
@@ -201,10 +212,12 @@ module tb_yf_context_store #(
       model[c] = '{default: 0, pending: KIND_NONE};
       expected_events[c].delete();
     end
+    expected_order.delete();
     completions.delete();
-    busy_count = 0;
     queued_events = 0;
     stop_waiting = 0;
+    dropped_events = 0;
+    double_drops = 0;
     expect_rsp = 0;
     expect_commit = 0;
     expect_rdata = 0;
@@ -360,6 +373,10 @@ module tb_yf_context_store #(
     bit immediate;
     bit inactive;
     bit popped;  // the FIFO count drops after this edge's decision
+    event_t done_item;
+    event_t stop_item;
+    event_t offered[$];
+    int unsigned dropped_now;
     chosen_index = -1;
     popped = 0;
     if (!started) begin
@@ -390,6 +407,11 @@ module tb_yf_context_store #(
     end
     `YF_CHECK_EQ(commit_valid, expect_commit, "commit valid");
     if (expect_commit) `YF_CHECK_EQ(commit, expect_commit_req, "commit to the lane");
+    if (logging && rsp_valid) answer_log.push_back({8'h01, 8'(rsp_ok), rsp_reason, 8'(rsp_bank)});
+    if (logging && ho_rsp_valid) answer_log.push_back({8'h02, 8'(ho_rsp_ok), ho_rsp_reason, 8'h00});
+    if (logging && commit_valid) begin
+      answer_log.push_back({8'h03, 8'(commit.channel), 8'(commit.flags), 8'h00});
+    end
     if (expect_rdata) `YF_CHECK_EQ(reg_rdata, expect_rdata_value, "register read");
     `YF_CHECK_EQ(ho_rsp_valid, expect_ho, "reservation response valid");
     if (expect_ho) begin
@@ -423,6 +445,11 @@ module tb_yf_context_store #(
         event_t front = expected_events[c].pop_front();
         `YF_CHECK_EQ(ev, front, $sformatf("event of channel %0d", c));
       end
+      if (expected_order.size() != 0) begin
+        event_t next = expected_order.pop_front();
+        `YF_CHECK_EQ(ev, next, "event in the order of its completion or request");
+      end
+      if (logging) event_log.push_back(ev);
       popped = 1;
     end
 
@@ -463,6 +490,9 @@ module tb_yf_context_store #(
     ho_release_valid <= d_release;
     ho_release_channel <= CH_W'(d_release_channel);
 
+    drove_request = d_req;
+    drove_done = d_done;
+
     // MODEL: COMPLETION, THEN REQUEST, THEN PARAMETER WRITE
     expect_rsp = d_req;
     expect_commit = 0;
@@ -481,23 +511,22 @@ module tb_yf_context_store #(
       else if (d_reg_addr == 12'h020) expect_rdata_value = rejects_nonfinite;
     end
 
+    done_item = '0;
     if (d_done) begin
       int unsigned c = d_completion.channel;
-      event_t item = '0;
       `YF_CHECK(model[c].busy, "testbench completes only busy channels");
       model[c].busy = 0;
       model[c].pending = KIND_NONE;
       model[c].gen = !model[c].gen;
       model[c].running = d_completion.kind != DONE_STOP;
-      item.code = (d_completion.kind == DONE_START) ? EV_START_DONE :
+      done_item.code = (d_completion.kind == DONE_START) ? EV_START_DONE :
                   (d_completion.kind == DONE_STOP) ? EV_STOP_DONE : EV_COMMIT_DONE;
-      item.channel = CH_W'(c);
-      item.time_stamp = d_completion.epoch;
-      expected_events[c].push_back(item);
+      done_item.channel = CH_W'(c);
+      done_item.time_stamp = d_completion.epoch;
+      if (logging) happened.push_back(done_item);
     end
 
     if (d_req) begin
-      int unsigned room = busy_count + queued_events + stop_waiting;
       target = model[d_channel];
       inactive = !target.gen;
       immediate = d_commit && !d_flags.enable && !target.running;
@@ -506,15 +535,9 @@ module tb_yf_context_store #(
       if (target.busy) begin
         ok = 0;
         reason = REJ_BUSY;
-      end else if (d_commit && immediate && stop_waiting && d_done) begin
-        ok = 0;
-        reason = REJ_BUSY;
       end else if (d_commit && d_flags.enable && bank_reason(d_channel, target.running, target.gen, d_flags) != 0) begin
         ok = 0;
         reason = bank_reason(d_channel, target.running, target.gen, d_flags);
-      end else if (d_commit && room >= NUM_CH) begin
-        ok = 0;
-        reason = REJ_BUSY;
       end
       expect_ok = ok;
       if ($test$plusargs("trace")) $display("%0t req ch %0d commit %0d en %0d ok %0d reason %0d imm %0d run %0d busy %0d", $time, d_channel, d_commit, d_flags.enable, ok, reason, immediate, target.running, target.busy);
@@ -536,15 +559,14 @@ module tb_yf_context_store #(
         model[d_channel].gen_reload_filter[inactive] = d_flags.reload_filter;
         model[d_channel].gen_reload_nco[inactive] = d_flags.reload_nco;
         if (immediate) begin
-          event_t item = '0;
-          item.code = EV_STOP_DONE;
-          item.channel = CH_W'(d_channel);
-          expected_events[d_channel].push_back(item);
+          stop_item = '0;
+          stop_item.code = EV_STOP_DONE;
+          stop_item.channel = CH_W'(d_channel);
+          if (logging) happened.push_back(stop_item);
         end else begin
           model[d_channel].busy = 1;
           model[d_channel].pending = !d_flags.enable ? KIND_STOP :
                                      target.running ? KIND_RECONFIG : KIND_START;
-          busy_count++;
           expect_commit = 1;
           expect_commit_req.channel = CH_W'(d_channel);
           expect_commit_req.flags = d_flags;
@@ -565,8 +587,6 @@ module tb_yf_context_store #(
                    banks[d_ho_target][!target.gen].memory ||
                    bank_reason(d_ho_target, 0, target.gen, none) != 0) begin
         expect_ho_reason = REJ_HO_TARGET;
-      end else if (busy_count + queued_events + stop_waiting >= NUM_CH) begin
-        expect_ho_reason = REJ_BUSY;
       end else begin
         expect_ho_ok = 1;
         expect_ho_reason = 0;
@@ -577,7 +597,6 @@ module tb_yf_context_store #(
         model[d_ho_target].gen_reload_loop[!target.gen] = 0;
         model[d_ho_target].gen_reload_filter[!target.gen] = 0;
         model[d_ho_target].gen_reload_nco[!target.gen] = 0;
-        busy_count++;
         expect_commit = 1;
         expect_commit_req.channel = CH_W'(d_ho_target);
         expect_commit_req.flags = '{enable: 1'b1, timed: 1'b1, default: 1'b0};
@@ -587,20 +606,31 @@ module tb_yf_context_store #(
     if (d_release) begin
       model[d_release_channel].busy = 0;
       model[d_release_channel].pending = KIND_NONE;
-      busy_count--;
       for (int i = completions.size() - 1; i >= 0; i--) begin
         if (completions[i].channel == d_release_channel) completions.delete(i);
       end
     end
 
-    if (d_done) begin
-      busy_count--;
-      queued_events++;
-    end else if (stop_waiting) begin
-      queued_events++;
-      stop_waiting = 0;
+    // EVENT FIFO
+    // The stop accepted in the last cycle goes in ahead of this cycle's completion. The FIFO takes
+    // what fits beside the events it held before this edge, and drops the rest.
+    offered.delete();
+    if (stop_waiting) offered.push_back(waiting_stop);
+    if (d_done) offered.push_back(done_item);
+    dropped_now = 0;
+    foreach (offered[i]) begin
+      if (queued_events < NUM_CH) begin
+        queued_events++;
+        expected_events[offered[i].channel].push_back(offered[i]);
+        expected_order.push_back(offered[i]);
+      end else begin
+        dropped_now++;
+      end
     end
-    if (d_req && d_commit && expect_ok && immediate) stop_waiting = 1;
+    dropped_events += dropped_now;
+    if (dropped_now == 2) double_drops++;
+    stop_waiting = d_req && d_commit && expect_ok && immediate;
+    waiting_stop = stop_item;
     if (popped) queued_events--;
 
     // A clearing write keeps the count of its own cycle.
@@ -1499,6 +1529,175 @@ module tb_yf_context_store #(
     `YF_CHECK_EQ(reg_rdata, 9, "CTX_REJECT_NONFINITE");
   endtask
 
+  // EVENTS HELD BY THE HOST
+  // A request with fixed flags, so that two runs ask the same.
+  task automatic plain_request(bit is_commit, int unsigned c, bit enable);
+    request(is_commit, c, enable);
+    d_flags = '0;
+    d_flags.enable = enable;
+    d_not_before = '0;
+  endtask
+
+  task automatic wait_free(int unsigned first, int unsigned last);
+    int unsigned limit = 2000;
+    bit busy = 1;
+    while (busy && limit != 0) begin
+      busy = 0;
+      for (int unsigned c = first; c <= last; c++) busy |= model[c].busy;
+      if (busy) tick();
+      limit--;
+    end
+    `YF_CHECK(limit != 0, $sformatf("channels %0d to %0d settle", first, last));
+  endtask
+
+  // Channels 0 to NUM_CH - 4 start and stop, and channel NUM_CH - 3 takes an immediate stop in
+  // every cycle between the stops and until they complete. Then channel NUM_CH - 3 starts and
+  // NUM_CH - 2, on L1, hands over to NUM_CH - 1, on L5. With the events held, every event after
+  // the first NUM_CH is dropped. Returns the number of events offered.
+  task automatic events_held_run(bit held, output int unsigned offered);
+    int unsigned last_filler = NUM_CH - 4;
+    int unsigned stopped = NUM_CH - 3;
+    int unsigned source = NUM_CH - 2;
+    int unsigned target = NUM_CH - 1;
+    int unsigned immediate_stops = 0;
+    bit busy;
+    ev_ready_percent = 100;
+    d_reset = 1;
+    tick();
+    idle(2);
+    fill_all();
+    fill_bank(target, 1, 1023, 1);
+    ev_ready_percent = held ? 0 : 100;
+    idle(4);
+    logging = 1;
+
+    plain_request(1, source, 1);
+    expect_response(1, 0);
+    wait_free(source, source);
+    for (int unsigned c = 0; c <= last_filler; c++) begin
+      plain_request(1, c, 1);
+      tick();
+      tick();
+    end
+    wait_free(0, last_filler);
+    for (int unsigned c = 0; c <= last_filler; c++) begin
+      plain_request(1, c, 0);
+      tick();
+      plain_request(1, stopped, 0);
+      tick();
+      immediate_stops++;
+    end
+    busy = 1;
+    while (busy && immediate_stops < 8 * NUM_CH) begin
+      plain_request(1, stopped, 0);
+      tick();
+      immediate_stops++;
+      busy = 0;
+      for (int unsigned c = 0; c <= last_filler; c++) busy |= model[c].busy;
+    end
+    `YF_CHECK(!busy, "stops complete");
+    tick();
+
+    plain_request(1, stopped, 1);
+    expect_response(1, 0);
+    `YF_CHECK_EQ(commit_valid, 1'b1, "start of the other channel passed to the lane");
+    reserve(source, target);
+    `YF_CHECK(ho_rsp_ok, "reservation of the other channel");
+    if (ho_rsp_ok) begin
+      d_release = 1;
+      d_release_channel = target;
+      tick();
+    end
+    wait_free(stopped, stopped);
+    idle(4);
+    logging = 0;
+
+    offered = 1 + 2 * (last_filler + 1) + immediate_stops + 1;
+    `YF_CHECK(model[source].running && model[stopped].running && !model[target].running,
+              "channels after the run");
+    if (held) begin
+      `YF_CHECK_EQ(queued_events, NUM_CH, "FIFO full while held");
+      `YF_CHECK(double_drops != 0, "a stop and a completion dropped in one cycle");
+    end
+    ev_ready_percent = 100;
+    drain();
+  endtask
+
+  task automatic drain();
+    int unsigned limit = 4 * NUM_CH;
+    while (expected_order.size() != 0 && limit != 0) begin
+      tick();
+      limit--;
+    end
+    `YF_CHECK(limit != 0, "events drained");
+    idle(4);
+  endtask
+
+  task automatic scenario_events_held();
+    logic [63:0] answers[$];
+    int unsigned offered_free;
+    int unsigned offered_held;
+    answer_log.delete();
+    events_held_run(0, offered_free);
+    answers = answer_log;
+    `YF_CHECK_EQ(dropped_events, 0, "nothing dropped while the events flow");
+    answer_log.delete();
+    events_held_run(1, offered_held);
+    `YF_CHECK_EQ(offered_held, offered_free, "events offered in the two runs");
+    `YF_CHECK_EQ(answer_log.size(), answers.size(), "answers in the two runs");
+    foreach (answers[i]) begin
+      if (i < answer_log.size()) begin
+        `YF_CHECK_EQ(answer_log[i], answers[i], $sformatf("answer %0d with the events held", i));
+      end
+    end
+    `YF_CHECK_EQ(dropped_events, offered_held - NUM_CH, "events dropped while held");
+    answer_log.delete();
+  endtask
+
+  // IMMEDIATE STOPS AMONG COMPLETIONS
+  // Channels 0 to 9 start in consecutive cycles, so they complete in consecutive cycles. Two
+  // immediate stops of stopped channels come in the cycle of a completion and in the next one.
+  task automatic scenario_stop_in_completions();
+    int unsigned first_stop = NUM_CH - 2;
+    int unsigned second_stop = NUM_CH - 1;
+    int unsigned limit = 200;
+    ev_ready_percent = 100;
+    d_reset = 1;
+    tick();
+    idle(2);
+    fill_all();
+    event_log.delete();
+    happened.delete();
+    logging = 1;
+    for (int unsigned c = 0; c < 10; c++) begin
+      plain_request(1, c, 1);
+      tick();
+    end
+    while (!drove_done && limit != 0) begin
+      tick();
+      limit--;
+    end
+    `YF_CHECK(limit != 0, "completions come");
+    plain_request(1, first_stop, 0);
+    tick();
+    `YF_CHECK(drove_request && drove_done, "first stop in the cycle of a completion");
+    plain_request(1, second_stop, 0);
+    tick();
+    `YF_CHECK(drove_request && drove_done, "second stop in the cycle of a completion");
+    `YF_CHECK_EQ(rsp_ok, 1'b1, "first immediate stop accepted");
+    tick();
+    `YF_CHECK_EQ(rsp_ok, 1'b1, "second immediate stop accepted");
+    `YF_CHECK(drove_done, "completions go on");
+    wait_free(0, 9);
+    drain();
+    logging = 0;
+    `YF_CHECK_EQ(happened.size(), 12, "ten completions and two stops");
+    `YF_CHECK_EQ(event_log.size(), happened.size(), "events taken");
+    foreach (happened[i]) begin
+      if (i < event_log.size()) `YF_CHECK_EQ(event_log[i], happened[i], $sformatf("event %0d in order", i));
+    end
+  endtask
+
   initial begin
     string name;
     name = "all";
@@ -1528,7 +1727,8 @@ module tb_yf_context_store #(
     started = 1;
 
     if (name != "bank_checks" && name != "nonfinite" && name != "kalman_entry" &&
-        name != "filter_range" && name != "car_rate") fill_all();
+        name != "filter_range" && name != "car_rate" && name != "events_held" &&
+        name != "stop_in_completions") fill_all();
     if (name == "all" || name == "restart") scenario_restart();
     if (name == "all" || name == "two_commits") scenario_two_commits();
     if (name == "all" || name == "busy_cfg") scenario_busy_cfg();
@@ -1547,12 +1747,15 @@ module tb_yf_context_store #(
     if (name == "all" || name == "car_rate") scenario_car_rate();
     if (name == "all" || name == "kalman_entry") scenario_kalman_entry();
     if (name == "all" || name == "filter_range") scenario_filter_range();
+    if (name == "all" || name == "events_held") scenario_events_held();
+    if (name == "all" || name == "stop_in_completions") scenario_stop_in_completions();
     read_status_all();
     ev_ready_percent = 100;
     idle(400);
     for (int c = 0; c < NUM_CH; c++) begin
       `YF_CHECK_EQ(expected_events[c].size(), 0, $sformatf("events left for channel %0d", c));
     end
+    `YF_CHECK_EQ(expected_order.size(), 0, "events left");
     `YF_FINISH
   end
 

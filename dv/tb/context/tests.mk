@@ -93,3 +93,17 @@ ctx_car_rate_TOP := tb_yf_context_store
 ctx_car_rate_FILES := $(CONTEXT_FILES)
 ctx_car_rate_ARGS := -GNUM_LANES=2 +scenario=car_rate +seed=14
 ctx_car_rate_VERILATOR := $(CONTEXT_VERILATOR)
+
+# a COMMIT and a hand-over reservation answered alike with the events held and flowing
+TESTS += ctx_events_held
+ctx_events_held_TOP := tb_yf_context_store
+ctx_events_held_FILES := $(CONTEXT_FILES)
+ctx_events_held_ARGS := -GNUM_LANES=2 +scenario=events_held +seed=15
+ctx_events_held_VERILATOR := $(CONTEXT_VERILATOR)
+
+# two immediate stops among completions in consecutive cycles, with their events in order
+TESTS += ctx_stop_in_completions
+ctx_stop_in_completions_TOP := tb_yf_context_store
+ctx_stop_in_completions_FILES := $(CONTEXT_FILES)
+ctx_stop_in_completions_ARGS := -GNUM_LANES=2 +scenario=stop_in_completions +seed=16
+ctx_stop_in_completions_VERILATOR := $(CONTEXT_VERILATOR)
