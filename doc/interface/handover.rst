@@ -59,8 +59,6 @@ Other bits are written as zero and ignored. The decoder rejects a source or targ
        the ``INCOMPLETE``, ``MODE`` or ``NONFINITE`` check of a COMMIT (see "Bank checks" in
        ``doc/interface/regs_context.rst``)
      - ``HO_TARGET``
-   * - the context store has no free place for the target's completion event, as for a COMMIT
-     - ``BUSY``
 
 We reject a source with busy staging because its pending flip would disarm the hand-over anyway.
 A target on a memory code is refused because it starts eight windows after arming, while a

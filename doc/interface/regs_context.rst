@@ -21,8 +21,8 @@ Requests are handled as follows:
   cycle. The response names the bank being committed.
 
 The hand-over unit makes two more requests. A reservation names a source and a target and is
-answered in the next cycle with the checks ``HO_SOURCE``, ``HO_TARGET`` and ``BUSY`` of "L5
-hand-over", including the band checks, which use the band bits ``CODE[22]`` of the bank shadow.
+answered in the next cycle with the checks ``HO_SOURCE`` and ``HO_TARGET`` of "L5 hand-over",
+including the band checks, which use the band bits ``CODE[22]`` of the bank shadow.
 ``HO_TARGET`` also refuses a target whose inactive bank holds a memory code or would fail
 ``INCOMPLETE``, ``MODE`` or ``NONFINITE``. An accepted reservation makes the target's staging
 busy with a pending start and passes a start to the array, as a COMMIT does, and it is not counted
@@ -48,7 +48,7 @@ by reset only, so a word written once counts as written for every later commit o
 
 A COMMIT with enable set (a start or a reconfiguration) is checked against the inactive bank,
 which it is about to activate, and for a running channel also against the active bank. The
-checks are made in this order, after the staging check and before the event-room check:
+checks are made in this order, after the staging check:
 
 .. list-table::
    :header-rows: 1
@@ -141,12 +141,20 @@ count. The fields that the checks read are kept in flops beside the channel
 state, and a parameter write shows in them two cycles later. The decoder makes no request in the
 cycle after a parameter write, so every check sees every earlier write.
 
-Events wait in one FIFO with one entry per channel, so the events of a channel leave in the order
-they happened. Each busy channel holds a place in it for its completion, so no completion is lost.
-A COMMIT that finds no free place is rejected with ``BUSY``, which can only happen while the event
-stream is held and the FIFO holds many events. The event of an immediate stop enters the FIFO in
-the first cycle without a completion. A second immediate stop that arrives while the first still
-waits behind a completion is rejected with ``BUSY``.
+Events wait in a queue of ``8·NUM_LANES`` entries, made of two FIFOs that are written in turn and
+read in turn, so that it can take two events in one cycle. Events leave in the order they
+happened. A completion enters the queue in the cycle it arrives. The event of an immediate stop
+enters in the cycle after its COMMIT, ahead of any completion of that cycle, so a completion that
+arrives in the same cycle as an immediate stop's COMMIT leaves before the stop's event.
+
+The store answers every request without regard to the queue. Neither the events waiting in it nor
+the completions of other channels make it refuse a COMMIT, an immediate stop or a reservation. An
+event that finds the queue full is dropped, and when two events arrive with one place left, the
+stop's event is kept. The queue counts as full when it held ``8·NUM_LANES`` events at the start of
+the cycle, because an event that the host interface takes in that cycle frees its place only in the
+next. In the cycle after a drop, the store reports the number of events dropped (1 or 2) on its
+two-bit output ``o_ev_dropped``, which is 0 otherwise. The host interface counts these events in
+the event ring's ``RING_OVERFLOW``.
 
 .. list-table:: Context store registers (window ``0x9000``)
    :header-rows: 1

@@ -35,6 +35,7 @@ module yf_context_store
     output logic                              o_ev_valid,
     output event_t                            o_ev,
     input  logic                              i_ev_ready,
+    output logic          [              1:0] o_ev_dropped,
     output logic          [2*8*NUM_LANES-1:0] o_reload_loop,
     output logic          [2*8*NUM_LANES-1:0] o_reload_filter,
     output logic          [2*8*NUM_LANES-1:0] o_reload_nco,
@@ -67,7 +68,6 @@ module yf_context_store
   logic [7:0] reason;
   logic immediate_stop;
   logic to_lane;
-  logic events_full;
   logic frame_write;
   logic ctrl_write;
   logic code_write;
@@ -82,15 +82,9 @@ module yf_context_store
   bank_flags_t flags_r[NUM_CH];
   bank_flags_t flags_nxt[NUM_CH];
 
-  logic [EV_COUNT_W-1:0] busy_count_r;
-  logic [EV_COUNT_W-1:0] event_count;  // events in the FIFO
-  logic stop_pending_r;  // immediate stop event not yet in the FIFO
+  logic stop_pending_r;  // immediate stop accepted in the last cycle
   event_t stop_event_r;
-  logic stop_room;
   event_t done_event;
-  logic ev_push;
-  logic ev_in_ready;
-  event_t ev_push_data;
 
   // COMPLETION FIRST
   // A completion or hand-over release and a request for one channel in one cycle: the completion
@@ -124,8 +118,6 @@ module yf_context_store
   assign target_running = after_done[req_index].running;
   assign target_busy = after_done[req_index].busy;
   assign inactive_bank = !after_done[req_index].gen;
-  assign events_full = 32'(busy_count_r) + 32'(event_count) + 32'(stop_pending_r) >= NUM_CH;
-  assign stop_room = !stop_pending_r || !i_done_valid;
   assign immediate_stop = i_req_commit && !i_req_flags.enable && !target_running;
 
   // BANK CHECKS
@@ -185,9 +177,6 @@ module yf_context_store
     if (target_busy) begin
       accept = 1'b0;
       reason = REJ_BUSY;
-    end else if (i_req_commit && immediate_stop && !stop_room) begin
-      accept = 1'b0;
-      reason = REJ_BUSY;
     end else if (enable_commit && incomplete) begin
       accept = 1'b0;
       reason = REJ_INCOMPLETE;
@@ -200,9 +189,6 @@ module yf_context_store
     end else if (enable_commit && nonfinite) begin
       accept = 1'b0;
       reason = REJ_NONFINITE;
-    end else if (i_req_commit && events_full) begin
-      accept = 1'b0;
-      reason = REJ_BUSY;
     end
   end
 
@@ -251,8 +237,6 @@ module yf_context_store
     end else if (after_done[ho_target_index].running || after_done[ho_target_index].busy ||
                  !ho_target_l5 || ho_target_bad) begin
       ho_reason = REJ_HO_TARGET;
-    end else if (events_full) begin
-      ho_reason = REJ_BUSY;
     end else begin
       ho_accept = 1'b1;
     end
@@ -428,22 +412,31 @@ module yf_context_store
     end
   end
 
-  // Every busy channel holds a place for its completion in the event FIFO.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      busy_count_r <= '0;
-    end else begin
-      busy_count_r <= busy_count_r + EV_COUNT_W'(to_lane) - EV_COUNT_W'(i_done_valid) -
-          EV_COUNT_W'(i_ho_release_valid);
-    end
-  end
-
   // EVENTS
-  // One FIFO keeps every channel's events in order. A completion is written at
-  // once. An immediate stop waits in a register for a cycle without one, and
-  // a second immediate stop is refused while the first still waits behind a
-  // completion. Every busy channel and the waiting stop hold a place in the
-  // FIFO, so nothing is ever dropped.
+  // Two FIFOs of NUM_CH / 2 entries are written in turn and read in turn, so together they take
+  // two events in a cycle and pass every event on in the order it came. The immediate stop
+  // accepted in the last cycle goes in ahead of this cycle's completion. An event that finds no
+  // room is dropped, never waited for, so no answer depends on how fast the host takes events.
+  localparam int unsigned WAY_DEPTH = NUM_CH / 2;
+  localparam int unsigned WAY_COUNT_W = $clog2(WAY_DEPTH + 1);
+
+  logic                          write_way_r;  // FIFO that takes the next event
+  logic                          read_way_r;  // FIFO that holds the oldest event
+  logic                          first_valid;
+  logic                          second_valid;
+  logic                          first_taken;
+  logic                          second_taken;
+  event_t                        first_event;
+  logic                          ev_taken;
+  logic   [1:0]                  dropped;
+  logic   [1:0]                  way_in_valid;
+  logic   [1:0]                  way_in_ready;
+  event_t [1:0]                  way_in_data;
+  logic   [1:0]                  way_out_valid;
+  logic   [1:0]                  way_out_ready;
+  event_t [1:0]                  way_out_data;
+  logic   [1:0][WAY_COUNT_W-1:0] way_count;
+
   always_comb begin
     done_event            = '0;
     done_event.channel    = i_done.channel;
@@ -455,39 +448,67 @@ module yf_context_store
     endcase
   end
 
-  assign ev_push      = i_done_valid || stop_pending_r;
-  assign ev_push_data = i_done_valid ? done_event : stop_event_r;
-
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       stop_pending_r <= 1'b0;
       stop_event_r   <= '0;
     end else begin
+      stop_pending_r <= i_req_valid && immediate_stop && accept;
       if (i_req_valid && immediate_stop && accept) begin
-        stop_pending_r       <= 1'b1;
         stop_event_r         <= '0;
         stop_event_r.code    <= EV_STOP_DONE;
         stop_event_r.channel <= i_req_channel;
-      end else if (!i_done_valid) begin
-        stop_pending_r <= 1'b0;
       end
     end
   end
 
-  yf_fifo #(
-      .DEPTH(NUM_CH),
-      .WIDTH(EV_W)
-  ) u_events (
-      .i_clk(i_clk),
-      .i_rst_n(i_rst_n),
-      .i_in_valid(ev_push),
-      .o_in_ready(ev_in_ready),
-      .i_in_data(ev_push_data),
-      .o_out_valid(o_ev_valid),
-      .i_out_ready(i_ev_ready),
-      .o_out_data(o_ev),
-      .o_count(event_count)
-  );
+  // The second event goes in only behind the first, so a full FIFO drops both.
+  assign first_valid = stop_pending_r || i_done_valid;
+  assign second_valid = stop_pending_r && i_done_valid;
+  assign first_event = stop_pending_r ? stop_event_r : done_event;
+  assign first_taken = first_valid && way_in_ready[write_way_r];
+  assign second_taken = second_valid && first_taken && way_in_ready[!write_way_r];
+  assign dropped = 2'(first_valid) + 2'(second_valid) - 2'(first_taken) - 2'(second_taken);
+
+  assign way_in_valid[0] = write_way_r ? second_taken : first_taken;
+  assign way_in_valid[1] = write_way_r ? first_taken : second_taken;
+  assign way_in_data[0] = write_way_r ? done_event : first_event;
+  assign way_in_data[1] = write_way_r ? first_event : done_event;
+
+  assign o_ev_valid = way_out_valid[read_way_r];
+  assign o_ev = way_out_data[read_way_r];
+  assign ev_taken = o_ev_valid && i_ev_ready;
+  assign way_out_ready[0] = i_ev_ready && !read_way_r;
+  assign way_out_ready[1] = i_ev_ready && read_way_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      write_way_r  <= 1'b0;
+      read_way_r   <= 1'b0;
+      o_ev_dropped <= '0;
+    end else begin
+      write_way_r  <= write_way_r ^ (first_taken ^ second_taken);
+      read_way_r   <= read_way_r ^ ev_taken;
+      o_ev_dropped <= dropped;
+    end
+  end
+
+  for (genvar w = 0; w < 2; w++) begin : g_way
+    yf_fifo #(
+        .DEPTH(WAY_DEPTH),
+        .WIDTH(EV_W)
+    ) u_events (
+        .i_clk(i_clk),
+        .i_rst_n(i_rst_n),
+        .i_in_valid(way_in_valid[w]),
+        .o_in_ready(way_in_ready[w]),
+        .i_in_data(way_in_data[w]),
+        .o_out_valid(way_out_valid[w]),
+        .i_out_ready(way_out_ready[w]),
+        .o_out_data(way_out_data[w]),
+        .o_count(way_count[w])
+    );
+  end
 
   // REGISTERS
   logic [       31:0] commits_r;
@@ -503,9 +524,6 @@ module yf_context_store
   logic               status_read;
   logic [        7:0] status_index;
   logic [INDEX_W-1:0] status_channel;
-  logic               ev_taken;
-
-  assign ev_taken = o_ev_valid && i_ev_ready;
 
   function automatic logic [31:0] count_step(logic [31:0] count, logic clear, logic step);
     if (clear) begin
@@ -618,14 +636,11 @@ module yf_context_store
   // ASSERTIONS
 `ifndef FORMAL
   logic [NUM_CH-1:0] touched;
-  logic [EV_COUNT_W-1:0] busy_total;
 
   always_comb begin
-    busy_total = '0;
     for (int c = 0; c < NUM_CH; c++) begin
       touched[c] = done_hit[c] || req_hit[c] || prm_hit[c] || ho_hit[c] || release_hit[c] ||
           shadow_hit[c];
-      busy_total = busy_total + EV_COUNT_W'(state_r[c].busy);
     end
   end
 
@@ -711,15 +726,19 @@ module yf_context_store
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_done_valid |-> (i_done.kind == DONE_STOP) == (state_r[done_index].pending == PEND_STOP));
 
-  a_busy_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) busy_count_r == busy_total);
+  // The FIFO that takes the next event never holds more than the other, and holds one less when
+  // the oldest event is in the other, so the turns give the order of arrival.
+  logic [EV_COUNT_W-1:0] event_count;
+  assign event_count = EV_COUNT_W'(way_count[0]) + EV_COUNT_W'(way_count[1]);
 
-  a_event_room :
+  a_ways_in_turn :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    32'(busy_count_r) + 32'(event_count) + 32'(stop_pending_r) <= NUM_CH);
+    write_way_r == read_way_r ? way_count[0] == way_count[1] :
+        32'(way_count[read_way_r]) == 32'(way_count[!read_way_r]) + 1);
 
-  a_event_push_ready :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) ev_push |-> ev_in_ready);
+  a_drop_only_full :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    dropped != '0 |-> 32'(event_count) + 32'(first_taken) + 32'(second_taken) == NUM_CH);
 
   a_commit_follows_accept :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) to_lane |=> o_commit_valid);

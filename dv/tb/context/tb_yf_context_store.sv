@@ -34,6 +34,7 @@ module tb_yf_context_store #(
   logic          ev_valid;
   event_t        ev;
   logic          ev_ready;
+  logic [1:0]    ev_dropped;
   logic [2*NUM_CH-1:0] reload_loop;  // bit 2c+g: channel c, generation g
   logic [2*NUM_CH-1:0] reload_filter;
   logic [2*NUM_CH-1:0] reload_nco;
@@ -82,6 +83,7 @@ module tb_yf_context_store #(
       .o_ev_valid(ev_valid),
       .o_ev(ev),
       .i_ev_ready(ev_ready),
+      .o_ev_dropped(ev_dropped),
       .o_reload_loop(reload_loop),
       .o_reload_filter(reload_filter),
       .o_reload_nco(reload_nco),
@@ -149,6 +151,7 @@ module tb_yf_context_store #(
   bit              stop_waiting;  // an immediate stop accepted in the last cycle
   event_t          waiting_stop;
   int unsigned     dropped_events;  // events that found the FIFO full
+  int unsigned     dropped_seen;  // as the DUT counts them
   int unsigned     double_drops;  // cycles in which two events were dropped
   longint unsigned cycle = 0;
 
@@ -170,6 +173,7 @@ module tb_yf_context_store #(
   bit              expect_rdata;
   logic [31:0]     expect_rdata_value;
   bit              expect_ho;
+  int unsigned     expect_dropped;
   bit              expect_ho_ok;
   logic [7:0]      expect_ho_reason;
 
@@ -217,7 +221,9 @@ module tb_yf_context_store #(
     queued_events = 0;
     stop_waiting = 0;
     dropped_events = 0;
+    dropped_seen = 0;
     double_drops = 0;
+    expect_dropped = 0;
     expect_rsp = 0;
     expect_commit = 0;
     expect_rdata = 0;
@@ -407,6 +413,8 @@ module tb_yf_context_store #(
     end
     `YF_CHECK_EQ(commit_valid, expect_commit, "commit valid");
     if (expect_commit) `YF_CHECK_EQ(commit, expect_commit_req, "commit to the lane");
+    `YF_CHECK_EQ(ev_dropped, 2'(expect_dropped), "events dropped");
+    dropped_seen += ev_dropped;
     if (logging && rsp_valid) answer_log.push_back({8'h01, 8'(rsp_ok), rsp_reason, 8'(rsp_bank)});
     if (logging && ho_rsp_valid) answer_log.push_back({8'h02, 8'(ho_rsp_ok), ho_rsp_reason, 8'h00});
     if (logging && commit_valid) begin
@@ -628,6 +636,7 @@ module tb_yf_context_store #(
       end
     end
     dropped_events += dropped_now;
+    expect_dropped = dropped_now;
     if (dropped_now == 2) double_drops++;
     stop_waiting = d_req && d_commit && expect_ok && immediate;
     waiting_stop = stop_item;
@@ -1641,6 +1650,7 @@ module tb_yf_context_store #(
     events_held_run(0, offered_free);
     answers = answer_log;
     `YF_CHECK_EQ(dropped_events, 0, "nothing dropped while the events flow");
+    `YF_CHECK_EQ(dropped_seen, 0, "no drop counted while the events flow");
     answer_log.delete();
     events_held_run(1, offered_held);
     `YF_CHECK_EQ(offered_held, offered_free, "events offered in the two runs");
@@ -1651,7 +1661,15 @@ module tb_yf_context_store #(
       end
     end
     `YF_CHECK_EQ(dropped_events, offered_held - NUM_CH, "events dropped while held");
+    `YF_CHECK_EQ(dropped_seen, offered_held - NUM_CH, "drops counted by the DUT while held");
     answer_log.delete();
+
+    // random traffic with the events taken slowly, against the model's drops
+    ev_ready_percent = 5;
+    random_traffic(4000, NUM_CH);
+    `YF_CHECK(dropped_seen > offered_held - NUM_CH, "drops in random traffic");
+    ev_ready_percent = 100;
+    idle(600);
   endtask
 
   // IMMEDIATE STOPS AMONG COMPLETIONS
