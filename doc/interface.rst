@@ -733,8 +733,8 @@ drops a transfer because of backpressure.
        every cycle out of reset (see "Record rings").
    * - context store
      - host interface
-     - one bit
-     - high for one cycle per event that the store's queue dropped, no ready
+     - two bits
+     - the number of events that the store's queue dropped in the cycle before, no ready
    * - record producers
      - host interface
      - ``rec_beat_t``

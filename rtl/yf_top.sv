@@ -217,7 +217,6 @@ module yf_top
   logic           [NUM_EVENT_SOURCES-1:0] ev_valid;
   logic           [NUM_EVENT_SOURCES-1:0] ev_ready;
   event_t                                 ev                    [NUM_EVENT_SOURCES];
-  logic                                   ctx_ev_dropped;
 
   // HOST INTERFACE
   yf_host_if #(
@@ -455,9 +454,6 @@ module yf_top
   );
 
   // CONTEXT STORE
-  // This context store refuses a commit while its event queue could fill, so it drops no event.
-  assign ctx_ev_dropped = 1'b0;
-
   yf_context_store #(
       .NUM_LANES(NUM_LANES)
   ) u_context (

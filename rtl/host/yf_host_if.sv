@@ -92,25 +92,25 @@ module yf_host_if
     output logic                             o_restart_valid,
     output ch_t                              o_restart_channel,
 
-    output logic                               o_unit_valid,
-    output cmd_words_t                         o_unit_words,
-    input  logic                               i_unit_rsp_valid,
-    input  logic                               i_unit_rsp_ok,
-    input  logic       [                  7:0] i_unit_rsp_reason,
+    output logic o_unit_valid,
+    output cmd_words_t o_unit_words,
+    input logic i_unit_rsp_valid,
+    input logic i_unit_rsp_ok,
+    input logic [7:0] i_unit_rsp_reason,
     // CODE MEMORY LOAD
-    output logic                               o_cm_load_valid,
-    output logic       [        CM_ADDR_W-1:0] o_cm_load_addr,
-    output logic       [                 31:0] o_cm_load_data,
-    input  logic                               i_cm_load_ready,
+    output logic o_cm_load_valid,
+    output logic [CM_ADDR_W-1:0] o_cm_load_addr,
+    output logic [31:0] o_cm_load_data,
+    input logic i_cm_load_ready,
     // RECORD STREAMS (class 4 is fed by the event merger)
-    input  logic       [      NUM_CLASSES-1:0] i_rec_valid,
-    input  rec_beat_t                          i_rec            [      NUM_CLASSES],
-    output logic       [      NUM_CLASSES-1:0] o_rec_ready,
+    input logic [NUM_CLASSES-1:0] i_rec_valid,
+    input rec_beat_t i_rec[NUM_CLASSES],
+    output logic [NUM_CLASSES-1:0] o_rec_ready,
     // EVENT STREAMS
-    input  logic       [NUM_EVENT_SOURCES-1:0] i_ev_valid,
-    input  event_t                             i_ev             [NUM_EVENT_SOURCES],
-    output logic       [NUM_EVENT_SOURCES-1:0] o_ev_ready,
-    input  logic                               i_ctx_ev_dropped
+    input logic [NUM_EVENT_SOURCES-1:0] i_ev_valid,
+    input event_t i_ev[NUM_EVENT_SOURCES],
+    output logic [NUM_EVENT_SOURCES-1:0] o_ev_ready,
+    input logic [1:0] i_ctx_ev_dropped  // events dropped by the store
 );
 
   localparam int unsigned FIRST_QUEUED = NUM_EVENT_SOURCES - NUM_QUEUED_SOURCES;

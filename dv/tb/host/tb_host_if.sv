@@ -146,7 +146,7 @@ module tb_host_if #(
   logic [NEV-1:0] ev_valid = '0;
   event_t ev[NEV];
   logic [NEV-1:0] ev_ready;
-  logic ctx_ev_dropped = 1'b0;
+  logic [1:0] ctx_ev_dropped = 2'd0;
 
   assign rx_time = rx_time_t'(cycle);
 
@@ -766,14 +766,14 @@ module tb_host_if #(
   bit ctx_drop_with_last = 1'b0;  // the context store drops an event with the hand-over unit's last
 
   always @(negedge clk) begin
-    ctx_ev_dropped = 1'b0;
+    ctx_ev_dropped = 2'd0;
     if (rst_n) begin
       for (int source = 0; source < NEV; source++) begin
         ev_valid[source] = ev_q[source].size() != 0;
         if (ev_valid[source]) ev[source] = ev_q[source][0];
       end
       if (ctx_drop_with_last && ev_q[HANDOVER_SOURCE].size() == 1) begin
-        ctx_ev_dropped = 1'b1;
+        ctx_ev_dropped = 2'd1;
         ctx_drop_with_last = 1'b0;
       end
       #1;
