@@ -12,6 +12,8 @@ module tb_yf_composer #(
   localparam int unsigned LEAD = 64;  // windows between the cut-off and the predicted epoch
   localparam int unsigned QUEUE = 4;
   localparam int unsigned AGE = 128;  // a command drops entries older than this behind a newer one
+  localparam int unsigned ANSWER_CYCLES = 128;  // from a command's presentation to its answer
+  localparam int unsigned BURST_TAKE = 5;  // a burst's take in whose cycle a command comes
 
   localparam logic [11:0] REG_ITEMS = 12'h000;
   localparam logic [11:0] REG_RECORDS = 12'h004;
@@ -189,6 +191,14 @@ module tb_yf_composer #(
   int unsigned late_repeats_made = 0;
   logic [1023:0] rec_seen[int];  // record words by channel * 65536 + target
   logic [1023:0] rec_flat;
+  pending_t    pend_log[int][$];  // every pending update, by channel
+  longint unsigned sb_cycle = 0;
+  longint unsigned presented_at = 0;  // scoreboard cycle of the latest command
+  bit          check_latency = 1'b0;
+  int unsigned answers_timed = 0;
+  bit          burst_on = 1'b0;  // update items of a burst are counted
+  int unsigned burst_taken = 0;
+  int unsigned aligned_commands = 0;  // commands presented in the cycle of a burst's fifth take
   bit          last_rsp_ok;
   logic [7:0]  last_rsp_reason;
   bit          rsp_ok;
@@ -564,6 +574,11 @@ module tb_yf_composer #(
       // An item taken in the cycle of a command is composed before it, and
       // the command's recomposition after both. One call of the reference
       // keeps the simulation build small.
+      sb_cycle++;
+      if (unit_valid && burst_on && upd_valid && upd_ready && burst_taken == BURST_TAKE - 1) begin
+        aligned_commands++;
+      end
+      if (burst_on && upd_valid && upd_ready) burst_taken++;
       repeat_channel = -1;
       for (int job = 0; job < 2; job++) begin
         automatic bit upd_take = upd_valid && upd_ready;
@@ -575,12 +590,19 @@ module tb_yf_composer #(
           accept(it, (job == 0 && upd_take) ? upd_res : '0, (job == 0 && upd_take) ? upd_filter : '0,
                  job == 0 && upd_take, job == 1);
         end
-        if (job == 0 && unit_valid) command(unit_words, window_time);
+        if (job == 0 && unit_valid) begin
+          command(unit_words, window_time);
+          presented_at = sb_cycle;
+        end
       end
       if (unit_rsp_valid) begin
         `YF_CHECK(rsp_expected, "answer with no command");
         `YF_CHECK_EQ(unit_rsp_ok, rsp_ok, "command answer");
         `YF_CHECK_EQ(unit_rsp_reason, rsp_reason, "reject reason");
+        if (check_latency) begin
+          `YF_CHECK_EQ(sb_cycle - presented_at, 64'(ANSWER_CYCLES), "cycles from the command to its answer");
+        end
+        answers_timed++;
         rsp_expected = 1'b0;
         last_rsp_ok = unit_rsp_ok;
         last_rsp_reason = unit_rsp_reason;
@@ -606,6 +628,7 @@ module tb_yf_composer #(
           automatic expect_t e = expected_pend.pop_front();
           `YF_CHECK_EQ(pend, e.pend, $sformatf("pending update of channel %0d", e.channel));
           final_pend[int'(pend.channel) * 65536 + int'(pend.target)] = pend;
+          pend_log[int'(pend.channel)].push_back(pend);
           if (pend.b_valid) b_sets++;
           if (e.a_aided) a_sets++;
           sum_car_words += sx32(pend.set_a.car_freq) * 65536;
@@ -2215,6 +2238,187 @@ module tb_yf_composer #(
                  "record of the waiting item with its own set A");
   endtask
 
+  // ANSWER TIME UNDER LOAD
+  // One channel's items and commands run twice on two channels. In the second run 15 other
+  // channels each have an entry that arrived after their epoch, and before each of the channel's
+  // epochs their items come in a burst while records are held for thousands of cycles. The
+  // channel's first command of the epoch comes in the cycle of the burst's fifth take, when five
+  // items are in flight and each needs a recomposition for its late entry, and the rest while the
+  // output is full. Every answer must come exactly ANSWER_CYCLES after its command, and the
+  // channel's answers, pending updates and records must not differ between the runs.
+  localparam int unsigned OTHERS = 15;
+  localparam int unsigned OTHER_FIRST = 100;
+  localparam int unsigned REC_HOLD = 4000;  // cycles for which the burst's records are held
+
+  logic [63:0] latency_epochs[5] = '{10_000, 11_000, 12_000, 13_000, 14_000};
+  logic [8:0]  latency_answers[2][$];
+
+  task automatic offer_update_fast(item_t it, loop_result_t res);
+    while (busy[int'(it.channel)]) @(negedge clk);
+    lane_sees(it);
+    upd_item = it;
+    upd_res = res;
+    upd_filter = '0;
+    upd_valid = 1'b1;
+    do @(posedge clk); while (!upd_ready);
+    @(negedge clk);
+    upd_valid = 1'b0;
+  endtask
+
+  // The first command of a burst waits for the cycle in which the burst's fifth item is taken.
+  task automatic latency_command(int unsigned channel, int range_rate, logic [63:0] stamp, logic [63:0] now,
+                                 bit aligned, int load);
+    @(negedge clk);
+    while (aligned && !(upd_valid && upd_ready && burst_taken == BURST_TAKE - 1)) @(negedge clk);
+    window_time = now;
+    unit_words = '0;
+    unit_words[0] = {16'd0, 8'(channel), OP_AIDING};
+    unit_words[1] = range_rate;
+    unit_words[4] = stamp[31:0];
+    unit_words[5] = stamp[63:32];
+    unit_valid = 1'b1;
+    @(negedge clk);
+    unit_valid = 1'b0;
+    for (int waited = 0; rsp_expected && waited < 2 * ANSWER_CYCLES; waited++) @(negedge clk);
+    // A composer whose answer waits for the record path gets its records back, so the run goes on.
+    if (rsp_expected) begin
+      `YF_CHECK(0, "no answer within twice the answer time");
+      rec_ready = 1'b1;
+      while (rsp_expected) @(negedge clk);
+    end
+    if (load >= 0) latency_answers[load].push_back({last_rsp_ok, last_rsp_reason});
+  endtask
+
+  task automatic latency_item(int unsigned channel, int k);
+    item_t it = '0;
+    loop_result_t res = '0;
+    it.channel = ch_t'(channel);
+    it.kind = k == 0 ? ITEM_EPOCH : ITEM_UPDATE;
+    it.epoch_time = latency_epochs[k];
+    it.seq = 16'(k);
+    it.dflags.start = k == 0;
+    it.dflags.final_dump = k == 4;
+    it.car_freq = CAR_START;
+    it.code_rate = CODE_START;
+    res.car_corr = 10 * k;
+    res.code_corr = k;
+    res.cn0 = 16'd1000;
+    offer(it, res, k != 0);
+  endtask
+
+  // Each other channel's entry arrives after its epoch and before its item.
+  task automatic other_commands(int k);
+    for (int j = 0; j < OTHERS; j++) begin
+      latency_command(OTHER_FIRST + j, 100 * j, latency_epochs[k] + 600, latency_epochs[k] + 64'(20 + j), 1'b0,
+                      -1);
+      `YF_CHECK(last_rsp_ok, "other channel's entry taken");
+    end
+  endtask
+
+  task automatic burst(int k);
+    for (int j = 0; j < OTHERS; j++) begin
+      automatic item_t it = random_item(OTHER_FIRST + j, 1'b1);
+      it.gen = 1'b0;
+      it.epoch_time = latency_epochs[k] - 64'(5 + 2 * j);
+      it.seq = 16'(k + 1);
+      offer_update_fast(it, random_result(1000));
+    end
+  endtask
+
+  task automatic latency_test();
+    logic [8:0] expected[9] = '{9'h100, {1'b0, REJ_AID_ORDER}, 9'h100, 9'h100, 9'h100, {1'b0, REJ_AID_FULL},
+                                {1'b0, REJ_AID_FULL}, 9'h100, {1'b0, REJ_NOT_RUNNING}};
+    check_latency = 1'b1;
+    for (int load = 0; load < 2; load++) begin
+      automatic int unsigned c = 66 + load;
+      automatic bit loaded = load == 1;
+      set_params(c, 0, aid_params(1000));
+      if (loaded) begin
+        for (int j = 0; j < OTHERS; j++) begin
+          automatic item_t it = random_item(OTHER_FIRST + j, 1'b0);
+          set_params(OTHER_FIRST + j, 0, aid_params(1000));
+          it.gen = 1'b0;
+          it.dflags.start = 1'b1;
+          it.epoch_time = latency_epochs[0] - 64'(1005 + 2 * j);
+          it.seq = '0;
+          offer(it, '0, 1'b0);
+        end
+        drain();
+      end
+      for (int k = 0; k < 5; k++) begin
+        window_time = latency_epochs[k];
+        if (k != 3) latency_item(c, k);
+        if (loaded) begin
+          other_commands(k);
+          rec_ready = 1'b0;
+          burst_on = 1'b1;
+          burst_taken = 0;
+          fork
+            automatic int step = k;
+            burst(step);
+          join_none
+        end
+        case (k)
+          0: begin
+            latency_command(c, 400, 10_500, 10_100, loaded, load);
+            latency_command(c, 0, 10_520, 10_110, 1'b0, load);
+          end
+          1: begin
+            latency_command(c, 800, 11_500, 11_100, loaded, load);
+            latency_command(c, 1200, 12_500, 11_200, 1'b0, load);
+            latency_command(c, 1600, 13_500, 11_300, 1'b0, load);
+            latency_command(c, 2000, 14_500, 11_400, 1'b0, load);
+          end
+          2: latency_command(c, 2000, 14_500, 12_100, loaded, load);
+          3: latency_command(c, 2000, 14_500, 13_050, loaded, load);
+          default: latency_command(c, 2400, 20_000, 14_100, loaded, load);
+        endcase
+        if (loaded) begin
+          repeat (REC_HOLD) @(negedge clk);
+          rec_ready = 1'b1;
+          wait fork;
+          burst_on = 1'b0;
+        end
+        // the item of epoch 13,000 comes after the entry of 13,050, so it is recomposed for it
+        if (k == 3) latency_item(c, k);
+        drain();
+      end
+    end
+    check_latency = 1'b0;
+
+    `YF_CHECK_EQ(aligned_commands, 5, "commands in the cycle of a burst's fifth take");
+    foreach (expected[index]) begin
+      `YF_CHECK(index < latency_answers[0].size() && index < latency_answers[1].size(),
+                $sformatf("answer %0d of both runs", index));
+      if (index < latency_answers[0].size() && index < latency_answers[1].size()) begin
+        `YF_CHECK_EQ(latency_answers[0][index], expected[index], $sformatf("answer %0d", index));
+        `YF_CHECK_EQ(latency_answers[1][index], expected[index], $sformatf("answer %0d under load", index));
+      end
+    end
+    // items 0 to 3, four command recompositions and the recomposition of item 3
+    `YF_CHECK_EQ(pend_log[66].size(), 9, "pending updates alone");
+    `YF_CHECK_EQ(pend_log[67].size(), 9, "pending updates under load");
+    foreach (pend_log[66][index]) begin
+      if (index < pend_log[67].size()) begin
+        automatic pending_t moved = pend_log[67][index];
+        moved.channel = ch_t'(66);
+        `YF_CHECK_EQ(moved, pend_log[66][index], $sformatf("pending update %0d under load", index));
+      end
+    end
+    `YF_CHECK_EQ(pend_log[66][8].b_stamp, 64'd14_500, "item 3 recomposed with the late entry as set B");
+    for (int target = 2; target <= 5; target++) begin
+      automatic int alone = 66 * 65536 + target;
+      automatic int loaded = 67 * 65536 + target;
+      `YF_CHECK(rec_seen.exists(alone) && rec_seen.exists(loaded), $sformatf("record %0d of both runs", target));
+      if (rec_seen.exists(alone) && rec_seen.exists(loaded)) begin
+        automatic logic [1023:0] moved = rec_seen[loaded];
+        moved[14:8] = 7'd66;
+        `YF_CHECK_EQ(moved, rec_seen[alone], $sformatf("record %0d under load", target));
+      end
+    end
+    `YF_CHECK(rec_wait > 5 * REC_HOLD, "records held under load");
+  endtask
+
   // LOAD
   // One channel's sequence run twice, the second time 100,000 windows later on another channel
   // with 15 channels whose epochs fall just before its own. There, its item of the second epoch
@@ -2654,6 +2858,7 @@ module tb_yf_composer #(
       "aid_running": running_test();
       "aid_early": early_test();
       "aid_waiting": waiting_test();
+      "aid_latency": latency_test();
       "prm_next_cycle": prm_next_cycle_test();
       default:   `YF_CHECK(0, {"unknown test ", test});
     endcase

@@ -96,7 +96,7 @@ composer_kalman_isolated_VERILATOR := $(COMPOSER_VERILATOR)
 composer_kalman_isolated_ARGS  := +test=kalman_isolated +seed=13
 
 COMPOSER_AID_TESTS := exact ahead two reject recompose first clear random wrap stream load late \
-  running early waiting
+  running early waiting latency
 
 define composer_aid_test
 TESTS += composer_aid_$(1)
@@ -121,6 +121,7 @@ $(eval $(call composer_aid_test,late,32))
 $(eval $(call composer_aid_test,running,33))
 $(eval $(call composer_aid_test,early,34))
 $(eval $(call composer_aid_test,waiting,35))
+$(eval $(call composer_aid_test,latency,36))
 
 TESTS                            += composer_kalman_code_rate
 composer_kalman_code_rate_TOP   := tb_yf_composer
