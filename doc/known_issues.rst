@@ -401,9 +401,12 @@ Weaknesses
   over that one code period can differ from the 48-bit value by up to one word LSB per sample
   (about 1.7e-5 cycle over a 1 ms period). Found by reasoning.
 - An aiding entry extrapolates its Doppler for at most 2^31 − 1 windows (28.6 s) past its stamp.
-- An AIDING command holds the composer's input until the items in flight and the recomposition
-  have left, a few tens of cycles per command. ``top_full_load`` posts aiding to every channel
-  and meets its target, but the effect is not measured on its own.
+- An AIDING command holds the composer's input from its presentation until it has decided and
+  any recomposition of its own has been composed. By reading of the composer's RTL that is 8
+  cycles with an idle composer and no recomposition and 44 with one, and it was 112 in the worst
+  case of ``composer_aid_latency``. A late-entry recomposition holds it for 37 cycles.
+  ``top_full_load`` posts aiding to every channel and meets its target, but the effect is not
+  measured on its own.
 - ``AID_RECOMPOSED``, and the number of pending updates written, depend on whether the composer
   had composed the channel's item when it took the command (``composer_aid_load``). ``AID_LATE``
   follows the load in one case: an entry that arrived before the channel's first item was composed
@@ -425,9 +428,10 @@ Weaknesses
   channel's epochs (``top_aiding_drop``: four entries posted at once, then a fifth 1,396 windows
   later at ``PERIOD`` 4,096). Keeping each channel's latest epoch time from the lanes would let the
   drop keep the newest entry that arrived by that epoch instead, and was not built.
-- Only ``composer_aid_load`` and ``composer_aid_late`` make recompositions for entries that
-  arrived after an item's epoch. Whether more than one such recomposition ever waited at once in
-  the composer's queue for them was not measured, and no cover point counts it.
+- Only ``composer_aid_load``, ``composer_aid_late`` and ``composer_aid_latency`` make
+  recompositions for entries that arrived after an item's epoch. The composer takes each in the
+  cycle after its item's composition ends, and an assertion checks that nothing else is taken
+  then. No cover point counts how often several follow one another.
 - ``top_commit_rate`` checks only that a hand-over target configured through the lane's
   ``CAR_RATE`` is accepted when armed. No transfer follows, so such a target is never seen
   tracking. In ``top_reload_generation`` the second commit is always a stop, and neither a second

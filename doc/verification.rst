@@ -1633,12 +1633,13 @@ Composer aiding
 The composer testbench (``dv/tb/composer``) keeps a reference of the composer written from the
 composer parameters of the interface specification. It composes each item when the composer
 takes it and each AIDING command after any item taken in the same cycle, and it compares every
-pending update, completion, record beat and command answer, and the counters at the end. When an
-item's composition leaves out a visible entry that arrived after its epoch, the reference makes
-the recomposition at once and expects its pending update after the item's report and ahead of
-any later command's. The
-aiding tests are ``composer_aid_*``. Five of them check that a command's fate does not follow the
-load from other channels:
+pending update, completion, record beat and command answer, and the counters at the end. Pending
+updates are compared in the order of each channel's jobs, and the order between channels is not
+checked. When an item's composition leaves out a visible entry that arrived after its epoch, the
+reference makes the recomposition at once and expects its pending update next among the
+channel's. Every answer must come exactly 128 cycles after its command, and the pending update of
+the command's recomposition before it. The aiding tests are ``composer_aid_*``. Six of them check
+that a command's fate does not follow the load from other channels:
 
 * ``composer_aid_load`` runs one channel's sequence twice, on two channels 100,000 windows apart.
   Four entries follow the first item, and a fifth is taken 3,708 windows after the second epoch,
@@ -1674,6 +1675,17 @@ load from other channels:
   where the other runs accepted, the held run of the first accepted the command after the final
   pass, the second's records 2 and 3 differed between the runs, and the third's held record of
   epoch 12,000 had no set A (word 23 ``10000000`` against ``0fffff9c``).
+* ``composer_aid_latency`` runs one channel's items and nine commands twice, on channels 66 and
+  67. In the second run 15 other channels each have an entry that arrived after their epoch, and
+  before each of the channel's epochs their update items come in a burst while the record path is
+  held for 4,000 cycles. The channel's first command of the epoch comes in the cycle of the burst's
+  fifth take, so five items are in flight and each needs a late-entry recomposition, and the
+  others come while the output is full. Both runs must give the same answers, which include
+  ``AID_ORDER``, ``AID_FULL`` and ``NOT_RUNNING``, the same nine pending updates of the channel
+  and the same records. The longest time from a command to its recomposition's pending update was
+  112 cycles. On the composer RTL of 551b375 it failed in both simulators: answers came 9 to 86
+  cycles after the command with an idle composer, and under load no answer came within 256 cycles
+  until the testbench let the records go.
 * ``composer_aid_stream`` sends the design review's stream at 1,000 windows per period, an entry
   every period stamped 2,700 windows after it is posted, and requires every entry to be taken and
   to be set B of the item before its epoch.
@@ -1690,7 +1702,7 @@ The composer must be idle before each step, so an item not taken in that cycle f
 ``composer_aid_late`` is ``composer_aid_random`` with commands that also come up to half a period
 after the earliest pending epoch and before its item, so that items are composed after entries
 that arrived past their epoch. It requires more than 20 such recompositions, and
-``make test-composer_aid_late`` made 440 with the simulator and 400 with Verilator.
+``make test-composer_aid_late`` made 413 with the simulator and 379 with Verilator.
 
 Notch filters
 -------------

@@ -170,11 +170,14 @@ words, its entry's ``R`` and the same phase step. Otherwise ``b_valid`` is 0 and
 ``b_stamp`` are 0. ``sat`` is set when any word of set A, or of a valid set B, was saturated, or
 when the item's ``Fk`` was saturated. A final item writes no pending update.
 
-The composer reports the item to the scheduler in the cycle that it writes the channel's state,
-and in the same cycle it reports to the context store: ``DONE_START`` for an item that starts the
-channel, ``DONE_COMMIT`` for a reconfiguration and ``DONE_STOP`` for a final item, each with the
-item's epoch time. An update item also produces a tracking record whose words 23 to 25 are set A.
-The record's word 0 bit 27 is the pending update's ``sat``.
+The composition of an item ends 34 cycles after the composer takes it, and the composer then
+writes the channel's state and the pending update. The item goes on to the output stage, which
+reports it to the scheduler and, in the same cycle, to the context store: ``DONE_START`` for an
+item that starts the channel, ``DONE_COMMIT`` for a reconfiguration and ``DONE_STOP`` for a final
+item, each with the item's epoch time. An update item also produces a tracking record whose words
+23 to 25 are set A. The record's word 0 bit 27 is the pending update's ``sat``. Reports and records
+leave in item order, and an update item holds the output stage until its record's last beat is
+taken, so they can wait for the record path while the compositions go on.
 
 Code rate in Kalman mode
 ^^^^^^^^^^^^^^^^^^^^^^^^
@@ -272,13 +275,17 @@ increments its counter. An accepted entry is *visible* to the channel's latest c
 ``P − a > 64``, and the composer then recomposes (below).
 
 The composer answers exactly 128 cycles after the command is presented, whatever the answer and
-whatever it has in flight, and takes no item in that time. It first finishes composing the jobs
-it took before the command (an item taken in the cycle of the command counts as earlier) and the
-recompositions that they need, then decides, and any recomposition of its own has written its
-pending update before the answer. A job's pending update, its channel state and the queue
-bookkeeping are written when its composition ends, a fixed number of cycles after the job is
-taken. Only the tracking record and the item's reports to the scheduler and the context store
-wait for the record path.
+whatever it has in flight. It first finishes composing the jobs it took before the command (an
+item taken in the cycle of the command counts as earlier) and the recompositions that they need,
+then decides, and any recomposition of its own has written its pending update before the answer.
+It takes no item from the presentation until it has decided and, when the command recomposes,
+until that recomposition has been composed. Items taken after that, in the rest of the 128
+cycles, are composed with the command's entry in ``Q``. A job's pending update, its channel state
+and the queue bookkeeping are written when its composition ends, a fixed number of cycles after
+the job is taken. Only the tracking record and the item's reports to the scheduler and the
+context store wait for the record path. The command's own work is longest when the item taken in
+its cycle needs a late-entry recomposition, and then ends 112 cycles after the presentation
+(``composer_aid_latency``).
 
 The drop changes no word, of a record or of a pending update, when these two conditions hold:
 
@@ -352,19 +359,25 @@ the channel's latest composed item is an item of its present run, that is, the c
 composed an item since the channel's start and it was not the final item. An item makes one right
 after its own composition when ``Q`` then holds an entry that arrived after ``E`` and is visible to
 it, before the composer takes another item or executes a command, and one recomposition covers
-every such entry. A final item makes none, because it empties ``Q``. An entry accepted after the
+every such entry. The composer takes no item until that recomposition has been composed. A final item makes none, because it empties ``Q``. An entry accepted after the
 start and before the composer reaches the channel's first item is therefore taken by that item's
 composition when it arrived by its epoch, and by the recomposition right after it otherwise. The
 words are therefore exactly those that the item would have given with the entries already
 queued, whatever the order in which the item and the commands reached the composer. A
-recomposition writes no record, no completion and no report to the scheduler. The tracking record
+recomposition writes no record, no completion and no report to the scheduler, so it takes no room
+in the output stage and never waits for the record path. The tracking record
 of the item therefore holds the words of a composition from the entries that had arrived by its
 epoch, whatever the load, under the drop's two conditions. Whether an entry needs a
 recomposition from its command depends on whether the composer had reached the channel's item
 when it took the command, so ``AID_RECOMPOSED``, which counts only these, and the number of
 pending updates written can differ with load. The words that the lane loads do not.
 
-*Range.* The recomposition's pending update reaches the lane in time when the command is taken
-more than 64 windows before the epoch and the composer finishes its items in flight within that
-time, which the budgets give. With ``PERIOD`` within 64 windows of the true period, the cut-off
-``P − a > 64`` is always before the epoch's load.
+*Range.* A command's recomposition has written its pending update by the answer, less than 128
+cycles after the command is presented. That is less than 16 windows at 8 cycles per window, the
+shortest window, so the update reaches the lane before the strobe of window ``a + 17`` and is in
+time for every epoch at ``a + 18`` or later, whose load is the pass of the window before it. A
+visible entry has ``a ≤ P − 65``, so its recomposition is in time when the true epoch is at most
+47 windows before ``P``, which ``PERIOD`` within 47 windows of the true period gives. With
+``PERIOD`` 48 to 64 windows above the true period, a command that arrives in the 17 windows before
+the epoch can be visible and still miss it. The lane then loads the item's own words at that
+epoch and discards the recomposition's update, and the entry takes effect one epoch later.

@@ -43,6 +43,8 @@ module yf_composer
   localparam int unsigned CHAN_W = (NUM_CHANNELS > 1) ? $clog2(NUM_CHANNELS) : 1;
   localparam int unsigned CREDITS = 5;  // items between acceptance and the output stage
   localparam int unsigned CREDIT_W = $clog2(CREDITS + 1);
+  localparam int unsigned COMPOSE_STAGES = AID_STAGES + WORD_STAGES + 2;  // take to composition end
+  localparam int unsigned FLIGHT_W = $clog2(COMPOSE_STAGES + 1);
 
   // AIDING COMMANDS
   logic                          cmd_hold;
@@ -61,9 +63,8 @@ module yf_composer
   logic                          cmd_reject_full;
   logic                          cmd_reject_not_running;
   logic                          drained;
-  logic                          late_valid;
+  logic                          late_valid_r;
   logic                          late_drain_r;
-  logic                          credit_ok;
   logic       [NUM_CHANNELS-1:0] active_r;
   logic       [NUM_CHANNELS-1:0] gen_r;
   logic       [  AID_SLOT_W-1:0] aid_head_r             [NUM_CHANNELS];
@@ -84,7 +85,7 @@ module yf_composer
       .o_unit_rsp_ok       (o_unit_rsp_ok),
       .o_unit_rsp_reason   (o_unit_rsp_reason),
       .i_time              (i_window_time),
-      .i_drained           (drained && !late_valid && !late_drain_r),
+      .i_drained           (drained),
       .i_running           (i_running),
       .i_lane_gen          (i_lane_gen),
       .o_hold              (cmd_hold),
@@ -102,7 +103,6 @@ module yf_composer
       .o_insert            (cmd_insert),
       .o_entry             (cmd_entry),
       .o_recompose         (cmd_recompose),
-      .i_recompose_taken   (cmd_recompose && credit_ok),
       .o_taken             (cmd_taken),
       .o_recomposed        (cmd_recomposed),
       .o_reject_order      (cmd_reject_order),
@@ -111,12 +111,15 @@ module yf_composer
   );
 
   // INPUT ARBITER
-  // A command holds the items back until it has finished, its recomposition
-  // included, so that no two jobs of one channel are in flight.
+  // A command holds the items back until its own recomposition has been composed, so that no two
+  // jobs of one channel are in flight. Recompositions need no credit, because they never reach
+  // the output stage.
   logic                          late_hold;
   logic                          late_fire;
-  logic           [  CHAN_W-1:0] late_channel;
+  logic           [  CHAN_W-1:0] late_channel_r;
+  logic                          credit_ok;
   logic                          items_ok;
+  logic                          item_fire;
   logic                          pick_update;
   logic                          last_update_r;  // the previous accepted item was an update
   logic                          in_fire;
@@ -127,18 +130,19 @@ module yf_composer
   logic                          in_recompose;
   work_t                         in_work;
   logic           [CREDIT_W-1:0] credit_r;
+  logic           [FLIGHT_W-1:0] flight_r;  // jobs between their take and composition end
+  logic                          end_valid_r;
   logic                          out_load;
-  logic                          out_busy;
 
   assign credit_ok = i_rst_n && (credit_r < CREDIT_W'(CREDITS));
   assign items_ok = credit_ok && !cmd_hold && !late_hold;
   assign pick_update = i_upd_valid && (!i_epoch_valid || !last_update_r);
   assign o_upd_ready = items_ok && pick_update;
   assign o_epoch_ready = items_ok && !pick_update;
-  assign late_fire = credit_ok && late_valid;
-  assign in_fire = (items_ok && (i_upd_valid || i_epoch_valid)) || (credit_ok && cmd_recompose) ||
-                   late_fire;
-  assign drained = credit_r == '0 && !out_busy;
+  assign late_fire = late_valid_r;
+  assign in_fire = (items_ok && (i_upd_valid || i_epoch_valid)) || cmd_recompose || late_fire;
+  assign item_fire = in_fire && !in_recompose;
+  assign drained = flight_r == '0 && !late_valid_r;
 
   // A command's read of PERIOD takes the front port as a job would, because no job is taken while
   // the command holds the composer.
@@ -156,33 +160,35 @@ module yf_composer
       in_filter       = '0;
       in_item.channel = ch_t'(cmd_channel);
       in_item.gen     = cmd_read ? cmd_bank : gen_r[cmd_channel];
-    end else if (late_valid) begin
+    end else if (late_valid_r) begin
       in_update       = 1'b0;
       in_recompose    = 1'b1;
       in_item         = '0;
       in_res          = '0;
       in_filter       = '0;
-      in_item.channel = ch_t'(late_channel);
-      in_item.gen     = gen_r[late_channel];
+      in_item.channel = ch_t'(late_channel_r);
+      in_item.gen     = gen_r[late_channel_r];
     end
   end
 
-  assign in_work = work_of(in_item, in_res, in_filter, in_update, in_recompose);
+  assign in_work = work_of(in_item, in_res, in_filter, in_update);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       credit_r      <= '0;
+      flight_r      <= '0;
       last_update_r <= 1'b0;
     end else begin
-      credit_r <= credit_r + CREDIT_W'(in_fire) - CREDIT_W'(out_load);
-      if (in_fire && !in_recompose) begin
+      credit_r <= credit_r + CREDIT_W'(item_fire) - CREDIT_W'(out_load);
+      flight_r <= flight_r + FLIGHT_W'(in_fire) - FLIGHT_W'(end_valid_r);
+      if (item_fire) begin
         last_update_r <= pick_update;
       end
     end
   end
 
   // WORK QUEUE
-  // The item's recorded fields wait here while its words are composed.
+  // The item's recorded fields wait here until the output stage reports it.
   work_t                work_head;
   logic                 work_valid;
   logic                 work_in_ready;
@@ -194,7 +200,7 @@ module yf_composer
   ) u_work (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
-      .i_in_valid(in_fire),
+      .i_in_valid(item_fire),
       .o_in_ready(work_in_ready),
       .i_in_data(in_work),
       .o_out_valid(work_valid),
@@ -296,14 +302,8 @@ module yf_composer
   assign cmd_period = prm[PRM_PERIOD];
 
   // AIDING QUEUE AND STATE
-  logic                          aid_rd_en;
-  logic        [     CHAN_W-1:0] aid_rd_addr;
-  logic                          state_write;
-  logic        [     CHAN_W-1:0] state_wr_addr;
-  chan_state_t                   out_state;
-  logic        [AID_COUNT_W-1:0] out_noted;
-  logic        [AID_COUNT_W-1:0] out_late;
-  logic                          out_hidden;
+  logic              aid_rd_en;
+  logic [CHAN_W-1:0] aid_rd_addr;
 
   assign aid_rd_en   = in_fire || cmd_read;
   assign aid_rd_addr = CHAN_W'(in_item.channel);
@@ -324,8 +324,8 @@ module yf_composer
     );
   end
 
-  // The aiding state is final when the job leaves the front, and no other job
-  // of the channel reads it before this one is reported, so it is written then.
+  // The aiding state is final when the job leaves the front, and no other job of the channel reads
+  // it before this one's composition ends, so it is written then.
   yf_ram_1r1w #(
       .DEPTH(NUM_CHANNELS),
       .WIDTH($bits(aid_state_t))
@@ -388,6 +388,7 @@ module yf_composer
     take_r.job.gen         <= in_item.gen;
     take_r.job.update      <= in_update;
     take_r.job.recompose   <= in_recompose;
+    take_r.job.final_dump  <= in_item.dflags.final_dump;
     take_r.job.kalman      <= in_update && in_filter.kalman;
     take_r.job.kalman_bank <= kalman_bank_r[CHAN_W'(in_item.channel)][in_item.gen];
     take_r.job.car_freq    <= in_item.car_freq;
@@ -471,8 +472,10 @@ module yf_composer
   assign main_job  = job_line_r[AID_STAGES];
 
   // CHANNEL STATE
-  chan_state_t state_rd;
-  chan_state_t state_wr_data;
+  logic                     state_write;
+  logic        [CHAN_W-1:0] end_channel;
+  chan_state_t              state_rd;
+  composed_t                end_r;
 
   yf_ram_1r1w #(
       .DEPTH(NUM_CHANNELS),
@@ -484,8 +487,8 @@ module yf_composer
       .i_rd_addr(CHAN_W'(main_job.channel)),
       .o_rd_data(state_rd),
       .i_wr_en(state_write),
-      .i_wr_addr(state_wr_addr),
-      .i_wr_data(state_wr_data)
+      .i_wr_addr(end_channel),
+      .i_wr_data(end_r.state)
   );
 
   // WORD ARITHMETIC
@@ -518,58 +521,128 @@ module yf_composer
       .o_result(last_result)
   );
 
-  // RESULT QUEUE
-  composed_t                result_head;
-  logic                     result_valid;
-  logic                     result_in_ready;
-  logic      [CREDIT_W-1:0] result_count;
+  // COMPOSITION END
+  // Every job ends COMPOSE_STAGES cycles after its take. Its channel state, the channel's flags,
+  // the queue bookkeeping and its pending update are written then, and only the item's reports
+  // and record wait for the output stage.
+  typedef struct packed {
+    ch_t channel;
+    logic gen;
+    logic item;  // not a recomposition
+    logic final_dump;
+  } tag_t;
+
+  tag_t tag_line_r[1:WORD_STAGES];
+  tag_t end_tag_r;
+  logic end_final;
+  logic pend_sat;
+
+  always_ff @(posedge i_clk) begin
+    tag_line_r[1] <= '{
+        channel: main_job.channel,
+        gen: main_job.gen,
+        item: !main_job.recompose,
+        final_dump: main_job.final_dump
+    };
+    for (int k = 2; k <= WORD_STAGES; k++) begin
+      tag_line_r[k] <= tag_line_r[k-1];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      end_valid_r <= 1'b0;
+    end else begin
+      end_valid_r <= words_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (words_valid) begin
+      end_tag_r <= tag_line_r[WORD_STAGES];
+      end_r     <= last_result;
+    end
+  end
+
+  assign state_write = end_valid_r;
+  assign end_channel = CHAN_W'(end_tag_r.channel);
+  assign end_final = end_tag_r.final_dump;
+  assign pend_sat    = end_r.car_sat || end_r.code_sat || end_r.filter_sat ||
+                       (end_r.b_valid && (end_r.car_sat_b || end_r.code_sat_b));
+
+  // PENDING UPDATE
+  always_comb begin
+    o_pend_valid            = end_valid_r && !end_final;
+    o_pend                  = '0;
+    o_pend.channel          = end_tag_r.channel;
+    o_pend.gen              = end_tag_r.gen;
+    o_pend.target           = end_r.state.target;
+    o_pend.set_a.car_freq   = end_r.car_word;
+    o_pend.set_a.car_rate   = end_r.car_rate;
+    o_pend.set_a.code_rate  = end_r.code_word;
+    o_pend.set_a.phase_step = end_r.state.phase_step;
+    o_pend.cn0              = end_r.state.cn0;
+    o_pend.sat              = pend_sat;
+    if (end_r.b_valid) begin
+      o_pend.b_valid          = 1'b1;
+      o_pend.b_stamp          = end_r.b_stamp;
+      o_pend.set_b.car_freq   = end_r.car_word_b;
+      o_pend.set_b.car_rate   = end_r.car_rate_b;
+      o_pend.set_b.code_rate  = end_r.code_word_b;
+      o_pend.set_b.phase_step = end_r.state.phase_step;
+    end
+  end
+
+  // REPORT QUEUE
+  // What the output stage reports of each composed item, beside its work queue entry.
+  logic                   report_push;
+  report_t                report_in;
+  report_t                report_head;
+  logic                   report_valid;
+  logic                   report_in_ready;
+  logic    [CREDIT_W-1:0] report_count;
+
+  assign report_push = end_valid_r && end_tag_r.item;
+
+  always_comb begin
+    report_in.car_word     = end_r.car_word;
+    report_in.code_word    = end_r.code_word;
+    report_in.phase_step   = end_r.state.phase_step;
+    report_in.sat          = pend_sat;
+    report_in.starts       = end_r.starts;
+    report_in.reconfigures = end_r.reconfigures;
+  end
 
   yf_fifo #(
       .DEPTH(CREDITS),
-      .WIDTH($bits(composed_t))
-  ) u_result (
+      .WIDTH($bits(report_t))
+  ) u_report (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
-      .i_in_valid(words_valid),
-      .o_in_ready(result_in_ready),
-      .i_in_data(last_result),
-      .o_out_valid(result_valid),
+      .i_in_valid(report_push),
+      .o_in_ready(report_in_ready),
+      .i_in_data(report_in),
+      .o_out_valid(report_valid),
       .i_out_ready(out_load),
-      .o_out_data(result_head),
-      .o_count(result_count)
+      .o_out_data(report_head),
+      .o_count(report_count)
   );
 
   // OUTPUT STAGE
-  logic              out_final;
-  logic              out_item;
-  logic              out_gen;
-  logic [CHAN_W-1:0] out_channel;
-  logic              rec_fire;
+  logic rec_fire;
+  logic out_saturated;
 
-  yf_composer_out #(
-      .NUM_CHANNELS(NUM_CHANNELS)
-  ) u_out (
+  yf_composer_out u_out (
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),
       .i_work_valid       (work_valid),
       .i_work             (work_head),
-      .i_result_valid     (result_valid),
-      .i_result           (result_head),
+      .i_report_valid     (report_valid),
+      .i_report           (report_head),
       .o_load             (out_load),
-      .o_busy             (out_busy),
-      .o_state_write      (state_write),
-      .o_channel          (out_channel),
-      .o_gen              (out_gen),
-      .o_final            (out_final),
-      .o_item             (out_item),
-      .o_state            (out_state),
-      .o_noted            (out_noted),
-      .o_late             (out_late),
-      .o_hidden           (out_hidden),
-      .o_pend_valid       (o_pend_valid),
-      .o_pend             (o_pend),
       .o_done_valid       (o_done_valid),
       .o_done_channel     (o_done_channel),
+      .o_saturated        (out_saturated),
       .o_commit_done_valid(o_commit_done_valid),
       .o_commit_done      (o_commit_done),
       .o_rec_valid        (o_rec_valid),
@@ -577,46 +650,36 @@ module yf_composer
       .i_rec_ready        (i_rec_ready)
   );
 
-  assign rec_fire      = o_rec_valid && i_rec_ready;
-  assign state_wr_addr = out_channel;
-  assign state_wr_data = out_state;
+  assign rec_fire = o_rec_valid && i_rec_ready;
 
   // LATE ENTRY RECOMPOSITIONS
-  // An item whose composition left out a visible entry holds the items from its output stage until
-  // its recomposition has left, so the recomposition comes before the channel's next job and before
-  // any command. The items in flight behind it can need one too, hence one slot per credit.
-  logic late_push;
-  logic late_in_ready;
-  logic [$clog2(CREDITS + 2)-1:0] late_count;
+  // An item whose composition left out a visible entry is recomposed in the cycle after its
+  // composition ends. The items wait from that end until the recompositions in flight have been
+  // composed, because the channel's next item can follow the item's report at once.
+  logic late_request;
 
-  assign late_push = state_write && out_item && !out_final && out_hidden;
-  assign late_hold = late_valid || late_drain_r ||
-                     (out_busy && out_item && !out_final && out_hidden);
+  assign late_request = end_valid_r && end_tag_r.item && !end_final && end_r.hidden;
+  assign late_hold    = late_request || late_valid_r || late_drain_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      late_valid_r <= 1'b0;
       late_drain_r <= 1'b0;
-    end else if (late_fire) begin
-      late_drain_r <= 1'b1;
-    end else if (drained) begin
-      late_drain_r <= 1'b0;
+    end else begin
+      late_valid_r <= late_request;
+      if (late_fire) begin
+        late_drain_r <= 1'b1;
+      end else if (drained) begin
+        late_drain_r <= 1'b0;
+      end
     end
   end
 
-  yf_fifo #(
-      .DEPTH(CREDITS + 1),
-      .WIDTH(CHAN_W)
-  ) u_late (
-      .i_clk(i_clk),
-      .i_rst_n(i_rst_n),
-      .i_in_valid(late_push),
-      .o_in_ready(late_in_ready),
-      .i_in_data(out_channel),
-      .o_out_valid(late_valid),
-      .i_out_ready(late_fire),
-      .o_out_data(late_channel),
-      .o_count(late_count)
-  );
+  always_ff @(posedge i_clk) begin
+    if (late_request) begin
+      late_channel_r <= end_channel;
+    end
+  end
 
   // CHANNEL BOOKKEEPING
   // Only a final item empties the queue, and a composition marks the entries it saw.
@@ -630,14 +693,14 @@ module yf_composer
         aid_noted_r[c] <= '0;
       end
     end else begin
-      if (state_write) begin
-        active_r[out_channel] <= !out_final;
-        gen_r[out_channel]    <= out_gen;
-        if (out_final) begin
-          aid_count_r[out_channel] <= '0;
-          aid_noted_r[out_channel] <= '0;
+      if (end_valid_r) begin
+        active_r[end_channel] <= !end_final;
+        gen_r[end_channel]    <= end_tag_r.gen;
+        if (end_final) begin
+          aid_count_r[end_channel] <= '0;
+          aid_noted_r[end_channel] <= '0;
         end else begin
-          aid_noted_r[out_channel] <= out_noted;
+          aid_noted_r[end_channel] <= end_r.noted;
         end
       end
 
@@ -660,10 +723,10 @@ module yf_composer
       .o_reg_rdata      (o_reg_rdata),
       .i_item           (o_done_valid),
       .i_record         (rec_fire && o_rec.last),
-      .i_saturated      (o_done_valid && o_pend.sat),
+      .i_saturated      (out_saturated),
       .i_rec_wait       (o_rec_valid && !i_rec_ready),
       .i_aid_taken      (cmd_taken),
-      .i_aid_late       (state_write ? out_late : '0),
+      .i_aid_late       (end_valid_r ? end_r.late : '0),
       .i_aid_recomposed (cmd_recomposed),
       .i_aid_order      (cmd_reject_order),
       .i_aid_full       (cmd_reject_full),
@@ -671,53 +734,54 @@ module yf_composer
   );
 
   logic unused;
-  assign unused = ^{work_in_ready, result_in_ready, work_count, result_count, late_count};
+  assign unused = ^{work_in_ready, report_in_ready, work_count, report_count};
 
   // ASSERTIONS
 `ifndef FORMAL
   a_recompose_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) cmd_recompose |-> drained);
 
+  // Every job writes its effects a fixed number of cycles after its take.
+  a_compose_time :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) in_fire |-> ##COMPOSE_STAGES end_valid_r);
+
+  a_flight_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(flight_r) <= COMPOSE_STAGES);
+
   a_queue_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    state_write && !out_final |-> out_noted <= aid_count_r[out_channel]);
+    end_valid_r && !end_final |-> end_r.noted <= aid_count_r[end_channel]);
 
   // The final item then empties exactly the entries accepted while the lane ran the channel.
   a_final_stopped :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    in_fire && !in_recompose && in_item.dflags.final_dump |-> !i_running[CHAN_W'(in_item.channel)]);
+    item_fire && in_item.dflags.final_dump |-> !i_running[CHAN_W'(in_item.channel)]);
 
   a_period_read_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) cmd_read |-> !in_fire);
 
-  a_late_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    32'(late_count) + 32'(credit_r) <= CREDITS);
-
   a_late_alone :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) late_valid |-> !cmd_recompose && !cmd_decide);
-
-  a_late_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) late_push |-> late_in_ready);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    late_valid_r |-> !cmd_recompose && !cmd_read && !cmd_decide && !o_upd_ready && !o_epoch_ready);
 
   a_decide_alone :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) cmd_decide |-> drained && !state_write);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cmd_decide |-> drained && !end_valid_r);
 
   a_queue_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     cmd_insert |-> aid_count_r[cmd_channel] - AID_COUNT_W'(cmd_drop) < AID_COUNT_W'(AID_ENTRIES));
 
   a_work_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) in_fire |-> work_in_ready);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) item_fire |-> work_in_ready);
 
-  a_result_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) words_valid |-> result_in_ready);
+  a_report_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) report_push |-> report_in_ready);
 
   a_credit_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) credit_r == work_count);
 
-  a_result_with_work :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) result_valid |-> work_valid);
+  a_report_with_work :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) report_valid |-> work_valid);
 
   a_one_input :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_upd_ready && o_epoch_ready && i_upd_valid && i_epoch_valid));
@@ -733,25 +797,38 @@ module yf_composer
     in_fire |-> 32'(in_item.channel) < NUM_CHANNELS);
 
 `ifndef SYNTHESIS
-  // One item per channel at a time, from acceptance to its report.
-  logic [NUM_CHANNELS-1:0] busy_r;
+  // One job per channel from its take to its composition end, and one item per channel from its
+  // take to its report.
+  logic [NUM_CHANNELS-1:0] job_busy_r;
+  logic [NUM_CHANNELS-1:0] item_busy_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      busy_r <= '0;
+      job_busy_r  <= '0;
+      item_busy_r <= '0;
     end else begin
-      if (state_write) begin
-        busy_r[out_channel] <= 1'b0;
+      if (end_valid_r) begin
+        job_busy_r[end_channel] <= 1'b0;
+      end
+      if (o_done_valid) begin
+        item_busy_r[CHAN_W'(o_done_channel)] <= 1'b0;
       end
       if (in_fire) begin
-        busy_r[CHAN_W'(in_item.channel)] <= 1'b1;
+        job_busy_r[CHAN_W'(in_item.channel)] <= 1'b1;
+      end
+      if (item_fire) begin
+        item_busy_r[CHAN_W'(in_item.channel)] <= 1'b1;
       end
     end
   end
 
+  a_one_job_per_channel :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    in_fire |-> !job_busy_r[CHAN_W'(in_item.channel)]);
+
   a_one_item_per_channel :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    in_fire |-> !busy_r[CHAN_W'(in_item.channel)]);
+    item_fire |-> !item_busy_r[CHAN_W'(in_item.channel)]);
 `endif
 `endif
 

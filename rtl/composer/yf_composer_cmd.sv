@@ -4,7 +4,8 @@ module yf_composer_cmd
   import yf_composer_pkg::*;
 #(
     parameter  int unsigned NUM_CHANNELS = 128,
-    localparam int unsigned CHAN_W       = (NUM_CHANNELS > 1) ? $clog2(NUM_CHANNELS) : 1
+    localparam int unsigned CHAN_W       = (NUM_CHANNELS > 1) ? $clog2(NUM_CHANNELS) : 1,
+    localparam int unsigned ANSWER_W     = $clog2(AID_ANSWER + 1)
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -14,7 +15,7 @@ module yf_composer_cmd
     output logic o_unit_rsp_ok,
     output logic [7:0] o_unit_rsp_reason,
     input rx_time_t i_time,
-    input logic i_drained,  // no item between acceptance and report
+    input logic i_drained,  // no job between its take and the end of its composition
     input logic [NUM_CHANNELS-1:0] i_running,  // lanes' flags
     input logic [NUM_CHANNELS-1:0] i_lane_gen,
     output logic o_hold,  // the composer takes no item
@@ -31,8 +32,7 @@ module yf_composer_cmd
     output logic [AID_SLOT_W-1:0] o_drop,
     output logic o_insert,
     output aid_entry_t o_entry,
-    output logic o_recompose,
-    input logic i_recompose_taken,
+    output logic o_recompose,  // taken in this cycle
     output logic o_taken,
     output logic o_recomposed,
     output logic o_reject_order,
@@ -52,12 +52,13 @@ module yf_composer_cmd
     C_DECIDE,
     C_INJECT,
     C_WAIT,
-    C_ANSWER
+    C_RESPOND
   } cmd_state_e;
 
   typedef logic signed [64:0] diff_t;
 
   cmd_state_e                          state_r;
+  logic       [    ANSWER_W-1:0]       age_r;  // cycles since the command was presented
   cmd_words_t                          words_r;
   rx_time_t                            arrival_r;
   logic       [NUM_CHANNELS-1:0]       running_all_r;  // at the command's arrival
@@ -109,10 +110,18 @@ module yf_composer_cmd
   assign visible     = above_lead(visible_r);
 
   // SEQUENCE
+  // The answer leaves AID_ANSWER cycles after the command whatever the composer has in flight, and
+  // the items wait only until the command's own recomposition has been composed.
+  logic answer;
+
+  assign answer = state_r == C_RESPOND && age_r == ANSWER_W'(AID_ANSWER);
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r <= C_IDLE;
+      age_r   <= '0;
     end else begin
+      age_r <= (state_r == C_IDLE) ? ANSWER_W'(1) : age_r + 1'b1;
       case (state_r)
         C_IDLE: begin
           if (i_unit_valid && i_unit_words[0][7:0] == OP_AIDING) begin
@@ -131,25 +140,23 @@ module yf_composer_cmd
         C_AGE: state_r <= C_DROP;
         C_DROP: state_r <= C_DECIDE;
         C_DECIDE: begin
-          if (!accept) begin
-            state_r <= C_ANSWER;
-          end else if (visible && i_active) begin
+          if (accept && visible && i_active) begin
             state_r <= C_INJECT;
           end else begin
-            state_r <= C_ANSWER;
+            state_r <= C_RESPOND;
           end
         end
-        C_INJECT: begin
-          if (i_recompose_taken) begin
-            state_r <= C_WAIT;
-          end
-        end
+        C_INJECT: state_r <= C_WAIT;
         C_WAIT: begin
           if (i_drained) begin
-            state_r <= C_ANSWER;
+            state_r <= C_RESPOND;
           end
         end
-        C_ANSWER: state_r <= C_IDLE;
+        C_RESPOND: begin
+          if (answer) begin
+            state_r <= C_IDLE;
+          end
+        end
         default: state_r <= C_IDLE;
       endcase
     end
@@ -266,7 +273,7 @@ module yf_composer_cmd
   end
 
   // OUTPUTS
-  assign o_hold               = state_r != C_IDLE;
+  assign o_hold               = state_r != C_IDLE && state_r != C_RESPOND;
   assign o_read               = state_r == C_READ;
   assign o_channel            = CHAN_W'(words_r[0][15:8]);
   assign o_bank               = bank_r;
@@ -280,7 +287,7 @@ module yf_composer_cmd
   assign o_recompose          = state_r == C_INJECT;
 
   // The answer is zero outside its cycle, so that the answers of the units can be ORed.
-  assign o_unit_rsp_valid     = state_r == C_ANSWER;
+  assign o_unit_rsp_valid     = answer;
   assign o_unit_rsp_ok        = o_unit_rsp_valid && answer_ok_r;
   assign o_unit_rsp_reason    = (o_unit_rsp_valid && !answer_ok_r) ? answer_reason_r : 8'd0;
 
@@ -300,6 +307,16 @@ module yf_composer_cmd
 
   a_one_command :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_unit_valid |-> state_r == C_IDLE);
+
+  a_answer_time :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_unit_valid && i_unit_words[0][7:0] == OP_AIDING |=>
+      !o_unit_rsp_valid [* AID_ANSWER - 1] ##1 o_unit_rsp_valid);
+
+  // The decision and any recomposition of the command are done before its answer.
+  a_work_before_answer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    state_r != C_IDLE && age_r == ANSWER_W'(AID_ANSWER) |-> state_r == C_RESPOND);
 
   a_recompose_active :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_recompose |-> i_active);

@@ -33,6 +33,8 @@ package yf_composer_pkg;
   localparam int unsigned AID_LEAD = 64;  // windows between the cut-off and the predicted epoch
   localparam int unsigned AID_AGE = 128;  // windows after which a command drops older entries
   localparam int unsigned AID_STAGES = 19;  // latency of the aiding front
+  localparam int unsigned WORD_STAGES = 13;  // latency of the word arithmetic
+  localparam int unsigned AID_ANSWER = 128;  // cycles from an AIDING command to its answer
 
   // CHANNEL STATE
   typedef struct packed {
@@ -77,6 +79,7 @@ package yf_composer_pkg;
     logic               gen;
     logic               update;
     logic               recompose;
+    logic               final_dump;
     logic               kalman;
     logic               kalman_bank;   // filter CTRL[0] of the item's bank
     logic               starts;
@@ -158,7 +161,6 @@ package yf_composer_pkg;
     ch_t                channel;
     logic               gen;
     logic               update;
-    logic               recompose;   // repeat the channel's latest composition
     work_dflags_t       dflags;
     work_iflags_t       iflags;
     seq_t               seq;
@@ -178,12 +180,11 @@ package yf_composer_pkg;
   // The fields that no stage after the queue reads are left out.
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic work_t work_of(item_t item, loop_result_t res, filter_result_t filter,
-                                    logic update, logic recompose);
+                                    logic update);
     work_t work;
     work.channel              = item.channel;
     work.gen                  = item.gen;
     work.update               = update;
-    work.recompose            = recompose;
     work.dflags.start         = item.dflags.start;
     work.dflags.flip          = item.dflags.flip;
     work.dflags.final_dump    = item.dflags.final_dump;
@@ -252,5 +253,15 @@ package yf_composer_pkg;
     logic                   starts;
     logic                   reconfigures;
   } composed_t;
+
+  // WHAT THE OUTPUT STAGE REPORTS OF A COMPOSED ITEM
+  typedef struct packed {
+    logic [31:0] car_word;      // set A
+    logic [31:0] code_word;
+    logic [31:0] phase_step;
+    logic        sat;           // the pending update's
+    logic        starts;
+    logic        reconfigures;
+  } report_t;
 
 endpackage

@@ -103,7 +103,7 @@ module yf_composer_record
   end
 
   logic unused;
-  assign unused = ^{i_work.update, i_work.recompose};
+  assign unused = ^{i_work.update};
 
   // ASSERTIONS
 `ifndef FORMAL

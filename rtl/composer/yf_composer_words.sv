@@ -14,7 +14,7 @@ module yf_composer_words
     output composed_t                         o_result
 );
 
-  localparam int unsigned STAGES = 13;
+  localparam int unsigned STAGES = WORD_STAGES;
   localparam int unsigned SETS = 2;  // A in 0, B in 1
 
   typedef logic signed [BASE_W-1:0] term_t;
@@ -449,7 +449,7 @@ module yf_composer_words
 
   // The generation comes with the job, and the channel is the composer's.
   logic unused;
-  assign unused = ^{i_state.gen, s0_job.channel, code_residue[1], last, i_prm[PRM_AID_SCALE], i_prm[PRM_AID_ACC_SCALE],
+  assign unused = ^{i_state.gen, s0_job.channel, s0_job.final_dump, code_residue[1], last, i_prm[PRM_AID_SCALE], i_prm[PRM_AID_ACC_SCALE],
                     i_prm[PRM_PERIOD], i_prm[PRM_CTRL]};
 
   // ASSERTIONS

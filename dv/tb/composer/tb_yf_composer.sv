@@ -168,6 +168,7 @@ module tb_yf_composer #(
     wide_t        car_total;  // with the residue, as compared with the limits
     wide_t        code_total;
     bit           a_aided;  // set A has an aiding entry
+    bit           from_command;  // the recomposition of a command
   } expect_t;
 
   params_t params[N][2];
@@ -187,25 +188,26 @@ module tb_yf_composer #(
   bit          rsp_expected = 1'b0;
   int          repeat_channel;  // channel whose latest item is composed again
   bit          late_repeat;  // the latest composition left a visible entry that arrived after its epoch
-  expect_t     late_repeats[$];  // recompositions waiting for their item's report, in item order
-  int unsigned late_repeats_made = 0;
+  int unsigned late_repeats_made = 0;  // recompositions for entries that arrived after the epoch
   logic [1023:0] rec_seen[int];  // record words by channel * 65536 + target
   logic [1023:0] rec_flat;
   pending_t    pend_log[int][$];  // every pending update, by channel
   longint unsigned sb_cycle = 0;
   longint unsigned presented_at = 0;  // scoreboard cycle of the latest command
-  bit          check_latency = 1'b0;
   int unsigned answers_timed = 0;
   bit          burst_on = 1'b0;  // update items of a burst are counted
   int unsigned burst_taken = 0;
   int unsigned aligned_commands = 0;  // commands presented in the cycle of a burst's fifth take
+  bit          command_work = 1'b0;  // the latest command's recomposition is not yet written
+  longint unsigned work_cycles_max = 0;  // from a command to its recomposition's pending update
   bit          last_rsp_ok;
   logic [7:0]  last_rsp_reason;
   bit          rsp_ok;
   logic [7:0]  rsp_reason;
   expect_t expected[$];
   expect_t expected_rec[$];
-  expect_t expected_pend[$];
+  expect_t expected_pend[int][$];  // by channel, whose pending updates keep their order
+  int unsigned pends_waiting = 0;
   expect_t expected_commit[$];
   expect_t last_accepted;
   pending_t final_pend[int];  // last pending update by channel * 65536 + target
@@ -526,7 +528,6 @@ module tb_yf_composer #(
     int drop = 0;
     bit running = lane_running[c];
     wide_t period = wide_t'(params[c][lane_gen[c]].period);
-    release_late(-1);
     en.stamp = {w[5], w[4]};
     en.arrival = now;
     en.range_rate = w[1];
@@ -564,6 +565,7 @@ module tb_yf_composer #(
       if (visible) begin
         aid_recomposed++;
         repeat_channel = int'(c);
+        command_work = 1'b1;
       end
     end
   endfunction
@@ -599,9 +601,8 @@ module tb_yf_composer #(
         `YF_CHECK(rsp_expected, "answer with no command");
         `YF_CHECK_EQ(unit_rsp_ok, rsp_ok, "command answer");
         `YF_CHECK_EQ(unit_rsp_reason, rsp_reason, "reject reason");
-        if (check_latency) begin
-          `YF_CHECK_EQ(sb_cycle - presented_at, 64'(ANSWER_CYCLES), "cycles from the command to its answer");
-        end
+        `YF_CHECK_EQ(sb_cycle - presented_at, 64'(ANSWER_CYCLES), "cycles from the command to its answer");
+        `YF_CHECK(!command_work, "the command's recomposition is written before its answer");
         answers_timed++;
         rsp_expected = 1'b0;
         last_rsp_ok = unit_rsp_ok;
@@ -616,16 +617,20 @@ module tb_yf_composer #(
           automatic expect_t e = expected.pop_front();
           `YF_CHECK_EQ(int'(done_channel), e.channel, "done channel in item order");
           busy[e.channel] = 1'b0;
-          release_late(int'(e.channel));
           items_out++;
           if (e.pend.sat) sat_items++;
         end
       end
       if (pend_valid) begin
-        if (expected_pend.size() == 0) begin
-          `YF_CHECK(0, "pending update with no item");
+        if (!expected_pend.exists(int'(pend.channel)) || expected_pend[int'(pend.channel)].size() == 0) begin
+          `YF_CHECK(0, $sformatf("pending update of channel %0d with no job", pend.channel));
         end else begin
-          automatic expect_t e = expected_pend.pop_front();
+          automatic expect_t e = expected_pend[int'(pend.channel)].pop_front();
+          pends_waiting--;
+          if (e.from_command) begin
+            command_work = 1'b0;
+            if (sb_cycle - presented_at > work_cycles_max) work_cycles_max = sb_cycle - presented_at;
+          end
           `YF_CHECK_EQ(pend, e.pend, $sformatf("pending update of channel %0d", e.channel));
           final_pend[int'(pend.channel) * 65536 + int'(pend.target)] = pend;
           pend_log[int'(pend.channel)].push_back(pend);
@@ -673,29 +678,30 @@ module tb_yf_composer #(
     expect_t e;
     e = compose(it, res, filt, update, repeat_latest);
     if (repeat_latest) begin
-      expected_pend.push_back(e);
+      e.from_command = 1'b1;
+      expect_pend(e);
       return;
     end
     `YF_CHECK(!busy[int'(it.channel)], "one item per channel in the composer");
     busy[int'(it.channel)] = 1'b1;
     expected.push_back(e);
-    if (e.pend_valid) expected_pend.push_back(e);
+    if (e.pend_valid) expect_pend(e);
     if (e.commit_valid) expected_commit.push_back(e);
     if (e.record) expected_rec.push_back(e);
     last_accepted = e;
     items_in++;
-    // The recomposition for the entries that arrived after the epoch follows the item's report.
+    // The recomposition for the entries that arrived after the epoch is the channel's next job.
     if (late_repeat) begin
-      late_repeats.push_back(compose(it, res, filt, update, 1'b1));
+      expect_pend(compose(it, res, filt, update, 1'b1));
       late_repeats_made++;
     end
   endfunction
 
-  // Items report in the order taken, and a command waits for every recomposition before it.
-  function automatic void release_late(int c);
-    while (late_repeats.size() > 0 && (c < 0 || late_repeats[0].channel == c)) begin
-      expected_pend.push_back(late_repeats.pop_front());
-    end
+  // A channel's pending updates come in the order of its jobs. Those of different channels
+  // follow the composer's pipeline, which the reference does not model.
+  function automatic void expect_pend(expect_t e);
+    expected_pend[e.channel].push_back(e);
+    pends_waiting++;
   endfunction
 
   // LAST OUTPUTS AND CYCLES
@@ -868,8 +874,7 @@ module tb_yf_composer #(
   endtask
 
   task automatic drain();
-    while (expected.size() != 0 || expected_rec.size() != 0 || expected_pend.size() != 0 ||
-           late_repeats.size() != 0 || rsp_expected) begin
+    while (expected.size() != 0 || expected_rec.size() != 0 || pends_waiting != 0 || rsp_expected) begin
       @(posedge clk);
     end
     repeat (4) @(posedge clk);
@@ -2328,7 +2333,6 @@ module tb_yf_composer #(
   task automatic latency_test();
     logic [8:0] expected[9] = '{9'h100, {1'b0, REJ_AID_ORDER}, 9'h100, 9'h100, 9'h100, {1'b0, REJ_AID_FULL},
                                 {1'b0, REJ_AID_FULL}, 9'h100, {1'b0, REJ_NOT_RUNNING}};
-    check_latency = 1'b1;
     for (int load = 0; load < 2; load++) begin
       automatic int unsigned c = 66 + load;
       automatic bit loaded = load == 1;
@@ -2384,7 +2388,6 @@ module tb_yf_composer #(
         drain();
       end
     end
-    check_latency = 1'b0;
 
     `YF_CHECK_EQ(aligned_commands, 5, "commands in the cycle of a burst's fifth take");
     foreach (expected[index]) begin
@@ -2417,6 +2420,7 @@ module tb_yf_composer #(
       end
     end
     `YF_CHECK(rec_wait > 5 * REC_HOLD, "records held under load");
+    $display("a command's recomposition written at most %0d cycles after the command", work_cycles_max);
   endtask
 
   // LOAD
