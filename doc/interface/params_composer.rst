@@ -359,15 +359,16 @@ the channel's latest composed item is an item of its present run, that is, the c
 composed an item since the channel's start and it was not the final item. An item makes one right
 after its own composition when ``Q`` then holds an entry that arrived after ``E`` and is visible to
 it, before the composer takes another item or executes a command, and one recomposition covers
-every such entry. The composer takes no item until that recomposition has been composed. A final item makes none, because it empties ``Q``. An entry accepted after the
-start and before the composer reaches the channel's first item is therefore taken by that item's
-composition when it arrived by its epoch, and by the recomposition right after it otherwise. The
-words are therefore exactly those that the item would have given with the entries already
-queued, whatever the order in which the item and the commands reached the composer. A
-recomposition writes no record, no completion and no report to the scheduler, so it takes no room
-in the output stage and never waits for the record path. The tracking record
-of the item therefore holds the words of a composition from the entries that had arrived by its
-epoch, whatever the load, under the drop's two conditions. Whether an entry needs a
+every such entry. The composer takes no item until that recomposition has been composed. A final
+item makes none, because it empties ``Q``. An entry accepted after the start and before the
+composer reaches the channel's first item is therefore taken by that item's composition when it
+arrived by its epoch, and by the recomposition right after it otherwise. The words are therefore
+exactly those that the item would have given with the entries already queued, whatever the order
+in which the item and the commands reached the composer. A recomposition writes no record, no
+completion and no report to the scheduler, so it takes no room in the output stage and never
+waits for the record path. The tracking record of the item therefore holds the words of a
+composition from the entries that had arrived by its epoch, whatever the load, under the drop's
+two conditions. Whether an entry needs a
 recomposition from its command depends on whether the composer had reached the channel's item
 when it took the command, so ``AID_RECOMPOSED``, which counts only these, and the number of
 pending updates written can differ with load. The words that the lane loads do not.
