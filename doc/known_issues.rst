@@ -402,9 +402,9 @@ Weaknesses
   (about 1.7e-5 cycle over a 1 ms period). Found by reasoning.
 - An aiding entry extrapolates its Doppler for at most 2^31 − 1 windows (28.6 s) past its stamp.
 - An AIDING command holds the composer's input from its presentation until it has decided and
-  any recomposition of its own has been composed. By reading of the composer's RTL that is 8
-  cycles with an idle composer and no recomposition and 44 with one, and it was 112 in the worst
-  case of ``composer_aid_latency``. A late-entry recomposition holds it for 37 cycles.
+  any recomposition of its own has been composed. By reading of the composer's RTL that is 9
+  cycles with an idle composer and no recomposition and 46 with one, and it was 116 in the worst
+  case of ``composer_aid_latency``. A late-entry recomposition holds it for 38 cycles.
   ``top_full_load`` posts aiding to every channel and meets its target, but the effect is not
   measured on its own.
 - ``AID_RECOMPOSED``, and the number of pending updates written, depend on whether the composer

@@ -1683,7 +1683,7 @@ that a command's fate does not follow the load from other channels:
   others come while the output is full. Both runs must give the same answers, which include
   ``AID_ORDER``, ``AID_FULL`` and ``NOT_RUNNING``, the same nine pending updates of the channel
   and the same records. The longest time from a command to its recomposition's pending update was
-  112 cycles. On the composer RTL of 551b375 it failed in both simulators: answers came 9 to 86
+  116 cycles. On the composer RTL of 551b375 it failed in both simulators: answers came 9 to 86
   cycles after the command with an idle composer, and under load no answer came within 256 cycles
   until the testbench let the records go.
 * ``composer_aid_stream`` sends the design review's stream at 1,000 windows per period, an entry

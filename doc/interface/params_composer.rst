@@ -170,7 +170,7 @@ words, its entry's ``R`` and the same phase step. Otherwise ``b_valid`` is 0 and
 ``b_stamp`` are 0. ``sat`` is set when any word of set A, or of a valid set B, was saturated, or
 when the item's ``Fk`` was saturated. A final item writes no pending update.
 
-The composition of an item ends 34 cycles after the composer takes it, and the composer then
+The composition of an item ends 35 cycles after the composer takes it, and the composer then
 writes the channel's state and the pending update. The item goes on to the output stage, which
 reports it to the scheduler and, in the same cycle, to the context store: ``DONE_START`` for an
 item that starts the channel, ``DONE_COMMIT`` for a reconfiguration and ``DONE_STOP`` for a final
@@ -284,7 +284,7 @@ cycles, are composed with the command's entry in ``Q``. A job's pending update, 
 and the queue bookkeeping are written when its composition ends, a fixed number of cycles after
 the job is taken. Only the tracking record and the item's reports to the scheduler and the
 context store wait for the record path. The command's own work is longest when the item taken in
-its cycle needs a late-entry recomposition, and then ends 112 cycles after the presentation
+its cycle needs a late-entry recomposition, and then ends 116 cycles after the presentation
 (``composer_aid_latency``).
 
 The drop changes no word, of a record or of a pending update, when these two conditions hold:

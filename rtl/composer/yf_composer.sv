@@ -43,7 +43,7 @@ module yf_composer
   localparam int unsigned CHAN_W = (NUM_CHANNELS > 1) ? $clog2(NUM_CHANNELS) : 1;
   localparam int unsigned CREDITS = 5;  // items between acceptance and the output stage
   localparam int unsigned CREDIT_W = $clog2(CREDITS + 1);
-  localparam int unsigned COMPOSE_STAGES = AID_STAGES + WORD_STAGES + 2;  // take to composition end
+  localparam int unsigned COMPOSE_STAGES = AID_STAGES + WORD_STAGES + 3;  // take to composition end
   localparam int unsigned FLIGHT_W = $clog2(COMPOSE_STAGES + 1);
 
   // AIDING COMMANDS
@@ -209,9 +209,29 @@ module yf_composer
       .o_count(work_count)
   );
 
+  // FRONT READS
+  // The queue slots, the aiding state, CTRL and the aiding words are read in the cycle after the
+  // take, from a registered address. Taken straight from the item ports, the address reached some
+  // 50 macros through the hold buffers of the ports' paths, and one of those buffers left a slew
+  // violation in layout.
+  logic            read_r;
+  logic [CHAN_W:0] read_addr_r;  // channel and bank
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      read_r <= 1'b0;
+    end else begin
+      read_r <= in_fire || cmd_read;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    read_addr_r <= {CHAN_W'(in_item.channel), in_item.gen};
+  end
+
   // PARAMETER BANKS
-  // CTRL and the aiding words are read when the job is taken, the others when
-  // it leaves the aiding front.
+  // CTRL and the aiding words are read with the front reads, the others when the job leaves the
+  // aiding front.
   logic                       prm_write;
   logic [     CHAN_W:0]       prm_front_addr;
   logic [     CHAN_W:0]       prm_main_addr;
@@ -271,8 +291,8 @@ module yf_composer
     logic [    31:0] rd_data;
     logic            forward_r;
 
-    assign rd_en   = FRONT ? in_fire || cmd_read : main_fire;
-    assign rd_addr = FRONT ? prm_front_addr : prm_main_addr;
+    assign rd_en   = FRONT ? read_r : main_fire;
+    assign rd_addr = FRONT ? read_addr_r : prm_main_addr;
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
@@ -305,8 +325,8 @@ module yf_composer
   logic              aid_rd_en;
   logic [CHAN_W-1:0] aid_rd_addr;
 
-  assign aid_rd_en   = in_fire || cmd_read;
-  assign aid_rd_addr = CHAN_W'(in_item.channel);
+  assign aid_rd_en   = read_r;
+  assign aid_rd_addr = read_addr_r[CHAN_W:1];
 
   for (genvar slot = 0; slot < AID_ENTRIES; slot++) begin : g_slot
     yf_ram_1r1w #(
@@ -356,16 +376,20 @@ module yf_composer
   } take_t;
 
   take_t                        take_r;
+  take_t                        front_r;  // with the front reads
   logic                         take_valid_r;
+  logic                         front_valid_r;
   job_t                         front_job;
   logic                         front_starts;
   aid_entry_t [AID_ENTRIES-1:0] front_entries;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      take_valid_r <= 1'b0;
+      take_valid_r  <= 1'b0;
+      front_valid_r <= 1'b0;
     end else begin
-      take_valid_r <= in_fire;
+      take_valid_r  <= in_fire;
+      front_valid_r <= take_valid_r;
     end
   end
 
@@ -401,20 +425,27 @@ module yf_composer
     take_r.job.seq         <= in_item.seq;
   end
 
+  // The Kalman bit written in the cycle of the take is forwarded here, where its data stands.
+  always_ff @(posedge i_clk) begin
+    front_r <= take_r;
+    if (take_r.kalman_forward) begin
+      front_r.job.kalman_bank <= prm_forward_data_r[0];
+    end
+  end
+
   // A recomposition finds its channel active and of its own generation, so it
   // never starts, reconfigures or captures. A start keeps the queue, because every entry in it was
   // accepted after the start.
-  assign front_starts = take_r.start || !take_r.active;
+  assign front_starts = front_r.start || !front_r.active;
 
   always_comb begin
-    front_job              = take_r.job;
+    front_job              = front_r.job;
     front_job.starts       = front_starts;
-    front_job.reconfigures = !front_starts && take_r.job.gen != take_r.gen_before;
-    front_job.capture      = front_starts || (front_job.reconfigures && take_r.recapture);
+    front_job.reconfigures = !front_starts && front_r.job.gen != front_r.gen_before;
+    front_job.capture      = front_starts || (front_job.reconfigures && front_r.recapture);
     front_job.aided_code   = prm[PRM_CTRL][CTRL_CARRIER_AIDED];
-    front_job.kalman_bank  = take_r.kalman_forward ? prm_forward_data_r[0] : take_r.job.kalman_bank;
     for (int index = 0; index < AID_ENTRIES; index++) begin
-      front_entries[index] = slot_rd[take_r.head+AID_SLOT_W'(index)];
+      front_entries[index] = slot_rd[front_r.head+AID_SLOT_W'(index)];
     end
   end
 
@@ -434,14 +465,14 @@ module yf_composer
   yf_composer_aid u_aid (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
-      .i_valid     (take_valid_r),
-      .i_recompose (take_r.recompose),
+      .i_valid     (front_valid_r),
+      .i_recompose (front_r.recompose),
       .i_capture   (front_job.capture),
-      .i_count     (take_r.count),
-      .i_noted     (take_r.noted),
+      .i_count     (front_r.count),
+      .i_noted     (front_r.noted),
       .i_entries   (front_entries),
       .i_state     (aid_state_rd),
-      .i_epoch_time(take_r.epoch_time),
+      .i_epoch_time(front_r.epoch_time),
       .i_period    (prm[PRM_PERIOD]),
       .i_scale     (prm[PRM_AID_SCALE]),
       .i_acc_scale (prm[PRM_AID_ACC_SCALE]),
@@ -734,7 +765,7 @@ module yf_composer
   );
 
   logic unused;
-  assign unused = ^{work_in_ready, report_in_ready, work_count, report_count};
+  assign unused = ^{work_in_ready, report_in_ready, work_count, report_count, front_r.kalman_forward};
 
   // ASSERTIONS
 `ifndef FORMAL

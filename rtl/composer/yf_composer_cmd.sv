@@ -22,11 +22,11 @@ module yf_composer_cmd
     output logic o_read,  // read the channel's aiding RAMs and PERIOD
     output logic [CHAN_W-1:0] o_channel,
     output logic o_bank,  // selects the PERIOD word
-    input logic [31:0] i_period,  // the cycle after o_read
+    input logic [31:0] i_period,  // two cycles after o_read
     input logic i_active,  // the latest composed item is of the present run
     input logic [AID_SLOT_W-1:0] i_head,
     input logic [AID_COUNT_W-1:0] i_count,
-    input aid_entry_t [AID_ENTRIES-1:0] i_slots,  // the cycle after o_read
+    input aid_entry_t [AID_ENTRIES-1:0] i_slots,  // two cycles after o_read
     input aid_state_t i_state,
     output logic o_decide,  // drop the oldest entries and insert
     output logic [AID_SLOT_W-1:0] o_drop,
@@ -44,6 +44,7 @@ module yf_composer_cmd
     C_IDLE,
     C_DRAIN,
     C_READ,
+    C_ISSUE,
     C_LATCH,
     C_LOW,
     C_HIGH,
@@ -133,7 +134,8 @@ module yf_composer_cmd
             state_r <= C_READ;
           end
         end
-        C_READ: state_r <= C_LATCH;
+        C_READ: state_r <= C_ISSUE;
+        C_ISSUE: state_r <= C_LATCH;
         C_LATCH: state_r <= C_LOW;
         C_LOW: state_r <= C_HIGH;
         C_HIGH: state_r <= C_AGE;
