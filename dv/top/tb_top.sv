@@ -232,6 +232,7 @@ module tb_top #(
 
   `include "tb_top_rules.svh"
   `include "tb_top_load.svh"
+  `include "tb_top_timing.svh"
 
   function automatic void read_config(int unsigned run);
     int fd;
@@ -274,6 +275,7 @@ module tb_top #(
     foreach (expect_overflow[i]) expect_overflow[i] = '1;
     rules_defaults();
     load_defaults();
+    timing_defaults();
     fd = $fopen($sformatf("%s/config_%0d.txt", dir, run), "r");
     `YF_CHECK(fd != 0, $sformatf("config_%0d.txt missing", run));
     if (fd == 0) return;
@@ -338,12 +340,14 @@ module tb_top #(
           setup_data.push_back(k);
         end
         default: begin
-          if (!rules_config(key, value, fd) && !load_config(key, value)) begin
+          if (!rules_config(key, value, fd) && !load_config(key, value)
+              && !timing_config(key, value, fd)) begin
             `YF_CHECK(0, {"unknown config key ", key});
           end
         end
       endcase
     end
+    `YF_CHECK($feof(fd), $sformatf("config_%0d.txt read to its end", run));
     $fclose(fd);
   endfunction
 
@@ -531,6 +535,7 @@ module tb_top #(
       memory.read_error_high = slot + 31;
     end
     host.post(commands[index]);
+    timing_doorbell();
     if (index != read_error_command) return;
 
     // the queue must halt at the failed command and run it again after the resume
@@ -660,6 +665,7 @@ module tb_top #(
     l5_player.hold = 0;
 
     done = 0;
+    timing_start();
     fork
       l1_player.play();
       l5_player.play();
@@ -758,6 +764,7 @@ module tb_top #(
     read_acq_setup(run);
     checkers[run] = new();
     `YF_CHECK(checkers[run].load(dir, run), $sformatf("expected records of run %0d", run));
+    timing_expect(run);
     checkers[run].open_logs(dir);
     host.records = checkers[run];
     `YF_CHECK(l1_player.load($sformatf("%s/l1_%0d.hex", dir, run), windows, gap_percent, seed),
@@ -786,6 +793,7 @@ module tb_top #(
 
     traffic(run);
     error_checks();
+    timing_checks(run);
     checkers[run].final_check();
     checkers[run].close_logs();
     `YF_CHECK_EQ(host.register_errors, 0, "register accesses answered with an error");
@@ -858,12 +866,16 @@ module tb_top #(
     axil = new(s_if, seed);
     memory = new(m_if, stall_percent, b_stall_percent, seed);
     void'($value$plusargs("b_delay=%d", memory.b_delay));
+    b_delay_default = memory.b_delay;
     host = new(axil, memory, null);
     memory.reset_state();
 
     for (int unsigned run = 0; run < runs && run < MAX_RUNS; run++) begin
       do_run(run);
-      if ((touched_mask != 0 || compare != 0) && run % 2 == 1) compare_runs(run - 1);
+      if ((touched_mask != 0 || compare != 0) && run % 2 == 1) begin
+        compare_runs(run - 1);
+        timing_compare(run - 1);
+      end
     end
     `YF_CHECK(reset_checked > 0, "outputs checked during reset");
     `YF_CHECK_EQ(reset_violations, 0, "outputs that were not low during reset");

@@ -113,6 +113,7 @@ package tb_top_pkg;
   class axil_driver;
     virtual tb_axil_if vif;
     stall_gen order;
+    bit fixed;  // address and data always together
 
     function new(virtual tb_axil_if vif, int unsigned seed);
       this.vif = vif;
@@ -139,7 +140,7 @@ package tb_top_pkg;
       bit aw_done;
       bit w_done;
       int unsigned pick;
-      pick = order.next() % 3;
+      pick = fixed ? 0 : order.next() % 3;
       aw_done = 0;
       w_done = 0;
       vif.awaddr <= addr;
@@ -461,6 +462,7 @@ package tb_top_pkg;
     int unsigned expected_count[NUM_CLASSES];
     int unsigned received_count[NUM_CLASSES];
     int unsigned mismatches;
+    bit free[int];  // channels whose tracking and raw dump records are not compared here
     int log_fd[NUM_CLASSES];
     int unsigned run;
 
@@ -526,6 +528,7 @@ package tb_top_pkg;
         `YF_CHECK(0, $sformatf("class %0d ring holds a record of class %0d", k, words[0][2:0]));
         return;
       end
+      if (k < 2 && free.exists(channel)) return;
       if (!expected[k].exists(channel) || expected[k][channel].size() == 0) begin
         `YF_CHECK(0, $sformatf("class %0d channel %0d: unexpected record %s", k, channel, line));
         mismatches++;
