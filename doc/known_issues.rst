@@ -205,11 +205,39 @@ passes is reported, so that its entry can be removed. A check text is matched as
 message, so it must be specific enough to name one check, and a log line outside the checks that
 contains "error" or "fatal" makes the run a failure even where it reports no error.
 
-No test is listed.
+- ``top_code_load_timing`` (``differs between runs 0 and 1``): on 551b375 a CODE_LOAD into a bank
+  that 14 running channels read ends a window later than without them, so its ``CODE_LOADED`` time,
+  the untimed start of the probe behind it and the arrival of its AIDING move. The specification now
+  sets a fixed end, ``LOAD_SPACING`` cycles after the load's last beat.
+- ``top_ctx_event_room`` (``class 4 channel``, ``class 0 channel 1``, ``expected records never arrived``, ``isolation: runs 0 and 1 class``, ``isolation: no records compared``, ``differs between runs 0 and 1``): on
+  551b375 the context store rejects immediate stops with ``BUSY`` while events wait in it, those
+  of the probe and of the other channels, and the probe's timed start with them, where the
+  specification now accepts them and drops events that find the queue full.
+- ``top_cmd_event_flood`` (``isolation: runs 0 and 1 class``, ``differs between runs 0 and 1``): on
+  551b375 the decoder waits for the event path after a reject, so with write responses held 20,000
+  cycles the untimed COMMIT behind thirty rejects is taken about 7,500 windows later than with a
+  free path.
+- ``top_handover_event_wait`` (``class 4 channel 1: unexpected record``, ``events of channel 1 in runs 0 and 1``, ``differs between runs 0 and 1``): on
+  551b375 the hand-over stays armed until the merge takes its event, so with the event path held
+  the second HANDOVER is rejected with ``HO_ARMED``.
 
 Weaknesses
 ----------
 
+- The probes of ``top_code_load_timing`` and ``top_cmd_event_flood`` start from untimed
+  COMMITs, whose start window the model does not give, so their records are compared only between
+  the two runs of each test. A change that moved the start in both runs alike would not be seen.
+  The windows of the records hide a shift of less than eight cycles, and on 551b375 the lane reads
+  of ``top_code_load_timing`` moved the load's end by one window. No acquisition search reads the
+  bank during that load.
+- ``top_ctx_event_room`` reads "one entry per channel" of the context store's event queue as an
+  entry for each channel, so the probe's own events always find room. With one queue of 16
+  entries shared by all channels the probe's immediate stop could find it full, its ``STOP_DONE``
+  would be dropped, and the test would fail although the block followed that reading.
+- The command timing tests check that every event missing is counted in ``RING_OVERFLOW``, but not
+  that any event was dropped, because the specification leaves the depth of the event staging
+  free. ``top_handover_event_wait`` does not check that the hand-over's event waited in the held
+  run.
 - The top-level testbench writes its received records (``records_RUN_CLASS.txt``) into the test's
   folder, which the runs of both simulators share. The files left are those of the later run, and
   runs of the two simulators at the same time, as under ``make -j``, write into the same files. No

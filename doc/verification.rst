@@ -1820,7 +1820,8 @@ its own burst. In that span no other class may send more than its credit between
 A scenario is built by ``dv/tests/cases/top_scenarios.py`` at test time. It generates the band
 streams with ``signal.py`` (4-bit samples with noise), writes the channel setup as ``CFG_WRITE``
 commands followed by timed ``COMMIT`` commands, runs the block model over the whole stream and
-writes the expected records per class. A test can hold up to six runs with a reset between
+writes the expected records per class, and the run's settings into a configuration file, which
+the testbench must read to its end. A test can hold up to six runs with a reset between
 them. The runs pair up in order, and the second run of a pair can ask for its records to be
 compared with the first's.
 
@@ -1834,8 +1835,8 @@ We compare the records as follows.
   ``event_t`` carries none.
 * Every expected record must arrive, so a lost record fails the test.
 
-Timing that the specification leaves free is kept out of the scenarios. Commits are timed,
-commands stay more than 64 windows away from their channel's epochs and completions, and no epoch
+Timing that the specification leaves free is kept out of the scenarios. Commits are timed but
+for the probes of the command timing tests (below), commands stay more than 64 windows away from their channel's epochs and completions, and no epoch
 falls within four windows of the end of the stream. An AIDING command also stays more than 64
 windows away from its channel's start windows and 32 windows away from the cut-off ``P − 64`` of
 every composition of its channel, and at every take each queued entry keeps its stamp 32 windows
@@ -2036,6 +2037,34 @@ names, and its carrier is the L1 Doppler times 115/154.
        hand-over target refused for its bank, and a running Kalman channel refused a
        reconfiguration. ``CTX_REJECT_NONFINITE`` is read at the end, and the generator checks that
        the two tracking channels' records equal a run without the rejected commands
+   * - ``top_code_load_timing``
+     - a CODE_LOAD of 320 words into code-memory bank 0, followed in the ring by an untimed COMMIT
+       that starts the probe, channel 0, on that code and by an AIDING for it, which finds it not
+       yet running. In the second run 14 channels run codes 0, 1, 3, 4 and 5 of the same bank at
+       just under half a chip per sample, so their refill reads use the bank during the load. The
+       probe's records, the ``CODE_LOADED`` time and the probe's answers must be the same in both
+       runs. Channel 8 starts on the loaded code with a timed COMMIT after the load, and its
+       records must equal the model's. The generator checks that channel 8's prompt stands 1.5
+       times above early and late, and that its records differ in a run without the load
+   * - ``top_ctx_event_room``
+     - write responses held 20,000 cycles in both runs. In the second run channels 1 to 7 start
+       and are stopped, and channels 9 to 15 get four immediate stops each while the ``START_DONE``
+       events of 1 to 7 wait, so more events wait for the context store than its queue holds.
+       Channel 0 then gets an immediate stop and a timed start. Both must be accepted, its records
+       and events must be the same in both runs and equal to the model's, and the events written
+       plus the event ring's ``RING_OVERFLOW`` must equal the events that the model makes
+   * - ``top_cmd_event_flood``
+     - thirty commands with an unknown opcode or a channel that is not built, then an untimed
+       COMMIT that starts the probe, channel 0. Write responses come at once in the first run and
+       are held 20,000 cycles in the second. The probe's start, seen in its records and in the time
+       of its ``START_DONE``, must be the same in both runs, and the ``CMD_REJECT`` events written
+       must be the first ones in ring order, with the rest counted in ``RING_OVERFLOW``
+   * - ``top_handover_event_wait``
+     - channel 0 hands over to channel 9 at its second epoch W, and 300 windows later a HANDOVER
+       from channel 1 to channel 10 follows. In the second run write responses are held 20,000
+       cycles and 11 channels start with their first item 1,000 windows before W, so their events
+       and records hold the event path when the hand-over's event is made. The second HANDOVER must
+       be accepted in both runs, and the sources' records and events must be the same
 
 In ``top_aiding_activity``, ``top_aiding_wait_drop`` and ``top_aiding_random_load`` the model of
 the loaded run composes channel 0's items 400 windows after their epochs, and the generator checks
@@ -2050,6 +2079,26 @@ channel 0's answers, counters and records are the same at both delays. The secon
 leaves out streams in which ``AID_LATE`` follows the delay, which the specification allows when a
 command taken before the first item's composition drops an entry that arrived before the first
 epoch.
+
+The tests of ``dv/tests/cases/top_cmd_timing.py`` check that a command's timing and answer do
+not follow other channels or a held event path (interface specification, "Command ring", "Channel
+commit protocol" and "Record rings"). Each runs its commands twice, and the second run adds the
+load: other channels, write responses held 20,000 cycles (the ``b_delay`` setting of a run's
+configuration), or both. A command that belongs to another channel only in the second run is a
+NOP in the first, so every command keeps its ring index. The probe of ``top_code_load_timing`` and
+``top_cmd_event_flood`` starts from an untimed COMMIT, and its start window follows the window in
+which the lane takes the command, which the model does not give. Its tracking and raw dump
+records are therefore compared between the two runs only, and its events with the model with
+their times masked and between the runs as a sorted list. These two tests run without random
+stalls on the read and write channels, send AXI4-Lite address and data together, and post the
+probe's commands 200 windows after a drain of the rings starts, so the doorbell comes in the same
+cycle of its window in both runs. The testbench checks that every command posted at run time
+wrote ``CMD_TAIL`` in the same cycle from the players' start in both runs.
+
+A run's configuration can name events that the host interface's source queues may drop, by
+channel or as the rejects of one channel field. The testbench then checks that the rejects
+written are the first ones in ring order, lets every other named event be missing, and checks
+that the event ring's ``RING_OVERFLOW`` equals the number of events missing.
 
 Pull-in, closure and convergence take longer than an RTL run can cover. The tests
 ``top_long_one_channel``, ``top_long_pull_in`` and ``top_long_dynamics`` run the block model alone

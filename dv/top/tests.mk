@@ -541,6 +541,42 @@ top_aiding_random_load_ARGS      := -GNUM_LANES=2 +seed=76 +b_delay=4000 +watchd
 top_aiding_random_load_GEN       := $(TB_TOP_AIDING) aiding_random_load --ms 0.55
 top_aiding_random_load_VERILATOR := $(TB_TOP_VERILATOR)
 
+# COMMAND TIMING UNDER LOAD
+# Each test runs its commands twice, the second time beside other channels or with write
+# responses held, and the probe channel's records and events must match between the runs. The
+# probe starts from an untimed COMMIT, so its records are compared between the runs and not with
+# the model. Read and write channels run without random stalls, and AXI4-Lite address and data go
+# out together, so the command's doorbell comes in the same cycle of its window in both runs.
+TB_TOP_TIMING := $(PYTHON) dv/tests/cases/top_cmd_timing.py --num-lanes 2 --out $$TEST_DIR --test
+
+TESTS                          += top_code_load_timing
+top_code_load_timing_TOP       := tb_top
+top_code_load_timing_FILES     := $(TB_TOP_FILES)
+top_code_load_timing_ARGS      := -GNUM_LANES=2 +seed=81 +stall=0 +watchdog=3000000
+top_code_load_timing_GEN       := $(TB_TOP_TIMING) code_load_timing --ms 1.1947
+top_code_load_timing_VERILATOR := $(TB_TOP_VERILATOR)
+
+TESTS                        += top_ctx_event_room
+top_ctx_event_room_TOP       := tb_top
+top_ctx_event_room_FILES     := $(TB_TOP_FILES)
+top_ctx_event_room_ARGS      := -GNUM_LANES=2 +seed=82 +b_delay=20000 +watchdog=2000000
+top_ctx_event_room_GEN       := $(TB_TOP_TIMING) ctx_event_room --ms 0.643
+top_ctx_event_room_VERILATOR := $(TB_TOP_VERILATOR)
+
+TESTS                         += top_cmd_event_flood
+top_cmd_event_flood_TOP       := tb_top
+top_cmd_event_flood_FILES     := $(TB_TOP_FILES)
+top_cmd_event_flood_ARGS      := -GNUM_LANES=2 +seed=83 +stall=0 +watchdog=1000000
+top_cmd_event_flood_GEN       := $(TB_TOP_TIMING) cmd_event_flood --ms 0.2827
+top_cmd_event_flood_VERILATOR := $(TB_TOP_VERILATOR)
+
+TESTS                             += top_handover_event_wait
+top_handover_event_wait_TOP       := tb_top
+top_handover_event_wait_FILES     := $(TB_TOP_FILES)
+top_handover_event_wait_ARGS      := -GNUM_LANES=2 +seed=84 +watchdog=4000000
+top_handover_event_wait_GEN       := $(TB_TOP_TIMING) handover_event_wait --ms 2.2
+top_handover_event_wait_VERILATOR := $(TB_TOP_VERILATOR)
+
 # TIME LIMITS
 # Runs that took more than half of TEST_TIMEOUT in CI ("Running tests" in doc/verification.rst).
 top_aiding_periods_TIMEOUT        := 1200
