@@ -543,10 +543,10 @@ top_aiding_random_load_VERILATOR := $(TB_TOP_VERILATOR)
 
 # COMMAND TIMING UNDER LOAD
 # Each test runs its commands twice, the second time beside other channels or with write
-# responses held, and the probe channel's records and events must match between the runs. The
-# probe starts from an untimed COMMIT, so its records are compared between the runs and not with
-# the model. Read and write channels run without random stalls, and AXI4-Lite address and data go
-# out together, so the command's doorbell comes in the same cycle of its window in both runs.
+# responses held, and the probe channel's records and events must match between the runs. Where
+# the probe starts from an untimed COMMIT, its records are compared between the runs and not with
+# the model, the read and write channels run without random stalls and AXI4-Lite address and data
+# go out together, so that the command's doorbell comes in the same cycle in both runs.
 TB_TOP_TIMING := $(PYTHON) dv/tests/cases/top_cmd_timing.py --num-lanes 2 --out $$TEST_DIR --test
 
 TESTS                          += top_code_load_timing
