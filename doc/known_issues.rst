@@ -206,9 +206,10 @@ message, so it must be specific enough to name one check, and a log line outside
 contains "error" or "fatal" makes the run a failure even where it reports no error.
 
 - ``top_code_load_timing`` (``differs between runs 0 and 1``): on 551b375 a CODE_LOAD into a bank
-  that 14 running channels read ends a window later than without them, so its ``CODE_LOADED`` time,
-  the untimed start of the probe behind it and the arrival of its AIDING move. The specification now
-  sets a fixed end, ``LOAD_SPACING`` cycles after the load's last beat.
+  that 14 running channels and an acquisition replica read ends three windows later than without
+  them, so its ``CODE_LOADED`` time, the untimed start of the probe behind it and the arrival of
+  its AIDING move. The specification now sets a fixed end, ``LOAD_SPACING`` cycles after the
+  load's last beat.
 - ``top_ctx_event_room`` (``class 4 channel``, ``class 0 channel 1``, ``expected records never arrived``, ``isolation: runs 0 and 1 class``, ``isolation: no records compared``, ``differs between runs 0 and 1``): on
   551b375 the context store rejects immediate stops with ``BUSY`` while events wait in it, those
   of the probe and of the other channels, and the probe's timed start with them, where the
@@ -227,9 +228,8 @@ Weaknesses
 - The probes of ``top_code_load_timing`` and ``top_cmd_event_flood`` start from untimed
   COMMITs, whose start window the model does not give, so their records are compared only between
   the two runs of each test. A change that moved the start in both runs alike would not be seen.
-  The windows of the records hide a shift of less than eight cycles, and on 551b375 the lane reads
-  of ``top_code_load_timing`` moved the load's end by one window. No acquisition search reads the
-  bank during that load.
+  The windows of the records hide a shift of less than eight cycles. On 551b375 the lane reads
+  alone moved the load's end by one window, and with the acquisition replica by three.
 - ``top_ctx_event_room`` reads "one entry per channel" of the context store's event queue as an
   entry for each channel, so the probe's own events always find room. With one queue of 16
   entries shared by all channels the probe's immediate stop could find it full, its ``STOP_DONE``

@@ -2041,7 +2041,9 @@ names, and its carrier is the L1 Doppler times 115/154.
      - a CODE_LOAD of 320 words into code-memory bank 0, followed in the ring by an untimed COMMIT
        that starts the probe, channel 0, on that code and by an AIDING for it, which finds it not
        yet running. In the second run 14 channels run codes 0, 1, 3, 4 and 5 of the same bank at
-       just under half a chip per sample, so their refill reads use the bank during the load. The
+       just under half a chip per sample, so their refill reads use the bank during the load, and
+       an acquisition search on code 0 starts 40 windows ahead of the load, so its replica reads
+       the bank too. The
        probe's records, the ``CODE_LOADED`` time and the probe's answers must be the same in both
        runs. Channel 8 starts on the loaded code with a timed COMMIT after the load, and its
        records must equal the model's. The generator checks that channel 8's prompt stands 1.5

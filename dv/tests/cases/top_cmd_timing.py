@@ -3,8 +3,8 @@ import numpy as np
 import top_aiding as aiding
 import top_handover as handover
 import top_scenarios as scenarios
-from top_scenarios import FS, MS, START, Channel, Plan, block, codes, loop_bank, records, require, \
-    short_code, signal
+from top_scenarios import FS, MS, START, Channel, Plan, acq, block, codes, loop_bank, records, \
+    require, short_code, signal
 
 # Each test has two runs with the same commands at the same windows. The second run adds load
 # (other channels, or write responses held long), and the records and events of the probe
@@ -80,7 +80,8 @@ def memory_channel(number, code, chips, rate, start=START, present=True, doppler
 # Code memory bank 0 holds words 0 to 2,047, so memory codes 0 to 5. The load writes code 2
 # (10,230 chips, 320 words). In the second run 14 channels run codes 0, 1, 3, 4 and 5, loaded at
 # setup and started at START, at just under half a chip per sample, so each asks for a word of
-# bank 0 about every 530 cycles. Channel 0 (the probe) is started by an untimed COMMIT right
+# bank 0 about every 530 cycles, and an acquisition search on code 0 starts 40 windows ahead of
+# the load, so its replica reads bank 0 during the load. Channel 0 (the probe) is started by an untimed COMMIT right
 # behind the load and gets an AIDING behind that. Channel 8 starts later on the loaded code with
 # a timed COMMIT, so its records show the words in code memory.
 LOAD_CODE = 2
@@ -91,6 +92,8 @@ BUSY_CODES = (0, 1, 3, 4, 5)
 BUSY_CHIPS = 1023
 BUSY_RATE = 0x7C00_0000
 LOAD_AT = clear_of_drains(1800)
+SEARCH = acq.SearchCommand(code_num=0, memory=True, first_bin=-500, bin_step=500, bins=3, blocks=1)
+SEARCH_AT = LOAD_AT - 40  # its replica load reads a word of code 0 about every 34 cycles
 CHECKER_START = LOAD_AT + 3000
 PROBE = 0
 CHECKER = 8
@@ -160,6 +163,8 @@ def code_load_timing(windows, loaded):
     plan.code_memory = memory
     plan.config.update({f"host_word {address}": f"{word:08x}" for address, word in memory.items()})
 
+    # a search on code 0 reads bank 0 while the load runs, and is a NOP without the others
+    plan.command(SEARCH_AT, scenarios.acq_start_command(SEARCH) if loaded else block.nop())
     plan.command(LOAD_AT, code_load_command(LOAD_CODE, len(load)))
     plan.command(LOAD_AT, block.commit(PROBE, timed=False))
     plan.command(LOAD_AT, aiding.entry(probe, LOAD_AT + 3000))
@@ -196,6 +201,8 @@ def check_code_load(plan, model):
     require([(words[0] >> 8 & 0x7F, words[1]) for words in rejects]
             == [(PROBE, block.REJ_NOT_RUNNING)],
             f"the AIDING behind the start finds the probe not yet running, rejects {rejects}")
+    searches = [r for r in model.records if r.record_class == records.CLASS_ACQUISITION]
+    require(bool(searches) == plan.loaded, "the search on code 0 runs in the loaded run alone")
     rows = scenarios.tracking_words(model, CHECKER)
     margins = [prompt_margin(words) for words in rows]
     print("  channel 8 on the loaded code, prompt over the larger of early and late: "
