@@ -114,6 +114,7 @@ package tb_top_pkg;
     virtual tb_axil_if vif;
     stall_gen order;
     int fixed_order;  // 0 to 2 to offer every write in that order, -1 for a random one
+    bit fixed;  // address and data always together
 
     function new(virtual tb_axil_if vif, int unsigned seed);
       this.vif = vif;
@@ -143,6 +144,7 @@ package tb_top_pkg;
       int unsigned pick;
       pick = order.next() % 3;
       if (fixed_order >= 0) pick = fixed_order;
+      if (fixed) pick = 0;
       aw_done = 0;
       w_done = 0;
       vif.awaddr <= addr;
@@ -464,6 +466,7 @@ package tb_top_pkg;
     int unsigned expected_count[NUM_CLASSES];
     int unsigned received_count[NUM_CLASSES];
     int unsigned mismatches;
+    bit free[int];  // channels whose tracking and raw dump records are not compared here
     int log_fd[NUM_CLASSES];
     int unsigned run;
 
@@ -529,6 +532,7 @@ package tb_top_pkg;
         `YF_CHECK(0, $sformatf("class %0d ring holds a record of class %0d", k, words[0][2:0]));
         return;
       end
+      if (k < 2 && free.exists(channel)) return;
       if (!expected[k].exists(channel) || expected[k][channel].size() == 0) begin
         `YF_CHECK(0, $sformatf("class %0d channel %0d: unexpected record %s", k, channel, line));
         mismatches++;
