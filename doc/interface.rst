@@ -1050,16 +1050,16 @@ acquisition engine's queue and the two bands' overflow events. After it takes an
 search starts at the next one, so an input with an event waiting is taken within nine records.
 Each source's events keep their order, and the order between sources is not defined.
 
-The decoder, the hand-over unit and the acquisition engine never wait for the merge. Each offers
-its events to a queue in the host interface, which takes an event in the cycle it is offered: the
+The decoder, the hand-over unit and the acquisition engine never wait for the merge. Each offers its
+events to a queue in the host interface, which takes an event in the cycle it is offered: the
 command event queue holds eight events, and the queues of the hand-over unit and the acquisition
 engine two each. The ready of the hand-over unit and the acquisition engine is therefore high in
-every cycle out of reset. The context store keeps its own queue, with one entry per channel, and
-signals each event that it drops to the host interface. An event that finds its queue full is
-dropped and counted in the event ring's ``RING_OVERFLOW``, so whether an event is dropped can
-follow the load of the event path, while no command's answer or timing does. Drops of several
-queues and of the ring in one cycle are all counted. The other sources wait until the merge takes
-their event.
+every cycle out of reset. The context store keeps its own queue of ``8·NUM_LANES`` events, which all
+channels share, and signals each event that it drops to the host interface. An event that finds its
+queue full is dropped and counted in the event ring's ``RING_OVERFLOW``, so whether an event is
+dropped can follow the load of the event path, while no command's answer or timing does. Drops of
+several queues and of the ring in one cycle are all counted. The other sources wait until the merge
+takes their event.
 
 Each class has a staging FIFO of at least two records. When it is full its producer waits. The
 ring writer takes whole records from the classes by credit: the classes are visited in order 0 to

@@ -199,41 +199,7 @@ passes is reported, so that its entry can be removed. A check text is matched as
 message, so it must be specific enough to name one check, and a log line outside the checks that
 contains "error" or "fatal" makes the run a failure even where it reports no error.
 
-- ``top_cmd_after_aiding`` (``class 0 channel 0 record 2: word 23``, ``class 0 channel 0 record 3: word 4``, ``register 0x8010``, ``register 0x8018``, ``register 0x8020``, ``run 1 class 4 channel 0: 1 expected records never arrived``, ``isolation: class 0 channel 0 record``, ``rejects: channel 0 CMD_REJECT count``, ``rejects: channel 15 reject 0 word 2``): in the loaded
-  run the present RTL gives channel 15's reject the time 13,697 against 12,568 alone, and
-  presents channel 0's command after it so late that the drop makes room. The command is taken
-  (``AID_TAKEN`` 5, ``AID_FULL`` 0) and is set A at E3, whose record has carrier word
-  ``0x0000487b`` where the model and the run alone have ``0x000046b1``.
-- ``top_commit_after_aiding`` (``class 0 channel 0 record 2: word 0``, ``class 1 channel 0 record 2: word 0``, ``class 0 channel 0 record 3: word 0``, ``class 1 channel 0 record 3: word 0``, ``run 1 class 4 channel 0: 1 expected records never arrived``, ``isolation: class 0 channel 0 record``, ``isolation: class 1 channel 0 record``, ``rejects: channel 15 reject 0 word 2``): in
-  the loaded run the present RTL gives channel 15's reject the time 12,877 against 11,994 alone,
-  and the lane takes the COMMIT behind it after E2. The dump of E3 lacks the ``flip`` flag, the
-  flip is at E4, and ``COMMIT_DONE`` comes after the span.
-- ``top_cmd_after_reject`` (``class 0 channel 0 record 2: word 0``, ``class 1 channel 0 record 2: word 0``, ``class 0 channel 0 record 3: word 0``, ``class 1 channel 0 record 3: word 0``, ``run 1 class 4 channel 0: 1 expected records never arrived``, ``isolation: class 0 channel 0 record``, ``isolation: class 1 channel 0 record``): in the loaded run of the present RTL the COMMIT
-  behind the two rejected commands is taken after E2, so the flip is at E4 and ``COMMIT_DONE``
-  comes after the span. Every ``CMD_REJECT`` event is written in both runs, and
-  ``RING_OVERFLOW[4]`` is 0.
-- ``top_aiding_answer_time`` (``class 4 channel 0: unexpected record``, ``class 0 channel 0 record 2: word 23``, ``class 0 channel 0 record 3: word 4``, ``register 0x8010``, ``register 0x8014``, ``register 0x8018``, ``register 0x8020``, ``isolation: class 0 channel 0 record``, ``rejects: channel 0 CMD_REJECT count``): alone, the present RTL
-  answers the three AIDING commands of the chain so soon that c2 is taken before e2's stamp is
-  128 windows old and is refused with ``AID_FULL`` (its reject has the time 15,705, 16 windows
-  after the chain is posted). In the loaded run c1 and c2 come after E3 and are counted late
-  (``AID_LATE`` 2). E3's record has carrier word ``0x0000487b`` alone and ``0x000046b0`` loaded,
-  where the model has ``0x00004a45``.
-- ``top_code_load_timing`` (``differs between runs 0 and 1``): on 551b375 a CODE_LOAD into a bank
-  that 14 running channels and an acquisition replica read ends three windows later than without
-  them, so its ``CODE_LOADED`` time, the untimed start of the probe behind it and the arrival of
-  its AIDING move. The specification now sets a fixed end, ``LOAD_SPACING`` cycles after the
-  load's last beat.
-- ``top_ctx_event_room`` (``class 4 channel``, ``class 0 channel 1``, ``expected records never arrived``, ``isolation: runs 0 and 1 class``, ``isolation: no records compared``, ``differs between runs 0 and 1``): on
-  551b375 the context store rejects immediate stops with ``BUSY`` while events wait in it, those
-  of the probe and of the other channels, and the probe's timed start with them, where the
-  specification now accepts them and drops events that find the queue full.
-- ``top_cmd_event_flood`` (``isolation: runs 0 and 1 class``, ``differs between runs 0 and 1``): on
-  551b375 the decoder waits for the event path after a reject, so with write responses held 20,000
-  cycles the untimed COMMIT behind thirty rejects is taken about 7,500 windows later than with a
-  free path.
-- ``top_handover_event_wait`` (``class 4 channel 1: unexpected record``, ``events of channel 1 in runs 0 and 1``, ``differs between runs 0 and 1``): on
-  551b375 the hand-over stays armed until the merge takes its event, so with the event path held
-  the second HANDOVER is rejected with ``HO_ARMED``.
+No test is listed.
 
 Weaknesses
 ----------
@@ -243,10 +209,37 @@ Weaknesses
   the two runs of each test. A change that moved the start in both runs alike would not be seen.
   The windows of the records hide a shift of less than eight cycles. On 551b375 the lane reads
   alone moved the load's end by one window, and with the acquisition replica by three.
-- ``top_ctx_event_room`` reads "one entry per channel" of the context store's event queue as an
-  entry for each channel, so the probe's own events always find room. With one queue of 16
-  entries shared by all channels the probe's immediate stop could find it full, its ``STOP_DONE``
-  would be dropped, and the test would fail although the block followed that reading.
+- The context store's event queue holds ``8·NUM_LANES`` events, which all channels share. When
+  other channels' events fill it, a channel's own ``START_DONE`` or ``STOP_DONE`` is dropped and
+  only counted (``top_ctx_event_room`` drops the probe's ``STOP_DONE`` in its loaded run). Whether
+  an event is written therefore follows the load of the event path, while the answers, the
+  commits and the tracking records do not.
+- A CFG_WRITE or COMMIT to a channel whose commit has not completed is refused with ``BUSY``. The
+  completion comes when the composer finishes the channel's first item of the new generation, and
+  that item passes the scheduler, the loop unit, the Kalman engine and the composer, which every
+  channel shares. So the answer to such a command sent before the completion's event follows the
+  load. A host that waits for the event is not affected. No test sends one.
+- ACQ_START is refused with ``ACQ_BUSY`` until the previous search's record has entered the
+  acquisition class's staging FIFO, which waits when the ring writer has not taken the two records
+  before it. The answer then follows the other classes' records, but only when write responses are
+  held longer than two searches. No test holds them that long.
+- The loop unit takes a request only when its event buffer has room for the events of the requests
+  in flight, and the Kalman engine waits for the event path to take its events, so a long-held
+  event path delays the items of every channel. The composer takes an item only while fewer than
+  five items wait for the record path, so a long-held record path delays every channel's pending
+  updates. A channel's words then arrive late whatever it does itself. These are waits of items,
+  not of commands, and they were not changed.
+- A recomposition's pending update is in time for the epoch only when ``PERIOD`` is within 47
+  windows of the true period (see *Range* under "Aiding"), where the drop's conditions allow 64.
+  Between the two, an entry posted in the 17 windows before the epoch takes effect one epoch later.
+  No test sets ``PERIOD`` that far from the true period.
+- ``composer_rate`` measures 7.58 cycles per item against the limit of 8. A late-entry
+  recomposition holds every item for 38 cycles, although only the channel's own next item needs to
+  wait. The figure of the composer before the fixed composition time was not measured.
+- Since the composer reads its front RAMs a cycle after the take, a parameter write presented in
+  the cycle of a take is seen by that take. No test covers that cycle.
+- The context store's drop count ``o_ev_dropped`` is checked by ``make gate-reset`` only while
+  ``o_ev_valid`` is high, because its name extends that valid, although it is a strobe of its own.
 - The command timing tests check that every event missing is counted in ``RING_OVERFLOW``, but not
   that any event was dropped, because the specification leaves the depth of the event staging
   free. ``top_handover_event_wait`` does not check that the hand-over's event waited in the held

@@ -515,8 +515,8 @@ gives. The fill is the array's bits over the bits of the macros in the netlist.
      - 17
      - 9 %
    * - context store event buffer
-     - 128 × 159
-     - 1
+     - 64 × 159
+     - 2
      - ``fakeregfile_64x64``
      - 6
      - 83 %
@@ -1210,6 +1210,72 @@ each step.
      - 13.69
      - 0
      - fail
+   * - ``yf_host_if`` (``PNR_PARAMS=NUM_EVENT_SOURCES=6``), event queues and paced code load
+     - c9f47a5
+     - 59,269
+     - 0
+     - 7,930.98
+     - 83.55
+     - 34.16
+     - 293.72
+     - 16.37
+     - 0
+     - pass
+   * - ``yf_host_if`` (``PNR_PARAMS=NUM_EVENT_SOURCES=6``), two-bit drop count of the context store
+     - f09c198
+     - 59,616
+     - 0
+     - 7,931.61
+     - 67.34
+     - 34.60
+     - 287.18
+     - 13.79
+     - 0
+     - pass
+   * - ``yf_context_store``, no refusal for event room
+     - 20190fe
+     - 40,153
+     - 12
+     - 7,687.85
+     - 240.57
+     - 37.41
+     - 687.13
+     - 15.18
+     - 0
+     - pass
+   * - ``yf_kf_engine``, reload decision a cycle after acceptance
+     - 66a97ba
+     - 146,476
+     - 248
+     - 69,531.8
+     - 16.47
+     - 39.86
+     - 307.46
+     - 18.37
+     - 0
+     - pass
+   * - ``yf_composer`` (``PLACE_DENSITY=0.56``), effects at composition end, fixed AIDING answer
+     - e0d0eb0
+     - 197,448
+     - 107
+     - 48,980.3
+     - 59.73
+     - 17.84
+     - 327.39
+     - 14.30
+     - 0
+     - fail, 1 slew violation
+   * - ``yf_composer`` (``PLACE_DENSITY=0.56``), front reads from a registered address
+     - d97ffdd
+     - 198,916
+     - 107
+     - 49,009.2
+     - 78.77
+     - 17.22
+     - 326.56
+     - 10.56
+     - 0
+     - pass
 
 ``make pnr-eq`` proved the routed netlists of ``yf_timebase``, ``yf_sample_cond``,
 ``yf_context_store``, ``yf_dump_collect`` and ``yf_host_if`` equal to their RTL on the commits of
@@ -1319,6 +1385,28 @@ buffers at the port, the decode of the channel and generation, and 12 hold buffe
 The run took 5 minutes 12 seconds and 353 CPU-seconds. Both runs used ``SYN_THREADS=2`` and
 ``PNR_THREADS=2``, and they are the two attempts of this change, so ``make pnr-eq`` and ``make
 gate-reset`` were not run on them.
+
+On 66a97ba the channel, generation and start flag of the item are registered from ``i_item`` in
+every cycle, and the reload decision is taken in the next cycle from those registers. That layout
+closed at both corners with no router DRC or slew violation, 16.47 ps to spare at WC. Its latest
+path runs from ``i_item_valid`` through 23 hold buffers at the port and the acceptance to the
+thread table (``time_r``), whose writes still take the acceptance as their enable. The run took 6
+minutes 7 seconds with ``SYN_THREADS=2`` and ``PNR_THREADS=2``. ``make pnr-eq`` proved the routed
+netlist equal to the RTL in 7 seconds, with an x of the RTL free to take any value, and ``make
+gate-reset`` passed.
+
+From e0d0eb0 on the composer writes a job's channel state, its pending update and the queue
+bookkeeping 35 cycles after the take, and only the tracking record and the reports wait for the
+record path. Its first layout met setup and hold at both corners but left one slew violation, on a
+hold buffer (522 ps against 320 ps) that carried a channel bit from the item ports to nine macro
+pins, most of them read addresses of the front RAMs. On d97ffdd those RAMs are read a cycle after
+the take from a registered address, and that layout passed with 78.77 ps to spare at WC, in 4
+minutes 39 seconds. ``make pnr-eq`` proved it equal to the RTL in 7 minutes 3 seconds and ``make
+gate-reset`` passed.
+
+The context store on 20190fe and the host interface on c9f47a5 and f09c198 passed on their first
+runs. ``make pnr-eq`` and ``make gate-reset`` passed on each of them. On f09c198 the host interface
+takes the context store's drops as a two-bit count.
 
 The lane is laid out alone, because it is the array's largest part and a top of its own, at
 89,200 cells with its ring and dump buffer macros. Its RTL is that of f92a15f.

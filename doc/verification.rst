@@ -2096,8 +2096,9 @@ names, and its carrier is the L1 Doppler times 115/154.
        and are stopped, and channels 9 to 15 get four immediate stops each while the ``START_DONE``
        events of 1 to 7 wait, so more events wait for the context store than its queue holds.
        Channel 0 then gets an immediate stop and a timed start. Both must be accepted, its records
-       and events must be the same in both runs and equal to the model's, and the events written
-       plus the event ring's ``RING_OVERFLOW`` must equal the events that the model makes
+       must be the same in both runs and equal to the model's, and the events written plus the
+       event ring's ``RING_OVERFLOW`` must equal the events that the model makes. The store's
+       queue is shared, so in the second run channel 0's own events may be among those dropped
    * - ``top_cmd_event_flood``
      - thirty commands with an unknown opcode or a channel that is not built, then an untimed
        COMMIT that starts the probe, channel 0. Write responses come at once in the first run and

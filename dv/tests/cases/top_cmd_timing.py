@@ -263,9 +263,12 @@ def ctx_event_room(windows, loaded):
     plan.check_registers = True
     plan.loaded = loaded
     plan.config.update({f"expect_overflow {k}": 0 for k in range(4)})
+    # The store's queue is shared by every channel, so in the loaded run the probe's own events can
+    # find it full too. Its records and answers are compared, and each of its events must be written
+    # or counted in the event ring's overflow.
     if loaded:
-        plan.config.update({"compare": 1, "compare_events": 1 << PROBE,
-                            "event_drops": channel_mask(STARTED + STOPPED)})
+        plan.config.update({"compare": 1,
+                            "event_drops": channel_mask(STARTED + STOPPED + (PROBE,))})
     else:
         plan.config["expect_overflow 4"] = 0
     plan.checks = [check_ctx_event_room]
