@@ -86,19 +86,17 @@ Targets not met
   passes only with ``GATE_TEST_TIMEOUT`` raised (``doc/synthesis.rst``, "Gate-level simulation").
 - ``.ci/run`` meets its wall-clock budget of 30 minutes but not its 150 CPU-minutes on 8 cores.
   It prints every build and run with its wall and CPU time, sums by group and both totals at its
-  end (``make times``). On a fresh clone of 37ebcde it took 24 minutes 6 seconds and 171.7
-  CPU-minutes, against 27 minutes 56 seconds and 215.4 CPU-minutes on 0dda20b. Lint, elab, the
-  proofs and the mutants passed, and all 353 tests passed in both simulators. By group, in CPU
-  seconds (0dda20b in brackets): top-level runs 3,027 in Verilator (5,912) and 3,714 in the
-  simulator (3,430), unit builds 830 (1,050), proofs 633 (727), unit runs 459 in Verilator
-  (438) and 353 in the simulator (414), the two top-level builds 666 (344), generators 358 (356),
-  mutants 89 and lint 68. The load average reached 17 during the run on 37ebcde, where the
-  machine had been idle on 0dda20b, and CPU time grew by up to half under such load in
-  side-by-side runs, so the two totals are not a side-by-side comparison. A run on 77e1dc3, before
-  the two assertion checkers, took 187.2 CPU-minutes at a load of up to 21. Two steps took more
-  than half of their limit: the ring proofs (393 of 600 s) and the profiled build of the two-lane
-  model (325 of 600 s of wall clock). On a 2-core machine the run would take about two hours, and
-  that build could pass its limit.
+  end (``make times``). On a fresh clone of cd8c3b3 it took 23 minutes 40 seconds and 164.6
+  CPU-minutes, with the load average up to 17. Lint, elab, the proofs and the mutants passed, and
+  all 367 tests passed in both simulators. By group, in CPU seconds (37ebcde in brackets):
+  top-level runs 2,774 in Verilator (3,027) and 3,798 in the simulator (3,714), unit builds 756
+  (830), proofs 578 (633), unit runs 460 in Verilator (459) and 319 in the simulator (353), the
+  two top-level builds 645 (666), generators 329 (358), mutants 76 (89) and lint 48 (68). The run
+  on 37ebcde took 24 minutes 6 seconds and 171.7 CPU-minutes, and one on 0dda20b, on an idle
+  machine, 27 minutes 56 seconds and 215.4 CPU-minutes. Two steps took more than half of their
+  limit: the ring proofs (347 of 600 s) and the profiled build of the two-lane model (346 of 600 s
+  of wall clock). On a 2-core machine the run would take about two hours, and that build could
+  pass its limit.
 
   These changes lowered the cost in side-by-side runs (CPU seconds):
 
