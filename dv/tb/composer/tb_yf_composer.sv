@@ -2275,15 +2275,7 @@ module tb_yf_composer #(
                                  bit aligned, int load);
     @(negedge clk);
     while (aligned && !(upd_valid && upd_ready && burst_taken == BURST_TAKE - 1)) @(negedge clk);
-    window_time = now;
-    unit_words = '0;
-    unit_words[0] = {16'd0, 8'(channel), OP_AIDING};
-    unit_words[1] = range_rate;
-    unit_words[4] = stamp[31:0];
-    unit_words[5] = stamp[63:32];
-    unit_valid = 1'b1;
-    @(negedge clk);
-    unit_valid = 1'b0;
+    present_aiding(channel, range_rate, stamp, now);
     for (int waited = 0; rsp_expected && waited < 2 * ANSWER_CYCLES; waited++) @(negedge clk);
     // A composer whose answer waits for the record path gets its records back, so the run goes on.
     if (rsp_expected) begin
@@ -2447,8 +2439,9 @@ module tb_yf_composer #(
     offer(it, res, 1'b1);
   endtask
 
-  task automatic load_command(int unsigned channel, int range_rate, logic [63:0] stamp, logic [63:0] now);
-    @(negedge clk);
+  // One AIDING command, presented for one cycle from the current one.
+  task automatic present_aiding(int unsigned channel, int range_rate, logic [63:0] stamp,
+                                logic [63:0] now);
     window_time = now;
     unit_words = '0;
     unit_words[0] = {16'd0, 8'(channel), OP_AIDING};
@@ -2458,6 +2451,11 @@ module tb_yf_composer #(
     unit_valid = 1'b1;
     @(negedge clk);
     unit_valid = 1'b0;
+  endtask
+
+  task automatic load_command(int unsigned channel, int range_rate, logic [63:0] stamp, logic [63:0] now);
+    @(negedge clk);
+    present_aiding(channel, range_rate, stamp, now);
   endtask
 
   task automatic read_aid_counts(output logic [31:0] counts[6]);
