@@ -287,8 +287,7 @@ Host interface registers
      - ``RING_OVERFLOW``
      - RC
      - 0
-     - records dropped because the ring was full or disabled, and for the event ring also events
-       dropped by a full source queue (saturates)
+     - records dropped because the ring was full or disabled (saturates)
    * - ``0x11C + 0x40·k``
      - ``RING_COAL_COUNT``
      - RW
@@ -322,17 +321,23 @@ enabled again first. Commands are executed in ring order. A command never waits 
 channel. A command that cannot be executed is skipped and reported by an event record.
 
 The decoder executes one command at a time, and the cycles it spends on a command depend only on
-the command's words, on the host memory's read latency and on the state of the command's own
-channel or unit. Other channels' items, records and events therefore never move the cycle in which
-a later command is presented, so neither an AIDING command's arrival time nor a COMMIT's take
-window depends on them. No unit that executes a command waits for the event path, the record path
-or the composer's output, and none refuses a command because events of other channels are waiting:
+the command's words, on the host memory's read latency, on the state of the command's own channel
+or unit, and on the command event queue when it is full. That queue holds 32 events, and only the
+events of earlier commands fill it. While it has room, other channels' items, records and events
+never move the cycle in which a later command is presented, so neither an AIDING command's arrival
+time nor a COMMIT's take window depends on them. No unit that executes a command waits for the
+event path, the record path or the composer's output, and none refuses a command because events of
+other channels are waiting:
 
 * A unit command is answered a fixed number of cycles after it is presented. The composer answers
   AIDING after exactly 128 cycles (see "Aiding" with the composer's parameters).
 * The events of rejected commands and ``CODE_LOADED`` enter the host interface's command event
-  queue in the cycle the decoder makes them, and the decoder goes on in the next cycle (see
-  "Record rings").
+  queue in the cycle the decoder makes them, and the decoder goes on in the next cycle. When the
+  queue holds 32 events, the decoder waits with its event until the event merge takes the oldest
+  one, so a host that sends more than 32 rejected commands while the event path is held sees the
+  later commands presented later (see "Record rings").
+* The context store refuses a COMMIT for lack of event room only when the channel's own events
+  fill its two places (see "Channel context store").
 * CODE_LOAD writes the code memory at a pace that no lane or acquisition read can slow down, and
   it ends a fixed number of cycles after the last beat of its data (below).
 
@@ -414,7 +419,8 @@ Command outcomes, checked in this order:
        below (lane words ``0x00`` to ``0x0C``, extended integration ``0x00`` to ``0x04``, loop
        ``0x00`` to ``0x0F``, composer ``0x00`` to ``0x0B``, filter ``0x00`` to ``0x15``)
      - skipped, reason ``PARAM``, nothing written
-   * - CFG_WRITE or COMMIT to a channel whose staging is busy
+   * - CFG_WRITE or COMMIT to a channel whose staging is busy, or COMMIT to a channel with two
+       events waiting in the context store
      - skipped, reason ``BUSY``
    * - CODE_LOAD with a count of 0, a range past word 20,479, or an unaligned address
      - skipped, reason ``RANGE``
@@ -451,7 +457,9 @@ of the parameter tables below. The inactive bank keeps what was last written to 
 writes every parameter a unit uses before each commit.
 
 A channel's staging is busy from an accepted COMMIT until the commit completes. While it is busy,
-CFG_WRITE and COMMIT to that channel are rejected (reason ``BUSY``).
+CFG_WRITE and COMMIT to that channel are rejected (reason ``BUSY``). A COMMIT is also rejected with
+``BUSY`` while two events of its own channel wait in the context store, which keeps two places for
+each channel (see "Channel context store").
 
 *Start.* A COMMIT with enable set to a stopped channel starts it. The lane activates the new bank,
 toggles the generation bit and starts accumulating at window ``T``. ``W`` is the receiver time
@@ -500,8 +508,7 @@ is also flagged ``final``. No dump follows it. A COMMIT with enable clear to a s
 completes at once. It changes neither the generation bit nor the running state, and the staging
 does not become busy. The context store writes a ``STOP_DONE`` event with time 0 and keeps the
 commit's reload flags for the inactive generation, where the next commit replaces them. Neither
-the completions of other channels nor the events waiting in the store make it refuse an immediate
-stop.
+the completions nor the events of other channels make it refuse an immediate stop.
 
 *Completion.* The composer completes a start or reconfiguration when it finishes the channel's
 first item of the new generation, and a stop when it finishes the final item. Completion
@@ -729,12 +736,8 @@ drops a transfer because of backpressure.
    * - any unit
      - host interface
      - ``event_t``
-     - one stream per source. The hand-over unit and the acquisition engine see ready high in
-       every cycle out of reset (see "Record rings").
-   * - context store
-     - host interface
-     - two bits
-     - the number of events that the store's queue dropped in the cycle before, no ready
+     - one stream per source. The hand-over unit and the acquisition engine see the ready of their
+       queue in the host interface (see "Record rings").
    * - record producers
      - host interface
      - ``rec_beat_t``
@@ -1050,16 +1053,14 @@ acquisition engine's queue and the two bands' overflow events. After it takes an
 search starts at the next one, so an input with an event waiting is taken within nine records.
 Each source's events keep their order, and the order between sources is not defined.
 
-The decoder, the hand-over unit and the acquisition engine never wait for the merge. Each offers its
-events to a queue in the host interface, which takes an event in the cycle it is offered: the
-command event queue holds eight events, and the queues of the hand-over unit and the acquisition
-engine two each. The ready of the hand-over unit and the acquisition engine is therefore high in
-every cycle out of reset. The context store keeps its own queue of ``8·NUM_LANES`` events, which all
-channels share, and signals each event that it drops to the host interface. An event that finds its
-queue full is dropped and counted in the event ring's ``RING_OVERFLOW``, so whether an event is
-dropped can follow the load of the event path, while no command's answer or timing does. Drops of
-several queues and of the ring in one cycle are all counted. The other sources wait until the merge
-takes their event.
+No event is dropped on its way to the ring writer, however long write responses, ``awready`` or
+``wready`` are held. A source whose event is not taken waits. The decoder, the hand-over unit and
+the acquisition engine each offer their events to a queue of their own in the host interface, which
+takes an event in the cycle it is offered while it has room: the command event queue holds 32
+events, and the queues of the hand-over unit and the acquisition engine two each. Each of these
+sources therefore waits only while its own earlier events fill its queue. The context store keeps
+two places for each channel in its own queue (see "Channel context store"). The other sources wait
+until the merge takes their event.
 
 Each class has a staging FIFO of at least two records. When it is full its producer waits. The
 ring writer takes whole records from the classes by credit: the classes are visited in order 0 to

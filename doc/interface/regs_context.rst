@@ -12,7 +12,8 @@ Requests are handled as follows:
 
 * A CFG_WRITE is accepted when the staging is free. The response names the inactive bank, which
   the decoder then writes.
-* A COMMIT to busy staging is rejected with ``BUSY``.
+* A COMMIT to busy staging, or to a channel whose two event places are both taken, is rejected
+  with ``BUSY``.
 * A COMMIT with enable set is then checked against its banks, as described under "Bank checks"
   below, and rejected with ``INCOMPLETE``, ``SHORT_CODE``, ``MODE`` or ``NONFINITE``.
 * A COMMIT with enable clear to a stopped channel is accepted and completes at once. Its
@@ -26,8 +27,10 @@ including the band checks, which use the band bits ``CODE[22]`` of the bank shad
 ``HO_TARGET`` also refuses a target whose inactive bank holds a memory code or would fail
 ``INCOMPLETE``, ``MODE`` or ``NONFINITE``. An accepted reservation makes the target's staging
 busy with a pending start and passes a start to the array, as a COMMIT does, and it is not counted
-in ``CTX_COMMITS``. A release clears the target's staging and pending start and leaves its
-generation bit and running state alone. It writes no event.
+in ``CTX_COMMITS``. A target whose two event places are both taken is refused with ``BUSY``, after
+the checks ``HO_SOURCE`` and ``HO_TARGET``. A release clears the target's staging and pending start
+and leaves its generation bit and running state alone. It writes no event and gives back the
+target's place.
 
 A completion releases the staging, toggles the generation bit, and sets the running state (start
 and reconfiguration) or clears it (stop). Its event carries the epoch time of the completing item.
@@ -141,20 +144,19 @@ count. The fields that the checks read are kept in flops beside the channel
 state, and a parameter write shows in them two cycles later. The decoder makes no request in the
 cycle after a parameter write, so every check sees every earlier write.
 
-Events wait in a queue of ``8·NUM_LANES`` entries, made of two FIFOs that are written in turn and
+Events wait in a queue of ``16·NUM_LANES`` entries, made of two FIFOs that are written in turn and
 read in turn, so that it can take two events in one cycle. Events leave in the order they
 happened. A completion enters the queue in the cycle it arrives. The event of an immediate stop
 enters in the cycle after its COMMIT, ahead of any completion of that cycle, so a completion that
 arrives in the same cycle as an immediate stop's COMMIT leaves before the stop's event.
 
-The store answers every request without regard to the queue. Neither the events waiting in it nor
-the completions of other channels make it refuse a COMMIT, an immediate stop or a reservation. An
-event that finds the queue full is dropped, and when two events arrive with one place left, the
-stop's event is kept. The queue counts as full when it held ``8·NUM_LANES`` events at the start of
-the cycle, because an event that the host interface takes in that cycle frees its place only in the
-next. In the cycle after a drop, the store reports the number of events dropped (1 or 2) on its
-two-bit output ``o_ev_dropped``, which is 0 otherwise. The host interface counts these events in
-the event ring's ``RING_OVERFLOW``.
+Each channel has two places in the queue, so the queue is never full and no event is dropped. A
+place is taken when the store accepts a COMMIT (for its completion, or for the ``STOP_DONE`` of an
+immediate stop) or a reservation of the channel as a hand-over target (for its ``START_DONE``). It
+is given back when the host interface takes the event, or by a release. A COMMIT or reservation
+that finds both places of its channel taken is refused with ``BUSY``. The places are counted at the
+start of the cycle, so a place that the host interface frees in a cycle can be taken from the next
+one. The events and completions of other channels never make the store refuse a request.
 
 .. list-table:: Context store registers (window ``0x9000``)
    :header-rows: 1

@@ -68,7 +68,7 @@ package yf_host_pkg;
   localparam int unsigned LOAD_SPACING = 1282;  // cycles from a load burst's last beat
 
   // EVENT QUEUES
-  localparam int unsigned CMD_EVENT_DEPTH = 8;
+  localparam int unsigned CMD_EVENT_DEPTH = 32;
   localparam int unsigned SOURCE_EVENT_DEPTH = 2;
   localparam int unsigned RING_DROPS_W = 3;  // drops of one ring in one cycle
 
