@@ -1054,13 +1054,15 @@ search starts at the next one, so an input with an event waiting is taken within
 Each source's events keep their order, and the order between sources is not defined.
 
 No event is dropped on its way to the ring writer, however long write responses, ``awready`` or
-``wready`` are held. A source whose event is not taken waits. The decoder, the hand-over unit and
-the acquisition engine each offer their events to a queue of their own in the host interface, which
-takes an event in the cycle it is offered while it has room: the command event queue holds 32
-events, and the queues of the hand-over unit and the acquisition engine two each. Each of these
-sources therefore waits only while its own earlier events fill its queue. The context store keeps
-two places for each channel in its own queue (see "Channel context store"). The other sources wait
-until the merge takes their event.
+``wready`` are held. A source whose event is not taken waits. Only the time mark pin cannot wait,
+so an edge that comes while the timebase still holds the previous mark's event is counted in
+``MARK_MISSED`` instead (see "Time mark"). The decoder, the hand-over unit and the acquisition
+engine each offer their events to a queue of their own in the host interface, which takes an event
+in the cycle it is offered while it has room. The command event queue holds 32 events, and the
+queues of the hand-over unit and the acquisition engine two each. Each of these sources therefore
+waits only while its own earlier events fill its queue. The context store keeps two places for each
+channel in its own queue (see "Channel context store"). The other sources wait until the merge
+takes their event.
 
 Each class has a staging FIFO of at least two records. When it is full its producer waits. The
 ring writer takes whole records from the classes by credit: the classes are visited in order 0 to
