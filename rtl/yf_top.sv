@@ -118,7 +118,6 @@ module yf_top
   logic                                   ctx_rsp_ok;
   logic           [                  7:0] ctx_rsp_reason;
   logic                                   ctx_rsp_bank;
-  logic           [                  1:0] ctx_ev_dropped;
   logic                                   commit_valid;
   commit_req_t                            commit;
   logic           [    2*8*NUM_LANES-1:0] reload_loop;
@@ -313,8 +312,7 @@ module yf_top
       .o_rec_ready          (rec_ready),
       .i_ev_valid           (ev_valid),
       .i_ev                 (ev),
-      .o_ev_ready           (ev_ready),
-      .i_ctx_ev_dropped     (ctx_ev_dropped)
+      .o_ev_ready           (ev_ready)
   );
 
   // UNIT COMMAND RESPONSES
@@ -487,7 +485,6 @@ module yf_top
       .o_ev_valid          (ev_valid[EV_CONTEXT]),
       .o_ev                (ev[EV_CONTEXT]),
       .i_ev_ready          (ev_ready[EV_CONTEXT]),
-      .o_ev_dropped        (ctx_ev_dropped),
       .o_reload_loop       (reload_loop),
       .o_reload_filter     (reload_filter),
       .o_reload_nco        (reload_nco),

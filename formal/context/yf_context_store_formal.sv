@@ -59,7 +59,6 @@ module yf_context_store_formal
       .o_ev_valid(),
       .o_ev(),
       .i_ev_ready(i_ev_ready),
-      .o_ev_dropped(),
       .o_reload_loop(),
       .o_reload_filter(),
       .o_reload_nco(),

@@ -28,6 +28,18 @@ package yf_context_pkg;
     logic [1:0]    multi_block;    // per bank, M above 1
   } channel_state_t;
 
+  // EVENT QUEUE
+  // The store's events carry no argument or data, so an entry holds only what varies.
+  localparam int unsigned EVENT_PLACES = 2;  // per channel
+
+  typedef logic [1:0] place_count_t;
+
+  typedef struct packed {
+    done_kind_e kind;
+    ch_t        channel;
+    rx_time_t   time_stamp;
+  } event_entry_t;
+
   // BANK SHADOW
   // Written-word mask bits: lane words, then extended integration, loop, composer words 0x00 to
   // 0x08 and filter words.

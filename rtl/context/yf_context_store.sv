@@ -35,7 +35,6 @@ module yf_context_store
     output logic                              o_ev_valid,
     output event_t                            o_ev,
     input  logic                              i_ev_ready,
-    output logic          [              1:0] o_ev_dropped,
     output logic          [2*8*NUM_LANES-1:0] o_reload_loop,
     output logic          [2*8*NUM_LANES-1:0] o_reload_filter,
     output logic          [2*8*NUM_LANES-1:0] o_reload_nco,
@@ -44,8 +43,7 @@ module yf_context_store
 
   localparam int unsigned NUM_CH = SLOTS_PER_LANE * NUM_LANES;
   localparam int unsigned INDEX_W = $clog2(NUM_CH);
-  localparam int unsigned EV_W = $bits(event_t);
-  localparam int unsigned EV_COUNT_W = $clog2(NUM_CH + 1);
+  localparam int unsigned ENTRY_W = $bits(event_entry_t);
 
   channel_state_t state_r[NUM_CH];
   channel_state_t state_nxt[NUM_CH];
@@ -83,8 +81,15 @@ module yf_context_store
   bank_flags_t flags_nxt[NUM_CH];
 
   logic stop_pending_r;  // immediate stop accepted in the last cycle
-  event_t stop_event_r;
-  event_t done_event;
+  event_entry_t stop_entry_r;
+  event_entry_t done_entry;
+  event_entry_t out_entry;
+  logic ev_taken;
+
+  place_count_t places_r[NUM_CH];
+  place_count_t places_nxt[NUM_CH];
+  logic places_full;  // requested channel
+  logic ho_places_full;  // reservation target
 
   // COMPLETION FIRST
   // A completion or hand-over release and a request for one channel in one cycle: the completion
@@ -119,6 +124,7 @@ module yf_context_store
   assign target_busy = after_done[req_index].busy;
   assign inactive_bank = !after_done[req_index].gen;
   assign immediate_stop = i_req_commit && !i_req_flags.enable && !target_running;
+  assign places_full = places_r[req_index] == place_count_t'(EVENT_PLACES);
 
   // BANK CHECKS
   // The inactive bank is the new one, and the active bank the code a running channel leaves.
@@ -174,7 +180,7 @@ module yf_context_store
   always_comb begin
     accept = 1'b1;
     reason = 8'h00;
-    if (target_busy) begin
+    if (target_busy || (i_req_commit && places_full)) begin
       accept = 1'b0;
       reason = REJ_BUSY;
     end else if (enable_commit && incomplete) begin
@@ -202,6 +208,7 @@ module yf_context_store
 
   assign ho_source_index = i_ho_req_source[INDEX_W-1:0];
   assign ho_target_index = i_ho_req_target[INDEX_W-1:0];
+  assign ho_places_full  = places_r[ho_target_index] == place_count_t'(EVENT_PLACES);
 
   logic ho_source_l5;
   logic ho_target_l5;
@@ -237,6 +244,8 @@ module yf_context_store
     end else if (after_done[ho_target_index].running || after_done[ho_target_index].busy ||
                  !ho_target_l5 || ho_target_bad) begin
       ho_reason = REJ_HO_TARGET;
+    end else if (ho_places_full) begin
+      ho_reason = REJ_BUSY;
     end else begin
       ho_accept = 1'b1;
     end
@@ -412,91 +421,111 @@ module yf_context_store
     end
   end
 
-  // EVENTS
-  // Two FIFOs of NUM_CH / 2 entries are written in turn and read in turn, so together they take
-  // two events in a cycle and pass every event on in the order it came. The immediate stop
-  // accepted in the last cycle goes in ahead of this cycle's completion. An event that finds no
-  // room is dropped, never waited for, so no answer depends on how fast the host takes events.
-  localparam int unsigned WAY_DEPTH = NUM_CH / 2;
-  localparam int unsigned WAY_COUNT_W = $clog2(WAY_DEPTH + 1);
-
-  logic                          write_way_r;  // FIFO that takes the next event
-  logic                          read_way_r;  // FIFO that holds the oldest event
-  logic                          first_valid;
-  logic                          second_valid;
-  logic                          first_taken;
-  logic                          second_taken;
-  event_t                        first_event;
-  logic                          ev_taken;
-  logic   [1:0]                  dropped;
-  logic   [1:0]                  way_in_valid;
-  logic   [1:0]                  way_in_ready;
-  event_t [1:0]                  way_in_data;
-  logic   [1:0]                  way_out_valid;
-  logic   [1:0]                  way_out_ready;
-  event_t [1:0]                  way_out_data;
-  logic   [1:0][WAY_COUNT_W-1:0] way_count;
+  // EVENT PLACES
+  // A place is taken by an accepted COMMIT or reservation and given back when the host interface
+  // takes the channel's event or the hand-over unit releases the target. The refusals read the
+  // count registered at the start of the cycle.
+  logic place_taken[NUM_CH];
+  logic event_taken[NUM_CH];
 
   always_comb begin
-    done_event            = '0;
-    done_event.channel    = i_done.channel;
-    done_event.time_stamp = i_done.epoch_time;
-    case (i_done.kind)
-      DONE_START: done_event.code = EV_START_DONE;
-      DONE_STOP:  done_event.code = EV_STOP_DONE;
-      default:    done_event.code = EV_COMMIT_DONE;
+    for (int c = 0; c < NUM_CH; c++) begin
+      place_taken[c] = (req_hit[c] && i_req_commit && accept) || (ho_hit[c] && ho_accept);
+      event_taken[c] = ev_taken && out_entry.channel == CH_W'(c);
+      places_nxt[c] = places_r[c] + place_count_t'(place_taken[c]) -
+          place_count_t'(event_taken[c]) - place_count_t'(release_hit[c]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int c = 0; c < NUM_CH; c++) begin
+        places_r[c] <= '0;
+      end
+    end else begin
+      for (int c = 0; c < NUM_CH; c++) begin
+        places_r[c] <= places_nxt[c];
+      end
+    end
+  end
+
+  // EVENTS
+  // Two FIFOs of NUM_CH entries are written in turn and read in turn, so together they take two
+  // events in a cycle and pass every event on in the order it came. The immediate stop accepted in
+  // the last cycle goes in ahead of this cycle's completion. Every waiting event holds a place of
+  // its channel, so the queue always has room.
+  localparam int unsigned WAY_DEPTH = NUM_CH;
+  localparam int unsigned WAY_COUNT_W = $clog2(WAY_DEPTH + 1);
+
+  logic                                write_way_r;  // FIFO that takes the next event
+  logic                                read_way_r;  // FIFO that holds the oldest event
+  logic                                first_valid;
+  logic                                second_valid;
+  event_entry_t                        first_entry;
+  logic         [1:0]                  way_in_valid;
+  logic         [1:0]                  way_in_ready;
+  event_entry_t [1:0]                  way_in_data;
+  logic         [1:0]                  way_out_valid;
+  logic         [1:0]                  way_out_ready;
+  event_entry_t [1:0]                  way_out_data;
+  logic         [1:0][WAY_COUNT_W-1:0] way_count;
+
+  assign done_entry.kind = i_done.kind;
+  assign done_entry.channel = i_done.channel;
+  assign done_entry.time_stamp = i_done.epoch_time;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stop_pending_r <= 1'b0;
+      stop_entry_r   <= '0;
+    end else begin
+      stop_pending_r <= i_req_valid && immediate_stop && accept;
+      if (i_req_valid && immediate_stop && accept) begin
+        stop_entry_r <= '{kind: DONE_STOP, channel: i_req_channel, time_stamp: '0};
+      end
+    end
+  end
+
+  assign first_valid = stop_pending_r || i_done_valid;
+  assign second_valid = stop_pending_r && i_done_valid;
+  assign first_entry = stop_pending_r ? stop_entry_r : done_entry;
+
+  assign way_in_valid[0] = write_way_r ? second_valid : first_valid;
+  assign way_in_valid[1] = write_way_r ? first_valid : second_valid;
+  assign way_in_data[0] = write_way_r ? done_entry : first_entry;
+  assign way_in_data[1] = write_way_r ? first_entry : done_entry;
+
+  assign o_ev_valid = way_out_valid[read_way_r];
+  assign out_entry = way_out_data[read_way_r];
+  assign ev_taken = o_ev_valid && i_ev_ready;
+  assign way_out_ready[0] = i_ev_ready && !read_way_r;
+  assign way_out_ready[1] = i_ev_ready && read_way_r;
+
+  always_comb begin
+    o_ev            = '0;
+    o_ev.channel    = out_entry.channel;
+    o_ev.time_stamp = out_entry.time_stamp;
+    case (out_entry.kind)
+      DONE_START: o_ev.code = EV_START_DONE;
+      DONE_STOP:  o_ev.code = EV_STOP_DONE;
+      default:    o_ev.code = EV_COMMIT_DONE;
     endcase
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      stop_pending_r <= 1'b0;
-      stop_event_r   <= '0;
+      write_way_r <= 1'b0;
+      read_way_r  <= 1'b0;
     end else begin
-      stop_pending_r <= i_req_valid && immediate_stop && accept;
-      if (i_req_valid && immediate_stop && accept) begin
-        stop_event_r         <= '0;
-        stop_event_r.code    <= EV_STOP_DONE;
-        stop_event_r.channel <= i_req_channel;
-      end
-    end
-  end
-
-  // The second event goes in only behind the first, so a full FIFO drops both.
-  assign first_valid = stop_pending_r || i_done_valid;
-  assign second_valid = stop_pending_r && i_done_valid;
-  assign first_event = stop_pending_r ? stop_event_r : done_event;
-  assign first_taken = first_valid && way_in_ready[write_way_r];
-  assign second_taken = second_valid && first_taken && way_in_ready[!write_way_r];
-  assign dropped = 2'(first_valid) + 2'(second_valid) - 2'(first_taken) - 2'(second_taken);
-
-  assign way_in_valid[0] = write_way_r ? second_taken : first_taken;
-  assign way_in_valid[1] = write_way_r ? first_taken : second_taken;
-  assign way_in_data[0] = write_way_r ? done_event : first_event;
-  assign way_in_data[1] = write_way_r ? first_event : done_event;
-
-  assign o_ev_valid = way_out_valid[read_way_r];
-  assign o_ev = way_out_data[read_way_r];
-  assign ev_taken = o_ev_valid && i_ev_ready;
-  assign way_out_ready[0] = i_ev_ready && !read_way_r;
-  assign way_out_ready[1] = i_ev_ready && read_way_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      write_way_r  <= 1'b0;
-      read_way_r   <= 1'b0;
-      o_ev_dropped <= '0;
-    end else begin
-      write_way_r  <= write_way_r ^ (first_taken ^ second_taken);
-      read_way_r   <= read_way_r ^ ev_taken;
-      o_ev_dropped <= dropped;
+      write_way_r <= write_way_r ^ stop_pending_r ^ i_done_valid;
+      read_way_r  <= read_way_r ^ ev_taken;
     end
   end
 
   for (genvar w = 0; w < 2; w++) begin : g_way
     yf_fifo #(
         .DEPTH(WAY_DEPTH),
-        .WIDTH(EV_W)
+        .WIDTH(ENTRY_W)
     ) u_events (
         .i_clk(i_clk),
         .i_rst_n(i_rst_n),
@@ -728,17 +757,41 @@ module yf_context_store
 
   // The FIFO that takes the next event never holds more than the other, and holds one less when
   // the oldest event is in the other, so the turns give the order of arrival.
-  logic [EV_COUNT_W-1:0] event_count;
-  assign event_count = EV_COUNT_W'(way_count[0]) + EV_COUNT_W'(way_count[1]);
-
   a_ways_in_turn :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     write_way_r == read_way_r ? way_count[0] == way_count[1] :
         32'(way_count[read_way_r]) == 32'(way_count[!read_way_r]) + 1);
 
-  a_drop_only_full :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    dropped != '0 |-> 32'(event_count) + 32'(first_taken) + 32'(second_taken) == NUM_CH);
+  a_push_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (way_in_valid & ~way_in_ready) == '0);
+
+  // Each channel's places cover its staging, its immediate stop on the way to the queue and its
+  // events in the queue, counted here from the FIFOs' ports.
+  logic [1:0] queued_r[NUM_CH];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int c = 0; c < NUM_CH; c++) begin
+        queued_r[c] <= '0;
+      end
+    end else begin
+      for (int c = 0; c < NUM_CH; c++) begin
+        queued_r[c] <= queued_r[c] + 2'(way_in_valid[0] && way_in_data[0].channel == CH_W'(c)) +
+            2'(way_in_valid[1] && way_in_data[1].channel == CH_W'(c)) -
+            2'(ev_taken && o_ev.channel == CH_W'(c));
+      end
+    end
+  end
+
+  for (genvar c = 0; c < NUM_CH; c++) begin : g_place_assert
+    a_places_bound :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(places_r[c]) <= EVENT_PLACES);
+
+    a_places_held :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      32'(places_r[c]) == 32'(state_r[c].busy) +
+          32'(stop_pending_r && stop_entry_r.channel == CH_W'(c)) + 32'(queued_r[c]));
+  end
 
   a_commit_follows_accept :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) to_lane |=> o_commit_valid);

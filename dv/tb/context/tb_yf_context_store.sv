@@ -34,7 +34,6 @@ module tb_yf_context_store #(
   logic          ev_valid;
   event_t        ev;
   logic          ev_ready;
-  logic [1:0]    ev_dropped;
   logic [2*NUM_CH-1:0] reload_loop;  // bit 2c+g: channel c, generation g
   logic [2*NUM_CH-1:0] reload_filter;
   logic [2*NUM_CH-1:0] reload_nco;
@@ -83,7 +82,6 @@ module tb_yf_context_store #(
       .o_ev_valid(ev_valid),
       .o_ev(ev),
       .i_ev_ready(ev_ready),
-      .o_ev_dropped(ev_dropped),
       .o_reload_loop(reload_loop),
       .o_reload_filter(reload_filter),
       .o_reload_nco(reload_nco),
@@ -150,14 +148,15 @@ module tb_yf_context_store #(
   int unsigned     queued_events;  // events in the DUT's FIFO
   bit              stop_waiting;  // an immediate stop accepted in the last cycle
   event_t          waiting_stop;
-  int unsigned     dropped_events;  // events that found the FIFO full
-  int unsigned     dropped_seen;  // as the DUT counts them
-  int unsigned     double_drops;  // cycles in which two events were dropped
+  int unsigned     places[NUM_CH];  // event places taken, as counted at the start of a cycle
+  int unsigned     place_refusals;  // COMMITs and reservations refused with staging free
+  bit              taken_now;  // an event is taken at the next edge
+  int unsigned     taken_channel;
   longint unsigned cycle = 0;
 
   // answers of a scenario, kept to compare two runs of it
   bit              logging = 0;
-  logic [63:0]     answer_log[$];
+  logic [63:0]     answer_log[$];  // [39:32] channel of the request
   event_t          event_log[$];  // events taken from the DUT while logging
   event_t          happened[$];  // completions and immediate stops while logging, as they come
   bit              drove_request;  // what the last cycle drove
@@ -165,6 +164,7 @@ module tb_yf_context_store #(
 
   // expectations for the next cycle
   bit              expect_rsp;
+  int unsigned     expect_channel;
   bit              expect_ok;
   logic [7:0]      expect_reason;
   bit              expect_bank;
@@ -173,7 +173,7 @@ module tb_yf_context_store #(
   bit              expect_rdata;
   logic [31:0]     expect_rdata_value;
   bit              expect_ho;
-  int unsigned     expect_dropped;
+  int unsigned     expect_ho_channel;
   bit              expect_ho_ok;
   logic [7:0]      expect_ho_reason;
 
@@ -215,15 +215,14 @@ module tb_yf_context_store #(
     for (int c = 0; c < NUM_CH; c++) begin
       model[c] = '{default: 0, pending: KIND_NONE};
       expected_events[c].delete();
+      places[c] = 0;
     end
     expected_order.delete();
     completions.delete();
     queued_events = 0;
     stop_waiting = 0;
-    dropped_events = 0;
-    dropped_seen = 0;
-    double_drops = 0;
-    expect_dropped = 0;
+    place_refusals = 0;
+    taken_now = 0;
     expect_rsp = 0;
     expect_commit = 0;
     expect_rdata = 0;
@@ -382,7 +381,6 @@ module tb_yf_context_store #(
     event_t done_item;
     event_t stop_item;
     event_t offered[$];
-    int unsigned dropped_now;
     chosen_index = -1;
     popped = 0;
     if (!started) begin
@@ -413,12 +411,14 @@ module tb_yf_context_store #(
     end
     `YF_CHECK_EQ(commit_valid, expect_commit, "commit valid");
     if (expect_commit) `YF_CHECK_EQ(commit, expect_commit_req, "commit to the lane");
-    `YF_CHECK_EQ(ev_dropped, 2'(expect_dropped), "events dropped");
-    dropped_seen += ev_dropped;
-    if (logging && rsp_valid) answer_log.push_back({8'h01, 8'(rsp_ok), rsp_reason, 8'(rsp_bank)});
-    if (logging && ho_rsp_valid) answer_log.push_back({8'h02, 8'(ho_rsp_ok), ho_rsp_reason, 8'h00});
+    if (logging && rsp_valid) begin
+      answer_log.push_back({8'(expect_channel), 8'h01, 8'(rsp_ok), rsp_reason, 8'(rsp_bank)});
+    end
+    if (logging && ho_rsp_valid) begin
+      answer_log.push_back({8'(expect_ho_channel), 8'h02, 8'(ho_rsp_ok), ho_rsp_reason, 8'h00});
+    end
     if (logging && commit_valid) begin
-      answer_log.push_back({8'h03, 8'(commit.channel), 8'(commit.flags), 8'h00});
+      answer_log.push_back({8'(commit.channel), 8'h03, 8'(commit.channel), 8'(commit.flags), 8'h00});
     end
     if (expect_rdata) `YF_CHECK_EQ(reg_rdata, expect_rdata_value, "register read");
     `YF_CHECK_EQ(ho_rsp_valid, expect_ho, "reservation response valid");
@@ -443,6 +443,7 @@ module tb_yf_context_store #(
 
     // EVENTS
     ready = ($urandom_range(99) < ev_ready_percent);
+    taken_now = 0;
     if (ev_valid && ready) begin
       int unsigned c = ev.channel;
       events_seen++;
@@ -459,6 +460,8 @@ module tb_yf_context_store #(
       end
       if (logging) event_log.push_back(ev);
       popped = 1;
+      taken_now = 1;
+      taken_channel = c;
     end
 
     // DRIVE
@@ -503,6 +506,7 @@ module tb_yf_context_store #(
 
     // MODEL: COMPLETION, THEN REQUEST, THEN PARAMETER WRITE
     expect_rsp = d_req;
+    expect_channel = d_channel;
     expect_commit = 0;
     expect_rdata = d_reg && !d_reg_wr;
     if (expect_rdata) begin
@@ -543,6 +547,10 @@ module tb_yf_context_store #(
       if (target.busy) begin
         ok = 0;
         reason = REJ_BUSY;
+      end else if (d_commit && places[d_channel] == 2) begin
+        ok = 0;
+        reason = REJ_BUSY;
+        place_refusals++;
       end else if (d_commit && d_flags.enable && bank_reason(d_channel, target.running, target.gen, d_flags) != 0) begin
         ok = 0;
         reason = bank_reason(d_channel, target.running, target.gen, d_flags);
@@ -560,6 +568,7 @@ module tb_yf_context_store #(
       if (ok && !d_commit) cfg_accepted++;
       if (ok && d_commit) begin
         commits_accepted++;
+        places[d_channel]++;
         model[d_channel].reload_loop = d_flags.reload_loop;
         model[d_channel].reload_filter = d_flags.reload_filter;
         // the generation that the commit makes, the inactive one for an immediate stop
@@ -584,6 +593,7 @@ module tb_yf_context_store #(
     end
     // RESERVATION AND RELEASE OF A HAND-OVER TARGET
     expect_ho = d_ho;
+    expect_ho_channel = d_ho_target;
     if (d_ho) begin
       model_t source = model[d_ho_source];
       model_t target = model[d_ho_target];
@@ -595,9 +605,13 @@ module tb_yf_context_store #(
                    banks[d_ho_target][!target.gen].memory ||
                    bank_reason(d_ho_target, 0, target.gen, none) != 0) begin
         expect_ho_reason = REJ_HO_TARGET;
+      end else if (places[d_ho_target] == 2) begin
+        expect_ho_reason = REJ_BUSY;
+        place_refusals++;
       end else begin
         expect_ho_ok = 1;
         expect_ho_reason = 0;
+        places[d_ho_target]++;
         model[d_ho_target].busy = 1;
         model[d_ho_target].pending = KIND_START;
         model[d_ho_target].reload_loop = 0;
@@ -612,6 +626,7 @@ module tb_yf_context_store #(
       end
     end
     if (d_release) begin
+      places[d_release_channel]--;
       model[d_release_channel].busy = 0;
       model[d_release_channel].pending = KIND_NONE;
       for (int i = completions.size() - 1; i >= 0; i--) begin
@@ -619,28 +634,23 @@ module tb_yf_context_store #(
       end
     end
 
-    // EVENT FIFO
-    // The stop accepted in the last cycle goes in ahead of this cycle's completion. The FIFO takes
-    // what fits beside the events it held before this edge, and drops the rest.
+    // EVENT QUEUE
+    // The stop accepted in the last cycle goes in ahead of this cycle's completion. Every event is
+    // kept. The places of a taken event and of a release are free from the next cycle.
     offered.delete();
     if (stop_waiting) offered.push_back(waiting_stop);
     if (d_done) offered.push_back(done_item);
-    dropped_now = 0;
     foreach (offered[i]) begin
-      if (queued_events < NUM_CH) begin
-        queued_events++;
-        expected_events[offered[i].channel].push_back(offered[i]);
-        expected_order.push_back(offered[i]);
-      end else begin
-        dropped_now++;
-      end
+      queued_events++;
+      expected_events[offered[i].channel].push_back(offered[i]);
+      expected_order.push_back(offered[i]);
     end
-    dropped_events += dropped_now;
-    expect_dropped = dropped_now;
-    if (dropped_now == 2) double_drops++;
     stop_waiting = d_req && d_commit && expect_ok && immediate;
     waiting_stop = stop_item;
-    if (popped) queued_events--;
+    if (popped) begin
+      queued_events--;
+      places[taken_channel]--;
+    end
 
     // A clearing write keeps the count of its own cycle.
     if (d_reg && d_reg_wr) begin
@@ -1561,14 +1571,18 @@ module tb_yf_context_store #(
 
   // Channels 0 to NUM_CH - 4 start and stop, and channel NUM_CH - 3 takes an immediate stop in
   // every cycle between the stops and until they complete. Then channel NUM_CH - 3 starts and
-  // NUM_CH - 2, on L1, hands over to NUM_CH - 1, on L5. With the events held, every event after
-  // the first NUM_CH is dropped. Returns the number of events offered.
-  task automatic events_held_run(bit held, output int unsigned offered);
+  // NUM_CH - 2, on L1, hands over to NUM_CH - 1, on L5. Channel NUM_CH - 3 asks for more events
+  // than its two places hold, so some of its COMMITs are refused, and with the events held all but
+  // its first two. Every event is kept and taken once the events flow. Returns the number of
+  // events made, one for each accepted COMMIT to NUM_CH - 3 and two for each other channel.
+  task automatic events_held_run(bit held, output int unsigned made);
     int unsigned last_filler = NUM_CH - 4;
     int unsigned stopped = NUM_CH - 3;
     int unsigned source = NUM_CH - 2;
     int unsigned target = NUM_CH - 1;
     int unsigned immediate_stops = 0;
+    int unsigned stopped_answers = 0;
+    int unsigned stopped_accepted = 0;
     bit busy;
     ev_ready_percent = 100;
     d_reset = 1;
@@ -1578,6 +1592,8 @@ module tb_yf_context_store #(
     fill_bank(target, 1, 1023, 1);
     ev_ready_percent = held ? 0 : 100;
     idle(4);
+    event_log.delete();
+    happened.delete();
     logging = 1;
 
     plain_request(1, source, 1);
@@ -1605,11 +1621,12 @@ module tb_yf_context_store #(
       for (int unsigned c = 0; c <= last_filler; c++) busy |= model[c].busy;
     end
     `YF_CHECK(!busy, "stops complete");
-    tick();
 
+    // Flowing events leave the stopped channel's places free before its start.
+    idle(16);
     plain_request(1, stopped, 1);
-    expect_response(1, 0);
-    `YF_CHECK_EQ(commit_valid, 1'b1, "start of the other channel passed to the lane");
+    expect_response(!held, held ? REJ_BUSY : 8'h00);
+    `YF_CHECK_EQ(commit_valid, !held, "start of the stopped channel passed to the lane");
     reserve(source, target);
     `YF_CHECK(ho_rsp_ok, "reservation of the other channel");
     if (ho_rsp_ok) begin
@@ -1619,17 +1636,31 @@ module tb_yf_context_store #(
     end
     wait_free(stopped, stopped);
     idle(4);
-    logging = 0;
 
-    offered = 1 + 2 * (last_filler + 1) + immediate_stops + 1;
-    `YF_CHECK(model[source].running && model[stopped].running && !model[target].running,
-              "channels after the run");
-    if (held) begin
-      `YF_CHECK_EQ(queued_events, NUM_CH, "FIFO full while held");
-      `YF_CHECK(double_drops != 0, "a stop and a completion dropped in one cycle");
+    `YF_CHECK(model[source].running && model[stopped].running == !held &&
+              !model[target].running, "channels after the run");
+    foreach (answer_log[i]) begin
+      if (answer_log[i][39:32] == stopped && answer_log[i][31:24] == 8'h01) begin
+        if (answer_log[i][23:16] != 0) stopped_accepted++;
+        if (held) begin
+          `YF_CHECK_EQ(answer_log[i][23:16], 8'(stopped_answers < 2),
+                       $sformatf("answer %0d to the stopped channel with the events held",
+                                 stopped_answers));
+          if (stopped_answers >= 2) `YF_CHECK_EQ(answer_log[i][15:8], REJ_BUSY, "reason");
+        end
+        stopped_answers++;
+      end
     end
+    `YF_CHECK_EQ(stopped_answers, immediate_stops + 1, "answers to the stopped channel");
+    made = 1 + 2 * (last_filler + 1) + stopped_accepted;
     ev_ready_percent = 100;
     drain();
+    logging = 0;
+    `YF_CHECK_EQ(happened.size(), made, "completions and immediate stops");
+    `YF_CHECK_EQ(event_log.size(), made, "events taken");
+    foreach (happened[i]) begin
+      if (i < event_log.size()) `YF_CHECK_EQ(event_log[i], happened[i], $sformatf("event %0d in order", i));
+    end
   endtask
 
   task automatic drain();
@@ -1643,33 +1674,177 @@ module tb_yf_context_store #(
   endtask
 
   task automatic scenario_events_held();
-    logic [63:0] answers[$];
-    int unsigned offered_free;
-    int unsigned offered_held;
+    logic [63:0] answers_free[$];
+    logic [63:0] answers_held[$];
+    int unsigned made_free;
+    int unsigned made_held;
+    int unsigned refusals;
     answer_log.delete();
-    events_held_run(0, offered_free);
-    answers = answer_log;
-    `YF_CHECK_EQ(dropped_events, 0, "nothing dropped while the events flow");
-    `YF_CHECK_EQ(dropped_seen, 0, "no drop counted while the events flow");
+    events_held_run(0, made_free);
+    foreach (answer_log[i]) if (answer_log[i][39:32] != NUM_CH - 3) answers_free.push_back(answer_log[i]);
     answer_log.delete();
-    events_held_run(1, offered_held);
-    `YF_CHECK_EQ(offered_held, offered_free, "events offered in the two runs");
-    `YF_CHECK_EQ(answer_log.size(), answers.size(), "answers in the two runs");
-    foreach (answers[i]) begin
-      if (i < answer_log.size()) begin
-        `YF_CHECK_EQ(answer_log[i], answers[i], $sformatf("answer %0d with the events held", i));
+    events_held_run(1, made_held);
+    foreach (answer_log[i]) if (answer_log[i][39:32] != NUM_CH - 3) answers_held.push_back(answer_log[i]);
+    `YF_CHECK_EQ(made_held, 1 + 2 * (NUM_CH - 3) + 2, "events made with the events held");
+    `YF_CHECK(made_held > NUM_CH, "more events held than one place per channel");
+
+    // every other channel's answers and commits
+    `YF_CHECK_EQ(answers_held.size(), answers_free.size(), "answers in the two runs");
+    foreach (answers_free[i]) begin
+      if (i < answers_held.size()) begin
+        `YF_CHECK_EQ(answers_held[i], answers_free[i], $sformatf("answer %0d with the events held", i));
       end
     end
-    `YF_CHECK_EQ(dropped_events, offered_held - NUM_CH, "events dropped while held");
-    `YF_CHECK_EQ(dropped_seen, offered_held - NUM_CH, "drops counted by the DUT while held");
     answer_log.delete();
 
-    // random traffic with the events taken slowly, against the model's drops
+    // random traffic with the events taken slowly, against the model's places
+    refusals = place_refusals;
     ev_ready_percent = 5;
     random_traffic(4000, NUM_CH);
-    `YF_CHECK(dropped_seen > offered_held - NUM_CH, "drops in random traffic");
+    `YF_CHECK(place_refusals > refusals, "COMMITs refused for their own events in random traffic");
     ev_ready_percent = 100;
     idle(600);
+  endtask
+
+  // EVENT PLACES
+  // With the events held, every channel but the probe and the hand-over pair starts and stops, so
+  // nearly two events per channel wait. The probe makes an immediate stop and a start, and its
+  // third COMMIT is refused until the host interface takes one of its events. The hand-over target
+  // shows that a release gives its place back and that a reservation finds the places full only
+  // after the source and target checks. Every expected answer here follows from the two places
+  // per channel alone.
+  task automatic scenario_event_places();
+    int unsigned probe = 1;
+    int unsigned source = NUM_CH - 2;
+    int unsigned target = NUM_CH - 1;
+    int unsigned fillers[$];
+    int unsigned limit;
+    int unsigned made;
+    longint first_probe_take;
+    longint accepted_drive;
+    event_t probe_events[$];
+    event_t probe_happened[$];
+    ev_ready_percent = 100;
+    d_reset = 1;
+    tick();
+    idle(2);
+    fill_all();
+    fill_bank(target, 1, 1023, 1);
+    for (int unsigned c = 0; c < source; c++) if (c != probe) fillers.push_back(c);
+    ev_ready_percent = 0;
+    idle(4);
+    event_log.delete();
+    happened.delete();
+    logging = 1;
+
+    // every other channel's start and stop are accepted while the events pile up
+    plain_request(1, source, 1);
+    expect_response(1, 0);
+    foreach (fillers[i]) begin
+      plain_request(1, fillers[i], 1);
+      expect_response(1, 0);
+    end
+    wait_free(0, NUM_CH - 1);
+    plain_request(1, probe, 0);
+    expect_response(1, 0);
+    foreach (fillers[i]) begin
+      plain_request(1, fillers[i], 0);
+      expect_response(1, 0);
+      if (i == fillers.size() / 2) begin
+        plain_request(1, probe, 1);
+        expect_response(1, 0);
+      end
+    end
+    wait_free(0, NUM_CH - 1);
+    `YF_CHECK(model[probe].running, "probe started");
+
+    // the probe's own two events refuse its COMMITs, and not its CFG_WRITE
+    plain_request(1, probe, 0);
+    expect_response(0, REJ_BUSY);
+    plain_request(1, probe, 1);
+    expect_response(0, REJ_BUSY);
+    plain_request(0, probe, 0);
+    expect_response(1, 0);
+    d_reg = 1;
+    d_reg_addr = 12'h400 + 12'(4 * probe);
+    tick();
+    tick();
+    `YF_CHECK_EQ(reg_rdata[2], 1'b0, "probe's staging free while refused");
+
+    // a release gives the target's place back, and full places refuse after the other checks
+    plain_request(1, target, 0);
+    expect_response(1, 0);
+    reserve(source, target);
+    `YF_CHECK(ho_rsp_ok, "reservation with one place of the target taken");
+    d_release = 1;
+    d_release_channel = target;
+    tick();
+    plain_request(1, target, 0);
+    expect_response(1, 0);
+    plain_request(1, target, 0);
+    expect_response(0, REJ_BUSY);
+    reserve(source, target);
+    `YF_CHECK_EQ({ho_rsp_ok, ho_rsp_reason}, {1'b0, REJ_BUSY}, "reservation with both places taken");
+    reserve(fillers[0], target);
+    `YF_CHECK_EQ({ho_rsp_ok, ho_rsp_reason}, {1'b0, REJ_HO_SOURCE}, "source check first");
+    reserve(source, fillers[0]);
+    `YF_CHECK_EQ({ho_rsp_ok, ho_rsp_reason}, {1'b0, REJ_HO_TARGET}, "target check first");
+    tick();
+
+    // the source's second place, which fills the queue
+    plain_request(1, source, 1);
+    expect_response(1, 0);
+    wait_free(source, source);
+    made = 2 + 2 * fillers.size() + 2 + 2;
+    `YF_CHECK_EQ(made, 2 * NUM_CH, "events waiting");
+    idle(4000);
+    `YF_CHECK_EQ(ev_valid, 1'b1, "events still waiting");
+
+    // The probe's COMMIT in every cycle: refused up to the cycle in which its first event is
+    // taken, and accepted in the next.
+    ev_ready_percent = 100;
+    first_probe_take = -1;
+    accepted_drive = -1;
+    limit = 8 * NUM_CH;
+    tick();
+    while (accepted_drive < 0 && limit != 0) begin
+      plain_request(1, probe, 0);
+      tick();
+      if (taken_now && taken_channel == probe && first_probe_take < 0) first_probe_take = cycle;
+      tick_answer(accepted_drive);
+      limit--;
+    end
+    `YF_CHECK(limit != 0, "probe's COMMIT accepted");
+    `YF_CHECK(first_probe_take >= 0, "probe's event taken");
+    `YF_CHECK_EQ(accepted_drive, first_probe_take + 1, "accepted in the cycle after the take");
+    wait_free(probe, probe);
+    drain();
+    logging = 0;
+
+    // every event once, in order, and the probe's immediate stop, start and stop among them
+    `YF_CHECK_EQ(happened.size(), made + 1, "completions and immediate stops");
+    `YF_CHECK_EQ(event_log.size(), happened.size(), "events taken");
+    foreach (happened[i]) begin
+      if (i < event_log.size()) `YF_CHECK_EQ(event_log[i], happened[i], $sformatf("event %0d in order", i));
+    end
+    foreach (event_log[i]) if (event_log[i].channel == probe) probe_events.push_back(event_log[i]);
+    foreach (happened[i]) if (happened[i].channel == probe) probe_happened.push_back(happened[i]);
+    `YF_CHECK_EQ(probe_events.size(), 3, "probe's events");
+    if (probe_events.size() == 3 && probe_happened.size() == 3) begin
+      `YF_CHECK_EQ(probe_events[0].code, EV_STOP_DONE, "probe's immediate stop first");
+      `YF_CHECK_EQ(probe_events[0].time_stamp, 64'd0, "immediate stop at time 0");
+      `YF_CHECK_EQ(probe_events[1].code, EV_START_DONE, "probe's start second");
+      `YF_CHECK_EQ(probe_events[1].time_stamp, probe_happened[1].time_stamp, "start time");
+      `YF_CHECK_EQ(probe_events[2].code, EV_STOP_DONE, "probe's stop last");
+    end
+  endtask
+
+  // The answer seen after a tick is that of the request driven one cycle earlier, which must be
+  // accepted or refused with BUSY. Gives the driving cycle of an accept.
+  task automatic tick_answer(inout longint accepted_drive);
+    if (!rsp_valid) return;
+    if (rsp_ok) accepted_drive = cycle - 1;
+    else `YF_CHECK_EQ(rsp_reason, REJ_BUSY, "probe's COMMIT refused");
   endtask
 
   // IMMEDIATE STOPS AMONG COMPLETIONS
@@ -1746,7 +1921,7 @@ module tb_yf_context_store #(
 
     if (name != "bank_checks" && name != "nonfinite" && name != "kalman_entry" &&
         name != "filter_range" && name != "car_rate" && name != "events_held" &&
-        name != "stop_in_completions") fill_all();
+        name != "stop_in_completions" && name != "event_places") fill_all();
     if (name == "all" || name == "restart") scenario_restart();
     if (name == "all" || name == "two_commits") scenario_two_commits();
     if (name == "all" || name == "busy_cfg") scenario_busy_cfg();
@@ -1767,6 +1942,7 @@ module tb_yf_context_store #(
     if (name == "all" || name == "filter_range") scenario_filter_range();
     if (name == "all" || name == "events_held") scenario_events_held();
     if (name == "all" || name == "stop_in_completions") scenario_stop_in_completions();
+    if (name == "all" || name == "event_places") scenario_event_places();
     read_status_all();
     ev_ready_percent = 100;
     idle(400);

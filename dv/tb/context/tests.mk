@@ -107,3 +107,11 @@ ctx_stop_in_completions_TOP := tb_yf_context_store
 ctx_stop_in_completions_FILES := $(CONTEXT_FILES)
 ctx_stop_in_completions_ARGS := -GNUM_LANES=2 +scenario=stop_in_completions +seed=16
 ctx_stop_in_completions_VERILATOR := $(CONTEXT_VERILATOR)
+
+# two event places per channel: other channels' events held far past one place each, the probe's
+# third COMMIT refused until one of its events is taken, and a hand-over target's places
+TESTS += ctx_event_places
+ctx_event_places_TOP := tb_yf_context_store
+ctx_event_places_FILES := $(CONTEXT_FILES)
+ctx_event_places_ARGS := -GNUM_LANES=2 +scenario=event_places +seed=17
+ctx_event_places_VERILATOR := $(CONTEXT_VERILATOR)

@@ -174,7 +174,6 @@ module tb_corr_handover;
       .o_ev_valid          (ctx_ev_valid),
       .o_ev                (ctx_ev),
       .i_ev_ready          (1'b1),
-      .o_ev_dropped        (),
       .o_reload_loop       (reload_loop),
       .o_reload_filter     (reload_filter),
       .o_reload_nco        (),
