@@ -1784,6 +1784,48 @@ when the model's notch does not reach its tone, so a case cannot pass with an id
 also checks, on the model, that the notches end on their tones and that each channel's C/N0 is
 at least 1 dB higher than in the same run without notches (about 2 to 3 dB at 2.5 ms).
 
+Host interface event path
+-------------------------
+
+``tb_host_if`` can hold the AXI master's ``awready``, ``wready`` or write responses for as long
+as a test likes. For the hand-over unit and the acquisition engine it counts the events that the
+host interface has taken and not yet written. Only a source's own events fill its two-entry
+queue, so a queued source whose ready is low must have at least two such events, and the
+testbench checks that in every cycle. The flood tests run their commands twice from reset, once
+with a free path and once with the path held, and compare the times of the decoder's events, its
+context requests and the command reads between the two runs. The expected event fields come from
+the commands and from the events that the testbench offers.
+
+.. list-table:: Host interface event path tests
+   :header-rows: 1
+
+   * - Test
+     - What it shows
+   * - ``host_cmd_event_queue``
+     - 13 rejects among 19 commands, with a free path and with every write response held while
+       classes 0 to 3 and the timebase fill the ring writer. Every command after a reject is
+       presented in the same cycle in both runs and every reject is written with its time. Three
+       hand-over and three acquisition events offered back to back are all written, and the third
+       of each waits for its queue
+   * - ``host_reject_hold``
+     - twelve commands with opcode ``0xD0`` posted at once on the 16-lane build while ``awready``
+       is held for 3,000 cycles, beside events of 16 running channels from the context store and
+       the loop unit and three from each queued source. All twelve ``CMD_REJECT`` events are
+       written, ``RING_OVERFLOW`` stays 0, and every decoder event and request keeps its cycle of
+       the free run
+   * - ``host_event_flood_aw``, ``host_event_flood_w``, ``host_event_flood_b``
+     - 67 rejects, two CODE_LOADs and two COMMITs beside the same events, with ``awready``,
+       ``wready`` or the write responses held for 6,000 cycles. Every event is written and
+       ``RING_OVERFLOW`` stays 0. The first 32 decoder events and every request and read up to
+       the 32nd keep their cycles of the free run, and the last COMMIT is presented later
+   * - ``host_event_flood_lanes2``
+     - ``host_event_flood_aw`` on the two-lane build
+   * - ``host_queued_hold``
+     - twelve events each from the hand-over unit, the acquisition engine and the context store
+       offered back to back beside eight rejects, while ``awready`` is held for 4,000 cycles. Each
+       queued source has its first two events taken at once and then waits, and every event is
+       written once the hold ends
+
 Top-level testbench
 -------------------
 

@@ -313,8 +313,7 @@ module yf_top
       .o_rec_ready          (rec_ready),
       .i_ev_valid           (ev_valid),
       .i_ev                 (ev),
-      .o_ev_ready           (ev_ready),
-      .i_ctx_ev_dropped     (ctx_ev_dropped)
+      .o_ev_ready           (ev_ready)
   );
 
   // UNIT COMMAND RESPONSES

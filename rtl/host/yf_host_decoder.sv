@@ -47,6 +47,7 @@ module yf_host_decoder
     input  logic       [7:0] i_unit_rsp_reason,
     // EVENTS
     output logic             o_ev_valid,
+    input  logic             i_ev_ready,
     output event_t           o_ev
 );
 
@@ -225,7 +226,11 @@ module yf_host_decoder
             end
           end
         end
-        D_EVENT: state_r <= D_DONE;
+        D_EVENT: begin
+          if (i_ev_ready) begin
+            state_r <= D_DONE;
+          end
+        end
         default: state_r <= D_IDLE;
       endcase
     end
@@ -307,7 +312,6 @@ module yf_host_decoder
   assign o_load_count = words_r[2][15:0];
   assign o_load_addr = {words_r[5], words_r[4]};
 
-  // The event queue takes the event in its one cycle, or drops and counts it when full.
   assign o_ev_valid = i_rst_n && state_r == D_EVENT;
   assign o_ev = '{
           code: ev_code_r,
@@ -325,8 +329,11 @@ module yf_host_decoder
   a_ctx_no_stray :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_ctx_rsp_valid |-> state_r == D_CTX);
 
-  a_ev_one_cycle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ev_valid |=> !o_ev_valid);
+  a_ev_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_ev_valid && !i_ev_ready |=> o_ev_valid && $stable(
+      o_ev
+  ));
 
   a_unit_no_stray :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_unit_rsp_valid |-> state_r == D_UNIT);

@@ -7,7 +7,7 @@ module yf_host_if
     parameter int unsigned        MAX_M              = 5,
     parameter int unsigned        ACC_WIDTH          = 24,
     parameter int unsigned        NUM_EVENT_SOURCES  = 3,
-    // trailing sources that never wait for the merge
+    // trailing sources with a queue of their own
     parameter int unsigned        NUM_QUEUED_SOURCES = 2,
     parameter logic        [15:0] UNIT_WINDOWS       = 16'h0fff
 ) (
@@ -109,18 +109,13 @@ module yf_host_if
     // EVENT STREAMS
     input logic [NUM_EVENT_SOURCES-1:0] i_ev_valid,
     input event_t i_ev[NUM_EVENT_SOURCES],
-    output logic [NUM_EVENT_SOURCES-1:0] o_ev_ready,
-    input logic [1:0] i_ctx_ev_dropped  // events dropped by the store
+    output logic [NUM_EVENT_SOURCES-1:0] o_ev_ready
 );
 
   localparam int unsigned FIRST_QUEUED = NUM_EVENT_SOURCES - NUM_QUEUED_SOURCES;
-  localparam logic [NUM_EVENT_SOURCES-1:0] QUEUED_MASK =
-      ~(NUM_EVENT_SOURCES'(1) << FIRST_QUEUED) + 1'b1;
 
-  // Every drop of the event ring in one cycle must fit the counter's input.
-  if (NUM_QUEUED_SOURCES > NUM_EVENT_SOURCES ||
-      NUM_QUEUED_SOURCES + 4 >= 2 ** RING_DROPS_W) begin : g_queue_check
-    $error("yf_host_if takes at most %0d queued event sources", 2 ** RING_DROPS_W - 5);
+  if (NUM_QUEUED_SOURCES > NUM_EVENT_SOURCES) begin : g_queue_check
+    $error("yf_host_if has more queued event sources than event sources");
   end
 
   // REGISTER ACCESS
@@ -186,7 +181,6 @@ module yf_host_if
   logic [  NUM_CLASSES-1:0] ring_write_error;
   logic [  NUM_CLASSES-1:0] ring_advance;
   logic [              1:0] ring_drops       [NUM_CLASSES];
-  logic [ RING_DROPS_W-1:0] ring_drop_counts [NUM_CLASSES];
   logic [              1:0] overflow_episode;
 
   yf_host_regs #(
@@ -220,7 +214,7 @@ module yf_host_if
       .i_ring_wr(ring_wr),
       .i_ring_write_error(ring_write_error),
       .i_ring_advance(ring_advance),
-      .i_ring_drops(ring_drop_counts)
+      .i_ring_drops(ring_drops)
   );
 
   // COMMAND FETCH AND CODE LOAD
@@ -286,6 +280,7 @@ module yf_host_if
 
   // COMMAND DECODER
   logic   decoder_ev_valid;
+  logic   decoder_ev_ready;
   event_t decoder_ev;
 
   yf_host_decoder #(
@@ -327,52 +322,49 @@ module yf_host_if
       .i_unit_rsp_ok(i_unit_rsp_ok),
       .i_unit_rsp_reason(i_unit_rsp_reason),
       .o_ev_valid(decoder_ev_valid),
+      .i_ev_ready(decoder_ev_ready),
       .o_ev(decoder_ev)
   );
 
   // EVENT QUEUES
-  // The decoder and the queued sources hand their events to queues that take one in every cycle,
-  // so none of them waits for the merge. An event that finds its queue full is dropped and counted
-  // with the event ring's drops.
   localparam int unsigned MERGE_SOURCES = NUM_EVENT_SOURCES + 1;
   localparam int unsigned EVENT_W = $bits(event_t);
+  localparam int unsigned CMD_EVENT_W = $bits(cmd_event_t);
 
-  logic      [            MERGE_SOURCES-1:0] merge_valid;
-  logic      [            MERGE_SOURCES-1:0] merge_ready;
-  event_t                                    merge_ev          [MERGE_SOURCES];
-  logic                                      ev_rec_valid;
-  logic                                      ev_rec_ready;
-  rec_beat_t                                 ev_rec;
-  logic                                      cmd_ev_room;
-  logic      [                  EVENT_W-1:0] cmd_ev_out;
-  logic                                      cmd_ev_dropped;
-  logic      [        NUM_EVENT_SOURCES-1:0] source_ev_dropped;
+  logic       [            MERGE_SOURCES-1:0] merge_valid;
+  logic       [            MERGE_SOURCES-1:0] merge_ready;
+  event_t                                     merge_ev     [MERGE_SOURCES];
+  logic                                       ev_rec_valid;
+  logic                                       ev_rec_ready;
+  rec_beat_t                                  ev_rec;
+  cmd_event_t                                 cmd_ev_in;
+  logic       [              CMD_EVENT_W-1:0] cmd_ev_out;
   // The queues' fill levels are not needed.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic      [$clog2(CMD_EVENT_DEPTH+1)-1:0] cmd_ev_count;
+  logic       [$clog2(CMD_EVENT_DEPTH+1)-1:0] cmd_ev_count;
   /* verilator lint_on UNUSEDSIGNAL */
+
+  assign cmd_ev_in = cmd_event_pack(decoder_ev);
 
   yf_fifo #(
       .DEPTH(CMD_EVENT_DEPTH),
-      .WIDTH(EVENT_W)
+      .WIDTH(CMD_EVENT_W)
   ) u_cmd_events (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
       .i_in_valid(decoder_ev_valid),
-      .o_in_ready(cmd_ev_room),
-      .i_in_data(decoder_ev),
+      .o_in_ready(decoder_ev_ready),
+      .i_in_data(cmd_ev_in),
       .o_out_valid(merge_valid[0]),
       .i_out_ready(merge_ready[0]),
       .o_out_data(cmd_ev_out),
       .o_count(cmd_ev_count)
   );
 
-  assign merge_ev[0] = cmd_ev_out;
-  assign cmd_ev_dropped = decoder_ev_valid && !cmd_ev_room;
+  assign merge_ev[0] = cmd_event_unpack(cmd_ev_out);
 
   for (genvar source = 0; source < NUM_EVENT_SOURCES; source++) begin : g_source
     if (source >= FIRST_QUEUED) begin : g_queued
-      logic                                    room;
       logic [                     EVENT_W-1:0] out;
       /* verilator lint_off UNUSEDSIGNAL */
       logic [$clog2(SOURCE_EVENT_DEPTH+1)-1:0] count;
@@ -385,7 +377,7 @@ module yf_host_if
           .i_clk(i_clk),
           .i_rst_n(i_rst_n),
           .i_in_valid(i_ev_valid[source]),
-          .o_in_ready(room),
+          .o_in_ready(o_ev_ready[source]),
           .i_in_data(i_ev[source]),
           .o_out_valid(merge_valid[source+1]),
           .i_out_ready(merge_ready[source+1]),
@@ -394,26 +386,10 @@ module yf_host_if
       );
 
       assign merge_ev[source+1] = out;
-      assign o_ev_ready[source] = i_rst_n;
-      assign source_ev_dropped[source] = i_ev_valid[source] && !room;
     end else begin : g_waiting
       assign merge_valid[source+1] = i_ev_valid[source];
       assign merge_ev[source+1] = i_ev[source];
       assign o_ev_ready[source] = merge_ready[source+1];
-      assign source_ev_dropped[source] = 1'b0;
-    end
-  end
-
-  // EVENT DROPS
-  always_comb begin
-    for (int rec_class = 0; rec_class < NUM_CLASSES; rec_class++) begin
-      ring_drop_counts[rec_class] = RING_DROPS_W'(ring_drops[rec_class]);
-    end
-    ring_drop_counts[CLASS_EVENT] = RING_DROPS_W'(ring_drops[CLASS_EVENT]) +
-        RING_DROPS_W'(cmd_ev_dropped) + RING_DROPS_W'(i_ctx_ev_dropped);
-    for (int source = 0; source < NUM_EVENT_SOURCES; source++) begin
-      ring_drop_counts[CLASS_EVENT] = ring_drop_counts[CLASS_EVENT] +
-          RING_DROPS_W'(source_ev_dropped[source]);
     end
   end
 
@@ -520,8 +496,36 @@ module yf_host_if
   a_prm_after_accept :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ctx_req_valid |-> !o_prm_valid);
 
-  a_queued_ready :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_rst_n |-> (o_ev_ready & QUEUED_MASK) == QUEUED_MASK);
+  a_cmd_event_fits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) decoder_ev_valid |-> cmd_event_unpack(
+      cmd_ev_in
+  ) == decoder_ev);
+
+`ifndef SYNTHESIS
+  // A queued source that waits must offer the same event in the next cycle. The check keeps its
+  // own copy of the offered events, because Verilator 5.052 failed a $stable form of it inside a
+  // generate loop while the inputs were stable.
+  logic   [NUM_EVENT_SOURCES-1:0] waited_r;
+  event_t                         offered_r[NUM_EVENT_SOURCES];
+  logic   [NUM_EVENT_SOURCES-1:0] held_ok;
+
+  always_ff @(posedge i_clk) begin
+    waited_r <= {NUM_EVENT_SOURCES{i_rst_n}} & i_ev_valid & ~o_ev_ready;
+    for (int source = 0; source < NUM_EVENT_SOURCES; source++) begin
+      offered_r[source] <= i_ev[source];
+    end
+  end
+
+  always_comb begin
+    held_ok = '1;
+    for (int source = FIRST_QUEUED; source < NUM_EVENT_SOURCES; source++) begin
+      held_ok[source] = !waited_r[source] ||
+          (i_ev_valid[source] && i_ev[source] == offered_r[source]);
+    end
+  end
+
+  a_source_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) &held_ok);
+`endif
 
 endmodule

@@ -70,7 +70,39 @@ package yf_host_pkg;
   // EVENT QUEUES
   localparam int unsigned CMD_EVENT_DEPTH = 32;
   localparam int unsigned SOURCE_EVENT_DEPTH = 2;
-  localparam int unsigned RING_DROPS_W = 3;  // drops of one ring in one cycle
+
+  // The command event queue keeps only the fields that CMD_REJECT and CODE_LOADED fill, which
+  // keeps its 32 entries in flops and its one-cycle latency.
+  typedef struct packed {
+    logic        loaded;      // CODE_LOADED, else CMD_REJECT
+    ch_t         channel;
+    logic [7:0]  reason;
+    rx_time_t    time_stamp;
+    logic [15:0] data0;
+    logic [15:0] data1;
+  } cmd_event_t;
+
+  function automatic cmd_event_t cmd_event_pack(event_t event_in);
+    cmd_event_t entry;
+    entry.loaded = event_in.code == EV_CODE_LOADED;
+    entry.channel = event_in.channel;
+    entry.reason = event_in.arg[7:0];
+    entry.time_stamp = event_in.time_stamp;
+    entry.data0 = event_in.data0[15:0];
+    entry.data1 = event_in.data1[15:0];
+    return entry;
+  endfunction
+
+  function automatic event_t cmd_event_unpack(cmd_event_t entry);
+    event_t event_out;
+    event_out.code = entry.loaded ? EV_CODE_LOADED : EV_CMD_REJECT;
+    event_out.channel = entry.channel;
+    event_out.arg = 16'(entry.reason);
+    event_out.time_stamp = entry.time_stamp;
+    event_out.data0 = 32'(entry.data0);
+    event_out.data1 = 32'(entry.data1);
+    return event_out;
+  endfunction
 
   // LANE PARAMETER RANGE CHECK
   // True when a data word is legal for the lane parameter at word index.

@@ -37,7 +37,7 @@ module yf_host_regs
     input  logic     [RING_OFFSET_W-1:0] i_ring_wr         [NUM_CLASSES],
     input  logic     [  NUM_CLASSES-1:0] i_ring_write_error,
     input  logic     [  NUM_CLASSES-1:0] i_ring_advance,
-    input  logic     [ RING_DROPS_W-1:0] i_ring_drops      [NUM_CLASSES]
+    input  logic     [              1:0] i_ring_drops      [NUM_CLASSES]
 );
 
   // DECODE

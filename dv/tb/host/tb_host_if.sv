@@ -146,7 +146,6 @@ module tb_host_if #(
   logic [NEV-1:0] ev_valid = '0;
   event_t ev[NEV];
   logic [NEV-1:0] ev_ready;
-  logic [1:0] ctx_ev_dropped = 2'd0;
 
   assign rx_time = rx_time_t'(cycle);
 
@@ -243,8 +242,7 @@ module tb_host_if #(
       .o_rec_ready(rec_ready),
       .i_ev_valid(ev_valid),
       .i_ev(ev),
-      .o_ev_ready(ev_ready),
-      .i_ctx_ev_dropped(ctx_ev_dropped)
+      .o_ev_ready(ev_ready)
   );
 
   // MODEL SETTINGS
@@ -254,6 +252,8 @@ module tb_host_if #(
   int unsigned w_stall = 20;
   int unsigned b_stall = 20;
   bit b_hold = 1'b0;  // keep write responses back
+  bit aw_hold = 1'b0;  // keep awready low
+  bit w_hold = 1'b0;  // keep wready low
   int unsigned b_within = 0;  // a response comes at most this many cycles after its data, 0 for any
   int b_start_ring = -1;  // release one held response in the cycle this ring starts
   int unsigned cm_stall = 30;
@@ -617,7 +617,7 @@ module tb_host_if #(
   endtask
 
   task automatic model_write();
-    m_awready = !chance(aw_stall);
+    m_awready = !chance(aw_stall) && !aw_hold;
     if (m_awvalid && m_awready) begin
       `YF_CHECK_EQ(m_awsize, 3'b100, "awsize");
       `YF_CHECK_EQ(m_awburst, 2'b01, "awburst");
@@ -627,7 +627,7 @@ module tb_host_if #(
       aw_outstanding++;
       `YF_CHECK(aw_outstanding <= 8, "more than eight bursts outstanding");
     end
-    m_wready = !chance(w_stall);
+    m_wready = !chance(w_stall) && !w_hold;
     if (m_wvalid && m_wready) begin
       `YF_CHECK_EQ(m_wstrb, 16'hffff, "wstrb");
       wq.push_back('{data: m_wdata, last: m_wlast});
@@ -761,24 +761,57 @@ module tb_host_if #(
     end
   endtask
 
+  // QUEUED SOURCE WAITS
+  // A queued source may wait only while its own queue is full, and the queue holds two events of
+  // that source, which are not yet written. So a source that waits has at least two events taken
+  // and not written.
+  localparam int QUEUED_PLACES = 2;
+
+  bit queued_watch = 1'b0;
+  int ev_taken[NEV];
+  int queued_waits[NEV];
+
+  function automatic logic [7:0] queued_code(int source);
+    return (source == HANDOVER_SOURCE) ? 8'h09 : 8'h0b;
+  endfunction
+
+  function automatic void queued_check();
+    for (int source = HANDOVER_SOURCE; source <= ACQUISITION_SOURCE; source++) begin
+      int unwritten;
+      if (!ev_valid[source] || ev_ready[source]) continue;
+      queued_waits[source]++;
+      unwritten = ev_taken[source];
+      for (int index = 0; index < written[4].size(); index++) begin
+        if (written[4][index].words[0][23:16] == queued_code(source)) unwritten--;
+      end
+      `YF_CHECK(unwritten >= QUEUED_PLACES,
+                $sformatf("source %0d waits with %0d events in the host interface", source, unwritten));
+    end
+  endfunction
+
+  function automatic void queued_watch_start();
+    for (int source = 0; source < NEV; source++) begin
+      ev_taken[source] = 0;
+      queued_waits[source] = 0;
+    end
+    queued_watch = 1'b1;
+  endfunction
+
   // The merger's ready follows its valid inputs within the cycle, so event
   // sources look at ready only after the inputs have settled.
-  bit ctx_drop_with_last = 1'b0;  // the context store drops an event with the hand-over unit's last
-
   always @(negedge clk) begin
-    ctx_ev_dropped = 2'd0;
     if (rst_n) begin
       for (int source = 0; source < NEV; source++) begin
         ev_valid[source] = ev_q[source].size() != 0;
         if (ev_valid[source]) ev[source] = ev_q[source][0];
       end
-      if (ctx_drop_with_last && ev_q[HANDOVER_SOURCE].size() == 1) begin
-        ctx_ev_dropped = 2'd1;
-        ctx_drop_with_last = 1'b0;
-      end
       #1;
+      if (queued_watch) queued_check();
       for (int source = 0; source < NEV; source++) begin
-        if (ev_valid[source] && ev_ready[source]) void'(ev_q[source].pop_front());
+        if (ev_valid[source] && ev_ready[source]) begin
+          void'(ev_q[source].pop_front());
+          ev_taken[source]++;
+        end
       end
     end
   end
@@ -1501,10 +1534,9 @@ module tb_host_if #(
   // REJECTS AGAINST A BACKED-UP EVENT PATH
   // The same commands run twice, once with the event path free and once with every write
   // response held and classes 0 to 3 and the timebase filling the ring writer. Every command after
-  // a reject must be presented in the same cycle in both runs, and the command event queue keeps
-  // the first eight rejects and counts the others as dropped.
+  // a reject must be presented in the same cycle in both runs, and every reject must be written
+  // once the responses return.
   localparam int TIMING_COMMANDS = 19;
-  localparam int QUEUE_KEPT = 8;
 
   task automatic timing_commands();
     logic [31:0] frame_ok;
@@ -1557,10 +1589,10 @@ module tb_host_if #(
     wait_head(TIMING_COMMANDS, 2000);
     wait_cycles(20);
 
-    // three events from each queued source in three cycles in a row, the third finding its
-    // queue full, and a drop of the context store in the same cycle
+    // three events from each queued source in three cycles in a row, the third waiting for its
+    // queue
     if (backed_up) begin
-      ctx_drop_with_last = 1'b1;
+      queued_watch_start();
       for (int index = 0; index < 3; index++) begin
         ev_q[HANDOVER_SOURCE].push_back('{code: EV_HANDOVER, channel: 7'(index), arg: 16'd0,
                                           time_stamp: 64'(100 + index), data0: 32'(index),
@@ -1571,9 +1603,12 @@ module tb_host_if #(
       end
       wait_cycles(20);
       `YF_CHECK_EQ(aw_outstanding, 8, "write path still held");
+      `YF_CHECK(queued_waits[HANDOVER_SOURCE] > 0, "third hand-over event waits");
+      `YF_CHECK(queued_waits[ACQUISITION_SOURCE] > 0, "third acquisition event waits");
       b_hold = 1'b0;
     end
     wait_sent(40000);
+    queued_watch = 1'b0;
     timing_marks(first_read, marks, whats);
 
     stamps.delete();
@@ -1606,10 +1641,9 @@ module tb_host_if #(
     $display("%0d marks, the last %0d cycles after the first command read", quiet.size(),
              quiet.size() != 0 ? quiet[quiet.size()-1] : 0);
     compare_marks(quiet, busy, whats);
-    `YF_CHECK_EQ(queued_ready_low, 0, "queued sources ready in every cycle");
 
-    // the queue keeps the first eight rejects, with their times, and drops the other five
-    `YF_CHECK_EQ(busy_stamps.size(), QUEUE_KEPT, "rejects kept by the command event queue");
+    // every reject with its time, and every event of the queued sources
+    `YF_CHECK_EQ(busy_stamps.size(), rejected.size(), "every reject written with a held path");
     foreach (busy_stamps[index]) begin
       if (index >= quiet_stamps.size()) break;
       `YF_CHECK_EQ(busy_stamps[index], quiet_stamps[index], $sformatf("time of reject %0d", index));
@@ -1621,23 +1655,22 @@ module tb_host_if #(
       got = decode_event(written[4][index]);
       if (got.code == 8'h01) begin
         if (reject < rejected.size()) begin
-          `YF_CHECK_EQ(got.data0, 32'(rejected[reject]), $sformatf("ring index of kept reject %0d", reject));
+          `YF_CHECK_EQ(got.data0, 32'(rejected[reject]), $sformatf("ring index of reject %0d", reject));
         end
         reject++;
       end
       if (got.code == EV_HANDOVER) begin
-        `YF_CHECK_EQ(got.data0, 32'(kept_handover), "hand-over events kept in order");
+        `YF_CHECK_EQ(got.data0, 32'(kept_handover), "hand-over events in order");
         kept_handover++;
       end
       if (got.code == EV_ACQ_ABORTED) begin
-        `YF_CHECK_EQ(got.arg, 16'(kept_acquisition), "acquisition events kept in order");
+        `YF_CHECK_EQ(got.arg, 16'(kept_acquisition), "acquisition events in order");
         kept_acquisition++;
       end
     end
-    `YF_CHECK_EQ(kept_handover, 2, "hand-over queue keeps two");
-    `YF_CHECK_EQ(kept_acquisition, 2, "acquisition queue keeps two");
-    expect_reg(ring_reg(4, R_OVERFLOW), 32'(rejected.size() - QUEUE_KEPT + 3),
-               "dropped events counted");
+    `YF_CHECK_EQ(kept_handover, 3, "every hand-over event written");
+    `YF_CHECK_EQ(kept_acquisition, 3, "every acquisition event written");
+    expect_reg(ring_reg(4, R_OVERFLOW), 32'd0, "no event dropped with a held path");
   endtask
 
   // CODE LOAD AGAINST BUSY CODE MEMORY
@@ -1734,6 +1767,276 @@ module tb_host_if #(
     compare_marks(quiet, busy, whats);
   endtask
 
+  // EVENT FLOOD AGAINST A HELD WRITE PATH
+  // Rejected commands and CODE_LOADs run twice beside events of 16 running channels and of the
+  // queued sources: once with a free write path, and once with awready, wready or the write
+  // responses held from before the doorbell. Every event must be written in both runs, in its
+  // source's order, and RING_OVERFLOW must stay zero. The decoder may not wait while fewer than 32
+  // of its events wait, so its first 32 events and the commands up to the 32nd keep their cycles of
+  // the free run. A flood larger than the host interface holds presents the last command later.
+  localparam int CMD_QUEUE_PLACES = 32;
+
+  typedef enum int {
+    HOLD_NONE,
+    HOLD_AW,
+    HOLD_W,
+    HOLD_B
+  } hold_e;
+
+  int flood_rejects = 12;
+  int flood_loads = 0;  // CODE_LOADs, the first ahead of the rejects and the second after 40
+  int flood_hold = 3000;  // cycles
+  ev_rec_t flood_expected[$];  // the decoder's events in command order
+  event_t flood_others[NEV][$];
+
+  function automatic int source_of_code(logic [7:0] code);
+    case (code)
+      8'h03: return 0;
+      8'h05: return LOOP_SOURCE;
+      8'h09: return HANDOVER_SOURCE;
+      8'h0b: return ACQUISITION_SOURCE;
+      default: return -1;
+    endcase
+  endfunction
+
+  task automatic flood_load(int index, int first);
+    longint unsigned source;
+    source = 64'h0000_0003_0020_0000 + 64'(4 * first);
+    push_command('{header(8'h06, 8'd0, 16'd0), 32'(first), 32'd16, 0, source[31:0], source[63:32], 0, 0});
+    flood_expected.push_back('{code: 8'h08, channel: '0, arg: '0, stamp: 0, data0: 32'(first),
+                               data1: 32'd16});
+  endtask
+
+  task automatic flood_commands(output int count);
+    int index;
+    flood_expected.delete();
+    index = 0;
+    if (flood_loads > 0) begin
+      flood_load(index, 32'h100);
+      index++;
+    end
+    for (int reject = 0; reject < flood_rejects; reject++) begin
+      if (reject == 20) begin
+        push_command('{header(8'h02, 8'd5, 16'h0001), 0, 0, 0, 0, 0, 0, 0});
+        index++;
+      end
+      if (flood_loads > 1 && reject == 40) begin
+        flood_load(index, 32'h300);
+        index++;
+      end
+      push_command('{header(8'hd0, 8'(reject % 128), 16'd0), 0, 0, 0, 0, 0, 0, 0});
+      flood_expected.push_back('{code: 8'h01, channel: 7'(reject % 128), arg: 16'd1, stamp: 0,
+                                 data0: 32'(index), data1: 32'hd0});
+      index++;
+    end
+    push_command('{header(8'h02, 8'd6, 16'h0001), 0, 0, 0, 0, 0, 0, 0});
+    count = index + 1;
+  endtask
+
+  // Every event of the run in its source's order, with the decoder's times from the first command
+  // read.
+  task automatic flood_check(longint unsigned start, output longint unsigned stamps[$]);
+    int next[NEV];
+    int decoder;
+    foreach (next[source]) next[source] = 0;
+    decoder = 0;
+    stamps.delete();
+    for (int index = 0; index < written[4].size(); index++) begin
+      ev_rec_t got;
+      int source;
+      check_event_format(written[4][index]);
+      got = decode_event(written[4][index]);
+      if (got.code == 8'h01 || got.code == 8'h08) begin
+        if (decoder < flood_expected.size()) begin
+          `YF_CHECK_EQ({got.code, got.channel, got.arg, got.data0, got.data1},
+                       {flood_expected[decoder].code, flood_expected[decoder].channel,
+                        flood_expected[decoder].arg, flood_expected[decoder].data0,
+                        flood_expected[decoder].data1}, $sformatf("decoder event %0d", decoder));
+        end
+        stamps.push_back(got.stamp - start);
+        decoder++;
+        continue;
+      end
+      source = source_of_code(got.code);
+      if (source < 0) begin
+        `YF_CHECK(0, $sformatf("unexpected event code %0h", got.code));
+        continue;
+      end
+      if (next[source] < flood_others[source].size()) begin
+        event_t want;
+        want = flood_others[source][next[source]];
+        `YF_CHECK_EQ({got.code, got.channel, got.arg, got.stamp, got.data0, got.data1},
+                     {want.code, want.channel, want.arg, want.time_stamp, want.data0, want.data1},
+                     $sformatf("event %0d of source %0d", next[source], source));
+      end
+      next[source]++;
+    end
+    `YF_CHECK_EQ(decoder, flood_expected.size(), "decoder events written");
+    for (int source = 0; source < NEV; source++) begin
+      `YF_CHECK_EQ(next[source], flood_others[source].size(),
+                   $sformatf("events of source %0d written", source));
+    end
+  endtask
+
+  function automatic void flood_others_fill(int per_queued);
+    for (int source = 0; source < NEV; source++) flood_others[source].delete();
+    for (int channel = 0; channel < 16; channel++) begin
+      flood_others[0].push_back('{code: 8'h03, channel: 7'(channel), arg: 16'd0,
+                                  time_stamp: 64'h5100 + 64'(channel), data0: 32'(channel),
+                                  data1: '0});
+      flood_others[LOOP_SOURCE].push_back('{code: 8'h05, channel: 7'(channel), arg: 16'd1,
+                                            time_stamp: 64'h5200 + 64'(channel),
+                                            data0: ~32'(channel), data1: 32'(channel)});
+    end
+    for (int index = 0; index < per_queued; index++) begin
+      flood_others[HANDOVER_SOURCE].push_back('{code: 8'h09, channel: 7'(index), arg: 16'd0,
+                                                time_stamp: 64'h5300 + 64'(index),
+                                                data0: 32'(index), data1: 32'd9});
+      flood_others[ACQUISITION_SOURCE].push_back('{code: 8'h0b, channel: '0, arg: 16'(index),
+                                                   time_stamp: 64'h5400 + 64'(index),
+                                                   data0: 32'd1, data1: 32'(index)});
+    end
+  endfunction
+
+  task automatic flood_run(hold_e hold, output longint unsigned stamps[$],
+                           output longint unsigned marks[$], output string whats[$]);
+    int commands;
+    int first_read;
+    longint unsigned hold_start;
+    timing_setup(7);
+    cm_stall = 0;
+    aw_stall = 0;
+    w_stall = 0;
+    b_stall = 0;
+    ring_setup(4, 64'h0000_0012_0000_0000, 16, 1, 0, 0);
+    written[4].delete();
+    queued_watch_start();
+
+    flood_others_fill(3);
+    hold_start = cycle;
+    aw_hold = hold == HOLD_AW;
+    w_hold = hold == HOLD_W;
+    b_hold = hold == HOLD_B;
+    for (int source = 0; source < NEV; source++) begin
+      for (int index = 0; index < flood_others[source].size(); index++) begin
+        ev_q[source].push_back(flood_others[source][index]);
+      end
+    end
+    flood_commands(commands);
+    first_read = ar_cycle_log.size();
+    ring_doorbell();
+    while (cycle < hold_start + 64'(flood_hold)) @(negedge clk);
+    if (hold == HOLD_AW || hold == HOLD_W) begin
+      `YF_CHECK_EQ(written[4].size(), 0, "no event written while the write path is held");
+    end
+    if (hold == HOLD_B) `YF_CHECK(last_b_cycle < hold_start, "no write response while held");
+    aw_hold = 1'b0;
+    w_hold = 1'b0;
+    b_hold = 1'b0;
+    wait_head(commands, 20000);
+    wait_sent(40000);
+    queued_watch = 1'b0;
+
+    flood_check(ar_cycle_log[first_read], stamps);
+    expect_reg(ring_reg(4, R_OVERFLOW), 32'd0, "no event dropped");
+    timing_marks(first_read, marks, whats);
+  endtask
+
+  task automatic test_event_flood();
+    string hold_name;
+    hold_e hold;
+    longint unsigned quiet_stamps[$];
+    longint unsigned busy_stamps[$];
+    longint unsigned quiet[$];
+    longint unsigned busy[$];
+    string whats[$];
+    string busy_whats[$];
+    hold_name = "aw";
+    void'($value$plusargs("hold=%s", hold_name));
+    void'($value$plusargs("rejects=%d", flood_rejects));
+    void'($value$plusargs("loads=%d", flood_loads));
+    void'($value$plusargs("hold_cycles=%d", flood_hold));
+    hold = (hold_name == "w") ? HOLD_W : (hold_name == "b") ? HOLD_B : HOLD_AW;
+    $display("%0d rejects and %0d CODE_LOADs, %s held %0d cycles", flood_rejects, flood_loads,
+             hold_name, flood_hold);
+
+    flood_run(HOLD_NONE, quiet_stamps, quiet, whats);
+    flood_run(hold, busy_stamps, busy, busy_whats);
+    `YF_CHECK_EQ(busy.size(), quiet.size(), "command marks in both runs");
+    `YF_CHECK_EQ(busy_stamps.size(), quiet_stamps.size(), "decoder events in both runs");
+    if (busy.size() != quiet.size() || busy_stamps.size() != quiet_stamps.size()) return;
+
+    if (flood_expected.size() <= CMD_QUEUE_PLACES) begin
+      compare_marks(quiet, busy, whats);
+      foreach (quiet_stamps[index]) begin
+        `YF_CHECK_EQ(busy_stamps[index], quiet_stamps[index], $sformatf("time of decoder event %0d", index));
+      end
+    end else begin
+      longint unsigned limit;
+      int last;
+      limit = quiet_stamps[CMD_QUEUE_PLACES-1];
+      foreach (quiet[index]) begin
+        if (quiet[index] > limit) continue;
+        `YF_CHECK_EQ(busy[index], quiet[index], $sformatf("cycle of mark %0d (%s)", index, whats[index]));
+      end
+      for (int index = 0; index < CMD_QUEUE_PLACES; index++) begin
+        `YF_CHECK_EQ(busy_stamps[index], quiet_stamps[index], $sformatf("time of decoder event %0d", index));
+      end
+      last = quiet.size() - 1;
+      $display("last command presented %0d cycles after the first read, %0d with the path held",
+               quiet[last], busy[last]);
+      `YF_CHECK(busy[last] > quiet[last], "the last command waits once the command event queue is full");
+    end
+  endtask
+
+  // QUEUED SOURCES AGAINST A HELD WRITE PATH
+  // The hand-over unit, the acquisition engine and the context store each offer twelve events back
+  // to back while awready is held, beside eight rejected commands. Each queued source must have
+  // its first two events taken at once and may wait only while its own queue is full. Every event
+  // is written once the hold ends.
+  task automatic test_queued_hold();
+    int commands;
+    longint unsigned hold_start;
+    longint unsigned stamps[$];
+    aw_stall = 0;
+    w_stall = 0;
+    b_stall = 0;
+    cm_stall = 0;
+    ring_setup(4, 64'h0000_0013_0000_0000, 16, 1, 0, 0);
+    written[4].delete();
+    cmd_queue_setup();
+    flood_others_fill(12);
+    flood_others[LOOP_SOURCE].delete();
+    flood_rejects = 8;
+    flood_loads = 0;
+
+    queued_watch_start();
+    aw_hold = 1'b1;
+    hold_start = cycle;
+    for (int source = 0; source < NEV; source++) begin
+      for (int index = 0; index < flood_others[source].size(); index++) begin
+        ev_q[source].push_back(flood_others[source][index]);
+      end
+    end
+    flood_commands(commands);
+    wait_cycles(3);
+    `YF_CHECK(ev_taken[HANDOVER_SOURCE] >= QUEUED_PLACES, "hand-over queue takes two at once");
+    `YF_CHECK(ev_taken[ACQUISITION_SOURCE] >= QUEUED_PLACES, "acquisition queue takes two at once");
+    ring_doorbell();
+    while (cycle < hold_start + 64'd4000) @(negedge clk);
+    `YF_CHECK_EQ(written[4].size(), 0, "no event written while awready is held");
+    $display("hand-over unit waited %0d cycles, acquisition engine %0d",
+             queued_waits[HANDOVER_SOURCE], queued_waits[ACQUISITION_SOURCE]);
+    `YF_CHECK(queued_waits[HANDOVER_SOURCE] > 0, "hand-over unit filled its queue");
+    `YF_CHECK(queued_waits[ACQUISITION_SOURCE] > 0, "acquisition engine filled its queue");
+    aw_hold = 1'b0;
+    wait_head(commands, 5000);
+    wait_sent(40000);
+    queued_watch = 1'b0;
+    flood_check(0, stamps);
+    expect_reg(ring_reg(4, R_OVERFLOW), 32'd0, "no event dropped");
+  endtask
+
   // TESTS
   string test_name;
 
@@ -1767,6 +2070,8 @@ module tb_host_if #(
       "reject_reasons": test_reject_reasons();
       "cmd_event_queue": test_cmd_event_queue();
       "code_load_pace": test_code_load_pace();
+      "event_flood": test_event_flood();
+      "queued_hold": test_queued_hold();
       default: `YF_CHECK(0, {"unknown test ", test_name});
     endcase
     `YF_FINISH

@@ -49,3 +49,37 @@ TESTS += host_code_load_pace
 host_code_load_pace_TOP := tb_host_if
 host_code_load_pace_FILES := $(HOST_FILES)
 host_code_load_pace_ARGS := +test=code_load_pace +seed=1
+
+# events against a write path held for thousands of cycles, every one written and none counted in
+# RING_OVERFLOW, with the decoder waiting only once 32 of its events wait (host_reject_hold is the
+# 16-lane build)
+TESTS += host_reject_hold
+host_reject_hold_TOP := tb_host_if
+host_reject_hold_FILES := $(HOST_FILES)
+host_reject_hold_ARGS := +test=event_flood +hold=aw +rejects=12 +loads=0 +hold_cycles=3000 +seed=1
+
+TESTS += host_event_flood_aw
+host_event_flood_aw_TOP := tb_host_if
+host_event_flood_aw_FILES := $(HOST_FILES)
+host_event_flood_aw_ARGS := +test=event_flood +hold=aw +rejects=67 +loads=2 +hold_cycles=6000 +seed=1
+
+TESTS += host_event_flood_w
+host_event_flood_w_TOP := tb_host_if
+host_event_flood_w_FILES := $(HOST_FILES)
+host_event_flood_w_ARGS := +test=event_flood +hold=w +rejects=67 +loads=2 +hold_cycles=6000 +seed=1
+
+TESTS += host_event_flood_b
+host_event_flood_b_TOP := tb_host_if
+host_event_flood_b_FILES := $(HOST_FILES)
+host_event_flood_b_ARGS := +test=event_flood +hold=b +rejects=67 +loads=2 +hold_cycles=6000 +seed=1
+
+TESTS += host_event_flood_lanes2
+host_event_flood_lanes2_TOP := tb_host_if
+host_event_flood_lanes2_FILES := $(HOST_FILES)
+host_event_flood_lanes2_ARGS := -GNUM_LANES=2 -GMAX_M=1 -GACC_WIDTH=20 +test=event_flood +hold=aw \
+  +rejects=67 +loads=2 +hold_cycles=6000 +seed=1
+
+TESTS += host_queued_hold
+host_queued_hold_TOP := tb_host_if
+host_queued_hold_FILES := $(HOST_FILES)
+host_queued_hold_ARGS := +test=queued_hold +seed=1
