@@ -177,7 +177,6 @@ module tb_top #(
   int unsigned compare;
   int unsigned compare_events;  // channels whose CMD_REJECT events the pair must share
   bit steady_posts;
-  bit reject_ledger;
   int unsigned check_addr[$];
   int unsigned check_data[$];
   int unsigned range_addr[$];  // registers read at the end that may lie in a span
@@ -237,6 +236,7 @@ module tb_top #(
   `include "tb_top_rules.svh"
   `include "tb_top_load.svh"
   `include "tb_top_timing.svh"
+  `include "tb_top_hold.svh"
 
   function automatic void read_config(int unsigned run);
     int fd;
@@ -262,7 +262,6 @@ module tb_top #(
     compare = 0;
     compare_events = 0;
     steady_posts = 0;
-    reject_ledger = 0;
     check_addr.delete();
     check_data.delete();
     range_addr.delete();
@@ -283,6 +282,7 @@ module tb_top #(
     rules_defaults();
     load_defaults();
     timing_defaults();
+    hold_defaults();
     fd = $fopen($sformatf("%s/config_%0d.txt", dir, run), "r");
     `YF_CHECK(fd != 0, $sformatf("config_%0d.txt missing", run));
     if (fd == 0) return;
@@ -311,7 +311,6 @@ module tb_top #(
         "compare": compare = value;
         "compare_events": compare_events = value;
         "steady_posts": steady_posts = value != 0;
-        "reject_ledger": reject_ledger = value != 0;
         "expect_reg": begin
           void'($fscanf(fd, "%d", k));
           check_addr.push_back(value);
@@ -351,7 +350,7 @@ module tb_top #(
         end
         default: begin
           if (!rules_config(key, value, fd) && !load_config(key, value)
-              && !timing_config(key, value, fd)) begin
+              && !timing_config(key, value, fd) && !hold_config(key, value, fd)) begin
             `YF_CHECK(0, {"unknown config key ", key});
           end
         end
@@ -544,6 +543,7 @@ module tb_top #(
       memory.read_error_low = slot;
       memory.read_error_high = slot + 31;
     end
+    hold_posted(commands[index], host.posted % (1 << host.cmd_size_log));
     host.post(commands[index]);
     timing_doorbell();
     if (index != read_error_command) return;
@@ -680,6 +680,7 @@ module tb_top #(
       l1_player.play();
       l5_player.play();
       rules_traffic(done);
+      hold_traffic();
       if (hold_to != 0) hold_updates();
       if (dump_hold_from.size() != 0) hold_dumps();
       if (acq_channel != '1) acq_runtime(run);
@@ -770,42 +771,8 @@ module tb_top #(
         `YF_CHECK_EQ(data, expect_overflow[k], $sformatf("RING_OVERFLOW[%0d]", k));
       end
     end
-    if (reject_ledger) reject_ledger_check();
     rules_checks();
     load_checks();
-  endtask
-
-  // REJECT LEDGER
-  // A CMD_REJECT event that finds its source queue full is dropped and counted in the event
-  // ring's RING_OVERFLOW. Every expected reject that never arrived must be one of that count,
-  // and the count must hold nothing else.
-  task automatic reject_ledger_check();
-    logic [31:0] data;
-    int unsigned missing;
-    int unsigned written;
-    record_queue_t queue;
-    missing = 0;
-    written = 0;
-    for (int channel = 0; channel < 128; channel++) begin
-      if (host.records.received[4].exists(channel)) begin
-        queue = host.records.received[4][channel];
-        foreach (queue[i]) if (queue[i].words[0][23:16] == 8'h01) written++;
-      end
-      if (!host.records.expected[4].exists(channel)) continue;
-      queue = host.records.expected[4][channel];
-      for (int i = queue.size() - 1; i >= 0; i--) begin
-        if (queue[i].words[0][23:16] == 8'h01) begin
-          queue.delete(i);
-          missing++;
-        end
-      end
-      host.records.expected[4][channel] = queue;
-    end
-    host.records.expected_count[4] -= missing;
-    host.read_reg(ring_reg(4, RING_OVERFLOW), data);
-    `YF_CHECK_EQ(data, missing, "reject ledger: RING_OVERFLOW[4] against the rejects missing");
-    $display("reject ledger: %0d CMD_REJECT events written, %0d missing, RING_OVERFLOW[4] %0d",
-             written, missing, data);
   endtask
 
   task automatic do_run(int unsigned run);
@@ -816,6 +783,7 @@ module tb_top #(
     checkers[run] = new();
     `YF_CHECK(checkers[run].load(dir, run), $sformatf("expected records of run %0d", run));
     timing_expect(run);
+    hold_expect(run);
     checkers[run].open_logs(dir);
     host.records = checkers[run];
     `YF_CHECK(l1_player.load($sformatf("%s/l1_%0d.hex", dir, run), windows, gap_percent, seed),
@@ -845,6 +813,7 @@ module tb_top #(
     traffic(run);
     error_checks();
     timing_checks(run);
+    hold_checks(run);
     checkers[run].final_check();
     checkers[run].close_logs();
     `YF_CHECK_EQ(host.register_errors, 0, "register accesses answered with an error");

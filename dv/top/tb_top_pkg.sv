@@ -270,6 +270,11 @@ package tb_top_pkg;
     int unsigned b_delay;  // cycles from a burst's last beat to its response, at least
     longint unsigned cycle;
     longint unsigned b_due[$];  // first cycle of each queued response
+    int unsigned aw_holds;  // holds of awready in force
+    int unsigned w_holds;  // holds of wready in force
+    int unsigned aw_period;  // periodic awready hold, 0 for none
+    int unsigned aw_period_held;  // cycles held at the start of each period
+    longint unsigned aw_period_origin;
 
     function new(virtual tb_axi_if vif, int unsigned stall_percent, int unsigned b_percent,
                  int unsigned seed);
@@ -285,6 +290,21 @@ package tb_top_pkg;
       read_error_high = '0;
       b_delay = 0;
       cycle = 0;
+      clear_holds();
+    endfunction
+
+    function void clear_holds();
+      aw_holds = 0;
+      w_holds = 0;
+      aw_period = 0;
+      aw_period_held = 0;
+      aw_period_origin = 0;
+    endfunction
+
+    function automatic bit aw_held();
+      if (aw_holds != 0) return 1;
+      return aw_period != 0 && cycle >= aw_period_origin
+          && (cycle - aw_period_origin) % aw_period < aw_period_held;
     endfunction
 
     function void clear_queues();
@@ -431,8 +451,11 @@ package tb_top_pkg;
         drive.rvalid = 1'b0;
       end
 
+      // A hold only lowers a ready, and the stall draws stay in step with a run without holds.
       drive.awready = !aw_stall.stall() && aw_queue.size() < 16;
       drive.wready = !w_stall.stall() && w_queue.size() < 64;
+      if (aw_held()) drive.awready = 1'b0;
+      if (w_holds != 0) drive.wready = 1'b0;
       drive.arready = !ar_stall.stall() && r_queue.size() < 8;
       return drive;
     endfunction
@@ -469,6 +492,11 @@ package tb_top_pkg;
     bit free[int];  // channels whose tracking and raw dump records are not compared here
     int log_fd[NUM_CLASSES];
     int unsigned run;
+    bit busy_stop[int];  // channels whose immediate stops may be refused with BUSY
+    int unsigned stop_slots[int][$];  // ring indices of their stops not yet refused
+    int unsigned stop_order[int][$];  // ring indices of all their stops, in ring order
+    int unsigned stops_kept;  // leading stops of each such channel that must be accepted
+    int unsigned refused[int];
 
     function automatic int load(string dir, int unsigned run);
       int fd;
@@ -503,6 +531,67 @@ package tb_top_pkg;
 
     function automatic void close_logs();
       for (int k = 0; k < NUM_CLASSES; k++) if (log_fd[k] != 0) $fclose(log_fd[k]);
+    endfunction
+
+    // REFUSED STOPS
+    // An immediate stop of a listed channel may be answered by a CMD_REJECT with reason BUSY in
+    // place of its STOP_DONE. The stops are the COMMITs with enable clear that the model does not
+    // reject, so a refusal must carry the ring index of one of them, and it stands for one of the
+    // channel's expected STOP_DONE events with time 0.
+    function automatic bit model_rejects(int channel, int unsigned slot);
+      if (!expected[4].exists(channel)) return 0;
+      for (int i = 0; i < expected[4][channel].size(); i++) begin
+        if (expected[4][channel][i].words[0][23:16] == 8'h01
+            && expected[4][channel][i].words[4] == slot
+            && expected[4][channel][i].words[5] == 32'h2) begin
+          return 1;
+        end
+      end
+      return 0;
+    endfunction
+
+    function automatic void add_stop(int channel, int unsigned slot);
+      if (!busy_stop.exists(channel) || model_rejects(channel, slot)) return;
+      stop_slots[channel].push_back(slot);
+      stop_order[channel].push_back(slot);
+    endfunction
+
+    function automatic bit immediate_stop(record_t record);
+      return record.words[0][23:16] == 8'h04 && record.words[2] == 0 && record.words[3] == 0;
+    endfunction
+
+    function automatic bit refused_stop(int channel, logic [31:0] words[]);
+      int slot;
+      int order;
+      if (!busy_stop.exists(channel) || words.size() != 8) return 0;
+      if (words[0] !== {8'h00, 8'h01, 1'b0, 7'(channel), 8'h04} || words[1] !== 32'h3
+          || words[5] !== 32'h2 || words[6] !== '0 || words[7] !== '0) begin
+        return 0;
+      end
+      slot = -1;
+      for (int i = 0; i < stop_slots[channel].size(); i++) begin
+        if (slot < 0 && stop_slots[channel][i] == words[4]) slot = i;
+      end
+      if (slot < 0) return 0;
+      order = -1;
+      for (int i = 0; i < stop_order[channel].size(); i++) begin
+        if (order < 0 && stop_order[channel][i] == words[4]) order = i;
+      end
+      `YF_CHECK(order >= stops_kept, $sformatf(
+                "channel %0d: stop %0d (ring index %0d) refused, the first %0d must be accepted",
+                channel, order, words[4], stops_kept));
+      stop_slots[channel].delete(slot);
+      for (int i = 0; i < expected[4][channel].size(); i++) begin
+        if (immediate_stop(expected[4][channel][i])) begin
+          expected[4][channel].delete(i);
+          if (!refused.exists(channel)) refused[channel] = 0;
+          refused[channel]++;
+          return 1;
+        end
+      end
+      `YF_CHECK(0, $sformatf("channel %0d: stop at ring index %0d refused with BUSY and answered",
+                             channel, words[4]));
+      return 1;
     endfunction
 
     function automatic int first_difference(record_t want, logic [31:0] words[]);
@@ -584,6 +673,10 @@ package tb_top_pkg;
       end
       if (found >= 0) begin
         expected[k][channel].delete(found);
+        `YF_CHECK(1, "record");
+        return;
+      end
+      if (k == 4 && refused_stop(channel, words)) begin
         `YF_CHECK(1, "record");
         return;
       end

@@ -1,20 +1,11 @@
   // COMMAND TIMING UNDER LOAD
   // Runs that compare a command's timing with and without other channels or a held event path.
   // A probe channel is started by an untimed COMMIT, whose start window the model cannot give, so
-  // its records are compared between the two runs of a pair and not with the model. The source
-  // queues of the host interface may drop events of the listed channels and rejects, and every
-  // drop must be counted in the event ring's RING_OVERFLOW.
-
-  localparam logic [7:0] EVENT_CMD_REJECT = 8'h01;
+  // its records are compared between the two runs of a pair and not with the model.
 
   int unsigned b_delay_default;  // from +b_delay
   int unsigned free_channels[$];
-  int unsigned compare_channels[$];  // "compare_events" and "event_drops" give channel masks
-  int unsigned drop_channels[$];
-  int unsigned drop_reject_channel;  // channel field of the rejects that may be dropped
-  int unsigned drop_reject_first;  // ring index of the first of them
-  int unsigned drop_reject_count;
-  bit drops_on;
+  int unsigned compare_channels[$];  // "compare_events" gives a channel mask
   int unsigned timing_run;
   bit doorbells_on;  // set once the players start
   longint unsigned traffic_cycle;
@@ -25,9 +16,6 @@
     axil.fixed = 0;
     free_channels.delete();
     compare_channels.delete();
-    drop_channels.delete();
-    drop_reject_count = 0;
-    drops_on = 0;
     doorbells_on = 0;
   endfunction
 
@@ -41,8 +29,6 @@
   endfunction
 
   function automatic bit timing_config(string key, int unsigned value, int fd);
-    int unsigned a;
-    int unsigned b;
     case (key)
       "b_delay": memory.b_delay = value;
       "axil_fixed": axil.fixed = value != 0;
@@ -51,19 +37,6 @@
         for (int channel = 0; channel < 32; channel++) begin
           if (value[channel]) compare_channels.push_back(channel);
         end
-      end
-      "event_drops": begin
-        for (int channel = 0; channel < 32; channel++) begin
-          if (value[channel]) drop_channels.push_back(channel);
-        end
-        drops_on = 1;
-      end
-      "reject_drops": begin
-        void'($fscanf(fd, "%d %d", a, b));
-        drop_reject_channel = value;
-        drop_reject_first = a;
-        drop_reject_count = b;
-        drops_on = 1;
       end
       default: return 0;
     endcase
@@ -95,71 +68,12 @@
     end
   endfunction
 
-  function automatic record_queue_t left_events(int unsigned run, int unsigned channel);
-    record_queue_t queue;
-    if (checkers[run].expected[4].exists(channel)) queue = checkers[run].expected[4][channel];
-    return queue;
-  endfunction
-
-  // The rejects that were written must be the first ones in ring order, and the rest are
-  // missing. The events of a dropping channel may be missing in any number.
   task automatic timing_checks(int unsigned run);
-    logic [31:0] data;
-    record_queue_t got;
-    record_queue_t left;
-    record_queue_t kept;
-    int unsigned missing;
-    int unsigned written;
-    int unsigned index;
     foreach (free_channels[i]) begin
       `YF_CHECK(checkers[run].received[0].exists(free_channels[i])
                 && checkers[run].received[0][free_channels[i]].size() != 0, $sformatf(
                 "probe channel %0d has tracking records", free_channels[i]));
     end
-    if (!drops_on) return;
-
-    missing = 0;
-    if (drop_reject_count != 0) begin
-      written = 0;
-      if (checkers[run].received[4].exists(drop_reject_channel)) begin
-        got = checkers[run].received[4][drop_reject_channel];
-      end
-      foreach (got[i]) begin
-        if (got[i].words[0][23:16] != EVENT_CMD_REJECT) continue;
-        index = got[i].words[4];
-        if (index < drop_reject_first || index >= drop_reject_first + drop_reject_count) continue;
-        `YF_CHECK_EQ(index, drop_reject_first + written, $sformatf(
-                     "ring index of written reject %0d", written));
-        written++;
-      end
-      left = left_events(run, drop_reject_channel);
-      kept.delete();
-      foreach (left[i]) begin
-        index = left[i].words[4];
-        if (left[i].words[0][23:16] == EVENT_CMD_REJECT && index >= drop_reject_first + written
-            && index < drop_reject_first + drop_reject_count) begin
-          missing++;
-        end else begin
-          kept.push_back(left[i]);
-        end
-      end
-      checkers[run].expected[4][drop_reject_channel] = kept;
-      checkers[run].expected_count[4] -= left.size() - kept.size();
-      `YF_CHECK_EQ(written + left.size() - kept.size(), drop_reject_count,
-                   "rejects written or missing at the end of the list");
-      $display("rejects: %0d of %0d written, the first ones in ring order", written,
-               drop_reject_count);
-    end
-    foreach (drop_channels[i]) begin
-      left = left_events(run, drop_channels[i]);
-      missing += left.size();
-      checkers[run].expected_count[4] -= left.size();
-      if (left.size() != 0) checkers[run].expected[4].delete(drop_channels[i]);
-    end
-    host.read_reg(ring_reg(4, RING_OVERFLOW), data);
-    $display("event drops: %0d events missing, RING_OVERFLOW of the event ring %0d", missing,
-             data);
-    `YF_CHECK_EQ(data, missing, "RING_OVERFLOW of the event ring against the events missing");
   endtask
 
   function automatic string record_text(record_t record);
