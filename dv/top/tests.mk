@@ -629,3 +629,37 @@ top_isolation_TIMEOUT             := 800
 top_kalman_late_TIMEOUT           := 800
 top_handover_stop_TIMEOUT         := 700
 top_handover_TIMEOUT              := 700
+
+# EVENTS UNDER A HELD WRITE CHANNEL
+# Floods of rejected commands and immediate stops while awready or wready is held, and the
+# records of top_commit_rate under periodic awready holds. Every event of the model must be written
+# and every RING_OVERFLOW must read 0 ("Top-level testbench" in doc/verification.rst).
+TB_TOP_HOLD := $(PYTHON) dv/tests/cases/top_event_hold.py --num-lanes 2 --out $$TEST_DIR --test
+
+TESTS                    += top_hold_stops
+top_hold_stops_TOP       := tb_top
+top_hold_stops_FILES     := $(TB_TOP_FILES)
+top_hold_stops_ARGS      := -GNUM_LANES=2 +seed=91 +watchdog=600000
+top_hold_stops_GEN       := $(TB_TOP_HOLD) hold_stops --ms 0.03
+top_hold_stops_VERILATOR := $(TB_TOP_VERILATOR)
+
+TESTS                    += top_hold_mixed
+top_hold_mixed_TOP       := tb_top
+top_hold_mixed_FILES     := $(TB_TOP_FILES)
+top_hold_mixed_ARGS      := -GNUM_LANES=2 +seed=92 +watchdog=600000
+top_hold_mixed_GEN       := $(TB_TOP_HOLD) hold_mixed --ms 0.034
+top_hold_mixed_VERILATOR := $(TB_TOP_VERILATOR)
+
+TESTS                     += top_hold_wready
+top_hold_wready_TOP       := tb_top
+top_hold_wready_FILES     := $(TB_TOP_FILES)
+top_hold_wready_ARGS      := -GNUM_LANES=2 +seed=93 +watchdog=600000
+top_hold_wready_GEN       := $(TB_TOP_HOLD) hold_wready --ms 0.034
+top_hold_wready_VERILATOR := $(TB_TOP_VERILATOR)
+
+TESTS                          += top_hold_commit_rate
+top_hold_commit_rate_TOP       := tb_top
+top_hold_commit_rate_FILES     := $(TB_TOP_FILES)
+top_hold_commit_rate_ARGS      := -GNUM_LANES=2 +seed=94 +watchdog=1500000
+top_hold_commit_rate_GEN       := $(TB_TOP_HOLD) hold_commit_rate --ms 0.12
+top_hold_commit_rate_VERILATOR := $(TB_TOP_VERILATOR)
