@@ -2161,10 +2161,62 @@ probe's commands 200 windows after a drain of the rings starts, so the doorbell 
 cycle of its window in both runs. The testbench checks that every command posted at run time
 wrote ``CMD_TAIL`` in the same cycle from the players' start in both runs.
 
-A run's configuration can name events that the host interface's source queues may drop, by
-channel or as the rejects of one channel field. The testbench then checks that the rejects
-written are the first ones in ring order, lets every other named event be missing, and checks
-that the event ring's ``RING_OVERFLOW`` equals the number of events missing.
+A run's configuration can hold the write channel of the memory. ``aw_hold W C`` holds
+``awready`` low and ``w_hold W C`` holds ``wready`` low for C cycles from the cycle in which the
+players reach window W, and a run may hold several spans. ``aw_hold_every P C`` holds ``awready``
+low for the first C cycles of every P cycles from the players' start to the end of the run. A hold
+only lowers a ready, so no beat is dropped or reordered, and the random stalls draw the same
+numbers as in a run without it. ``expect_reg_at W A V`` reads register A when the players reach
+window W and expects V. In a run with a hold or with ``busy_stops``, the event ring's
+``RING_OVERFLOW`` must read 0 unless the configuration names another count.
+
+``busy_stops M`` names channels 0 to 31 (bit c for channel c) whose immediate stops may be refused
+because the channel's own events fill its two places in the context store. Every COMMIT with enable
+clear to such a channel that the model does not reject is a candidate. The event ring may then hold
+a ``CMD_REJECT`` with reason ``BUSY``, the channel's number in its channel field and the command's
+ring index in place of one of the channel's ``STOP_DONE`` events with time 0. Each candidate must
+have exactly one of the two, and nothing else of the channel may differ from the model. With
+``stops_kept N`` none of a channel's first N candidates may be refused, and at least N
+``STOP_DONE`` events with time 0 must be written for the channel. The testbench prints the number
+of refused stops. A key that the testbench does not know fails the run.
+
+The tests of ``dv/tests/cases/top_event_hold.py`` check that no event is lost on its way to the
+ring writer while ``awready`` or ``wready`` is held (interface specification, "Record rings",
+"Command ring" and "Channel commit protocol"). Every event of the model must be written and every
+ring's ``RING_OVERFLOW`` must read 0. The rejected commands carry channel field 20, which the
+two-lane build does not have, and take turns between the unknown opcode ``0xD0`` (``OPCODE``) and
+a COMMIT to that channel (``CHANNEL``). The immediate stops are allowed ``busy_stops`` with
+``stops_kept 2``, because a channel's first two events find both of its places free.
+
+.. list-table:: Tests of events under a held write channel
+   :header-rows: 1
+
+   * - Test
+     - What it shows
+   * - ``top_hold_stops``
+     - no channel runs, and 64 immediate stops, four rounds over the 16 channels, are posted at
+       once while ``awready`` is held for 12,000 cycles. ``CMD_HEAD`` is read 1,200 windows after
+       the post, inside the hold, and must have passed the last command
+   * - ``top_hold_mixed``
+     - 40 rejected commands, then 20 turns of a rejected command, an immediate stop of channel 3,
+       6, 9, 12 or 15 (four each) and a CFG_WRITE to a stopped channel, all posted at once.
+       ``awready`` is held for 4,000 cycles from 16 windows before the post and again for 12,000
+       cycles from six windows after the first hold ends. The first 40 rejects are more than the
+       command event queue holds, so the decoder must wait for it
+   * - ``top_hold_wready``
+     - the commands and holds of ``top_hold_mixed`` with ``wready`` held in place of ``awready``
+   * - ``top_hold_commit_rate``
+     - the scenario of ``top_commit_rate`` with ``awready`` held for 3,000 cycles in every 8,000.
+       The third hold starts with two immediate stops of each of the 12 channels that the scenario
+       leaves stopped and 40 rejected commands, while the scenario's ``START_DONE`` events are
+       made. Every tracking, raw dump and event record of the model must be written. The generator
+       checks that the added commands change no other record of the scenario
+
+On f4130d5, whose event queues still dropped what they could not hold, each of these tests failed
+in both simulators on missing events, with the event ring's ``RING_OVERFLOW`` equal to the number
+missing: 44 of 64 events in ``top_hold_stops``, 28 and 29 of 80 in ``top_hold_mixed`` and
+``top_hold_wready``, and 14 of 69 in ``top_hold_commit_rate``, among them the ``START_DONE``
+events of channels 0 and 1.
 
 Pull-in, closure and convergence take longer than an RTL run can cover. The tests
 ``top_long_one_channel``, ``top_long_pull_in`` and ``top_long_dynamics`` run the block model alone
