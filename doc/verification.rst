@@ -2254,11 +2254,13 @@ a COMMIT to that channel (``CHANNEL``). The immediate stops are allowed ``busy_s
        made. Every tracking, raw dump and event record of the model must be written. The generator
        checks that the added commands change no other record of the scenario
 
-On f4130d5, whose event queues still dropped what they could not hold, each of these tests failed
-in both simulators on missing events, with the event ring's ``RING_OVERFLOW`` equal to the number
-missing: 44 of 64 events in ``top_hold_stops``, 28 and 29 of 80 in ``top_hold_mixed`` and
-``top_hold_wready``, and 14 of 69 in ``top_hold_commit_rate``, among them the ``START_DONE``
-events of channels 0 and 1.
+On f4130d5, whose event queues still dropped what they could not hold, ``make test-<name>`` of
+each of these tests failed in both simulators on missing events, with the event ring's
+``RING_OVERFLOW`` equal to the number missing: 44 of 64 events in ``top_hold_stops``, 28 and 29 of
+80 in ``top_hold_mixed`` and ``top_hold_wready``, and 14 of 69 in ``top_hold_commit_rate``, among
+them the ``START_DONE`` events of channels 0 and 1. On 995243a all four pass in both simulators,
+and the context store refused 28, 4 and 1 immediate stops with ``BUSY`` in ``top_hold_stops``,
+``top_hold_mixed`` and ``top_hold_wready``.
 
 Pull-in, closure and convergence take longer than an RTL run can cover. The tests
 ``top_long_one_channel``, ``top_long_pull_in`` and ``top_long_dynamics`` run the block model alone

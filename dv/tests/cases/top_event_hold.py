@@ -44,7 +44,7 @@ def hold_plan(windows, floods):
 
 # IMMEDIATE STOPS UNDER HELD AWREADY
 # Four immediate stops of each stopped channel, one round of all 16 channels after another,
-# under an awready hold that lasts until CMD_HEAD is read at the end of the flood. The first two
+# under an awready hold that still lasts when CMD_HEAD is read after the flood. The first two
 # stops of a channel find its places free, so they must be accepted.
 STOP_ROUNDS = 4
 STOPS_HOLD = 12000  # cycles
