@@ -2062,9 +2062,9 @@ names, and its carrier is the L1 Doppler times 115/154.
      - the commit of ``top_commit_after_aiding`` behind two commands that the decoder rejects (an
        unknown opcode and a channel that is not built), alone and beside 15 channels whose
        ``START_DONE`` events and first records come 100 to 128 windows before, and a burst of
-       twelve such commands 100 windows after the other channels' second epochs. Every
-       ``CMD_REJECT`` event of the model must be in the event ring or counted in the event ring's
-       ``RING_OVERFLOW``, which must count nothing else
+       twelve such commands 100 windows after the other channels' second epochs. Every event of
+       the model, each ``CMD_REJECT`` included, must be written, and ``RING_OVERFLOW`` of every
+       ring must read 0
    * - ``top_aiding_answer_time``
      - entries e1, e2 and e3 of channel 0, and 4,400 windows later an AIDING command for channel 1,
        which runs in both runs and whose epoch is 80 windows before it, followed by c1 and c2 for
@@ -2094,39 +2094,63 @@ names, and its carrier is the L1 Doppler times 115/154.
    * - ``top_ctx_event_room``
      - write responses held 20,000 cycles in both runs. In the second run channels 1 to 7 start
        and are stopped, and channels 9 to 15 get four immediate stops each while the ``START_DONE``
-       events of 1 to 7 wait, so more events wait for the context store than its queue holds.
-       Channel 0 then gets an immediate stop and a timed start. Both must be accepted, its records
-       must be the same in both runs and equal to the model's, and the events written plus the
-       event ring's ``RING_OVERFLOW`` must equal the events that the model makes. The store's
-       queue is shared, so in the second run channel 0's own events may be among those dropped
+       events of 1 to 7 wait, so 42 events of other channels wait in the context store, more than
+       its queue of ``16·NUM_LANES`` entries would hold if the channels shared it. Channel 0 then
+       gets an immediate stop and a timed start. Both must be accepted, and its records and
+       events must be the same in both runs and equal to the model's. Every other event of the
+       model must be written too, with one exception: the third or fourth stop of a channel of 9
+       to 15 may find the channel's two places taken by the events of its first two stops, and a
+       ``CMD_REJECT`` with reason ``BUSY`` may then stand for its ``STOP_DONE``
+       (``busy_stops``). ``RING_OVERFLOW`` of every ring must read 0
    * - ``top_cmd_event_flood``
      - thirty commands with an unknown opcode or a channel that is not built, then an untimed
        COMMIT that starts the probe, channel 0. Write responses come at once in the first run and
-       are held 20,000 cycles in the second. The probe's start, seen in its records and in the time
-       of its ``START_DONE``, must be the same in both runs, and the ``CMD_REJECT`` events written
-       must be the first ones in ring order, with the rest counted in ``RING_OVERFLOW``
+       are held 20,000 cycles in the second. Thirty events fit in the command event queue, so the
+       decoder does not wait, and the probe's start, seen in its records and in the time of its
+       ``START_DONE``, must be the same in both runs. Every ``CMD_REJECT`` event must be written,
+       and ``RING_OVERFLOW`` of every ring must read 0
    * - ``top_handover_event_wait``
      - channel 0 hands over to channel 9 at its second epoch W, and 300 windows later a HANDOVER
        from channel 1 to channel 10 follows. In the second run write responses are held 20,000
        cycles and 11 channels start with their first item 1,000 windows before W, so their events
        and records hold the event path when the hand-over's event is made. The second HANDOVER must
        be accepted in both runs, and the sources' records and events must be the same
+   * - ``top_stop_flood_start``
+     - channel 0 of ``top_aiding_drop``, with a PLL lock detector that locks at its first item,
+       started at window 4,000 by a timed COMMIT and stopped by a COMMIT 2,000 windows after its
+       first epoch E1 (window 8,096), so its events are ``START_DONE`` and ``LOCK`` at E1 and
+       ``STOP_DONE`` at E3. Write responses are held exactly 4,000 cycles in both runs. In the
+       second run the 15 other channels, never started, get three immediate stops each 150
+       windows before E1, so the stops' events still wait when channel 0's ``START_DONE`` is made.
+       Channel 0's records and events must be the same in both runs and equal to the model's,
+       every stop must give its ``STOP_DONE`` or a ``CMD_REJECT`` with reason ``BUSY``
+       (``busy_stops``), and ``RING_OVERFLOW`` of every ring must read 0
+   * - ``top_cmd_event_wait``
+     - sixty-four commands with an unknown opcode or a channel that is not built, then an untimed
+       COMMIT that starts the probe, channel 0, and a COMMIT that starts channel 8 at a not-before
+       time 16,000 windows later. Write responses come at once in the first run and are held
+       20,000 cycles in the second, in which the command event queue fills and the decoder waits.
+       Every ``CMD_REJECT`` event must be written, with its ring index and reason, and
+       ``RING_OVERFLOW`` of every ring must read 0. The probe must start and have tracking
+       records, and its events are compared with the model's with their times masked. Channel 8's
+       records and events must equal the model's in both runs
 
 In ``top_cmd_after_aiding``, ``top_commit_after_aiding``, ``top_cmd_after_reject`` and
 ``top_aiding_answer_time`` the write responses are held for exactly 4,000 cycles in both runs and
 no other channel of the memory stalls. Channel 0's records, answers, aiding counters and
 ``CMD_REJECT`` events (with channel 15's or channel 1's) must be equal to the model's in each run
-and the same in both. The events are compared between the runs with their time, which the model
-masks, and without the ring index, which counts the other channels' setup commands. For that
-the host keeps its ring drains out of the 16 windows before each post (``steady_posts``) and
-offers every register write with address and data together, so each doorbell falls in the same
-cycle of its window in both runs. The model of these tests presents a command only after the
-decoder has answered the one before it, an AIDING command 16 windows (128 cycles) after its
-presentation, and the generator checks that the answers, counters and records stay the same for
-doorbell delays of 1 to 6 windows and decoder costs of 0 to 2 windows per command. The chain of
-``top_aiding_answer_time`` keeps c1's and c2's takes 12 and 4 windows from the drop of e2, so its
-model keeps a margin of 4 windows there in place of 32, and the range of delays stands for the
-margin. Each generator also checks that channel 0's records change when the command under test
+and the same in both. Every other record and event of the model must be written too, and
+``RING_OVERFLOW`` of every ring must read 0. The events are compared between the runs with their
+time, which the model masks, and without the ring index, which counts the other channels' setup
+commands. For that the host keeps its ring drains out of the 16 windows before each post
+(``steady_posts``) and offers every register write with address and data together, so each doorbell
+falls in the same cycle of its window in both runs. The model of these tests presents a command
+only after the decoder has answered the one before it, an AIDING command 16 windows (128 cycles)
+after its presentation, and the generator checks that the answers, counters and records stay the
+same for doorbell delays of 1 to 6 windows and decoder costs of 0 to 2 windows per command. The
+chain of ``top_aiding_answer_time`` keeps c1's and c2's takes 12 and 4 windows from the drop of e2,
+so its model keeps a margin of 4 windows there in place of 32, and the range of delays stands for
+the margin. Each generator also checks that channel 0's records change when the command under test
 comes 1,104 windows (an AIDING command) or 888 windows (a COMMIT) later, as a decoder that waits
 for the composer's output or the event path was seen to present it in the loaded run, and in
 ``top_aiding_answer_time`` when the chain comes 700 windows later or the composer answers in 64
@@ -2160,6 +2184,14 @@ stalls on the read and write channels, send AXI4-Lite address and data together,
 probe's commands 200 windows after a drain of the rings starts, so the doorbell comes in the same
 cycle of its window in both runs. The testbench checks that every command posted at run time
 wrote ``CMD_TAIL`` in the same cycle from the players' start in both runs.
+
+The probe of ``top_cmd_event_wait`` also starts from an untimed COMMIT, which the decoder may
+present later in the held run, so its records are compared with neither the model nor the other
+run. Channel 8 therefore starts behind it at a fixed not-before time. The block holds at least 43
+of the rejects' events without a write response (32 in the command event queue, one in the merge,
+two staged and eight in flight), and eight more leave with each round of responses, so in the
+held run the decoder waits for at most three rounds of 20,000 cycles (7,500 windows). The
+generator checks that twice that wait ends before channel 8's not-before time.
 
 A run's configuration can name events that the host interface's source queues may drop, by
 channel or as the rejects of one channel field. The testbench then checks that the rejects
@@ -2256,7 +2288,8 @@ delay of ``top_aiding_drop``. ``top_aiding_activity`` and ``top_aiding_wait_drop
 code over 0.29 ms, and ``top_aiding_random_load`` over 0.55 ms in each of its six runs, whose
 last records of channel 0 are at window 40,864. The four tests of commands behind a wait run it
 over 0.29 ms too, and their last checked records and ``COMMIT_DONE`` events are those of E4 at
-window 20,385.
+window 20,385. ``top_stop_flood_start`` stops its channel at E3, and its last checked records and
+``STOP_DONE`` event are those of E3 at window 16,289, so it runs over 0.23 ms.
 
 Full load
 ---------

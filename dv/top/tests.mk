@@ -614,6 +614,28 @@ top_handover_event_wait_ARGS      := -GNUM_LANES=2 +seed=84 +watchdog=4000000
 top_handover_event_wait_GEN       := $(TB_TOP_TIMING) handover_event_wait --ms 2.2
 top_handover_event_wait_VERILATOR := $(TB_TOP_VERILATOR)
 
+# 45 immediate stops of 15 channels that were never started, made 150 windows before the first
+# epoch of channel 0 of top_aiding_drop, with write responses held 4,000 cycles in both runs.
+# Every stop must give its STOP_DONE or a BUSY reject, and channel 0's START_DONE, LOCK and
+# STOP_DONE must be written in both runs.
+TESTS                          += top_stop_flood_start
+top_stop_flood_start_TOP       := tb_top
+top_stop_flood_start_FILES     := $(TB_TOP_FILES)
+top_stop_flood_start_ARGS      := -GNUM_LANES=2 +seed=85 $(TB_TOP_STEADY)
+top_stop_flood_start_GEN       := $(TB_TOP_COMMANDS) stop_flood_start --ms 0.23
+top_stop_flood_start_VERILATOR := $(TB_TOP_VERILATOR)
+
+# Sixty-four rejects, twice the command event queue, with write responses held 20,000 cycles in
+# the second run, so the decoder waits. The probe behind them starts from an untimed COMMIT and
+# is compared with neither the model nor the other run, and channel 8 starts behind it at a
+# not-before time that no such wait reaches.
+TESTS                        += top_cmd_event_wait
+top_cmd_event_wait_TOP       := tb_top
+top_cmd_event_wait_FILES     := $(TB_TOP_FILES)
+top_cmd_event_wait_ARGS      := -GNUM_LANES=2 +seed=86 +stall=0 +watchdog=1200000
+top_cmd_event_wait_GEN       := $(TB_TOP_TIMING) cmd_event_wait --ms 0.33
+top_cmd_event_wait_VERILATOR := $(TB_TOP_VERILATOR)
+
 # TIME LIMITS
 # Runs that took more than half of TEST_TIMEOUT in CI ("Running tests" in doc/verification.rst).
 top_aiding_periods_TIMEOUT        := 1200

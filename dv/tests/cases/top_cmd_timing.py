@@ -224,9 +224,9 @@ def check_code_load(plan, model):
 # run channels 1 to 7 start at START on a code period of 8,192 windows (64 chips at 2^25) and are
 # stopped after their first item, and 300 windows after that item every one of channels 9 to 15
 # gets four immediate stops. Their STOP_DONE events and the START_DONE events of 1 to 7 then
-# wait in the context store, and more of them come than its queue holds. Channel 0 (the probe)
-# then gets an immediate stop and a timed start. Its START_DONE comes 20,000 windows later, when
-# its own STOP_DONE has long left the store in either run.
+# wait in the context store, more of them than a queue shared by all channels would hold. Channel
+# 0 (the probe) then gets an immediate stop and a timed start. Its START_DONE comes 20,000
+# windows later, when its own STOP_DONE has long left the store in either run.
 CTX_CHIPS = 64
 CTX_RATE = 1 << 25
 CTX_PERIOD = 8192
@@ -262,15 +262,11 @@ def ctx_event_room(windows, loaded):
     plan.units = block.ALL_UNITS
     plan.check_registers = True
     plan.loaded = loaded
-    plan.config.update({f"expect_overflow {k}": 0 for k in range(4)})
-    # The store's queue is shared by every channel, so in the loaded run the probe's own events can
-    # find it full too. Its records and answers are compared, and each of its events must be written
-    # or counted in the event ring's overflow.
+    plan.config.update({f"expect_overflow {k}": 0 for k in range(5)})
+    # The third and fourth stop of a channel may find its two places in the store taken by the
+    # events of the first two, and a BUSY reject then stands for its STOP_DONE.
     if loaded:
-        plan.config.update({"compare": 1,
-                            "event_drops": channel_mask(STARTED + STOPPED + (PROBE,))})
-    else:
-        plan.config["expect_overflow 4"] = 0
+        plan.config.update({"compare": 1, "busy_stops": channel_mask(STOPPED)})
     plan.checks = [check_ctx_event_room]
     return plan
 
@@ -296,7 +292,9 @@ def check_ctx_event_room(plan, model):
 # Thirty commands with an unknown opcode or a channel that is not built, all with channel field
 # 20, so their CMD_REJECT events come from one source in ring order, and right behind them an
 # untimed COMMIT that starts channel 0. Write responses come at once in the first run and are held
-# 20,000 cycles in the second. The COMMIT's take window sets the probe's start window.
+# 20,000 cycles in the second. The COMMIT's take window sets the probe's start window, and thirty
+# events fit in the command event queue, so the decoder presents it in the same cycle in both
+# runs.
 REJECTS = 30
 REJECT_CHANNEL = 20
 REJECT_AT = clear_of_drains(2000)
@@ -327,8 +325,7 @@ def cmd_event_flood(windows, held):
     plan.held = held
     plan.config.update(probe_config(held, PROBE))
     plan.config["b_delay"] = B_HELD if held else 0
-    plan.config[f"reject_drops {REJECT_CHANNEL}"] = f"{first} {REJECTS}"
-    plan.config.update({f"expect_overflow {k}": 0 for k in range(4)})
+    plan.config.update({f"expect_overflow {k}": 0 for k in range(5)})
     plan.first_reject = first
     plan.checks = [check_cmd_event_flood]
     return plan
@@ -349,6 +346,74 @@ def check_cmd_event_flood(plan, model):
     started = events(model, block.EV_START_DONE, PROBE)
     require(len(started) == 1 and len(scenarios.tracking_words(model, PROBE)) >= 3,
             "the probe starts and has three tracking records or more")
+
+
+# REJECTS PAST THE COMMAND EVENT QUEUE
+# Sixty-four rejects of the same kind, twice what the command event queue holds, then the untimed
+# COMMIT of the probe and a timed COMMIT of channel 8 (the checker). With write responses held
+# 20,000 cycles, eight event bursts are in flight and the queue is full long before the last
+# reject, so the decoder waits for room and presents the probe's COMMIT later than in the run
+# with free responses. The probe is therefore compared with neither the model nor the other run.
+# The checker's not-before time lies 16,000 windows after the rejects, past any wait that the
+# held event path can cause, so its records and events are those of the model in both runs.
+WAIT_REJECTS = 64
+COMMAND_EVENTS = 32  # command event queue
+EVENT_ROOM = COMMAND_EVENTS + 8 + 2 + 1  # queue, bursts in flight, staging, merge
+CHECKER_LEAD = 16000
+CHECKER_RATE = 1 << 27  # 2,048 windows a period
+
+
+def reject_stream(count):
+    return [block.commit(REJECT_CHANNEL, not_before=0) if index % 2
+            else block.raw_command(0xFF, REJECT_CHANNEL) for index in range(count)]
+
+
+def cmd_event_wait(windows, held):
+    probe = ctx_channel(PROBE, CTX_PROBE_RATE, raw=True)
+    checker_start = REJECT_AT + CHECKER_LEAD
+    checker = short_code(Channel(CHECKER, prn=9, doppler=-820.0, replica_doppler=-800.0,
+                                 cn0=52.0, raw=True, loop="dll"),
+                         CTX_CHIPS, CHECKER_RATE, start=checker_start)
+    plan = Plan(windows, [probe, checker])
+    plan.commands = [command for command in plan.commands
+                     if opcode_of(command.words) != block.OP_COMMIT]
+    first = len(plan.commands)
+    for words in reject_stream(WAIT_REJECTS):
+        plan.command(REJECT_AT, words)
+    plan.command(REJECT_AT, block.commit(PROBE, timed=False))
+    plan.command(REJECT_AT, block.commit(CHECKER, not_before=checker_start))
+    require(first + WAIT_REJECTS < plan_slots(), "the rejects fit in one pass of the command ring")
+    plan.units = block.ALL_UNITS
+    plan.check_registers = True
+    plan.held = held
+    plan.checker_start = checker_start
+    plan.first_reject = first
+    plan.config.update({"free_channel": PROBE, "b_delay": B_HELD if held else 0})
+    plan.config.update({f"expect_overflow {k}": 0 for k in range(5)})
+    if held:
+        plan.config.update({"compare": 1, "touched_mask": 1 << PROBE})
+    plan.checks = [check_cmd_event_wait]
+    return plan
+
+
+def check_cmd_event_wait(plan, model):
+    rejects = events(model, block.EV_CMD_REJECT)
+    require([(words[0] >> 8 & 0x7F, words[1], words[4]) for words in rejects]
+            == [(REJECT_CHANNEL, block.REJ_OPCODE if index % 2 == 0 else block.REJ_CHANNEL,
+                 plan.first_reject + index) for index in range(WAIT_REJECTS)],
+            "a reject for each of the sixty-four commands, in ring order, and no other")
+    require(len(events(model, block.EV_START_DONE, PROBE)) == 1, "the probe starts")
+    started = [words[2] | words[3] << 32 for words in events(model, block.EV_START_DONE, CHECKER)]
+    require(started == [plan.checker_start + 2048] and
+            len(scenarios.tracking_words(model, CHECKER)) >= 3,
+            f"the checker starts at its not-before time and has three records, got {started}")
+
+    # more rejects than the block can hold, and a wait of one response delay per eight of the
+    # rest that ends well before the checker's start
+    rounds = -(-(WAIT_REJECTS + 1 - EVENT_ROOM) // 8)
+    require(WAIT_REJECTS > EVENT_ROOM and 2 * rounds * B_HELD // 8 < CHECKER_LEAD,
+            f"{WAIT_REJECTS} rejects make the decoder wait up to {rounds} response delays, "
+            f"which end before the checker's start")
 
 
 # HAND-OVER BEHIND A HELD EVENT PATH
@@ -432,6 +497,8 @@ SCENARIOS = {
     "ctx_event_room_loaded": lambda windows: ctx_event_room(windows, True),
     "cmd_event_flood_free": lambda windows: cmd_event_flood(windows, False),
     "cmd_event_flood_held": lambda windows: cmd_event_flood(windows, True),
+    "cmd_event_wait_free": lambda windows: cmd_event_wait(windows, False),
+    "cmd_event_wait_held": lambda windows: cmd_event_wait(windows, True),
     "handover_event_wait_free": lambda windows: handover_event_wait(windows, False),
     "handover_event_wait_held": lambda windows: handover_event_wait(windows, True),
 }
@@ -440,6 +507,7 @@ TESTS = {name: [(f"{name}_{first}", {}), (f"{name}_{second}", {})]
          for name, first, second in (("code_load_timing", "alone", "loaded"),
                                      ("ctx_event_room", "alone", "loaded"),
                                      ("cmd_event_flood", "free", "held"),
+                                     ("cmd_event_wait", "free", "held"),
                                      ("handover_event_wait", "free", "held"))}
 
 
@@ -454,6 +522,7 @@ RUN_CHECKS = {
     "code_load_timing": [same_channels([PROBE, CHECKER])],
     "ctx_event_room": [same_channels([PROBE])],
     "cmd_event_flood": [same_channels([PROBE])],
+    "cmd_event_wait": [same_channels([CHECKER])],
     "handover_event_wait": [same_channels(HO_SOURCES)],
 }
 

@@ -23,10 +23,10 @@ WAIT_AIDING = 1104
 WAIT_COMMIT = 888
 
 
-def channel_plan(windows, starts, loaded=False):
+def channel_plan(windows, starts, loaded=False, channels=None):
     """The channels of starts (channel to start window) configured and started, every channel's
     signal in the streams, and commands presented after the answer of the one before."""
-    channels = aiding.drop_channels()
+    channels = aiding.drop_channels() if channels is None else channels
     plan = Plan(windows, channels)
     plan.commands = [command for command in plan.commands
                      if command.words[0] & 0xFF != block.OP_COMMIT
@@ -130,6 +130,7 @@ def expect_registers(plan, model):
 
 def pair_config(plan, channels):
     plan.trim = expect_registers
+    plan.config.update({f"expect_overflow {k}": 0 for k in range(5)})
     if plan.loaded:
         plan.config["compare_events"] = sum(1 << channel for channel in channels)
 
@@ -243,7 +244,7 @@ def cmd_after_reject(windows, loaded, wait=0):
     that the decoder rejects and behind them an untimed COMMIT for C. In the loaded run the 15
     other channels start so that their START_DONE events and first records come 100 to 128
     windows before. A burst of twelve rejects follows the other channels' second epochs, when in
-    the loaded run the event path is backed up again and the command event queue may drop."""
+    the loaded run the event path is backed up again."""
     times = base_times(windows)
     pair = times[1] - 200
     starts = {C: DROP_START}
@@ -259,7 +260,6 @@ def cmd_after_reject(windows, loaded, wait=0):
         plan.command(burst, decoder_reject(index))
     plan.times = times
     plan.checks = [check_commit, check_decoder_rejects]
-    plan.config["reject_ledger"] = 1
     pair_config(plan, (C,))
     return plan
 
@@ -271,6 +271,63 @@ def check_decoder_rejects(plan, model):
     half = (PAIR_REJECTS + BURST_REJECTS) // 2
     require(sorted(reasons) == [block.REJ_OPCODE] * half + [block.REJ_CHANNEL] * half,
             f"the decoder's rejects {reasons}")
+
+
+# STOPS BESIDE A START
+# C starts alone, and in the loaded run each of the 15 other channels, never started, gets three
+# immediate stops 150 windows before C's first epoch E1, so their events wait behind write
+# responses held 4,000 cycles when C's START_DONE is made. C's PLL lock detector locks at its
+# first item, which adds a LOCK event at E1, and a stop posted after E1 ends C at E3. In the run
+# alone the stops are NOPs.
+FLOOD_LEAD = 150  # windows from the stops to E1
+FLOOD_ROUNDS = 3
+FLOODED = tuple(range(1, 16))
+STOP_AFTER = 2000  # C's stop, windows after E1
+B_DELAY = 4000  # cycles from a burst's last beat to its response
+BURSTS_OUT = 8
+FIRST_LOCK = 0x8000 | 1 << 16 | 10 << 24  # threshold -32,768, lock after one item
+
+
+def stop_flood_start(windows, loaded):
+    times = base_times(windows)
+    channels = aiding.drop_channels()
+    channels[C].loop[0x0D] = FIRST_LOCK
+    plan = channel_plan(windows, {C: DROP_START}, loaded, channels)
+    flood = times[0] - FLOOD_LEAD
+    for _ in range(FLOOD_ROUNDS):
+        for number in FLOODED:
+            plan.command(flood, block.commit(number, enable=False) if loaded else block.nop())
+    plan.command(times[0] + STOP_AFTER, block.commit(C, enable=False))
+    plan.times = times
+    if loaded:
+        plan.config["busy_stops"] = sum(1 << number for number in FLOODED)
+    plan.checks = [check_stop_flood]
+    pair_config(plan, (C,))
+    return plan
+
+
+def channel_events(model, channel):
+    return [((record.words[0] >> 16) & 0xFF, record.words[1],
+             record.words[2] | record.words[3] << 32) for record in model.records
+            if record.record_class == records.CLASS_EVENT and record.channel == channel]
+
+
+def check_stop_flood(plan, model):
+    times = plan.times
+    got = sorted((code, time) for code, _, time in channel_events(model, C))
+    print(f"  C's epochs {times[:3]}, its events {got}")
+    require(got == [(block.EV_START_DONE, times[0]), (block.EV_STOP_DONE, times[2]),
+                    (block.EV_LOCK, times[0])],
+            "C has a START_DONE and a LOCK at E1 and its STOP_DONE at E3")
+    stops = sorted((channel, code, time) for channel in FLOODED
+                   for code, _, time in channel_events(model, channel))
+    expected = sorted(FLOODED * FLOOD_ROUNDS) if plan.loaded else []
+    require(stops == [(channel, block.EV_STOP_DONE, 0) for channel in expected],
+            f"a STOP_DONE of time 0 for every stop and no other event, got {len(stops)} events")
+    require(FLOOD_LEAD * 8 < B_DELAY,
+            f"no write response returns between the stops and E1, so at most {BURSTS_OUT} of "
+            f"their events have left when C's START_DONE is made")
+    check_timings(plan, model, (C,))
 
 
 CHAIN_BEFORE = 600  # the chain, windows before E3
@@ -376,6 +433,7 @@ SCENARIOS = {
     "commit_after_aiding": named("commit_after_aiding", commit_after_aiding),
     "cmd_after_reject": named("cmd_after_reject", cmd_after_reject),
     "aiding_answer_time": named("aiding_answer_time", aiding_answer_time),
+    "stop_flood_start": named("stop_flood_start", stop_flood_start),
 }
 RUNS = {}
 for test_name in SCENARIOS:
@@ -385,7 +443,8 @@ for test_name in SCENARIOS:
 TESTS = {name: [(f"{name}_alone", {}), (f"{name}_loaded", {"compare": 1})] for name in SCENARIOS}
 
 PAIR_CHANNELS = {"cmd_after_aiding": (C, X), "commit_after_aiding": (C, X),
-                 "cmd_after_reject": (C,), "aiding_answer_time": (C, Y)}
+                 "cmd_after_reject": (C,), "aiding_answer_time": (C, Y),
+                 "stop_flood_start": (C,)}
 
 
 def check_pair(models, channels):
@@ -403,6 +462,9 @@ def check_pair(models, channels):
 
 RUN_CHECKS = {name: [lambda models, channels=channels: check_pair(models, channels)]
               for name, channels in PAIR_CHANNELS.items()}
+RUN_CHECKS["stop_flood_start"].append(
+    lambda models: require(channel_events(models[0], C) == channel_events(models[1], C),
+                           "C's events differ between the runs"))
 
 
 if __name__ == "__main__":
