@@ -1784,6 +1784,48 @@ when the model's notch does not reach its tone, so a case cannot pass with an id
 also checks, on the model, that the notches end on their tones and that each channel's C/N0 is
 at least 1 dB higher than in the same run without notches (about 2 to 3 dB at 2.5 ms).
 
+Host interface event path
+-------------------------
+
+``tb_host_if`` can hold the AXI master's ``awready``, ``wready`` or write responses for as long
+as a test likes. For the hand-over unit and the acquisition engine it counts the events that the
+host interface has taken and not yet written. Only a source's own events fill its two-entry
+queue, so a queued source whose ready is low must have at least two such events, and the
+testbench checks that in every cycle. The flood tests run their commands twice from reset, once
+with a free path and once with the path held, and compare the times of the decoder's events, its
+context requests and the command reads between the two runs. The expected event fields come from
+the commands and from the events that the testbench offers.
+
+.. list-table:: Host interface event path tests
+   :header-rows: 1
+
+   * - Test
+     - What it shows
+   * - ``host_cmd_event_queue``
+     - 13 rejects among 19 commands, with a free path and with every write response held while
+       classes 0 to 3 and the timebase fill the ring writer. Every command after a reject is
+       presented in the same cycle in both runs and every reject is written with its time. Three
+       hand-over and three acquisition events offered back to back are all written, and the third
+       of each waits for its queue
+   * - ``host_reject_hold``
+     - twelve commands with opcode ``0xD0`` posted at once on the 16-lane build while ``awready``
+       is held for 3,000 cycles, beside events of 16 running channels from the context store and
+       the loop unit and three from each queued source. All twelve ``CMD_REJECT`` events are
+       written, ``RING_OVERFLOW`` stays 0, and every decoder event and request keeps its cycle of
+       the free run
+   * - ``host_event_flood_aw``, ``host_event_flood_w``, ``host_event_flood_b``
+     - 67 rejects, two CODE_LOADs and two COMMITs beside the same events, with ``awready``,
+       ``wready`` or the write responses held for 6,000 cycles. Every event is written and
+       ``RING_OVERFLOW`` stays 0. The first 32 decoder events and every request and read up to
+       the 32nd keep their cycles of the free run, and the last COMMIT is presented later
+   * - ``host_event_flood_lanes2``
+     - ``host_event_flood_aw`` on the two-lane build
+   * - ``host_queued_hold``
+     - twelve events each from the hand-over unit, the acquisition engine and the context store
+       offered back to back beside eight rejects, while ``awready`` is held for 4,000 cycles. Each
+       queued source has its first two events taken at once and then waits, and every event is
+       written once the hold ends
+
 Top-level testbench
 -------------------
 
@@ -2193,10 +2235,62 @@ two staged and eight in flight), and eight more leave with each round of respons
 held run the decoder waits for at most three rounds of 20,000 cycles (7,500 windows). The
 generator checks that twice that wait ends before channel 8's not-before time.
 
-A run's configuration can name events that the host interface's source queues may drop, by
-channel or as the rejects of one channel field. The testbench then checks that the rejects
-written are the first ones in ring order, lets every other named event be missing, and checks
-that the event ring's ``RING_OVERFLOW`` equals the number of events missing.
+A run's configuration can hold the write channel of the memory. ``aw_hold W C`` holds
+``awready`` low and ``w_hold W C`` holds ``wready`` low for C cycles from the cycle in which the
+players reach window W, and a run may hold several spans. ``aw_hold_every P C`` holds ``awready``
+low for the first C cycles of every P cycles from the players' start to the end of the run. A hold
+only lowers a ready, so no beat is dropped or reordered, and the random stalls draw the same
+numbers as in a run without it. ``expect_reg_at W A V`` reads register A when the players reach
+window W and expects V. In a run with a hold or with ``busy_stops``, the event ring's
+``RING_OVERFLOW`` must read 0 unless the configuration names another count.
+
+``busy_stops M`` names channels 0 to 31 (bit c for channel c) whose immediate stops may be refused
+because the channel's own events fill its two places in the context store. Every COMMIT with enable
+clear to such a channel that the model does not reject is a candidate. The event ring may then hold
+a ``CMD_REJECT`` with reason ``BUSY``, the channel's number in its channel field and the command's
+ring index in place of one of the channel's ``STOP_DONE`` events with time 0. Each candidate must
+have exactly one of the two, and nothing else of the channel may differ from the model. With
+``stops_kept N`` none of a channel's first N candidates may be refused, and at least N
+``STOP_DONE`` events with time 0 must be written for the channel. The testbench prints the number
+of refused stops. A key that the testbench does not know fails the run.
+
+The tests of ``dv/tests/cases/top_event_hold.py`` check that no event is lost on its way to the
+ring writer while ``awready`` or ``wready`` is held (interface specification, "Record rings",
+"Command ring" and "Channel commit protocol"). Every event of the model must be written and every
+ring's ``RING_OVERFLOW`` must read 0. The rejected commands carry channel field 20, which the
+two-lane build does not have, and take turns between the unknown opcode ``0xD0`` (``OPCODE``) and
+a COMMIT to that channel (``CHANNEL``). The immediate stops are allowed ``busy_stops`` with
+``stops_kept 2``, because a channel's first two events find both of its places free.
+
+.. list-table:: Tests of events under a held write channel
+   :header-rows: 1
+
+   * - Test
+     - What it shows
+   * - ``top_hold_stops``
+     - no channel runs, and 64 immediate stops, four rounds over the 16 channels, are posted at
+       once while ``awready`` is held for 12,000 cycles. ``CMD_HEAD`` is read 1,200 windows after
+       the post, inside the hold, and must have passed the last command
+   * - ``top_hold_mixed``
+     - 40 rejected commands, then 20 turns of a rejected command, an immediate stop of channel 3,
+       6, 9, 12 or 15 (four each) and a CFG_WRITE to a stopped channel, all posted at once.
+       ``awready`` is held for 4,000 cycles from 16 windows before the post and again for 12,000
+       cycles from six windows after the first hold ends. The first 40 rejects are more than the
+       command event queue holds, so the decoder must wait for it
+   * - ``top_hold_wready``
+     - the commands and holds of ``top_hold_mixed`` with ``wready`` held in place of ``awready``
+   * - ``top_hold_commit_rate``
+     - the scenario of ``top_commit_rate`` with ``awready`` held for 3,000 cycles in every 8,000.
+       The third hold starts with two immediate stops of each of the 12 channels that the scenario
+       leaves stopped and 40 rejected commands, while the scenario's ``START_DONE`` events are
+       made. Every tracking, raw dump and event record of the model must be written. The generator
+       checks that the added commands change no other record of the scenario
+
+On f4130d5, whose event queues still dropped what they could not hold, each of these tests failed
+in both simulators on missing events, with the event ring's ``RING_OVERFLOW`` equal to the number
+missing: 44 of 64 events in ``top_hold_stops``, 28 and 29 of 80 in ``top_hold_mixed`` and
+``top_hold_wready``, and 14 of 69 in ``top_hold_commit_rate``, among them the ``START_DONE``
+events of channels 0 and 1.
 
 Pull-in, closure and convergence take longer than an RTL run can cover. The tests
 ``top_long_one_channel``, ``top_long_pull_in`` and ``top_long_dynamics`` run the block model alone
