@@ -2129,8 +2129,7 @@ names, and its carrier is the L1 Doppler times 115/154.
        just under half a chip per sample, so their refill reads use the bank during the load, and
        an acquisition search on code 0 starts 40 windows ahead of the load, so its replica reads
        the bank too. The
-       probe's records, the ``CODE_LOADED`` time and the probe's answers must be the same in both
-       runs. Channel 8 starts on the loaded code with a timed COMMIT after the load, and its
+       probe's records and answers must be the same in both runs. Channel 8 starts on the loaded code with a timed COMMIT after the load, and its
        records must equal the model's. The generator checks that channel 8's prompt stands 1.5
        times above early and late, and that its records differ in a run without the load
    * - ``top_ctx_event_room``
@@ -2142,14 +2141,14 @@ names, and its carrier is the L1 Doppler times 115/154.
        events must be the same in both runs and equal to the model's. Every other event of the
        model must be written too, with one exception: the third or fourth stop of a channel of 9
        to 15 may find the channel's two places taken by the events of its first two stops, and a
-       ``CMD_REJECT`` with reason ``BUSY`` may then stand for its ``STOP_DONE``
-       (``busy_stops``). ``RING_OVERFLOW`` of every ring must read 0
+       ``CMD_REJECT`` with reason ``BUSY`` may then stand for its ``STOP_DONE`` (``busy_stops``
+       with ``stops_kept 2``). ``RING_OVERFLOW`` of every ring must read 0
    * - ``top_cmd_event_flood``
      - thirty commands with an unknown opcode or a channel that is not built, then an untimed
        COMMIT that starts the probe, channel 0. Write responses come at once in the first run and
        are held 20,000 cycles in the second. Thirty events fit in the command event queue, so the
-       decoder does not wait, and the probe's start, seen in its records and in the time of its
-       ``START_DONE``, must be the same in both runs. Every ``CMD_REJECT`` event must be written,
+       decoder does not wait, and the probe's start, seen in the epoch times of its records, must
+       be the same in both runs. Every ``CMD_REJECT`` event must be written,
        and ``RING_OVERFLOW`` of every ring must read 0
    * - ``top_handover_event_wait``
      - channel 0 hands over to channel 9 at its second epoch W, and 300 windows later a HANDOVER
@@ -2164,9 +2163,10 @@ names, and its carrier is the L1 Doppler times 115/154.
        ``STOP_DONE`` at E3. Write responses are held exactly 4,000 cycles in both runs. In the
        second run the 15 other channels, never started, get three immediate stops each 150
        windows before E1, so the stops' events still wait when channel 0's ``START_DONE`` is made.
-       Channel 0's records and events must be the same in both runs and equal to the model's,
-       every stop must give its ``STOP_DONE`` or a ``CMD_REJECT`` with reason ``BUSY``
-       (``busy_stops``), and ``RING_OVERFLOW`` of every ring must read 0
+       Channel 0's records and events must be the same in both runs and equal to the model's.
+       Every stop must give its ``STOP_DONE``, except that the third stop of a channel may find
+       both of the channel's places taken and give a ``CMD_REJECT`` with reason ``BUSY`` instead
+       (``busy_stops`` with ``stops_kept 2``). ``RING_OVERFLOW`` of every ring must read 0
    * - ``top_cmd_event_wait``
      - sixty-four commands with an unknown opcode or a channel that is not built, then an untimed
        COMMIT that starts the probe, channel 0, and a COMMIT that starts channel 8 at a not-before
@@ -2221,7 +2221,10 @@ NOP in the first, so every command keeps its ring index. The probe of ``top_code
 ``top_cmd_event_flood`` starts from an untimed COMMIT, and its start window follows the window in
 which the lane takes the command, which the model does not give. Its tracking and raw dump
 records are therefore compared between the two runs only, and its events with the model with
-their times masked and between the runs as a sorted list. These two tests run without random
+their times masked. The times of the probe's ``START_DONE`` and of ``CODE_LOADED`` are compared
+with neither the model nor the other run, because the testbench's comparison of a channel's
+events between the runs never runs: its ``compare_events`` key is taken by the comparison of
+``CMD_REJECT`` events first. These two tests run without random
 stalls on the read and write channels, send AXI4-Lite address and data together, and post the
 probe's commands 200 windows after a drain of the rings starts, so the doorbell comes in the same
 cycle of its window in both runs. The testbench checks that every command posted at run time

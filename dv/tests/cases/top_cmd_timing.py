@@ -266,7 +266,7 @@ def ctx_event_room(windows, loaded):
     # The third and fourth stop of a channel may find its two places in the store taken by the
     # events of the first two, and a BUSY reject then stands for its STOP_DONE.
     if loaded:
-        plan.config.update({"compare": 1, "busy_stops": channel_mask(STOPPED)})
+        plan.config.update({"compare": 1, "busy_stops": channel_mask(STOPPED), "stops_kept": 2})
     plan.checks = [check_ctx_event_room]
     return plan
 

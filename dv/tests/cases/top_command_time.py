@@ -300,7 +300,8 @@ def stop_flood_start(windows, loaded):
     plan.command(times[0] + STOP_AFTER, block.commit(C, enable=False))
     plan.times = times
     if loaded:
-        plan.config["busy_stops"] = sum(1 << number for number in FLOODED)
+        plan.config.update({"busy_stops": sum(1 << number for number in FLOODED),
+                            "stops_kept": 2})
     plan.checks = [check_stop_flood]
     pair_config(plan, (C,))
     return plan
