@@ -2236,7 +2236,10 @@ run. Channel 8 therefore starts behind it at a fixed not-before time. The block 
 of the rejects' events without a write response (32 in the command event queue, one in the merge,
 two staged and eight in flight), and eight more leave with each round of responses, so in the
 held run the decoder waits for at most three rounds of 20,000 cycles (7,500 windows). The
-generator checks that twice that wait ends before channel 8's not-before time.
+generator checks that twice that wait ends before channel 8's not-before time. The test does not
+check that the decoder waited. In the records that ``make test-top_cmd_event_wait`` left in the
+test folder on 2ddb1b5, the probe's ``START_DONE`` came 7,410 windows later in the held run than
+in the free run.
 
 A run's configuration can hold the write channel of the memory. ``aw_hold W C`` holds
 ``awready`` low and ``w_hold W C`` holds ``wready`` low for C cycles from the cycle in which the
