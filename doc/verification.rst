@@ -2126,12 +2126,12 @@ names, and its carrier is the L1 Doppler times 115/154.
      - a CODE_LOAD of 320 words into code-memory bank 0, followed in the ring by an untimed COMMIT
        that starts the probe, channel 0, on that code and by an AIDING for it, which finds it not
        yet running. In the second run 14 channels run codes 0, 1, 3, 4 and 5 of the same bank at
-       just under half a chip per sample, so their refill reads use the bank during the load, and
-       an acquisition search on code 0 starts 40 windows ahead of the load, so its replica reads
-       the bank too. The
-       probe's records and answers must be the same in both runs. Channel 8 starts on the loaded code with a timed COMMIT after the load, and its
-       records must equal the model's. The generator checks that channel 8's prompt stands 1.5
-       times above early and late, and that its records differ in a run without the load
+       just under half a chip per sample, so their refill reads use the bank during the load, and an
+       acquisition search on code 0 starts 40 windows ahead of the load, so its replica reads the
+       bank too. The probe's records and answers must be the same in both runs. Channel 8 starts on
+       the loaded code with a timed COMMIT after the load, and its records must equal the model's.
+       The generator checks that channel 8's prompt stands 1.5 times above early and late, and that
+       its records differ in a run without the load
    * - ``top_ctx_event_room``
      - write responses held 20,000 cycles in both runs. In the second run channels 1 to 7 start
        and are stopped, and channels 9 to 15 get four immediate stops each while the ``START_DONE``
