@@ -31,16 +31,17 @@ Targets not met
   known. Alone (``make synth SYNTH_TOP=<unit>`` on a8545f5, and on db2b16e for the scheduler, the
   composer and the Kalman engine), every unit meets the clock but the host interface with six event
   sources, which misses by less than a picosecond.
-- Layout (``make pnr``) closes at both corners on c957486 for ``yf_timebase``, ``yf_sample_cond``
-  and ``yf_host_if`` (``NUM_EVENT_SOURCES=6``, as the block builds it), on 293fdad for
+- Layout (``make pnr``) closes at both corners on c957486 for ``yf_timebase`` and
+  ``yf_sample_cond``, on df3f65c for ``yf_host_if`` (``NUM_EVENT_SOURCES=6``, as the block builds
+  it), on 293fdad for
   ``yf_code_mem`` and ``yf_dump_collect`` (``CORE_UTILIZATION=18``, pins on every track), on
-  63e751f for ``yf_corr_lane``, on cdcc889 for ``yf_acq_engine``, on 471195d for
-  ``yf_context_store`` and ``yf_loop_unit``, on 9751f71 for ``yf_update_sched``
+  63e751f for ``yf_corr_lane``, on cdcc889 for ``yf_acq_engine``, on 37cab84 for
+  ``yf_context_store``, on 471195d for ``yf_loop_unit``, on 9751f71 for ``yf_update_sched``
   (``CORE_UTILIZATION=15``, for its 6,344 port bits) and on dcea7e2 for ``yf_composer``
   (``PLACE_DENSITY=0.56``, because the default 0.60 left one slew violation on a hold buffer). The
   routed netlists of all of these but the code memory and the dump collector pass ``make
   pnr-eq``. The worst hold slack at BC of the
-  timebase (8.81 ps), the host interface (5.80 ps) and the lane (7.07 ps) is under the hold
+  timebase (8.81 ps), the context store (8.08 ps) and the lane (7.07 ps) is under the hold
   repair's 10 ps margin. The scheduler needed its arrays on ``fakeregfile_64x64`` (next item) and
   the merge fold a cycle behind the request buffer's write data. The acquisition engine had missed
   setup at WC by 226 ps on 4ab6732, from the capture RAM to ``o_reg_rdata``, and the capture word
@@ -207,16 +208,19 @@ Weaknesses
   the two runs of each test. A change that moved the start in both runs alike would not be seen.
   The windows of the records hide a shift of less than eight cycles. On 551b375 the lane reads
   alone moved the load's end by one window, and with the acquisition replica by three.
-- The context store's event queue holds ``8·NUM_LANES`` events, which all channels share. When
-  other channels' events fill it, a channel's own ``START_DONE`` or ``STOP_DONE`` is dropped and
-  only counted (``top_ctx_event_room`` drops the probe's ``STOP_DONE`` in its loaded run). Whether
-  an event is written therefore follows the load of the event path, while the answers, the
-  commits and the tracking records do not.
 - A CFG_WRITE or COMMIT to a channel whose commit has not completed is refused with ``BUSY``. The
   completion comes when the composer finishes the channel's first item of the new generation, and
   that item passes the scheduler, the loop unit, the Kalman engine and the composer, which every
   channel shares. So the answer to such a command sent before the completion's event follows the
   load. A host that waits for the event is not affected. No test sends one.
+- A COMMIT to a channel with two of its own events waiting in the context store is refused with
+  ``BUSY``, and how long they wait follows the load of the event path. Likewise the decoder waits
+  once 32 events of earlier commands fill the command event queue, and the hand-over unit and the
+  acquisition engine wait while their own two-event queues are full, so their later commands are
+  presented or answered later under a held event path.
+- A time mark edge that comes while the timebase still holds the previous mark's event is counted
+  in ``MARK_MISSED`` and is not written, because the pin cannot wait. No test holds the event path
+  across two time marks.
 - ACQ_START is refused with ``ACQ_BUSY`` until the previous search's record has entered the
   acquisition class's staging FIFO, which waits when the ring writer has not taken the two records
   before it. The answer then follows the other classes' records, but only when write responses are
@@ -236,12 +240,16 @@ Weaknesses
   wait. The figure of the composer before the fixed composition time was not measured.
 - Since the composer reads its front RAMs a cycle after the take, a parameter write presented in
   the cycle of a take is seen by that take. No test covers that cycle.
-- The context store's drop count ``o_ev_dropped`` is checked by ``make gate-reset`` only while
-  ``o_ev_valid`` is high, because its name extends that valid, although it is a strobe of its own.
-- The command timing tests check that every event missing is counted in ``RING_OVERFLOW``, but not
-  that any event was dropped, because the specification leaves the depth of the event staging
-  free. ``top_handover_event_wait`` does not check that the hand-over's event waited in the held
-  run.
+- ``top_handover_event_wait`` does not check that the hand-over's event waited in the held run.
+- ``top_cmd_event_wait`` does not assert that the decoder waited, and its probe's records are
+  compared with neither the model nor the other run, because the probe's untimed COMMIT may be
+  presented later in the held run. Channel 8, started behind it at a fixed time, is compared.
+- The context store's place counts are checked by simulation assertions (``a_places_bound``,
+  ``a_places_held``) and by ``ctx_event_places``, but the isolation proof of ``formal-context``
+  covers only the channel state and the check fields, not the places.
+- The context store testbench's ``release_target`` samples the reservation's answer a cycle late
+  and so releases nothing. ``ctx_car_rate``, which calls it, never releases its targets, and
+  releases are tested by ``ctx_event_places`` alone.
 - The top-level testbench writes its received records (``records_RUN_CLASS.txt``) into the test's
   folder, which the runs of both simulators share. The files left are those of the later run, and
   runs of the two simulators at the same time, as under ``make -j``, write into the same files. No
@@ -361,7 +369,7 @@ Weaknesses
   ``yf_fifo`` or ``yf_host_rec_wr`` stops the proof from building and its target fails.
 - The context harness connects every port of ``yf_context_store`` by name, reads ``state_r`` and
   ``flags_r`` by hierarchical name and lists the unit's files in ``context.sby``. The equivalence
-  proof of m014 reads the unit through ``rtl/context/context.f`` and needs the text of line 365
+  proof of m014 reads the unit through ``rtl/context/context.f`` and needs the text of line 364
   of ``yf_context_store.sv`` that the mutant table gives. A renamed port, register or file, or a
   moved line, stops ``formal-context`` or ``formal-equiv`` and fails it.
 - The simulation twins added for the scheduler, the ring writer and the context store were checked
@@ -574,9 +582,6 @@ Weaknesses
   all, by reckoning from ``LOAD_SPACING``, against about 22,000 for the load port alone. The block
   model executes CODE_LOAD at once, so a command that a scenario posts within that time after a
   load runs later in the block than in the model.
-- ``host_cmd_event_queue`` drops events of three sources in one cycle at the host interface's
-  ports, and ``host_regs_same_cycle`` counts six drops in one cycle at the register file, but no
-  test drops a record of the event ring in the same cycle as a queue drops an event.
 - Verilator 5.052 loses a clock edge for every process when a process wakes from a delay in the
   time step of that edge and then waits for the opposite edge. A 20-line model with a loop of
   ``@(negedge clk); #1;`` on a 2 ns clock saw 1 of 100 rising edges. ``integ_clear`` failed in

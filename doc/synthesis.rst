@@ -1276,6 +1276,28 @@ each step.
      - 10.56
      - 0
      - pass
+   * - ``yf_host_if`` (``PNR_PARAMS=NUM_EVENT_SOURCES=6``), waiting event queues
+     - df3f65c
+     - 71,214
+     - 0
+     - 9,516.05
+     - 49.52
+     - 40.69
+     - 272.42
+     - 12.86
+     - 0
+     - pass
+   * - ``yf_context_store``, two event places per channel
+     - 37cab84
+     - 40,793
+     - 14
+     - 8,246.8
+     - 121.19
+     - 37.11
+     - 631.76
+     - 8.08
+     - 0
+     - pass
 
 ``make pnr-eq`` proved the routed netlists of ``yf_timebase``, ``yf_sample_cond``,
 ``yf_context_store``, ``yf_dump_collect`` and ``yf_host_if`` equal to their RTL on the commits of
@@ -1407,6 +1429,14 @@ gate-reset`` passed.
 The context store on 20190fe and the host interface on c9f47a5 and f09c198 passed on their first
 runs. ``make pnr-eq`` and ``make gate-reset`` passed on each of them. On f09c198 the host interface
 takes the context store's drops as a two-bit count.
+
+On df3f65c the host interface's queues make their sources wait instead of dropping, and the command
+event queue holds 32 events of 112 bits in flops, which adds about 11,600 cells. On 37cab84 the
+context store keeps two event places per channel in a queue of ``16·NUM_LANES`` narrow entries
+(14 macros). Both passed on their first runs with ``SYN_THREADS=2`` and ``PNR_THREADS=2``, and
+``make pnr-eq`` and ``make gate-reset`` passed on each. The host interface's latest path runs from
+``i_ev_valid[2]`` through the merge to ``o_ev_ready[1]``, and the context store's from
+``i_req_channel[4]`` through the acceptance to a channel's place count (``places_r``).
 
 The lane is laid out alone, because it is the array's largest part and a top of its own, at
 89,200 cells with its ring and dump buffer macros. Its RTL is that of f92a15f.

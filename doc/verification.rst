@@ -2128,7 +2128,8 @@ names, and its carrier is the L1 Doppler times 115/154.
        yet running. In the second run 14 channels run codes 0, 1, 3, 4 and 5 of the same bank at
        just under half a chip per sample, so their refill reads use the bank during the load, and an
        acquisition search on code 0 starts 40 windows ahead of the load, so its replica reads the
-       bank too. The probe's records and answers must be the same in both runs. Channel 8 starts on
+       bank too. The probe's records, the ``CODE_LOADED`` time and the probe's answers must be the
+       same in both runs. Channel 8 starts on
        the loaded code with a timed COMMIT after the load, and its records must equal the model's.
        The generator checks that channel 8's prompt stands 1.5 times above early and late, and that
        its records differ in a run without the load
@@ -2147,8 +2148,8 @@ names, and its carrier is the L1 Doppler times 115/154.
      - thirty commands with an unknown opcode or a channel that is not built, then an untimed
        COMMIT that starts the probe, channel 0. Write responses come at once in the first run and
        are held 20,000 cycles in the second. Thirty events fit in the command event queue, so the
-       decoder does not wait, and the probe's start, seen in the epoch times of its records, must
-       be the same in both runs. Every ``CMD_REJECT`` event must be written,
+       decoder does not wait, and the probe's start, seen in its records and in the time of its
+       ``START_DONE``, must be the same in both runs. Every ``CMD_REJECT`` event must be written,
        and ``RING_OVERFLOW`` of every ring must read 0
    * - ``top_handover_event_wait``
      - channel 0 hands over to channel 9 at its second epoch W, and 300 windows later a HANDOVER
@@ -2221,11 +2222,8 @@ NOP in the first, so every command keeps its ring index. The probe of ``top_code
 ``top_cmd_event_flood`` starts from an untimed COMMIT, and its start window follows the window in
 which the lane takes the command, which the model does not give. Its tracking and raw dump
 records are therefore compared between the two runs only, and its events with the model with
-their times masked. The times of the probe's ``START_DONE`` and of ``CODE_LOADED`` are compared
-with neither the model nor the other run, because the testbench's comparison of a channel's
-events between the runs never runs: its ``compare_events`` key is taken by the comparison of
-``CMD_REJECT`` events first. These two tests run without random
-stalls on the read and write channels, send AXI4-Lite address and data together, and post the
+their times masked and between the runs as a sorted list (the ``compare_run_events`` key of a
+run's configuration). These two tests run without random stalls on the read and write channels, send AXI4-Lite address and data together, and post the
 probe's commands 200 windows after a drain of the rings starts, so the doorbell comes in the same
 cycle of its window in both runs. The testbench checks that every command posted at run time
 wrote ``CMD_TAIL`` in the same cycle from the players' start in both runs.

@@ -5,7 +5,7 @@
 
   int unsigned b_delay_default;  // from +b_delay
   int unsigned free_channels[$];
-  int unsigned compare_channels[$];  // "compare_events" gives a channel mask
+  int unsigned compare_channels[$];  // "compare_run_events" gives a channel mask
   int unsigned timing_run;
   bit doorbells_on;  // set once the players start
   longint unsigned traffic_cycle;
@@ -33,7 +33,7 @@
       "b_delay": memory.b_delay = value;
       "axil_fixed": axil.fixed = value != 0;
       "free_channel": free_channels.push_back(value);
-      "compare_events": begin
+      "compare_run_events": begin
         for (int channel = 0; channel < 32; channel++) begin
           if (value[channel]) compare_channels.push_back(channel);
         end

@@ -182,7 +182,7 @@ def code_load_timing(windows, loaded):
 def probe_config(loaded, probe):
     config = {"free_channel": probe, "axil_fixed": 1}
     if loaded:
-        config.update({"compare": 1, "compare_events": 1 << probe})
+        config.update({"compare": 1, "compare_run_events": 1 << probe})
     return config
 
 
@@ -469,7 +469,7 @@ def handover_event_wait(windows, held):
     plan.config.update({f"expect_overflow {k}": 0 for k in range(5)})
     if held:
         plan.config.update({"compare": 1,
-                            "compare_events": channel_mask(HO_SOURCES + HO_TARGETS)})
+                            "compare_run_events": channel_mask(HO_SOURCES + HO_TARGETS)})
     plan.checks = [check_handover_event_wait]
     return plan
 

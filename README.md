@@ -120,11 +120,11 @@ two lanes. The whole block was not laid out.
 | `make pnr PNR_TOP=` | Commit | Result |
 |---|---|---|
 | `yf_timebase`, `yf_sample_cond` | c957486 | pass, `make pnr-eq` pass |
-| `yf_host_if` (`NUM_EVENT_SOURCES=6`) | f09c198 | pass, `make pnr-eq` pass |
+| `yf_host_if` (`NUM_EVENT_SOURCES=6`) | df3f65c | pass, `make pnr-eq` pass |
 | `yf_code_mem`, `yf_dump_collect` | 293fdad, 293fdad | pass |
 | `yf_corr_lane` | 63e751f | pass, `make pnr-eq` pass |
 | `yf_acq_engine` | cdcc889 | pass, `make pnr-eq` pass |
-| `yf_context_store` | 20190fe | pass, `make pnr-eq` pass |
+| `yf_context_store` | 37cab84 | pass, `make pnr-eq` pass |
 | `yf_loop_unit` | 471195d | pass, `make pnr-eq` pass |
 | `yf_update_sched` (`CORE_UTILIZATION=15`) | 9751f71 | pass, `make pnr-eq` pass |
 | `yf_kf_engine` | 66a97ba | pass, `make pnr-eq` pass |
