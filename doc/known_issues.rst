@@ -87,17 +87,18 @@ Targets not met
   passes only with ``GATE_TEST_TIMEOUT`` raised (``doc/synthesis.rst``, "Gate-level simulation").
 - ``.ci/run`` meets its wall-clock budget of 30 minutes but not its 150 CPU-minutes on 8 cores.
   It prints every build and run with its wall and CPU time, sums by group and both totals at its
-  end (``make times``). On a fresh clone of cd8c3b3 it took 23 minutes 40 seconds and 164.6
-  CPU-minutes, with the load average up to 17. Lint, elab, the proofs and the mutants passed, and
-  all 367 tests passed in both simulators. By group, in CPU seconds (37ebcde in brackets):
-  top-level runs 2,774 in Verilator (3,027) and 3,798 in the simulator (3,714), unit builds 756
-  (830), proofs 578 (633), unit runs 460 in Verilator (459) and 319 in the simulator (353), the
-  two top-level builds 645 (666), generators 329 (358), mutants 76 (89) and lint 48 (68). The run
-  on 37ebcde took 24 minutes 6 seconds and 171.7 CPU-minutes, and one on 0dda20b, on an idle
-  machine, 27 minutes 56 seconds and 215.4 CPU-minutes. Two steps took more than half of their
-  limit: the ring proofs (347 of 600 s) and the profiled build of the two-lane model (346 of 600 s
-  of wall clock). On a 2-core machine the run would take about two hours, and that build could
-  pass its limit.
+  end (``make times``). On a fresh clone of b22521b it took 25 minutes 35 seconds and 180.5
+  CPU-minutes. Lint, elab, the proofs and the mutants passed, and all 380 tests passed in both
+  simulators. By group, in CPU seconds (cd8c3b3 in brackets): top-level runs 3,300 in Verilator
+  (2,774) and 4,028 in the simulator (3,798), unit builds 761 (756), proofs 616 (578), unit runs
+  473 in Verilator (460) and 325 in the simulator (319), the two top-level builds 718 (645),
+  generators 364 (329), mutants 86 (76) and lint 54 (48). The six top-level tests added since
+  cd8c3b3 took 140 of those seconds, and the rest of the rise of 16 CPU-minutes was not traced.
+  The run on cd8c3b3 took 23 minutes 40 seconds and 164.6 CPU-minutes with the load average up to
+  17, and one on 0dda20b, on an idle machine, 27 minutes 56 seconds and 215.4 CPU-minutes. Two
+  steps took more than half of their limit: the profiled build of the two-lane model (389 of 600 s
+  of wall clock) and the ring proofs (360 of 600 s). On a 2-core machine the run would take about
+  two hours, and that build could pass its limit.
 
   These changes lowered the cost in side-by-side runs (CPU seconds):
 

@@ -94,18 +94,18 @@ Every figure names the make target that produced it, run on this repository.
 
 | Target | Result |
 |---|---|
-| `make test-top_full_load` | 128 channels, all in Kalman mode, aided and at 1 ms, with acquisition searches back to back, a command and a PPS latch and 30% of write responses stalled, over 2.3 ms: every tracking record is complete before its channel's next dump, with no late, dropped or merged item and no ring overflow. Worst latency 135,332 cycles from a period's last sample to its record's write response, 0.226 of the 1 ms period (cd8c3b3) |
+| `make test-top_full_load` | 128 channels, all in Kalman mode, aided and at 1 ms, with acquisition searches back to back, a command and a PPS latch and 30% of write responses stalled, over 2.3 ms: every tracking record is complete before its channel's next dump, with no late, dropped or merged item and no ring overflow. Worst latency 135,332 cycles from a period's last sample to its record's write response, 0.226 of the 1 ms period (cd8c3b3 and b22521b) |
 | `make test-kf_filter_accuracy` | 1,000 updates at 1 ms (VCTCXO, IMU 5 cm/s²/√Hz) and 1,000 at 100 ms (OCXO, IMU 20): within 5.2e-8 cycle of phase and 8.0e-6 Hz of the float64 model (target 1e-3 cycle and 0.01 Hz) |
 | `make test-kf_accuracy_grid` | outside CI: 1 ms and 20 to 100 ms, both clocks and both IMU densities, 24 pairings of 1,000 updates: worst 5.7e-8 cycle and 7.0e-6 Hz |
 | `make test-kf_filter_load` | 128 updates offered at once with 30% of result cycles stalled: worst latency 135,224 cycles against 600,000 in 1 ms |
 | `make test-acq_search` | 40 searches of GPS L1 C/A at −21 dB, the signal power over the noise power of both rails per complex input sample at 75 MS/s: peak code phase and Doppler bin match numpy.fft in 40 of 40 trials (target 95%) |
 | `make lint` | Verilator `-Wall` and slang clean on five builds (`NUM_LANES` 2, 4 and 16, `MAX_M` 1 and 3, `ACC_WIDTH` 20 and 32), Verible's format, generated tables equal to their generators' output, and the register header's offsets equal to the interface tables |
 | `make elab` | no latch, combinational loop, undriven or multiply driven net in the full design |
-| `make test` | 367 tests, each in the simulator and in Verilator. Thirteen long top-level tests have time limits of their own, 700 to 1,200 s in place of 600 s (`doc/verification.rst`, "Running tests"), and no test is listed as failing |
-| `make mutants` | 62 rows (deliberate test bugs, applied to a copy of the RTL) over thirteen units: in `.ci/run` on cd8c3b3, 58 killed, 2 proved equivalent (`make formal-equiv`) and 2 waived with their reasons in `dv/mutants/equivalent.tsv` |
+| `make test` | 380 tests, each in the simulator and in Verilator. Thirteen long top-level tests have time limits of their own, 700 to 1,200 s in place of 600 s (`doc/verification.rst`, "Running tests"), and no test is listed as failing |
+| `make mutants` | 62 rows (deliberate test bugs, applied to a copy of the RTL) over thirteen units: in `.ci/run` on b22521b, 58 killed, 2 proved equivalent (`make formal-equiv`) and 2 waived with their reasons in `dv/mutants/equivalent.tsv` |
 | `make formal` | context-store isolation, the dump queue and the record rings of 64 B to 512 B by k-induction, the scheduler's service bound, item order and filter path by PDR at any depth, rings of 4 KB to 16 MB bounded at depth 16, and the equivalence of mutants m012 and m014 (`doc/verification.rst`, "Formal proofs") |
 | `make coverage` | over the 295 tests that finished with `COVERAGE=1`, 98.9% of lines and 97.3% of branches, every unit above 90% and every cover point hit. The other 38 top-level runs did not finish, so the target over the whole list has not passed |
-| `.ci/run` | on a fresh clone of cd8c3b3 on 8 cores: lint, elab, the proofs and the mutants (58 killed, 2 equivalent, 2 waived) passed, and all 367 tests passed in both simulators, in 23 min 40 s and 164.6 CPU-minutes, against a budget of 30 minutes and 150 CPU-minutes (`doc/known_issues.rst`) |
+| `.ci/run` | on a fresh clone of b22521b on 8 cores: lint, elab, the proofs and the mutants (58 killed, 2 equivalent, 2 waived) passed, and all 380 tests passed in both simulators, in 25 min 35 s and 180.5 CPU-minutes, against a budget of 30 minutes and 150 CPU-minutes (`doc/known_issues.rst`) |
 
 ## Synthesis and layout
 
