@@ -220,8 +220,7 @@ Weaknesses
   acquisition engine wait while their own two-event queues are full, so their later commands are
   presented or answered later under a held event path.
 - A time mark edge that comes while the timebase still holds the previous mark's event is counted
-  in ``MARK_MISSED`` and is not written, because the pin cannot wait. No test holds the event path
-  across two time marks.
+  in ``MARK_MISSED`` and is not written, because the pin cannot wait (``top_mark_missed``).
 - ACQ_START is refused with ``ACQ_BUSY`` until the previous search's record has entered the
   acquisition class's staging FIFO, which waits when the ring writer has not taken the two records
   before it. The answer then follows the other classes' records, but only when write responses are
